@@ -1,0 +1,1273 @@
+Bafoussam-LBIST interface specification
+=======================================
+
+Bafoussam-LBIST is the test-access subsystem of a smart-card secure element.
+It sits between an IEEE 1149.1 TAP, eight scan pins, the scan chains of the
+core, the secure CPU (AMBA APB4), an OTP macro and an entropy source. Test
+access is opened by an AES-128-CMAC challenge and response, and every change
+of mode, level, key or scan configuration runs through one transition that
+waits for a pattern boundary, flushes the chains with zeros and verifies the
+flush before anything reaches a pin.
+
+This document is the reference for the ports, registers, protocols and
+sequences that verification checks. Numbers given here are normative. The
+top level is ``bfs_top`` with one parameter ``CFG`` of type ``bfs_pkg::cfg_t``.
+
+Configuration
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - default
+     - range tested
+     - meaning
+   * - ``NUM_CHAINS``
+     - 256
+     - 64 to 512, power of two
+     - core scan chains
+   * - ``NUM_CHANNELS``
+     - 8
+     - 2 to 16, divides ``NUM_CHAINS``
+     - scan-in and scan-out pins
+   * - ``MAX_CHAIN_LEN``
+     - 1,024
+     - 64 to 4,096
+     - longest chain of the core, sets the flush length
+   * - ``RS_T``
+     - 4
+     - 2 to 8
+     - byte errors corrected per key record
+   * - ``CAPTURE_GROUPS``
+     - 4
+     - 4
+     - capture groups, chain ``j`` is in group ``j mod 4``
+   * - ``LBIST_SEEDS``
+     - 16
+     - 16
+     - LBIST seed table entries
+   * - ``FLUSH_VERIFY``
+     - 64
+     - 64
+     - V, flush shifts observed by the chain check
+   * - ``GRANT_IDLE_LOG2``
+     - 24
+     - 8 to 24
+     - grant idle limit is 2^GRANT_IDLE_LOG2 cycles
+   * - ``SHIFT_DIV``
+     - 4
+     - 4, or 6 above 12 channels
+     - ``clk`` cycles per shift tick
+   * - ``ATTEMPT_SLOTS``
+     - 64
+     - 64
+     - slots of the OTP attempt log
+   * - ``LIFETIME_FAIL_LIMIT``
+     - 16
+     - 16
+     - lifetime failures that program the permanent lock
+   * - ``POWER_FAIL_LIMIT``
+     - 3
+     - 3
+     - failures per power cycle that lock the TAP
+
+M denotes ``NUM_CHAINS / NUM_CHANNELS``, the compression ratio.
+
+Clocks and resets
+-----------------
+
+``clk`` runs at 450 MHz and ``tck`` at up to 50 MHz. They are asynchronous.
+Every unit except the TAP controller runs on ``clk``.
+
+``rst_n`` is asynchronous in assertion and released inside the block through
+a two-flop synchronizer on ``clk``. ``trst_n`` resets the TAP controller
+directly, without a release synchronizer, so the controller follows the
+first ``tck`` rising edge after ``trst_n`` rises. The tester holds TMS high
+around the release of ``trst_n``, as IEEE 1149.1 requires. The TCK half of
+each crossing is reset by ``trst_n`` or by the Test-Logic-Reset state.
+
+A reset of one domain alone has the following effects.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - effect
+   * - ``trst_n`` low, or Test-Logic-Reset
+     - IR holds IDCODE, the TCK half of every crossing is cleared, a
+       transfer in flight towards the system domain is lost. The TAP reset
+       level is synchronized into ``clk``, where it kills the nonce,
+       expires the grant and aborts a TAP-owned session. Sticky TAP status
+       flags (``dropped``, ``overrun``, ``cfg_write_refused``) are cleared.
+   * - ``rst_n`` low
+     - The TAP controller keeps running. The TCK side sees ``sys_ready``
+       low within three ``tck`` edges, drops every later command and shows
+       ``sys_ready`` = 0 in STATUS. All system state is cleared, including
+       the power-cycle failure count. Boot runs again after release.
+
+No port accepts a transfer while the logic behind it is in reset or, where
+stated, booting. While ``rst_n`` is low: ``pready``, ``entropy_ready``,
+``otp_req_valid``, ``scan_out``, ``scan_strobe``, ``chain_in``,
+``core_scan_enable``, ``core_clock_enable``, ``irq_o`` and ``alarm_o`` are
+0, and ``quiesce_req`` is 1. ``quiesce_req`` is asserted in reset so that a
+system reset in the middle of a scan or LBIST session never releases
+tester-loaded core state; the boot flush releases it.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - reset
+     - description
+   * - ``clk``
+     - in
+     - 1
+     -
+     - system clock
+   * - ``rst_n``
+     - in
+     - 1
+     -
+     - system reset, active low, asynchronous
+   * - ``alarm_o``
+     - out
+     - 1
+     - 0
+     - sticky alarm, cleared only by ``rst_n``
+   * - ``irq_o``
+     - out
+     - 1
+     - 0
+     - interrupt to the secure CPU, level
+   * - ``tck``, ``tms``, ``tdi``, ``trst_n``
+     - in
+     - 1
+     -
+     - IEEE 1149.1 TAP
+   * - ``tdo``
+     - out
+     - 1
+     - 0
+     - changes on the falling edge of ``tck``
+   * - ``tdo_oe``
+     - out
+     - 1
+     - 0
+     - high only in Shift-IR and Shift-DR, changes on the falling edge
+   * - ``scan_in``
+     - in
+     - ``NUM_CHANNELS``
+     -
+     - tester scan data, sampled at strobed ticks
+   * - ``scan_out``
+     - out
+     - ``NUM_CHANNELS``
+     - 0
+     - tester scan data, zero unless the pins are open
+   * - ``scan_strobe``
+     - out
+     - 1
+     - 0
+     - one ``clk`` cycle per shift tick on the pins
+   * - ``chain_in``
+     - out
+     - ``NUM_CHAINS``
+     - 0
+     - to the scan input of each core chain, registered
+   * - ``chain_out``
+     - in
+     - ``NUM_CHAINS``
+     -
+     - from the scan output of each core chain, registered on entry
+   * - ``core_scan_enable``
+     - out
+     - 1
+     - 0
+     - core flops shift when high, capture when low
+   * - ``core_clock_enable``
+     - out
+     - ``CAPTURE_GROUPS``
+     - 0
+     - clock enable of each capture group, all ones in mission mode
+   * - ``quiesce_req``
+     - out
+     - 1
+     - 1
+     - asks the core to reach an idle state
+   * - ``quiesce_ack``
+     - in
+     - 1
+     -
+     - core is idle
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     -
+     - APB4
+   * - ``paddr``
+     - in
+     - 12
+     -
+     - byte address
+   * - ``pwdata``
+     - in
+     - 32
+     -
+     -
+   * - ``pstrb``
+     - in
+     - 4
+     -
+     - must be all ones for a write, otherwise ``pslverr``
+   * - ``pprot``
+     - in
+     - 3
+     -
+     - ``pprot[1]`` must be 0 (secure), otherwise ``pslverr``
+   * - ``pready``, ``pslverr``
+     - out
+     - 1
+     - 0
+     -
+   * - ``prdata``
+     - out
+     - 32
+     - 0
+     -
+   * - ``otp_req_valid``
+     - out
+     - 1
+     - 0
+     - OTP request
+   * - ``otp_req_ready``
+     - in
+     - 1
+     -
+     -
+   * - ``otp_req_write``
+     - out
+     - 1
+     - 0
+     - 1 programs, 0 reads
+   * - ``otp_req_addr``
+     - out
+     - 8
+     - 0
+     - word address
+   * - ``otp_req_wdata``
+     - out
+     - 32
+     - 0
+     - bits to set
+   * - ``otp_rsp_valid``
+     - in
+     - 1
+     -
+     - one response per request, in order
+   * - ``otp_rsp_rdata``
+     - in
+     - 32
+     -
+     - read data, zero for a program
+   * - ``otp_rsp_error``
+     - in
+     - 1
+     -
+     - access failed
+   * - ``entropy_valid``
+     - in
+     - 1
+     -
+     -
+   * - ``entropy_ready``
+     - out
+     - 1
+     - 0
+     -
+   * - ``entropy_data``
+     - in
+     - 32
+     -
+     -
+
+All inputs except the TAP pins are sampled on the rising edge of ``clk``.
+Every output of the ``clk`` domain comes from a flop.
+
+Core integration
+~~~~~~~~~~~~~~~~
+
+Cell 0 of chain ``j`` takes ``chain_in[j]``, and its last cell drives
+``chain_out[j]``. On a rising ``clk`` edge with ``core_clock_enable[g]``
+high, the flops of group ``g`` shift one cell if ``core_scan_enable`` is
+high and capture their functional value if it is low. In mission mode
+``core_scan_enable`` is 0 and ``core_clock_enable`` is all ones.
+
+Two rules bind the core. The all-zero scan state is the core's reset state,
+so a verified flush leaves it as a reset would. The scan path closes timing
+at the full ``clk`` rate, because the flush shifts at that rate.
+
+Quiesce
+~~~~~~~
+
+``quiesce_req`` high asks the core to finish its work and stop issuing
+traffic. The core answers with ``quiesce_ack`` high and keeps it high while
+the request stays high. It drops ``quiesce_ack`` after ``quiesce_req``
+falls. The sample core acknowledges within 8 cycles. The block waits for the
+acknowledge at most the quiesce limit of the active configuration (64 cycles
+after reset) and then refuses the transition with ``quiesce_timeout``.
+
+OTP port
+~~~~~~~~
+
+A request moves when ``otp_req_valid`` and ``otp_req_ready`` are both high.
+Each request gets exactly one response, in request order, as a one-cycle
+``otp_rsp_valid`` pulse that the block always accepts. A read returns the
+word. A program sets the bits of ``otp_req_wdata`` and never clears a bit,
+and its response carries ``rdata`` = 0. The block keeps at most four
+requests outstanding. The OTP model of the testbench answers a read after a
+latency parameter of at least 8 cycles (tests use 8 and 23) and a program
+after 32 cycles. ``otp_rsp_error`` on any response is an OTP error.
+
+Entropy port
+~~~~~~~~~~~~
+
+A 32-bit word moves when ``entropy_valid`` and ``entropy_ready`` are both
+high. The source can stall for any number of cycles. The block raises
+``entropy_ready`` only while it is drawing a nonce.
+
+OTP word map
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - word address
+     - content
+   * - 0x00 to 0x0F
+     - record 0, test key
+   * - 0x10 to 0x1F
+     - record 1, scan key
+   * - 0x20 to 0x2F
+     - record 2, device ID and lifecycle
+   * - 0x30 to 0x33
+     - attempt log, 64 slots of two bits
+   * - 0x38
+     - lifecycle advance word
+   * - 0x39
+     - permanent lock word
+
+Key records
+~~~~~~~~~~~
+
+Each record is a shortened systematic Reed-Solomon codeword of
+``32 + 2 x RS_T`` bytes over GF(2^8) with field polynomial
+x^8 + x^4 + x^3 + x^2 + 1 (0x11D) and generator roots alpha^1 to
+alpha^(2 x RS_T), alpha = 2. Byte 0 of the record is the coefficient of the
+highest power. Bytes 0 to 31 are data and the remaining ``2 x RS_T`` bytes
+are parity, so the codeword is the data followed by the remainder of
+data(x) x^(2T) divided by the generator. This is the layout of reedsolo's
+``RSCodec(2T, fcr=1, prim=0x11d, generator=2)``.
+
+Record byte ``b`` is held in word ``base + b / 4``, bits
+``[31 - 8 x (b mod 4) -: 8]``, so byte 0 is the most significant byte of the
+first word. Pad bytes of the last word are zero and are not read into the
+decoder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - record
+     - data bytes
+   * - test key
+     - 0 to 15 the key, big-endian (byte 0 is the first key byte of
+       FIPS-197), 16 to 31 zero
+   * - scan key
+     - as the test key
+   * - device
+     - 0 to 7 the 64-bit device ID, big-endian, byte 8 bits [1:0] the base
+       lifecycle, 9 to 31 zero
+
+The decoder corrects up to ``RS_T`` byte errors per record. A record is
+uncorrectable when the syndromes are non-zero and the decoder cannot produce
+a codeword within distance ``RS_T``. Until the correcting decoder is built,
+every record with a non-zero syndrome is treated as uncorrectable. An
+uncorrectable record or an OTP error sets ``keystore_error`` and ``alarm``
+and keeps the TAP locked until ``rst_n``. Keys are never visible at a port
+or register.
+
+Attempt log
+~~~~~~~~~~~
+
+Slot ``s`` (0 to 63) is held in word ``0x30 + s / 16``, bit ``2 x (s mod 16)``
+for the attempt and bit ``2 x (s mod 16) + 1`` for the pass. At boot the
+block reads the log. The next slot is the lowest slot whose attempt bit is
+clear. Lifetime failures are the slots with the attempt bit set and the pass
+bit clear. The log is full when every attempt bit is set, and the block then
+refuses new challenges with ``REFUSE_LOG_FULL``.
+
+Lifecycle
+~~~~~~~~~
+
+The effective lifecycle is the larger of the record's base state and the
+advance word: bit 0 set means at least personalized, bit 1 field, bit 2
+returned. Programming only sets bits, so the lifecycle only moves forward.
+The permanent lock is set when any bit of word 0x39 is set. The block
+programs it as 0xFFFF_FFFF.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - lifecycle
+     - highest TAP level
+   * - 0
+     - manufacturing
+     - 2
+   * - 1
+     - personalized
+     - 2
+   * - 2
+     - field
+     - 1
+   * - 3
+     - returned
+     - 3
+
+Modes, levels and owners
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - mode
+     - needs
+   * - 0
+     - mission
+     -
+   * - 1
+     - locked
+     - test access refused (power lock, permanent lock, key-store error)
+   * - 2
+     - LBIST
+     - level 1 or more, or the CPU as owner
+   * - 3
+     - compressed scan
+     - level 2 or more, TAP owner, lifecycle not field
+   * - 4
+     - full scan
+     - level 3, TAP owner, lifecycle returned
+
+Level 1 opens LBIST, level 2 adds compressed scan and level 3 adds full
+scan. The highest level a challenge may request is given by the lifecycle
+table. Level code 7 requests the lifecycle advance from field to returned
+and is accepted only in the field state.
+
+The test resource has one owner: none, TAP or CPU. The TAP owns it from a
+grant until its session ends. The CPU owns it from a scheduler start until
+the scheduler finishes. A request from the side that does not own the
+resource is refused with ``REFUSE_OWNED``, and for the CPU also with the
+error interrupt. An APB abort ends the session of either owner, a TAP abort
+only the TAP's own. CPU LBIST is open in every lifecycle state and also
+while the TAP is locked.
+
+The mode shown in STATUS is locked while the TAP is locked and no session
+runs, otherwise the active mode.
+
+TAP
+---
+
+The TAP controller implements all sixteen states of IEEE 1149.1. It enters
+Test-Logic-Reset on ``trst_n`` low or after five ``tck`` rising edges with
+TMS high. The instruction register is 8 bits, captures ``0b00000001`` and is
+loaded with IDCODE in Test-Logic-Reset. TDI is sampled on the rising edge of
+``tck``. TDO and ``tdo_oe`` change on the falling edge. Data registers
+shift least significant bit first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - IR
+     - register
+     - length
+     - capture
+     - update
+   * - 0x01
+     - IDCODE
+     - 32
+     - 0x1BF5_1001
+     - none
+   * - 0x10
+     - CHALLENGE
+     - 208
+     - nonce snapshot
+     - request bit and level
+   * - 0x11
+     - RESPONSE
+     - 128
+     - zero
+     - response to the live nonce
+   * - 0x12
+     - STATUS
+     - 64
+     - status word
+     - none
+   * - 0x13
+     - CONFIG
+     - 42
+     - configuration read-back
+     - configuration command
+   * - 0xFF and every other code
+     - BYPASS
+     - 1
+     - 0
+     - none
+
+IDCODE carries version 1, part number 0xBF51 and a zero manufacturer code.
+
+CHALLENGE
+~~~~~~~~~
+
+Capture:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 0
+     - nonce valid
+   * - 8:1
+     - serial
+   * - 11:9
+     - level of the nonce
+   * - 15:12
+     - zero
+   * - 79:16
+     - device ID
+   * - 207:80
+     - nonce
+
+Update: bit 0 is the request bit and bits 3:1 the requested level. The
+other bits are ignored.
+
+A scan whose update has bit 0 clear only reads. With bit 0 set it sends a
+challenge request for the level in bits 3:1, and the TCK side clears its
+nonce-valid bit at once, so a CHALLENGE captured right after the request
+shows valid = 0. The system side ends a running TAP session first (at the
+next pattern boundary, through the flush), then draws the nonce, then pushes
+nonce, device ID, level, valid = 1 and the next serial number in one
+snapshot. The tester polls CHALLENGE until it reads valid = 1 with a serial
+different from the one it saw before the request. The serial counts nonces
+issued since ``rst_n`` (8 bits, wrapping) and the first nonce has serial 1.
+
+A challenge is refused (no nonce, ``refusal`` set, valid stays 0) when the
+TAP is locked, the level is not allowed in the lifecycle, the CPU owns the
+resource or the attempt log is full. A new challenge kills the live nonce.
+
+RESPONSE
+~~~~~~~~
+
+The 128-bit DR holds the CMAC tag read as a big-endian integer: DR bit 127
+is the most significant bit of the first tag byte. Every RESPONSE update
+that reaches the system domain is one attempt: it uses one attempt slot
+whether a nonce is live or not.
+
+STATUS
+~~~~~~
+
+The 64-bit status word. The same word is read over APB at STATUS_LO and
+STATUS_HI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 0
+     - ``sys_ready``
+     - system out of reset and boot finished
+   * - 1
+     - ``boot_busy``
+     - boot load or boot flush running
+   * - 2
+     - ``alarm``
+     - copy of ``alarm_o``
+   * - 3
+     - ``keystore_error``
+     - uncorrectable record or OTP error
+   * - 4
+     - ``lock_power``
+     - three failures since ``rst_n``
+   * - 5
+     - ``lock_permanent``
+     - permanent lock set in OTP
+   * - 6
+     - ``log_full``
+     - every attempt slot used
+   * - 7
+     - ``entropy_alarm``
+     - entropy repetition run seen
+   * - 8
+     - ``nonce_pending``
+     - challenge accepted, nonce not yet issued
+   * - 9
+     - ``granted``
+     - TAP grant live
+   * - 10
+     - ``transition_busy``
+     - transition running
+   * - 11
+     - ``transition_failed``
+     - last flush check found a set bit
+   * - 12
+     - ``core_held``
+     - core kept quiesced after a failed flush towards mission
+   * - 13
+     - ``tap_bank_locked``
+     - TAP bank locked for a pending commit
+   * - 14
+     - ``cpu_bank_locked``
+     - CPU bank locked for a pending commit
+   * - 15
+     - ``quiesce_timeout``
+     - last transition refused for a missing acknowledge
+   * - 18:16
+     - ``mode``
+     - mode code
+   * - 20:19
+     - ``owner``
+     - 0 none, 1 TAP, 2 CPU
+   * - 23:21
+     - ``level``
+     - granted level, 0 without a grant
+   * - 25:24
+     - ``lifecycle``
+     - effective lifecycle
+   * - 29:26
+     - ``power_fails``
+     - failures since ``rst_n``
+   * - 34:30
+     - ``lifetime_fails``
+     - attempts without a pass in the log, saturating at 16
+   * - 37:35
+     - ``refusal``
+     - reason of the last refused TAP request (below)
+   * - 38
+     - ``dropped``
+     - sticky: a command reached the system side while it was not ready
+       and was discarded
+   * - 39
+     - ``overrun``
+     - sticky: a command was issued while the previous one was still
+       crossing and was dropped
+   * - 40
+     - ``cfg_write_refused``
+     - sticky: a CONFIG write hit a locked bank
+   * - 41
+     - ``check_failed_chains``
+     - the check vector of the last flush is non-zero
+   * - 42
+     - ``lc_advanced``
+     - the TAP advanced the lifecycle to returned since ``rst_n``
+   * - 63:43
+     - zero
+     -
+
+Bits 0, 38 and 39 are kept by the TCK side. The other bits come from the
+last snapshot and may trail the system state by one crossing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - refusal
+     - meaning
+   * - 0
+     - none
+   * - 1
+     - TAP locked or system not ready
+   * - 2
+     - level or mode not allowed by level, owner or lifecycle
+   * - 3
+     - the other side owns the resource
+   * - 4
+     - attempt log full
+   * - 5
+     - no live grant
+   * - 6
+     - a transition is running
+   * - 7
+     - bank locked
+
+CONFIG
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - update
+     - capture
+   * - 1:0
+     - op: 0 read, 1 write, 2 abort, 3 apply
+     - bit 0 read-back valid, bit 1 zero
+   * - 9:2
+     - word address of the configuration bank
+     - address of the read-back word
+   * - 41:10
+     - write data
+     - read-back data
+
+A write sets one word of the TAP bank. A read asks for one word of the TAP
+bank, or of the check vector at addresses 0xE0 onwards, and the word
+appears in a later CONFIG capture with its address and valid = 1. Abort
+ends the TAP session and the grant. Apply starts a transition to the mode
+and settings of the TAP bank under the live grant, at the next pattern
+boundary. A write to a locked bank is refused and sets
+``cfg_write_refused``. Apply without a grant is refused with
+``REFUSE_NO_GRANT``.
+
+Crossings
+~~~~~~~~~
+
+CHALLENGE with the request bit, RESPONSE and CONFIG each send one command
+into the system domain at Update-DR, through a four-phase request and
+acknowledge crossing with the payload held stable. A command issued while
+the previous one is still crossing is dropped and sets ``overrun``. A
+command issued while ``sys_ready`` is 0 is dropped at the TCK side and
+sets ``refusal`` = 1 there. The system side acknowledges and discards every
+request it finds while it is not ready, and after its own reset it delivers
+a request only after it has seen the request line low; a discarded command
+sets ``dropped``. A system reset in the middle of a transfer therefore
+neither replays nor duplicates a command, also when ``tck`` is stopped.
+Each delivered command counts as TAP activity for the grant idle timer.
+
+Status, nonce, device ID and configuration read-back cross the other way as
+one snapshot, pushed by the system side whenever it changes.
+
+Authentication
+--------------
+
+Nonce
+~~~~~
+
+The nonce is four accepted entropy words, the first in bits 127:96. A word
+equal to the word accepted before it is discarded. Four discarded words in
+a row raise ``entropy_alarm`` and ``alarm``; the draw goes on and the
+challenge stays pending until four words are accepted. A nonce equal to the
+previous nonce is discarded and drawn again. A nonce is live from its issue
+until a RESPONSE is compared, a new challenge arrives, the TAP is reset or
+``rst_n`` falls. It is used at most once.
+
+Messages
+~~~~~~~~
+
+The expected response is AES-CMAC (RFC 4493) under the test key over the
+25-byte message nonce (16 bytes, big-endian) || device ID (8 bytes,
+big-endian) || level (1 byte). The session key is AES-CMAC under the scan
+key over the 17-byte message nonce || level. Both are computed right after
+the nonce is issued and are ready within 150 cycles.
+
+Response
+~~~~~~~~
+
+A RESPONSE runs the following steps.
+
+#. The attempt bit of the next slot is programmed and read back. A slot
+   that does not read back, or an OTP error, raises ``alarm`` and locks
+   the TAP.
+#. The response is compared with the expected value in exactly 8 cycles,
+   whatever the data. Without a live nonce the compare fails.
+#. The nonce is killed.
+#. On a pass, the pass bit of the slot is programmed, then the grant is
+   made with the level of the nonce and the TAP starts the transition into
+   the mode of the TAP bank at once. A pass with level 7 programs bit 2 of
+   the lifecycle advance word instead, sets ``lc_advanced`` and makes no
+   grant.
+#. On a failure, ``power_fails`` and ``lifetime_fails`` count up. At three
+   power-cycle failures the TAP is locked until ``rst_n`` (``trst_n`` does
+   not clear it). At sixteen lifetime failures the permanent lock is
+   programmed.
+
+A power cut at any point after step 1 leaves the attempt counted as a
+failure unless step 4 completed.
+
+Grant
+~~~~~
+
+A grant carries the level and the session key. It ends on abort, on a TAP
+reset, on a new challenge, on a change of the effective lifecycle, and
+after 2^GRANT_IDLE_LOG2 ``clk`` cycles without a delivered TAP command.
+Shift ticks are not activity. When a grant ends, its session is aborted.
+
+Transition
+----------
+
+Every change of mode, level, key or scan configuration runs one sequence.
+
+#. If a session runs, wait for its pattern boundary. An abort does not
+   wait.
+#. From mission, assert ``quiesce_req`` (within 2 cycles of the grant) and
+   wait for ``quiesce_ack`` within the quiesce limit.
+#. Lock the owner's bank. Raise ``core_scan_enable`` and wait the dead
+   cycles.
+#. Flush: shift zeros into every chain for ``MAX_CHAIN_LEN + FLUSH_VERIFY``
+   shifts with ``core_clock_enable`` all ones, one shift per cycle (or one
+   per ``SHIFT_DIV`` cycles when the bank's slow-flush bit is set).
+   ``scan_in`` is ignored and ``scan_out`` is zero.
+#. Check: bit ``j`` of the check vector is the OR of ``chain_out[j]`` over
+   the last ``FLUSH_VERIFY`` shifts.
+#. If any check bit is set, the transition fails: ``transition_failed`` and
+   ``alarm`` are raised, the pins stay closed, the vector is reported and
+   the core is held quiesced with ``core_clock_enable`` at zero
+   (``core_held``) until the next transition's flush passes or ``rst_n``.
+#. Commit: the owner's bank is copied to the active configuration and the
+   bank is unlocked. The requested mode is checked again against owner,
+   level and lifecycle. A mode that is not allowed ends the transition in
+   mission with ``REFUSE_NOT_ALLOWED``.
+#. Open: the scan pins open (compressed or full scan), or LBIST starts. To
+   mission: ``core_scan_enable`` falls, ``core_clock_enable`` returns to all
+   ones and ``quiesce_req`` falls.
+
+Grant to open, from the rise of ``quiesce_req`` to the first
+``scan_strobe``, is at most ``MAX_CHAIN_LEN + 200`` cycles with the full-rate
+flush. No ``scan_out`` bit is non-zero and no ``scan_strobe`` is given
+before the check has passed. An abort from any state (also between a launch
+and a capture pulse, during the flush, or while waiting for the
+acknowledge) reaches mission within ``MAX_CHAIN_LEN + FLUSH_VERIFY + 32``
+cycles. An abort before the acknowledge drops the request and needs no
+flush.
+
+Boot
+~~~~
+
+After ``rst_n`` is released the key store reads the three records, the
+attempt log, the advance word and the lock word. At the same time the
+block runs a transition to mission: the core, held quiesced since reset, is
+flushed and checked before ``quiesce_req`` first falls. ``sys_ready`` rises
+when both have finished. A failed boot flush keeps the core held.
+
+Scan patterns
+-------------
+
+A shift tick comes every ``SHIFT_DIV`` cycles while patterns run. A tick on
+the pins is marked by ``scan_strobe``: in that cycle ``scan_out`` holds the
+bits of the tick, and ``scan_in`` is sampled at the rising edge that ends
+it. The tester keeps ``scan_in`` stable from the cycle after a strobe up to
+and including the next strobe cycle. Patterns run back to back from the
+open until the session ends, with no idle ticks other than the phases
+below.
+
+Compressed scan
+~~~~~~~~~~~~~~~
+
+A pattern has four phases.
+
+#. Mask, M ticks. At mask tick ``t`` the bit on channel ``c`` becomes
+   X-mask bit ``t x NUM_CHANNELS + c``. ``scan_out`` is zero.
+#. Fill, F ticks. The ring generator was cleared at the start of the
+   pattern and each fill tick steps it with the channel bits injected. The
+   core does not shift. ``scan_out`` is zero.
+#. Shift, L ticks. Each tick steps the ring generator with the channel
+   bits injected, then shifts every chain once with the phase shifter
+   outputs of the new ring state as ``chain_in``. ``scan_out`` at that tick
+   is the compaction of the chain outputs present before the shift, that
+   is the previous pattern's capture response.
+#. Capture. ``core_scan_enable`` falls, D dead cycles pass with
+   ``core_clock_enable`` zero, then each group ``g`` in turn gets a launch
+   pulse and a capture pulse on consecutive cycles, with G idle cycles
+   between groups. D dead cycles follow before ``core_scan_enable`` rises.
+   The pattern boundary is the end of this phase.
+
+L, F, D and G come from the active configuration. F must be at least
+``ceil(64 / NUM_CHANNELS) + 4`` and L at most ``MAX_CHAIN_LEN``. The X-mask
+of a pattern applies to the unload of its own shift phase. The first
+pattern unloads the flushed chains.
+
+Ring generator and phase shifter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ring is 64 bits ``r[0..63]`` with characteristic polynomial
+p(x) = x^64 + x^4 + x^3 + x + 1. One step is
+
+* ``r'[0] = r[63] ^ inj(0)``
+* ``r'[i] = r[i-1] ^ (p_i & r[63]) ^ inj(i)`` for i = 1 to 63,
+
+where ``p_i`` is the coefficient of x^i and ``inj(i)`` is the bit of channel
+``c`` when ``i = (64 x c) / NUM_CHANNELS`` (integer division), otherwise 0.
+
+The phase shifter output for chain ``j`` is
+``r[a] ^ r[b] ^ r[d]`` with ``k = j / 64``, ``a = j mod 64``,
+``b = (a + 5 + 6k) mod 64`` and ``d = (a + 23 + 10k) mod 64``.
+
+Compactor
+~~~~~~~~~
+
+Scan-out channel ``c`` is the XOR of ``chain_out[j] & ~mask[j]`` over every
+chain ``j`` with ``j mod NUM_CHANNELS = c``.
+
+Full scan
+~~~~~~~~~
+
+The chains are stitched into ``NUM_CHANNELS`` long chains: ``scan_in[c]``
+feeds chain ``c``, chain ``c + k x NUM_CHANNELS`` feeds chain
+``c + (k+1) x NUM_CHANNELS``, and the last chain of each stitch drives
+``scan_out[c]``. A pattern is ``M x L`` shift ticks followed by the capture
+phase above. Every tick shifts every chain once. The decompressor, X-mask
+and compactor are bypassed.
+
+Scrambling
+~~~~~~~~~~
+
+The scrambler XORs every pin bit with keystream, in both directions. The
+keystream is AES-128-CTR under the session key. Counter block ``n`` of
+stream ``s`` is byte 0 = ``s``, bytes 1 to 7 zero, bytes 8 to 15 the 64-bit
+counter ``n`` big-endian. Keystream bit ``i`` of a stream is bit
+``127 - (i mod 128)`` of block ``i / 128`` read as a big-endian integer.
+
+Stream 0 gives ``2 x NUM_CHANNELS`` bits per strobed tick: bit
+``2 x NUM_CHANNELS x t + c`` is XORed into ``scan_in[c]`` and bit
+``2 x NUM_CHANNELS x t + NUM_CHANNELS + c`` into ``scan_out[c]``, where
+``t`` counts strobed ticks since the key was committed. In mask and fill
+ticks the output half is consumed and ``scan_out`` stays zero. Stream 1
+gives ``(NUM_CHAINS / 2) x log2(NUM_CHAINS)`` bits per pattern to the
+butterfly. Stage ``s`` swaps chain inputs ``i`` and ``i + 2^s`` for the
+``k``-th index ``i`` with bit ``s`` clear (in increasing order) when bit
+``p x B + s x NUM_CHAINS / 2 + k`` is set, where ``B`` is the bits per
+pattern and ``p`` the pattern number. Stage 0 is applied first. Both
+counters start at zero when a new session key is committed and continue
+across later flushes under the same key. When the keystream cannot cover a
+tick, the tick is withheld and no strobe is given.
+
+Until the scrambler is built the pins carry plain channel data and the
+butterfly is the identity.
+
+LBIST
+~~~~~
+
+The PRPG is the 64-bit ring generator without injection, loaded with the
+seed. Each LBIST pattern shifts L cycles at the shift rate with the phase
+shifter outputs as ``chain_in``, then runs the capture phase. The chain
+outputs, masked by the static LBIST mask, are folded into the MISR at every
+shift: MISR bit ``i`` takes the XOR of every chain ``j`` with
+``j mod 64 = i``, added to one step of p(x) without injection. After the
+count of seed ``i``, one extra unload shift is folded, the MISR is compared
+with signature ``i`` and cleared. The scan pins stay closed. Until LBIST is
+built, LBIST requests are refused with ``REFUSE_NOT_ALLOWED``.
+
+Configuration banks
+-------------------
+
+The TAP bank (written by CONFIG) and the CPU bank (written over APB) share
+one word map. The active configuration is loaded only at a commit and only
+from the owner's bank. The owner's bank is locked from acceptance of the
+transition request until commit or abort; writes are refused in that time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+     - reset
+   * - 0x00 MODE
+     - 2:0 mode, 3 slow flush
+     - requested mode for TAP grants and apply
+     - 0
+   * - 0x01 SCAN
+     - 12:0 chain length L, 23:16 fill F
+     -
+     - L = ``MAX_CHAIN_LEN``, F = 12
+   * - 0x02 TIMING
+     - 3:0 dead cycles D, 11:8 group gap G, 23:16 quiesce limit
+     -
+     - D = 4, G = 2, limit 64
+   * - 0x03 LBIST
+     - 4:0 seeds in use (1 to 16)
+     -
+     - 1
+   * - 0x10 + 2i, 0x11 + 2i
+     - seed ``i``, low and high word
+     -
+     - 0
+   * - 0x30 + i
+     - 20:0 pattern count of seed ``i``
+     -
+     - 0
+   * - 0x40 + 2i, 0x41 + 2i
+     - expected signature ``i``, low and high word
+     -
+     - 0
+   * - 0x60 + w
+     - static LBIST mask, chains ``32w`` to ``32w + 31``
+     -
+     - 0
+   * - 0xE0 + w (read only)
+     - check vector of the last flush, chains ``32w`` to ``32w + 31``
+     -
+     - 0
+
+Fields beyond the configuration sizes read as zero. A read of an address
+outside the map returns zero.
+
+APB register map
+----------------
+
+Every access takes two cycles (no wait states). ``pslverr`` is raised for a
+non-secure access (``pprot[1]`` = 1), an unmapped address, a write to a
+read-only register, a write with ``pstrb`` other than all ones, and a write
+to a locked CPU bank. The bank window at 0x400 holds the CPU bank with
+word ``w`` at byte address ``0x400 + 4w``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - content
+   * - 0x000
+     - ID
+     - RO
+     - 0x4246_5301
+   * - 0x004
+     - STATUS_LO
+     - RO
+     - status word bits 31:0
+   * - 0x008
+     - STATUS_HI
+     - RO
+     - status word bits 63:32
+   * - 0x00C
+     - COMMAND
+     - WO
+     - bit 0 start in-field LBIST, bit 1 abort
+   * - 0x010
+     - IRQ_STATUS
+     - RW1C
+     - bit 0 done, bit 1 error, bit 2 alarm
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - same bits
+   * - 0x018
+     - RESULT
+     - RO
+     - bit 0 done, bit 1 pass, 8:4 first failing seed
+   * - 0x01C
+     - LC_ADVANCE
+     - WO
+     - writing lifecycle code n programs advance bit n-1
+   * - 0x020
+     - FAULT
+     - RO
+     - bit 0 key store, 1 OTP, 2 entropy, 3 flush check, 4 quiesce timeout
+   * - 0x400 to 0x7BC
+     - CPU bank
+     - RW, check vector RO
+     - configuration word map
+
+Until the register block is built every APB access completes with
+``pslverr`` = 1 and ``irq_o`` stays low.
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests that meet
+     - outcome
+   * - CONFIG write and APB write in one cycle
+     - both land, each in its own bank
+   * - abort and commit in one cycle
+     - the abort wins: nothing is committed and the block returns to
+       mission through the flush
+   * - challenge while a TAP session runs
+     - the session ends at its next pattern boundary through the flush,
+       then the nonce is drawn
+   * - challenge while the CPU owns the resource
+     - refused with ``REFUSE_OWNED``
+   * - lifecycle advance while a grant is live
+     - the grant ends and its session is aborted
+   * - TAP abort and APB abort together
+     - one abort runs
+   * - two CMAC requests
+     - served in the order issued, expected response first
+   * - OTP requests of the loader, the attempt log and a lifecycle advance
+     - served in arrival order, one client at a time, loader first at boot
+   * - RESPONSE while a previous RESPONSE is still being processed
+     - the crossing is busy, so the second is dropped with ``overrun`` or
+       waits in the system side; responses are processed in order
+
+Unit interfaces
+---------------
+
+Units exchange the structs of ``bfs_pkg``. A struct that crosses a unit
+boundary is a type parameter of the receiving unit, with the package type as
+default. A valid/ready pair moves a transfer when both are high; a response
+marked ``valid`` only is a one-cycle pulse that the receiver always takes.
+Every unit has ``clk`` and ``rst_n`` (the synchronized system reset) unless
+noted. Port names end in ``_i`` or ``_o``.
+
+Crossings
+~~~~~~~~~
+
+``bfs_sync_cell #(WIDTH, RESET_VALUE)``: ``clk``, ``rst_n``, ``d_i``,
+``q_o``. Two flops, for levels only.
+
+``bfs_reset_sync``: ``clk``, ``rst_n`` (asynchronous in), ``rst_no``
+(asserted asynchronously, released after two ``clk`` edges).
+
+``bfs_cdc_handshake #(type payload_t)``::
+
+  src_clk, src_rst_n
+  src_valid_i, src_ready_o, src_payload_i     // ready: idle and acknowledge low
+  dst_clk, dst_rst_n
+  dst_accept_i                                // 0: acknowledge and discard
+  dst_valid_o, dst_payload_o                  // one-cycle pulse
+  dst_dropped_o                               // one-cycle pulse per discard
+
+TAP
+~~~
+
+``bfs_tap`` (``tck`` domain, reset ``trst_n``)::
+
+  tck, trst_n, tms, tdi, tdo, tdo_oe
+  tap_reset_o                                 // high in Test-Logic-Reset or trst_n low
+  sys_ready_i                                 // already synchronized into tck
+  cmd_valid_o, cmd_ready_i, cmd_o             // tap_cmd_t, to the crossing
+  snapshot_valid_i, snapshot_i                // tap_snapshot_t, from the crossing
+
+Control
+~~~~~~~
+
+``bfs_mode_ctrl`` is the system side of the TAP and the owner of modes,
+grant, owner and status::
+
+  tap_cmd_valid_i, tap_cmd_i, tap_cmd_accept_o
+  tap_dropped_i
+  snapshot_valid_o, snapshot_ready_i, snapshot_o
+  tap_reset_i                                 // synchronized
+  auth_req_valid_o, auth_req_ready_i, auth_req_o
+  auth_rsp_valid_i, auth_rsp_i
+  auth_status_i
+  keystore_status_i
+  trans_req_valid_o, trans_req_ready_i, trans_req_o
+  trans_rsp_valid_i, trans_rsp_i
+  trans_busy_i, boot_done_i, core_held_i, check_failed_i
+  bank_locked_i[2]                            // TAP, CPU
+  cfg_write_valid_o, cfg_write_bank_o, cfg_write_addr_o, cfg_write_data_o
+  cfg_write_refused_i
+  cfg_read_addr_o, cfg_read_data_i            // one cycle read
+  active_mode_i
+  sys_ready_o, alarm_o
+
+``bfs_cfg_regs``: the two banks and the active copy. Writes come from
+``bfs_mode_ctrl`` (TAP bank) and the register block (CPU bank); the commit
+and lock signals come from ``bfs_transition_seq`` only::
+
+  write_valid_i[2], write_addr_i[2], write_data_i[2], write_refused_o[2]
+  read_bank_i, read_addr_i, read_data_o
+  lock_i[2], unlock_i
+  commit_i, commit_bank_i
+  active_o                                     // scan_cfg_t
+  lbist_seed_o, lbist_count_o, lbist_signature_o, lbist_mask_o
+
+``bfs_transition_seq``::
+
+  trans_req_valid_i, trans_req_ready_o, trans_req_i
+  trans_rsp_valid_o, trans_rsp_i
+  busy_o, boot_done_o, core_held_o, check_failed_o
+  quiesce_req_o, quiesce_ack_i
+  bank_lock_o[2], bank_unlock_o, commit_o, commit_bank_o
+  active_i                                     // scan_cfg_t after commit
+  scan_ctrl_o                                  // scan_ctrl_t
+  scan_stat_i                                  // scan_stat_t
+  check_vector_i[NUM_CHAINS]
+  key_stage_o, key_commit_o, key_drop_o        // keystream staging
+
+``scan_ctrl_t`` fields: ``mode`` (active mode), ``open`` (pins open),
+``run`` (patterns may start), ``stop`` (end at once, enables low),
+``scan_enable`` (``core_scan_enable`` while no pattern runs),
+``flush_shift`` (shift every chain with zero input this cycle),
+``flush_check`` (this shift falls in the check window), ``flush_clear``
+(clear the check vector), ``hold`` (``core_clock_enable`` zero).
+``scan_stat_t`` fields: ``at_boundary`` (one-cycle pulse at each pattern
+boundary), ``idle`` (no pattern running), ``phase``.
+
+Scan path
+~~~~~~~~~
+
+``bfs_capture_seq`` and ``bfs_scan_port`` turn ``scan_ctrl_t`` and the
+active settings into ticks, phases, pin traffic and core enables, and own
+every flop at the block boundary (``scan_in``, ``scan_out``,
+``scan_strobe``, ``chain_in``, ``chain_out``, ``core_scan_enable``,
+``core_clock_enable``). They drive the datapath units below.
+
+``bfs_decompressor #(CFG)``::
+
+  clear_i                                      // ring to zero, wins over step
+  step_i, inject_i[NUM_CHANNELS]               // one ring step
+  chains_o[NUM_CHAINS]                         // phase shifter of the ring state
+
+``bfs_compactor #(CFG)``::
+
+  mask_shift_i, mask_in_i[NUM_CHANNELS]        // mask <= {mask_in, mask[N-1:C]}
+  chains_i[NUM_CHAINS]
+  channels_o[NUM_CHANNELS]                     // registered, one cycle after chains_i
+
+Authentication and key store
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``bfs_auth``::
+
+  req_valid_i, req_ready_o, req_i              // auth_req_t
+  rsp_valid_o, rsp_o                           // auth_rsp_t
+  status_o                                     // auth_status_t
+  entropy_valid_i, entropy_ready_o, entropy_data_i
+  cmac_req_valid_o, cmac_req_ready_i, cmac_req_o
+  cmac_rsp_valid_i, cmac_rsp_i
+  otp_req_valid_o, otp_req_ready_i, otp_req_o  // client of bfs_otp_ctrl
+  otp_rsp_valid_i, otp_rsp_i
+  keystore_status_i
+  log_next_slot_i, log_lifetime_fails_i, log_full_i, lock_permanent_i
+  session_key_o, session_key_valid_o
+
+``bfs_keystore``::
+
+  otp_req_valid_o, otp_req_ready_i, otp_req_o  // client of bfs_otp_ctrl
+  otp_rsp_valid_i, otp_rsp_i
+  status_o                                     // keystore_status_t
+  test_key_o, scan_key_o
+  log_next_slot_o, log_lifetime_fails_o, log_full_o, lock_permanent_o
+
+``bfs_otp_ctrl`` has one client port per client (key store, authenticator,
+register block) and the OTP pins. It keeps at most four requests
+outstanding and routes each response back to its client.
+
+Crypto
+~~~~~~
+
+``bfs_cmac``::
+
+  req_valid_i, req_ready_o, req_i              // cmac_req_t
+  rsp_valid_o, rsp_o                           // cmac_rsp_t
+  aes_req_valid_o, aes_req_ready_i, aes_req_o  // aes_req_t
+  aes_rsp_valid_i, aes_rsp_i
+
+``bfs_aes_arbiter``: client 0 the CMAC sequencer, client 1 the keystream,
+client 0 first. It holds the key inputs ``test_key_i``, ``scan_key_i`` and
+``session_key_i`` and selects by ``key_select``.
+
+``bfs_aes``::
+
+  in_valid_i, in_ready_o, key_i, block_i
+  out_valid_o, out_block_o                     // 20-cycle interval, latency at most 22

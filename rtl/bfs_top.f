@@ -1,0 +1,23 @@
+rtl/bfs_pkg.sv
+rtl/bfs_sync_cell.sv
+rtl/bfs_reset_sync.sv
+rtl/bfs_cdc_handshake.sv
+rtl/bfs_tap.sv
+rtl/bfs_gf_mul.sv
+rtl/bfs_aes_sbox.sv
+rtl/bfs_aes.sv
+rtl/bfs_aes_arbiter.sv
+rtl/bfs_cmac.sv
+rtl/bfs_otp_ctrl.sv
+rtl/bfs_rs_syndrome.sv
+rtl/bfs_keystore.sv
+rtl/bfs_auth.sv
+rtl/bfs_cfg_regs.sv
+rtl/bfs_mode_ctrl.sv
+rtl/bfs_transition_seq.sv
+rtl/bfs_capture_seq.sv
+rtl/bfs_decompressor.sv
+rtl/bfs_compactor.sv
+rtl/bfs_scan_port.sv
+rtl/bfs_apb_regs.sv
+rtl/bfs_top.sv
