@@ -681,7 +681,8 @@ STATUS_HI.
      - zero
      -
 
-Bits 0, 38 and 39 are kept by the TCK side. The other bits come from the
+Bits 0 and 39 are kept by the TCK side, which also shows ``refusal`` = 1
+while ``sys_ready`` is 0. The other bits come from the
 last snapshot and may trail the system state by one crossing.
 
 .. list-table::
