@@ -125,6 +125,19 @@ package bfs_pkg;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_BANK_END = 8'h70;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_CHECK_VECTOR_BASE = 8'hE0;
 
+  // apb register map
+  localparam logic [APB_ADDR_WIDTH-1:0] APB_ID = 12'h000;
+  localparam logic [APB_ADDR_WIDTH-1:0] APB_STATUS_LO = 12'h004;
+  localparam logic [APB_ADDR_WIDTH-1:0] APB_STATUS_HI = 12'h008;
+  localparam logic [APB_ADDR_WIDTH-1:0] APB_COMMAND = 12'h00C;
+  localparam logic [APB_ADDR_WIDTH-1:0] APB_IRQ_STATUS = 12'h010;
+  localparam logic [APB_ADDR_WIDTH-1:0] APB_IRQ_ENABLE = 12'h014;
+  localparam logic [APB_ADDR_WIDTH-1:0] APB_RESULT = 12'h018;
+  localparam logic [APB_ADDR_WIDTH-1:0] APB_LC_ADVANCE = 12'h01C;
+  localparam logic [APB_ADDR_WIDTH-1:0] APB_FAULT = 12'h020;
+  localparam logic [APB_ADDR_WIDTH-1:0] APB_BANK_BASE = 12'h400;
+  localparam logic [31:0] APB_ID_VALUE = 32'h4246_5301;
+
   // configuration reset values
   localparam int unsigned DEFAULT_FILL = 12;
   localparam int unsigned DEFAULT_DEAD_CYCLES = 4;
