@@ -1,0 +1,106 @@
+#ifndef BFS_REGS_H
+#define BFS_REGS_H
+
+#include <stdint.h>
+
+/* register offsets from the block's APB base */
+#define BFS_ID_OFFSET          0x000u
+#define BFS_STATUS_LO_OFFSET   0x004u
+#define BFS_STATUS_HI_OFFSET   0x008u
+#define BFS_COMMAND_OFFSET     0x00Cu
+#define BFS_IRQ_STATUS_OFFSET  0x010u
+#define BFS_IRQ_ENABLE_OFFSET  0x014u
+#define BFS_RESULT_OFFSET      0x018u
+#define BFS_LC_ADVANCE_OFFSET  0x01Cu
+#define BFS_FAULT_OFFSET       0x020u
+#define BFS_BANK_OFFSET        0x400u
+
+#define BFS_ID_VALUE           0x42465301u
+
+/* COMMAND */
+#define BFS_COMMAND_LBIST_START (1u << 0)
+#define BFS_COMMAND_ABORT       (1u << 1)
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define BFS_IRQ_DONE            (1u << 0)
+#define BFS_IRQ_ERROR           (1u << 1)
+#define BFS_IRQ_ALARM           (1u << 2)
+
+/* RESULT */
+#define BFS_RESULT_DONE         (1u << 0)
+#define BFS_RESULT_PASS         (1u << 1)
+#define BFS_RESULT_FIRST_FAIL_SHIFT 4u
+#define BFS_RESULT_FIRST_FAIL_MASK  (0x1Fu << BFS_RESULT_FIRST_FAIL_SHIFT)
+
+/* FAULT */
+#define BFS_FAULT_KEYSTORE      (1u << 0)
+#define BFS_FAULT_OTP           (1u << 1)
+#define BFS_FAULT_ENTROPY       (1u << 2)
+#define BFS_FAULT_FLUSH_CHECK   (1u << 3)
+#define BFS_FAULT_QUIESCE       (1u << 4)
+
+/* status word, STATUS_HI holds bits 63:32 */
+#define BFS_STATUS_SYS_READY           0
+#define BFS_STATUS_BOOT_BUSY           1
+#define BFS_STATUS_ALARM               2
+#define BFS_STATUS_KEYSTORE_ERROR      3
+#define BFS_STATUS_LOCK_POWER          4
+#define BFS_STATUS_LOCK_PERMANENT      5
+#define BFS_STATUS_LOG_FULL            6
+#define BFS_STATUS_ENTROPY_ALARM       7
+#define BFS_STATUS_NONCE_PENDING       8
+#define BFS_STATUS_GRANTED             9
+#define BFS_STATUS_TRANSITION_BUSY     10
+#define BFS_STATUS_TRANSITION_FAILED   11
+#define BFS_STATUS_CORE_HELD           12
+#define BFS_STATUS_TAP_BANK_LOCKED     13
+#define BFS_STATUS_CPU_BANK_LOCKED     14
+#define BFS_STATUS_QUIESCE_TIMEOUT     15
+#define BFS_STATUS_MODE_SHIFT          16
+#define BFS_STATUS_MODE_WIDTH          3
+#define BFS_STATUS_OWNER_SHIFT         19
+#define BFS_STATUS_OWNER_WIDTH         2
+#define BFS_STATUS_LEVEL_SHIFT         21
+#define BFS_STATUS_LEVEL_WIDTH         3
+#define BFS_STATUS_LIFECYCLE_SHIFT     24
+#define BFS_STATUS_LIFECYCLE_WIDTH     2
+#define BFS_STATUS_POWER_FAILS_SHIFT   26
+#define BFS_STATUS_POWER_FAILS_WIDTH   4
+#define BFS_STATUS_LIFETIME_FAILS_SHIFT 30
+#define BFS_STATUS_LIFETIME_FAILS_WIDTH 5
+#define BFS_STATUS_REFUSAL_SHIFT       35
+#define BFS_STATUS_REFUSAL_WIDTH       3
+#define BFS_STATUS_DROPPED             38
+#define BFS_STATUS_OVERRUN             39
+#define BFS_STATUS_CFG_WRITE_REFUSED   40
+#define BFS_STATUS_CHECK_FAILED_CHAINS 41
+#define BFS_STATUS_LC_ADVANCED         42
+
+/* configuration bank words, byte address BFS_BANK_OFFSET + 4 * word */
+#define BFS_CFG_MODE            0x00u
+#define BFS_CFG_SCAN            0x01u
+#define BFS_CFG_TIMING          0x02u
+#define BFS_CFG_LBIST           0x03u
+#define BFS_CFG_SEED(i)         (0x10u + 2u * (i))
+#define BFS_CFG_COUNT(i)        (0x30u + (i))
+#define BFS_CFG_SIGNATURE(i)    (0x40u + 2u * (i))
+#define BFS_CFG_LBIST_MASK(w)   (0x60u + (w))
+#define BFS_CFG_CHECK_VECTOR(w) (0xE0u + (w))
+
+#define BFS_MODE_MISSION        0u
+#define BFS_MODE_LOCKED         1u
+#define BFS_MODE_LBIST          2u
+#define BFS_MODE_COMPRESSED     3u
+#define BFS_MODE_FULL           4u
+
+#define BFS_LC_MANUFACTURING    0u
+#define BFS_LC_PERSONALIZED     1u
+#define BFS_LC_FIELD            2u
+#define BFS_LC_RETURNED         3u
+
+static inline uint32_t bfs_cfg_address(uint32_t word)
+{
+    return BFS_BANK_OFFSET + 4u * word;
+}
+
+#endif
