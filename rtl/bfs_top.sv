@@ -1,0 +1,512 @@
+module bfs_top
+  import bfs_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_DEFAULT
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    output logic                          alarm_o,
+    output logic                          irq_o,
+    // tap
+    input  logic                          tck,
+    input  logic                          tms,
+    input  logic                          tdi,
+    input  logic                          trst_n,
+    output logic                          tdo,
+    output logic                          tdo_oe,
+    // scan pins
+    input  logic [  CFG.NUM_CHANNELS-1:0] scan_in,
+    output logic [  CFG.NUM_CHANNELS-1:0] scan_out,
+    output logic                          scan_strobe,
+    // core
+    output logic [    CFG.NUM_CHAINS-1:0] chain_in,
+    input  logic [    CFG.NUM_CHAINS-1:0] chain_out,
+    output logic                          core_scan_enable,
+    output logic [CFG.CAPTURE_GROUPS-1:0] core_clock_enable,
+    output logic                          quiesce_req,
+    input  logic                          quiesce_ack,
+    // apb
+    input  logic                          psel,
+    input  logic                          penable,
+    input  logic                          pwrite,
+    input  logic [    APB_ADDR_WIDTH-1:0] paddr,
+    input  logic [    APB_DATA_WIDTH-1:0] pwdata,
+    input  logic [  APB_DATA_WIDTH/8-1:0] pstrb,
+    input  logic [                   2:0] pprot,
+    output logic                          pready,
+    output logic [    APB_DATA_WIDTH-1:0] prdata,
+    output logic                          pslverr,
+    // otp
+    output logic                          otp_req_valid,
+    input  logic                          otp_req_ready,
+    output logic                          otp_req_write,
+    output logic [    OTP_ADDR_WIDTH-1:0] otp_req_addr,
+    output logic [    OTP_DATA_WIDTH-1:0] otp_req_wdata,
+    input  logic                          otp_rsp_valid,
+    input  logic [    OTP_DATA_WIDTH-1:0] otp_rsp_rdata,
+    input  logic                          otp_rsp_error,
+    // entropy
+    input  logic                          entropy_valid,
+    output logic                          entropy_ready,
+    input  logic [     ENTROPY_WIDTH-1:0] entropy_data
+);
+
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned BANK_TAP = 0;
+  localparam int unsigned BANK_CPU = 1;
+
+  // resets
+  logic sys_rst_n;
+
+  bfs_reset_sync u_sys_reset (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .rst_no(sys_rst_n)
+  );
+
+  // tap and crossings
+  logic          sys_ready;
+  logic          sys_ready_tck;
+  logic          tap_reset_tck;
+  logic          tap_reset_sys;
+  logic          tap_cmd_valid_tck;
+  logic          tap_cmd_ready_tck;
+  tap_cmd_t      tap_cmd_tck;
+  logic          tap_cmd_valid;
+  tap_cmd_t      tap_cmd;
+  logic          tap_cmd_accept;
+  logic          tap_cmd_dropped;
+  logic          snapshot_valid;
+  logic          snapshot_ready;
+  tap_snapshot_t snapshot;
+  logic          snapshot_valid_tck;
+  tap_snapshot_t snapshot_tck;
+
+  bfs_tap u_tap (
+      .tck             (tck),
+      .trst_n          (trst_n),
+      .tms             (tms),
+      .tdi             (tdi),
+      .tdo             (tdo),
+      .tdo_oe          (tdo_oe),
+      .tap_reset_o     (tap_reset_tck),
+      .sys_ready_i     (sys_ready_tck),
+      .cmd_valid_o     (tap_cmd_valid_tck),
+      .cmd_ready_i     (tap_cmd_ready_tck),
+      .cmd_o           (tap_cmd_tck),
+      .snapshot_valid_i(snapshot_valid_tck),
+      .snapshot_i      (snapshot_tck)
+  );
+
+  bfs_sync_cell #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_sys_ready_sync (
+      .clk  (tck),
+      .rst_n(trst_n),
+      .d_i  (sys_ready),
+      .q_o  (sys_ready_tck)
+  );
+
+  bfs_sync_cell #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_tap_reset_sync (
+      .clk  (clk),
+      .rst_n(sys_rst_n),
+      .d_i  (tap_reset_tck),
+      .q_o  (tap_reset_sys)
+  );
+
+  bfs_cdc_handshake #(
+      .payload_t(tap_cmd_t)
+  ) u_cmd_crossing (
+      .src_clk      (tck),
+      .src_rst_n    (trst_n),
+      .src_valid_i  (tap_cmd_valid_tck),
+      .src_ready_o  (tap_cmd_ready_tck),
+      .src_payload_i(tap_cmd_tck),
+      .dst_clk      (clk),
+      .dst_rst_n    (sys_rst_n),
+      .dst_accept_i (tap_cmd_accept),
+      .dst_valid_o  (tap_cmd_valid),
+      .dst_payload_o(tap_cmd),
+      .dst_dropped_o(tap_cmd_dropped)
+  );
+
+  bfs_cdc_handshake #(
+      .payload_t(tap_snapshot_t)
+  ) u_snapshot_crossing (
+      .src_clk      (clk),
+      .src_rst_n    (sys_rst_n),
+      .src_valid_i  (snapshot_valid),
+      .src_ready_o  (snapshot_ready),
+      .src_payload_i(snapshot),
+      .dst_clk      (tck),
+      .dst_rst_n    (trst_n),
+      .dst_accept_i (1'b1),
+      .dst_valid_o  (snapshot_valid_tck),
+      .dst_payload_o(snapshot_tck),
+      .dst_dropped_o()
+  );
+
+  // crypto
+  logic                        cmac_req_valid;
+  logic                        cmac_req_ready;
+  cmac_req_t                   cmac_req;
+  logic                        cmac_rsp_valid;
+  cmac_rsp_t                   cmac_rsp;
+  logic                        cmac_aes_req_valid;
+  logic                        cmac_aes_req_ready;
+  aes_req_t                    cmac_aes_req;
+  logic                        cmac_aes_rsp_valid;
+  aes_rsp_t                    cmac_aes_rsp;
+  logic                        aes_in_valid;
+  logic                        aes_in_ready;
+  logic      [  KEY_WIDTH-1:0] aes_key;
+  logic      [BLOCK_WIDTH-1:0] aes_block;
+  logic                        aes_out_valid;
+  logic      [BLOCK_WIDTH-1:0] aes_out_block;
+  logic      [  KEY_WIDTH-1:0] test_key;
+  logic      [  KEY_WIDTH-1:0] scan_key;
+  logic      [  KEY_WIDTH-1:0] session_key;
+  logic                        session_key_valid;
+
+  bfs_cmac u_cmac (
+      .clk            (clk),
+      .rst_n          (sys_rst_n),
+      .req_valid_i    (cmac_req_valid),
+      .req_ready_o    (cmac_req_ready),
+      .req_i          (cmac_req),
+      .rsp_valid_o    (cmac_rsp_valid),
+      .rsp_o          (cmac_rsp),
+      .aes_req_valid_o(cmac_aes_req_valid),
+      .aes_req_ready_i(cmac_aes_req_ready),
+      .aes_req_o      (cmac_aes_req),
+      .aes_rsp_valid_i(cmac_aes_rsp_valid),
+      .aes_rsp_i      (cmac_aes_rsp)
+  );
+
+  // the keystream client joins with the scrambler
+  bfs_aes_arbiter u_aes_arbiter (
+      .clk                (clk),
+      .rst_n              (sys_rst_n),
+      .test_key_i         (test_key),
+      .scan_key_i         (scan_key),
+      .session_key_i      (session_key),
+      .client0_req_valid_i(cmac_aes_req_valid),
+      .client0_req_ready_o(cmac_aes_req_ready),
+      .client0_req_i      (cmac_aes_req),
+      .client0_rsp_valid_o(cmac_aes_rsp_valid),
+      .client0_rsp_o      (cmac_aes_rsp),
+      .client1_req_valid_i(1'b0),
+      .client1_req_ready_o(),
+      .client1_req_i      ('0),
+      .client1_rsp_valid_o(),
+      .client1_rsp_o      (),
+      .aes_in_valid_o     (aes_in_valid),
+      .aes_in_ready_i     (aes_in_ready),
+      .aes_key_o          (aes_key),
+      .aes_block_o        (aes_block),
+      .aes_out_valid_i    (aes_out_valid),
+      .aes_out_block_i    (aes_out_block)
+  );
+
+  bfs_aes u_aes (
+      .clk        (clk),
+      .rst_n      (sys_rst_n),
+      .in_valid_i (aes_in_valid),
+      .in_ready_o (aes_in_ready),
+      .key_i      (aes_key),
+      .block_i    (aes_block),
+      .out_valid_o(aes_out_valid),
+      .out_block_o(aes_out_block)
+  );
+
+  // otp and key store
+  logic                                               ks_otp_req_valid;
+  logic                                               ks_otp_req_ready;
+  otp_req_t                                           ks_otp_req;
+  logic                                               ks_otp_rsp_valid;
+  otp_rsp_t                                           ks_otp_rsp;
+  logic                                               auth_otp_req_valid;
+  logic                                               auth_otp_req_ready;
+  otp_req_t                                           auth_otp_req;
+  logic                                               auth_otp_rsp_valid;
+  otp_rsp_t                                           auth_otp_rsp;
+  logic                                               otp_error;
+  keystore_status_t                                   keystore_status;
+  logic             [$clog2(CFG.ATTEMPT_SLOTS+1)-1:0] log_next_slot;
+  logic             [                            4:0] log_lifetime_fails;
+  logic                                               log_full;
+  logic                                               lock_permanent;
+
+  bfs_otp_ctrl u_otp_ctrl (
+      .clk                (clk),
+      .rst_n              (sys_rst_n),
+      .client0_req_valid_i(ks_otp_req_valid),
+      .client0_req_ready_o(ks_otp_req_ready),
+      .client0_req_i      (ks_otp_req),
+      .client0_rsp_valid_o(ks_otp_rsp_valid),
+      .client0_rsp_o      (ks_otp_rsp),
+      .client1_req_valid_i(auth_otp_req_valid),
+      .client1_req_ready_o(auth_otp_req_ready),
+      .client1_req_i      (auth_otp_req),
+      .client1_rsp_valid_o(auth_otp_rsp_valid),
+      .client1_rsp_o      (auth_otp_rsp),
+      .client2_req_valid_i(1'b0),
+      .client2_req_ready_o(),
+      .client2_req_i      ('0),
+      .client2_rsp_valid_o(),
+      .client2_rsp_o      (),
+      .otp_req_valid_o    (otp_req_valid),
+      .otp_req_ready_i    (otp_req_ready),
+      .otp_req_write_o    (otp_req_write),
+      .otp_req_addr_o     (otp_req_addr),
+      .otp_req_wdata_o    (otp_req_wdata),
+      .otp_rsp_valid_i    (otp_rsp_valid),
+      .otp_rsp_rdata_i    (otp_rsp_rdata),
+      .otp_rsp_error_i    (otp_rsp_error),
+      .otp_error_o        (otp_error)
+  );
+
+  bfs_keystore #(
+      .CFG(CFG)
+  ) u_keystore (
+      .clk                 (clk),
+      .rst_n               (sys_rst_n),
+      .otp_req_valid_o     (ks_otp_req_valid),
+      .otp_req_ready_i     (ks_otp_req_ready),
+      .otp_req_o           (ks_otp_req),
+      .otp_rsp_valid_i     (ks_otp_rsp_valid),
+      .otp_rsp_i           (ks_otp_rsp),
+      .status_o            (keystore_status),
+      .test_key_o          (test_key),
+      .scan_key_o          (scan_key),
+      .log_next_slot_o     (log_next_slot),
+      .log_lifetime_fails_o(log_lifetime_fails),
+      .log_full_o          (log_full),
+      .lock_permanent_o    (lock_permanent)
+  );
+
+  // authenticator
+  logic         auth_req_valid;
+  logic         auth_req_ready;
+  auth_req_t    auth_req;
+  logic         auth_rsp_valid;
+  auth_rsp_t    auth_rsp;
+  auth_status_t auth_status;
+
+  bfs_auth #(
+      .CFG(CFG)
+  ) u_auth (
+      .clk                 (clk),
+      .rst_n               (sys_rst_n),
+      .req_valid_i         (auth_req_valid),
+      .req_ready_o         (auth_req_ready),
+      .req_i               (auth_req),
+      .rsp_valid_o         (auth_rsp_valid),
+      .rsp_o               (auth_rsp),
+      .status_o            (auth_status),
+      .entropy_valid_i     (entropy_valid),
+      .entropy_ready_o     (entropy_ready),
+      .entropy_data_i      (entropy_data),
+      .cmac_req_valid_o    (cmac_req_valid),
+      .cmac_req_ready_i    (cmac_req_ready),
+      .cmac_req_o          (cmac_req),
+      .cmac_rsp_valid_i    (cmac_rsp_valid),
+      .cmac_rsp_i          (cmac_rsp),
+      .otp_req_valid_o     (auth_otp_req_valid),
+      .otp_req_ready_i     (auth_otp_req_ready),
+      .otp_req_o           (auth_otp_req),
+      .otp_rsp_valid_i     (auth_otp_rsp_valid),
+      .otp_rsp_i           (auth_otp_rsp),
+      .keystore_status_i   (keystore_status),
+      .log_next_slot_i     (log_next_slot),
+      .log_lifetime_fails_i(log_lifetime_fails),
+      .log_full_i          (log_full),
+      .lock_permanent_i    (lock_permanent),
+      .session_key_o       (session_key),
+      .session_key_valid_o (session_key_valid)
+  );
+
+  // control spine
+  logic                                                trans_req_valid;
+  logic                                                trans_req_ready;
+  trans_req_t                                          trans_req;
+  logic                                                trans_rsp_valid;
+  trans_rsp_t                                          trans_rsp;
+  logic                                                trans_busy;
+  logic                                                boot_done;
+  logic                                                core_held;
+  logic                                                check_failed;
+  logic       [         BANKS-1:0]                     bank_lock;
+  logic                                                bank_unlock;
+  logic                                                commit;
+  logic                                                commit_bank;
+  logic       [         BANKS-1:0]                     cfg_write_valid;
+  logic       [         BANKS-1:0][CFG_ADDR_WIDTH-1:0] cfg_write_addr;
+  logic       [         BANKS-1:0][CFG_DATA_WIDTH-1:0] cfg_write_data;
+  logic       [         BANKS-1:0]                     cfg_write_refused;
+  logic                                                cfg_read_bank;
+  logic       [CFG_ADDR_WIDTH-1:0]                     cfg_read_addr;
+  logic       [CFG_DATA_WIDTH-1:0]                     cfg_read_data;
+  logic       [         BANKS-1:0]                     bank_locked;
+  scan_cfg_t                                           active_cfg;
+  scan_ctrl_t                                          scan_ctrl;
+  scan_stat_t                                          scan_stat;
+  logic       [CFG.NUM_CHAINS-1:0]                     check_vector;
+  logic                                                tap_write_valid;
+  logic       [CFG_ADDR_WIDTH-1:0]                     tap_write_addr;
+  logic       [CFG_DATA_WIDTH-1:0]                     tap_write_data;
+  logic                                                key_stage;
+  logic                                                key_commit;
+  logic                                                key_drop;
+
+  bfs_mode_ctrl #(
+      .CFG(CFG)
+  ) u_mode_ctrl (
+      .clk                (clk),
+      .rst_n              (sys_rst_n),
+      .tap_cmd_valid_i    (tap_cmd_valid),
+      .tap_cmd_i          (tap_cmd),
+      .tap_cmd_accept_o   (tap_cmd_accept),
+      .tap_dropped_i      (tap_cmd_dropped),
+      .snapshot_valid_o   (snapshot_valid),
+      .snapshot_ready_i   (snapshot_ready),
+      .snapshot_o         (snapshot),
+      .tap_reset_i        (tap_reset_sys),
+      .auth_req_valid_o   (auth_req_valid),
+      .auth_req_ready_i   (auth_req_ready),
+      .auth_req_o         (auth_req),
+      .auth_rsp_valid_i   (auth_rsp_valid),
+      .auth_rsp_i         (auth_rsp),
+      .auth_status_i      (auth_status),
+      .keystore_status_i  (keystore_status),
+      .otp_error_i        (otp_error),
+      .trans_req_valid_o  (trans_req_valid),
+      .trans_req_ready_i  (trans_req_ready),
+      .trans_req_o        (trans_req),
+      .trans_rsp_valid_i  (trans_rsp_valid),
+      .trans_rsp_i        (trans_rsp),
+      .trans_busy_i       (trans_busy),
+      .boot_done_i        (boot_done),
+      .core_held_i        (core_held),
+      .check_failed_i     (check_failed),
+      .bank_locked_i      (bank_locked),
+      .cfg_write_valid_o  (tap_write_valid),
+      .cfg_write_addr_o   (tap_write_addr),
+      .cfg_write_data_o   (tap_write_data),
+      .cfg_write_refused_i(cfg_write_refused[BANK_TAP]),
+      .cfg_read_addr_o    (cfg_read_addr),
+      .cfg_read_data_i    (cfg_read_data),
+      .check_vector_i     (check_vector),
+      .active_mode_i      (scan_ctrl.mode),
+      .sys_ready_o        (sys_ready),
+      .alarm_o            (alarm_o)
+  );
+
+  // the cpu bank is written by the register block
+  always_comb begin
+    cfg_write_valid = '0;
+    cfg_write_addr = '0;
+    cfg_write_data = '0;
+    cfg_write_valid[BANK_TAP] = tap_write_valid;
+    cfg_write_addr[BANK_TAP] = tap_write_addr;
+    cfg_write_data[BANK_TAP] = tap_write_data;
+    cfg_read_bank = 1'b0;
+  end
+
+  bfs_cfg_regs #(
+      .CFG(CFG)
+  ) u_cfg_regs (
+      .clk              (clk),
+      .rst_n            (sys_rst_n),
+      .write_valid_i    (cfg_write_valid),
+      .write_addr_i     (cfg_write_addr),
+      .write_data_i     (cfg_write_data),
+      .write_refused_o  (cfg_write_refused),
+      .read_bank_i      (cfg_read_bank),
+      .read_addr_i      (cfg_read_addr),
+      .read_data_o      (cfg_read_data),
+      .lock_i           (bank_lock),
+      .unlock_i         (bank_unlock),
+      .locked_o         (bank_locked),
+      .commit_i         (commit),
+      .commit_bank_i    (commit_bank),
+      .active_o         (active_cfg),
+      .lbist_seed_o     (),
+      .lbist_count_o    (),
+      .lbist_signature_o(),
+      .lbist_mask_o     ()
+  );
+
+  bfs_transition_seq #(
+      .CFG(CFG)
+  ) u_transition_seq (
+      .clk              (clk),
+      .rst_n            (sys_rst_n),
+      .trans_req_valid_i(trans_req_valid),
+      .trans_req_ready_o(trans_req_ready),
+      .trans_req_i      (trans_req),
+      .trans_rsp_valid_o(trans_rsp_valid),
+      .trans_rsp_o      (trans_rsp),
+      .busy_o           (trans_busy),
+      .boot_done_o      (boot_done),
+      .core_held_o      (core_held),
+      .check_failed_o   (check_failed),
+      .quiesce_req_o    (quiesce_req),
+      .quiesce_ack_i    (quiesce_ack),
+      .bank_lock_o      (bank_lock),
+      .bank_unlock_o    (bank_unlock),
+      .commit_o         (commit),
+      .commit_bank_o    (commit_bank),
+      .active_i         (active_cfg),
+      .scan_ctrl_o      (scan_ctrl),
+      .scan_stat_i      (scan_stat),
+      .check_vector_i   (check_vector),
+      .key_stage_o      (key_stage),
+      .key_commit_o     (key_commit),
+      .key_drop_o       (key_drop)
+  );
+
+  // scan path
+  bfs_scan_port #(
+      .CFG(CFG)
+  ) u_scan_port (
+      .clk                (clk),
+      .rst_n              (sys_rst_n),
+      .scan_ctrl_i        (scan_ctrl),
+      .active_i           (active_cfg),
+      .scan_stat_o        (scan_stat),
+      .check_vector_o     (check_vector),
+      .tick_allow_i       (1'b1),
+      .scan_in_i          (scan_in),
+      .scan_out_o         (scan_out),
+      .scan_strobe_o      (scan_strobe),
+      .chain_in_o         (chain_in),
+      .chain_out_i        (chain_out),
+      .core_scan_enable_o (core_scan_enable),
+      .core_clock_enable_o(core_clock_enable)
+  );
+
+  // register block
+  bfs_apb_regs #(
+      .CFG(CFG)
+  ) u_apb_regs (
+      .clk      (clk),
+      .rst_n    (sys_rst_n),
+      .psel_i   (psel),
+      .penable_i(penable),
+      .pwrite_i (pwrite),
+      .paddr_i  (paddr),
+      .pwdata_i (pwdata),
+      .pstrb_i  (pstrb),
+      .pprot_i  (pprot),
+      .pready_o (pready),
+      .prdata_o (prdata),
+      .pslverr_o(pslverr),
+      .irq_o    (irq_o)
+  );
+
+endmodule
