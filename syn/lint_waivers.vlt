@@ -1,0 +1,2 @@
+`verilator_config
+// every waiver names the reason beside it
