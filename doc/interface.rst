@@ -876,11 +876,11 @@ A pattern has four phases.
 #. Fill, F ticks. The ring generator was cleared at the start of the
    pattern and each fill tick steps it with the channel bits injected. The
    core does not shift. ``scan_out`` is zero.
-#. Shift, L ticks. Each tick steps the ring generator with the channel
-   bits injected, then shifts every chain once with the phase shifter
-   outputs of the new ring state as ``chain_in``. ``scan_out`` at that tick
-   is the compaction of the chain outputs present before the shift, that
-   is the previous pattern's capture response.
+#. Shift, L ticks. Each tick shifts every chain once with the phase
+   shifter outputs of the current ring state as ``chain_in``, then steps
+   the ring generator with the channel bits injected. ``scan_out`` at that
+   tick is the compaction of the chain outputs present before the shift,
+   that is the previous pattern's capture response.
 #. Capture. ``core_scan_enable`` falls, D dead cycles pass with
    ``core_clock_enable`` zero, then each group ``g`` in turn gets a launch
    pulse and a capture pulse on consecutive cycles, with G idle cycles
@@ -891,6 +891,11 @@ L, F, D and G come from the active configuration. F must be at least
 ``ceil(64 / NUM_CHANNELS) + 4`` and L at most ``MAX_CHAIN_LEN``. The X-mask
 of a pattern applies to the unload of its own shift phase. The first
 pattern unloads the flushed chains.
+
+The chains take the channel bits one tick after the pins, because the path
+from ``scan_in`` through the registered chain ports to ``scan_out`` is
+longer than one tick. The first shift therefore sees the F fill ticks, and
+the channel bits of the last shift tick reach no chain.
 
 Ring generator and phase shifter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -923,6 +928,11 @@ feeds chain ``c``, chain ``c + k x NUM_CHANNELS`` feeds chain
 ``scan_out[c]``. A pattern is ``M x L`` shift ticks followed by the capture
 phase above. Every tick shifts every chain once. The decompressor, X-mask
 and compactor are bypassed.
+
+As in compressed scan, the bit of ``scan_in[c]`` sampled at a tick enters
+chain ``c`` at the next tick. It waits in a pipeline flop that is zero when
+the pins open and keeps its bit through the capture phase, so the last bit
+of a pattern enters chain ``c`` at the first tick of the next pattern.
 
 Scrambling
 ~~~~~~~~~~
