@@ -1,0 +1,118 @@
+module bfs_cmac_tb (
+    input logic clk,
+    input logic rst_n,
+
+    // keys
+    input logic [bfs_pkg::KEY_WIDTH-1:0] test_key_i,
+    input logic [bfs_pkg::KEY_WIDTH-1:0] scan_key_i,
+    input logic [bfs_pkg::KEY_WIDTH-1:0] session_key_i,
+
+    // message requests
+    input  logic                                req_valid_i,
+    output logic                                req_ready_o,
+    input  logic [                         1:0] req_msg_i,
+    input  logic [    bfs_pkg::NONCE_WIDTH-1:0] req_nonce_i,
+    input  logic [bfs_pkg::DEVICE_ID_WIDTH-1:0] req_device_id_i,
+    input  logic [    bfs_pkg::LEVEL_WIDTH-1:0] req_level_i,
+    output logic                                rsp_valid_o,
+    output logic [                         1:0] rsp_msg_o,
+    output logic [      bfs_pkg::TAG_WIDTH-1:0] rsp_tag_o,
+
+    // second engine client
+    input  logic                            stream_req_valid_i,
+    output logic                            stream_req_ready_o,
+    input  logic [                     1:0] stream_key_select_i,
+    input  logic [bfs_pkg::BLOCK_WIDTH-1:0] stream_block_i,
+    output logic                            stream_rsp_valid_o,
+    output logic [bfs_pkg::BLOCK_WIDTH-1:0] stream_rsp_block_o,
+
+    // observation
+    output logic                            cmac_result_valid_o,
+    output logic [bfs_pkg::BLOCK_WIDTH-1:0] cmac_result_block_o,
+    output logic [bfs_pkg::BLOCK_WIDTH-1:0] chain_o
+);
+
+  localparam int unsigned CLIENTS = 2;
+
+  bfs_pkg::cmac_req_t cmac_req;
+  bfs_pkg::cmac_rsp_t cmac_rsp;
+
+  logic [CLIENTS-1:0] aes_req_valid;
+  logic [CLIENTS-1:0] aes_req_ready;
+  bfs_pkg::aes_req_t [CLIENTS-1:0] aes_req;
+  logic [CLIENTS-1:0] aes_rsp_valid;
+  bfs_pkg::aes_rsp_t [CLIENTS-1:0] aes_rsp;
+
+  logic aes_in_valid;
+  logic aes_in_ready;
+  logic [bfs_pkg::KEY_WIDTH-1:0] aes_key;
+  logic [bfs_pkg::BLOCK_WIDTH-1:0] aes_block;
+  logic aes_out_valid;
+  logic [bfs_pkg::BLOCK_WIDTH-1:0] aes_out_block;
+
+  assign cmac_req.msg = bfs_pkg::cmac_msg_e'(req_msg_i);
+  assign cmac_req.nonce = req_nonce_i;
+  assign cmac_req.device_id = req_device_id_i;
+  assign cmac_req.level = bfs_pkg::level_e'(req_level_i);
+
+  bfs_cmac u_cmac (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .req_valid_i    (req_valid_i),
+      .req_ready_o    (req_ready_o),
+      .req_i          (cmac_req),
+      .rsp_valid_o    (rsp_valid_o),
+      .rsp_o          (cmac_rsp),
+      .aes_req_valid_o(aes_req_valid[0]),
+      .aes_req_ready_i(aes_req_ready[0]),
+      .aes_req_o      (aes_req[0]),
+      .aes_rsp_valid_i(aes_rsp_valid[0]),
+      .aes_rsp_i      (aes_rsp[0])
+  );
+
+  assign rsp_msg_o = cmac_rsp.msg;
+  assign rsp_tag_o = cmac_rsp.tag;
+
+  assign aes_req_valid[1] = stream_req_valid_i;
+  assign aes_req[1].key_select = bfs_pkg::key_select_e'(stream_key_select_i);
+  assign aes_req[1].block = stream_block_i;
+  assign stream_req_ready_o = aes_req_ready[1];
+  assign stream_rsp_valid_o = aes_rsp_valid[1];
+  assign stream_rsp_block_o = aes_rsp[1].block;
+
+  bfs_aes_arbiter u_arbiter (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .req_valid_i    (aes_req_valid),
+      .req_ready_o    (aes_req_ready),
+      .req_i          (aes_req),
+      .rsp_valid_o    (aes_rsp_valid),
+      .rsp_o          (aes_rsp),
+      .test_key_i     (test_key_i),
+      .scan_key_i     (scan_key_i),
+      .session_key_i  (session_key_i),
+      .aes_in_valid_o (aes_in_valid),
+      .aes_in_ready_i (aes_in_ready),
+      .aes_key_o      (aes_key),
+      .aes_block_o    (aes_block),
+      .aes_out_valid_i(aes_out_valid),
+      .aes_out_block_i(aes_out_block)
+  );
+
+  bfs_aes u_aes (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid_i (aes_in_valid),
+      .in_ready_o (aes_in_ready),
+      .key_i      (aes_key),
+      .block_i    (aes_block),
+      .out_valid_o(aes_out_valid),
+      .out_block_o(aes_out_block)
+  );
+
+  // subkey check of RFC 4493 section 4 reads the chain directly
+  assign cmac_result_valid_o = aes_rsp_valid[0];
+  assign cmac_result_block_o = aes_rsp[0].block;
+  assign chain_o = u_cmac.chain_q;
+
+endmodule

@@ -1,0 +1,139 @@
+module bfs_aes_arbiter #(
+    parameter type req_t = bfs_pkg::aes_req_t,
+    parameter type rsp_t = bfs_pkg::aes_rsp_t,
+    localparam int unsigned CLIENTS = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // clients, client 0 first
+    input  logic [CLIENTS-1:0] req_valid_i,
+    output logic [CLIENTS-1:0] req_ready_o,
+    input  req_t [CLIENTS-1:0] req_i,
+    output logic [CLIENTS-1:0] rsp_valid_o,
+    output rsp_t [CLIENTS-1:0] rsp_o,
+
+    // keys
+    input logic [bfs_pkg::KEY_WIDTH-1:0] test_key_i,
+    input logic [bfs_pkg::KEY_WIDTH-1:0] scan_key_i,
+    input logic [bfs_pkg::KEY_WIDTH-1:0] session_key_i,
+
+    // engine
+    output logic                            aes_in_valid_o,
+    input  logic                            aes_in_ready_i,
+    output logic [  bfs_pkg::KEY_WIDTH-1:0] aes_key_o,
+    output logic [bfs_pkg::BLOCK_WIDTH-1:0] aes_block_o,
+    input  logic                            aes_out_valid_i,
+    input  logic [bfs_pkg::BLOCK_WIDTH-1:0] aes_out_block_i
+);
+
+  localparam int unsigned CLIENT_WIDTH = unsigned'($clog2(CLIENTS));
+  // latency 21 against an interval of 20 leaves at most two blocks in flight
+  localparam int unsigned OWNER_DEPTH = 2;
+  localparam int unsigned SLOT_WIDTH = unsigned'($clog2(OWNER_DEPTH));
+  localparam int unsigned COUNT_WIDTH = unsigned'($clog2(OWNER_DEPTH + 1));
+
+  typedef logic [CLIENT_WIDTH-1:0] client_t;
+
+  client_t chosen;
+  req_t selected;
+  logic any_valid;
+  logic issue;
+
+  client_t owner_q[OWNER_DEPTH];
+  logic [SLOT_WIDTH-1:0] write_slot_q;
+  logic [SLOT_WIDTH-1:0] read_slot_q;
+  logic [COUNT_WIDTH-1:0] count_q;
+
+  // fixed priority
+  always_comb begin
+    chosen = '0;
+    for (int unsigned client = CLIENTS; client > 0; client--) begin
+      if (req_valid_i[client-1]) begin
+        chosen = client_t'(client - 1);
+      end
+    end
+  end
+
+  assign any_valid = |req_valid_i;
+  assign selected = req_i[chosen];
+
+  // the engine's ready is a register, so offering a block only while it is
+  // high keeps the offer stable and lets client 0 overtake a waiting client 1
+  assign aes_in_valid_o = aes_in_ready_i && any_valid;
+  assign issue = aes_in_valid_o;
+
+  always_comb begin
+    req_ready_o = '0;
+    req_ready_o[chosen] = aes_in_ready_i;
+  end
+
+  // key select
+  always_comb begin
+    case (selected.key_select)
+      bfs_pkg::KEY_TEST: aes_key_o = test_key_i;
+      bfs_pkg::KEY_SCAN: aes_key_o = scan_key_i;
+      bfs_pkg::KEY_SESSION: aes_key_o = session_key_i;
+      default: aes_key_o = '0;
+    endcase
+  end
+
+  assign aes_block_o = selected.block;
+
+  // owner of each block in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned slot = 0; slot < OWNER_DEPTH; slot++) begin
+        owner_q[slot] <= '0;
+      end
+      write_slot_q <= '0;
+      read_slot_q <= '0;
+      count_q <= '0;
+    end else begin
+      if (issue) begin
+        owner_q[write_slot_q] <= chosen;
+        write_slot_q <= write_slot_q + 1'b1;
+      end
+      if (aes_out_valid_i) begin
+        read_slot_q <= read_slot_q + 1'b1;
+      end
+      count_q <= count_q + COUNT_WIDTH'(issue) - COUNT_WIDTH'(aes_out_valid_i);
+    end
+  end
+
+  // response routing
+  always_comb begin
+    for (int unsigned client = 0; client < CLIENTS; client++) begin
+      rsp_valid_o[client] = aes_out_valid_i && owner_q[read_slot_q] == client_t'(client);
+      rsp_o[client] = '0;
+      rsp_o[client].block = rsp_valid_o[client] ? aes_out_block_i : '0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // disable iff is not a synchronous use of the reset
+  /* verilator lint_off SYNCASYNCNET */
+  for (genvar client = 0; client < CLIENTS; client++) begin : g_client_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid_i[client] && !req_ready_o[client] |=> req_valid_i[client] && $stable(
+        req_i[client]
+    ))
+    else $error("aes client %0d changed its request before it was accepted", client);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> count_q < COUNT_WIDTH'(OWNER_DEPTH))
+  else $error("more than two aes blocks in flight");
+
+  assert property (@(posedge clk) disable iff (!rst_n) aes_out_valid_i |-> count_q != '0)
+  else $error("aes result without an owner");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue |-> selected.key_select inside {bfs_pkg::KEY_TEST, bfs_pkg::KEY_SCAN, bfs_pkg::KEY_SESSION})
+  else $error("aes request with an unknown key select");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rsp_valid_o))
+  else $error("aes result routed to two clients");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
