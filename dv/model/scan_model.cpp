@@ -112,11 +112,11 @@ Bits ScanModel::compact(const Bits &chain_out, const Bits &mask) const {
   return channels;
 }
 
-Bits ScanModel::stitch_in(const Bits &scan_in, const Bits &chain_out) const {
+Bits ScanModel::stitch_in(const Bits &channel_bits, const Bits &chain_out) const {
   Bits chain_in(config_.num_chains);
   for (unsigned chain = 0; chain < config_.num_chains; ++chain) {
     if (chain < config_.num_channels) {
-      chain_in[chain] = scan_in[chain] & 1;
+      chain_in[chain] = channel_bits[chain] & 1;
     } else {
       chain_in[chain] = chain_out[chain - config_.num_channels] & 1;
     }

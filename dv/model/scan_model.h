@@ -80,8 +80,9 @@ class ScanModel {
   // full-scan stitch
   unsigned stitch_channel(unsigned chain) const { return chain % config_.num_channels; }
   unsigned stitch_rank(unsigned chain) const { return chain / config_.num_channels; }
-  // chain_in of every chain for one tick, from the pins and the chain outputs
-  Bits stitch_in(const Bits &scan_in, const Bits &chain_out) const;
+  // chain_in of every chain for one tick; the channel bits are those of the
+  // stitch pipeline flops, that is the pins of the tick before
+  Bits stitch_in(const Bits &channel_bits, const Bits &chain_out) const;
   Bits stitch_out(const Bits &chain_out) const;
 
   // lbist
