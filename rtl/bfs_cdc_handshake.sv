@@ -1,0 +1,200 @@
+module bfs_cdc_handshake #(
+    parameter type payload_t = logic [7:0]
+) (
+    input  logic     src_clk,
+    // the assertions read this reset in disable iff only
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic     src_rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic     src_valid_i,
+    output logic     src_ready_o,
+    input  payload_t src_payload_i,
+    input  logic     dst_clk,
+    // the assertions read this reset in disable iff only
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic     dst_rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic     dst_accept_i,
+    output logic     dst_valid_o,
+    output payload_t dst_payload_o,
+    output logic     dst_dropped_o
+);
+
+  localparam int unsigned VIEW_WIDTH = 2;
+  localparam int unsigned SETTLE_CYCLES = 2;
+
+  logic                      request_q;
+  payload_t                  hold_q;
+  logic                      acknowledge_q;
+  logic                      restart_q;
+  logic     [VIEW_WIDTH-1:0] src_view;
+  logic     [VIEW_WIDTH-1:0] dst_view;
+  logic                      src_restart_seen;
+  logic                      src_acknowledge_seen;
+  logic                      dst_restart_seen;
+  logic                      dst_request_seen;
+
+  // source side
+  bfs_sync_cell #(
+      .WIDTH(VIEW_WIDTH),
+      .RESET_VALUE({VIEW_WIDTH{1'b1}})
+  ) u_src_sync (
+      .clk  (src_clk),
+      .rst_n(src_rst_n),
+      .d_i  ({restart_q, acknowledge_q}),
+      .q_o  (src_view)
+  );
+
+  assign {src_restart_seen, src_acknowledge_seen} = src_view;
+  assign src_ready_o = !request_q && !src_restart_seen && !src_acknowledge_seen;
+
+  always_ff @(posedge src_clk or negedge src_rst_n) begin
+    if (!src_rst_n) begin
+      request_q <= 1'b0;
+    end else if (src_valid_i && src_ready_o) begin
+      request_q <= 1'b1;
+    end else if (request_q && src_acknowledge_seen) begin
+      request_q <= 1'b0;
+    end
+  end
+
+  // The hold register is left out of the source reset on purpose. A request
+  // cut short by that reset may still be taken by the destination, which
+  // must then read the old payload and not a cleared one.
+  always_ff @(posedge src_clk) begin
+    if (src_valid_i && src_ready_o) begin
+      hold_q <= src_payload_i;
+    end
+  end
+
+  // Set by a source reset and cleared from the destination clock. The source
+  // waits for it to fall, which takes more than two destination edges, so a
+  // request cut by the reset has been taken or missed for good before the
+  // source may load the hold register again.
+  always_ff @(posedge dst_clk or negedge src_rst_n) begin
+    if (!src_rst_n) begin
+      restart_q <= 1'b1;
+    end else if (dst_restart_seen) begin
+      restart_q <= 1'b0;
+    end
+  end
+
+  // destination side
+  logic     [SETTLE_CYCLES-1:0] settle_q;
+  logic                         settled;
+  logic                         seen_low_q;
+  logic                         valid_q;
+  logic                         dropped_q;
+  payload_t                     payload_q;
+  logic                         take;
+
+  bfs_sync_cell #(
+      .WIDTH(VIEW_WIDTH),
+      .RESET_VALUE('0)
+  ) u_dst_sync (
+      .clk  (dst_clk),
+      .rst_n(dst_rst_n),
+      .d_i  ({restart_q, request_q}),
+      .q_o  (dst_view)
+  );
+
+  assign {dst_restart_seen, dst_request_seen} = dst_view;
+
+  // the synchronizer shows real samples only after it has refilled
+  assign settled = settle_q[SETTLE_CYCLES-1];
+  assign take = settled && !acknowledge_q && dst_request_seen;
+
+  always_ff @(posedge dst_clk or negedge dst_rst_n) begin
+    if (!dst_rst_n) begin
+      settle_q <= '0;
+      seen_low_q <= 1'b0;
+      acknowledge_q <= 1'b0;
+      valid_q <= 1'b0;
+      dropped_q <= 1'b0;
+    end else begin
+      settle_q  <= {settle_q[SETTLE_CYCLES-2:0], 1'b1};
+      valid_q   <= 1'b0;
+      dropped_q <= 1'b0;
+
+      if (settled && !dst_request_seen) begin
+        seen_low_q <= 1'b1;
+      end
+
+      // take or discard
+      if (take) begin
+        acknowledge_q <= 1'b1;
+        if (seen_low_q && dst_accept_i) begin
+          valid_q <= 1'b1;
+        end else begin
+          dropped_q <= 1'b1;
+        end
+      end else if (settled && acknowledge_q && !dst_request_seen) begin
+        acknowledge_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge dst_clk) begin
+    if (take && seen_low_q && dst_accept_i) begin
+      payload_q <= hold_q;
+    end
+  end
+
+  assign dst_valid_o   = valid_q;
+  assign dst_payload_o = payload_q;
+  assign dst_dropped_o = dropped_q;
+
+`ifndef SYNTHESIS
+  logic     request_last_q;
+  logic     src_idle_last_q;
+  payload_t hold_last_q;
+  logic     acknowledge_last_q;
+  logic     request_seen_last_q;
+  logic     valid_last_q;
+
+  always_ff @(posedge src_clk or negedge src_rst_n) begin
+    if (!src_rst_n) begin
+      request_last_q  <= 1'b0;
+      src_idle_last_q <= 1'b0;
+    end else begin
+      request_last_q  <= request_q;
+      src_idle_last_q <= !src_restart_seen && !src_acknowledge_seen;
+    end
+  end
+
+  always_ff @(posedge src_clk) begin
+    hold_last_q <= hold_q;
+  end
+
+  always_ff @(posedge dst_clk or negedge dst_rst_n) begin
+    if (!dst_rst_n) begin
+      acknowledge_last_q <= 1'b0;
+      request_seen_last_q <= 1'b0;
+      valid_last_q <= 1'b0;
+    end else begin
+      acknowledge_last_q <= acknowledge_q;
+      request_seen_last_q <= dst_request_seen;
+      valid_last_q <= valid_q;
+    end
+  end
+
+  payload_stable_while_requested :
+  assert property (@(posedge src_clk) disable iff (!src_rst_n)
+      request_q && request_last_q |-> hold_q == hold_last_q);
+
+  request_after_handshake_done :
+  assert property (@(posedge src_clk) disable iff (!src_rst_n)
+      request_q && !request_last_q |-> src_idle_last_q);
+
+  acknowledge_follows_request :
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n)
+      acknowledge_q && !acknowledge_last_q |-> request_seen_last_q);
+
+  valid_is_one_pulse :
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n) dst_valid_o |-> !valid_last_q);
+
+  valid_or_dropped :
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n) !(dst_valid_o && dst_dropped_o));
+`endif
+
+endmodule
