@@ -1,0 +1,150 @@
+module bfs_syndrome_tb #(
+    parameter int unsigned RS_T = 4
+) (
+    input  logic         clk,
+    input  logic         rst_n,
+    // syndrome unit alone
+    input  logic         start_i,
+    input  logic         byte_valid_i,
+    input  logic [  7:0] byte_i,
+    input  logic         last_i,
+    output logic [127:0] syndromes_o,
+    output logic         done_o,
+    // otp pins of the key-store path
+    output logic         otp_req_valid_o,
+    input  logic         otp_req_ready_i,
+    output logic         otp_req_write_o,
+    output logic [  7:0] otp_req_addr_o,
+    output logic [ 31:0] otp_req_wdata_o,
+    input  logic         otp_rsp_valid_i,
+    input  logic [ 31:0] otp_rsp_rdata_i,
+    input  logic         otp_rsp_error_i,
+    output logic         otp_error_o,
+    // programs from the register-block port
+    input  logic         program_valid_i,
+    output logic         program_ready_o,
+    input  logic [  7:0] program_addr_i,
+    input  logic [ 31:0] program_wdata_i,
+    output logic         program_done_o,
+    // key store results
+    output logic         done_flag_o,
+    output logic         error_flag_o,
+    output logic [ 63:0] device_id_o,
+    output logic [  1:0] lifecycle_o,
+    output logic [127:0] test_key_o,
+    output logic [127:0] scan_key_o,
+    output logic [  6:0] log_next_slot_o,
+    output logic [  4:0] log_lifetime_fails_o,
+    output logic         log_full_o,
+    output logic         lock_permanent_o,
+    output logic         verdict_valid_o,
+    output logic [  1:0] verdict_record_o
+);
+
+  localparam bfs_pkg::cfg_t CFG = '{
+      NUM_CHAINS: bfs_pkg::CFG_DEFAULT.NUM_CHAINS,
+      NUM_CHANNELS: bfs_pkg::CFG_DEFAULT.NUM_CHANNELS,
+      MAX_CHAIN_LEN: bfs_pkg::CFG_DEFAULT.MAX_CHAIN_LEN,
+      RS_T: RS_T,
+      CAPTURE_GROUPS: bfs_pkg::CFG_DEFAULT.CAPTURE_GROUPS,
+      LBIST_SEEDS: bfs_pkg::CFG_DEFAULT.LBIST_SEEDS,
+      FLUSH_VERIFY: bfs_pkg::CFG_DEFAULT.FLUSH_VERIFY,
+      GRANT_IDLE_LOG2: bfs_pkg::CFG_DEFAULT.GRANT_IDLE_LOG2,
+      SHIFT_DIV: bfs_pkg::CFG_DEFAULT.SHIFT_DIV,
+      ATTEMPT_SLOTS: bfs_pkg::CFG_DEFAULT.ATTEMPT_SLOTS,
+      LIFETIME_FAIL_LIMIT: bfs_pkg::CFG_DEFAULT.LIFETIME_FAIL_LIMIT,
+      POWER_FAIL_LIMIT: bfs_pkg::CFG_DEFAULT.POWER_FAIL_LIMIT
+  };
+
+  logic [2*RS_T*8-1:0] syndromes;
+
+  bfs_rs_syndrome #(
+      .CFG(CFG)
+  ) u_syndrome (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start_i     (start_i),
+      .byte_valid_i(byte_valid_i),
+      .byte_i      (byte_i),
+      .last_i      (last_i),
+      .syndromes_o (syndromes),
+      .done_o      (done_o)
+  );
+
+  logic                             ks_req_valid;
+  logic                             ks_req_ready;
+  bfs_pkg::otp_req_t                ks_req;
+  logic                             ks_rsp_valid;
+  bfs_pkg::otp_rsp_t                ks_rsp;
+  bfs_pkg::otp_req_t                regs_req;
+  logic                             seen_valid;
+  logic                      [ 7:0] seen_addr;
+  logic                      [31:0] seen_wdata;
+  bfs_pkg::keystore_status_t        status;
+
+  assign syndromes_o = 128'(syndromes);
+
+  assign regs_req = '{write: 1'b1, addr: program_addr_i, wdata: program_wdata_i};
+
+  bfs_otp_ctrl u_otp_ctrl (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .client0_req_valid_i(ks_req_valid),
+      .client0_req_ready_o(ks_req_ready),
+      .client0_req_i      (ks_req),
+      .client0_rsp_valid_o(ks_rsp_valid),
+      .client0_rsp_o      (ks_rsp),
+      .client1_req_valid_i(1'b0),
+      .client1_req_ready_o(),
+      .client1_req_i      ('0),
+      .client1_rsp_valid_o(),
+      .client1_rsp_o      (),
+      .client2_req_valid_i(program_valid_i),
+      .client2_req_ready_o(program_ready_o),
+      .client2_req_i      (regs_req),
+      .client2_rsp_valid_o(program_done_o),
+      .client2_rsp_o      (),
+      .otp_req_valid_o    (otp_req_valid_o),
+      .otp_req_ready_i    (otp_req_ready_i),
+      .otp_req_write_o    (otp_req_write_o),
+      .otp_req_addr_o     (otp_req_addr_o),
+      .otp_req_wdata_o    (otp_req_wdata_o),
+      .otp_rsp_valid_i    (otp_rsp_valid_i),
+      .otp_rsp_rdata_i    (otp_rsp_rdata_i),
+      .otp_rsp_error_i    (otp_rsp_error_i),
+      .otp_error_o        (otp_error_o),
+      .program_valid_o    (seen_valid),
+      .program_addr_o     (seen_addr),
+      .program_wdata_o    (seen_wdata)
+  );
+
+  bfs_keystore #(
+      .CFG(CFG)
+  ) u_keystore (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .otp_req_valid_o     (ks_req_valid),
+      .otp_req_ready_i     (ks_req_ready),
+      .otp_req_o           (ks_req),
+      .otp_rsp_valid_i     (ks_rsp_valid),
+      .otp_rsp_i           (ks_rsp),
+      .program_valid_i     (seen_valid),
+      .program_addr_i      (seen_addr),
+      .program_wdata_i     (seen_wdata),
+      .status_o            (status),
+      .test_key_o          (test_key_o),
+      .scan_key_o          (scan_key_o),
+      .log_next_slot_o     (log_next_slot_o),
+      .log_lifetime_fails_o(log_lifetime_fails_o),
+      .log_full_o          (log_full_o),
+      .lock_permanent_o    (lock_permanent_o)
+  );
+
+  assign done_flag_o      = status.done;
+  assign error_flag_o     = status.error;
+  assign device_id_o      = status.device_id;
+  assign lifecycle_o      = status.lifecycle;
+  assign verdict_valid_o  = u_keystore.verdict_valid_q;
+  assign verdict_record_o = u_keystore.verdict_record_q;
+
+endmodule

@@ -1,0 +1,490 @@
+module bfs_keystore #(
+    parameter bfs_pkg::cfg_t CFG   = bfs_pkg::CFG_DEFAULT,
+    parameter type           req_t = bfs_pkg::otp_req_t,
+    parameter type           rsp_t = bfs_pkg::otp_rsp_t
+) (
+    input  logic                                                        clk,
+    input  logic                                                        rst_n,
+    output logic                                                        otp_req_valid_o,
+    input  logic                                                        otp_req_ready_i,
+    output req_t                                                        otp_req_o,
+    input  logic                                                        otp_rsp_valid_i,
+    input  rsp_t                                                        otp_rsp_i,
+    // programs seen on the otp pins, keep the live copy current
+    input  logic                                                        program_valid_i,
+    input  logic                      [    bfs_pkg::OTP_ADDR_WIDTH-1:0] program_addr_i,
+    input  logic                      [    bfs_pkg::OTP_DATA_WIDTH-1:0] program_wdata_i,
+    output bfs_pkg::keystore_status_t                                   status_o,
+    output logic                      [         bfs_pkg::KEY_WIDTH-1:0] test_key_o,
+    output logic                      [         bfs_pkg::KEY_WIDTH-1:0] scan_key_o,
+    output logic                      [$clog2(CFG.ATTEMPT_SLOTS+1)-1:0] log_next_slot_o,
+    output logic                      [                            4:0] log_lifetime_fails_o,
+    output logic                                                        log_full_o,
+    output logic                                                        lock_permanent_o
+);
+
+  import bfs_pkg::*;
+
+  localparam int unsigned RECORD_BYTES = record_bytes(CFG);
+  localparam int unsigned RECORD_WORDS = record_words(CFG);
+  localparam int unsigned NUM_RECORDS = 3;
+  localparam int unsigned NUM_SYNDROMES = 2 * CFG.RS_T;
+  localparam int unsigned SLOTS_PER_WORD = OTP_DATA_WIDTH / 2;
+  localparam int unsigned LOG_WORDS = CFG.ATTEMPT_SLOTS / SLOTS_PER_WORD;
+  localparam int unsigned KEY_WORDS = KEY_WIDTH / OTP_DATA_WIDTH;
+  localparam int unsigned DEVICE_WORDS = DEVICE_ID_WIDTH / OTP_DATA_WIDTH;
+  localparam int unsigned BUFFER_DEPTH = OTP_MAX_OUTSTANDING;
+  localparam int unsigned WORD_INDEX_WIDTH = $clog2(RECORD_WORDS);
+  localparam int unsigned BYTE_INDEX_WIDTH = $clog2(RECORD_BYTES);
+  localparam int unsigned LOG_INDEX_WIDTH = $clog2(LOG_WORDS);
+  localparam int unsigned SLOT_WIDTH = $clog2(CFG.ATTEMPT_SLOTS + 1);
+  localparam int unsigned SLOT_INDEX_WIDTH = $clog2(SLOTS_PER_WORD);
+  localparam int unsigned FAIL_WIDTH = 5;
+  localparam int unsigned WORD_FAIL_WIDTH = $clog2(SLOTS_PER_WORD + 1);
+  localparam int unsigned FAIL_SUM_WIDTH = $clog2(CFG.ATTEMPT_SLOTS + 1);
+  localparam int unsigned POINTER_WIDTH = $clog2(BUFFER_DEPTH);
+  localparam int unsigned COUNT_WIDTH = $clog2(BUFFER_DEPTH + 1);
+  localparam int unsigned SETTLE_CYCLES = 3;
+  localparam int unsigned LIFECYCLE_BYTE = DEVICE_ID_WIDTH / 8;
+  localparam int unsigned LIFECYCLE_WORD = LIFECYCLE_BYTE / 4;
+  localparam int unsigned LIFECYCLE_LSB = 31 - 8 * (LIFECYCLE_BYTE % 4) - 7;
+  localparam logic [OTP_ADDR_WIDTH-1:0] RECORD_BASE[NUM_RECORDS] = '{
+      OTP_TEST_KEY_BASE,
+      OTP_SCAN_KEY_BASE,
+      OTP_DEVICE_BASE
+  };
+
+  typedef enum logic [2:0] {
+    LOAD_RECORDS,
+    LOAD_LOG,
+    LOAD_ADVANCE,
+    LOAD_LOCK,
+    LOAD_DONE
+  } load_e;
+
+  typedef struct packed {
+    load_e                       phase;
+    logic [1:0]                  record;
+    logic [WORD_INDEX_WIDTH-1:0] word;
+    logic [LOG_INDEX_WIDTH-1:0]  log;
+  } cursor_t;
+
+  localparam cursor_t CURSOR_START = '{phase: LOAD_RECORDS, record: '0, word: '0, log: '0};
+
+  function automatic cursor_t cursor_step(cursor_t cursor);
+    cursor_t next;
+    next = cursor;
+    case (cursor.phase)
+      LOAD_RECORDS: begin
+        if (cursor.word == WORD_INDEX_WIDTH'(RECORD_WORDS - 1)) begin
+          next.word = '0;
+          if (cursor.record == 2'(NUM_RECORDS - 1)) begin
+            next.phase = LOAD_LOG;
+          end else begin
+            next.record = cursor.record + 1'b1;
+          end
+        end else begin
+          next.word = cursor.word + 1'b1;
+        end
+      end
+      LOAD_LOG: begin
+        next.log = cursor.log + 1'b1;
+        if (cursor.log == LOG_INDEX_WIDTH'(LOG_WORDS - 1)) begin
+          next.phase = LOAD_ADVANCE;
+        end
+      end
+      LOAD_ADVANCE: next.phase = LOAD_LOCK;
+      LOAD_LOCK:    next.phase = LOAD_DONE;
+      LOAD_DONE:    next.phase = LOAD_DONE;
+      default:      next.phase = LOAD_DONE;
+    endcase
+    return next;
+  endfunction
+
+  function automatic logic [OTP_ADDR_WIDTH-1:0] cursor_addr(cursor_t cursor);
+    case (cursor.phase)
+      LOAD_RECORDS: return RECORD_BASE[cursor.record] | OTP_ADDR_WIDTH'(cursor.word);
+      LOAD_LOG:     return OTP_ATTEMPT_LOG_BASE | OTP_ADDR_WIDTH'(cursor.log);
+      LOAD_ADVANCE: return OTP_LC_ADVANCE;
+      LOAD_LOCK:    return OTP_PERMANENT_LOCK;
+      LOAD_DONE:    return OTP_PERMANENT_LOCK;
+      default:      return OTP_PERMANENT_LOCK;
+    endcase
+  endfunction
+
+  cursor_t                                         issue_q;
+  cursor_t                                         pop_q;
+  logic       [     COUNT_WIDTH-1:0]               in_flight_q;
+  rsp_t                                            buffer_q          [BUFFER_DEPTH];
+  logic       [   POINTER_WIDTH-1:0]               buffer_write_q;
+  logic       [   POINTER_WIDTH-1:0]               buffer_read_q;
+  logic       [     COUNT_WIDTH-1:0]               buffer_count_q;
+  logic                                            issue;
+  logic                                            pop;
+  rsp_t                                            head;
+  logic                                            serial_valid_q;
+  logic       [  OTP_DATA_WIDTH-1:0]               serial_word_q;
+  logic       [                 1:0]               serial_byte_q;
+  logic       [BYTE_INDEX_WIDTH-1:0]               record_byte_q;
+  logic                                            byte_last;
+  logic                                            serial_free;
+  logic       [        GF_WIDTH-1:0]               serial_data;
+  logic       [   NUM_SYNDROMES-1:0][GF_WIDTH-1:0] syndromes;
+  logic                                            syndromes_done;
+  logic       [                 1:0]               syndrome_record_q;
+  logic                                            verdict_valid_q;
+  logic       [                 1:0]               verdict_record_q;
+  logic       [   NUM_SYNDROMES-1:0]               nonzero_q;
+  logic       [                 1:0]               verdicts_q;
+  logic                                            record_error_q;
+  logic                                            otp_error_q;
+  logic       [       KEY_WIDTH-1:0]               key_q             [           2];
+  logic       [ DEVICE_ID_WIDTH-1:0]               device_id_q;
+  lifecycle_e                                      base_lifecycle_q;
+  logic       [  OTP_DATA_WIDTH-1:0]               log_q             [   LOG_WORDS];
+  logic       [                 2:0]               advance_q;
+  logic                                            lock_q;
+  logic       [ WORD_FAIL_WIDTH-1:0]               word_fails_q      [   LOG_WORDS];
+  logic       [       LOG_WORDS-1:0]               word_open_q;
+  logic       [SLOT_INDEX_WIDTH-1:0]               word_first_q      [   LOG_WORDS];
+  logic       [      SLOT_WIDTH-1:0]               next_slot_q;
+  logic       [      FAIL_WIDTH-1:0]               lifetime_fails_q;
+  logic                                            full_q;
+  lifecycle_e                                      lifecycle_q;
+  logic       [   SETTLE_CYCLES-1:0]               settle_q;
+  logic                                            done_q;
+
+  // read issue, one buffer credit per read
+  assign otp_req_valid_o = (issue_q.phase != LOAD_DONE)
+                         && ((in_flight_q + buffer_count_q) < COUNT_WIDTH'(BUFFER_DEPTH));
+  assign otp_req_o.write = 1'b0;
+  assign otp_req_o.addr = cursor_addr(issue_q);
+  assign otp_req_o.wdata = '0;
+  assign issue = otp_req_valid_o && otp_req_ready_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_q <= CURSOR_START;
+    end else if (issue) begin
+      issue_q <= cursor_step(issue_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight_q <= '0;
+    end else if (issue && !otp_rsp_valid_i) begin
+      in_flight_q <= in_flight_q + 1'b1;
+    end else if (!issue && otp_rsp_valid_i) begin
+      in_flight_q <= in_flight_q - 1'b1;
+    end
+  end
+
+  // response buffer
+  assign head = buffer_q[buffer_read_q];
+  assign serial_free = !serial_valid_q || (serial_byte_q == 2'd3) || byte_last;
+  assign pop = (buffer_count_q != '0) && ((pop_q.phase != LOAD_RECORDS) || serial_free);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < BUFFER_DEPTH; i++) begin
+        buffer_q[i] <= '0;
+      end
+      buffer_write_q <= '0;
+      buffer_read_q  <= '0;
+      buffer_count_q <= '0;
+    end else begin
+      if (otp_rsp_valid_i) begin
+        buffer_q[buffer_write_q] <= otp_rsp_i;
+        buffer_write_q           <= buffer_write_q + 1'b1;
+      end
+      if (pop) begin
+        buffer_read_q <= buffer_read_q + 1'b1;
+      end
+      if (otp_rsp_valid_i && !pop) begin
+        buffer_count_q <= buffer_count_q + 1'b1;
+      end else if (!otp_rsp_valid_i && pop) begin
+        buffer_count_q <= buffer_count_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_q <= CURSOR_START;
+    end else if (pop) begin
+      pop_q <= cursor_step(pop_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      otp_error_q <= 1'b0;
+    end else if (pop && head.error) begin
+      otp_error_q <= 1'b1;
+    end
+  end
+
+  // byte serializer, drops the pad bytes of the last word
+  assign byte_last   = record_byte_q == BYTE_INDEX_WIDTH'(RECORD_BYTES - 1);
+  assign serial_data = serial_word_q[OTP_DATA_WIDTH-1-:GF_WIDTH];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      serial_valid_q <= 1'b0;
+      serial_word_q  <= '0;
+      serial_byte_q  <= '0;
+    end else if (pop && pop_q.phase == LOAD_RECORDS) begin
+      serial_valid_q <= 1'b1;
+      serial_word_q  <= head.rdata;
+      serial_byte_q  <= '0;
+    end else if (serial_valid_q) begin
+      serial_valid_q <= !serial_free;
+      serial_word_q  <= serial_word_q << GF_WIDTH;
+      serial_byte_q  <= serial_byte_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_byte_q <= '0;
+    end else if (serial_valid_q) begin
+      record_byte_q <= byte_last ? '0 : record_byte_q + 1'b1;
+    end
+  end
+
+  bfs_rs_syndrome #(
+      .CFG(CFG)
+  ) u_syndrome (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start_i     (record_byte_q == '0),
+      .byte_valid_i(serial_valid_q),
+      .byte_i      (serial_data),
+      .last_i      (byte_last),
+      .syndromes_o (syndromes),
+      .done_o      (syndromes_done)
+  );
+
+  // record verdict in two stages
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      syndrome_record_q <= '0;
+      verdict_valid_q   <= 1'b0;
+      verdict_record_q  <= '0;
+      nonzero_q         <= '0;
+    end else begin
+      verdict_valid_q <= syndromes_done;
+      if (syndromes_done) begin
+        syndrome_record_q <= syndrome_record_q + 1'b1;
+        verdict_record_q  <= syndrome_record_q;
+        for (int unsigned lane = 0; lane < NUM_SYNDROMES; lane++) begin
+          nonzero_q[lane] <= |syndromes[lane];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verdicts_q     <= '0;
+      record_error_q <= 1'b0;
+    end else if (verdict_valid_q) begin
+      verdicts_q <= verdicts_q + 1'b1;
+      if (|nonzero_q) begin
+        record_error_q <= 1'b1;
+      end
+    end
+  end
+
+  // record contents, cleared again when the record fails
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_q[0]         <= '0;
+      key_q[1]         <= '0;
+      device_id_q      <= '0;
+      base_lifecycle_q <= LC_MANUFACTURING;
+    end else begin
+      if (pop && pop_q.phase == LOAD_RECORDS) begin
+        for (int unsigned word = 0; word < KEY_WORDS; word++) begin
+          if (pop_q.word == WORD_INDEX_WIDTH'(word)) begin
+            if (pop_q.record == 2'd0) begin
+              key_q[0][KEY_WIDTH-1-OTP_DATA_WIDTH*word-:OTP_DATA_WIDTH] <= head.rdata;
+            end
+            if (pop_q.record == 2'd1) begin
+              key_q[1][KEY_WIDTH-1-OTP_DATA_WIDTH*word-:OTP_DATA_WIDTH] <= head.rdata;
+            end
+          end
+        end
+        for (int unsigned word = 0; word < DEVICE_WORDS; word++) begin
+          if (pop_q.record == 2'd2 && pop_q.word == WORD_INDEX_WIDTH'(word)) begin
+            device_id_q[DEVICE_ID_WIDTH-1-OTP_DATA_WIDTH*word-:OTP_DATA_WIDTH] <= head.rdata;
+          end
+        end
+        if (pop_q.record == 2'd2 && pop_q.word == WORD_INDEX_WIDTH'(LIFECYCLE_WORD)) begin
+          base_lifecycle_q <= lifecycle_e'(head.rdata[LIFECYCLE_LSB+:2]);
+        end
+      end
+      if (verdict_valid_q && |nonzero_q) begin
+        case (verdict_record_q)
+          2'd0: key_q[0] <= '0;
+          2'd1: key_q[1] <= '0;
+          default: begin
+            device_id_q      <= '0;
+            base_lifecycle_q <= LC_MANUFACTURING;
+          end
+        endcase
+      end
+    end
+  end
+
+  // live copy of the log, advance and lock words
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned word = 0; word < LOG_WORDS; word++) begin
+        log_q[word] <= '0;
+      end
+      advance_q <= '0;
+      lock_q    <= 1'b0;
+    end else begin
+      for (int unsigned word = 0; word < LOG_WORDS; word++) begin
+        if (pop && pop_q.phase == LOAD_LOG && pop_q.log == LOG_INDEX_WIDTH'(word)) begin
+          log_q[word] <= log_q[word] | head.rdata;
+        end
+        if (program_valid_i && program_addr_i == (OTP_ATTEMPT_LOG_BASE | OTP_ADDR_WIDTH'(word))) begin
+          log_q[word] <= log_q[word] | program_wdata_i;
+        end
+      end
+      if (pop && pop_q.phase == LOAD_ADVANCE) begin
+        advance_q <= advance_q | head.rdata[2:0];
+      end
+      if (program_valid_i && program_addr_i == OTP_LC_ADVANCE) begin
+        advance_q <= advance_q | program_wdata_i[2:0];
+      end
+      if (pop && pop_q.phase == LOAD_LOCK && |head.rdata) begin
+        lock_q <= 1'b1;
+      end
+      if (program_valid_i && program_addr_i == OTP_PERMANENT_LOCK && |program_wdata_i) begin
+        lock_q <= 1'b1;
+      end
+    end
+  end
+
+  // log summary per word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned word = 0; word < LOG_WORDS; word++) begin
+        word_fails_q[word] <= '0;
+        word_first_q[word] <= '0;
+      end
+      word_open_q <= '0;
+    end else begin
+      for (int unsigned word = 0; word < LOG_WORDS; word++) begin
+        logic [WORD_FAIL_WIDTH-1:0] fails;
+        logic [SLOT_INDEX_WIDTH-1:0] first;
+        logic open;
+        fails = '0;
+        first = '0;
+        open  = 1'b0;
+        for (int unsigned slot = 0; slot < SLOTS_PER_WORD; slot++) begin
+          if (!open && !log_q[word][2*slot]) begin
+            first = SLOT_INDEX_WIDTH'(slot);
+            open  = 1'b1;
+          end
+          fails = fails + WORD_FAIL_WIDTH'(log_q[word][2*slot] && !log_q[word][2*slot+1]);
+        end
+        word_fails_q[word] <= fails;
+        word_first_q[word] <= first;
+        word_open_q[word]  <= open;
+      end
+    end
+  end
+
+  // log summary, lifecycle and lock
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_slot_q      <= '0;
+      lifetime_fails_q <= '0;
+      full_q           <= 1'b0;
+      lifecycle_q      <= LC_MANUFACTURING;
+    end else begin
+      logic [FAIL_SUM_WIDTH-1:0] total;
+      logic [SLOT_WIDTH-1:0] slot;
+      logic open;
+      lifecycle_e advanced;
+      total = '0;
+      slot  = SLOT_WIDTH'(CFG.ATTEMPT_SLOTS);
+      open  = 1'b0;
+      for (int unsigned word = 0; word < LOG_WORDS; word++) begin
+        total = total + FAIL_SUM_WIDTH'(word_fails_q[word]);
+        if (!open && word_open_q[word]) begin
+          slot = SLOT_WIDTH'(word * SLOTS_PER_WORD) | SLOT_WIDTH'(word_first_q[word]);
+          open = 1'b1;
+        end
+      end
+      next_slot_q <= slot;
+      full_q      <= !(|word_open_q);
+      if (total >= FAIL_SUM_WIDTH'(CFG.LIFETIME_FAIL_LIMIT)) begin
+        lifetime_fails_q <= FAIL_WIDTH'(CFG.LIFETIME_FAIL_LIMIT);
+      end else begin
+        lifetime_fails_q <= FAIL_WIDTH'(total);
+      end
+      advanced = advance_q[2] ? LC_RETURNED :
+                 advance_q[1] ? LC_FIELD :
+                 advance_q[0] ? LC_PERSONALIZED : LC_MANUFACTURING;
+      lifecycle_q <= (advanced > base_lifecycle_q) ? advanced : base_lifecycle_q;
+    end
+  end
+
+  // done once every word is in and the summaries have settled
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= '0;
+      done_q   <= 1'b0;
+    end else begin
+      settle_q <= {
+        settle_q[SETTLE_CYCLES-2:0], (pop_q.phase == LOAD_DONE) && (verdicts_q == 2'(NUM_RECORDS))
+      };
+      if (settle_q[SETTLE_CYCLES-1]) begin
+        done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign status_o.done = done_q;
+  assign status_o.error = record_error_q || otp_error_q;
+  assign status_o.device_id = device_id_q;
+  assign status_o.lifecycle = lifecycle_q;
+  assign test_key_o = key_q[0];
+  assign scan_key_o = key_q[1];
+  assign log_next_slot_o = next_slot_q;
+  assign log_lifetime_fails_o = lifetime_fails_q;
+  assign log_full_o = full_q;
+  assign lock_permanent_o = lock_q;
+
+`ifndef SYNTHESIS
+  // disable iff is not a synchronous use of the reset
+  /* verilator lint_off SYNCASYNCNET */
+  initial begin
+    assert (LOG_WORDS * SLOTS_PER_WORD == CFG.ATTEMPT_SLOTS && LOG_WORDS <= 4)
+    else $fatal(1, "the attempt log must fill at most four otp words");
+    assert (CFG.LIFETIME_FAIL_LIMIT < 32)
+    else $fatal(1, "lifetime failures must fit five bits");
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_flight_q + buffer_count_q <= COUNT_WIDTH'(BUFFER_DEPTH))
+  else $error("response buffer overbooked");
+  assert property (@(posedge clk) disable iff (!rst_n) otp_rsp_valid_i |-> in_flight_q != '0)
+  else $error("otp response without a read");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   otp_req_valid_o && !otp_req_ready_i |=> otp_req_valid_o && $stable(
+      otp_req_o
+  ))
+  else $error("otp request changed before it was accepted");
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid_q |-> verdicts_q < 2'(NUM_RECORDS))
+  else $error("more record verdicts than records");
+  assert property (@(posedge clk) disable iff (!rst_n) done_q |=> done_q);
+`endif
+
+endmodule

@@ -1,0 +1,229 @@
+module bfs_otp_ctrl #(
+    parameter type req_t = bfs_pkg::otp_req_t,
+    parameter type rsp_t = bfs_pkg::otp_rsp_t
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    // key store
+    input  logic                               client0_req_valid_i,
+    output logic                               client0_req_ready_o,
+    input  req_t                               client0_req_i,
+    output logic                               client0_rsp_valid_o,
+    output rsp_t                               client0_rsp_o,
+    // authenticator
+    input  logic                               client1_req_valid_i,
+    output logic                               client1_req_ready_o,
+    input  req_t                               client1_req_i,
+    output logic                               client1_rsp_valid_o,
+    output rsp_t                               client1_rsp_o,
+    // register block
+    input  logic                               client2_req_valid_i,
+    output logic                               client2_req_ready_o,
+    input  req_t                               client2_req_i,
+    output logic                               client2_rsp_valid_o,
+    output rsp_t                               client2_rsp_o,
+    // otp pins
+    output logic                               otp_req_valid_o,
+    input  logic                               otp_req_ready_i,
+    output logic                               otp_req_write_o,
+    output logic [bfs_pkg::OTP_ADDR_WIDTH-1:0] otp_req_addr_o,
+    output logic [bfs_pkg::OTP_DATA_WIDTH-1:0] otp_req_wdata_o,
+    input  logic                               otp_rsp_valid_i,
+    input  logic [bfs_pkg::OTP_DATA_WIDTH-1:0] otp_rsp_rdata_i,
+    input  logic                               otp_rsp_error_i,
+    output logic                               otp_error_o,
+    // every program accepted by the otp, for the key store's live copy
+    output logic                               program_valid_o,
+    output logic [bfs_pkg::OTP_ADDR_WIDTH-1:0] program_addr_o,
+    output logic [bfs_pkg::OTP_DATA_WIDTH-1:0] program_wdata_o
+);
+
+  localparam int unsigned MAX_OUTSTANDING = bfs_pkg::OTP_MAX_OUTSTANDING;
+  localparam int unsigned POINTER_WIDTH = $clog2(MAX_OUTSTANDING);
+  localparam int unsigned COUNT_WIDTH = $clog2(MAX_OUTSTANDING + 1);
+
+  typedef enum logic [1:0] {
+    CLIENT_KEYSTORE = 2'd0,
+    CLIENT_AUTH     = 2'd1,
+    CLIENT_REGS     = 2'd2
+  } client_e;
+
+  logic                                  out_valid_q;
+  req_t                                  out_req_q;
+  logic    [            COUNT_WIDTH-1:0] outstanding_q;
+  client_e                               tag_q           [MAX_OUTSTANDING];
+  logic    [          POINTER_WIDTH-1:0] write_pointer_q;
+  logic    [          POINTER_WIDTH-1:0] read_pointer_q;
+  logic                                  can_issue;
+  logic                                  issue;
+  client_e                               selected;
+  req_t                                  selected_req;
+  logic                                  otp_accept;
+  client_e                               head;
+  logic    [                        2:0] rsp_valid_q;
+  rsp_t                                  rsp_q;
+  logic                                  otp_error_q;
+  logic                                  program_valid_q;
+  logic    [bfs_pkg::OTP_ADDR_WIDTH-1:0] program_addr_q;
+  logic    [bfs_pkg::OTP_DATA_WIDTH-1:0] program_wdata_q;
+
+  // fixed priority, key store first
+  always_comb begin
+    selected     = CLIENT_REGS;
+    selected_req = client2_req_i;
+    if (client0_req_valid_i) begin
+      selected     = CLIENT_KEYSTORE;
+      selected_req = client0_req_i;
+    end else if (client1_req_valid_i) begin
+      selected     = CLIENT_AUTH;
+      selected_req = client1_req_i;
+    end
+  end
+
+  assign can_issue = (!out_valid_q || otp_req_ready_i) && (outstanding_q < COUNT_WIDTH'(MAX_OUTSTANDING));
+  assign issue = can_issue && (client0_req_valid_i || client1_req_valid_i || client2_req_valid_i);
+  assign client0_req_ready_o = can_issue && (selected == CLIENT_KEYSTORE);
+  assign client1_req_ready_o = can_issue && (selected == CLIENT_AUTH);
+  assign client2_req_ready_o = can_issue && (selected == CLIENT_REGS);
+
+  // pin request register
+  assign otp_accept = out_valid_q && otp_req_ready_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      out_req_q   <= '0;
+    end else if (issue) begin
+      out_valid_q <= 1'b1;
+      out_req_q   <= selected_req;
+    end else if (otp_accept) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  assign otp_req_valid_o = out_valid_q;
+  assign otp_req_write_o = out_req_q.write;
+  assign otp_req_addr_o  = out_req_q.addr;
+  assign otp_req_wdata_o = out_req_q.wdata;
+
+  // in-order tag fifo
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < MAX_OUTSTANDING; i++) begin
+        tag_q[i] <= CLIENT_KEYSTORE;
+      end
+      write_pointer_q <= '0;
+      read_pointer_q  <= '0;
+      outstanding_q   <= '0;
+    end else begin
+      if (issue) begin
+        tag_q[write_pointer_q] <= selected;
+        write_pointer_q        <= write_pointer_q + 1'b1;
+      end
+      if (otp_rsp_valid_i) begin
+        read_pointer_q <= read_pointer_q + 1'b1;
+      end
+      if (issue && !otp_rsp_valid_i) begin
+        outstanding_q <= outstanding_q + 1'b1;
+      end else if (!issue && otp_rsp_valid_i) begin
+        outstanding_q <= outstanding_q - 1'b1;
+      end
+    end
+  end
+
+  assign head = tag_q[read_pointer_q];
+
+  // response routing, registered on entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q <= '0;
+      rsp_q       <= '0;
+    end else begin
+      rsp_valid_q <= '0;
+      if (otp_rsp_valid_i) begin
+        rsp_valid_q[head] <= 1'b1;
+        rsp_q.rdata       <= otp_rsp_rdata_i;
+        rsp_q.error       <= otp_rsp_error_i;
+      end
+    end
+  end
+
+  assign client0_rsp_valid_o = rsp_valid_q[CLIENT_KEYSTORE];
+  assign client1_rsp_valid_o = rsp_valid_q[CLIENT_AUTH];
+  assign client2_rsp_valid_o = rsp_valid_q[CLIENT_REGS];
+  assign client0_rsp_o       = rsp_q;
+  assign client1_rsp_o       = rsp_q;
+  assign client2_rsp_o       = rsp_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      otp_error_q <= 1'b0;
+    end else if (otp_rsp_valid_i && otp_rsp_error_i) begin
+      otp_error_q <= 1'b1;
+    end
+  end
+
+  assign otp_error_o = otp_error_q;
+
+  // program observation
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      program_valid_q <= 1'b0;
+      program_addr_q  <= '0;
+      program_wdata_q <= '0;
+    end else begin
+      program_valid_q <= otp_accept && out_req_q.write;
+      if (otp_accept && out_req_q.write) begin
+        program_addr_q  <= out_req_q.addr;
+        program_wdata_q <= out_req_q.wdata;
+      end
+    end
+  end
+
+  assign program_valid_o = program_valid_q;
+  assign program_addr_o  = program_addr_q;
+  assign program_wdata_o = program_wdata_q;
+
+`ifndef SYNTHESIS
+  // disable iff is not a synchronous use of the reset
+  /* verilator lint_off SYNCASYNCNET */
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding_q <= COUNT_WIDTH'(MAX_OUTSTANDING))
+  else $error("more than four otp requests outstanding");
+  assert property (@(posedge clk) disable iff (!rst_n) otp_rsp_valid_i |-> outstanding_q != '0)
+  else $error("otp response without a request");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   otp_rsp_valid_i |-> outstanding_q > (out_valid_q ? 1 : 0))
+  else $error("otp response before its request was accepted");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_valid_q && !otp_req_ready_i |=> out_valid_q && $stable(
+      out_req_q
+  ))
+  else $error("otp request changed before it was accepted");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   client0_req_valid_i && !client0_req_ready_o
+                   |=> client0_req_valid_i && $stable(
+      client0_req_i
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   client1_req_valid_i && !client1_req_ready_o
+                   |=> client1_req_valid_i && $stable(
+      client1_req_i
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   client2_req_valid_i && !client2_req_ready_o
+                   |=> client2_req_valid_i && $stable(
+      client2_req_i
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {
+        client0_req_ready_o && client0_req_valid_i,
+        client1_req_ready_o && client1_req_valid_i,
+        client2_req_ready_o && client2_req_valid_i
+      }
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {otp_req_ready_i, otp_rsp_valid_i}
+  ));
+`endif
+
+endmodule
