@@ -1,17 +1,23 @@
 module bfs_aes_arbiter #(
     parameter type req_t = bfs_pkg::aes_req_t,
-    parameter type rsp_t = bfs_pkg::aes_rsp_t,
-    localparam int unsigned CLIENTS = 2
+    parameter type rsp_t = bfs_pkg::aes_rsp_t
 ) (
     input logic clk,
     input logic rst_n,
 
-    // clients, client 0 first
-    input  logic [CLIENTS-1:0] req_valid_i,
-    output logic [CLIENTS-1:0] req_ready_o,
-    input  req_t [CLIENTS-1:0] req_i,
-    output logic [CLIENTS-1:0] rsp_valid_o,
-    output rsp_t [CLIENTS-1:0] rsp_o,
+    // client 0, the CMAC sequencer, wins
+    input  logic client0_req_valid_i,
+    output logic client0_req_ready_o,
+    input  req_t client0_req_i,
+    output logic client0_rsp_valid_o,
+    output rsp_t client0_rsp_o,
+
+    // client 1, the keystream
+    input  logic client1_req_valid_i,
+    output logic client1_req_ready_o,
+    input  req_t client1_req_i,
+    output logic client1_rsp_valid_o,
+    output rsp_t client1_rsp_o,
 
     // keys
     input logic [bfs_pkg::KEY_WIDTH-1:0] test_key_i,
@@ -27,6 +33,7 @@ module bfs_aes_arbiter #(
     input  logic [bfs_pkg::BLOCK_WIDTH-1:0] aes_out_block_i
 );
 
+  localparam int unsigned CLIENTS = 2;
   localparam int unsigned CLIENT_WIDTH = unsigned'($clog2(CLIENTS));
   // latency 21 against an interval of 20 leaves at most two blocks in flight
   localparam int unsigned OWNER_DEPTH = 2;
@@ -34,6 +41,12 @@ module bfs_aes_arbiter #(
   localparam int unsigned COUNT_WIDTH = unsigned'($clog2(OWNER_DEPTH + 1));
 
   typedef logic [CLIENT_WIDTH-1:0] client_t;
+
+  logic [CLIENTS-1:0] req_valid;
+  logic [CLIENTS-1:0] req_ready;
+  req_t [CLIENTS-1:0] req;
+  logic [CLIENTS-1:0] rsp_valid;
+  rsp_t [CLIENTS-1:0] rsp;
 
   client_t chosen;
   req_t selected;
@@ -45,18 +58,27 @@ module bfs_aes_arbiter #(
   logic [SLOT_WIDTH-1:0] read_slot_q;
   logic [COUNT_WIDTH-1:0] count_q;
 
+  assign req_valid = {client1_req_valid_i, client0_req_valid_i};
+  assign req = {client1_req_i, client0_req_i};
+  assign client0_req_ready_o = req_ready[0];
+  assign client1_req_ready_o = req_ready[1];
+  assign client0_rsp_valid_o = rsp_valid[0];
+  assign client1_rsp_valid_o = rsp_valid[1];
+  assign client0_rsp_o = rsp[0];
+  assign client1_rsp_o = rsp[1];
+
   // fixed priority
   always_comb begin
     chosen = '0;
     for (int unsigned client = CLIENTS; client > 0; client--) begin
-      if (req_valid_i[client-1]) begin
+      if (req_valid[client-1]) begin
         chosen = client_t'(client - 1);
       end
     end
   end
 
-  assign any_valid = |req_valid_i;
-  assign selected = req_i[chosen];
+  assign any_valid = |req_valid;
+  assign selected = req[chosen];
 
   // the engine's ready is a register, so offering a block only while it is
   // high keeps the offer stable and lets client 0 overtake a waiting client 1
@@ -64,8 +86,8 @@ module bfs_aes_arbiter #(
   assign issue = aes_in_valid_o;
 
   always_comb begin
-    req_ready_o = '0;
-    req_ready_o[chosen] = aes_in_ready_i;
+    req_ready = '0;
+    req_ready[chosen] = aes_in_ready_i;
   end
 
   // key select
@@ -104,9 +126,9 @@ module bfs_aes_arbiter #(
   // response routing
   always_comb begin
     for (int unsigned client = 0; client < CLIENTS; client++) begin
-      rsp_valid_o[client] = aes_out_valid_i && owner_q[read_slot_q] == client_t'(client);
-      rsp_o[client] = '0;
-      rsp_o[client].block = rsp_valid_o[client] ? aes_out_block_i : '0;
+      rsp_valid[client] = aes_out_valid_i && owner_q[read_slot_q] == client_t'(client);
+      rsp[client] = '0;
+      rsp[client].block = rsp_valid[client] ? aes_out_block_i : '0;
     end
   end
 
@@ -115,8 +137,8 @@ module bfs_aes_arbiter #(
   /* verilator lint_off SYNCASYNCNET */
   for (genvar client = 0; client < CLIENTS; client++) begin : g_client_check
     assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid_i[client] && !req_ready_o[client] |=> req_valid_i[client] && $stable(
-        req_i[client]
+      req_valid[client] && !req_ready[client] |=> req_valid[client] && $stable(
+        req[client]
     ))
     else $error("aes client %0d changed its request before it was accepted", client);
   end
@@ -131,7 +153,7 @@ module bfs_aes_arbiter #(
     issue |-> selected.key_select inside {bfs_pkg::KEY_TEST, bfs_pkg::KEY_SCAN, bfs_pkg::KEY_SESSION})
   else $error("aes request with an unknown key select");
 
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rsp_valid_o))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rsp_valid))
   else $error("aes result routed to two clients");
   /* verilator lint_on SYNCASYNCNET */
 `endif

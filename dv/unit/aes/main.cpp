@@ -15,6 +15,7 @@ namespace {
 constexpr uint64_t seed_back_to_back = 0xae5b2b0000000001ull;
 constexpr uint64_t seed_random_gaps = 0xae5ea90000000002ull;
 constexpr uint64_t seed_reset_traffic = 0xae5e5e7000000003ull;
+constexpr int seed_initial_state = 0x1a5e;
 
 constexpr int random_block_count = 2000;
 constexpr uint64_t initiation_interval = 20;
@@ -33,9 +34,15 @@ struct InFlight {
 
 class Bench {
   public:
-    explicit Bench(crypto_ref::Tally& tally) : tally_(tally), top_(new Vbfs_aes{&context_}) {
+    explicit Bench(crypto_ref::Tally& tally) : tally_(tally) {
         context_.fatalOnError(false);
+        context_.randReset(2);
+        context_.randSeed(seed_initial_state);
+        top_.reset(new Vbfs_aes{&context_});
+        // a falling reset edge, as the asynchronous reset sees at power-up
         top_->clk = 0;
+        top_->rst_n = 1;
+        top_->eval();
         top_->rst_n = 0;
         top_->in_valid_i = 0;
         top_->eval();

@@ -32,16 +32,16 @@ module bfs_cmac_tb (
     output logic [bfs_pkg::BLOCK_WIDTH-1:0] chain_o
 );
 
-  localparam int unsigned CLIENTS = 2;
-
   bfs_pkg::cmac_req_t cmac_req;
   bfs_pkg::cmac_rsp_t cmac_rsp;
 
-  logic [CLIENTS-1:0] aes_req_valid;
-  logic [CLIENTS-1:0] aes_req_ready;
-  bfs_pkg::aes_req_t [CLIENTS-1:0] aes_req;
-  logic [CLIENTS-1:0] aes_rsp_valid;
-  bfs_pkg::aes_rsp_t [CLIENTS-1:0] aes_rsp;
+  logic cmac_aes_req_valid;
+  logic cmac_aes_req_ready;
+  bfs_pkg::aes_req_t cmac_aes_req;
+  logic cmac_aes_rsp_valid;
+  bfs_pkg::aes_rsp_t cmac_aes_rsp;
+  bfs_pkg::aes_req_t stream_req;
+  bfs_pkg::aes_rsp_t stream_rsp;
 
   logic aes_in_valid;
   logic aes_in_ready;
@@ -63,40 +63,42 @@ module bfs_cmac_tb (
       .req_i          (cmac_req),
       .rsp_valid_o    (rsp_valid_o),
       .rsp_o          (cmac_rsp),
-      .aes_req_valid_o(aes_req_valid[0]),
-      .aes_req_ready_i(aes_req_ready[0]),
-      .aes_req_o      (aes_req[0]),
-      .aes_rsp_valid_i(aes_rsp_valid[0]),
-      .aes_rsp_i      (aes_rsp[0])
+      .aes_req_valid_o(cmac_aes_req_valid),
+      .aes_req_ready_i(cmac_aes_req_ready),
+      .aes_req_o      (cmac_aes_req),
+      .aes_rsp_valid_i(cmac_aes_rsp_valid),
+      .aes_rsp_i      (cmac_aes_rsp)
   );
 
   assign rsp_msg_o = cmac_rsp.msg;
   assign rsp_tag_o = cmac_rsp.tag;
 
-  assign aes_req_valid[1] = stream_req_valid_i;
-  assign aes_req[1].key_select = bfs_pkg::key_select_e'(stream_key_select_i);
-  assign aes_req[1].block = stream_block_i;
-  assign stream_req_ready_o = aes_req_ready[1];
-  assign stream_rsp_valid_o = aes_rsp_valid[1];
-  assign stream_rsp_block_o = aes_rsp[1].block;
+  assign stream_req.key_select = bfs_pkg::key_select_e'(stream_key_select_i);
+  assign stream_req.block = stream_block_i;
+  assign stream_rsp_block_o = stream_rsp.block;
 
   bfs_aes_arbiter u_arbiter (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .req_valid_i    (aes_req_valid),
-      .req_ready_o    (aes_req_ready),
-      .req_i          (aes_req),
-      .rsp_valid_o    (aes_rsp_valid),
-      .rsp_o          (aes_rsp),
-      .test_key_i     (test_key_i),
-      .scan_key_i     (scan_key_i),
-      .session_key_i  (session_key_i),
-      .aes_in_valid_o (aes_in_valid),
-      .aes_in_ready_i (aes_in_ready),
-      .aes_key_o      (aes_key),
-      .aes_block_o    (aes_block),
-      .aes_out_valid_i(aes_out_valid),
-      .aes_out_block_i(aes_out_block)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .client0_req_valid_i(cmac_aes_req_valid),
+      .client0_req_ready_o(cmac_aes_req_ready),
+      .client0_req_i      (cmac_aes_req),
+      .client0_rsp_valid_o(cmac_aes_rsp_valid),
+      .client0_rsp_o      (cmac_aes_rsp),
+      .client1_req_valid_i(stream_req_valid_i),
+      .client1_req_ready_o(stream_req_ready_o),
+      .client1_req_i      (stream_req),
+      .client1_rsp_valid_o(stream_rsp_valid_o),
+      .client1_rsp_o      (stream_rsp),
+      .test_key_i         (test_key_i),
+      .scan_key_i         (scan_key_i),
+      .session_key_i      (session_key_i),
+      .aes_in_valid_o     (aes_in_valid),
+      .aes_in_ready_i     (aes_in_ready),
+      .aes_key_o          (aes_key),
+      .aes_block_o        (aes_block),
+      .aes_out_valid_i    (aes_out_valid),
+      .aes_out_block_i    (aes_out_block)
   );
 
   bfs_aes u_aes (
@@ -111,8 +113,8 @@ module bfs_cmac_tb (
   );
 
   // subkey check of RFC 4493 section 4 reads the chain directly
-  assign cmac_result_valid_o = aes_rsp_valid[0];
-  assign cmac_result_block_o = aes_rsp[0].block;
+  assign cmac_result_valid_o = cmac_aes_rsp_valid;
+  assign cmac_result_block_o = cmac_aes_rsp.block;
   assign chain_o = u_cmac.chain_q;
 
 endmodule

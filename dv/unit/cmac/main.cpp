@@ -13,6 +13,7 @@ namespace {
 constexpr uint64_t seed_pairs = 0xc3ac0a1500000001ull;
 constexpr uint64_t seed_shared_engine = 0xc3acba5e00000002ull;
 constexpr uint64_t seed_reset_traffic = 0xc3ac5e7000000003ull;
+constexpr int seed_initial_state = 0x1c3a;
 
 constexpr int pair_count = 300;
 constexpr int shared_request_count = 400;
@@ -63,9 +64,15 @@ Request random_request(std::mt19937_64& random, uint8_t msg) {
 
 class Bench {
   public:
-    explicit Bench(crypto_ref::Tally& tally) : tally_(tally), top_(new Vbfs_cmac_tb{&context_}) {
+    explicit Bench(crypto_ref::Tally& tally) : tally_(tally) {
         context_.fatalOnError(false);
+        context_.randReset(2);
+        context_.randSeed(seed_initial_state);
+        top_.reset(new Vbfs_cmac_tb{&context_});
+        // a falling reset edge, as the asynchronous reset sees at power-up
         top_->clk = 0;
+        top_->rst_n = 1;
+        top_->eval();
         top_->rst_n = 0;
         top_->req_valid_i = 0;
         top_->stream_req_valid_i = 0;
