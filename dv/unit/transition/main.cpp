@@ -1,0 +1,900 @@
+// Unit testbench of the transition sequencer with the configuration banks.
+// The scan path, the capture sequencer and the core are behavioural models
+// here, written from the scan control contract of the interface specification.
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vbfs_transition_tb.h"
+#include "verilated.h"
+
+#ifndef MAX_CHAIN_LEN
+#define MAX_CHAIN_LEN 1024
+#endif
+
+namespace {
+
+constexpr int kChains = 256;
+constexpr int kGroups = 4;
+constexpr int kVerify = 64;
+constexpr int kShiftDiv = 4;
+constexpr int kMaxLen = MAX_CHAIN_LEN;
+constexpr int kFlushTotal = kMaxLen + kVerify;
+constexpr int kAbortBound = kFlushTotal + 32;
+constexpr int kOpenBudget = kMaxLen + 200;
+constexpr int kResetQuiesceLimit = 64;
+constexpr int kCheckVectorDelay = 2;
+
+// capture sequencer stand-in: 16 ticks of shift, then the capture phase
+constexpr int kPatternShift = 16 * kShiftDiv;
+constexpr int kCaptureDead = 2;
+constexpr int kGroupStep = 3;
+constexpr int kPatternCapture = 2 * kCaptureDead + kGroups * kGroupStep;
+constexpr int kPatternLength = kPatternShift + kPatternCapture;
+
+constexpr uint64_t seed_core_contents = 0x7a11'0c0e'5eed'0001ULL;
+
+enum Kind { kEnter = 0, kExit = 1, kAbort = 2 };
+enum Owner { kOwnerNone = 0, kOwnerTap = 1, kOwnerCpu = 2 };
+enum Level { kLevelNone = 0, kLevelLbist = 1, kLevelCompressed = 2, kLevelFull = 3 };
+enum Result { kOpened = 0, kMission = 1, kRefused = 2, kCheckFailed = 3, kQuiesceTimeout = 4 };
+enum Mode { kModeMission = 0, kModeLocked = 1, kModeLbist = 2, kModeCompressed = 3, kModeFull = 4 };
+enum State {
+  kStBoot = 0,
+  kStMission,
+  kStQuiesce,
+  kStBoundary,
+  kStStop,
+  kStDead,
+  kStFlush,
+  kStCheck,
+  kStCommit,
+  kStModeCheck,
+  kStSession,
+  kStHeld
+};
+
+const char* state_name(int s) {
+  static const char* names[] = {"boot",  "mission", "quiesce", "boundary", "stop",       "dead",
+                                "flush", "check",   "commit",  "mode check", "session", "held"};
+  return (s >= 0 && s < 12) ? names[s] : "?";
+}
+
+constexpr uint8_t kAddrMode = 0x00;
+constexpr uint8_t kAddrTiming = 0x02;
+
+struct Chain {
+  std::vector<uint8_t> cells;
+  size_t head = 0;
+  bool stuck = false;
+  uint8_t out() const { return stuck ? 1 : cells[(head + cells.size() - 1) % cells.size()]; }
+  void shift(uint8_t in) {
+    head = (head + cells.size() - 1) % cells.size();
+    cells[head] = in;
+  }
+  bool zero() const {
+    for (uint8_t c : cells)
+      if (c) return false;
+    return true;
+  }
+};
+
+struct Response {
+  int result;
+  int mode;
+  uint64_t cycle;
+};
+
+class Bench {
+ public:
+  explicit Bench(VerilatedContext* context)
+      : top_(new Vbfs_transition_tb{context}), rng_(seed_core_contents) {
+    chains_.resize(kChains);
+    for (int j = 0; j < kChains; j++) {
+      // lengths up to the specification's maximum, chain 0 at the maximum
+      int length = kMaxLen - (j % 7) * (kMaxLen / 16);
+      chains_[j].cells.assign(length, 0);
+    }
+    check_acc_.assign(kChains, 0);
+    check_visible_.assign(kChains, 0);
+  }
+
+  Vbfs_transition_tb* top() { return top_.get(); }
+  uint64_t cycle() const { return cycle_; }
+  int errors() const { return errors_; }
+
+  void error(const std::string& what) {
+    if (errors_ < 20) std::printf("  error at cycle %llu: %s\n", (unsigned long long)cycle_, what.c_str());
+    errors_++;
+  }
+
+  void fill_random() {
+    for (auto& chain : chains_)
+      for (auto& cell : chain.cells) cell = rng_() & 1;
+  }
+  void set_stuck(int chain, bool stuck) { chains_[chain].stuck = stuck; }
+  void clear_faults() {
+    for (auto& chain : chains_) chain.stuck = false;
+  }
+  bool core_zero() const {
+    for (const auto& chain : chains_)
+      if (!chain.zero()) return false;
+    return true;
+  }
+  void set_ack(int delay, bool never) {
+    ack_delay_ = delay;
+    ack_never_ = never;
+  }
+
+  // one clk cycle: drive, evaluate, model edge, rising edge
+  void step() {
+    auto* t = top_.get();
+    t->quiesce_ack = ack_;
+    t->stat_idle = !pattern_running_;
+    t->stat_boundary = boundary_pulse_;
+    for (int w = 0; w < kChains / 32; w++) {
+      uint32_t word = 0;
+      for (int b = 0; b < 32; b++) word |= uint32_t(check_visible_[w * 32 + b]) << b;
+      t->check_vector[w] = word;
+    }
+    t->clk = 0;
+    t->eval();
+
+    accepted_ = t->req_valid && t->req_ready;
+    if (accepted_) accept_cycle_ = cycle_;
+    if (t->rsp_valid) responses_.push_back({t->rsp_result, t->rsp_mode, cycle_});
+    if (t->commit) commits_++;
+    if (t->key_stage) key_stages_++;
+    if (t->key_commit) key_commits_++;
+    if (t->key_drop) key_drops_++;
+    if (t->write_refused) refused_writes_++;
+    if (t->ctrl_flush_shift) ctrl_shifts_++;
+    model_edge();
+
+    t->clk = 1;
+    t->eval();
+    cycle_++;
+    if (t->rst_n) check_invariants();
+  }
+
+  void steps(int n) {
+    for (int i = 0; i < n; i++) step();
+  }
+
+  void reset(int cycles = 4) {
+    auto* t = top_.get();
+    t->rst_n = 0;
+    t->req_valid = 0;
+    t->tap_write_valid = 0;
+    t->cpu_write_valid = 0;
+    for (int i = 0; i < cycles; i++) {
+      step();
+      if (!t->quiesce_req) error("quiesce_req low in reset");
+      if (!t->ctrl_hold || t->ctrl_scan_enable || t->ctrl_open || t->ctrl_run)
+        error("scan control not closed in reset");
+    }
+    t->rst_n = 1;
+    pattern_running_ = false;
+    responses_.clear();
+  }
+
+  // request held until accepted
+  bool request(int kind, int owner, int level, int max_wait = 1 << 20) {
+    auto* t = top_.get();
+    t->req_valid = 1;
+    t->req_kind = kind;
+    t->req_owner = owner;
+    t->req_level = level;
+    for (int i = 0; i < max_wait; i++) {
+      step();
+      if (accepted_) {
+        t->req_valid = 0;
+        return true;
+      }
+    }
+    t->req_valid = 0;
+    error("request not accepted");
+    return false;
+  }
+
+  // request offered for one cycle only
+  bool offer(int kind, int owner, int level) {
+    auto* t = top_.get();
+    t->req_valid = 1;
+    t->req_kind = kind;
+    t->req_owner = owner;
+    t->req_level = level;
+    step();
+    t->req_valid = 0;
+    return accepted_;
+  }
+
+  bool wait_response(Response* rsp, int timeout) {
+    for (int i = 0; i < timeout && responses_.empty(); i++) step();
+    if (responses_.empty()) {
+      error("no response");
+      return false;
+    }
+    *rsp = responses_.front();
+    responses_.pop_front();
+    return true;
+  }
+
+  bool wait_state(int state, int timeout) {
+    for (int i = 0; i < timeout; i++) {
+      if (top_->seq_state == state) return true;
+      step();
+    }
+    error(std::string("state not reached: ") + state_name(state));
+    return false;
+  }
+
+  void write_bank(int bank, uint8_t addr, uint32_t data) {
+    auto* t = top_.get();
+    t->tap_write_valid = bank == 0;
+    t->cpu_write_valid = bank == 1;
+    t->write_addr = addr;
+    t->write_data = data;
+    step();
+    t->tap_write_valid = 0;
+    t->cpu_write_valid = 0;
+  }
+
+  uint32_t read_bank(int bank, uint8_t addr) {
+    auto* t = top_.get();
+    t->read_bank = bank;
+    t->read_addr = addr;
+    step();
+    return t->read_data;
+  }
+
+  // boot to mission, with the reset configuration
+  bool boot(int ack_delay = 5) {
+    set_ack(ack_delay, false);
+    reset();
+    for (int i = 0; i < kFlushTotal * kShiftDiv + 1000; i++) {
+      if (top_->boot_done) return true;
+      step();
+    }
+    error("boot did not finish");
+    return false;
+  }
+
+  // counters the tests read
+  bool accepted_ = false;
+  uint64_t accept_cycle_ = 0;
+  std::deque<Response> responses_;
+  int commits_ = 0;
+  int key_stages_ = 0;
+  int key_commits_ = 0;
+  int key_drops_ = 0;
+  int refused_writes_ = 0;
+  int ctrl_shifts_ = 0;
+  int core_flush_shifts_ = 0;
+  int core_check_shifts_ = 0;
+  int last_flush_length_ = -1;
+  int last_check_shifts_ = -1;
+  int stops_seen_ = 0;
+  int stops_in_capture_ = 0;
+  int patterns_done_ = 0;
+  int64_t first_strobe_ = -1;
+  int64_t quiesce_rise_ = -1;
+  int64_t mission_cycle_ = -1;
+  int strobes_ = 0;
+  std::vector<uint8_t> check_acc_;
+  bool verified_ = false;
+  // the core runs again right after the release, so its state is kept from that moment
+  bool zero_at_release_ = false;
+
+  void arm_open_measure() {
+    first_strobe_ = -1;
+    quiesce_rise_ = -1;
+  }
+
+ private:
+  void model_edge() {
+    auto* t = top_.get();
+    if (!t->rst_n) {
+      // the scan port and the capture sequencer are reset with the block
+      pin_se_ = false;
+      pin_ce_ = 0;
+      pin_flush_ = false;
+      pin_check_ = false;
+      pattern_running_ = false;
+      boundary_pulse_ = false;
+      ack_ = ack_ && t->quiesce_req;
+      return;
+    }
+
+    // core acts on the boundary flops
+    bool pattern_capture = pattern_running_ && pattern_pos_ >= kPatternShift;
+    if (pin_ce_) {
+      for (int j = 0; j < kChains; j++) {
+        if (!((pin_ce_ >> (j % kGroups)) & 1)) continue;
+        Chain& chain = chains_[j];
+        if (pin_se_) {
+          uint8_t out = chain.out();
+          if (pin_check_) check_acc_[j] |= out;
+          chain.shift(pin_flush_ ? 0 : (rng_() & 1));
+        } else {
+          chain.cells[rng_() % chain.cells.size()] = rng_() & 1;
+        }
+      }
+      if (pin_flush_) {
+        if (pin_ce_ != (1 << kGroups) - 1 || !pin_se_) error("flush shift without every chain shifting");
+        core_flush_shifts_++;
+        if (pin_check_) core_check_shifts_++;
+      }
+      if (!pin_se_ && ack_ && t->quiesce_req && !pattern_capture && !core_running_)
+        error("core clocked functionally while quiesced");
+    }
+    core_running_ = pin_ce_ && !pin_se_ && !pattern_running_;
+
+    // check vector reaches the sequencer kCheckVectorDelay cycles after the shift
+    check_queue_.push_back(check_acc_);
+    while ((int)check_queue_.size() > kCheckVectorDelay) {
+      check_visible_ = check_queue_.front();
+      check_queue_.pop_front();
+    }
+
+    // capture sequencer stand-in
+    boundary_pulse_ = false;
+    bool tick = false;
+    bool pattern_se = true;
+    uint8_t pattern_ce = 0;
+    if (t->ctrl_stop) {
+      if (pattern_running_) {
+        stops_seen_++;
+        if (pattern_pos_ >= kPatternShift) stops_in_capture_++;
+      }
+      pattern_running_ = false;
+    } else if (pattern_running_) {
+      pattern_pos_++;
+      if (pattern_pos_ == kPatternLength) {
+        patterns_done_++;
+        boundary_pulse_ = true;
+        pattern_pos_ = 0;
+        pattern_running_ = t->ctrl_run;
+      }
+    } else if (t->ctrl_run && t->ctrl_scan_enable) {
+      pattern_running_ = true;
+      pattern_pos_ = 0;
+    }
+    if (pattern_running_) {
+      if (pattern_pos_ < kPatternShift) {
+        tick = (pattern_pos_ % kShiftDiv) == kShiftDiv - 1;
+        pattern_ce = tick ? 0xF : 0;
+      } else {
+        int c = pattern_pos_ - kPatternShift;
+        pattern_se = false;
+        if (c >= kCaptureDead && c < kCaptureDead + kGroups * kGroupStep) {
+          int g = (c - kCaptureDead) / kGroupStep;
+          int k = (c - kCaptureDead) % kGroupStep;
+          if (k < 2) pattern_ce = 1 << g;
+        }
+        if (c >= kPatternCapture - kCaptureDead) pattern_se = false;
+      }
+    }
+
+    // scan port boundary flops
+    if (t->ctrl_flush_clear) std::fill(check_acc_.begin(), check_acc_.end(), 0);
+    if (pattern_running_) {
+      pin_se_ = pattern_se;
+      pin_ce_ = pattern_ce;
+      pin_flush_ = false;
+      pin_check_ = false;
+      if (tick && t->ctrl_open) {
+        strobes_++;
+        if (first_strobe_ < 0) first_strobe_ = cycle_ + 1;
+      }
+    } else {
+      bool runs = (t->ctrl_mode == kModeMission || t->ctrl_mode == kModeLocked) &&
+                  !t->ctrl_scan_enable && !t->ctrl_hold;
+      pin_se_ = t->ctrl_scan_enable;
+      pin_flush_ = t->ctrl_flush_shift;
+      pin_check_ = t->ctrl_flush_check;
+      pin_ce_ = (t->ctrl_flush_shift || runs) ? 0xF : 0;
+    }
+
+    // quiesce handshake of the core
+    if (t->quiesce_req) {
+      quiesce_high_++;
+      if (!ack_never_ && quiesce_high_ >= ack_delay_) ack_ = true;
+    } else {
+      quiesce_high_ = 0;
+      ack_ = false;
+    }
+  }
+
+  // invariants seen at every cycle after the edge
+  void check_invariants() {
+    auto* t = top_.get();
+    if ((t->ctrl_scan_enable || t->ctrl_flush_shift) && !t->quiesce_req)
+      error("scan enable or flush without quiesce_req");
+    if (t->ctrl_flush_check && !t->ctrl_flush_shift) error("flush_check without flush_shift");
+    if (t->ctrl_stop && t->ctrl_run) error("stop with run");
+    if (t->core_held && (!t->ctrl_hold || t->ctrl_open || !t->quiesce_req)) error("held core not closed");
+
+    // flush bookkeeping from the model's own count
+    if (t->ctrl_flush_clear) {
+      core_flush_shifts_ = 0;
+      core_check_shifts_ = 0;
+      verified_ = false;
+    }
+    if (prev_flush_active_ && t->seq_state != kStFlush && !t->ctrl_flush_shift) {
+      // flush just ended in the sequencer; the core count settles one cycle later
+      pending_flush_close_ = 2;
+    }
+    if (pending_flush_close_ > 0 && --pending_flush_close_ == 0) {
+      last_flush_length_ = core_flush_shifts_;
+      last_check_shifts_ = core_check_shifts_;
+      bool zero = true;
+      for (int j = 0; j < kChains; j++)
+        if (check_acc_[j]) zero = false;
+      verified_ = zero && core_flush_shifts_ == kFlushTotal && core_check_shifts_ == kVerify;
+    }
+    prev_flush_active_ = t->seq_state == kStFlush;
+
+    if (t->ctrl_open && !prev_open_) {
+      if (!verified_) error("pins open without a verified flush");
+    }
+    prev_open_ = t->ctrl_open;
+
+    if (t->quiesce_req && !prev_quiesce_ && quiesce_rise_ < 0) quiesce_rise_ = cycle_;
+    if (!t->quiesce_req && prev_quiesce_) {
+      mission_cycle_ = cycle_;
+      zero_at_release_ = core_zero();
+    }
+    prev_quiesce_ = t->quiesce_req;
+  }
+
+  std::unique_ptr<Vbfs_transition_tb> top_;
+  std::mt19937_64 rng_;
+  std::vector<Chain> chains_;
+  std::vector<uint8_t> check_visible_;
+  std::deque<std::vector<uint8_t>> check_queue_;
+  uint64_t cycle_ = 0;
+  int errors_ = 0;
+  bool pin_se_ = false;
+  uint8_t pin_ce_ = 0;
+  bool pin_flush_ = false;
+  bool pin_check_ = false;
+  bool pattern_running_ = false;
+  int pattern_pos_ = 0;
+  bool boundary_pulse_ = false;
+  bool ack_ = false;
+  int ack_delay_ = 4;
+  bool ack_never_ = false;
+  int quiesce_high_ = 0;
+  bool core_running_ = false;
+  bool prev_flush_active_ = false;
+  int pending_flush_close_ = 0;
+  bool prev_open_ = false;
+  bool prev_quiesce_ = true;
+};
+
+struct Suite {
+  VerilatedContext* context;
+  int passed = 0;
+  int failed = 0;
+
+  void run(const std::string& name, const std::function<bool(Bench&)>& body) {
+    Bench bench(context);
+    context->gotError(false);
+    bool ok = body(bench) && bench.errors() == 0;
+    // a failed assertion of the design counts against the test
+    if (context->gotError()) {
+      std::printf("  assertion failed in the design\n");
+      ok = false;
+    }
+    std::printf("%-44s %s\n", name.c_str(), ok ? "pass" : "FAIL");
+    ok ? passed++ : failed++;
+  }
+};
+
+bool expect(Bench& b, bool cond, const std::string& what) {
+  if (!cond) b.error("expected " + what);
+  return cond;
+}
+
+// mission to an open compressed-scan session under a TAP grant
+bool open_session(Bench& b, int mode = kModeCompressed, int level = kLevelCompressed) {
+  b.write_bank(0, kAddrMode, mode);
+  b.arm_open_measure();
+  if (!b.request(kEnter, kOwnerTap, level)) return false;
+  Response rsp{};
+  if (!b.wait_response(&rsp, kFlushTotal * kShiftDiv + 500)) return false;
+  return expect(b, rsp.result == kOpened && rsp.mode == (mode & 7), "session opened") &&
+         expect(b, b.top()->ctrl_open && b.top()->ctrl_run, "pins open and patterns running");
+}
+
+bool at_mission(Bench& b) {
+  auto* t = b.top();
+  return t->seq_state == kStMission && !t->quiesce_req && !t->ctrl_scan_enable && !t->ctrl_hold &&
+         t->ctrl_mode == kModeMission && !t->ctrl_open && !t->ctrl_run;
+}
+
+// abort placed in one sequencer state; checks the bound and what was left behind
+bool abort_in(Bench& b, int state, int extra, bool from_session) {
+  if (!b.boot()) return false;
+  b.fill_random();
+  if (from_session) {
+    if (!open_session(b)) return false;
+    b.steps(3 * kPatternLength / 2);
+    if (state == kStBoundary) {
+      if (!b.request(kExit, kOwnerTap, kLevelCompressed)) return false;
+    }
+  } else {
+    b.write_bank(0, kAddrMode, kModeCompressed);
+    if (state == kStQuiesce) b.set_ack(1 << 30, true);
+    if (!b.request(kEnter, kOwnerTap, kLevelCompressed)) return false;
+  }
+  int commits_before = b.commits_;
+  int stages_before = b.key_stages_;
+  if (!b.wait_state(state, kFlushTotal * kShiftDiv + 500)) return false;
+  b.steps(extra);
+  int state_at_abort = b.top()->seq_state;
+  int shifts_before = b.ctrl_shifts_;
+  if (!b.request(kAbort, kOwnerTap, kLevelNone, 1)) return false;
+  uint64_t abort_cycle = b.accept_cycle_;
+  Response rsp{};
+  if (!b.wait_response(&rsp, kAbortBound + 100)) return false;
+  b.steps(2);
+  bool ok = true;
+  ok &= expect(b, rsp.result == kMission, "abort ends in mission");
+  ok &= expect(b, at_mission(b), "mission outputs after the abort");
+  int64_t took = b.mission_cycle_ - (int64_t)abort_cycle;
+  if (state != kStSession && state != kStBoundary && state != kStModeCheck) ok &= expect(b, b.top()->bank_locked == 0, "bank unlocked");
+  ok &= expect(b, took >= 0 && took <= kAbortBound, "mission within the abort bound (took " + std::to_string(took) + ")");
+  ok &= expect(b, b.key_commits_ == 0 || from_session || state == kStModeCheck, "no key commit");
+  if (state_at_abort <= kStCommit && !from_session) {
+    ok &= expect(b, b.commits_ == commits_before, "nothing committed");
+    ok &= expect(b, b.top()->active_mode == kModeMission, "active mode unchanged");
+  }
+  if (b.key_stages_ > stages_before && state_at_abort != kStModeCheck)
+    ok &= expect(b, b.key_drops_ > 0, "staged key dropped");
+  if (state == kStQuiesce) {
+    ok &= expect(b, b.ctrl_shifts_ == shifts_before, "no flush after an abort before the acknowledge");
+    ok &= expect(b, took <= 2, "quiesce released at once");
+  } else {
+    ok &= expect(b, b.last_flush_length_ == kFlushTotal, "flush of the full length");
+    ok &= expect(b, b.zero_at_release_, "core flushed to zero");
+  }
+  return ok;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->fatalOnError(false);
+  Suite suite{context.get()};
+  std::printf("transition sequencer, MAX_CHAIN_LEN %d\n", kMaxLen);
+
+  suite.run("boot flush releases a verified core", [](Bench& b) {
+    b.fill_random();
+    b.set_ack(6, false);
+    b.reset();
+    bool ok = expect(b, b.top()->quiesce_req == 1, "quiesce_req high after reset");
+    for (int i = 0; i < kFlushTotal + 200 && !b.top()->boot_done; i++) {
+      if (!b.top()->quiesce_req && !b.verified_) b.error("quiesce released before the boot check");
+      b.step();
+    }
+    b.steps(2);
+    ok &= expect(b, b.top()->boot_done, "boot done");
+    ok &= expect(b, at_mission(b), "mission after boot");
+    ok &= expect(b, b.last_flush_length_ == kFlushTotal, "boot flush of MAX_CHAIN_LEN + V shifts");
+    ok &= expect(b, b.last_check_shifts_ == kVerify, "check window of V shifts");
+    ok &= expect(b, b.zero_at_release_, "core zero after the boot flush");
+    ok &= expect(b, !b.top()->check_failed && !b.top()->core_held, "no failure");
+    ok &= expect(b, b.responses_.empty(), "no response for the boot");
+    return ok;
+  });
+
+  suite.run("boot without acknowledge still flushes", [](Bench& b) {
+    b.fill_random();
+    b.set_ack(0, true);
+    b.reset();
+    for (int i = 0; i < kFlushTotal + 400 && !b.top()->boot_done; i++) b.step();
+    b.steps(2);
+    return expect(b, b.top()->boot_done && at_mission(b), "mission after boot") &&
+           expect(b, b.last_flush_length_ == kFlushTotal && b.zero_at_release_, "flushed core");
+  });
+
+  suite.run("enter, patterns and exit at the boundary", [](Bench& b) {
+    if (!b.boot()) return false;
+    b.fill_random();
+    bool ok = open_session(b);
+    ok &= expect(b, b.key_stages_ == 1 && b.key_commits_ == 1, "key staged and committed once");
+    ok &= expect(b, b.top()->active_mode == kModeCompressed, "active mode committed");
+    ok &= expect(b, b.top()->bank_locked == 0, "bank unlocked after commit");
+    b.steps(5 * kPatternLength + 7);
+    int done_before = b.patterns_done_;
+    ok &= expect(b, b.request(kExit, kOwnerTap, kLevelCompressed), "exit accepted");
+    Response rsp{};
+    ok &= b.wait_response(&rsp, kFlushTotal + kPatternLength + 200);
+    b.steps(2);
+    ok &= expect(b, rsp.result == kMission && rsp.mode == kModeMission, "exit to mission");
+    ok &= expect(b, b.stops_seen_ == 0, "exit waits for the pattern boundary");
+    ok &= expect(b, b.patterns_done_ == done_before + 1, "current pattern finished");
+    ok &= expect(b, at_mission(b) && b.zero_at_release_, "flushed core in mission");
+    ok &= expect(b, b.last_flush_length_ == kFlushTotal, "exit flush length");
+    return ok;
+  });
+
+  suite.run("apply from a session changes the mode", [](Bench& b) {
+    if (!b.boot()) return false;
+    bool ok = open_session(b);
+    b.steps(kPatternLength);
+    b.write_bank(0, kAddrMode, kModeFull);
+    ok &= expect(b, b.request(kEnter, kOwnerTap, kLevelFull), "apply accepted");
+    Response rsp{};
+    ok &= b.wait_response(&rsp, kFlushTotal + kPatternLength + 200);
+    ok &= expect(b, rsp.result == kOpened && rsp.mode == kModeFull, "full scan opened");
+    ok &= expect(b, b.stops_seen_ == 0, "no stop for apply");
+    ok &= expect(b, b.key_stages_ == 2 && b.key_commits_ == 2, "second key staged and committed");
+    return ok;
+  });
+
+  const std::vector<std::pair<int, int>> entry_points = {
+      {kStQuiesce, 0}, {kStDead, 0},  {kStDead, 2},   {kStFlush, 0},     {kStFlush, kMaxLen / 2},
+      {kStFlush, kFlushTotal - 1}, {kStCheck, 0}, {kStCheck, 3}, {kStCheck, 4}, {kStCommit, 0},
+      {kStModeCheck, 0}, {kStModeCheck, 2}};
+  for (auto [state, extra] : entry_points) {
+    suite.run(std::string("abort in ") + state_name(state) + " +" + std::to_string(extra),
+              [state = state, extra = extra](Bench& b) { return abort_in(b, state, extra, false); });
+  }
+  suite.run("abort while waiting for the boundary", [](Bench& b) { return abort_in(b, kStBoundary, 3, true); });
+  for (int offset : {0, 1, 17, 2 * kPatternLength / 3}) {
+    suite.run("abort in an open session +" + std::to_string(offset),
+              [offset](Bench& b) { return abort_in(b, kStSession, offset, true); });
+  }
+
+  suite.run("abort between launch and capture", [](Bench& b) {
+    if (!b.boot()) return false;
+    bool ok = open_session(b);
+    // walk to the capture pulse of group 1, one cycle after its launch
+    while (b.patterns_done_ < 1) b.step();
+    b.steps(kPatternShift + kCaptureDead + kGroupStep - 1);
+    ok &= expect(b, b.request(kAbort, kOwnerTap, kLevelNone, 1), "abort accepted");
+    uint64_t abort_cycle = b.accept_cycle_;
+    Response rsp{};
+    ok &= b.wait_response(&rsp, kAbortBound + 100);
+    b.steps(2);
+    ok &= expect(b, b.stops_in_capture_ == 1, "stopped inside the capture phase");
+    ok &= expect(b, b.mission_cycle_ - (int64_t)abort_cycle <= kAbortBound, "abort bound");
+    ok &= expect(b, at_mission(b) && b.zero_at_release_, "flushed core in mission");
+    return ok;
+  });
+
+  suite.run("abort in mission and twice in a row", [](Bench& b) {
+    if (!b.boot()) return false;
+    Response rsp{};
+    bool ok = expect(b, b.request(kAbort, kOwnerTap, kLevelNone, 1), "abort accepted in mission");
+    ok &= b.wait_response(&rsp, 4) && expect(b, rsp.result == kMission, "mission response");
+    ok &= open_session(b);
+    ok &= expect(b, b.request(kAbort, kOwnerTap, kLevelNone, 1), "first abort");
+    b.steps(5);
+    ok &= expect(b, b.request(kAbort, kOwnerTap, kLevelNone, 1), "second abort accepted");
+    ok &= b.wait_response(&rsp, kAbortBound + 100);
+    b.steps(4);
+    ok &= expect(b, b.responses_.empty(), "one response for both aborts");
+    ok &= expect(b, at_mission(b), "mission");
+    return ok;
+  });
+
+  suite.run("quiesce timeout refuses the transition", [](Bench& b) {
+    if (!b.boot()) return false;
+    b.set_ack(0, true);
+    b.write_bank(0, kAddrMode, kModeCompressed);
+    int shifts = b.ctrl_shifts_;
+    bool ok = b.request(kEnter, kOwnerTap, kLevelCompressed);
+    uint64_t start = b.accept_cycle_;
+    Response rsp{};
+    ok &= b.wait_response(&rsp, 200);
+    b.steps(2);
+    int64_t took = (int64_t)rsp.cycle - (int64_t)start;
+    ok &= expect(b, rsp.result == kQuiesceTimeout, "quiesce timeout");
+    ok &= expect(b, took >= kResetQuiesceLimit && took <= kResetQuiesceLimit + 4, "timeout after the limit");
+    ok &= expect(b, at_mission(b) && b.top()->bank_locked == 0, "released and unlocked");
+    ok &= expect(b, b.ctrl_shifts_ == shifts && b.commits_ == 0, "no flush and no commit");
+    // a shorter limit from a committed bank
+    b.set_ack(4, false);
+    b.write_bank(0, kAddrTiming, (20u << 16) | (2u << 8) | 4u);
+    ok &= open_session(b);
+    b.set_ack(0, true);
+    ok &= b.request(kExit, kOwnerTap, kLevelCompressed);
+    ok &= b.wait_response(&rsp, kFlushTotal + kPatternLength + 200);
+    ok &= b.request(kEnter, kOwnerTap, kLevelCompressed);
+    start = b.accept_cycle_;
+    ok &= b.wait_response(&rsp, 200);
+    ok &= expect(b, rsp.result == kQuiesceTimeout && (int64_t)rsp.cycle - (int64_t)start <= 24,
+                 "timeout at the committed limit");
+    return ok;
+  });
+
+  auto check_failure = [](Bench& b, const std::vector<int>& stuck) {
+    if (!b.boot()) return false;
+    for (int j : stuck) b.set_stuck(j, true);
+    b.write_bank(0, kAddrMode, kModeCompressed);
+    bool ok = b.request(kEnter, kOwnerTap, kLevelCompressed);
+    Response rsp{};
+    ok &= b.wait_response(&rsp, kFlushTotal + 200);
+    b.steps(2);
+    ok &= expect(b, rsp.result == kCheckFailed, "check failure");
+    for (int j = 0; j < kChains; j++) {
+      bool want = std::find(stuck.begin(), stuck.end(), j) != stuck.end();
+      if ((b.check_acc_[j] != 0) != want) ok &= expect(b, false, "check bit of chain " + std::to_string(j));
+    }
+    ok &= expect(b, b.top()->check_failed && b.top()->core_held, "failure and held core reported");
+    ok &= expect(b, !b.top()->ctrl_open && b.top()->ctrl_hold && b.top()->quiesce_req, "pins closed, core held");
+    ok &= expect(b, b.commits_ == 0 && b.top()->bank_locked == 0, "nothing committed, bank unlocked");
+    ok &= expect(b, b.key_drops_ == 1, "staged key dropped");
+    b.steps(2000);
+    ok &= expect(b, b.top()->core_held && b.strobes_ == 0, "still held, no strobe");
+    return ok;
+  };
+  suite.run("check failure with one chain", [&](Bench& b) { return check_failure(b, {5}); });
+  suite.run("check failure with two chains of one fold", [&](Bench& b) { return check_failure(b, {3, 67}); });
+
+  suite.run("core held after a failed exit flush", [](Bench& b) {
+    if (!b.boot()) return false;
+    bool ok = open_session(b);
+    b.steps(kPatternLength);
+    b.set_stuck(100, true);
+    ok &= b.request(kExit, kOwnerTap, kLevelCompressed);
+    Response rsp{};
+    ok &= b.wait_response(&rsp, kFlushTotal + kPatternLength + 200);
+    ok &= expect(b, rsp.result == kCheckFailed, "exit check failure");
+    for (int i = 0; i < 3000; i++) {
+      b.step();
+      if (!b.top()->core_held || !b.top()->ctrl_hold || !b.top()->quiesce_req) {
+        ok &= expect(b, false, "core stays held");
+        break;
+      }
+    }
+    b.clear_faults();
+    ok &= b.request(kExit, kOwnerTap, kLevelNone);
+    ok &= b.wait_response(&rsp, kFlushTotal + 200);
+    b.steps(2);
+    ok &= expect(b, rsp.result == kMission && at_mission(b), "a passing flush releases the core");
+    ok &= expect(b, !b.top()->check_failed && !b.top()->core_held, "failure cleared");
+    return ok;
+  });
+
+  suite.run("failed boot flush keeps the core held", [](Bench& b) {
+    b.set_stuck(255, true);
+    b.set_ack(3, false);
+    b.reset();
+    for (int i = 0; i < kFlushTotal + 200 && !b.top()->boot_done; i++) b.step();
+    b.steps(500);
+    bool ok = expect(b, b.top()->boot_done && b.top()->core_held && b.top()->check_failed, "boot done with core held");
+    ok &= expect(b, b.top()->quiesce_req && b.top()->ctrl_hold, "quiesce kept");
+    b.clear_faults();
+    ok &= b.request(kAbort, kOwnerNone, kLevelNone);
+    Response rsp{};
+    ok &= b.wait_response(&rsp, kAbortBound + 100);
+    b.steps(2);
+    ok &= expect(b, rsp.result == kMission && at_mission(b), "released by a later flush");
+    return ok;
+  });
+
+  suite.run("bank lock refuses writes until commit", [](Bench& b) {
+    if (!b.boot()) return false;
+    b.write_bank(0, kAddrMode, kModeCompressed);
+    b.write_bank(0, kAddrTiming, (64u << 16) | (2u << 8) | 4u);
+    bool ok = b.request(kEnter, kOwnerTap, kLevelCompressed);
+    b.step();
+    ok &= expect(b, b.top()->bank_locked == 1, "TAP bank locked at acceptance");
+    int refused = b.refused_writes_;
+    b.write_bank(0, kAddrMode, kModeFull);
+    b.step();
+    ok &= expect(b, b.refused_writes_ == refused + 1, "write to the locked bank refused");
+    ok &= expect(b, b.read_bank(0, kAddrMode) == kModeCompressed, "locked bank unchanged");
+    b.write_bank(1, kAddrMode, kModeLbist);
+    ok &= expect(b, b.read_bank(1, kAddrMode) == kModeLbist, "other bank writable");
+    Response rsp{};
+    ok &= b.wait_response(&rsp, kFlushTotal + 200);
+    ok &= expect(b, rsp.result == kOpened && b.top()->active_mode == kModeCompressed, "TAP bank committed");
+    ok &= expect(b, b.top()->bank_locked == 0, "unlocked at commit");
+    b.write_bank(0, kAddrMode, kModeFull);
+    ok &= expect(b, b.read_bank(0, kAddrMode) == kModeFull, "write lands after commit");
+    ok &= expect(b, b.top()->active_mode == kModeCompressed, "active copy untouched by bank writes");
+    return ok;
+  });
+
+  suite.run("cpu owner locks and commits the cpu bank", [](Bench& b) {
+    if (!b.boot()) return false;
+    b.write_bank(0, kAddrMode, kModeCompressed);
+    b.write_bank(1, kAddrMode, kModeLbist);
+    bool ok = b.request(kEnter, kOwnerCpu, kLevelNone);
+    b.step();
+    ok &= expect(b, b.top()->bank_locked == 2, "CPU bank locked");
+    Response rsp{};
+    ok &= b.wait_response(&rsp, kFlushTotal + 200);
+    b.steps(2);
+    ok &= expect(b, b.commits_ == 1 && b.top()->active_mode == kModeLbist, "CPU bank committed");
+    ok &= expect(b, rsp.result == kRefused && at_mission(b), "LBIST refused until it is built");
+    return ok;
+  });
+
+  suite.run("mode check against owner and level", [](Bench& b) {
+    if (!b.boot()) return false;
+    struct Case {
+      int mode, owner, level, result;
+    };
+    const Case cases[] = {
+        {kModeCompressed, kOwnerTap, kLevelLbist, kRefused}, {kModeFull, kOwnerTap, kLevelCompressed, kRefused},
+        {kModeLbist, kOwnerTap, kLevelFull, kRefused},        {kModeLocked, kOwnerTap, kLevelFull, kRefused},
+        {kModeMission, kOwnerTap, kLevelFull, kMission},      {kModeCompressed, kOwnerCpu, kLevelFull, kRefused},
+        {7, kOwnerTap, kLevelFull, kRefused},                 {kModeFull, kOwnerTap, kLevelFull, kOpened}};
+    bool ok = true;
+    for (const Case& c : cases) {
+      b.write_bank(c.owner == kOwnerCpu ? 1 : 0, kAddrMode, c.mode);
+      ok &= b.request(kEnter, c.owner, c.level);
+      Response rsp{};
+      ok &= b.wait_response(&rsp, kFlushTotal + 200);
+      b.steps(3);
+      ok &= expect(b, rsp.result == c.result, "mode " + std::to_string(c.mode) + " level " + std::to_string(c.level));
+      if (c.result != kOpened) ok &= expect(b, at_mission(b), "mission after refusal");
+    }
+    return ok;
+  });
+
+  suite.run("grant to open within MAX_CHAIN_LEN + 200", [](Bench& b) {
+    if (!b.boot(8)) return false;
+    bool ok = open_session(b);
+    for (int i = 0; i < 50 && b.first_strobe_ < 0; i++) b.step();
+    int64_t took = b.first_strobe_ - b.quiesce_rise_;
+    std::printf("  grant to first strobe: %lld cycles, budget %d\n", (long long)took, kOpenBudget);
+    ok &= expect(b, b.first_strobe_ > 0 && took <= kOpenBudget, "open budget");
+    return ok;
+  });
+
+  suite.run("slow flush at one shift per SHIFT_DIV", [](Bench& b) {
+    if (!b.boot()) return false;
+    b.write_bank(0, kAddrMode, kModeCompressed | 8);
+    bool ok = open_session(b, kModeCompressed | 8);
+    ok &= expect(b, b.top()->active_slow, "slow flush committed");
+    ok &= b.request(kExit, kOwnerTap, kLevelCompressed);
+    ok &= b.wait_state(kStFlush, kPatternLength + 100);
+    uint64_t start = b.cycle();
+    ok &= b.wait_state(kStCheck, kFlushTotal * kShiftDiv + 100);
+    int64_t took = (int64_t)(b.cycle() - start);
+    Response rsp{};
+    ok &= b.wait_response(&rsp, 100);
+    ok &= expect(b, took >= (kFlushTotal - 1) * kShiftDiv && took <= kFlushTotal * kShiftDiv + 2, "slow flush duration");
+    ok &= expect(b, b.last_flush_length_ == kFlushTotal && rsp.result == kMission, "slow flush length");
+    return ok;
+  });
+
+  suite.run("reset in the middle of a flush", [](Bench& b) {
+    if (!b.boot()) return false;
+    bool ok = open_session(b);
+    ok &= b.request(kAbort, kOwnerTap, kLevelNone, 1);
+    ok &= b.wait_state(kStFlush, 100);
+    b.steps(kMaxLen / 3);
+    b.fill_random();
+    b.set_ack(5, false);
+    b.reset(3);
+    ok &= expect(b, b.top()->quiesce_req && !b.top()->boot_done, "boot again with quiesce held");
+    // an abort in the first cycle after reset is not taken during boot
+    ok &= expect(b, !b.offer(kAbort, kOwnerTap, kLevelNone), "no request taken while booting");
+    for (int i = 0; i < kFlushTotal + 200 && !b.top()->boot_done; i++) b.step();
+    b.steps(2);
+    ok &= expect(b, at_mission(b) && b.zero_at_release_, "boot flush after the reset");
+    ok &= expect(b, b.last_flush_length_ == kFlushTotal, "full boot flush");
+    return ok;
+  });
+
+  std::printf("%d passed, %d failed\n", suite.passed, suite.failed);
+  return suite.failed ? 1 : 0;
+}

@@ -1,0 +1,539 @@
+module bfs_transition_seq
+  import bfs_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_DEFAULT,
+    parameter type req_t = bfs_pkg::trans_req_t,
+    parameter type active_t = bfs_pkg::scan_cfg_t,
+    parameter type stat_t = bfs_pkg::scan_stat_t
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    // requests from the mode controller
+    input  logic                            trans_req_valid_i,
+    output logic                            trans_req_ready_o,
+    input  req_t                            trans_req_i,
+    output logic                            trans_rsp_valid_o,
+    output trans_rsp_t                      trans_rsp_o,
+    output logic                            busy_o,
+    output logic                            boot_done_o,
+    output logic                            core_held_o,
+    output logic                            check_failed_o,
+    // core handshake
+    output logic                            quiesce_req_o,
+    input  logic                            quiesce_ack_i,
+    // configuration banks
+    output logic       [               1:0] bank_lock_o,
+    output logic                            bank_unlock_o,
+    output logic                            commit_o,
+    output logic                            commit_bank_o,
+    // only the transition fields of the active settings are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  active_t                         active_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // scan path
+    output scan_ctrl_t                      scan_ctrl_o,
+    // idle marks the boundary, so the pulse and phase are not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  stat_t                           scan_stat_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       [CFG.NUM_CHAINS-1:0] check_vector_i,
+    // keystream staging
+    output logic                            key_stage_o,
+    output logic                            key_commit_o,
+    output logic                            key_drop_o
+);
+
+  localparam int unsigned FLUSH_TOTAL = flush_length(CFG);
+  localparam int unsigned COUNT_WIDTH = $clog2(FLUSH_TOTAL + 1) > 8 ? $clog2(FLUSH_TOTAL + 1) : 8;
+  localparam int unsigned RATE_WIDTH = $clog2(CFG.SHIFT_DIV + 1);
+  localparam logic [COUNT_WIDTH-1:0] LAST_SHIFT = COUNT_WIDTH'(FLUSH_TOTAL - 1);
+  localparam logic [COUNT_WIDTH-1:0] CHECK_START = COUNT_WIDTH'(CFG.MAX_CHAIN_LEN);
+  localparam logic [RATE_WIDTH-1:0] SLOW_RELOAD = RATE_WIDTH'(CFG.SHIFT_DIV - 1);
+
+  // the scan port makes the check vector final 4 cycles after the last shift,
+  // and one more cycle registers its reduction
+  localparam logic [COUNT_WIDTH-1:0] CHECK_WAIT = COUNT_WIDTH'(4);
+
+  // run falls, then the capture sequencer needs two cycles to show it
+  localparam logic [COUNT_WIDTH-1:0] BOUNDARY_SETTLE = COUNT_WIDTH'(2);
+
+  // the commit pulse is a flop and the active copy another, so the new
+  // settings are seen two cycles after the commit decision
+  localparam logic [COUNT_WIDTH-1:0] COMMIT_SETTLE = COUNT_WIDTH'(2);
+
+  typedef enum logic [3:0] {
+    ST_BOOT,
+    ST_MISSION,
+    ST_QUIESCE,
+    ST_BOUNDARY,
+    ST_STOP,
+    ST_DEAD,
+    ST_FLUSH,
+    ST_CHECK,
+    ST_COMMIT,
+    ST_MODE_CHECK,
+    ST_SESSION,
+    ST_HELD
+  } state_e;
+
+  state_e state_q, state_d;
+  logic [COUNT_WIDTH-1:0] count_q, count_d;
+  logic [RATE_WIDTH-1:0] rate_q, rate_d;
+  logic slow_q, slow_d;
+  logic target_open_q, target_open_d;
+  logic booting_q, booting_d;
+  logic locked_q, locked_d;
+  logic staged_q, staged_d;
+  owner_e owner_q, owner_d;
+  level_e level_q, level_d;
+  mode_e mode_q, mode_d;
+  logic any_check_q;
+
+  logic accept;
+  logic abort;
+  logic enter;
+  logic leave;
+  logic bank;
+
+  // output decisions, registered below
+  logic rsp_valid_d;
+  trans_result_e rsp_result_d;
+  logic lock_d;
+  logic unlock_d;
+  logic commit_d;
+  logic key_stage_d;
+  logic key_commit_d;
+  logic key_drop_d;
+  logic check_failed_d;
+  logic boot_done_d;
+  scan_ctrl_t ctrl_d;
+  logic quiesce_d;
+
+  // request acceptance
+  always_comb begin
+    case (state_q)
+      ST_BOOT: trans_req_ready_o = 1'b0;
+      ST_MISSION: trans_req_ready_o = (trans_req_i.kind != TRANS_ENTER) || !quiesce_ack_i;
+      ST_SESSION, ST_HELD: trans_req_ready_o = 1'b1;
+      ST_QUIESCE, ST_BOUNDARY, ST_STOP, ST_DEAD, ST_FLUSH, ST_CHECK, ST_COMMIT, ST_MODE_CHECK:
+      trans_req_ready_o = (trans_req_i.kind == TRANS_ABORT);
+      default: trans_req_ready_o = 1'b0;
+    endcase
+    if (booting_q) trans_req_ready_o = 1'b0;
+  end
+
+  assign accept = trans_req_valid_i && trans_req_ready_o;
+  assign abort  = accept && (trans_req_i.kind == TRANS_ABORT);
+  assign enter  = accept && (trans_req_i.kind == TRANS_ENTER);
+  assign leave  = accept && (trans_req_i.kind != TRANS_ENTER);
+  assign bank   = (owner_q == OWNER_CPU);
+
+  // sequence
+  always_comb begin
+    state_d = state_q;
+    count_d = count_q;
+    rate_d = rate_q;
+    slow_d = slow_q;
+    target_open_d = target_open_q;
+    booting_d = booting_q;
+    locked_d = locked_q;
+    staged_d = staged_q;
+    owner_d = owner_q;
+    level_d = level_q;
+    mode_d = mode_q;
+    rsp_valid_d = 1'b0;
+    rsp_result_d = TRANS_MISSION;
+    lock_d = 1'b0;
+    unlock_d = 1'b0;
+    commit_d = 1'b0;
+    key_stage_d = 1'b0;
+    key_commit_d = 1'b0;
+    key_drop_d = 1'b0;
+    check_failed_d = check_failed_o;
+    boot_done_d = boot_done_o;
+
+    // a new enter takes the bank of its owner at once
+    if (enter) begin
+      owner_d = trans_req_i.owner;
+      level_d = trans_req_i.level;
+      target_open_d = 1'b1;
+      locked_d = 1'b1;
+      lock_d = 1'b1;
+    end
+
+    // an abort cancels what an enter has taken
+    if (abort) begin
+      target_open_d = 1'b0;
+      if (locked_q) begin
+        locked_d = 1'b0;
+        unlock_d = 1'b1;
+      end
+      if (staged_q) begin
+        staged_d   = 1'b0;
+        key_drop_d = 1'b1;
+      end
+    end
+
+    case (state_q)
+      ST_BOOT: begin
+        count_d = count_q + 1'b1;
+        if (quiesce_ack_i || count_q >= COUNT_WIDTH'(active_i.quiesce_limit)) begin
+          state_d = ST_DEAD;
+          count_d = '0;
+        end
+      end
+
+      ST_MISSION: begin
+        if (enter) begin
+          state_d = ST_QUIESCE;
+          count_d = '0;
+        end else if (leave) begin
+          rsp_valid_d = 1'b1;
+        end
+      end
+
+      ST_QUIESCE: begin
+        count_d = count_q + 1'b1;
+        if (abort) begin
+          state_d = ST_MISSION;
+          rsp_valid_d = 1'b1;
+        end else if (quiesce_ack_i) begin
+          state_d = ST_DEAD;
+          count_d = '0;
+        end else if (count_q >= COUNT_WIDTH'(active_i.quiesce_limit)) begin
+          state_d = ST_MISSION;
+          locked_d = 1'b0;
+          unlock_d = 1'b1;
+          target_open_d = 1'b0;
+          rsp_valid_d = 1'b1;
+          rsp_result_d = TRANS_QUIESCE_TIMEOUT;
+        end
+      end
+
+      ST_SESSION: begin
+        if (abort) begin
+          state_d = ST_STOP;
+        end else if (accept) begin
+          state_d = ST_BOUNDARY;
+          count_d = '0;
+          if (!enter) target_open_d = 1'b0;
+        end
+      end
+
+      ST_BOUNDARY: begin
+        if (count_q < BOUNDARY_SETTLE) count_d = count_q + 1'b1;
+        if (abort) begin
+          state_d = ST_STOP;
+        end else if (count_q >= BOUNDARY_SETTLE && scan_stat_i.idle) begin
+          state_d = ST_DEAD;
+          count_d = '0;
+        end
+      end
+
+      ST_STOP: begin
+        state_d = ST_DEAD;
+        count_d = '0;
+      end
+
+      ST_DEAD: begin
+        count_d = count_q + 1'b1;
+        if (count_q + 1'b1 >= COUNT_WIDTH'(active_i.dead_cycles)) begin
+          state_d = ST_FLUSH;
+          count_d = '0;
+          rate_d  = '0;
+          slow_d  = active_i.flush_slow;
+          if (target_open_d) begin
+            staged_d = 1'b1;
+            key_stage_d = 1'b1;
+          end
+        end
+      end
+
+      ST_FLUSH: begin
+        if (rate_q == '0) begin
+          rate_d  = slow_q ? SLOW_RELOAD : '0;
+          count_d = count_q + 1'b1;
+          if (count_q == LAST_SHIFT) begin
+            state_d = ST_CHECK;
+            count_d = '0;
+          end
+        end else begin
+          rate_d = rate_q - 1'b1;
+        end
+      end
+
+      ST_CHECK: begin
+        count_d = count_q + 1'b1;
+        if (count_q == CHECK_WAIT) begin
+          booting_d = 1'b0;
+          if (booting_q) boot_done_d = 1'b1;
+          check_failed_d = any_check_q;
+          if (any_check_q) begin
+            state_d = ST_HELD;
+            target_open_d = 1'b0;
+            rsp_valid_d = !booting_q;
+            rsp_result_d = TRANS_CHECK_FAILED;
+            if (locked_d) begin
+              locked_d = 1'b0;
+              unlock_d = 1'b1;
+            end
+            if (staged_d) begin
+              staged_d   = 1'b0;
+              key_drop_d = 1'b1;
+            end
+          end else if (target_open_d) begin
+            state_d = ST_COMMIT;
+          end else begin
+            state_d = ST_MISSION;
+            mode_d = MODE_MISSION;
+            rsp_valid_d = !booting_q;
+          end
+        end
+      end
+
+      // an abort in this cycle wins over the commit
+      ST_COMMIT: begin
+        count_d = '0;
+        if (abort) begin
+          state_d = ST_MISSION;
+          mode_d = MODE_MISSION;
+          rsp_valid_d = 1'b1;
+        end else begin
+          state_d = ST_MODE_CHECK;
+          commit_d = 1'b1;
+          locked_d = 1'b0;
+          unlock_d = 1'b1;
+          staged_d = 1'b0;
+          key_commit_d = staged_q;
+        end
+      end
+
+      ST_MODE_CHECK: begin
+        count_d = count_q + 1'b1;
+        if (abort) begin
+          state_d = ST_MISSION;
+          mode_d = MODE_MISSION;
+          rsp_valid_d = 1'b1;
+        end else if (count_q == COMMIT_SETTLE) begin
+          target_open_d = 1'b0;
+          rsp_valid_d   = 1'b1;
+          if (mode_allowed(active_i.mode, owner_q, level_q)) begin
+            state_d = ST_SESSION;
+            mode_d = active_i.mode;
+            rsp_result_d = TRANS_OPENED;
+          end else begin
+            state_d = ST_MISSION;
+            mode_d = MODE_MISSION;
+            rsp_result_d = (active_i.mode == MODE_MISSION) ? TRANS_MISSION : TRANS_REFUSED;
+          end
+        end
+      end
+
+      // held core: any request retries the flush
+      ST_HELD: begin
+        if (accept) begin
+          state_d = ST_DEAD;
+          count_d = '0;
+        end
+      end
+
+      default: state_d = ST_HELD;
+    endcase
+  end
+
+  // compressed and full scan open the pins; LBIST is not built yet
+  function automatic logic mode_allowed(mode_e mode, owner_e owner, level_e level);
+    logic tap_level_2;
+    logic tap_level_3;
+    tap_level_2 = (owner == OWNER_TAP) && (level == LEVEL_COMPRESSED || level == LEVEL_FULL);
+    tap_level_3 = (owner == OWNER_TAP) && (level == LEVEL_FULL);
+    if (mode == MODE_COMPRESSED) return tap_level_2;
+    if (mode == MODE_FULL) return tap_level_3;
+    return 1'b0;
+  endfunction
+
+  // scan control for the next state
+  always_comb begin
+    ctrl_d = '0;
+    ctrl_d.mode = mode_d;
+    quiesce_d = 1'b1;
+    case (state_d)
+      ST_BOOT: ctrl_d.hold = 1'b1;
+      ST_MISSION: quiesce_d = 1'b0;
+      ST_QUIESCE: ;
+      ST_BOUNDARY: begin
+        ctrl_d.scan_enable = 1'b1;
+        ctrl_d.open = scan_ctrl_o.open;
+      end
+      ST_STOP: begin
+        ctrl_d.stop = 1'b1;
+        ctrl_d.scan_enable = 1'b1;
+        ctrl_d.hold = 1'b1;
+      end
+      ST_DEAD: begin
+        ctrl_d.scan_enable = 1'b1;
+        ctrl_d.hold = 1'b1;
+        ctrl_d.flush_clear = (state_q != ST_DEAD);
+      end
+      ST_FLUSH: begin
+        ctrl_d.scan_enable = 1'b1;
+        ctrl_d.flush_shift = (rate_d == '0);
+        ctrl_d.flush_check = (rate_d == '0) && (count_d >= CHECK_START);
+        ctrl_d.hold = (rate_d != '0);
+      end
+      ST_CHECK, ST_COMMIT, ST_MODE_CHECK: begin
+        ctrl_d.scan_enable = 1'b1;
+        ctrl_d.hold = 1'b1;
+      end
+      ST_SESSION: begin
+        ctrl_d.scan_enable = 1'b1;
+        ctrl_d.run = 1'b1;
+        ctrl_d.open = 1'b1;
+      end
+      ST_HELD: ctrl_d.hold = 1'b1;
+      default: ctrl_d.hold = 1'b1;
+    endcase
+  end
+
+  // state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_BOOT;
+      count_q <= '0;
+      rate_q <= '0;
+      slow_q <= 1'b0;
+      target_open_q <= 1'b0;
+      booting_q <= 1'b1;
+      locked_q <= 1'b0;
+      staged_q <= 1'b0;
+      owner_q <= OWNER_NONE;
+      level_q <= LEVEL_NONE;
+      mode_q <= MODE_MISSION;
+      any_check_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      count_q <= count_d;
+      rate_q <= rate_d;
+      slow_q <= slow_d;
+      target_open_q <= target_open_d;
+      booting_q <= booting_d;
+      locked_q <= locked_d;
+      staged_q <= staged_d;
+      owner_q <= owner_d;
+      level_q <= level_d;
+      mode_q <= mode_d;
+      any_check_q <= |check_vector_i;
+    end
+  end
+
+  // outputs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiesce_req_o <= 1'b1;
+      scan_ctrl_o <= '{mode: MODE_MISSION, hold: 1'b1, default: '0};
+      trans_rsp_valid_o <= 1'b0;
+      trans_rsp_o <= '{result: TRANS_MISSION, mode: MODE_MISSION};
+      busy_o <= 1'b1;
+      boot_done_o <= 1'b0;
+      core_held_o <= 1'b0;
+      check_failed_o <= 1'b0;
+      bank_lock_o <= '0;
+      bank_unlock_o <= 1'b0;
+      commit_o <= 1'b0;
+      commit_bank_o <= 1'b0;
+      key_stage_o <= 1'b0;
+      key_commit_o <= 1'b0;
+      key_drop_o <= 1'b0;
+    end else begin
+      quiesce_req_o <= quiesce_d;
+      scan_ctrl_o <= ctrl_d;
+      trans_rsp_valid_o <= rsp_valid_d;
+      if (rsp_valid_d) trans_rsp_o <= '{result: rsp_result_d, mode: mode_d};
+      busy_o <= !(state_d inside {ST_MISSION, ST_SESSION, ST_HELD});
+      boot_done_o <= boot_done_d;
+      core_held_o <= (state_d == ST_HELD);
+      check_failed_o <= check_failed_d;
+      bank_lock_o <= lock_d ? (owner_d == OWNER_CPU ? 2'b10 : 2'b01) : 2'b00;
+      bank_unlock_o <= unlock_d;
+      commit_o <= commit_d;
+      if (commit_d) commit_bank_o <= bank;
+      key_stage_o  <= key_stage_d;
+      key_commit_o <= key_commit_d;
+      key_drop_o   <= key_drop_d;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // disable iff is not a synchronous use of the reset
+  /* verilator lint_off SYNCASYNCNET */
+  localparam int unsigned ABORT_BOUND = FLUSH_TOTAL + 32;
+
+  logic [COUNT_WIDTH:0] shifts_seen_q;
+  logic verified_q;
+  logic [COUNT_WIDTH:0] abort_age_q;
+  logic abort_running_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shifts_seen_q <= '0;
+      verified_q <= 1'b0;
+      abort_age_q <= '0;
+      abort_running_q <= 1'b0;
+    end else begin
+      if (scan_ctrl_o.flush_clear) shifts_seen_q <= '0;
+      else if (scan_ctrl_o.flush_shift) shifts_seen_q <= shifts_seen_q + 1'b1;
+
+      if (scan_ctrl_o.flush_clear) verified_q <= 1'b0;
+      else if (state_q == ST_CHECK && count_q == CHECK_WAIT && !any_check_q) verified_q <= 1'b1;
+
+      if (abort && !slow_q && !active_i.flush_slow) begin
+        abort_running_q <= 1'b1;
+        abort_age_q <= '0;
+      end else if (state_q inside {ST_MISSION, ST_HELD}) begin
+        abort_running_q <= 1'b0;
+        abort_age_q <= '0;
+      end else if (abort_running_q) begin
+        abort_age_q <= abort_age_q + 1'b1;
+      end
+    end
+  end
+
+  // flush length
+  flush_length_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == ST_CHECK && count_q == CHECK_WAIT) |-> shifts_seen_q == (COUNT_WIDTH + 1)'(FLUSH_TOTAL));
+
+  // open only after a passing check
+  open_after_check_a :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_ctrl_o.open |-> verified_q);
+
+  // abort bound at the full-rate flush
+  abort_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_age_q <= (COUNT_WIDTH + 1)'(ABORT_BOUND));
+
+  // scan enable and flush only while quiesced
+  quiesce_cover_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (scan_ctrl_o.scan_enable || scan_ctrl_o.flush_shift) |-> quiesce_req_o);
+
+  // commit only after a passing check, from the owner's bank
+  commit_source_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_o |-> verified_q && commit_bank_o == (owner_q == OWNER_CPU));
+
+  commit_state_a :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_o |-> $past(state_q == ST_COMMIT));
+
+  stop_run_a :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_ctrl_o.stop |-> !scan_ctrl_o.run);
+
+  check_window_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_ctrl_o.flush_check |-> scan_ctrl_o.flush_shift);
+
+  held_closed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      core_held_o |-> scan_ctrl_o.hold && !scan_ctrl_o.open && quiesce_req_o);
+`endif
+
+endmodule
