@@ -127,6 +127,7 @@ module bfs_mode_ctrl
   logic grant_end;
   logic tap_reset_rise;
   logic cpu_take;
+  logic challenge_accept;
   logic cpu_enter;
   logic cpu_abort;
   level_e effective_level;
@@ -143,6 +144,10 @@ module bfs_mode_ctrl
   assign grant_end = grant_q && (tap_reset_i || lifecycle_changed || idle_expired || tap_locked);
   assign effective_level = cap_level(grant_level_q, keystore_status_i.lifecycle);
   assign cmd_take = cmd_valid_q && cmd_ready(cmd_q.op);
+  assign challenge_accept = cmd_take && (cmd_q.op == TAP_OP_CHALLENGE) && !tap_locked &&
+      (owner_q != OWNER_CPU) && level_allowed(
+      cmd_q.level, keystore_status_i.lifecycle
+  ) && !auth_status_i.log_full;
 
   assign cpu_take = cpu_req_valid_i && sys_ready_q;
   assign cpu_enter = cpu_take && (cpu_req_i.kind == TRANS_ENTER) && (owner_q == OWNER_NONE) &&
@@ -338,8 +343,9 @@ module bfs_mode_ctrl
       // authenticator results
       if (auth_rsp_valid_i) begin
         case (auth_rsp_i.result)
+          // a challenge taken after this compare has already ended the grant
           AUTH_RESULT_GRANT: begin
-            if (owner_q != OWNER_CPU) begin
+            if (owner_q != OWNER_CPU && !challenge_pending_q && !challenge_accept) begin
               grant_q <= 1'b1;
               grant_level_q <= auth_rsp_i.level;
               owner_q <= OWNER_TAP;

@@ -82,8 +82,11 @@ module bfs_transition_tb
   logic [1:0][CFG_ADDR_WIDTH-1:0] write_addrs;
   logic [1:0][CFG_DATA_WIDTH-1:0] write_datas;
 
-  assign trans_req = '{kind: trans_kind_e'(req_kind), owner: owner_e'(req_owner),
-                       level: level_e'(req_level)};
+  assign trans_req = '{
+          kind: trans_kind_e'(req_kind),
+          owner: owner_e'(req_owner),
+          level: level_e'(req_level)
+      };
   assign scan_stat = '{at_boundary: stat_boundary, idle: stat_idle, phase: PHASE_IDLE};
   assign write_valid = {cpu_write_valid, tap_write_valid};
   assign write_addrs = {write_addr, write_addr};

@@ -1,0 +1,242 @@
+module bfs_mode_ctrl_tb
+  import bfs_pkg::*;
+(
+    input  logic                      clk,
+    input  logic                      rst_n,
+    // tap side
+    input  logic                      cmd_valid,
+    input  logic [               2:0] cmd_op,
+    input  logic [               2:0] cmd_level,
+    input  logic [CFG_ADDR_WIDTH-1:0] cmd_addr,
+    input  logic [CFG_DATA_WIDTH-1:0] cmd_data,
+    output logic                      cmd_accept,
+    input  logic                      tap_dropped,
+    input  logic                      tap_reset,
+    output logic                      snapshot_valid,
+    input  logic                      snapshot_ready,
+    output logic [              63:0] status,
+    output logic                      read_valid,
+    output logic [CFG_ADDR_WIDTH-1:0] read_addr,
+    output logic [CFG_DATA_WIDTH-1:0] read_data,
+    // authenticator stand-in
+    output logic                      auth_req_valid,
+    input  logic                      auth_req_ready,
+    output logic [               1:0] auth_req_op,
+    output logic [               2:0] auth_req_level,
+    output logic [CFG_DATA_WIDTH-1:0] auth_req_response,
+    input  logic                      auth_rsp_valid,
+    input  logic [               1:0] auth_rsp_result,
+    input  logic [               2:0] auth_rsp_level,
+    input  logic [               2:0] auth_rsp_refusal,
+    input  logic                      auth_lock_power,
+    input  logic                      auth_lock_permanent,
+    input  logic                      auth_log_full,
+    input  logic                      auth_entropy_alarm,
+    input  logic                      auth_nonce_pending,
+    // key store stand-in
+    input  logic                      keystore_done,
+    input  logic                      keystore_error,
+    input  logic [               1:0] lifecycle,
+    input  logic                      otp_error,
+    // core and scan path stand-in
+    output logic                      quiesce_req,
+    input  logic                      quiesce_ack,
+    output logic                      scan_run,
+    output logic                      scan_open,
+    output logic                      scan_stop,
+    output logic                      scan_enable,
+    output logic [               2:0] scan_mode,
+    input  logic                      stat_idle,
+    input  logic [             255:0] check_vector,
+    // cpu requests
+    input  logic                      cpu_req_valid,
+    input  logic [               1:0] cpu_req_kind,
+    output logic                      sys_ready,
+    output logic                      alarm
+);
+
+  localparam cfg_t CFG = '{
+      NUM_CHAINS: 256,
+      NUM_CHANNELS: 8,
+      MAX_CHAIN_LEN: 64,
+      RS_T: 4,
+      CAPTURE_GROUPS: 4,
+      LBIST_SEEDS: 16,
+      FLUSH_VERIFY: 64,
+      GRANT_IDLE_LOG2: 8,
+      SHIFT_DIV: 4,
+      ATTEMPT_SLOTS: 64,
+      LIFETIME_FAIL_LIMIT: 16,
+      POWER_FAIL_LIMIT: 3
+  };
+
+  tap_cmd_t tap_cmd;
+  tap_snapshot_t snapshot;
+  auth_req_t auth_req;
+  auth_rsp_t auth_rsp;
+  auth_status_t auth_status;
+  keystore_status_t keystore_status;
+  trans_req_t cpu_req;
+  logic trans_req_valid;
+  logic trans_req_ready;
+  trans_req_t trans_req;
+  logic trans_rsp_valid;
+  trans_rsp_t trans_rsp;
+  logic trans_busy;
+  logic boot_done;
+  logic core_held;
+  logic check_failed;
+  logic [1:0] bank_lock;
+  logic bank_unlock;
+  logic [1:0] bank_locked;
+  logic commit;
+  logic commit_bank;
+  logic tap_write_valid;
+  logic [CFG_ADDR_WIDTH-1:0] tap_write_addr;
+  logic [CFG_DATA_WIDTH-1:0] tap_write_data;
+  logic [1:0] write_refused;
+  logic [CFG_ADDR_WIDTH-1:0] cfg_read_addr;
+  logic [CFG_DATA_WIDTH-1:0] cfg_read_data;
+  scan_cfg_t active;
+  scan_ctrl_t scan_ctrl;
+  scan_stat_t scan_stat;
+
+  assign tap_cmd = '{
+          op: tap_op_e'(cmd_op),
+          level: level_e'(cmd_level),
+          addr: cmd_addr,
+          data: TAG_WIDTH'(cmd_data)
+      };
+  assign auth_rsp = '{
+          result: auth_result_e'(auth_rsp_result),
+          level: level_e'(auth_rsp_level),
+          refusal: refusal_e'(auth_rsp_refusal)
+      };
+  always_comb begin
+    auth_status = '0;
+    auth_status.lock_power = auth_lock_power;
+    auth_status.lock_permanent = auth_lock_permanent;
+    auth_status.log_full = auth_log_full;
+    auth_status.entropy_alarm = auth_entropy_alarm;
+    auth_status.nonce_pending = auth_nonce_pending;
+    keystore_status = '0;
+    keystore_status.done = keystore_done;
+    keystore_status.error = keystore_error;
+    keystore_status.lifecycle = lifecycle_e'(lifecycle);
+    keystore_status.device_id = 64'h0123_4567_89AB_CDEF;
+  end
+  assign cpu_req   = '{kind: trans_kind_e'(cpu_req_kind), owner: OWNER_CPU, level: LEVEL_NONE};
+  assign scan_stat = '{at_boundary: 1'b0, idle: stat_idle, phase: PHASE_IDLE};
+
+  bfs_mode_ctrl #(
+      .CFG(CFG)
+  ) u_mode_ctrl (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .tap_cmd_valid_i    (cmd_valid),
+      .tap_cmd_i          (tap_cmd),
+      .tap_cmd_accept_o   (cmd_accept),
+      .tap_dropped_i      (tap_dropped),
+      .snapshot_valid_o   (snapshot_valid),
+      .snapshot_ready_i   (snapshot_ready),
+      .snapshot_o         (snapshot),
+      .tap_reset_i        (tap_reset),
+      .auth_req_valid_o   (auth_req_valid),
+      .auth_req_ready_i   (auth_req_ready),
+      .auth_req_o         (auth_req),
+      .auth_rsp_valid_i   (auth_rsp_valid),
+      .auth_rsp_i         (auth_rsp),
+      .auth_status_i      (auth_status),
+      .keystore_status_i  (keystore_status),
+      .otp_error_i        (otp_error),
+      .trans_req_valid_o  (trans_req_valid),
+      .trans_req_ready_i  (trans_req_ready),
+      .trans_req_o        (trans_req),
+      .trans_rsp_valid_i  (trans_rsp_valid),
+      .trans_rsp_i        (trans_rsp),
+      .trans_busy_i       (trans_busy),
+      .boot_done_i        (boot_done),
+      .core_held_i        (core_held),
+      .check_failed_i     (check_failed),
+      .bank_locked_i      (bank_locked),
+      .cfg_write_valid_o  (tap_write_valid),
+      .cfg_write_addr_o   (tap_write_addr),
+      .cfg_write_data_o   (tap_write_data),
+      .cfg_write_refused_i(write_refused[0]),
+      .cfg_read_addr_o    (cfg_read_addr),
+      .cfg_read_data_i    (cfg_read_data),
+      .check_vector_i     (check_vector),
+      .active_mode_i      (scan_ctrl.mode),
+      .sys_ready_o        (sys_ready),
+      .alarm_o            (alarm),
+      .cpu_req_valid_i    (cpu_req_valid),
+      .cpu_req_i          (cpu_req)
+  );
+
+  bfs_cfg_regs #(
+      .CFG(CFG)
+  ) u_cfg_regs (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .write_valid_i    ({1'b0, tap_write_valid}),
+      .write_addr_i     ({CFG_ADDR_WIDTH'(0), tap_write_addr}),
+      .write_data_i     ({CFG_DATA_WIDTH'(0), tap_write_data}),
+      .write_refused_o  (write_refused),
+      .read_bank_i      (1'b0),
+      .read_addr_i      (cfg_read_addr),
+      .read_data_o      (cfg_read_data),
+      .lock_i           (bank_lock),
+      .unlock_i         (bank_unlock),
+      .locked_o         (bank_locked),
+      .commit_i         (commit),
+      .commit_bank_i    (commit_bank),
+      .active_o         (active),
+      .lbist_seed_o     (),
+      .lbist_count_o    (),
+      .lbist_signature_o(),
+      .lbist_mask_o     ()
+  );
+
+  bfs_transition_seq #(
+      .CFG(CFG)
+  ) u_transition_seq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .trans_req_valid_i(trans_req_valid),
+      .trans_req_ready_o(trans_req_ready),
+      .trans_req_i      (trans_req),
+      .trans_rsp_valid_o(trans_rsp_valid),
+      .trans_rsp_o      (trans_rsp),
+      .busy_o           (trans_busy),
+      .boot_done_o      (boot_done),
+      .core_held_o      (core_held),
+      .check_failed_o   (check_failed),
+      .quiesce_req_o    (quiesce_req),
+      .quiesce_ack_i    (quiesce_ack),
+      .bank_lock_o      (bank_lock),
+      .bank_unlock_o    (bank_unlock),
+      .commit_o         (commit),
+      .commit_bank_o    (commit_bank),
+      .active_i         (active),
+      .scan_ctrl_o      (scan_ctrl),
+      .scan_stat_i      (scan_stat),
+      .check_vector_i   (check_vector),
+      .key_stage_o      (),
+      .key_commit_o     (),
+      .key_drop_o       ()
+  );
+
+  assign status = snapshot.status;
+  assign read_valid = snapshot.cfg_read_valid;
+  assign read_addr = snapshot.cfg_read_addr;
+  assign read_data = snapshot.cfg_read_data;
+  assign auth_req_op = auth_req.op;
+  assign auth_req_level = auth_req.level;
+  assign auth_req_response = auth_req.response[CFG_DATA_WIDTH-1:0];
+  assign scan_run = scan_ctrl.run;
+  assign scan_open = scan_ctrl.open;
+  assign scan_stop = scan_ctrl.stop;
+  assign scan_enable = scan_ctrl.scan_enable;
+  assign scan_mode = scan_ctrl.mode;
+
+endmodule

@@ -1,0 +1,494 @@
+// Unit testbench of the mode controller on the real transition sequencer and
+// configuration banks. The TAP crossing, the authenticator, the key store,
+// the scan path and the core are stand-ins driven from here.
+
+#include <cstdint>
+#include <cstdio>
+#include <functional>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vbfs_mode_ctrl_tb.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kIdleLimit = 1 << 8;
+constexpr int kFlushBudget = 64 + 64 + 64;
+constexpr int kPatternCycles = 40;
+constexpr int kSnapshotBusy = 6;
+
+enum Op { kChallenge = 0, kResponse = 1, kCfgRead = 2, kCfgWrite = 3, kAbort = 4, kApply = 5 };
+enum AuthOp { kAuthChallenge = 0, kAuthResponse = 1, kAuthKill = 2 };
+enum AuthResult { kFail = 0, kGrant = 1, kAdvanced = 2, kAuthRefused = 3 };
+enum Refusal { kNone = 0, kLocked = 1, kNotAllowed = 2, kOwned = 3, kLogFull = 4, kNoGrant = 5, kBusy = 6, kBankLocked = 7 };
+enum Lifecycle { kManufacturing = 0, kPersonalized = 1, kField = 2, kReturned = 3 };
+enum Mode { kMission = 0, kLocked_ = 1, kCompressed = 3, kFull = 4 };
+
+// status word fields
+struct Status {
+  uint64_t word;
+  int bit(int b) const { return (word >> b) & 1; }
+  int field(int lo, int width) const { return (word >> lo) & ((1u << width) - 1); }
+  int sys_ready() const { return bit(0); }
+  int boot_busy() const { return bit(1); }
+  int alarm() const { return bit(2); }
+  int nonce_pending() const { return bit(8); }
+  int granted() const { return bit(9); }
+  int tap_bank_locked() const { return bit(13); }
+  int mode() const { return field(16, 3); }
+  int owner() const { return field(19, 2); }
+  int level() const { return field(21, 3); }
+  int lifecycle() const { return field(24, 2); }
+  int refusal() const { return field(35, 3); }
+  int dropped() const { return bit(38); }
+  int cfg_write_refused() const { return bit(40); }
+  int check_failed_chains() const { return bit(41); }
+};
+
+struct AuthRequest {
+  int op;
+  int level;
+  int scan_mode;
+  uint64_t cycle;
+};
+
+class Bench {
+ public:
+  explicit Bench(VerilatedContext* context) : top_(new Vbfs_mode_ctrl_tb{context}) {}
+  Vbfs_mode_ctrl_tb* top() { return top_.get(); }
+  uint64_t cycle() const { return cycle_; }
+  int errors() const { return errors_; }
+  void error(const std::string& what) {
+    if (errors_ < 20) std::printf("  error at cycle %llu: %s\n", (unsigned long long)cycle_, what.c_str());
+    errors_++;
+  }
+
+  void step() {
+    auto* t = top_.get();
+    t->quiesce_ack = ack_;
+    t->stat_idle = !pattern_;
+    t->snapshot_ready = snapshot_busy_ == 0;
+    t->auth_req_ready = 1;
+    t->clk = 0;
+    t->eval();
+
+    if (t->snapshot_valid && t->snapshot_ready) {
+      status_.word = t->status;
+      read_valid_ = t->read_valid;
+      read_addr_ = t->read_addr;
+      read_data_ = t->read_data;
+      snapshot_busy_ = kSnapshotBusy;
+    } else if (snapshot_busy_ > 0) {
+      snapshot_busy_--;
+    }
+    if (t->auth_req_valid && t->auth_req_ready)
+      auth_log_.push_back({t->auth_req_op, t->auth_req_level, t->scan_mode, cycle_});
+    if (t->scan_stop && pattern_) stops_++;
+    if (t->quiesce_req && !quiesce_prev_) quiesce_rise_ = cycle_;
+    quiesce_prev_ = t->quiesce_req;
+
+    // scan path stand-in: patterns start on a rising run and end at their boundary
+    if (t->scan_stop) {
+      pattern_ = false;
+    } else if (pattern_) {
+      if (++pattern_pos_ == kPatternCycles) {
+        pattern_pos_ = 0;
+        pattern_ = t->scan_run;
+      }
+    } else if (t->scan_run && !run_prev_) {
+      pattern_ = true;
+      pattern_pos_ = 0;
+    }
+    run_prev_ = t->scan_run;
+
+    // core stand-in
+    if (t->quiesce_req) {
+      if (++quiesce_high_ >= 3) ack_ = true;
+    } else {
+      quiesce_high_ = 0;
+      ack_ = false;
+    }
+
+    t->clk = 1;
+    t->eval();
+    cycle_++;
+    t->cmd_valid = 0;
+    t->auth_rsp_valid = 0;
+    t->cpu_req_valid = 0;
+    t->tap_dropped = 0;
+  }
+  void steps(int n) {
+    for (int i = 0; i < n; i++) step();
+  }
+
+  bool boot() {
+    auto* t = top_.get();
+    t->rst_n = 0;
+    t->keystore_done = 1;
+    t->lifecycle = kManufacturing;
+    steps(3);
+    t->rst_n = 1;
+    for (int i = 0; i < 2000 && !(status_.sys_ready() && t->cmd_accept); i++) step();
+    steps(10);
+    if (!status_.sys_ready()) {
+      error("not ready after boot");
+      return false;
+    }
+    return true;
+  }
+
+  void command(int op, int level = 0, int addr = 0, uint32_t data = 0) {
+    auto* t = top_.get();
+    if (!t->cmd_accept) error("command offered while not accepted");
+    t->cmd_valid = 1;
+    t->cmd_op = op;
+    t->cmd_level = level;
+    t->cmd_addr = addr;
+    t->cmd_data = data;
+    step();
+  }
+
+  void auth_response(int result, int level, int refusal = 0) {
+    auto* t = top_.get();
+    t->auth_rsp_valid = 1;
+    t->auth_rsp_result = result;
+    t->auth_rsp_level = level;
+    t->auth_rsp_refusal = refusal;
+    step();
+  }
+
+  void cpu_request(int kind) {
+    top_->cpu_req_valid = 1;
+    top_->cpu_req_kind = kind;
+    step();
+  }
+
+  // status as the TAP would see it, after the snapshot had time to cross
+  Status status(int settle = 30) {
+    steps(settle);
+    return status_;
+  }
+
+  bool wait_auth(int op, int timeout, AuthRequest* seen = nullptr) {
+    for (int i = 0; i < timeout; i++) {
+      for (size_t k = auth_seen_; k < auth_log_.size(); k++) {
+        if (auth_log_[k].op == op) {
+          auth_seen_ = k + 1;
+          if (seen) *seen = auth_log_[k];
+          return true;
+        }
+      }
+      step();
+    }
+    error("authenticator request " + std::to_string(op) + " not seen");
+    return false;
+  }
+
+  bool wait_open(int timeout) {
+    for (int i = 0; i < timeout; i++) {
+      if (top_->scan_open) return true;
+      step();
+    }
+    error("session did not open");
+    return false;
+  }
+
+  bool wait_mission(int timeout) {
+    for (int i = 0; i < timeout; i++) {
+      auto* t = top_.get();
+      if (!t->quiesce_req && t->scan_mode == kMission && !t->scan_enable) return true;
+      step();
+    }
+    error("mission not reached");
+    return false;
+  }
+
+  // challenge, nonce and a passing response
+  bool grant(int level, int mode) {
+    command(kCfgWrite, 0, 0x00, mode);
+    command(kChallenge, level);
+    if (!wait_auth(kAuthChallenge, 2000)) return false;
+    steps(20);
+    command(kResponse, 0, 0, 0x1234);
+    if (!wait_auth(kAuthResponse, 100)) return false;
+    steps(5);
+    uint64_t granted = cycle_;
+    auth_response(kGrant, level);
+    steps(2);
+    if (quiesce_rise_ < granted || quiesce_rise_ > granted + 2) error("quiesce_req not within 2 cycles of the grant");
+    return true;
+  }
+
+  std::vector<AuthRequest> auth_log_;
+  size_t auth_seen_ = 0;
+  int stops_ = 0;
+  int read_valid_ = 0;
+  int read_addr_ = 0;
+  uint32_t read_data_ = 0;
+
+ private:
+  std::unique_ptr<Vbfs_mode_ctrl_tb> top_;
+  uint64_t cycle_ = 0;
+  int errors_ = 0;
+  Status status_{0};
+  int snapshot_busy_ = 0;
+  bool ack_ = false;
+  int quiesce_high_ = 0;
+  bool pattern_ = false;
+  int pattern_pos_ = 0;
+  bool run_prev_ = false;
+  bool quiesce_prev_ = true;
+  uint64_t quiesce_rise_ = 0;
+};
+
+struct Suite {
+  VerilatedContext* context;
+  int passed = 0;
+  int failed = 0;
+  void run(const std::string& name, const std::function<bool(Bench&)>& body) {
+    Bench bench(context);
+    context->gotError(false);
+    bool ok = body(bench) && bench.errors() == 0;
+    if (context->gotError()) {
+      std::printf("  assertion failed in the design\n");
+      ok = false;
+    }
+    std::printf("%-48s %s\n", name.c_str(), ok ? "pass" : "FAIL");
+    ok ? passed++ : failed++;
+  }
+};
+
+bool expect(Bench& b, bool cond, const std::string& what) {
+  if (!cond) b.error("expected " + what);
+  return cond;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->fatalOnError(false);
+  Suite suite{context.get()};
+
+  suite.run("ready after boot, commands refused before", [](Bench& b) {
+    auto* t = b.top();
+    t->rst_n = 0;
+    t->keystore_done = 0;
+    b.steps(3);
+    t->rst_n = 1;
+    b.steps(400);
+    bool ok = expect(b, !t->cmd_accept && b.status().boot_busy(), "not ready while the key store loads");
+    t->keystore_done = 1;
+    Status s = b.status();
+    ok &= expect(b, t->cmd_accept && s.sys_ready() && !s.boot_busy(), "ready once both finished");
+    ok &= expect(b, s.mode() == kMission && s.owner() == 0 && !s.granted(), "mission, no owner");
+    return ok;
+  });
+
+  suite.run("challenge refusals", [](Bench& b) {
+    if (!b.boot()) return false;
+    auto* t = b.top();
+    t->auth_lock_power = 1;
+    b.command(kChallenge, 1);
+    bool ok = expect(b, b.status().refusal() == kLocked, "locked refusal");
+    ok &= expect(b, b.status().mode() == kLocked_, "locked mode shown");
+    t->auth_lock_power = 0;
+    b.command(kChallenge, 3);
+    ok &= expect(b, b.status().refusal() == kNotAllowed, "level 3 refused in manufacturing");
+    b.command(kChallenge, 7);
+    ok &= expect(b, b.status().refusal() == kNotAllowed, "advance refused outside the field state");
+    b.command(kChallenge, 0);
+    ok &= expect(b, b.status().refusal() == kNotAllowed, "level 0 refused");
+    t->auth_log_full = 1;
+    b.command(kChallenge, 1);
+    ok &= expect(b, b.status().refusal() == kLogFull, "log full refusal");
+    t->auth_log_full = 0;
+    t->lifecycle = kField;
+    b.command(kChallenge, 2);
+    ok &= expect(b, b.status().refusal() == kNotAllowed, "level 2 refused in the field state");
+    ok &= expect(b, b.auth_log_.empty(), "nothing sent to the authenticator");
+    b.command(kChallenge, 7);
+    ok &= b.wait_auth(kAuthChallenge, 100);
+    b.command(kApply);
+    ok &= expect(b, b.status().refusal() == kNoGrant, "apply without a grant");
+    t->auth_lock_permanent = 1;
+    b.command(kResponse, 0, 0, 5);
+    ok &= expect(b, b.status().refusal() == kLocked, "response dropped while locked");
+    ok &= expect(b, b.status().alarm(), "permanent lock raises the alarm");
+    return ok;
+  });
+
+  suite.run("grant opens the session from the TAP bank", [](Bench& b) {
+    if (!b.boot()) return false;
+    bool ok = b.grant(2, kCompressed);
+    ok &= b.wait_open(kFlushBudget + 100);
+    Status s = b.status();
+    ok &= expect(b, s.granted() && s.owner() == 1 && s.level() == 2, "grant recorded");
+    ok &= expect(b, s.mode() == kCompressed, "compressed scan");
+    ok &= expect(b, b.auth_log_.size() >= 3 && b.auth_log_[0].op == kAuthKill, "nonce killed before the challenge");
+    return ok;
+  });
+
+  suite.run("configuration read-back and check vector window", [](Bench& b) {
+    if (!b.boot()) return false;
+    auto* t = b.top();
+    b.command(kCfgWrite, 0, 0x02, 0x00400204);
+    b.command(kCfgRead, 0, 0x02);
+    b.status();
+    bool ok = expect(b, b.read_valid_ && b.read_addr_ == 0x02 && b.read_data_ == 0x00400204, "TIMING read back");
+    t->check_vector[1] = 0xA5A5F00Du;
+    b.command(kCfgRead, 0, 0xE1);
+    b.status();
+    ok &= expect(b, b.read_addr_ == 0xE1 && b.read_data_ == 0xA5A5F00Du, "check vector word 1");
+    ok &= expect(b, b.status().check_failed_chains(), "non-zero check vector flagged");
+    t->check_vector[1] = 0;
+    b.command(kCfgRead, 0, 0xE8);
+    b.status();
+    ok &= expect(b, b.read_addr_ == 0xE8 && b.read_data_ == 0, "beyond the vector reads zero");
+    return ok;
+  });
+
+  suite.run("write to the locked TAP bank is refused", [](Bench& b) {
+    if (!b.boot()) return false;
+    bool ok = b.grant(2, kCompressed);
+    ok &= b.wait_open(kFlushBudget + 100);
+    b.command(kCfgWrite, 0, 0x00, kCompressed);
+    b.command(kApply);
+    b.steps(3);
+    ok &= expect(b, b.status(10).tap_bank_locked(), "bank locked by apply");
+    b.command(kCfgWrite, 0, 0x00, kFull);
+    Status s = b.status(20);
+    ok &= expect(b, s.cfg_write_refused() && s.refusal() == kBankLocked, "refused write reported");
+    b.command(kApply);
+    ok &= expect(b, b.status(20).refusal() == kBusy, "apply while a transition runs");
+    b.steps(400);
+    b.command(kCfgRead, 0, 0x00);
+    b.status();
+    ok &= expect(b, b.read_data_ == kCompressed, "bank unchanged by the refused write");
+    return ok;
+  });
+
+  suite.run("idle grant expires and the session ends", [](Bench& b) {
+    if (!b.boot()) return false;
+    bool ok = b.grant(2, kCompressed);
+    ok &= b.wait_open(kFlushBudget + 100);
+    b.command(kCfgRead, 0, 0x01);
+    ok &= expect(b, b.status(kIdleLimit / 2).granted(), "grant alive before the limit");
+    b.steps(kIdleLimit);
+    ok &= b.wait_mission(kFlushBudget + 100);
+    Status s = b.status();
+    ok &= expect(b, !s.granted() && s.owner() == 0 && s.mode() == kMission, "grant expired");
+    ok &= expect(b, b.stops_ == 1, "session aborted at once");
+    return ok;
+  });
+
+  suite.run("commands keep the grant alive", [](Bench& b) {
+    if (!b.boot()) return false;
+    bool ok = b.grant(2, kCompressed);
+    ok &= b.wait_open(kFlushBudget + 100);
+    b.command(kCfgRead, 0, 0x01);
+    for (int i = 0; i < 6; i++) {
+      b.steps(kIdleLimit - 40);
+      b.command(kCfgRead, 0, 0x01);
+    }
+    ok &= expect(b, b.status(10).granted() && b.top()->scan_open, "grant kept by TAP traffic");
+    return ok;
+  });
+
+  suite.run("challenge during a session ends it first", [](Bench& b) {
+    if (!b.boot()) return false;
+    bool ok = b.grant(2, kCompressed);
+    ok &= b.wait_open(kFlushBudget + 100);
+    b.steps(100);
+    b.command(kChallenge, 1);
+    ok &= expect(b, !b.status(20).granted(), "grant ended by the challenge");
+    AuthRequest seen{};
+    ok &= b.wait_auth(kAuthChallenge, kFlushBudget + 2 * kPatternCycles + 200, &seen);
+    ok &= expect(b, seen.scan_mode == kMission && seen.level == 1, "nonce requested from mission");
+    ok &= expect(b, b.stops_ == 0, "session ended at the pattern boundary");
+    ok &= expect(b, b.status().owner() == 0, "owner released");
+    return ok;
+  });
+
+  suite.run("TAP reset expires the grant and kills the nonce", [](Bench& b) {
+    if (!b.boot()) return false;
+    bool ok = b.grant(3 - 1, kCompressed);
+    ok &= b.wait_open(kFlushBudget + 100);
+    b.top()->tap_dropped = 1;
+    b.step();
+    ok &= expect(b, b.status().dropped(), "dropped flag set");
+    size_t kills = 0;
+    for (auto& r : b.auth_log_) kills += r.op == kAuthKill;
+    b.top()->tap_reset = 1;
+    b.steps(3);
+    b.top()->tap_reset = 0;
+    ok &= b.wait_mission(kFlushBudget + 100);
+    Status s = b.status();
+    size_t kills_after = 0;
+    for (auto& r : b.auth_log_) kills_after += r.op == kAuthKill;
+    ok &= expect(b, !s.granted() && s.owner() == 0 && !s.dropped(), "grant gone, sticky flags cleared");
+    ok &= expect(b, kills_after == kills + 1, "one nonce kill");
+    ok &= expect(b, b.stops_ == 1, "session aborted");
+    return ok;
+  });
+
+  suite.run("lifecycle change and TAP abort end the session", [](Bench& b) {
+    if (!b.boot()) return false;
+    bool ok = b.grant(2, kCompressed);
+    ok &= b.wait_open(kFlushBudget + 100);
+    b.top()->lifecycle = kPersonalized;
+    ok &= b.wait_mission(kFlushBudget + 100);
+    ok &= expect(b, !b.status().granted(), "lifecycle change expired the grant");
+    ok &= b.grant(2, kCompressed);
+    ok &= b.wait_open(kFlushBudget + 100);
+    b.command(kAbort);
+    ok &= b.wait_mission(kFlushBudget + 100);
+    Status s = b.status();
+    ok &= expect(b, !s.granted() && s.owner() == 0, "TAP abort ended the grant");
+    ok &= expect(b, b.stops_ == 2, "both sessions stopped at once");
+    return ok;
+  });
+
+  suite.run("grant level capped by the lifecycle", [](Bench& b) {
+    if (!b.boot()) return false;
+    b.top()->lifecycle = kReturned;
+    b.steps(2);
+    bool ok = b.grant(3, kFull);
+    ok &= b.wait_open(kFlushBudget + 100);
+    ok &= expect(b, b.status().mode() == kFull, "full scan when returned");
+    b.command(kAbort);
+    ok &= b.wait_mission(kFlushBudget + 100);
+    b.top()->lifecycle = kManufacturing;
+    b.steps(2);
+    // full scan needs level 3, which manufacturing never grants
+    ok &= b.grant(2, kFull);
+    for (int i = 0; i < kFlushBudget + 100; i++) {
+      b.step();
+      if (b.top()->scan_open) ok &= expect(b, false, "full scan refused");
+    }
+    ok &= expect(b, b.status().refusal() == kNotAllowed, "refusal reported");
+    return ok;
+  });
+
+  suite.run("cpu owner refuses the TAP, alarm is sticky", [](Bench& b) {
+    if (!b.boot()) return false;
+    b.cpu_request(0);
+    bool ok = expect(b, b.status().owner() == 2, "CPU owns the resource");
+    b.command(kChallenge, 1);
+    ok &= expect(b, b.status().refusal() == kOwned, "challenge refused while the CPU owns");
+    b.cpu_request(2);
+    ok &= b.wait_mission(kFlushBudget + 100);
+    ok &= expect(b, b.status().owner() == 0, "CPU abort releases");
+    b.top()->auth_entropy_alarm = 1;
+    b.step();
+    b.top()->auth_entropy_alarm = 0;
+    ok &= expect(b, b.top()->alarm && b.status().alarm(), "alarm raised and kept");
+    return ok;
+  });
+
+  std::printf("%d passed, %d failed\n", suite.passed, suite.failed);
+  return suite.failed ? 1 : 0;
+}
