@@ -1,0 +1,377 @@
+module bfs_scan_port #(
+    parameter bfs_pkg::cfg_t CFG = bfs_pkg::CFG_DEFAULT,
+    parameter type ctrl_t = bfs_pkg::scan_ctrl_t,
+    parameter type active_t = bfs_pkg::scan_cfg_t
+) (
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  ctrl_t                                        scan_ctrl_i,
+    input  active_t                                      active_i,
+    output bfs_pkg::scan_stat_t                          scan_stat_o,
+    output logic                [    CFG.NUM_CHAINS-1:0] check_vector_o,
+    input  logic                                         tick_allow_i,
+    // pins
+    input  logic                [  CFG.NUM_CHANNELS-1:0] scan_in_i,
+    output logic                [  CFG.NUM_CHANNELS-1:0] scan_out_o,
+    output logic                                         scan_strobe_o,
+    output logic                [    CFG.NUM_CHAINS-1:0] chain_in_o,
+    input  logic                [    CFG.NUM_CHAINS-1:0] chain_out_i,
+    output logic                                         core_scan_enable_o,
+    output logic                [CFG.CAPTURE_GROUPS-1:0] core_clock_enable_o
+);
+
+  import bfs_pkg::*;
+
+  localparam int unsigned NUM_CHAINS = CFG.NUM_CHAINS;
+  localparam int unsigned NUM_CHANNELS = CFG.NUM_CHANNELS;
+  localparam int unsigned GROUPS = CFG.CAPTURE_GROUPS;
+  localparam int unsigned LAST_RANK = NUM_CHAINS - NUM_CHANNELS;
+
+  // one tick as it moves from the sequencer towards the pins
+  typedef struct packed {
+    logic running;
+    logic tick;
+    logic shift;
+    logic mask;
+    logic fill;
+    logic compressed;
+    logic full;
+    logic boundary;
+    logic scan_enable;
+    logic [GROUPS-1:0] clock_enable;
+    phase_e phase;
+  } stage_t;
+
+  // capture sequencer
+  logic seq_tick;
+  phase_e seq_phase;
+  mode_e seq_mode;
+  logic seq_running;
+  logic seq_scan_enable;
+  logic [GROUPS-1:0] seq_clock_enable;
+  logic seq_boundary;
+
+  bfs_capture_seq #(
+      .CFG     (CFG),
+      .ctrl_t  (ctrl_t),
+      .active_t(active_t)
+  ) u_capture_seq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .scan_ctrl_i   (scan_ctrl_i),
+      .active_i      (active_i),
+      .tick_allow_i  (tick_allow_i),
+      .tick_o        (seq_tick),
+      .phase_o       (seq_phase),
+      .mode_o        (seq_mode),
+      .running_o     (seq_running),
+      .scan_enable_o (seq_scan_enable),
+      .clock_enable_o(seq_clock_enable),
+      .boundary_o    (seq_boundary)
+  );
+
+  // tick pipeline, stage n is n cycles behind the sequencer and stage 3 is
+  // the pin cycle
+  stage_t stage0;
+  stage_t stage1_q;
+  stage_t stage2_q;
+  stage_t stage3_q;
+  stage_t stage4_q;
+
+  always_comb begin
+    stage0.running = seq_running;
+    stage0.tick = seq_tick;
+    stage0.shift = seq_tick && (seq_phase == PHASE_SHIFT);
+    stage0.mask = seq_tick && (seq_phase == PHASE_MASK);
+    stage0.fill = seq_tick && (seq_phase == PHASE_FILL);
+    stage0.compressed = (seq_mode == MODE_COMPRESSED);
+    stage0.full = (seq_mode == MODE_FULL);
+    stage0.boundary = seq_boundary;
+    stage0.scan_enable = seq_scan_enable;
+    stage0.clock_enable = seq_clock_enable;
+    stage0.phase = seq_running ? seq_phase : PHASE_IDLE;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage1_q <= '0;
+      stage2_q <= '0;
+      stage3_q <= '0;
+      stage4_q <= '0;
+    end else if (scan_ctrl_i.stop) begin
+      stage1_q <= '0;
+      stage2_q <= '0;
+      stage3_q <= '0;
+      stage4_q <= '0;
+    end else begin
+      stage1_q <= stage0;
+      stage2_q <= stage1_q;
+      stage3_q <= stage2_q;
+      stage4_q <= stage3_q;
+    end
+  end
+
+  // boundary inputs
+  logic [NUM_CHANNELS-1:0] scan_in_q;
+  logic [  NUM_CHAINS-1:0] chain_out_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_in_q <= '0;
+    end else if (!scan_ctrl_i.open) begin
+      scan_in_q <= '0;
+    end else if (scan_strobe_o) begin
+      scan_in_q <= scan_in_i;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_out_q <= '0;
+    end else begin
+      chain_out_q <= chain_out_i;
+    end
+  end
+
+  // decompressor and compactor
+  logic [  NUM_CHAINS-1:0] ring_chains;
+  logic [  NUM_CHAINS-1:0] pattern_q;
+  logic [NUM_CHANNELS-1:0] compacted;
+
+  bfs_decompressor #(
+      .CFG(CFG)
+  ) u_decompressor (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .clear_i (stage4_q.mask && stage4_q.compressed),
+      .step_i  ((stage4_q.fill || stage4_q.shift) && stage4_q.compressed),
+      .inject_i(scan_in_q),
+      .chains_o(ring_chains)
+  );
+
+  bfs_compactor #(
+      .CFG(CFG)
+  ) u_compactor (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .mask_shift_i(stage4_q.mask && stage4_q.compressed),
+      .mask_in_i   (scan_in_q),
+      .chains_i    (chain_out_q),
+      .channels_o  (compacted)
+  );
+
+  // the ring state of a tick is registered once before the chain mux
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pattern_q <= '0;
+    end else begin
+      pattern_q <= ring_chains;
+    end
+  end
+
+  // full-scan stitch
+  logic [  NUM_CHAINS-1:0] stitch_in;
+  logic [NUM_CHANNELS-1:0] stitch_out;
+
+  assign stitch_in  = {chain_out_q[LAST_RANK-1:0], scan_in_q};
+  assign stitch_out = chain_out_q[NUM_CHAINS-1:LAST_RANK];
+
+  // chain inputs
+  logic [NUM_CHAINS-1:0] chain_in_d;
+
+  always_comb begin
+    chain_in_d = '0;
+    if (stage2_q.shift && !scan_ctrl_i.flush_shift) begin
+      if (stage2_q.compressed) chain_in_d = pattern_q;
+      else if (stage2_q.full) chain_in_d = stitch_in;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_in_o <= '0;
+    end else begin
+      chain_in_o <= chain_in_d;
+    end
+  end
+
+  // scan pins
+  logic                    pin_tick;
+  logic [NUM_CHANNELS-1:0] scan_out_d;
+
+  assign pin_tick = stage2_q.tick && (stage2_q.compressed || stage2_q.full) &&
+                    scan_ctrl_i.open && !scan_ctrl_i.stop;
+
+  always_comb begin
+    scan_out_d = '0;
+    if (pin_tick && stage2_q.shift) begin
+      if (stage2_q.compressed) scan_out_d = compacted;
+      else scan_out_d = stitch_out;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_out_o    <= '0;
+      scan_strobe_o <= 1'b0;
+    end else begin
+      scan_out_o    <= scan_out_d;
+      scan_strobe_o <= pin_tick;
+    end
+  end
+
+  // core enables
+  logic              mission;
+  logic [GROUPS-1:0] clock_enable_d;
+  logic              scan_enable_d;
+
+  assign mission = (scan_ctrl_i.mode == MODE_MISSION || scan_ctrl_i.mode == MODE_LOCKED) &&
+                   !scan_ctrl_i.scan_enable && !scan_ctrl_i.hold;
+
+  always_comb begin
+    clock_enable_d = '0;
+    scan_enable_d  = scan_ctrl_i.scan_enable;
+    if (stage2_q.running && !scan_ctrl_i.stop) scan_enable_d = stage2_q.scan_enable;
+
+    if (scan_ctrl_i.flush_shift) begin
+      clock_enable_d = '1;
+    end else if (scan_ctrl_i.stop || scan_ctrl_i.hold) begin
+      clock_enable_d = '0;
+    end else if (stage2_q.running) begin
+      clock_enable_d = stage2_q.clock_enable;
+    end else if (mission) begin
+      clock_enable_d = '1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_scan_enable_o  <= 1'b0;
+      core_clock_enable_o <= '0;
+    end else begin
+      core_scan_enable_o  <= scan_enable_d;
+      core_clock_enable_o <= clock_enable_d;
+    end
+  end
+
+  // flush check, aligned with the chain output of each flush shift as it
+  // leaves the chain_out register
+  logic                  check_delay_q[2];
+  logic [NUM_CHAINS-1:0] check_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_delay_q[0] <= 1'b0;
+      check_delay_q[1] <= 1'b0;
+      check_q          <= '0;
+    end else begin
+      check_delay_q[0] <= scan_ctrl_i.flush_shift && scan_ctrl_i.flush_check;
+      check_delay_q[1] <= check_delay_q[0];
+      if (scan_ctrl_i.flush_clear) begin
+        check_q <= '0;
+      end else if (check_delay_q[1]) begin
+        check_q <= check_q | chain_out_q;
+      end
+    end
+  end
+
+  assign check_vector_o = check_q;
+
+  // status at pin time
+  assign scan_stat_o.at_boundary = stage3_q.boundary;
+  assign scan_stat_o.idle = !(seq_running || stage1_q.running || stage2_q.running ||
+                              stage3_q.running);
+  assign scan_stat_o.phase = stage3_q.phase;
+
+  logic unused_stage;
+  assign unused_stage = ^{stage3_q, stage4_q.running, stage4_q.tick, stage4_q.boundary,
+                          stage4_q.full, stage4_q.scan_enable, stage4_q.clock_enable,
+                          stage4_q.phase, stage1_q.mask, stage2_q.mask, stage2_q.fill,
+                          stage2_q.boundary, stage2_q.phase};
+
+`ifndef SYNTHESIS
+  // disable iff is not a synchronous use of the reset
+  /* verilator lint_off SYNCASYNCNET */
+  localparam int unsigned SPACING_WIDTH = $clog2(CFG.SHIFT_DIV + 1);
+  localparam int unsigned PULSE_WIDTH = 2;
+  localparam logic [PULSE_WIDTH-1:0] PULSE_PAIR = 2'd2;
+
+  logic [SPACING_WIDTH-1:0] since_strobe_q;
+  logic [PULSE_WIDTH-1:0] pulses_q[GROUPS];
+  logic capture_pins;
+
+  assign capture_pins = stage3_q.running && (stage3_q.phase == PHASE_CAPTURE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_strobe_q <= SPACING_WIDTH'(CFG.SHIFT_DIV);
+    end else if (scan_strobe_o) begin
+      since_strobe_q <= SPACING_WIDTH'(1);
+    end else if (since_strobe_q != SPACING_WIDTH'(CFG.SHIFT_DIV)) begin
+      since_strobe_q <= since_strobe_q + 1'b1;
+    end
+  end
+
+  logic [GROUPS-1:0] pair_missed;
+  logic [GROUPS-1:0] launch_now;
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_pulse_count
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pulses_q[group] <= '0;
+      end else if (!capture_pins || scan_stat_o.at_boundary) begin
+        pulses_q[group] <= '0;
+      end else if (core_clock_enable_o[group] && pulses_q[group] != '1) begin
+        pulses_q[group] <= pulses_q[group] + 1'b1;
+      end
+    end
+
+    assign pair_missed[group] = capture_pins && scan_stat_o.at_boundary &&
+        (pulses_q[group] + PULSE_WIDTH'(core_clock_enable_o[group])) != PULSE_PAIR;
+    assign launch_now[group] = capture_pins && core_clock_enable_o[group] &&
+        pulses_q[group] == '0 && !scan_ctrl_i.stop;
+  end
+
+  // exactly one launch and one capture per group, on consecutive cycles
+  pulse_pair_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_missed == '0);
+
+  launch_capture_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      launch_now != '0 |=> (core_clock_enable_o & $past(
+      launch_now
+  )) == $past(
+      launch_now
+  ));
+
+  pins_closed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (scan_strobe_o || scan_out_o != '0) |-> $past(
+      scan_ctrl_i.open
+  ));
+
+  capture_scan_enable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capture_pins && core_clock_enable_o != '0 |-> !core_scan_enable_o);
+
+  strobe_spacing_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_strobe_o |-> since_strobe_q >= SPACING_WIDTH'(CFG.SHIFT_DIV));
+
+  stop_enables_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_ctrl_i.stop && !scan_ctrl_i.flush_shift |=>
+      core_clock_enable_o == '0 && !scan_strobe_o && scan_out_o == '0);
+
+  flush_zero_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_ctrl_i.flush_shift |=> chain_in_o == '0 && core_clock_enable_o == '1);
+
+  known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {scan_strobe_o, core_scan_enable_o, core_clock_enable_o}
+  ));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
