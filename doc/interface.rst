@@ -824,7 +824,9 @@ Every change of mode, level, key or scan configuration runs one sequence.
    per ``SHIFT_DIV`` cycles when the bank's slow-flush bit is set).
    ``scan_in`` is ignored and ``scan_out`` is zero.
 #. Check: bit ``j`` of the check vector is the OR of ``chain_out[j]`` over
-   the last ``FLUSH_VERIFY`` shifts.
+   the last ``FLUSH_VERIFY`` shifts, each taken in the cycle of its shift
+   (the bit that the shift moves out). The vector is final 4 cycles after
+   the last shift.
 #. If any check bit is set, the transition fails: ``transition_failed`` and
    ``alarm`` are raised, the pins stay closed, the vector is reported and
    the core is held quiesced with ``core_clock_enable`` at zero
@@ -933,6 +935,11 @@ As in compressed scan, the bit of ``scan_in[c]`` sampled at a tick enters
 chain ``c`` at the next tick. It waits in a pipeline flop that is zero when
 the pins open and keeps its bit through the capture phase, so the last bit
 of a pattern enters chain ``c`` at the first tick of the next pattern.
+
+With D below 2, the first tick of a full-scan pattern comes 3 cycles after
+the last capture pulse of the previous one rather than right after the
+capture phase, so that the captured bits reach the ``chain_out`` register
+before they are unloaded.
 
 Scrambling
 ~~~~~~~~~~
