@@ -32,8 +32,9 @@ module bfs_capture_seq #(
   localparam logic [TICK_WIDTH-1:0] LAST_TICK = TICK_WIDTH'(1'b1);
   localparam logic [SPAN_WIDTH-1:0] LAST_SPAN = SPAN_WIDTH'(1'b1);
 
-  // the scan port samples chain_out three cycles after a tick, so the first
-  // tick after a capture pulse must wait that long to unload its result
+  // a full-scan tick reads the chain_out register two cycles after it is
+  // issued, so the first tick after a capture pulse waits until the captured
+  // bits have reached that register
   localparam logic [DIV_WIDTH-1:0] CAPTURE_SETTLE = DIV_WIDTH'(2);
 
   typedef enum logic [2:0] {

@@ -19,7 +19,6 @@ namespace {
 constexpr unsigned kGroups = 4;
 constexpr unsigned kAllGroups = (1u << kGroups) - 1;
 
-constexpr unsigned kPhaseIdle = 0;
 constexpr unsigned kPhaseMask = 1;
 constexpr unsigned kPhaseFill = 2;
 constexpr unsigned kPhaseShift = 3;
@@ -808,6 +807,53 @@ void test_stop(Bench &bench, Results &results, const std::string &name, unsigned
   results.end();
 }
 
+// reset in the middle of a pattern, then run rises in the first cycle after it
+void test_reset_in_pattern(Bench &bench, Results &results, const Settings &s) {
+  results.begin("reset in mid-pattern, run in the first cycle after it");
+  auto &top = bench.top();
+  std::vector<unsigned> lengths = chain_lengths(bench.chains, s.length, 2, seed_chain_lengths);
+  bench.core.resize(lengths);
+  randomize_core(bench.core, seed_core_content);
+  bench.clear_records();
+  bench.stream = random_stream(1024, bench.channels, seed_tick_stream);
+  top.mode_i = kModeCompressed;
+  top.scan_enable_i = 1;
+  top.open_i = 1;
+  bench.settings(s);
+  bench.step();
+  top.run_i = 1;
+  while (bench.strobes < bench.ratio + s.fill + 3 && bench.cycle < 4000) bench.step();
+  results.check(bench.strobes >= bench.ratio + s.fill + 3, "the pattern never reached its shift phase");
+
+  top.rst_n = 0;
+  top.clk = 0;
+  top.eval();
+  results.check(bench.outputs_zero(), "outputs not zero as soon as rst_n falls");
+  for (unsigned i = 0; i < 3; ++i) {
+    bench.sample();
+    results.check(bench.outputs_zero() && bench.now.idle, "outputs not zero during reset");
+    bench.edge();
+  }
+
+  top.rst_n = 1;
+  uint64_t released = bench.cycle;
+  uint64_t first_strobe = 0;
+  for (unsigned i = 0; i < 12; ++i) {
+    bench.sample();
+    if (i == 0) results.check(bench.outputs_zero(), "outputs not zero in the first cycle after reset");
+    if (bench.now.strobe && first_strobe == 0) first_strobe = bench.cycle;
+    bench.edge();
+  }
+  results.check(first_strobe == released + kRunToStrobe,
+                "first strobe after reset " + std::to_string(first_strobe - released) + " cycles after run");
+  top.stop_i = 1;
+  top.run_i = 0;
+  bench.step();
+  bench.idle_controls();
+  bench.step();
+  results.end();
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -864,6 +910,10 @@ int main(int argc, char **argv) {
   test_patterns(bench, results, "full scan with keystream stalls", {kModeFull, full_a, 2, true, true, 0x16});
   test_patterns(bench, results, "pins stay zero while closed", {kModeCompressed, compressed_a, 2, false, false, 0x17});
   test_patterns(bench, results, "single pattern, run falls in it", {kModeCompressed, compressed_b, 1, false, true, 0x18});
+
+  test_reset_in_pattern(bench, results, compressed_a);
+  test_patterns(bench, results, "compressed scan after a reset in mid-pattern",
+                {kModeCompressed, compressed_a, 2, false, true, 0x19});
 
   test_stop(bench, results, "stop between launch and capture of group 1", kModeCompressed, compressed_a, 1, false);
   test_stop(bench, results, "stop between launch and capture of group 3", kModeFull, full_a, 3, false);
