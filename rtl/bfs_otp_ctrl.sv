@@ -39,8 +39,8 @@ module bfs_otp_ctrl #(
 );
 
   localparam int unsigned MAX_OUTSTANDING = bfs_pkg::OTP_MAX_OUTSTANDING;
-  localparam int unsigned POINTER_WIDTH = $clog2(MAX_OUTSTANDING);
-  localparam int unsigned COUNT_WIDTH = $clog2(MAX_OUTSTANDING + 1);
+  localparam int unsigned POINTER_WIDTH = unsigned'($clog2(MAX_OUTSTANDING));
+  localparam int unsigned COUNT_WIDTH = unsigned'($clog2(MAX_OUTSTANDING + 1));
 
   typedef enum logic [1:0] {
     CLIENT_KEYSTORE = 2'd0,

@@ -1,0 +1,693 @@
+module bfs_auth #(
+    parameter bfs_pkg::cfg_t CFG               = bfs_pkg::CFG_DEFAULT,
+    parameter type           req_t             = bfs_pkg::auth_req_t,
+    parameter type           cmac_rsp_t        = bfs_pkg::cmac_rsp_t,
+    parameter type           otp_rsp_t         = bfs_pkg::otp_rsp_t,
+    parameter type           keystore_status_t = bfs_pkg::keystore_status_t
+) (
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    input  logic                                                    req_valid_i,
+    output logic                                                    req_ready_o,
+    input  req_t                                                    req_i,
+    output logic                                                    rsp_valid_o,
+    output bfs_pkg::auth_rsp_t                                      rsp_o,
+    output bfs_pkg::auth_status_t                                   status_o,
+    input  logic                                                    entropy_valid_i,
+    output logic                                                    entropy_ready_o,
+    input  logic                  [     bfs_pkg::ENTROPY_WIDTH-1:0] entropy_data_i,
+    output logic                                                    cmac_req_valid_o,
+    input  logic                                                    cmac_req_ready_i,
+    output bfs_pkg::cmac_req_t                                      cmac_req_o,
+    input  logic                                                    cmac_rsp_valid_i,
+    input  cmac_rsp_t                                               cmac_rsp_i,
+    output logic                                                    otp_req_valid_o,
+    input  logic                                                    otp_req_ready_i,
+    output bfs_pkg::otp_req_t                                       otp_req_o,
+    input  logic                                                    otp_rsp_valid_i,
+    input  otp_rsp_t                                                otp_rsp_i,
+    // the control hub gates levels by the lifecycle
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  keystore_status_t                                        keystore_status_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                  [$clog2(CFG.ATTEMPT_SLOTS+1)-1:0] log_next_slot_i,
+    input  logic                  [                            4:0] log_lifetime_fails_i,
+    input  logic                                                    log_full_i,
+    input  logic                                                    lock_permanent_i,
+    output logic                  [         bfs_pkg::KEY_WIDTH-1:0] session_key_o,
+    output logic                                                    session_key_valid_o
+);
+
+  import bfs_pkg::*;
+
+  localparam int unsigned NONCE_WORDS = NONCE_WIDTH / ENTROPY_WIDTH;
+  localparam int unsigned WORD_COUNT_WIDTH = unsigned'($clog2(NONCE_WORDS + 1));
+  localparam int unsigned COMPARE_CYCLES = 8;
+  localparam int unsigned COMPARE_CHUNK = TAG_WIDTH / COMPARE_CYCLES;
+  localparam int unsigned COMPARE_INDEX_WIDTH = unsigned'($clog2(COMPARE_CYCLES));
+  localparam int unsigned REPEAT_ALARM_RUN = 4;
+  localparam int unsigned REPEAT_WIDTH = unsigned'($clog2(REPEAT_ALARM_RUN + 1));
+  localparam int unsigned SLOT_WIDTH = unsigned'($clog2(CFG.ATTEMPT_SLOTS + 1));
+  localparam int unsigned SLOTS_PER_WORD = OTP_DATA_WIDTH / 2;
+  localparam int unsigned SLOT_BIT_WIDTH = unsigned'($clog2(SLOTS_PER_WORD));
+  localparam int unsigned POWER_FAIL_WIDTH = 4;
+  localparam int unsigned OWED_WIDTH = 3;
+  localparam int unsigned OTP_PENDING_WIDTH = unsigned'($clog2(OTP_MAX_OUTSTANDING + 1));
+  localparam logic [OTP_DATA_WIDTH-1:0] ATTEMPT_BIT = 32'h0000_0001;
+  localparam logic [OTP_DATA_WIDTH-1:0] PASS_BIT = 32'h0000_0002;
+  localparam logic [OTP_DATA_WIDTH-1:0] ADVANCE_RETURNED = 32'h0000_0004;
+  localparam logic [OTP_DATA_WIDTH-1:0] LOCK_PATTERN = 32'hFFFF_FFFF;
+
+  typedef enum logic [4:0] {
+    AUTH_IDLE,
+    AUTH_DRAW,
+    AUTH_CHECK,
+    AUTH_CMAC_RESPONSE,
+    AUTH_CMAC_SESSION,
+    AUTH_ATTEMPT_PROGRAM,
+    AUTH_ATTEMPT_READ,
+    AUTH_ATTEMPT_WAIT,
+    AUTH_COMPARE,
+    AUTH_VERDICT,
+    AUTH_PASS_PROGRAM,
+    AUTH_PASS_WAIT,
+    AUTH_ADVANCE_PROGRAM,
+    AUTH_ADVANCE_WAIT,
+    AUTH_LOCK_PROGRAM,
+    AUTH_LOCK_WAIT
+  } state_e;
+
+  state_e                              state_q;
+  logic                                accept;
+  logic                                locked;
+  logic                                lifetime_spent;
+  logic                                store_fault;
+  logic                                lock_missing;
+
+  // nonce
+  logic                                entropy_ready_q;
+  logic      [      ENTROPY_WIDTH-1:0] last_word_q;
+  logic                                have_word_q;
+  logic      [       REPEAT_WIDTH-1:0] repeat_run_q;
+  logic                                entropy_alarm_q;
+  logic      [        NONCE_WIDTH-1:0] draw_q;
+  logic      [   WORD_COUNT_WIDTH-1:0] draw_count_q;
+  logic      [        NONCE_WORDS-1:0] same_word_q;
+  logic                                entropy_take;
+  logic                                entropy_repeat;
+  logic                                entropy_keep;
+  logic      [        NONCE_WIDTH-1:0] nonce_q;
+  logic                                have_nonce_q;
+  logic                                nonce_valid_q;
+  logic                                nonce_pending_q;
+  level_e                              nonce_level_q;
+  logic      [       SERIAL_WIDTH-1:0] serial_q;
+
+  // cmac results
+  logic      [         OWED_WIDTH-1:0] owed_q;
+  logic      [         OWED_WIDTH-1:0] discard_q;
+  logic      [          TAG_WIDTH-1:0] expected_q;
+  logic                                expected_ready_q;
+  logic      [          KEY_WIDTH-1:0] session_key_q;
+  logic                                session_ready_q;
+  logic                                session_key_valid_q;
+  logic                                cmac_issue;
+  logic                                kill;
+  logic                                drop;
+
+  // attempt
+  // the top bit only marks a full log, which is refused before a slot is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [         SLOT_WIDTH-1:0] slot_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [          TAG_WIDTH-1:0] response_q;
+  logic      [      COMPARE_CHUNK-1:0] difference_q;
+  logic      [COMPARE_INDEX_WIDTH-1:0] compare_index_q;
+  logic                                compare_armed_q;
+  logic      [      COMPARE_CHUNK-1:0] expected_chunk;
+  logic                                pass_q;
+  logic      [  OTP_PENDING_WIDTH-1:0] otp_pending_q;
+  logic                                otp_fault_seen_q;
+  logic                                otp_fault_q;
+  logic      [   POWER_FAIL_WIDTH-1:0] power_fails_q;
+  logic                                lock_power_q;
+  logic                                otp_issue;
+  logic                                otp_last_response;
+  logic                                otp_response_fault;
+  logic      [     OTP_ADDR_WIDTH-1:0] slot_addr;
+  logic      [     OTP_DATA_WIDTH-1:0] attempt_bit;
+  logic      [     OTP_DATA_WIDTH-1:0] pass_bit;
+  auth_rsp_t                           final_rsp_q;
+  logic                                compare_pass;
+  logic                                attempt_fault;
+
+  // response port
+  logic                                rsp_valid_q;
+  auth_rsp_t                           rsp_q;
+  logic                                respond;
+  auth_rsp_t                           respond_data;
+
+  assign req_ready_o = (state_q == AUTH_IDLE);
+  assign accept = req_valid_i && req_ready_o;
+  assign lifetime_spent = log_lifetime_fails_i >= 5'(CFG.LIFETIME_FAIL_LIMIT);
+  assign store_fault = !keystore_status_i.done || keystore_status_i.error || otp_fault_q;
+  assign locked = lock_power_q || lock_permanent_i || store_fault || lifetime_spent;
+  assign lock_missing = lifetime_spent && !lock_permanent_i && !store_fault;
+
+  // entropy words
+  assign entropy_take = entropy_valid_i && entropy_ready_q;
+  assign entropy_repeat = have_word_q && (entropy_data_i == last_word_q);
+  assign entropy_keep = entropy_take && !entropy_repeat;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_word_q     <= '0;
+      have_word_q     <= 1'b0;
+      repeat_run_q    <= '0;
+      entropy_alarm_q <= 1'b0;
+    end else if (entropy_take) begin
+      if (entropy_repeat) begin
+        if (repeat_run_q != REPEAT_WIDTH'(REPEAT_ALARM_RUN)) begin
+          repeat_run_q <= repeat_run_q + 1'b1;
+        end
+        if (repeat_run_q == REPEAT_WIDTH'(REPEAT_ALARM_RUN - 1)) begin
+          entropy_alarm_q <= 1'b1;
+        end
+      end else begin
+        last_word_q  <= entropy_data_i;
+        have_word_q  <= 1'b1;
+        repeat_run_q <= '0;
+      end
+    end
+  end
+
+  // draw register, compared word by word with the previous nonce
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      draw_q       <= '0;
+      draw_count_q <= '0;
+      same_word_q  <= '0;
+    end else if (state_q != AUTH_DRAW) begin
+      draw_count_q <= '0;
+    end else if (entropy_keep) begin
+      draw_q       <= {draw_q[NONCE_WIDTH-ENTROPY_WIDTH-1:0], entropy_data_i};
+      draw_count_q <= draw_count_q + 1'b1;
+      for (int unsigned word = 0; word < NONCE_WORDS; word++) begin
+        if (draw_count_q == WORD_COUNT_WIDTH'(word)) begin
+          same_word_q[word] <= entropy_data_i == nonce_q[NONCE_WIDTH-1-ENTROPY_WIDTH*word-:ENTROPY_WIDTH];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entropy_ready_q <= 1'b0;
+    end else if (state_q == AUTH_DRAW) begin
+      entropy_ready_q <= !(entropy_keep && draw_count_q == WORD_COUNT_WIDTH'(NONCE_WORDS - 1));
+    end else begin
+      entropy_ready_q <= 1'b0;
+    end
+  end
+
+  assign entropy_ready_o = entropy_ready_q;
+
+  // otp requests
+  assign slot_addr = OTP_ATTEMPT_LOG_BASE | OTP_ADDR_WIDTH'(slot_q[SLOT_WIDTH-2:SLOT_BIT_WIDTH]);
+  assign attempt_bit = ATTEMPT_BIT << {slot_q[SLOT_BIT_WIDTH-1:0], 1'b0};
+  assign pass_bit = PASS_BIT << {slot_q[SLOT_BIT_WIDTH-1:0], 1'b0};
+
+  always_comb begin
+    otp_req_valid_o = 1'b0;
+    otp_req_o.write = 1'b1;
+    otp_req_o.addr  = slot_addr;
+    otp_req_o.wdata = '0;
+    if (state_q == AUTH_ATTEMPT_PROGRAM) begin
+      otp_req_valid_o = 1'b1;
+      otp_req_o.wdata = attempt_bit;
+    end else if (state_q == AUTH_ATTEMPT_READ) begin
+      otp_req_valid_o = 1'b1;
+      otp_req_o.write = 1'b0;
+    end else if (state_q == AUTH_PASS_PROGRAM) begin
+      otp_req_valid_o = 1'b1;
+      otp_req_o.wdata = pass_bit;
+    end else if (state_q == AUTH_ADVANCE_PROGRAM) begin
+      otp_req_valid_o = 1'b1;
+      otp_req_o.addr  = OTP_LC_ADVANCE;
+      otp_req_o.wdata = ADVANCE_RETURNED;
+    end else if (state_q == AUTH_LOCK_PROGRAM) begin
+      otp_req_valid_o = 1'b1;
+      otp_req_o.addr  = OTP_PERMANENT_LOCK;
+      otp_req_o.wdata = LOCK_PATTERN;
+    end else begin
+      otp_req_o.write = 1'b0;
+      otp_req_o.addr  = '0;
+    end
+  end
+
+  assign otp_issue = otp_req_valid_o && otp_req_ready_i;
+  assign otp_last_response = otp_rsp_valid_i && (otp_pending_q == OTP_PENDING_WIDTH'(1'b1));
+  assign otp_response_fault = otp_fault_seen_q || otp_rsp_i.error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      otp_pending_q    <= '0;
+      otp_fault_seen_q <= 1'b0;
+    end else begin
+      if (otp_issue && !otp_rsp_valid_i) begin
+        otp_pending_q <= otp_pending_q + 1'b1;
+      end else if (!otp_issue && otp_rsp_valid_i) begin
+        otp_pending_q <= otp_pending_q - 1'b1;
+      end
+      if (otp_last_response) begin
+        otp_fault_seen_q <= 1'b0;
+      end else if (otp_rsp_valid_i && otp_rsp_i.error) begin
+        otp_fault_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  // cmac requests, expected response first
+  assign cmac_req_valid_o = (state_q == AUTH_CMAC_RESPONSE) || (state_q == AUTH_CMAC_SESSION);
+  assign cmac_req_o.msg = (state_q == AUTH_CMAC_SESSION) ? CMAC_MSG_SESSION : CMAC_MSG_RESPONSE;
+  assign cmac_req_o.nonce = nonce_q;
+  assign cmac_req_o.device_id = keystore_status_i.device_id;
+  assign cmac_req_o.level = nonce_level_q;
+  assign cmac_issue = cmac_req_valid_o && cmac_req_ready_i;
+
+  // a response consumes the nonce at once, its cmac results live until the verdict
+  assign kill = (accept && (req_i.op == AUTH_OP_CHALLENGE || req_i.op == AUTH_OP_KILL_NONCE
+                            || req_i.op == AUTH_OP_RESPONSE))
+              || (state_q == AUTH_VERDICT);
+  assign drop = (accept && (req_i.op == AUTH_OP_CHALLENGE || req_i.op == AUTH_OP_KILL_NONCE))
+              || (state_q == AUTH_VERDICT && !compare_pass);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q           <= '0;
+      discard_q        <= '0;
+      expected_q       <= '0;
+      expected_ready_q <= 1'b0;
+      session_key_q    <= '0;
+      session_ready_q  <= 1'b0;
+    end else begin
+      logic [OWED_WIDTH-1:0] owed;
+      logic [OWED_WIDTH-1:0] discard;
+      owed    = owed_q + OWED_WIDTH'(cmac_issue);
+      discard = discard_q;
+      if (cmac_rsp_valid_i) begin
+        owed = owed - 1'b1;
+        if (discard != '0) begin
+          discard = discard - 1'b1;
+        end else if (cmac_rsp_i.msg == CMAC_MSG_RESPONSE) begin
+          expected_q       <= cmac_rsp_i.tag;
+          expected_ready_q <= 1'b1;
+        end else begin
+          session_key_q   <= cmac_rsp_i.tag;
+          session_ready_q <= 1'b1;
+        end
+      end
+      // owed results of a dropped nonce are discarded on arrival
+      if (drop) begin
+        discard = owed;
+        expected_ready_q <= 1'b0;
+        session_ready_q  <= 1'b0;
+      end else if (state_q == AUTH_VERDICT) begin
+        expected_ready_q <= 1'b0;
+      end
+      owed_q    <= owed;
+      discard_q <= discard;
+    end
+  end
+
+  // nonce state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nonce_q         <= '0;
+      have_nonce_q    <= 1'b0;
+      nonce_valid_q   <= 1'b0;
+      nonce_pending_q <= 1'b0;
+      nonce_level_q   <= LEVEL_NONE;
+      serial_q        <= '0;
+    end else begin
+      if (kill) begin
+        nonce_valid_q <= 1'b0;
+      end
+      if (accept && req_i.op == AUTH_OP_CHALLENGE && !locked && !log_full_i) begin
+        nonce_pending_q <= 1'b1;
+        nonce_level_q   <= req_i.level;
+      end
+      if (state_q == AUTH_CHECK && !(have_nonce_q && &same_word_q)) begin
+        nonce_q         <= draw_q;
+        have_nonce_q    <= 1'b1;
+        nonce_valid_q   <= 1'b1;
+        nonce_pending_q <= 1'b0;
+        serial_q        <= serial_q + 1'b1;
+      end
+    end
+  end
+
+  // fixed-length compare, 16 bits a cycle
+  always_comb begin
+    expected_chunk = '0;
+    for (int unsigned chunk = 0; chunk < COMPARE_CYCLES; chunk++) begin
+      if (compare_index_q == COMPARE_INDEX_WIDTH'(chunk)) begin
+        expected_chunk = expected_q[COMPARE_CHUNK*chunk+:COMPARE_CHUNK];
+      end
+    end
+  end
+
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_q      <= '0;
+      difference_q    <= '0;
+      compare_index_q <= '0;
+      compare_armed_q <= 1'b0;
+      pass_q          <= 1'b0;
+      slot_q          <= '0;
+    end else begin
+      if (accept && req_i.op == AUTH_OP_RESPONSE) begin
+        response_q      <= req_i.response;
+        slot_q          <= log_next_slot_i;
+        compare_armed_q <= nonce_valid_q;
+        pass_q          <= 1'b0;
+      end
+      if (state_q == AUTH_ATTEMPT_WAIT) begin
+        difference_q    <= '0;
+        compare_index_q <= '0;
+      end
+      if (state_q == AUTH_COMPARE) begin
+        if (compare_index_q == '0) begin
+          compare_armed_q <= compare_armed_q && expected_ready_q && session_ready_q;
+        end
+        difference_q <= difference_q | (response_q[COMPARE_CHUNK-1:0] ^ expected_chunk);
+        response_q <= response_q >> COMPARE_CHUNK;
+        compare_index_q <= compare_index_q + 1'b1;
+      end
+
+      if (state_q == AUTH_VERDICT) begin
+        pass_q <= compare_pass;
+      end
+    end
+  end
+
+  // failure counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_fails_q <= '0;
+      lock_power_q  <= 1'b0;
+    end else if (state_q == AUTH_VERDICT && !compare_pass) begin
+      if (power_fails_q != '1) begin
+        power_fails_q <= power_fails_q + 1'b1;
+      end
+      if (power_fails_q + 1'b1 >= POWER_FAIL_WIDTH'(CFG.POWER_FAIL_LIMIT)) begin
+        lock_power_q <= 1'b1;
+      end
+    end
+  end
+
+  // sequence
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q     <= AUTH_IDLE;
+      otp_fault_q <= 1'b0;
+      final_rsp_q <= '0;
+    end else begin
+      case (state_q)
+        AUTH_IDLE: begin
+          if (accept) begin
+            case (req_i.op)
+              AUTH_OP_CHALLENGE: begin
+                if (!locked && !log_full_i) begin
+                  state_q <= AUTH_DRAW;
+                end else if (lock_missing) begin
+                  // a cut after the last failure can leave the lock word unprogrammed
+                  final_rsp_q <= '{
+                      result: AUTH_RESULT_REFUSED,
+                      level: req_i.level,
+                      refusal: REFUSE_LOCKED
+                  };
+                  state_q <= AUTH_LOCK_PROGRAM;
+                end
+              end
+              AUTH_OP_RESPONSE: begin
+                if (!locked && !log_full_i) begin
+                  state_q <= AUTH_ATTEMPT_PROGRAM;
+                end
+              end
+              AUTH_OP_KILL_NONCE: state_q <= AUTH_IDLE;
+              AUTH_OP_ADVANCE: state_q <= AUTH_IDLE;
+              default: state_q <= AUTH_IDLE;
+            endcase
+          end
+        end
+        AUTH_DRAW: begin
+          if (entropy_keep && draw_count_q == WORD_COUNT_WIDTH'(NONCE_WORDS - 1)) begin
+            state_q <= AUTH_CHECK;
+          end
+        end
+        AUTH_CHECK: begin
+          state_q <= (have_nonce_q && &same_word_q) ? AUTH_DRAW : AUTH_CMAC_RESPONSE;
+        end
+        AUTH_CMAC_RESPONSE: begin
+          if (cmac_req_ready_i) begin
+            state_q <= AUTH_CMAC_SESSION;
+          end
+        end
+        AUTH_CMAC_SESSION: begin
+          if (cmac_req_ready_i) begin
+            state_q <= AUTH_IDLE;
+          end
+        end
+        AUTH_ATTEMPT_PROGRAM: begin
+          if (otp_req_ready_i) begin
+            state_q <= AUTH_ATTEMPT_READ;
+          end
+        end
+        AUTH_ATTEMPT_READ: begin
+          if (otp_req_ready_i) begin
+            state_q <= AUTH_ATTEMPT_WAIT;
+          end
+        end
+        AUTH_ATTEMPT_WAIT: begin
+          if (otp_last_response) begin
+            if (attempt_fault) begin
+              otp_fault_q <= 1'b1;
+              state_q     <= AUTH_IDLE;
+            end else begin
+              state_q <= AUTH_COMPARE;
+            end
+          end
+        end
+        AUTH_COMPARE: begin
+          if (compare_index_q == COMPARE_INDEX_WIDTH'(COMPARE_CYCLES - 1)) begin
+            state_q <= AUTH_VERDICT;
+          end
+        end
+        AUTH_VERDICT: begin
+          if (compare_pass) begin
+            state_q <= AUTH_PASS_PROGRAM;
+          end else if (lock_missing) begin
+            final_rsp_q <= '{
+                result: AUTH_RESULT_FAIL,
+                level: nonce_level_q,
+                refusal: REFUSE_NONE
+            };
+            state_q <= AUTH_LOCK_PROGRAM;
+          end else begin
+            state_q <= AUTH_IDLE;
+          end
+        end
+        AUTH_PASS_PROGRAM: begin
+          if (otp_req_ready_i) begin
+            state_q <= AUTH_PASS_WAIT;
+          end
+        end
+        AUTH_PASS_WAIT: begin
+          if (otp_last_response) begin
+            if (otp_response_fault) begin
+              otp_fault_q <= 1'b1;
+              state_q     <= AUTH_IDLE;
+            end else if (nonce_level_q == LEVEL_ADVANCE) begin
+              state_q <= AUTH_ADVANCE_PROGRAM;
+            end else begin
+              state_q <= AUTH_IDLE;
+            end
+          end
+        end
+        AUTH_ADVANCE_PROGRAM: begin
+          if (otp_req_ready_i) begin
+            state_q <= AUTH_ADVANCE_WAIT;
+          end
+        end
+        AUTH_ADVANCE_WAIT: begin
+          if (otp_last_response) begin
+            if (otp_response_fault) begin
+              otp_fault_q <= 1'b1;
+            end
+            state_q <= AUTH_IDLE;
+          end
+        end
+        AUTH_LOCK_PROGRAM: begin
+          if (otp_req_ready_i) begin
+            state_q <= AUTH_LOCK_WAIT;
+          end
+        end
+        AUTH_LOCK_WAIT: begin
+          if (otp_last_response) begin
+            if (otp_response_fault) begin
+              otp_fault_q <= 1'b1;
+            end
+            state_q <= AUTH_IDLE;
+          end
+        end
+        default: state_q <= AUTH_IDLE;
+      endcase
+    end
+  end
+
+  // responses
+  assign compare_pass  = compare_armed_q && (difference_q == '0);
+  assign attempt_fault = otp_response_fault || !(|(otp_rsp_i.rdata & attempt_bit));
+
+  always_comb begin
+    respond      = 1'b0;
+    respond_data = '{result: AUTH_RESULT_REFUSED, level: nonce_level_q, refusal: REFUSE_LOCKED};
+    if (state_q == AUTH_IDLE) begin
+      respond_data.level = req_i.level;
+      respond_data.refusal = locked ? REFUSE_LOCKED : REFUSE_LOG_FULL;
+      respond = accept && (locked || log_full_i)
+              && (req_i.op == AUTH_OP_RESPONSE || (req_i.op == AUTH_OP_CHALLENGE && !lock_missing));
+    end else if (state_q == AUTH_ATTEMPT_WAIT) begin
+      respond = otp_last_response && attempt_fault;
+    end else if (state_q == AUTH_VERDICT) begin
+      respond_data = '{result: AUTH_RESULT_FAIL, level: nonce_level_q, refusal: REFUSE_NONE};
+      respond = !compare_pass && !lock_missing;
+    end else if (state_q == AUTH_PASS_WAIT) begin
+      respond = otp_last_response && (otp_response_fault || nonce_level_q != LEVEL_ADVANCE);
+      if (!otp_response_fault) begin
+        respond_data = '{result: AUTH_RESULT_GRANT, level: nonce_level_q, refusal: REFUSE_NONE};
+      end
+    end else if (state_q == AUTH_ADVANCE_WAIT) begin
+      respond = otp_last_response;
+      if (!otp_response_fault) begin
+        respond_data = '{
+            result: AUTH_RESULT_ADVANCED,
+            level: nonce_level_q,
+            refusal: REFUSE_NONE
+        };
+      end
+    end else if (state_q == AUTH_LOCK_WAIT) begin
+      respond = otp_last_response;
+      respond_data = final_rsp_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q <= 1'b0;
+      rsp_q       <= '0;
+    end else begin
+      rsp_valid_q <= respond;
+      if (respond) begin
+        rsp_q <= respond_data;
+      end
+    end
+  end
+
+  assign rsp_valid_o = rsp_valid_q;
+  assign rsp_o = rsp_q;
+
+  // session key, shown from the grant to the next request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      session_key_valid_q <= 1'b0;
+    end else if (accept) begin
+      session_key_valid_q <= 1'b0;
+    end else if (respond && respond_data.result == AUTH_RESULT_GRANT) begin
+      session_key_valid_q <= 1'b1;
+    end
+  end
+
+  assign session_key_o = session_key_q;
+  assign session_key_valid_o = session_key_valid_q;
+
+  always_comb begin
+    status_o.busy           = (state_q != AUTH_IDLE);
+    status_o.nonce_pending  = nonce_pending_q;
+    status_o.nonce_valid    = nonce_valid_q;
+    status_o.nonce          = nonce_q;
+    status_o.nonce_level    = nonce_level_q;
+    status_o.nonce_serial   = serial_q;
+    status_o.lock_power     = lock_power_q;
+    status_o.lock_permanent = lock_permanent_i;
+    status_o.log_full       = log_full_i;
+    status_o.entropy_alarm  = entropy_alarm_q;
+    status_o.otp_error      = otp_fault_q;
+    status_o.power_fails    = power_fails_q;
+    status_o.lifetime_fails = log_lifetime_fails_i;
+  end
+
+`ifndef SYNTHESIS
+  // disable iff is not a synchronous use of the reset
+  /* verilator lint_off SYNCASYNCNET */
+  logic nonce_passed_q;
+  logic pass_programmed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nonce_passed_q    <= 1'b0;
+      pass_programmed_q <= 1'b0;
+    end else begin
+      if (state_q == AUTH_CHECK && !(have_nonce_q && &same_word_q)) begin
+        nonce_passed_q <= 1'b0;
+      end else if (state_q == AUTH_VERDICT && compare_armed_q && difference_q == '0) begin
+        nonce_passed_q <= 1'b1;
+      end
+      if (accept) begin
+        pass_programmed_q <= 1'b0;
+      end else if (state_q == AUTH_PASS_WAIT && otp_last_response && !otp_response_fault) begin
+        pass_programmed_q <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_q == AUTH_VERDICT && compare_armed_q && difference_q == '0 |-> !nonce_passed_q)
+  else $error("second pass on one nonce");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rsp_valid_o && rsp_o.result == AUTH_RESULT_GRANT |-> pass_q && pass_programmed_q)
+  else $error("grant without a pass and a programmed pass bit");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_q != AUTH_COMPARE ##1 state_q == AUTH_COMPARE
+                   |-> state_q == AUTH_COMPARE [* COMPARE_CYCLES] ##1 state_q == AUTH_VERDICT)
+  else $error("compare did not take exactly eight cycles");
+  assert property (@(posedge clk) disable iff (!rst_n) entropy_ready_o |-> state_q == AUTH_DRAW)
+  else $error("entropy drawn outside a nonce draw");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   entropy_valid_i && !entropy_ready_o |=> entropy_valid_i && $stable(
+      entropy_data_i
+  ))
+  else $error("entropy word changed before it was taken");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   otp_req_valid_o && !otp_req_ready_i |=> otp_req_valid_o && $stable(
+      otp_req_o
+  ))
+  else $error("otp request changed before it was accepted");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmac_req_valid_o && !cmac_req_ready_i |=> cmac_req_valid_o && $stable(
+      cmac_req_o
+  ))
+  else $error("cmac request changed before it was accepted");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   otp_pending_q <= OTP_PENDING_WIDTH'(OTP_MAX_OUTSTANDING))
+  else $error("more than four otp requests outstanding");
+  assert property (@(posedge clk) disable iff (!rst_n) otp_rsp_valid_i |-> otp_pending_q != '0)
+  else $error("otp response without a request");
+  assert property (@(posedge clk) disable iff (!rst_n) cmac_rsp_valid_i |-> owed_q != '0)
+  else $error("cmac response without a request");
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({req_valid_i, entropy_valid_i}));
+`endif
+
+endmodule
