@@ -599,6 +599,23 @@ void test_advance(Bench &bench) {
   check(is(bench.respond(bench.expected_tag(nonce, 3)), kGrant), "advance: level 3 granted");
 }
 
+// requests in the first cycle after reset, before the key store is done
+void test_first_cycle(Bench &bench, std::mt19937 &rng) {
+  Vbfs_auth_tb &dut = bench.dut();
+  bench.load(OtpImage{});
+  bench.otp().power_cut();
+  dut.rst_n = 0;
+  for (int i = 0; i < 3; i++) bench.step();
+  dut.rst_n = 1;
+  bench.responses.clear();
+  check(!dut.keystore_done_o, "first cycle: key store still loading");
+  check(is(bench.challenge(2), kRefused, kRefuseLocked), "first cycle: challenge refused while loading");
+  check(is(bench.respond(wrong_tag(rng)), kRefused, kRefuseLocked), "first cycle: response refused while loading");
+  for (int i = 0; i < 2000 && !dut.keystore_done_o; i++) bench.step();
+  check(dut.keystore_done_o && dut.log_next_slot_o == 0, "first cycle: load finishes with no slot used");
+  check(!bench.challenge(2).has_value(), "first cycle: challenge accepted once loaded");
+}
+
 void test_otp_error(Bench &bench, std::mt19937 &rng) {
   Vbfs_auth_tb &dut = bench.dut();
   bench.load(OtpImage{});
@@ -673,6 +690,7 @@ int main(int argc, char **argv) {
   test_permanent_lock(bench, rng);
   test_advance(bench);
   test_otp_error(bench, rng);
+  test_first_cycle(bench, rng);
   test_reset_cut(bench);
 
   bench.otp().stall_percent = 25;

@@ -272,6 +272,12 @@ void run_keystore(Bench &bench, const std::vector<Image> &images, int read_laten
     bool read_fault = index % 11 == 5;
     if (read_fault) otp.read_error[rng() % 2 ? 0x13 : kLogBase + 2] = true;
 
+    // a reset in mid-load first, then the load that counts
+    if (index % 5 == 3) {
+      bench.reset();
+      int cut = 1 + static_cast<int>(rng() % 150);
+      for (int i = 0; i < cut; i++) bench.step();
+    }
     bench.reset();
     int waited = 0;
     while (!dut.done_flag_o && waited < kBootTimeout) {
