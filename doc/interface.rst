@@ -1263,13 +1263,18 @@ Authentication and key store
 
   otp_req_valid_o, otp_req_ready_i, otp_req_o  // client of bfs_otp_ctrl
   otp_rsp_valid_i, otp_rsp_i
+  program_valid_i, program_addr_i, program_wdata_i  // from bfs_otp_ctrl
   status_o                                     // keystore_status_t
   test_key_o, scan_key_o
   log_next_slot_o, log_lifetime_fails_o, log_full_o, lock_permanent_o
 
-``bfs_otp_ctrl`` has one client port per client (key store, authenticator,
-register block) and the OTP pins. It keeps at most four requests
-outstanding and routes each response back to its client.
+``bfs_otp_ctrl`` has one client port per client (``client0_`` key store,
+``client1_`` authenticator, ``client2_`` register block), the OTP pins and
+``otp_error_o``. It keeps at most four requests outstanding and routes each
+response back to its client. ``program_valid_o``, ``program_addr_o`` and
+``program_wdata_o`` report every program the OTP accepts, one cycle later.
+The key store ORs them into its copy of the attempt log, the advance word
+and the lock word, so its outputs always equal what a boot would read.
 
 Crypto
 ~~~~~~
