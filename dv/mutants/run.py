@@ -1,0 +1,177 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the repository and run its test."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import tempfile
+
+from draw import parse_table, unliteral
+
+KILLED = "killed"
+SURVIVED = "survived"
+BUILD_ERROR = "build error"
+TIME_OUT = "time-out"
+LINE_GONE = "line gone"
+
+BUILD_ERROR_PATTERNS = (
+    re.compile(r"%Error: Exiting due to"),
+    re.compile(r"^\S+:\d+:\d+: error:", re.M),
+    re.compile(r"No rule to make target"),
+)
+
+
+def copy_repository(root, destination):
+    """Committed tree of HEAD, so work in progress of the checkout never leaks in."""
+    os.makedirs(destination)
+    archive = subprocess.run(
+        ["git", "-C", root, "archive", "--format=tar", "HEAD"], capture_output=True, check=True
+    )
+    subprocess.run(["tar", "-x", "-C", destination], input=archive.stdout, check=True)
+
+
+def apply_mutant(copy, path, number, old_text, new_text):
+    target = os.path.join(copy, path)
+    if not os.path.exists(target):
+        return False
+    with open(target) as file:
+        lines = file.read().split("\n")
+    index = number - 1
+    if index >= len(lines):
+        return False
+    line = lines[index]
+    if line.split("//", 1)[0].strip() != old_text.strip():
+        return False
+    indent = line[: len(line) - len(line.lstrip())]
+    lines[index] = indent + new_text.strip()
+    with open(target, "w") as file:
+        file.write("\n".join(lines))
+    return True
+
+
+def lint_copy(copy, path, timeout):
+    """The mutated file must still elaborate in the shipped file list."""
+    with open(os.path.join(copy, "rtl/bfs_top.f")) as file:
+        files = [line.split("#", 1)[0].strip() for line in file]
+    files = [name for name in files if name]
+    if path not in files:
+        files = ["rtl/bfs_pkg.sv", path]
+    top = ["--top-module", "bfs_top"] if "rtl/bfs_top.sv" in files else []
+    result = subprocess.run(
+        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", *top, *files],
+        cwd=copy,
+        capture_output=True,
+        text=True,
+        timeout=timeout,
+    )
+    return result.returncode == 0, result.stdout + result.stderr
+
+
+def run_target(copy, target, timeout, log_path):
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(
+            ["make", target, f"BUILD={copy}/build"],
+            cwd=copy,
+            stdout=log,
+            stderr=subprocess.STDOUT,
+            start_new_session=True,
+        )
+        try:
+            process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+    return process.returncode
+
+
+def run_mutant(root, row, scratch, timeout, keep):
+    identifier, path, number, old_text, new_text, test = row[:6]
+    path = unliteral(path)
+    target = unliteral(test).split()[-1]
+    copy = os.path.join(scratch, f"mutant_{identifier}")
+    log_path = os.path.join(scratch, f"mutant_{identifier}.log")
+    try:
+        copy_repository(root, copy)
+        if not apply_mutant(copy, path, int(number), unliteral(old_text), unliteral(new_text)):
+            return identifier, LINE_GONE, log_path
+        try:
+            builds, lint_log = lint_copy(copy, path, timeout)
+        except subprocess.TimeoutExpired:
+            builds, lint_log = False, "lint timed out\n"
+        if not builds:
+            with open(log_path, "w") as log:
+                log.write(lint_log)
+            return identifier, BUILD_ERROR, log_path
+        status = run_target(copy, target, timeout, log_path)
+        if status is None:
+            return identifier, TIME_OUT, log_path
+        if status == 0:
+            return identifier, SURVIVED, log_path
+        with open(log_path) as log:
+            text = log.read()
+        if any(pattern.search(text) for pattern in BUILD_ERROR_PATTERNS):
+            return identifier, BUILD_ERROR, log_path
+        return identifier, KILLED, log_path
+    finally:
+        if not keep:
+            shutil.rmtree(copy, ignore_errors=True)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--root", default=".", help="repository root")
+    parser.add_argument("--table", default="dv/mutants/mutants.rst")
+    parser.add_argument("--work", default="build/mutants", help="scratch folder for the copies and logs")
+    parser.add_argument("--ids", default="", help="comma-separated mutant ids, all when empty")
+    parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per mutant")
+    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--keep", action="store_true", help="keep the mutated copies")
+    args = parser.parse_args()
+
+    root = os.path.abspath(args.root)
+    rows = parse_table(os.path.join(root, args.table))
+    if not rows:
+        print(f"no mutants in {args.table}")
+        print("0 passed, 1 failed")
+        return 1
+    if args.ids:
+        wanted = set(args.ids.split(","))
+        rows = [row for row in rows if row[0] in wanted]
+    if any(len(row) < 6 for row in rows):
+        print(f"unparsed row in {args.table}")
+        print("0 passed, 1 failed")
+        return 1
+
+    work = os.path.abspath(os.path.join(root, args.work))
+    os.makedirs(work, exist_ok=True)
+    scratch = tempfile.mkdtemp(prefix="run_", dir=work)
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_mutant, root, row, scratch, args.timeout, args.keep) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            identifier, status, log_path = future.result()
+            results[identifier] = status
+            print(f"mutant {identifier}: {status} ({log_path})", flush=True)
+
+    summary = os.path.join(scratch, "results.txt")
+    with open(summary, "w") as file:
+        for row in rows:
+            file.write(f"{row[0]}\t{unliteral(row[1])}:{row[2]}\t{results[row[0]]}\n")
+    killed = sum(1 for status in results.values() if status == KILLED)
+    print(f"results in {summary}")
+    for status in (SURVIVED, BUILD_ERROR, TIME_OUT, LINE_GONE):
+        ids = [row[0] for row in rows if results[row[0]] == status]
+        if ids:
+            print(f"{status}: {', '.join(ids)}")
+    print(f"{killed} passed, {len(results) - killed} failed")
+    return 0 if killed == len(results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
