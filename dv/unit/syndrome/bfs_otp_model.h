@@ -1,12 +1,10 @@
-// OTP macro model: one request per cycle, in-order responses, reads after a
-// latency parameter and programs after 32 cycles. A program sets its bits when
-// it completes, so a reset before then loses it.
 #pragma once
 
 #include <cstdint>
 #include <deque>
 #include <random>
 
+// a program sets its bits only when it completes, so a cut before then loses it
 class OtpModel {
  public:
   static constexpr int kWords = 256;
