@@ -53,7 +53,6 @@ module bfs_top
 
   localparam int unsigned BANKS = 2;
   localparam int unsigned BANK_TAP = 0;
-  localparam int unsigned BANK_CPU = 1;
 
   // resets
   logic sys_rst_n;
@@ -240,6 +239,9 @@ module bfs_top
   logic             [                            4:0] log_lifetime_fails;
   logic                                               log_full;
   logic                                               lock_permanent;
+  logic                                               otp_program_valid;
+  logic             [             OTP_ADDR_WIDTH-1:0] otp_program_addr;
+  logic             [             OTP_DATA_WIDTH-1:0] otp_program_wdata;
 
   bfs_otp_ctrl u_otp_ctrl (
       .clk                (clk),
@@ -267,7 +269,10 @@ module bfs_top
       .otp_rsp_valid_i    (otp_rsp_valid),
       .otp_rsp_rdata_i    (otp_rsp_rdata),
       .otp_rsp_error_i    (otp_rsp_error),
-      .otp_error_o        (otp_error)
+      .otp_error_o        (otp_error),
+      .program_valid_o    (otp_program_valid),
+      .program_addr_o     (otp_program_addr),
+      .program_wdata_o    (otp_program_wdata)
   );
 
   bfs_keystore #(
@@ -280,6 +285,9 @@ module bfs_top
       .otp_req_o           (ks_otp_req),
       .otp_rsp_valid_i     (ks_otp_rsp_valid),
       .otp_rsp_i           (ks_otp_rsp),
+      .program_valid_i     (otp_program_valid),
+      .program_addr_i      (otp_program_addr),
+      .program_wdata_i     (otp_program_wdata),
       .status_o            (keystore_status),
       .test_key_o          (test_key),
       .scan_key_o          (scan_key),
