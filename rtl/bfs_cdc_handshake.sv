@@ -20,33 +20,39 @@ module bfs_cdc_handshake #(
     output logic     dst_dropped_o
 );
 
-  localparam int unsigned VIEW_WIDTH = 2;
-  localparam int unsigned SETTLE_CYCLES = 2;
+  localparam int unsigned SOURCE_VIEW_WIDTH = 3;
+  localparam int unsigned DESTINATION_VIEW_WIDTH = 2;
+  localparam int unsigned SYNC_DEPTH = 2;
 
-  logic                      request_q;
-  payload_t                  hold_q;
-  logic                      acknowledge_q;
-  logic                      restart_q;
-  logic     [VIEW_WIDTH-1:0] src_view;
-  logic     [VIEW_WIDTH-1:0] dst_view;
-  logic                      src_restart_seen;
-  logic                      src_acknowledge_seen;
-  logic                      dst_restart_seen;
-  logic                      dst_request_seen;
+  // restart and acknowledge pending, destination not idle
+  localparam logic [SOURCE_VIEW_WIDTH-1:0] SOURCE_VIEW_RESET = 3'b110;
+
+  logic                                  request_q;
+  payload_t                              hold_q;
+  logic                                  restart_q;
+  logic                                  acknowledge_q;
+  logic                                  idle_q;
+  logic     [     SOURCE_VIEW_WIDTH-1:0] src_view;
+  logic     [DESTINATION_VIEW_WIDTH-1:0] dst_view;
+  logic                                  src_restart_seen;
+  logic                                  src_acknowledge_seen;
+  logic                                  src_idle_seen;
+  logic                                  dst_restart_seen;
+  logic                                  dst_request_seen;
 
   // source side
   bfs_sync_cell #(
-      .WIDTH(VIEW_WIDTH),
-      .RESET_VALUE({VIEW_WIDTH{1'b1}})
+      .WIDTH(SOURCE_VIEW_WIDTH),
+      .RESET_VALUE(SOURCE_VIEW_RESET)
   ) u_src_sync (
       .clk  (src_clk),
       .rst_n(src_rst_n),
-      .d_i  ({restart_q, acknowledge_q}),
+      .d_i  ({restart_q, acknowledge_q, idle_q}),
       .q_o  (src_view)
   );
 
-  assign {src_restart_seen, src_acknowledge_seen} = src_view;
-  assign src_ready_o = !request_q && !src_restart_seen && !src_acknowledge_seen;
+  assign {src_restart_seen, src_acknowledge_seen, src_idle_seen} = src_view;
+  assign src_ready_o = !request_q && !src_restart_seen && !src_acknowledge_seen && src_idle_seen;
 
   always_ff @(posedge src_clk or negedge src_rst_n) begin
     if (!src_rst_n) begin
@@ -71,25 +77,47 @@ module bfs_cdc_handshake #(
   // waits for it to fall, which takes more than two destination edges, so a
   // request cut by the reset has been taken or missed for good before the
   // source may load the hold register again.
+  logic                  restart_clear;
+  logic [SYNC_DEPTH-1:0] restart_hold_q;
+
   always_ff @(posedge dst_clk or negedge src_rst_n) begin
     if (!src_rst_n) begin
       restart_q <= 1'b1;
-    end else if (dst_restart_seen) begin
+    end else if (restart_clear) begin
       restart_q <= 1'b0;
     end
   end
 
+  // After a clear the synchronizer still holds samples from before it, and a
+  // second source reset may already have set the flag again. Those samples
+  // are skipped so that only a fresh sample clears the flag.
+  assign restart_clear = dst_restart_seen && !(|restart_hold_q);
+
+  always_ff @(posedge dst_clk or negedge dst_rst_n) begin
+    if (!dst_rst_n) begin
+      restart_hold_q <= '0;
+    end else if (restart_clear) begin
+      restart_hold_q <= '1;
+    end else begin
+      restart_hold_q <= restart_hold_q >> 1;
+    end
+  end
+
   // destination side
-  logic     [SETTLE_CYCLES-1:0] settle_q;
-  logic                         settled;
-  logic                         seen_low_q;
-  logic                         valid_q;
-  logic                         dropped_q;
-  payload_t                     payload_q;
-  logic                         take;
+  logic     [SYNC_DEPTH-1:0] settle_q;
+  logic                      settled;
+  logic                      seen_low_q;
+  logic                      valid_q;
+  logic                      dropped_q;
+  payload_t                  payload_q;
+  logic                      take;
+  logic                      deliver;
+  logic                      release_low;
+  logic                      acknowledge_next;
+  logic                      seen_low_next;
 
   bfs_sync_cell #(
-      .WIDTH(VIEW_WIDTH),
+      .WIDTH(DESTINATION_VIEW_WIDTH),
       .RESET_VALUE('0)
   ) u_dst_sync (
       .clk  (dst_clk),
@@ -100,42 +128,38 @@ module bfs_cdc_handshake #(
 
   assign {dst_restart_seen, dst_request_seen} = dst_view;
 
-  // the synchronizer shows real samples only after it has refilled
-  assign settled = settle_q[SETTLE_CYCLES-1];
+  // the synchronizer shows real samples only once it has refilled
+  assign settled = settle_q[SYNC_DEPTH-1];
   assign take = settled && !acknowledge_q && dst_request_seen;
+  assign deliver = take && seen_low_q && dst_accept_i;
+  assign release_low = settled && !dst_request_seen;
+  assign acknowledge_next = take || (acknowledge_q && !release_low);
+  assign seen_low_next = seen_low_q || release_low;
 
+  // Acknowledge and idle reach the source through one synchronizer. A sample
+  // caught while both change shows both set or both clear, which the source
+  // reads as taken or as busy, and both are true at that moment. A reset
+  // clears both, and idle rises only once the request was seen low after it.
   always_ff @(posedge dst_clk or negedge dst_rst_n) begin
     if (!dst_rst_n) begin
       settle_q <= '0;
       seen_low_q <= 1'b0;
       acknowledge_q <= 1'b0;
+      idle_q <= 1'b0;
       valid_q <= 1'b0;
       dropped_q <= 1'b0;
     end else begin
-      settle_q  <= {settle_q[SETTLE_CYCLES-2:0], 1'b1};
-      valid_q   <= 1'b0;
-      dropped_q <= 1'b0;
-
-      if (settled && !dst_request_seen) begin
-        seen_low_q <= 1'b1;
-      end
-
-      // take or discard
-      if (take) begin
-        acknowledge_q <= 1'b1;
-        if (seen_low_q && dst_accept_i) begin
-          valid_q <= 1'b1;
-        end else begin
-          dropped_q <= 1'b1;
-        end
-      end else if (settled && acknowledge_q && !dst_request_seen) begin
-        acknowledge_q <= 1'b0;
-      end
+      settle_q <= {settle_q[SYNC_DEPTH-2:0], 1'b1};
+      seen_low_q <= seen_low_next;
+      acknowledge_q <= acknowledge_next;
+      idle_q <= seen_low_next && !acknowledge_next;
+      valid_q <= deliver;
+      dropped_q <= take && !deliver;
     end
   end
 
   always_ff @(posedge dst_clk) begin
-    if (take && seen_low_q && dst_accept_i) begin
+    if (deliver) begin
       payload_q <= hold_q;
     end
   end
@@ -158,7 +182,7 @@ module bfs_cdc_handshake #(
       src_idle_last_q <= 1'b0;
     end else begin
       request_last_q  <= request_q;
-      src_idle_last_q <= !src_restart_seen && !src_acknowledge_seen;
+      src_idle_last_q <= !src_restart_seen && !src_acknowledge_seen && src_idle_seen;
     end
   end
 
