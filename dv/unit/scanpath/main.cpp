@@ -876,7 +876,7 @@ int main(int argc, char **argv) {
              no_prepare);
   test_flush(bench, results, "flush with one stuck-at-1 chain", false, {{5, 1}}, last_window, no_prepare);
   test_flush(bench, results, "flush with two stuck-at-1 chains on one fold", false,
-             {{3, 1}, {3 + 64 % bench.chains, 1}}, last_window, no_prepare);
+             {{3, 1}, {3 + bench.channels, 1}}, last_window, no_prepare);
   test_flush(bench, results, "slow flush with two stuck chains", true, {{1, 1}, {bench.chains - 1, 1}}, last_window,
              no_prepare);
   test_flush(bench, results, "flush with a stuck-at-0 chain", false, {{7, 0}}, last_window, no_prepare);
