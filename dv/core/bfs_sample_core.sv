@@ -41,13 +41,11 @@ module bfs_sample_core #(
     STATE_CHECK      = 3'd3
   } state_e;
 
-  // functional flops, packed into the low cells; the all-zero value is the reset state
+  // mission flops in the low cells
   typedef struct packed {
     logic quiesce_ack;
     logic result_valid;
     logic [WORD_WIDTH-1:0] result;
-    logic [WORD_WIDTH-1:0] multiplicand;
-    logic [WORD_WIDTH-1:0] multiplier;
     logic above;
     logic match;
     logic [COUNT_WIDTH-1:0] count;
@@ -211,6 +209,7 @@ module bfs_sample_core #(
   logic mission_mode;
   logic mission_settled;
   logic [3:0] mission_cycles;
+  logic quiesce_req_q;
 
   initial begin
     assert (CELLS > MISSION_BITS && NUM_CHAINS % CAPTURE_GROUPS == 0 && CHAIN_LENGTH >= 2)
@@ -219,6 +218,14 @@ module bfs_sample_core #(
 
   // quiesce checks run only after some cycles of undisturbed mission clocking
   assign mission_mode = !scan_enable && &clock_enable;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiesce_req_q <= 1'b0;
+    end else begin
+      quiesce_req_q <= quiesce_req;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -232,9 +239,8 @@ module bfs_sample_core #(
 
   assign mission_settled = mission_mode && mission_cycles == '1;
 
-  assert property (@(posedge clk) disable iff (!mission_settled) $rose(
-      quiesce_req
-  ) |-> ##[1:8] quiesce_ack);
+  assert property (@(posedge clk) disable iff (!mission_settled)
+      quiesce_req && !quiesce_req_q |-> ##[1:8] quiesce_ack);
   assert property (@(posedge clk) disable iff (!mission_settled)
       quiesce_req && quiesce_ack |=> quiesce_ack);
   assert property (@(posedge clk) disable iff (!mission_settled) !quiesce_req |=> !quiesce_ack);

@@ -69,6 +69,8 @@ struct Harness {
   uint64_t cycles = 0;
 
   Harness() : context(new VerilatedContext), top(new Vbfs_core_tb(context.get())) {
+    // assertion failures are counted at the end instead of stopping the run
+    context->fatalOnError(false);
     top->clk = 0;
     top->rst_n = 1;
     mission_inputs();
@@ -484,6 +486,7 @@ int main(int argc, char** argv) {
   test_groups(h, tally);
   test_stuck(h, tally);
 
+  tally.record("no assertion failed", !h.context->gotError());
   std::printf("%u passed, %u failed\n", tally.passed, tally.failed);
   return tally.failed ? 1 : 0;
 }

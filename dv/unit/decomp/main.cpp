@@ -147,6 +147,8 @@ struct Harness {
   uint64_t cycles = 0;
 
   Harness() : context(new VerilatedContext), top(new Vbfs_decomp_tb(context.get())) {
+    // assertion failures are counted at the end instead of stopping the run
+    context->fatalOnError(false);
     top->clk = 0;
     top->rst_n = 1;
     idle();
@@ -545,6 +547,7 @@ int main(int argc, char** argv) {
   test_mask_bits(h, tally);
   test_misr(h, tally);
 
+  tally.record("no assertion failed", !h.context->gotError());
   std::printf("%u passed, %u failed\n", tally.passed, tally.failed);
   return tally.failed ? 1 : 0;
 }
