@@ -1,0 +1,661 @@
+#include "bfs_model.h"
+
+#include <openssl/core_names.h>
+#include <openssl/evp.h>
+#include <openssl/params.h>
+
+#include <algorithm>
+#include <cstdio>
+#include <sstream>
+#include <stdexcept>
+
+namespace bfs {
+
+// status word
+
+namespace {
+
+uint64_t field(uint64_t word, unsigned low, unsigned width) {
+  return (word >> low) & ((uint64_t{1} << width) - 1);
+}
+
+void put(uint64_t &word, unsigned low, unsigned width, uint64_t value) {
+  word |= (value & ((uint64_t{1} << width) - 1)) << low;
+}
+
+}  // namespace
+
+Status Status::decode(uint64_t word) {
+  Status s;
+  s.sys_ready = field(word, 0, 1);
+  s.boot_busy = field(word, 1, 1);
+  s.alarm = field(word, 2, 1);
+  s.keystore_error = field(word, 3, 1);
+  s.lock_power = field(word, 4, 1);
+  s.lock_permanent = field(word, 5, 1);
+  s.log_full = field(word, 6, 1);
+  s.entropy_alarm = field(word, 7, 1);
+  s.nonce_pending = field(word, 8, 1);
+  s.granted = field(word, 9, 1);
+  s.transition_busy = field(word, 10, 1);
+  s.transition_failed = field(word, 11, 1);
+  s.core_held = field(word, 12, 1);
+  s.tap_bank_locked = field(word, 13, 1);
+  s.cpu_bank_locked = field(word, 14, 1);
+  s.quiesce_timeout = field(word, 15, 1);
+  s.mode = field(word, 16, 3);
+  s.owner = field(word, 19, 2);
+  s.level = field(word, 21, 3);
+  s.lifecycle = field(word, 24, 2);
+  s.power_fails = field(word, 26, 4);
+  s.lifetime_fails = field(word, 30, 5);
+  s.refusal = field(word, 35, 3);
+  s.dropped = field(word, 38, 1);
+  s.overrun = field(word, 39, 1);
+  s.cfg_write_refused = field(word, 40, 1);
+  s.check_failed_chains = field(word, 41, 1);
+  s.lc_advanced = field(word, 42, 1);
+  s.reserved = field(word, 43, 21);
+  return s;
+}
+
+uint64_t Status::encode() const {
+  uint64_t w = 0;
+  put(w, 0, 1, sys_ready);
+  put(w, 1, 1, boot_busy);
+  put(w, 2, 1, alarm);
+  put(w, 3, 1, keystore_error);
+  put(w, 4, 1, lock_power);
+  put(w, 5, 1, lock_permanent);
+  put(w, 6, 1, log_full);
+  put(w, 7, 1, entropy_alarm);
+  put(w, 8, 1, nonce_pending);
+  put(w, 9, 1, granted);
+  put(w, 10, 1, transition_busy);
+  put(w, 11, 1, transition_failed);
+  put(w, 12, 1, core_held);
+  put(w, 13, 1, tap_bank_locked);
+  put(w, 14, 1, cpu_bank_locked);
+  put(w, 15, 1, quiesce_timeout);
+  put(w, 16, 3, mode);
+  put(w, 19, 2, owner);
+  put(w, 21, 3, level);
+  put(w, 24, 2, lifecycle);
+  put(w, 26, 4, power_fails);
+  put(w, 30, 5, lifetime_fails);
+  put(w, 35, 3, refusal);
+  put(w, 38, 1, dropped);
+  put(w, 39, 1, overrun);
+  put(w, 40, 1, cfg_write_refused);
+  put(w, 41, 1, check_failed_chains);
+  put(w, 42, 1, lc_advanced);
+  put(w, 43, 21, reserved);
+  return w;
+}
+
+std::string Status::describe() const {
+  std::ostringstream out;
+  out << "ready=" << sys_ready << " boot=" << boot_busy << " alarm=" << alarm
+      << " ks_err=" << keystore_error << " lock_pw=" << lock_power << " lock_perm=" << lock_permanent
+      << " log_full=" << log_full << " ent_alarm=" << entropy_alarm << " pending=" << nonce_pending
+      << " granted=" << granted << " busy=" << transition_busy << " failed=" << transition_failed
+      << " held=" << core_held << " mode=" << mode << " owner=" << owner << " level=" << level
+      << " lc=" << lifecycle << " pf=" << power_fails << " lf=" << lifetime_fails
+      << " refusal=" << refusal << " dropped=" << dropped << " overrun=" << overrun
+      << " cfg_ref=" << cfg_write_refused << " chk=" << check_failed_chains
+      << " lc_adv=" << lc_advanced;
+  return out.str();
+}
+
+std::string status_diff(const Status &e, const Status &s, const StatusMask &mask) {
+  std::ostringstream out;
+  auto cmp = [&](const char *name, unsigned expected, unsigned seen) {
+    if (expected != seen) out << name << " expected " << expected << " seen " << seen << "; ";
+  };
+  cmp("sys_ready", e.sys_ready, s.sys_ready);
+  cmp("alarm", e.alarm, s.alarm);
+  cmp("keystore_error", e.keystore_error, s.keystore_error);
+  cmp("lock_power", e.lock_power, s.lock_power);
+  cmp("lock_permanent", e.lock_permanent, s.lock_permanent);
+  cmp("log_full", e.log_full, s.log_full);
+  cmp("entropy_alarm", e.entropy_alarm, s.entropy_alarm);
+  cmp("nonce_pending", e.nonce_pending, s.nonce_pending);
+  cmp("granted", e.granted, s.granted);
+  cmp("transition_failed", e.transition_failed, s.transition_failed);
+  cmp("core_held", e.core_held, s.core_held);
+  cmp("quiesce_timeout", e.quiesce_timeout, s.quiesce_timeout);
+  cmp("mode", e.mode, s.mode);
+  cmp("owner", e.owner, s.owner);
+  cmp("level", e.level, s.level);
+  cmp("lifecycle", e.lifecycle, s.lifecycle);
+  cmp("power_fails", e.power_fails, s.power_fails);
+  cmp("lifetime_fails", e.lifetime_fails, s.lifetime_fails);
+  cmp("dropped", e.dropped, s.dropped);
+  cmp("overrun", e.overrun, s.overrun);
+  cmp("cfg_write_refused", e.cfg_write_refused, s.cfg_write_refused);
+  cmp("check_failed_chains", e.check_failed_chains, s.check_failed_chains);
+  cmp("lc_advanced", e.lc_advanced, s.lc_advanced);
+  cmp("reserved", 0, s.reserved);
+  if (mask.refusal) cmp("refusal", e.refusal, s.refusal);
+  if (mask.transient) {
+    cmp("boot_busy", e.boot_busy, s.boot_busy);
+    cmp("transition_busy", e.transition_busy, s.transition_busy);
+    cmp("tap_bank_locked", e.tap_bank_locked, s.tap_bank_locked);
+    cmp("cpu_bank_locked", e.cpu_bank_locked, s.cpu_bank_locked);
+  }
+  return out.str();
+}
+
+// crypto
+
+AesBlock aes_cmac(const AesKey &key, const uint8_t *message, size_t length) {
+  AesBlock tag{};
+  EVP_MAC *mac = EVP_MAC_fetch(nullptr, "CMAC", nullptr);
+  if (!mac) throw std::runtime_error("openssl has no CMAC");
+  EVP_MAC_CTX *ctx = EVP_MAC_CTX_new(mac);
+  char cipher[] = "AES-128-CBC";
+  OSSL_PARAM params[] = {OSSL_PARAM_construct_utf8_string(OSSL_MAC_PARAM_CIPHER, cipher, 0),
+                         OSSL_PARAM_construct_end()};
+  size_t out_length = 0;
+  bool ok = EVP_MAC_init(ctx, key.data(), key.size(), params) &&
+            EVP_MAC_update(ctx, message, length) &&
+            EVP_MAC_final(ctx, tag.data(), &out_length, tag.size());
+  EVP_MAC_CTX_free(ctx);
+  EVP_MAC_free(mac);
+  if (!ok || out_length != 16) throw std::runtime_error("cmac failed");
+  return tag;
+}
+
+AesBlock expected_response(const AesKey &test_key, const AesBlock &nonce, uint64_t device_id,
+                           unsigned level) {
+  uint8_t message[25];
+  std::copy(nonce.begin(), nonce.end(), message);
+  for (int i = 0; i < 8; i++) message[16 + i] = uint8_t(device_id >> (56 - 8 * i));
+  message[24] = uint8_t(level);
+  return aes_cmac(test_key, message, sizeof message);
+}
+
+AesKey session_key(const AesKey &scan_key, const AesBlock &nonce, unsigned level) {
+  uint8_t message[17];
+  std::copy(nonce.begin(), nonce.end(), message);
+  message[16] = uint8_t(level);
+  return aes_cmac(scan_key, message, sizeof message);
+}
+
+// reed-solomon, field 0x11d, roots alpha^1 to alpha^2t
+
+namespace {
+
+uint8_t gf_mul(uint8_t a, uint8_t b) {
+  unsigned product = 0;
+  unsigned x = a;
+  while (b) {
+    if (b & 1) product ^= x;
+    x <<= 1;
+    if (x & 0x100) x ^= 0x11D;
+    b >>= 1;
+  }
+  return uint8_t(product);
+}
+
+std::vector<uint8_t> rs_generator(unsigned parity) {
+  std::vector<uint8_t> g{1};
+  uint8_t root = 1;
+  for (unsigned i = 1; i <= parity; i++) {
+    root = gf_mul(root, 2);
+    std::vector<uint8_t> next(g.size() + 1, 0);
+    for (size_t j = 0; j < g.size(); j++) {
+      next[j] ^= g[j];
+      next[j + 1] ^= gf_mul(g[j], root);
+    }
+    g = next;
+  }
+  return g;
+}
+
+}  // namespace
+
+std::vector<uint8_t> rs_encode(const std::vector<uint8_t> &data, unsigned rs_t) {
+  const unsigned parity = 2 * rs_t;
+  const std::vector<uint8_t> g = rs_generator(parity);
+  std::vector<uint8_t> remainder(parity, 0);
+  for (uint8_t byte : data) {
+    uint8_t feedback = byte ^ remainder[0];
+    for (unsigned j = 0; j + 1 < parity; j++)
+      remainder[j] = remainder[j + 1] ^ gf_mul(feedback, g[j + 1]);
+    remainder[parity - 1] = gf_mul(feedback, g[parity]);
+  }
+  std::vector<uint8_t> codeword = data;
+  codeword.insert(codeword.end(), remainder.begin(), remainder.end());
+  return codeword;
+}
+
+std::vector<uint8_t> record_data(const Personality &p, unsigned record) {
+  std::vector<uint8_t> data(32, 0);
+  if (record == 0) std::copy(p.test_key.begin(), p.test_key.end(), data.begin());
+  if (record == 1) std::copy(p.scan_key.begin(), p.scan_key.end(), data.begin());
+  if (record == 2) {
+    for (int i = 0; i < 8; i++) data[i] = uint8_t(p.device_id >> (56 - 8 * i));
+    data[8] = uint8_t(p.base_lifecycle & 3);
+  }
+  return data;
+}
+
+void put_record(OtpImage &image, unsigned base, const std::vector<uint8_t> &codeword) {
+  for (unsigned w = 0; w < (codeword.size() + 3) / 4; w++) image[base + w] = 0;
+  for (size_t b = 0; b < codeword.size(); b++)
+    image[base + b / 4] |= uint32_t(codeword[b]) << (24 - 8 * (b % 4));
+}
+
+OtpImage build_otp(const Personality &p, unsigned rs_t) {
+  OtpImage image{};
+  const unsigned bases[3] = {kOtpTestKey, kOtpScanKey, kOtpDevice};
+  for (unsigned r = 0; r < 3; r++) put_record(image, bases[r], rs_encode(record_data(p, r), rs_t));
+  return image;
+}
+
+// attempt log and lifecycle
+
+LogState parse_log(const OtpImage &image, unsigned slots) {
+  LogState state;
+  state.next_slot = slots;
+  unsigned used = 0;
+  for (unsigned s = 0; s < slots; s++) {
+    const uint32_t word = image[log_word(s)];
+    const bool attempt = word & attempt_bit(s);
+    const bool pass = word & pass_bit(s);
+    if (attempt) used++;
+    if (attempt && !pass) state.lifetime_fails++;
+    if (!attempt && state.next_slot == slots) state.next_slot = s;
+  }
+  state.full = used == slots;
+  return state;
+}
+
+unsigned effective_lifecycle(unsigned base, uint32_t advance_word) {
+  unsigned lc = base & 3;
+  if ((advance_word & 1) && lc < kLcPersonalized) lc = kLcPersonalized;
+  if ((advance_word & 2) && lc < kLcField) lc = kLcField;
+  if ((advance_word & 4) && lc < kLcReturned) lc = kLcReturned;
+  return lc;
+}
+
+unsigned highest_level(unsigned lifecycle) {
+  switch (lifecycle) {
+    case kLcManufacturing:
+    case kLcPersonalized:
+      return 2;
+    case kLcField:
+      return 1;
+    default:
+      return 3;
+  }
+}
+
+bool level_allowed(unsigned level, unsigned lifecycle) {
+  if (level == kLevelAdvance) return lifecycle == kLcField;
+  return level >= 1 && level <= highest_level(lifecycle);
+}
+
+bool tap_mode_allowed(unsigned mode, unsigned level, unsigned lifecycle) {
+  switch (mode) {
+    case kModeCompressed:
+      return level >= 2 && level <= 3 && lifecycle != kLcField;
+    case kModeFull:
+      return level == 3 && lifecycle == kLcReturned;
+    default:
+      // lbist is refused until it is built
+      return false;
+  }
+}
+
+// configuration bank
+
+ConfigBank::ConfigBank(const TopConfig &c) : config(c) { reset(); }
+
+void ConfigBank::reset() {
+  words.fill(0);
+  words[kCfgScan] = config.max_chain_len | (12u << 16);
+  words[kCfgTiming] = 4u | (2u << 8) | (64u << 16);
+  words[kCfgLbist] = 1;
+}
+
+uint32_t ConfigBank::mask(unsigned a) const {
+  if (a == kCfgMode) return 0xF;
+  if (a == kCfgScan) return 0x00FF1FFF;
+  if (a == kCfgTiming) return 0x00FF0F0F;
+  if (a == kCfgLbist) return 0x1F;
+  if (a >= kCfgSeedBase && a < kCfgSeedBase + 2 * config.lbist_seeds) return 0xFFFFFFFF;
+  if (a >= kCfgCountBase && a < kCfgCountBase + config.lbist_seeds) return 0x1FFFFF;
+  if (a >= kCfgSignatureBase && a < kCfgSignatureBase + 2 * config.lbist_seeds) return 0xFFFFFFFF;
+  if (a >= kCfgMaskBase && a < kCfgMaskBase + config.mask_words()) return 0xFFFFFFFF;
+  return 0;
+}
+
+void ConfigBank::write(unsigned a, uint32_t data) {
+  if (a < words.size()) words[a] = data & mask(a);
+}
+
+uint32_t ConfigBank::read(unsigned a) const { return a < words.size() ? words[a] & mask(a) : 0; }
+
+// block model
+
+BfsModel::BfsModel(const TopConfig &config, const Personality &personality)
+    : tap_bank(config), config_(config), personality_(personality) {
+  system_reset();
+}
+
+void BfsModel::system_reset() {
+  sys_ready = false;
+  keystore_error = false;
+  alarm = false;
+  lock_power = false;
+  lock_permanent = false;
+  entropy_alarm = false;
+  nonce_pending = false;
+  granted = false;
+  grant_level = 0;
+  owner = kOwnerNone;
+  mode = kModeMission;
+  bank_locked = false;
+  power_fails = 0;
+  transition_failed = false;
+  core_held = false;
+  check_failed_chains = false;
+  lc_advanced = false;
+  refusal = kRefuseNone;
+  nonce_live_ = false;
+  previous_nonce_valid_ = false;
+  serial_ = 0;
+  draw_.clear();
+  last_word_valid_ = false;
+  discard_run_ = 0;
+  last_check_vector.assign(config_.num_chains, 0);
+  tap_bank.reset();
+}
+
+void BfsModel::boot(const OtpImage &image, bool otp_error) {
+  otp = image;
+  const unsigned bases[3] = {kOtpTestKey, kOtpScanKey, kOtpDevice};
+  bool bad = otp_error;
+  for (unsigned r = 0; r < 3; r++) {
+    std::vector<uint8_t> codeword;
+    for (unsigned b = 0; b < config_.record_bytes(); b++)
+      codeword.push_back(uint8_t(image[bases[r] + b / 4] >> (24 - 8 * (b % 4))));
+    std::vector<uint8_t> data(codeword.begin(), codeword.begin() + 32);
+    if (rs_encode(data, config_.rs_t) != codeword) bad = true;
+  }
+  keystore_error = bad;
+  alarm = alarm || bad;
+  std::vector<uint8_t> device;
+  for (unsigned b = 0; b < 9; b++) device.push_back(uint8_t(image[kOtpDevice + b / 4] >> (24 - 8 * (b % 4))));
+  lifecycle = effective_lifecycle(device[8] & 3, image[kOtpAdvance]);
+  log = parse_log(image, config_.attempt_slots);
+  lock_permanent = image[kOtpLock] != 0;
+  sys_ready = true;
+  mode = (keystore_error || lock_permanent) ? kModeLocked : kModeMission;
+}
+
+void BfsModel::tap_reset() {
+  kill_nonce();
+  nonce_pending = false;
+  draw_.clear();
+  end_grant();
+  dropped = false;
+  overrun = false;
+  cfg_write_refused = false;
+}
+
+void BfsModel::end_grant() {
+  granted = false;
+  grant_level = 0;
+  owner = kOwnerNone;
+  if (mode == kModeCompressed || mode == kModeFull) mode = kModeMission;
+  const bool locked = lock_power || lock_permanent || keystore_error;
+  if (locked) mode = kModeLocked;
+}
+
+unsigned BfsModel::challenge(unsigned level) {
+  unsigned code = kRefuseNone;
+  if (!sys_ready || lock_power || lock_permanent || keystore_error)
+    code = kRefuseLocked;
+  else if (!level_allowed(level, lifecycle))
+    code = kRefuseNotAllowed;
+  else if (owner == kOwnerCpu)
+    code = kRefuseOwned;
+  else if (log.full)
+    code = kRefuseLogFull;
+  if (code != kRefuseNone) {
+    refusal = code;
+    return code;
+  }
+  kill_nonce();
+  end_grant();
+  nonce_pending = true;
+  pending_level_ = level;
+  draw_.clear();
+  return kRefuseNone;
+}
+
+bool BfsModel::entropy_word(uint32_t word) {
+  if (last_word_valid_ && word == last_word_) {
+    if (++discard_run_ >= 4) {
+      entropy_alarm = true;
+      alarm = true;
+    }
+    return false;
+  }
+  discard_run_ = 0;
+  last_word_valid_ = true;
+  last_word_ = word;
+  if (!nonce_pending) return false;
+  draw_.push_back(word);
+  if (draw_.size() < 4) return false;
+  AesBlock candidate{};
+  for (int w = 0; w < 4; w++)
+    for (int b = 0; b < 4; b++) candidate[4 * w + b] = uint8_t(draw_[w] >> (24 - 8 * b));
+  draw_.clear();
+  if (previous_nonce_valid_ && candidate == previous_nonce_) return false;
+  nonce_ = candidate;
+  previous_nonce_ = candidate;
+  previous_nonce_valid_ = true;
+  nonce_live_ = true;
+  nonce_level_ = pending_level_;
+  serial_ = (serial_ + 1) & 0xFF;
+  nonce_pending = false;
+  return true;
+}
+
+AesBlock BfsModel::expected_tag() const {
+  return expected_response(personality_.test_key, nonce_, personality_.device_id, nonce_level_);
+}
+
+AesKey BfsModel::expected_session_key() const {
+  return session_key(personality_.scan_key, nonce_, nonce_level_);
+}
+
+BfsModel::Attempt BfsModel::response(const AesBlock &tag) {
+  Attempt attempt;
+  attempt.slot = log.next_slot;
+  if (!log.full) attempt.programs.push_back({log_word(attempt.slot), attempt_bit(attempt.slot)});
+  attempt.pass = nonce_live_ && !log.full && tag == expected_tag();
+  const unsigned level = nonce_level_;
+  kill_nonce();
+  if (attempt.pass) {
+    attempt.programs.push_back({log_word(attempt.slot), pass_bit(attempt.slot)});
+    if (level == kLevelAdvance) {
+      attempt.advance = true;
+      attempt.programs.push_back({kOtpAdvance, 4});
+    }
+  }
+  for (auto &program : attempt.programs) otp[program.first] |= program.second;
+  log = parse_log(otp, config_.attempt_slots);
+  if (attempt.pass) {
+    if (attempt.advance) {
+      lc_advanced = true;
+      const unsigned before = lifecycle;
+      lifecycle = effective_lifecycle(lifecycle, otp[kOtpAdvance]);
+      if (before != lifecycle) end_grant();
+    } else {
+      granted = true;
+      grant_level = level;
+      owner = kOwnerTap;
+      bank_locked = true;
+    }
+    return attempt;
+  }
+  power_fails = std::min(power_fails + 1, 15u);
+  if (power_fails >= config_.power_fail_limit) lock_power = true;
+  if (log.lifetime_fails >= config_.lifetime_fail_limit && !lock_permanent) {
+    attempt.programs.push_back({kOtpLock, 0xFFFFFFFF});
+    otp[kOtpLock] = 0xFFFFFFFF;
+    lock_permanent = true;
+  }
+  if (lock_power || lock_permanent) mode = kModeLocked;
+  return attempt;
+}
+
+bool BfsModel::config_write(unsigned address, uint32_t data) {
+  if (bank_locked) {
+    cfg_write_refused = true;
+    refusal = kRefuseBankLocked;
+    return false;
+  }
+  tap_bank.write(address, data);
+  return true;
+}
+
+uint32_t BfsModel::config_read(unsigned address) const {
+  if (address >= kCfgCheckBase) return check_word(address - kCfgCheckBase);
+  return tap_bank.read(address);
+}
+
+void BfsModel::abort() {
+  end_grant();
+  bank_locked = false;
+}
+
+void BfsModel::grant_expired() { end_grant(); }
+
+BfsModel::Entry BfsModel::entry() const {
+  Entry e;
+  e.mode = tap_bank.mode();
+  if (!granted || owner != kOwnerTap) {
+    e.refusal = kRefuseNoGrant;
+    e.mode = kModeMission;
+    return e;
+  }
+  if (e.mode == kModeMission) return e;
+  if (!tap_mode_allowed(e.mode, grant_level, lifecycle)) {
+    e.refusal = kRefuseNotAllowed;
+    e.mode = kModeMission;
+    return e;
+  }
+  e.opens = true;
+  return e;
+}
+
+void BfsModel::opened(const Entry &e) {
+  bank_locked = false;
+  mode = e.opens ? e.mode : kModeMission;
+  if (e.refusal != kRefuseNone) refusal = e.refusal;
+}
+
+void BfsModel::flush_failed(const std::vector<uint8_t> &vector) {
+  last_check_vector = vector;
+  transition_failed = true;
+  check_failed_chains = true;
+  core_held = true;
+  alarm = true;
+}
+
+void BfsModel::flush_passed() {
+  last_check_vector.assign(config_.num_chains, 0);
+  transition_failed = false;
+  check_failed_chains = false;
+  core_held = false;
+}
+
+std::vector<uint8_t> BfsModel::check_vector(const std::vector<unsigned> &stuck) const {
+  std::vector<uint8_t> vector(config_.num_chains, 0);
+  for (unsigned chain : stuck)
+    if (chain < config_.num_chains) vector[chain] = 1;
+  return vector;
+}
+
+uint32_t BfsModel::check_word(unsigned word) const {
+  uint32_t value = 0;
+  for (unsigned b = 0; b < 32; b++) {
+    const unsigned chain = 32 * word + b;
+    if (chain < last_check_vector.size() && last_check_vector[chain]) value |= uint32_t{1} << b;
+  }
+  return value;
+}
+
+Status BfsModel::expected_status() const {
+  Status s;
+  s.sys_ready = sys_ready;
+  s.alarm = alarm;
+  s.keystore_error = keystore_error;
+  s.lock_power = lock_power;
+  s.lock_permanent = lock_permanent;
+  s.log_full = log.full;
+  s.entropy_alarm = entropy_alarm;
+  s.nonce_pending = nonce_pending;
+  s.granted = granted;
+  s.transition_failed = transition_failed;
+  s.core_held = core_held;
+  s.mode = mode;
+  s.owner = owner;
+  s.level = grant_level;
+  s.lifecycle = lifecycle;
+  s.power_fails = power_fails;
+  s.lifetime_fails = std::min(log.lifetime_fails, 16u);
+  s.refusal = sys_ready ? refusal : kRefuseLocked;
+  s.dropped = dropped;
+  s.overrun = overrun;
+  s.cfg_write_refused = cfg_write_refused;
+  s.check_failed_chains = check_failed_chains;
+  s.lc_advanced = lc_advanced;
+  return s;
+}
+
+// bit helpers
+
+Bits to_bits(uint64_t value, unsigned width) {
+  Bits bits(width);
+  for (unsigned i = 0; i < width; i++) bits[i] = i < 64 ? (value >> i) & 1 : 0;
+  return bits;
+}
+
+uint64_t from_bits(const Bits &bits, unsigned offset, unsigned width) {
+  uint64_t value = 0;
+  for (unsigned i = 0; i < width && i < 64; i++)
+    if (offset + i < bits.size() && bits[offset + i]) value |= uint64_t{1} << i;
+  return value;
+}
+
+Bits block_to_bits(const AesBlock &block) {
+  Bits bits(128);
+  for (unsigned i = 0; i < 128; i++) bits[i] = (block[15 - i / 8] >> (i % 8)) & 1;
+  return bits;
+}
+
+AesBlock bits_to_block(const Bits &bits, unsigned offset) {
+  AesBlock block{};
+  for (unsigned i = 0; i < 128; i++)
+    if (offset + i < bits.size() && bits[offset + i]) block[15 - i / 8] |= uint8_t(1u << (i % 8));
+  return block;
+}
+
+std::string hex(const AesBlock &block) {
+  std::string text;
+  char digits[3];
+  for (uint8_t byte : block) {
+    std::snprintf(digits, sizeof digits, "%02x", byte);
+    text += digits;
+  }
+  return text;
+}
+
+}  // namespace bfs

@@ -1,0 +1,323 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "Vtb_top.h"
+#include "bfs_model.h"
+#include "scan_model.h"
+#include "verilated.h"
+
+namespace bfs {
+
+struct Abort : std::runtime_error {
+  using std::runtime_error::runtime_error;
+};
+
+struct BenchOptions {
+  uint64_t seed = 1;
+  unsigned otp_read_latency = 8;
+  double otp_ready_probability = 0.75;
+  double entropy_valid_probability = 0.6;
+  uint64_t watchdog_cycles = 3000000;
+  bool verbose = false;
+};
+
+class Bench;
+
+class OtpAgent {
+ public:
+  struct Request {
+    bool write;
+    unsigned addr;
+    uint32_t wdata;
+    uint64_t due;
+    bool error;
+  };
+  struct Event {
+    uint64_t cycle;
+    bool response;
+    bool write;
+    unsigned addr;
+    uint32_t wdata;
+  };
+
+  OtpImage memory{};
+  unsigned read_latency = 8;
+  unsigned program_latency = 32;
+  double ready_probability = 0.75;
+  // index of the accepted request that gets otp_rsp_error, or -1
+  long error_request = -1;
+  uint64_t accepted = 0;
+  std::deque<Request> pending;
+  std::vector<Event> events;
+
+  void sample(Bench &bench);
+  void drive(Bench &bench);
+
+ private:
+  bool response_driven_ = false;
+};
+
+class EntropyAgent {
+ public:
+  double valid_probability = 0.6;
+  uint64_t stall_until = 0;
+  std::deque<uint32_t> script;
+  std::vector<uint32_t> taken;
+  uint64_t issued = 0;
+
+  void sample(Bench &bench);
+  void drive(Bench &bench);
+
+ private:
+  bool have_word_ = false;
+  bool holding_ = false;
+  uint32_t word_ = 0;
+};
+
+class ApbAgent {
+ public:
+  struct Result {
+    bool done = false;
+    bool error = false;
+    uint32_t data = 0;
+    uint64_t cycles = 0;
+  };
+  void start(bool write, unsigned addr, uint32_t data, unsigned prot, unsigned strobe);
+  bool busy() const { return phase_ != 0; }
+  Result result;
+
+  void sample(Bench &bench);
+  void drive(Bench &bench);
+
+ private:
+  int phase_ = 0;
+  bool write_ = false;
+  unsigned addr_ = 0, prot_ = 0, strobe_ = 0;
+  uint32_t data_ = 0;
+  uint64_t start_cycle_ = 0;
+};
+
+class MissionAgent {
+ public:
+  bool enabled = false;
+  std::vector<uint32_t> stimulus;
+  size_t next = 0;
+  std::vector<uint32_t> results;
+
+  void sample(Bench &bench);
+  void drive(Bench &bench);
+};
+
+// core ports, quiesce and flush rules, and the scan pins against the model
+class PinChecker {
+ public:
+  enum State { kClosed, kArmed, kOpen, kClosing };
+
+  void arm(unsigned mode, const ConfigBank &bank);
+  void closing(uint64_t deadline);
+  void close();
+  State state() const { return state_; }
+
+  void sample(Bench &bench);
+
+  // observations
+  uint64_t last_quiesce_rise = 0;
+  uint64_t last_quiesce_fall = 0;
+  uint64_t first_strobe = 0;
+  uint64_t strobes = 0;
+  uint64_t shift_edges = 0;
+  uint64_t shifts_checked = 0;
+  uint64_t patterns = 0;
+  uint64_t captures_checked = 0;
+  bool touched = true;
+  bool launch_without_capture = false;
+  bool capture_cut = false;
+  // quiesce_req must not fall before the enables reach mission, also in its own cycle
+  bool strict_release = false;
+  uint64_t release_early = 0;
+  unsigned last_tick_phase = 0;
+  unsigned flush_count = 0;
+  unsigned zero_run = 0;
+  std::string phase_name() const;
+  unsigned phase() const;  // 0 idle, 1 mask, 2 fill, 3 shift, 4 capture
+  unsigned tick_in_pattern() const { return tick_in_pattern_; }
+  bool in_capture() const { return in_capture_; }
+  bool mission() const { return mission_; }
+  uint64_t mission_since = 0;
+  // the simulator applies a reset that starts low only at the first clock edge
+  unsigned grace = 2;
+
+ private:
+  struct Tick {
+    Bits expected_chain_in;
+    Bits pipe_in;
+    Bits scan_out;
+    size_t pattern;
+  };
+  struct Shift {
+    Bits chain_in;
+    Bits chain_out;
+  };
+  void tick(Bench &bench, const Bits &scan_in, const Bits &scan_out);
+  void match(Bench &bench);
+  void capture_done(Bench &bench);
+
+  State state_ = kClosed;
+  unsigned mode_ = 0;
+  unsigned length_ = 0, fill_ = 0, dead_ = 0, gap_ = 0;
+  uint64_t deadline_ = 0;
+  std::unique_ptr<ScanModel> scan_;
+  std::vector<Bits> mask_ticks_;
+  std::vector<Bits> masks_;
+  std::vector<Tick> ticks_;
+  std::vector<Shift> shifts_;
+  size_t matched_ = 0;
+  unsigned tick_in_pattern_ = 0;
+  Bits pipe_;
+  uint64_t last_strobe_cycle_ = 0;
+  unsigned shifts_in_pattern_ = 0;
+  bool in_capture_ = false;
+  std::vector<unsigned> capture_trace_;
+  bool previous_quiesce_ = true;
+  bool previous_alarm_ = false;
+  bool previous_rst_ = false;
+  bool mission_ = false;
+  unsigned reported_ = 0;
+};
+
+enum class TapState {
+  kReset,
+  kIdle,
+  kSelectDr,
+  kCaptureDr,
+  kShiftDr,
+  kExit1Dr,
+  kPauseDr,
+  kExit2Dr,
+  kUpdateDr,
+  kSelectIr,
+  kCaptureIr,
+  kShiftIr,
+  kExit1Ir,
+  kPauseIr,
+  kExit2Ir,
+  kUpdateIr
+};
+
+struct Challenge {
+  bool valid = false;
+  unsigned serial = 0;
+  unsigned level = 0;
+  uint64_t device_id = 0;
+  AesBlock nonce{};
+};
+
+struct ConfigCapture {
+  bool valid = false;
+  unsigned addr = 0;
+  uint32_t data = 0;
+};
+
+class Bench {
+ public:
+  Bench(const std::string &name, const BenchOptions &options, const Personality &personality);
+  ~Bench();
+
+  // failures
+  void fail(const std::string &message);
+  void check(bool condition, const std::string &message) {
+    if (!condition) fail(message);
+  }
+  unsigned errors = 0;
+  std::string name;
+
+  // time
+  void run(uint64_t cycles);
+  bool run_until(const std::function<bool()> &condition, uint64_t limit);
+  uint64_t cycle = 0;
+
+  // resets
+  void power_on(const OtpImage &image);
+  void assert_rst();
+  void release_rst();
+  void trst();
+  bool wait_boot(unsigned polls = 200);
+
+  // jtag
+  int tck_cycle(int tms, int tdi);
+  void tck_stop(uint64_t cycles) { run(cycles); }
+  void tlr();
+  unsigned ir_scan(unsigned ir);
+  Bits dr_scan(const Bits &in, bool update = true);
+  void dr_update();
+  void select(unsigned ir);
+  uint32_t read_idcode();
+  Status read_status();
+  Challenge read_challenge(bool request = false, unsigned level = 0, bool update = true);
+  Challenge request_challenge(unsigned level);
+  bool poll_challenge(unsigned old_serial, Challenge &out, unsigned polls = 400);
+  void send_response(const AesBlock &tag, bool update = true);
+  ConfigCapture config_op(unsigned op, unsigned addr, uint32_t data, bool update = true);
+  bool config_read(unsigned addr, uint32_t &data, unsigned polls = 20);
+  void config_write(unsigned addr, uint32_t data) { config_op(kCfgOpWrite, addr, data); }
+  TapState tap_state = TapState::kReset;
+  unsigned current_ir = kIrIdcode;
+  uint64_t last_update = 0;
+
+  // flows
+  bool authenticate(unsigned level, bool expect_pass = true, const AesBlock *tag = nullptr);
+  bool check_status(const std::string &where, const StatusMask &mask = {});
+  bool wait_status(const std::function<bool(const Status &)> &condition, Status &seen,
+                   unsigned polls = 100);
+  bool wait_mission(uint64_t limit);
+  bool wait_open(uint64_t limit);
+  void configure_scan(unsigned mode, unsigned length, unsigned fill = 0);
+  void apb_start(bool write, unsigned addr, uint32_t data, unsigned prot, unsigned strobe);
+
+  // harness parts
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vtb_top> top;
+  TopConfig config;
+  BenchOptions options;
+  BfsModel model;
+  std::mt19937_64 rng;
+  OtpAgent otp;
+  EntropyAgent entropy;
+  ApbAgent apb;
+  MissionAgent mission;
+  PinChecker pins;
+  unsigned core_chain_length = 0;
+
+  // wide port helpers
+  Bits chain_in() const;
+  Bits chain_out() const;
+  Bits scan_out() const;
+  Bits scan_in() const;
+  void set_scan_in(const Bits &bits);
+  void set_stuck(const std::vector<unsigned> &chains);
+  unsigned all_groups() const { return 0xF; }
+  double uniform() { return std::uniform_real_distribution<double>(0, 1)(rng); }
+
+ private:
+  void clock_rise();
+  void advance(uint64_t picoseconds);
+  uint64_t tck_half();
+  void eval();
+  std::map<std::string, unsigned> reported_;
+  uint64_t now_ = 0;
+  uint64_t next_edge_ = 1111;
+  bool clk_high_ = false;
+};
+
+Personality default_personality();
+
+}  // namespace bfs

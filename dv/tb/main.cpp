@@ -1,0 +1,98 @@
+#include <cstdio>
+#include <cstring>
+#include <exception>
+#include <fstream>
+#include <string>
+#include <vector>
+
+#include "bench.h"
+#include "tests.h"
+
+using namespace bfs;
+
+namespace {
+
+void dump_records(const char *path) {
+  std::ofstream out(path);
+  const Personality p = default_personality();
+  for (unsigned rs_t : {2u, 3u, 4u, 8u}) {
+    for (unsigned lifecycle = 0; lifecycle < 4; lifecycle++) {
+      Personality q = p;
+      q.base_lifecycle = lifecycle;
+      for (unsigned record = 0; record < 3; record++) {
+        const std::vector<uint8_t> data = record_data(q, record);
+        const std::vector<uint8_t> codeword = rs_encode(data, rs_t);
+        out << rs_t << ' ';
+        for (uint8_t byte : data) out << std::hex << (byte >> 4) << (byte & 15);
+        out << ' ';
+        for (uint8_t byte : codeword) out << std::hex << (byte >> 4) << (byte & 15);
+        out << std::dec << '\n';
+      }
+    }
+  }
+}
+
+// cycles from the rise of quiesce_req to the first strobe
+int measure_grant_to_open(const BenchOptions &options) {
+  Bench b("measure", options, default_personality());
+  try {
+    b.power_on(build_otp(default_personality(), b.config.rs_t));
+    b.wait_boot();
+    b.configure_scan(kModeCompressed, std::min(b.config.max_chain_len, 40u));
+    b.authenticate(kLevelCompressed);
+    b.wait_open(b.config.grant_to_open_limit() + 4000);
+  } catch (const std::exception &e) {
+    b.fail(e.what());
+  }
+  const bool opened = b.pins.state() == PinChecker::kOpen;
+  const uint64_t cycles = opened ? b.pins.first_strobe - b.pins.last_quiesce_rise : 0;
+  std::printf("grant-to-open MAX_CHAIN_LEN %u cycles %llu limit %u %s\n", b.config.max_chain_len,
+              (unsigned long long)cycles, b.config.grant_to_open_limit(),
+              opened && cycles <= b.config.grant_to_open_limit() && b.errors == 0 ? "met" : "missed");
+  return opened && b.errors == 0 ? 0 : 1;
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  BenchOptions options;
+  std::vector<std::string> selected;
+  bool measure = false;
+  for (int i = 1; i < argc; i++) {
+    if (!std::strcmp(argv[i], "--test") && i + 1 < argc) selected.push_back(argv[++i]);
+    else if (!std::strcmp(argv[i], "--otp-latency") && i + 1 < argc) options.otp_read_latency = std::stoul(argv[++i]);
+    else if (!std::strcmp(argv[i], "--measure-grant-to-open")) measure = true;
+    else if (!std::strcmp(argv[i], "--dump-records") && i + 1 < argc) {
+      dump_records(argv[++i]);
+      return 0;
+    } else if (!std::strcmp(argv[i], "--verbose")) options.verbose = true;
+  }
+  if (measure) return measure_grant_to_open(options);
+
+  unsigned passed = 0, failed = 0;
+  for (const TestCase &test : all_tests()) {
+    if (selected.empty() && !test.in_full_run) continue;
+    if (!selected.empty()) {
+      bool match = false;
+      for (const auto &name : selected) match = match || test.name == name;
+      if (!match) continue;
+    }
+    BenchOptions run_options = options;
+    run_options.seed = test.seed;
+    Bench bench(test.name, run_options, default_personality());
+    try {
+      test.body(bench);
+    } catch (const Abort &) {
+    } catch (const std::exception &e) {
+      bench.fail(std::string("exception: ") + e.what());
+    }
+    const bool ok = bench.errors == 0;
+    std::printf("%s %s (seed 0x%llx, %llu cycles)\n", ok ? "PASS" : "FAIL", test.name.c_str(),
+                (unsigned long long)test.seed, (unsigned long long)bench.cycle);
+    std::fflush(stdout);
+    (ok ? passed : failed)++;
+  }
+  std::printf("%u passed, %u failed\n", passed, failed);
+  return failed == 0 && passed > 0 ? 0 : 1;
+}

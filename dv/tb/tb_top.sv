@@ -1,0 +1,222 @@
+module tb_top
+  import bfs_pkg::*;
+#(
+`ifdef TB_POINT_SMALL
+    parameter int unsigned NUM_CHAINS = 64,
+    parameter int unsigned NUM_CHANNELS = 2,
+    parameter int unsigned MAX_CHAIN_LEN = 64,
+    parameter int unsigned RS_T = 2,
+    parameter int unsigned SHIFT_DIV = 4,
+    parameter int unsigned GRANT_IDLE_LOG2 = 24,
+`elsif TB_POINT_IDLE
+    parameter int unsigned NUM_CHAINS = 64,
+    parameter int unsigned NUM_CHANNELS = 2,
+    parameter int unsigned MAX_CHAIN_LEN = 64,
+    parameter int unsigned RS_T = 2,
+    parameter int unsigned SHIFT_DIV = 4,
+    parameter int unsigned GRANT_IDLE_LOG2 = 12,
+`elsif TB_POINT_LARGE
+    parameter int unsigned NUM_CHAINS = 512,
+    parameter int unsigned NUM_CHANNELS = 16,
+    parameter int unsigned MAX_CHAIN_LEN = 4096,
+    parameter int unsigned RS_T = 8,
+    parameter int unsigned SHIFT_DIV = 6,
+    parameter int unsigned GRANT_IDLE_LOG2 = 24,
+`elsif TB_POINT_MID
+    parameter int unsigned NUM_CHAINS = 128,
+    parameter int unsigned NUM_CHANNELS = 4,
+    parameter int unsigned MAX_CHAIN_LEN = 256,
+    parameter int unsigned RS_T = 3,
+    parameter int unsigned SHIFT_DIV = 4,
+    parameter int unsigned GRANT_IDLE_LOG2 = 24,
+`else
+    parameter int unsigned NUM_CHAINS = 256,
+    parameter int unsigned NUM_CHANNELS = 8,
+    parameter int unsigned MAX_CHAIN_LEN = 1024,
+    parameter int unsigned RS_T = 4,
+    parameter int unsigned SHIFT_DIV = 4,
+    parameter int unsigned GRANT_IDLE_LOG2 = 24,
+`endif
+    parameter int unsigned CORE_CHAIN_LENGTH = 32,
+    parameter int unsigned CHAIN_PORT = 512,
+    parameter int unsigned CHANNEL_PORT = 16
+) (
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    core_rst_n,
+    output logic                    alarm_o,
+    output logic                    irq_o,
+    // tap
+    input  logic                    tck,
+    input  logic                    tms,
+    input  logic                    tdi,
+    input  logic                    trst_n,
+    output logic                    tdo,
+    output logic                    tdo_oe,
+    // scan pins
+    // ports are sized for the largest point, so a smaller build leaves the upper bits unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [CHANNEL_PORT-1:0] scan_in,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [CHANNEL_PORT-1:0] scan_out,
+    output logic                    scan_strobe,
+    // core ports as the block sees them
+    output logic [  CHAIN_PORT-1:0] chain_in,
+    output logic [  CHAIN_PORT-1:0] chain_out,
+    output logic                    core_scan_enable,
+    output logic [             3:0] core_clock_enable,
+    output logic                    quiesce_req,
+    output logic                    quiesce_ack,
+    input  logic                    quiesce_ack_block,
+    // core mission side and faults
+    input  logic                    mission_valid,
+    output logic                    mission_ready,
+    input  logic [            31:0] mission_data,
+    input  logic                    secret_load,
+    input  logic [           127:0] secret_data,
+    output logic                    mission_result_valid,
+    output logic [            31:0] mission_result,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [  CHAIN_PORT-1:0] stuck_mask,
+    input  logic [  CHAIN_PORT-1:0] stuck_value,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // apb
+    input  logic                    psel,
+    input  logic                    penable,
+    input  logic                    pwrite,
+    input  logic [            11:0] paddr,
+    input  logic [            31:0] pwdata,
+    input  logic [             3:0] pstrb,
+    input  logic [             2:0] pprot,
+    output logic                    pready,
+    output logic [            31:0] prdata,
+    output logic                    pslverr,
+    // otp
+    output logic                    otp_req_valid,
+    input  logic                    otp_req_ready,
+    output logic                    otp_req_write,
+    output logic [             7:0] otp_req_addr,
+    output logic [            31:0] otp_req_wdata,
+    input  logic                    otp_rsp_valid,
+    input  logic [            31:0] otp_rsp_rdata,
+    input  logic                    otp_rsp_error,
+    // entropy
+    input  logic                    entropy_valid,
+    output logic                    entropy_ready,
+    input  logic [            31:0] entropy_data,
+    // configuration of this build
+    output logic [            31:0] point_num_chains,
+    output logic [            31:0] point_num_channels,
+    output logic [            31:0] point_max_chain_len,
+    output logic [            31:0] point_rs_t,
+    output logic [            31:0] point_shift_div,
+    output logic [            31:0] point_grant_idle_log2,
+    output logic [            31:0] point_core_chain_length
+);
+
+  localparam cfg_t TB_CFG = '{
+      NUM_CHAINS: NUM_CHAINS,
+      NUM_CHANNELS: NUM_CHANNELS,
+      MAX_CHAIN_LEN: MAX_CHAIN_LEN,
+      RS_T: RS_T,
+      CAPTURE_GROUPS: 4,
+      LBIST_SEEDS: 16,
+      FLUSH_VERIFY: 64,
+      GRANT_IDLE_LOG2: GRANT_IDLE_LOG2,
+      SHIFT_DIV: SHIFT_DIV,
+      ATTEMPT_SLOTS: 64,
+      LIFETIME_FAIL_LIMIT: 16,
+      POWER_FAIL_LIMIT: 3
+  };
+
+  logic [  NUM_CHAINS-1:0] block_chain_in;
+  logic [  NUM_CHAINS-1:0] core_chain_out;
+  logic [NUM_CHANNELS-1:0] block_scan_out;
+  logic                    core_quiesce_ack;
+
+  bfs_top #(
+      .CFG(TB_CFG)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .alarm_o          (alarm_o),
+      .irq_o            (irq_o),
+      .tck              (tck),
+      .tms              (tms),
+      .tdi              (tdi),
+      .trst_n           (trst_n),
+      .tdo              (tdo),
+      .tdo_oe           (tdo_oe),
+      .scan_in          (scan_in[NUM_CHANNELS-1:0]),
+      .scan_out         (block_scan_out),
+      .scan_strobe      (scan_strobe),
+      .chain_in         (block_chain_in),
+      .chain_out        (core_chain_out),
+      .core_scan_enable (core_scan_enable),
+      .core_clock_enable(core_clock_enable),
+      .quiesce_req      (quiesce_req),
+      .quiesce_ack      (quiesce_ack),
+      .psel             (psel),
+      .penable          (penable),
+      .pwrite           (pwrite),
+      .paddr            (paddr),
+      .pwdata           (pwdata),
+      .pstrb            (pstrb),
+      .pprot            (pprot),
+      .pready           (pready),
+      .prdata           (prdata),
+      .pslverr          (pslverr),
+      .otp_req_valid    (otp_req_valid),
+      .otp_req_ready    (otp_req_ready),
+      .otp_req_write    (otp_req_write),
+      .otp_req_addr     (otp_req_addr),
+      .otp_req_wdata    (otp_req_wdata),
+      .otp_rsp_valid    (otp_rsp_valid),
+      .otp_rsp_rdata    (otp_rsp_rdata),
+      .otp_rsp_error    (otp_rsp_error),
+      .entropy_valid    (entropy_valid),
+      .entropy_ready    (entropy_ready),
+      .entropy_data     (entropy_data)
+  );
+
+  bfs_sample_core #(
+      .NUM_CHAINS     (NUM_CHAINS),
+      .CHAIN_LENGTH   (CORE_CHAIN_LENGTH),
+      .CAPTURE_GROUPS (4),
+      .FAULT_INJECTION(1'b1)
+  ) core (
+      .clk          (clk),
+      .rst_n        (core_rst_n),
+      .chain_in     (block_chain_in),
+      .chain_out    (core_chain_out),
+      .scan_enable  (core_scan_enable),
+      .clock_enable (core_clock_enable),
+      .quiesce_req  (quiesce_req),
+      .quiesce_ack  (core_quiesce_ack),
+      .mission_valid(mission_valid),
+      .mission_ready(mission_ready),
+      .mission_data (mission_data),
+      .secret_load  (secret_load),
+      .secret_data  (secret_data),
+      .result_valid (mission_result_valid),
+      .result       (mission_result),
+      .stuck_mask   (stuck_mask[NUM_CHAINS-1:0]),
+      .stuck_value  (stuck_value[NUM_CHAINS-1:0])
+  );
+
+  // the testbench can withhold the acknowledge to reach the quiesce limit
+  assign quiesce_ack = core_quiesce_ack && !quiesce_ack_block;
+
+  assign chain_in = CHAIN_PORT'(block_chain_in);
+  assign chain_out = CHAIN_PORT'(core_chain_out);
+  assign scan_out = CHANNEL_PORT'(block_scan_out);
+
+  assign point_num_chains = NUM_CHAINS;
+  assign point_num_channels = NUM_CHANNELS;
+  assign point_max_chain_len = MAX_CHAIN_LEN;
+  assign point_rs_t = RS_T;
+  assign point_shift_div = SHIFT_DIV;
+  assign point_grant_idle_log2 = GRANT_IDLE_LOG2;
+  assign point_core_chain_length = CORE_CHAIN_LENGTH;
+
+endmodule

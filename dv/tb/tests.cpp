@@ -1,0 +1,858 @@
+#include <algorithm>
+#include <cstdio>
+#include <functional>
+#include <map>
+
+#include "bench.h"
+#include "tests.h"
+
+namespace bfs {
+
+namespace {
+
+// cycles from update-dr until a command acts in the clk domain
+constexpr uint64_t kCrossing = 16;
+
+OtpImage image_for(const Bench &b, unsigned lifecycle) {
+  Personality p = b.model.personality();
+  p.base_lifecycle = lifecycle;
+  return build_otp(p, b.config.rs_t);
+}
+
+// boots with the lifecycle in the device record and checks the status
+bool boot(Bench &b, unsigned lifecycle, const std::function<void(OtpImage &)> &edit = nullptr) {
+  Personality p = b.model.personality();
+  p.base_lifecycle = lifecycle;
+  b.model = BfsModel(b.config, p);
+  OtpImage image = build_otp(p, b.config.rs_t);
+  if (edit) edit(image);
+  b.power_on(image);
+  if (!b.wait_boot()) return false;
+  return b.check_status("after boot");
+}
+
+unsigned session_length(const Bench &b) {
+  return std::min(b.config.max_chain_len, b.core_chain_length + 8);
+}
+
+unsigned scan_level(unsigned mode) { return mode == kModeFull ? kLevelFull : kLevelCompressed; }
+
+// authenticates and waits for the pins to open, checking grant to open
+bool open_session(Bench &b, unsigned level, unsigned mode, unsigned length = 0) {
+  b.configure_scan(mode, length ? length : session_length(b));
+  if (!b.authenticate(level)) return false;
+  const uint64_t limit = b.config.grant_to_open_limit() + 4000;
+  if (!b.wait_open(limit)) {
+    b.fail("pins did not open, state " + std::to_string(b.pins.state()) + ", " +
+           b.read_status().describe());
+    return false;
+  }
+  const uint64_t grant_to_open = b.pins.first_strobe - b.pins.last_quiesce_rise;
+  if (grant_to_open > b.config.grant_to_open_limit())
+    b.fail("grant to open " + std::to_string(grant_to_open) + " cycles, limit " +
+           std::to_string(b.config.grant_to_open_limit()));
+  b.model.opened(b.model.entry());
+  return true;
+}
+
+bool run_patterns(Bench &b, uint64_t count) {
+  const uint64_t target = b.pins.patterns + count;
+  const uint64_t per = (b.config.chains_per_channel() * (b.pins.state() ? 1 : 1) + 64 +
+                        b.config.chains_per_channel() * session_length(b)) *
+                           b.config.shift_div +
+                       200;
+  if (!b.run_until([&] { return b.pins.patterns >= target; }, per * count + 1000)) {
+    b.fail("patterns stopped at " + std::to_string(b.pins.patterns));
+    return false;
+  }
+  return true;
+}
+
+// abort over config, checking the bound from the update to mission
+bool abort_session(Bench &b, bool update = true) {
+  b.config_op(kCfgOpAbort, 0, 0, update);
+  if (!update) return true;
+  const uint64_t start = b.last_update;
+  b.pins.closing(start + kCrossing);
+  b.model.abort();
+  const uint64_t bound = b.config.abort_to_mission_limit() + kCrossing;
+  if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > start; }, bound + 2000)) {
+    b.fail("abort did not reach mission");
+    return false;
+  }
+  const uint64_t took = b.pins.mission_since - start;
+  if (took > bound)
+    b.fail("abort to mission " + std::to_string(took) + " cycles, bound " + std::to_string(bound));
+  b.pins.close();
+  b.model.flush_passed();
+  return true;
+}
+
+AesBlock wrong_tag(Bench &b) {
+  AesBlock tag{};
+  for (auto &byte : tag) byte = uint8_t(b.rng());
+  return tag;
+}
+
+// tests
+
+void idcode_and_reset_values(Bench &b) {
+  boot(b, kLcManufacturing);
+  b.check(b.read_idcode() == kIdcode, "idcode");
+  b.select(0x55);
+  Bits out = b.dr_scan(Bits{1, 0, 1, 1}, true);
+  b.check(out[0] == 0 && out[1] == 1 && out[2] == 0, "bypass is one bit");
+  b.select(kIrBypass);
+  for (unsigned a : {kCfgMode, kCfgScan, kCfgTiming, kCfgLbist, kCfgSeedBase, kCfgMaskBase, 0x08u,
+                     kCfgCheckBase}) {
+    uint32_t data = 0;
+    if (b.config_read(a, data))
+      b.check(data == b.model.config_read(a), "config word " + std::to_string(a) + " reads " +
+                                                  std::to_string(data));
+  }
+  for (int i = 0; i < 8; i++) {
+    const unsigned a = std::vector<unsigned>{kCfgMode, kCfgScan, kCfgTiming, kCfgLbist, 0x11, 0x33, 0x45, 0x61}[i];
+    const uint32_t data = uint32_t(b.rng());
+    b.config_write(a, data);
+    b.model.config_write(a, data);
+    uint32_t seen = 0;
+    if (b.config_read(a, seen))
+      b.check(seen == b.model.config_read(a), "config word " + std::to_string(a) + " wrote " +
+                                                  std::to_string(data) + " reads " + std::to_string(seen));
+  }
+  b.check_status("end");
+}
+
+void enter_scan(Bench &b, unsigned lifecycle, unsigned level, unsigned mode, bool opens) {
+  if (!boot(b, lifecycle)) return;
+  if (!opens) {
+    b.configure_scan(mode, session_length(b));
+    if (!level_allowed(level, lifecycle)) {
+      b.request_challenge(level);
+      b.run(400);
+      StatusMask mask;
+      mask.refusal = true;
+      b.check_status("refused challenge", mask);
+      return;
+    }
+    b.authenticate(level);
+    b.run(b.config.flush_length() + 600);
+    const BfsModel::Entry entry = b.model.entry();
+    b.model.opened(entry);
+    StatusMask mask;
+    mask.refusal = true;
+    b.check_status("refused mode", mask);
+    b.check(b.pins.mission(), "not back in mission after the refused mode");
+    return;
+  }
+  if (!open_session(b, level, mode)) return;
+  run_patterns(b, 3);
+  b.check_status("in session");
+  abort_session(b);
+  b.check_status("after abort");
+  b.check(b.pins.shifts_checked > 0 && b.pins.captures_checked >= 2, "too few checked shifts");
+}
+
+void trst_in_challenge_window(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  const Challenge before = b.request_challenge(kLevelCompressed);
+  Challenge now;
+  if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce");
+  const AesBlock stale = expected_response(b.model.personality().test_key, now.nonce, now.device_id, kLevelCompressed);
+  b.trst();
+  b.run(200);
+  b.check_status("after trst");
+  b.send_response(stale);
+  const BfsModel::Attempt attempt = b.model.response(stale);
+  b.check(!attempt.pass, "model passes a killed nonce");
+  b.run(600);
+  b.check_status("after the stale response");
+  open_session(b, kLevelCompressed, kModeCompressed);
+  run_patterns(b, 1);
+  abort_session(b);
+  b.check_status("end");
+}
+
+void stale_nonce(Bench &b) {
+  if (!boot(b, kLcPersonalized)) return;
+  Challenge before = b.request_challenge(kLevelCompressed);
+  Challenge first;
+  if (!b.poll_challenge(before.serial, first)) return b.fail("no nonce");
+  const AesBlock stale = expected_response(b.model.personality().test_key, first.nonce, first.device_id, kLevelCompressed);
+  before = b.request_challenge(kLevelCompressed);
+  Challenge second;
+  if (!b.poll_challenge(first.serial, second)) return b.fail("no second nonce");
+  b.check(second.nonce != first.nonce, "nonce reused");
+  b.send_response(stale);
+  b.model.response(stale);
+  b.run(600);
+  b.check_status("after the stale response");
+}
+
+void third_attempt(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  for (int i = 0; i < 2; i++) {
+    AesBlock tag = wrong_tag(b);
+    b.authenticate(kLevelCompressed, false, &tag);
+    b.run(600);
+    b.check_status("after failure " + std::to_string(i + 1));
+  }
+  if (!open_session(b, kLevelCompressed, kModeCompressed)) return;
+  run_patterns(b, 2);
+  b.check_status("granted on the third attempt");
+  abort_session(b);
+}
+
+void entropy_stall(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  b.entropy.stall_until = b.cycle + 30000;
+  const Challenge before = b.request_challenge(kLevelCompressed);
+  b.run(2000);
+  const Challenge during = b.read_challenge();
+  b.check(!during.valid, "nonce valid during the stall");
+  b.check_status("stalled");
+  Challenge now;
+  if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce after the stall");
+  b.check(b.cycle >= b.entropy.stall_until, "nonce issued during the stall");
+  b.check(now.nonce == b.model.nonce(), "nonce after the stall");
+  const AesBlock tag = expected_response(b.model.personality().test_key, now.nonce, now.device_id, kLevelCompressed);
+  b.configure_scan(kModeCompressed, session_length(b));
+  b.send_response(tag);
+  b.check(b.model.response(tag).pass, "model rejects");
+  b.pins.arm(kModeCompressed, b.model.tap_bank);
+  b.wait_open(b.config.grant_to_open_limit() + 4000);
+  b.model.opened(b.model.entry());
+  run_patterns(b, 1);
+  b.check_status("session after the stall");
+}
+
+void entropy_repeat(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  const uint32_t word = 0x5A5A1234;
+  for (int i = 0; i < 6; i++) b.entropy.script.push_back(word);
+  b.entropy.script.push_back(0x11111111);
+  if (!open_session(b, kLevelCompressed, kModeCompressed)) return;
+  b.check(b.model.entropy_alarm, "model saw no repetition run");
+  b.check(b.top->alarm_o, "alarm_o low after a repetition run");
+  b.check_status("after a repetition run");
+}
+
+void three_strikes(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  for (int i = 0; i < 3; i++) {
+    AesBlock tag = wrong_tag(b);
+    b.authenticate(kLevelCompressed, false, &tag);
+    b.run(600);
+  }
+  b.check_status("after three failures");
+  b.request_challenge(kLevelCompressed);
+  b.run(400);
+  StatusMask mask;
+  mask.refusal = true;
+  b.check_status("challenge while locked", mask);
+  b.trst();
+  b.run(400);
+  b.check_status("trst keeps the lock");
+  b.request_challenge(kLevelCompressed);
+  b.run(400);
+  b.check_status("challenge after trst", mask);
+  b.assert_rst();
+  b.run(20);
+  b.release_rst();
+  b.wait_boot();
+  b.check_status("rst_n clears the lock");
+  open_session(b, kLevelCompressed, kModeCompressed);
+}
+
+void lifetime_lock(Bench &b) {
+  const unsigned used = 20;
+  auto edit = [&](OtpImage &image) {
+    // fifteen failures and five passes
+    for (unsigned s = 0; s < used; s++) {
+      image[log_word(s)] |= attempt_bit(s);
+      if (s >= 15) image[log_word(s)] |= pass_bit(s);
+    }
+  };
+  if (!boot(b, kLcManufacturing, edit)) return;
+  AesBlock tag = wrong_tag(b);
+  b.authenticate(kLevelCompressed, false, &tag);
+  b.run(800);
+  b.check(b.otp.memory[kOtpLock] == 0xFFFFFFFF, "permanent lock not programmed");
+  b.check(b.otp.memory[log_word(used)] & attempt_bit(used), "attempt bit not programmed");
+  // the specification does not say whether the permanent lock raises the alarm
+  StatusMask mask;
+  b.model.alarm = b.read_status().alarm;
+  b.check_status("after the sixteenth failure", mask);
+  b.assert_rst();
+  b.run(20);
+  b.release_rst();
+  b.wait_boot();
+  b.model.alarm = b.read_status().alarm;
+  b.check_status("permanent lock after boot");
+  b.request_challenge(kLevelCompressed);
+  b.run(400);
+  mask.refusal = true;
+  b.check_status("challenge refused", mask);
+}
+
+void log_full_at_boot(Bench &b) {
+  auto edit = [&](OtpImage &image) {
+    for (unsigned s = 0; s < 63; s++) image[log_word(s)] |= attempt_bit(s) | pass_bit(s);
+  };
+  if (!boot(b, kLcManufacturing, edit)) return;
+  AesBlock tag = wrong_tag(b);
+  b.authenticate(kLevelCompressed, false, &tag);
+  b.run(800);
+  b.check_status("last slot used");
+  b.request_challenge(kLevelCompressed);
+  b.run(400);
+  StatusMask mask;
+  mask.refusal = true;
+  b.check_status("log full", mask);
+  b.assert_rst();
+  b.run(20);
+  b.release_rst();
+  b.wait_boot();
+  b.check_status("full log at boot");
+}
+
+// power cuts between the response update and the end of the pass write
+void attempt_log_cut(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  b.configure_scan(kModeCompressed, session_length(b));
+  const Challenge before = b.request_challenge(kLevelCompressed);
+  Challenge now;
+  if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce");
+  const AesBlock tag = expected_response(b.model.personality().test_key, now.nonce, now.device_id, kLevelCompressed);
+  const size_t first_event = b.otp.events.size();
+  b.send_response(tag);
+  const uint64_t update = b.last_update;
+  b.model.response(tag);
+  b.pins.arm(kModeCompressed, b.model.tap_bank);
+  if (!b.wait_open(b.config.grant_to_open_limit() + 4000)) return b.fail("reference session did not open");
+  b.model.opened(b.model.entry());
+  abort_session(b);
+  std::vector<uint64_t> offsets{0, 1, 2, 3, 4, 6};
+  for (size_t i = first_event; i < b.otp.events.size(); i++) {
+    if (b.otp.events[i].cycle > b.pins.first_strobe) break;
+    const uint64_t at = b.otp.events[i].cycle - update;
+    for (uint64_t d : {uint64_t(0), uint64_t(1)}) offsets.push_back(at + d);
+  }
+  std::sort(offsets.begin(), offsets.end());
+  offsets.erase(std::unique(offsets.begin(), offsets.end()), offsets.end());
+  std::printf("  [%s] %zu otp events after the response, %zu cut points\n", b.name.c_str(),
+              b.otp.events.size() - first_event, offsets.size());
+  unsigned slot = parse_log(b.otp.memory, 64).next_slot;
+  for (uint64_t offset : offsets) {
+    b.pins.close();
+    b.configure_scan(kModeCompressed, session_length(b));
+    const OtpImage before_attempt = b.otp.memory;
+    const Challenge prior = b.request_challenge(kLevelCompressed);
+    Challenge fresh;
+    if (!b.poll_challenge(prior.serial, fresh)) return b.fail("no nonce");
+    const AesBlock good = expected_response(b.model.personality().test_key, fresh.nonce, fresh.device_id, kLevelCompressed);
+    b.send_response(good);
+    b.pins.arm(kModeCompressed, b.model.tap_bank);
+    const uint64_t at = b.last_update;
+    b.run_until([&] { return b.cycle >= at + offset; }, offset + 10);
+    b.assert_rst();
+    b.run(5);
+    b.release_rst();
+    b.wait_boot();
+    const OtpImage &after = b.otp.memory;
+    const LogState log = parse_log(after, 64);
+    unsigned new_slot = slot;
+    const bool attempt = after[log_word(new_slot)] & attempt_bit(new_slot);
+    const bool pass = after[log_word(new_slot)] & pass_bit(new_slot);
+    b.check(!pass || attempt, "pass bit without its attempt bit");
+    for (unsigned w = 0; w < kOtpWords; w++) {
+      const uint32_t added = after[w] & ~before_attempt[w];
+      const uint32_t allowed = w == log_word(new_slot) ? (attempt_bit(new_slot) | pass_bit(new_slot)) : 0;
+      if (added & ~allowed) b.fail("cut at " + std::to_string(offset) + " programmed word " + std::to_string(w));
+    }
+    // tck is stopped during the cut, so a finished transfer may still hold its request line
+    b.model.dropped = b.read_status().dropped;
+    b.check_status("cut at " + std::to_string(offset) + " lifetime " + std::to_string(log.lifetime_fails));
+    if (attempt) slot++;
+  }
+}
+
+void grant_expiry_tap_reset(Bench &b, bool use_trst) {
+  if (!boot(b, kLcReturned)) return;
+  if (!open_session(b, kLevelCompressed, kModeCompressed)) return;
+  run_patterns(b, 1);
+  const uint64_t start = b.cycle;
+  b.pins.closing(~uint64_t(0));
+  if (use_trst) {
+    b.trst();
+  } else {
+    b.tlr();
+  }
+  b.pins.closing(b.cycle + kCrossing);
+  const uint64_t bound = b.config.abort_to_mission_limit() + 2 * kCrossing + 40;
+  if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > start; }, bound + 4000))
+    return b.fail("tap reset did not end the session");
+  b.check(b.pins.mission_since - start <= bound + 200, "tap reset to mission took " +
+                                                          std::to_string(b.pins.mission_since - start));
+  b.pins.close();
+  b.model.flush_passed();
+  b.check_status("after tap reset");
+}
+
+void grant_expiry_idle(Bench &b) {
+  if (b.config.grant_idle_log2 > 16) return b.fail("the idle limit of this build is too long to simulate");
+  if (!boot(b, kLcManufacturing)) return;
+  if (!open_session(b, kLevelCompressed, kModeCompressed)) return;
+  const uint64_t last_command = b.last_update;
+  const uint64_t limit = b.config.grant_idle_limit();
+  // the tester stays silent with tck stopped
+  b.run_until([&] { return !b.pins.mission() && b.cycle > last_command + limit / 2; }, limit);
+  b.check(b.pins.state() == PinChecker::kOpen, "session ended before the idle limit");
+  const bool ended = b.run_until([&] { return b.pins.mission(); },
+                                 limit + b.config.abort_to_mission_limit() + 400);
+  if (!ended) return b.fail("grant did not expire");
+  const uint64_t idle = b.pins.mission_since - last_command;
+  b.check(idle >= limit, "grant expired after " + std::to_string(idle) + " idle cycles");
+  b.check(idle <= limit + b.config.abort_to_mission_limit() + 2 * kCrossing,
+          "grant expiry to mission took " + std::to_string(idle));
+  b.pins.close();
+  b.model.grant_expired();
+  b.model.flush_passed();
+  b.check_status("after idle expiry");
+}
+
+// grants a session, stages the abort up to exit1-dr while the otp holds the
+// attempt, then updates it once the condition holds
+void stage_abort(Bench &b, const std::function<bool()> &condition, unsigned delay) {
+  b.configure_scan(kModeCompressed, session_length(b));
+  const Challenge before = b.request_challenge(kLevelCompressed);
+  Challenge now;
+  if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce");
+  const AesBlock tag = expected_response(b.model.personality().test_key, now.nonce, now.device_id, kLevelCompressed);
+  b.send_response(tag);
+  b.model.response(tag);
+  b.pins.arm(kModeCompressed, b.model.tap_bank);
+  const double ready = b.otp.ready_probability;
+  b.otp.ready_probability = 0;
+  b.config_op(kCfgOpAbort, 0, 0, false);
+  b.otp.ready_probability = ready;
+  if (!b.run_until(condition, 40000)) return b.fail("abort point not reached");
+  b.run(delay);
+  b.dr_update();
+  const uint64_t start = b.last_update;
+  b.pins.closing(start + kCrossing);
+  b.model.abort();
+  const uint64_t bound = b.config.abort_to_mission_limit() + kCrossing;
+  if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > start; }, bound + 2000))
+    return b.fail("abort did not reach mission");
+  b.check(b.pins.mission_since - start <= bound, "abort took " + std::to_string(b.pins.mission_since - start));
+  b.pins.close();
+  b.model.flush_passed();
+}
+
+// abort in each phase of the sequencer
+void abort_phases(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  std::map<std::string, unsigned> hit;
+
+  // waiting for the acknowledge: the otp is stalled while the abort is staged
+  const uint32_t long_limit = 4 | (2 << 8) | (255 << 16);
+  b.config_write(kCfgTiming, long_limit);
+  b.model.config_write(kCfgTiming, long_limit);
+  b.top->quiesce_ack_block = 1;
+  const uint64_t shifts_before = b.pins.shift_edges;
+  stage_abort(b, [&] { return bool(b.top->quiesce_req); }, 3);
+  hit["acknowledge"]++;
+  b.check(b.pins.shift_edges == shifts_before, "flush ran after an abort before the acknowledge");
+  b.top->quiesce_ack_block = 0;
+  b.check_status("abort before the acknowledge");
+
+  // in the flush
+  const uint64_t shifts_at_start = b.pins.shift_edges;
+  stage_abort(b, [&] { return b.pins.shift_edges > shifts_at_start + b.config.max_chain_len / 2; }, 0);
+  hit["flush"]++;
+  b.check_status("abort in the flush");
+
+  // mask, fill and shift, then a sweep of update points before the capture
+  const unsigned m = b.config.chains_per_channel();
+  const unsigned fill = b.config.min_fill();
+  const unsigned ticks = m + fill + session_length(b);
+  std::vector<std::pair<unsigned, unsigned>> points{{1, 0}, {m + 1, 0}, {m + fill + 1, 0}};
+  for (unsigned remaining = 1; remaining <= 8; remaining++)
+    for (unsigned delay : {0u, 1u}) points.push_back({ticks - remaining, delay});
+  for (auto [tick, delay] : points) {
+    if (!open_session(b, kLevelCompressed, kModeCompressed)) return;
+    b.config_op(kCfgOpAbort, 0, 0, false);
+    if (!b.run_until([&] { return b.pins.tick_in_pattern() == tick; }, 40000)) return b.fail("tick not reached");
+    b.run(delay);
+    b.dr_update();
+    const uint64_t start = b.last_update;
+    b.pins.closing(start + kCrossing);
+    b.pins.capture_cut = false;
+    b.model.abort();
+    const uint64_t bound = b.config.abort_to_mission_limit() + kCrossing;
+    if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > start; }, bound + 2000))
+      return b.fail("abort did not reach mission");
+    b.check(b.pins.mission_since - start <= bound,
+            "abort at tick " + std::to_string(tick) + " took " + std::to_string(b.pins.mission_since - start));
+    b.pins.close();
+    b.model.flush_passed();
+    static const char *names[] = {"idle", "mask", "fill", "shift", "capture"};
+    hit[b.pins.capture_cut ? "capture" : names[b.pins.last_tick_phase]]++;
+    if (b.pins.launch_without_capture) hit["launch-capture"]++;
+    b.pins.launch_without_capture = false;
+  }
+  b.check_status("after the aborts");
+  for (const char *phase : {"acknowledge", "flush", "mask", "fill", "shift", "capture", "launch-capture"}) {
+    std::printf("  [%s] cover abort in %s: %u\n", b.name.c_str(), phase, hit[phase]);
+    b.check(hit[phase] > 0, std::string("cover point abort in ") + phase + " not hit");
+  }
+}
+
+void quiesce_timeout(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  b.top->quiesce_ack_block = 1;
+  b.configure_scan(kModeCompressed, session_length(b));
+  b.authenticate(kLevelCompressed);
+  b.run(400);
+  b.check(b.pins.mission(), "quiesce_req held after the limit");
+  b.top->quiesce_ack_block = 0;
+  Status s = b.read_status();
+  b.check(s.quiesce_timeout, "quiesce_timeout not set");
+  b.check(b.pins.strobes == 0, "pins opened without an acknowledge");
+}
+
+// rst_n alone in the middle of a shift, then an access on every port at release
+void rst_mid_shift(Bench &b, unsigned mode) {
+  if (!boot(b, kLcReturned)) return;
+  if (!open_session(b, scan_level(mode), mode)) return;
+  b.run_until([&] { return b.pins.phase() == 3; }, 40000);
+  b.run(7);
+  b.assert_rst();
+  b.run(3);
+  b.check(b.top->quiesce_req, "quiesce_req low in reset");
+  // every port busy in the first cycle after release
+  b.read_challenge(true, kLevelCompressed, false);
+  b.entropy.valid_probability = 1.0;
+  b.release_rst();
+  b.apb_start(false, 0x000, 0, 0, 0xF);
+  b.dr_update();
+  b.run_until([&] { return !b.apb.busy(); }, 64);
+  b.check(b.apb.result.done, "apb access after reset never completed");
+  b.check(b.apb.result.error || b.apb.result.data == 0x42465301, "apb id read");
+  b.entropy.valid_probability = 0.6;
+  b.wait_boot();
+  b.check(b.pins.last_quiesce_fall > b.pins.last_quiesce_rise || b.pins.mission(), "core not released after boot");
+  StatusMask mask;
+  Status s = b.read_status();
+  b.model.dropped = s.dropped;
+  b.model.refusal = s.refusal;
+  b.check_status("after rst_n mid shift", mask);
+  b.check(!s.nonce_pending, "a challenge sent during boot was kept");
+  open_session(b, scan_level(mode), mode);
+  run_patterns(b, 1);
+  abort_session(b);
+}
+
+void trst_alone(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  if (!open_session(b, kLevelCompressed, kModeCompressed)) return;
+  // trst in the middle of a config scan
+  b.select(kIrConfig);
+  b.tck_cycle(1, 0);
+  b.tck_cycle(0, 0);
+  b.tck_cycle(0, 0);
+  for (int i = 0; i < 20; i++) b.tck_cycle(0, i & 1);
+  const uint64_t start = b.cycle;
+  b.pins.closing(~uint64_t(0));
+  b.trst();
+  b.pins.closing(b.cycle + kCrossing);
+  b.check(b.read_idcode() == kIdcode, "ir not idcode after trst");
+  if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > start; }, 10000))
+    return b.fail("trst did not end the session");
+  b.pins.close();
+  b.model.flush_passed();
+  b.check_status("after trst");
+}
+
+// rst_n while tck is stopped right after a response update
+void rst_tck_stopped(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  for (uint64_t delay : {0, 1, 2, 3, 5, 8, 13, 40}) {
+    const Challenge before = b.request_challenge(kLevelCompressed);
+    Challenge now;
+    if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce");
+    AesBlock tag = wrong_tag(b);
+    const unsigned used_before = parse_log(b.otp.memory, 64).next_slot;
+    b.send_response(tag, false);
+    b.tck_cycle(1, 0);  // update-dr, tck then stops
+    b.run(delay);
+    b.assert_rst();
+    b.run(6);
+    b.release_rst();
+    b.run(b.config.flush_length() + 800);
+    const OtpImage at_boot = b.otp.memory;
+    b.tck_cycle(0, 0);
+    b.wait_boot();
+    b.run(600);
+    const unsigned used_after = parse_log(b.otp.memory, 64).next_slot;
+    b.check(used_after <= used_before + 1, "one response used " + std::to_string(used_after - used_before) + " slots");
+    // a response delivered after boot is the one attempt, never a second
+    const bool after_boot = parse_log(at_boot, 64).next_slot != used_after;
+    Status s = b.read_status();
+    b.check(s.power_fails == (after_boot ? 1u : 0u),
+            "power_fails " + std::to_string(s.power_fails) + " after the cut at " + std::to_string(delay));
+    b.model.otp = b.otp.memory;
+    b.model.log = parse_log(b.otp.memory, 64);
+    b.model.power_fails = after_boot ? 1 : 0;
+    b.model.dropped = s.dropped;
+    b.check_status("after the cut at " + std::to_string(delay));
+  }
+}
+
+void reauthenticate(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  if (!open_session(b, kLevelCompressed, kModeCompressed)) return;
+  run_patterns(b, 2);
+  const uint64_t start = b.cycle;
+  // the new challenge ends the session at its boundary
+  const Challenge before = b.request_challenge(kLevelCompressed);
+  b.pins.closing(b.cycle + 20000);
+  Challenge now;
+  if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce during the session");
+  b.check(b.pins.mission() && b.pins.mission_since > start, "session still running after the nonce");
+  b.pins.close();
+  b.model.flush_passed();
+  b.configure_scan(kModeCompressed, session_length(b) + 3);
+  const AesBlock tag = expected_response(b.model.personality().test_key, now.nonce, now.device_id, kLevelCompressed);
+  b.send_response(tag);
+  b.check(b.model.response(tag).pass, "model rejects");
+  b.pins.arm(kModeCompressed, b.model.tap_bank);
+  if (!b.wait_open(b.config.grant_to_open_limit() + 4000)) return b.fail("second session did not open");
+  b.model.opened(b.model.entry());
+  run_patterns(b, 2);
+  b.check_status("second session");
+  abort_session(b);
+}
+
+void flush_stuck(Bench &b, std::vector<unsigned> stuck) {
+  if (!boot(b, kLcManufacturing)) return;
+  b.set_stuck(stuck);
+  b.configure_scan(kModeCompressed, session_length(b));
+  b.authenticate(kLevelCompressed);
+  b.pins.close();
+  b.run(b.config.grant_to_open_limit() + 2000);
+  b.check(b.pins.strobes == 0, "pins opened with a stuck chain");
+  b.check(b.top->quiesce_req, "quiesce_req released with a stuck chain");
+  b.check((b.top->core_clock_enable & 0xF) == 0, "core not held after the failed flush");
+  b.model.flush_failed(b.model.check_vector(stuck));
+  StatusMask mask;
+  Status s = b.read_status();
+  b.model.mode = s.mode;
+  b.model.granted = s.granted;
+  b.model.owner = s.owner;
+  b.model.grant_level = s.level;
+  b.check_status("after the failed flush", mask);
+  for (unsigned w = 0; w < b.config.mask_words() + 1; w++) {
+    uint32_t data = 0;
+    if (b.config_read(kCfgCheckBase + w, data))
+      b.check(data == b.model.check_word(w), "check vector word " + std::to_string(w) + " reads " +
+                                                 std::to_string(data) + " expected " +
+                                                 std::to_string(b.model.check_word(w)));
+  }
+  // repaired chain: the abort flush passes and the core returns to mission
+  b.set_stuck({});
+  b.config_op(kCfgOpAbort, 0, 0);
+  b.model.abort();
+  if (!b.wait_mission(b.config.abort_to_mission_limit() + 2000)) return b.fail("no mission after repair");
+  b.model.flush_passed();
+  b.check_status("after the repair");
+}
+
+void challenge_no_gap(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  b.select(kIrChallenge);
+  Bits in(kChallengeBits, 0);
+  in[0] = 1;
+  in[2] = 1;
+  // request, then the next capture straight from update-dr
+  b.tck_cycle(1, 0);
+  b.tck_cycle(0, 0);
+  b.tck_cycle(0, 0);
+  for (size_t i = 0; i < in.size(); i++) b.tck_cycle(i + 1 == in.size(), in[i]);
+  b.tck_cycle(1, 0);
+  b.model.challenge(kLevelCompressed);
+  b.tck_cycle(1, 0);
+  b.tck_cycle(0, 0);
+  b.tck_cycle(0, 0);
+  Bits out(kChallengeBits);
+  for (size_t i = 0; i < out.size(); i++) out[i] = b.tck_cycle(i + 1 == out.size(), 0);
+  b.dr_update();
+  b.check(out[0] == 0, "capture right after the request shows valid");
+  Challenge now;
+  if (!b.poll_challenge(0, now)) return b.fail("no nonce");
+  b.check(now.nonce == b.model.nonce(), "nonce");
+}
+
+void config_interleave(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  const Challenge before = b.request_challenge(kLevelCompressed);
+  b.configure_scan(kModeCompressed, session_length(b) + 1, b.config.min_fill() + 2);
+  b.config_write(kCfgTiming, 3 | (1 << 8) | (64 << 16));
+  b.model.config_write(kCfgTiming, 3 | (1 << 8) | (64 << 16));
+  Challenge now;
+  if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce");
+  uint32_t data = 0;
+  if (b.config_read(kCfgScan, data)) b.check(data == b.model.config_read(kCfgScan), "scan word");
+  b.config_write(kCfgSeedBase, 0x12345678);
+  b.model.config_write(kCfgSeedBase, 0x12345678);
+  const AesBlock tag = expected_response(b.model.personality().test_key, now.nonce, now.device_id, kLevelCompressed);
+  b.send_response(tag);
+  b.model.response(tag);
+  b.pins.arm(kModeCompressed, b.model.tap_bank);
+  // a write while the bank is locked for the commit
+  const bool long_flush = b.config.max_chain_len >= 1024;
+  if (long_flush) {
+    b.config_op(kCfgOpWrite, kCfgScan, 5);
+    b.model.config_write(kCfgScan, 5);
+  }
+  if (!b.wait_open(b.config.grant_to_open_limit() + 4000)) return b.fail("no session");
+  b.model.opened(b.model.entry());
+  run_patterns(b, 2);
+  StatusMask mask;
+  mask.refusal = long_flush;
+  b.check_status("interleaved writes", mask);
+  if (b.config_read(kCfgScan, data)) b.check(data == b.model.config_read(kCfgScan), "scan word after the refused write");
+  abort_session(b);
+}
+
+void mission_compare(Bench &b) {
+  std::vector<uint32_t> stimulus;
+  for (int i = 0; i < 64; i++) stimulus.push_back(uint32_t(b.rng()));
+  // reference from reset
+  if (!boot(b, kLcManufacturing)) return;
+  b.mission.stimulus = stimulus;
+  b.mission.enabled = true;
+  b.run_until([&] { return b.mission.next >= stimulus.size(); }, 20000);
+  b.run(200);
+  const std::vector<uint32_t> reference = b.mission.results;
+  b.mission.enabled = false;
+  // after a session
+  b.top->core_rst_n = 0;
+  b.run(2);
+  b.top->core_rst_n = 1;
+  if (!boot(b, kLcManufacturing)) return;
+  b.mission.results.clear();
+  b.mission.next = 0;
+  if (!open_session(b, kLevelCompressed, kModeCompressed)) return;
+  run_patterns(b, 3);
+  abort_session(b);
+  b.mission.enabled = true;
+  b.run_until([&] { return b.mission.next >= stimulus.size(); }, 20000);
+  b.run(200);
+  b.check(!reference.empty(), "no mission results");
+  b.check(b.mission.results == reference, "mission results after a session differ from a run from reset (" +
+                                              std::to_string(b.mission.results.size()) + " vs " +
+                                              std::to_string(reference.size()) + ")");
+}
+
+void lifecycle_advance(Bench &b) {
+  if (!boot(b, kLcField)) return;
+  b.request_challenge(kLevelCompressed);
+  b.run(400);
+  StatusMask mask;
+  mask.refusal = true;
+  b.check_status("level 2 refused in the field", mask);
+  b.authenticate(kLevelAdvance);
+  b.run(800);
+  b.check(b.otp.memory[kOtpAdvance] & 4, "returned bit not programmed");
+  b.check_status("after the advance");
+  if (!open_session(b, kLevelFull, kModeFull)) return;
+  run_patterns(b, 1);
+  b.check_status("full scan after the advance");
+  abort_session(b);
+}
+
+void keystore_error(Bench &b) {
+  auto edit = [&](OtpImage &image) { image[kOtpScanKey + 2] ^= 0x00100000; };
+  if (!boot(b, kLcManufacturing, edit)) return;
+  b.request_challenge(kLevelCompressed);
+  b.run(400);
+  StatusMask mask;
+  mask.refusal = true;
+  b.check_status("challenge with a key store error", mask);
+}
+
+void otp_error_on_attempt(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  b.otp.error_request = long(b.otp.accepted);
+  AesBlock tag = wrong_tag(b);
+  b.authenticate(kLevelCompressed, false, &tag);
+  b.run(800);
+  Status s = b.read_status();
+  b.check(s.alarm && b.top->alarm_o, "no alarm after an otp error on the attempt");
+  b.request_challenge(kLevelCompressed);
+  b.run(400);
+  s = b.read_status();
+  b.check(s.refusal == kRefuseLocked, "tap not locked after an otp error");
+}
+
+// the enables reach mission no later than quiesce_req falls
+void quiesce_release_order(Bench &b) {
+  b.pins.strict_release = true;
+  if (!boot(b, kLcManufacturing)) return;
+  if (!open_session(b, kLevelCompressed, kModeCompressed)) return;
+  run_patterns(b, 1);
+  abort_session(b);
+  std::printf("  [%s] releases before the enables reached mission: %llu\n", b.name.c_str(),
+              (unsigned long long)b.pins.release_early);
+}
+
+}  // namespace
+
+std::vector<TestCase> all_tests() {
+  std::vector<TestCase> t;
+  t.push_back({"idcode_and_reset_values", 0x1001, idcode_and_reset_values});
+  t.push_back({"compressed_manufacturing", 0x1002, [](Bench &b) { enter_scan(b, kLcManufacturing, 2, kModeCompressed, true); }});
+  t.push_back({"compressed_personalized", 0x1003, [](Bench &b) { enter_scan(b, kLcPersonalized, 2, kModeCompressed, true); }});
+  t.push_back({"compressed_returned_level3", 0x1004, [](Bench &b) { enter_scan(b, kLcReturned, 3, kModeCompressed, true); }});
+  t.push_back({"full_returned", 0x1005, [](Bench &b) { enter_scan(b, kLcReturned, 3, kModeFull, true); }});
+  t.push_back({"refuse_level2_field", 0x1006, [](Bench &b) { enter_scan(b, kLcField, 2, kModeCompressed, false); }});
+  t.push_back({"refuse_level3_manufacturing", 0x1007, [](Bench &b) { enter_scan(b, kLcManufacturing, 3, kModeFull, false); }});
+  t.push_back({"refuse_full_at_level2", 0x1008, [](Bench &b) { enter_scan(b, kLcReturned, 2, kModeFull, false); }});
+  t.push_back({"refuse_lbist", 0x1009, [](Bench &b) { enter_scan(b, kLcManufacturing, 2, kModeLbist, false); }});
+  t.push_back({"trst_in_challenge_window", 0x100A, trst_in_challenge_window});
+  t.push_back({"stale_nonce", 0x100B, stale_nonce});
+  t.push_back({"third_attempt", 0x100C, third_attempt});
+  t.push_back({"entropy_stall", 0x100D, entropy_stall});
+  t.push_back({"entropy_repeat", 0x100E, entropy_repeat});
+  t.push_back({"three_strikes", 0x100F, three_strikes});
+  t.push_back({"lifetime_lock", 0x1010, lifetime_lock});
+  t.push_back({"log_full_at_boot", 0x1011, log_full_at_boot});
+  t.push_back({"attempt_log_cut", 0x1012, attempt_log_cut});
+  t.push_back({"grant_expiry_trst", 0x1013, [](Bench &b) { grant_expiry_tap_reset(b, true); }});
+  t.push_back({"grant_expiry_tlr", 0x1014, [](Bench &b) { grant_expiry_tap_reset(b, false); }});
+  t.push_back({"grant_expiry_idle", 0x1015, grant_expiry_idle, false});
+  t.push_back({"abort_phases", 0x1016, abort_phases});
+  t.push_back({"quiesce_timeout", 0x1017, quiesce_timeout});
+  t.push_back({"rst_mid_shift_compressed", 0x1018, [](Bench &b) { rst_mid_shift(b, kModeCompressed); }});
+  t.push_back({"rst_mid_shift_full", 0x1019, [](Bench &b) { rst_mid_shift(b, kModeFull); }});
+  t.push_back({"trst_alone", 0x101A, trst_alone});
+  t.push_back({"rst_tck_stopped", 0x101B, rst_tck_stopped});
+  t.push_back({"reauthenticate", 0x101C, reauthenticate});
+  t.push_back({"flush_one_stuck_chain", 0x101D, [](Bench &b) { flush_stuck(b, {5}); }});
+  t.push_back({"flush_two_stuck_chains", 0x101E, [](Bench &b) {
+    const unsigned n = b.config.num_chains;
+    flush_stuck(b, {3, n > 64 ? 3 + 64 : 3 + n / 2});
+  }});
+  t.push_back({"challenge_no_gap", 0x101F, challenge_no_gap});
+  t.push_back({"config_interleave", 0x1020, config_interleave});
+  t.push_back({"mission_compare", 0x1021, mission_compare});
+  t.push_back({"lifecycle_advance", 0x1022, lifecycle_advance});
+  t.push_back({"keystore_error", 0x1023, keystore_error});
+  t.push_back({"otp_error_on_attempt", 0x1024, otp_error_on_attempt});
+  t.push_back({"quiesce_release_order", 0x1025, quiesce_release_order});
+  return t;
+}
+
+}  // namespace bfs
