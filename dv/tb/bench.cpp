@@ -757,9 +757,19 @@ ConfigCapture Bench::config_op(unsigned op, unsigned addr, uint32_t data, bool u
   return c;
 }
 
+// the capture shows the last finished read, so a read of another word comes
+// first to tell a fresh result from an older one of the same address
 bool Bench::config_read(unsigned addr, uint32_t &data, unsigned polls) {
+  const unsigned other = addr ^ 0x01;
+  config_op(kCfgOpRead, other, 0);
+  bool seen_other = false;
+  for (unsigned i = 0; i < polls && !seen_other; i++) {
+    run(40);
+    ConfigCapture c = config_op(kCfgOpRead, other, 0);
+    seen_other = c.valid && c.addr == other;
+  }
   config_op(kCfgOpRead, addr, 0);
-  for (unsigned i = 0; i < polls; i++) {
+  for (unsigned i = 0; seen_other && i < polls; i++) {
     run(40);
     ConfigCapture c = config_op(kCfgOpRead, addr, 0);
     if (c.valid && c.addr == addr) {

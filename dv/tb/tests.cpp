@@ -227,10 +227,10 @@ void entropy_stall(Bench &b) {
 }
 
 void entropy_repeat(Bench &b) {
-  if (!boot(b, kLcManufacturing)) return;
   const uint32_t word = 0x5A5A1234;
   for (int i = 0; i < 6; i++) b.entropy.script.push_back(word);
   b.entropy.script.push_back(0x11111111);
+  if (!boot(b, kLcManufacturing)) return;
   if (!open_session(b, kLevelCompressed, kModeCompressed)) return;
   b.check(b.model.entropy_alarm, "model saw no repetition run");
   b.check(b.top->alarm_o, "alarm_o low after a repetition run");
@@ -808,6 +808,99 @@ void quiesce_release_order(Bench &b) {
               (unsigned long long)b.pins.release_early);
 }
 
+// apply under a live grant: the session ends at its boundary and reopens with the new length
+void apply_new_settings(Bench &b) {
+  if (!boot(b, kLcPersonalized)) return;
+  if (!open_session(b, kLevelCompressed, kModeCompressed)) return;
+  run_patterns(b, 1);
+  b.configure_scan(kModeCompressed, session_length(b) + 5);
+  const uint64_t patterns = b.pins.patterns;
+  b.config_op(kCfgOpApply, 0, 0);
+  b.pins.closing(~uint64_t(0));
+  const uint64_t shifts = b.pins.shift_edges;
+  if (!b.run_until([&] { return b.pins.patterns > patterns && b.pins.flush_count > 0 && b.pins.shift_edges > shifts; },
+                   40000))
+    return b.fail("apply did not reach the flush");
+  b.pins.arm(kModeCompressed, b.model.tap_bank);
+  if (!b.wait_open(b.config.flush_length() + 2000)) return b.fail("no session after apply");
+  b.check(b.pins.last_quiesce_fall < b.pins.last_quiesce_rise || b.pins.last_quiesce_fall == 0,
+          "quiesce_req fell between the sessions");
+  b.model.opened(b.model.entry());
+  run_patterns(b, 2);
+  b.check_status("after apply");
+  abort_session(b);
+}
+
+void apply_without_grant(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  b.config_op(kCfgOpApply, 0, 0);
+  b.model.refusal = kRefuseNoGrant;
+  b.run(200);
+  StatusMask mask;
+  mask.refusal = true;
+  b.check_status("apply without a grant", mask);
+  b.check(b.pins.strobes == 0 && b.pins.mission(), "apply without a grant left mission");
+}
+
+// a nonce equal to the previous one is drawn again
+void nonce_repeat(Bench &b) {
+  const uint32_t words[4] = {0x01020304, 0x05060708, 0x090A0B0C, 0x0D0E0F10};
+  for (int pass = 0; pass < 2; pass++)
+    for (uint32_t w : words) b.entropy.script.push_back(w);
+  if (!boot(b, kLcManufacturing)) return;
+  Challenge before = b.request_challenge(kLevelCompressed);
+  Challenge first;
+  if (!b.poll_challenge(before.serial, first)) return b.fail("no first nonce");
+  before = b.request_challenge(kLevelCompressed);
+  Challenge second;
+  if (!b.poll_challenge(first.serial, second)) return b.fail("no second nonce");
+  AesBlock scripted{};
+  for (int w = 0; w < 4; w++)
+    for (int k = 0; k < 4; k++) scripted[4 * w + k] = uint8_t(words[w] >> (24 - 8 * k));
+  b.check(first.nonce == scripted, "first nonce " + hex(first.nonce));
+  b.check(second.nonce != first.nonce, "nonce repeated");
+  b.check(second.nonce == b.model.nonce(), "second nonce " + hex(second.nonce) + " expected " + hex(b.model.nonce()));
+  b.check(b.entropy.taken.size() >= 12, "repeated nonce was not drawn again");
+}
+
+// random operations on fixed seeds with otp and entropy backpressure
+void random_sessions(Bench &b) {
+  b.otp.read_latency = b.rng() % 2 ? 8 : 23;
+  b.otp.ready_probability = 0.3 + 0.6 * b.uniform();
+  b.entropy.valid_probability = 0.2 + 0.7 * b.uniform();
+  const unsigned lifecycle = b.rng() % 2 ? kLcReturned : kLcPersonalized;
+  if (!boot(b, lifecycle)) return;
+  bool open = false;
+  for (int step = 0; step < 14 && b.errors == 0; step++) {
+    const unsigned op = b.rng() % 6;
+    if (op == 0 && !open) {
+      const unsigned mode = lifecycle == kLcReturned && b.rng() % 2 ? kModeFull : kModeCompressed;
+      open = open_session(b, scan_level(mode), mode, session_length(b) + b.rng() % 8);
+    } else if (op == 1 && open) {
+      run_patterns(b, 1 + b.rng() % 2);
+    } else if (op == 2 && open) {
+      abort_session(b);
+      open = false;
+    } else if (op == 3 && !open && b.model.power_fails + 1 < b.config.power_fail_limit) {
+      AesBlock tag = wrong_tag(b);
+      b.authenticate(kLevelCompressed, false, &tag);
+      b.run(400);
+    } else if (op == 4) {
+      const unsigned address = std::vector<unsigned>{0x10, 0x1F, 0x30, 0x3F, 0x40, 0x60, 0x61, 0x03}[b.rng() % 8];
+      const uint32_t data = uint32_t(b.rng());
+      b.config_write(address, data);
+      b.model.config_write(address, data);
+      uint32_t seen = 0;
+      if (b.config_read(address, seen))
+        b.check(seen == b.model.config_read(address), "config word " + std::to_string(address) + " wrote " + std::to_string(data) + " reads " + std::to_string(seen) + " expected " + std::to_string(b.model.config_read(address)));
+    } else {
+      b.check_status("random step " + std::to_string(step));
+    }
+  }
+  if (open) abort_session(b);
+  b.check_status("end of the random run");
+}
+
 }  // namespace
 
 std::vector<TestCase> all_tests() {
@@ -852,6 +945,12 @@ std::vector<TestCase> all_tests() {
   t.push_back({"keystore_error", 0x1023, keystore_error});
   t.push_back({"otp_error_on_attempt", 0x1024, otp_error_on_attempt});
   t.push_back({"quiesce_release_order", 0x1025, quiesce_release_order});
+  t.push_back({"apply_new_settings", 0x1026, apply_new_settings});
+  t.push_back({"apply_without_grant", 0x1027, apply_without_grant});
+  t.push_back({"nonce_repeat", 0x1028, nonce_repeat});
+  t.push_back({"random_sessions_a", 0x5EED0001, random_sessions});
+  t.push_back({"random_sessions_b", 0x5EED0002, random_sessions});
+  t.push_back({"random_sessions_c", 0x5EED0003, random_sessions});
   return t;
 }
 

@@ -46,7 +46,7 @@ top-idle: top-build-idle
 
 measure-grant-to-open: top-build-small top-build-mid top-build-default top-build-large
 	@printf '%-14s %-8s %-8s %s\n' MAX_CHAIN_LEN cycles limit result
-	@for point in small mid default large; do \
+	@set -o pipefail; for point in small mid default large; do \
 	  $(BUILD)/top_$$point/top_$$point $(TOP_RUN) --measure-grant-to-open | \
-	    awk '/^grant-to-open/ { printf "%-14s %-8s %-8s %s\n", $$3, $$5, $$7, $$8 }'; \
+	    awk '/^grant-to-open/ { printf "%-14s %-8s %-8s %s\n", $$3, $$5, $$7, $$8 }' || exit 1; \
 	done
