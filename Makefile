@@ -22,6 +22,8 @@ TOP_TESTS :=
 
 -include dv/unit/*/unit.mk
 -include dv/tb/top.mk
+-include dv/encode/encode.mk
+-include dv/openocd/openocd.mk
 -include tools/tools.mk
 
 .PHONY: all lint test elab unit clean

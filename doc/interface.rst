@@ -846,7 +846,10 @@ before the check has passed. An abort from any state (also between a launch
 and a capture pulse, during the flush, or while waiting for the
 acknowledge) reaches mission within ``MAX_CHAIN_LEN + FLUSH_VERIFY + 32``
 cycles. An abort before the acknowledge drops the request and needs no
-flush.
+flush. A transition that starts with the core already quiesced (held after a
+failed flush, or in a session) does not wait for the acknowledge, because a
+flushed core is in its reset state and its acknowledge flop reads zero
+until it runs again.
 
 Boot
 ~~~~
@@ -911,9 +914,20 @@ p(x) = x^64 + x^4 + x^3 + x + 1. One step is
 where ``p_i`` is the coefficient of x^i and ``inj(i)`` is the bit of channel
 ``c`` when ``i = (64 x c) / NUM_CHANNELS`` (integer division), otherwise 0.
 
-The phase shifter output for chain ``j`` is
-``r[a] ^ r[b] ^ r[d]`` with ``k = j / 64``, ``a = j mod 64``,
-``b = (a + 5 + 6k) mod 64`` and ``d = (a + 23 + 10k) mod 64``.
+The phase shifter output for chain ``j`` is ``r[a] ^ r[b] ^ r[d]``. The tap
+gaps come from the triples (g1, g2, g3) of positive integers with
+g1 + g2 + g3 = 64, g1 < g2, g1 < g3 and g2 != g3, listed with g1 rising in
+the outer loop and g2 rising in the inner loop. Chain ``j`` takes triple
+``j`` of that list (counting from 0), with ``a = (35 x j) mod 64``,
+``b = (a + g1) mod 64`` and ``d = (a + g1 + g2) mod 64``. The list has 620
+entries, enough for 512 chains.
+
+No two chains have tap sets that are rotations of each other. The ring
+moves most bits one place per step, so a chain whose taps were those of
+another moved by one place would repeat it one tick later, and the cells of
+the two chains in adjacent ticks would form a single equation. The base
+multiplier 35 makes the first 64 outputs linearly independent, so the ring
+state can be read from one tick in every configuration.
 
 Compactor
 ~~~~~~~~~

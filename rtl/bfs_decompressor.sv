@@ -14,11 +14,36 @@ module bfs_decompressor #(
   localparam int unsigned RING_WIDTH = bfs_pkg::RING_WIDTH;
   localparam logic [RING_WIDTH-1:0] RING_POLY = bfs_pkg::RING_POLY;
 
-  // phase shifter taps of chain j: a = j mod 64, b = a + 5 + 6k, d = a + 23 + 10k, k = j / 64
-  localparam int unsigned TAP_B_OFFSET = 5;
-  localparam int unsigned TAP_B_STRIDE = 6;
-  localparam int unsigned TAP_D_OFFSET = 23;
-  localparam int unsigned TAP_D_STRIDE = 10;
+  localparam int unsigned TAP_WIDTH = $clog2(RING_WIDTH);
+  localparam int unsigned TAPS = 3;
+  localparam int unsigned BASE_MULTIPLIER = 35;
+
+  typedef logic [TAPS-1:0][TAP_WIDTH-1:0] taps_t;
+
+  // tap gaps (g1, g2, g3) summing to the ring width, each rotation class once,
+  // so no chain repeats another one tick later
+  function automatic taps_t [NUM_CHAINS-1:0] phase_taps();
+    taps_t [NUM_CHAINS-1:0] table_taps;
+    int unsigned chain;
+    int unsigned base;
+    table_taps = '0;
+    chain = 0;
+    for (int unsigned gap1 = 1; gap1 < RING_WIDTH; gap1++) begin
+      for (int unsigned gap2 = 1; gap1 + gap2 < RING_WIDTH; gap2++) begin
+        if (chain < NUM_CHAINS && gap1 < gap2 && gap1 < RING_WIDTH - gap1 - gap2 &&
+            gap2 != RING_WIDTH - gap1 - gap2) begin
+          base = (BASE_MULTIPLIER * chain) % RING_WIDTH;
+          table_taps[chain][0] = TAP_WIDTH'(base);
+          table_taps[chain][1] = TAP_WIDTH'((base + gap1) % RING_WIDTH);
+          table_taps[chain][2] = TAP_WIDTH'((base + gap1 + gap2) % RING_WIDTH);
+          chain++;
+        end
+      end
+    end
+    return table_taps;
+  endfunction
+
+  localparam taps_t [NUM_CHAINS-1:0] PHASE_TAPS = phase_taps();
 
   function automatic int unsigned inject_position(int unsigned channel);
     return (RING_WIDTH * channel) / NUM_CHANNELS;
@@ -53,12 +78,9 @@ module bfs_decompressor #(
 
   // phase shifter
   for (genvar chain = 0; chain < NUM_CHAINS; chain++) begin : g_phase
-    localparam int unsigned K = chain / RING_WIDTH;
-    localparam int unsigned TAP_A = chain % RING_WIDTH;
-    localparam int unsigned TAP_B = (TAP_A + TAP_B_OFFSET + TAP_B_STRIDE * K) % RING_WIDTH;
-    localparam int unsigned TAP_D = (TAP_A + TAP_D_OFFSET + TAP_D_STRIDE * K) % RING_WIDTH;
-
-    assign chains_o[chain] = ring_q[TAP_A] ^ ring_q[TAP_B] ^ ring_q[TAP_D];
+    assign chains_o[chain] = ring_q[PHASE_TAPS[chain][0]]
+                           ^ ring_q[PHASE_TAPS[chain][1]]
+                           ^ ring_q[PHASE_TAPS[chain][2]];
   end
 
 `ifndef SYNTHESIS

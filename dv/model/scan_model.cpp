@@ -53,11 +53,17 @@ ScanModel::ScanModel(const ScanConfig &config) : config_(config) {
     throw std::invalid_argument("NUM_CHANNELS must divide NUM_CHAINS");
   }
   taps_.resize(config.num_chains);
-  for (unsigned chain = 0; chain < config.num_chains; ++chain) {
-    unsigned k = chain / kRingWidth;
-    unsigned a = chain % kRingWidth;
-    taps_[chain] = {a, (a + 5 + 6 * k) % kRingWidth, (a + 23 + 10 * k) % kRingWidth};
+  unsigned chain = 0;
+  for (unsigned g1 = 1; g1 < kRingWidth; ++g1) {
+    for (unsigned g2 = 1; g1 + g2 < kRingWidth; ++g2) {
+      const unsigned g3 = kRingWidth - g1 - g2;
+      if (chain >= config.num_chains || !(g1 < g2 && g1 < g3 && g2 != g3)) continue;
+      const unsigned a = (35 * chain) % kRingWidth;
+      taps_[chain] = {a, (a + g1) % kRingWidth, (a + g1 + g2) % kRingWidth};
+      ++chain;
+    }
   }
+  if (chain != config.num_chains) throw std::invalid_argument("too many chains for the phase shifter");
 }
 
 unsigned ScanModel::injector(unsigned channel) const {

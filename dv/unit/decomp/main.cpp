@@ -35,6 +35,23 @@ constexpr uint64_t kPolyLow = (1ULL << 0) | (1ULL << 1) | (1ULL << 3) | (1ULL <<
 using Bits = std::vector<uint8_t>;
 
 // ring generator and phase shifter of the specification
+// tap gap triples summing to 64, one per rotation class, base 35 j mod 64
+std::array<unsigned, 3> phase_taps(unsigned chain) {
+  unsigned index = 0;
+  for (unsigned g1 = 1; g1 < 64; ++g1) {
+    for (unsigned g2 = 1; g1 + g2 < 64; ++g2) {
+      const unsigned g3 = 64 - g1 - g2;
+      if (!(g1 < g2 && g1 < g3 && g2 != g3)) continue;
+      if (index == chain) {
+        const unsigned a = (35 * chain) % 64;
+        return {a, (a + g1) % 64, (a + g1 + g2) % 64};
+      }
+      ++index;
+    }
+  }
+  return {0, 0, 0};
+}
+
 struct RingModel {
   std::array<uint8_t, kRing> r{};
 
@@ -56,11 +73,8 @@ struct RingModel {
   }
 
   uint8_t chain(unsigned j) const {
-    const unsigned k = j / 64;
-    const unsigned a = j % 64;
-    const unsigned b = (a + 5 + 6 * k) % 64;
-    const unsigned d = (a + 23 + 10 * k) % 64;
-    return r[a] ^ r[b] ^ r[d];
+    const std::array<unsigned, 3> tap = phase_taps(j);
+    return r[tap[0]] ^ r[tap[1]] ^ r[tap[2]];
   }
 
   uint64_t as_poly() const {
@@ -102,14 +116,15 @@ uint64_t poly_powmod(uint64_t base, unsigned __int128 exponent) {
   return result;
 }
 
-// the first 64 phase shifter outputs are a circulant of the ring state, so invert it
+// the first 64 phase shifter outputs are independent, so invert them
 struct StateDecoder {
   std::array<uint64_t, 64> inverse{};
 
   StateDecoder() {
     std::array<uint64_t, 64> rows{};
     for (unsigned a = 0; a < 64; ++a) {
-      rows[a] = (1ULL << a) | (1ULL << ((a + 5) % 64)) | (1ULL << ((a + 23) % 64));
+      const std::array<unsigned, 3> tap = phase_taps(a);
+      rows[a] = (1ULL << tap[0]) | (1ULL << tap[1]) | (1ULL << tap[2]);
       inverse[a] = 1ULL << a;
     }
     for (unsigned col = 0; col < 64; ++col) {
