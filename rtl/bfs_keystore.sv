@@ -48,11 +48,8 @@ module bfs_keystore #(
   localparam int unsigned LIFECYCLE_BYTE = DEVICE_ID_WIDTH / 8;
   localparam int unsigned LIFECYCLE_WORD = LIFECYCLE_BYTE / 4;
   localparam int unsigned LIFECYCLE_LSB = 31 - 8 * (LIFECYCLE_BYTE % 4) - 7;
-  localparam logic [OTP_ADDR_WIDTH-1:0] RECORD_BASE[NUM_RECORDS] = '{
-      OTP_TEST_KEY_BASE,
-      OTP_SCAN_KEY_BASE,
-      OTP_DEVICE_BASE
-  };
+  // records sit at OTP_TEST_KEY_BASE, OTP_SCAN_KEY_BASE and OTP_DEVICE_BASE, 16 words apart
+  localparam int unsigned RECORD_STRIDE_LOG2 = 4;
 
   typedef enum logic [2:0] {
     LOAD_RECORDS,
@@ -103,12 +100,13 @@ module bfs_keystore #(
 
   function automatic logic [OTP_ADDR_WIDTH-1:0] cursor_addr(cursor_t cursor);
     case (cursor.phase)
-      LOAD_RECORDS: return RECORD_BASE[cursor.record] | OTP_ADDR_WIDTH'(cursor.word);
-      LOAD_LOG:     return OTP_ATTEMPT_LOG_BASE | OTP_ADDR_WIDTH'(cursor.log);
+      LOAD_RECORDS:
+      return (OTP_ADDR_WIDTH'(cursor.record) << RECORD_STRIDE_LOG2) | OTP_ADDR_WIDTH'(cursor.word);
+      LOAD_LOG: return OTP_ATTEMPT_LOG_BASE | OTP_ADDR_WIDTH'(cursor.log);
       LOAD_ADVANCE: return OTP_LC_ADVANCE;
-      LOAD_LOCK:    return OTP_PERMANENT_LOCK;
-      LOAD_DONE:    return OTP_PERMANENT_LOCK;
-      default:      return OTP_PERMANENT_LOCK;
+      LOAD_LOCK: return OTP_PERMANENT_LOCK;
+      LOAD_DONE: return OTP_PERMANENT_LOCK;
+      default: return OTP_PERMANENT_LOCK;
     endcase
   endfunction
 

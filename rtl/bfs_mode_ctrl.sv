@@ -118,6 +118,7 @@ module bfs_mode_ctrl
   tap_snapshot_t snapshot_current;
   tap_snapshot_t snapshot_q;
   logic snapshot_send_q;
+  logic snapshot_resend_q;
 
   // derived conditions
   logic tap_locked;
@@ -143,7 +144,9 @@ module bfs_mode_ctrl
   assign tap_reset_rise = tap_reset_i && !tap_reset_q;
   assign grant_end = grant_q && (tap_reset_i || lifecycle_changed || idle_expired || tap_locked);
   assign effective_level = cap_level(grant_level_q, keystore_status_i.lifecycle);
-  assign cmd_take = cmd_valid_q && cmd_ready(cmd_q.op);
+  assign cmd_take = cmd_valid_q && cmd_ready(
+      cmd_q.op, read_stage_q, read_result_q, response_pending_q
+  );
   assign challenge_accept = cmd_take && (cmd_q.op == TAP_OP_CHALLENGE) && !tap_locked &&
       (owner_q != OWNER_CPU) && level_allowed(
       cmd_q.level, keystore_status_i.lifecycle
@@ -178,10 +181,11 @@ module bfs_mode_ctrl
   endfunction
 
   // commands that need a free slot wait in the intake register
-  function automatic logic cmd_ready(tap_op_e op);
+  function automatic logic cmd_ready(tap_op_e op, logic read_stage, logic read_result,
+                                     logic response_pending);
     case (op)
-      TAP_OP_CFG_READ: return !read_stage_q && !read_result_q;
-      TAP_OP_RESPONSE: return !response_pending_q;
+      TAP_OP_CFG_READ: return !read_stage && !read_result;
+      TAP_OP_RESPONSE: return !response_pending;
       TAP_OP_CHALLENGE, TAP_OP_CFG_WRITE, TAP_OP_ABORT, TAP_OP_APPLY: return 1'b1;
       default: return 1'b1;
     endcase
@@ -501,17 +505,24 @@ module bfs_mode_ctrl
   end
 
   // snapshot push: the held copy changes only while the crossing is free,
-  // and the send follows one cycle later with that copy
+  // and the send follows one cycle later with that copy. A TAP reset clears
+  // the TCK copy, so the snapshot is sent again once the reset ends.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snapshot_q <= '0;
       snapshot_send_q <= 1'b0;
+      snapshot_resend_q <= 1'b0;
     end else begin
+      if (tap_reset_i) begin
+        snapshot_resend_q <= 1'b1;
+      end
       if (snapshot_send_q && snapshot_ready_i) begin
         snapshot_send_q <= 1'b0;
-      end else if (!snapshot_send_q && snapshot_ready_i && snapshot_current != snapshot_q) begin
+      end else if (!snapshot_send_q && snapshot_ready_i && !tap_reset_i &&
+                   (snapshot_current != snapshot_q || snapshot_resend_q)) begin
         snapshot_q <= snapshot_current;
         snapshot_send_q <= 1'b1;
+        snapshot_resend_q <= 1'b0;
       end
     end
   end

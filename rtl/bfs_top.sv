@@ -67,6 +67,7 @@ module bfs_top
   logic          sys_ready;
   logic          sys_ready_tck;
   logic          tap_reset_tck;
+  logic          tck_side_rst_n;
   logic          tap_reset_sys;
   logic          tap_cmd_valid_tck;
   logic          tap_cmd_ready_tck;
@@ -97,6 +98,10 @@ module bfs_top
       .snapshot_i      (snapshot_tck)
   );
 
+  // the tck half of each crossing is also reset in Test-Logic-Reset; the
+  // reset flop of the tap is forced by trst_n, so this reset is glitch free
+  assign tck_side_rst_n = trst_n & ~tap_reset_tck;
+
   bfs_sync_cell #(
       .WIDTH      (1),
       .RESET_VALUE(1'b0)
@@ -121,7 +126,7 @@ module bfs_top
       .payload_t(tap_cmd_t)
   ) u_cmd_crossing (
       .src_clk      (tck),
-      .src_rst_n    (trst_n),
+      .src_rst_n    (tck_side_rst_n),
       .src_valid_i  (tap_cmd_valid_tck),
       .src_ready_o  (tap_cmd_ready_tck),
       .src_payload_i(tap_cmd_tck),
@@ -142,7 +147,7 @@ module bfs_top
       .src_ready_o  (snapshot_ready),
       .src_payload_i(snapshot),
       .dst_clk      (tck),
-      .dst_rst_n    (trst_n),
+      .dst_rst_n    (tck_side_rst_n),
       .dst_accept_i (1'b1),
       .dst_valid_o  (snapshot_valid_tck),
       .dst_payload_o(snapshot_tck),
