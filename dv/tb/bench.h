@@ -150,6 +150,7 @@ class PinChecker {
   std::string phase_name() const;
   unsigned phase() const;  // 0 idle, 1 mask, 2 fill, 3 shift, 4 capture
   unsigned tick_in_pattern() const { return tick_in_pattern_; }
+  uint64_t last_strobe() const { return last_strobe_cycle_; }
   bool in_capture() const { return in_capture_; }
   bool mission() const { return mission_; }
   uint64_t mission_since = 0;

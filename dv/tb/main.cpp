@@ -88,8 +88,10 @@ int main(int argc, char **argv) {
       bench.fail(std::string("exception: ") + e.what());
     }
     const bool ok = bench.errors == 0;
-    std::printf("%s %s (seed 0x%llx, %llu cycles)\n", ok ? "PASS" : "FAIL", test.name.c_str(),
-                (unsigned long long)test.seed, (unsigned long long)bench.cycle);
+    std::printf("%s %s (seed 0x%llx, %llu cycles, %llu shifts and %llu captures checked)\n",
+                ok ? "PASS" : "FAIL", test.name.c_str(), (unsigned long long)test.seed,
+                (unsigned long long)bench.cycle, (unsigned long long)bench.pins.shifts_checked,
+                (unsigned long long)bench.pins.captures_checked);
     std::fflush(stdout);
     (ok ? passed : failed)++;
   }

@@ -412,6 +412,9 @@ void grant_expiry_idle(Bench &b) {
                                  limit + b.config.abort_to_mission_limit() + 400);
   if (!ended) return b.fail("grant did not expire");
   const uint64_t idle = b.pins.mission_since - last_command;
+  std::printf("  [%s] last command at %llu, quiesce_req rose at %llu, session stopped after %llu idle cycles, mission after %llu\n",
+              b.name.c_str(), (unsigned long long)last_command, (unsigned long long)b.pins.last_quiesce_rise,
+              (unsigned long long)(b.pins.last_strobe() - last_command), (unsigned long long)idle);
   b.check(idle >= limit, "grant expired after " + std::to_string(idle) + " idle cycles");
   b.check(idle <= limit + b.config.abort_to_mission_limit() + 2 * kCrossing,
           "grant expiry to mission took " + std::to_string(idle));
@@ -875,6 +878,9 @@ void random_sessions(Bench &b) {
     const unsigned op = b.rng() % 6;
     if (op == 0 && !open) {
       const unsigned mode = lifecycle == kLcReturned && b.rng() % 2 ? kModeFull : kModeCompressed;
+      const uint32_t timing = unsigned(b.rng() % 7) | unsigned(b.rng() % 5) << 8 | 64u << 16;
+      b.config_write(kCfgTiming, timing);
+      b.model.config_write(kCfgTiming, timing);
       open = open_session(b, scan_level(mode), mode, session_length(b) + b.rng() % 8);
     } else if (op == 1 && open) {
       run_patterns(b, 1 + b.rng() % 2);
@@ -909,6 +915,10 @@ std::vector<TestCase> all_tests() {
   t.push_back({"compressed_manufacturing", 0x1002, [](Bench &b) { enter_scan(b, kLcManufacturing, 2, kModeCompressed, true); }});
   t.push_back({"compressed_personalized", 0x1003, [](Bench &b) { enter_scan(b, kLcPersonalized, 2, kModeCompressed, true); }});
   t.push_back({"compressed_returned_level3", 0x1004, [](Bench &b) { enter_scan(b, kLcReturned, 3, kModeCompressed, true); }});
+  t.push_back({"compressed_returned_level2", 0x1029, [](Bench &b) { enter_scan(b, kLcReturned, 2, kModeCompressed, true); }});
+  t.push_back({"refuse_compressed_at_level1_field", 0x102A, [](Bench &b) { enter_scan(b, kLcField, 1, kModeCompressed, false); }});
+  t.push_back({"refuse_level3_personalized", 0x102B, [](Bench &b) { enter_scan(b, kLcPersonalized, 3, kModeFull, false); }});
+  t.push_back({"refuse_advance_manufacturing", 0x102C, [](Bench &b) { enter_scan(b, kLcManufacturing, 7, kModeCompressed, false); }});
   t.push_back({"full_returned", 0x1005, [](Bench &b) { enter_scan(b, kLcReturned, 3, kModeFull, true); }});
   t.push_back({"refuse_level2_field", 0x1006, [](Bench &b) { enter_scan(b, kLcField, 2, kModeCompressed, false); }});
   t.push_back({"refuse_level3_manufacturing", 0x1007, [](Bench &b) { enter_scan(b, kLcManufacturing, 3, kModeFull, false); }});

@@ -28,9 +28,9 @@ top-records: top-build-default
 	python3 dv/tb/rs_check.py $(BUILD)/top_default/records.txt
 
 top-default: top-build-default
-	$(BUILD)/top_default/top_default $(TOP_RUN) --test-all
+	$(BUILD)/top_default/top_default $(TOP_RUN) --test-all; status=$$?; \
 	$(BUILD)/top_default/top_default $(TOP_RUN) --otp-latency 23 --test compressed_manufacturing \
-	  --test attempt_log_cut --test lifetime_lock
+	  --test attempt_log_cut --test lifetime_lock --test random_sessions_a || exit 1; exit $$status
 
 top-small: top-build-small
 	$(BUILD)/top_small/top_small $(TOP_RUN) $(TOP_SWEEP_TESTS)

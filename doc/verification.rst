@@ -1,0 +1,342 @@
+Top-level verification
+======================
+
+The top level is verified by a C++ testbench around a Verilator model of
+``tb_top``, which instantiates ``bfs_top`` and the sample core at one build
+point. The expected values come from a transaction-level model of the block
+(``dv/model/bfs_model.h``) and the scan path model (``dv/model/scan_model.h``),
+both written from the interface specification, and from OpenSSL for every
+CMAC. The key records of the OTP image are encoded by the model and checked
+against python reedsolo in every run of the suite.
+
+Testbench
+---------
+
+The harness advances simulated time in picoseconds. ``clk`` toggles every
+1,111 ps (450 MHz) and each half period of ``tck`` is drawn between 9,000 and
+11,000 ps, so a TCK edge falls every 4.5 ``clk`` cycles on average and the two
+clocks never keep a fixed phase. At each rising edge of ``clk`` every agent
+first samples the outputs, then the edge is evaluated, then the agents drive
+the inputs for the next cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - behaviour
+   * - JTAG driver
+     - drives TMS and TDI at the falling edge of ``tck`` and samples TDO at
+       the rising edge, tracks the sixteen TAP states, runs IR and DR scans,
+       Test-Logic-Reset by TMS and ``trst_n`` with TMS held high. A scan can
+       stop in Exit1-DR, so a test can hold ``tck`` and place Update-DR on a
+       chosen cycle.
+   * - OTP model
+     - 256 words, bits only set by a program. Read latency 8 (23 on the
+       second default run), program latency 32, responses in order. Random
+       ``otp_req_ready`` backpressure, error injection on a chosen request.
+       Accesses in flight are lost when ``rst_n`` falls, as in a power cut.
+   * - entropy model
+     - random ``entropy_valid`` with stall windows and scripted words. A
+       raised word is held until it is taken.
+   * - tester
+     - follows ``scan_strobe``, records ``scan_out`` and changes ``scan_in``
+       only in the cycle after a strobe. While the pins are closed
+       ``scan_in`` toggles at random.
+   * - APB and mission agents
+     - one APB access at a time, and mission words to the sample core with
+       its results recorded.
+   * - fault knobs
+     - ``quiesce_ack`` can be withheld, and any chain of the sample core
+       can be stuck at one in its middle cell.
+
+Each test builds a new model with ``+verilator+rand+reset+2`` and
+``--x-initial unique`` on its own named seed. Resets start high, so that
+their first fall reaches every asynchronous reset. A simulator assertion,
+an exception or the watchdog (3,000,000 cycles) fails the test.
+
+Checkers
+--------
+
+The checkers below run in every cycle of every test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - checker
+     - rule
+   * - reset values
+     - while ``rst_n`` is low: scan pins, ``chain_in``, core enables,
+       ``alarm_o``, ``irq_o``, ``pready``, ``entropy_ready`` and
+       ``otp_req_valid`` are 0 and ``quiesce_req`` is 1 (from the second
+       cycle after power-on, because the simulator applies a reset that
+       starts low only at the first edge)
+   * - closed pins
+     - no ``scan_strobe`` and a zero ``scan_out`` unless the test expects a
+       session, no strobe before a verified flush, no strobe once an abort
+       has crossed (16 cycles after Update-DR)
+   * - verified flush
+     - ``quiesce_req`` falls and the first strobe comes only after at
+       least ``MAX_CHAIN_LEN + FLUSH_VERIFY`` consecutive shifts with a zero
+       ``chain_in``, the last ``FLUSH_VERIFY`` of them with a zero
+       ``chain_out``, since any tester shift, capture pulse or ``rst_n``
+   * - mission
+     - while ``quiesce_req`` is low, ``core_scan_enable`` is 0 and
+       ``core_clock_enable`` all ones (the falling cycle is checked by its
+       own test)
+   * - compressed scan
+     - mask and fill ticks carry a zero ``scan_out``. Shift ``k`` of the
+       session puts the phase shifter outputs of the ring state before tick
+       ``k`` on ``chain_in``, and tick ``k`` carries the compaction of the
+       ``chain_out`` seen at shift ``k`` under the pattern's X-mask
+   * - full scan
+     - ``chain_in`` of each shift is the stitch of the previous tick's
+       ``scan_in`` and the current ``chain_out``, ``scan_out`` is the last
+       chain of each stitch
+   * - pattern shape
+     - ticks inside a pattern come ``SHIFT_DIV`` cycles apart, each
+       pattern shifts L (or M x L) times, the capture phase is D dead
+       cycles, launch and capture pulses of groups 0 to 3 with G idle cycles
+       between groups, and at least D dead cycles
+   * - OTP and entropy
+     - at most four OTP requests outstanding, no entropy word taken
+       without a pending challenge
+   * - TAP
+     - ``tdo_oe`` high exactly in Shift-IR and Shift-DR, IR capture 0x01,
+       RESPONSE capture zero
+   * - alarm and interrupt
+     - ``alarm_o`` never falls without ``rst_n``, ``irq_o`` stays low
+   * - status
+     - at the points a test chooses, the STATUS word equals the model in
+       every field. ``refusal`` is compared after a refused request only,
+       and the transient bits (``boot_busy``, ``transition_busy``, bank
+       locks) are not compared
+
+Build points
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - chains
+     - channels
+     - ``MAX_CHAIN_LEN``
+     - ``RS_T``
+     - ``SHIFT_DIV``
+     - ``GRANT_IDLE_LOG2``
+     - tests
+   * - ``top-default``
+     - 256
+     - 8
+     - 1,024
+     - 4
+     - 4
+     - 24
+     - all but the idle expiry, then four again with OTP read latency 23
+   * - ``top-small``
+     - 64
+     - 2
+     - 64
+     - 2
+     - 4
+     - 24
+     - sweep set
+   * - ``top-mid``
+     - 128
+     - 4
+     - 256
+     - 3
+     - 4
+     - 24
+     - sweep set
+   * - ``top-large``
+     - 512
+     - 16
+     - 4,096
+     - 8
+     - 6
+     - 24
+     - sweep set
+   * - ``top-idle``
+     - 64
+     - 2
+     - 64
+     - 2
+     - 4
+     - 12
+     - idle expiry and one compressed session
+
+The sample core has 32 cells per chain at every point. The sweep set is
+``compressed_manufacturing``, ``full_returned``, ``abort_phases``,
+``flush_two_stuck_chains``, ``rst_mid_shift_compressed``,
+``reauthenticate`` and ``config_interleave``. ``top-records`` checks the
+model's RS encoder against reedsolo for ``RS_T`` 2, 3, 4 and 8.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and check
+   * - ``idcode_and_reset_values``
+     - IDCODE, BYPASS length, reset values of the TAP bank, masked
+       read-back of written words
+   * - ``compressed_manufacturing``, ``compressed_personalized``,
+       ``compressed_returned_level2``, ``compressed_returned_level3``,
+       ``full_returned``
+     - full authentication through the TAP, entry to the scan mode, three
+       patterns checked pin for pin, abort to mission within its bound
+   * - ``refuse_level2_field``, ``refuse_level3_manufacturing``,
+       ``refuse_level3_personalized``, ``refuse_advance_manufacturing``
+     - challenge refused with ``REFUSE_NOT_ALLOWED``
+   * - ``refuse_full_at_level2``, ``refuse_lbist``,
+       ``refuse_compressed_at_level1_field``
+     - grant made, the commit check ends the transition in mission with
+       ``REFUSE_NOT_ALLOWED`` and the pins stay closed
+   * - ``trst_in_challenge_window``
+     - ``trst_n`` after the nonce is issued, the response to it fails, a
+       new challenge opens a session
+   * - ``stale_nonce``
+     - response to the first of two nonces fails
+   * - ``third_attempt``
+     - two wrong responses, the third opens a session
+   * - ``entropy_stall``
+     - 30,000 stalled cycles, CHALLENGE shows valid = 0 and
+       ``nonce_pending``, the nonce follows the stall
+   * - ``entropy_repeat``
+     - six equal words raise ``entropy_alarm`` and ``alarm``, the nonce
+       is drawn from the accepted words
+   * - ``nonce_repeat``
+     - a second nonce equal to the first is drawn again
+   * - ``three_strikes``
+     - three failures lock the TAP, ``trst_n`` keeps the lock, ``rst_n``
+       clears it
+   * - ``lifetime_lock``
+     - fifteen logged failures and one more program the lock word, the
+       lock holds after boot
+   * - ``log_full_at_boot``
+     - the last slot is used, then challenges are refused with
+       ``REFUSE_LOG_FULL``, also after boot
+   * - ``attempt_log_cut``
+     - ``rst_n`` at every OTP event between RESPONSE and the end of the
+       pass write (and the cycle after), then the log holds no pass without
+       its attempt, no other bit was set and the lifetime count matches the
+       log
+   * - ``rst_tck_stopped``
+     - RESPONSE update, ``tck`` stopped, ``rst_n`` after 0 to 40 cycles,
+       boot, ``tck`` resumed: at most one slot used and at most one failure
+   * - ``grant_expiry_trst``, ``grant_expiry_tlr``
+     - TAP reset in compressed scan ends the session
+   * - ``grant_expiry_idle``
+     - tester silent in compressed scan, the grant ends no earlier than
+       2^GRANT_IDLE_LOG2 cycles after the last delivered command and
+       reaches mission within the abort bound after it
+   * - ``abort_phases``
+     - CONFIG abort while waiting for the acknowledge (no flush follows),
+       in the flush, in mask, fill and shift ticks and at 16 points before
+       the capture, each within ``MAX_CHAIN_LEN + FLUSH_VERIFY + 32``
+       cycles of Update-DR plus 16 for the crossing
+   * - ``quiesce_timeout``
+     - acknowledge withheld, transition refused with ``quiesce_timeout``
+   * - ``rst_mid_shift_compressed``, ``rst_mid_shift_full``
+     - ``rst_n`` alone in a shift tick, a CHALLENGE update, an APB read
+       and entropy valid in the first cycle after release, boot flush before
+       ``quiesce_req`` falls, the dropped challenge is not served
+   * - ``trst_alone``
+     - ``trst_n`` in the middle of a CONFIG scan ends the session, IR
+       reads IDCODE
+   * - ``reauthenticate``
+     - a challenge in a session ends it at its boundary, the new session
+       runs with another chain length
+   * - ``apply_new_settings``, ``apply_without_grant``
+     - apply under a grant reopens without releasing the core, apply
+       without a grant is refused with ``REFUSE_NO_GRANT``
+   * - ``flush_one_stuck_chain``, ``flush_two_stuck_chains``
+     - chain outputs stuck at one (the second pair on one compactor
+       channel and one MISR bit): pins closed, ``quiesce_req`` held,
+       ``core_clock_enable`` zero, alarm, check vector read at 0xE0, repair
+       and abort return to mission
+   * - ``challenge_no_gap``
+     - CHALLENGE captured straight after the request shows valid = 0
+   * - ``config_interleave``
+     - CONFIG writes and reads between CHALLENGE and RESPONSE, and at the
+       default point a write during the flush refused with
+       ``cfg_write_refused``
+   * - ``mission_compare``
+     - mission results of the sample core after a session equal those of
+       a run from reset
+   * - ``lifecycle_advance``
+     - level 7 in the field programs the returned bit, then a level 3
+       challenge opens full scan
+   * - ``keystore_error``, ``otp_error_on_attempt``
+     - a corrupted record locks the TAP with ``keystore_error``, an OTP
+       error on the attempt program raises the alarm and locks the TAP
+   * - ``quiesce_release_order``
+     - ``quiesce_req`` does not fall before the enables reach mission
+   * - ``random_sessions_a`` to ``_c``
+     - fourteen random steps (sessions in either scan mode with random D
+       and G, patterns, aborts, wrong responses, bank writes and reads,
+       status checks) with random OTP latency and backpressure
+
+Cover points
+------------
+
+``abort_phases`` prints the phase in which each abort landed and fails
+unless the acknowledge wait, flush, mask, fill, shift and capture phases
+and one abort between a launch and its capture pulse are all hit. Every
+test prints the number of shifts and capture phases checked against the
+model.
+
+Results
+-------
+
+The suite was run with ``make top-records top-default top-small top-mid
+top-large top-idle``, which took 34 seconds on 8 cores with the models
+already built. The two failing tests are open RTL issues.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - passed
+     - failed
+   * - ``top-records``
+     - 48
+     - 0
+   * - ``top-default``
+     - 41, then 4 at read latency 23
+     - 1 (``quiesce_release_order``)
+   * - ``top-small``, ``top-mid``, ``top-large``
+     - 7 each
+     - 0
+   * - ``top-idle``
+     - 1
+     - 1 (``grant_expiry_idle``)
+
+``make measure-grant-to-open`` measures the cycles from the rise of
+``quiesce_req`` to the first ``scan_strobe`` with the full-rate flush.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``MAX_CHAIN_LEN``
+     - cycles
+     - limit
+   * - 64
+     - 147
+     - 264
+   * - 256
+     - 339
+     - 456
+   * - 1,024
+     - 1,107
+     - 1,224
+   * - 4,096
+     - 4,179
+     - 4,296
+
+The scrambler, LBIST, the correcting decoder and the APB register block
+were not exercised beyond the refusals and APB completion that the
+specification states for them.
