@@ -8,3 +8,24 @@ POPPY ?= poppy
 # synthesis read-through: no latch, loop, undriven or multiply driven net
 elab:
 	$(GATESYN) lint --top bfs_top --rules chip --no-latches -f rtl/bfs_top.f
+
+# synthesis at the slow corner: netlist and reports in $(BUILD)/synth
+FLOW_HOME ?= /opt/orfs/flow
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_DIR = $(BUILD)/synth
+SYNTH_LIBS = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
+  SEQ_RVT_SS_nldm_220123.lib \
+  AO_RVT_SS_nldm_211120.lib.gz \
+  INVBUF_RVT_SS_nldm_220122.lib.gz \
+  OA_RVT_SS_nldm_211120.lib.gz \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+
+.PHONY: synth
+synth:
+	@command -v $(GATESYN) > /dev/null || (echo "synth: $(GATESYN) not found"; exit 1)
+	@for lib in $(SYNTH_LIBS); do test -s $$lib || { echo "synth: missing $$lib"; exit 1; }; done
+	mkdir -p $(SYNTH_DIR)
+	rm -f $(SYNTH_DIR)/bfs_top.v $(SYNTH_DIR)/*.txt
+	$(GATESYN) tools/synth.tcl $(SYNTH_DIR) $(SYNTH_LIBS) > $(SYNTH_DIR)/synth.log 2>&1 \
+	  || (tail -40 $(SYNTH_DIR)/synth.log; exit 1)
+	@cat $(SYNTH_DIR)/summary.txt
