@@ -189,11 +189,15 @@ module bfs_auth #(
       same_word_q  <= '0;
     end else if (state_q != AUTH_DRAW) begin
       draw_count_q <= '0;
-    end else if (entropy_keep) begin
-      draw_q       <= {draw_q[NONCE_WIDTH-ENTROPY_WIDTH-1:0], entropy_data_i};
-      draw_count_q <= draw_count_q + 1'b1;
+    end else if (entropy_take) begin
+      if (!entropy_repeat) begin
+        draw_count_q <= draw_count_q + 1'b1;
+      end
+      // words are written by slot on every take, so the wide enables do not wait for the repeat
+      // compare, and a repeated word is overwritten by the next kept word in the same slot
       for (int unsigned word = 0; word < NONCE_WORDS; word++) begin
         if (draw_count_q == WORD_COUNT_WIDTH'(word)) begin
+          draw_q[NONCE_WIDTH-1-ENTROPY_WIDTH*word-:ENTROPY_WIDTH] <= entropy_data_i;
           same_word_q[word] <= entropy_data_i == nonce_q[NONCE_WIDTH-1-ENTROPY_WIDTH*word-:ENTROPY_WIDTH];
         end
       end
