@@ -55,6 +55,7 @@ package bfs_pkg;
   localparam int unsigned RECORD_DATA_BYTES = 32;
   localparam int unsigned STATUS_WIDTH = 64;
   localparam int unsigned GF_WIDTH = 8;
+  localparam int unsigned RS_CHIEN_POSITIONS = 8;
 
   // derived sizes
   function automatic int unsigned chain_len_width(cfg_t cfg);
