@@ -359,7 +359,9 @@ module bfs_transition_seq
     quiesce_d = 1'b1;
     case (state_d)
       ST_BOOT: ctrl_d.hold = 1'b1;
-      ST_MISSION: quiesce_d = 1'b0;
+      // the scan port registers the core enables once more, so the request
+      // falls one cycle later, together with the enables at the pins
+      ST_MISSION: quiesce_d = (state_q != ST_MISSION);
       ST_QUIESCE: ;
       ST_BOUNDARY: begin
         ctrl_d.scan_enable = 1'b1;
