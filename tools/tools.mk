@@ -9,6 +9,18 @@ POPPY ?= poppy
 elab:
 	$(GATESYN) lint --top bfs_top --rules chip --no-latches -f rtl/bfs_top.f
 
+# the top-level harness built by the second simulator from the same sources and options
+POPPY_TOP_DIR = $(BUILD)/top_poppy
+TOP_TESTS += top-poppy
+.PHONY: top-poppy
+top-poppy:
+	mkdir -p $(POPPY_TOP_DIR)
+	cd $(POPPY_TOP_DIR) && $(POPPY) verilate --cc --exe --build -j $(JOBS) --assert -O2 \
+	  -CFLAGS "-O2 -std=c++17" -LDFLAGS "-lcrypto" -Mdir obj --top-module tb_top \
+	  $(TOP_FLAGS) $(addprefix $(ROOT)/,$(TOP_SOURCES)) -o top_poppy > build.log 2>&1 \
+	  || (tail -40 build.log; exit 1)
+	$(POPPY_TOP_DIR)/obj/top_poppy $(TOP_RUN) --test-all
+
 # synthesis at the slow corner: netlist and reports in $(BUILD)/synth
 FLOW_HOME ?= /opt/orfs/flow
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
