@@ -42,11 +42,13 @@ def apply_mutant(copy, path, number, old_text, new_text):
     with open(target) as file:
         lines = file.read().split("\n")
     index = number - 1
-    if index >= len(lines):
-        return False
+    if index >= len(lines) or lines[index].split("//", 1)[0].strip() != old_text.strip():
+        # edits above the line move it; the mutant follows its text while it is unique
+        matches = [i for i, text in enumerate(lines) if text.split("//", 1)[0].strip() == old_text.strip()]
+        if len(matches) != 1:
+            return False
+        index = matches[0]
     line = lines[index]
-    if line.split("//", 1)[0].strip() != old_text.strip():
-        return False
     indent = line[: len(line) - len(line.lstrip())]
     lines[index] = indent + new_text.strip()
     with open(target, "w") as file:
