@@ -235,8 +235,9 @@ Tests
        reaches mission within the abort bound after it
    * - ``abort_phases``
      - CONFIG abort while waiting for the acknowledge (no flush follows),
-       in the flush, in mask, fill and shift ticks and at 16 points before
-       the capture, each within ``MAX_CHAIN_LEN + FLUSH_VERIFY + 32``
+       in the flush, in mask, fill and shift ticks and at up to 40 points
+       before the capture (until an abort falls between a launch and its
+       capture pulse), each within ``MAX_CHAIN_LEN + FLUSH_VERIFY + 32``
        cycles of Update-DR plus 16 for the crossing
    * - ``quiesce_timeout``
      - acknowledge withheld, transition refused with ``quiesce_timeout``
@@ -273,6 +274,17 @@ Tests
    * - ``keystore_error``, ``otp_error_on_attempt``
      - a corrupted record locks the TAP with ``keystore_error``, an OTP
        error on the attempt program raises the alarm and locks the TAP
+   * - ``boot_stuck_chain``
+     - a chain stuck at boot keeps the core held with the alarm and the
+       check vector, a clean boot releases it
+   * - ``otp_error_at_boot``
+     - an OTP error on a boot read sets ``keystore_error`` and locks the TAP
+   * - ``apb_access``
+     - every APB access completes in two cycles, non-secure, partial,
+       read-only and unmapped accesses raise ``pslverr``
+   * - ``response_overrun``
+     - two RESPONSEs while the OTP stalls the first: either ``overrun`` and
+       one attempt, or two attempts in order
    * - ``quiesce_release_order``
      - ``quiesce_req`` does not fall before the enables reach mission
    * - ``random_sessions_a`` to ``_c``
@@ -293,8 +305,8 @@ Results
 -------
 
 The suite was run with ``make top-records top-default top-small top-mid
-top-large top-idle``, which took 34 seconds on 8 cores with the models
-already built. The two failing tests are open RTL issues.
+top-large top-idle``, which took 82 seconds on 8 cores including the five
+builds. The failing test is an open RTL issue.
 
 .. list-table::
    :header-rows: 1
@@ -306,8 +318,8 @@ already built. The two failing tests are open RTL issues.
      - 48
      - 0
    * - ``top-default``
-     - 41, then 4 at read latency 23
-     - 1 (``quiesce_release_order``)
+     - 50, then 4 at read latency 23
+     - 0
    * - ``top-small``, ``top-mid``, ``top-large``
      - 7 each
      - 0

@@ -10,6 +10,10 @@ namespace bfs {
 
 namespace {
 
+constexpr uint64_t seed_random_sessions_a = 0x5EED0001;
+constexpr uint64_t seed_random_sessions_b = 0x5EED0002;
+constexpr uint64_t seed_random_sessions_c = 0x5EED0003;
+
 // cycles from update-dr until a command acts in the clk domain
 constexpr uint64_t kCrossing = 16;
 
@@ -481,9 +485,12 @@ void abort_phases(Bench &b) {
   const unsigned fill = b.config.min_fill();
   const unsigned ticks = m + fill + session_length(b);
   std::vector<std::pair<unsigned, unsigned>> points{{1, 0}, {m + 1, 0}, {m + fill + 1, 0}};
-  for (unsigned remaining = 1; remaining <= 8; remaining++)
-    for (unsigned delay : {0u, 1u}) points.push_back({ticks - remaining, delay});
+  for (unsigned remaining = 1; remaining <= 10; remaining++)
+    for (unsigned delay : {0u, 2u, 1u, 3u}) points.push_back({ticks - remaining, delay});
+  unsigned done = 0;
   for (auto [tick, delay] : points) {
+    // the sweep stops once an abort has fallen between a launch and its capture
+    if (done++ >= 12 && hit["launch-capture"] > 0 && hit["capture"] > 0) break;
     if (!open_session(b, kLevelCompressed, kModeCompressed)) return;
     b.config_op(kCfgOpAbort, 0, 0, false);
     if (!b.run_until([&] { return b.pins.tick_in_pattern() == tick; }, 40000)) return b.fail("tick not reached");
@@ -624,6 +631,7 @@ void reauthenticate(Bench &b) {
   Challenge now;
   if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce during the session");
   b.check(b.pins.mission() && b.pins.mission_since > start, "session still running after the nonce");
+  b.check(b.pins.tick_in_pattern() == 0 && !b.pins.capture_cut, "session did not end at a pattern boundary");
   b.pins.close();
   b.model.flush_passed();
   b.configure_scan(kModeCompressed, session_length(b) + 3);
@@ -727,6 +735,9 @@ void config_interleave(Bench &b) {
   b.check_status("interleaved writes", mask);
   if (b.config_read(kCfgScan, data)) b.check(data == b.model.config_read(kCfgScan), "scan word after the refused write");
   abort_session(b);
+  b.trst();
+  b.run(300);
+  b.check_status("trst clears the sticky flags");
 }
 
 void mission_compare(Bench &b) {
@@ -907,6 +918,88 @@ void random_sessions(Bench &b) {
   b.check_status("end of the random run");
 }
 
+// a stuck chain at boot keeps the core held until a later flush passes
+void boot_stuck_chain(Bench &b) {
+  const std::vector<unsigned> stuck{7};
+  b.set_stuck(stuck);
+  Personality p = b.model.personality();
+  b.power_on(build_otp(p, b.config.rs_t));
+  if (!b.wait_boot()) return;
+  b.check(b.top->quiesce_req, "quiesce_req released after a failed boot flush");
+  b.check((b.top->core_clock_enable & 0xF) == 0, "core not held after a failed boot flush");
+  b.check(b.pins.strobes == 0, "pins opened at boot");
+  b.model.flush_failed(b.model.check_vector(stuck));
+  Status s = b.read_status();
+  b.model.mode = s.mode;
+  b.check_status("after the failed boot flush");
+  uint32_t data = 0;
+  if (b.config_read(kCfgCheckBase, data)) b.check(data == b.model.check_word(0), "check vector word 0 reads " + std::to_string(data));
+  b.set_stuck({});
+  // idle tck cycles let the last command finish its handshake before the reset
+  for (int i = 0; i < 8; i++) b.tck_cycle(0, 0);
+  b.assert_rst();
+  b.run(5);
+  b.release_rst();
+  b.wait_boot();
+  b.check(b.pins.mission(), "no mission after a clean boot flush");
+  b.check_status("after the repaired boot");
+}
+
+void otp_error_at_boot(Bench &b) {
+  b.otp.error_request = 5;
+  if (!boot(b, kLcManufacturing)) return;
+  b.check(b.model.keystore_error && b.top->alarm_o, "otp error at boot not reported");
+  b.request_challenge(kLevelCompressed);
+  b.run(400);
+  StatusMask mask;
+  mask.refusal = true;
+  b.check_status("challenge after an otp error at boot", mask);
+}
+
+// every access completes in two cycles; non-secure and partial writes are refused
+void apb_access(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  struct Access {
+    bool write;
+    unsigned addr, prot, strobe;
+    bool must_error;
+  };
+  const Access accesses[] = {{false, 0x000, 0, 0xF, false}, {false, 0x000, 2, 0xF, true},
+                             {true, 0x014, 0, 0x3, true},   {true, 0x000, 0, 0xF, true},
+                             {false, 0xFFC, 0, 0xF, true},  {false, 0x004, 0, 0xF, false}};
+  for (const Access &a : accesses) {
+    b.apb_start(a.write, a.addr, 0, a.prot, a.strobe);
+    b.run_until([&] { return !b.apb.busy(); }, 80);
+    const std::string what = "apb " + std::string(a.write ? "write " : "read ") + std::to_string(a.addr);
+    b.check(b.apb.result.done && b.apb.result.cycles == 2, what + " took " + std::to_string(b.apb.result.cycles) + " cycles");
+    if (a.must_error) b.check(b.apb.result.error, what + " not refused");
+    if (!a.write && a.addr == 0 && !b.apb.result.error) b.check(b.apb.result.data == 0x42465301, what + " id");
+  }
+  b.check_status("after apb accesses");
+}
+
+// a second response while the first waits on a stalled otp is either dropped
+// with overrun or processed after the first
+void response_overrun(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  const unsigned slot = parse_log(b.otp.memory, 64).next_slot;
+  b.otp.ready_probability = 0;
+  const AesBlock first = wrong_tag(b), second = wrong_tag(b);
+  b.send_response(first);
+  b.send_response(second);
+  b.run(200);
+  b.otp.ready_probability = 0.75;
+  b.run(1500);
+  const Status s = b.read_status();
+  const unsigned used = parse_log(b.otp.memory, 64).next_slot - slot;
+  std::printf("  [%s] overrun %d, attempts %u\n", b.name.c_str(), s.overrun, used);
+  b.check(used == (s.overrun ? 1u : 2u), "attempts " + std::to_string(used) + " with overrun " + std::to_string(s.overrun));
+  b.check(s.power_fails == used, "power_fails " + std::to_string(s.power_fails));
+  for (unsigned i = 0; i < used; i++) b.model.response(wrong_tag(b));
+  b.model.overrun = s.overrun;
+  b.check_status("after two responses");
+}
+
 }  // namespace
 
 std::vector<TestCase> all_tests() {
@@ -958,9 +1051,13 @@ std::vector<TestCase> all_tests() {
   t.push_back({"apply_new_settings", 0x1026, apply_new_settings});
   t.push_back({"apply_without_grant", 0x1027, apply_without_grant});
   t.push_back({"nonce_repeat", 0x1028, nonce_repeat});
-  t.push_back({"random_sessions_a", 0x5EED0001, random_sessions});
-  t.push_back({"random_sessions_b", 0x5EED0002, random_sessions});
-  t.push_back({"random_sessions_c", 0x5EED0003, random_sessions});
+  t.push_back({"boot_stuck_chain", 0x102D, boot_stuck_chain});
+  t.push_back({"otp_error_at_boot", 0x102E, otp_error_at_boot});
+  t.push_back({"apb_access", 0x102F, apb_access});
+  t.push_back({"response_overrun", 0x1030, response_overrun});
+  t.push_back({"random_sessions_a", seed_random_sessions_a, random_sessions});
+  t.push_back({"random_sessions_b", seed_random_sessions_b, random_sessions});
+  t.push_back({"random_sessions_c", seed_random_sessions_c, random_sessions});
   return t;
 }
 
