@@ -285,6 +285,10 @@ Tests
    * - ``response_overrun``
      - two RESPONSEs while the OTP stalls the first: either ``overrun`` and
        one attempt, or two attempts in order
+   * - ``slow_flush``
+     - with the slow-flush bit in the TAP bank, grant to open takes
+       ``(MAX_CHAIN_LEN + FLUSH_VERIFY) x SHIFT_DIV`` cycles (at most 200
+       more), and the abort reaches mission within that flush plus 32
    * - ``quiesce_release_order``
      - ``quiesce_req`` does not fall before the enables reach mission
    * - ``random_sessions_a`` to ``_c``
@@ -305,8 +309,8 @@ Results
 -------
 
 The suite was run with ``make top-records top-default top-small top-mid
-top-large top-idle``, which took 82 seconds on 8 cores including the five
-builds. The failing test is an open RTL issue.
+top-large top-idle``, which took 93 seconds on 8 cores including the five
+builds. The two failing tests are open RTL issues.
 
 .. list-table::
    :header-rows: 1
@@ -319,7 +323,7 @@ builds. The failing test is an open RTL issue.
      - 0
    * - ``top-default``
      - 50, then 4 at read latency 23
-     - 0
+     - 1 (``slow_flush``)
    * - ``top-small``, ``top-mid``, ``top-large``
      - 7 each
      - 0

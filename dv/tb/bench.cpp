@@ -107,9 +107,6 @@ void OtpAgent::sample(Bench &b) {
     Request r{write, top.otp_req_addr, top.otp_req_wdata,
               b.cycle + (write ? program_latency : read_latency),
               long(accepted) == error_request};
-    if (!write && r.wdata != 0) {
-      // wdata of a read is free
-    }
     pending.push_back(r);
     events.push_back({b.cycle, false, write, r.addr, r.wdata});
     accepted++;
@@ -287,7 +284,6 @@ void PinChecker::sample(Bench &b) {
     touched = true;
     flush_count = 0;
     zero_run = 0;
-    previous_rst_ = false;
     previous_quiesce_ = true;
     previous_alarm_ = false;
     in_capture_ = false;
@@ -295,7 +291,6 @@ void PinChecker::sample(Bench &b) {
     if (state_ != kClosed) state_ = kClosed;
     return;
   }
-  previous_rst_ = true;
 
   // alarm and interrupt
   if (previous_alarm_ && !top.alarm_o) b.fail("alarm_o fell without rst_n");
@@ -886,8 +881,6 @@ bool Bench::authenticate(unsigned level, bool expect_pass, const AesBlock *tag) 
   AesBlock response = tag ? *tag
                           : expected_response(model.personality().test_key, now.nonce,
                                               now.device_id, level);
-  const BfsModel::Entry entry_before = model.entry();
-  (void)entry_before;
   send_response(response);
   const BfsModel::Attempt attempt = model.response(response);
   if (attempt.pass != expect_pass) {

@@ -27,7 +27,6 @@ struct BenchOptions {
   double otp_ready_probability = 0.75;
   double entropy_valid_probability = 0.6;
   uint64_t watchdog_cycles = 3000000;
-  bool verbose = false;
 };
 
 class Bench;
@@ -190,7 +189,6 @@ class PinChecker {
   std::vector<unsigned> capture_trace_;
   bool previous_quiesce_ = true;
   bool previous_alarm_ = false;
-  bool previous_rst_ = false;
   bool mission_ = false;
   unsigned reported_ = 0;
 };
@@ -255,7 +253,6 @@ class Bench {
 
   // jtag
   int tck_cycle(int tms, int tdi);
-  void tck_stop(uint64_t cycles) { run(cycles); }
   void tlr();
   unsigned ir_scan(unsigned ir);
   Bits dr_scan(const Bits &in, bool update = true);
@@ -305,7 +302,6 @@ class Bench {
   Bits scan_in() const;
   void set_scan_in(const Bits &bits);
   void set_stuck(const std::vector<unsigned> &chains);
-  unsigned all_groups() const { return 0xF; }
   double uniform() { return std::uniform_real_distribution<double>(0, 1)(rng); }
 
  private:

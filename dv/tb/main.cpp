@@ -49,7 +49,9 @@ int measure_grant_to_open(const BenchOptions &options) {
   std::printf("grant-to-open MAX_CHAIN_LEN %u cycles %llu limit %u %s\n", b.config.max_chain_len,
               (unsigned long long)cycles, b.config.grant_to_open_limit(),
               opened && cycles <= b.config.grant_to_open_limit() && b.errors == 0 ? "met" : "missed");
-  return opened && b.errors == 0 ? 0 : 1;
+  const bool ok = opened && b.errors == 0;
+  std::printf("%d passed, %d failed\n", ok ? 1 : 0, ok ? 0 : 1);
+  return ok ? 0 : 1;
 }
 
 }  // namespace
@@ -66,7 +68,12 @@ int main(int argc, char **argv) {
     else if (!std::strcmp(argv[i], "--dump-records") && i + 1 < argc) {
       dump_records(argv[++i]);
       return 0;
-    } else if (!std::strcmp(argv[i], "--verbose")) options.verbose = true;
+    } else if (!std::strcmp(argv[i], "--test-all")) {
+      selected.clear();
+    } else if (argv[i][0] != '+') {
+      std::printf("unknown option %s\n0 passed, 1 failed\n", argv[i]);
+      return 1;
+    }
   }
   if (measure) return measure_grant_to_open(options);
 

@@ -1000,6 +1000,35 @@ void response_overrun(Bench &b) {
   b.check_status("after two responses");
 }
 
+// the slow-flush bit shifts once per SHIFT_DIV cycles
+void slow_flush(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  b.configure_scan(kModeCompressed | 8, session_length(b));
+  if (!b.authenticate(kLevelCompressed)) return;
+  const uint64_t slow = uint64_t(b.config.flush_length()) * b.config.shift_div;
+  if (!b.wait_open(slow + 4000)) return b.fail("no session after a slow flush");
+  const uint64_t grant_to_open = b.pins.first_strobe - b.pins.last_quiesce_rise;
+  std::printf("  [%s] grant to open %llu cycles with the slow flush\n", b.name.c_str(), (unsigned long long)grant_to_open);
+  b.check(grant_to_open >= slow && grant_to_open <= slow + 200,
+          "grant to open " + std::to_string(grant_to_open) + " with the slow flush");
+  b.model.opened(b.model.entry());
+  run_patterns(b, 1);
+
+  // the abort flush also runs at the slow rate, so only the slow bound applies
+  b.config_op(kCfgOpAbort, 0, 0);
+  const uint64_t start = b.last_update;
+  b.pins.closing(start + kCrossing);
+  b.model.abort();
+  if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > start; }, slow + 2000))
+    return b.fail("abort with the slow flush did not reach mission");
+  const uint64_t took = b.pins.mission_since - start;
+  std::printf("  [%s] abort to mission %llu cycles with the slow flush\n", b.name.c_str(), (unsigned long long)took);
+  b.check(took <= slow + 32 + kCrossing, "abort with the slow flush took " + std::to_string(took));
+  b.pins.close();
+  b.model.flush_passed();
+  b.check_status("after the slow session");
+}
+
 }  // namespace
 
 std::vector<TestCase> all_tests() {
@@ -1055,6 +1084,7 @@ std::vector<TestCase> all_tests() {
   t.push_back({"otp_error_at_boot", 0x102E, otp_error_at_boot});
   t.push_back({"apb_access", 0x102F, apb_access});
   t.push_back({"response_overrun", 0x1030, response_overrun});
+  t.push_back({"slow_flush", 0x1031, slow_flush});
   t.push_back({"random_sessions_a", seed_random_sessions_a, random_sessions});
   t.push_back({"random_sessions_b", seed_random_sessions_b, random_sessions});
   t.push_back({"random_sessions_c", seed_random_sessions_c, random_sessions});
