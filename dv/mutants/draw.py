@@ -222,7 +222,14 @@ def unliteral(text):
     return text[2:-2] if text.startswith("``") and text.endswith("``") else text
 
 
-def write_table(path, rows, seeds):
+def read_removals(path):
+    if not os.path.exists(path):
+        return []
+    with open(path) as file:
+        return re.findall(r"^(Row \d+ was removed: .*)$", file.read(), re.M)
+
+
+def write_table(path, rows, seeds, removals=()):
     header = [
         "Mutants",
         "=======",
@@ -237,6 +244,7 @@ def write_table(path, rows, seeds):
         "",
         "Seeds of the draws: " + ", ".join(f"``{seed}``" for seed in seeds) + ".",
         "",
+        *[line for removal in removals for line in (removal, "")],
         ".. list-table::",
         "   :header-rows: 1",
         "",
@@ -265,11 +273,25 @@ def main():
     parser.add_argument("--seed", default=seed_first_draw, help="named seed of this draw")
     parser.add_argument("--count", type=int, default=MUTANT_COUNT)
     parser.add_argument("--add", action="store_true", help="add rows to an existing table")
+    parser.add_argument("--remove", default="", help="id of a row that does not build or whose line is gone")
+    parser.add_argument("--reason", default="", help="why the row is removed")
     args = parser.parse_args()
 
     root = os.path.abspath(args.root)
     table = os.path.join(root, args.table)
     existing = parse_table(table)
+    removals = read_removals(table)
+    if args.remove:
+        if not args.reason:
+            raise SystemExit("a removal needs --reason")
+        kept = [row for row in existing if row[0] != args.remove]
+        if len(kept) == len(existing):
+            raise SystemExit(f"no row {args.remove}")
+        with open(table) as file:
+            seeds = re.findall(r"``([^`]+)``", re.search(r"^Seeds of the draws: (.*)\.$", file.read(), re.M).group(1))
+        write_table(table, kept, seeds, removals + [f"Row {args.remove} was removed: {args.reason}."])
+        print(f"row {args.remove} removed")
+        return 0
     if existing and not args.add:
         raise SystemExit(f"{args.table} already holds rows; later draws only add rows (--add)")
 
@@ -327,7 +349,7 @@ def main():
         )
         next_id += 1
 
-    write_table(table, rows, seeds + [args.seed])
+    write_table(table, rows, seeds + [args.seed], removals)
     print(f"{len(drawn)} mutants drawn with seed {args.seed} into {args.table}")
     return 0
 
