@@ -26,8 +26,11 @@ TOP_TESTS :=
 -include dv/openocd/openocd.mk
 -include tools/tools.mk
 
-.PHONY: all lint test elab unit clean
+.PHONY: all lint test elab unit mutants clean
 all: lint test elab
+
+MUTANT_JOBS ?= 6
+MUTANT_TIMEOUT ?= 900
 
 lint:
 	$(ROOT)/syn/lint.sh
@@ -35,6 +38,10 @@ lint:
 unit: $(UNIT_TESTS)
 
 test: unit $(TOP_TESTS)
+
+# each deliberate test bug of dv/mutants/mutants.rst against its own test, on copies of HEAD
+mutants:
+	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --work $(BUILD)/mutants
 
 clean:
 	rm -rf $(BUILD)
