@@ -170,7 +170,9 @@ The sample core has 32 cells per chain at every point. The sweep set is
 ``compressed_manufacturing``, ``full_returned``, ``abort_phases``,
 ``flush_two_stuck_chains``, ``rst_mid_shift_compressed``,
 ``reauthenticate`` and ``config_interleave``. ``top-records`` checks the
-model's RS encoder against reedsolo for ``RS_T`` 2, 3, 4 and 8.
+model's RS encoder against reedsolo for ``RS_T`` 2, 3, 4 and 8, and
+that the scan key record with ``RS_T + 1`` byte errors used by
+``keystore_error`` does not decode.
 
 Tests
 -----
@@ -220,10 +222,9 @@ Tests
      - the last slot is used, then challenges are refused with
        ``REFUSE_LOG_FULL``, also after boot
    * - ``attempt_log_cut``
-     - ``rst_n`` at every OTP event between RESPONSE and the end of the
-       pass write (and the cycle after), then the log holds no pass without
-       its attempt, no other bit was set and the lifetime count matches the
-       log
+     - ``rst_n`` in every cycle from the RESPONSE update to the cycle
+       after the pass write ends, then the log holds no pass without its
+       attempt, no other bit was set and the lifetime count matches the log
    * - ``rst_tck_stopped``
      - RESPONSE update, ``tck`` stopped, ``rst_n`` after 0 to 40 cycles,
        boot, ``tck`` resumed: at most one slot used and at most one failure
@@ -272,8 +273,9 @@ Tests
      - level 7 in the field programs the returned bit, then a level 3
        challenge opens full scan
    * - ``keystore_error``, ``otp_error_on_attempt``
-     - a corrupted record locks the TAP with ``keystore_error``, an OTP
-       error on the attempt program raises the alarm and locks the TAP
+     - a record with ``RS_T + 1`` byte errors locks the TAP with
+       ``keystore_error``, an OTP error on the attempt program raises the
+       alarm and locks the TAP
    * - ``boot_stuck_chain``
      - a chain stuck at boot keeps the core held with the alarm and the
        check vector, a clean boot releases it
@@ -319,7 +321,7 @@ builds. The two failing tests are open RTL issues.
      - passed
      - failed
    * - ``top-records``
-     - 48
+     - 52
      - 0
    * - ``top-default``
      - 50, then 4 at read latency 23

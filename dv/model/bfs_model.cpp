@@ -247,6 +247,13 @@ void put_record(OtpImage &image, unsigned base, const std::vector<uint8_t> &code
     image[base + b / 4] |= uint32_t(codeword[b]) << (24 - 8 * (b % 4));
 }
 
+void corrupt_scan_key(OtpImage &image, unsigned rs_t) {
+  for (unsigned e = 0; e <= rs_t; e++) {
+    const unsigned byte = 3 * e;
+    image[kOtpScanKey + byte / 4] ^= uint32_t{0x5A} << (24 - 8 * (byte % 4));
+  }
+}
+
 OtpImage build_otp(const Personality &p, unsigned rs_t) {
   OtpImage image{};
   const unsigned bases[3] = {kOtpTestKey, kOtpScanKey, kOtpDevice};

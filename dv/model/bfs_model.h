@@ -150,6 +150,8 @@ struct Personality {
 std::vector<uint8_t> record_data(const Personality &personality, unsigned record);
 OtpImage build_otp(const Personality &personality, unsigned rs_t);
 void put_record(OtpImage &image, unsigned base, const std::vector<uint8_t> &codeword);
+// RS_T + 1 byte errors in the scan key record, uncorrectable for reedsolo
+void corrupt_scan_key(OtpImage &image, unsigned rs_t);
 
 // attempt log
 struct LogState {

@@ -29,6 +29,14 @@ void dump_records(const char *path) {
         out << std::dec << '\n';
       }
     }
+    OtpImage image = build_otp(p, rs_t);
+    corrupt_scan_key(image, rs_t);
+    out << "uncorrectable " << rs_t << ' ';
+    for (unsigned b = 0; b < 32 + 2 * rs_t; b++) {
+      const unsigned byte = (image[kOtpScanKey + b / 4] >> (24 - 8 * (b % 4))) & 0xFF;
+      out << std::hex << (byte >> 4) << (byte & 15);
+    }
+    out << std::dec << '\n';
   }
 }
 

@@ -336,24 +336,38 @@ void attempt_log_cut(Bench &b) {
   if (!b.wait_open(b.config.grant_to_open_limit() + 4000)) return b.fail("reference session did not open");
   b.model.opened(b.model.entry());
   abort_session(b);
-  std::vector<uint64_t> offsets{0, 1, 2, 3, 4, 6};
-  for (size_t i = first_event; i < b.otp.events.size(); i++) {
-    if (b.otp.events[i].cycle > b.pins.first_strobe) break;
-    const uint64_t at = b.otp.events[i].cycle - update;
-    for (uint64_t d : {uint64_t(0), uint64_t(1)}) offsets.push_back(at + d);
-  }
+  // every cycle from the update to the cycle after the pass write ends
+  uint64_t last = 0;
+  for (size_t i = first_event; i < b.otp.events.size(); i++)
+    if (b.otp.events[i].cycle < b.pins.first_strobe) last = std::max(last, b.otp.events[i].cycle - update);
+  std::vector<uint64_t> offsets;
+  for (uint64_t offset = 0; offset <= last + 1; offset++) offsets.push_back(offset);
   std::sort(offsets.begin(), offsets.end());
   offsets.erase(std::unique(offsets.begin(), offsets.end()), offsets.end());
   std::printf("  [%s] %zu otp events after the response, %zu cut points\n", b.name.c_str(),
               b.otp.events.size() - first_event, offsets.size());
   unsigned slot = parse_log(b.otp.memory, 64).next_slot;
   for (uint64_t offset : offsets) {
+    if (slot >= b.config.attempt_slots - 2 ||
+        parse_log(b.otp.memory, 64).lifetime_fails + 2 >= b.config.lifetime_fail_limit) {
+      // a fresh part: the testbench clears the log, which no program can do
+      for (unsigned w = 0; w < 4; w++) b.otp.memory[kOtpLog + w] = 0;
+      b.otp.memory[kOtpLock] = 0;
+      for (int i = 0; i < 8; i++) b.tck_cycle(0, 0);
+      b.assert_rst();
+      b.run(5);
+      b.release_rst();
+      b.wait_boot();
+      slot = 0;
+    }
     b.pins.close();
     b.configure_scan(kModeCompressed, session_length(b));
     const OtpImage before_attempt = b.otp.memory;
     const Challenge prior = b.request_challenge(kLevelCompressed);
     Challenge fresh;
-    if (!b.poll_challenge(prior.serial, fresh)) return b.fail("no nonce");
+    if (!b.poll_challenge(prior.serial, fresh))
+      return b.fail("no nonce at cut " + std::to_string(offset) + ", slot " + std::to_string(slot) + ": " +
+                    b.read_status().describe());
     const AesBlock good = expected_response(b.model.personality().test_key, fresh.nonce, fresh.device_id, kLevelCompressed);
     b.send_response(good);
     b.pins.arm(kModeCompressed, b.model.tap_bank);
@@ -788,7 +802,7 @@ void lifecycle_advance(Bench &b) {
 }
 
 void keystore_error(Bench &b) {
-  auto edit = [&](OtpImage &image) { image[kOtpScanKey + 2] ^= 0x00100000; };
+  auto edit = [&](OtpImage &image) { corrupt_scan_key(image, b.config.rs_t); };
   if (!boot(b, kLcManufacturing, edit)) return;
   b.request_challenge(kLevelCompressed);
   b.run(400);
