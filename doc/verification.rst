@@ -311,7 +311,7 @@ Results
 -------
 
 The suite was run with ``make top-records top-default top-small top-mid
-top-large top-idle``, which took 93 seconds on 8 cores including the five
+top-large top-idle``, which took 156 seconds on 8 cores including the five
 builds. The two failing tests are open RTL issues.
 
 .. list-table::
