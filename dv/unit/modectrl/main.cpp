@@ -18,6 +18,8 @@ constexpr int kIdleLimit = 1 << 8;
 constexpr int kFlushBudget = 64 + 64 + 64;
 constexpr int kPatternCycles = 40;
 constexpr int kSnapshotBusy = 6;
+constexpr int kAbortBound = 64 + 64 + 32;
+constexpr int kCoreAckDelay = 3;
 
 enum Op { kChallenge = 0, kResponse = 1, kCfgRead = 2, kCfgWrite = 3, kAbort = 4, kApply = 5 };
 enum AuthOp { kAuthChallenge = 0, kAuthResponse = 1, kAuthKill = 2 };
@@ -36,6 +38,7 @@ struct Status {
   int alarm() const { return bit(2); }
   int nonce_pending() const { return bit(8); }
   int granted() const { return bit(9); }
+  int core_held() const { return bit(12); }
   int tap_bank_locked() const { return bit(13); }
   int mode() const { return field(16, 3); }
   int owner() const { return field(19, 2); }
@@ -87,7 +90,10 @@ class Bench {
       auth_log_.push_back({t->auth_req_op, t->auth_req_level, t->scan_mode, cycle_});
     if (t->scan_stop && pattern_) stops_++;
     if (t->quiesce_req && !quiesce_prev_) quiesce_rise_ = cycle_;
+    if (!t->quiesce_req && quiesce_prev_) quiesce_fall_ = cycle_;
     quiesce_prev_ = t->quiesce_req;
+    if (t->scan_enable && !scan_enable_prev_) scan_enable_rises_++;
+    scan_enable_prev_ = t->scan_enable;
 
     // scan path stand-in: patterns start on a rising run and end at their boundary
     if (t->scan_stop) {
@@ -105,7 +111,7 @@ class Bench {
 
     // core stand-in
     if (t->quiesce_req) {
-      if (++quiesce_high_ >= 3) ack_ = true;
+      if (++quiesce_high_ >= ack_delay_) ack_ = true;
     } else {
       quiesce_high_ = 0;
       ack_ = false;
@@ -221,9 +227,14 @@ class Bench {
     return true;
   }
 
+  int pattern_position() const { return pattern_ ? pattern_pos_ : -1; }
+
   std::vector<AuthRequest> auth_log_;
   size_t auth_seen_ = 0;
   int stops_ = 0;
+  int ack_delay_ = kCoreAckDelay;
+  int scan_enable_rises_ = 0;
+  uint64_t quiesce_fall_ = 0;
   int read_valid_ = 0;
   int read_addr_ = 0;
   uint32_t read_data_ = 0;
@@ -240,6 +251,7 @@ class Bench {
   int pattern_pos_ = 0;
   bool run_prev_ = false;
   bool quiesce_prev_ = true;
+  bool scan_enable_prev_ = false;
   uint64_t quiesce_rise_ = 0;
 };
 
@@ -486,6 +498,136 @@ int main(int argc, char** argv) {
     b.step();
     b.top()->auth_entropy_alarm = 0;
     ok &= expect(b, b.top()->alarm && b.status().alarm(), "alarm raised and kept");
+    return ok;
+  });
+
+  suite.run("TAP reset aborts a TAP session on its way out", [](Bench& b) {
+    if (!b.boot()) return false;
+    auto* t = b.top();
+    bool ok = b.grant(2, kCompressed);
+    ok &= b.wait_open(kFlushBudget + 100);
+    // start the exit early in a pattern, so its boundary is far away
+    for (int i = 0; i < 2 * kPatternCycles && b.pattern_position() != 2; i++) b.step();
+    b.command(kChallenge, 1);
+    b.steps(4);
+    ok &= expect(b, !t->scan_run && b.pattern_position() > 0, "exit waiting for the pattern boundary");
+    uint64_t reset_cycle = b.cycle();
+    t->tap_reset = 1;
+    b.steps(3);
+    t->tap_reset = 0;
+    ok &= b.wait_mission(kAbortBound + 20);
+    int64_t took = (int64_t)b.cycle() - (int64_t)reset_cycle;
+    ok &= expect(b, b.stops_ == 1, "pattern stopped at once");
+    ok &= expect(b, took > 0 && took <= kAbortBound, "mission within the abort bound (took " + std::to_string(took) + ")");
+    Status s = b.status();
+    ok &= expect(b, !s.granted() && s.owner() == 0 && s.mode() == kMission, "session ended");
+    return ok;
+  });
+
+  suite.run("TAP reset and abort leave a CPU transition alone", [](Bench& b) {
+    if (!b.boot()) return false;
+    auto* t = b.top();
+    int rises = b.scan_enable_rises_;
+    b.command(kAbort);
+    t->tap_reset = 1;
+    b.steps(3);
+    t->tap_reset = 0;
+    bool ok = true;
+    for (int i = 0; i < 200; i++) {
+      b.step();
+      if (t->quiesce_req || t->scan_enable) {
+        ok &= expect(b, false, "no transition without a session");
+        break;
+      }
+    }
+    Status s = b.status();
+    ok &= expect(b, s.owner() == 0 && s.refusal() == kNone, "nothing to abort, nothing refused");
+    ok &= expect(b, b.scan_enable_rises_ == rises, "no flush");
+
+    // a slow acknowledge keeps the CPU transition in its quiesce wait
+    b.ack_delay_ = 40;
+    b.cpu_request(0);
+    b.steps(2);
+    ok &= expect(b, t->quiesce_req && !t->scan_enable, "CPU transition waiting for the acknowledge");
+    t->tap_reset = 1;
+    b.steps(3);
+    t->tap_reset = 0;
+    b.steps(2);
+    b.command(kAbort);
+    s = b.status(20);
+    ok &= expect(b, s.refusal() == kOwned && s.owner() == 2, "TAP abort refused while the CPU owns");
+    ok &= b.wait_mission(kFlushBudget + 100);
+    ok &= expect(b, b.scan_enable_rises_ == rises + 1, "the CPU transition ran its flush");
+    s = b.status();
+    ok &= expect(b, s.owner() == 2 && !s.core_held(), "CPU still owns the resource");
+    return ok;
+  });
+
+  suite.run("TAP reset leaves a core held since boot alone", [](Bench& b) {
+    auto* t = b.top();
+    t->check_vector[3] = 0x100;
+    if (!b.boot()) return false;
+    Status s = b.status();
+    bool ok = expect(b, s.core_held() && t->quiesce_req && s.owner() == 0, "boot flush failed, core held");
+    int rises = b.scan_enable_rises_;
+    t->tap_reset = 1;
+    b.steps(3);
+    t->tap_reset = 0;
+    for (int i = 0; i < 2 * kFlushBudget; i++) {
+      b.step();
+      if (!t->quiesce_req || t->scan_enable) {
+        ok &= expect(b, false, "core stays held");
+        break;
+      }
+    }
+    ok &= expect(b, b.scan_enable_rises_ == rises, "no flush started by the TAP reset");
+    s = b.status();
+    ok &= expect(b, s.core_held() && s.owner() == 0, "still held, no owner");
+    return ok;
+  });
+
+  suite.run("CPU abort of a held core flushes once", [](Bench& b) {
+    if (!b.boot()) return false;
+    auto* t = b.top();
+    t->check_vector[5] = 0x10;
+    b.cpu_request(0);
+    bool ok = true;
+    for (int i = 0; i < kFlushBudget + 200 && !b.status(0).core_held(); i++) b.step();
+    Status s = b.status();
+    ok &= expect(b, s.core_held() && s.owner() == 2, "CPU transition failed its check");
+
+    int rises = b.scan_enable_rises_;
+    b.cpu_request(2);
+    b.steps(4 * kFlushBudget);
+    s = b.status();
+    ok &= expect(b, b.scan_enable_rises_ == rises + 1, "one flush for the abort (saw " +
+                                                            std::to_string(b.scan_enable_rises_ - rises) + ")");
+    ok &= expect(b, s.core_held() && t->quiesce_req && !t->scan_enable, "core still held");
+    ok &= expect(b, s.owner() == 0 && !s.bit(10), "resource released, nothing running");
+
+    // with the chain repaired, a new grant opens a session that stays open
+    t->check_vector[5] = 0;
+    b.command(kCfgWrite, 0, 0x00, kCompressed);
+    b.command(kChallenge, 2);
+    ok &= b.wait_auth(kAuthChallenge, 200);
+    b.steps(20);
+    b.command(kResponse, 0, 0, 0x1234);
+    ok &= b.wait_auth(kAuthResponse, 100);
+    b.steps(5);
+    b.auth_response(kGrant, 2);
+    ok &= b.wait_open(kFlushBudget + 100);
+    // TAP traffic keeps the grant inside its idle limit
+    b.command(kCfgRead, 0, 0x01);
+    for (int i = 0; i < 5 * kPatternCycles; i++) {
+      b.step();
+      if (!t->scan_open || t->scan_stop) {
+        ok &= expect(b, false, "session stays open");
+        break;
+      }
+    }
+    s = b.status();
+    ok &= expect(b, s.granted() && s.owner() == 1 && s.mode() == kCompressed && !s.core_held(), "session under the new grant");
+    ok &= expect(b, b.stops_ == 0, "no abort of the new session");
     return ok;
   });
 

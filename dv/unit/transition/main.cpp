@@ -788,26 +788,73 @@ int main(int argc, char** argv) {
   });
 
   suite.run("bank lock refuses writes until commit", [](Bench& b) {
-    if (!b.boot()) return false;
+    if (!b.boot(8)) return false;
     b.write_bank(0, kAddrMode, kModeCompressed);
     b.write_bank(0, kAddrTiming, (64u << 16) | (2u << 8) | 4u);
     bool ok = b.request(kEnter, kOwnerTap, kLevelCompressed);
     b.step();
     ok &= expect(b, b.top()->bank_locked == 1, "TAP bank locked at acceptance");
+
+    // one write to the owner's bank in every cycle up to the commit
+    std::vector<int> writes_in_state(kStHeld + 1, 0);
     int refused = b.refused_writes_;
-    b.write_bank(0, kAddrMode, kModeFull);
+    int writes = 0;
+    for (int i = 0; i < kFlushTotal + 200 && b.top()->seq_state != kStModeCheck; i++) {
+      int state = b.top()->seq_state;
+      if (b.top()->bank_locked != 1) ok &= expect(b, false, std::string("bank locked in ") + state_name(state));
+      writes_in_state[state]++;
+      writes++;
+      b.write_bank(0, kAddrMode, kModeFull);
+    }
     b.step();
-    ok &= expect(b, b.refused_writes_ == refused + 1, "write to the locked bank refused");
+    for (int state : {kStQuiesce, kStDead, kStFlush, kStCheck, kStCommit})
+      ok &= expect(b, writes_in_state[state] > 0, std::string("write tried in ") + state_name(state));
+    ok &= expect(b, b.refused_writes_ == refused + writes,
+                 "every write refused (" + std::to_string(b.refused_writes_ - refused) + " of " + std::to_string(writes) + ")");
     ok &= expect(b, b.read_bank(0, kAddrMode) == kModeCompressed, "locked bank unchanged");
+
     b.write_bank(1, kAddrMode, kModeLbist);
     ok &= expect(b, b.read_bank(1, kAddrMode) == kModeLbist, "other bank writable");
     Response rsp{};
     ok &= b.wait_response(&rsp, kFlushTotal + 200);
     ok &= expect(b, rsp.result == kOpened && b.top()->active_mode == kModeCompressed, "TAP bank committed");
     ok &= expect(b, b.top()->bank_locked == 0, "unlocked at commit");
+    refused = b.refused_writes_;
     b.write_bank(0, kAddrMode, kModeFull);
     ok &= expect(b, b.read_bank(0, kAddrMode) == kModeFull, "write lands after commit");
+    ok &= expect(b, b.refused_writes_ == refused, "no refusal after commit");
     ok &= expect(b, b.top()->active_mode == kModeCompressed, "active copy untouched by bank writes");
+    return ok;
+  });
+
+  suite.run("bank lock ends with an abort", [](Bench& b) {
+    if (!b.boot(8)) return false;
+    b.write_bank(1, kAddrMode, kModeLbist);
+    bool ok = b.request(kEnter, kOwnerCpu, kLevelNone);
+    b.step();
+    int refused = b.refused_writes_;
+    int writes = 0;
+    for (int state : {kStQuiesce, kStDead, kStFlush}) {
+      ok &= b.wait_state(state, kFlushTotal);
+      b.write_bank(1, kAddrMode, kModeMission);
+      writes++;
+    }
+    b.steps(kMaxLen / 2);
+    b.write_bank(1, kAddrMode, kModeMission);
+    writes++;
+    b.step();
+    ok &= expect(b, b.refused_writes_ == refused + writes, "writes refused before the abort");
+    ok &= expect(b, b.top()->bank_locked == 2, "CPU bank locked");
+    ok &= expect(b, b.request(kAbort, kOwnerCpu, kLevelNone, 1), "abort accepted in the flush");
+    b.steps(2);
+    ok &= expect(b, b.top()->bank_locked == 0, "unlocked by the abort");
+    b.write_bank(1, kAddrMode, kModeCompressed);
+    ok &= expect(b, b.read_bank(1, kAddrMode) == kModeCompressed, "write lands after the abort");
+    Response rsp{};
+    ok &= b.wait_response(&rsp, kAbortBound + 100);
+    b.steps(2);
+    ok &= expect(b, rsp.result == kMission && at_mission(b) && b.commits_ == 0, "nothing committed");
+    ok &= expect(b, b.top()->active_mode == kModeMission, "active copy unchanged");
     return ok;
   });
 
