@@ -90,7 +90,6 @@ class Bench {
       auth_log_.push_back({t->auth_req_op, t->auth_req_level, t->scan_mode, cycle_});
     if (t->scan_stop && pattern_) stops_++;
     if (t->quiesce_req && !quiesce_prev_) quiesce_rise_ = cycle_;
-    if (!t->quiesce_req && quiesce_prev_) quiesce_fall_ = cycle_;
     quiesce_prev_ = t->quiesce_req;
     if (t->scan_enable && !scan_enable_prev_) scan_enable_rises_++;
     scan_enable_prev_ = t->scan_enable;
@@ -234,7 +233,6 @@ class Bench {
   int stops_ = 0;
   int ack_delay_ = kCoreAckDelay;
   int scan_enable_rises_ = 0;
-  uint64_t quiesce_fall_ = 0;
   int read_valid_ = 0;
   int read_addr_ = 0;
   uint32_t read_data_ = 0;
