@@ -22,6 +22,7 @@ module bfs_cfg_regs
     input  logic                                                  commit_bank_i,
     // active copy
     output scan_cfg_t                                             active_o,
+    output logic      [                1:0]                       bank_flush_slow_o,
     output logic      [CFG.LBIST_SEEDS-1:0][      PRPG_WIDTH-1:0] lbist_seed_o,
     output logic      [CFG.LBIST_SEEDS-1:0][SEED_COUNT_WIDTH-1:0] lbist_count_o,
     output logic      [CFG.LBIST_SEEDS-1:0][      MISR_WIDTH-1:0] lbist_signature_o,
@@ -162,6 +163,11 @@ module bfs_cfg_regs
 
   assign locked_o = locked_q;
   assign active_o = active_q.scan;
+
+  // the entry flush runs at the rate of the bank it will commit
+  for (genvar b = 0; b < BANKS; b++) begin : g_flush_slow
+    assign bank_flush_slow_o[b] = bank_q[b].scan.flush_slow;
+  end
   assign lbist_seed_o = active_q.seed;
   assign lbist_count_o = active_q.count;
   assign lbist_signature_o = active_q.signature;

@@ -373,8 +373,10 @@ module bfs_mode_ctrl
         grant_q <= 1'b0;
         abort_pending_q <= 1'b1;
       end
-      if (!grant_q || (tap_cmd_valid_i && sys_ready_q)) idle_q <= '0;
-      else idle_q <= idle_q + 1'b1;
+      // idle time runs from the last delivered command, also the response
+      // that made the grant, and stops at the limit
+      if (tap_cmd_valid_i && sys_ready_q) idle_q <= '0;
+      else if (!idle_expired) idle_q <= idle_q + 1'b1;
 
       if (tap_reset_i) begin
         if (owner_q == OWNER_TAP) abort_pending_q <= 1'b1;

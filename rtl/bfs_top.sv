@@ -366,6 +366,7 @@ module bfs_top
   logic       [CFG_DATA_WIDTH-1:0]                     cfg_read_data;
   logic       [         BANKS-1:0]                     bank_locked;
   scan_cfg_t                                           active_cfg;
+  logic       [         BANKS-1:0]                     bank_flush_slow;
   scan_ctrl_t                                          scan_ctrl;
   scan_stat_t                                          scan_stat;
   logic       [CFG.NUM_CHAINS-1:0]                     check_vector;
@@ -448,6 +449,7 @@ module bfs_top
       .commit_i         (commit),
       .commit_bank_i    (commit_bank),
       .active_o         (active_cfg),
+      .bank_flush_slow_o(bank_flush_slow),
       .lbist_seed_o     (),
       .lbist_count_o    (),
       .lbist_signature_o(),
@@ -475,6 +477,7 @@ module bfs_top
       .commit_o         (commit),
       .commit_bank_o    (commit_bank),
       .active_i         (active_cfg),
+      .bank_flush_slow_i(bank_flush_slow),
       .scan_ctrl_o      (scan_ctrl),
       .scan_stat_i      (scan_stat),
       .check_vector_i   (check_vector),

@@ -29,6 +29,7 @@ module bfs_transition_seq
     // only the transition fields of the active settings are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  active_t                         active_i,
+    input  logic       [               1:0] bank_flush_slow_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // scan path
     output scan_ctrl_t                      scan_ctrl_o,
@@ -241,7 +242,8 @@ module bfs_transition_seq
           state_d = ST_FLUSH;
           count_d = '0;
           rate_d  = '0;
-          slow_d  = active_i.flush_slow;
+          // an entry flush runs at the rate of the bank it is about to commit
+          slow_d  = target_open_d ? bank_flush_slow_i[bank] : active_i.flush_slow;
           if (target_open_d) begin
             staged_d = 1'b1;
             key_stage_d = 1'b1;

@@ -173,6 +173,8 @@ module bfs_mode_ctrl_tb
       .cpu_req_i          (cpu_req)
   );
 
+  logic [1:0] bank_flush_slow;
+
   bfs_cfg_regs #(
       .CFG(CFG)
   ) u_cfg_regs (
@@ -191,6 +193,7 @@ module bfs_mode_ctrl_tb
       .commit_i         (commit),
       .commit_bank_i    (commit_bank),
       .active_o         (active),
+      .bank_flush_slow_o(bank_flush_slow),
       .lbist_seed_o     (),
       .lbist_count_o    (),
       .lbist_signature_o(),
@@ -218,6 +221,7 @@ module bfs_mode_ctrl_tb
       .commit_o         (commit),
       .commit_bank_o    (commit_bank),
       .active_i         (active),
+      .bank_flush_slow_i(bank_flush_slow),
       .scan_ctrl_o      (scan_ctrl),
       .scan_stat_i      (scan_stat),
       .check_vector_i   (check_vector),

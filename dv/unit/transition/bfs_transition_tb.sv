@@ -92,6 +92,8 @@ module bfs_transition_tb
   assign write_addrs = {write_addr, write_addr};
   assign write_datas = {write_data, write_data};
 
+  logic [1:0] bank_flush_slow;
+
   bfs_cfg_regs #(
       .CFG(CFG)
   ) u_cfg_regs (
@@ -110,6 +112,7 @@ module bfs_transition_tb
       .commit_i         (commit),
       .commit_bank_i    (commit_bank),
       .active_o         (active),
+      .bank_flush_slow_o(bank_flush_slow),
       .lbist_seed_o     (),
       .lbist_count_o    (),
       .lbist_signature_o(),
@@ -137,6 +140,7 @@ module bfs_transition_tb
       .commit_o         (commit),
       .commit_bank_o    (commit_bank),
       .active_i         (active),
+      .bank_flush_slow_i(bank_flush_slow),
       .scan_ctrl_o      (scan_ctrl),
       .scan_stat_i      (scan_stat),
       .check_vector_i   (check_vector),
