@@ -135,11 +135,12 @@ module bfs_cfg_regs
       write_refused_o <= '0;
     end else begin
       for (int unsigned b = 0; b < BANKS; b++) begin
-        if (write_valid_i[b] && !locked_q[b]) begin
+        if (write_valid_i[b] && !locked_q[b] && !lock_i[b]) begin
           bank_q[b] <= write_word(bank_q[b], write_addr_i[b], write_data_i[b]);
         end
       end
-      write_refused_o <= write_valid_i & locked_q;
+      // the lock arrives one cycle after acceptance, so it refuses at once
+      write_refused_o <= write_valid_i & (locked_q | lock_i);
       locked_q <= (unlock_i ? '0 : locked_q) | lock_i;
     end
   end

@@ -271,7 +271,9 @@ module bfs_transition_seq
           if (booting_q) boot_done_d = 1'b1;
           check_failed_d = any_check_q;
           if (any_check_q) begin
+            // a held core is in no test mode, so no owner keeps retrying an exit
             state_d = ST_HELD;
+            mode_d = MODE_MISSION;
             target_open_d = 1'b0;
             rsp_valid_d = !booting_q;
             rsp_result_d = TRANS_CHECK_FAILED;
