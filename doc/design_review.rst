@@ -111,7 +111,7 @@ without a prefix are top-level test cases of the ``top-*`` targets.
      - A failed flush towards mission keeps the core quiesced with its
        clock enables off (``core_held``) and raises the alarm, until a
        later flush passes or ``rst_n``.
-     - ``unit-transition``
+     - ``boot_stuck_chain``, ``unit-transition``, ``unit-modectrl``
    * - ``rst_n`` pulses while TCK is stopped after a RESPONSE update. The
        system half of the crossing sees the request still high and takes
        the old response again as a failure.
