@@ -395,11 +395,12 @@ decoder.
 
 The decoder corrects up to ``RS_T`` byte errors per record. A record is
 uncorrectable when the syndromes are non-zero and the decoder cannot produce
-a codeword within distance ``RS_T``. Until the correcting decoder is built,
-every record with a non-zero syndrome is treated as uncorrectable. An
-uncorrectable record or an OTP error sets ``keystore_error`` and ``alarm``
-and keeps the TAP locked until ``rst_n``. Keys are never visible at a port
-or register.
+a codeword within distance ``RS_T``, so its decision and corrected word equal
+those of any bounded-distance decoder, also for more than ``RS_T`` errors. A
+correctable record loads its corrected data bytes, and errors in parity bytes
+alone leave the data unchanged. An uncorrectable record or an OTP error sets
+``keystore_error`` and ``alarm`` and keeps the TAP locked until ``rst_n``.
+Keys are never visible at a port or register.
 
 Attempt log
 ~~~~~~~~~~~
