@@ -132,7 +132,7 @@ module bfs_keystore #(
   logic       [                 1:0]               syndrome_record_q;
   logic                                            verdict_valid_q;
   logic       [                 1:0]               verdict_record_q;
-  logic       [   NUM_SYNDROMES-1:0]               nonzero_q;
+  logic                                            verdict_failed_q;
   logic       [                 1:0]               verdicts_q;
   logic                                            record_error_q;
   logic                                            otp_error_q;
@@ -264,21 +264,109 @@ module bfs_keystore #(
       .done_o      (syndromes_done)
   );
 
-  // record verdict in two stages
+  localparam int unsigned DEGREE_WIDTH = unsigned'($clog2(CFG.RS_T + 1));
+  localparam int unsigned GROUP_WIDTH = unsigned'($clog2(RECORD_BYTES / RS_CHIEN_POSITIONS + 1));
+  localparam int unsigned KEY_BYTES = KEY_WIDTH / GF_WIDTH;
+  localparam int unsigned DEVICE_BYTES = DEVICE_ID_WIDTH / GF_WIDTH;
+
+  logic [1:0] solver_record_q;
+  logic [1:0] search_record_q;
+  logic solver_done;
+  logic [CFG.RS_T:0][GF_WIDTH-1:0] lambda;
+  logic [CFG.RS_T-1:0][GF_WIDTH-1:0] omega;
+  logic [DEGREE_WIDTH-1:0] lambda_degree;
+  logic omega_below;
+  logic search_valid;
+  logic [GROUP_WIDTH-1:0] search_group;
+  logic search_last;
+  logic [RS_CHIEN_POSITIONS-1:0] roots;
+  logic [RS_CHIEN_POSITIONS-1:0][GF_WIDTH-1:0] omega_values;
+  logic [RS_CHIEN_POSITIONS-1:0][GF_WIDTH-1:0] odd_values;
+  logic error_valid;
+  logic [GROUP_WIDTH-1:0] error_group;
+  logic [RS_CHIEN_POSITIONS-1:0][GF_WIDTH-1:0] errors;
+  logic decision_valid;
+  logic correctable;
+
+  // syndromes of the next record accumulate while this one is solved and searched
+  bfs_rs_solver #(
+      .CFG(CFG)
+  ) u_solver (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start_i        (syndromes_done),
+      .syndromes_i    (syndromes),
+      .done_o         (solver_done),
+      .lambda_o       (lambda),
+      .omega_o        (omega),
+      .lambda_degree_o(lambda_degree),
+      .omega_below_o  (omega_below)
+  );
+
+  bfs_rs_chien #(
+      .CFG(CFG)
+  ) u_chien (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start_i      (solver_done),
+      .lambda_i     (lambda),
+      .omega_i      (omega),
+      .valid_o      (search_valid),
+      .group_o      (search_group),
+      .last_o       (search_last),
+      .root_o       (roots),
+      .omega_value_o(omega_values),
+      .odd_value_o  (odd_values)
+  );
+
+  bfs_rs_forney #(
+      .CFG(CFG)
+  ) u_forney (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start_i         (solver_done),
+      .lambda_degree_i (lambda_degree),
+      .omega_below_i   (omega_below),
+      .valid_i         (search_valid),
+      .group_i         (search_group),
+      .last_i          (search_last),
+      .root_i          (roots),
+      .omega_value_i   (omega_values),
+      .odd_value_i     (odd_values),
+      .error_valid_o   (error_valid),
+      .error_group_o   (error_group),
+      .error_o         (errors),
+      .decision_valid_o(decision_valid),
+      .correctable_o   (correctable)
+  );
+
+  // record index through the decoder
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       syndrome_record_q <= '0;
-      verdict_valid_q   <= 1'b0;
-      verdict_record_q  <= '0;
-      nonzero_q         <= '0;
+      solver_record_q   <= '0;
+      search_record_q   <= '0;
     end else begin
-      verdict_valid_q <= syndromes_done;
       if (syndromes_done) begin
         syndrome_record_q <= syndrome_record_q + 1'b1;
-        verdict_record_q  <= syndrome_record_q;
-        for (int unsigned lane = 0; lane < NUM_SYNDROMES; lane++) begin
-          nonzero_q[lane] <= |syndromes[lane];
-        end
+        solver_record_q   <= syndrome_record_q;
+      end
+      if (solver_done) begin
+        search_record_q <= solver_record_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verdict_valid_q  <= 1'b0;
+      verdict_record_q <= '0;
+      verdict_failed_q <= 1'b0;
+    end else begin
+      verdict_valid_q <= decision_valid;
+      if (decision_valid) begin
+        verdict_record_q <= search_record_q;
+        verdict_failed_q <= !correctable;
       end
     end
   end
@@ -289,7 +377,7 @@ module bfs_keystore #(
       record_error_q <= 1'b0;
     end else if (verdict_valid_q) begin
       verdicts_q <= verdicts_q + 1'b1;
-      if (|nonzero_q) begin
+      if (verdict_failed_q) begin
         record_error_q <= 1'b1;
       end
     end
@@ -323,7 +411,33 @@ module bfs_keystore #(
           base_lifecycle_q <= lifecycle_e'(head.rdata[LIFECYCLE_LSB+:2]);
         end
       end
-      if (verdict_valid_q && |nonzero_q) begin
+      // corrections, applied before the verdict and undone by the clear if it fails
+      if (error_valid) begin
+        for (int unsigned b = 0; b < KEY_BYTES; b++) begin
+          if (error_group == GROUP_WIDTH'(b / RS_CHIEN_POSITIONS)) begin
+            if (search_record_q == 2'd0) begin
+              key_q[0][KEY_WIDTH-1-GF_WIDTH*b-:GF_WIDTH] <= key_q[0][KEY_WIDTH-1-GF_WIDTH*b-:GF_WIDTH]
+                                                         ^ errors[b%RS_CHIEN_POSITIONS];
+            end
+            if (search_record_q == 2'd1) begin
+              key_q[1][KEY_WIDTH-1-GF_WIDTH*b-:GF_WIDTH] <= key_q[1][KEY_WIDTH-1-GF_WIDTH*b-:GF_WIDTH]
+                                                         ^ errors[b%RS_CHIEN_POSITIONS];
+            end
+          end
+        end
+        for (int unsigned b = 0; b < DEVICE_BYTES; b++) begin
+          if (search_record_q == 2'd2 && error_group == GROUP_WIDTH'(b / RS_CHIEN_POSITIONS)) begin
+            device_id_q[DEVICE_ID_WIDTH-1-GF_WIDTH*b-:GF_WIDTH]
+                <= device_id_q[DEVICE_ID_WIDTH-1-GF_WIDTH*b-:GF_WIDTH] ^ errors[b%RS_CHIEN_POSITIONS];
+          end
+        end
+        if (search_record_q == 2'd2
+            && error_group == GROUP_WIDTH'(LIFECYCLE_BYTE / RS_CHIEN_POSITIONS)) begin
+          base_lifecycle_q <= lifecycle_e'(base_lifecycle_q
+                                           ^ errors[LIFECYCLE_BYTE%RS_CHIEN_POSITIONS][1:0]);
+        end
+      end
+      if (verdict_valid_q && verdict_failed_q) begin
         case (verdict_record_q)
           2'd0: key_q[0] <= '0;
           2'd1: key_q[1] <= '0;

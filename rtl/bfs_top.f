@@ -10,6 +10,10 @@ rtl/bfs_aes_arbiter.sv
 rtl/bfs_cmac.sv
 rtl/bfs_otp_ctrl.sv
 rtl/bfs_rs_syndrome.sv
+rtl/bfs_gf_inv.sv
+rtl/bfs_rs_solver.sv
+rtl/bfs_rs_chien.sv
+rtl/bfs_rs_forney.sv
 rtl/bfs_keystore.sv
 rtl/bfs_auth.sv
 rtl/bfs_cfg_regs.sv

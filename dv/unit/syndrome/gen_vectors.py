@@ -3,12 +3,15 @@
 
 Codewords come from reedsolo's RSCodec(2T, fcr=1, prim=0x11d, generator=2).
 Syndromes are taken from reedsolo and checked against an evaluation in galois.
+A key-store record is expected to load as galois's shortened ReedSolomon decode
+(alpha = 2, first root alpha^1) gives it, or to fail where galois fails.
 """
 import argparse
 import random
 import sys
 
 import galois
+import numpy as np
 import reedsolo
 
 FIELD_POLY = 0x11D
@@ -37,11 +40,18 @@ def syndromes(codeword, nsym):
     return from_galois
 
 
-def corrupt(rng, codeword, errors):
+def corrupt(rng, codeword, errors, positions=None):
     damaged = bytearray(codeword)
-    for position in rng.sample(range(len(codeword)), errors):
+    for position in rng.sample(positions or range(len(codeword)), errors):
         damaged[position] ^= rng.randrange(1, 256)
     return damaged
+
+
+def decode(code, record):
+    word, count = code.decode(field(list(record)), output="codeword", errors=True)
+    if int(count) < 0:
+        return 1, bytes(record)
+    return 0, bytes(np.array(word).astype(np.uint8))
 
 
 def key_record(rng, codec):
@@ -84,14 +94,38 @@ def main():
         lines.append("S %s %s" % (bytes(codeword).hex(), bytes(expected).hex()))
 
     # three-record images for the key store
+    code = galois.ReedSolomon(255, 255 - nsym, field=field, alpha=alpha, c=1)
+    images = []
     for index in range(args.images):
         records = [key_record(rng, codec), key_record(rng, codec), device_record(rng, codec)]
         if index % 3 == 2:
             victim = rng.randrange(3)
             records[victim] = corrupt(rng, records[victim], rng.randrange(1, nsym + 1))
-        bad = [1 if any(syndromes(record, nsym)) else 0 for record in records]
-        lines.append("K %s %s" % (" ".join(bytes(r).hex() for r in records),
-                                  " ".join(str(b) for b in bad)))
+        images.append(records)
+
+    # T errors in every record for the longest decode, parity-only errors, and T+1 errors
+    length = DATA_BYTES + nsym
+    for index in range(args.images // 4):
+        records = [key_record(rng, codec), key_record(rng, codec), device_record(rng, codec)]
+        if index % 3 == 0:
+            records = [corrupt(rng, record, args.rs_t) for record in records]
+        elif index % 3 == 1:
+            records = [corrupt(rng, record, rng.randrange(1, args.rs_t + 1), range(DATA_BYTES, length))
+                       for record in records]
+        else:
+            victim = rng.randrange(3)
+            records[victim] = corrupt(rng, records[victim], args.rs_t + 1)
+        images.append(records)
+
+    for records in images:
+        sent_clean = [not any(syndromes(record, nsym)) for record in records]
+        results = [decode(code, record) for record in records]
+        for clean, (bad, word), record in zip(sent_clean, results, records):
+            if clean and (bad or word != bytes(record)):
+                sys.exit("galois changed a clean record")
+        lines.append("K %s %s %s" % (" ".join(bytes(r).hex() for r in records),
+                                     " ".join(str(bad) for bad, _ in results),
+                                     " ".join(word.hex() for _, word in results)))
 
     with open(args.out, "w") as handle:
         handle.write("\n".join(lines) + "\n")

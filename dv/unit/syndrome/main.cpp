@@ -61,6 +61,7 @@ bool wide_equals(const VlWide<4> &value, const std::vector<uint8_t> &bytes) {
 struct Image {
   std::vector<std::vector<uint8_t>> records;
   std::vector<int> bad;
+  std::vector<std::vector<uint8_t>> decoded;
 };
 
 class Bench {
@@ -290,15 +291,15 @@ void run_keystore(Bench &bench, const std::vector<Image> &images, int read_laten
     bool any_bad = image.bad[0] || image.bad[1] || image.bad[2];
     check(dut.error_flag_o == (any_bad || read_fault), tag + " error flag");
     std::vector<uint8_t> zero(16, 0);
-    std::vector<uint8_t> test_key(image.records[0].begin(), image.records[0].begin() + 16);
-    std::vector<uint8_t> scan_key(image.records[1].begin(), image.records[1].begin() + 16);
+    std::vector<uint8_t> test_key(image.decoded[0].begin(), image.decoded[0].begin() + 16);
+    std::vector<uint8_t> scan_key(image.decoded[1].begin(), image.decoded[1].begin() + 16);
     check(wide_equals(dut.test_key_o, image.bad[0] ? zero : test_key), tag + " test key");
     check(wide_equals(dut.scan_key_o, image.bad[1] ? zero : scan_key), tag + " scan key");
     uint64_t device = 0;
     int base = 0;
     if (!image.bad[2]) {
-      for (int i = 0; i < 8; i++) device = (device << 8) | image.records[2][i];
-      base = image.records[2][8] & 3;
+      for (int i = 0; i < 8; i++) device = (device << 8) | image.decoded[2][i];
+      base = image.decoded[2][8] & 3;
     }
     check(dut.device_id_o == device, tag + " device id");
     check(dut.lifecycle_o == effective_lifecycle(base, otp.mem[kAdvanceWord]), tag + " lifecycle");
@@ -402,6 +403,12 @@ int main(int argc, char **argv) {
         fields >> bad;
         if (bad < 0) unparsed++;
         image.bad.push_back(bad);
+      }
+      for (int record = 0; record < 3; record++) {
+        std::string text;
+        fields >> text;
+        image.decoded.push_back(from_hex(text));
+        if (image.decoded.back().size() != static_cast<size_t>(32 + 2 * rs_t)) unparsed++;
       }
       images.push_back(image);
     } else if (!line.empty()) {

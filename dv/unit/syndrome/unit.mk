@@ -1,7 +1,8 @@
 UNIT_TESTS += unit-syndrome
 .PHONY: unit-syndrome
 
-SYNDROME_SOURCES = rtl/bfs_pkg.sv rtl/bfs_gf_mul.sv rtl/bfs_rs_syndrome.sv rtl/bfs_otp_ctrl.sv \
+SYNDROME_SOURCES = rtl/bfs_pkg.sv rtl/bfs_gf_mul.sv rtl/bfs_rs_syndrome.sv rtl/bfs_gf_inv.sv rtl/bfs_rs_solver.sv \
+  rtl/bfs_rs_chien.sv rtl/bfs_rs_forney.sv rtl/bfs_otp_ctrl.sv \
   rtl/bfs_keystore.sv dv/unit/syndrome/bfs_syndrome_tb.sv dv/unit/syndrome/main.cpp
 SYNDROME_FLAGS = -CFLAGS -I$(ROOT)/dv/unit/syndrome
 
