@@ -21,6 +21,78 @@ seed_decoder_vectors = 0x0DEC_0DE5
 field = galois.GF(2**8, irreducible_poly=FIELD_POLY)
 
 
+# plain tables for the search below
+EXP = [0] * 510
+LOG = [0] * 256
+_value = 1
+for _i in range(255):
+    EXP[_i] = EXP[_i + 255] = _value
+    LOG[_value] = _i
+    _value = (_value << 1) ^ (FIELD_POLY if _value & 0x80 else 0)
+
+
+def gf_mul(a, b):
+    return 0 if a == 0 or b == 0 else EXP[LOG[a] + LOG[b]]
+
+
+def remainder(b, poly, nsym):
+    out = [0] * nsym
+    for l in range(nsym):
+        for j in range(min(l + 1, len(poly))):
+            out[l] ^= gf_mul(b[l - j], poly[j])
+    return out
+
+
+def degree(poly):
+    return max((i for i, c in enumerate(poly) if c), default=-1)
+
+
+def partial_inverse(b, rs_t):
+    """Reverse Berlekamp-Massey Decoding, section III, with m(x) = x^2T and d = T."""
+    nsym = 2 * rs_t
+    if degree(b) < rs_t:
+        return [1]
+    lambda1, d1, kappa1 = [0] * (nsym + 1), nsym, 1
+    lambda2, d2, kappa2 = [1] + [0] * nsym, degree(b), b[degree(b)]
+    while True:
+        shift = d1 - d2
+        lambda1 = [gf_mul(kappa2, lambda1[j]) ^ (gf_mul(kappa1, lambda2[j - shift]) if j >= shift else 0)
+                   for j in range(nsym + 1)]
+        while True:
+            d1 -= 1
+            if d1 < rs_t:
+                return lambda1
+            kappa1 = remainder(b, lambda1, nsym)[d1]
+            if kappa1:
+                break
+        if d1 < d2:
+            lambda1, lambda2, d1, d2, kappa1, kappa2 = lambda2, lambda1, d2, d1, kappa2, kappa1
+
+
+def only_omega_rejects(word, rs_t):
+    """More than T errors where lambda has all its roots in the record but deg omega >= deg lambda."""
+    nsym = 2 * rs_t
+    b = []
+    for i in range(1, nsym + 1):
+        value = 0
+        for byte in word:
+            value = gf_mul(value, EXP[i]) ^ byte
+        b.append(value)
+    locator = partial_inverse(b, rs_t)
+    span = degree(locator)
+    if span < 1 or span > rs_t:
+        return False
+    roots = 0
+    for power in range(len(word)):
+        x = EXP[(255 - power) % 255]
+        value, term = 0, 1
+        for coefficient in locator:
+            value ^= gf_mul(coefficient, term)
+            term = gf_mul(term, x)
+        roots += value == 0
+    return roots == span and degree(remainder(b, locator, nsym)) >= span
+
+
 def corrupt(rng, codeword, positions):
     damaged = bytearray(codeword)
     for position in positions:
@@ -37,6 +109,8 @@ def main():
     parser.add_argument("--parity", type=int, default=80)
     parser.add_argument("--over", type=int, default=150)
     parser.add_argument("--heavy", type=int, default=200)
+    parser.add_argument("--omega", type=int, default=6)
+    parser.add_argument("--omega-tries", type=int, default=15000)
     args = parser.parse_args()
 
     rs_t = args.rs_t
@@ -70,6 +144,20 @@ def main():
         sent.append(codeword)
         received.append(bytes(corrupt(rng, codeword, positions)))
         categories.append((category, len(positions)))
+
+    # words that only the deg omega < deg lambda test rejects, searched for among T+1 to 2T errors
+    found = 0
+    for _ in range(args.omega_tries):
+        if found == args.omega:
+            break
+        data = bytes(rng.randrange(256) for _ in range(DATA_BYTES))
+        codeword = bytes(codec.encode(data))
+        word = bytes(corrupt(rng, codeword, rng.sample(range(length), rng.randrange(rs_t + 1, nsym + 1))))
+        if only_omega_rejects(word, rs_t):
+            sent.append(codeword)
+            received.append(word)
+            categories.append(("omega", sum(a != b for a, b in zip(word, codeword))))
+            found += 1
 
     decoded, counts = code.decode(field(np.array([list(r) for r in received])), output="codeword",
                                   errors=True)
