@@ -46,6 +46,10 @@ module bfs_mode_ctrl_tb
     output logic                      scan_stop,
     output logic                      scan_enable,
     output logic [               2:0] scan_mode,
+    output logic                      scan_hold,
+    output logic                      scan_flush_shift,
+    output logic                      scan_flush_clear,
+    output logic                      core_held,
     input  logic                      stat_idle,
     input  logic [             255:0] check_vector,
     // cpu requests
@@ -84,7 +88,6 @@ module bfs_mode_ctrl_tb
   trans_rsp_t trans_rsp;
   logic trans_busy;
   logic boot_done;
-  logic core_held;
   logic check_failed;
   logic [1:0] bank_lock;
   logic bank_unlock;
@@ -242,5 +245,8 @@ module bfs_mode_ctrl_tb
   assign scan_stop = scan_ctrl.stop;
   assign scan_enable = scan_ctrl.scan_enable;
   assign scan_mode = scan_ctrl.mode;
+  assign scan_hold = scan_ctrl.hold;
+  assign scan_flush_shift = scan_ctrl.flush_shift;
+  assign scan_flush_clear = scan_ctrl.flush_clear;
 
 endmodule

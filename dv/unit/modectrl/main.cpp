@@ -6,6 +6,7 @@
 #include <cstdio>
 #include <functional>
 #include <memory>
+#include <stdexcept>
 #include <string>
 #include <vector>
 
@@ -20,6 +21,11 @@ constexpr int kPatternCycles = 40;
 constexpr int kSnapshotBusy = 6;
 constexpr int kAbortBound = 64 + 64 + 32;
 constexpr int kCoreAckDelay = 3;
+constexpr int kFlushShifts = 64 + 64;
+constexpr int kHeldWatch = 2500;
+
+// every test ends within this many cycles, so a stuck design fails instead of hanging
+constexpr uint64_t kCycleBudget = 10000;
 
 enum Op { kChallenge = 0, kResponse = 1, kCfgRead = 2, kCfgWrite = 3, kAbort = 4, kApply = 5 };
 enum AuthOp { kAuthChallenge = 0, kAuthResponse = 1, kAuthKill = 2 };
@@ -38,6 +44,8 @@ struct Status {
   int alarm() const { return bit(2); }
   int nonce_pending() const { return bit(8); }
   int granted() const { return bit(9); }
+  int transition_busy() const { return bit(10); }
+  int transition_failed() const { return bit(11); }
   int core_held() const { return bit(12); }
   int tap_bank_locked() const { return bit(13); }
   int mode() const { return field(16, 3); }
@@ -48,6 +56,10 @@ struct Status {
   int dropped() const { return bit(38); }
   int cfg_write_refused() const { return bit(40); }
   int check_failed_chains() const { return bit(41); }
+};
+
+struct CycleBudgetExceeded : std::runtime_error {
+  using std::runtime_error::runtime_error;
 };
 
 struct AuthRequest {
@@ -70,6 +82,7 @@ class Bench {
 
   void step() {
     auto* t = top_.get();
+    if (cycle_ >= kCycleBudget) throw CycleBudgetExceeded("cycle budget of " + std::to_string(kCycleBudget) + " exceeded");
     t->quiesce_ack = ack_;
     t->stat_idle = !pattern_;
     t->snapshot_ready = snapshot_busy_ == 0;
@@ -93,6 +106,8 @@ class Bench {
     quiesce_prev_ = t->quiesce_req;
     if (t->scan_enable && !scan_enable_prev_) scan_enable_rises_++;
     scan_enable_prev_ = t->scan_enable;
+    if (t->scan_flush_clear) flushes_++;
+    if (t->scan_flush_shift) flush_shifts_++;
 
     // scan path stand-in: patterns start on a rising run and end at their boundary
     if (t->scan_stop) {
@@ -211,7 +226,7 @@ class Bench {
   }
 
   // challenge, nonce and a passing response
-  bool grant(int level, int mode) {
+  bool challenge_and_grant(int level, int mode) {
     command(kCfgWrite, 0, 0x00, mode);
     command(kChallenge, level);
     if (!wait_auth(kAuthChallenge, 2000)) return false;
@@ -219,8 +234,13 @@ class Bench {
     command(kResponse, 0, 0, 0x1234);
     if (!wait_auth(kAuthResponse, 100)) return false;
     steps(5);
-    uint64_t granted = cycle_;
     auth_response(kGrant, level);
+    return true;
+  }
+
+  bool grant(int level, int mode) {
+    if (!challenge_and_grant(level, mode)) return false;
+    uint64_t granted = cycle_ - 1;
     steps(2);
     if (quiesce_rise_ < granted || quiesce_rise_ > granted + 2) error("quiesce_req not within 2 cycles of the grant");
     return true;
@@ -233,6 +253,8 @@ class Bench {
   int stops_ = 0;
   int ack_delay_ = kCoreAckDelay;
   int scan_enable_rises_ = 0;
+  int flushes_ = 0;
+  int flush_shifts_ = 0;
   int read_valid_ = 0;
   int read_addr_ = 0;
   uint32_t read_data_ = 0;
@@ -260,7 +282,12 @@ struct Suite {
   void run(const std::string& name, const std::function<bool(Bench&)>& body) {
     Bench bench(context);
     context->gotError(false);
-    bool ok = body(bench) && bench.errors() == 0;
+    bool ok = false;
+    try {
+      ok = body(bench) && bench.errors() == 0;
+    } catch (const CycleBudgetExceeded& stop) {
+      std::printf("  %s\n", stop.what());
+    }
     if (context->gotError()) {
       std::printf("  assertion failed in the design\n");
       ok = false;
@@ -273,6 +300,80 @@ struct Suite {
 bool expect(Bench& b, bool cond, const std::string& what) {
   if (!cond) b.error("expected " + what);
   return cond;
+}
+
+enum ExitCause { kCauseAbort, kCauseTapReset, kCauseChallenge };
+
+// a TAP session ends while a chain is broken, then a new grant opens with the chain repaired
+bool failed_exit_holds_core(Bench& b, ExitCause cause) {
+  if (!b.boot()) return false;
+  auto* t = b.top();
+  bool ok = b.grant(2, kCompressed);
+  ok &= b.wait_open(kFlushBudget + 100);
+  b.steps(kPatternCycles);
+
+  t->check_vector[2] = 0x40;
+  int flushes = b.flushes_;
+  int shifts = b.flush_shifts_;
+  switch (cause) {
+    case kCauseAbort:
+      b.command(kAbort);
+      break;
+    case kCauseTapReset:
+      t->tap_reset = 1;
+      b.steps(3);
+      t->tap_reset = 0;
+      break;
+    case kCauseChallenge:
+      b.command(kChallenge, 1);
+      break;
+  }
+
+  // watch long enough for several retries, had there been any
+  bool held_seen = false;
+  bool released = false;
+  bool enables_open = false;
+  for (int i = 0; i < kHeldWatch; i++) {
+    b.step();
+    if (!t->core_held) {
+      released |= held_seen;
+      continue;
+    }
+    held_seen = true;
+    enables_open |= !t->quiesce_req || !t->scan_hold || t->scan_enable || t->scan_flush_shift || t->scan_open || t->scan_run;
+  }
+  ok &= expect(b, held_seen && !released, "core held after the failed flush and kept held");
+  ok &= expect(b, !enables_open, "quiesce kept and clock enables zero while held");
+  ok &= expect(b, b.flushes_ == flushes + 1,
+               "exactly one flush in " + std::to_string(kHeldWatch) + " cycles (saw " + std::to_string(b.flushes_ - flushes) + ")");
+  ok &= expect(b, b.flush_shifts_ == shifts + kFlushShifts, "shifts of one flush");
+  Status s = b.status();
+  ok &= expect(b, s.mode() == kMission && s.core_held(), "mission with core_held in STATUS (mode " + std::to_string(s.mode()) + ")");
+  ok &= expect(b, s.owner() == 0 && !s.granted() && !s.transition_busy(),
+               "owner released, nothing running (owner " + std::to_string(s.owner()) + ")");
+  ok &= expect(b, s.transition_failed() && s.alarm(), "failure and alarm reported");
+
+  // the repaired chain passes the flush of a new grant
+  t->check_vector[2] = 0;
+  flushes = b.flushes_;
+  ok &= b.challenge_and_grant(2, kCompressed);
+  ok &= b.wait_open(kFlushBudget + 100);
+  b.command(kCfgRead, 0, 0x01);
+  s = b.status();
+  ok &= expect(b, b.flushes_ == flushes + 1, "one flush for the new grant");
+  ok &= expect(b, s.granted() && s.owner() == 1 && s.mode() == kCompressed, "session under the new grant");
+  ok &= expect(b, !s.core_held() && !s.transition_failed() && !t->core_held, "core released");
+
+  // an apply runs one more passing flush
+  flushes = b.flushes_;
+  b.command(kApply);
+  for (int i = 0; i < kFlushBudget + 2 * kPatternCycles && b.flushes_ == flushes; i++) b.step();
+  ok &= b.wait_open(kFlushBudget + 100);
+  b.command(kCfgRead, 0, 0x01);
+  s = b.status();
+  ok &= expect(b, b.flushes_ == flushes + 1, "one flush for the apply");
+  ok &= expect(b, t->scan_open && s.granted() && s.mode() == kCompressed && !s.core_held(), "session reopened");
+  return ok;
 }
 
 }  // namespace
@@ -628,6 +729,13 @@ int main(int argc, char** argv) {
     ok &= expect(b, b.stops_ == 0, "no abort of the new session");
     return ok;
   });
+
+  suite.run("failed flush of a TAP abort holds the core once",
+            [](Bench& b) { return failed_exit_holds_core(b, kCauseAbort); });
+  suite.run("failed flush of a TAP reset exit holds the core",
+            [](Bench& b) { return failed_exit_holds_core(b, kCauseTapReset); });
+  suite.run("failed flush of a challenge exit holds the core",
+            [](Bench& b) { return failed_exit_holds_core(b, kCauseChallenge); });
 
   std::printf("%d passed, %d failed\n", suite.passed, suite.failed);
   return suite.failed ? 1 : 0;

@@ -9,6 +9,7 @@
 #include <functional>
 #include <memory>
 #include <random>
+#include <stdexcept>
 #include <string>
 #include <vector>
 
@@ -38,6 +39,9 @@ constexpr int kCaptureDead = 2;
 constexpr int kGroupStep = 3;
 constexpr int kPatternCapture = 2 * kCaptureDead + kGroups * kGroupStep;
 constexpr int kPatternLength = kPatternShift + kPatternCapture;
+
+// every test ends within this many cycles, so a stuck design fails instead of hanging
+constexpr uint64_t kCycleBudget = 4 * kFlushTotal * kShiftDiv + 8000;
 
 constexpr uint64_t seed_core_contents = 0x7a11'0c0e'5eed'0001ULL;
 
@@ -84,6 +88,10 @@ struct Chain {
       if (c) return false;
     return true;
   }
+};
+
+struct CycleBudgetExceeded : std::runtime_error {
+  using std::runtime_error::runtime_error;
 };
 
 struct Response {
@@ -136,6 +144,7 @@ class Bench {
   // one clk cycle: drive, evaluate, model edge, rising edge
   void step() {
     auto* t = top_.get();
+    if (cycle_ >= kCycleBudget) throw CycleBudgetExceeded("cycle budget of " + std::to_string(kCycleBudget) + " exceeded");
     t->quiesce_ack = ack_;
     t->stat_idle = !pattern_running_;
     t->stat_boundary = boundary_pulse_;
@@ -488,7 +497,12 @@ struct Suite {
   void run(const std::string& name, const std::function<bool(Bench&)>& body) {
     Bench bench(context);
     context->gotError(false);
-    bool ok = body(bench) && bench.errors() == 0;
+    bool ok = false;
+    try {
+      ok = body(bench) && bench.errors() == 0;
+    } catch (const CycleBudgetExceeded& stop) {
+      std::printf("  %s\n", stop.what());
+    }
     // a failed assertion of the design counts against the test
     if (context->gotError()) {
       std::printf("  assertion failed in the design\n");
@@ -662,7 +676,8 @@ int main(int argc, char** argv) {
     if (!b.boot()) return false;
     bool ok = open_session(b);
     // walk to the capture pulse of group 1, one cycle after its launch
-    while (b.patterns_done_ < 1) b.step();
+    for (int i = 0; i < 2 * kPatternLength && b.patterns_done_ < 1; i++) b.step();
+    ok &= expect(b, b.patterns_done_ == 1, "first pattern done");
     b.steps(kPatternShift + kCaptureDead + kGroupStep - 1);
     ok &= expect(b, b.request(kAbort, kOwnerTap, kLevelNone, 1), "abort accepted");
     uint64_t abort_cycle = b.accept_cycle_;
@@ -791,20 +806,23 @@ int main(int argc, char** argv) {
     if (!b.boot(8)) return false;
     b.write_bank(0, kAddrMode, kModeCompressed);
     b.write_bank(0, kAddrTiming, (64u << 16) | (2u << 8) | 4u);
+    int refused = b.refused_writes_;
     bool ok = b.request(kEnter, kOwnerTap, kLevelCompressed);
-    b.step();
+
+    // the lock flop follows acceptance by a cycle, so the first write meets only the lock pulse
+    b.write_bank(0, kAddrMode, kModeFull);
+    int writes = 1;
     ok &= expect(b, b.top()->bank_locked == 1, "TAP bank locked at acceptance");
 
     // one write to the owner's bank in every cycle up to the commit
     std::vector<int> writes_in_state(kStHeld + 1, 0);
-    int refused = b.refused_writes_;
-    int writes = 0;
     for (int i = 0; i < kFlushTotal + 200 && b.top()->seq_state != kStModeCheck; i++) {
       int state = b.top()->seq_state;
       if (b.top()->bank_locked != 1) ok &= expect(b, false, std::string("bank locked in ") + state_name(state));
       writes_in_state[state]++;
       writes++;
       b.write_bank(0, kAddrMode, kModeFull);
+      if (writes == 2) ok &= expect(b, b.refused_writes_ == refused + 1, "write in the first cycle after acceptance refused");
     }
     b.step();
     for (int state : {kStQuiesce, kStDead, kStFlush, kStCheck, kStCommit})
@@ -862,9 +880,13 @@ int main(int argc, char** argv) {
     if (!b.boot()) return false;
     b.write_bank(0, kAddrMode, kModeCompressed);
     b.write_bank(1, kAddrMode, kModeLbist);
+    int refused = b.refused_writes_;
     bool ok = b.request(kEnter, kOwnerCpu, kLevelNone);
-    b.step();
+    b.write_bank(1, kAddrMode, kModeCompressed);
     ok &= expect(b, b.top()->bank_locked == 2, "CPU bank locked");
+    b.step();
+    ok &= expect(b, b.refused_writes_ == refused + 1, "write in the first cycle after acceptance refused");
+    ok &= expect(b, b.read_bank(1, kAddrMode) == kModeLbist, "CPU bank unchanged");
     Response rsp{};
     ok &= b.wait_response(&rsp, kFlushTotal + 200);
     b.steps(2);
