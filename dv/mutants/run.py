@@ -43,11 +43,12 @@ def apply_mutant(copy, path, number, old_text, new_text):
         lines = file.read().split("\n")
     index = number - 1
     if index >= len(lines) or lines[index].split("//", 1)[0].strip() != old_text.strip():
-        # edits above the line move it; the mutant follows its text while it is unique
+        # edits above the line move it; the mutant follows its text to the nearest occurrence
         matches = [i for i, text in enumerate(lines) if text.split("//", 1)[0].strip() == old_text.strip()]
-        if len(matches) != 1:
+        distances = sorted((abs(i - index), i) for i in matches)
+        if not distances or (len(distances) > 1 and distances[0][0] == distances[1][0]):
             return False
-        index = matches[0]
+        index = distances[0][1]
     line = lines[index]
     indent = line[: len(line) - len(line.lstrip())]
     lines[index] = indent + new_text.strip()
