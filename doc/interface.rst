@@ -338,7 +338,8 @@ Entropy port
 ~~~~~~~~~~~~
 
 A 32-bit word moves when ``entropy_valid`` and ``entropy_ready`` are both
-high. The source can stall for any number of cycles. The block raises
+high. The source can stall for any number of cycles, and once it raises
+``entropy_valid`` it holds the valid and the word until the word is taken. The block raises
 ``entropy_ready`` only while it is drawing a nonce.
 
 OTP word map
@@ -846,7 +847,11 @@ flush. No ``scan_out`` bit is non-zero and no ``scan_strobe`` is given
 before the check has passed. An abort from any state (also between a launch
 and a capture pulse, during the flush, or while waiting for the
 acknowledge) reaches mission within ``MAX_CHAIN_LEN + FLUSH_VERIFY + 32``
-cycles. An abort before the acknowledge drops the request and needs no
+cycles. The abort bound is counted from the cycle in which the abort reaches the
+system domain (for a TAP abort, the delivery of the CONFIG command). With
+the slow-flush bit the flush takes ``SHIFT_DIV`` times as long, grant to
+open exceeds its budget, and the abort bound becomes
+``(MAX_CHAIN_LEN + FLUSH_VERIFY) x SHIFT_DIV + 32`` cycles. An abort before the acknowledge drops the request and needs no
 flush. A transition that starts with the core already quiesced (held after a
 failed flush, or in a session) does not wait for the acknowledge, because a
 flushed core is in its reset state and its acknowledge flop reads zero
