@@ -195,6 +195,7 @@ class Bench {
 int main(int argc, char **argv) {
   const std::unique_ptr<VerilatedContext> context{new VerilatedContext};
   context->commandArgs(argc, argv);
+  context->fatalOnError(false);
   if (argc < 3) {
     std::printf("usage: %s VECTORS RS_T\n0 passed, 1 failed\n", argv[0]);
     return 1;
@@ -253,6 +254,7 @@ int main(int argc, char **argv) {
                 entry.second.mismatches);
   }
   std::printf("RS_T %d worst latency from last byte to decision %d cycles\n", rs_t, bench.worst_latency());
+  check(context->errorCount() == 0, "no assertion failed (" + std::to_string(context->errorCount()) + " failures)");
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }

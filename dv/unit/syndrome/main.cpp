@@ -364,6 +364,7 @@ void run_keystore(Bench &bench, const std::vector<Image> &images, int read_laten
 int main(int argc, char **argv) {
   const std::unique_ptr<VerilatedContext> context{new VerilatedContext};
   context->commandArgs(argc, argv);
+  context->fatalOnError(false);
   if (argc < 3) {
     std::printf("usage: %s VECTORS RS_T\n0 passed, 1 failed\n", argv[0]);
     return 1;
@@ -431,6 +432,7 @@ int main(int argc, char **argv) {
   std::vector<int64_t> unused(3, 0);
   run_keystore(bench, images, 8, 30, unused);
 
+  check(context->errorCount() == 0, "no assertion failed (" + std::to_string(context->errorCount()) + " failures)");
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
