@@ -46,10 +46,12 @@ module bfs_rs_solver #(
   logic   [         WIDTH-1:0]            lead_value;
   logic                                   lead_found;
   logic                                   iterate;
-  logic   [DISTANCE_WIDTH-1:0]            d1_next;
-  logic                                   swap;
-  logic   [DISTANCE_WIDTH-1:0]            shift;
-  logic   [         WIDTH-1:0]            inverse_in;
+  logic   [ NUM_SYNDROMES-1:0]            position_q;
+  logic                                   swap_q;
+  logic   [         LANES-1:0]            shift_q;
+  logic   [DISTANCE_WIDTH-1:0]            d1_step;
+  logic   [DISTANCE_WIDTH-1:0]            distance;
+  logic   [         WIDTH-1:0]            lead_inverse;
   logic   [         WIDTH-1:0]            inverse;
   logic   [         LANES-1:0][WIDTH-1:0] product;
   logic   [         LANES-1:0][WIDTH-1:0] product_shifted;
@@ -72,18 +74,23 @@ module bfs_rs_solver #(
   end
 
   // deg b(x) < d returns lambda = 1 at once
-  assign iterate = lead_found && (lead_degree >= DISTANCE_WIDTH'(T));
+  assign iterate  = lead_found && (lead_degree >= DISTANCE_WIDTH'(T));
 
-  assign d1_next = d1_q - 1'b1;
-  assign swap = d1_q < d2_q;
-  assign shift = swap ? d2_q - d1_q : d1_q - d2_q;
+  // position_q is d1 - 1 one-hot, so the syndrome a lane takes needs no subtract or compare.
+  // The swap and the one-hot shift of the update are registered during the step before it.
+  assign d1_step  = d1_q - 1'b1;
+  assign distance = (d1_step < d2_q) ? d2_q - d1_step : d1_step - d2_q;
 
   // Lambda2 is held scaled so that its kappa is one, which leaves one product per lane
   // for each update. The scale is the inverse of kappa1 when the two are swapped.
-  assign inverse_in = (phase_q == PHASE_IDLE) ? lead_value : kappa_q;
+  // The load has its own table to keep the syndrome input off the lane paths.
+  bfs_gf_inv u_lead_inverse (
+      .value_i  (lead_value),
+      .inverse_o(lead_inverse)
+  );
 
   bfs_gf_inv u_inverse (
-      .value_i  (inverse_in),
+      .value_i  (kappa_q),
       .inverse_o(inverse)
   );
 
@@ -98,20 +105,16 @@ module bfs_rs_solver #(
       operand = '0;
       if (phase_q == PHASE_STEP) begin
         for (int unsigned l = 0; l + lane < NUM_SYNDROMES; l++) begin
-          if (d1_next == DISTANCE_WIDTH'(l + lane)) begin
-            factor = syndrome_q[l];
-          end
+          factor = factor | (syndrome_q[l] & {WIDTH{position_q[l+lane]}});
         end
         operand = lambda1_q[lane];
-      end else if (phase_q == PHASE_UPDATE && swap) begin
+      end else if (phase_q == PHASE_UPDATE && swap_q) begin
         factor  = inverse;
         operand = lambda1_q[lane];
       end else if (phase_q == PHASE_UPDATE) begin
         factor = kappa_q;
         for (int unsigned s = 0; s <= lane; s++) begin
-          if (shift == DISTANCE_WIDTH'(s)) begin
-            operand = lambda2_q[lane-s];
-          end
+          operand = operand | (lambda2_q[lane-s] & {WIDTH{shift_q[s]}});
         end
       end
     end
@@ -125,9 +128,7 @@ module bfs_rs_solver #(
     always_comb begin
       product_shifted[lane] = '0;
       for (int unsigned s = 0; s <= lane; s++) begin
-        if (shift == DISTANCE_WIDTH'(s)) begin
-          product_shifted[lane] = product[lane-s];
-        end
+        product_shifted[lane] = product_shifted[lane] | (product[lane-s] & {WIDTH{shift_q[s]}});
       end
     end
   end
@@ -165,6 +166,9 @@ module bfs_rs_solver #(
       omega_q    <= '0;
       d1_q       <= '0;
       d2_q       <= '0;
+      position_q <= '0;
+      swap_q     <= 1'b0;
+      shift_q    <= '0;
       kappa_q    <= '0;
       done_q     <= 1'b0;
       degree_q   <= '0;
@@ -181,43 +185,53 @@ module bfs_rs_solver #(
               for (int unsigned lane = 0; lane < LANES; lane++) begin
                 lambda1_q[lane] <= WIDTH'(DISTANCE_WIDTH'(lane) == DISTANCE_WIDTH'(NUM_SYNDROMES) - lead_degree);
               end
-              lambda2_q[0] <= inverse;
+              lambda2_q[0] <= lead_inverse;
               d1_q         <= DISTANCE_WIDTH'(NUM_SYNDROMES);
               d2_q         <= lead_degree;
+              position_q   <= NUM_SYNDROMES'(1) << (NUM_SYNDROMES - 1);
             end else begin
               lambda1_q    <= '0;
               lambda1_q[0] <= WIDTH'(1);
               d1_q         <= DISTANCE_WIDTH'(T);
               d2_q         <= '0;
+              position_q   <= NUM_SYNDROMES'(1) << (T - 1);
             end
             phase_q <= PHASE_STEP;
           end
         end
 
         PHASE_STEP: begin
-          d1_q    <= d1_next;
-          kappa_q <= kappa;
-          if (d1_next < DISTANCE_WIDTH'(T)) begin
+          d1_q       <= d1_step;
+          position_q <= position_q >> 1;
+          kappa_q    <= kappa;
+          swap_q     <= d1_step < d2_q;
+          for (int unsigned shift = 0; shift < LANES; shift++) begin
+            shift_q[shift] <= distance == DISTANCE_WIDTH'(shift);
+          end
+          if (|position_q[T-1:0]) begin
             // lambda1 is final, the remaining coefficients are omega
             for (int unsigned k = 0; k < T; k++) begin
-              if (d1_next == DISTANCE_WIDTH'(k)) begin
+              if (position_q[k]) begin
                 omega_q[k] <= kappa;
               end
             end
-            phase_q <= (d1_next == '0) ? PHASE_FINISH : PHASE_STEP;
+            phase_q <= position_q[0] ? PHASE_FINISH : PHASE_STEP;
           end else if (kappa != '0) begin
             phase_q <= PHASE_UPDATE;
           end
         end
 
         PHASE_UPDATE: begin
-          if (swap) begin
+          if (swap_q) begin
             for (int unsigned lane = 0; lane < LANES; lane++) begin
               lambda1_q[lane] <= lambda2_q[lane] ^ product_shifted[lane];
             end
             lambda2_q <= product;
             d1_q      <= d2_q;
             d2_q      <= d1_q;
+            for (int unsigned l = 0; l < NUM_SYNDROMES; l++) begin
+              position_q[l] <= d2_q == DISTANCE_WIDTH'(l + 1);
+            end
           end else begin
             for (int unsigned lane = 0; lane < LANES; lane++) begin
               lambda1_q[lane] <= lambda1_q[lane] ^ product[lane];
@@ -304,7 +318,7 @@ module bfs_rs_solver #(
       top_d2      = int'(lead_degree);
       top_degree1 = -1;
       top_degree2 = 0;
-    end else if (phase_q == PHASE_UPDATE && swap) begin
+    end else if (phase_q == PHASE_UPDATE && swap_q) begin
       outer_top   = 1'b1;
       top_d1      = int'(d2_q);
       top_d2      = int'(d1_q);
@@ -359,6 +373,10 @@ module bfs_rs_solver #(
       lambda2_q
   ))
   else $error("update did not lower the remainder degree below d1");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   phase_q == PHASE_STEP |-> d1_q != '0 && position_q == NUM_SYNDROMES'(1) << (d1_q - 1'b1))
+  else $error("step position does not match d1");
 
   // d1 strictly falls at each step
   assert property (@(posedge clk) disable iff (!rst_n) phase_q == PHASE_STEP |=> d1_q < $past(d1_q))
