@@ -139,3 +139,28 @@ without a prefix are top-level test cases of the ``top-*`` targets.
      - The owner's bank is locked from acceptance of the transition until
        commit or abort, and writes are refused.
      - ``config_interleave``, ``unit-transition``
+   * - The phase shifter of the first specification gave chain j + 1 the
+       taps of chain j moved one ring place, so chain j + 1 repeated chain j
+       one tick later and no random cube encoded.
+     - high
+     - Each chain takes its own rotation class of tap gaps, with bases
+       35 j mod 64 (interface specification, Ring generator and phase
+       shifter).
+     - ``measure-encodability``, ``unit-decomp``
+   * - The round trip from ``scan_in`` through the registered chain ports to
+       ``scan_out`` is longer than one tick of four cycles, so a tick's
+       channel bits cannot reach the chains before the next unload.
+     - medium
+     - The chains take the channel bits one tick after the pins, in
+       compressed and in full scan.
+     - ``unit-scanpath``, ``compressed_manufacturing``, ``full_returned``
+   * - ``quiesce_req`` fell one cycle before the core enables at the pins
+       returned to mission, so the core ran one cycle with scan enable high.
+     - medium
+     - The request falls together with the registered enables.
+     - ``quiesce_release_order``
+   * - An exit or abort whose flush fails left the session's mode active,
+       so the lapsed owner retried the flush without end.
+     - medium
+     - A held core reports mission and its owner is released.
+     - ``unit-modectrl``
