@@ -628,6 +628,140 @@ void test_otp_error(Bench &bench, std::mt19937 &rng) {
   check(is(bench.challenge(2), kRefused, kRefuseLocked), "otp error: later challenge refused");
 }
 
+// step until the otp model has completed one more program
+bool run_to_next_program(Bench &bench, int timeout = 2000) {
+  int programs = bench.otp().programs_done;
+  for (int i = 0; i < timeout && bench.otp().programs_done == programs; i++) bench.step();
+  return bench.otp().programs_done != programs;
+}
+
+void test_otp_error_read_back(Bench &bench) {
+  Vbfs_auth_tb &dut = bench.dut();
+  bench.load(OtpImage{});
+  bench.boot();
+  bench.otp().read_error[kLogBase] = true;
+  bench.grant_seen = false;
+  bench.compare_seen = false;
+  bench.challenge(2);
+  Bytes nonce = bench.nonce();
+  bench.run(kCmacWait);
+  std::optional<Response> response = bench.respond(bench.expected_tag(nonce, 2));
+  check(is(response, kRefused, kRefuseLocked), "read-back error: correct response refused as locked");
+  check(dut.auth_otp_error_o && dut.otp_error_o, "read-back error: flags raised");
+  check(!bench.compare_seen, "read-back error: no compare");
+  check(is(bench.challenge(2), kRefused, kRefuseLocked), "read-back error: later challenge refused");
+  check(!bench.grant_seen && !dut.session_key_valid_o, "read-back error: nothing granted");
+  bench.otp().read_error[kLogBase] = false;
+}
+
+// the program completes without an error but the attempt bit reads back clear
+void test_attempt_not_read_back(Bench &bench) {
+  Vbfs_auth_tb &dut = bench.dut();
+  bench.load(OtpImage{});
+  bench.boot();
+  bench.grant_seen = false;
+  bench.compare_seen = false;
+  bench.challenge(2);
+  Bytes nonce = bench.nonce();
+  bench.run(kCmacWait);
+  bench.send(kOpResponse, 0, bench.expected_tag(nonce, 2));
+  check(run_to_next_program(bench), "attempt lost: attempt program completes");
+  bench.otp().mem[kLogBase] &= ~1u;
+  std::optional<Response> response = bench.wait_response();
+  check(is(response, kRefused, kRefuseLocked), "attempt lost: correct response refused as locked");
+  check(dut.auth_otp_error_o, "attempt lost: otp error flag raised");
+  check(!bench.compare_seen, "attempt lost: no compare");
+  check(is(bench.challenge(2), kRefused, kRefuseLocked), "attempt lost: later challenge refused");
+  check(!bench.grant_seen && !dut.session_key_valid_o, "attempt lost: nothing granted");
+}
+
+void test_otp_error_pass_bit(Bench &bench) {
+  Vbfs_auth_tb &dut = bench.dut();
+  bench.load(OtpImage{});
+  bench.boot();
+  bench.grant_seen = false;
+  bench.challenge(2);
+  Bytes nonce = bench.nonce();
+  bench.run(kCmacWait);
+  bench.send(kOpResponse, 0, bench.expected_tag(nonce, 2));
+
+  // fail only the second program of the log word
+  check(run_to_next_program(bench), "pass bit error: attempt program completes");
+  bench.otp().program_error[kLogBase] = true;
+  std::optional<Response> response = bench.wait_response();
+  check(response.has_value() && response->result != kGrant, "pass bit error: correct response not granted");
+  check(dut.auth_otp_error_o && dut.otp_error_o, "pass bit error: flags raised");
+  bool attempt = false, pass = false;
+  slot_bits(bench.otp(), 0, attempt, pass);
+  check(attempt && !pass, "pass bit error: slot 0 holds the attempt alone");
+  check(is(bench.challenge(2), kRefused, kRefuseLocked), "pass bit error: later challenge refused");
+  check(!bench.grant_seen && !dut.session_key_valid_o, "pass bit error: nothing granted");
+
+  bench.otp().program_error[kLogBase] = false;
+  bench.boot();
+  check(dut.lifetime_fails_o == 1 && !dut.auth_otp_error_o, "pass bit error: attempt counted as a failure at boot");
+}
+
+void test_otp_error_advance(Bench &bench) {
+  Vbfs_auth_tb &dut = bench.dut();
+  OtpImage image;
+  image.base_lifecycle = 2;
+  bench.load(image);
+  bench.otp().program_error[kAdvanceWord] = true;
+  bench.boot();
+  bench.grant_seen = false;
+  check(!bench.challenge(7).has_value(), "advance error: level 7 challenge");
+  Bytes nonce = bench.nonce();
+  bench.run(kCmacWait);
+  std::optional<Response> response = bench.respond(bench.expected_tag(nonce, 7));
+  check(response.has_value() && response->result != kAdvanced && response->result != kGrant,
+        "advance error: correct response neither advances nor grants");
+  check(dut.auth_otp_error_o && dut.otp_error_o, "advance error: flags raised");
+  check(bench.otp().mem[kAdvanceWord] == 0, "advance error: advance word still clear");
+  check(is(bench.challenge(3), kRefused, kRefuseLocked), "advance error: later challenge refused");
+  check(!bench.grant_seen && !dut.session_key_valid_o, "advance error: nothing granted");
+
+  bench.otp().program_error[kAdvanceWord] = false;
+  bench.boot();
+  check(dut.lifecycle_o == 2 && !dut.auth_otp_error_o, "advance error: field lifecycle read at boot");
+}
+
+void test_otp_error_lock_word(Bench &bench, std::mt19937 &rng) {
+  Vbfs_auth_tb &dut = bench.dut();
+  OtpImage image;
+  for (int slot = 0; slot < 15; slot++) image.log[slot / 16] |= 1u << (2 * (slot % 16));
+  bench.load(image);
+  bench.otp().program_error[kLockWord] = true;
+  bench.boot();
+  check(dut.lifetime_fails_o == 15 && !dut.lock_permanent_o, "lock word error: fifteen failures at boot");
+  bench.grant_seen = false;
+  bench.challenge(2);
+  bench.run(kCmacWait);
+  int programs = bench.otp().programs_done;
+  check(is(bench.respond(wrong_tag(rng)), kFail), "lock word error: sixteenth failure");
+  check(bench.otp().programs_done == programs + 2, "lock word error: attempt and lock word programmed");
+  check(bench.otp().mem[kLockWord] == 0, "lock word error: lock word still clear");
+  check(dut.auth_otp_error_o && dut.otp_error_o, "lock word error: flags raised");
+  bench.run(8);
+  check(dut.lifetime_fails_o == 16, "lock word error: sixteen failures");
+
+  check(is(bench.challenge(2), kRefused, kRefuseLocked), "lock word error: later challenge refused");
+  check(!dut.nonce_valid_o, "lock word error: no nonce issued");
+  check(is(bench.respond(wrong_tag(rng)), kRefused, kRefuseLocked), "lock word error: response refused");
+  check(!bench.grant_seen && !dut.session_key_valid_o, "lock word error: nothing granted");
+
+  // the repair at the next boot meets the same error
+  bench.boot();
+  check(dut.lifetime_fails_o == 16 && !dut.lock_permanent_o && !dut.auth_otp_error_o,
+        "lock word error: sixteen failures and no lock word at boot");
+  check(is(bench.challenge(2), kRefused, kRefuseLocked), "lock word error: challenge refused at the repair");
+  bench.run(8);
+  check(bench.otp().mem[kLockWord] == 0, "lock word error: repair program failed too");
+  check(dut.auth_otp_error_o, "lock word error: repair error flagged");
+  check(is(bench.challenge(2), kRefused, kRefuseLocked), "lock word error: challenge refused after the repair");
+  check(!bench.grant_seen && !dut.session_key_valid_o, "lock word error: nothing granted after a reboot");
+}
+
 // rst_n cut at every cycle from the response to the end of the pass write
 void test_reset_cut(Bench &bench) {
   Vbfs_auth_tb &dut = bench.dut();
@@ -690,6 +824,11 @@ int main(int argc, char **argv) {
   test_permanent_lock(bench, rng);
   test_advance(bench);
   test_otp_error(bench, rng);
+  test_otp_error_read_back(bench);
+  test_attempt_not_read_back(bench);
+  test_otp_error_pass_bit(bench);
+  test_otp_error_advance(bench);
+  test_otp_error_lock_word(bench, rng);
   test_first_cycle(bench, rng);
   test_reset_cut(bench);
 
