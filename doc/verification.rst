@@ -355,6 +355,9 @@ builds. The two failing tests are open RTL issues.
      - 4,179
      - 4,296
 
-The scrambler, LBIST, the correcting decoder and the APB register block
-were not exercised beyond the refusals and APB completion that the
-specification states for them.
+The scrambler, LBIST and the APB register block were not exercised beyond
+the refusals and APB completion that the specification states for them. The
+correcting decoder is tested by ``unit-rsdec`` and through the key-store
+load of ``unit-syndrome``. At the top level the OTP images hold clean
+records, and ``keystore_error`` uses RS_T + 1 byte errors, so a record that
+the decoder corrects is not yet loaded in a top-level test.
