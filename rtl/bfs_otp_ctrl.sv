@@ -52,6 +52,7 @@ module bfs_otp_ctrl #(
   req_t                                  out_req_q;
   logic    [            COUNT_WIDTH-1:0] outstanding_q;
   client_e                               tag_q           [MAX_OUTSTANDING];
+  req_t                                  pending_q       [MAX_OUTSTANDING];
   logic    [          POINTER_WIDTH-1:0] write_pointer_q;
   logic    [          POINTER_WIDTH-1:0] read_pointer_q;
   logic                                  can_issue;
@@ -111,14 +112,16 @@ module bfs_otp_ctrl #(
     if (!rst_n) begin
       for (int unsigned i = 0; i < MAX_OUTSTANDING; i++) begin
         tag_q[i] <= CLIENT_KEYSTORE;
+        pending_q[i] <= '0;
       end
       write_pointer_q <= '0;
       read_pointer_q  <= '0;
       outstanding_q   <= '0;
     end else begin
       if (issue) begin
-        tag_q[write_pointer_q] <= selected;
-        write_pointer_q        <= write_pointer_q + 1'b1;
+        tag_q[write_pointer_q]     <= selected;
+        pending_q[write_pointer_q] <= selected_req;
+        write_pointer_q            <= write_pointer_q + 1'b1;
       end
       if (otp_rsp_valid_i) begin
         read_pointer_q <= read_pointer_q + 1'b1;
@@ -165,17 +168,18 @@ module bfs_otp_ctrl #(
 
   assign otp_error_o = otp_error_q;
 
-  // program observation
+  // program observation: a program is reported once its response returns
+  // without an error, so the key store's copies hold what a boot would read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       program_valid_q <= 1'b0;
       program_addr_q  <= '0;
       program_wdata_q <= '0;
     end else begin
-      program_valid_q <= otp_accept && out_req_q.write;
-      if (otp_accept && out_req_q.write) begin
-        program_addr_q  <= out_req_q.addr;
-        program_wdata_q <= out_req_q.wdata;
+      program_valid_q <= otp_rsp_valid_i && pending_q[read_pointer_q].write && !otp_rsp_error_i;
+      if (otp_rsp_valid_i && pending_q[read_pointer_q].write) begin
+        program_addr_q  <= pending_q[read_pointer_q].addr;
+        program_wdata_q <= pending_q[read_pointer_q].wdata;
       end
     end
   end
