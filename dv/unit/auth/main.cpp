@@ -694,8 +694,12 @@ void test_otp_error_pass_bit(Bench &bench) {
   bool attempt = false, pass = false;
   slot_bits(bench.otp(), 0, attempt, pass);
   check(attempt && !pass, "pass bit error: slot 0 holds the attempt alone");
+  bench.run(8);
+  check(dut.lifetime_fails_o == 1 && dut.log_next_slot_o == 1,
+        "pass bit error: live log counts the attempt as a failure");
   check(is(bench.challenge(2), kRefused, kRefuseLocked), "pass bit error: later challenge refused");
   check(!bench.grant_seen && !dut.session_key_valid_o, "pass bit error: nothing granted");
+  check(dut.lifetime_fails_o == 1, "pass bit error: live failure count holds");
 
   bench.otp().program_error[kLogBase] = false;
   bench.boot();
@@ -718,8 +722,12 @@ void test_otp_error_advance(Bench &bench) {
         "advance error: correct response neither advances nor grants");
   check(dut.auth_otp_error_o && dut.otp_error_o, "advance error: flags raised");
   check(bench.otp().mem[kAdvanceWord] == 0, "advance error: advance word still clear");
+  check(dut.lifecycle_o == 2, "advance error: live lifecycle stays field");
+  bench.run(8);
+  check(dut.lifecycle_o == 2, "advance error: live lifecycle still field after the program");
   check(is(bench.challenge(3), kRefused, kRefuseLocked), "advance error: later challenge refused");
   check(!bench.grant_seen && !dut.session_key_valid_o, "advance error: nothing granted");
+  check(dut.lifecycle_o == 2, "advance error: live lifecycle field before the reboot");
 
   bench.otp().program_error[kAdvanceWord] = false;
   bench.boot();
@@ -741,14 +749,17 @@ void test_otp_error_lock_word(Bench &bench, std::mt19937 &rng) {
   check(is(bench.respond(wrong_tag(rng)), kFail), "lock word error: sixteenth failure");
   check(bench.otp().programs_done == programs + 2, "lock word error: attempt and lock word programmed");
   check(bench.otp().mem[kLockWord] == 0, "lock word error: lock word still clear");
+  check(!dut.lock_permanent_o, "lock word error: live lock stays clear");
   check(dut.auth_otp_error_o && dut.otp_error_o, "lock word error: flags raised");
   bench.run(8);
   check(dut.lifetime_fails_o == 16, "lock word error: sixteen failures");
+  check(!dut.lock_permanent_o, "lock word error: live lock still clear after the program");
 
   check(is(bench.challenge(2), kRefused, kRefuseLocked), "lock word error: later challenge refused");
   check(!dut.nonce_valid_o, "lock word error: no nonce issued");
   check(is(bench.respond(wrong_tag(rng)), kRefused, kRefuseLocked), "lock word error: response refused");
   check(!bench.grant_seen && !dut.session_key_valid_o, "lock word error: nothing granted");
+  check(!dut.lock_permanent_o, "lock word error: live lock clear before the reboot");
 
   // the repair at the next boot meets the same error
   bench.boot();
@@ -757,6 +768,7 @@ void test_otp_error_lock_word(Bench &bench, std::mt19937 &rng) {
   check(is(bench.challenge(2), kRefused, kRefuseLocked), "lock word error: challenge refused at the repair");
   bench.run(8);
   check(bench.otp().mem[kLockWord] == 0, "lock word error: repair program failed too");
+  check(!dut.lock_permanent_o, "lock word error: live lock clear after the failed repair");
   check(dut.auth_otp_error_o, "lock word error: repair error flagged");
   check(is(bench.challenge(2), kRefused, kRefuseLocked), "lock word error: challenge refused after the repair");
   check(!bench.grant_seen && !dut.session_key_valid_o, "lock word error: nothing granted after a reboot");
