@@ -7,7 +7,8 @@ point. The expected values come from a transaction-level model of the block
 (``dv/model/bfs_model.h``) and the scan path model (``dv/model/scan_model.h``),
 both written from the interface specification, and from OpenSSL for every
 CMAC. The key records of the OTP image are encoded by the model and checked
-against python reedsolo in every run of the suite.
+against python reedsolo in every run of the suite, and the corrupted records
+of the record tests are decoded by reedsolo and galois.
 
 Testbench
 ---------
@@ -169,10 +170,13 @@ Build points
 The sample core has 32 cells per chain at every point. The sweep set is
 ``compressed_manufacturing``, ``full_returned``, ``abort_phases``,
 ``flush_two_stuck_chains``, ``rst_mid_shift_compressed``,
-``reauthenticate`` and ``config_interleave``. ``top-records`` checks the
-model's RS encoder against reedsolo for ``RS_T`` 2, 3, 4 and 8, and
-that the scan key record with ``RS_T + 1`` byte errors used by
-``keystore_error`` does not decode.
+``reauthenticate``, ``config_interleave`` and the three record tests.
+``top-records`` checks the model's RS encoder against reedsolo for ``RS_T``
+2, 3, 4 and 8. At the same points it checks that reedsolo and galois both
+decode every corrupted record of ``record_parity_errors`` and
+``record_correctable_errors`` to the clean codeword, and that neither
+decodes the scan key record of ``keystore_error`` or the test key record of
+``record_five_errors``.
 
 Tests
 -----
@@ -276,6 +280,22 @@ Tests
      - a record with ``RS_T + 1`` byte errors locks the TAP with
        ``keystore_error``, an OTP error on the attempt program raises the
        alarm and locks the TAP
+   * - ``record_parity_errors``
+     - ``RS_T`` byte errors in the parity bytes of each of the three
+       records: boot without ``keystore_error`` or alarm, the device ID in
+       CHALLENGE and the lifecycle in STATUS unchanged, a response under
+       the original test key opens compressed scan, and the scan checker
+       follows the session key of the original scan key
+   * - ``record_correctable_errors``
+     - as above with ``RS_T`` byte errors at random positions of each
+       record, the first in the key bytes (for the device record, one in
+       the lifecycle byte with its two low bits changed and one in the
+       device ID)
+   * - ``record_five_errors``
+     - ``RS_T + 1`` byte errors at random positions of the test key
+       record, chosen so that reedsolo and galois fail to decode:
+       ``keystore_error``, alarm, mode locked, and a challenge refused with
+       ``REFUSE_LOCKED``
    * - ``boot_stuck_chain``
      - a chain stuck at boot keeps the core held with the alarm and the
        check vector, a clean boot releases it
@@ -311,8 +331,8 @@ Results
 -------
 
 The suite was run with ``make top-records top-default top-small top-mid
-top-large top-idle``, which took 156 seconds on 8 cores including the five
-builds. The two failing tests are open RTL issues.
+top-large top-idle``, which took 130 seconds on 8 cores with the object
+files of an earlier build in place. Every test passed.
 
 .. list-table::
    :header-rows: 1
@@ -321,17 +341,17 @@ builds. The two failing tests are open RTL issues.
      - passed
      - failed
    * - ``top-records``
-     - 52
+     - 80
      - 0
    * - ``top-default``
-     - 50, then 4 at read latency 23
-     - 1 (``slow_flush``)
+     - 54, then 4 at read latency 23
+     - 0
    * - ``top-small``, ``top-mid``, ``top-large``
-     - 7 each
+     - 10 each
      - 0
    * - ``top-idle``
-     - 1
-     - 1 (``grant_expiry_idle``)
+     - 2
+     - 0
 
 ``make measure-grant-to-open`` measures the cycles from the rise of
 ``quiesce_req`` to the first ``scan_strobe`` with the full-rate flush.
@@ -357,7 +377,9 @@ builds. The two failing tests are open RTL issues.
 
 The scrambler, LBIST and the APB register block were not exercised beyond
 the refusals and APB completion that the specification states for them. The
-correcting decoder is tested by ``unit-rsdec`` and through the key-store
-load of ``unit-syndrome``. At the top level the OTP images hold clean
-records, and ``keystore_error`` uses RS_T + 1 byte errors, so a record that
-the decoder corrects is not yet loaded in a top-level test.
+correcting decoder is also tested by ``unit-rsdec`` and through the
+key-store load of ``unit-syndrome``. The transaction-level model does not
+decode records and treats every record that is not a codeword as
+uncorrectable, so the tests with correctable records check the status
+against the model booted from the clean image, which is the decoded image
+that ``top-records`` confirms.

@@ -37,6 +37,7 @@ void dump_records(const char *path) {
       out << std::hex << (byte >> 4) << (byte & 15);
     }
     out << std::dec << '\n';
+    write_record_faults(out, rs_t);
   }
 }
 

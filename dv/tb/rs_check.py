@@ -1,7 +1,29 @@
 #!/usr/bin/env python3
 import sys
 
+import galois
+import numpy
 import reedsolo
+
+FIELD = galois.GF(2**8, irreducible_poly=0x11D, primitive_element=2)
+
+
+def reedsolo_decode(rs_t, received):
+    codec = reedsolo.RSCodec(2 * rs_t, fcr=1, prim=0x11D, generator=2)
+    try:
+        return bytes(codec.decode(bytearray(received))[1])
+    except reedsolo.ReedSolomonError:
+        return None
+
+
+# the shortened code is the full-length code with leading zero data bytes
+def galois_decode(rs_t, received):
+    code = galois.ReedSolomon(255, 255 - 2 * rs_t, field=FIELD, c=1)
+    corrected, errors = code.decode(FIELD(list(received)), output="codeword", errors=True)
+    if errors < 0:
+        return None
+    return bytes(numpy.array(corrected, dtype=numpy.uint8))
+
 
 passed = failed = 0
 with open(sys.argv[1]) as records:
@@ -9,13 +31,22 @@ with open(sys.argv[1]) as records:
         fields = line.split()
         if len(fields) == 3 and fields[0] == "uncorrectable":
             rs_t = int(fields[1])
-            codec = reedsolo.RSCodec(2 * rs_t, fcr=1, prim=0x11D, generator=2)
-            try:
-                codec.decode(bytearray.fromhex(fields[2]))
-                print(f"corrupted record decodes at RS_T {rs_t}")
-                failed += 1
-            except reedsolo.ReedSolomonError:
+            received = bytes.fromhex(fields[2])
+            if reedsolo_decode(rs_t, received) is None and galois_decode(rs_t, received) is None:
                 passed += 1
+            else:
+                print(f"corrupted record decodes at RS_T {rs_t}: {fields[2]}")
+                failed += 1
+            continue
+        if len(fields) == 4 and fields[0] == "correctable":
+            rs_t = int(fields[1])
+            received = bytes.fromhex(fields[2])
+            codeword = bytes.fromhex(fields[3])
+            if reedsolo_decode(rs_t, received) == codeword and galois_decode(rs_t, received) == codeword:
+                passed += 1
+            else:
+                print(f"corrupted record does not decode to its codeword at RS_T {rs_t}: {fields[2]}")
+                failed += 1
             continue
         if len(fields) != 3:
             print(f"unparsed line: {line.strip()}")

@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <functional>
 #include <map>
+#include <ostream>
 
 #include "bench.h"
 #include "tests.h"
@@ -13,6 +14,11 @@ namespace {
 constexpr uint64_t seed_random_sessions_a = 0x5EED0001;
 constexpr uint64_t seed_random_sessions_b = 0x5EED0002;
 constexpr uint64_t seed_random_sessions_c = 0x5EED0003;
+
+// error patterns of the record tests
+constexpr uint64_t seed_parity_error_pattern = 0x9A417E55;
+constexpr uint64_t seed_correctable_error_pattern = 0xC0DE0A44;
+constexpr uint64_t seed_five_error_pattern = 0xF1FE0005;
 
 // cycles from update-dr until a command acts in the clk domain
 constexpr uint64_t kCrossing = 16;
@@ -811,6 +817,140 @@ void keystore_error(Bench &b) {
   b.check_status("challenge with a key store error", mask);
 }
 
+// record faults
+
+enum class RecordFault { kParity, kCorrectable, kBeyond };
+
+constexpr unsigned kLifecycleByte = 8;
+
+// bytes of a record that a wrong correction would show at a port or in a key
+unsigned used_bytes(unsigned record) { return record == 2 ? 9 : 16; }
+
+Personality record_personality() {
+  Personality p = default_personality();
+  p.base_lifecycle = kLcPersonalized;
+  return p;
+}
+
+// The correctable patterns put their first errors in the key bytes, or in the
+// lifecycle byte and the device ID, so that a wrong correction shows in the
+// CMAC, the challenge or the status.
+std::vector<unsigned> error_positions(RecordFault fault, unsigned record, unsigned rs_t, std::mt19937_64 &rng) {
+  const unsigned bytes = 32 + 2 * rs_t;
+  const unsigned count = fault == RecordFault::kBeyond ? rs_t + 1 : rs_t;
+  std::vector<unsigned> positions;
+  while (positions.size() < count) {
+    unsigned position = unsigned(rng() % bytes);
+    if (fault == RecordFault::kParity) position = 32 + unsigned(rng() % (2 * rs_t));
+    if (fault == RecordFault::kCorrectable && positions.empty())
+      position = record == 2 ? kLifecycleByte : unsigned(rng() % used_bytes(record));
+    if (fault == RecordFault::kCorrectable && positions.size() == 1 && record == 2) position = unsigned(rng() % 8);
+    if (std::find(positions.begin(), positions.end(), position) == positions.end()) positions.push_back(position);
+  }
+  return positions;
+}
+
+struct RecordImage {
+  OtpImage clean{};
+  OtpImage corrupted{};
+  // records with errors
+  std::vector<unsigned> records;
+};
+
+RecordImage record_fault_image(RecordFault fault, unsigned rs_t) {
+  const uint64_t seeds[] = {seed_parity_error_pattern, seed_correctable_error_pattern, seed_five_error_pattern};
+  std::mt19937_64 rng(seeds[unsigned(fault)]);
+  RecordImage image;
+  image.clean = build_otp(record_personality(), rs_t);
+  image.corrupted = image.clean;
+  image.records = fault == RecordFault::kBeyond ? std::vector<unsigned>{0} : std::vector<unsigned>{0, 1, 2};
+  const unsigned bases[3] = {kOtpTestKey, kOtpScanKey, kOtpDevice};
+  for (unsigned record : image.records)
+    for (unsigned position : error_positions(fault, record, rs_t, rng)) {
+      uint32_t error = 1 + unsigned(rng() % 255);
+      if (record == 2 && position == kLifecycleByte) error |= 2;
+      image.corrupted[bases[record] + position / 4] ^= error << (24 - 8 * (position % 4));
+    }
+  return image;
+}
+
+std::string record_hex(const OtpImage &image, unsigned record, unsigned rs_t) {
+  static const char digits[] = "0123456789abcdef";
+  const unsigned bases[3] = {kOtpTestKey, kOtpScanKey, kOtpDevice};
+  std::string text;
+  for (unsigned b = 0; b < 32 + 2 * rs_t; b++) {
+    const unsigned byte = (image[bases[record] + b / 4] >> (24 - 8 * (b % 4))) & 0xFF;
+    text += digits[byte >> 4];
+    text += digits[byte & 15];
+  }
+  return text;
+}
+
+// boot, one session and the challenge fields on records that the decoder corrects
+void correctable_records(Bench &b, RecordFault fault) {
+  const RecordImage image = record_fault_image(fault, b.config.rs_t);
+  const Personality p = record_personality();
+  b.model = BfsModel(b.config, p);
+  b.power_on(image.corrupted);
+  if (!b.wait_boot()) return;
+
+  // the records decode to the clean image, as reedsolo and galois confirm in top-records
+  b.model.system_reset();
+  b.model.boot(image.clean, false);
+  const Status s = b.read_status();
+  b.check(s.sys_ready && !s.keystore_error && !s.alarm && !b.top->alarm_o,
+          "corrected records not accepted: " + s.describe());
+  b.check(s.lifecycle == p.base_lifecycle, "lifecycle " + std::to_string(s.lifecycle));
+  b.check(s.mode == kModeMission, "mode " + std::to_string(s.mode) + " after boot");
+  b.check_status("after boot with corrected records");
+
+  b.configure_scan(kModeCompressed, session_length(b));
+  const Challenge before = b.request_challenge(kLevelCompressed);
+  Challenge now;
+  if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce: " + b.read_status().describe());
+  b.check(now.device_id == p.device_id, "device id " + std::to_string(now.device_id) + " in the challenge");
+  b.check(now.nonce == b.model.nonce(), "nonce " + hex(now.nonce));
+  const AesBlock tag = expected_response(p.test_key, now.nonce, p.device_id, kLevelCompressed);
+  b.send_response(tag);
+  const BfsModel::Attempt attempt = b.model.response(tag);
+  b.check(attempt.pass, "model rejects the response");
+  b.pins.arm(kModeCompressed, b.model.tap_bank);
+  if (!b.wait_open(b.config.grant_to_open_limit() + 4000))
+    return b.fail("session did not open with corrected keys: " + b.read_status().describe());
+  b.model.opened(b.model.entry());
+
+  // the scan checker follows the session key of the original scan key
+  run_patterns(b, 2);
+  b.check_status("session with corrected keys");
+  abort_session(b);
+  b.check_status("after the session");
+}
+
+void record_parity_errors(Bench &b) { correctable_records(b, RecordFault::kParity); }
+
+void record_correctable_errors(Bench &b) { correctable_records(b, RecordFault::kCorrectable); }
+
+// RS_T + 1 errors in the test key record that reedsolo and galois fail to decode
+void record_five_errors(Bench &b) {
+  const RecordImage image = record_fault_image(RecordFault::kBeyond, b.config.rs_t);
+  b.model = BfsModel(b.config, record_personality());
+  b.power_on(image.corrupted);
+  if (!b.wait_boot()) return;
+  Status s = b.read_status();
+  b.check(s.keystore_error && s.alarm && b.top->alarm_o, "uncorrectable test key record accepted: " + s.describe());
+  b.check(s.mode == kModeLocked, "mode " + std::to_string(s.mode) + " with an uncorrectable record");
+  b.check_status("after boot with an uncorrectable record");
+
+  b.request_challenge(kLevelCompressed);
+  b.run(400);
+  s = b.read_status();
+  b.check(s.refusal == kRefuseLocked, "refusal " + std::to_string(s.refusal) + " with an uncorrectable record");
+  b.check(!b.read_challenge().valid, "nonce issued with an uncorrectable record");
+  StatusMask mask;
+  mask.refusal = true;
+  b.check_status("challenge with an uncorrectable record", mask);
+}
+
 void otp_error_on_attempt(Bench &b) {
   if (!boot(b, kLcManufacturing)) return;
   b.otp.error_request = long(b.otp.accepted);
@@ -1099,10 +1239,26 @@ std::vector<TestCase> all_tests() {
   t.push_back({"apb_access", 0x102F, apb_access});
   t.push_back({"response_overrun", 0x1030, response_overrun});
   t.push_back({"slow_flush", 0x1031, slow_flush});
+  t.push_back({"record_parity_errors", 0x1032, record_parity_errors});
+  t.push_back({"record_correctable_errors", 0x1033, record_correctable_errors});
+  t.push_back({"record_five_errors", 0x1034, record_five_errors});
   t.push_back({"random_sessions_a", seed_random_sessions_a, random_sessions});
   t.push_back({"random_sessions_b", seed_random_sessions_b, random_sessions});
   t.push_back({"random_sessions_c", seed_random_sessions_c, random_sessions});
   return t;
+}
+
+void write_record_faults(std::ostream &out, unsigned rs_t) {
+  for (RecordFault fault : {RecordFault::kParity, RecordFault::kCorrectable, RecordFault::kBeyond}) {
+    const RecordImage image = record_fault_image(fault, rs_t);
+    for (unsigned record : image.records) {
+      if (fault == RecordFault::kBeyond)
+        out << "uncorrectable " << rs_t << ' ' << record_hex(image.corrupted, record, rs_t) << '\n';
+      else
+        out << "correctable " << rs_t << ' ' << record_hex(image.corrupted, record, rs_t) << ' '
+            << record_hex(image.clean, record, rs_t) << '\n';
+    }
+  }
 }
 
 }  // namespace bfs

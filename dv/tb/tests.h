@@ -2,6 +2,7 @@
 
 #include <cstdint>
 #include <functional>
+#include <ostream>
 #include <string>
 #include <vector>
 
@@ -18,5 +19,8 @@ struct TestCase {
 };
 
 std::vector<TestCase> all_tests();
+
+// the corrupted records of the record tests, for the reedsolo and galois check
+void write_record_faults(std::ostream &out, unsigned rs_t);
 
 }  // namespace bfs
