@@ -6,9 +6,9 @@ The top level is verified by a C++ testbench around a Verilator model of
 point. The expected values come from a transaction-level model of the block
 (``dv/model/bfs_model.h``) and the scan path model (``dv/model/scan_model.h``),
 both written from the interface specification, and from OpenSSL for every
-CMAC. The key records of the OTP image are encoded by the model and checked
-against python reedsolo in every run of the suite, and the corrupted records
-of the record tests are decoded by reedsolo and galois.
+CMAC. The model encodes the key records of the OTP image and decodes them
+at boot with its own bounded-distance decoder. Both are checked against
+python reedsolo and galois in every run of the suite.
 
 Testbench
 ---------
@@ -170,13 +170,27 @@ Build points
 The sample core has 32 cells per chain at every point. The sweep set is
 ``compressed_manufacturing``, ``full_returned``, ``abort_phases``,
 ``flush_two_stuck_chains``, ``rst_mid_shift_compressed``,
-``reauthenticate``, ``config_interleave`` and the three record tests.
+``reauthenticate``, ``config_interleave`` and the four record tests.
 ``top-records`` checks the model's RS encoder against reedsolo for ``RS_T``
 2, 3, 4 and 8. At the same points it checks that reedsolo and galois both
 decode every corrupted record of ``record_parity_errors`` and
-``record_correctable_errors`` to the clean codeword, and that neither
-decodes the scan key record of ``keystore_error`` or the test key record of
+``record_correctable_errors`` to the clean codeword, decode the device record
+of ``record_miscorrection`` to its neighbour, and decode neither the scan key
+record of ``keystore_error`` nor the test key record of
 ``record_five_errors``.
+
+The model's decoder is written from the textbook. It computes the syndromes
+at alpha^1 to alpha^(2 x ``RS_T``), solves the key equation with the classic
+Berlekamp-Massey iteration, searches the ``32 + 2 x RS_T`` positions of the
+shortened code, and takes the error values from Forney's formula. A record
+decodes only when ``deg Lambda`` is at most ``RS_T`` and equals the number
+of roots found inside the shortened length. ``top-records`` compares the
+model's decision and decoded word with those of reedsolo and galois for
+every corrupted record above and for a sweep on the fixed seed
+``seed_decode_sweep``. The sweep holds twelve random records for each count
+from 0 to ``2 x RS_T + 2`` byte errors, and six records for each count from
+``RS_T + 1`` to ``2 x RS_T`` that lie within ``RS_T`` of another codeword, so
+the decoders must agree on miscorrections as well as on failures.
 
 Tests
 -----
@@ -296,6 +310,11 @@ Tests
        record, chosen so that reedsolo and galois fail to decode:
        ``keystore_error``, alarm, mode locked, and a challenge refused with
        ``REFUSE_LOCKED``
+   * - ``record_miscorrection``
+     - ``RS_T + 1`` byte errors in the device record that move it to within
+       ``RS_T`` of the codeword whose device ID differs in its last byte
+       (0x5A): boot without ``keystore_error``, that device ID in CHALLENGE,
+       and a response computed over it opens compressed scan
    * - ``boot_stuck_chain``
      - a chain stuck at boot keeps the core held with the alarm and the
        check vector, a clean boot releases it
@@ -331,7 +350,7 @@ Results
 -------
 
 The suite was run with ``make top-records top-default top-small top-mid
-top-large top-idle``, which took 130 seconds on 8 cores with the object
+top-large top-idle``, which took 90 seconds on 8 cores with the object
 files of an earlier build in place. Every test passed.
 
 .. list-table::
@@ -341,13 +360,13 @@ files of an earlier build in place. Every test passed.
      - passed
      - failed
    * - ``top-records``
-     - 80
+     - 774
      - 0
    * - ``top-default``
-     - 54, then 4 at read latency 23
+     - 55, then 4 at read latency 23
      - 0
    * - ``top-small``, ``top-mid``, ``top-large``
-     - 10 each
+     - 11 each
      - 0
    * - ``top-idle``
      - 2
@@ -378,8 +397,6 @@ files of an earlier build in place. Every test passed.
 The scrambler, LBIST and the APB register block were not exercised beyond
 the refusals and APB completion that the specification states for them. The
 correcting decoder is also tested by ``unit-rsdec`` and through the
-key-store load of ``unit-syndrome``. The transaction-level model does not
-decode records and treats every record that is not a codeword as
-uncorrectable, so the tests with correctable records check the status
-against the model booted from the clean image, which is the decoded image
-that ``top-records`` confirms.
+key-store load of ``unit-syndrome``. The tests with corrupted records
+check the status, the challenge and the session against the model booted
+from the corrupted image.

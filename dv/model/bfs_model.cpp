@@ -213,6 +213,48 @@ std::vector<uint8_t> rs_generator(unsigned parity) {
   return g;
 }
 
+// log and antilog tables of alpha = 2
+struct GfTables {
+  std::array<uint8_t, 512> exp{};
+  std::array<unsigned, 256> log{};
+  GfTables() {
+    uint8_t x = 1;
+    for (unsigned i = 0; i < 255; i++) {
+      exp[i] = exp[i + 255] = x;
+      log[x] = i;
+      x = gf_mul(x, 2);
+    }
+  }
+};
+
+const GfTables &gf() {
+  static const GfTables tables;
+  return tables;
+}
+
+uint8_t gf_pow_alpha(int power) { return gf().exp[((power % 255) + 255) % 255]; }
+
+uint8_t gf_inv(uint8_t a) { return gf().exp[255 - gf().log[a]]; }
+
+// polynomials with coefficient i of x^i at index i
+uint8_t poly_eval(const std::vector<uint8_t> &p, uint8_t x) {
+  uint8_t value = 0;
+  for (size_t i = p.size(); i-- > 0;) value = gf_mul(value, x) ^ p[i];
+  return value;
+}
+
+// syndrome j + 1 at index j, byte 0 is the highest power
+std::vector<uint8_t> rs_syndromes(const std::vector<uint8_t> &word, unsigned rs_t) {
+  std::vector<uint8_t> syndromes(2 * rs_t, 0);
+  for (unsigned j = 0; j < 2 * rs_t; j++) {
+    const uint8_t root = gf_pow_alpha(int(j) + 1);
+    uint8_t value = 0;
+    for (uint8_t byte : word) value = gf_mul(value, root) ^ byte;
+    syndromes[j] = value;
+  }
+  return syndromes;
+}
+
 }  // namespace
 
 std::vector<uint8_t> rs_encode(const std::vector<uint8_t> &data, unsigned rs_t) {
@@ -230,6 +272,76 @@ std::vector<uint8_t> rs_encode(const std::vector<uint8_t> &data, unsigned rs_t) 
   return codeword;
 }
 
+RsDecode rs_decode(const std::vector<uint8_t> &received, unsigned rs_t) {
+  const unsigned parity = 2 * rs_t;
+  const unsigned length = unsigned(received.size());
+  RsDecode result;
+  result.codeword = received;
+  const std::vector<uint8_t> syndromes = rs_syndromes(received, rs_t);
+  if (std::all_of(syndromes.begin(), syndromes.end(), [](uint8_t s) { return s == 0; })) {
+    result.correctable = true;
+    return result;
+  }
+
+  // berlekamp-massey
+  std::vector<uint8_t> lambda{1}, previous{1};
+  unsigned degree = 0, shift = 1;
+  uint8_t previous_discrepancy = 1;
+  for (unsigned step = 0; step < parity; step++) {
+    uint8_t discrepancy = syndromes[step];
+    for (unsigned i = 1; i <= degree && i < lambda.size(); i++)
+      discrepancy ^= gf_mul(lambda[i], syndromes[step - i]);
+    if (discrepancy == 0) {
+      shift++;
+      continue;
+    }
+    const uint8_t scale = gf_mul(discrepancy, gf_inv(previous_discrepancy));
+    std::vector<uint8_t> updated = lambda;
+    if (updated.size() < previous.size() + shift) updated.resize(previous.size() + shift, 0);
+    for (size_t i = 0; i < previous.size(); i++) updated[i + shift] ^= gf_mul(scale, previous[i]);
+    if (2 * degree <= step) {
+      previous = lambda;
+      degree = step + 1 - degree;
+      previous_discrepancy = discrepancy;
+      shift = 1;
+    } else {
+      shift++;
+    }
+    lambda = updated;
+  }
+  while (lambda.size() > 1 && lambda.back() == 0) lambda.pop_back();
+  if (lambda.size() - 1 != degree || degree > rs_t) return result;
+
+  // chien search over the shortened length, byte i has power length - 1 - i
+  std::vector<unsigned> positions;
+  for (unsigned i = 0; i < length; i++)
+    if (poly_eval(lambda, gf_pow_alpha(-int(length - 1 - i))) == 0) positions.push_back(i);
+  if (positions.size() != degree) return result;
+
+  // forney, first root alpha^1
+  std::vector<uint8_t> omega(parity, 0);
+  for (unsigned i = 0; i < parity; i++)
+    for (unsigned j = 0; j <= i && j < lambda.size(); j++) omega[i] ^= gf_mul(syndromes[i - j], lambda[j]);
+  std::vector<uint8_t> derivative;
+  for (size_t i = 1; i < lambda.size(); i++) derivative.push_back(i % 2 ? lambda[i] : 0);
+  std::vector<uint8_t> corrected = received;
+  for (unsigned i : positions) {
+    const uint8_t inverse = gf_pow_alpha(-int(length - 1 - i));
+    const uint8_t denominator = poly_eval(derivative, inverse);
+    if (denominator == 0) return result;
+    corrected[i] ^= gf_mul(poly_eval(omega, inverse), gf_inv(denominator));
+  }
+
+  // a located word that is not a codeword is a fault of this decoder, never a decision
+  const std::vector<uint8_t> check = rs_syndromes(corrected, rs_t);
+  if (std::any_of(check.begin(), check.end(), [](uint8_t s) { return s != 0; }))
+    throw std::logic_error("rs_decode located errors that leave a non-codeword");
+  result.codeword = corrected;
+  result.correctable = true;
+  result.errors = degree;
+  return result;
+}
+
 std::vector<uint8_t> record_data(const Personality &p, unsigned record) {
   std::vector<uint8_t> data(32, 0);
   if (record == 0) std::copy(p.test_key.begin(), p.test_key.end(), data.begin());
@@ -245,6 +357,12 @@ void put_record(OtpImage &image, unsigned base, const std::vector<uint8_t> &code
   for (unsigned w = 0; w < (codeword.size() + 3) / 4; w++) image[base + w] = 0;
   for (size_t b = 0; b < codeword.size(); b++)
     image[base + b / 4] |= uint32_t(codeword[b]) << (24 - 8 * (b % 4));
+}
+
+std::vector<uint8_t> get_record(const OtpImage &image, unsigned base, unsigned rs_t) {
+  std::vector<uint8_t> record;
+  for (unsigned b = 0; b < 32 + 2 * rs_t; b++) record.push_back(uint8_t(image[base + b / 4] >> (24 - 8 * (b % 4))));
+  return record;
 }
 
 void corrupt_scan_key(OtpImage &image, unsigned rs_t) {
@@ -348,7 +466,7 @@ uint32_t ConfigBank::read(unsigned a) const { return a < words.size() ? words[a]
 // block model
 
 BfsModel::BfsModel(const TopConfig &config, const Personality &personality)
-    : tap_bank(config), config_(config), personality_(personality) {
+    : tap_bank(config), config_(config), personality_(personality), loaded_(personality) {
   system_reset();
 }
 
@@ -385,18 +503,22 @@ void BfsModel::boot(const OtpImage &image, bool otp_error) {
   otp = image;
   const unsigned bases[3] = {kOtpTestKey, kOtpScanKey, kOtpDevice};
   bool bad = otp_error;
+  std::vector<uint8_t> data[3];
   for (unsigned r = 0; r < 3; r++) {
-    std::vector<uint8_t> codeword;
-    for (unsigned b = 0; b < config_.record_bytes(); b++)
-      codeword.push_back(uint8_t(image[bases[r] + b / 4] >> (24 - 8 * (b % 4))));
-    std::vector<uint8_t> data(codeword.begin(), codeword.begin() + 32);
-    if (rs_encode(data, config_.rs_t) != codeword) bad = true;
+    const RsDecode decoded = rs_decode(get_record(image, bases[r], config_.rs_t), config_.rs_t);
+    if (!decoded.correctable) bad = true;
+    data[r].assign(decoded.codeword.begin(), decoded.codeword.begin() + 32);
   }
   keystore_error = bad;
   alarm = alarm || bad;
-  std::vector<uint8_t> device;
-  for (unsigned b = 0; b < 9; b++) device.push_back(uint8_t(image[kOtpDevice + b / 4] >> (24 - 8 * (b % 4))));
-  lifecycle = effective_lifecycle(device[8] & 3, image[kOtpAdvance]);
+
+  // load the corrected data bytes
+  std::copy(data[0].begin(), data[0].begin() + 16, loaded_.test_key.begin());
+  std::copy(data[1].begin(), data[1].begin() + 16, loaded_.scan_key.begin());
+  loaded_.device_id = 0;
+  for (unsigned b = 0; b < 8; b++) loaded_.device_id = loaded_.device_id << 8 | data[2][b];
+  loaded_.base_lifecycle = data[2][8] & 3;
+  lifecycle = effective_lifecycle(loaded_.base_lifecycle, image[kOtpAdvance]);
   log = parse_log(image, config_.attempt_slots);
   lock_permanent = image[kOtpLock] != 0;
   sys_ready = true;
@@ -474,11 +596,11 @@ bool BfsModel::entropy_word(uint32_t word) {
 }
 
 AesBlock BfsModel::expected_tag() const {
-  return expected_response(personality_.test_key, nonce_, personality_.device_id, nonce_level_);
+  return expected_response(loaded_.test_key, nonce_, loaded_.device_id, nonce_level_);
 }
 
 AesKey BfsModel::expected_session_key() const {
-  return session_key(personality_.scan_key, nonce_, nonce_level_);
+  return session_key(loaded_.scan_key, nonce_, nonce_level_);
 }
 
 BfsModel::Attempt BfsModel::response(const AesBlock &tag) {

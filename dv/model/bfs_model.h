@@ -140,6 +140,15 @@ AesKey session_key(const AesKey &scan_key, const AesBlock &nonce, unsigned level
 // key records
 std::vector<uint8_t> rs_encode(const std::vector<uint8_t> &data, unsigned rs_t);
 
+// bounded-distance decode of a shortened record, byte 0 the highest power
+struct RsDecode {
+  bool correctable = false;
+  unsigned errors = 0;
+  // the corrected word, or the received word when uncorrectable
+  std::vector<uint8_t> codeword;
+};
+RsDecode rs_decode(const std::vector<uint8_t> &received, unsigned rs_t);
+
 struct Personality {
   AesKey test_key{};
   AesKey scan_key{};
@@ -150,6 +159,7 @@ struct Personality {
 std::vector<uint8_t> record_data(const Personality &personality, unsigned record);
 OtpImage build_otp(const Personality &personality, unsigned rs_t);
 void put_record(OtpImage &image, unsigned base, const std::vector<uint8_t> &codeword);
+std::vector<uint8_t> get_record(const OtpImage &image, unsigned base, unsigned rs_t);
 // RS_T + 1 byte errors in the scan key record, uncorrectable for reedsolo
 void corrupt_scan_key(OtpImage &image, unsigned rs_t);
 
@@ -197,6 +207,8 @@ class BfsModel {
 
   const TopConfig &config() const { return config_; }
   const Personality &personality() const { return personality_; }
+  // record contents as the last boot decoded them
+  const Personality &loaded() const { return loaded_; }
 
   // rst_n: everything but the otp and the tap bank's tck half
   void system_reset();
@@ -281,6 +293,7 @@ class BfsModel {
 
   TopConfig config_;
   Personality personality_;
+  Personality loaded_;
   bool nonce_live_ = false;
   AesBlock nonce_{};
   AesBlock previous_nonce_{};

@@ -876,7 +876,7 @@ bool Bench::authenticate(unsigned level, bool expect_pass, const AesBlock *tag) 
   check(now.nonce == model.nonce(), "nonce " + hex(now.nonce) + " expected " + hex(model.nonce()));
   check(now.serial == model.nonce_serial(), "nonce serial " + std::to_string(now.serial));
   check(now.level == level, "nonce level " + std::to_string(now.level));
-  check(now.device_id == model.personality().device_id, "device id in challenge");
+  check(now.device_id == model.loaded().device_id, "device id in challenge");
   // the tag is computed from the captured nonce, as a tester would
   AesBlock response = tag ? *tag
                           : expected_response(model.personality().test_key, now.nonce,

@@ -2,6 +2,8 @@
 #include <cstring>
 #include <exception>
 #include <fstream>
+#include <numeric>
+#include <random>
 #include <string>
 #include <vector>
 
@@ -12,8 +14,47 @@ using namespace bfs;
 
 namespace {
 
+constexpr uint64_t seed_decode_sweep = 0xDEC0DE5;
+
+// Random records with 0 to 2T + 2 byte errors, and words T + 1 errors away
+// from their codeword that lie within T of a neighbour. The neighbour differs
+// in one data byte, so the two codewords are exactly 2T + 1 bytes apart.
+void write_decode_sweep(std::ostream &out, unsigned rs_t, std::mt19937_64 &rng) {
+  const unsigned length = 32 + 2 * rs_t;
+  const unsigned patterns = 12;
+  auto random_codeword = [&] {
+    std::vector<uint8_t> data(32);
+    for (auto &byte : data) byte = uint8_t(rng());
+    return rs_encode(data, rs_t);
+  };
+  for (unsigned errors = 0; errors <= 2 * rs_t + 2; errors++)
+    for (unsigned n = 0; n < patterns; n++) {
+      std::vector<uint8_t> word = random_codeword();
+      std::vector<unsigned> positions(length);
+      std::iota(positions.begin(), positions.end(), 0u);
+      std::shuffle(positions.begin(), positions.end(), rng);
+      for (unsigned e = 0; e < errors; e++) word[positions[e]] ^= uint8_t(1 + rng() % 255);
+      write_decode(out, rs_t, word);
+    }
+  for (unsigned errors = rs_t + 1; errors <= 2 * rs_t; errors++)
+    for (unsigned n = 0; n < patterns / 2; n++) {
+      const std::vector<uint8_t> codeword = random_codeword();
+      std::vector<uint8_t> data(codeword.begin(), codeword.begin() + 32);
+      data[rng() % 32] ^= uint8_t(1 + rng() % 255);
+      const std::vector<uint8_t> neighbour = rs_encode(data, rs_t);
+      std::vector<unsigned> differ;
+      for (unsigned b = 0; b < length; b++)
+        if (codeword[b] != neighbour[b]) differ.push_back(b);
+      std::shuffle(differ.begin(), differ.end(), rng);
+      std::vector<uint8_t> word = codeword;
+      for (unsigned e = 0; e < errors && e < differ.size(); e++) word[differ[e]] = neighbour[differ[e]];
+      write_decode(out, rs_t, word);
+    }
+}
+
 void dump_records(const char *path) {
   std::ofstream out(path);
+  std::mt19937_64 rng(seed_decode_sweep);
   const Personality p = default_personality();
   for (unsigned rs_t : {2u, 3u, 4u, 8u}) {
     for (unsigned lifecycle = 0; lifecycle < 4; lifecycle++) {
@@ -37,7 +78,9 @@ void dump_records(const char *path) {
       out << std::hex << (byte >> 4) << (byte & 15);
     }
     out << std::dec << '\n';
+    write_decode(out, rs_t, get_record(image, kOtpScanKey, rs_t));
     write_record_faults(out, rs_t);
+    write_decode_sweep(out, rs_t, rng);
   }
 }
 

@@ -25,10 +25,35 @@ def galois_decode(rs_t, received):
     return bytes(numpy.array(corrected, dtype=numpy.uint8))
 
 
+# the model's decision and word against both references
+def check_decode(rs_t, received, result, decoded):
+    expected = reedsolo_decode(rs_t, received)
+    if galois_decode(rs_t, received) != expected:
+        return "reedsolo and galois disagree"
+    if result == "failed":
+        if decoded != received:
+            return "model changed a record it could not decode"
+        return "model fails a record the references decode" if expected is not None else None
+    if result != "corrected":
+        return f"unknown result {result}"
+    if expected is None:
+        return "model decodes a record the references fail"
+    return "model decodes to another word" if decoded != expected else None
+
+
 passed = failed = 0
 with open(sys.argv[1]) as records:
     for line in records:
         fields = line.split()
+        if len(fields) == 5 and fields[0] == "decode":
+            rs_t = int(fields[1])
+            problem = check_decode(rs_t, bytes.fromhex(fields[2]), fields[3], bytes.fromhex(fields[4]))
+            if problem is None:
+                passed += 1
+            else:
+                print(f"{problem} at RS_T {rs_t}: {fields[2]}")
+                failed += 1
+            continue
         if len(fields) == 3 and fields[0] == "uncorrectable":
             rs_t = int(fields[1])
             received = bytes.fromhex(fields[2])

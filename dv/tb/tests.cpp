@@ -893,10 +893,6 @@ void correctable_records(Bench &b, RecordFault fault) {
   b.model = BfsModel(b.config, p);
   b.power_on(image.corrupted);
   if (!b.wait_boot()) return;
-
-  // the records decode to the clean image, as reedsolo and galois confirm in top-records
-  b.model.system_reset();
-  b.model.boot(image.clean, false);
   const Status s = b.read_status();
   b.check(s.sys_ready && !s.keystore_error && !s.alarm && !b.top->alarm_o,
           "corrected records not accepted: " + s.describe());
@@ -949,6 +945,43 @@ void record_five_errors(Bench &b) {
   StatusMask mask;
   mask.refusal = true;
   b.check_status("challenge with an uncorrectable record", mask);
+}
+
+// RS_T + 1 errors in the device record that put it within RS_T of the
+// codeword of another device ID, which a bounded-distance decoder loads
+constexpr uint64_t kNeighbourIdChange = 0x5A;
+
+RecordImage neighbour_image(unsigned rs_t) {
+  RecordImage image;
+  image.clean = build_otp(record_personality(), rs_t);
+  image.corrupted = image.clean;
+  image.records = {2};
+  Personality other = record_personality();
+  other.device_id ^= kNeighbourIdChange;
+  const std::vector<uint8_t> neighbour = rs_encode(record_data(other, 2), rs_t);
+  std::vector<uint8_t> word = get_record(image.clean, kOtpDevice, rs_t);
+  unsigned changed = 0;
+  for (unsigned b = 0; b < word.size() && changed <= rs_t; b++)
+    if (word[b] != neighbour[b]) {
+      word[b] = neighbour[b];
+      changed++;
+    }
+  put_record(image.corrupted, kOtpDevice, word);
+  return image;
+}
+
+void record_miscorrection(Bench &b) {
+  const RecordImage image = neighbour_image(b.config.rs_t);
+  const uint64_t neighbour_id = record_personality().device_id ^ kNeighbourIdChange;
+  b.model = BfsModel(b.config, record_personality());
+  b.power_on(image.corrupted);
+  if (!b.wait_boot()) return;
+  b.check(b.model.loaded().device_id == neighbour_id, "model did not decode to the neighbour");
+  b.check_status("after boot with a miscorrected device record");
+  if (!open_session(b, kLevelCompressed, kModeCompressed)) return;
+  run_patterns(b, 1);
+  b.check_status("session under the neighbour device ID");
+  abort_session(b);
 }
 
 void otp_error_on_attempt(Bench &b) {
@@ -1242,6 +1275,7 @@ std::vector<TestCase> all_tests() {
   t.push_back({"record_parity_errors", 0x1032, record_parity_errors});
   t.push_back({"record_correctable_errors", 0x1033, record_correctable_errors});
   t.push_back({"record_five_errors", 0x1034, record_five_errors});
+  t.push_back({"record_miscorrection", 0x1035, record_miscorrection});
   t.push_back({"random_sessions_a", seed_random_sessions_a, random_sessions});
   t.push_back({"random_sessions_b", seed_random_sessions_b, random_sessions});
   t.push_back({"random_sessions_c", seed_random_sessions_c, random_sessions});
@@ -1249,6 +1283,7 @@ std::vector<TestCase> all_tests() {
 }
 
 void write_record_faults(std::ostream &out, unsigned rs_t) {
+  const unsigned bases[3] = {kOtpTestKey, kOtpScanKey, kOtpDevice};
   for (RecordFault fault : {RecordFault::kParity, RecordFault::kCorrectable, RecordFault::kBeyond}) {
     const RecordImage image = record_fault_image(fault, rs_t);
     for (unsigned record : image.records) {
@@ -1257,8 +1292,32 @@ void write_record_faults(std::ostream &out, unsigned rs_t) {
       else
         out << "correctable " << rs_t << ' ' << record_hex(image.corrupted, record, rs_t) << ' '
             << record_hex(image.clean, record, rs_t) << '\n';
+      write_decode(out, rs_t, get_record(image.corrupted, bases[record], rs_t));
     }
   }
+  const RecordImage image = neighbour_image(rs_t);
+  Personality other = record_personality();
+  other.device_id ^= kNeighbourIdChange;
+  OtpImage neighbour = image.clean;
+  put_record(neighbour, kOtpDevice, rs_encode(record_data(other, 2), rs_t));
+  out << "correctable " << rs_t << ' ' << record_hex(image.corrupted, 2, rs_t) << ' '
+      << record_hex(neighbour, 2, rs_t) << '\n';
+  write_decode(out, rs_t, get_record(image.corrupted, kOtpDevice, rs_t));
+}
+
+void write_decode(std::ostream &out, unsigned rs_t, const std::vector<uint8_t> &received) {
+  static const char digits[] = "0123456789abcdef";
+  auto text = [](const std::vector<uint8_t> &bytes) {
+    std::string hex;
+    for (uint8_t byte : bytes) {
+      hex += digits[byte >> 4];
+      hex += digits[byte & 15];
+    }
+    return hex;
+  };
+  const RsDecode decoded = rs_decode(received, rs_t);
+  out << "decode " << rs_t << ' ' << text(received) << ' ' << (decoded.correctable ? "corrected" : "failed")
+      << ' ' << text(decoded.codeword) << '\n';
 }
 
 }  // namespace bfs

@@ -22,5 +22,7 @@ std::vector<TestCase> all_tests();
 
 // the corrupted records of the record tests, for the reedsolo and galois check
 void write_record_faults(std::ostream &out, unsigned rs_t);
+// one received record with the model's decision and decoded word
+void write_decode(std::ostream &out, unsigned rs_t, const std::vector<uint8_t> &received);
 
 }  // namespace bfs

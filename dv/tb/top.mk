@@ -7,7 +7,7 @@ TOP_RUN = +verilator+rand+reset+2
 TOP_SWEEP_TESTS = --test compressed_manufacturing --test full_returned --test abort_phases \
   --test flush_two_stuck_chains --test rst_mid_shift_compressed --test reauthenticate \
   --test config_interleave --test record_parity_errors --test record_correctable_errors \
-  --test record_five_errors
+  --test record_five_errors --test record_miscorrection
 
 TOP_TESTS += top-records top-default top-small top-mid top-large top-idle
 .PHONY: top-records top-default top-small top-mid top-large top-idle top-build-default \
