@@ -399,7 +399,10 @@ uncorrectable when the syndromes are non-zero and the decoder cannot produce
 a codeword within distance ``RS_T``, so its decision and corrected word equal
 those of any bounded-distance decoder, also for more than ``RS_T`` errors. A
 correctable record loads its corrected data bytes, and errors in parity bytes
-alone leave the data unchanged. An uncorrectable record or an OTP error sets
+alone leave the data unchanged. An uncorrectable record loads nothing: its
+key reads as zero, or for the device record the device ID reads as zero and
+the base lifecycle as manufacturing, while the effective lifecycle still
+follows the advance word. An uncorrectable record or an OTP error sets
 ``keystore_error`` and ``alarm`` and keeps the TAP locked until ``rst_n``.
 Keys are never visible at a port or register.
 

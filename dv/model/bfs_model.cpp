@@ -506,8 +506,13 @@ void BfsModel::boot(const OtpImage &image, bool otp_error) {
   std::vector<uint8_t> data[3];
   for (unsigned r = 0; r < 3; r++) {
     const RsDecode decoded = rs_decode(get_record(image, bases[r], config_.rs_t), config_.rs_t);
-    if (!decoded.correctable) bad = true;
-    data[r].assign(decoded.codeword.begin(), decoded.codeword.begin() + 32);
+    if (decoded.correctable) {
+      data[r].assign(decoded.codeword.begin(), decoded.codeword.begin() + 32);
+    } else {
+      // an uncorrectable record loads nothing: zero key, zero ID, base lifecycle 0
+      bad = true;
+      data[r].assign(32, 0);
+    }
   }
   keystore_error = bad;
   alarm = alarm || bad;
