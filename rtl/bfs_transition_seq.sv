@@ -29,8 +29,8 @@ module bfs_transition_seq
     // only the transition fields of the active settings are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  active_t                         active_i,
-    input  logic       [               1:0] bank_flush_slow_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       [               1:0] bank_flush_slow_i,
     // scan path
     output scan_ctrl_t                      scan_ctrl_o,
     // idle marks the boundary, so the pulse and phase are not read
