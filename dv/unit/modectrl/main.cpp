@@ -12,6 +12,7 @@
 
 #include "Vbfs_mode_ctrl_tb.h"
 #include "verilated.h"
+#include "../common/unit_suite.h"
 
 namespace {
 
@@ -56,10 +57,6 @@ struct Status {
   int dropped() const { return bit(38); }
   int cfg_write_refused() const { return bit(40); }
   int check_failed_chains() const { return bit(41); }
-};
-
-struct CycleBudgetExceeded : std::runtime_error {
-  using std::runtime_error::runtime_error;
 };
 
 struct AuthRequest {
@@ -275,32 +272,6 @@ class Bench {
   uint64_t quiesce_rise_ = 0;
 };
 
-struct Suite {
-  VerilatedContext* context;
-  int passed = 0;
-  int failed = 0;
-  void run(const std::string& name, const std::function<bool(Bench&)>& body) {
-    Bench bench(context);
-    context->gotError(false);
-    bool ok = false;
-    try {
-      ok = body(bench) && bench.errors() == 0;
-    } catch (const CycleBudgetExceeded& stop) {
-      std::printf("  %s\n", stop.what());
-    }
-    if (context->gotError()) {
-      std::printf("  assertion failed in the design\n");
-      ok = false;
-    }
-    std::printf("%-48s %s\n", name.c_str(), ok ? "pass" : "FAIL");
-    ok ? passed++ : failed++;
-  }
-};
-
-bool expect(Bench& b, bool cond, const std::string& what) {
-  if (!cond) b.error("expected " + what);
-  return cond;
-}
 
 enum ExitCause { kCauseAbort, kCauseTapReset, kCauseChallenge };
 
@@ -382,7 +353,7 @@ int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
   context->fatalOnError(false);
-  Suite suite{context.get()};
+  Suite<Bench> suite{context.get()};
 
   suite.run("ready after boot, commands refused before", [](Bench& b) {
     auto* t = b.top();

@@ -15,6 +15,7 @@
 
 #include "Vbfs_transition_tb.h"
 #include "verilated.h"
+#include "../common/unit_suite.h"
 
 #ifndef MAX_CHAIN_LEN
 #define MAX_CHAIN_LEN 1024
@@ -88,10 +89,6 @@ struct Chain {
       if (c) return false;
     return true;
   }
-};
-
-struct CycleBudgetExceeded : std::runtime_error {
-  using std::runtime_error::runtime_error;
 };
 
 struct Response {
@@ -489,34 +486,6 @@ class Bench {
   bool prev_quiesce_ = true;
 };
 
-struct Suite {
-  VerilatedContext* context;
-  int passed = 0;
-  int failed = 0;
-
-  void run(const std::string& name, const std::function<bool(Bench&)>& body) {
-    Bench bench(context);
-    context->gotError(false);
-    bool ok = false;
-    try {
-      ok = body(bench) && bench.errors() == 0;
-    } catch (const CycleBudgetExceeded& stop) {
-      std::printf("  %s\n", stop.what());
-    }
-    // a failed assertion of the design counts against the test
-    if (context->gotError()) {
-      std::printf("  assertion failed in the design\n");
-      ok = false;
-    }
-    std::printf("%-44s %s\n", name.c_str(), ok ? "pass" : "FAIL");
-    ok ? passed++ : failed++;
-  }
-};
-
-bool expect(Bench& b, bool cond, const std::string& what) {
-  if (!cond) b.error("expected " + what);
-  return cond;
-}
 
 // mission to an open compressed-scan session under a TAP grant
 bool open_session(Bench& b, int mode = kModeCompressed, int level = kLevelCompressed) {
@@ -590,7 +559,7 @@ int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
   context->fatalOnError(false);
-  Suite suite{context.get()};
+  Suite<Bench> suite{context.get()};
   std::printf("transition sequencer, MAX_CHAIN_LEN %d\n", kMaxLen);
 
   suite.run("boot flush releases a verified core", [](Bench& b) {
