@@ -330,7 +330,9 @@ Each request gets exactly one response, in request order, as a one-cycle
 ``otp_rsp_valid`` pulse that the block always accepts. A read returns the
 word. A program sets the bits of ``otp_req_wdata`` and never clears a bit,
 and its response carries ``rdata`` = 0. The block keeps at most four
-requests outstanding. The OTP model of the testbench answers a read after a
+requests outstanding. The OTP macro must be reset with ``rst_n``, because a
+response that crosses a reset of one side alone would reach the wrong
+client. This is an integration rule. The OTP model of the testbench answers a read after a
 latency parameter of at least 8 cycles (tests use 8 and 23) and a program
 after 32 cycles. ``otp_rsp_error`` on any response is an OTP error.
 
@@ -682,7 +684,22 @@ STATUS_HI.
    * - 42
      - ``lc_advanced``
      - the TAP advanced the lifecycle to returned since ``rst_n``
-   * - 63:43
+   * - 43
+     - ``lbist_running``
+     - an LBIST run is in progress
+   * - 44
+     - ``lbist_done``
+     - the last LBIST run finished every seed
+   * - 45
+     - ``lbist_pass``
+     - the last finished run matched every signature
+   * - 49:46
+     - ``lbist_first_fail``
+     - lowest failing seed of the last finished run, 0 when it passed
+   * - 50
+     - ``lbist_config_error``
+     - the last LBIST commit was refused for its seed table
+   * - 63:51
      - zero
      -
 
@@ -878,7 +895,7 @@ bits of the tick, and ``scan_in`` is sampled at the rising edge that ends
 it. The tester keeps ``scan_in`` stable from the cycle after a strobe up to
 and including the next strobe cycle. Patterns run back to back from the
 open until the session ends, with no idle ticks other than the phases
-below.
+below and the keystream stalls of the scrambler.
 
 Compressed scan
 ~~~~~~~~~~~~~~~
@@ -967,41 +984,99 @@ before they are unloaded.
 Scrambling
 ~~~~~~~~~~
 
-The scrambler XORs every pin bit with keystream, in both directions. The
-keystream is AES-128-CTR under the session key. Counter block ``n`` of
-stream ``s`` is byte 0 = ``s``, bytes 1 to 7 zero, bytes 8 to 15 the 64-bit
-counter ``n`` big-endian. Keystream bit ``i`` of a stream is bit
-``127 - (i mod 128)`` of block ``i / 128`` read as a big-endian integer.
+The scrambler XORs every pin bit with keystream, in both directions, in
+compressed and in full scan. The keystream is AES-128-CTR under the session
+key of the TAP grant. Counter block ``n`` of stream ``s`` is byte 0 = ``s``,
+bytes 1 to 7 zero, bytes 8 to 15 the 64-bit counter ``n`` big-endian.
+Keystream bit ``i`` of a stream is bit ``127 - (i mod 128)`` of block
+``i / 128`` read as a big-endian integer.
 
 Stream 0 gives ``2 x NUM_CHANNELS`` bits per strobed tick: bit
 ``2 x NUM_CHANNELS x t + c`` is XORed into ``scan_in[c]`` and bit
 ``2 x NUM_CHANNELS x t + NUM_CHANNELS + c`` into ``scan_out[c]``, where
-``t`` counts strobed ticks since the key was committed. In mask and fill
-ticks the output half is consumed and ``scan_out`` stays zero. Stream 1
-gives ``(NUM_CHAINS / 2) x log2(NUM_CHAINS)`` bits per pattern to the
-butterfly. Stage ``s`` swaps chain inputs ``i`` and ``i + 2^s`` for the
-``k``-th index ``i`` with bit ``s`` clear (in increasing order) when bit
-``p x B + s x NUM_CHAINS / 2 + k`` is set, where ``B`` is the bits per
-pattern and ``p`` the pattern number. Stage 0 is applied first. Both
-counters start at zero when a new session key is committed and continue
-across later flushes under the same key. When the keystream cannot cover a
-tick, the tick is withheld and no strobe is given.
+``t`` counts the strobed ticks under the key. Mask and fill ticks are
+scrambled on ``scan_in`` like shift ticks. Their output half is consumed
+and ``scan_out`` stays zero. In full scan every tick is scrambled in both
+directions.
 
-Until the scrambler is built the pins carry plain channel data and the
-butterfly is the identity.
+Stream 1 gives ``B = (NUM_CHAINS / 2) x log2(NUM_CHAINS)`` bits per
+compressed-scan pattern to the butterfly, which permutes the phase shifter
+outputs on their way to ``chain_in``. Stage ``s`` swaps chain inputs ``i``
+and ``i + 2^s`` for the ``k``-th index ``i`` with bit ``s`` clear (in
+increasing order) when bit ``p x B + s x NUM_CHAINS / 2 + k`` is set, where
+``p`` counts the compressed-scan patterns started under the key before this
+one. Stage 0 is applied first. Full-scan and LBIST patterns use no stream 1
+bits, and in full scan the butterfly is bypassed.
+
+The key is taken from the authenticator when the flush of a TAP-owned
+transition into a session starts, and its counters and the first pattern's
+butterfly control are filled during that flush, so a session opens without
+waiting for keystream. The keystream of a grant is one continuous stream.
+``t`` and ``p`` start at zero at the first commit under the grant and
+continue across every later transition of the same grant (apply of new
+settings, a move to LBIST and back, a failed flush). Every keystream block
+is produced at most once under a key. When the grant ends and the pins have
+closed (abort, TAP reset, new challenge, lifecycle change, idle expiry,
+lock), and on ``rst_n``, the key, both counters, the FIFO and the butterfly
+control are cleared. A CPU-owned transition takes no key.
+
+A tick is withheld while the keystream cannot cover it: no strobe, no chain
+shift and no ring step, and ``scan_out`` stays zero. The first tick of a
+compressed-scan pattern is also withheld until the butterfly control of
+that pattern is complete. A tester sees only a longer gap between strobes.
+No ``scan_out`` bit ever leaves without its keystream bit.
+
+The keystream unit shares the AES engine with the CMAC sequencer, which is
+served first. When the keystream is cleared while one of its blocks is in
+the engine, that block is discarded when it returns, and no block under a
+new key is requested before it has returned. The AES engine clears its round
+key and state after each block, and the CMAC sequencer clears its subkeys
+and tag after each response, so no key material stays in flops between
+uses.
 
 LBIST
 ~~~~~
 
-The PRPG is the 64-bit ring generator without injection, loaded with the
-seed. Each LBIST pattern shifts L cycles at the shift rate with the phase
-shifter outputs as ``chain_in``, then runs the capture phase. The chain
-outputs, masked by the static LBIST mask, are folded into the MISR at every
-shift: MISR bit ``i`` takes the XOR of every chain ``j`` with
-``j mod 64 = i``, added to one step of p(x) without injection. After the
-count of seed ``i``, one extra unload shift is folded, the MISR is compared
-with signature ``i`` and cleared. The scan pins stay closed. Until LBIST is
-built, LBIST requests are refused with ``REFUSE_NOT_ALLOWED``.
+An LBIST session opens like a scan session (TAP grant of level 1 or more
+with mode LBIST in the TAP bank, or a CPU run), but the scan pins stay
+closed. The run uses the active configuration: S seeds in use, seed ``i``,
+pattern count ``n(i)``, signature ``i``, the static LBIST mask, and L, D and
+G. The PRPG is the 64-bit ring generator without injection, and the chain
+inputs are the phase shifter outputs of its state (the taps of the
+decompressor).
+
+For each seed ``i`` from 0 to S - 1, in order:
+
+#. The PRPG is loaded with seed ``i`` and the MISR is cleared.
+#. ``n(i)`` patterns run. A pattern is L shift ticks at the shift rate and
+   then the capture phase of compressed scan (D dead cycles, a launch and a
+   capture pulse for each group with G idle cycles between groups, D dead
+   cycles). At each tick every chain shifts once with the phase shifter
+   outputs of the current PRPG state as ``chain_in``, the bits shifted out
+   are folded into the MISR, and the PRPG then steps once.
+#. Unload: L more shift ticks with ``chain_in`` zero, folded into the MISR,
+   with no capture. The PRPG does not step.
+#. The MISR is compared with signature ``i``. A mismatch marks seed ``i``
+   failed.
+
+A fold takes the bits present on ``chain_out`` before the shift, masked by
+the static LBIST mask (a set bit removes its chain). MISR bit ``m`` takes the
+XOR of every unmasked chain ``j`` with ``j mod 64 = m``, added to one step
+of p(x) without injection:
+``misr' = (misr << 1) ^ (p & {64{misr[63]}}) ^ fold``. Because every seed
+ends with an unload of zeros, each seed's signature depends on its own seed
+and count only, provided L is at least the length of the longest core
+chain.
+
+After the last seed the run is done. ``lbist_pass`` is set when no seed
+failed, and ``lbist_first_fail`` holds the lowest failed seed. Every seed
+runs also after a failure. The block then leaves LBIST through the exit
+transition on its own (flush, check, release), and the results stay in
+STATUS and RESULT until the next run starts or ``rst_n``. A TAP grant stays
+live after the run, so the tester can apply again. An abort, a grant expiry
+or a new challenge stops a run (the abort at once, the challenge at its
+next pattern boundary), leaves ``lbist_done`` clear and returns to mission
+through the flush.
 
 Configuration banks
 -------------------
@@ -1031,7 +1106,7 @@ transition request until commit or abort; writes are refused in that time.
      -
      - D = 4, G = 2, limit 64
    * - 0x03 LBIST
-     - 4:0 seeds in use (1 to 16)
+     - 4:0 seeds in use S (1 to 16)
      -
      - 1
    * - 0x10 + 2i, 0x11 + 2i
@@ -1058,14 +1133,27 @@ transition request until commit or abort; writes are refused in that time.
 Fields beyond the configuration sizes read as zero. A read of an address
 outside the map returns zero.
 
+A commit into LBIST checks the seed table of the bank it copies. S outside
+1 to 16, a total of ``n(0)`` to ``n(S - 1)`` of zero or above 2^20, or an
+all-zero seed among the first S is refused: the transition ends in mission,
+``lbist_config_error`` is set, and the TAP sees ``REFUSE_NOT_ALLOWED``
+(the CPU sees the error interrupt). A single count of zero is allowed and
+runs only the unload and compare of its seed.
+
 APB register map
 ----------------
 
-Every access takes two cycles (no wait states). ``pslverr`` is raised for a
-non-secure access (``pprot[1]`` = 1), an unmapped address, a write to a
-read-only register, a write with ``pstrb`` other than all ones, and a write
-to a locked CPU bank. The bank window at 0x400 holds the CPU bank with
-word ``w`` at byte address ``0x400 + 4w``.
+An access takes two cycles, setup and access, with ``pready`` high in the
+access phase. The only wait states come after ``rst_n``: while the logic
+behind the port is in reset (``rst_n`` low and the two cycles of its release
+synchronizer) ``pready`` stays low, and an access that is waiting completes
+once the reset has ended. ``pslverr`` is raised, and a write has no effect,
+for a non-secure access (``pprot[1]`` = 1), an unmapped address, a write to
+a read-only register or word, a write to the CPU bank while it is locked,
+and a refused lifecycle advance. ``pstrb`` is honoured on every writable
+register and bank word: a byte whose strobe is low keeps its value, and a
+write with ``pstrb`` zero changes nothing and is no error. Reads of the
+write-only registers return zero without an error.
 
 .. list-table::
    :header-rows: 1
@@ -1089,23 +1177,24 @@ word ``w`` at byte address ``0x400 + 4w``.
    * - 0x00C
      - COMMAND
      - WO
-     - bit 0 start in-field LBIST, bit 1 abort
+     - bit 0 run (start in-field LBIST), bit 1 abort
    * - 0x010
      - IRQ_STATUS
      - RW1C
-     - bit 0 done, bit 1 error, bit 2 alarm
+     - bit 0 done, bit 1 error, bit 2 alarm, bit 3 abort done
    * - 0x014
      - IRQ_ENABLE
      - RW
-     - same bits
+     - same bits, reset 0
    * - 0x018
      - RESULT
      - RO
-     - bit 0 done, bit 1 pass, 8:4 first failing seed
+     - bit 0 done, bit 1 pass, bit 2 running, bit 3 config error, 7:4 first
+       failing seed
    * - 0x01C
      - LC_ADVANCE
      - WO
-     - writing lifecycle code n programs advance bit n-1
+     - bits 1:0 lifecycle code ``n``, programs advance bit ``n - 1``
    * - 0x020
      - FAULT
      - RO
@@ -1113,10 +1202,69 @@ word ``w`` at byte address ``0x400 + 4w``.
    * - 0x400 to 0x7BC
      - CPU bank
      - RW, check vector RO
-     - configuration word map
+     - configuration word map, word ``w`` at ``0x400 + 4w``
 
-Until the register block is built every APB access completes with
-``pslverr`` = 1 and ``irq_o`` stays low.
+Over APB the status word is the system side's own: bit 0 is ``sys_ready``
+of the system domain, ``overrun`` (kept by the TCK side) reads zero, and
+``refusal`` is the system side's value. RESULT shows the same LBIST fields
+as STATUS, for a run of either owner. FAULT bits follow ``keystore_error``
+(record), the OTP error, ``entropy_alarm``, ``check_failed_chains`` and
+``quiesce_timeout``. In the bank window only the words of the configuration
+word map are mapped (0x00 to 0x03, the seed, count, signature and mask words
+of the configuration sizes, and the check vector words), and the check
+vector words are read only.
+
+Interrupt
+~~~~~~~~~
+
+``irq_o`` is the OR of the IRQ_STATUS bits enabled in IRQ_ENABLE, from a
+flop. A status bit is set by its event and cleared only by writing one to
+it (or ``rst_n``), and an event in the cycle of the clearing write wins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - event
+   * - 0 done
+     - a scheduler run has ended in mission after its exit flush passed
+   * - 1 error
+     - a run was refused (resource owned, transition running, system not
+       ready, seed table refused at commit, quiesce timeout) or its flush
+       check failed
+   * - 2 alarm
+     - ``alarm_o`` rose
+   * - 3 abort done
+     - an APB abort has reached mission, or found nothing to abort
+
+In-field LBIST
+~~~~~~~~~~~~~~
+
+Writing COMMAND with bit 0 set starts a run from the CPU bank. The
+scheduler asks for the test resource, and the run proceeds only when no
+side owns it, no transition or challenge is pending and the system is
+ready; otherwise it is refused with the error interrupt. Once accepted the
+CPU owns the resource: the core is quiesced, the chains are flushed and
+checked, the CPU bank is committed, LBIST runs, the block leaves through
+the exit flush and releases quiesce, ownership returns to none, and the
+done interrupt is raised with the result in RESULT. The CPU bank's MODE word
+must select LBIST, otherwise the commit refuses the run (error interrupt)
+and the block returns to mission. The core is never reset. CPU LBIST is
+open in every lifecycle state and also while the TAP is locked.
+
+Writing COMMAND with bit 1 set aborts the session of either owner at once
+(an abort in the same write as a run wins). The block reaches mission
+within the abort bound, and the abort-done interrupt is raised then.
+
+Lifecycle advance
+~~~~~~~~~~~~~~~~~
+
+Writing LC_ADVANCE with code ``n`` (1 personalized, 2 field, 3 returned)
+programs bit ``n - 1`` of the OTP advance word through the OTP port. The
+write completes at once and the lifecycle changes when the program
+completes. A code of zero, a code not above the current effective
+lifecycle, and a write while an earlier advance is still programming are
+refused with ``pslverr``. A lifecycle change ends a live TAP grant.
 
 Concurrent requests
 -------------------
@@ -1147,6 +1295,18 @@ Concurrent requests
    * - RESPONSE while a previous RESPONSE is still being processed
      - the crossing is busy, so the second is dropped with ``overrun`` or
        waits in the system side; responses are processed in order
+   * - TAP grant and CPU run in one cycle
+     - the TAP wins, because its attempt is already logged in OTP, and the
+       run is refused with the error interrupt
+   * - CPU run while a TAP challenge is pending
+     - refused with the error interrupt
+   * - APB write to the CPU bank while a TAP transition runs, or CONFIG
+       write to the TAP bank while a CPU transition runs
+     - lands, because only the owner's bank is locked
+   * - keystream cleared while one of its AES blocks is in flight
+     - the block is discarded on return, and the next key waits for it
+   * - CMAC and keystream requests for the AES engine
+     - the CMAC request is served first
 
 Unit interfaces
 ---------------

@@ -218,7 +218,12 @@ package bfs_pkg;
 
   // status word, identical in the TAP STATUS register and over APB
   typedef struct packed {
-    logic [63:43] reserved;
+    logic [63:51] reserved;
+    logic lbist_config_error;
+    logic [3:0] lbist_first_fail;
+    logic lbist_pass;
+    logic lbist_done;
+    logic lbist_running;
     logic lc_advanced;
     logic check_failed_chains;
     logic cfg_write_refused;
@@ -248,6 +253,15 @@ package bfs_pkg;
     logic boot_busy;
     logic sys_ready;
   } status_t;
+
+  // lbist results, shown in STATUS and RESULT
+  typedef struct packed {
+    logic running;
+    logic done;
+    logic pass;
+    logic [3:0] first_fail;
+    logic config_error;
+  } lbist_status_t;
 
   // system to TAP snapshot
   typedef struct packed {
