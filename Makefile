@@ -9,14 +9,75 @@ JOBS ?= $(shell nproc)
 
 RTL_FILES = $(shell sed -e 's/\#.*//' -e '/^\s*$$/d' rtl/bfs_top.f)
 
+# a mutant copy takes the simulator runtime and the test vectors from this folder
+SHARED ?= $(BUILD)
+
+# compiler cache, shared by every model of the checkout and of its mutant copies
+CCACHE ?= $(shell command -v ccache 2> /dev/null)
+export CCACHE_DIR ?= $(SHARED)/ccache
+export CCACHE_BASEDIR := $(ROOT)
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+
+VERILATOR_OPTIONS = --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -O2 \
+  -CFLAGS "-O2 -std=c++17" -LDFLAGS "-lcrypto"
+
+# The runtime library of the simulator is compiled once and linked into every model. A model
+# with tracing, coverage, timing or SystemC needs a runtime of its own and compiles it itself.
+RUNTIME_DIR = $(SHARED)/simulator_runtime
+RUNTIME_LIB = $(RUNTIME_DIR)/libverilated.a
+runtime_flags = $(if $(filter --trace% --coverage% --timing --sc,$(1)),,VM_GLOBAL_FAST= VM_GLOBAL_SLOW= \
+  USER_LDLIBS=$(RUNTIME_LIB))
+
+# C++ compiles of a model share the jobs of the calling make, or take JOBS when it runs alone
+model_make = +$(MAKE) --no-print-directory -C $(BUILD)/$(1) -f V$(2).mk OBJCACHE=$(CCACHE) \
+  $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS)) $(call runtime_flags,$(3))
+
 # verilator build of a C++ harness: $(call verilate,name,top,sources,extra flags)
-VERILATOR_COMMON = --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
-  -Wno-fatal -Wno-lint -Wno-style -O2 -CFLAGS "-O2 -std=c++17" -LDFLAGS "-lcrypto"
 define verilate
+	test -s $(RUNTIME_LIB) || $(MAKE) --no-print-directory $(RUNTIME_LIB)
 	mkdir -p $(BUILD)/$(1)
-	$(VERILATOR) $(VERILATOR_COMMON) -Mdir $(BUILD)/$(1) --top-module $(2) $(4) $(3) -o $(1) > $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
+	$(VERILATOR) --cc --exe $(VERILATOR_OPTIONS) -Mdir $(BUILD)/$(1) --top-module $(2) $(4) $(3) -o $(1) \
+	  > $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
+	$(call model_make,$(1),$(2),$(4)) >> $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
 endef
 
+# $(call model,name,top,sources,extra flags) defines build-<name>, which leaves $(BUILD)/<name>/<name>
+define model
+MODELS += $(1)
+.PHONY: build-$(1)
+build-$(1): $$(RUNTIME_LIB)
+	$$(call verilate,$(1),$(2),$(3),$(4))
+endef
+
+# $(call vectors,name,generator,arguments) defines $(SHARED)/vectors/<name>.txt
+define vectors
+VECTOR_FILES += $$(SHARED)/vectors/$(1).txt
+ifeq ($$(SHARED),$$(BUILD))
+$$(SHARED)/vectors/$(1).txt: $(2)
+	mkdir -p $$(@D)
+	python3 $(2) $(3) --out $$@.tmp
+	mv $$@.tmp $$@
+endif
+endef
+
+# Concurrent builders each work in a folder of their own and rename the result into place.
+ifeq ($(SHARED),$(BUILD))
+$(RUNTIME_LIB):
+	rm -rf $(RUNTIME_DIR)/work.$$PPID
+	mkdir -p $(RUNTIME_DIR)/work.$$PPID
+	printf 'module bfs_runtime;\nendmodule\n' > $(RUNTIME_DIR)/work.$$PPID/bfs_runtime.sv
+	cd $(RUNTIME_DIR)/work.$$PPID && $(VERILATOR) --cc $(VERILATOR_OPTIONS) -Mdir . bfs_runtime.sv > build.log 2>&1 \
+	  || (tail -40 build.log; exit 1)
+	+$(MAKE) --no-print-directory -C $(RUNTIME_DIR)/work.$$PPID -f Vbfs_runtime.mk OBJCACHE=$(CCACHE) \
+	  $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS)) verilated.o verilated_threads.o \
+	  >> $(RUNTIME_DIR)/work.$$PPID/build.log 2>&1 || (tail -40 $(RUNTIME_DIR)/work.$$PPID/build.log; exit 1)
+	cd $(RUNTIME_DIR)/work.$$PPID && ar rcs libverilated.a verilated.o verilated_threads.o
+	mv $(RUNTIME_DIR)/work.$$PPID/libverilated.a $@
+	rm -rf $(RUNTIME_DIR)/work.$$PPID
+endif
+
+MODELS :=
+VECTOR_FILES :=
 UNIT_TESTS :=
 TOP_TESTS :=
 
@@ -26,10 +87,10 @@ TOP_TESTS :=
 -include dv/openocd/openocd.mk
 -include tools/tools.mk
 
-.PHONY: all lint test elab unit mutants clean
+.PHONY: all lint test elab unit models mutants clean
 all: lint test elab
 
-MUTANT_JOBS ?= 6
+MUTANT_JOBS ?= 8
 MUTANT_TIMEOUT ?= 900
 
 lint:
@@ -37,11 +98,16 @@ lint:
 
 unit: $(UNIT_TESTS)
 
-test: unit $(TOP_TESTS)
+models: $(addprefix build-,$(MODELS))
 
-# each deliberate test bug of dv/mutants/mutants.rst against its own test, on copies of HEAD
-mutants:
-	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --work $(BUILD)/mutants
+# top-level tests first, as they hold the longest runs
+test: $(TOP_TESTS) $(UNIT_TESTS)
+
+# Each deliberate test bug of dv/mutants/mutants.rst against its own test, on copies of HEAD.
+# The unit models are built first, so the copies find their unchanged objects in the cache.
+mutants: $(RUNTIME_LIB) $(VECTOR_FILES) $(addprefix build-,$(filter unit_%,$(MODELS)))
+	+python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --work $(BUILD)/mutants \
+	  --shared $(SHARED)
 
 clean:
 	rm -rf $(BUILD)

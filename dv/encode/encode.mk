@@ -3,21 +3,26 @@ ENCODE_RTL_SOURCES = $(ROOT)/rtl/bfs_pkg.sv $(ROOT)/rtl/bfs_decompressor.sv \
   $(ROOT)/dv/encode/bfs_decompressor_wrap.sv $(ROOT)/dv/encode/rtl_check.cpp $(ENCODE_MODEL_SOURCES)
 ENCODE_RTL_FLAGS = -CFLAGS -I$(ROOT)/dv/model -CFLAGS -I$(ROOT)/dv/encode
 
-# $(call encode_rtl,chains,channels,solved cubes)
-define encode_rtl
-	$(call verilate,encode_rtl_$(1)x$(2),bfs_decompressor_wrap,$(ENCODE_RTL_SOURCES),$(ENCODE_RTL_FLAGS) -GNUM_CHAINS=$(1) -GNUM_CHANNELS=$(2))
-	$(BUILD)/encode_rtl_$(1)x$(2)/encode_rtl_$(1)x$(2) --chains $(1) --channels $(2) --cubes $(3) || touch $(BUILD)/encode/failed
-endef
+# chains x channels of each RTL check, and the cubes it solves
+ENCODE_POINTS = 256x8 64x2 128x16 512x16
+encode_cubes_256x8 = 8
+encode_cubes_64x2 = 0
+encode_cubes_128x16 = 0
+encode_cubes_512x16 = 0
+encode_chains = $(word 1,$(subst x, ,$(1)))
+encode_channels = $(word 2,$(subst x, ,$(1)))
+$(foreach point,$(ENCODE_POINTS),$(eval $(call model,encode_rtl_$(point),bfs_decompressor_wrap,$(ENCODE_RTL_SOURCES),\
+  $(ENCODE_RTL_FLAGS) -GNUM_CHAINS=$(call encode_chains,$(point)) -GNUM_CHANNELS=$(call encode_channels,$(point)))))
 
 TOP_TESTS += measure-encodability
-.PHONY: measure-encodability
-measure-encodability:
-	rm -rf $(BUILD)/encode
+.PHONY: measure-encodability encode-measure $(addprefix encode-rtl-,$(ENCODE_POINTS))
+measure-encodability: encode-measure $(addprefix encode-rtl-,$(ENCODE_POINTS))
+
+encode-measure:
 	mkdir -p $(BUILD)/encode
 	g++ -O2 -std=c++17 -I$(ROOT)/dv/model $(ENCODE_MODEL_SOURCES) $(ROOT)/dv/encode/measure.cpp -o $(BUILD)/encode/encode_measure -lcrypto
-	$(BUILD)/encode/encode_measure || touch $(BUILD)/encode/failed
-	$(call encode_rtl,256,8,8)
-	$(call encode_rtl,64,2,0)
-	$(call encode_rtl,128,16,0)
-	$(call encode_rtl,512,16,0)
-	test ! -e $(BUILD)/encode/failed
+	$(BUILD)/encode/encode_measure
+
+$(addprefix encode-rtl-,$(ENCODE_POINTS)): encode-rtl-%: build-encode_rtl_%
+	$(BUILD)/encode_rtl_$*/encode_rtl_$* --chains $(call encode_chains,$*) --channels $(call encode_channels,$*) \
+	  --cubes $(encode_cubes_$*)

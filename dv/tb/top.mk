@@ -3,49 +3,47 @@ TOP_SOURCES = $(RTL_FILES) dv/core/bfs_sample_core.sv dv/tb/tb_top.sv \
 TOP_FLAGS = -CFLAGS -I$(ROOT)/dv/model -CFLAGS -I$(ROOT)/dv/tb --output-split 4000 --output-split-cfuncs 1000
 TOP_RUN = +verilator+rand+reset+2
 
+# one model per sweep point, shared by every target of that point
+TOP_POINTS = default small mid large idle
+top_define_default =
+top_define_small = +define+TB_POINT_SMALL
+top_define_mid = +define+TB_POINT_MID
+top_define_large = +define+TB_POINT_LARGE
+top_define_idle = +define+TB_POINT_IDLE
+$(foreach point,$(TOP_POINTS),$(eval $(call model,top_$(point),tb_top,$(TOP_SOURCES),$(TOP_FLAGS) $(top_define_$(point)))))
+
 # the sweep points run the tests that depend on the configuration
 TOP_SWEEP_TESTS = --test compressed_manufacturing --test full_returned --test abort_phases \
   --test flush_two_stuck_chains --test rst_mid_shift_compressed --test reauthenticate \
   --test config_interleave --test record_parity_errors --test record_correctable_errors \
   --test record_five_errors --test record_miscorrection
 
-TOP_TESTS += top-records top-default top-small top-mid top-large top-idle
-.PHONY: top-records top-default top-small top-mid top-large top-idle top-build-default \
-  top-build-small top-build-mid top-build-large top-build-idle measure-grant-to-open
+# longest runs first
+TOP_TESTS += top-records top-default top-large top-mid top-small top-idle
+.PHONY: top-records top-default top-small top-mid top-large top-idle measure-grant-to-open
 
-top-build-default:
-	$(call verilate,top_default,tb_top,$(TOP_SOURCES),$(TOP_FLAGS))
-top-build-small:
-	$(call verilate,top_small,tb_top,$(TOP_SOURCES),$(TOP_FLAGS) +define+TB_POINT_SMALL)
-top-build-mid:
-	$(call verilate,top_mid,tb_top,$(TOP_SOURCES),$(TOP_FLAGS) +define+TB_POINT_MID)
-top-build-large:
-	$(call verilate,top_large,tb_top,$(TOP_SOURCES),$(TOP_FLAGS) +define+TB_POINT_LARGE)
-top-build-idle:
-	$(call verilate,top_idle,tb_top,$(TOP_SOURCES),$(TOP_FLAGS) +define+TB_POINT_IDLE)
-
-top-records: top-build-default
+top-records: build-top_default
 	$(BUILD)/top_default/top_default --dump-records $(BUILD)/top_default/records.txt
 	python3 dv/tb/rs_check.py $(BUILD)/top_default/records.txt
 
-top-default: top-build-default
+top-default: build-top_default
 	$(BUILD)/top_default/top_default $(TOP_RUN) --test-all; status=$$?; \
 	$(BUILD)/top_default/top_default $(TOP_RUN) --otp-latency 23 --test compressed_manufacturing \
 	  --test attempt_log_cut --test lifetime_lock --test random_sessions_a || exit 1; exit $$status
 
-top-small: top-build-small
+top-small: build-top_small
 	$(BUILD)/top_small/top_small $(TOP_RUN) $(TOP_SWEEP_TESTS)
 
-top-mid: top-build-mid
+top-mid: build-top_mid
 	$(BUILD)/top_mid/top_mid $(TOP_RUN) $(TOP_SWEEP_TESTS)
 
-top-large: top-build-large
+top-large: build-top_large
 	$(BUILD)/top_large/top_large $(TOP_RUN) $(TOP_SWEEP_TESTS)
 
-top-idle: top-build-idle
+top-idle: build-top_idle
 	$(BUILD)/top_idle/top_idle $(TOP_RUN) --test grant_expiry_idle --test compressed_manufacturing
 
-measure-grant-to-open: top-build-small top-build-mid top-build-default top-build-large
+measure-grant-to-open: build-top_small build-top_mid build-top_default build-top_large
 	@printf '%-14s %-8s %-8s %s\n' MAX_CHAIN_LEN cycles limit result
 	@set -o pipefail; for point in small mid default large; do \
 	  $(BUILD)/top_$$point/top_$$point $(TOP_RUN) --measure-grant-to-open | \

@@ -8,16 +8,10 @@ SCANPATH_CONFIGS = 256_8_1024_4 512_16_128_6 64_2_64_4
 SCANPATH_RUN = +verilator+rand+reset+2 +verilator+seed+4242
 scanpath_flags = -GNUM_CHAINS=$(word 1,$(1)) -GNUM_CHANNELS=$(word 2,$(1)) \
   -GMAX_CHAIN_LEN=$(word 3,$(1)) -GSHIFT_DIV=$(word 4,$(1))
+$(foreach config,$(SCANPATH_CONFIGS),$(eval $(call model,unit_scanpath_$(config),bfs_scanpath_tb,\
+  $(SCANPATH_SOURCES),$(call scanpath_flags,$(subst _, ,$(config))))))
 
-.PHONY: unit-scanpath
-unit-scanpath:
-	@status=0; \
-	for config in $(SCANPATH_CONFIGS); do \
-	  $(MAKE) --no-print-directory unit-scanpath-build SCANPATH_CONFIG=$$config || { status=1; continue; }; \
-	  $(BUILD)/unit_scanpath_$$config/unit_scanpath_$$config $(SCANPATH_RUN) || status=1; \
-	done; \
-	exit $$status
-
-.PHONY: unit-scanpath-build
-unit-scanpath-build:
-	$(call verilate,unit_scanpath_$(SCANPATH_CONFIG),bfs_scanpath_tb,$(SCANPATH_SOURCES),$(call scanpath_flags,$(subst _, ,$(SCANPATH_CONFIG))))
+.PHONY: unit-scanpath $(addprefix unit-scanpath-,$(SCANPATH_CONFIGS))
+unit-scanpath: $(addprefix unit-scanpath-,$(SCANPATH_CONFIGS))
+$(addprefix unit-scanpath-,$(SCANPATH_CONFIGS)): unit-scanpath-%: build-unit_scanpath_%
+	$(BUILD)/unit_scanpath_$*/unit_scanpath_$* $(SCANPATH_RUN)

@@ -1,5 +1,4 @@
 UNIT_TESTS += unit-syndrome
-.PHONY: unit-syndrome
 
 SYNDROME_SOURCES = rtl/bfs_pkg.sv rtl/bfs_gf_mul.sv rtl/bfs_rs_syndrome.sv rtl/bfs_gf_inv.sv rtl/bfs_rs_solver.sv \
   rtl/bfs_rs_chien.sv rtl/bfs_rs_forney.sv rtl/bfs_otp_ctrl.sv \
@@ -7,17 +6,11 @@ SYNDROME_SOURCES = rtl/bfs_pkg.sv rtl/bfs_gf_mul.sv rtl/bfs_rs_syndrome.sv rtl/b
 SYNDROME_FLAGS = -CFLAGS -I$(ROOT)/dv/unit/syndrome
 
 # one model per RS_T, each with vectors generated at test time
-define syndrome_run
-	python3 dv/unit/syndrome/gen_vectors.py --rs-t $(1) --out $(BUILD)/unit_syndrome_t$(1)/vectors.txt
-	$(BUILD)/unit_syndrome_t$(1)/unit_syndrome_t$(1) $(BUILD)/unit_syndrome_t$(1)/vectors.txt $(1)
-endef
+SYNDROME_RS_T = 2 3 4 8
+$(foreach t,$(SYNDROME_RS_T),$(eval $(call model,unit_syndrome_t$(t),bfs_syndrome_tb,$(SYNDROME_SOURCES),-GRS_T=$(t) $(SYNDROME_FLAGS))))
+$(foreach t,$(SYNDROME_RS_T),$(eval $(call vectors,syndrome_t$(t),dv/unit/syndrome/gen_vectors.py,--rs-t $(t))))
 
-unit-syndrome:
-	$(call verilate,unit_syndrome_t2,bfs_syndrome_tb,$(SYNDROME_SOURCES),-GRS_T=2 $(SYNDROME_FLAGS))
-	$(call verilate,unit_syndrome_t3,bfs_syndrome_tb,$(SYNDROME_SOURCES),-GRS_T=3 $(SYNDROME_FLAGS))
-	$(call verilate,unit_syndrome_t4,bfs_syndrome_tb,$(SYNDROME_SOURCES),-GRS_T=4 $(SYNDROME_FLAGS))
-	$(call verilate,unit_syndrome_t8,bfs_syndrome_tb,$(SYNDROME_SOURCES),-GRS_T=8 $(SYNDROME_FLAGS))
-	$(call syndrome_run,2)
-	$(call syndrome_run,3)
-	$(call syndrome_run,4)
-	$(call syndrome_run,8)
+.PHONY: unit-syndrome $(addprefix unit-syndrome-t,$(SYNDROME_RS_T))
+unit-syndrome: $(addprefix unit-syndrome-t,$(SYNDROME_RS_T))
+$(addprefix unit-syndrome-t,$(SYNDROME_RS_T)): unit-syndrome-t%: build-unit_syndrome_t% $(SHARED)/vectors/syndrome_t%.txt
+	$(BUILD)/unit_syndrome_t$*/unit_syndrome_t$* $(SHARED)/vectors/syndrome_t$*.txt $*
