@@ -11,7 +11,8 @@ elab:
 
 # the top-level harness built by the second simulator from the same sources and options
 POPPY_TOP_DIR = $(BUILD)/top_poppy
-TOP_TESTS += top-poppy
+# the longest run of the suite, so it starts first
+TOP_TESTS := top-poppy $(TOP_TESTS)
 .PHONY: top-poppy
 top-poppy:
 	mkdir -p $(POPPY_TOP_DIR)
