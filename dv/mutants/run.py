@@ -75,10 +75,29 @@ def lint_copy(copy, path, timeout):
     return result.returncode == 0, result.stdout + result.stderr
 
 
-def run_target(copy, target, timeout, log_path):
+class JobSlots:
+    """Slots of the calling make's job server, so the copies share its job limit.
+
+    Each running copy holds one slot, which its own make uses as its implicit job. Without a
+    job server (a make older than 4.4 or no -j) the copies run one make job each.
+    """
+
+    def __init__(self):
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        self.fifo = os.open(match.group(1), os.O_RDWR) if match else None
+
+    def acquire(self):
+        return os.read(self.fifo, 1) if self.fifo is not None else b""
+
+    def release(self, token):
+        if token:
+            os.write(self.fifo, token)
+
+
+def run_target(copy, target, shared, timeout, log_path):
     with open(log_path, "w") as log:
         process = subprocess.Popen(
-            ["make", target, f"BUILD={copy}/build"],
+            ["make", target, f"BUILD={copy}/build", f"SHARED={shared}"],
             cwd=copy,
             stdout=log,
             stderr=subprocess.STDOUT,
@@ -93,12 +112,13 @@ def run_target(copy, target, timeout, log_path):
     return process.returncode
 
 
-def run_mutant(root, row, scratch, timeout, keep):
+def run_mutant(root, row, scratch, shared, timeout, keep, slots):
     identifier, path, number, old_text, new_text, test = row[:6]
     path = unliteral(path)
     target = unliteral(test).split()[-1]
     copy = os.path.join(scratch, f"mutant_{identifier}")
     log_path = os.path.join(scratch, f"mutant_{identifier}.log")
+    token = slots.acquire()
     try:
         copy_repository(root, copy)
         if not apply_mutant(copy, path, int(number), unliteral(old_text), unliteral(new_text)):
@@ -111,7 +131,7 @@ def run_mutant(root, row, scratch, timeout, keep):
             with open(log_path, "w") as log:
                 log.write(lint_log)
             return identifier, BUILD_ERROR, log_path
-        status = run_target(copy, target, timeout, log_path)
+        status = run_target(copy, target, shared, timeout, log_path)
         if status is None:
             return identifier, TIME_OUT, log_path
         if status == 0:
@@ -122,6 +142,7 @@ def run_mutant(root, row, scratch, timeout, keep):
             return identifier, BUILD_ERROR, log_path
         return identifier, KILLED, log_path
     finally:
+        slots.release(token)
         if not keep:
             shutil.rmtree(copy, ignore_errors=True)
 
@@ -131,6 +152,7 @@ def main():
     parser.add_argument("--root", default=".", help="repository root")
     parser.add_argument("--table", default="dv/mutants/mutants.rst")
     parser.add_argument("--work", default="build/mutants", help="scratch folder for the copies and logs")
+    parser.add_argument("--shared", default="build", help="build folder whose runtime and vectors the copies use")
     parser.add_argument("--ids", default="", help="comma-separated mutant ids, all when empty")
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per mutant")
     parser.add_argument("--jobs", type=int, default=1)
@@ -154,9 +176,13 @@ def main():
     work = os.path.abspath(os.path.join(root, args.work))
     os.makedirs(work, exist_ok=True)
     scratch = tempfile.mkdtemp(prefix="run_", dir=work)
+    shared = os.path.abspath(os.path.join(root, args.shared))
+    slots = JobSlots()
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_mutant, root, row, scratch, args.timeout, args.keep) for row in rows]
+        futures = [
+            pool.submit(run_mutant, root, row, scratch, shared, args.timeout, args.keep, slots) for row in rows
+        ]
         for future in concurrent.futures.as_completed(futures):
             identifier, status, log_path = future.result()
             results[identifier] = status
