@@ -63,17 +63,14 @@ endef
 # Concurrent builders each work in a folder of their own and rename the result into place.
 ifeq ($(SHARED),$(BUILD))
 $(RUNTIME_LIB):
-	rm -rf $(RUNTIME_DIR)/work.$$PPID
-	mkdir -p $(RUNTIME_DIR)/work.$$PPID
-	printf 'module bfs_runtime;\nendmodule\n' > $(RUNTIME_DIR)/work.$$PPID/bfs_runtime.sv
-	cd $(RUNTIME_DIR)/work.$$PPID && $(VERILATOR) --cc $(VERILATOR_OPTIONS) -Mdir . bfs_runtime.sv > build.log 2>&1 \
-	  || (tail -40 build.log; exit 1)
-	+$(MAKE) --no-print-directory -C $(RUNTIME_DIR)/work.$$PPID -f Vbfs_runtime.mk OBJCACHE=$(CCACHE) \
-	  $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS)) verilated.o verilated_threads.o \
-	  >> $(RUNTIME_DIR)/work.$$PPID/build.log 2>&1 || (tail -40 $(RUNTIME_DIR)/work.$$PPID/build.log; exit 1)
-	cd $(RUNTIME_DIR)/work.$$PPID && ar rcs libverilated.a verilated.o verilated_threads.o
-	mv $(RUNTIME_DIR)/work.$$PPID/libverilated.a $@
-	rm -rf $(RUNTIME_DIR)/work.$$PPID
+	mkdir -p $(RUNTIME_DIR)
+	+work=$$(mktemp -d $(RUNTIME_DIR)/work.XXXXXX) && cd $$work && \
+	printf 'module bfs_runtime;\nendmodule\n' > bfs_runtime.sv && \
+	$(VERILATOR) --cc $(VERILATOR_OPTIONS) -Mdir . bfs_runtime.sv > build.log 2>&1 && \
+	$(MAKE) --no-print-directory -f Vbfs_runtime.mk OBJCACHE=$(CCACHE) \
+	  $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS)) verilated.o verilated_threads.o >> build.log 2>&1 && \
+	ar rcs libverilated.a verilated.o verilated_threads.o && mv libverilated.a $@ && \
+	cd .. && rm -rf $$work || { tail -40 $$work/build.log; exit 1; }
 endif
 
 MODELS :=
