@@ -19,7 +19,11 @@ export CCACHE_BASEDIR := $(ROOT)
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 VERILATOR_OPTIONS = --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -O2 \
-  -CFLAGS "-O2 -std=c++17" -LDFLAGS "-lcrypto"
+  -CFLAGS -std=c++17 -LDFLAGS -lcrypto
+
+# Unit models run for seconds, so their compile time counts most and they are compiled at -O1.
+# Code that runs once at start-up is compiled without optimization in every model.
+model_optimization = $(if $(filter unit_%,$(1)),-O1,-O2)
 
 # The runtime library of the simulator is compiled once and linked into every model. A model
 # with tracing, coverage, timing or SystemC needs a runtime of its own and compiles it itself.
@@ -28,16 +32,19 @@ RUNTIME_LIB = $(RUNTIME_DIR)/libverilated.a
 runtime_flags = $(if $(filter --trace% --coverage% --timing --sc,$(1)),,VM_GLOBAL_FAST= VM_GLOBAL_SLOW= \
   USER_LDLIBS=$(RUNTIME_LIB))
 
-# C++ compiles of a model share the jobs of the calling make, or take JOBS when it runs alone
-model_make = +$(MAKE) --no-print-directory -C $(BUILD)/$(1) -f V$(2).mk OBJCACHE=$(CCACHE) \
-  $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS)) $(call runtime_flags,$(3))
+# C++ compiles share the jobs of the calling make, or take JOBS when it runs alone
+model_jobs = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
+model_make = +$(MAKE) --no-print-directory -C $(BUILD)/$(1) -f V$(2).mk OBJCACHE=$(CCACHE) $(model_jobs) \
+  OPT_FAST=$(call model_optimization,$(1)) OPT_SLOW= OPT_GLOBAL=-O2 $(call runtime_flags,$(3))
 
-# verilator build of a C++ harness: $(call verilate,name,top,sources,extra flags)
+# Verilator build of a C++ harness: $(call verilate,name,top,sources,extra flags). The first
+# build to need the runtime library compiles it under the lock while the others wait.
 define verilate
-	test -s $(RUNTIME_LIB) || $(MAKE) --no-print-directory $(RUNTIME_LIB)
-	mkdir -p $(BUILD)/$(1)
+	mkdir -p $(BUILD)/$(1) $(RUNTIME_DIR)
 	$(VERILATOR) --cc --exe $(VERILATOR_OPTIONS) -Mdir $(BUILD)/$(1) --top-module $(2) $(4) $(3) -o $(1) \
 	  > $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
+	flock $(RUNTIME_DIR)/lock $(MAKE) --no-print-directory $(RUNTIME_LIB) >> $(BUILD)/$(1)/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
 	$(call model_make,$(1),$(2),$(4)) >> $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
 endef
 
@@ -45,7 +52,7 @@ endef
 define model
 MODELS += $(1)
 .PHONY: build-$(1)
-build-$(1): $$(RUNTIME_LIB)
+build-$(1):
 	$$(call verilate,$(1),$(2),$(3),$(4))
 endef
 
@@ -60,15 +67,14 @@ $$(SHARED)/vectors/$(1).txt: $(2)
 endif
 endef
 
-# Concurrent builders each work in a folder of their own and rename the result into place.
 ifeq ($(SHARED),$(BUILD))
 $(RUNTIME_LIB):
 	mkdir -p $(RUNTIME_DIR)
 	+work=$$(mktemp -d $(RUNTIME_DIR)/work.XXXXXX) && cd $$work && \
 	printf 'module bfs_runtime;\nendmodule\n' > bfs_runtime.sv && \
 	$(VERILATOR) --cc $(VERILATOR_OPTIONS) -Mdir . bfs_runtime.sv > build.log 2>&1 && \
-	$(MAKE) --no-print-directory -f Vbfs_runtime.mk OBJCACHE=$(CCACHE) \
-	  $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS)) verilated.o verilated_threads.o >> build.log 2>&1 && \
+	$(MAKE) --no-print-directory -f Vbfs_runtime.mk OBJCACHE=$(CCACHE) $(model_jobs) OPT_GLOBAL=-O2 \
+	  verilated.o verilated_threads.o >> build.log 2>&1 && \
 	ar rcs libverilated.a verilated.o verilated_threads.o && mv libverilated.a $@ && \
 	cd .. && rm -rf $$work || { tail -40 $$work/build.log; exit 1; }
 endif
@@ -100,9 +106,17 @@ models: $(addprefix build-,$(MODELS))
 # top-level tests first, as they hold the longest runs
 test: $(TOP_TESTS) $(UNIT_TESTS)
 
+# Make starts ready jobs in the order of its walk through the goals, so a long run that becomes
+# ready in mid-walk waits for every job queued behind it. When the whole suite is asked for,
+# the other models and the vectors wait for the default top-level model, which feeds the
+# longest runs after the second simulator.
+ifneq ($(filter all test mutants,$(MAKECMDGOALS)),)
+$(addprefix build-,$(filter-out top_%,$(MODELS))) $(VECTOR_FILES): | build-top_default
+endif
+
 # Each deliberate test bug of dv/mutants/mutants.rst against its own test, on copies of HEAD.
 # The unit models are built first, so the copies find their unchanged objects in the cache.
-mutants: $(RUNTIME_LIB) $(VECTOR_FILES) $(addprefix build-,$(filter unit_%,$(MODELS)))
+mutants: $(VECTOR_FILES) $(addprefix build-,$(filter unit_%,$(MODELS)))
 	+python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --work $(BUILD)/mutants \
 	  --shared $(SHARED)
 
