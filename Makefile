@@ -21,9 +21,9 @@ export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_f
 VERILATOR_OPTIONS = --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -O2 \
   -CFLAGS -std=c++17 -LDFLAGS -lcrypto
 
-# Unit models run for seconds, so their compile time counts most and they are compiled at -O1.
-# Code that runs once at start-up is compiled without optimization in every model.
-model_optimization = $(if $(filter unit_%,$(1)),-O1,-O2)
+# Most models run for seconds, so their compile time counts most and they are compiled at -O1. A
+# model with long runs sets MODEL_OPT_<name>. Code that runs once at start-up is not optimized.
+model_optimization = $(or $(MODEL_OPT_$(1)),-O1)
 
 # The runtime library of the simulator is compiled once and linked into every model. A model
 # with tracing, coverage, timing or SystemC needs a runtime of its own and compiles it itself.
@@ -109,9 +109,9 @@ test: $(TOP_TESTS) $(UNIT_TESTS)
 # Make starts ready jobs in the order of its walk through the goals, so a long run that becomes
 # ready in mid-walk waits for every job queued behind it. When the whole suite is asked for,
 # the other models and the vectors wait for the default top-level model, which feeds the
-# longest runs after the second simulator.
+# longest runs after the second simulator and leaves the harness objects in the cache.
 ifneq ($(filter all test mutants,$(MAKECMDGOALS)),)
-$(addprefix build-,$(filter-out top_%,$(MODELS))) $(VECTOR_FILES): | build-top_default
+$(addprefix build-,$(filter-out top_default,$(MODELS))) $(VECTOR_FILES): | build-top_default
 endif
 
 # Each deliberate test bug of dv/mutants/mutants.rst against its own test, on copies of HEAD.

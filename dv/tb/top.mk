@@ -10,6 +10,9 @@ top_define_small = +define+TB_POINT_SMALL
 top_define_mid = +define+TB_POINT_MID
 top_define_large = +define+TB_POINT_LARGE
 top_define_idle = +define+TB_POINT_IDLE
+# the two points with long runs are compiled with full optimization
+MODEL_OPT_top_default = -O2
+MODEL_OPT_top_large = -O2
 $(foreach point,$(TOP_POINTS),$(eval $(call model,top_$(point),tb_top,$(TOP_SOURCES),$(TOP_FLAGS) $(top_define_$(point)))))
 
 # the sweep points run the tests that depend on the configuration
