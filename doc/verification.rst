@@ -400,3 +400,116 @@ correcting decoder is also tested by ``unit-rsdec`` and through the
 key-store load of ``unit-syndrome``. The tests with corrupted records
 check the status, the challenge and the session against the model booted
 from the corrupted image.
+
+Suite time
+----------
+
+Every simulator model is one make target, ``build-<name>``, and every test
+of that configuration runs the same model. The runtime library of the
+simulator is compiled once per build folder, every C++ compile goes through
+ccache with its cache in ``build/ccache``, and generated test vectors are
+written once to ``build/vectors``. Models are compiled at ``-O1``, except the
+default and large top-level points, whose runs are long and which are
+compiled at ``-O2``. Code that runs only at start-up is compiled without
+optimization. The mutant copies link the runtime, read the vectors and use
+the cache of the checkout's build folder, so a copy recompiles only the
+generated files that its one-line change touches.
+
+CI runs ``make lint test elab mutants`` as one make with ``-k -j$(nproc)``,
+so builds, test runs and mutant copies share one job limit. Make starts
+ready jobs in the order of its walk through the goals, so a long run that
+becomes ready in mid-walk would wait for every build queued behind it. When
+the whole suite is asked for, every other model and the vectors therefore
+wait for the default top-level model, which feeds ``top-default`` and
+``top-records``.
+
+A new test adds one model per configuration with ``$(call model,...)`` and
+one run target per configuration that depends on ``build-<name>``, as
+``dv/unit/transition/unit.mk`` does. Vectors from a script are added with
+``$(call vectors,...)``. A model with long runs sets ``MODEL_OPT_<name>``. A
+recipe that loops over configurations builds them one after another.
+
+The figures below are wall-clock seconds from one run of the CI command on
+a machine with 8 cores that other jobs shared, at a load average of 8 to 15
+(the suite's own jobs included). The run took 491 seconds. Before the
+builds were shared, the previous CI command (two makes, four jobs of two
+cores for the tests, then six mutants at a time) ran the same tests and
+mutants in 1,754 seconds at a load average of 4 to 22. A run before the
+small top-level points moved to ``-O1`` and behind the default point took
+891 seconds at a load average of 13 to 18. A build or run that shares the cores with
+the rest of the suite takes longer than it would alone. Where a target has
+several models, the build column gives the longest and the run column the
+sum of its runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - build
+     - run
+   * - top-level harness under the second simulator, in ``test``
+     - 11
+     - 136
+   * - ``top-default``
+     - 30
+     - 69
+   * - ``top-records``
+     - shared with ``top-default``
+     - 92
+   * - ``top-large``
+     - 110
+     - 26
+   * - ``top-mid``
+     - 81
+     - 5
+   * - ``top-small``
+     - 73
+     - 5
+   * - ``top-idle``
+     - 80
+     - 1
+   * - ``measure-encodability``
+     - 10
+     - 22
+   * - ``test-openocd``
+     - 46
+     - 1
+   * - ``unit-syndrome`` (4 models, vectors 29)
+     - 39
+     - 1
+   * - ``unit-rsdec`` (4 models, vectors 50)
+     - 30
+     - 1
+   * - ``unit-auth``
+     - 27
+     - 1
+   * - ``unit-transition`` (3 models)
+     - 22
+     - 7
+   * - ``unit-core`` (3 models)
+     - 20
+     - 0
+   * - ``unit-decomp`` (5 models)
+     - 11
+     - 21
+   * - ``unit-scanpath`` (3 models)
+     - 11
+     - 1
+   * - ``unit-cmac``, ``unit-aes``, ``unit-tap``, ``unit-cdc``,
+       ``unit-modectrl``, ``unit-regs``
+     - 7 to 11
+     - 0 to 1
+   * - ``lint``
+     - 
+     - 7
+   * - ``elab``
+     - 
+     - 0
+   * - ``mutants`` (35 copies, from 244 s on)
+     - 
+     - 247
+
+The longest single jobs are the run under the second simulator and the
+record check of ``top-records``, whose time goes mostly to constructing a
+galois decoder for every record. Neither can be split by make, because the
+harness has no option that lists its tests or runs a share of them.
