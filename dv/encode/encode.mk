@@ -11,7 +11,7 @@ encode_cubes_128x16 = 0
 encode_cubes_512x16 = 0
 encode_chains = $(word 1,$(subst x, ,$(1)))
 encode_channels = $(word 2,$(subst x, ,$(1)))
-$(foreach point,$(ENCODE_POINTS),$(eval $(call model,encode_rtl_$(point),bfs_decompressor_wrap,$(ENCODE_RTL_SOURCES),\
+$(foreach point,$(ENCODE_POINTS),$(eval $(call model,encode_rtl_$(point),bfs_decompressor_wrap,$$(ENCODE_RTL_SOURCES),\
   $(ENCODE_RTL_FLAGS) -GNUM_CHAINS=$(call encode_chains,$(point)) -GNUM_CHANNELS=$(call encode_channels,$(point)))))
 
 TOP_TESTS += measure-encodability

@@ -13,7 +13,10 @@ top_define_idle = +define+TB_POINT_IDLE
 # the two points with long runs are compiled with full optimization
 MODEL_OPT_top_default = -O2
 MODEL_OPT_top_large = -O2
-$(foreach point,$(TOP_POINTS),$(eval $(call model,top_$(point),tb_top,$(TOP_SOURCES),$(TOP_FLAGS) $(top_define_$(point)))))
+# sources and flags are read when the model is built, so later additions to them count
+$(foreach point,$(TOP_POINTS),$(eval $(call model,top_$(point),tb_top,$$(TOP_SOURCES),$$(TOP_FLAGS) $(top_define_$(point)))))
+.PHONY: $(addprefix top-build-,$(TOP_POINTS))
+$(foreach point,$(TOP_POINTS),$(eval top-build-$(point): build-top_$(point)))
 
 # the sweep points run the tests that depend on the configuration
 TOP_SWEEP_TESTS = --test compressed_manufacturing --test full_returned --test abort_phases \

@@ -10,7 +10,7 @@ rsdec_search_2 = --omega 6
 rsdec_search_3 = --omega 3 --omega-tries 60000
 rsdec_search_4 = --omega 0
 rsdec_search_8 = --omega 0
-$(foreach t,$(RSDEC_RS_T),$(eval $(call model,unit_rsdec_t$(t),bfs_rsdec_tb,$(RSDEC_SOURCES),-GRS_T=$(t))))
+$(foreach t,$(RSDEC_RS_T),$(eval $(call model,unit_rsdec_t$(t),bfs_rsdec_tb,$$(RSDEC_SOURCES),-GRS_T=$(t))))
 $(foreach t,$(RSDEC_RS_T),$(eval $(call vectors,rsdec_t$(t),dv/unit/rsdec/gen_vectors.py,--rs-t $(t) $(rsdec_search_$(t)))))
 
 .PHONY: unit-rsdec $(addprefix unit-rsdec-t,$(RSDEC_RS_T))

@@ -9,7 +9,7 @@ SCANPATH_RUN = +verilator+rand+reset+2 +verilator+seed+4242
 scanpath_flags = -GNUM_CHAINS=$(word 1,$(1)) -GNUM_CHANNELS=$(word 2,$(1)) \
   -GMAX_CHAIN_LEN=$(word 3,$(1)) -GSHIFT_DIV=$(word 4,$(1))
 $(foreach config,$(SCANPATH_CONFIGS),$(eval $(call model,unit_scanpath_$(config),bfs_scanpath_tb,\
-  $(SCANPATH_SOURCES),$(call scanpath_flags,$(subst _, ,$(config))))))
+  $$(SCANPATH_SOURCES),$(call scanpath_flags,$(subst _, ,$(config))))))
 
 .PHONY: unit-scanpath $(addprefix unit-scanpath-,$(SCANPATH_CONFIGS))
 unit-scanpath: $(addprefix unit-scanpath-,$(SCANPATH_CONFIGS))

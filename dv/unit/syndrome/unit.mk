@@ -7,7 +7,7 @@ SYNDROME_FLAGS = -CFLAGS -I$(ROOT)/dv/unit/syndrome
 
 # one model per RS_T, each with vectors generated at test time
 SYNDROME_RS_T = 2 3 4 8
-$(foreach t,$(SYNDROME_RS_T),$(eval $(call model,unit_syndrome_t$(t),bfs_syndrome_tb,$(SYNDROME_SOURCES),-GRS_T=$(t) $(SYNDROME_FLAGS))))
+$(foreach t,$(SYNDROME_RS_T),$(eval $(call model,unit_syndrome_t$(t),bfs_syndrome_tb,$$(SYNDROME_SOURCES),-GRS_T=$(t) $(SYNDROME_FLAGS))))
 $(foreach t,$(SYNDROME_RS_T),$(eval $(call vectors,syndrome_t$(t),dv/unit/syndrome/gen_vectors.py,--rs-t $(t))))
 
 .PHONY: unit-syndrome $(addprefix unit-syndrome-t,$(SYNDROME_RS_T))

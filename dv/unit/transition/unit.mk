@@ -3,7 +3,7 @@ TRANSITION_SOURCES = rtl/bfs_pkg.sv rtl/bfs_cfg_regs.sv rtl/bfs_transition_seq.s
   dv/unit/transition/bfs_transition_tb.sv dv/unit/transition/main.cpp
 TRANSITION_LENGTHS = 64 1024 4096
 $(foreach length,$(TRANSITION_LENGTHS),$(eval $(call model,unit_transition_$(length),bfs_transition_tb,\
-  $(TRANSITION_SOURCES),-GMAX_CHAIN_LEN=$(length) -CFLAGS -DMAX_CHAIN_LEN=$(length))))
+  $$(TRANSITION_SOURCES),-GMAX_CHAIN_LEN=$(length) -CFLAGS -DMAX_CHAIN_LEN=$(length))))
 
 .PHONY: unit-transition $(addprefix unit-transition-,$(TRANSITION_LENGTHS))
 unit-transition: $(addprefix unit-transition-,$(TRANSITION_LENGTHS))
