@@ -3,53 +3,52 @@ TOP_SOURCES = $(RTL_FILES) dv/core/bfs_sample_core.sv dv/tb/tb_top.sv \
 TOP_FLAGS = -CFLAGS -I$(ROOT)/dv/model -CFLAGS -I$(ROOT)/dv/tb --output-split 4000 --output-split-cfuncs 1000
 TOP_RUN = +verilator+rand+reset+2
 
-# one model per sweep point, shared by every target of that point
-TOP_POINTS = default small mid large idle
-top_define_default =
-top_define_small = +define+TB_POINT_SMALL
-top_define_mid = +define+TB_POINT_MID
-top_define_large = +define+TB_POINT_LARGE
-top_define_idle = +define+TB_POINT_IDLE
-# the two points with long runs are compiled with full optimization
-MODEL_OPT_top_default = -O2
-MODEL_OPT_top_large = -O2
-# sources and flags are read when the model is built, so later additions to them count
-$(foreach point,$(TOP_POINTS),$(eval $(call model,top_$(point),tb_top,$$(TOP_SOURCES),$$(TOP_FLAGS) $(top_define_$(point)))))
-.PHONY: $(addprefix top-build-,$(TOP_POINTS))
-$(foreach point,$(TOP_POINTS),$(eval top-build-$(point): build-top_$(point)))
-
 # the sweep points run the tests that depend on the configuration
 TOP_SWEEP_TESTS = --test compressed_manufacturing --test full_returned --test abort_phases \
   --test flush_two_stuck_chains --test rst_mid_shift_compressed --test reauthenticate \
   --test config_interleave --test record_parity_errors --test record_correctable_errors \
   --test record_five_errors --test record_miscorrection
 
-# longest runs first
-TOP_TESTS += top-records top-default top-large top-mid top-small top-idle
-.PHONY: top-records top-default top-small top-mid top-large top-idle measure-grant-to-open
+TOP_TESTS += top-records top-default top-small top-mid top-large top-idle
+.PHONY: top-records top-default top-small top-mid top-large top-idle top-build-default \
+  top-build-small top-build-mid top-build-large top-build-idle measure-grant-to-open
 
-top-records: build-top_default
+# One model per sweep point, shared by every target of that point. Sources and flags are read
+# when the model is built, so later additions to them count. The two points with long runs are
+# compiled with full optimization.
+TOP_POINTS = default small mid large idle
+top_define_default =
+top_define_small = +define+TB_POINT_SMALL
+top_define_mid = +define+TB_POINT_MID
+top_define_large = +define+TB_POINT_LARGE
+top_define_idle = +define+TB_POINT_IDLE
+MODEL_OPT_top_default = -O2
+MODEL_OPT_top_large = -O2
+$(foreach point,$(TOP_POINTS),$(eval $(call model,top_$(point),tb_top,$$(TOP_SOURCES),$$(TOP_FLAGS) $(top_define_$(point)))))
+$(foreach point,$(TOP_POINTS),$(eval top-build-$(point): build-top_$(point)))
+
+top-records: top-build-default
 	$(BUILD)/top_default/top_default --dump-records $(BUILD)/top_default/records.txt
 	python3 dv/tb/rs_check.py $(BUILD)/top_default/records.txt
 
-top-default: build-top_default
+top-default: top-build-default
 	$(BUILD)/top_default/top_default $(TOP_RUN) --test-all; status=$$?; \
 	$(BUILD)/top_default/top_default $(TOP_RUN) --otp-latency 23 --test compressed_manufacturing \
 	  --test attempt_log_cut --test lifetime_lock --test random_sessions_a || exit 1; exit $$status
 
-top-small: build-top_small
+top-small: top-build-small
 	$(BUILD)/top_small/top_small $(TOP_RUN) $(TOP_SWEEP_TESTS)
 
-top-mid: build-top_mid
+top-mid: top-build-mid
 	$(BUILD)/top_mid/top_mid $(TOP_RUN) $(TOP_SWEEP_TESTS)
 
-top-large: build-top_large
+top-large: top-build-large
 	$(BUILD)/top_large/top_large $(TOP_RUN) $(TOP_SWEEP_TESTS)
 
-top-idle: build-top_idle
+top-idle: top-build-idle
 	$(BUILD)/top_idle/top_idle $(TOP_RUN) --test grant_expiry_idle --test compressed_manufacturing
 
-measure-grant-to-open: build-top_small build-top_mid build-top_default build-top_large
+measure-grant-to-open: top-build-small top-build-mid top-build-default top-build-large
 	@printf '%-14s %-8s %-8s %s\n' MAX_CHAIN_LEN cycles limit result
 	@set -o pipefail; for point in small mid default large; do \
 	  $(BUILD)/top_$$point/top_$$point $(TOP_RUN) --measure-grant-to-open | \

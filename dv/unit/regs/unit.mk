@@ -1,5 +1,5 @@
 UNIT_TESTS += unit-regs
-$(eval $(call model,unit_regs,regs_map_tb,rtl/bfs_pkg.sv dv/unit/regs/regs_map_tb.sv dv/unit/regs/main.cpp,))
 .PHONY: unit-regs
-unit-regs: build-unit_regs
+unit-regs:
+	$(call verilate,unit_regs,regs_map_tb,rtl/bfs_pkg.sv dv/unit/regs/regs_map_tb.sv dv/unit/regs/main.cpp,)
 	$(BUILD)/unit_regs/unit_regs
