@@ -404,8 +404,9 @@ from the corrupted image.
 Suite time
 ----------
 
-Every simulator model is one make target, ``build-<name>``, and every test
-of that configuration runs the same model. The runtime library of the
+Each simulator model is one make target, ``build-<name>``, and every test
+of that configuration runs the same model (``unit-regs`` builds its one
+model in its own recipe). The runtime library of the
 simulator is compiled once per build folder, every C++ compile goes through
 ccache with its cache in ``build/ccache``, and generated test vectors are
 written once to ``build/vectors``. Models are compiled at ``-O1``, except the
