@@ -432,15 +432,16 @@ recipe that loops over configurations builds them one after another.
 
 The figures below are wall-clock seconds from one run of the CI command on
 a machine with 8 cores that other jobs shared, at a load average of 8 to 15
-(the suite's own jobs included). The run took 491 seconds. Before the
+(the suite's own jobs included). The run took 491 seconds, and a second run
+of the same build took 566 seconds at a load average of 4 to 14. Before the
 builds were shared, the previous CI command (two makes, four jobs of two
 cores for the tests, then six mutants at a time) ran the same tests and
 mutants in 1,754 seconds at a load average of 4 to 22. A run before the
 small top-level points moved to ``-O1`` and behind the default point took
-891 seconds at a load average of 13 to 18. A build or run that shares the cores with
-the rest of the suite takes longer than it would alone. Where a target has
-several models, the build column gives the longest and the run column the
-sum of its runs.
+891 seconds at a load average of 13 to 18. A build or run that shares the
+cores with the rest of the suite takes longer than it would alone. Where a
+target has several models, the build column gives the longest and the run
+column the sum of its runs.
 
 .. list-table::
    :header-rows: 1
