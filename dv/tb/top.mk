@@ -13,16 +13,19 @@ TOP_TESTS += top-records top-default top-small top-mid top-large top-idle
 .PHONY: top-records top-default top-small top-mid top-large top-idle top-build-default \
   top-build-small top-build-mid top-build-large top-build-idle measure-grant-to-open
 
-top-build-default:
-	$(call verilate,top_default,tb_top,$(TOP_SOURCES),$(TOP_FLAGS))
-top-build-small:
-	$(call verilate,top_small,tb_top,$(TOP_SOURCES),$(TOP_FLAGS) +define+TB_POINT_SMALL)
-top-build-mid:
-	$(call verilate,top_mid,tb_top,$(TOP_SOURCES),$(TOP_FLAGS) +define+TB_POINT_MID)
-top-build-large:
-	$(call verilate,top_large,tb_top,$(TOP_SOURCES),$(TOP_FLAGS) +define+TB_POINT_LARGE)
-top-build-idle:
-	$(call verilate,top_idle,tb_top,$(TOP_SOURCES),$(TOP_FLAGS) +define+TB_POINT_IDLE)
+# One model per sweep point, shared by every target of that point. Sources and flags are read
+# when the model is built, so later additions to them count. The two points with long runs are
+# compiled with full optimization.
+TOP_POINTS = default small mid large idle
+top_define_default =
+top_define_small = +define+TB_POINT_SMALL
+top_define_mid = +define+TB_POINT_MID
+top_define_large = +define+TB_POINT_LARGE
+top_define_idle = +define+TB_POINT_IDLE
+MODEL_OPT_top_default = -O2
+MODEL_OPT_top_large = -O2
+$(foreach point,$(TOP_POINTS),$(eval $(call model,top_$(point),tb_top,$$(TOP_SOURCES),$$(TOP_FLAGS) $(top_define_$(point)))))
+$(foreach point,$(TOP_POINTS),$(eval top-build-$(point): build-top_$(point)))
 
 top-records: top-build-default
 	$(BUILD)/top_default/top_default --dump-records $(BUILD)/top_default/records.txt
