@@ -1,4 +1,5 @@
 #include "bfs_model.h"
+#include "lbist_model.h"
 
 #include <openssl/core_names.h>
 #include <openssl/evp.h>
@@ -55,7 +56,12 @@ Status Status::decode(uint64_t word) {
   s.cfg_write_refused = field(word, 40, 1);
   s.check_failed_chains = field(word, 41, 1);
   s.lc_advanced = field(word, 42, 1);
-  s.reserved = field(word, 43, 21);
+  s.lbist_running = field(word, 43, 1);
+  s.lbist_done = field(word, 44, 1);
+  s.lbist_pass = field(word, 45, 1);
+  s.lbist_first_fail = field(word, 46, 4);
+  s.lbist_config_error = field(word, 50, 1);
+  s.reserved = field(word, 51, 13);
   return s;
 }
 
@@ -89,7 +95,12 @@ uint64_t Status::encode() const {
   put(w, 40, 1, cfg_write_refused);
   put(w, 41, 1, check_failed_chains);
   put(w, 42, 1, lc_advanced);
-  put(w, 43, 21, reserved);
+  put(w, 43, 1, lbist_running);
+  put(w, 44, 1, lbist_done);
+  put(w, 45, 1, lbist_pass);
+  put(w, 46, 4, lbist_first_fail);
+  put(w, 50, 1, lbist_config_error);
+  put(w, 51, 13, reserved);
   return w;
 }
 
@@ -103,7 +114,9 @@ std::string Status::describe() const {
       << " lc=" << lifecycle << " pf=" << power_fails << " lf=" << lifetime_fails
       << " refusal=" << refusal << " dropped=" << dropped << " overrun=" << overrun
       << " cfg_ref=" << cfg_write_refused << " chk=" << check_failed_chains
-      << " lc_adv=" << lc_advanced;
+      << " lc_adv=" << lc_advanced << " lbist_run=" << lbist_running << " lbist_done=" << lbist_done
+      << " lbist_pass=" << lbist_pass << " lbist_first_fail=" << lbist_first_fail
+      << " lbist_cfg_err=" << lbist_config_error;
   return out.str();
 }
 
@@ -135,6 +148,11 @@ std::string status_diff(const Status &e, const Status &s, const StatusMask &mask
   cmp("cfg_write_refused", e.cfg_write_refused, s.cfg_write_refused);
   cmp("check_failed_chains", e.check_failed_chains, s.check_failed_chains);
   cmp("lc_advanced", e.lc_advanced, s.lc_advanced);
+  cmp("lbist_running", e.lbist_running, s.lbist_running);
+  cmp("lbist_done", e.lbist_done, s.lbist_done);
+  cmp("lbist_pass", e.lbist_pass, s.lbist_pass);
+  cmp("lbist_first_fail", e.lbist_first_fail, s.lbist_first_fail);
+  cmp("lbist_config_error", e.lbist_config_error, s.lbist_config_error);
   cmp("reserved", 0, s.reserved);
   if (mask.refusal) cmp("refusal", e.refusal, s.refusal);
   if (mask.transient) {
@@ -428,8 +446,9 @@ bool tap_mode_allowed(unsigned mode, unsigned level, unsigned lifecycle) {
       return level >= 2 && level <= 3 && lifecycle != kLcField;
     case kModeFull:
       return level == 3 && lifecycle == kLcReturned;
+    case kModeLbist:
+      return level >= 1 && level <= 3;
     default:
-      // lbist is refused until it is built
       return false;
   }
 }
@@ -488,6 +507,11 @@ void BfsModel::system_reset() {
   core_held = false;
   check_failed_chains = false;
   lc_advanced = false;
+  lbist_running = false;
+  lbist_done = false;
+  lbist_pass = false;
+  lbist_first_fail = 0;
+  lbist_config_error = false;
   refusal = kRefuseNone;
   nonce_live_ = false;
   previous_nonce_valid_ = false;
@@ -544,7 +568,9 @@ void BfsModel::end_grant() {
   granted = false;
   grant_level = 0;
   owner = kOwnerNone;
-  if (mode == kModeCompressed || mode == kModeFull) mode = kModeMission;
+  if (mode == kModeCompressed || mode == kModeFull || mode == kModeLbist) mode = kModeMission;
+  // a stopped run leaves lbist_done clear
+  lbist_running = false;
   const bool locked = lock_power || lock_permanent || keystore_error;
   if (locked) mode = kModeLocked;
 }
@@ -685,6 +711,12 @@ BfsModel::Entry BfsModel::entry() const {
     e.mode = kModeMission;
     return e;
   }
+  if (e.mode == kModeLbist && !seed_table_valid(tap_bank)) {
+    e.refusal = kRefuseNotAllowed;
+    e.mode = kModeMission;
+    e.lbist_config_error = true;
+    return e;
+  }
   e.opens = true;
   return e;
 }
@@ -693,6 +725,22 @@ void BfsModel::opened(const Entry &e) {
   bank_locked = false;
   mode = e.opens ? e.mode : kModeMission;
   if (e.refusal != kRefuseNone) refusal = e.refusal;
+  if (e.lbist_config_error) lbist_config_error = true;
+  if (e.opens && e.mode == kModeLbist) {
+    lbist_config_error = false;
+    lbist_running = true;
+    lbist_done = false;
+    lbist_pass = false;
+    lbist_first_fail = 0;
+  }
+}
+
+void BfsModel::lbist_finished(bool pass, unsigned first_fail) {
+  lbist_running = false;
+  lbist_done = true;
+  lbist_pass = pass;
+  lbist_first_fail = pass ? 0 : first_fail;
+  if (mode == kModeLbist) mode = kModeMission;
 }
 
 void BfsModel::flush_failed(const std::vector<uint8_t> &vector) {
@@ -751,6 +799,11 @@ Status BfsModel::expected_status() const {
   s.cfg_write_refused = cfg_write_refused;
   s.check_failed_chains = check_failed_chains;
   s.lc_advanced = lc_advanced;
+  s.lbist_running = lbist_running;
+  s.lbist_done = lbist_done;
+  s.lbist_pass = lbist_pass;
+  s.lbist_first_fail = lbist_first_fail;
+  s.lbist_config_error = lbist_config_error;
   return s;
 }
 

@@ -116,6 +116,11 @@ struct Status {
   bool cfg_write_refused = false;
   bool check_failed_chains = false;
   bool lc_advanced = false;
+  bool lbist_running = false;
+  bool lbist_done = false;
+  bool lbist_pass = false;
+  unsigned lbist_first_fail = 0;
+  bool lbist_config_error = false;
   unsigned reserved = 0;
 
   static Status decode(uint64_t word);
@@ -246,11 +251,14 @@ class BfsModel {
     bool opens = false;
     unsigned mode = kModeMission;
     unsigned refusal = kRefuseNone;
+    bool lbist_config_error = false;
   };
   Entry entry() const;
   void opened(const Entry &entry);
   void flush_failed(const std::vector<uint8_t> &vector);
   void flush_passed();
+  // an LBIST run that finished every seed and left through the exit flush
+  void lbist_finished(bool pass, unsigned first_fail);
 
   Status expected_status() const;
 
@@ -282,6 +290,11 @@ class BfsModel {
   bool core_held = false;
   bool check_failed_chains = false;
   bool lc_advanced = false;
+  bool lbist_running = false;
+  bool lbist_done = false;
+  bool lbist_pass = false;
+  unsigned lbist_first_fail = 0;
+  bool lbist_config_error = false;
   bool dropped = false;
   bool overrun = false;
   bool cfg_write_refused = false;
