@@ -566,6 +566,7 @@ void Bench::clock_rise() {
   apb.sample(*this);
   mission.sample(*this);
   pins.sample(*this);
+  for (auto &monitor : monitors) monitor(*this);
   top->clk = 1;
   eval();
   cycle++;

@@ -294,6 +294,8 @@ class Bench {
   MissionAgent mission;
   PinChecker pins;
   unsigned core_chain_length = 0;
+  // further checkers, sampled after the pins in every cycle
+  std::vector<std::function<void(Bench &)>> monitors;
 
   // wide port helpers
   Bits chain_in() const;

@@ -1,0 +1,91 @@
+#pragma once
+
+#include <cstdint>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "core_model.h"
+#include "lbist_model.h"
+
+namespace bfs {
+
+class Bench;
+
+// the sample core model clocked with the inputs the core sees, against the core
+class CoreChecker {
+ public:
+  explicit CoreChecker(const Bench &bench);
+  void sample(Bench &bench);
+  uint64_t cycles_checked = 0;
+  const CoreModel &model() const { return model_; }
+
+ private:
+  CoreModel model_;
+  bool synced_ = false;
+  unsigned reported_ = 0;
+};
+
+// the core ports of one LBIST session against the run order of the model:
+// entry flush, chain_in and chain_out of every shift, the capture phases, the
+// unload, and the exit flush into mission
+class LbistChecker {
+ public:
+  enum State { kIdle, kEntry, kRun, kExit, kFinished };
+  // phases for the cover points of the abort tests
+  enum Phase { kPhaseNone, kPhaseEntry, kPhaseShift, kPhaseCapture, kPhaseUnload, kPhaseExit };
+
+  void arm(const Bench &bench, const LbistPlan &plan);
+  // a stop is expected from now on; a challenge stops at a pattern boundary
+  void expect_stop() { stop_expected_ = true; }
+  void disarm() { state_ = kIdle; }
+  void sample(Bench &bench);
+
+  State state() const { return state_; }
+  unsigned entry_shifts() const { return entry_shifts_; }
+  Phase phase() const;
+  static const char *phase_name(Phase phase);
+  const LbistRun *run() const { return run_.get(); }
+
+  // results
+  bool completed = false;
+  bool stopped = false;
+  bool stopped_at_boundary = false;
+  Phase stopped_in = kPhaseNone;
+  // group whose launch pulse came without its capture pulse in the cut capture phase, or -1
+  int launch_without_capture = -1;
+  uint64_t run_start = 0;
+  // first cycle of the latest capture phase and the distance to the one before
+  uint64_t capture_start = 0;
+  uint64_t capture_period = 0;
+  uint64_t run_end = 0;
+  uint64_t mission_cycle = 0;
+  unsigned exit_shifts = 0;
+  uint64_t shifts_checked = 0;
+  uint64_t captures_checked = 0;
+
+ private:
+  void on_shift(Bench &bench, const Bits &chain_in, const Bits &chain_out);
+  void end_capture(Bench &bench);
+  void stop(Bench &bench, bool at_boundary, Phase phase);
+  void report(Bench &bench, const std::string &message);
+
+  State state_ = kIdle;
+  std::unique_ptr<LbistRun> run_;
+  LbistPlan plan_;
+  unsigned flush_length_ = 0;
+  unsigned shift_div_ = 4;
+  unsigned entry_shifts_ = 0;
+  bool quiesced_ = false;
+  bool stop_expected_ = false;
+  bool in_capture_ = false;
+  std::vector<unsigned> capture_trace_;
+  uint64_t last_shift_cycle_ = 0;
+  bool last_event_shift_ = false;
+  bool boundary_before_last_shift_ = false;
+  bool boundary_ = false;
+  Phase last_phase_ = kPhaseNone;
+  unsigned reported_ = 0;
+};
+
+}  // namespace bfs
