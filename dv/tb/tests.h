@@ -19,6 +19,7 @@ struct TestCase {
 };
 
 std::vector<TestCase> all_tests();
+void add_lbist_tests(std::vector<TestCase> &tests);
 
 // the corrupted records of the record tests, for the reedsolo and galois check
 void write_record_faults(std::ostream &out, unsigned rs_t);

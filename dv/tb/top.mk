@@ -1,5 +1,6 @@
 TOP_SOURCES = $(RTL_FILES) dv/core/bfs_sample_core.sv dv/tb/tb_top.sv \
-  dv/tb/bench.cpp dv/tb/tests.cpp dv/tb/main.cpp dv/model/bfs_model.cpp dv/model/scan_model.cpp
+  dv/tb/bench.cpp dv/tb/tests.cpp dv/tb/main.cpp dv/model/bfs_model.cpp dv/model/scan_model.cpp \
+  dv/model/core_model.cpp dv/model/lbist_model.cpp dv/tb/lbist_checker.cpp dv/tb/tests_lbist.cpp
 TOP_FLAGS = -CFLAGS -I$(ROOT)/dv/model -CFLAGS -I$(ROOT)/dv/tb --output-split 4000 --output-split-cfuncs 1000
 TOP_RUN = +verilator+rand+reset+2
 
@@ -7,11 +8,15 @@ TOP_RUN = +verilator+rand+reset+2
 TOP_SWEEP_TESTS = --test compressed_manufacturing --test full_returned --test abort_phases \
   --test flush_two_stuck_chains --test rst_mid_shift_compressed --test reauthenticate \
   --test config_interleave --test record_parity_errors --test record_correctable_errors \
-  --test record_five_errors --test record_miscorrection
+  --test record_five_errors --test record_miscorrection $(TOP_LBIST_SWEEP_TESTS)
+
+# lbist depends on the phase shifter, the fold, the flush length and the shift divider
+TOP_LBIST_SWEEP_TESTS = --test lbist_core_model --test lbist_manufacturing --test lbist_stuck_fault \
+  --test lbist_count_zero --test lbist_abort_phases
 
 TOP_TESTS += top-records top-default top-small top-mid top-large top-idle
 .PHONY: top-records top-default top-small top-mid top-large top-idle top-build-default \
-  top-build-small top-build-mid top-build-large top-build-idle measure-grant-to-open
+  top-build-small top-build-mid top-build-large top-build-idle measure-grant-to-open top-lbist-total
 
 top-build-default:
 	$(call verilate,top_default,tb_top,$(TOP_SOURCES),$(TOP_FLAGS))
@@ -51,3 +56,7 @@ measure-grant-to-open: top-build-small top-build-mid top-build-default top-build
 	  $(BUILD)/top_$$point/top_$$point $(TOP_RUN) --measure-grant-to-open | \
 	    awk '/^grant-to-open/ { printf "%-14s %-8s %-8s %s\n", $$3, $$5, $$7, $$8 }' || exit 1; \
 	done
+
+# 2^20 patterns at the small point, outside the test target because of its run time
+top-lbist-total: top-build-small
+	$(BUILD)/top_small/top_small $(TOP_RUN) --test lbist_full_total

@@ -1,0 +1,604 @@
+#include <algorithm>
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <memory>
+
+#include "bench.h"
+#include "lbist_checker.h"
+#include "tests.h"
+
+namespace bfs {
+
+namespace {
+
+// seeds of the tables, and the stimulus of the core model check
+constexpr uint64_t seed_lbist_table = 0x1B15700D;
+constexpr uint64_t seed_core_stimulus = 0xC0DE5EED;
+constexpr uint32_t mission_secret[4] = {0x0BADF00D, 0x5EC0DE01, 0x7E57C0DE, 0x1234ABCD};
+
+constexpr uint64_t kCrossing = 16;
+constexpr unsigned kApbCommand = 0x00C;
+constexpr uint32_t kCommandAbort = 2;
+
+struct Lbist {
+  Bench &bench;
+  std::shared_ptr<LbistChecker> checker = std::make_shared<LbistChecker>();
+  std::shared_ptr<CoreChecker> core;
+
+  explicit Lbist(Bench &b) : bench(b), core(std::make_shared<CoreChecker>(b)) {
+    auto lbist = checker;
+    auto model = core;
+    b.monitors.push_back([model](Bench &bb) { model->sample(bb); });
+    b.monitors.push_back([lbist](Bench &bb) { lbist->sample(bb); });
+  }
+};
+
+bool boot(Bench &b, unsigned lifecycle) {
+  Personality p = b.model.personality();
+  p.base_lifecycle = lifecycle;
+  b.model = BfsModel(b.config, p);
+  b.power_on(build_otp(p, b.config.rs_t));
+  if (!b.wait_boot()) return false;
+  return b.check_status("after boot");
+}
+
+void write_bank(Bench &b, unsigned address, uint32_t data) {
+  b.config_write(address, data);
+  b.model.config_write(address, data);
+}
+
+// random seeds, counts given, signatures from the model on a flushed core without faults
+LbistPlan make_plan(Bench &b, const std::vector<uint32_t> &counts, unsigned length = 0) {
+  std::mt19937_64 rng(seed_lbist_table ^ counts.size());
+  LbistPlan plan;
+  plan.seeds_in_use = counts.size();
+  for (unsigned i = 0; i < counts.size(); i++) {
+    plan.counts[i] = counts[i];
+    do plan.seeds[i] = rng();
+    while (plan.seeds[i] == 0);
+  }
+  plan.mask.assign(b.config.num_chains, 0);
+  // two chains removed from the fold, one on each side of a fold position
+  plan.mask[5] = 1;
+  plan.mask[(5 + 64) % b.config.num_chains] = 1;
+  plan.length = length ? length : b.core_chain_length;
+  return plan;
+}
+
+LbistOutcome predict(Bench &b, const LbistPlan &plan, const Bits &stuck_mask = {}, const Bits &stuck_value = {}) {
+  CoreModel core(b.config.num_chains, b.core_chain_length);
+  if (!stuck_mask.empty()) core.set_stuck(stuck_mask, stuck_value);
+  return lbist_outcome(ScanConfig{b.config.num_chains, b.config.num_channels}, core, plan);
+}
+
+void sign(Bench &b, LbistPlan &plan) {
+  const LbistOutcome clean = predict(b, plan);
+  for (unsigned i = 0; i < clean.signatures.size(); i++) plan.signatures[i] = clean.signatures[i];
+}
+
+void load_plan(Bench &b, const LbistPlan &plan) {
+  for (auto [address, data] : plan.table_words(b.config.num_chains)) write_bank(b, address, data);
+  write_bank(b, kCfgScan, plan.length | (b.config.min_fill() << 16));
+  write_bank(b, kCfgTiming, plan.dead | (plan.gap << 8) | (64u << 16));
+  write_bank(b, kCfgMode, kModeLbist);
+}
+
+uint64_t run_budget(const Bench &b, const LbistPlan &plan) {
+  const uint64_t pattern = uint64_t(plan.length) * b.config.shift_div + 2 * plan.dead + 8 + 3 * plan.gap + 16;
+  const uint64_t unload = uint64_t(plan.length) * b.config.shift_div + 32;
+  return plan.total() * pattern + plan.seeds_in_use * unload + 2 * b.config.flush_length() + 4000;
+}
+
+// grant of the given level with the plan in the tap bank, up to the first run shift
+bool start_by_grant(Lbist &l, const LbistPlan &plan, unsigned level) {
+  Bench &b = l.bench;
+  load_plan(b, plan);
+  if (!b.authenticate(level)) return false;
+  b.pins.close();
+  l.checker->arm(b, plan);
+  const BfsModel::Entry entry = b.model.entry();
+  if (!entry.opens) {
+    b.fail("model refuses the LBIST entry");
+    return false;
+  }
+  if (!b.run_until([&] { return l.checker->state() != LbistChecker::kEntry; }, b.config.grant_to_open_limit() + 4000)) {
+    b.fail("LBIST did not start: " + b.read_status().describe());
+    return false;
+  }
+  b.model.opened(entry);
+  return l.checker->state() == LbistChecker::kRun;
+}
+
+// apply under the live grant, from mission
+bool start_by_apply(Lbist &l, const LbistPlan &plan) {
+  Bench &b = l.bench;
+  load_plan(b, plan);
+  b.config_op(kCfgOpApply, 0, 0);
+  l.checker->arm(b, plan);
+  const BfsModel::Entry entry = b.model.entry();
+  if (!b.run_until([&] { return l.checker->state() != LbistChecker::kEntry; }, b.config.grant_to_open_limit() + 4000)) {
+    b.fail("LBIST did not start after apply: " + b.read_status().describe());
+    return false;
+  }
+  b.model.opened(entry);
+  return l.checker->state() == LbistChecker::kRun;
+}
+
+// waits for mission after the exit flush and checks the outcome against the model
+bool finish(Lbist &l, const LbistPlan &plan, const LbistOutcome &expected, const std::string &where) {
+  Bench &b = l.bench;
+  if (!b.run_until([&] { return l.checker->state() == LbistChecker::kFinished; }, run_budget(b, plan))) {
+    b.fail(where + ": run did not reach mission, " + b.read_status().describe());
+    return false;
+  }
+  b.check(l.checker->completed, where + ": run stopped before its last seed");
+  b.check(b.pins.mission(), where + ": core not in mission after the run");
+  b.model.lbist_finished(expected.pass, expected.first_fail);
+  b.model.flush_passed();
+  std::printf("  [%s] %s: %u seeds, %llu patterns, %llu shifts and %llu captures checked, run %llu cycles, %s",
+              b.name.c_str(), where.c_str(), plan.seeds_in_use, (unsigned long long)plan.total(),
+              (unsigned long long)l.checker->shifts_checked, (unsigned long long)l.checker->captures_checked,
+              (unsigned long long)(l.checker->run_end - l.checker->run_start), expected.pass ? "pass" : "fail");
+  if (!expected.pass) std::printf(", first failing seed %u", expected.first_fail);
+  std::printf("\n");
+  return b.check_status(where);
+}
+
+bool status_while_running(Lbist &l, const std::string &where) {
+  Bench &b = l.bench;
+  if (l.checker->state() != LbistChecker::kRun) {
+    b.fail(where + ": run already over before the status read");
+    return false;
+  }
+  const Status seen = b.read_status();
+  b.check(l.checker->state() == LbistChecker::kRun, where + ": run ended during the status read");
+  const std::string diff = status_diff(b.model.expected_status(), seen, StatusMask{});
+  if (!diff.empty()) b.fail(where + ": status " + diff);
+  return diff.empty();
+}
+
+// abort over CONFIG, update staged so that it lands when the condition holds
+bool staged_abort(Lbist &l, const std::function<bool()> &condition, unsigned delay, uint64_t limit) {
+  Bench &b = l.bench;
+  b.config_op(kCfgOpAbort, 0, 0, false);
+  if (!b.run_until(condition, limit)) {
+    b.fail("abort point not reached");
+    return false;
+  }
+  b.run(delay);
+  b.dr_update();
+  l.checker->expect_stop();
+  const uint64_t start = b.last_update;
+  b.model.abort();
+  const uint64_t bound = b.config.abort_to_mission_limit() + kCrossing;
+  if (!b.run_until([&] { return l.checker->state() == LbistChecker::kFinished && b.pins.mission(); }, bound + 4000)) {
+    b.fail("abort did not reach mission");
+    return false;
+  }
+  const uint64_t took = b.pins.mission_since - start;
+  b.check(took <= bound, std::string("abort in the ") + LbistChecker::phase_name(l.checker->stopped_in) +
+                             " phase took " + std::to_string(took) + " cycles, bound " + std::to_string(bound));
+  b.model.flush_passed();
+  return true;
+}
+
+// tests
+
+// the core model follows the sample core through mission traffic, a compressed
+// session with captures, and LBIST
+void lbist_core_model(Bench &b) {
+  Lbist l(b);
+  if (!boot(b, kLcManufacturing)) return;
+  std::mt19937_64 rng(seed_core_stimulus);
+  for (unsigned w = 0; w < 4; w++) b.top->secret_data[w] = mission_secret[w];
+  b.top->secret_load = 1;
+  b.mission.stimulus = {0};
+  b.mission.enabled = true;
+  b.run_until([&] { return b.mission.next == 1; }, 200);
+  b.top->secret_load = 0;
+  for (unsigned i = 0; i < 40; i++) b.mission.stimulus.push_back(uint32_t(rng()));
+  b.run_until([&] { return b.mission.next == b.mission.stimulus.size(); }, 2000);
+  b.run(20);
+
+  // a compressed session captures whatever the decompressor loads
+  b.configure_scan(kModeCompressed, std::min(b.config.max_chain_len, b.core_chain_length + 8));
+  if (b.authenticate(kLevelCompressed) && b.wait_open(b.config.grant_to_open_limit() + 4000)) {
+    b.model.opened(b.model.entry());
+    const uint64_t target = b.pins.patterns + 4;
+    b.run_until([&] { return b.pins.patterns >= target; }, 60000);
+    b.config_op(kCfgOpAbort, 0, 0);
+    b.pins.closing(b.last_update + kCrossing);
+    b.model.abort();
+    b.wait_mission(b.config.abort_to_mission_limit() + 2000);
+    b.pins.close();
+    b.model.flush_passed();
+  } else {
+    b.fail("compressed session did not open");
+  }
+
+  // mission traffic after the session
+  const size_t before = b.mission.stimulus.size();
+  for (unsigned i = 0; i < 20; i++) b.mission.stimulus.push_back(uint32_t(rng()));
+  b.run_until([&] { return b.mission.next == b.mission.stimulus.size(); }, 2000);
+  b.check(b.mission.next > before, "mission traffic stopped after the session");
+  b.mission.enabled = false;
+
+  LbistPlan plan = make_plan(b, {3, 2});
+  sign(b, plan);
+  if (start_by_grant(l, plan, kLevelLbist)) finish(l, plan, predict(b, plan), "lbist run");
+  std::printf("  [%s] core model checked over %llu cycles, %llu captures in mission traffic\n", b.name.c_str(),
+              (unsigned long long)l.core->cycles_checked, (unsigned long long)b.mission.results.size());
+  b.check(l.core->cycles_checked > 10000, "core model checked over too few cycles");
+}
+
+// a passing run at level 1, then under the same grant a table with one wrong
+// signature and one with two
+void lbist_lifecycle(Bench &b, unsigned lifecycle) {
+  Lbist l(b);
+  if (!boot(b, lifecycle)) return;
+  LbistPlan plan = make_plan(b, {2, 3, 1, 2});
+  sign(b, plan);
+  if (!start_by_grant(l, plan, kLevelLbist)) return;
+  status_while_running(l, "running");
+  if (!finish(l, plan, predict(b, plan), "passing run")) return;
+
+  const unsigned wrong = 1 + lifecycle % 3;
+  LbistPlan bad = plan;
+  bad.signatures[wrong] ^= uint64_t{1} << (7 * lifecycle + 3);
+  if (!start_by_apply(l, bad)) return;
+  const LbistOutcome one = predict(b, bad);
+  b.check(!one.pass && one.first_fail == wrong, "model does not fail the wrong seed");
+  if (!finish(l, bad, one, "one wrong signature")) return;
+
+  bad.signatures[3] ^= 1;
+  if (!start_by_apply(l, bad)) return;
+  const LbistOutcome two = predict(b, bad);
+  b.check(two.failed.size() == 2 && two.first_fail == wrong, "model does not fail both seeds");
+  finish(l, bad, two, "two wrong signatures");
+}
+
+// a stuck-at-0 cell in one chain, the table of the fault-free core
+void lbist_stuck_fault(Bench &b) {
+  Lbist l(b);
+  if (!boot(b, kLcField)) return;
+  LbistPlan plan = make_plan(b, {0, 2, 3, 2});
+  sign(b, plan);
+  const unsigned chain = b.config.num_chains - 3;
+  Bits mask(b.config.num_chains, 0), value(b.config.num_chains, 0);
+  mask[chain] = 1;
+  for (unsigned w = 0; w < 16; w++) b.top->stuck_mask[w] = b.top->stuck_value[w] = 0;
+  b.top->stuck_mask[chain / 32] = 1u << (chain % 32);
+  const LbistOutcome faulty = predict(b, plan, mask, value);
+  b.check(!faulty.pass, "the model does not see the stuck cell");
+  std::printf("  [%s] stuck-at-0 in chain %u: model fails %zu seeds, first %u\n", b.name.c_str(), chain,
+              faulty.failed.size(), faulty.first_fail);
+  if (!start_by_grant(l, plan, kLevelLbist)) return;
+  finish(l, plan, faulty, "stuck cell");
+}
+
+void lbist_counts(Bench &b, const std::vector<uint32_t> &counts, unsigned lifecycle) {
+  Lbist l(b);
+  if (!boot(b, lifecycle)) return;
+  LbistPlan plan = make_plan(b, counts);
+  sign(b, plan);
+  if (!start_by_grant(l, plan, kLevelLbist)) return;
+  finish(l, plan, predict(b, plan), "run");
+}
+
+// counts that add up to 2^20 with one-shift patterns and a short capture phase
+void lbist_full_total(Bench &b) {
+  Lbist l(b);
+  b.options.watchdog_cycles = 60000000;
+  if (!boot(b, kLcManufacturing)) return;
+  std::vector<uint32_t> counts(kLbistSeeds, uint32_t(kLbistMaxTotal / kLbistSeeds));
+  counts[0] += 3;
+  counts[15] -= 3;
+  LbistPlan plan = make_plan(b, counts, 1);
+  plan.dead = 1;
+  plan.gap = 0;
+  sign(b, plan);
+  b.check(plan.total() == kLbistMaxTotal, "table total is not 2^20");
+  // the cycle-level core model is left out to keep the run short
+  b.monitors.erase(b.monitors.begin());
+  if (!start_by_grant(l, plan, kLevelLbist)) return;
+  finish(l, plan, predict(b, plan), "2^20 patterns");
+}
+
+// seed tables that the commit refuses
+void lbist_refuse_table(Bench &b, const std::function<void(LbistPlan &)> &edit) {
+  Lbist l(b);
+  if (!boot(b, kLcPersonalized)) return;
+  LbistPlan plan = make_plan(b, {2, 2});
+  edit(plan);
+  load_plan(b, plan);
+  b.check(!seed_table_valid(b.model.tap_bank), "model accepts the seed table");
+  b.authenticate(kLevelLbist);
+  b.pins.close();
+  b.run(b.config.flush_length() + 800);
+  const BfsModel::Entry entry = b.model.entry();
+  b.check(!entry.opens && entry.lbist_config_error, "model does not refuse the table");
+  b.model.opened(entry);
+  StatusMask mask;
+  mask.refusal = true;
+  b.check_status("refused table", mask);
+  b.check(b.pins.mission(), "not in mission after the refused table");
+  b.check(b.pins.shift_edges <= 2ull * b.config.flush_length(), "run shifts after a refused table");
+
+  // a valid table under the same grant clears the error
+  LbistPlan good = make_plan(b, {1, 2});
+  sign(b, good);
+  for (unsigned i = good.seeds_in_use; i < kLbistSeeds; i++) {
+    good.seeds[i] = plan.seeds[i];
+    good.counts[i] = plan.counts[i];
+  }
+  if (start_by_apply(l, good)) finish(l, good, predict(b, good), "valid table after the refusal");
+}
+
+// no grant, level 0, and tap bank modes that level 1 does not open
+void lbist_refuse_access(Bench &b) {
+  Lbist l(b);
+  if (!boot(b, kLcManufacturing)) return;
+  LbistPlan plan = make_plan(b, {2});
+  sign(b, plan);
+  load_plan(b, plan);
+  StatusMask mask;
+  mask.refusal = true;
+
+  b.config_op(kCfgOpApply, 0, 0);
+  b.model.refusal = kRefuseNoGrant;
+  b.run(400);
+  b.check_status("apply without a grant", mask);
+
+  b.request_challenge(kLevelNone);
+  b.run(400);
+  b.check_status("challenge for level 0", mask);
+
+  for (unsigned mode : {unsigned(kModeCompressed), 5u}) {
+    write_bank(b, kCfgMode, mode);
+    b.authenticate(kLevelLbist);
+    b.pins.close();
+    b.run(b.config.flush_length() + 800);
+    const BfsModel::Entry entry = b.model.entry();
+    b.check(!entry.opens && !entry.lbist_config_error, "model opens mode " + std::to_string(mode) + " at level 1");
+    b.model.opened(entry);
+    b.check_status("mode " + std::to_string(mode) + " at level 1", mask);
+    b.check(b.pins.mission(), "not in mission after the refused mode");
+  }
+  b.check(l.checker->state() == LbistChecker::kIdle, "checker armed");
+}
+
+// the abort bound from every phase, and a launch without its capture for each group
+void lbist_abort_phases(Bench &b) {
+  Lbist l(b);
+  if (!boot(b, kLcManufacturing)) return;
+  std::map<std::string, unsigned> hit;
+  auto record = [&] {
+    hit[LbistChecker::phase_name(l.checker->stopped_in)]++;
+    if (l.checker->launch_without_capture >= 0)
+      hit["launch-capture " + std::to_string(l.checker->launch_without_capture)]++;
+    const Status s = b.read_status();
+    b.check(!s.lbist_running, "lbist_running after an abort");
+    b.check(s.lbist_done == (l.checker->stopped_in == LbistChecker::kPhaseExit),
+            "lbist_done after an abort in the " + std::string(LbistChecker::phase_name(l.checker->stopped_in)));
+    b.check_status("after an abort in the " + std::string(LbistChecker::phase_name(l.checker->stopped_in)));
+  };
+
+  // short patterns, so a sweep of update points covers the capture phase
+  LbistPlan plan = make_plan(b, {40, 40}, 4);
+  sign(b, plan);
+  const uint64_t limit = run_budget(b, plan);
+
+  load_plan(b, plan);
+  if (!b.authenticate(kLevelLbist)) return;
+  b.pins.close();
+  l.checker->arm(b, plan);
+  const unsigned half = b.config.flush_length() / 2;
+  if (!staged_abort(l, [&] { return l.checker->entry_shifts() > half; }, 0, limit)) return;
+  record();
+
+  auto session = [&] { return start_by_grant(l, plan, kLevelLbist); };
+  auto in_pattern = [&](unsigned pattern) {
+    return [&, pattern] {
+      return l.checker->state() == LbistChecker::kRun && l.checker->run()->pattern() >= pattern &&
+             l.checker->phase() == LbistChecker::kPhaseCapture;
+    };
+  };
+
+  if (!session()) return;
+  if (!staged_abort(l, [&] { return l.checker->run() && l.checker->run()->shift_in_pattern() == 2; }, 0, limit)) return;
+  record();
+
+  if (!session()) return;
+  if (!staged_abort(l, [&] { return l.checker->state() == LbistChecker::kRun && l.checker->run()->unloading(); }, 0,
+                    limit))
+    return;
+  record();
+
+  // the exit flush of a short run
+  LbistPlan short_plan = make_plan(b, {1}, 4);
+  sign(b, short_plan);
+  if (!start_by_grant(l, short_plan, kLevelLbist)) return;
+  // the run is done before its exit flush, so the abort leaves lbist_done set
+  b.model.lbist_finished(true, 0);
+  if (!staged_abort(l, [&] { return l.checker->state() == LbistChecker::kExit && l.checker->exit_shifts > half; }, 0,
+                    limit))
+    return;
+  record();
+  b.check(l.checker->completed, "short run did not finish before the exit abort");
+  load_plan(b, plan);
+
+  // update points one cycle apart over a pattern period
+  uint64_t period = 0;
+  for (unsigned attempt = 0; attempt < 160; attempt++) {
+    bool all = true;
+    for (unsigned g = 0; g < 4; g++) all = all && hit["launch-capture " + std::to_string(g)] > 0;
+    if (all && hit["capture"] > 0) break;
+    if (!session()) return;
+    if (!b.run_until(in_pattern(1), limit)) return b.fail("second capture not reached");
+    period = l.checker->capture_period ? l.checker->capture_period : period;
+    const unsigned delay = period ? unsigned(attempt % period) : attempt;
+    if (!staged_abort(l, in_pattern(2), delay, limit)) return;
+    record();
+  }
+  for (const char *phase : {"entry flush", "shift", "unload", "capture", "exit flush", "launch-capture 0",
+                            "launch-capture 1", "launch-capture 2", "launch-capture 3"}) {
+    std::printf("  [%s] cover abort in %s: %u\n", b.name.c_str(), phase, hit[phase]);
+    b.check(hit[phase] > 0, std::string("cover point abort in ") + phase + " not hit");
+  }
+}
+
+// an APB abort between the launch and the capture pulse of each group
+void lbist_apb_abort_capture(Bench &b) {
+  Lbist l(b);
+  if (!boot(b, kLcManufacturing)) return;
+  LbistPlan plan = make_plan(b, {30}, 4);
+  sign(b, plan);
+  const uint64_t limit = run_budget(b, plan);
+  for (unsigned g = 0; g < 4; g++) {
+    bool landed = false;
+    for (unsigned lead = 0; lead < 6 && !landed; lead++) {
+      if (!start_by_grant(l, plan, kLevelLbist)) return;
+      // capture phase of pattern 2 from the period seen between patterns 1 and 2
+      if (!b.run_until([&] { return l.checker->run()->pattern() >= 1 && l.checker->phase() == LbistChecker::kPhaseCapture; },
+                       limit))
+        return b.fail("capture not reached");
+      const uint64_t first = l.checker->capture_start;
+      if (!b.run_until([&] { return l.checker->run()->pattern() >= 2 && l.checker->phase() == LbistChecker::kPhaseCapture; },
+                       limit))
+        return b.fail("capture not reached");
+      const uint64_t period = l.checker->capture_start - first;
+      const uint64_t launch = l.checker->capture_start + period + plan.dead + g * (2 + plan.gap);
+      // the write's access phase ends at the launch edge, less the lead
+      b.run_until([&] { return b.cycle + 2 + lead >= launch; }, period * 2);
+      b.apb_start(true, kApbCommand, kCommandAbort, 0, 0xF);
+      l.checker->expect_stop();
+      const uint64_t start = b.cycle;
+      b.model.abort();
+      const uint64_t bound = b.config.abort_to_mission_limit() + 4;
+      if (!b.run_until([&] { return l.checker->state() == LbistChecker::kFinished && b.pins.mission(); }, bound + 4000))
+        return b.fail("apb abort did not reach mission");
+      b.check(b.pins.mission_since - start <= bound,
+              "apb abort took " + std::to_string(b.pins.mission_since - start) + " cycles");
+      b.check(!b.apb.result.error, "apb abort answered with pslverr");
+      b.model.flush_passed();
+      landed = l.checker->launch_without_capture == int(g);
+      std::printf("  [%s] group %u lead %u: stopped in %s, launch without capture %d\n", b.name.c_str(), g, lead,
+                  LbistChecker::phase_name(l.checker->stopped_in), l.checker->launch_without_capture);
+    }
+    b.check(landed, "no apb abort landed between launch and capture of group " + std::to_string(g));
+  }
+  // the specification leaves open whether an apb abort also ends the tap grant
+  const Status s = b.read_status();
+  b.check(s.mode == kModeMission && !s.lbist_running && !s.lbist_done && s.sys_ready,
+          "status after the apb aborts: " + s.describe());
+}
+
+// rst_n alone in the run: boot flush, results cleared, no grant
+void lbist_rst_mid_run(Bench &b) {
+  Lbist l(b);
+  if (!boot(b, kLcReturned)) return;
+  LbistPlan plan = make_plan(b, {6, 6});
+  sign(b, plan);
+  if (!start_by_grant(l, plan, kLevelLbist)) return;
+  b.run_until([&] { return l.checker->run()->pattern() >= 2; }, run_budget(b, plan));
+  b.run(3);
+  b.assert_rst();
+  b.run(4);
+  b.check(b.top->quiesce_req, "quiesce_req low in reset");
+  b.release_rst();
+  b.apb_start(false, 0x008, 0, 0, 0xF);
+  b.run_until([&] { return !b.apb.busy(); }, 64);
+  b.check(b.apb.result.done, "apb access after reset never completed");
+  b.wait_boot();
+  b.check(b.pins.mission(), "core not released after boot");
+  b.check_status("after rst_n in the run");
+
+  // a new session runs from a clean start
+  if (start_by_grant(l, plan, kLevelLbist)) finish(l, plan, predict(b, plan), "run after rst_n");
+}
+
+// trst_n alone in the run: the TAP session is aborted
+void lbist_trst_mid_run(Bench &b) {
+  Lbist l(b);
+  if (!boot(b, kLcField)) return;
+  LbistPlan plan = make_plan(b, {8, 8});
+  sign(b, plan);
+  if (!start_by_grant(l, plan, kLevelLbist)) return;
+  b.run_until([&] { return l.checker->run()->pattern() >= 2; }, run_budget(b, plan));
+  l.checker->expect_stop();
+  const uint64_t start = b.cycle;
+  b.trst();
+  const uint64_t bound = b.config.abort_to_mission_limit() + 2 * kCrossing + 40;
+  if (!b.run_until([&] { return l.checker->state() == LbistChecker::kFinished && b.pins.mission(); }, bound + 4000))
+    return b.fail("trst did not end the run");
+  b.check(b.pins.mission_since - start <= bound + 200,
+          "trst to mission took " + std::to_string(b.pins.mission_since - start));
+  b.model.flush_passed();
+  b.check_status("after trst in the run");
+}
+
+// a challenge in the run ends it at the next pattern boundary
+void lbist_challenge_mid_run(Bench &b) {
+  Lbist l(b);
+  if (!boot(b, kLcManufacturing)) return;
+  LbistPlan plan = make_plan(b, {10, 10});
+  sign(b, plan);
+  if (!start_by_grant(l, plan, kLevelLbist)) return;
+  b.run_until([&] { return l.checker->run()->pattern() >= 1 && l.checker->run()->shift_in_pattern() == 3; },
+              run_budget(b, plan));
+  l.checker->expect_stop();
+  const Challenge before = b.request_challenge(kLevelLbist);
+  Challenge now;
+  if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce after the run");
+  b.check(l.checker->state() == LbistChecker::kFinished, "run still going after the nonce");
+  b.check(l.checker->stopped && l.checker->stopped_at_boundary,
+          std::string("run did not stop at a pattern boundary, stopped in the ") +
+              LbistChecker::phase_name(l.checker->stopped_in));
+  b.model.flush_passed();
+  b.check_status("after the challenge");
+}
+
+}  // namespace
+
+void add_lbist_tests(std::vector<TestCase> &t) {
+  t.push_back({"lbist_core_model", 0x2001, lbist_core_model});
+  t.push_back({"lbist_manufacturing", 0x2002, [](Bench &b) { lbist_lifecycle(b, kLcManufacturing); }});
+  t.push_back({"lbist_personalized", 0x2003, [](Bench &b) { lbist_lifecycle(b, kLcPersonalized); }});
+  t.push_back({"lbist_field", 0x2004, [](Bench &b) { lbist_lifecycle(b, kLcField); }});
+  t.push_back({"lbist_returned", 0x2005, [](Bench &b) { lbist_lifecycle(b, kLcReturned); }});
+  t.push_back({"lbist_stuck_fault", 0x2006, lbist_stuck_fault});
+  t.push_back({"lbist_one_seed", 0x2007, [](Bench &b) { lbist_counts(b, {5}, kLcManufacturing); }});
+  t.push_back({"lbist_sixteen_seeds", 0x2008, [](Bench &b) {
+    lbist_counts(b, {1, 2, 1, 1, 2, 1, 1, 1, 2, 1, 1, 1, 1, 2, 1, 3}, kLcField);
+  }});
+  t.push_back({"lbist_count_one", 0x2009, [](Bench &b) { lbist_counts(b, {1}, kLcPersonalized); }});
+  t.push_back({"lbist_count_zero", 0x200A, [](Bench &b) { lbist_counts(b, {2, 0, 1}, kLcReturned); }});
+  t.push_back({"lbist_full_total", 0x200B, lbist_full_total, false});
+  t.push_back({"lbist_refuse_seeds_zero", 0x200C, [](Bench &b) {
+    lbist_refuse_table(b, [](LbistPlan &p) { p.seeds_in_use = 0; });
+  }});
+  t.push_back({"lbist_refuse_seeds_seventeen", 0x200D, [](Bench &b) {
+    lbist_refuse_table(b, [](LbistPlan &p) { p.seeds_in_use = 17; });
+  }});
+  t.push_back({"lbist_refuse_total_zero", 0x200E, [](Bench &b) {
+    lbist_refuse_table(b, [](LbistPlan &p) { p.counts[0] = p.counts[1] = 0; });
+  }});
+  t.push_back({"lbist_refuse_total_over", 0x200F, [](Bench &b) {
+    lbist_refuse_table(b, [](LbistPlan &p) {
+      p.counts[0] = uint32_t(kLbistMaxTotal);
+      p.counts[1] = 1;
+    });
+  }});
+  t.push_back({"lbist_refuse_zero_seed", 0x2010, [](Bench &b) {
+    lbist_refuse_table(b, [](LbistPlan &p) { p.seeds[1] = 0; });
+  }});
+  t.push_back({"lbist_refuse_access", 0x2011, lbist_refuse_access});
+  t.push_back({"lbist_abort_phases", 0x2012, lbist_abort_phases});
+  t.push_back({"lbist_apb_abort_capture", 0x2013, lbist_apb_abort_capture});
+  t.push_back({"lbist_rst_mid_run", 0x2014, lbist_rst_mid_run});
+  t.push_back({"lbist_trst_mid_run", 0x2015, lbist_trst_mid_run});
+  t.push_back({"lbist_challenge_mid_run", 0x2016, lbist_challenge_mid_run});
+}
+
+}  // namespace bfs
