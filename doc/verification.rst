@@ -337,6 +337,116 @@ Tests
        and G, patterns, aborts, wrong responses, bank writes and reads,
        status checks) with random OTP latency and backpressure
 
+LBIST
+~~~~~
+
+The expected signature of every seed comes from the model. The sample core
+model (``dv/model/core_model.h``) holds the scan cells of
+``bfs_sample_core`` in its flat order (cell ``p`` of chain ``j`` at
+``p x NUM_CHAINS + j``), the mission flops in the low 303 cells with their
+capture function, the filler capture, the four capture groups and the stuck
+cell in the middle of each chain. The run model (``dv/model/lbist_model.h``)
+drives that core through the run order of the interface specification: seed
+load, shift ticks with the phase shifter outputs of the PRPG as
+``chain_in``, the MISR fold of the chain outputs before each shift under the
+static mask, the launch and capture pulses of groups 0 to 3, the unload and
+the compare. The model also applies the seed-table check of a commit into
+LBIST.
+
+Two more checkers run in every cycle of the LBIST tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - checker
+     - rule
+   * - core model
+     - the core model, clocked with the inputs that the sample core sees
+       (chain inputs, enables, quiesce, mission traffic, stuck cells),
+       shows the same ``chain_out``, ``quiesce_ack``, ``mission_ready`` and
+       results as the core, from the first ``core_rst_n``
+   * - LBIST run order
+     - after the grant or apply, exactly ``MAX_CHAIN_LEN + FLUSH_VERIFY``
+       flush shifts with a zero ``chain_in``, then every shift of the run
+       carries the model's ``chain_in`` (zero in the unload) and sees the
+       model's ``chain_out``, ticks inside a pattern and the unload come
+       ``SHIFT_DIV`` cycles apart, every capture phase is D dead cycles, the
+       launch and capture pulses of groups 0 to 3 with G idle cycles
+       between groups, and at least D dead cycles, the run ends with exactly
+       ``MAX_CHAIN_LEN + FLUSH_VERIFY`` zero shifts before ``quiesce_req``
+       falls, and ``quiesce_req`` stays high throughout. The closed-pins
+       checker sees no strobe and a zero ``scan_out``
+
+Seed tables are drawn on ``seed_lbist_table``. Chains 5 and 69 (5 and 37 at
+the 64-chain point) are removed by the static mask. The
+chain length L is the core's 32 cells unless the table says otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and check
+   * - ``lbist_core_model``
+     - secret load and mission words, a compressed session with four
+       patterns and an abort, more mission words, then a run of two seeds.
+       The core model follows the core in every cycle
+   * - ``lbist_manufacturing``, ``lbist_personalized``, ``lbist_field``,
+       ``lbist_returned``
+     - level 1 grant with mode LBIST and four seeds: the run passes, STATUS
+       read during the run shows ``lbist_running`` and mode LBIST. Under
+       the same grant, apply with one wrong signature (seed 1, 2 or 3 by
+       lifecycle) and then with a second wrong one on seed 3: every seed
+       still runs, ``lbist_first_fail`` names the lowest wrong seed, and
+       ``lbist_done``, ``lbist_pass``, mode, owner and level equal the model
+   * - ``lbist_stuck_fault``
+     - one chain with its middle cell stuck at 0, table of the fault-free
+       core, seed 0 with a count of zero: the run fails on the seeds that the
+       faulty core model predicts and names the first of them
+   * - ``lbist_one_seed``, ``lbist_sixteen_seeds``, ``lbist_count_one``,
+       ``lbist_count_zero``
+     - one seed of five patterns, sixteen seeds of one to three patterns, a
+       single pattern, and a count of zero between two seeds
+   * - ``lbist_full_total``
+     - sixteen seeds whose counts add up to 2^20, with L = 1, D = 1 and
+       G = 0, at the 64-chain point only (``make top-lbist-total``)
+   * - ``lbist_refuse_seeds_zero``, ``lbist_refuse_seeds_seventeen``,
+       ``lbist_refuse_total_zero``, ``lbist_refuse_total_over``,
+       ``lbist_refuse_zero_seed``
+     - S = 0, S = 17, counts adding up to 0, counts adding up to
+       2^20 + 1, and an all-zero seed 1: the flush runs, the commit ends in
+       mission with ``REFUSE_NOT_ALLOWED`` and ``lbist_config_error``, no
+       run shift follows. Apply of a valid table under the same grant runs
+       and clears ``lbist_config_error``
+   * - ``lbist_refuse_access``
+     - apply without a grant (``REFUSE_NO_GRANT``), a challenge for level 0,
+       and level 1 grants with mode compressed scan and with the undefined
+       mode code 5 in the TAP bank (``REFUSE_NOT_ALLOWED``, no
+       ``lbist_config_error``)
+   * - ``lbist_abort_phases``
+     - CONFIG abort in the entry flush, a shift tick, the unload, the exit
+       flush, and at update points one cycle apart over the capture phase
+       of a pattern: mission within ``MAX_CHAIN_LEN + FLUSH_VERIFY + 32``
+       cycles of the delivery (Update-DR plus 16), ``lbist_done`` clear
+       unless the run had finished
+   * - ``lbist_apb_abort_capture``
+     - APB abort placed between the launch and the capture pulse of each
+       group in turn: the capture pulse does not follow and the block
+       reaches mission within the abort bound
+   * - ``lbist_rst_mid_run``, ``lbist_trst_mid_run``
+     - ``rst_n`` alone in a run, with an APB read at release: boot flush,
+       results and grant cleared, a new run passes. ``trst_n`` in a run ends
+       it within the abort bound
+   * - ``lbist_challenge_mid_run``
+     - a challenge in a run ends it at the next pattern boundary through the
+       flush before the nonce is issued
+
+``top-small``, ``top-mid`` and ``top-large`` also run ``lbist_core_model``,
+``lbist_manufacturing``, ``lbist_stuck_fault``, ``lbist_count_zero`` and
+``lbist_abort_phases``. ``lbist_abort_phases`` prints the phase of each
+abort and fails unless the entry flush, shift, unload, capture and exit
+flush phases and a launch without its capture for each of the four groups
+are hit.
+
 Cover points
 ------------
 
