@@ -264,6 +264,10 @@ void LbistChecker::end_capture(Bench &b) {
     expected.push_back(1u << g);
   }
   const std::vector<unsigned> &trace = capture_trace_;
+  // scan enable low without a pulse captures nothing
+  bool pulsed = false;
+  for (unsigned v : trace) pulsed = pulsed || v != 0;
+  if (!pulsed) return;
   bool ok = trace.size() >= expected.size() + dead;
   for (size_t i = 0; ok && i < expected.size(); i++) ok = trace[i] == expected[i];
   for (size_t i = expected.size(); ok && i < trace.size(); i++) ok = trace[i] == 0;

@@ -37,7 +37,10 @@ class LbistChecker {
 
   void arm(const Bench &bench, const LbistPlan &plan);
   // a stop is expected from now on; a challenge stops at a pattern boundary
-  void expect_stop() { stop_expected_ = true; }
+  void expect_stop() {
+    stop_expected_ = true;
+    if (state_ == kExit && !stopped) stopped_in = kPhaseExit;
+  }
   void disarm() { state_ = kIdle; }
   void sample(Bench &bench);
 

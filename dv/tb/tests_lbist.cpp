@@ -159,9 +159,10 @@ bool status_while_running(Lbist &l, const std::string &where) {
 }
 
 // abort over CONFIG, update staged so that it lands when the condition holds
-bool staged_abort(Lbist &l, const std::function<bool()> &condition, unsigned delay, uint64_t limit) {
+bool staged_abort(Lbist &l, const std::function<bool()> &condition, unsigned delay, uint64_t limit,
+                  bool stage = true) {
   Bench &b = l.bench;
-  b.config_op(kCfgOpAbort, 0, 0, false);
+  if (stage) b.config_op(kCfgOpAbort, 0, 0, false);
   if (!b.run_until(condition, limit)) {
     b.fail("abort point not reached");
     return false;
@@ -318,6 +319,7 @@ void lbist_refuse_table(Bench &b, const std::function<void(LbistPlan &)> &edit) 
   edit(plan);
   load_plan(b, plan);
   b.check(!seed_table_valid(b.model.tap_bank), "model accepts the seed table");
+  const uint64_t shifts_before = b.pins.shift_edges;
   b.authenticate(kLevelLbist);
   b.pins.close();
   b.run(b.config.flush_length() + 800);
@@ -328,7 +330,10 @@ void lbist_refuse_table(Bench &b, const std::function<void(LbistPlan &)> &edit) 
   mask.refusal = true;
   b.check_status("refused table", mask);
   b.check(b.pins.mission(), "not in mission after the refused table");
-  b.check(b.pins.shift_edges <= 2ull * b.config.flush_length(), "run shifts after a refused table");
+  // the entry flush, and possibly a second flush on the way back
+  const uint64_t shifts = b.pins.shift_edges - shifts_before;
+  b.check(shifts == b.config.flush_length() || shifts == 2ull * b.config.flush_length(),
+          std::to_string(shifts) + " shifts after a refused table");
 
   // a valid table under the same grant clears the error
   LbistPlan good = make_plan(b, {1, 2});
@@ -394,12 +399,19 @@ void lbist_abort_phases(Bench &b) {
   sign(b, plan);
   const uint64_t limit = run_budget(b, plan);
 
-  load_plan(b, plan);
+  // the otp holds the pass write while the abort is staged, so the flush starts later
+  LbistPlan long_plan = make_plan(b, {3, 3});
+  sign(b, long_plan);
+  load_plan(b, long_plan);
   if (!b.authenticate(kLevelLbist)) return;
+  const double ready = b.otp.ready_probability;
+  b.otp.ready_probability = 0;
   b.pins.close();
-  l.checker->arm(b, plan);
+  l.checker->arm(b, long_plan);
+  b.config_op(kCfgOpAbort, 0, 0, false);
+  b.otp.ready_probability = ready;
   const unsigned half = b.config.flush_length() / 2;
-  if (!staged_abort(l, [&] { return l.checker->entry_shifts() > half; }, 0, limit)) return;
+  if (!staged_abort(l, [&] { return l.checker->entry_shifts() > half; }, 0, limit, false)) return;
   record();
 
   auto session = [&] { return start_by_grant(l, plan, kLevelLbist); };
@@ -410,11 +422,12 @@ void lbist_abort_phases(Bench &b) {
     };
   };
 
-  if (!session()) return;
+  // full-length patterns for the shift and unload points
+  if (!start_by_grant(l, long_plan, kLevelLbist)) return;
   if (!staged_abort(l, [&] { return l.checker->run() && l.checker->run()->shift_in_pattern() == 2; }, 0, limit)) return;
   record();
 
-  if (!session()) return;
+  if (!start_by_grant(l, long_plan, kLevelLbist)) return;
   if (!staged_abort(l, [&] { return l.checker->state() == LbistChecker::kRun && l.checker->run()->unloading(); }, 0,
                     limit))
     return;
