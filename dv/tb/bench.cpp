@@ -295,7 +295,7 @@ void PinChecker::sample(Bench &b) {
   // alarm and interrupt
   if (previous_alarm_ && !top.alarm_o) b.fail("alarm_o fell without rst_n");
   previous_alarm_ = top.alarm_o;
-  if (top.irq_o) b.fail("irq_o high");
+  if (top.irq_o && irq_quiet) b.fail("irq_o high");
 
   // core enables
   const Bits chain_in = b.chain_in();
@@ -578,6 +578,7 @@ void Bench::clock_rise() {
   entropy.drive(*this);
   apb.drive(*this);
   mission.drive(*this);
+  for (auto &drive : drivers) drive();
   // scan_in moves only after a strobe once the pins may open
   if ((pins.state() == PinChecker::kClosed && top->rst_n) || strobed) {
     for (unsigned c = 0; c < config.num_channels; c++)

@@ -155,6 +155,8 @@ class PinChecker {
   uint64_t mission_since = 0;
   // the simulator applies a reset that starts low only at the first clock edge
   unsigned grace = 2;
+  // false where a test checks irq_o against its own model
+  bool irq_quiet = true;
 
  private:
   struct Tick {
@@ -293,6 +295,8 @@ class Bench {
   ApbAgent apb;
   MissionAgent mission;
   PinChecker pins;
+  // agents of a test, driven after the built-in ones
+  std::vector<std::function<void()>> drivers;
   unsigned core_chain_length = 0;
   // further checkers, sampled after the pins in every cycle
   std::vector<std::function<void(Bench &)>> monitors;

@@ -1280,6 +1280,7 @@ std::vector<TestCase> all_tests() {
   t.push_back({"random_sessions_b", seed_random_sessions_b, random_sessions});
   t.push_back({"random_sessions_c", seed_random_sessions_c, random_sessions});
   add_lbist_tests(t);
+  for (TestCase &test : apb_tests()) t.push_back(test);
   return t;
 }
 

@@ -20,6 +20,8 @@ struct TestCase {
 
 std::vector<TestCase> all_tests();
 void add_lbist_tests(std::vector<TestCase> &tests);
+// register block and scheduler tests
+std::vector<TestCase> apb_tests();
 
 // the corrupted records of the record tests, for the reedsolo and galois check
 void write_record_faults(std::ostream &out, unsigned rs_t);

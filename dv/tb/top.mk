@@ -1,6 +1,7 @@
 TOP_SOURCES = $(RTL_FILES) dv/core/bfs_sample_core.sv dv/tb/tb_top.sv \
   dv/tb/bench.cpp dv/tb/tests.cpp dv/tb/main.cpp dv/model/bfs_model.cpp dv/model/scan_model.cpp \
-  dv/model/core_model.cpp dv/model/lbist_model.cpp dv/tb/lbist_checker.cpp dv/tb/tests_lbist.cpp
+  dv/model/core_model.cpp dv/model/lbist_model.cpp dv/tb/lbist_checker.cpp dv/tb/tests_lbist.cpp \
+  dv/tb/apb_bench.cpp dv/tb/tests_apb.cpp dv/model/apb_model.cpp
 TOP_FLAGS = -CFLAGS -I$(ROOT)/dv/model -CFLAGS -I$(ROOT)/dv/tb --output-split 4000 --output-split-cfuncs 1000
 TOP_RUN = +verilator+rand+reset+2
 
@@ -8,11 +9,14 @@ TOP_RUN = +verilator+rand+reset+2
 TOP_SWEEP_TESTS = --test compressed_manufacturing --test full_returned --test abort_phases \
   --test flush_two_stuck_chains --test rst_mid_shift_compressed --test reauthenticate \
   --test config_interleave --test record_parity_errors --test record_correctable_errors \
-  --test record_five_errors --test record_miscorrection $(TOP_LBIST_SWEEP_TESTS)
+  --test record_five_errors --test record_miscorrection $(TOP_LBIST_SWEEP_TESTS) $(TOP_APB_SWEEP_TESTS)
 
 # lbist depends on the phase shifter, the fold, the flush length and the shift divider
 TOP_LBIST_SWEEP_TESTS = --test lbist_core_model --test lbist_manufacturing --test lbist_stuck_fault \
   --test lbist_count_zero --test lbist_abort_phases
+
+# the bank window follows the chain count, and a scheduler run the flush length
+TOP_APB_SWEEP_TESTS = --test apb_protocol --test scheduler_pass
 
 TOP_TESTS += top-records top-default top-small top-mid top-large top-idle
 .PHONY: top-records top-default top-small top-mid top-large top-idle top-build-default \
