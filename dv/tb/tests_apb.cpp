@@ -1,0 +1,936 @@
+#include <algorithm>
+#include <cstdio>
+#include <functional>
+#include <map>
+
+#include "apb_bench.h"
+#include "tests.h"
+
+namespace bfs {
+
+namespace {
+
+constexpr uint64_t seed_apb_protocol = 0xA9B00001;
+constexpr uint64_t seed_apb_rst_mid_transfer = 0xA9B00002;
+constexpr uint64_t seed_apb_rst_mid_run = 0xA9B00003;
+constexpr uint64_t seed_scheduler_pass = 0xA9B00004;
+constexpr uint64_t seed_scheduler_fail = 0xA9B00005;
+constexpr uint64_t seed_scheduler_abort_phases = 0xA9B00006;
+constexpr uint64_t seed_irq_causes = 0xA9B00007;
+constexpr uint64_t seed_irq_clear_meets_event = 0xA9B00008;
+constexpr uint64_t seed_lifecycle_advance_apb = 0xA9B00009;
+constexpr uint64_t seed_lifecycle_advance_ends_grant = 0xA9B0000A;
+constexpr uint64_t seed_run_meets_grant = 0xA9B0000B;
+constexpr uint64_t seed_run_refusals = 0xA9B0000C;
+constexpr uint64_t seed_bank_cross_writes = 0xA9B0000D;
+constexpr uint64_t seed_run_tap_locked = 0xA9B0000E;
+constexpr uint64_t seed_run_commit_refusals = 0xA9B0000F;
+
+// cycles from update-dr until a tap command acts in the clk domain
+constexpr uint64_t kCrossing = 16;
+
+unsigned lbist_length(const Bench &b) { return std::min(b.config.max_chain_len, b.core_chain_length + 8); }
+
+std::vector<uint64_t> random_seeds(Bench &b, unsigned count) {
+  std::vector<uint64_t> seeds;
+  while (seeds.size() < count) {
+    const uint64_t seed = b.rng();
+    if (seed) seeds.push_back(seed);
+  }
+  return seeds;
+}
+
+// a compressed scan session of the tap, as the tap tests open it
+bool open_tap_session(ApbEnv &env) {
+  Bench &b = env.b;
+  b.configure_scan(kModeCompressed, lbist_length(b));
+  if (!b.authenticate(kLevelCompressed)) return false;
+  if (!b.wait_open(b.config.grant_to_open_limit() + 4000)) {
+    b.fail("tap session did not open");
+    return false;
+  }
+  b.model.opened(b.model.entry());
+  return true;
+}
+
+bool close_tap_session(ApbEnv &env) {
+  Bench &b = env.b;
+  b.config_op(kCfgOpAbort, 0, 0);
+  const uint64_t start = b.last_update;
+  b.pins.closing(start + kCrossing);
+  b.model.abort();
+  if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > start; },
+                   b.config.abort_to_mission_limit() + 4000)) {
+    b.fail("tap abort did not reach mission");
+    return false;
+  }
+  b.pins.close();
+  b.model.flush_passed();
+  return true;
+}
+
+bool wait_otp_program(Bench &b, unsigned addr, uint32_t bits, size_t from, uint64_t limit) {
+  return b.run_until(
+      [&] {
+        for (size_t i = from; i < b.otp.events.size(); i++) {
+          const auto &e = b.otp.events[i];
+          if (e.response && e.write && e.addr == addr && e.wdata == bits) return true;
+        }
+        return false;
+      },
+      limit);
+}
+
+// the signatures of the cpu bank's plan, from the core model
+std::vector<uint64_t> model_signatures(ApbEnv &env) {
+  Bench &b = env.b;
+  const LbistPlan plan = LbistPlan::from_bank(env.model.cpu_bank, b.config.num_chains);
+  const CoreModel flushed(b.config.num_chains, b.core_chain_length);
+  return lbist_outcome(ScanConfig{b.config.num_chains, b.config.num_channels}, flushed, plan).signatures;
+}
+
+void write_signatures(ApbEnv &env, const std::vector<uint64_t> &signatures) {
+  for (unsigned i = 0; i < signatures.size(); i++) {
+    env.bank_write(kCfgSignatureBase + 2 * i, uint32_t(signatures[i]), "signature");
+    env.bank_write(kCfgSignatureBase + 2 * i + 1, uint32_t(signatures[i] >> 32), "signature");
+  }
+}
+
+// register map and protocol
+
+void apb_protocol(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+
+  // back to back: each setup follows the previous access phase
+  const size_t before = env.master.finished.size();
+  for (unsigned addr : {kApbId, kApbStatusLo, kApbStatusHi, kApbIrqEnable, kApbResult, kApbFault, kApbBank}) {
+    ApbMaster::Transfer t;
+    t.addr = addr;
+    env.master.queue.push_back(t);
+  }
+  ApbMaster::Transfer w;
+  w.write = true;
+  w.addr = kApbIrqEnable;
+  w.data = 0x5;
+  env.master.queue.push_back(w);
+  ApbMaster::Transfer r;
+  r.addr = kApbIrqEnable;
+  env.master.queue.push_back(r);
+  b.run_until([&] { return env.master.finished.size() >= before + 9; }, 100);
+  if (env.master.finished.size() < before + 9) return b.fail("back-to-back transfers did not complete");
+  for (size_t i = before; i < before + 9; i++) {
+    const auto &t = env.master.finished[i];
+    b.check(t.end == t.setup + 1, "back-to-back transfer " + std::to_string(i - before) + " waited");
+    if (i > before) b.check(t.setup == env.master.finished[i - 1].end + 1, "gap between back-to-back transfers");
+    b.check(!t.error, "back-to-back transfer " + std::to_string(i - before) + " raised pslverr");
+  }
+  b.check(env.master.finished[before].rdata == kApbIdValue, "id in a back-to-back read");
+  b.check(env.master.finished[before + 8].rdata == 0x5, "irq enable written and read back to back");
+  env.model.irq_enable = 0x5;
+
+  // every register against the model
+  env.check_registers("after boot");
+
+  // non-secure accesses have no effect
+  for (unsigned prot : {2u, 3u, 6u, 7u}) {
+    env.read(kApbId, "non-secure", prot);
+    env.write(kApbIrqEnable, 0xA, "non-secure", 0xF, prot);
+    env.write(kApbBank + 4 * kCfgSeedBase, 0xDEADBEEF, "non-secure", 0xF, prot);
+  }
+  for (unsigned prot : {1u, 4u, 5u}) env.read(kApbIrqEnable, "secure with other pprot bits", prot);
+  env.read(kApbBank + 4 * kCfgSeedBase, "after the non-secure writes");
+
+  // unmapped, including the holes of the bank window
+  const unsigned masks = b.config.mask_words();
+  std::vector<unsigned> unmapped{0x024, 0x028, 0x100, 0x3FC, 0x7C0, 0x800, 0xFFC};
+  for (unsigned word : {0x04u, 0x0Fu, kCfgMaskBase + masks, 0x70u, 0xDFu, kCfgCheckBase + masks, 0xEFu}) {
+    if (word == 0xEF && kCfgCheckBase + masks > 0xEF) continue;
+    unmapped.push_back(kApbBank + 4 * word);
+  }
+  for (unsigned addr : unmapped) {
+    b.check(!env.model.mapped(addr), "model maps " + std::to_string(addr));
+    env.read(addr, "unmapped");
+    env.write(addr, 0xFFFFFFFF, "unmapped");
+  }
+
+  // read-only registers and words
+  std::vector<unsigned> read_only{kApbId, kApbStatusLo, kApbStatusHi, kApbResult, kApbFault};
+  for (unsigned w = 0; w < masks; w++) read_only.push_back(kApbBank + 4 * (kCfgCheckBase + w));
+  for (unsigned addr : read_only) env.write(addr, 0xFFFFFFFF, "read only");
+  env.check_registers("after the refused writes");
+
+  // write-only registers read zero
+  env.read(kApbCommand, "write only");
+  env.read(kApbLcAdvance, "write only");
+
+  // byte strobes on every writable register and bank word
+  std::vector<unsigned> writable{kApbIrqEnable};
+  for (unsigned w = 0; w <= kCfgCheckBase + masks; w++)
+    if (env.model.mapped(kApbBank + 4 * w) && !env.model.read_only(kApbBank + 4 * w))
+      writable.push_back(kApbBank + 4 * w);
+  for (unsigned addr : writable) {
+    env.write(addr, uint32_t(b.rng()), "full write");
+    const unsigned strobe = 1 + b.rng() % 14;
+    env.write(addr, uint32_t(b.rng()), "partial write", strobe);
+    env.write(addr, uint32_t(b.rng()), "write without strobes", 0);
+    env.read(addr, "after the strobed writes");
+  }
+  // set bits of irq status to clear with strobes: an abort with nothing to abort
+  env.abort_run("abort with nothing to abort");
+  env.read(kApbIrqStatus, "abort done set");
+  env.write(kApbIrqStatus, kIrqAll, "clear without byte 0", 0xE);
+  env.read(kApbIrqStatus, "clear without byte 0");
+  env.write(kApbIrqStatus, kIrqAll, "clear", 0x1);
+  env.read(kApbIrqStatus, "cleared");
+
+  // commands without their byte do nothing and raise no error
+  env.setup_lbist(random_seeds(b, 1), {1}, {}, lbist_length(b));
+  for (unsigned strobe : {0x0u, 0xEu}) {
+    const auto t = env.access(true, kApbCommand, kCommandRun | kCommandAbort, strobe);
+    b.check(!t.error, "COMMAND without byte 0 raised pslverr");
+    b.run(60);
+    b.check(b.pins.mission() && !b.top->quiesce_req, "COMMAND without byte 0 started a run");
+  }
+  env.write(kApbLcAdvance, 1, "advance without strobes", 0);
+  b.run(100);
+  env.check_registers("end");
+  env.check_status("end");
+}
+
+// rst_n with an access waiting, and accesses in the first cycle after release
+void apb_rst_mid_transfer(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+
+  for (unsigned phase : {1u, 2u}) {
+    // write waiting across the reset completes once it has ended
+    ApbMaster::Transfer t;
+    t.write = true;
+    t.addr = kApbIrqEnable;
+    t.data = 0x9;
+    const size_t before = env.master.finished.size();
+    env.master.queue.push_back(t);
+    b.run_until([&] { return !env.master.queue.empty() ? false : true; }, 4);
+    if (phase == 2) b.run(1);
+    env.assert_rst();
+    b.run(5);
+    b.check(env.master.finished.size() == before, "access completed in reset");
+    b.release_rst();
+    const uint64_t release = b.cycle;
+    if (!b.run_until([&] { return env.master.finished.size() > before; }, 40)) return b.fail("access never completed after reset");
+    const auto &done = env.master.finished.back();
+    std::printf("  [%s] access waiting in phase %u completed %llu cycles after rst_n rose\n", b.name.c_str(), phase,
+                (unsigned long long)(done.end - release));
+    b.check(done.end >= release + 2, "access completed inside the release synchronizer");
+    b.check(done.end <= release + 3, "access waited " + std::to_string(done.end - release) + " cycles after rst_n rose");
+    b.check(!done.error, "waiting write raised pslverr");
+    env.model.irq_enable = 0x9;
+    b.wait_boot();
+    env.model.boot(b.otp.memory, false);
+    env.read(kApbIrqEnable, "write that waited across rst_n");
+    env.write(kApbIrqEnable, 0, "clear enable");
+  }
+
+  // read and write in the first cycle after rst_n ends
+  env.assert_rst();
+  b.run(4);
+  ApbMaster::Transfer read_status;
+  read_status.addr = kApbStatusLo;
+  ApbMaster::Transfer write_enable;
+  write_enable.write = true;
+  write_enable.addr = kApbIrqEnable;
+  write_enable.data = 0x6;
+  ApbMaster::Transfer read_id;
+  read_id.addr = kApbId;
+  const size_t before = env.master.finished.size();
+  env.master.queue.push_back(read_status);
+  env.master.queue.push_back(write_enable);
+  env.master.queue.push_back(read_id);
+  b.release_rst();
+  const uint64_t release = b.cycle;
+  if (!b.run_until([&] { return env.master.finished.size() >= before + 3; }, 60))
+    return b.fail("accesses after reset never completed");
+  const auto &status = env.master.finished[before];
+  b.check(status.setup <= release + 1, "status read not set up in the first cycle after reset");
+  b.check(status.end >= release + 2, "status read completed inside the release synchronizer");
+  b.check(!status.error, "status read after reset raised pslverr");
+  b.check((status.rdata & 1) == 0 && (status.rdata & 2), "status after reset shows ready " +
+                                                             std::to_string(status.rdata & 3));
+  b.check(!env.master.finished[before + 1].error, "write after reset raised pslverr");
+  b.check(env.master.finished[before + 2].rdata == kApbIdValue && !env.master.finished[before + 2].error,
+          "id read after reset");
+  env.model.irq_enable = 0x6;
+  b.wait_boot();
+  env.model.boot(b.otp.memory, false);
+  env.check_registers("after the accesses at release");
+}
+
+// rst_n alone during a cpu run; the next run after boot passes through
+void apb_rst_mid_run(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  const auto seeds = random_seeds(b, 2);
+  env.setup_lbist(seeds, {3, 2}, {}, lbist_length(b));
+  env.write(kApbIrqEnable, kIrqAll, "enable");
+  if (!env.start_run()) return b.fail("run refused");
+  if (!b.run_until([&] { return env.lbist.phase() == LbistMonitor::kShift && env.lbist.pattern() == 1; }, 20000))
+    return b.fail("run did not reach its second pattern");
+  b.run(5);
+  env.assert_rst();
+  b.run(4);
+  b.check(b.top->quiesce_req && !b.top->irq_o && !b.top->core_scan_enable, "outputs in reset");
+  b.release_rst();
+  if (!b.wait_boot()) return;
+  env.model.boot(b.otp.memory, false);
+  b.check(b.pins.mission(), "core not released by the boot flush");
+  env.check_registers("after rst_n in the run");
+  env.check_irq("after rst_n in the run");
+
+  env.setup_lbist(seeds, {3, 2}, {}, lbist_length(b));
+  env.write(kApbIrqEnable, kIrqAll, "enable");
+  if (!env.start_run()) return b.fail("run after reset refused");
+  env.finish_run("run after reset");
+  env.check_registers("after the run");
+}
+
+// scheduler runs
+
+void scheduler_pass(Bench &b) {
+  ApbEnv env(b);
+  std::vector<uint32_t> stimulus;
+  for (int i = 0; i < 48; i++) stimulus.push_back(uint32_t(b.rng()));
+  std::vector<uint32_t> other;
+  for (int i = 0; i < 24; i++) other.push_back(uint32_t(b.rng()));
+  if (!env.boot(kLcManufacturing)) return;
+
+  // mission reference from the boot state
+  b.mission.stimulus = stimulus;
+  b.mission.next = 0;
+  b.mission.enabled = true;
+  b.run_until([&] { return b.mission.next >= stimulus.size(); }, 20000);
+  b.run(200);
+  const std::vector<uint32_t> reference = b.mission.results;
+  // more traffic moves the core away from it
+  b.mission.results.clear();
+  b.mission.stimulus = other;
+  b.mission.next = 0;
+  b.run_until([&] { return b.mission.next >= other.size(); }, 20000);
+  b.run(200);
+  b.mission.enabled = false;
+
+  const auto seeds = random_seeds(b, 3);
+  env.setup_lbist(seeds, {3, 1, 2}, {}, lbist_length(b), 0xF00F0001);
+  const std::vector<uint64_t> signatures = model_signatures(env);
+  write_signatures(env, signatures);
+  env.write(kApbIrqEnable, kIrqAll, "enable");
+  if (!env.start_run()) return b.fail("run refused");
+  // in the middle of the run
+  if (!b.run_until([&] { return env.lbist.phase() == LbistMonitor::kShift && env.lbist.seed() == 1; }, 20000))
+    return b.fail("run did not reach seed 1");
+  env.check_status("in the run");
+  env.read(kApbResult, "in the run");
+  b.check_status("tap status in the run");
+  env.finish_run("run with the model's signatures");
+  b.check(env.model.block.lbist_pass, "model expects a failure");
+  b.check(env.lbist.signatures == signatures, "signatures at the core ports differ from the model's");
+  env.check_registers("after the passing run");
+  env.check_irq("after the passing run");
+  b.check_status("tap status after the run");
+
+  // mission traffic after the run equals the run from the boot state
+  b.mission.results.clear();
+  b.mission.stimulus = stimulus;
+  b.mission.next = 0;
+  b.mission.enabled = true;
+  b.run_until([&] { return b.mission.next >= stimulus.size(); }, 20000);
+  b.run(200);
+  b.check(!reference.empty() && b.mission.results == reference,
+          "mission results after the run differ from those after boot (" + std::to_string(b.mission.results.size()) +
+              " vs " + std::to_string(reference.size()) + ")");
+}
+
+void scheduler_fail(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcPersonalized)) return;
+  const auto seeds = random_seeds(b, 4);
+  // seed 1 runs only its unload and compare
+  env.setup_lbist(seeds, {2, 0, 3, 1}, {}, lbist_length(b));
+  std::vector<uint64_t> signatures = model_signatures(env);
+  const std::vector<uint64_t> clean = signatures;
+  signatures[1] ^= 0x0000000100000000ull;
+  signatures[3] ^= 1;
+  write_signatures(env, signatures);
+  env.write(kApbIrqEnable, kIrqAll, "enable");
+  if (!env.start_run()) return b.fail("run refused");
+  env.finish_run("run with two wrong signatures");
+  b.check(!env.model.block.lbist_pass && env.model.block.lbist_first_fail == 1, "model expects another outcome");
+  b.check(env.lbist.signatures == clean, "signatures at the core ports differ from the model's");
+  env.check_registers("after the failing run");
+  env.check_irq("after the failing run");
+}
+
+// apb abort in every phase of a cpu run
+void scheduler_abort_phases(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  const auto seeds = random_seeds(b, 2);
+  const std::vector<uint32_t> counts{3, 2};
+  env.setup_lbist(seeds, counts, {}, lbist_length(b));
+  env.write(kApbIrqEnable, kIrqAll, "enable");
+  const unsigned dead = env.model.cpu_bank.dead_cycles(), gap = env.model.cpu_bank.group_gap();
+  std::map<std::string, unsigned> hit;
+
+  auto attempt = [&](const std::string &name, const std::function<bool()> &point, unsigned delay) {
+    env.clear_irq();
+    if (!env.start_run()) {
+      b.fail(name + ": run refused");
+      return false;
+    }
+    if (!b.run_until(point, 40000)) {
+      b.fail(name + ": abort point not reached");
+      return false;
+    }
+    b.run(delay);
+    // the phase seen in the cycle whose edge ends the access phase is where the abort lands
+    const size_t before = env.master.finished.size();
+    env.master.queue.push_back(ApbMaster::Transfer{true, kApbCommand, kCommandAbort});
+    LbistMonitor::Phase phase = env.lbist.phase();
+    bool launch = false;
+    b.run_until(
+        [&] {
+          if (env.master.finished.size() > before) return true;
+          phase = env.lbist.phase();
+          launch = env.lbist.launch_pending();
+          return false;
+        },
+        20);
+    if (env.master.finished.size() <= before) {
+      b.fail(name + ": abort access never completed");
+      return false;
+    }
+    phase = env.lbist.phase();
+    launch = env.lbist.launch_pending();
+    const ApbMaster::Transfer &t = env.master.finished.back();
+    if (t.error) b.fail(name + ": COMMAND abort raised pslverr");
+    const std::string landed = launch ? "launch-capture" : LbistMonitor::phase_name(phase);
+    hit[landed]++;
+    const uint64_t start = t.end;
+    // an exit flush follows a run that finished every seed
+    if (phase == LbistMonitor::kExitFlush) env.model.finished(env.lbist.signatures);
+    env.lbist.aborted();
+    env.commit_pending = false;
+    env.model.abort();
+    b.pins.closing(start + 4);
+    if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > start; }, env.abort_bound() + 4000)) {
+      b.fail(name + ": abort did not reach mission");
+      return false;
+    }
+    const uint64_t took = b.pins.mission_since - start;
+    std::printf("  [%s] abort in %s (%s): mission after %llu cycles\n", b.name.c_str(), name.c_str(), landed.c_str(),
+                (unsigned long long)took);
+    if (took > env.abort_bound())
+      b.fail(name + " (" + landed + "): abort to mission took " + std::to_string(took) + " cycles, bound " +
+             std::to_string(env.abort_bound()));
+    b.pins.close();
+    env.model.block.flush_passed();
+    env.model.raise(kIrqAbortDone);
+    const size_t rises = env.irq_rises.size();
+    if (!b.run_until([&] { return env.irq_rises.size() > rises || b.top->irq_o; }, 200))
+      b.fail(name + ": no abort-done interrupt");
+    env.check_irq(name);
+    env.check_status(name);
+    env.read(kApbResult, name);
+    return true;
+  };
+
+  // waiting for the acknowledge
+  env.bank_write(kCfgTiming, dead | gap << 8 | 255u << 16, "long quiesce limit");
+  b.top->quiesce_ack_block = 1;
+  const uint64_t shifts = b.pins.shift_edges;
+  attempt("quiesce", [&] { return bool(b.top->quiesce_req); }, 4);
+  b.check(b.pins.shift_edges == shifts, "flush ran after an abort before the acknowledge");
+  b.top->quiesce_ack_block = 0;
+  env.bank_write(kCfgTiming, dead | gap << 8 | 64u << 16, "quiesce limit");
+
+  const unsigned half = b.config.flush_length() / 2;
+  attempt("entry flush", [&] { return env.lbist.phase() == LbistMonitor::kEntryFlush && env.lbist.entry_flush_shifts > half; }, 0);
+  attempt("shift", [&] { return env.lbist.phase() == LbistMonitor::kShift && env.lbist.shift_in_pattern() > 5; }, 1);
+  attempt("capture", [&] { return env.lbist.phase() == LbistMonitor::kCapture; }, dead + 3);
+  attempt("unload", [&] { return env.lbist.phase() == LbistMonitor::kUnload && env.lbist.shift_in_pattern() > 3; }, 2);
+  attempt("second seed", [&] { return env.lbist.phase() == LbistMonitor::kShift && env.lbist.seed() == 1; }, 0);
+  attempt("exit flush", [&] { return env.lbist.phase() == LbistMonitor::kExitFlush && env.lbist.exit_flush_shifts > half; }, 0);
+
+  // the access phase ends at a launch pulse: swept over the cycles before each group's launch
+  for (unsigned group = 0; group < 4 && !hit["launch-capture"]; group++)
+    for (unsigned step = 0; step < 8 && !hit["launch-capture"]; step++) {
+      const unsigned launch_index = dead + group * (2 + gap) + 4;
+      attempt("launch " + std::to_string(group), [&] { return env.lbist.phase() == LbistMonitor::kCapture; },
+              launch_index > step ? launch_index - step : 0);
+    }
+  for (const char *phase : {"quiesce", "entry flush", "shift", "capture", "unload", "exit flush", "launch-capture"}) {
+    std::printf("  [%s] cover abort in %s: %u\n", b.name.c_str(), phase, hit[phase]);
+    b.check(hit[phase] > 0, std::string("cover point abort in ") + phase + " not hit");
+  }
+  env.check_registers("after the aborts");
+}
+
+// interrupt
+
+void irq_causes(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  const auto seeds = random_seeds(b, 1);
+
+  // error: the cpu bank still selects mission, so the commit refuses the run
+  if (!env.start_run()) return b.fail("run refused");
+  b.run_until([&] { return bool(b.top->quiesce_req); }, 200);
+  if (!b.run_until([&] { return b.pins.mission(); }, b.config.flush_length() + 2000)) return b.fail("no mission after the refused commit");
+  b.run(20);
+  env.model.commit();
+  env.check_irq("error while disabled");
+  env.check_status("after the refused commit");
+  env.write(kApbIrqEnable, 1u << kIrqError, "enable error");
+  env.check_irq("error enabled");
+  env.write(kApbIrqEnable, 1u << kIrqDone, "enable done only");
+  env.check_irq("error masked");
+  env.write(kApbIrqStatus, 1u << kIrqError, "clear error");
+  env.write(kApbIrqEnable, kIrqAll, "enable all");
+  env.check_irq("error cleared");
+
+  // done
+  env.setup_lbist(seeds, {2}, {}, lbist_length(b));
+  env.write(kApbIrqEnable, 0, "disable");
+  if (!env.start_run()) return b.fail("run refused");
+  env.finish_run("run with interrupts disabled");
+  env.check_irq("done while disabled");
+  env.write(kApbIrqEnable, 1u << kIrqDone, "enable done");
+  env.check_irq("done enabled");
+  env.write(kApbIrqEnable, 1u << kIrqAbortDone, "enable abort done only");
+  env.check_irq("done masked");
+  env.clear_irq();
+
+  // abort done with nothing to abort
+  env.abort_run("abort with nothing to abort");
+  env.check_irq("abort done");
+  env.clear_irq();
+  env.check_irq("abort done cleared");
+
+  // alarm and error: a stuck chain fails the entry flush of a run
+  const std::vector<unsigned> stuck{3};
+  b.set_stuck(stuck);
+  env.write(kApbIrqEnable, 1u << kIrqAlarm, "enable alarm");
+  if (!env.start_run()) return b.fail("run refused");
+  env.lbist.off();
+  env.commit_pending = false;
+  if (!b.run_until([&] { return bool(b.top->alarm_o); }, b.config.flush_length() + 4000)) return b.fail("no alarm from the stuck chain");
+  b.run(100);
+  b.check(b.top->quiesce_req && (b.top->core_clock_enable & 0xF) == 0, "core not held after the failed flush");
+  env.model.flush_failed(b.model.check_vector(stuck));
+  env.model.block.mode = (env.access(false, kApbStatusLo).rdata >> 16) & 7;
+  env.check_irq("alarm");
+  env.check_status("after the failed flush");
+  env.check_registers("after the failed flush");
+  for (unsigned w = 0; w < b.config.mask_words(); w++) env.read(kApbBank + 4 * (kCfgCheckBase + w), "check vector");
+
+  // a run with the chain repaired flushes the held core and releases it
+  b.set_stuck({});
+  env.clear_irq();
+  env.write(kApbIrqEnable, kIrqAll, "enable all");
+  if (!env.start_run()) return b.fail("run after the repair refused");
+  env.finish_run("run after the repair");
+  env.check_registers("after the repair");
+}
+
+// an event in the cycle of its clearing write is kept: with the abort-done
+// event at a fixed distance from the abort, the clear is swept across it
+void irq_clear_meets_event(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  env.setup_lbist(random_seeds(b, 1), {2}, {}, lbist_length(b));
+  env.write(kApbIrqEnable, 1u << kIrqAbortDone, "enable abort done");
+
+  // the abort lands a fixed number of shifts into the entry flush
+  auto run_and_abort = [&](long clear_offset, uint64_t &abort_end, uint64_t &rise) {
+    env.clear_irq();
+    if (!env.start_run()) return false;
+    if (!b.run_until([&] { return env.lbist.entry_flush_shifts >= 100; }, 4000)) return false;
+    const auto t = env.access(true, kApbCommand, kCommandAbort);
+    abort_end = t.end;
+    env.lbist.aborted();
+    env.commit_pending = false;
+    env.model.abort();
+    const size_t rises = env.irq_rises.size();
+    if (clear_offset >= 0) {
+      // setup in the cycle before the target access phase
+      b.run_until([&] { return b.cycle + 1 >= abort_end + uint64_t(clear_offset); }, 20000);
+      env.master.queue.push_back(ApbMaster::Transfer{true, kApbIrqStatus, 1u << kIrqAbortDone});
+    }
+    b.run_until([&] { return b.pins.mission() && b.pins.mission_since > abort_end && env.master.idle(); }, 20000);
+    b.run(10);
+    rise = env.irq_rises.size() > rises ? env.irq_rises.back() : 0;
+    env.model.block.flush_passed();
+    return true;
+  };
+
+  uint64_t abort_end = 0, rise = 0;
+  if (!run_and_abort(-1, abort_end, rise) || !rise) return b.fail("no abort-done interrupt to calibrate on");
+  const long distance = long(rise - abort_end);
+  std::printf("  [%s] abort-done interrupt %ld cycles after the abort\n", b.name.c_str(), distance);
+  unsigned lost = 0;
+  for (long offset = distance - 4; offset <= distance + 1; offset++) {
+    uint64_t end = 0, seen = 0;
+    if (!run_and_abort(offset, end, seen)) return b.fail("run for offset " + std::to_string(offset) + " failed");
+    const auto &clear = env.master.finished.back();
+    const long clear_at = long(clear.end - end);
+    // the event must show on irq_o whatever the cycle of the clear
+    if (!seen) {
+      lost++;
+      b.fail("abort-done event lost to a clear " + std::to_string(clear_at) + " cycles after the abort (event at " +
+             std::to_string(distance) + ")");
+    }
+    const uint32_t status = env.access(false, kApbIrqStatus).rdata;
+    std::printf("  [%s] clear at %ld: irq seen %d, status after %u\n", b.name.c_str(), clear_at, seen != 0, status);
+    env.model.irq_status = status;
+  }
+  b.check(lost == 0, "events lost to clears");
+}
+
+// lifecycle advance
+
+void lifecycle_advance_apb(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  env.write(kApbLcAdvance, 0, "code 0");
+  for (unsigned code : {1u, 2u, 3u}) {
+    const size_t events = b.otp.events.size();
+    env.write(kApbLcAdvance, code, "advance to " + std::to_string(code));
+    // a second advance while the first programs
+    env.write(kApbLcAdvance, 3, "advance while programming");
+    if (!wait_otp_program(b, kOtpAdvance, 1u << (code - 1), events, 2000))
+      return b.fail("advance word not programmed for code " + std::to_string(code));
+    b.run(20);
+    env.model.lc_programmed();
+    env.check_status("after the advance to " + std::to_string(code));
+    b.check_status("tap status after the advance to " + std::to_string(code));
+    env.write(kApbLcAdvance, code, "same code again");
+    if (code > 1) env.write(kApbLcAdvance, code - 1, "lower code");
+  }
+  b.check(b.otp.memory[kOtpAdvance] == 7, "advance word " + std::to_string(b.otp.memory[kOtpAdvance]));
+  // the advance survives a reset
+  env.assert_rst();
+  b.run(5);
+  b.release_rst();
+  b.wait_boot();
+  env.model.boot(b.otp.memory, false);
+  env.check_status("after reset");
+}
+
+void lifecycle_advance_ends_grant(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcPersonalized)) return;
+  if (!open_tap_session(env)) return;
+  b.run(500);
+  const size_t events = b.otp.events.size();
+  b.pins.closing(~uint64_t(0));
+  env.write(kApbLcAdvance, kLcField, "advance to field in a session");
+  if (!wait_otp_program(b, kOtpAdvance, 2, events, 2000)) return b.fail("advance word not programmed");
+  const uint64_t programmed = b.cycle;
+  b.pins.closing(programmed + 8);
+  env.model.lc_programmed();
+  if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > programmed; }, env.abort_bound() + 4000))
+    return b.fail("session did not end after the lifecycle change");
+  const uint64_t took = b.pins.mission_since - programmed;
+  std::printf("  [%s] mission %llu cycles after the advance program returned\n", b.name.c_str(), (unsigned long long)took);
+  b.check(took <= env.abort_bound() + 8, "lifecycle change to mission took " + std::to_string(took));
+  b.pins.close();
+  b.model.flush_passed();
+  env.check_status("after the lifecycle change");
+  b.check_status("tap status after the lifecycle change");
+  // field allows level 1 only
+  b.request_challenge(kLevelCompressed);
+  b.run(400);
+  StatusMask mask;
+  mask.refusal = true;
+  b.check_status("level 2 refused in the field", mask);
+}
+
+// concurrent requests
+
+// the run is swept over the cycles around the grant; the tap wins every time
+void run_meets_grant(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  b.otp.ready_probability = 1.0;
+  env.setup_lbist(random_seeds(b, 1), {1}, {}, lbist_length(b));
+  env.write(kApbIrqEnable, 1u << kIrqError, "enable error");
+  b.configure_scan(kModeCompressed, lbist_length(b));
+
+  // the grant comes a fixed distance after the pass-bit program returns
+  auto grant = [&](long run_offset, long &grant_distance) {
+    const Challenge before = b.request_challenge(kLevelCompressed);
+    Challenge now;
+    if (!b.poll_challenge(before.serial, now)) return false;
+    const unsigned slot = parse_log(b.otp.memory, 64).next_slot;
+    const AesBlock tag = expected_response(b.model.personality().test_key, now.nonce, now.device_id, kLevelCompressed);
+    const size_t events = b.otp.events.size();
+    b.send_response(tag);
+    if (!b.run_until(
+            [&] {
+              for (size_t i = events; i < b.otp.events.size(); i++) {
+                const auto &e = b.otp.events[i];
+                if (!e.response && e.write && e.addr == log_word(slot) && e.wdata == pass_bit(slot)) return true;
+              }
+              return false;
+            },
+            4000))
+      return false;
+    const uint64_t program = b.cycle;
+    b.model.response(tag);
+    b.pins.arm(kModeCompressed, b.model.tap_bank);
+    if (run_offset > -1000) {
+      b.run_until([&] { return long(b.cycle + 1 - program) >= run_offset; }, 400);
+      env.master.queue.push_back(ApbMaster::Transfer{true, kApbCommand, kCommandRun});
+    }
+    if (!b.run_until([&] { return bool(b.top->quiesce_req); }, 400)) return false;
+    grant_distance = long(b.cycle - program);
+    if (!b.wait_open(b.config.grant_to_open_limit() + 2000)) return false;
+    b.model.opened(b.model.entry());
+    return true;
+  };
+
+  long distance = 0;
+  if (!grant(-1000, distance)) return b.fail("calibration session did not open");
+  std::printf("  [%s] quiesce_req %ld cycles after the pass-bit program was accepted\n", b.name.c_str(), distance);
+  close_tap_session(env);
+  for (long offset = distance - 6; offset <= distance + 1; offset++) {
+    env.clear_irq();
+    long seen = 0;
+    if (!grant(offset, seen)) return b.fail("session with the run at " + std::to_string(offset) + " did not open");
+    const auto &run = env.master.finished.back();
+    b.check(!run.error, "COMMAND run raised pslverr");
+    b.run(50);
+    env.model.run();
+    env.check_irq("run " + std::to_string(long(run.end) - long(b.cycle)) + " at offset " + std::to_string(offset));
+    env.check_status("run at offset " + std::to_string(offset));
+    b.check(b.pins.state() == PinChecker::kOpen && b.model.owner == kOwnerTap, "tap lost the resource");
+    close_tap_session(env);
+  }
+}
+
+void run_refusals(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  env.setup_lbist(random_seeds(b, 1), {2}, {}, lbist_length(b));
+  env.write(kApbIrqEnable, 1u << kIrqError, "enable error");
+
+  // challenge accepted, nonce not yet drawn
+  b.entropy.stall_until = b.cycle + 40000;
+  const Challenge before = b.request_challenge(kLevelCompressed);
+  b.run(200);
+  env.check_status("nonce pending");
+  env.clear_irq();
+  b.check(!env.start_run(), "model accepts a run with a nonce pending");
+  b.run(50);
+  env.check_irq("run with a nonce pending");
+  b.check(b.pins.mission() && !b.top->quiesce_req, "run with a nonce pending left mission");
+
+  // nonce issued and not yet answered
+  b.entropy.stall_until = 0;
+  Challenge now;
+  if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce");
+  env.clear_irq();
+  b.check(!env.start_run(), "model accepts a run with a live nonce");
+  b.run(50);
+  env.check_irq("run with a live nonce");
+  b.check(b.pins.mission() && !b.top->quiesce_req, "run with a live nonce left mission");
+
+  // tap owns the resource
+  const AesBlock tag = expected_response(b.model.personality().test_key, now.nonce, now.device_id, kLevelCompressed);
+  b.configure_scan(kModeCompressed, lbist_length(b));
+  b.send_response(tag);
+  b.model.response(tag);
+  b.pins.arm(kModeCompressed, b.model.tap_bank);
+  if (!b.wait_open(b.config.grant_to_open_limit() + 4000)) return b.fail("tap session did not open");
+  b.model.opened(b.model.entry());
+  env.clear_irq();
+  b.check(!env.start_run(), "model accepts a run in a tap session");
+  b.run(50);
+  env.check_irq("run in a tap session");
+  env.check_status("run in a tap session", true);
+  b.check(b.pins.state() == PinChecker::kOpen, "tap session ended by a refused run");
+  close_tap_session(env);
+
+  // a challenge while the cpu owns the resource
+  env.clear_irq();
+  env.write(kApbIrqEnable, kIrqAll, "enable all");
+  if (!env.start_run()) return b.fail("run refused");
+  if (!b.run_until([&] { return env.lbist.phase() == LbistMonitor::kShift; }, 20000)) return b.fail("run did not start");
+  b.request_challenge(kLevelCompressed);
+  b.run(100);
+  b.check(!b.model.nonce_pending, "model accepts the challenge");
+  env.finish_run("run with a refused challenge");
+  StatusMask mask;
+  mask.refusal = true;
+  const Status tap = b.read_status();
+  b.check(tap.refusal == kRefuseOwned, "tap refusal " + std::to_string(tap.refusal) + " after a challenge in a cpu run");
+  b.check(!tap.nonce_pending && !tap.granted, "challenge in a cpu run was served");
+  env.check_status("after the refused challenge");
+}
+
+// each side writes its own bank while the other side's transition runs
+void bank_cross_writes(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  const auto seeds = random_seeds(b, 2);
+  env.setup_lbist(seeds, {2, 1}, {}, lbist_length(b));
+
+  // apb writes during the tap's flush land in the cpu bank
+  b.configure_scan(kModeCompressed, lbist_length(b) + 3);
+  if (!b.authenticate(kLevelCompressed)) return;
+  const uint64_t shifts = b.pins.shift_edges;
+  if (!b.run_until([&] { return b.pins.shift_edges > shifts + 50; }, 4000)) return b.fail("tap flush did not start");
+  env.bank_write(kCfgCountBase + 1, 2, "count during the tap flush");
+  env.bank_write(kCfgScan, (lbist_length(b) + 1) | 12u << 16, "length during the tap flush");
+  if (!b.wait_open(b.config.grant_to_open_limit() + 4000)) return b.fail("tap session did not open");
+  b.model.opened(b.model.entry());
+  env.read(kApbBank + 4 * kCfgScan, "cpu bank after the tap flush");
+  b.run(2000);
+  close_tap_session(env);
+
+  // config writes during the cpu's flush land in the tap bank
+  if (!env.start_run()) return b.fail("run refused");
+  if (!b.run_until([&] { return env.lbist.entry_flush_shifts > 40; }, 4000)) return b.fail("cpu flush did not start");
+  b.config_write(kCfgScan, 20 | 12u << 16);
+  b.model.config_write(kCfgScan, 20 | 12u << 16);
+  b.config_write(kCfgSeedBase, 0x0BADC0DE);
+  b.model.config_write(kCfgSeedBase, 0x0BADC0DE);
+
+  // the locked cpu bank refuses writes until the commit
+  uint32_t status = env.access(false, kApbStatusLo).rdata;
+  if (!((status >> 14) & 1)) b.fail("cpu bank not locked in the entry flush");
+  env.bank_write(kCfgSeedBase, 0x12345678, "write to the locked cpu bank");
+  env.finish_run("run with the cpu bank's settings");
+  env.read(kApbBank + 4 * kCfgSeedBase, "seed after the refused write");
+  uint32_t data = 0;
+  if (b.config_read(kCfgScan, data)) b.check(data == b.model.config_read(kCfgScan), "tap bank length written in the cpu flush");
+  if (b.config_read(kCfgSeedBase, data)) b.check(data == b.model.config_read(kCfgSeedBase), "tap bank seed written in the cpu flush");
+  const Status tap = b.read_status();
+  b.check(!tap.cfg_write_refused, "config write in the cpu flush refused");
+  // the bank is writable again once the run has committed
+  if (!env.start_run()) return b.fail("second run refused");
+  if (!b.run_until([&] { return env.lbist.phase() == LbistMonitor::kShift; }, 4000)) return b.fail("second run did not commit");
+  env.bank_write(kCfgSeedBase + 2, 0x55AA55AA, "write in the run after commit");
+  env.finish_run("run with a bank write after its commit");
+  env.read(kApbBank + 4 * (kCfgSeedBase + 2), "seed written after commit");
+  env.check_status("end");
+}
+
+// cpu lbist is open with the tap locked by a key-store error
+void run_tap_locked(Bench &b) {
+  ApbEnv env(b);
+  const unsigned t = b.config.rs_t;
+  if (!env.boot(kLcField, [&](OtpImage &image) { corrupt_scan_key(image, t); })) return;
+  env.check_registers("locked after boot");
+  env.check_irq("alarm at boot");
+  env.clear_irq();
+  env.setup_lbist(random_seeds(b, 2), {2, 2}, {}, lbist_length(b));
+  env.write(kApbIrqEnable, kIrqAll, "enable all");
+  if (!env.start_run()) return b.fail("model refuses the run");
+  if (!b.run_until([&] { return env.lbist.phase() == LbistMonitor::kShift; }, 4000)) return b.fail("run did not start");
+  env.check_status("in the run with the tap locked");
+  env.finish_run("run with the tap locked");
+  env.check_registers("after the run");
+}
+
+// runs that the commit or the acknowledge refuses
+void run_commit_refusals(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcReturned)) return;
+  env.write(kApbIrqEnable, kIrqAll, "enable all");
+  const auto seeds = random_seeds(b, 2);
+
+  auto refused = [&](const std::string &name) {
+    env.clear_irq();
+    if (!env.start_run()) return b.fail(name + ": run refused at the start");
+    if (!b.run_until([&] { return bool(b.top->quiesce_req); }, 400)) return b.fail(name + ": no quiesce");
+    if (!b.run_until([&] { return b.pins.mission(); }, b.config.flush_length() + 2000))
+      return b.fail(name + ": no mission after the refused commit");
+    b.run(40);
+    env.model.commit();
+    b.check(b.pins.shift_edges > 0, name + ": no flush");
+    env.check_irq(name);
+    env.check_status(name);
+    env.read(kApbResult, name);
+  };
+
+  // the cpu bank selects another mode
+  env.setup_lbist(seeds, {2, 2}, {}, lbist_length(b));
+  env.bank_write(kCfgMode, kModeCompressed, "compressed scan");
+  refused("mode compressed scan");
+  env.bank_write(kCfgMode, kModeLbist, "lbist");
+
+  // seed-table rules
+  env.bank_write(kCfgLbist, 0, "no seeds");
+  refused("no seeds in use");
+  env.bank_write(kCfgLbist, 17, "17 seeds");
+  refused("17 seeds in use");
+  env.bank_write(kCfgLbist, 2, "two seeds");
+  env.bank_write(kCfgCountBase, 0, "count 0");
+  env.bank_write(kCfgCountBase + 1, 0, "count 0");
+  refused("no patterns");
+  env.bank_write(kCfgCountBase, 1u << 20, "count 2^20");
+  env.bank_write(kCfgCountBase + 1, 1, "count 1");
+  refused("one pattern above 2^20");
+  env.bank_write(kCfgCountBase, 2, "count 2");
+  env.bank_write(kCfgSeedBase + 2, 0, "zero seed");
+  env.bank_write(kCfgSeedBase + 3, 0, "zero seed");
+  refused("zero seed");
+
+  // the acknowledge never comes
+  env.setup_lbist(seeds, {2, 2}, {}, lbist_length(b));
+  b.top->quiesce_ack_block = 1;
+  env.clear_irq();
+  if (!env.start_run()) return b.fail("run refused");
+  env.lbist.off();
+  env.commit_pending = false;
+  const uint64_t shifts = b.pins.shift_edges;
+  b.run(400);
+  b.top->quiesce_ack_block = 0;
+  b.check(b.pins.mission(), "core not in mission after the timeout");
+  b.check(b.pins.shift_edges == shifts, "flush after a quiesce timeout");
+  env.model.quiesce_timed_out();
+  env.check_irq("quiesce timeout");
+  env.check_status("quiesce timeout");
+  env.check_registers("quiesce timeout");
+
+  // a valid table runs after the refusals
+  env.clear_irq();
+  if (!env.start_run()) return b.fail("valid run refused");
+  env.finish_run("valid run after the refusals");
+  env.check_registers("end");
+}
+
+}  // namespace
+
+std::vector<TestCase> apb_tests() {
+  return {
+      {"apb_protocol", seed_apb_protocol, apb_protocol},
+      {"apb_rst_mid_transfer", seed_apb_rst_mid_transfer, apb_rst_mid_transfer},
+      {"apb_rst_mid_run", seed_apb_rst_mid_run, apb_rst_mid_run},
+      {"scheduler_pass", seed_scheduler_pass, scheduler_pass},
+      {"scheduler_fail", seed_scheduler_fail, scheduler_fail},
+      {"scheduler_abort_phases", seed_scheduler_abort_phases, scheduler_abort_phases},
+      {"irq_causes", seed_irq_causes, irq_causes},
+      {"irq_clear_meets_event", seed_irq_clear_meets_event, irq_clear_meets_event},
+      {"lifecycle_advance_apb", seed_lifecycle_advance_apb, lifecycle_advance_apb},
+      {"lifecycle_advance_ends_grant", seed_lifecycle_advance_ends_grant, lifecycle_advance_ends_grant},
+      {"run_meets_grant", seed_run_meets_grant, run_meets_grant},
+      {"run_refusals", seed_run_refusals, run_refusals},
+      {"bank_cross_writes", seed_bank_cross_writes, bank_cross_writes},
+      {"run_tap_locked", seed_run_tap_locked, run_tap_locked},
+      {"run_commit_refusals", seed_run_commit_refusals, run_commit_refusals},
+  };
+}
+
+}  // namespace bfs
