@@ -105,7 +105,8 @@ The checkers below run in every cycle of every test.
      - ``tdo_oe`` high exactly in Shift-IR and Shift-DR, IR capture 0x01,
        RESPONSE capture zero
    * - alarm and interrupt
-     - ``alarm_o`` never falls without ``rst_n``, ``irq_o`` stays low
+     - ``alarm_o`` never falls without ``rst_n``. ``irq_o`` stays low, except
+       in the APB tests, which compare it with the register model
    * - status
      - at the points a test chooses, the STATUS word equals the model in
        every field. ``refusal`` is compared after a refused request only,
@@ -447,13 +448,140 @@ abort and fails unless the entry flush, shift, unload, capture and exit
 flush phases and a launch without its capture for each of the four groups
 are hit.
 
+APB register block and scheduler
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The register model (``dv/model/apb_model.h``) holds the map of the
+APB register map section of the interface specification: which addresses
+and bank words are mapped, read only or write only, the CPU bank with its
+byte strobes and lock, IRQ_STATUS and IRQ_ENABLE, RESULT and FAULT, the
+status word as the system side shows it, the refusal rules of a scheduler
+run and of a lifecycle advance, and the commit of a CPU run. It shares the
+block model's owner, mode, lifecycle and LBIST fields, so the TAP STATUS
+and the APB status are compared with one state.
+
+The APB tests add a master with a queue, so that a setup phase can follow
+an access phase in the next cycle, and two checkers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - checker
+     - rule
+   * - APB port
+     - every access outside reset takes exactly two cycles, ``pslverr`` and
+       the read data under the model's mask equal the model, ``pready`` is
+       low while ``rst_n`` is low and in the two cycles after it rises
+   * - CPU run
+     - after COMMAND run, exactly ``MAX_CHAIN_LEN + FLUSH_VERIFY`` zero
+       flush shifts, then per seed the pattern shifts with the phase shifter
+       outputs of the PRPG as ``chain_in``, ``SHIFT_DIV`` cycles apart,
+       capture phases of the CPU bank's D and G, L zero unload shifts, and
+       exactly ``MAX_CHAIN_LEN + FLUSH_VERIFY`` zero shifts before
+       ``quiesce_req`` falls. The checker folds the ``chain_out`` of every
+       shift into its own MISR and keeps each seed's signature, which must
+       equal the core model's. The done interrupt must not rise before the
+       core is in mission
+
+Seeds of the CPU runs are drawn on each test's named seed, and L is the
+core's 32 cells plus 8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and check
+   * - ``apb_protocol``
+     - nine back-to-back transfers, every register against the model,
+       non-secure reads and writes (``pprot`` 2, 3, 6 and 7) refused without
+       effect, unmapped addresses and the holes of the bank window, a write
+       to every read-only register and check vector word, reads of the
+       write-only registers, a full, a partial and a strobe-less write to
+       every writable register and bank word, a write-one-to-clear without
+       byte 0, COMMAND and LC_ADVANCE without byte 0
+   * - ``apb_rst_mid_transfer``
+     - ``rst_n`` in the setup and in the access phase of a write, which
+       completes two or three cycles after ``rst_n`` rises and takes effect,
+       then a read of STATUS_LO, a write and a read of ID set up in the first
+       cycle after ``rst_n`` rises
+   * - ``apb_rst_mid_run``
+     - ``rst_n`` alone in the second pattern of a CPU run: reset values,
+       boot flush, RESULT and interrupts cleared, a new run completes
+   * - ``scheduler_pass``
+     - mission words before the run, a run of three seeds with the core
+       model's signatures and a static mask: STATUS of both ports and RESULT
+       in the run and after it, done interrupt in mission, the signatures
+       at the core ports equal the model's, and the mission results after
+       the run equal those after boot without a reset of the core
+   * - ``scheduler_fail``
+     - four seeds with counts 2, 0, 3 and 1 and wrong signatures for seeds
+       1 and 3: every seed runs, RESULT names seed 1
+   * - ``scheduler_abort_phases``
+     - APB abort while waiting for the acknowledge (no flush follows), in
+       the entry flush, a shift tick, a capture phase, the unload, the
+       second seed, the exit flush, and at points swept over the capture
+       phase until the access ends in the cycle of a launch pulse: mission
+       within ``MAX_CHAIN_LEN + FLUSH_VERIFY + 32`` cycles of the access,
+       the abort-done interrupt, status and RESULT
+   * - ``irq_causes``
+     - error (the commit refuses a CPU bank in mission mode), done, abort
+       done with nothing to abort, and alarm with error (a stuck chain fails
+       the entry flush, FAULT and the check vector words follow), each with
+       the line masked, enabled and cleared. A run with the chain repaired
+       releases the held core
+   * - ``irq_clear_meets_event``
+     - the clear of abort done swept over the cycles around the event: the
+       event is never lost
+   * - ``lifecycle_advance_apb``
+     - codes 0, lower and equal codes, and a code while an advance
+       programs are refused, codes 1, 2 and 3 program their bit, the
+       lifecycle of both status words follows, and holds after ``rst_n``
+   * - ``lifecycle_advance_ends_grant``
+     - advance to field in a compressed scan session ends the grant and
+       reaches mission within the abort bound of the program response
+   * - ``run_meets_grant``
+     - COMMAND run swept over the cycles around a TAP grant: the TAP keeps
+       the resource and the run is refused with the error interrupt
+   * - ``run_refusals``
+     - runs refused with a nonce pending, with a live nonce and in a TAP
+       session (``REFUSE_OWNED``), and a challenge refused with
+       ``REFUSE_OWNED`` while a CPU run goes on to its end
+   * - ``bank_cross_writes``
+     - APB writes to the CPU bank in the flush of a TAP grant and CONFIG
+       writes to the TAP bank in the entry flush of a CPU run land, a write
+       to the locked CPU bank is refused, each side runs with its own bank,
+       and a write after the commit of a run lands
+   * - ``run_tap_locked``
+     - key-store error at boot: FAULT, alarm interrupt, mode locked, and a
+       CPU run still completes
+   * - ``run_commit_refusals``
+     - CPU bank in compressed scan mode, S = 0, S = 17, no patterns,
+       2^20 + 1 patterns and a zero seed: flush, error interrupt, mission,
+       ``lbist_config_error`` for the table faults. Acknowledge withheld:
+       ``quiesce_timeout``, FAULT and the error interrupt without a flush.
+       A valid table then runs
+
+``top-small``, ``top-mid`` and ``top-large`` also run ``apb_protocol`` and
+``scheduler_pass``.
+
+The tests read the specification in three places where it leaves a choice.
+A CPU run is refused from the challenge request until the TAP session ends,
+so a live nonce counts as a pending challenge, because a grant from that
+nonce would otherwise meet a CPU owner. A transfer that waits across
+``rst_n`` completes as an ordinary access. A write to COMMAND or LC_ADVANCE
+with ``pstrb[0]`` low has no effect and no error. The ports table still
+says that ``pstrb`` must be all ones for a write, and the tests follow the
+APB register map section, which honours the strobes.
+
 Cover points
 ------------
 
 ``abort_phases`` prints the phase in which each abort landed and fails
 unless the acknowledge wait, flush, mask, fill, shift and capture phases
-and one abort between a launch and its capture pulse are all hit. Every
-test prints the number of shifts and capture phases checked against the
+and one abort between a launch and its capture pulse are all hit.
+``scheduler_abort_phases`` does the same for the acknowledge wait, entry
+flush, shift, capture, unload and exit flush of a CPU run and an APB
+access that ends in the cycle of a launch pulse. Every test prints the number of shifts and capture phases checked against the
 model.
 
 Results

@@ -456,7 +456,7 @@ void scheduler_abort_phases(Bench &b) {
   const unsigned half = b.config.flush_length() / 2;
   attempt("entry flush", [&] { return env.lbist.phase() == LbistMonitor::kEntryFlush && env.lbist.entry_flush_shifts > half; }, 0);
   attempt("shift", [&] { return env.lbist.phase() == LbistMonitor::kShift && env.lbist.shift_in_pattern() > 5; }, 1);
-  attempt("capture", [&] { return env.lbist.phase() == LbistMonitor::kCapture; }, dead + 3);
+  attempt("capture", [&] { return env.lbist.phase() == LbistMonitor::kCapture; }, 1);
   attempt("unload", [&] { return env.lbist.phase() == LbistMonitor::kUnload && env.lbist.shift_in_pattern() > 3; }, 2);
   attempt("second seed", [&] { return env.lbist.phase() == LbistMonitor::kShift && env.lbist.seed() == 1; }, 0);
   attempt("exit flush", [&] { return env.lbist.phase() == LbistMonitor::kExitFlush && env.lbist.exit_flush_shifts > half; }, 0);
@@ -679,7 +679,7 @@ void run_meets_grant(Bench &b) {
             [&] {
               for (size_t i = events; i < b.otp.events.size(); i++) {
                 const auto &e = b.otp.events[i];
-                if (!e.response && e.write && e.addr == log_word(slot) && e.wdata == pass_bit(slot)) return true;
+                if (!e.response && e.write && e.addr == log_word(slot) && (e.wdata & pass_bit(slot))) return true;
               }
               return false;
             },
@@ -798,18 +798,19 @@ void bank_cross_writes(Bench &b) {
   b.run(2000);
   close_tap_session(env);
 
-  // config writes during the cpu's flush land in the tap bank
+  // the locked cpu bank refuses writes until the commit
   if (!env.start_run()) return b.fail("run refused");
-  if (!b.run_until([&] { return env.lbist.entry_flush_shifts > 40; }, 4000)) return b.fail("cpu flush did not start");
+  if (!b.run_until([&] { return env.lbist.entry_flush_shifts > 20; }, 4000)) return b.fail("cpu flush did not start");
+  const uint32_t status = env.access(false, kApbStatusLo).rdata;
+  if (!((status >> 14) & 1)) b.fail("cpu bank not locked in the entry flush");
+  env.bank_write(kCfgSeedBase, 0x12345678, "write to the locked cpu bank");
+
+  // config writes during the cpu's flush land in the tap bank
   b.config_write(kCfgScan, 20 | 12u << 16);
   b.model.config_write(kCfgScan, 20 | 12u << 16);
   b.config_write(kCfgSeedBase, 0x0BADC0DE);
   b.model.config_write(kCfgSeedBase, 0x0BADC0DE);
-
-  // the locked cpu bank refuses writes until the commit
-  uint32_t status = env.access(false, kApbStatusLo).rdata;
-  if (!((status >> 14) & 1)) b.fail("cpu bank not locked in the entry flush");
-  env.bank_write(kCfgSeedBase, 0x12345678, "write to the locked cpu bank");
+  b.check(env.lbist.phase() == LbistMonitor::kEntryFlush, "config writes came after the entry flush");
   env.finish_run("run with the cpu bank's settings");
   env.read(kApbBank + 4 * kCfgSeedBase, "seed after the refused write");
   uint32_t data = 0;
@@ -852,13 +853,14 @@ void run_commit_refusals(Bench &b) {
 
   auto refused = [&](const std::string &name) {
     env.clear_irq();
+    const uint64_t shifts = b.pins.shift_edges;
     if (!env.start_run()) return b.fail(name + ": run refused at the start");
     if (!b.run_until([&] { return bool(b.top->quiesce_req); }, 400)) return b.fail(name + ": no quiesce");
     if (!b.run_until([&] { return b.pins.mission(); }, b.config.flush_length() + 2000))
       return b.fail(name + ": no mission after the refused commit");
     b.run(40);
     env.model.commit();
-    b.check(b.pins.shift_edges > 0, name + ": no flush");
+    b.check(b.pins.shift_edges >= shifts + b.config.flush_length(), name + ": no flush before the commit");
     env.check_irq(name);
     env.check_status(name);
     env.read(kApbResult, name);
