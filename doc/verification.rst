@@ -537,8 +537,9 @@ core's 32 cells plus 8.
        programs are refused, codes 1, 2 and 3 program their bit, the
        lifecycle of both status words follows, and holds after ``rst_n``
    * - ``lifecycle_advance_ends_grant``
-     - advance to field in a compressed scan session ends the grant and
-       reaches mission within the abort bound of the program response
+     - advance to field in a compressed scan session ends the grant, no
+       strobe comes later than 16 cycles after the program response, and
+       mission follows within the abort bound plus those 16 cycles
    * - ``run_meets_grant``
      - COMMAND run swept over the cycles around a TAP grant: the TAP keeps
        the resource and the run is refused with the error interrupt

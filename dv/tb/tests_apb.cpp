@@ -636,13 +636,13 @@ void lifecycle_advance_ends_grant(Bench &b) {
   env.write(kApbLcAdvance, kLcField, "advance to field in a session");
   if (!wait_otp_program(b, kOtpAdvance, 2, events, 2000)) return b.fail("advance word not programmed");
   const uint64_t programmed = b.cycle;
-  b.pins.closing(programmed + 8);
+  b.pins.closing(programmed + kCrossing);
   env.model.lc_programmed();
   if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > programmed; }, env.abort_bound() + 4000))
     return b.fail("session did not end after the lifecycle change");
   const uint64_t took = b.pins.mission_since - programmed;
   std::printf("  [%s] mission %llu cycles after the advance program returned\n", b.name.c_str(), (unsigned long long)took);
-  b.check(took <= env.abort_bound() + 8, "lifecycle change to mission took " + std::to_string(took));
+  b.check(took <= env.abort_bound() + kCrossing, "lifecycle change to mission took " + std::to_string(took));
   b.pins.close();
   b.model.flush_passed();
   env.check_status("after the lifecycle change");
