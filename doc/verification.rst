@@ -561,6 +561,11 @@ core's 32 cells plus 8.
        ``lbist_config_error`` for the table faults. Acknowledge withheld:
        ``quiesce_timeout``, FAULT and the error interrupt without a flush.
        A valid table then runs
+   * - ``tap_and_apb_abort``
+     - CONFIG abort and APB abort of one TAP session, the APB access ending
+       a few cycles before Update-DR and at three points up to about 25
+       cycles after it: one flush, mission within the abort bound plus the
+       crossing, the abort-done interrupt
 
 ``top-small``, ``top-mid`` and ``top-large`` also run ``apb_protocol`` and
 ``scheduler_pass``.

@@ -25,6 +25,7 @@ constexpr uint64_t seed_run_refusals = 0xA9B0000C;
 constexpr uint64_t seed_bank_cross_writes = 0xA9B0000D;
 constexpr uint64_t seed_run_tap_locked = 0xA9B0000E;
 constexpr uint64_t seed_run_commit_refusals = 0xA9B0000F;
+constexpr uint64_t seed_tap_and_apb_abort = 0xA9B00010;
 
 // cycles from update-dr until a tap command acts in the clk domain
 constexpr uint64_t kCrossing = 16;
@@ -913,6 +914,48 @@ void run_commit_refusals(Bench &b) {
   env.check_registers("end");
 }
 
+
+// tap and apb aborts of one session a few cycles apart: one abort runs
+void tap_and_apb_abort(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  env.write(kApbIrqEnable, 1u << kIrqAbortDone, "enable abort done");
+  for (int wait : {-1, 0, 8, 16}) {
+    env.clear_irq();
+    if (!open_tap_session(env)) return;
+    b.run(300);
+    b.config_op(kCfgOpAbort, 0, 0, false);
+    // queued before the update, the apb access ends while the tap enters update-dr
+    const size_t before = env.master.finished.size();
+    if (wait < 0) env.master.queue.push_back(ApbMaster::Transfer{true, kApbCommand, kCommandAbort});
+    b.dr_update();
+    const uint64_t update = b.last_update;
+    b.pins.closing(update + kCrossing);
+    if (wait >= 0) {
+      b.run(wait);
+      env.master.queue.push_back(ApbMaster::Transfer{true, kApbCommand, kCommandAbort});
+    }
+    if (!b.run_until([&] { return env.master.finished.size() > before; }, 100)) return b.fail("apb abort never completed");
+    const auto &t = env.master.finished.back();
+    const std::string where = "apb abort " + std::to_string(long(t.end) - long(update)) + " cycles after update-dr";
+    if (t.error) b.fail(where + ": COMMAND abort raised pslverr");
+    env.model.abort();
+    if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > update; }, env.abort_bound() + 4000))
+      return b.fail(where + ": no mission");
+    const uint64_t took = b.pins.mission_since - update;
+    b.check(took <= env.abort_bound() + kCrossing, where + ": mission after " + std::to_string(took) + " cycles");
+    b.pins.close();
+    b.model.flush_passed();
+    env.model.raise(kIrqAbortDone);
+    // a second abort would quiesce and flush again
+    const uint64_t shifts = b.pins.shift_edges;
+    b.run(b.config.flush_length() + 400);
+    b.check(b.pins.shift_edges == shifts && b.pins.mission(), where + ": a second abort ran");
+    env.check_irq(where);
+    env.check_status(where);
+  }
+}
+
 }  // namespace
 
 std::vector<TestCase> apb_tests() {
@@ -932,6 +975,7 @@ std::vector<TestCase> apb_tests() {
       {"bank_cross_writes", seed_bank_cross_writes, bank_cross_writes},
       {"run_tap_locked", seed_run_tap_locked, run_tap_locked},
       {"run_commit_refusals", seed_run_commit_refusals, run_commit_refusals},
+      {"tap_and_apb_abort", seed_tap_and_apb_abort, tap_and_apb_abort},
   };
 }
 
