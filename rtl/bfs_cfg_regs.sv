@@ -9,11 +9,15 @@ module bfs_cfg_regs
     input  logic      [                1:0]                       write_valid_i,
     input  logic      [                1:0][  CFG_ADDR_WIDTH-1:0] write_addr_i,
     input  logic      [                1:0][  CFG_DATA_WIDTH-1:0] write_data_i,
+    input  logic      [                1:0][CFG_DATA_WIDTH/8-1:0] write_strobe_i,
     output logic      [                1:0]                       write_refused_o,
     // bank read, data one cycle after the address
     input  logic                                                  read_bank_i,
     input  logic      [ CFG_ADDR_WIDTH-1:0]                       read_addr_i,
     output logic      [ CFG_DATA_WIDTH-1:0]                       read_data_o,
+    // cpu bank read, data in the same cycle
+    input  logic      [ CFG_ADDR_WIDTH-1:0]                       cpu_read_addr_i,
+    output logic      [ CFG_DATA_WIDTH-1:0]                       cpu_read_data_o,
     // transition control
     input  logic      [                1:0]                       lock_i,
     input  logic                                                  unlock_i,
@@ -60,70 +64,106 @@ module bfs_cfg_regs
   bank_t active_q;
   logic [BANKS-1:0] locked_q;
 
-  // one word written into a bank image
+  // bytes with their strobe set take the new data
+  function automatic logic [WORD-1:0] merge(logic [WORD-1:0] old, logic [WORD-1:0] data,
+                                            logic [WORD/8-1:0] strobe);
+    logic [WORD-1:0] next;
+    for (int unsigned k = 0; k < WORD / 8; k++) begin
+      next[8*k+:8] = strobe[k] ? data[8*k+:8] : old[8*k+:8];
+    end
+    return next;
+  endfunction
+
+  // the scalar words as they read back, each from a few fields of the settings
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [WORD-1:0] mode_word(scan_cfg_t scan);
+    return {28'd0, scan.flush_slow, scan.mode};
+  endfunction
+
+  function automatic logic [WORD-1:0] scan_word(scan_cfg_t scan);
+    return {8'd0, scan.fill, 3'd0, scan.chain_length};
+  endfunction
+
+  function automatic logic [WORD-1:0] timing_word(scan_cfg_t scan);
+    return {8'd0, scan.quiesce_limit, 4'd0, scan.group_gap, 4'd0, scan.dead_cycles};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // one word written into a bank image; each target merges with its own old
+  // value, so the strobes add no read mux to the write path
   function automatic bank_t write_word(bank_t bank, logic [CFG_ADDR_WIDTH-1:0] addr,
-                                       logic [WORD-1:0] data);
+                                       logic [WORD-1:0] data, logic [WORD/8-1:0] strobe);
     bank_t next;
+    // no field reaches the top byte
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [WORD-1:0] word;
+    /* verilator lint_on UNUSEDSIGNAL */
     next = bank;
     case (addr)
       CFG_MODE: begin
-        next.scan.mode = mode_e'(data[2:0]);
-        next.scan.flush_slow = data[3];
+        word = merge(mode_word(bank.scan), data, strobe);
+        next.scan.mode = mode_e'(word[2:0]);
+        next.scan.flush_slow = word[3];
       end
       CFG_SCAN: begin
-        next.scan.chain_length = data[12:0];
-        next.scan.fill = data[23:16];
+        word = merge(scan_word(bank.scan), data, strobe);
+        next.scan.chain_length = word[12:0];
+        next.scan.fill = word[23:16];
       end
       CFG_TIMING: begin
-        next.scan.dead_cycles = data[3:0];
-        next.scan.group_gap = data[11:8];
-        next.scan.quiesce_limit = data[23:16];
+        word = merge(timing_word(bank.scan), data, strobe);
+        next.scan.dead_cycles = word[3:0];
+        next.scan.group_gap = word[11:8];
+        next.scan.quiesce_limit = word[23:16];
       end
-      CFG_LBIST: next.scan.lbist_seeds = data[SEED_FIELD_WIDTH-1:0];
+      CFG_LBIST: begin
+        word = merge(WORD'(bank.scan.lbist_seeds), data, strobe);
+        next.scan.lbist_seeds = word[SEED_FIELD_WIDTH-1:0];
+      end
       default: begin
         for (int unsigned i = 0; i < SEEDS; i++) begin
-          if (addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i)) next.seed[i][31:0] = data;
-          if (addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i + 1)) next.seed[i][63:32] = data;
-          if (addr == CFG_COUNT_BASE + CFG_ADDR_WIDTH'(i))
-            next.count[i] = data[SEED_COUNT_WIDTH-1:0];
-          if (addr == CFG_SIGNATURE_BASE + CFG_ADDR_WIDTH'(2 * i)) next.signature[i][31:0] = data;
+          if (addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i))
+            next.seed[i][31:0] = merge(bank.seed[i][31:0], data, strobe);
+          if (addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i + 1))
+            next.seed[i][63:32] = merge(bank.seed[i][63:32], data, strobe);
+          if (addr == CFG_COUNT_BASE + CFG_ADDR_WIDTH'(i)) begin
+            word = merge(WORD'(bank.count[i]), data, strobe);
+            next.count[i] = word[SEED_COUNT_WIDTH-1:0];
+          end
+          if (addr == CFG_SIGNATURE_BASE + CFG_ADDR_WIDTH'(2 * i))
+            next.signature[i][31:0] = merge(bank.signature[i][31:0], data, strobe);
           if (addr == CFG_SIGNATURE_BASE + CFG_ADDR_WIDTH'(2 * i + 1))
-            next.signature[i][63:32] = data;
+            next.signature[i][63:32] = merge(bank.signature[i][63:32], data, strobe);
         end
         for (int unsigned w = 0; w < MASK_WORDS; w++) begin
-          if (addr == CFG_LBIST_MASK_BASE + CFG_ADDR_WIDTH'(w)) next.mask[w*WORD+:WORD] = data;
+          if (addr == CFG_LBIST_MASK_BASE + CFG_ADDR_WIDTH'(w))
+            next.mask[w*WORD+:WORD] = merge(bank.mask[w*WORD+:WORD], data, strobe);
         end
       end
     endcase
     return next;
   endfunction
 
-  // one word read from a bank image
+  // one word read from a bank image, as an and-or of the mapped words so that
+  // the select is a balanced tree rather than a priority chain
   function automatic logic [WORD-1:0] read_word(bank_t bank, logic [CFG_ADDR_WIDTH-1:0] addr);
     logic [WORD-1:0] data;
     data = '0;
-    case (addr)
-      CFG_MODE: data = {28'd0, bank.scan.flush_slow, bank.scan.mode};
-      CFG_SCAN: data = {8'd0, bank.scan.fill, 3'd0, bank.scan.chain_length};
-      CFG_TIMING:
-      data = {
-        8'd0, bank.scan.quiesce_limit, 4'd0, bank.scan.group_gap, 4'd0, bank.scan.dead_cycles
-      };
-      CFG_LBIST: data = WORD'(bank.scan.lbist_seeds);
-      default: begin
-        for (int unsigned i = 0; i < SEEDS; i++) begin
-          if (addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i)) data = bank.seed[i][31:0];
-          if (addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i + 1)) data = bank.seed[i][63:32];
-          if (addr == CFG_COUNT_BASE + CFG_ADDR_WIDTH'(i)) data = WORD'(bank.count[i]);
-          if (addr == CFG_SIGNATURE_BASE + CFG_ADDR_WIDTH'(2 * i)) data = bank.signature[i][31:0];
-          if (addr == CFG_SIGNATURE_BASE + CFG_ADDR_WIDTH'(2 * i + 1))
-            data = bank.signature[i][63:32];
-        end
-        for (int unsigned w = 0; w < MASK_WORDS; w++) begin
-          if (addr == CFG_LBIST_MASK_BASE + CFG_ADDR_WIDTH'(w)) data = bank.mask[w*WORD+:WORD];
-        end
-      end
-    endcase
+    data |= mode_word(bank.scan) & {WORD{addr == CFG_MODE}};
+    data |= scan_word(bank.scan) & {WORD{addr == CFG_SCAN}};
+    data |= timing_word(bank.scan) & {WORD{addr == CFG_TIMING}};
+    data |= WORD'(bank.scan.lbist_seeds) & {WORD{addr == CFG_LBIST}};
+    for (int unsigned i = 0; i < SEEDS; i++) begin
+      data |= bank.seed[i][31:0] & {WORD{addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i)}};
+      data |= bank.seed[i][63:32] & {WORD{addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i + 1)}};
+      data |= WORD'(bank.count[i]) & {WORD{addr == CFG_COUNT_BASE + CFG_ADDR_WIDTH'(i)}};
+      data |= bank.signature[i][31:0] & {WORD{addr == CFG_SIGNATURE_BASE + CFG_ADDR_WIDTH'(2 * i)}};
+      data |= bank.signature[i][63:32] &
+          {WORD{addr == CFG_SIGNATURE_BASE + CFG_ADDR_WIDTH'(2 * i + 1)}};
+    end
+    for (int unsigned w = 0; w < MASK_WORDS; w++) begin
+      data |= bank.mask[w*WORD+:WORD] & {WORD{addr == CFG_LBIST_MASK_BASE + CFG_ADDR_WIDTH'(w)}};
+    end
     return data;
   endfunction
 
@@ -136,7 +176,7 @@ module bfs_cfg_regs
     end else begin
       for (int unsigned b = 0; b < BANKS; b++) begin
         if (write_valid_i[b] && !locked_q[b] && !lock_i[b]) begin
-          bank_q[b] <= write_word(bank_q[b], write_addr_i[b], write_data_i[b]);
+          bank_q[b] <= write_word(bank_q[b], write_addr_i[b], write_data_i[b], write_strobe_i[b]);
         end
       end
       // the lock arrives one cycle after acceptance, so it refuses at once
@@ -161,6 +201,8 @@ module bfs_cfg_regs
       read_data_o <= read_word(bank_q[read_bank_i], read_addr_i);
     end
   end
+
+  assign cpu_read_data_o = read_word(bank_q[1], cpu_read_addr_i);
 
   assign locked_o = locked_q;
   assign active_o = active_q.scan;
