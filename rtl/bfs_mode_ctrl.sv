@@ -60,12 +60,14 @@ module bfs_mode_ctrl
     input  mode_e                                 active_mode_i,
     output logic                                  sys_ready_o,
     output logic                                  alarm_o,
-    // cpu requests, tied off until the register block drives them
-    input  logic                                  cpu_req_valid_i = 1'b0,
+    output status_t                               status_o,
+    // scheduler
+    input  logic                                  cpu_req_valid_i,
     // a cpu request is told apart by its kind alone
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cpu_req_t                              cpu_req_i = '0
+    input  cpu_req_t                              cpu_req_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    output cpu_rsp_t                              cpu_rsp_o
 );
 
   localparam int unsigned CHECK_WORDS = CFG.NUM_CHAINS / CFG_DATA_WIDTH;
@@ -127,10 +129,16 @@ module bfs_mode_ctrl
   logic idle_expired;
   logic grant_end;
   logic tap_reset_rise;
-  logic cpu_take;
   logic challenge_accept;
+  logic grant_take;
+  logic tap_first;
+  logic cpu_enter_request;
   logic cpu_enter;
   logic cpu_abort;
+  owner_e trans_owner_q;
+  logic cpu_abort_wait_q;
+  owner_e owner_prev_q;
+  cpu_rsp_t cpu_rsp_q;
   level_e effective_level;
 
   assign tap_locked = auth_status_i.lock_power || auth_status_i.lock_permanent ||
@@ -152,10 +160,20 @@ module bfs_mode_ctrl
       cmd_q.level, keystore_status_i.lifecycle
   ) && !auth_status_i.log_full;
 
-  assign cpu_take = cpu_req_valid_i && sys_ready_q;
-  assign cpu_enter = cpu_take && (cpu_req_i.kind == TRANS_ENTER) && (owner_q == OWNER_NONE) &&
-      !trans_req_valid_o && !trans_busy_i && !challenge_pending_q;
-  assign cpu_abort = cpu_take && (cpu_req_i.kind == TRANS_ABORT);
+  assign grant_take = auth_rsp_valid_i && (auth_rsp_i.result == AUTH_RESULT_GRANT) &&
+      (owner_q != OWNER_CPU) && !challenge_pending_q && !challenge_accept;
+
+  // a TAP grant, challenge or response in the same cycle wins over a cpu run,
+  // because its attempt is already logged or about to be
+  assign tap_first = grant_take ||
+      (cmd_take && (cmd_q.op == TAP_OP_CHALLENGE || cmd_q.op == TAP_OP_RESPONSE));
+
+  assign cpu_enter_request = cpu_req_valid_i && (cpu_req_i.kind == TRANS_ENTER);
+  assign cpu_enter = cpu_enter_request && sys_ready_q && (owner_q == OWNER_NONE) &&
+      !tap_first && !trans_req_valid_o && !trans_busy_i && !abort_pending_q &&
+      !challenge_pending_q && !response_pending_q && !auth_status_i.busy &&
+      !(auth_req_valid_o && auth_req_o.op != AUTH_OP_KILL_NONCE);
+  assign cpu_abort = cpu_req_valid_i && (cpu_req_i.kind == TRANS_ABORT);
 
   // highest tap level of each lifecycle
   function automatic level_e lifecycle_level(lifecycle_e lifecycle);
@@ -349,7 +367,7 @@ module bfs_mode_ctrl
         case (auth_rsp_i.result)
           // a challenge taken after this compare has already ended the grant
           AUTH_RESULT_GRANT: begin
-            if (owner_q != OWNER_CPU && !challenge_pending_q && !challenge_accept) begin
+            if (grant_take) begin
               grant_q <= 1'b1;
               grant_level_q <= auth_rsp_i.level;
               owner_q <= OWNER_TAP;
@@ -395,13 +413,13 @@ module bfs_mode_ctrl
         trans_req_valid_o <= 1'b1;
         trans_req_o <= '{kind: TRANS_ENTER, owner: OWNER_CPU, level: LEVEL_NONE};
       end
-      if (cpu_take && cpu_req_i.kind == TRANS_EXIT && owner_q == OWNER_CPU) begin
+      if (cpu_req_valid_i && cpu_req_i.kind == TRANS_EXIT && owner_q == OWNER_CPU) begin
         cpu_session_q <= 1'b0;
       end
       if (cpu_abort) begin
         grant_q <= 1'b0;
         cpu_session_q <= 1'b0;
-        if (owner_q != OWNER_NONE) abort_pending_q <= 1'b1;
+        if (owner_q != OWNER_NONE || grant_take) abort_pending_q <= 1'b1;
       end
 
       // session end for a lapsed owner
@@ -429,6 +447,47 @@ module bfs_mode_ctrl
         end
       end
     end
+  end
+
+  // cpu side: run outcome, transition results of cpu-owned transitions,
+  // release of the resource and the end of an abort
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trans_owner_q <= OWNER_NONE;
+      cpu_abort_wait_q <= 1'b0;
+      owner_prev_q <= OWNER_NONE;
+      cpu_rsp_q <= '0;
+    end else begin
+      cpu_rsp_q <= '0;
+      owner_prev_q <= owner_q;
+      if (trans_req_valid_o && trans_req_ready_i) trans_owner_q <= trans_req_o.owner;
+
+      if (cpu_enter) begin
+        cpu_rsp_q.accepted <= 1'b1;
+      end else if (cpu_enter_request) begin
+        cpu_rsp_q.refused <= 1'b1;
+        cpu_rsp_q.refusal <= !sys_ready_q ? REFUSE_LOCKED :
+            (owner_q != OWNER_NONE || tap_first) ? REFUSE_OWNED : REFUSE_BUSY;
+      end
+
+      if (trans_rsp_valid_i && trans_owner_q == OWNER_CPU) begin
+        cpu_rsp_q.finished <= 1'b1;
+        cpu_rsp_q.result <= trans_rsp_i.result;
+      end
+
+      // an abort that found no owner ends once nothing runs
+      if (cpu_abort) begin
+        cpu_abort_wait_q <= 1'b1;
+      end else if (cpu_abort_wait_q && !abort_pending_q && owner_q == OWNER_NONE && quiet) begin
+        cpu_abort_wait_q <= 1'b0;
+        cpu_rsp_q.abort_done <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    cpu_rsp_o = cpu_rsp_q;
+    cpu_rsp_o.released = (owner_prev_q == OWNER_CPU) && (owner_q == OWNER_NONE);
   end
 
   // check vector window at 0xE0 onwards
@@ -463,6 +522,7 @@ module bfs_mode_ctrl
   end
 
   assign sys_ready_o = sys_ready_q;
+  assign status_o = snapshot_current.status;
   assign tap_cmd_accept_o = sys_ready_q;
   assign alarm_o = alarm_q;
 
@@ -553,6 +613,17 @@ module bfs_mode_ctrl
       snapshot_valid_o && !snapshot_ready_i |=> snapshot_valid_o && $stable(
       snapshot_o
   ));
+
+  // ownership moves only through none, so the TAP and the cpu never take it together
+  single_owner_a :
+  assert property (@(posedge clk) disable iff (!rst_n) owner_q != OWNER_NONE && owner_q != $past(
+      owner_q
+  ) |-> $past(
+      owner_q
+  ) == OWNER_NONE);
+
+  cpu_enter_alone_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cpu_enter && (grant_take || challenge_accept)));
 
   no_command_before_ready_a :
   assert property (@(posedge clk) disable iff (!rst_n) !sys_ready_q |-> !cmd_valid_q);

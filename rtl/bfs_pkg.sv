@@ -393,6 +393,17 @@ package bfs_pkg;
     mode_e mode;
   } trans_rsp_t;
 
+  // mode controller to scheduler, every field a one-cycle pulse
+  typedef struct packed {
+    logic accepted;
+    logic refused;
+    refusal_e refusal;
+    logic finished;
+    trans_result_e result;
+    logic released;
+    logic abort_done;
+  } cpu_rsp_t;
+
   // active scan settings, committed from the owner's bank
   typedef struct packed {
     mode_e mode;

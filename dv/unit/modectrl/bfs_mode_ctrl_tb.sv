@@ -33,6 +33,7 @@ module bfs_mode_ctrl_tb
     input  logic                      auth_log_full,
     input  logic                      auth_entropy_alarm,
     input  logic                      auth_nonce_pending,
+    input  logic                      auth_busy,
     // key store stand-in
     input  logic                      keystore_done,
     input  logic                      keystore_error,
@@ -55,6 +56,13 @@ module bfs_mode_ctrl_tb
     // cpu requests
     input  logic                      cpu_req_valid,
     input  logic [               1:0] cpu_req_kind,
+    output logic                      cpu_accepted,
+    output logic                      cpu_refused,
+    output logic [               2:0] cpu_refusal,
+    output logic                      cpu_transition,
+    output logic [               2:0] cpu_result,
+    output logic                      cpu_released,
+    output logic                      cpu_abort_done,
     output logic                      sys_ready,
     output logic                      alarm
 );
@@ -81,6 +89,7 @@ module bfs_mode_ctrl_tb
   auth_status_t auth_status;
   keystore_status_t keystore_status;
   trans_req_t cpu_req;
+  cpu_rsp_t cpu_rsp;
   logic trans_req_valid;
   logic trans_req_ready;
   trans_req_t trans_req;
@@ -122,6 +131,7 @@ module bfs_mode_ctrl_tb
     auth_status.log_full = auth_log_full;
     auth_status.entropy_alarm = auth_entropy_alarm;
     auth_status.nonce_pending = auth_nonce_pending;
+    auth_status.busy = auth_busy;
     keystore_status = '0;
     keystore_status.done = keystore_done;
     keystore_status.error = keystore_error;
@@ -172,8 +182,10 @@ module bfs_mode_ctrl_tb
       .active_mode_i      (scan_ctrl.mode),
       .sys_ready_o        (sys_ready),
       .alarm_o            (alarm),
+      .status_o           (),
       .cpu_req_valid_i    (cpu_req_valid),
-      .cpu_req_i          (cpu_req)
+      .cpu_req_i          (cpu_req),
+      .cpu_rsp_o          (cpu_rsp)
   );
 
   logic [1:0] bank_flush_slow;
@@ -186,10 +198,13 @@ module bfs_mode_ctrl_tb
       .write_valid_i    ({1'b0, tap_write_valid}),
       .write_addr_i     ({CFG_ADDR_WIDTH'(0), tap_write_addr}),
       .write_data_i     ({CFG_DATA_WIDTH'(0), tap_write_data}),
+      .write_strobe_i   ({4'h0, 4'hF}),
       .write_refused_o  (write_refused),
       .read_bank_i      (1'b0),
       .read_addr_i      (cfg_read_addr),
       .read_data_o      (cfg_read_data),
+      .cpu_read_addr_i  ('0),
+      .cpu_read_data_o  (),
       .lock_i           (bank_lock),
       .unlock_i         (bank_unlock),
       .locked_o         (bank_locked),
@@ -234,6 +249,13 @@ module bfs_mode_ctrl_tb
   );
 
   assign status = snapshot.status;
+  assign cpu_accepted = cpu_rsp.accepted;
+  assign cpu_refused = cpu_rsp.refused;
+  assign cpu_refusal = cpu_rsp.refusal;
+  assign cpu_transition = cpu_rsp.finished;
+  assign cpu_result = cpu_rsp.result;
+  assign cpu_released = cpu_rsp.released;
+  assign cpu_abort_done = cpu_rsp.abort_done;
   assign read_valid = snapshot.cfg_read_valid;
   assign read_addr = snapshot.cfg_read_addr;
   assign read_data = snapshot.cfg_read_data;

@@ -59,6 +59,12 @@ struct Status {
   int check_failed_chains() const { return bit(41); }
 };
 
+struct CpuEvent {
+  enum Kind { kAccepted, kRefused, kTransition, kReleased, kAbortDone } kind;
+  int value;
+  uint64_t cycle;
+};
+
 struct AuthRequest {
   int op;
   int level;
@@ -98,6 +104,11 @@ class Bench {
     }
     if (t->auth_req_valid && t->auth_req_ready)
       auth_log_.push_back({t->auth_req_op, t->auth_req_level, t->scan_mode, cycle_});
+    if (t->cpu_accepted) cpu_log_.push_back({CpuEvent::kAccepted, 0, cycle_});
+    if (t->cpu_refused) cpu_log_.push_back({CpuEvent::kRefused, t->cpu_refusal, cycle_});
+    if (t->cpu_transition) cpu_log_.push_back({CpuEvent::kTransition, t->cpu_result, cycle_});
+    if (t->cpu_released) cpu_log_.push_back({CpuEvent::kReleased, 0, cycle_});
+    if (t->cpu_abort_done) cpu_log_.push_back({CpuEvent::kAbortDone, 0, cycle_});
     if (t->scan_stop && pattern_) stops_++;
     if (t->quiesce_req && !quiesce_prev_) quiesce_rise_ = cycle_;
     quiesce_prev_ = t->quiesce_req;
@@ -244,6 +255,25 @@ class Bench {
   }
 
   int pattern_position() const { return pattern_ ? pattern_pos_ : -1; }
+
+  // waits for the next cpu event of a kind, events before it are skipped
+  bool wait_cpu(CpuEvent::Kind kind, int timeout, CpuEvent* seen = nullptr) {
+    for (int i = 0; i <= timeout; i++) {
+      for (size_t k = cpu_seen_; k < cpu_log_.size(); k++) {
+        if (cpu_log_[k].kind == kind) {
+          cpu_seen_ = k + 1;
+          if (seen) *seen = cpu_log_[k];
+          return true;
+        }
+      }
+      if (i < timeout) step();
+    }
+    error("cpu event " + std::to_string(kind) + " not seen");
+    return false;
+  }
+
+  std::vector<CpuEvent> cpu_log_;
+  size_t cpu_seen_ = 0;
 
   std::vector<AuthRequest> auth_log_;
   size_t auth_seen_ = 0;
@@ -698,6 +728,89 @@ int main(int argc, char** argv) {
     s = b.status();
     ok &= expect(b, s.granted() && s.owner() == 1 && s.mode() == kCompressed && !s.core_held(), "session under the new grant");
     ok &= expect(b, b.stops_ == 0, "no abort of the new session");
+    return ok;
+  });
+
+  suite.run("cpu run accepted, refused while owned, released", [](Bench& b) {
+    if (!b.boot()) return false;
+    b.cpu_request(0);
+    CpuEvent e;
+    bool ok = b.wait_cpu(CpuEvent::kAccepted, 2, &e);
+    b.cpu_request(0);
+    ok &= b.wait_cpu(CpuEvent::kRefused, 2, &e);
+    ok &= expect(b, e.value == kOwned, "second run refused as owned");
+    // the cpu bank selects mission, so the commit ends the run in mission
+    ok &= b.wait_cpu(CpuEvent::kTransition, kFlushBudget + 100, &e);
+    ok &= expect(b, e.value == 1, "transition result mission (saw " + std::to_string(e.value) + ")");
+    Status s = b.status(20);
+    ok &= expect(b, s.owner() == 2, "cpu keeps the resource until it exits");
+    b.cpu_request(1);
+    ok &= b.wait_cpu(CpuEvent::kReleased, 10);
+    ok &= expect(b, b.status().owner() == 0, "owner none after the exit");
+    return ok;
+  });
+
+  suite.run("cpu run refused before ready and while the authenticator works", [](Bench& b) {
+    auto* t = b.top();
+    t->rst_n = 0;
+    t->keystore_done = 0;
+    b.steps(3);
+    t->rst_n = 1;
+    b.steps(20);
+    b.cpu_request(0);
+    CpuEvent e;
+    bool ok = b.wait_cpu(CpuEvent::kRefused, 2, &e);
+    ok &= expect(b, e.value == kLocked, "refused as not ready");
+    t->keystore_done = 1;
+    b.steps(400);
+    t->auth_busy = 1;
+    b.cpu_request(0);
+    ok &= b.wait_cpu(CpuEvent::kRefused, 2, &e);
+    ok &= expect(b, e.value == kBusy, "refused while a response is checked");
+    t->auth_busy = 0;
+    ok &= expect(b, b.status().owner() == 0 && !t->quiesce_req, "nothing started");
+    return ok;
+  });
+
+  suite.run("TAP grant and cpu run in one cycle, the TAP wins", [](Bench& b) {
+    if (!b.boot()) return false;
+    auto* t = b.top();
+    b.command(kCfgWrite, 0, 0x00, kCompressed);
+    b.command(kChallenge, 2);
+    bool ok = b.wait_auth(kAuthChallenge, 200);
+    b.steps(20);
+    b.command(kResponse, 0, 0, 0x1234);
+    ok &= b.wait_auth(kAuthResponse, 100);
+    b.steps(5);
+    t->cpu_req_valid = 1;
+    t->cpu_req_kind = 0;
+    b.auth_response(kGrant, 2);
+    CpuEvent e;
+    ok &= b.wait_cpu(CpuEvent::kRefused, 2, &e);
+    ok &= expect(b, e.value == kOwned, "run refused as owned");
+    ok &= b.wait_open(kFlushBudget + 100);
+    Status s = b.status();
+    ok &= expect(b, s.granted() && s.owner() == 1 && s.mode() == kCompressed, "TAP session opened");
+    return ok;
+  });
+
+  suite.run("cpu abort with nothing to abort, and of a TAP session", [](Bench& b) {
+    if (!b.boot()) return false;
+    auto* t = b.top();
+    b.cpu_request(2);
+    bool ok = b.wait_cpu(CpuEvent::kAbortDone, 4);
+    ok &= expect(b, !t->quiesce_req && !t->scan_enable, "no transition");
+    ok &= b.grant(2, kCompressed);
+    ok &= b.wait_open(kFlushBudget + 100);
+    b.steps(kPatternCycles / 2);
+    uint64_t start = b.cycle();
+    b.cpu_request(2);
+    ok &= b.wait_cpu(CpuEvent::kAbortDone, kAbortBound + 10);
+    int64_t took = (int64_t)b.cycle() - (int64_t)start;
+    ok &= expect(b, took <= kAbortBound + 4, "abort done within the bound (took " + std::to_string(took) + ")");
+    ok &= expect(b, !t->quiesce_req && t->scan_mode == kMission && !t->scan_enable, "mission at abort done");
+    Status s = b.status();
+    ok &= expect(b, !s.granted() && s.owner() == 0, "grant ended");
     return ok;
   });
 
