@@ -1,44 +1,330 @@
 module bfs_apb_regs
   import bfs_pkg::*;
 #(
-    // the error-only slave has no configurable part
-    /* verilator lint_off UNUSEDPARAM */
-    parameter cfg_t CFG = CFG_DEFAULT
-    /* verilator lint_on UNUSEDPARAM */
+    parameter cfg_t CFG = CFG_DEFAULT,
+    parameter type status_t = bfs_pkg::status_t,
+    parameter type lbist_status_t = bfs_pkg::lbist_status_t,
+    parameter type otp_rsp_t = bfs_pkg::otp_rsp_t
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        psel_i,
-    input  logic                        penable_i,
-    // every access ends in an error, so address, data and attributes are not decoded
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    // apb
+    input  logic                                 psel_i,
+    input  logic                                 penable_i,
+    input  logic                                 pwrite_i,
+    input  logic          [  APB_ADDR_WIDTH-1:0] paddr_i,
+    input  logic          [  APB_DATA_WIDTH-1:0] pwdata_i,
+    input  logic          [APB_DATA_WIDTH/8-1:0] pstrb_i,
+    // only the secure bit of pprot is decoded
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                        pwrite_i,
-    input  logic [  APB_ADDR_WIDTH-1:0] paddr_i,
-    input  logic [  APB_DATA_WIDTH-1:0] pwdata_i,
-    input  logic [APB_DATA_WIDTH/8-1:0] pstrb_i,
-    input  logic [                 2:0] pprot_i,
+    input  logic          [                 2:0] pprot_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                        pready_o,
-    output logic [  APB_DATA_WIDTH-1:0] prdata_o,
-    output logic                        pslverr_o,
-    output logic                        irq_o
+    output logic                                 pready_o,
+    output logic          [  APB_DATA_WIDTH-1:0] prdata_o,
+    output logic                                 pslverr_o,
+    output logic                                 irq_o,
+    // status sources
+    input  status_t                              status_i,
+    input  lbist_status_t                        lbist_status_i,
+    input  logic                                 keystore_error_i,
+    input  logic                                 otp_error_i,
+    input  logic                                 alarm_i,
+    input  logic          [  CFG.NUM_CHAINS-1:0] check_vector_i,
+    // cpu bank, written and read in the decode cycle
+    output logic                                 bank_write_valid_o,
+    output logic          [  CFG_ADDR_WIDTH-1:0] bank_write_addr_o,
+    output logic          [  CFG_DATA_WIDTH-1:0] bank_write_data_o,
+    output logic          [CFG_DATA_WIDTH/8-1:0] bank_write_strobe_o,
+    input  logic                                 bank_locked_i,
+    output logic          [  CFG_ADDR_WIDTH-1:0] bank_read_addr_o,
+    input  logic          [  CFG_DATA_WIDTH-1:0] bank_read_data_i,
+    // scheduler
+    output logic                                 run_o,
+    output logic                                 abort_o,
+    input  logic                                 run_done_i,
+    input  logic                                 run_error_i,
+    input  logic                                 abort_done_i,
+    // lifecycle advance through the otp controller
+    output logic                                 otp_req_valid_o,
+    input  logic                                 otp_req_ready_i,
+    output otp_req_t                             otp_req_o,
+    input  logic                                 otp_rsp_valid_i,
+    // a program returns no data
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  otp_rsp_t                             otp_rsp_i
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  logic ready_q;
+  localparam int unsigned WORD = APB_DATA_WIDTH;
+  localparam int unsigned SEEDS = CFG.LBIST_SEEDS;
+  localparam int unsigned MASK_WORDS = mask_words(CFG);
+  localparam int unsigned CHECK_WORDS = CFG.NUM_CHAINS / WORD;
+  localparam int unsigned CHECK_INDEX_WIDTH = $clog2(CHECK_WORDS);
+  localparam int unsigned REG_INDEX_WIDTH = 4;
+  localparam int unsigned LC_ADVANCE_BITS = 3;
 
-  // a setup phase, or an access phase left waiting by a reset, earns pready
+  typedef enum logic [REG_INDEX_WIDTH-1:0] {
+    REG_ID = 4'(APB_ID >> 2),
+    REG_STATUS_LO = 4'(APB_STATUS_LO >> 2),
+    REG_STATUS_HI = 4'(APB_STATUS_HI >> 2),
+    REG_COMMAND = 4'(APB_COMMAND >> 2),
+    REG_IRQ_STATUS = 4'(APB_IRQ_STATUS >> 2),
+    REG_IRQ_ENABLE = 4'(APB_IRQ_ENABLE >> 2),
+    REG_RESULT = 4'(APB_RESULT >> 2),
+    REG_LC_ADVANCE = 4'(APB_LC_ADVANCE >> 2),
+    REG_FAULT = 4'(APB_FAULT >> 2)
+  } reg_e;
+
+  // transfer state
+  logic ready_q;
+  logic error_q;
+  logic [WORD-1:0] rdata_q;
+  logic decide;
+
+  // decode
+  logic secure;
+  logic aligned;
+  logic in_regs;
+  logic in_bank;
+  reg_e reg_index;
+  logic [CFG_ADDR_WIDTH-1:0] bank_word;
+  logic bank_mapped;
+  logic bank_read_only;
+  logic byte0;
+  logic [APB_LC_CODE_WIDTH-1:0] lc_code;
+  logic lc_refused;
+  logic error_d;
+  logic [WORD-1:0] rdata_d;
+  logic [WORD-1:0] check_word;
+
+  // registers
+  status_t status_q;
+  apb_irq_t irq_status_q, irq_status_d;
+  apb_irq_t irq_enable_q, irq_enable_d;
+  apb_irq_t irq_set;
+  apb_irq_t irq_clear;
+  logic irq_q;
+  logic alarm_q;
+  apb_result_t result;
+  apb_fault_t fault;
+  apb_command_t command;
+  logic command_write;
+
+  // lifecycle advance
+  logic lc_start;
+  logic lc_busy_q;
+  logic lc_answered_q;
+  logic [APB_LC_CODE_WIDTH-1:0] lc_code_q;
+  logic lc_request_q;
+
+  // a setup phase, or an access phase left waiting by a reset, is decoded
+  assign decide = psel_i && !(penable_i && ready_q);
+
+  assign secure = !pprot_i[1];
+  assign aligned = paddr_i[1:0] == 2'b00;
+  assign reg_index = reg_e'(paddr_i[2+:REG_INDEX_WIDTH]);
+  assign in_regs = paddr_i[APB_ADDR_WIDTH-1:2+REG_INDEX_WIDTH] == '0 &&
+      paddr_i[2+:REG_INDEX_WIDTH] <= REG_INDEX_WIDTH'(REG_FAULT);
+  assign in_bank = paddr_i[APB_ADDR_WIDTH-1:APB_ADDR_WIDTH-2] == 2'b01;
+  assign bank_word = paddr_i[2+:CFG_ADDR_WIDTH];
+  assign byte0 = pstrb_i[0];
+  assign lc_code = pwdata_i[APB_LC_CODE_WIDTH-1:0];
+
+  function automatic logic in_range(logic [CFG_ADDR_WIDTH-1:0] word,
+                                    logic [CFG_ADDR_WIDTH-1:0] base, int unsigned count);
+    return int'(word) >= int'(base) && int'(word) < int'(base) + int'(count);
+  endfunction
+
+  assign bank_read_only = in_range(bank_word, CFG_CHECK_VECTOR_BASE, CHECK_WORDS);
+  assign bank_mapped = in_range(
+      bank_word, CFG_MODE, 4
+  ) || in_range(
+      bank_word, CFG_SEED_BASE, 2 * SEEDS
+  ) || in_range(
+      bank_word, CFG_COUNT_BASE, SEEDS
+  ) || in_range(
+      bank_word, CFG_SIGNATURE_BASE, 2 * SEEDS
+  ) || in_range(
+      bank_word, CFG_LBIST_MASK_BASE, MASK_WORDS
+  ) || bank_read_only;
+
+  // an advance must move the lifecycle forward, one program at a time
+  assign lc_refused = lc_code == '0 || lc_code <= APB_LC_CODE_WIDTH'(status_q.lifecycle) ||
+      lc_busy_q || !status_q.sys_ready;
+
+  always_comb begin
+    error_d = 1'b0;
+    if (!secure || !aligned) begin
+      error_d = 1'b1;
+    end else if (in_regs) begin
+      if (pwrite_i) begin
+        case (reg_index)
+          REG_COMMAND, REG_IRQ_STATUS, REG_IRQ_ENABLE: error_d = 1'b0;
+          REG_LC_ADVANCE: error_d = byte0 && lc_refused;
+          default: error_d = 1'b1;
+        endcase
+      end
+    end else if (in_bank && bank_mapped) begin
+      error_d = pwrite_i && (bank_read_only || bank_locked_i);
+    end else begin
+      error_d = 1'b1;
+    end
+  end
+
+  // read data
+  typedef logic [CHECK_WORDS-1:0][WORD-1:0] check_words_t;
+  check_words_t check_words;
+  logic [CHECK_INDEX_WIDTH-1:0] check_offset;
+
+  // the check words start on a boundary of their count, so the low address
+  // bits index them
+  assign check_words  = check_words_t'(check_vector_i);
+  assign check_offset = bank_word[CHECK_INDEX_WIDTH-1:0];
+  assign check_word   = check_words[check_offset];
+
+  always_comb begin
+    result = '{
+        first_fail: lbist_status_i.first_fail,
+        config_error: lbist_status_i.config_error,
+        running: lbist_status_i.running,
+        pass: lbist_status_i.pass,
+        done: lbist_status_i.done
+    };
+    fault = '{
+        quiesce_timeout: status_q.quiesce_timeout,
+        flush_check: status_q.check_failed_chains,
+        entropy: status_q.entropy_alarm,
+        otp: otp_error_i,
+        keystore: keystore_error_i
+    };
+  end
+
+  always_comb begin
+    rdata_d = '0;
+    if (in_regs) begin
+      case (reg_index)
+        REG_ID: rdata_d = APB_ID_VALUE;
+        REG_STATUS_LO: rdata_d = status_q[WORD-1:0];
+        REG_STATUS_HI: rdata_d = status_q[2*WORD-1:WORD];
+        REG_IRQ_STATUS: rdata_d = WORD'(irq_status_q);
+        REG_IRQ_ENABLE: rdata_d = WORD'(irq_enable_q);
+        REG_RESULT: rdata_d = WORD'(result);
+        REG_FAULT: rdata_d = WORD'(fault);
+        default: rdata_d = '0;
+      endcase
+    end else if (bank_read_only) begin
+      rdata_d = check_word;
+    end else begin
+      rdata_d = bank_read_data_i;
+    end
+  end
+
+  // transfer response, registered so that the access phase only shows flops
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_q <= 1'b0;
+      error_q <= 1'b0;
+      rdata_q <= '0;
     end else begin
-      ready_q <= psel_i && !(penable_i && ready_q);
+      ready_q <= decide;
+      error_q <= decide && error_d;
+      rdata_q <= (decide && !pwrite_i && !error_d) ? rdata_d : '0;
     end
   end
 
   assign pready_o = ready_q;
-  assign pslverr_o = ready_q;
-  assign prdata_o = '0;
-  assign irq_o = 1'b0;
+  assign pslverr_o = error_q;
+  assign prdata_o = rdata_q;
+
+  // cpu bank
+  assign bank_write_valid_o = decide && pwrite_i && in_bank && !error_d;
+  assign bank_write_addr_o = bank_word;
+  assign bank_write_data_o = pwdata_i;
+  assign bank_write_strobe_o = pstrb_i;
+  assign bank_read_addr_o = bank_word;
+
+  // command and interrupt registers, written in the decode cycle
+  assign command_write = decide && pwrite_i && in_regs && secure && aligned && byte0;
+  assign command = apb_command_t'(pwdata_i[$bits(apb_command_t)-1:0]);
+
+  always_comb begin
+    irq_set = '{
+        abort_done: abort_done_i,
+        alarm: alarm_i && !alarm_q,
+        error: run_error_i,
+        done: run_done_i
+    };
+    irq_clear = '0;
+    irq_enable_d = irq_enable_q;
+    if (command_write && reg_index == REG_IRQ_STATUS) begin
+      irq_clear = apb_irq_t'(pwdata_i[$bits(apb_irq_t)-1:0]);
+    end
+    if (command_write && reg_index == REG_IRQ_ENABLE) begin
+      irq_enable_d = apb_irq_t'(pwdata_i[$bits(apb_irq_t)-1:0]);
+    end
+    // an event in the cycle of the clearing write wins
+    irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_q <= '0;
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      irq_q <= 1'b0;
+      alarm_q <= 1'b0;
+      run_o <= 1'b0;
+      abort_o <= 1'b0;
+    end else begin
+      status_q <= status_i;
+      irq_status_q <= irq_status_d;
+      irq_enable_q <= irq_enable_d;
+      irq_q <= |(irq_status_d & irq_enable_d);
+      alarm_q <= alarm_i;
+      run_o <= command_write && reg_index == REG_COMMAND && command.run && !command.abort_session;
+      abort_o <= command_write && reg_index == REG_COMMAND && command.abort_session;
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // lifecycle advance: one program in flight, busy until the new lifecycle shows
+  assign lc_start = command_write && reg_index == REG_LC_ADVANCE && !lc_refused;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lc_busy_q <= 1'b0;
+      lc_answered_q <= 1'b0;
+      lc_code_q <= '0;
+      lc_request_q <= 1'b0;
+    end else begin
+      if (lc_start) begin
+        lc_busy_q <= 1'b1;
+        lc_answered_q <= 1'b0;
+        lc_code_q <= lc_code;
+        lc_request_q <= 1'b1;
+      end else if (lc_request_q && otp_req_ready_i) begin
+        lc_request_q <= 1'b0;
+      end
+
+      if (otp_rsp_valid_i) begin
+        if (otp_rsp_i.error) lc_busy_q <= 1'b0;
+        else lc_answered_q <= 1'b1;
+      end
+      if (lc_answered_q && APB_LC_CODE_WIDTH'(status_q.lifecycle) >= lc_code_q) begin
+        lc_busy_q <= 1'b0;
+        lc_answered_q <= 1'b0;
+      end
+    end
+  end
+
+  assign otp_req_valid_o = lc_request_q;
+  always_comb begin
+    otp_req_o = '0;
+    otp_req_o.write = 1'b1;
+    otp_req_o.addr = OTP_LC_ADVANCE;
+    otp_req_o.wdata[LC_ADVANCE_BITS-1:0] = LC_ADVANCE_BITS'(1) << (lc_code_q - 1'b1);
+  end
 
 `ifndef SYNTHESIS
   // disable iff is not a synchronous use of the reset
@@ -50,6 +336,30 @@ module bfs_apb_regs
 
   ready_in_transfer_a :
   assert property (@(posedge clk) disable iff (!rst_n) pready_o |-> $past(psel_i));
+
+  // the access phase of every transfer completes in its first cycle
+  no_wait_state_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psel_i && !penable_i ##1 psel_i && penable_i |-> pready_o);
+
+  // an error carries no read data
+  error_no_data_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr_o |-> prdata_o == '0);
+
+  bank_write_unlocked_a :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_write_valid_o |-> !bank_locked_i);
+
+  lc_request_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      otp_req_valid_o && !otp_req_ready_i |=> otp_req_valid_o && $stable(
+      otp_req_o
+  ));
+
+  lc_response_expected_a :
+  assert property (@(posedge clk) disable iff (!rst_n) otp_rsp_valid_i |-> lc_busy_q);
+
+  irq_level_a :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_o == |(irq_status_q & irq_enable_q));
 `endif
 
 endmodule

@@ -17,18 +17,18 @@ package bfs_pkg;
   } cfg_t;
 
   localparam cfg_t CFG_DEFAULT = '{
-    NUM_CHAINS: 256,
-    NUM_CHANNELS: 8,
-    MAX_CHAIN_LEN: 1024,
-    RS_T: 4,
-    CAPTURE_GROUPS: 4,
-    LBIST_SEEDS: 16,
-    FLUSH_VERIFY: 64,
-    GRANT_IDLE_LOG2: 24,
-    SHIFT_DIV: 4,
-    ATTEMPT_SLOTS: 64,
-    LIFETIME_FAIL_LIMIT: 16,
-    POWER_FAIL_LIMIT: 3
+      NUM_CHAINS: 256,
+      NUM_CHANNELS: 8,
+      MAX_CHAIN_LEN: 1024,
+      RS_T: 4,
+      CAPTURE_GROUPS: 4,
+      LBIST_SEEDS: 16,
+      FLUSH_VERIFY: 64,
+      GRANT_IDLE_LOG2: 24,
+      SHIFT_DIV: 4,
+      ATTEMPT_SLOTS: 64,
+      LIFETIME_FAIL_LIMIT: 16,
+      POWER_FAIL_LIMIT: 3
   };
 
   // fixed widths
@@ -162,8 +162,8 @@ package bfs_pkg;
 
   typedef enum logic [1:0] {
     OWNER_NONE = 2'd0,
-    OWNER_TAP = 2'd1,
-    OWNER_CPU = 2'd2
+    OWNER_TAP  = 2'd1,
+    OWNER_CPU  = 2'd2
   } owner_e;
 
   typedef enum logic [LEVEL_WIDTH-1:0] {
@@ -254,6 +254,37 @@ package bfs_pkg;
     logic sys_ready;
   } status_t;
 
+  // apb register fields
+  localparam int unsigned APB_LC_CODE_WIDTH = 2;
+
+  typedef struct packed {
+    logic abort_session;
+    logic run;
+  } apb_command_t;
+
+  typedef struct packed {
+    logic abort_done;
+    logic alarm;
+    logic error;
+    logic done;
+  } apb_irq_t;
+
+  typedef struct packed {
+    logic [3:0] first_fail;
+    logic config_error;
+    logic running;
+    logic pass;
+    logic done;
+  } apb_result_t;
+
+  typedef struct packed {
+    logic quiesce_timeout;
+    logic flush_check;
+    logic entropy;
+    logic otp;
+    logic keystore;
+  } apb_fault_t;
+
   // lbist results, shown in STATUS and RESULT
   typedef struct packed {
     logic running;
@@ -330,7 +361,7 @@ package bfs_pkg;
   // CMAC requests
   typedef enum logic [1:0] {
     CMAC_MSG_RESPONSE = 2'd0,
-    CMAC_MSG_SESSION = 2'd1
+    CMAC_MSG_SESSION  = 2'd1
   } cmac_msg_e;
 
   typedef struct packed {
@@ -351,9 +382,7 @@ package bfs_pkg;
     logic [BLOCK_WIDTH-1:0] block;
   } aes_req_t;
 
-  typedef struct packed {
-    logic [BLOCK_WIDTH-1:0] block;
-  } aes_rsp_t;
+  typedef struct packed {logic [BLOCK_WIDTH-1:0] block;} aes_rsp_t;
 
   // OTP client port
   typedef struct packed {
@@ -370,7 +399,7 @@ package bfs_pkg;
   // control hub to transition sequencer
   typedef enum logic [1:0] {
     TRANS_ENTER = 2'd0,
-    TRANS_EXIT = 2'd1,
+    TRANS_EXIT  = 2'd1,
     TRANS_ABORT = 2'd2
   } trans_kind_e;
 
@@ -419,19 +448,19 @@ package bfs_pkg;
   // transition sequencer to scan datapath, one cycle at a time
   typedef struct packed {
     mode_e mode;
-    logic open;
-    logic run;
-    logic stop;
-    logic scan_enable;
-    logic flush_shift;
-    logic flush_check;
-    logic flush_clear;
-    logic hold;
+    logic  open;
+    logic  run;
+    logic  stop;
+    logic  scan_enable;
+    logic  flush_shift;
+    logic  flush_check;
+    logic  flush_clear;
+    logic  hold;
   } scan_ctrl_t;
 
   typedef struct packed {
-    logic at_boundary;
-    logic idle;
+    logic   at_boundary;
+    logic   idle;
     phase_e phase;
   } scan_stat_t;
 

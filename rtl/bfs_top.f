@@ -24,4 +24,5 @@ rtl/bfs_decompressor.sv
 rtl/bfs_compactor.sv
 rtl/bfs_scan_port.sv
 rtl/bfs_apb_regs.sv
+rtl/bfs_scheduler.sv
 rtl/bfs_top.sv

@@ -53,6 +53,7 @@ module bfs_top
 
   localparam int unsigned BANKS = 2;
   localparam int unsigned BANK_TAP = 0;
+  localparam int unsigned BANK_CPU = 1;
 
   // resets
   logic sys_rst_n;
@@ -238,6 +239,11 @@ module bfs_top
   otp_req_t                                           auth_otp_req;
   logic                                               auth_otp_rsp_valid;
   otp_rsp_t                                           auth_otp_rsp;
+  logic                                               regs_otp_req_valid;
+  logic                                               regs_otp_req_ready;
+  otp_req_t                                           regs_otp_req;
+  logic                                               regs_otp_rsp_valid;
+  otp_rsp_t                                           regs_otp_rsp;
   logic                                               otp_error;
   keystore_status_t                                   keystore_status;
   logic             [$clog2(CFG.ATTEMPT_SLOTS+1)-1:0] log_next_slot;
@@ -261,11 +267,11 @@ module bfs_top
       .client1_req_i      (auth_otp_req),
       .client1_rsp_valid_o(auth_otp_rsp_valid),
       .client1_rsp_o      (auth_otp_rsp),
-      .client2_req_valid_i(1'b0),
-      .client2_req_ready_o(),
-      .client2_req_i      ('0),
-      .client2_rsp_valid_o(),
-      .client2_rsp_o      (),
+      .client2_req_valid_i(regs_otp_req_valid),
+      .client2_req_ready_o(regs_otp_req_ready),
+      .client2_req_i      (regs_otp_req),
+      .client2_rsp_valid_o(regs_otp_rsp_valid),
+      .client2_rsp_o      (regs_otp_rsp),
       .otp_req_valid_o    (otp_req_valid),
       .otp_req_ready_i    (otp_req_ready),
       .otp_req_write_o    (otp_req_write),
@@ -343,6 +349,26 @@ module bfs_top
       .session_key_valid_o (session_key_valid)
   );
 
+  // cpu side of the control spine
+  status_t                                                    sys_status;
+  logic                                                       cpu_req_valid;
+  trans_req_t                                                 cpu_req;
+  cpu_rsp_t                                                   cpu_rsp;
+  logic                                                       cpu_bank_hold;
+  logic          [           BANKS-1:0]                       bank_locked_shown;
+  logic                                                       cpu_write_valid;
+  logic          [  CFG_ADDR_WIDTH-1:0]                       cpu_write_addr;
+  logic          [  CFG_DATA_WIDTH-1:0]                       cpu_write_data;
+  logic          [CFG_DATA_WIDTH/8-1:0]                       cpu_write_strobe;
+  logic          [           BANKS-1:0][CFG_DATA_WIDTH/8-1:0] cfg_write_strobe;
+  logic          [  CFG_ADDR_WIDTH-1:0]                       cpu_read_addr;
+  logic          [  CFG_DATA_WIDTH-1:0]                       cpu_read_data;
+
+  // lbist results, zero until the engine drives them
+  lbist_status_t                                              lbist_status;
+
+  assign lbist_status = '0;
+
   // control spine
   logic                                                trans_req_valid;
   logic                                                trans_req_ready;
@@ -407,7 +433,7 @@ module bfs_top
       .boot_done_i        (boot_done),
       .core_held_i        (core_held),
       .check_failed_i     (check_failed),
-      .bank_locked_i      (bank_locked),
+      .bank_locked_i      (bank_locked_shown),
       .cfg_write_valid_o  (tap_write_valid),
       .cfg_write_addr_o   (tap_write_addr),
       .cfg_write_data_o   (tap_write_data),
@@ -417,17 +443,29 @@ module bfs_top
       .check_vector_i     (check_vector),
       .active_mode_i      (scan_ctrl.mode),
       .sys_ready_o        (sys_ready),
-      .alarm_o            (alarm_o)
+      .alarm_o            (alarm_o),
+      .status_o           (sys_status),
+      .cpu_req_valid_i    (cpu_req_valid),
+      .cpu_req_i          (cpu_req),
+      .cpu_rsp_o          (cpu_rsp)
   );
 
-  // the cpu bank is written by the register block
+  // the cpu bank shows as locked from the run command on
+  assign bank_locked_shown = {bank_locked[BANK_CPU] | cpu_bank_hold, bank_locked[BANK_TAP]};
+
   always_comb begin
     cfg_write_valid = '0;
     cfg_write_addr = '0;
     cfg_write_data = '0;
+    cfg_write_strobe = '0;
     cfg_write_valid[BANK_TAP] = tap_write_valid;
     cfg_write_addr[BANK_TAP] = tap_write_addr;
     cfg_write_data[BANK_TAP] = tap_write_data;
+    cfg_write_strobe[BANK_TAP] = '1;
+    cfg_write_valid[BANK_CPU] = cpu_write_valid;
+    cfg_write_addr[BANK_CPU] = cpu_write_addr;
+    cfg_write_data[BANK_CPU] = cpu_write_data;
+    cfg_write_strobe[BANK_CPU] = cpu_write_strobe;
     cfg_read_bank = 1'b0;
   end
 
@@ -439,10 +477,13 @@ module bfs_top
       .write_valid_i    (cfg_write_valid),
       .write_addr_i     (cfg_write_addr),
       .write_data_i     (cfg_write_data),
+      .write_strobe_i   (cfg_write_strobe),
       .write_refused_o  (cfg_write_refused),
       .read_bank_i      (cfg_read_bank),
       .read_addr_i      (cfg_read_addr),
       .read_data_o      (cfg_read_data),
+      .cpu_read_addr_i  (cpu_read_addr),
+      .cpu_read_data_o  (cpu_read_data),
       .lock_i           (bank_lock),
       .unlock_i         (bank_unlock),
       .locked_o         (bank_locked),
@@ -506,23 +547,81 @@ module bfs_top
       .core_clock_enable_o(core_clock_enable)
   );
 
-  // register block
+  // register block and scheduler
+  logic cpu_run;
+  logic cpu_abort;
+  logic run_done;
+  logic run_error;
+  logic abort_done;
+  logic cpu_bank_busy;
+
+  // the register block refuses a write exactly when the bank would
+  assign cpu_bank_busy = bank_locked[BANK_CPU] | bank_lock[BANK_CPU] | cpu_bank_hold;
+
   bfs_apb_regs #(
       .CFG(CFG)
   ) u_apb_regs (
-      .clk      (clk),
-      .rst_n    (sys_rst_n),
-      .psel_i   (psel),
-      .penable_i(penable),
-      .pwrite_i (pwrite),
-      .paddr_i  (paddr),
-      .pwdata_i (pwdata),
-      .pstrb_i  (pstrb),
-      .pprot_i  (pprot),
-      .pready_o (pready),
-      .prdata_o (prdata),
-      .pslverr_o(pslverr),
-      .irq_o    (irq_o)
+      .clk                (clk),
+      .rst_n              (sys_rst_n),
+      .psel_i             (psel),
+      .penable_i          (penable),
+      .pwrite_i           (pwrite),
+      .paddr_i            (paddr),
+      .pwdata_i           (pwdata),
+      .pstrb_i            (pstrb),
+      .pprot_i            (pprot),
+      .pready_o           (pready),
+      .prdata_o           (prdata),
+      .pslverr_o          (pslverr),
+      .irq_o              (irq_o),
+      .status_i           (sys_status),
+      .lbist_status_i     (lbist_status),
+      .keystore_error_i   (keystore_status.error),
+      .otp_error_i        (otp_error | auth_status.otp_error),
+      .alarm_i            (alarm_o),
+      .check_vector_i     (check_vector),
+      .bank_write_valid_o (cpu_write_valid),
+      .bank_write_addr_o  (cpu_write_addr),
+      .bank_write_data_o  (cpu_write_data),
+      .bank_write_strobe_o(cpu_write_strobe),
+      .bank_locked_i      (cpu_bank_busy),
+      .bank_read_addr_o   (cpu_read_addr),
+      .bank_read_data_i   (cpu_read_data),
+      .run_o              (cpu_run),
+      .abort_o            (cpu_abort),
+      .run_done_i         (run_done),
+      .run_error_i        (run_error),
+      .abort_done_i       (abort_done),
+      .otp_req_valid_o    (regs_otp_req_valid),
+      .otp_req_ready_i    (regs_otp_req_ready),
+      .otp_req_o          (regs_otp_req),
+      .otp_rsp_valid_i    (regs_otp_rsp_valid),
+      .otp_rsp_i          (regs_otp_rsp)
   );
+
+  bfs_scheduler u_scheduler (
+      .clk            (clk),
+      .rst_n          (sys_rst_n),
+      .run_i          (cpu_run),
+      .abort_i        (cpu_abort),
+      .done_o         (run_done),
+      .error_o        (run_error),
+      .abort_done_o   (abort_done),
+      .bank_hold_o    (cpu_bank_hold),
+      .bank_locked_i  (bank_locked[BANK_CPU]),
+      .cpu_req_valid_o(cpu_req_valid),
+      .cpu_req_o      (cpu_req),
+      .cpu_rsp_i      (cpu_rsp),
+      .lbist_status_i (lbist_status)
+  );
+
+`ifndef SYNTHESIS
+  // disable iff is not a synchronous use of the reset
+  /* verilator lint_off SYNCASYNCNET */
+
+  // the access phase already reported the outcome of every cpu bank write
+  cpu_write_never_refused_a :
+  assert property (@(posedge clk) disable iff (!sys_rst_n) !cfg_write_refused[BANK_CPU]);
+`endif
 
 endmodule

@@ -1143,7 +1143,18 @@ void otp_error_at_boot(Bench &b) {
   b.check_status("challenge after an otp error at boot", mask);
 }
 
-// every access completes in two cycles; non-secure and partial writes are refused
+// one APB access, completed in exactly two cycles
+ApbAgent::Result apb_access_once(Bench &b, bool write, unsigned addr, uint32_t data = 0,
+                                 unsigned prot = 0, unsigned strobe = 0xF) {
+  b.apb_start(write, addr, data, prot, strobe);
+  b.run_until([&] { return !b.apb.busy(); }, 80);
+  const std::string what = "apb " + std::string(write ? "write " : "read ") + std::to_string(addr);
+  b.check(b.apb.result.done && b.apb.result.cycles == 2,
+          what + " took " + std::to_string(b.apb.result.cycles) + " cycles");
+  return b.apb.result;
+}
+
+// the register map as specified: errors, strobes, read-only and unmapped words
 void apb_access(Bench &b) {
   if (!boot(b, kLcManufacturing)) return;
   struct Access {
@@ -1151,18 +1162,90 @@ void apb_access(Bench &b) {
     unsigned addr, prot, strobe;
     bool must_error;
   };
-  const Access accesses[] = {{false, 0x000, 0, 0xF, false}, {false, 0x000, 2, 0xF, true},
-                             {true, 0x014, 0, 0x3, true},   {true, 0x000, 0, 0xF, true},
-                             {false, 0xFFC, 0, 0xF, true},  {false, 0x004, 0, 0xF, false}};
-  for (const Access &a : accesses) {
-    b.apb_start(a.write, a.addr, 0, a.prot, a.strobe);
-    b.run_until([&] { return !b.apb.busy(); }, 80);
+  const Access refused[] = {{false, 0x000, 2, 0xF, true},  {true, 0x000, 0, 0xF, true},
+                            {true, 0x004, 0, 0xF, true},   {true, 0x018, 0, 0xF, true},
+                            {true, 0x020, 0, 0xF, true},   {false, 0x024, 0, 0xF, true},
+                            {false, 0xFFC, 0, 0xF, true},  {false, 0x001, 0, 0xF, true},
+                            {false, 0x410, 0, 0xF, true},  {true, 0x780, 0, 0xF, true},
+                            {false, 0x7C0, 0, 0xF, true},  {true, 0x014, 2, 0xF, true},
+                            {false, 0x00C, 0, 0xF, false}, {false, 0x01C, 0, 0xF, false},
+                            {false, 0x780, 0, 0xF, false}, {true, 0x010, 0, 0x0, false}};
+  for (const Access &a : refused) {
+    ApbAgent::Result r = apb_access_once(b, a.write, a.addr, 0, a.prot, a.strobe);
     const std::string what = "apb " + std::string(a.write ? "write " : "read ") + std::to_string(a.addr);
-    b.check(b.apb.result.done && b.apb.result.cycles == 2, what + " took " + std::to_string(b.apb.result.cycles) + " cycles");
-    if (a.must_error) b.check(b.apb.result.error, what + " not refused");
-    if (!a.write && a.addr == 0 && !b.apb.result.error) b.check(b.apb.result.data == 0x42465301, what + " id");
+    b.check(r.error == a.must_error, what + (a.must_error ? " not refused" : " refused"));
+    if (!a.write) b.check(r.data == 0, what + " returned data");
   }
+
+  ApbAgent::Result id = apb_access_once(b, false, 0x000);
+  b.check(!id.error && id.data == 0x42465301, "id read");
+  ApbAgent::Result lo = apb_access_once(b, false, 0x004);
+  ApbAgent::Result hi = apb_access_once(b, false, 0x008);
+  const uint64_t word = (uint64_t(hi.data) << 32) | lo.data;
+  b.check((word & 1) && !(word & 2), "status over apb shows the system ready");
+  b.check(((word >> 24) & 3) == kLcManufacturing, "status over apb shows the lifecycle");
+  b.check(!((word >> 39) & 1), "overrun reads zero over apb");
+
+  // strobes keep the bytes they leave out
+  b.check(!apb_access_once(b, true, 0x014, 0xFFFFFFFF, 0, 0x2).error, "enable write with byte 1 only");
+  b.check(apb_access_once(b, false, 0x014).data == 0, "enable bits sit in byte 0");
+  b.check(!apb_access_once(b, true, 0x014, 0x0000000A, 0, 0x1).error, "enable write");
+  b.check(apb_access_once(b, false, 0x014).data == 0xA, "enable read back");
+  b.check(!apb_access_once(b, true, 0x014, 0, 0, 0xF).error, "enable cleared");
+  const unsigned scan_word = 0x400 + 4 * 0x01;
+  b.check(!apb_access_once(b, true, scan_word, 0x00AB0123, 0, 0xF).error, "bank write");
+  b.check(!apb_access_once(b, true, scan_word, 0x00CD0456, 0, 0x4).error, "bank write of byte 2");
+  b.check(apb_access_once(b, false, scan_word).data == 0x00CD0123, "bank byte merge");
+  b.check(!apb_access_once(b, true, scan_word, 0xFFFFFFFF, 0, 0x0).error, "bank write without strobes");
+  b.check(apb_access_once(b, false, scan_word).data == 0x00CD0123, "no strobe, no change");
+  b.check(!apb_access_once(b, true, 0x400 + 4 * 0x4F, 0x12345678, 0, 0xF).error, "last signature word");
+  b.check(apb_access_once(b, false, 0x400 + 4 * 0x4F).data == 0x12345678, "signature read back");
+  // the TAP bank keeps its own value
+  uint32_t tap_value = 0;
+  b.check(b.config_read(0x01, tap_value) && tap_value != 0x00CD0123, "TAP bank untouched");
   b.check_status("after apb accesses");
+}
+
+// a lifecycle advance over APB programs the advance word and ends a live TAP grant
+void apb_lifecycle_advance(Bench &b) {
+  if (!boot(b, kLcPersonalized)) return;
+  b.check(apb_access_once(b, true, 0x01C, kLcPersonalized).error, "advance to the current lifecycle refused");
+  b.check(apb_access_once(b, true, 0x01C, 0).error, "code zero refused");
+  if (!open_session(b, kLevelCompressed, kModeCompressed)) return;
+  run_patterns(b, 1);
+  const uint64_t start = b.cycle;
+  b.check(!apb_access_once(b, true, 0x01C, kLcField).error, "advance to field");
+  b.check(apb_access_once(b, true, 0x01C, kLcReturned).error, "second advance while the first programs");
+  // the program, its response and the new lifecycle come before the abort bound starts
+  const uint64_t settle = b.otp.program_latency + 64;
+  b.pins.closing(start + settle);
+  if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > start; },
+                   settle + b.config.abort_to_mission_limit() + 2000)) {
+    b.fail("the advance did not end the session");
+    return;
+  }
+  const uint64_t took = b.pins.mission_since - start;
+  if (took > settle + b.config.abort_to_mission_limit())
+    b.fail("advance to mission " + std::to_string(took) + " cycles");
+  b.pins.close();
+  b.check((b.otp.memory[kOtpAdvance] & 7) == 2, "advance bit 1 programmed alone");
+  b.model.otp[kOtpAdvance] |= 2;
+  b.model.lifecycle = kLcField;
+  b.model.grant_expired();
+  b.model.flush_passed();
+  b.check_status("after the advance over apb");
+  ApbAgent::Result lo = apb_access_once(b, false, 0x004);
+  b.check(((lo.data >> 24) & 3) == kLcField && !((lo.data >> 9) & 1), "apb status shows field and no grant");
+  b.check(!apb_access_once(b, true, 0x01C, kLcReturned).error, "advance to returned");
+  b.run(b.otp.program_latency + 64);
+  b.check((b.otp.memory[kOtpAdvance] & 7) == 6, "advance bit 2 programmed");
+  b.check(((apb_access_once(b, false, 0x004).data >> 24) & 3) == kLcReturned, "apb status shows returned");
+  b.model.otp[kOtpAdvance] |= 4;
+  b.model.lifecycle = kLcReturned;
+  // the TAP copy of the status trails by one crossing
+  Status seen;
+  b.wait_status([](const Status &s) { return s.lifecycle == kLcReturned; }, seen, 4);
+  b.check_status("returned over apb");
 }
 
 // a second response while the first waits on a stalled otp is either dropped
@@ -1270,6 +1353,7 @@ std::vector<TestCase> all_tests() {
   t.push_back({"boot_stuck_chain", 0x102D, boot_stuck_chain});
   t.push_back({"otp_error_at_boot", 0x102E, otp_error_at_boot});
   t.push_back({"apb_access", 0x102F, apb_access});
+  t.push_back({"apb_lifecycle_advance", 0x1040, apb_lifecycle_advance});
   t.push_back({"response_overrun", 0x1030, response_overrun});
   t.push_back({"slow_flush", 0x1031, slow_flush});
   t.push_back({"record_parity_errors", 0x1032, record_parity_errors});

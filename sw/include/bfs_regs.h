@@ -17,20 +17,26 @@
 
 #define BFS_ID_VALUE           0x42465301u
 
-/* COMMAND */
-#define BFS_COMMAND_LBIST_START (1u << 0)
+/* COMMAND, write only */
+#define BFS_COMMAND_RUN         (1u << 0)
 #define BFS_COMMAND_ABORT       (1u << 1)
 
-/* IRQ_STATUS and IRQ_ENABLE */
+/* IRQ_STATUS (write one to clear) and IRQ_ENABLE */
 #define BFS_IRQ_DONE            (1u << 0)
 #define BFS_IRQ_ERROR           (1u << 1)
 #define BFS_IRQ_ALARM           (1u << 2)
+#define BFS_IRQ_ABORT_DONE      (1u << 3)
 
 /* RESULT */
 #define BFS_RESULT_DONE         (1u << 0)
 #define BFS_RESULT_PASS         (1u << 1)
+#define BFS_RESULT_RUNNING      (1u << 2)
+#define BFS_RESULT_CONFIG_ERROR (1u << 3)
 #define BFS_RESULT_FIRST_FAIL_SHIFT 4u
-#define BFS_RESULT_FIRST_FAIL_MASK  (0x1Fu << BFS_RESULT_FIRST_FAIL_SHIFT)
+#define BFS_RESULT_FIRST_FAIL_MASK  (0xFu << BFS_RESULT_FIRST_FAIL_SHIFT)
+
+/* LC_ADVANCE, write only: the lifecycle code to advance to */
+#define BFS_LC_ADVANCE_CODE_MASK 0x3u
 
 /* FAULT */
 #define BFS_FAULT_KEYSTORE      (1u << 0)
@@ -75,6 +81,12 @@
 #define BFS_STATUS_CFG_WRITE_REFUSED   40
 #define BFS_STATUS_CHECK_FAILED_CHAINS 41
 #define BFS_STATUS_LC_ADVANCED         42
+#define BFS_STATUS_LBIST_RUNNING       43
+#define BFS_STATUS_LBIST_DONE          44
+#define BFS_STATUS_LBIST_PASS          45
+#define BFS_STATUS_LBIST_FIRST_FAIL_SHIFT 46
+#define BFS_STATUS_LBIST_FIRST_FAIL_WIDTH 4
+#define BFS_STATUS_LBIST_CONFIG_ERROR  50
 
 /* configuration bank words, byte address BFS_BANK_OFFSET + 4 * word */
 #define BFS_CFG_MODE            0x00u
@@ -87,6 +99,24 @@
 #define BFS_CFG_LBIST_MASK(w)   (0x60u + (w))
 #define BFS_CFG_CHECK_VECTOR(w) (0xE0u + (w))
 
+/* fields of the bank words */
+#define BFS_CFG_MODE_MODE_SHIFT          0u
+#define BFS_CFG_MODE_MODE_WIDTH          3u
+#define BFS_CFG_MODE_SLOW_FLUSH          (1u << 3)
+#define BFS_CFG_SCAN_LENGTH_SHIFT        0u
+#define BFS_CFG_SCAN_LENGTH_WIDTH        13u
+#define BFS_CFG_SCAN_FILL_SHIFT          16u
+#define BFS_CFG_SCAN_FILL_WIDTH          8u
+#define BFS_CFG_TIMING_DEAD_SHIFT        0u
+#define BFS_CFG_TIMING_DEAD_WIDTH        4u
+#define BFS_CFG_TIMING_GAP_SHIFT         8u
+#define BFS_CFG_TIMING_GAP_WIDTH         4u
+#define BFS_CFG_TIMING_QUIESCE_SHIFT     16u
+#define BFS_CFG_TIMING_QUIESCE_WIDTH     8u
+#define BFS_CFG_LBIST_SEEDS_SHIFT        0u
+#define BFS_CFG_LBIST_SEEDS_WIDTH        5u
+#define BFS_CFG_COUNT_WIDTH              21u
+
 #define BFS_MODE_MISSION        0u
 #define BFS_MODE_LOCKED         1u
 #define BFS_MODE_LBIST          2u
@@ -97,6 +127,19 @@
 #define BFS_LC_PERSONALIZED     1u
 #define BFS_LC_FIELD            2u
 #define BFS_LC_RETURNED         3u
+
+#define BFS_OWNER_NONE          0u
+#define BFS_OWNER_TAP           1u
+#define BFS_OWNER_CPU           2u
+
+#define BFS_REFUSE_NONE         0u
+#define BFS_REFUSE_LOCKED       1u
+#define BFS_REFUSE_NOT_ALLOWED  2u
+#define BFS_REFUSE_OWNED        3u
+#define BFS_REFUSE_LOG_FULL     4u
+#define BFS_REFUSE_NO_GRANT     5u
+#define BFS_REFUSE_BUSY         6u
+#define BFS_REFUSE_BANK_LOCKED  7u
 
 static inline uint32_t bfs_cfg_address(uint32_t word)
 {

@@ -1,5 +1,6 @@
 #include <cstdint>
 #include <cstdio>
+#include <string>
 
 #include "Vregs_map_tb.h"
 #include "verilated.h"
@@ -63,8 +64,21 @@ int main(int argc, char** argv) {
       uint64_t(1) << BFS_STATUS_OVERRUN,
       uint64_t(1) << BFS_STATUS_CFG_WRITE_REFUSED,
       uint64_t(1) << BFS_STATUS_CHECK_FAILED_CHAINS,
-      uint64_t(1) << BFS_STATUS_LC_ADVANCED};
-  for (int i = 0; i < 28; ++i) expect("status field", map.status_probe[i], status_fields[i]);
+      uint64_t(1) << BFS_STATUS_LC_ADVANCED,
+      uint64_t(1) << BFS_STATUS_LBIST_RUNNING,
+      uint64_t(1) << BFS_STATUS_LBIST_DONE,
+      uint64_t(1) << BFS_STATUS_LBIST_PASS,
+      field_mask(BFS_STATUS_LBIST_FIRST_FAIL_SHIFT, BFS_STATUS_LBIST_FIRST_FAIL_WIDTH),
+      uint64_t(1) << BFS_STATUS_LBIST_CONFIG_ERROR};
+  for (int i = 0; i < 33; ++i) expect("status field", map.status_probe[i], status_fields[i]);
+
+  const uint32_t register_fields[] = {
+      BFS_COMMAND_RUN,         BFS_COMMAND_ABORT,      BFS_IRQ_DONE,          BFS_IRQ_ERROR,
+      BFS_IRQ_ALARM,           BFS_IRQ_ABORT_DONE,     BFS_RESULT_DONE,       BFS_RESULT_PASS,
+      BFS_RESULT_RUNNING,      BFS_RESULT_CONFIG_ERROR, BFS_RESULT_FIRST_FAIL_MASK, BFS_FAULT_KEYSTORE,
+      BFS_FAULT_OTP,           BFS_FAULT_ENTROPY,      BFS_FAULT_FLUSH_CHECK, BFS_FAULT_QUIESCE};
+  for (int i = 0; i < 16; ++i) expect("register field", map.register_probe[i], register_fields[i]);
+  expect("lifecycle advance code", map.lc_code_mask, BFS_LC_ADVANCE_CODE_MASK);
 
   const uint32_t words[] = {BFS_CFG_MODE,    BFS_CFG_SCAN,     BFS_CFG_TIMING,       BFS_CFG_LBIST,
                             BFS_CFG_SEED(0), BFS_CFG_COUNT(0), BFS_CFG_SIGNATURE(0), BFS_CFG_LBIST_MASK(0)};
@@ -76,6 +90,59 @@ int main(int argc, char** argv) {
   const uint32_t lifecycles[] = {BFS_LC_MANUFACTURING, BFS_LC_PERSONALIZED, BFS_LC_FIELD,
                                  BFS_LC_RETURNED};
   for (int i = 0; i < 4; ++i) expect("lifecycle code", map.lifecycle_code[i], lifecycles[i]);
+  const uint32_t owners[] = {BFS_OWNER_NONE, BFS_OWNER_TAP, BFS_OWNER_CPU};
+  for (int i = 0; i < 3; ++i) expect("owner code", map.owner_code[i], owners[i]);
+  const uint32_t refusals[] = {BFS_REFUSE_NONE,     BFS_REFUSE_LOCKED, BFS_REFUSE_NOT_ALLOWED,
+                               BFS_REFUSE_OWNED,    BFS_REFUSE_LOG_FULL, BFS_REFUSE_NO_GRANT,
+                               BFS_REFUSE_BUSY,     BFS_REFUSE_BANK_LOCKED};
+  for (int i = 0; i < 8; ++i) expect("refusal code", map.refusal_code[i], refusals[i]);
+  expect("check vector word", map.check_vector_base, BFS_CFG_CHECK_VECTOR(0));
+
+  // every bank word written with ones reads back the mask of its fields
+  auto tick = [&] {
+    map.clk = 0;
+    map.eval();
+    map.clk = 1;
+    map.eval();
+  };
+  map.rst_n = 0;
+  map.write_valid = 0;
+  tick();
+  map.rst_n = 1;
+  tick();
+  struct Word {
+    const char* name;
+    uint32_t addr;
+    uint32_t mask;
+  };
+  const Word bank_words[] = {
+      {"MODE", BFS_CFG_MODE,
+       uint32_t(field_mask(BFS_CFG_MODE_MODE_SHIFT, BFS_CFG_MODE_MODE_WIDTH)) | BFS_CFG_MODE_SLOW_FLUSH},
+      {"SCAN", BFS_CFG_SCAN,
+       uint32_t(field_mask(BFS_CFG_SCAN_LENGTH_SHIFT, BFS_CFG_SCAN_LENGTH_WIDTH) |
+                field_mask(BFS_CFG_SCAN_FILL_SHIFT, BFS_CFG_SCAN_FILL_WIDTH))},
+      {"TIMING", BFS_CFG_TIMING,
+       uint32_t(field_mask(BFS_CFG_TIMING_DEAD_SHIFT, BFS_CFG_TIMING_DEAD_WIDTH) |
+                field_mask(BFS_CFG_TIMING_GAP_SHIFT, BFS_CFG_TIMING_GAP_WIDTH) |
+                field_mask(BFS_CFG_TIMING_QUIESCE_SHIFT, BFS_CFG_TIMING_QUIESCE_WIDTH))},
+      {"LBIST", BFS_CFG_LBIST, uint32_t(field_mask(BFS_CFG_LBIST_SEEDS_SHIFT, BFS_CFG_LBIST_SEEDS_WIDTH))},
+      {"SEED low", BFS_CFG_SEED(15), 0xFFFFFFFFu},
+      {"SEED high", BFS_CFG_SEED(15) + 1, 0xFFFFFFFFu},
+      {"COUNT", BFS_CFG_COUNT(15), uint32_t(field_mask(0, BFS_CFG_COUNT_WIDTH))},
+      {"SIGNATURE low", BFS_CFG_SIGNATURE(15), 0xFFFFFFFFu},
+      {"SIGNATURE high", BFS_CFG_SIGNATURE(15) + 1, 0xFFFFFFFFu},
+      {"LBIST_MASK", BFS_CFG_LBIST_MASK(7), 0xFFFFFFFFu}};
+  for (const Word& w : bank_words) {
+    map.write_valid = 1;
+    map.write_addr = w.addr;
+    map.write_data = 0xFFFFFFFFu;
+    map.write_strobe = 0xF;
+    tick();
+    map.write_valid = 0;
+    map.read_addr = w.addr;
+    tick();
+    expect((std::string("bank word ") + w.name).c_str(), map.read_data, w.mask);
+  }
 
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;

@@ -1,0 +1,578 @@
+// Unit testbench of the register block and the scheduler. The configuration
+// bank is the real one. The mode controller, the LBIST engine, the status
+// sources and the OTP controller are stand-ins driven from here, so every
+// answer the scheduler can get is reachable, also the ones that the top level
+// only shows once the LBIST engine runs.
+
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vbfs_apb_tb.h"
+#include "verilated.h"
+#include "../common/unit_suite.h"
+#include "../../../sw/include/bfs_regs.h"
+
+namespace {
+
+constexpr uint64_t kCycleBudget = 20000;
+constexpr int kOtpProgramLatency = 32;
+
+enum Kind { kEnter = 0, kExit = 1, kAbort = 2 };
+enum Result { kOpened = 0, kMission = 1, kRefused = 2, kCheckFailed = 3, kQuiesceTimeout = 4 };
+
+struct Access {
+  bool error = false;
+  uint32_t data = 0;
+  int cycles = 0;
+};
+
+class Bench {
+ public:
+  explicit Bench(VerilatedContext* context) : top_(new Vbfs_apb_tb{context}) {
+    auto* t = top_.get();
+    t->rst_n = 0;
+    t->otp_req_ready = 1;
+    t->status = uint64_t(1) << BFS_STATUS_SYS_READY;
+    steps(3);
+    t->rst_n = 1;
+    steps(2);
+  }
+  Vbfs_apb_tb* top() { return top_.get(); }
+  uint64_t cycle() const { return cycle_; }
+  int errors() const { return errors_; }
+  void error(const std::string& what) {
+    if (errors_ < 20) std::printf("  error at cycle %llu: %s\n", (unsigned long long)cycle_, what.c_str());
+    errors_++;
+  }
+
+  // the hook runs once per cycle before the edge, after the outputs settled
+  std::function<void(Bench&)> hook;
+
+  void settle() {
+    auto* t = top_.get();
+    if (cycle_ >= kCycleBudget) throw CycleBudgetExceeded("cycle budget exceeded");
+    t->clk = 0;
+    t->eval();
+    if (t->cpu_req_valid) requests_.push_back(t->cpu_req_kind);
+    if (t->irq != irq_prev_) irq_changes_++;
+    irq_prev_ = t->irq;
+    // otp controller stand-in: one program at a time, answered after its latency
+    if (t->otp_req_valid && t->otp_req_ready) {
+      otp_log_.push_back({t->otp_req_addr, t->otp_req_wdata, t->otp_req_write != 0});
+      otp_due_.push_back(cycle_ + kOtpProgramLatency);
+    }
+    t->otp_rsp_valid = !otp_due_.empty() && otp_due_.front() == cycle_;
+    t->otp_rsp_error = t->otp_rsp_valid && otp_error_next_;
+    if (t->otp_rsp_valid) {
+      otp_due_.pop_front();
+      otp_error_next_ = false;
+    }
+    if (hook) hook(*this);
+    t->eval();
+  }
+
+  void edge() {
+    auto* t = top_.get();
+    t->clk = 1;
+    t->eval();
+    cycle_++;
+    t->rsp_accepted = 0;
+    t->rsp_refused = 0;
+    t->rsp_finished = 0;
+    t->rsp_released = 0;
+    t->rsp_abort_done = 0;
+    t->bank_lock = 0;
+    t->bank_unlock = 0;
+  }
+
+  void step() {
+    settle();
+    edge();
+  }
+  void steps(int n) {
+    for (int i = 0; i < n; i++) step();
+  }
+
+  // one transfer: setup, then access until pready
+  Access apb(bool write, unsigned addr, uint32_t data = 0, unsigned strobe = 0xF, unsigned prot = 0) {
+    auto* t = top_.get();
+    t->psel = 1;
+    t->penable = 0;
+    t->pwrite = write;
+    t->paddr = addr;
+    t->pwdata = data;
+    t->pstrb = strobe;
+    t->pprot = prot;
+    step();
+    t->penable = 1;
+    Access result;
+    for (int i = 0; i < 50; i++) {
+      settle();
+      result.cycles = i + 2;
+      if (t->pready) {
+        result.error = t->pslverr;
+        result.data = t->prdata;
+        edge();
+        t->psel = 0;
+        t->penable = 0;
+        if (result.cycles != 2) error("access took " + std::to_string(result.cycles) + " cycles");
+        return result;
+      }
+      edge();
+    }
+    error("access never completed");
+    t->psel = 0;
+    t->penable = 0;
+    return result;
+  }
+
+  uint32_t read(unsigned addr) {
+    Access a = apb(false, addr);
+    if (a.error) error("read of " + std::to_string(addr) + " refused");
+    return a.data;
+  }
+  void write(unsigned addr, uint32_t data, unsigned strobe = 0xF) {
+    if (apb(true, addr, data, strobe).error) error("write of " + std::to_string(addr) + " refused");
+  }
+
+  // waits for the scheduler's next request to the mode controller
+  bool wait_request(int kind, int timeout = 20) {
+    for (int i = 0; i <= timeout; i++) {
+      if (seen_ < requests_.size()) {
+        int got = requests_[seen_++];
+        if (got == kind) return true;
+        error("request " + std::to_string(got) + " instead of " + std::to_string(kind));
+        return false;
+      }
+      if (i < timeout) step();
+    }
+    error("request " + std::to_string(kind) + " not seen");
+    return false;
+  }
+  bool no_request(int cycles) {
+    for (int i = 0; i < cycles; i++) step();
+    if (seen_ < requests_.size()) {
+      error("unexpected request " + std::to_string(requests_[seen_]));
+      seen_ = requests_.size();
+      return false;
+    }
+    return true;
+  }
+
+  // one-cycle answer of the mode controller stand-in
+  void answer(const std::function<void(Vbfs_apb_tb*)>& set) {
+    set(top_.get());
+    step();
+  }
+
+  uint32_t irq_status() { return read(BFS_IRQ_STATUS_OFFSET); }
+  void clear_irq() { write(BFS_IRQ_STATUS_OFFSET, 0xF); }
+
+  // an accepted run with the bank lock taken over, up to the open
+  bool run_to_open() {
+    write(BFS_COMMAND_OFFSET, BFS_COMMAND_RUN);
+    if (!wait_request(kEnter)) return false;
+    answer([](Vbfs_apb_tb* t) { t->rsp_accepted = 1; });
+    answer([](Vbfs_apb_tb* t) { t->bank_lock = 1; });
+    steps(4);
+    answer([](Vbfs_apb_tb* t) { t->bank_unlock = 1; });
+    answer([](Vbfs_apb_tb* t) {
+      t->rsp_finished = 1;
+      t->rsp_result = kOpened;
+    });
+    return true;
+  }
+
+  struct OtpRequest {
+    unsigned addr;
+    uint32_t wdata;
+    bool write;
+  };
+  std::vector<OtpRequest> otp_log_;
+  bool otp_error_next_ = false;
+  int irq_changes_ = 0;
+
+ private:
+  std::unique_ptr<Vbfs_apb_tb> top_;
+  uint64_t cycle_ = 0;
+  int errors_ = 0;
+  std::vector<int> requests_;
+  size_t seen_ = 0;
+  std::deque<uint64_t> otp_due_;
+  bool irq_prev_ = false;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->fatalOnError(false);
+  Suite<Bench> suite{context.get()};
+
+  suite.run("access during reset waits and completes after", [](Bench& b) {
+    auto* t = b.top();
+    t->rst_n = 0;
+    t->psel = 1;
+    t->penable = 0;
+    t->pwrite = 0;
+    t->paddr = BFS_ID_OFFSET;
+    t->pprot = 0;
+    b.step();
+    t->penable = 1;
+    bool ok = true;
+    for (int i = 0; i < 6; i++) {
+      b.settle();
+      ok &= expect(b, !t->pready && !t->pslverr && !t->irq, "pready, pslverr and irq low in reset");
+      b.edge();
+    }
+    t->rst_n = 1;
+    int waited = 0;
+    for (; waited < 4; waited++) {
+      b.settle();
+      if (t->pready) break;
+      b.edge();
+    }
+    ok &= expect(b, t->pready && !t->pslverr && t->prdata == BFS_ID_VALUE, "waiting read completes with the ID");
+    ok &= expect(b, waited == 1, "completes in the second cycle after reset (" + std::to_string(waited) + ")");
+    b.edge();
+    t->psel = 0;
+    t->penable = 0;
+    b.step();
+    // an access in the first cycle after another reset
+    t->rst_n = 0;
+    b.step();
+    t->rst_n = 1;
+    ok &= expect(b, b.read(BFS_ID_OFFSET) == BFS_ID_VALUE, "first access after reset");
+    return ok;
+  });
+
+  suite.run("register map, errors and write-only reads", [](Bench& b) {
+    struct Case {
+      bool write;
+      unsigned addr;
+      unsigned prot;
+      bool error;
+    };
+    const Case cases[] = {
+        {false, BFS_ID_OFFSET, 0, false},          {false, BFS_ID_OFFSET, 2, true},
+        {false, BFS_ID_OFFSET, 1, false},          {false, BFS_ID_OFFSET, 4, false},
+        {true, BFS_ID_OFFSET, 0, true},            {true, BFS_STATUS_LO_OFFSET, 0, true},
+        {true, BFS_STATUS_HI_OFFSET, 0, true},     {true, BFS_RESULT_OFFSET, 0, true},
+        {true, BFS_FAULT_OFFSET, 0, true},         {false, BFS_COMMAND_OFFSET, 0, false},
+        {false, BFS_LC_ADVANCE_OFFSET, 0, false},  {false, 0x024, 0, true},
+        {true, 0x024, 0, true},                    {false, 0x3FC, 0, true},
+        {false, 0x002, 0, true},                   {true, BFS_IRQ_ENABLE_OFFSET + 1, 0, true},
+        {false, 0x7C0, 0, true},                   {false, 0x800, 0, true},
+        {false, 0xFFC, 0, true},                   {false, bfs_cfg_address(0x04), 0, true},
+        {false, bfs_cfg_address(0x70), 0, true},   {false, bfs_cfg_address(0xE8), 0, true},
+        {true, bfs_cfg_address(0xE0), 0, true},    {true, bfs_cfg_address(0xE7), 0, true},
+        {false, bfs_cfg_address(0xE7), 0, false},  {false, bfs_cfg_address(0x67), 0, false},
+        {false, bfs_cfg_address(0x5F), 0, false},  {true, BFS_IRQ_ENABLE_OFFSET, 2, true},
+        {true, bfs_cfg_address(0x10), 2, true}};
+    bool ok = true;
+    for (const Case& c : cases) {
+      Access a = b.apb(c.write, c.addr, 0xFFFFFFFF, 0xF, c.prot);
+      const std::string what = std::string(c.write ? "write " : "read ") + std::to_string(c.addr) +
+                               " prot " + std::to_string(c.prot);
+      ok &= expect(b, a.error == c.error, what + (c.error ? " refused" : " accepted"));
+      ok &= expect(b, c.write || a.error || c.addr == BFS_ID_OFFSET || a.data == 0, what + " reads zero");
+      ok &= expect(b, !a.error || a.data == 0, what + " error without data");
+    }
+    // refused writes changed nothing
+    ok &= expect(b, b.read(BFS_IRQ_ENABLE_OFFSET) == 0, "enable untouched by refused writes");
+    ok &= expect(b, b.read(bfs_cfg_address(0x10)) == 0, "seed untouched by a non-secure write");
+    ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_SCAN)) == (12u << 16 | 1024u), "SCAN reset value");
+    ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_TIMING)) == (64u << 16 | 2u << 8 | 4u), "TIMING reset value");
+    ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_LBIST)) == 1, "LBIST reset value");
+    return ok;
+  });
+
+  suite.run("status, result, fault and check words", [](Bench& b) {
+    auto* t = b.top();
+    t->status = 0x0005'5AA5'1234'56F9ull;
+    t->lbist_running = 1;
+    t->lbist_done = 0;
+    t->lbist_pass = 1;
+    t->lbist_first_fail = 0xA;
+    t->lbist_config_error = 1;
+    t->keystore_error = 1;
+    t->check_vector[3] = 0xDEADBEEF;
+    t->check_vector[7] = 0x80000001;
+    b.step();
+    bool ok = expect(b, b.read(BFS_STATUS_LO_OFFSET) == 0x123456F9u, "STATUS_LO");
+    ok &= expect(b, b.read(BFS_STATUS_HI_OFFSET) == 0x00055AA5u, "STATUS_HI");
+    uint32_t result = b.read(BFS_RESULT_OFFSET);
+    ok &= expect(b, result == (BFS_RESULT_RUNNING | BFS_RESULT_PASS | BFS_RESULT_CONFIG_ERROR |
+                               (0xAu << BFS_RESULT_FIRST_FAIL_SHIFT)),
+                 "RESULT " + std::to_string(result));
+    // the status word above carries the entropy alarm and a failed check, no quiesce timeout
+    uint32_t fault = b.read(BFS_FAULT_OFFSET);
+    ok &= expect(b, fault == (BFS_FAULT_KEYSTORE | BFS_FAULT_ENTROPY | BFS_FAULT_FLUSH_CHECK), "FAULT " + std::to_string(fault));
+    t->status = (uint64_t(1) << BFS_STATUS_QUIESCE_TIMEOUT) | (uint64_t(1) << BFS_STATUS_CHECK_FAILED_CHAINS) |
+                (uint64_t(1) << BFS_STATUS_SYS_READY);
+    t->keystore_error = 0;
+    t->otp_error = 1;
+    b.step();
+    fault = b.read(BFS_FAULT_OFFSET);
+    ok &= expect(b, fault == (BFS_FAULT_OTP | BFS_FAULT_QUIESCE | BFS_FAULT_FLUSH_CHECK), "FAULT " + std::to_string(fault));
+    ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_CHECK_VECTOR(3))) == 0xDEADBEEFu, "check word 3");
+    ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_CHECK_VECTOR(7))) == 0x80000001u, "check word 7");
+    ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_CHECK_VECTOR(0))) == 0, "check word 0");
+    return ok;
+  });
+
+  suite.run("interrupt status, enable and level", [](Bench& b) {
+    auto* t = b.top();
+    t->alarm = 1;
+    b.step();
+    bool ok = expect(b, b.irq_status() == BFS_IRQ_ALARM, "alarm rise sets its bit");
+    ok &= expect(b, !t->irq, "irq low while disabled");
+    b.write(BFS_IRQ_ENABLE_OFFSET, BFS_IRQ_ALARM | BFS_IRQ_DONE);
+    b.step();
+    ok &= expect(b, t->irq, "irq high once enabled");
+    b.write(BFS_IRQ_STATUS_OFFSET, BFS_IRQ_DONE, 0x1);
+    ok &= expect(b, t->irq && b.irq_status() == BFS_IRQ_ALARM, "clearing another bit keeps alarm");
+    b.write(BFS_IRQ_STATUS_OFFSET, BFS_IRQ_ALARM, 0x2);
+    ok &= expect(b, b.irq_status() == BFS_IRQ_ALARM, "no strobe on byte 0, no clear");
+    b.clear_irq();
+    ok &= expect(b, !t->irq && b.irq_status() == 0, "write one clears");
+    t->alarm = 0;
+    b.step();
+
+    // an event in the decode cycle of the clearing write wins
+    b.hook = [](Bench& bench) {
+      auto* top = bench.top();
+      if (top->psel && !top->penable && top->pwrite) top->alarm = 1;
+    };
+    b.write(BFS_IRQ_STATUS_OFFSET, BFS_IRQ_ALARM);
+    b.hook = nullptr;
+    ok &= expect(b, b.irq_status() == BFS_IRQ_ALARM && t->irq, "alarm rise in the clearing cycle kept");
+    b.write(BFS_IRQ_ENABLE_OFFSET, 0);
+    ok &= expect(b, !t->irq, "disable drops irq");
+    ok &= expect(b, b.irq_status() == BFS_IRQ_ALARM, "status kept while disabled");
+    ok &= expect(b, b.read(BFS_IRQ_ENABLE_OFFSET) == 0, "enable read back");
+    b.write(BFS_IRQ_ENABLE_OFFSET, 0xFFFFFFFF);
+    ok &= expect(b, b.read(BFS_IRQ_ENABLE_OFFSET) == 0xF, "four enable bits");
+    return ok;
+  });
+
+  suite.run("bank strobes and the transition lock", [](Bench& b) {
+    const unsigned seed = bfs_cfg_address(BFS_CFG_SEED(3));
+    b.write(seed, 0x11223344);
+    b.write(seed, 0xAABBCCDD, 0x5);
+    bool ok = expect(b, b.read(seed) == 0x11BB33DDu, "bytes 0 and 2 merged");
+    b.write(seed, 0xFFFFFFFF, 0x0);
+    ok &= expect(b, b.read(seed) == 0x11BB33DDu, "no strobes, no change");
+    b.write(bfs_cfg_address(BFS_CFG_MODE), 0xFFFFFFFF, 0x1);
+    ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_MODE)) == 0xF, "MODE fields");
+    b.write(bfs_cfg_address(BFS_CFG_COUNT(15)), 0xFFFFFFFF, 0xC);
+    ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_COUNT(15))) == 0x1F0000u, "count byte 2 only");
+
+    // a lock pulse in the decode cycle refuses the write, as does the held lock
+    b.hook = [](Bench& bench) {
+      auto* top = bench.top();
+      if (top->psel && !top->penable) top->bank_lock = 1;
+    };
+    Access a = b.apb(true, seed, 0);
+    b.hook = nullptr;
+    ok &= expect(b, a.error, "write refused in the cycle the lock arrives");
+    ok &= expect(b, b.top()->bank_locked, "bank locked");
+    ok &= expect(b, b.apb(true, seed, 0).error, "write refused while locked");
+    ok &= expect(b, b.read(seed) == 0x11BB33DDu, "locked bank unchanged and readable");
+    b.answer([](Vbfs_apb_tb* t) { t->bank_unlock = 1; });
+    b.write(seed, 0);
+    ok &= expect(b, b.read(seed) == 0, "write lands after the unlock");
+    return ok;
+  });
+
+  suite.run("run to done through open, engine and exit", [](Bench& b) {
+    auto* t = b.top();
+    b.write(BFS_IRQ_ENABLE_OFFSET, 0xF);
+    b.write(BFS_COMMAND_OFFSET, BFS_COMMAND_RUN);
+    bool ok = b.wait_request(kEnter, 2);
+    // the bank is held from the command until the transition locks it
+    ok &= expect(b, b.apb(true, bfs_cfg_address(BFS_CFG_SEED(0)), 1).error, "bank write refused after the run");
+    b.answer([](Vbfs_apb_tb* t) { t->rsp_accepted = 1; });
+    ok &= expect(b, b.apb(true, bfs_cfg_address(BFS_CFG_SEED(0)), 1).error, "bank write refused once accepted");
+    b.answer([](Vbfs_apb_tb* t) { t->bank_lock = 1; });
+    b.steps(3);
+    ok &= expect(b, !t->bank_hold && t->bank_locked, "hold handed to the transition lock");
+    b.answer([](Vbfs_apb_tb* t) { t->bank_unlock = 1; });
+    b.answer([](Vbfs_apb_tb* t) {
+      t->rsp_finished = 1;
+      t->rsp_result = kOpened;
+    });
+    ok &= expect(b, !b.apb(true, bfs_cfg_address(BFS_CFG_SEED(0)), 1).error, "bank open after the commit");
+
+    // a second run while this one runs is an error, and nothing is asked
+    b.write(BFS_COMMAND_OFFSET, BFS_COMMAND_RUN);
+    ok &= expect(b, b.irq_status() == BFS_IRQ_ERROR, "second run refused");
+    b.clear_irq();
+    t->lbist_running = 1;
+    ok &= b.no_request(50);
+    t->lbist_running = 0;
+    t->lbist_done = 1;
+    t->lbist_pass = 1;
+    ok &= b.wait_request(kExit, 4);
+    ok &= expect(b, b.irq_status() == 0 && !t->irq, "no interrupt before the exit");
+    b.steps(30);
+    b.answer([](Vbfs_apb_tb* t) {
+      t->rsp_finished = 1;
+      t->rsp_result = kMission;
+    });
+    ok &= expect(b, b.irq_status() == 0, "no interrupt before the release");
+    b.answer([](Vbfs_apb_tb* t) { t->rsp_released = 1; });
+    b.step();
+    ok &= expect(b, t->irq && b.irq_status() == BFS_IRQ_DONE, "done interrupt");
+    ok &= expect(b, b.read(BFS_RESULT_OFFSET) == (BFS_RESULT_DONE | BFS_RESULT_PASS), "result");
+    // exit result and release in the same cycle
+    b.clear_irq();
+    ok &= b.run_to_open();
+    t->lbist_running = 1;
+    b.steps(5);
+    t->lbist_running = 0;
+    ok &= b.wait_request(kExit, 4);
+    b.answer([](Vbfs_apb_tb* t) {
+      t->rsp_finished = 1;
+      t->rsp_result = kMission;
+      t->rsp_released = 1;
+    });
+    b.step();
+    ok &= expect(b, b.irq_status() == BFS_IRQ_DONE, "done with the release in the exit cycle");
+    return ok;
+  });
+
+  suite.run("run refused or failed gives the error interrupt", [](Bench& b) {
+    auto* t = b.top();
+    b.write(BFS_IRQ_ENABLE_OFFSET, BFS_IRQ_ERROR);
+    b.write(BFS_COMMAND_OFFSET, BFS_COMMAND_RUN);
+    bool ok = b.wait_request(kEnter, 2);
+    b.answer([](Vbfs_apb_tb* t) { t->rsp_refused = 1; });
+    b.step();
+    ok &= expect(b, t->irq && b.irq_status() == BFS_IRQ_ERROR, "refusal raises error");
+    ok &= expect(b, !t->bank_hold, "hold dropped on the refusal");
+    ok &= expect(b, !b.apb(true, bfs_cfg_address(BFS_CFG_SEED(0)), 1).error, "bank writable again");
+    b.clear_irq();
+
+    const int failures[] = {kRefused, kCheckFailed, kQuiesceTimeout, kMission};
+    for (int result : failures) {
+      b.write(BFS_COMMAND_OFFSET, BFS_COMMAND_RUN);
+      ok &= b.wait_request(kEnter, 2);
+      b.answer([](Vbfs_apb_tb* t) { t->rsp_accepted = 1; });
+      b.steps(10);
+      b.answer([result](Vbfs_apb_tb* t) {
+        t->rsp_finished = 1;
+        t->rsp_result = result;
+      });
+      ok &= b.wait_request(kExit, 3);
+      ok &= expect(b, b.irq_status() == 0, "no interrupt until the release");
+      b.answer([](Vbfs_apb_tb* t) { t->rsp_released = 1; });
+      b.step();
+      ok &= expect(b, b.irq_status() == BFS_IRQ_ERROR, "entry result " + std::to_string(result) + " is an error");
+      b.clear_irq();
+    }
+
+    // a failed exit flush
+    ok &= b.run_to_open();
+    t->lbist_running = 1;
+    b.steps(3);
+    t->lbist_running = 0;
+    ok &= b.wait_request(kExit, 3);
+    b.answer([](Vbfs_apb_tb* t) {
+      t->rsp_finished = 1;
+      t->rsp_result = kCheckFailed;
+    });
+    b.answer([](Vbfs_apb_tb* t) { t->rsp_released = 1; });
+    b.step();
+    ok &= expect(b, b.irq_status() == BFS_IRQ_ERROR, "failed exit flush is an error");
+    return ok;
+  });
+
+  suite.run("abort wins over a run and ends a session", [](Bench& b) {
+    auto* t = b.top();
+    b.write(BFS_IRQ_ENABLE_OFFSET, BFS_IRQ_ABORT_DONE);
+    b.write(BFS_COMMAND_OFFSET, BFS_COMMAND_RUN | BFS_COMMAND_ABORT);
+    bool ok = b.wait_request(kAbort, 2);
+    b.answer([](Vbfs_apb_tb* t) { t->rsp_abort_done = 1; });
+    b.step();
+    ok &= expect(b, t->irq && b.irq_status() == BFS_IRQ_ABORT_DONE, "abort done, no run");
+    ok &= b.no_request(10);
+    b.clear_irq();
+
+    // an abort of a running session
+    ok &= b.run_to_open();
+    t->lbist_running = 1;
+    b.steps(10);
+    b.write(BFS_COMMAND_OFFSET, BFS_COMMAND_ABORT);
+    ok &= b.wait_request(kAbort, 2);
+    // a second abort while the first runs is ignored, a run is refused
+    b.write(BFS_COMMAND_OFFSET, BFS_COMMAND_ABORT);
+    b.write(BFS_COMMAND_OFFSET, BFS_COMMAND_RUN);
+    ok &= b.no_request(5);
+    t->lbist_running = 0;
+    b.steps(20);
+    b.answer([](Vbfs_apb_tb* t) {
+      t->rsp_finished = 1;
+      t->rsp_result = kMission;
+    });
+    b.answer([](Vbfs_apb_tb* t) { t->rsp_released = 1; });
+    ok &= expect(b, b.irq_status() == BFS_IRQ_ERROR, "only the refused run so far");
+    b.answer([](Vbfs_apb_tb* t) { t->rsp_abort_done = 1; });
+    b.step();
+    ok &= expect(b, b.irq_status() == (BFS_IRQ_ERROR | BFS_IRQ_ABORT_DONE), "abort done once");
+    b.clear_irq();
+
+    // an abort while the run waits for its answer
+    b.write(BFS_COMMAND_OFFSET, BFS_COMMAND_RUN);
+    ok &= b.wait_request(kEnter, 2);
+    b.write(BFS_COMMAND_OFFSET, BFS_COMMAND_ABORT);
+    ok &= b.wait_request(kAbort, 2);
+    b.answer([](Vbfs_apb_tb* t) { t->rsp_accepted = 1; });
+    b.answer([](Vbfs_apb_tb* t) { t->rsp_abort_done = 1; });
+    b.step();
+    ok &= expect(b, b.irq_status() == BFS_IRQ_ABORT_DONE && !t->bank_hold, "abort ends the pending run");
+    return ok;
+  });
+
+  suite.run("lifecycle advance over the otp client", [](Bench& b) {
+    auto* t = b.top();
+    const uint64_t ready = uint64_t(1) << BFS_STATUS_SYS_READY;
+    t->status = ready | (uint64_t(BFS_LC_PERSONALIZED) << BFS_STATUS_LIFECYCLE_SHIFT);
+    b.step();
+    bool ok = expect(b, b.apb(true, BFS_LC_ADVANCE_OFFSET, 0).error, "code zero refused");
+    ok &= expect(b, b.apb(true, BFS_LC_ADVANCE_OFFSET, BFS_LC_PERSONALIZED).error, "code at the lifecycle refused");
+    ok &= expect(b, !b.apb(true, BFS_LC_ADVANCE_OFFSET, 0, 0xE).error, "no strobe on the code, no error");
+    ok &= expect(b, b.otp_log_.empty(), "nothing programmed yet");
+    ok &= expect(b, !b.apb(true, BFS_LC_ADVANCE_OFFSET, 0xFFFFFF00u | BFS_LC_FIELD).error, "advance to field");
+    ok &= expect(b, b.apb(true, BFS_LC_ADVANCE_OFFSET, BFS_LC_RETURNED).error, "second advance while programming");
+    b.steps(2);
+    ok &= expect(b, b.otp_log_.size() == 1 && b.otp_log_[0].write && b.otp_log_[0].addr == 0x38 &&
+                        b.otp_log_[0].wdata == 0x2,
+                 "program of advance bit 1");
+    b.steps(kOtpProgramLatency);
+    ok &= expect(b, b.apb(true, BFS_LC_ADVANCE_OFFSET, BFS_LC_RETURNED).error, "refused until the lifecycle shows");
+    t->status = ready | (uint64_t(BFS_LC_FIELD) << BFS_STATUS_LIFECYCLE_SHIFT);
+    b.steps(2);
+    ok &= expect(b, b.apb(true, BFS_LC_ADVANCE_OFFSET, BFS_LC_FIELD).error, "field again refused");
+    ok &= expect(b, !b.apb(true, BFS_LC_ADVANCE_OFFSET, BFS_LC_RETURNED).error, "advance to returned");
+    b.otp_error_next_ = true;
+    b.steps(kOtpProgramLatency + 4);
+    ok &= expect(b, b.otp_log_.size() == 2 && b.otp_log_[1].wdata == 0x4, "program of advance bit 2");
+    ok &= expect(b, !b.apb(true, BFS_LC_ADVANCE_OFFSET, BFS_LC_RETURNED).error, "a failed program can be repeated");
+    b.steps(kOtpProgramLatency + 4);
+    t->status = 0;
+    b.step();
+    ok &= expect(b, b.apb(true, BFS_LC_ADVANCE_OFFSET, BFS_LC_RETURNED).error, "refused while not ready");
+    ok &= expect(b, b.otp_log_.size() == 3, "three programs in all");
+    return ok;
+  });
+
+  std::printf("%d passed, %d failed\n", suite.passed, suite.failed);
+  return suite.failed ? 1 : 0;
+}
