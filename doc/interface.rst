@@ -224,7 +224,7 @@ Ports
      - in
      - 4
      -
-     - must be all ones for a write, otherwise ``pslverr``
+     - byte enables of a write
    * - ``pprot``
      - in
      - 3
@@ -1085,6 +1085,9 @@ The TAP bank (written by CONFIG) and the CPU bank (written over APB) share
 one word map. The active configuration is loaded only at a commit and only
 from the owner's bank. The owner's bank is locked from acceptance of the
 transition request until commit or abort; writes are refused in that time.
+The CPU bank is locked already from the COMMAND write that starts a run, and
+stays locked until the commit, or until the run is refused or aborted before
+it. STATUS shows this lock in ``cpu_bank_locked``.
 
 .. list-table::
    :header-rows: 1
@@ -1147,13 +1150,20 @@ An access takes two cycles, setup and access, with ``pready`` high in the
 access phase. The only wait states come after ``rst_n``: while the logic
 behind the port is in reset (``rst_n`` low and the two cycles of its release
 synchronizer) ``pready`` stays low, and an access that is waiting completes
-once the reset has ended. ``pslverr`` is raised, and a write has no effect,
-for a non-secure access (``pprot[1]`` = 1), an unmapped address, a write to
-a read-only register or word, a write to the CPU bank while it is locked,
-and a refused lifecycle advance. ``pstrb`` is honoured on every writable
-register and bank word: a byte whose strobe is low keeps its value, and a
-write with ``pstrb`` zero changes nothing and is no error. Reads of the
-write-only registers return zero without an error.
+once the reset has ended. The block decodes an access in its setup cycle
+(for an access left waiting by a reset, in the first cycle after the reset),
+and every effect of a write takes place at the end of that cycle.
+
+``pslverr`` is raised, a write has no effect and a read returns zero, for a
+non-secure access (``pprot[1]`` = 1), an unmapped address, a write to a
+read-only register or word, a write to the CPU bank while it is locked, and
+a refused lifecycle advance. An address that is not a multiple of four is
+unmapped. ``pstrb`` is honoured on every writable register and bank word: a
+byte whose strobe is low keeps its value, and a write with ``pstrb`` zero
+changes nothing and is no error. The fields of COMMAND, IRQ_STATUS,
+IRQ_ENABLE and LC_ADVANCE all sit in byte 0, so a write to one of them with
+``pstrb[0]`` low does nothing and is no error. Reads of the write-only
+registers return zero without an error.
 
 .. list-table::
    :header-rows: 1
@@ -1218,8 +1228,11 @@ Interrupt
 ~~~~~~~~~
 
 ``irq_o`` is the OR of the IRQ_STATUS bits enabled in IRQ_ENABLE, from a
-flop. A status bit is set by its event and cleared only by writing one to
-it (or ``rst_n``), and an event in the cycle of the clearing write wins.
+flop that changes together with them. A status
+bit is set by its event and cleared only by writing one to it (or
+``rst_n``), and an event in the cycle of the clearing write wins. A status
+bit set because a run command found an earlier run or abort of the CPU still
+in progress reads back from the access that follows the COMMAND write.
 
 .. list-table::
    :header-rows: 1
@@ -1227,11 +1240,14 @@ it (or ``rst_n``), and an event in the cycle of the clearing write wins.
    * - bit
      - event
    * - 0 done
-     - a scheduler run has ended in mission after its exit flush passed
+     - a scheduler run has ended in mission after its exit flush passed,
+       and the resource is free again
    * - 1 error
      - a run was refused (resource owned, transition running, system not
-       ready, seed table refused at commit, quiesce timeout) or its flush
-       check failed
+       ready, a run or abort of the CPU still in progress, seed table
+       refused at commit, quiesce timeout) or a flush check of its entry or
+       exit failed; for a run that was accepted, the bit is set once the
+       resource is free again
    * - 2 alarm
      - ``alarm_o`` rose
    * - 3 abort done
@@ -1242,19 +1258,29 @@ In-field LBIST
 
 Writing COMMAND with bit 0 set starts a run from the CPU bank. The
 scheduler asks for the test resource, and the run proceeds only when no
-side owns it, no transition or challenge is pending and the system is
-ready; otherwise it is refused with the error interrupt. Once accepted the
-CPU owns the resource: the core is quiesced, the chains are flushed and
-checked, the CPU bank is committed, LBIST runs, the block leaves through
-the exit flush and releases quiesce, ownership returns to none, and the
-done interrupt is raised with the result in RESULT. The CPU bank's MODE word
-must select LBIST, otherwise the commit refuses the run (error interrupt)
-and the block returns to mission. The core is never reset. CPU LBIST is
-open in every lifecycle state and also while the TAP is locked.
+side owns it and the system is ready, and when no transition runs or waits
+to start, no TAP challenge is pending and the authenticator is neither
+drawing a nonce nor checking a RESPONSE. Otherwise it is refused with the
+error interrupt. Once accepted the CPU owns the resource: the core is
+quiesced, the chains are flushed and checked, the CPU bank is committed,
+LBIST runs, the block leaves through the exit flush and releases quiesce,
+ownership returns to none, and the done interrupt is raised with the result
+in RESULT. The run ends when the engine reports that it no longer runs.
+The CPU bank's MODE word must select LBIST, otherwise the commit refuses the
+run (error interrupt) and the block returns to mission. The core is never
+reset. CPU LBIST is open in every lifecycle state and also while the TAP is
+locked. A run command while an earlier run or abort of the CPU is still in
+progress is refused with the error interrupt and changes nothing else.
+
+A failure at any step ends the run with the error interrupt and leaves the
+block in mission, or with the core held after a failed flush
+(``core_held``). The resource returns to none in both cases.
 
 Writing COMMAND with bit 1 set aborts the session of either owner at once
-(an abort in the same write as a run wins). The block reaches mission
-within the abort bound, and the abort-done interrupt is raised then.
+(an abort in the same write as a run wins, and the run is not started). The
+block reaches mission within the abort bound, and the abort-done interrupt
+is raised then. An aborted run raises no done or error interrupt. A second
+abort while the first is still running is ignored.
 
 Lifecycle advance
 ~~~~~~~~~~~~~~~~~
@@ -1263,8 +1289,11 @@ Writing LC_ADVANCE with code ``n`` (1 personalized, 2 field, 3 returned)
 programs bit ``n - 1`` of the OTP advance word through the OTP port. The
 write completes at once and the lifecycle changes when the program
 completes. A code of zero, a code not above the current effective
-lifecycle, and a write while an earlier advance is still programming are
-refused with ``pslverr``. A lifecycle change ends a live TAP grant.
+lifecycle, a write while ``sys_ready`` is 0, and a write while an earlier
+advance is still programming are refused with ``pslverr``. An advance is
+programming from its write until its response has returned and STATUS
+shows the new lifecycle, or until its response returns with an OTP error.
+A lifecycle change ends a live TAP grant.
 
 Concurrent requests
 -------------------
@@ -1298,8 +1327,15 @@ Concurrent requests
    * - TAP grant and CPU run in one cycle
      - the TAP wins, because its attempt is already logged in OTP, and the
        run is refused with the error interrupt
-   * - CPU run while a TAP challenge is pending
+   * - TAP challenge or RESPONSE reaching the system side in the cycle of a
+       CPU run
+     - the TAP command is taken and the run is refused with the error
+       interrupt
+   * - CPU run while a TAP challenge is pending or a RESPONSE is checked
      - refused with the error interrupt
+   * - APB abort and TAP grant in one cycle
+     - the new session is aborted at once and the abort-done interrupt
+       follows it
    * - APB write to the CPU bank while a TAP transition runs, or CONFIG
        write to the TAP bank while a CPU transition runs
      - lands, because only the owner's bank is locked
@@ -1370,14 +1406,24 @@ grant, owner and status::
   cfg_read_addr_o, cfg_read_data_i            // one cycle read
   active_mode_i
   sys_ready_o, alarm_o
+  status_o                                    // status_t, the system side's word
+  cpu_req_valid_i, cpu_req_i                  // trans_req_t from the scheduler
+  cpu_rsp_o                                   // cpu_rsp_t, one-cycle pulses
+
+``cpu_rsp_t`` fields: ``accepted`` and ``refused`` (with ``refusal``) answer
+an enter request in the cycle after it, ``finished`` carries the ``result``
+of every transition that the CPU owns, ``released`` marks the return of the
+resource from the CPU to none, and ``abort_done`` ends every abort request.
 
 ``bfs_cfg_regs``: the two banks and the active copy. Writes come from
 ``bfs_mode_ctrl`` (TAP bank) and the register block (CPU bank); the commit
 and lock signals come from ``bfs_transition_seq`` only::
 
-  write_valid_i[2], write_addr_i[2], write_data_i[2], write_refused_o[2]
-  read_bank_i, read_addr_i, read_data_o
-  lock_i[2], unlock_i
+  write_valid_i[2], write_addr_i[2], write_data_i[2], write_strobe_i[2]
+  write_refused_o[2]
+  read_bank_i, read_addr_i, read_data_o        // one cycle read
+  cpu_read_addr_i, cpu_read_data_o             // CPU bank, same cycle
+  lock_i[2], unlock_i, locked_o[2]
   commit_i, commit_bank_i
   active_o                                     // scan_cfg_t
   lbist_seed_o, lbist_count_o, lbist_signature_o, lbist_mask_o
@@ -1403,6 +1449,36 @@ and lock signals come from ``bfs_transition_seq`` only::
 (clear the check vector), ``hold`` (``core_clock_enable`` zero).
 ``scan_stat_t`` fields: ``at_boundary`` (one-cycle pulse at each pattern
 boundary), ``idle`` (no pattern running), ``phase``.
+
+Register block
+~~~~~~~~~~~~~~
+
+``bfs_apb_regs`` is the APB slave. It decodes each access in its setup
+cycle, writes the CPU bank in that cycle and registers the response::
+
+  psel_i, penable_i, pwrite_i, paddr_i, pwdata_i, pstrb_i, pprot_i
+  pready_o, prdata_o, pslverr_o, irq_o
+  status_i                                     // status_t from bfs_mode_ctrl
+  lbist_status_i                               // lbist_status_t
+  keystore_error_i, otp_error_i, alarm_i
+  check_vector_i[NUM_CHAINS]
+  bank_write_valid_o, bank_write_addr_o, bank_write_data_o, bank_write_strobe_o
+  bank_locked_i                                // lock, lock pulse or run hold
+  bank_read_addr_o, bank_read_data_i           // same cycle
+  run_o, abort_o                               // one-cycle pulses
+  run_done_i, run_error_i, abort_done_i        // interrupt causes
+  otp_req_valid_o, otp_req_ready_i, otp_req_o  // client of bfs_otp_ctrl
+  otp_rsp_valid_i, otp_rsp_i
+
+``bfs_scheduler`` runs in-field LBIST for the CPU::
+
+  run_i, abort_i
+  done_o, error_o, abort_done_o                // one-cycle pulses
+  bank_hold_o                                  // CPU bank held before the lock
+  bank_locked_i                                // lock of the CPU bank
+  cpu_req_valid_o, cpu_req_o                   // trans_req_t to bfs_mode_ctrl
+  cpu_rsp_i                                    // cpu_rsp_t
+  lbist_status_i                               // lbist_status_t
 
 Scan path
 ~~~~~~~~~
