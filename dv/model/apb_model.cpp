@@ -98,7 +98,6 @@ ApbModel::Expect ApbModel::read(unsigned a, unsigned prot) const {
   Expect e;
   if ((prot & 2) || !mapped(a)) {
     e.error = true;
-    e.mask = 0;
     return e;
   }
   const uint64_t status_mask = status_compare_mask(false);
@@ -212,7 +211,6 @@ ApbModel::Refuse ApbModel::run_refusal(bool transition_running) const {
 bool ApbModel::run(bool transition_running) {
   const Refuse refuse = run_refusal(transition_running);
   if (refuse != Refuse::kNone) {
-    if (refuse == Refuse::kOwned && block.owner == kOwnerTap) block.refusal = kRefuseOwned;
     raise(kIrqError);
     return false;
   }

@@ -101,7 +101,8 @@ void LbistMonitor::arm(const LbistPlan &plan, const TopConfig &config) {
   pattern_ = 0;
   shifts_ = 0;
   pulses_ = 0;
-  previous_quiesce_ = true;
+  // a run starts from mission or from a held core, so only a later fall counts
+  previous_quiesce_ = false;
   trace_.clear();
 }
 
@@ -149,6 +150,11 @@ void LbistMonitor::sample(Bench &b) {
     if (phase_ == kCapture) end_capture(b);
     shift(b);
     last_shift_ = b.cycle;
+    return;
+  }
+  // mission clocking (all enables with scan enable low) ends at the acknowledge
+  if (!cse && cce == 0xF) {
+    if (phase_ != kQuiesce) error(b, "functional clocking during the run");
     return;
   }
   if (!cse && cce != 0 && phase_ != kCapture) error(b, "capture pulse outside a capture phase");
@@ -304,7 +310,7 @@ uint32_t ApbEnv::read(unsigned addr, const std::string &where, unsigned prot) {
   const ApbModel::Expect e = model.read(addr, prot);
   const std::string what = where + ": read " + hex32(addr) + (prot ? " prot " + std::to_string(prot) : "");
   if (t.error != e.error) b.fail(what + (t.error ? " raised pslverr" : " without pslverr"));
-  if (!e.error && ((t.rdata ^ e.data) & e.mask)) {
+  if ((t.rdata ^ e.data) & e.mask) {
     if (addr == kApbStatusLo || addr == kApbStatusHi) {
       const unsigned shift = addr == kApbStatusHi ? 32 : 0;
       b.fail(what + " status " +

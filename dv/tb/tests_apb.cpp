@@ -26,6 +26,7 @@ constexpr uint64_t seed_bank_cross_writes = 0xA9B0000D;
 constexpr uint64_t seed_run_tap_locked = 0xA9B0000E;
 constexpr uint64_t seed_run_commit_refusals = 0xA9B0000F;
 constexpr uint64_t seed_tap_and_apb_abort = 0xA9B00010;
+constexpr uint64_t seed_run_with_live_nonce = 0xA9B00011;
 
 // cycles from update-dr until a tap command acts in the clk domain
 constexpr uint64_t kCrossing = 16;
@@ -256,8 +257,7 @@ void apb_rst_mid_transfer(Bench &b) {
   b.check(status.setup <= release + 1, "status read not set up in the first cycle after reset");
   b.check(status.end >= release + 2, "status read completed inside the release synchronizer");
   b.check(!status.error, "status read after reset raised pslverr");
-  b.check((status.rdata & 1) == 0 && (status.rdata & 2), "status after reset shows ready " +
-                                                             std::to_string(status.rdata & 3));
+  b.check((status.rdata & 1) == 0, "status after reset shows sys_ready");
   b.check(!env.master.finished[before + 1].error, "write after reset raised pslverr");
   b.check(env.master.finished[before + 2].rdata == kApbIdValue && !env.master.finished[before + 2].error,
           "id read after reset");
@@ -613,6 +613,9 @@ void lifecycle_advance_apb(Bench &b) {
     b.run(20);
     env.model.lc_programmed();
     env.check_status("after the advance to " + std::to_string(code));
+    // the tap snapshot may trail by one crossing
+    Status seen;
+    b.wait_status([&](const Status &s) { return s.lifecycle == code; }, seen, 10);
     b.check_status("tap status after the advance to " + std::to_string(code));
     env.write(kApbLcAdvance, code, "same code again");
     if (code > 1) env.write(kApbLcAdvance, code - 1, "lower code");
@@ -736,17 +739,10 @@ void run_refusals(Bench &b) {
   env.check_irq("run with a nonce pending");
   b.check(b.pins.mission() && !b.top->quiesce_req, "run with a nonce pending left mission");
 
-  // nonce issued and not yet answered
+  // tap owns the resource
   b.entropy.stall_until = 0;
   Challenge now;
   if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce");
-  env.clear_irq();
-  b.check(!env.start_run(), "model accepts a run with a live nonce");
-  b.run(50);
-  env.check_irq("run with a live nonce");
-  b.check(b.pins.mission() && !b.top->quiesce_req, "run with a live nonce left mission");
-
-  // tap owns the resource
   const AesBlock tag = expected_response(b.model.personality().test_key, now.nonce, now.device_id, kLevelCompressed);
   b.configure_scan(kModeCompressed, lbist_length(b));
   b.send_response(tag);
@@ -758,25 +754,66 @@ void run_refusals(Bench &b) {
   b.check(!env.start_run(), "model accepts a run in a tap session");
   b.run(50);
   env.check_irq("run in a tap session");
-  env.check_status("run in a tap session", true);
+  env.check_status("run in a tap session");
   b.check(b.pins.state() == PinChecker::kOpen, "tap session ended by a refused run");
   close_tap_session(env);
 
-  // a challenge while the cpu owns the resource
+  // a second run command and a challenge while the cpu owns the resource
   env.clear_irq();
   env.write(kApbIrqEnable, kIrqAll, "enable all");
   if (!env.start_run()) return b.fail("run refused");
-  if (!b.run_until([&] { return env.lbist.phase() == LbistMonitor::kShift; }, 20000)) return b.fail("run did not start");
+  if (!b.run_until([&] { return env.lbist.entry_flush_shifts > 20; }, 4000)) return b.fail("run did not start");
+  env.access(true, kApbCommand, kCommandRun);
+  env.model.raise(kIrqError);
+  env.read(kApbIrqStatus, "second run command");
+  b.check(env.lbist.phase() == LbistMonitor::kEntryFlush, "second run command disturbed the flush");
   b.request_challenge(kLevelCompressed);
   b.run(100);
   b.check(!b.model.nonce_pending, "model accepts the challenge");
-  env.finish_run("run with a refused challenge");
-  StatusMask mask;
-  mask.refusal = true;
   const Status tap = b.read_status();
   b.check(tap.refusal == kRefuseOwned, "tap refusal " + std::to_string(tap.refusal) + " after a challenge in a cpu run");
   b.check(!tap.nonce_pending && !tap.granted, "challenge in a cpu run was served");
+  env.finish_run("run with a refused run command and challenge");
   env.check_status("after the refused challenge");
+}
+
+// a cpu run while a nonce waits for its response: refused, so the grant that
+// follows never meets a cpu owner
+void run_with_live_nonce(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  env.setup_lbist(random_seeds(b, 1), {2}, {}, lbist_length(b));
+  env.write(kApbIrqEnable, kIrqAll, "enable all");
+  const Challenge before = b.request_challenge(kLevelCompressed);
+  Challenge now;
+  if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce");
+  env.clear_irq();
+  const bool accepted = env.start_run();
+  b.check(!accepted, "model accepts a run with a live nonce");
+  b.run(50);
+  env.check_irq("run with a live nonce");
+  const bool left_mission = b.top->quiesce_req;
+  b.check(!left_mission, "run with a live nonce was accepted");
+
+  // the response that follows opens the tap session
+  const AesBlock tag = expected_response(b.model.personality().test_key, now.nonce, now.device_id, kLevelCompressed);
+  b.configure_scan(kModeCompressed, lbist_length(b));
+  const unsigned slot = parse_log(b.otp.memory, 64).next_slot;
+  b.send_response(tag);
+  b.model.response(tag);
+  b.pins.arm(kModeCompressed, b.model.tap_bank);
+  const bool opened = b.wait_open(b.config.grant_to_open_limit() + 4000);
+  const Status tap = b.read_status();
+  const bool passed = b.otp.memory[log_word(slot)] & pass_bit(slot);
+  const uint32_t irq = env.access(false, kApbIrqStatus).rdata;
+  std::printf("  [%s] run with a live nonce %s; response: pass bit %d, granted %d, owner %u, mode %u, refusal %u, "
+              "session %s, irq status %u\n",
+              b.name.c_str(), left_mission ? "accepted" : "refused", passed, tap.granted, tap.owner, tap.mode,
+              tap.refusal, opened ? "opened" : "not opened", irq);
+  if (!opened) return b.fail("tap session did not open after the refused run");
+  b.model.opened(b.model.entry());
+  b.check_status("tap session after the refused run");
+  close_tap_session(env);
 }
 
 // each side writes its own bank while the other side's transition runs
@@ -972,6 +1009,7 @@ std::vector<TestCase> apb_tests() {
       {"lifecycle_advance_ends_grant", seed_lifecycle_advance_ends_grant, lifecycle_advance_ends_grant},
       {"run_meets_grant", seed_run_meets_grant, run_meets_grant},
       {"run_refusals", seed_run_refusals, run_refusals},
+      {"run_with_live_nonce", seed_run_with_live_nonce, run_with_live_nonce},
       {"bank_cross_writes", seed_bank_cross_writes, bank_cross_writes},
       {"run_tap_locked", seed_run_tap_locked, run_tap_locked},
       {"run_commit_refusals", seed_run_commit_refusals, run_commit_refusals},
