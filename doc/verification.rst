@@ -544,9 +544,13 @@ core's 32 cells plus 8.
      - COMMAND run swept over the cycles around a TAP grant: the TAP keeps
        the resource and the run is refused with the error interrupt
    * - ``run_refusals``
-     - runs refused with a nonce pending, with a live nonce and in a TAP
-       session (``REFUSE_OWNED``), and a challenge refused with
-       ``REFUSE_OWNED`` while a CPU run goes on to its end
+     - runs refused with a nonce pending and in a TAP session, a second run
+       command in the entry flush of a CPU run refused without disturbing
+       it, and a challenge refused with ``REFUSE_OWNED`` while the CPU run
+       goes on to its end
+   * - ``run_with_live_nonce``
+     - a run while a nonce waits for its RESPONSE is refused, and the
+       RESPONSE then opens the TAP session
    * - ``bank_cross_writes``
      - APB writes to the CPU bank in the flush of a TAP grant and CONFIG
        writes to the TAP bank in the entry flush of a CPU run land, a write
