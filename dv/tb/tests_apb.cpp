@@ -484,9 +484,10 @@ void irq_causes(Bench &b) {
   const auto seeds = random_seeds(b, 1);
 
   // error: the cpu bank still selects mission, so the commit refuses the run
+  const uint64_t start = b.cycle;
   if (!env.start_run()) return b.fail("run refused");
-  b.run_until([&] { return bool(b.top->quiesce_req); }, 200);
-  if (!b.run_until([&] { return b.pins.mission(); }, b.config.flush_length() + 2000)) return b.fail("no mission after the refused commit");
+  if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > start; }, b.config.flush_length() + 2000))
+    return b.fail("no mission after the refused commit");
   b.run(20);
   env.model.commit();
   env.check_irq("error while disabled");
@@ -892,9 +893,9 @@ void run_commit_refusals(Bench &b) {
   auto refused = [&](const std::string &name) {
     env.clear_irq();
     const uint64_t shifts = b.pins.shift_edges;
+    const uint64_t start = b.cycle;
     if (!env.start_run()) return b.fail(name + ": run refused at the start");
-    if (!b.run_until([&] { return bool(b.top->quiesce_req); }, 400)) return b.fail(name + ": no quiesce");
-    if (!b.run_until([&] { return b.pins.mission(); }, b.config.flush_length() + 2000))
+    if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > start; }, b.config.flush_length() + 2000))
       return b.fail(name + ": no mission after the refused commit");
     b.run(40);
     env.model.commit();
