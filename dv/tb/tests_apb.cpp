@@ -71,6 +71,12 @@ bool close_tap_session(ApbEnv &env) {
   return true;
 }
 
+// the first capture may show the snapshot that waited in the crossing while tck was stopped
+bool check_tap_status(Bench &b, const std::string &where, const StatusMask &mask = {}) {
+  b.read_status();
+  return b.check_status(where, mask);
+}
+
 bool wait_otp_program(Bench &b, unsigned addr, uint32_t bits, size_t from, uint64_t limit) {
   return b.run_until(
       [&] {
@@ -331,13 +337,13 @@ void scheduler_pass(Bench &b) {
     return b.fail("run did not reach seed 1");
   env.check_status("in the run");
   env.read(kApbResult, "in the run");
-  b.check_status("tap status in the run");
+  check_tap_status(b, "tap status in the run");
   env.finish_run("run with the model's signatures");
   b.check(env.model.block.lbist_pass, "model expects a failure");
   b.check(env.lbist.signatures == signatures, "signatures at the core ports differ from the model's");
   env.check_registers("after the passing run");
   env.check_irq("after the passing run");
-  b.check_status("tap status after the run");
+  check_tap_status(b, "tap status after the run");
 
   // mission traffic after the run equals the run from the boot state
   b.mission.results.clear();
@@ -651,13 +657,13 @@ void lifecycle_advance_ends_grant(Bench &b) {
   b.pins.close();
   b.model.flush_passed();
   env.check_status("after the lifecycle change");
-  b.check_status("tap status after the lifecycle change");
+  check_tap_status(b, "tap status after the lifecycle change");
   // field allows level 1 only
   b.request_challenge(kLevelCompressed);
   b.run(400);
   StatusMask mask;
   mask.refusal = true;
-  b.check_status("level 2 refused in the field", mask);
+  check_tap_status(b, "level 2 refused in the field", mask);
 }
 
 // concurrent requests
@@ -771,6 +777,7 @@ void run_refusals(Bench &b) {
   b.request_challenge(kLevelCompressed);
   b.run(100);
   b.check(!b.model.nonce_pending, "model accepts the challenge");
+  b.read_status();
   const Status tap = b.read_status();
   b.check(tap.refusal == kRefuseOwned, "tap refusal " + std::to_string(tap.refusal) + " after a challenge in a cpu run");
   b.check(!tap.nonce_pending && !tap.granted, "challenge in a cpu run was served");
@@ -813,7 +820,7 @@ void run_with_live_nonce(Bench &b) {
               tap.refusal, opened ? "opened" : "not opened", irq);
   if (!opened) return b.fail("tap session did not open after the refused run");
   b.model.opened(b.model.entry());
-  b.check_status("tap session after the refused run");
+  check_tap_status(b, "tap session after the refused run");
   close_tap_session(env);
 }
 
