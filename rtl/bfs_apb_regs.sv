@@ -30,7 +30,7 @@ module bfs_apb_regs
     input  logic                                 otp_error_i,
     input  logic                                 alarm_i,
     input  logic          [  CFG.NUM_CHAINS-1:0] check_vector_i,
-    // cpu bank, written and read in the decode cycle
+    // cpu bank, read in the decode cycle and written one cycle later
     output logic                                 bank_write_valid_o,
     output logic          [  CFG_ADDR_WIDTH-1:0] bank_write_addr_o,
     output logic          [  CFG_DATA_WIDTH-1:0] bank_write_data_o,
@@ -232,15 +232,29 @@ module bfs_apb_regs
     end
   end
 
-  assign pready_o = ready_q;
+  assign pready_o  = ready_q;
   assign pslverr_o = error_q;
-  assign prdata_o = rdata_q;
+  assign prdata_o  = rdata_q;
 
-  // cpu bank
-  assign bank_write_valid_o = decide && pwrite_i && in_bank && !error_d;
-  assign bank_write_addr_o = bank_word;
-  assign bank_write_data_o = pwdata_i;
-  assign bank_write_strobe_o = pstrb_i;
+  // cpu bank: the write is registered to keep the pins off the bank flops. No
+  // transition can lock the bank in the cycle it lands, because the scheduler
+  // holds the bank from the run command on
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_write_valid_o  <= 1'b0;
+      bank_write_addr_o   <= '0;
+      bank_write_data_o   <= '0;
+      bank_write_strobe_o <= '0;
+    end else begin
+      bank_write_valid_o <= decide && pwrite_i && in_bank && !error_d;
+      if (decide && pwrite_i && in_bank) begin
+        bank_write_addr_o   <= bank_word;
+        bank_write_data_o   <= pwdata_i;
+        bank_write_strobe_o <= pstrb_i;
+      end
+    end
+  end
+
   assign bank_read_addr_o = bank_word;
 
   // command and interrupt registers, written in the decode cycle
@@ -346,6 +360,7 @@ module bfs_apb_regs
   error_no_data_a :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr_o |-> prdata_o == '0);
 
+  // the lock cannot arrive between the decode and the write
   bank_write_unlocked_a :
   assert property (@(posedge clk) disable iff (!rst_n) bank_write_valid_o |-> !bank_locked_i);
 
