@@ -105,7 +105,8 @@ The checkers below run in every cycle of every test.
      - ``tdo_oe`` high exactly in Shift-IR and Shift-DR, IR capture 0x01,
        RESPONSE capture zero
    * - alarm and interrupt
-     - ``alarm_o`` never falls without ``rst_n``, ``irq_o`` stays low
+     - ``alarm_o`` never falls without ``rst_n``, ``irq_o`` stays low while
+       every bit of IRQ_ENABLE is clear
    * - status
      - at the points a test chooses, the STATUS word equals the model in
        every field. ``refusal`` is compared after a refused request only,
@@ -321,8 +322,22 @@ Tests
    * - ``otp_error_at_boot``
      - an OTP error on a boot read sets ``keystore_error`` and locks the TAP
    * - ``apb_access``
-     - every APB access completes in two cycles, non-secure, partial,
-       read-only and unmapped accesses raise ``pslverr``
+     - every APB access completes in two cycles; non-secure, read-only,
+       unaligned and unmapped accesses raise ``pslverr`` and read zero;
+       strobes merge bytes into IRQ_ENABLE and CPU bank words, and a write
+       without strobes changes nothing; STATUS over APB shows the system
+       side's word; the TAP bank keeps its own value
+   * - ``apb_lifecycle_advance``
+     - LC_ADVANCE refuses code zero, the current lifecycle and a second
+       advance while one programs; an advance to field programs bit 1 of
+       the advance word and ends a live compressed-scan session; an
+       advance to returned follows
+   * - ``apb_run_and_abort``
+     - a CPU run locks the CPU bank at once, flushes, and with MODE mission
+       ends with the error interrupt and the resource free; a run against
+       a TAP session is refused; an APB abort ends the TAP session within
+       the abort bound with the abort-done interrupt, and an abort with
+       nothing to abort raises it again
    * - ``response_overrun``
      - two RESPONSEs while the OTP stalls the first: either ``overrun`` and
        one attempt, or two attempts in order

@@ -194,7 +194,9 @@ void ApbAgent::sample(Bench &b) {
     result.data = top.prdata;
     result.cycles = b.cycle - start_cycle_ + 1;
     phase_ = 0;
+    if (write_ && !result.error && addr_ == 0x014 && (strobe_ & 1)) irq_enable = data_ & 0xF;
   }
+  if (!top.rst_n) irq_enable = 0;
 }
 
 void ApbAgent::drive(Bench &b) {
@@ -295,7 +297,7 @@ void PinChecker::sample(Bench &b) {
   // alarm and interrupt
   if (previous_alarm_ && !top.alarm_o) b.fail("alarm_o fell without rst_n");
   previous_alarm_ = top.alarm_o;
-  if (top.irq_o) b.fail("irq_o high");
+  if (top.irq_o && b.apb.irq_enable == 0) b.fail("irq_o high with every interrupt disabled");
 
   // core enables
   const Bits chain_in = b.chain_in();

@@ -93,6 +93,8 @@ class ApbAgent {
   void start(bool write, unsigned addr, uint32_t data, unsigned prot, unsigned strobe);
   bool busy() const { return phase_ != 0; }
   Result result;
+  // IRQ_ENABLE as last written, zero after rst_n
+  uint32_t irq_enable = 0;
 
   void sample(Bench &bench);
   void drive(Bench &bench);

@@ -1248,6 +1248,55 @@ void apb_lifecycle_advance(Bench &b) {
   b.check_status("returned over apb");
 }
 
+// a CPU run whose bank does not select LBIST ends in mission with the error interrupt,
+// a run against a TAP session is refused, and an APB abort ends the TAP session
+void apb_run_and_abort(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  b.check(!apb_access_once(b, true, 0x014, 0xF).error, "enable every interrupt");
+  const uint64_t start = b.cycle;
+  b.check(!apb_access_once(b, true, 0x00C, 1).error, "run command");
+  b.check(apb_access_once(b, true, 0x400 + 4 * kCfgScan, 0).error, "cpu bank locked after the run command");
+  if (!b.run_until([&] { return bool(b.top->irq_o); }, b.config.grant_to_open_limit() + 2000)) {
+    b.fail("no interrupt after the run");
+    return;
+  }
+  b.check(b.cycle - start > b.config.max_chain_len, "the run flushed before its commit");
+  b.check(b.pins.strobes == 0, "no scan pins for a cpu run");
+  b.check(apb_access_once(b, false, 0x010).data == 2, "error interrupt for a run in mission mode");
+  ApbAgent::Result hi = apb_access_once(b, false, 0x008);
+  ApbAgent::Result lo = apb_access_once(b, false, 0x004);
+  b.check(((lo.data >> 19) & 3) == kOwnerNone && ((lo.data >> 16) & 7) == kModeMission && !((lo.data >> 12) & 1),
+          "resource free, mission, core not held");
+  b.check(!((hi.data >> (41 - 32)) & 1), "flush check clean");
+  b.check(!apb_access_once(b, true, 0x010, 0xF).error && !b.top->irq_o, "interrupt cleared");
+  b.check(!apb_access_once(b, true, 0x400 + 4 * kCfgScan, 0x000C0100).error, "cpu bank open again");
+
+  if (!open_session(b, kLevelCompressed, kModeCompressed)) return;
+  run_patterns(b, 1);
+  b.check(!apb_access_once(b, true, 0x00C, 1).error, "run command against a TAP session");
+  b.run(20);
+  b.check(apb_access_once(b, false, 0x010).data == 2, "run refused with the error interrupt");
+  b.check(!apb_access_once(b, true, 0x010, 0xF).error, "clear");
+  b.check(!apb_access_once(b, true, 0x00C, 2).error, "abort command");
+  const uint64_t abort_at = b.cycle;
+  b.pins.closing(abort_at + 8);
+  b.model.abort();
+  const uint64_t bound = b.config.abort_to_mission_limit() + 8;
+  if (!b.run_until([&] { return bool(b.top->irq_o); }, bound + 2000)) {
+    b.fail("no abort-done interrupt");
+    return;
+  }
+  b.check(b.pins.mission(), "mission at the abort-done interrupt");
+  b.check(b.cycle - abort_at <= bound, "abort done after " + std::to_string(b.cycle - abort_at) + " cycles");
+  b.check(apb_access_once(b, false, 0x010).data == 8, "abort-done interrupt alone");
+  b.pins.close();
+  b.model.flush_passed();
+  b.check_status("after the apb abort");
+  b.check(!apb_access_once(b, true, 0x00C, 2).error, "abort with nothing to abort");
+  b.run(20);
+  b.check(apb_access_once(b, false, 0x010).data == 8, "abort done again");
+}
+
 // a second response while the first waits on a stalled otp is either dropped
 // with overrun or processed after the first
 void response_overrun(Bench &b) {
@@ -1354,6 +1403,7 @@ std::vector<TestCase> all_tests() {
   t.push_back({"otp_error_at_boot", 0x102E, otp_error_at_boot});
   t.push_back({"apb_access", 0x102F, apb_access});
   t.push_back({"apb_lifecycle_advance", 0x1040, apb_lifecycle_advance});
+  t.push_back({"apb_run_and_abort", 0x1041, apb_run_and_abort});
   t.push_back({"response_overrun", 0x1030, response_overrun});
   t.push_back({"slow_flush", 0x1031, slow_flush});
   t.push_back({"record_parity_errors", 0x1032, record_parity_errors});
