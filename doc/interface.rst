@@ -1150,9 +1150,10 @@ An access takes two cycles, setup and access, with ``pready`` high in the
 access phase. The only wait states come after ``rst_n``: while the logic
 behind the port is in reset (``rst_n`` low and the two cycles of its release
 synchronizer) ``pready`` stays low, and an access that is waiting completes
-once the reset has ended. The block decodes an access in its setup cycle
-(for an access left waiting by a reset, in the first cycle after the reset),
-and every effect of a write takes place at the end of that cycle.
+once the reset has ended. The block decodes an access, and decides whether
+it is refused, in its setup cycle (for an access left waiting by a reset, in
+the first cycle after the reset). The effects of a write are in place when
+the next access is decoded.
 
 ``pslverr`` is raised, a write has no effect and a read returns zero, for a
 non-secure access (``pprot[1]`` = 1), an unmapped address, a write to a
@@ -1454,7 +1455,8 @@ Register block
 ~~~~~~~~~~~~~~
 
 ``bfs_apb_regs`` is the APB slave. It decodes each access in its setup
-cycle, writes the CPU bank in that cycle and registers the response::
+cycle, registers the response and the CPU bank write, and reads the CPU
+bank in the decode cycle::
 
   psel_i, penable_i, pwrite_i, paddr_i, pwdata_i, pstrb_i, pprot_i
   pready_o, prdata_o, pslverr_o, irq_o
