@@ -62,6 +62,8 @@ module bfs_apb_regs
   localparam int unsigned CHECK_INDEX_WIDTH = $clog2(CHECK_WORDS);
   localparam int unsigned REG_INDEX_WIDTH = 4;
   localparam int unsigned LC_ADVANCE_BITS = 3;
+  localparam int unsigned SCALAR_WORDS = 4;
+  localparam int unsigned BANK_RANGES = 5;
 
   typedef enum logic [REG_INDEX_WIDTH-1:0] {
     REG_ID = 4'(APB_ID >> 2),
@@ -88,6 +90,7 @@ module bfs_apb_regs
   logic in_bank;
   reg_e reg_index;
   logic [CFG_ADDR_WIDTH-1:0] bank_word;
+  logic [BANK_RANGES-1:0] bank_hit;
   logic bank_mapped;
   logic bank_read_only;
   logic byte0;
@@ -108,7 +111,7 @@ module bfs_apb_regs
   apb_result_t result;
   apb_fault_t fault;
   apb_command_t command;
-  logic command_write;
+  logic byte0_write;
 
   // lifecycle advance
   logic lc_start;
@@ -136,17 +139,14 @@ module bfs_apb_regs
   endfunction
 
   assign bank_read_only = in_range(bank_word, CFG_CHECK_VECTOR_BASE, CHECK_WORDS);
-  assign bank_mapped = in_range(
-      bank_word, CFG_MODE, 4
-  ) || in_range(
-      bank_word, CFG_SEED_BASE, 2 * SEEDS
-  ) || in_range(
-      bank_word, CFG_COUNT_BASE, SEEDS
-  ) || in_range(
-      bank_word, CFG_SIGNATURE_BASE, 2 * SEEDS
-  ) || in_range(
-      bank_word, CFG_LBIST_MASK_BASE, MASK_WORDS
-  ) || bank_read_only;
+  assign bank_hit = {
+    in_range(bank_word, CFG_MODE, SCALAR_WORDS),
+    in_range(bank_word, CFG_SEED_BASE, 2 * SEEDS),
+    in_range(bank_word, CFG_COUNT_BASE, SEEDS),
+    in_range(bank_word, CFG_SIGNATURE_BASE, 2 * SEEDS),
+    in_range(bank_word, CFG_LBIST_MASK_BASE, MASK_WORDS)
+  };
+  assign bank_mapped = |bank_hit || bank_read_only;
 
   // an advance must move the lifecycle forward, one program at a time
   assign lc_refused = lc_code == '0 || lc_code <= APB_LC_CODE_WIDTH'(status_q.lifecycle) ||
@@ -257,8 +257,8 @@ module bfs_apb_regs
 
   assign bank_read_addr_o = bank_word;
 
-  // command and interrupt registers, written in the decode cycle
-  assign command_write = decide && pwrite_i && in_regs && secure && aligned && byte0;
+  // registers with their fields in byte 0, written in the decode cycle
+  assign byte0_write = decide && pwrite_i && in_regs && secure && aligned && byte0;
   assign command = apb_command_t'(pwdata_i[$bits(apb_command_t)-1:0]);
 
   always_comb begin
@@ -270,10 +270,10 @@ module bfs_apb_regs
     };
     irq_clear = '0;
     irq_enable_d = irq_enable_q;
-    if (command_write && reg_index == REG_IRQ_STATUS) begin
+    if (byte0_write && reg_index == REG_IRQ_STATUS) begin
       irq_clear = apb_irq_t'(pwdata_i[$bits(apb_irq_t)-1:0]);
     end
-    if (command_write && reg_index == REG_IRQ_ENABLE) begin
+    if (byte0_write && reg_index == REG_IRQ_ENABLE) begin
       irq_enable_d = apb_irq_t'(pwdata_i[$bits(apb_irq_t)-1:0]);
     end
     // an event in the cycle of the clearing write wins
@@ -295,15 +295,15 @@ module bfs_apb_regs
       irq_enable_q <= irq_enable_d;
       irq_q <= |(irq_status_d & irq_enable_d);
       alarm_q <= alarm_i;
-      run_o <= command_write && reg_index == REG_COMMAND && command.run && !command.abort_session;
-      abort_o <= command_write && reg_index == REG_COMMAND && command.abort_session;
+      run_o <= byte0_write && reg_index == REG_COMMAND && command.run && !command.abort_session;
+      abort_o <= byte0_write && reg_index == REG_COMMAND && command.abort_session;
     end
   end
 
   assign irq_o = irq_q;
 
   // lifecycle advance: one program in flight, busy until the new lifecycle shows
-  assign lc_start = command_write && reg_index == REG_LC_ADVANCE && !lc_refused;
+  assign lc_start = byte0_write && reg_index == REG_LC_ADVANCE && !lc_refused;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
