@@ -286,9 +286,13 @@ module bfs_mode_ctrl
               grant_q <= 1'b0;
             end
           end
+          // a response while the cpu owns the resource is no attempt, and
+          // its nonce stays live for a response after the run
           TAP_OP_RESPONSE: begin
             if (tap_locked) begin
               refusal_q <= REFUSE_LOCKED;
+            end else if (owner_q == OWNER_CPU) begin
+              refusal_q <= REFUSE_OWNED;
             end else begin
               response_pending_q <= 1'b1;
               response_q <= cmd_q.data;

@@ -601,6 +601,27 @@ int main(int argc, char** argv) {
     return ok;
   });
 
+  suite.run("response while the cpu owns is refused and uses no attempt", [](Bench& b) {
+    if (!b.boot()) return false;
+    b.command(kChallenge, 2);
+    bool ok = b.wait_auth(kAuthChallenge, 200);
+    b.steps(20);
+    b.cpu_request(0);
+    ok &= b.wait_cpu(CpuEvent::kAccepted, 2);
+    b.command(kResponse, 0, 0, 0x1234);
+    Status s = b.status();
+    ok &= expect(b, s.refusal() == kOwned && s.owner() == 2, "response refused as owned");
+    for (size_t k = b.auth_seen_; k < b.auth_log_.size(); k++) {
+      ok &= expect(b, b.auth_log_[k].op != kAuthResponse && b.auth_log_[k].op != kAuthKill,
+                   "no attempt and the nonce kept");
+    }
+    b.cpu_request(1);
+    ok &= b.wait_cpu(CpuEvent::kReleased, kFlushBudget + 100);
+    b.command(kResponse, 0, 0, 0x1234);
+    ok &= b.wait_auth(kAuthResponse, 100);
+    return ok;
+  });
+
   suite.run("TAP reset aborts a TAP session on its way out", [](Bench& b) {
     if (!b.boot()) return false;
     auto* t = b.top();
