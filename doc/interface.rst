@@ -584,7 +584,9 @@ RESPONSE
 The 128-bit DR holds the CMAC tag read as a big-endian integer: DR bit 127
 is the most significant bit of the first tag byte. Every RESPONSE update
 that reaches the system domain is one attempt: it uses one attempt slot
-whether a nonce is live or not.
+whether a nonce is live or not. A RESPONSE that reaches the system domain
+while the CPU owns the resource is refused with ``REFUSE_OWNED`` instead. It
+uses no slot, and a live nonce stays live for a RESPONSE after the run.
 
 STATUS
 ~~~~~~
@@ -1260,8 +1262,9 @@ In-field LBIST
 Writing COMMAND with bit 0 set starts a run from the CPU bank. The
 scheduler asks for the test resource, and the run proceeds only when no
 side owns it and the system is ready, and when no transition runs or waits
-to start, no TAP challenge is pending and the authenticator is neither
-drawing a nonce nor checking a RESPONSE. Otherwise it is refused with the
+to start, no TAP challenge is pending (accepted, with its nonce not yet
+issued) and the authenticator is neither drawing a nonce nor checking a
+RESPONSE. A live nonce that waits for its RESPONSE does not refuse a run. Otherwise it is refused with the
 error interrupt. Once accepted the CPU owns the resource: the core is
 quiesced, the chains are flushed and checked, the CPU bank is committed,
 LBIST runs, the block leaves through the exit flush and releases quiesce,
@@ -1334,6 +1337,9 @@ Concurrent requests
        interrupt
    * - CPU run while a TAP challenge is pending or a RESPONSE is checked
      - refused with the error interrupt
+   * - RESPONSE while the CPU owns the resource
+     - refused with ``REFUSE_OWNED``, no attempt is used and the nonce stays
+       live
    * - APB abort and TAP grant in one cycle
      - the new session is aborted at once and the abort-done interrupt
        follows it
