@@ -9,41 +9,9 @@ module bfs_decompressor #(
     output logic [  CFG.NUM_CHAINS-1:0] chains_o
 );
 
-  localparam int unsigned NUM_CHAINS = CFG.NUM_CHAINS;
   localparam int unsigned NUM_CHANNELS = CFG.NUM_CHANNELS;
   localparam int unsigned RING_WIDTH = bfs_pkg::RING_WIDTH;
   localparam logic [RING_WIDTH-1:0] RING_POLY = bfs_pkg::RING_POLY;
-
-  localparam int unsigned TAP_WIDTH = $clog2(RING_WIDTH);
-  localparam int unsigned TAPS = 3;
-  localparam int unsigned BASE_MULTIPLIER = 35;
-
-  typedef logic [TAPS-1:0][TAP_WIDTH-1:0] taps_t;
-
-  // tap gaps (g1, g2, g3) summing to the ring width, each rotation class once,
-  // so no chain repeats another one tick later
-  function automatic taps_t [NUM_CHAINS-1:0] phase_taps();
-    taps_t [NUM_CHAINS-1:0] table_taps;
-    int unsigned chain;
-    int unsigned base;
-    table_taps = '0;
-    chain = 0;
-    for (int unsigned gap1 = 1; gap1 < RING_WIDTH; gap1++) begin
-      for (int unsigned gap2 = 1; gap1 + gap2 < RING_WIDTH; gap2++) begin
-        if (chain < NUM_CHAINS && gap1 < gap2 && gap1 < RING_WIDTH - gap1 - gap2 &&
-            gap2 != RING_WIDTH - gap1 - gap2) begin
-          base = (BASE_MULTIPLIER * chain) % RING_WIDTH;
-          table_taps[chain][0] = TAP_WIDTH'(base);
-          table_taps[chain][1] = TAP_WIDTH'((base + gap1) % RING_WIDTH);
-          table_taps[chain][2] = TAP_WIDTH'((base + gap1 + gap2) % RING_WIDTH);
-          chain++;
-        end
-      end
-    end
-    return table_taps;
-  endfunction
-
-  localparam taps_t [NUM_CHAINS-1:0] PHASE_TAPS = phase_taps();
 
   function automatic int unsigned inject_position(int unsigned channel);
     return (RING_WIDTH * channel) / NUM_CHANNELS;
@@ -76,12 +44,12 @@ module bfs_decompressor #(
     end
   end
 
-  // phase shifter
-  for (genvar chain = 0; chain < NUM_CHAINS; chain++) begin : g_phase
-    assign chains_o[chain] = ring_q[PHASE_TAPS[chain][0]]
-                           ^ ring_q[PHASE_TAPS[chain][1]]
-                           ^ ring_q[PHASE_TAPS[chain][2]];
-  end
+  bfs_phase_shifter #(
+      .CFG(CFG)
+  ) u_phase_shifter (
+      .ring_i  (ring_q),
+      .chains_o(chains_o)
+  );
 
 `ifndef SYNTHESIS
   initial begin

@@ -20,6 +20,7 @@ rtl/bfs_cfg_regs.sv
 rtl/bfs_mode_ctrl.sv
 rtl/bfs_transition_seq.sv
 rtl/bfs_capture_seq.sv
+rtl/bfs_phase_shifter.sv
 rtl/bfs_decompressor.sv
 rtl/bfs_compactor.sv
 rtl/bfs_scan_port.sv

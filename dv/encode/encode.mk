@@ -1,5 +1,5 @@
 ENCODE_MODEL_SOURCES = $(ROOT)/dv/model/scan_model.cpp $(ROOT)/dv/encode/encode.cpp
-ENCODE_RTL_SOURCES = $(ROOT)/rtl/bfs_pkg.sv $(ROOT)/rtl/bfs_decompressor.sv \
+ENCODE_RTL_SOURCES = $(ROOT)/rtl/bfs_pkg.sv $(ROOT)/rtl/bfs_phase_shifter.sv $(ROOT)/rtl/bfs_decompressor.sv \
   $(ROOT)/dv/encode/bfs_decompressor_wrap.sv $(ROOT)/dv/encode/rtl_check.cpp $(ENCODE_MODEL_SOURCES)
 ENCODE_RTL_FLAGS = -CFLAGS -I$(ROOT)/dv/model -CFLAGS -I$(ROOT)/dv/encode
 

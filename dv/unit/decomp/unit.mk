@@ -1,5 +1,5 @@
 UNIT_TESTS += unit-decomp
-DECOMP_SOURCES = rtl/bfs_pkg.sv rtl/bfs_decompressor.sv rtl/bfs_compactor.sv rtl/bfs_misr.sv \
+DECOMP_SOURCES = rtl/bfs_pkg.sv rtl/bfs_phase_shifter.sv rtl/bfs_decompressor.sv rtl/bfs_compactor.sv rtl/bfs_misr.sv \
   dv/unit/decomp/bfs_decomp_tb.sv dv/unit/decomp/main.cpp
 # chains and channels of each configuration
 DECOMP_CONFIGS = 64_2 128_4 256_8 512_16 512_2

@@ -1,5 +1,5 @@
 UNIT_TESTS += unit-scanpath
-SCANPATH_SOURCES = rtl/bfs_pkg.sv rtl/bfs_decompressor.sv rtl/bfs_compactor.sv \
+SCANPATH_SOURCES = rtl/bfs_pkg.sv rtl/bfs_phase_shifter.sv rtl/bfs_decompressor.sv rtl/bfs_compactor.sv \
   rtl/bfs_capture_seq.sv rtl/bfs_scan_port.sv dv/unit/scanpath/bfs_scanpath_tb.sv \
   dv/unit/scanpath/main.cpp dv/model/scan_model.cpp
 # chains, channels, longest chain and shift divider of each configuration
