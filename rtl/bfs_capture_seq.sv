@@ -1,20 +1,25 @@
 module bfs_capture_seq #(
     parameter bfs_pkg::cfg_t CFG = bfs_pkg::CFG_DEFAULT,
     parameter type ctrl_t = bfs_pkg::scan_ctrl_t,
-    parameter type active_t = bfs_pkg::scan_cfg_t
+    parameter type active_t = bfs_pkg::scan_cfg_t,
+    parameter type lbist_t = bfs_pkg::lbist_ctrl_t
 ) (
     input  logic                                     clk,
     input  logic                                     rst_n,
     input  ctrl_t                                    scan_ctrl_i,
     input  active_t                                  active_i,
     input  logic                                     tick_allow_i,
+    input  lbist_t                                   lbist_i,
     output logic                                     tick_o,
     output bfs_pkg::phase_e                          phase_o,
     output bfs_pkg::mode_e                           mode_o,
     output logic                                     running_o,
     output logic                                     scan_enable_o,
     output logic            [CFG.CAPTURE_GROUPS-1:0] clock_enable_o,
-    output logic                                     boundary_o
+    output logic                                     boundary_o,
+    output logic                                     unload_o,
+    output logic                                     lbist_start_o,
+    output logic                                     seed_end_o
 );
 
   import bfs_pkg::*;
@@ -53,14 +58,17 @@ module bfs_capture_seq #(
   logic [GROUP_WIDTH-1:0] group_q, group_d;
   logic [DIV_WIDTH-1:0] div_q, div_d;
   logic run_q;
+  logic unload_q, unload_d;
 
   logic scan_mode;
+  logic lbist_mode;
   logic start;
   logic next_pattern;
   logic enter_capture;
   logic tick;
   logic phase_done;
   logic capture_done;
+  logic seed_end;
   logic [TICK_WIDTH-1:0] shift_count;
   logic [TICK_WIDTH-1:0] fill_count;
   logic [TICK_WIDTH-1:0] mask_count;
@@ -74,7 +82,12 @@ module bfs_capture_seq #(
 
   assign scan_mode = (scan_ctrl_i.mode == MODE_COMPRESSED) || (scan_ctrl_i.mode == MODE_FULL) ||
                      (scan_ctrl_i.mode == MODE_LBIST);
-  assign start = (phase_q == PHASE_IDLE) && scan_ctrl_i.run && !run_q && scan_mode;
+  assign lbist_mode = (scan_ctrl_i.mode == MODE_LBIST);
+
+  // lbist patterns start only while the controller asks, also from idle
+  // after the compare between seeds
+  assign start = (phase_q == PHASE_IDLE) && scan_ctrl_i.run && scan_mode &&
+                 (lbist_mode ? lbist_i.go : !run_q);
 
   // shift tick
   assign tick = (phase_q == PHASE_MASK || phase_q == PHASE_FILL || phase_q == PHASE_SHIFT) &&
@@ -86,17 +99,23 @@ module bfs_capture_seq #(
       (((step_q == STEP_CAPTURE) && (group_q == LAST_GROUP) && (active_i.dead_cycles == '0)) ||
        ((step_q == STEP_TRAIL) && (span_q == LAST_SPAN)));
 
-  assign next_pattern = start || (capture_done && scan_ctrl_i.run && scan_mode);
+  assign next_pattern = start ||
+      (capture_done && scan_ctrl_i.run && scan_mode && (!lbist_mode || lbist_i.go));
+
+  // an unload ends without a capture, after its last tick or at once when L is zero
+  assign seed_end = (phase_done && phase_q == PHASE_SHIFT && unload_q) ||
+      (next_pattern && lbist_mode && lbist_i.unload && active_i.chain_length == '0);
 
   // sequencing
   always_comb begin
     phase_d = phase_q;
-    mode_d  = mode_q;
-    step_d  = step_q;
+    mode_d = mode_q;
+    step_d = step_q;
     ticks_d = ticks_q;
-    span_d  = span_q;
+    span_d = span_q;
     group_d = group_q;
-    div_d   = div_q;
+    div_d = div_q;
+    unload_d = unload_q;
 
     if (tick) begin
       div_d = DIV_RELOAD;
@@ -106,8 +125,9 @@ module bfs_capture_seq #(
 
     // a pattern enters at its first phase with a non-zero length
     if (next_pattern) begin
-      mode_d  = scan_ctrl_i.mode;
-      phase_d = PHASE_SHIFT;
+      mode_d   = scan_ctrl_i.mode;
+      phase_d  = PHASE_SHIFT;
+      unload_d = lbist_mode && lbist_i.unload;
       if (scan_ctrl_i.mode == MODE_COMPRESSED) begin
         phase_d = PHASE_MASK;
         ticks_d = mask_count;
@@ -117,7 +137,7 @@ module bfs_capture_seq #(
         ticks_d = TICK_WIDTH'(active_i.chain_length);
       end
       if (scan_ctrl_i.mode != MODE_COMPRESSED && active_i.chain_length == '0) begin
-        phase_d = PHASE_CAPTURE;
+        phase_d = unload_d ? PHASE_IDLE : PHASE_CAPTURE;
       end
     end else if (capture_done) begin
       phase_d = PHASE_IDLE;
@@ -130,6 +150,8 @@ module bfs_capture_seq #(
       end else if (phase_q != PHASE_SHIFT && shift_count != '0) begin
         phase_d = PHASE_SHIFT;
         ticks_d = shift_count;
+      end else if (phase_q == PHASE_SHIFT && unload_q) begin
+        phase_d = PHASE_IDLE;
       end
     end else if (tick) begin
       ticks_d = ticks_q - 1'b1;
@@ -180,30 +202,33 @@ module bfs_capture_seq #(
     if (phase_d == PHASE_IDLE || phase_q == PHASE_IDLE) div_d = '0;
 
     if (scan_ctrl_i.stop) begin
-      phase_d = PHASE_IDLE;
-      div_d   = '0;
+      phase_d  = PHASE_IDLE;
+      div_d    = '0;
+      unload_d = 1'b0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q <= PHASE_IDLE;
-      mode_q  <= MODE_MISSION;
-      step_q  <= STEP_LEAD;
+      mode_q <= MODE_MISSION;
+      step_q <= STEP_LEAD;
       ticks_q <= '0;
-      span_q  <= '0;
+      span_q <= '0;
       group_q <= '0;
-      div_q   <= '0;
-      run_q   <= 1'b0;
+      div_q <= '0;
+      run_q <= 1'b0;
+      unload_q <= 1'b0;
     end else begin
       phase_q <= phase_d;
-      mode_q  <= mode_d;
-      step_q  <= step_d;
+      mode_q <= mode_d;
+      step_q <= step_d;
       ticks_q <= ticks_d;
-      span_q  <= span_d;
+      span_q <= span_d;
       group_q <= group_d;
-      div_q   <= div_d;
-      run_q   <= scan_ctrl_i.run;
+      div_q <= div_d;
+      run_q <= scan_ctrl_i.run;
+      unload_q <= unload_d;
     end
   end
 
@@ -214,6 +239,9 @@ module bfs_capture_seq #(
   assign running_o = (phase_q != PHASE_IDLE);
   assign scan_enable_o = (phase_q != PHASE_CAPTURE);
   assign boundary_o = capture_done;
+  assign unload_o = unload_q;
+  assign lbist_start_o = next_pattern && lbist_mode;
+  assign seed_end_o = seed_end;
 
   always_comb begin
     clock_enable_o = '0;
@@ -269,6 +297,13 @@ module bfs_capture_seq #(
 
   boundary_in_capture_a :
   assert property (@(posedge clk) disable iff (!rst_n) boundary_o |-> phase_q == PHASE_CAPTURE);
+
+  unload_no_capture_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unload_q && phase_q != PHASE_IDLE |-> phase_q == PHASE_SHIFT);
+
+  lbist_start_on_go_a :
+  assert property (@(posedge clk) disable iff (!rst_n) lbist_start_o |-> lbist_i.go);
 
   phase_legal_a :
   assert property (@(posedge clk) disable iff (!rst_n) phase_q inside {PHASE_IDLE, PHASE_MASK,

@@ -26,7 +26,8 @@ module bfs_cfg_regs
     output logic      [CFG.LBIST_SEEDS-1:0][      PRPG_WIDTH-1:0] lbist_seed_o,
     output logic      [CFG.LBIST_SEEDS-1:0][SEED_COUNT_WIDTH-1:0] lbist_count_o,
     output logic      [CFG.LBIST_SEEDS-1:0][      MISR_WIDTH-1:0] lbist_signature_o,
-    output logic      [ CFG.NUM_CHAINS-1:0]                       lbist_mask_o
+    output logic      [ CFG.NUM_CHAINS-1:0]                       lbist_mask_o,
+    output logic                                                  lbist_table_ok_o
 );
 
   localparam int unsigned BANKS = 2;
@@ -59,6 +60,7 @@ module bfs_cfg_regs
   bank_t [BANKS-1:0] bank_q;
   bank_t active_q;
   logic [BANKS-1:0] locked_q;
+  logic active_table_ok_q;
 
   // one word written into a bank image
   function automatic bank_t write_word(bank_t bank, logic [CFG_ADDR_WIDTH-1:0] addr,
@@ -145,12 +147,92 @@ module bfs_cfg_regs
     end
   end
 
+  // seed-table check of the locked bank. A bank stays locked through the
+  // flush before its commit, so these four stages have long settled when the
+  // result is taken with the active copy.
+  localparam int unsigned QUARTERS = (SEEDS + 3) / 4;
+  localparam int unsigned QUARTER_WIDTH = SEED_COUNT_WIDTH + 2;
+  localparam int unsigned TOTAL_WIDTH = QUARTER_WIDTH + $clog2(QUARTERS + 1);
+  localparam logic [TOTAL_WIDTH-1:0] TOTAL_LIMIT = TOTAL_WIDTH'(1) << 20;
+
+  logic table_bank;
+  logic [SEEDS-1:0][SEED_COUNT_WIDTH-1:0] table_count_q;
+  logic [SEEDS-1:0] table_zero_seed_q;
+  logic table_seeds_ok_q;
+  logic [QUARTERS-1:0][QUARTER_WIDTH-1:0] table_quarter_q;
+  logic table_zero_q;
+  logic table_shape_ok_q;
+  logic [TOTAL_WIDTH-1:0] table_total_q;
+  logic table_flags_ok_q;
+  logic table_ok_q;
+
+  assign table_bank = locked_q[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_count_q <= '0;
+      table_zero_seed_q <= '0;
+      table_seeds_ok_q <= 1'b0;
+      table_quarter_q <= '0;
+      table_zero_q <= 1'b0;
+      table_shape_ok_q <= 1'b0;
+      table_total_q <= '0;
+      table_flags_ok_q <= 1'b0;
+      table_ok_q <= 1'b0;
+    end else begin
+      // seeds in use
+      for (int unsigned i = 0; i < SEEDS; i++) begin
+        if (5'(i) < bank_q[table_bank].scan.lbist_seeds) begin
+          table_count_q[i] <= bank_q[table_bank].count[i];
+          table_zero_seed_q[i] <= (bank_q[table_bank].seed[i] == '0);
+        end else begin
+          table_count_q[i] <= '0;
+          table_zero_seed_q[i] <= 1'b0;
+        end
+      end
+      table_seeds_ok_q <= bank_q[table_bank].scan.lbist_seeds != '0 &&
+          bank_q[table_bank].scan.lbist_seeds <= 5'(SEEDS);
+
+      // count total in two adder levels per stage
+      for (int unsigned q = 0; q < QUARTERS; q++) begin
+        table_quarter_q[q] <= quarter_sum(table_count_q, q);
+      end
+      table_zero_q <= |table_zero_seed_q;
+      table_shape_ok_q <= table_seeds_ok_q;
+
+      table_total_q <= total_sum(table_quarter_q);
+      table_flags_ok_q <= table_shape_ok_q && !table_zero_q;
+
+      table_ok_q <= table_flags_ok_q && table_total_q != '0 && table_total_q <= TOTAL_LIMIT;
+    end
+  end
+
+  function automatic logic [QUARTER_WIDTH-1:0] quarter_sum(
+      logic [SEEDS-1:0][SEED_COUNT_WIDTH-1:0] counts, int unsigned quarter);
+    logic [QUARTER_WIDTH-1:0] sum;
+    sum = '0;
+    for (int unsigned i = 4 * quarter; i < 4 * quarter + 4 && i < SEEDS; i++) begin
+      sum = sum + QUARTER_WIDTH'(counts[i]);
+    end
+    return sum;
+  endfunction
+
+  function automatic logic [TOTAL_WIDTH-1:0] total_sum(
+      logic [QUARTERS-1:0][QUARTER_WIDTH-1:0] quarters);
+    logic [TOTAL_WIDTH-1:0] sum;
+    sum = '0;
+    for (int unsigned q = 0; q < QUARTERS; q++) sum = sum + TOTAL_WIDTH'(quarters[q]);
+    return sum;
+  endfunction
+
   // active copy, loaded only at a commit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= BANK_RESET;
+      active_table_ok_q <= 1'b0;
     end else if (commit_i) begin
       active_q <= bank_q[commit_bank_i];
+      active_table_ok_q <= table_ok_q;
     end
   end
 
@@ -173,6 +255,7 @@ module bfs_cfg_regs
   assign lbist_count_o = active_q.count;
   assign lbist_signature_o = active_q.signature;
   assign lbist_mask_o = active_q.mask;
+  assign lbist_table_ok_o = active_table_ok_q;
 
 `ifndef SYNTHESIS
   // disable iff is not a synchronous use of the reset
@@ -192,6 +275,25 @@ module bfs_cfg_regs
     locked_bank_a :
     assert property (@(posedge clk) disable iff (!rst_n) locked_q[b] |=> $stable(bank_q[b]));
   end
+
+  // the table check has settled on the committed bank
+  localparam int unsigned TABLE_STAGES = 4;
+
+  logic [2:0] lock_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_age_q <= '0;
+    end else if (locked_q == '0) begin
+      lock_age_q <= '0;
+    end else if (lock_age_q != '1) begin
+      lock_age_q <= lock_age_q + 1'b1;
+    end
+  end
+
+  table_settled_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_i |-> locked_q[commit_bank_i] && lock_age_q >= 3'(TABLE_STAGES));
 
   commit_unlocked_a :
   assert property (@(posedge clk) disable iff (!rst_n) !(commit_i && |lock_i));

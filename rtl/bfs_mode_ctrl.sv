@@ -7,7 +7,8 @@ module bfs_mode_ctrl
     parameter type auth_status_t = bfs_pkg::auth_status_t,
     parameter type keystore_status_t = bfs_pkg::keystore_status_t,
     parameter type trans_rsp_t = bfs_pkg::trans_rsp_t,
-    parameter type cpu_req_t = bfs_pkg::trans_req_t
+    parameter type cpu_req_t = bfs_pkg::trans_req_t,
+    parameter type lbist_status_t = bfs_pkg::lbist_status_t
 ) (
     input  logic                                  clk,
     // the assertions read this reset in disable iff only
@@ -58,6 +59,7 @@ module bfs_mode_ctrl
     input  logic             [CFG_DATA_WIDTH-1:0] cfg_read_data_i,
     input  logic             [CFG.NUM_CHAINS-1:0] check_vector_i,
     input  mode_e                                 active_mode_i,
+    input  lbist_status_t                         lbist_status_i,
     output logic                                  sys_ready_o,
     output logic                                  alarm_o,
     // cpu requests, tied off until the register block drives them
@@ -424,7 +426,8 @@ module bfs_mode_ctrl
       // transition results
       if (trans_rsp_valid_i) begin
         quiesce_timeout_q <= (trans_rsp_i.result == TRANS_QUIESCE_TIMEOUT);
-        if (trans_rsp_i.result == TRANS_REFUSED && owner_q == OWNER_TAP) begin
+        if ((trans_rsp_i.result == TRANS_REFUSED || trans_rsp_i.result == TRANS_TABLE_REFUSED) &&
+            owner_q == OWNER_TAP) begin
           refusal_q <= REFUSE_NOT_ALLOWED;
         end
       end
@@ -496,6 +499,11 @@ module bfs_mode_ctrl
     snapshot_current.status.cfg_write_refused = cfg_write_refused_q;
     snapshot_current.status.check_failed_chains = check_any_q;
     snapshot_current.status.lc_advanced = lc_advanced_q;
+    snapshot_current.status.lbist_running = lbist_status_i.running;
+    snapshot_current.status.lbist_done = lbist_status_i.done;
+    snapshot_current.status.lbist_pass = lbist_status_i.pass;
+    snapshot_current.status.lbist_first_fail = lbist_status_i.first_fail;
+    snapshot_current.status.lbist_config_error = lbist_status_i.config_error;
     snapshot_current.nonce = auth_status_i.nonce;
     snapshot_current.device_id = keystore_status_i.device_id;
     snapshot_current.nonce_level = auth_status_i.nonce_level;

@@ -385,7 +385,8 @@ package bfs_pkg;
     TRANS_MISSION = 3'd1,
     TRANS_REFUSED = 3'd2,
     TRANS_CHECK_FAILED = 3'd3,
-    TRANS_QUIESCE_TIMEOUT = 3'd4
+    TRANS_QUIESCE_TIMEOUT = 3'd4,
+    TRANS_TABLE_REFUSED = 3'd5
   } trans_result_e;
 
   typedef struct packed {
@@ -423,5 +424,20 @@ package bfs_pkg;
     logic idle;
     phase_e phase;
   } scan_stat_t;
+
+  // lbist controller to capture sequencer, for the next pattern
+  typedef struct packed {
+    logic go;
+    logic unload;
+  } lbist_ctrl_t;
+
+  // scan path to lbist controller: start at sequencer time, the rest at the
+  // fold stage, where chain_out holds the bits before the shift
+  typedef struct packed {
+    logic start;
+    logic shift;
+    logic unload;
+    logic seed_end;
+  } lbist_tick_t;
 
 endpackage

@@ -1,23 +1,29 @@
 module bfs_scan_port #(
     parameter bfs_pkg::cfg_t CFG = bfs_pkg::CFG_DEFAULT,
     parameter type ctrl_t = bfs_pkg::scan_ctrl_t,
-    parameter type active_t = bfs_pkg::scan_cfg_t
+    parameter type active_t = bfs_pkg::scan_cfg_t,
+    parameter type lbist_t = bfs_pkg::lbist_ctrl_t
 ) (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  ctrl_t                                        scan_ctrl_i,
-    input  active_t                                      active_i,
-    output bfs_pkg::scan_stat_t                          scan_stat_o,
-    output logic                [    CFG.NUM_CHAINS-1:0] check_vector_o,
-    input  logic                                         tick_allow_i,
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  ctrl_t                                         scan_ctrl_i,
+    input  active_t                                       active_i,
+    output bfs_pkg::scan_stat_t                           scan_stat_o,
+    output logic                 [    CFG.NUM_CHAINS-1:0] check_vector_o,
+    input  logic                                          tick_allow_i,
+    // lbist chain source and fold tap
+    input  lbist_t                                        lbist_ctrl_i,
+    output bfs_pkg::lbist_tick_t                          lbist_tick_o,
+    input  logic                 [    CFG.NUM_CHAINS-1:0] lbist_chains_i,
+    output logic                 [    CFG.NUM_CHAINS-1:0] fold_chains_o,
     // pins
-    input  logic                [  CFG.NUM_CHANNELS-1:0] scan_in_i,
-    output logic                [  CFG.NUM_CHANNELS-1:0] scan_out_o,
-    output logic                                         scan_strobe_o,
-    output logic                [    CFG.NUM_CHAINS-1:0] chain_in_o,
-    input  logic                [    CFG.NUM_CHAINS-1:0] chain_out_i,
-    output logic                                         core_scan_enable_o,
-    output logic                [CFG.CAPTURE_GROUPS-1:0] core_clock_enable_o
+    input  logic                 [  CFG.NUM_CHANNELS-1:0] scan_in_i,
+    output logic                 [  CFG.NUM_CHANNELS-1:0] scan_out_o,
+    output logic                                          scan_strobe_o,
+    output logic                 [    CFG.NUM_CHAINS-1:0] chain_in_o,
+    input  logic                 [    CFG.NUM_CHAINS-1:0] chain_out_i,
+    output logic                                          core_scan_enable_o,
+    output logic                 [CFG.CAPTURE_GROUPS-1:0] core_clock_enable_o
 );
 
   import bfs_pkg::*;
@@ -36,6 +42,9 @@ module bfs_scan_port #(
     logic fill;
     logic compressed;
     logic full;
+    logic lbist;
+    logic unload;
+    logic seed_end;
     logic boundary;
     logic scan_enable;
     logic [GROUPS-1:0] clock_enable;
@@ -50,6 +59,9 @@ module bfs_scan_port #(
   logic seq_scan_enable;
   logic [GROUPS-1:0] seq_clock_enable;
   logic seq_boundary;
+  logic seq_unload;
+  logic seq_lbist_start;
+  logic seq_seed_end;
 
   bfs_capture_seq #(
       .CFG     (CFG),
@@ -61,13 +73,17 @@ module bfs_scan_port #(
       .scan_ctrl_i   (scan_ctrl_i),
       .active_i      (active_i),
       .tick_allow_i  (tick_allow_i),
+      .lbist_i       (lbist_ctrl_i),
       .tick_o        (seq_tick),
       .phase_o       (seq_phase),
       .mode_o        (seq_mode),
       .running_o     (seq_running),
       .scan_enable_o (seq_scan_enable),
       .clock_enable_o(seq_clock_enable),
-      .boundary_o    (seq_boundary)
+      .boundary_o    (seq_boundary),
+      .unload_o      (seq_unload),
+      .lbist_start_o (seq_lbist_start),
+      .seed_end_o    (seq_seed_end)
   );
 
   // tick pipeline, stage n is n cycles behind the sequencer and stage 3 is
@@ -86,6 +102,9 @@ module bfs_scan_port #(
     stage0.fill = seq_tick && (seq_phase == PHASE_FILL);
     stage0.compressed = (seq_mode == MODE_COMPRESSED);
     stage0.full = (seq_mode == MODE_FULL);
+    stage0.lbist = (seq_mode == MODE_LBIST);
+    stage0.unload = seq_unload;
+    stage0.seed_end = seq_seed_end;
     stage0.boundary = seq_boundary;
     stage0.scan_enable = seq_scan_enable;
     stage0.clock_enable = seq_clock_enable;
@@ -184,6 +203,7 @@ module bfs_scan_port #(
     if (stage2_q.shift && !scan_ctrl_i.flush_shift) begin
       if (stage2_q.compressed) chain_in_d = pattern_q;
       else if (stage2_q.full) chain_in_d = stitch_in;
+      else if (stage2_q.lbist && !stage2_q.unload) chain_in_d = lbist_chains_i;
     end
   end
 
@@ -277,6 +297,13 @@ module bfs_scan_port #(
 
   assign check_vector_o = check_q;
 
+  // lbist fold at the alignment of the flush check
+  assign lbist_tick_o.start = seq_lbist_start;
+  assign lbist_tick_o.shift = stage2_q.shift && stage2_q.lbist;
+  assign lbist_tick_o.unload = stage2_q.unload;
+  assign lbist_tick_o.seed_end = stage2_q.seed_end;
+  assign fold_chains_o = chain_out_q;
+
   // status at pin time
   assign scan_stat_o.at_boundary = stage3_q.boundary;
   assign scan_stat_o.idle = !(seq_running || stage1_q.running || stage2_q.running ||
@@ -287,7 +314,9 @@ module bfs_scan_port #(
   assign unused_stage = ^{stage3_q, stage4_q.running, stage4_q.tick, stage4_q.boundary,
                           stage4_q.full, stage4_q.scan_enable, stage4_q.clock_enable,
                           stage4_q.phase, stage1_q.mask, stage2_q.mask, stage2_q.fill,
-                          stage2_q.boundary, stage2_q.phase};
+                          stage2_q.boundary, stage2_q.phase, stage1_q.lbist, stage1_q.unload,
+                          stage1_q.seed_end, stage3_q.lbist, stage4_q.lbist, stage4_q.unload,
+                          stage4_q.seed_end};
 
 `ifndef SYNTHESIS
   // disable iff is not a synchronous use of the reset

@@ -23,6 +23,9 @@ rtl/bfs_capture_seq.sv
 rtl/bfs_phase_shifter.sv
 rtl/bfs_decompressor.sv
 rtl/bfs_compactor.sv
+rtl/bfs_misr.sv
+rtl/bfs_prpg.sv
+rtl/bfs_lbist.sv
 rtl/bfs_scan_port.sv
 rtl/bfs_apb_regs.sv
 rtl/bfs_top.sv

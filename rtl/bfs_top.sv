@@ -63,24 +63,33 @@ module bfs_top
       .rst_no(sys_rst_n)
   );
 
+  // lbist configuration and results
+  logic          [CFG.LBIST_SEEDS-1:0][      PRPG_WIDTH-1:0] lbist_seed;
+  logic          [CFG.LBIST_SEEDS-1:0][SEED_COUNT_WIDTH-1:0] lbist_count;
+  logic          [CFG.LBIST_SEEDS-1:0][      MISR_WIDTH-1:0] lbist_signature;
+  logic          [ CFG.NUM_CHAINS-1:0]                       lbist_mask;
+  logic                                                      lbist_table_ok;
+  logic                                                      lbist_done;
+  lbist_status_t                                             lbist_status;
+
   // tap and crossings
-  logic          sys_ready;
-  logic          sys_ready_tck;
-  logic          tap_reset_tck;
-  logic          tck_side_rst_n;
-  logic          tap_reset_sys;
-  logic          tap_cmd_valid_tck;
-  logic          tap_cmd_ready_tck;
-  tap_cmd_t      tap_cmd_tck;
-  logic          tap_cmd_valid;
-  tap_cmd_t      tap_cmd;
-  logic          tap_cmd_accept;
-  logic          tap_cmd_dropped;
-  logic          snapshot_valid;
-  logic          snapshot_ready;
-  tap_snapshot_t snapshot;
-  logic          snapshot_valid_tck;
-  tap_snapshot_t snapshot_tck;
+  logic                                                      sys_ready;
+  logic                                                      sys_ready_tck;
+  logic                                                      tap_reset_tck;
+  logic                                                      tck_side_rst_n;
+  logic                                                      tap_reset_sys;
+  logic                                                      tap_cmd_valid_tck;
+  logic                                                      tap_cmd_ready_tck;
+  tap_cmd_t                                                  tap_cmd_tck;
+  logic                                                      tap_cmd_valid;
+  tap_cmd_t                                                  tap_cmd;
+  logic                                                      tap_cmd_accept;
+  logic                                                      tap_cmd_dropped;
+  logic                                                      snapshot_valid;
+  logic                                                      snapshot_ready;
+  tap_snapshot_t                                             snapshot;
+  logic                                                      snapshot_valid_tck;
+  tap_snapshot_t                                             snapshot_tck;
 
   bfs_tap u_tap (
       .tck             (tck),
@@ -416,6 +425,7 @@ module bfs_top
       .cfg_read_data_i    (cfg_read_data),
       .check_vector_i     (check_vector),
       .active_mode_i      (scan_ctrl.mode),
+      .lbist_status_i     (lbist_status),
       .sys_ready_o        (sys_ready),
       .alarm_o            (alarm_o)
   );
@@ -450,10 +460,11 @@ module bfs_top
       .commit_bank_i    (commit_bank),
       .active_o         (active_cfg),
       .bank_flush_slow_o(bank_flush_slow),
-      .lbist_seed_o     (),
-      .lbist_count_o    (),
-      .lbist_signature_o(),
-      .lbist_mask_o     ()
+      .lbist_seed_o     (lbist_seed),
+      .lbist_count_o    (lbist_count),
+      .lbist_signature_o(lbist_signature),
+      .lbist_mask_o     (lbist_mask),
+      .lbist_table_ok_o (lbist_table_ok)
   );
 
   bfs_transition_seq #(
@@ -481,12 +492,19 @@ module bfs_top
       .scan_ctrl_o      (scan_ctrl),
       .scan_stat_i      (scan_stat),
       .check_vector_i   (check_vector),
+      .lbist_table_ok_i (lbist_table_ok),
+      .lbist_done_i     (lbist_done),
       .key_stage_o      (key_stage),
       .key_commit_o     (key_commit),
       .key_drop_o       (key_drop)
   );
 
   // scan path
+  lbist_ctrl_t                      lbist_ctrl;
+  lbist_tick_t                      lbist_tick;
+  logic        [CFG.NUM_CHAINS-1:0] lbist_chains;
+  logic        [CFG.NUM_CHAINS-1:0] fold_chains;
+
   bfs_scan_port #(
       .CFG(CFG)
   ) u_scan_port (
@@ -497,6 +515,10 @@ module bfs_top
       .scan_stat_o        (scan_stat),
       .check_vector_o     (check_vector),
       .tick_allow_i       (1'b1),
+      .lbist_ctrl_i       (lbist_ctrl),
+      .lbist_tick_o       (lbist_tick),
+      .lbist_chains_i     (lbist_chains),
+      .fold_chains_o      (fold_chains),
       .scan_in_i          (scan_in),
       .scan_out_o         (scan_out),
       .scan_strobe_o      (scan_strobe),
@@ -504,6 +526,27 @@ module bfs_top
       .chain_out_i        (chain_out),
       .core_scan_enable_o (core_scan_enable),
       .core_clock_enable_o(core_clock_enable)
+  );
+
+  // lbist engine
+  bfs_lbist #(
+      .CFG(CFG)
+  ) u_lbist (
+      .clk            (clk),
+      .rst_n          (sys_rst_n),
+      .scan_ctrl_i    (scan_ctrl),
+      .seeds_i        (active_cfg.lbist_seeds),
+      .seed_i         (lbist_seed),
+      .count_i        (lbist_count),
+      .signature_i    (lbist_signature),
+      .mask_i         (lbist_mask),
+      .pattern_o      (lbist_ctrl),
+      .tick_i         (lbist_tick),
+      .chains_o       (lbist_chains),
+      .fold_i         (fold_chains),
+      .table_refused_i(trans_rsp_valid && trans_rsp.result == TRANS_TABLE_REFUSED),
+      .done_o         (lbist_done),
+      .status_o       (lbist_status)
   );
 
   // register block

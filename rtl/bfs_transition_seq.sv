@@ -38,6 +38,9 @@ module bfs_transition_seq
     input  stat_t                           scan_stat_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic       [CFG.NUM_CHAINS-1:0] check_vector_i,
+    // lbist run
+    input  logic                            lbist_table_ok_i,
+    input  logic                            lbist_done_i,
     // keystream staging
     output logic                            key_stage_o,
     output logic                            key_commit_o,
@@ -218,6 +221,11 @@ module bfs_transition_seq
           state_d = ST_BOUNDARY;
           count_d = '0;
           if (!enter) target_open_d = 1'b0;
+        end else if (lbist_done_i && mode_q == MODE_LBIST) begin
+          // a finished run leaves through the exit flush of its own
+          state_d = ST_BOUNDARY;
+          count_d = '0;
+          target_open_d = 1'b0;
         end
       end
 
@@ -321,10 +329,16 @@ module bfs_transition_seq
         end else if (count_q == COMMIT_SETTLE) begin
           target_open_d = 1'b0;
           rsp_valid_d   = 1'b1;
-          if (mode_allowed(active_i.mode, owner_q, level_q)) begin
+          if (mode_allowed(
+                  active_i.mode, owner_q, level_q
+              ) && (active_i.mode != MODE_LBIST || lbist_table_ok_i)) begin
             state_d = ST_SESSION;
             mode_d = active_i.mode;
             rsp_result_d = TRANS_OPENED;
+          end else if (mode_allowed(active_i.mode, owner_q, level_q)) begin
+            state_d = ST_MISSION;
+            mode_d = MODE_MISSION;
+            rsp_result_d = TRANS_TABLE_REFUSED;
           end else begin
             state_d = ST_MISSION;
             mode_d = MODE_MISSION;
@@ -345,12 +359,16 @@ module bfs_transition_seq
     endcase
   end
 
-  // compressed and full scan open the pins; LBIST is not built yet
+  // the sequencer sees the grant level already capped by the lifecycle
   function automatic logic mode_allowed(mode_e mode, owner_e owner, level_e level);
+    logic tap_level_1;
     logic tap_level_2;
     logic tap_level_3;
+    tap_level_1 = (owner == OWNER_TAP) &&
+        (level == LEVEL_LBIST || level == LEVEL_COMPRESSED || level == LEVEL_FULL);
     tap_level_2 = (owner == OWNER_TAP) && (level == LEVEL_COMPRESSED || level == LEVEL_FULL);
     tap_level_3 = (owner == OWNER_TAP) && (level == LEVEL_FULL);
+    if (mode == MODE_LBIST) return tap_level_1 || (owner == OWNER_CPU);
     if (mode == MODE_COMPRESSED) return tap_level_2;
     if (mode == MODE_FULL) return tap_level_3;
     return 1'b0;
@@ -394,7 +412,7 @@ module bfs_transition_seq
       ST_SESSION: begin
         ctrl_d.scan_enable = 1'b1;
         ctrl_d.run = 1'b1;
-        ctrl_d.open = 1'b1;
+        ctrl_d.open = (mode_d != MODE_LBIST);
       end
       ST_HELD: ctrl_d.hold = 1'b1;
       default: ctrl_d.hold = 1'b1;
@@ -536,6 +554,10 @@ module bfs_transition_seq
   check_window_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       scan_ctrl_o.flush_check |-> scan_ctrl_o.flush_shift);
+
+  lbist_closed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_ctrl_o.mode == MODE_LBIST |-> !scan_ctrl_o.open);
 
   held_closed_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -10,7 +10,7 @@ for list in rtl/*.f; do
     echo "verilator lint failed on $list"
     status=1
   fi
-  # open outputs at the top are the keystream, LBIST and register-block ports,
+  # open outputs at the top are the keystream and register-block ports,
   # waived for verilator in syn/lint_waivers.vlt for the same reason
   if ! slang --quiet --top "$top" -Wextra -Wno-empty-output-connection -Werror -f "$list"; then
     echo "slang failed on $list"

@@ -5,7 +5,7 @@ lint_off -rule UNUSEDSIGNAL -file "*bfs_pkg.sv"
 // the package also carries the register map for software and for units not yet built
 lint_off -rule UNUSEDPARAM -file "*bfs_pkg.sv"
 
-// outputs left open at the top belong to the keystream, LBIST and register-block
+// outputs left open at the top belong to the keystream and register-block
 // ports, whose consumers are not built yet
 lint_off -rule PINCONNECTEMPTY -file "*bfs_top.sv"
 // the session key staging signals wait for the keystream unit

@@ -52,6 +52,7 @@ module bfs_mode_ctrl_tb
     output logic                      core_held,
     input  logic                      stat_idle,
     input  logic [             255:0] check_vector,
+    input  logic [               7:0] lbist_status,
     // cpu requests
     input  logic                      cpu_req_valid,
     input  logic [               1:0] cpu_req_kind,
@@ -75,6 +76,7 @@ module bfs_mode_ctrl_tb
   };
 
   tap_cmd_t tap_cmd;
+  logic lbist_table_ok;
   tap_snapshot_t snapshot;
   auth_req_t auth_req;
   auth_rsp_t auth_rsp;
@@ -170,6 +172,7 @@ module bfs_mode_ctrl_tb
       .cfg_read_data_i    (cfg_read_data),
       .check_vector_i     (check_vector),
       .active_mode_i      (scan_ctrl.mode),
+      .lbist_status_i     (lbist_status_t'(lbist_status)),
       .sys_ready_o        (sys_ready),
       .alarm_o            (alarm),
       .cpu_req_valid_i    (cpu_req_valid),
@@ -200,7 +203,8 @@ module bfs_mode_ctrl_tb
       .lbist_seed_o     (),
       .lbist_count_o    (),
       .lbist_signature_o(),
-      .lbist_mask_o     ()
+      .lbist_mask_o     (),
+      .lbist_table_ok_o (lbist_table_ok)
   );
 
   bfs_transition_seq #(
@@ -228,6 +232,8 @@ module bfs_mode_ctrl_tb
       .scan_ctrl_o      (scan_ctrl),
       .scan_stat_i      (scan_stat),
       .check_vector_i   (check_vector),
+      .lbist_table_ok_i (lbist_table_ok),
+      .lbist_done_i     (1'b0),
       .key_stage_o      (),
       .key_commit_o     (),
       .key_drop_o       ()

@@ -33,7 +33,7 @@ enum AuthOp { kAuthChallenge = 0, kAuthResponse = 1, kAuthKill = 2 };
 enum AuthResult { kFail = 0, kGrant = 1, kAdvanced = 2, kAuthRefused = 3 };
 enum Refusal { kNone = 0, kLocked = 1, kNotAllowed = 2, kOwned = 3, kLogFull = 4, kNoGrant = 5, kBusy = 6, kBankLocked = 7 };
 enum Lifecycle { kManufacturing = 0, kPersonalized = 1, kField = 2, kReturned = 3 };
-enum Mode { kMission = 0, kLocked_ = 1, kCompressed = 3, kFull = 4 };
+enum Mode { kMission = 0, kLocked_ = 1, kLbist = 2, kCompressed = 3, kFull = 4 };
 
 // status word fields
 struct Status {
@@ -57,6 +57,7 @@ struct Status {
   int dropped() const { return bit(38); }
   int cfg_write_refused() const { return bit(40); }
   int check_failed_chains() const { return bit(41); }
+  int lbist_fields() const { return field(43, 8); }
 };
 
 struct AuthRequest {
@@ -411,6 +412,37 @@ int main(int argc, char** argv) {
     ok &= expect(b, s.granted() && s.owner() == 1 && s.level() == 2, "grant recorded");
     ok &= expect(b, s.mode() == kCompressed, "compressed scan");
     ok &= expect(b, b.auth_log_.size() >= 3 && b.auth_log_[0].op == kAuthKill, "nonce killed before the challenge");
+    return ok;
+  });
+
+  suite.run("LBIST results in the status word", [](Bench& b) {
+    if (!b.boot()) return false;
+    auto* t = b.top();
+    bool ok = true;
+    // running, done, pass, first fail and config error, LSB first from bit 43
+    for (uint32_t pattern : {0x01u, 0x02u, 0x04u, 0x08u, 0x40u, 0x78u, 0x80u, 0xA6u}) {
+      const uint32_t fields = ((pattern & 0x80) ? 1 : 0) | ((pattern & 0x40) ? 2 : 0) |
+                              ((pattern & 0x20) ? 4 : 0) | (((pattern >> 1) & 0xF) << 3) |
+                              ((pattern & 1) ? 0x80 : 0);
+      t->lbist_status = pattern;
+      b.command(kCfgRead, 0, 0x01);
+      b.steps(40);
+      ok &= expect(b, b.status().lbist_fields() == int(fields), "LBIST fields for struct value " + std::to_string(pattern));
+    }
+    return ok;
+  });
+
+  suite.run("LBIST grant with a refused seed table", [](Bench& b) {
+    if (!b.boot()) return false;
+    auto* t = b.top();
+    bool ok = b.grant(1, kLbist);
+    ok &= b.wait_mission(kFlushBudget + 200);
+    b.steps(20);
+    b.command(kCfgRead, 0, 0x01);
+    b.steps(40);
+    Status s = b.status();
+    ok &= expect(b, s.refusal() == kNotAllowed, "seed table refusal shown as not allowed");
+    ok &= expect(b, s.granted() && s.owner() == 1 && s.mode() == kMission && !t->scan_open, "grant kept, pins closed");
     return ok;
   });
 

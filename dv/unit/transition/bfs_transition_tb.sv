@@ -50,6 +50,9 @@ module bfs_transition_tb
     input  logic                      stat_idle,
     input  logic                      stat_boundary,
     input  logic [             255:0] check_vector,
+    // lbist run
+    input  logic                      lbist_done,
+    output logic                      lbist_table_ok,
     // keystream staging
     output logic                      key_stage,
     output logic                      key_commit,
@@ -116,7 +119,8 @@ module bfs_transition_tb
       .lbist_seed_o     (),
       .lbist_count_o    (),
       .lbist_signature_o(),
-      .lbist_mask_o     ()
+      .lbist_mask_o     (),
+      .lbist_table_ok_o (lbist_table_ok)
   );
 
   bfs_transition_seq #(
@@ -144,6 +148,8 @@ module bfs_transition_tb
       .scan_ctrl_o      (scan_ctrl),
       .scan_stat_i      (scan_stat),
       .check_vector_i   (check_vector),
+      .lbist_table_ok_i (lbist_table_ok),
+      .lbist_done_i     (lbist_done),
       .key_stage_o      (key_stage),
       .key_commit_o     (key_commit),
       .key_drop_o       (key_drop)

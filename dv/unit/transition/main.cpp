@@ -49,7 +49,7 @@ constexpr uint64_t seed_core_contents = 0x7a11'0c0e'5eed'0001ULL;
 enum Kind { kEnter = 0, kExit = 1, kAbort = 2 };
 enum Owner { kOwnerNone = 0, kOwnerTap = 1, kOwnerCpu = 2 };
 enum Level { kLevelNone = 0, kLevelLbist = 1, kLevelCompressed = 2, kLevelFull = 3 };
-enum Result { kOpened = 0, kMission = 1, kRefused = 2, kCheckFailed = 3, kQuiesceTimeout = 4 };
+enum Result { kOpened = 0, kMission = 1, kRefused = 2, kCheckFailed = 3, kQuiesceTimeout = 4, kTableRefused = 5 };
 enum Mode { kModeMission = 0, kModeLocked = 1, kModeLbist = 2, kModeCompressed = 3, kModeFull = 4 };
 enum State {
   kStBoot = 0,
@@ -74,6 +74,11 @@ const char* state_name(int s) {
 
 constexpr uint8_t kAddrMode = 0x00;
 constexpr uint8_t kAddrTiming = 0x02;
+constexpr uint8_t kAddrLbist = 0x03;
+constexpr uint8_t kAddrSeedBase = 0x10;
+constexpr uint8_t kAddrCountBase = 0x30;
+constexpr uint32_t kPatternTotalLimit = 1u << 20;
+constexpr uint32_t kCountFieldMax = (1u << 21) - 1;
 
 struct Chain {
   std::vector<uint8_t> cells;
@@ -177,6 +182,7 @@ class Bench {
   void reset(int cycles = 4) {
     auto* t = top_.get();
     t->rst_n = 0;
+    t->lbist_done = 0;
     t->req_valid = 0;
     t->tap_write_valid = 0;
     t->cpu_write_valid = 0;
@@ -860,7 +866,7 @@ int main(int argc, char** argv) {
     ok &= b.wait_response(&rsp, kFlushTotal + 200);
     b.steps(2);
     ok &= expect(b, b.commits_ == 1 && b.top()->active_mode == kModeLbist, "CPU bank committed");
-    ok &= expect(b, rsp.result == kRefused && at_mission(b), "LBIST refused until it is built");
+    ok &= expect(b, rsp.result == kTableRefused && at_mission(b), "reset seed table refused");
     return ok;
   });
 
@@ -871,7 +877,8 @@ int main(int argc, char** argv) {
     };
     const Case cases[] = {
         {kModeCompressed, kOwnerTap, kLevelLbist, kRefused}, {kModeFull, kOwnerTap, kLevelCompressed, kRefused},
-        {kModeLbist, kOwnerTap, kLevelFull, kRefused},        {kModeLocked, kOwnerTap, kLevelFull, kRefused},
+        {kModeLbist, kOwnerTap, kLevelFull, kTableRefused},   {kModeLocked, kOwnerTap, kLevelFull, kRefused},
+        {kModeLbist, kOwnerTap, kLevelNone, kRefused},
         {kModeMission, kOwnerTap, kLevelFull, kMission},      {kModeCompressed, kOwnerCpu, kLevelFull, kRefused},
         {7, kOwnerTap, kLevelFull, kRefused},                 {kModeFull, kOwnerTap, kLevelFull, kOpened}};
     bool ok = true;
@@ -884,6 +891,87 @@ int main(int argc, char** argv) {
       ok &= expect(b, rsp.result == c.result, "mode " + std::to_string(c.mode) + " level " + std::to_string(c.level));
       if (c.result != kOpened) ok &= expect(b, at_mission(b), "mission after refusal");
     }
+    return ok;
+  });
+
+  suite.run("seed table checked at commit", [](Bench& b) {
+    if (!b.boot()) return false;
+    struct Table {
+      const char* name;
+      uint32_t seeds;
+      std::vector<uint32_t> counts;
+      std::vector<uint64_t> seed_values;
+      int result;
+    };
+    const uint64_t seed_a = 0x0123'4567'89ab'cdefULL;
+    const std::vector<Table> tables = {
+        {"no seed in use", 0, {5}, {seed_a}, kTableRefused},
+        {"seventeen seeds", 17, {5}, {seed_a}, kTableRefused},
+        {"total zero", 2, {0, 0}, {seed_a, seed_a}, kTableRefused},
+        {"total above 2^20", 2, {kPatternTotalLimit, 1}, {seed_a, seed_a}, kTableRefused},
+        {"total exactly 2^20", 2, {kPatternTotalLimit - 1, 1}, {seed_a, seed_a}, kOpened},
+        {"zero seed in use", 3, {1, 1, 1}, {seed_a, seed_a, 0}, kTableRefused},
+        {"zero seed past S", 3, {1, 1, 1, 1}, {seed_a, seed_a, seed_a, 0}, kOpened},
+        {"count past S ignored", 1, {7, kCountFieldMax}, {seed_a, seed_a}, kOpened},
+        {"one count of zero", 3, {4, 0, 4}, {seed_a, 1, 1ULL << 63}, kOpened},
+        {"sixteen counts at 2^16", 16, std::vector<uint32_t>(16, 1u << 16), std::vector<uint64_t>(16, seed_a), kOpened},
+        {"sixteen full counts", 16, std::vector<uint32_t>(16, kCountFieldMax), std::vector<uint64_t>(16, seed_a),
+         kTableRefused},
+    };
+    bool ok = true;
+    for (const Table& table : tables) {
+      // clear the previous table first
+      for (int i = 0; i < 16; i++) {
+        b.write_bank(0, kAddrSeedBase + 2 * i, 0);
+        b.write_bank(0, kAddrSeedBase + 2 * i + 1, 0);
+        b.write_bank(0, kAddrCountBase + i, 0);
+      }
+      b.write_bank(0, kAddrLbist, table.seeds);
+      for (size_t i = 0; i < table.counts.size(); i++) b.write_bank(0, kAddrCountBase + i, table.counts[i]);
+      for (size_t i = 0; i < table.seed_values.size(); i++) {
+        b.write_bank(0, kAddrSeedBase + 2 * i, uint32_t(table.seed_values[i]));
+        b.write_bank(0, kAddrSeedBase + 2 * i + 1, uint32_t(table.seed_values[i] >> 32));
+      }
+      b.write_bank(0, kAddrMode, kModeLbist);
+      ok &= b.request(kEnter, kOwnerTap, kLevelLbist);
+      Response rsp{};
+      ok &= b.wait_response(&rsp, kFlushTotal + 200);
+      b.steps(3);
+      ok &= expect(b, rsp.result == table.result, table.name);
+      if (table.result == kOpened) {
+        ok &= expect(b, !b.top()->ctrl_open && b.top()->ctrl_run && b.top()->ctrl_mode == kModeLbist,
+                     std::string(table.name) + ": LBIST runs with the pins closed");
+        ok &= b.request(kExit, kOwnerTap, kLevelLbist);
+        ok &= b.wait_response(&rsp, kFlushTotal + 2 * kPatternLength + 200);
+        b.steps(3);
+        ok &= expect(b, rsp.result == kMission && at_mission(b), std::string(table.name) + ": exit");
+      } else {
+        ok &= expect(b, at_mission(b), std::string(table.name) + ": mission after refusal");
+      }
+    }
+    return ok;
+  });
+
+  suite.run("finished run leaves through the exit flush", [](Bench& b) {
+    if (!b.boot()) return false;
+    b.write_bank(1, kAddrLbist, 1);
+    b.write_bank(1, kAddrSeedBase, 0x5eed);
+    b.write_bank(1, kAddrCountBase, 3);
+    b.write_bank(1, kAddrMode, kModeLbist);
+    bool ok = b.request(kEnter, kOwnerCpu, kLevelNone);
+    Response rsp{};
+    ok &= b.wait_response(&rsp, kFlushTotal + 200);
+    ok &= expect(b, rsp.result == kOpened && !b.top()->ctrl_open && b.top()->ctrl_run, "CPU LBIST opened");
+    b.steps(2 * kPatternLength);
+    ok &= expect(b, b.top()->seq_state == kStSession, "session holds until the run is done");
+    b.top()->lbist_done = 1;
+    ok &= b.wait_state(kStBoundary, 4);
+    ok &= expect(b, !b.top()->ctrl_run, "patterns stop at the run's end");
+    ok &= b.wait_response(&rsp, kFlushTotal + kPatternLength + 200);
+    b.top()->lbist_done = 0;
+    b.steps(3);
+    ok &= expect(b, rsp.result == kMission && at_mission(b), "mission after the exit flush");
+    ok &= expect(b, b.last_flush_length_ == kFlushTotal, "exit flush length");
     return ok;
   });
 
