@@ -1369,6 +1369,7 @@ grant, owner and status::
   cfg_write_refused_i
   cfg_read_addr_o, cfg_read_data_i            // one cycle read
   active_mode_i
+  lbist_status_i                              // lbist_status_t, shown in bits 43 to 50
   sys_ready_o, alarm_o
 
 ``bfs_cfg_regs``: the two banks and the active copy. Writes come from
@@ -1381,6 +1382,7 @@ and lock signals come from ``bfs_transition_seq`` only::
   commit_i, commit_bank_i
   active_o                                     // scan_cfg_t
   lbist_seed_o, lbist_count_o, lbist_signature_o, lbist_mask_o
+  lbist_table_ok_o                             // seed table of the active copy passed
 
 ``bfs_transition_seq``::
 
@@ -1393,6 +1395,7 @@ and lock signals come from ``bfs_transition_seq`` only::
   scan_ctrl_o                                  // scan_ctrl_t
   scan_stat_i                                  // scan_stat_t
   check_vector_i[NUM_CHAINS]
+  lbist_table_ok_i, lbist_done_i               // seed-table check, run finished
   key_stage_o, key_commit_o, key_drop_o        // keystream staging
 
 ``scan_ctrl_t`` fields: ``mode`` (active mode), ``open`` (pins open),
@@ -1411,7 +1414,20 @@ Scan path
 active settings into ticks, phases, pin traffic and core enables, and own
 every flop at the block boundary (``scan_in``, ``scan_out``,
 ``scan_strobe``, ``chain_in``, ``chain_out``, ``core_scan_enable``,
-``core_clock_enable``). They drive the datapath units below.
+``core_clock_enable``). They drive the datapath units below. For LBIST the
+scan port adds these ports::
+
+  lbist_ctrl_i                                 // lbist_ctrl_t from bfs_lbist
+  lbist_tick_o                                 // lbist_tick_t to bfs_lbist
+  lbist_chains_i[NUM_CHAINS]                   // chain input of LBIST shifts
+  fold_chains_o[NUM_CHAINS]                    // the chain_out register
+
+``lbist_ctrl_t`` fields: ``go`` (the next pattern may start) and ``unload``
+(the next pattern is the unload of the seed). ``lbist_tick_t`` fields:
+``start`` (a pattern starts, in sequencer time), and in the cycle in which
+``fold_chains_o`` holds the chain outputs before a shift: ``shift`` (an
+LBIST shift), ``unload`` (it belongs to the unload) and ``seed_end`` (last
+shift of the unload, or the unload itself when L is zero).
 
 ``bfs_decompressor #(CFG)``::
 
@@ -1424,6 +1440,36 @@ every flop at the block boundary (``scan_in``, ``scan_out``,
   mask_shift_i, mask_in_i[NUM_CHANNELS]        // mask <= {mask_in, mask[N-1:C]}
   chains_i[NUM_CHAINS]
   channels_o[NUM_CHANNELS]                     // registered, one cycle after chains_i
+
+``bfs_phase_shifter #(CFG)`` is combinational and has no clock::
+
+  ring_i[64]
+  chains_o[NUM_CHAINS]                         // taps of the phase shifter table
+
+``bfs_prpg #(CFG)``::
+
+  load_i, seed_i[64]                           // load wins over step
+  step_i                                       // ring step without injection
+  chains_o[NUM_CHAINS]                         // phase shifter of the PRPG state
+
+``bfs_misr #(CFG)``::
+
+  clear_i                                      // wins over step
+  step_i, chains_i[NUM_CHAINS]                 // chain j folds into bit j mod 64
+  signature_o[64]
+
+``bfs_lbist #(CFG, ctrl_t, tick_t)`` holds the PRPG and the MISR::
+
+  scan_ctrl_i                                  // mode, run and stop are read
+  seeds_i, seed_i[16], count_i[16]             // active configuration
+  signature_i[16], mask_i[NUM_CHAINS]
+  pattern_o                                    // lbist_ctrl_t
+  tick_i                                       // lbist_tick_t
+  chains_o[NUM_CHAINS]                         // registered, to lbist_chains_i
+  fold_i[NUM_CHAINS]                           // from fold_chains_o
+  table_refused_i                              // sets lbist_config_error
+  done_o                                       // every seed compared, until run falls
+  status_o                                     // lbist_status_t
 
 Authentication and key store
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
