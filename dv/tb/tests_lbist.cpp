@@ -475,7 +475,7 @@ void lbist_apb_abort_capture(Bench &b) {
   const uint64_t limit = run_budget(b, plan);
   for (unsigned g = 0; g < 4; g++) {
     bool landed = false;
-    for (unsigned lead = 0; lead < 6 && !landed; lead++) {
+    for (unsigned lead = 0; lead < 7 && !landed; lead++) {
       if (!start_by_grant(l, plan, kLevelLbist)) return;
       // capture phase of pattern 2 from the period seen between patterns 1 and 2
       if (!b.run_until([&] { return l.checker->run()->pattern() >= 1 && l.checker->phase() == LbistChecker::kPhaseCapture; },
@@ -487,8 +487,8 @@ void lbist_apb_abort_capture(Bench &b) {
         return b.fail("capture not reached");
       const uint64_t period = l.checker->capture_start - first;
       const uint64_t launch = l.checker->capture_start + period + plan.dead + g * (2 + plan.gap);
-      // the write's access phase ends at the launch edge, less the lead
-      b.run_until([&] { return b.cycle + 2 + lead >= launch; }, period * 2);
+      // the write takes effect at the end of its setup cycle, 1 + lead cycles before the launch
+      b.run_until([&] { return b.cycle + 1 + lead >= launch; }, period * 2);
       b.apb_start(true, kApbCommand, kCommandAbort, 0, 0xF);
       l.checker->expect_stop();
       const uint64_t start = b.cycle;
