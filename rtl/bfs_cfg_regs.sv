@@ -207,22 +207,23 @@ module bfs_cfg_regs
     end
   end
 
+  // balanced pairs, two adder levels per stage
   function automatic logic [QUARTER_WIDTH-1:0] quarter_sum(
       logic [SEEDS-1:0][SEED_COUNT_WIDTH-1:0] counts, int unsigned quarter);
-    logic [QUARTER_WIDTH-1:0] sum;
-    sum = '0;
-    for (int unsigned i = 4 * quarter; i < 4 * quarter + 4 && i < SEEDS; i++) begin
-      sum = sum + QUARTER_WIDTH'(counts[i]);
+    logic [3:0][QUARTER_WIDTH-1:0] term;
+    term = '0;
+    for (int unsigned i = 0; i < 4; i++) begin
+      if (4 * quarter + i < SEEDS) term[i] = QUARTER_WIDTH'(counts[4*quarter+i]);
     end
-    return sum;
+    return (term[0] + term[1]) + (term[2] + term[3]);
   endfunction
 
   function automatic logic [TOTAL_WIDTH-1:0] total_sum(
       logic [QUARTERS-1:0][QUARTER_WIDTH-1:0] quarters);
-    logic [TOTAL_WIDTH-1:0] sum;
-    sum = '0;
-    for (int unsigned q = 0; q < QUARTERS; q++) sum = sum + TOTAL_WIDTH'(quarters[q]);
-    return sum;
+    logic [3:0][TOTAL_WIDTH-1:0] term;
+    term = '0;
+    for (int unsigned q = 0; q < QUARTERS && q < 4; q++) term[q] = TOTAL_WIDTH'(quarters[q]);
+    return (term[0] + term[1]) + (term[2] + term[3]);
   endfunction
 
   // active copy, loaded only at a commit
@@ -274,6 +275,11 @@ module bfs_cfg_regs
   for (genvar b = 0; b < BANKS; b++) begin : g_lock_check
     locked_bank_a :
     assert property (@(posedge clk) disable iff (!rst_n) locked_q[b] |=> $stable(bank_q[b]));
+  end
+
+  initial begin
+    assert (SEEDS >= 1 && SEEDS <= 16)
+    else $fatal(1, "the seed-table check sums at most 16 counts");
   end
 
   // the table check has settled on the committed bank
