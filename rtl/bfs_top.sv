@@ -64,24 +64,33 @@ module bfs_top
       .rst_no(sys_rst_n)
   );
 
+  // lbist configuration and results
+  logic          [CFG.LBIST_SEEDS-1:0][      PRPG_WIDTH-1:0] lbist_seed;
+  logic          [CFG.LBIST_SEEDS-1:0][SEED_COUNT_WIDTH-1:0] lbist_count;
+  logic          [CFG.LBIST_SEEDS-1:0][      MISR_WIDTH-1:0] lbist_signature;
+  logic          [ CFG.NUM_CHAINS-1:0]                       lbist_mask;
+  logic                                                      lbist_table_ok;
+  logic                                                      lbist_done;
+  lbist_status_t                                             lbist_status;
+
   // tap and crossings
-  logic          sys_ready;
-  logic          sys_ready_tck;
-  logic          tap_reset_tck;
-  logic          tck_side_rst_n;
-  logic          tap_reset_sys;
-  logic          tap_cmd_valid_tck;
-  logic          tap_cmd_ready_tck;
-  tap_cmd_t      tap_cmd_tck;
-  logic          tap_cmd_valid;
-  tap_cmd_t      tap_cmd;
-  logic          tap_cmd_accept;
-  logic          tap_cmd_dropped;
-  logic          snapshot_valid;
-  logic          snapshot_ready;
-  tap_snapshot_t snapshot;
-  logic          snapshot_valid_tck;
-  tap_snapshot_t snapshot_tck;
+  logic                                                      sys_ready;
+  logic                                                      sys_ready_tck;
+  logic                                                      tap_reset_tck;
+  logic                                                      tck_side_rst_n;
+  logic                                                      tap_reset_sys;
+  logic                                                      tap_cmd_valid_tck;
+  logic                                                      tap_cmd_ready_tck;
+  tap_cmd_t                                                  tap_cmd_tck;
+  logic                                                      tap_cmd_valid;
+  tap_cmd_t                                                  tap_cmd;
+  logic                                                      tap_cmd_accept;
+  logic                                                      tap_cmd_dropped;
+  logic                                                      snapshot_valid;
+  logic                                                      snapshot_ready;
+  tap_snapshot_t                                             snapshot;
+  logic                                                      snapshot_valid_tck;
+  tap_snapshot_t                                             snapshot_tck;
 
   bfs_tap u_tap (
       .tck             (tck),
@@ -350,24 +359,19 @@ module bfs_top
   );
 
   // cpu side of the control spine
-  status_t                                                    sys_status;
-  logic                                                       cpu_req_valid;
-  trans_req_t                                                 cpu_req;
-  cpu_rsp_t                                                   cpu_rsp;
-  logic                                                       cpu_bank_hold;
-  logic          [           BANKS-1:0]                       bank_locked_shown;
-  logic                                                       cpu_write_valid;
-  logic          [  CFG_ADDR_WIDTH-1:0]                       cpu_write_addr;
-  logic          [  CFG_DATA_WIDTH-1:0]                       cpu_write_data;
-  logic          [CFG_DATA_WIDTH/8-1:0]                       cpu_write_strobe;
-  logic          [           BANKS-1:0][CFG_DATA_WIDTH/8-1:0] cfg_write_strobe;
-  logic          [  CFG_ADDR_WIDTH-1:0]                       cpu_read_addr;
-  logic          [  CFG_DATA_WIDTH-1:0]                       cpu_read_data;
-
-  // lbist results, zero until the engine drives them
-  lbist_status_t                                              lbist_status;
-
-  assign lbist_status = '0;
+  status_t                                                 sys_status;
+  logic                                                    cpu_req_valid;
+  trans_req_t                                              cpu_req;
+  cpu_rsp_t                                                cpu_rsp;
+  logic                                                    cpu_bank_hold;
+  logic       [           BANKS-1:0]                       bank_locked_shown;
+  logic                                                    cpu_write_valid;
+  logic       [  CFG_ADDR_WIDTH-1:0]                       cpu_write_addr;
+  logic       [  CFG_DATA_WIDTH-1:0]                       cpu_write_data;
+  logic       [CFG_DATA_WIDTH/8-1:0]                       cpu_write_strobe;
+  logic       [           BANKS-1:0][CFG_DATA_WIDTH/8-1:0] cfg_write_strobe;
+  logic       [  CFG_ADDR_WIDTH-1:0]                       cpu_read_addr;
+  logic       [  CFG_DATA_WIDTH-1:0]                       cpu_read_data;
 
   // control spine
   logic                                                trans_req_valid;
@@ -442,6 +446,7 @@ module bfs_top
       .cfg_read_data_i    (cfg_read_data),
       .check_vector_i     (check_vector),
       .active_mode_i      (scan_ctrl.mode),
+      .lbist_status_i     (lbist_status),
       .sys_ready_o        (sys_ready),
       .alarm_o            (alarm_o),
       .status_o           (sys_status),
@@ -491,10 +496,11 @@ module bfs_top
       .commit_bank_i    (commit_bank),
       .active_o         (active_cfg),
       .bank_flush_slow_o(bank_flush_slow),
-      .lbist_seed_o     (),
-      .lbist_count_o    (),
-      .lbist_signature_o(),
-      .lbist_mask_o     ()
+      .lbist_seed_o     (lbist_seed),
+      .lbist_count_o    (lbist_count),
+      .lbist_signature_o(lbist_signature),
+      .lbist_mask_o     (lbist_mask),
+      .lbist_table_ok_o (lbist_table_ok)
   );
 
   bfs_transition_seq #(
@@ -522,12 +528,19 @@ module bfs_top
       .scan_ctrl_o      (scan_ctrl),
       .scan_stat_i      (scan_stat),
       .check_vector_i   (check_vector),
+      .lbist_table_ok_i (lbist_table_ok),
+      .lbist_done_i     (lbist_done),
       .key_stage_o      (key_stage),
       .key_commit_o     (key_commit),
       .key_drop_o       (key_drop)
   );
 
   // scan path
+  lbist_ctrl_t                      lbist_ctrl;
+  lbist_tick_t                      lbist_tick;
+  logic        [CFG.NUM_CHAINS-1:0] lbist_chains;
+  logic        [CFG.NUM_CHAINS-1:0] fold_chains;
+
   bfs_scan_port #(
       .CFG(CFG)
   ) u_scan_port (
@@ -538,6 +551,10 @@ module bfs_top
       .scan_stat_o        (scan_stat),
       .check_vector_o     (check_vector),
       .tick_allow_i       (1'b1),
+      .lbist_ctrl_i       (lbist_ctrl),
+      .lbist_tick_o       (lbist_tick),
+      .lbist_chains_i     (lbist_chains),
+      .fold_chains_o      (fold_chains),
       .scan_in_i          (scan_in),
       .scan_out_o         (scan_out),
       .scan_strobe_o      (scan_strobe),
@@ -545,6 +562,27 @@ module bfs_top
       .chain_out_i        (chain_out),
       .core_scan_enable_o (core_scan_enable),
       .core_clock_enable_o(core_clock_enable)
+  );
+
+  // lbist engine
+  bfs_lbist #(
+      .CFG(CFG)
+  ) u_lbist (
+      .clk            (clk),
+      .rst_n          (sys_rst_n),
+      .scan_ctrl_i    (scan_ctrl),
+      .seeds_i        (active_cfg.lbist_seeds),
+      .seed_i         (lbist_seed),
+      .count_i        (lbist_count),
+      .signature_i    (lbist_signature),
+      .mask_i         (lbist_mask),
+      .pattern_o      (lbist_ctrl),
+      .tick_i         (lbist_tick),
+      .chains_o       (lbist_chains),
+      .fold_i         (fold_chains),
+      .table_refused_i(trans_rsp_valid && trans_rsp.result == TRANS_TABLE_REFUSED),
+      .done_o         (lbist_done),
+      .status_o       (lbist_status)
   );
 
   // register block and scheduler
