@@ -584,7 +584,9 @@ RESPONSE
 The 128-bit DR holds the CMAC tag read as a big-endian integer: DR bit 127
 is the most significant bit of the first tag byte. Every RESPONSE update
 that reaches the system domain is one attempt: it uses one attempt slot
-whether a nonce is live or not.
+whether a nonce is live or not. A RESPONSE that reaches the system domain
+while the CPU owns the resource is refused with ``REFUSE_OWNED`` instead. It
+uses no slot, and a live nonce stays live for a RESPONSE after the run.
 
 STATUS
 ~~~~~~
@@ -1150,9 +1152,10 @@ An access takes two cycles, setup and access, with ``pready`` high in the
 access phase. The only wait states come after ``rst_n``: while the logic
 behind the port is in reset (``rst_n`` low and the two cycles of its release
 synchronizer) ``pready`` stays low, and an access that is waiting completes
-once the reset has ended. The block decodes an access in its setup cycle
-(for an access left waiting by a reset, in the first cycle after the reset),
-and every effect of a write takes place at the end of that cycle.
+once the reset has ended. The block decodes an access, and decides whether
+it is refused, in its setup cycle (for an access left waiting by a reset, in
+the first cycle after the reset). The effects of a write are in place when
+the next access is decoded.
 
 ``pslverr`` is raised, a write has no effect and a read returns zero, for a
 non-secure access (``pprot[1]`` = 1), an unmapped address, a write to a
@@ -1259,8 +1262,9 @@ In-field LBIST
 Writing COMMAND with bit 0 set starts a run from the CPU bank. The
 scheduler asks for the test resource, and the run proceeds only when no
 side owns it and the system is ready, and when no transition runs or waits
-to start, no TAP challenge is pending and the authenticator is neither
-drawing a nonce nor checking a RESPONSE. Otherwise it is refused with the
+to start, no TAP challenge is pending (accepted, with its nonce not yet
+issued) and the authenticator is neither drawing a nonce nor checking a
+RESPONSE. A live nonce that waits for its RESPONSE does not refuse a run. Otherwise it is refused with the
 error interrupt. Once accepted the CPU owns the resource: the core is
 quiesced, the chains are flushed and checked, the CPU bank is committed,
 LBIST runs, the block leaves through the exit flush and releases quiesce,
@@ -1333,6 +1337,9 @@ Concurrent requests
        interrupt
    * - CPU run while a TAP challenge is pending or a RESPONSE is checked
      - refused with the error interrupt
+   * - RESPONSE while the CPU owns the resource
+     - refused with ``REFUSE_OWNED``, no attempt is used and the nonce stays
+       live
    * - APB abort and TAP grant in one cycle
      - the new session is aborted at once and the abort-done interrupt
        follows it
@@ -1405,6 +1412,7 @@ grant, owner and status::
   cfg_write_refused_i
   cfg_read_addr_o, cfg_read_data_i            // one cycle read
   active_mode_i
+  lbist_status_i                              // lbist_status_t, shown in bits 43 to 50
   sys_ready_o, alarm_o
   status_o                                    // status_t, the system side's word
   cpu_req_valid_i, cpu_req_i                  // trans_req_t from the scheduler
@@ -1427,6 +1435,7 @@ and lock signals come from ``bfs_transition_seq`` only::
   commit_i, commit_bank_i
   active_o                                     // scan_cfg_t
   lbist_seed_o, lbist_count_o, lbist_signature_o, lbist_mask_o
+  lbist_table_ok_o                             // seed table of the active copy passed
 
 ``bfs_transition_seq``::
 
@@ -1439,6 +1448,7 @@ and lock signals come from ``bfs_transition_seq`` only::
   scan_ctrl_o                                  // scan_ctrl_t
   scan_stat_i                                  // scan_stat_t
   check_vector_i[NUM_CHAINS]
+  lbist_table_ok_i, lbist_done_i               // seed-table check, run finished
   key_stage_o, key_commit_o, key_drop_o        // keystream staging
 
 ``scan_ctrl_t`` fields: ``mode`` (active mode), ``open`` (pins open),
@@ -1454,7 +1464,8 @@ Register block
 ~~~~~~~~~~~~~~
 
 ``bfs_apb_regs`` is the APB slave. It decodes each access in its setup
-cycle, writes the CPU bank in that cycle and registers the response::
+cycle, registers the response and the CPU bank write, and reads the CPU
+bank in the decode cycle::
 
   psel_i, penable_i, pwrite_i, paddr_i, pwdata_i, pstrb_i, pprot_i
   pready_o, prdata_o, pslverr_o, irq_o
@@ -1487,7 +1498,20 @@ Scan path
 active settings into ticks, phases, pin traffic and core enables, and own
 every flop at the block boundary (``scan_in``, ``scan_out``,
 ``scan_strobe``, ``chain_in``, ``chain_out``, ``core_scan_enable``,
-``core_clock_enable``). They drive the datapath units below.
+``core_clock_enable``). They drive the datapath units below. For LBIST the
+scan port adds these ports::
+
+  lbist_ctrl_i                                 // lbist_ctrl_t from bfs_lbist
+  lbist_tick_o                                 // lbist_tick_t to bfs_lbist
+  lbist_chains_i[NUM_CHAINS]                   // chain input of LBIST shifts
+  fold_chains_o[NUM_CHAINS]                    // the chain_out register
+
+``lbist_ctrl_t`` fields: ``go`` (the next pattern may start) and ``unload``
+(the next pattern is the unload of the seed). ``lbist_tick_t`` fields:
+``start`` (a pattern starts, in sequencer time), and in the cycle in which
+``fold_chains_o`` holds the chain outputs before a shift: ``shift`` (an
+LBIST shift), ``unload`` (it belongs to the unload) and ``seed_end`` (last
+shift of the unload, or the unload itself when L is zero).
 
 ``bfs_decompressor #(CFG)``::
 
@@ -1500,6 +1524,36 @@ every flop at the block boundary (``scan_in``, ``scan_out``,
   mask_shift_i, mask_in_i[NUM_CHANNELS]        // mask <= {mask_in, mask[N-1:C]}
   chains_i[NUM_CHAINS]
   channels_o[NUM_CHANNELS]                     // registered, one cycle after chains_i
+
+``bfs_phase_shifter #(CFG)`` is combinational and has no clock::
+
+  ring_i[64]
+  chains_o[NUM_CHAINS]                         // taps of the phase shifter table
+
+``bfs_prpg #(CFG)``::
+
+  load_i, seed_i[64]                           // load wins over step
+  step_i                                       // ring step without injection
+  chains_o[NUM_CHAINS]                         // phase shifter of the PRPG state
+
+``bfs_misr #(CFG)``::
+
+  clear_i                                      // wins over step
+  step_i, chains_i[NUM_CHAINS]                 // chain j folds into bit j mod 64
+  signature_o[64]
+
+``bfs_lbist #(CFG, ctrl_t, tick_t)`` holds the PRPG and the MISR::
+
+  scan_ctrl_i                                  // mode, run and stop are read
+  seeds_i, seed_i[16], count_i[16]             // active configuration
+  signature_i[16], mask_i[NUM_CHAINS]
+  pattern_o                                    // lbist_ctrl_t
+  tick_i                                       // lbist_tick_t
+  chains_o[NUM_CHAINS]                         // registered, to lbist_chains_i
+  fold_i[NUM_CHAINS]                           // from fold_chains_o
+  table_refused_i                              // sets lbist_config_error
+  done_o                                       // every seed compared, until run falls
+  status_o                                     // lbist_status_t
 
 Authentication and key store
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

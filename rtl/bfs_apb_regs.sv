@@ -30,7 +30,7 @@ module bfs_apb_regs
     input  logic                                 otp_error_i,
     input  logic                                 alarm_i,
     input  logic          [  CFG.NUM_CHAINS-1:0] check_vector_i,
-    // cpu bank, written and read in the decode cycle
+    // cpu bank, read in the decode cycle and written one cycle later
     output logic                                 bank_write_valid_o,
     output logic          [  CFG_ADDR_WIDTH-1:0] bank_write_addr_o,
     output logic          [  CFG_DATA_WIDTH-1:0] bank_write_data_o,
@@ -62,6 +62,8 @@ module bfs_apb_regs
   localparam int unsigned CHECK_INDEX_WIDTH = $clog2(CHECK_WORDS);
   localparam int unsigned REG_INDEX_WIDTH = 4;
   localparam int unsigned LC_ADVANCE_BITS = 3;
+  localparam int unsigned SCALAR_WORDS = 4;
+  localparam int unsigned BANK_RANGES = 5;
 
   typedef enum logic [REG_INDEX_WIDTH-1:0] {
     REG_ID = 4'(APB_ID >> 2),
@@ -88,6 +90,7 @@ module bfs_apb_regs
   logic in_bank;
   reg_e reg_index;
   logic [CFG_ADDR_WIDTH-1:0] bank_word;
+  logic [BANK_RANGES-1:0] bank_hit;
   logic bank_mapped;
   logic bank_read_only;
   logic byte0;
@@ -108,7 +111,7 @@ module bfs_apb_regs
   apb_result_t result;
   apb_fault_t fault;
   apb_command_t command;
-  logic command_write;
+  logic byte0_write;
 
   // lifecycle advance
   logic lc_start;
@@ -136,17 +139,14 @@ module bfs_apb_regs
   endfunction
 
   assign bank_read_only = in_range(bank_word, CFG_CHECK_VECTOR_BASE, CHECK_WORDS);
-  assign bank_mapped = in_range(
-      bank_word, CFG_MODE, 4
-  ) || in_range(
-      bank_word, CFG_SEED_BASE, 2 * SEEDS
-  ) || in_range(
-      bank_word, CFG_COUNT_BASE, SEEDS
-  ) || in_range(
-      bank_word, CFG_SIGNATURE_BASE, 2 * SEEDS
-  ) || in_range(
-      bank_word, CFG_LBIST_MASK_BASE, MASK_WORDS
-  ) || bank_read_only;
+  assign bank_hit = {
+    in_range(bank_word, CFG_MODE, SCALAR_WORDS),
+    in_range(bank_word, CFG_SEED_BASE, 2 * SEEDS),
+    in_range(bank_word, CFG_COUNT_BASE, SEEDS),
+    in_range(bank_word, CFG_SIGNATURE_BASE, 2 * SEEDS),
+    in_range(bank_word, CFG_LBIST_MASK_BASE, MASK_WORDS)
+  };
+  assign bank_mapped = |bank_hit || bank_read_only;
 
   // an advance must move the lifecycle forward, one program at a time
   assign lc_refused = lc_code == '0 || lc_code <= APB_LC_CODE_WIDTH'(status_q.lifecycle) ||
@@ -232,19 +232,33 @@ module bfs_apb_regs
     end
   end
 
-  assign pready_o = ready_q;
+  assign pready_o  = ready_q;
   assign pslverr_o = error_q;
-  assign prdata_o = rdata_q;
+  assign prdata_o  = rdata_q;
 
-  // cpu bank
-  assign bank_write_valid_o = decide && pwrite_i && in_bank && !error_d;
-  assign bank_write_addr_o = bank_word;
-  assign bank_write_data_o = pwdata_i;
-  assign bank_write_strobe_o = pstrb_i;
+  // cpu bank: the write is registered to keep the pins off the bank flops. No
+  // transition can lock the bank in the cycle it lands, because the scheduler
+  // holds the bank from the run command on
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_write_valid_o  <= 1'b0;
+      bank_write_addr_o   <= '0;
+      bank_write_data_o   <= '0;
+      bank_write_strobe_o <= '0;
+    end else begin
+      bank_write_valid_o <= decide && pwrite_i && in_bank && !error_d;
+      if (decide && pwrite_i && in_bank) begin
+        bank_write_addr_o   <= bank_word;
+        bank_write_data_o   <= pwdata_i;
+        bank_write_strobe_o <= pstrb_i;
+      end
+    end
+  end
+
   assign bank_read_addr_o = bank_word;
 
-  // command and interrupt registers, written in the decode cycle
-  assign command_write = decide && pwrite_i && in_regs && secure && aligned && byte0;
+  // registers with their fields in byte 0, written in the decode cycle
+  assign byte0_write = decide && pwrite_i && in_regs && secure && aligned && byte0;
   assign command = apb_command_t'(pwdata_i[$bits(apb_command_t)-1:0]);
 
   always_comb begin
@@ -256,10 +270,10 @@ module bfs_apb_regs
     };
     irq_clear = '0;
     irq_enable_d = irq_enable_q;
-    if (command_write && reg_index == REG_IRQ_STATUS) begin
+    if (byte0_write && reg_index == REG_IRQ_STATUS) begin
       irq_clear = apb_irq_t'(pwdata_i[$bits(apb_irq_t)-1:0]);
     end
-    if (command_write && reg_index == REG_IRQ_ENABLE) begin
+    if (byte0_write && reg_index == REG_IRQ_ENABLE) begin
       irq_enable_d = apb_irq_t'(pwdata_i[$bits(apb_irq_t)-1:0]);
     end
     // an event in the cycle of the clearing write wins
@@ -281,15 +295,15 @@ module bfs_apb_regs
       irq_enable_q <= irq_enable_d;
       irq_q <= |(irq_status_d & irq_enable_d);
       alarm_q <= alarm_i;
-      run_o <= command_write && reg_index == REG_COMMAND && command.run && !command.abort_session;
-      abort_o <= command_write && reg_index == REG_COMMAND && command.abort_session;
+      run_o <= byte0_write && reg_index == REG_COMMAND && command.run && !command.abort_session;
+      abort_o <= byte0_write && reg_index == REG_COMMAND && command.abort_session;
     end
   end
 
   assign irq_o = irq_q;
 
   // lifecycle advance: one program in flight, busy until the new lifecycle shows
-  assign lc_start = command_write && reg_index == REG_LC_ADVANCE && !lc_refused;
+  assign lc_start = byte0_write && reg_index == REG_LC_ADVANCE && !lc_refused;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -346,6 +360,7 @@ module bfs_apb_regs
   error_no_data_a :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr_o |-> prdata_o == '0);
 
+  // the lock cannot arrive between the decode and the write
   bank_write_unlocked_a :
   assert property (@(posedge clk) disable iff (!rst_n) bank_write_valid_o |-> !bank_locked_i);
 
