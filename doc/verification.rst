@@ -564,8 +564,9 @@ core's 32 cells plus 8.
        it, and a challenge refused with ``REFUSE_OWNED`` while the CPU run
        goes on to its end
    * - ``run_with_live_nonce``
-     - a run while a nonce waits for its RESPONSE is refused, and the
-       RESPONSE then opens the TAP session
+     - a run while a nonce waits for its RESPONSE is accepted, a RESPONSE in
+       the run is refused with ``REFUSE_OWNED`` without using an attempt
+       slot, and the same RESPONSE after the run opens the TAP session
    * - ``bank_cross_writes``
      - APB writes to the CPU bank in the flush of a TAP grant and CONFIG
        writes to the TAP bank in the entry flush of a CPU run land, a write
@@ -588,15 +589,6 @@ core's 32 cells plus 8.
 
 ``top-small``, ``top-mid`` and ``top-large`` also run ``apb_protocol`` and
 ``scheduler_pass``.
-
-The tests read the specification in three places where it leaves a choice.
-A CPU run is refused from the challenge request until the TAP session ends,
-so a live nonce counts as a pending challenge, because a grant from that
-nonce would otherwise meet a CPU owner. A transfer that waits across
-``rst_n`` completes as an ordinary access. A write to COMMAND or LC_ADVANCE
-with ``pstrb[0]`` low has no effect and no error. The ports table still
-says that ``pstrb`` must be all ones for a write, and the tests follow the
-APB register map section, which honours the strobes.
 
 Cover points
 ------------

@@ -203,7 +203,7 @@ void ApbModel::boot(const OtpImage &image, bool error) {
 ApbModel::Refuse ApbModel::run_refusal(bool transition_running) const {
   if (!block.sys_ready) return Refuse::kNotReady;
   if (block.owner != kOwnerNone) return Refuse::kOwned;
-  if (block.nonce_pending || block.nonce_live()) return Refuse::kChallenge;
+  if (block.nonce_pending) return Refuse::kChallenge;
   if (transition_running) return Refuse::kBusy;
   return Refuse::kNone;
 }

@@ -246,14 +246,13 @@ ApbEnv::ApbEnv(Bench &bench) : b(bench), model(bench.model) {
   b.monitors.push_back([this](Bench &) {
     master.sample(b);
     lbist.sample(b);
-    if (commit_pending && lbist.phase() >= LbistMonitor::kShift && lbist.phase() <= LbistMonitor::kDone) {
+    if (commit_pending && lbist.committed()) {
       commit_pending = false;
       if (!model.commit()) b.fail("the model refuses the commit of an armed run");
     }
     const bool irq = b.top->irq_o;
     if (irq && !irq_seen) {
       irq_rises.push_back(b.cycle);
-      irq_rise_in_mission.push_back(b.pins.mission());
     }
     irq_seen = irq;
   });
@@ -387,6 +386,7 @@ void ApbEnv::setup_lbist(const std::vector<uint64_t> &seeds, const std::vector<u
 
 bool ApbEnv::start_run(bool transition_running) {
   const LbistPlan plan = LbistPlan::from_bank(model.cpu_bank, b.config.num_chains);
+  rises_at_run = irq_rises.size();
   const ApbMaster::Transfer t = access(true, kApbCommand, kCommandRun);
   if (t.error) b.fail("COMMAND run raised pslverr");
   const bool accepted = model.run(transition_running);
@@ -408,16 +408,19 @@ uint64_t ApbEnv::run_budget() const {
 }
 
 bool ApbEnv::finish_run(const std::string &where) {
-  const size_t rises = irq_rises.size();
   const bool irq_done = model.irq_enable & (1u << kIrqDone);
-  const bool ended = b.run_until(
-      [&] { return lbist.phase() == LbistMonitor::kDone && (!irq_done || irq_rises.size() > rises); }, run_budget());
-  if (!ended) {
+  if (!b.run_until([&] { return lbist.phase() == LbistMonitor::kDone; }, run_budget())) {
     b.fail(where + ": run did not end, monitor in " + LbistMonitor::phase_name(lbist.phase()) + " seed " +
            std::to_string(lbist.seed()));
     return false;
   }
-  if (irq_done && !irq_rise_in_mission.back()) b.fail(where + ": done interrupt before the core reached mission");
+  if (irq_done) {
+    if (!b.run_until([&] { return irq_rises.size() > rises_at_run && irq_seen; }, 400))
+      b.fail(where + ": no done interrupt");
+    else if (irq_rises.back() < lbist.release_cycle)
+      b.fail(where + ": done interrupt " + std::to_string(lbist.release_cycle - irq_rises.back()) +
+             " cycles before quiesce_req fell");
+  }
   if (!irq_done) b.run(40);
   if (lbist.patterns_seen != lbist.planned_patterns())
     b.fail(where + ": " + std::to_string(lbist.patterns_seen) + " patterns, planned " +

@@ -71,6 +71,8 @@ class LbistMonitor {
   unsigned pattern() const { return pattern_; }
   unsigned shift_in_pattern() const { return shifts_; }
   uint64_t planned_patterns() const { return plan_.total(); }
+  // the first shift of a seed has been seen, so the commit lies behind
+  bool committed() const { return phase_ != kOff && phase_ != kAborted && shifts_checked > 0; }
 
   std::vector<uint64_t> signatures;
   uint64_t entry_flush_shifts = 0;
@@ -114,10 +116,11 @@ class ApbEnv {
   LbistMonitor lbist;
   // cycles in which irq_o was seen rising
   std::vector<uint64_t> irq_rises;
-  std::vector<bool> irq_rise_in_mission;
   bool irq_seen = false;
-  // an armed run whose commit the model takes once the monitor leaves the entry flush
+  // an armed run whose commit the model takes at the first shift of its first seed
   bool commit_pending = false;
+  // interrupt rises before the last run command
+  size_t rises_at_run = 0;
 
   // resets and boot of both models
   bool boot(unsigned lifecycle, const std::function<void(OtpImage &)> &edit = nullptr);

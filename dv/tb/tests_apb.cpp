@@ -732,7 +732,8 @@ void run_meets_grant(Bench &b) {
 void run_refusals(Bench &b) {
   ApbEnv env(b);
   if (!env.boot(kLcManufacturing)) return;
-  env.setup_lbist(random_seeds(b, 1), {2}, {}, lbist_length(b));
+  // long enough for a challenge scan inside the run
+  env.setup_lbist(random_seeds(b, 1), {30}, {}, lbist_length(b));
   env.write(kApbIrqEnable, 1u << kIrqError, "enable error");
 
   // challenge accepted, nonce not yet drawn
@@ -773,6 +774,7 @@ void run_refusals(Bench &b) {
   env.access(true, kApbCommand, kCommandRun);
   env.model.raise(kIrqError);
   env.read(kApbIrqStatus, "second run command");
+  env.clear_irq();
   b.check(env.lbist.phase() == LbistMonitor::kEntryFlush, "second run command disturbed the flush");
   b.request_challenge(kLevelCompressed);
   b.run(100);
@@ -785,42 +787,47 @@ void run_refusals(Bench &b) {
   env.check_status("after the refused challenge");
 }
 
-// a cpu run while a nonce waits for its response: refused, so the grant that
-// follows never meets a cpu owner
+// a run while a nonce waits for its response is accepted; the response in the
+// run is refused without using a slot, and the same response opens the session
+// after the run
 void run_with_live_nonce(Bench &b) {
   ApbEnv env(b);
   if (!env.boot(kLcManufacturing)) return;
-  env.setup_lbist(random_seeds(b, 1), {2}, {}, lbist_length(b));
+  // long enough for a response scan inside the run
+  env.setup_lbist(random_seeds(b, 2), {40, 40}, {}, lbist_length(b));
   env.write(kApbIrqEnable, kIrqAll, "enable all");
   const Challenge before = b.request_challenge(kLevelCompressed);
   Challenge now;
   if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce");
   env.clear_irq();
-  const bool accepted = env.start_run();
-  b.check(!accepted, "model accepts a run with a live nonce");
-  b.run(50);
-  env.check_irq("run with a live nonce");
-  const bool left_mission = b.top->quiesce_req;
-  b.check(!left_mission, "run with a live nonce was accepted");
+  if (!env.start_run()) return b.fail("model refuses a run with a live nonce");
+  if (!b.run_until([&] { return env.lbist.committed(); }, b.config.flush_length() + 2000))
+    return b.fail("run with a live nonce did not start");
 
-  // the response that follows opens the tap session
+  // response in the run
   const AesBlock tag = expected_response(b.model.personality().test_key, now.nonce, now.device_id, kLevelCompressed);
   b.configure_scan(kModeCompressed, lbist_length(b));
-  const unsigned slot = parse_log(b.otp.memory, 64).next_slot;
+  const OtpImage log_before = b.otp.memory;
+  b.send_response(tag);
+  b.run(200);
+  b.model.refusal = kRefuseOwned;
+  b.check(env.lbist.phase() >= LbistMonitor::kShift && env.lbist.phase() <= LbistMonitor::kExitFlush,
+          "response in the run ended it");
+  StatusMask mask;
+  mask.refusal = true;
+  check_tap_status(b, "response in the run", mask);
+  for (unsigned w = kOtpLog; w < kOtpLog + 4; w++)
+    b.check(b.otp.memory[w] == log_before[w], "response in the run used an attempt slot");
+  env.finish_run("run with a refused response");
+
+  // the nonce is still live
   b.send_response(tag);
   b.model.response(tag);
   b.pins.arm(kModeCompressed, b.model.tap_bank);
-  const bool opened = b.wait_open(b.config.grant_to_open_limit() + 4000);
-  const Status tap = b.read_status();
-  const bool passed = b.otp.memory[log_word(slot)] & pass_bit(slot);
-  const uint32_t irq = env.access(false, kApbIrqStatus).rdata;
-  std::printf("  [%s] run with a live nonce %s; response: pass bit %d, granted %d, owner %u, mode %u, refusal %u, "
-              "session %s, irq status %u\n",
-              b.name.c_str(), left_mission ? "accepted" : "refused", passed, tap.granted, tap.owner, tap.mode,
-              tap.refusal, opened ? "opened" : "not opened", irq);
-  if (!opened) return b.fail("tap session did not open after the refused run");
+  if (!b.wait_open(b.config.grant_to_open_limit() + 4000)) return b.fail("response after the run did not open the session");
   b.model.opened(b.model.entry());
-  check_tap_status(b, "tap session after the refused run");
+  check_tap_status(b, "tap session after the run");
+  env.check_status("tap session after the run");
   close_tap_session(env);
 }
 
@@ -866,7 +873,7 @@ void bank_cross_writes(Bench &b) {
   b.check(!tap.cfg_write_refused, "config write in the cpu flush refused");
   // the bank is writable again once the run has committed
   if (!env.start_run()) return b.fail("second run refused");
-  if (!b.run_until([&] { return env.lbist.phase() == LbistMonitor::kShift; }, 4000)) return b.fail("second run did not commit");
+  if (!b.run_until([&] { return env.lbist.committed(); }, 4000)) return b.fail("second run did not commit");
   env.bank_write(kCfgSeedBase + 2, 0x55AA55AA, "write in the run after commit");
   env.finish_run("run with a bank write after its commit");
   env.read(kApbBank + 4 * (kCfgSeedBase + 2), "seed written after commit");
@@ -884,8 +891,11 @@ void run_tap_locked(Bench &b) {
   env.setup_lbist(random_seeds(b, 2), {2, 2}, {}, lbist_length(b));
   env.write(kApbIrqEnable, kIrqAll, "enable all");
   if (!env.start_run()) return b.fail("model refuses the run");
-  if (!b.run_until([&] { return env.lbist.phase() == LbistMonitor::kShift; }, 4000)) return b.fail("run did not start");
+  if (!b.run_until([&] { return env.lbist.committed(); }, 4000)) return b.fail("run did not start");
   env.check_status("in the run with the tap locked");
+  if (!b.run_until([&] { return env.lbist.phase() == LbistMonitor::kShift && env.lbist.seed() == 1; }, 4000))
+    return b.fail("run did not reach seed 1");
+  env.check_status("in the second seed with the tap locked");
   env.finish_run("run with the tap locked");
   env.check_registers("after the run");
 }
