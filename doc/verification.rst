@@ -581,6 +581,13 @@ core's 32 cells plus 8.
        ``lbist_config_error`` for the table faults. Acknowledge withheld:
        ``quiesce_timeout``, FAULT and the error interrupt without a flush.
        A valid table then runs
+   * - ``apb_random_a``, ``apb_random_b``
+     - 24 random steps on a random lifecycle and OTP backpressure: bursts of
+       reads and writes with random strobes and ``pprot`` over the registers,
+       every bank word, holes and unaligned addresses, runs of random valid
+       tables with the model's or wrong signatures, refused tables, aborts at
+       a random point before the exit flush, interrupt enables and clears,
+       and register and status checks
    * - ``tap_and_apb_abort``
      - CONFIG abort and APB abort of one TAP session, the APB access ending
        a few cycles before Update-DR and at three points up to about 25

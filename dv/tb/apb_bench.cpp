@@ -414,14 +414,21 @@ bool ApbEnv::finish_run(const std::string &where) {
            std::to_string(lbist.seed()));
     return false;
   }
-  if (irq_done) {
+  if (irq_done && (model.irq_status & model.irq_enable) == 0) {
     if (!b.run_until([&] { return irq_rises.size() > rises_at_run && irq_seen; }, 400))
       b.fail(where + ": no done interrupt");
     else if (irq_rises.back() < lbist.release_cycle)
       b.fail(where + ": done interrupt " + std::to_string(lbist.release_cycle - irq_rises.back()) +
              " cycles before quiesce_req fell");
+  } else {
+    // irq_o is already high or masked, so the status bit tells
+    bool done = false;
+    for (int poll = 0; poll < 40 && !done; poll++) {
+      done = access(false, kApbIrqStatus).rdata & (1u << kIrqDone);
+      if (!done) b.run(10);
+    }
+    if (!done) b.fail(where + ": done bit not set");
   }
-  if (!irq_done) b.run(40);
   if (lbist.patterns_seen != lbist.planned_patterns())
     b.fail(where + ": " + std::to_string(lbist.patterns_seen) + " patterns, planned " +
            std::to_string(lbist.planned_patterns()));

@@ -27,6 +27,8 @@ constexpr uint64_t seed_run_tap_locked = 0xA9B0000E;
 constexpr uint64_t seed_run_commit_refusals = 0xA9B0000F;
 constexpr uint64_t seed_tap_and_apb_abort = 0xA9B00010;
 constexpr uint64_t seed_run_with_live_nonce = 0xA9B00011;
+constexpr uint64_t seed_apb_random_a = 0xA9B0A001;
+constexpr uint64_t seed_apb_random_b = 0xA9B0A002;
 
 // cycles from update-dr until a tap command acts in the clk domain
 constexpr uint64_t kCrossing = 16;
@@ -1011,6 +1013,104 @@ void tap_and_apb_abort(Bench &b) {
   }
 }
 
+// random register accesses, runs with valid and refused tables, aborts at
+// random points and interrupt changes, on a fixed seed
+void apb_random(Bench &b) {
+  ApbEnv env(b);
+  b.otp.ready_probability = 0.3 + 0.6 * b.uniform();
+  const unsigned lifecycle = unsigned(b.rng() % 4);
+  if (!env.boot(lifecycle)) return;
+  env.write(kApbIrqEnable, uint32_t(b.rng()) & kIrqAll, "random enable");
+
+  // the register and bank addresses, holes and unaligned ones included
+  std::vector<unsigned> addresses{kApbId, kApbStatusLo, kApbStatusHi, kApbIrqStatus, kApbIrqEnable, kApbResult,
+                                  kApbFault, 0x024, 0x3FC, 0x7C0, 0x402, 0x011};
+  std::vector<unsigned> mapped;
+  for (unsigned w = 0; w < 0xF0; w++) {
+    addresses.push_back(kApbBank + 4 * w);
+    if (env.model.mapped(kApbBank + 4 * w)) mapped.push_back(kApbBank + 4 * w);
+  }
+
+  auto random_table = [&](bool valid) {
+    const unsigned seeds = 1 + b.rng() % 3;
+    std::vector<uint64_t> table = random_seeds(b, seeds);
+    std::vector<uint32_t> counts;
+    for (unsigned i = 0; i < seeds; i++) counts.push_back(b.rng() % 4);
+    if (valid && counts[0] + (seeds > 1 ? counts[1] : 0) + (seeds > 2 ? counts[2] : 0) == 0) counts[0] = 1;
+    if (!valid) {
+      // one of the seed-table faults
+      switch (b.rng() % 3) {
+        case 0: std::fill(counts.begin(), counts.end(), 0); break;
+        case 1: table[b.rng() % seeds] = 0; break;
+        default: counts[0] = (1u << 20) + 1;
+      }
+    }
+    env.setup_lbist(table, counts, {}, lbist_length(b) + b.rng() % 4, uint32_t(b.rng()));
+    const uint32_t timing = unsigned(b.rng() % 7) | unsigned(b.rng() % 4) << 8 | 64u << 16;
+    env.bank_write(kCfgTiming, timing, "random timing");
+    if (valid && b.rng() % 2) write_signatures(env, model_signatures(env));
+  };
+
+  std::map<std::string, unsigned> done;
+  for (int step = 0; step < 24 && b.errors == 0; step++) {
+    const unsigned op = b.rng() % 6;
+    if (op == 0 || op == 5) {
+      for (int n = 0; n < 12; n++) {
+        const unsigned addr = b.rng() % 2 ? mapped[b.rng() % mapped.size()] : addresses[b.rng() % addresses.size()];
+        const unsigned prot = std::vector<unsigned>{0, 0, 0, 1, 4, 5, 2, 6}[b.rng() % 8];
+        if (b.rng() % 2)
+          env.write(addr, uint32_t(b.rng()), "random write", unsigned(b.rng() % 16), prot);
+        else
+          env.read(addr, "random read", prot);
+        done[env.master.finished.back().error ? "refused accesses" : "accesses"]++;
+      }
+    } else if (op == 1 || op == 2) {
+      const bool valid = b.rng() % 5 != 0;
+      random_table(valid);
+      const uint64_t start = b.cycle;
+      if (!env.start_run()) {
+        b.fail("random run refused");
+        break;
+      }
+      if (!valid) {
+        if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > start; },
+                         b.config.flush_length() + 2000))
+          return b.fail("refused run did not return to mission");
+        b.run(40);
+        env.model.commit();
+        done["refused tables"]++;
+      } else if (op == 2) {
+        // abort somewhere before the exit flush, or let the run end
+        b.run(b.rng() % (b.config.flush_length() + 1500));
+        const LbistMonitor::Phase phase = env.lbist.phase();
+        if (phase >= LbistMonitor::kExitFlush) {
+          env.finish_run("random run");
+          done["runs"]++;
+        } else {
+          env.abort_run("random abort in " + std::string(LbistMonitor::phase_name(phase)));
+          done[std::string("aborts in ") + LbistMonitor::phase_name(phase)]++;
+        }
+      } else {
+        env.finish_run("random run");
+        done["runs"]++;
+      }
+      env.check_status("after random run " + std::to_string(step));
+      env.read(kApbResult, "after random run " + std::to_string(step));
+    } else if (op == 3) {
+      env.write(kApbIrqEnable, uint32_t(b.rng()), "random enable");
+      env.write(kApbIrqStatus, uint32_t(b.rng()), "random clear");
+      env.check_irq("random interrupt step " + std::to_string(step));
+    } else {
+      env.check_registers("random step " + std::to_string(step));
+      env.check_irq("random step " + std::to_string(step));
+    }
+  }
+  env.check_registers("end of the random run");
+  std::string summary;
+  for (const auto &[what, count] : done) summary += " " + std::to_string(count) + " " + what + ",";
+  std::printf("  [%s]%s\n", b.name.c_str(), summary.c_str());
+}
+
 }  // namespace
 
 std::vector<TestCase> apb_tests() {
@@ -1032,6 +1132,8 @@ std::vector<TestCase> apb_tests() {
       {"run_tap_locked", seed_run_tap_locked, run_tap_locked},
       {"run_commit_refusals", seed_run_commit_refusals, run_commit_refusals},
       {"tap_and_apb_abort", seed_tap_and_apb_abort, tap_and_apb_abort},
+      {"apb_random_a", seed_apb_random_a, apb_random},
+      {"apb_random_b", seed_apb_random_b, apb_random},
   };
 }
 
