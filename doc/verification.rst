@@ -571,7 +571,8 @@ core's 32 cells plus 8.
      - APB writes to the CPU bank in the flush of a TAP grant and CONFIG
        writes to the TAP bank in the entry flush of a CPU run land, a write
        to the locked CPU bank is refused, each side runs with its own bank,
-       and a write after the commit of a run lands
+       and a write after the commit of a run lands. It needs the default
+       point, where the entry flush outlasts two CONFIG scans
    * - ``run_tap_locked``
      - key-store error at boot: FAULT, alarm interrupt, mode locked, and a
        CPU run still completes
