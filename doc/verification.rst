@@ -569,8 +569,9 @@ core's 32 cells plus 8.
        slot, and the same RESPONSE after the run opens the TAP session
    * - ``bank_cross_writes``
      - APB writes to the CPU bank in the flush of a TAP grant and CONFIG
-       writes to the TAP bank in the entry flush of a CPU run land, a write
-       to the locked CPU bank is refused, each side runs with its own bank,
+       writes to the TAP bank in the entry flush of a CPU run land, writes
+       to the locked CPU bank (one back to back with the run command, one
+       in the entry flush) are refused, each side runs with its own bank,
        and a write after the commit of a run lands. It needs the default
        point, where the entry flush outlasts two CONFIG scans
    * - ``run_tap_locked``
@@ -582,6 +583,10 @@ core's 32 cells plus 8.
        ``lbist_config_error`` for the table faults. Acknowledge withheld:
        ``quiesce_timeout``, FAULT and the error interrupt without a flush.
        A valid table then runs
+   * - ``fault_sources``
+     - an OTP error at boot sets FAULT bits 0 (``keystore_error``) and 1,
+       an entropy repetition run sets FAULT bit 2, each with the alarm
+       interrupt
    * - ``apb_random_a``, ``apb_random_b``
      - 24 random steps on a random lifecycle and OTP backpressure: bursts of
        reads and writes with random strobes and ``pprot`` over the registers,

@@ -89,7 +89,7 @@ uint64_t ApbModel::status_compare_mask(bool refusal) {
 }
 
 uint32_t ApbModel::fault_word() const {
-  return uint32_t(record_error) << kFaultKeystore | uint32_t(otp_error) << kFaultOtp |
+  return uint32_t(block.keystore_error) << kFaultKeystore | uint32_t(otp_error) << kFaultOtp |
          uint32_t(block.entropy_alarm) << kFaultEntropy | uint32_t(block.check_failed_chains) << kFaultFlushCheck |
          uint32_t(quiesce_timeout) << kFaultQuiesce;
 }

@@ -384,11 +384,16 @@ void ApbEnv::setup_lbist(const std::vector<uint64_t> &seeds, const std::vector<u
   bank_write(kCfgMaskBase, mask_word, "lbist mask");
 }
 
-bool ApbEnv::start_run(bool transition_running) {
+bool ApbEnv::start_run(bool transition_running, const std::vector<ApbMaster::Transfer> &follow) {
   const LbistPlan plan = LbistPlan::from_bank(model.cpu_bank, b.config.num_chains);
   rises_at_run = irq_rises.size();
-  const ApbMaster::Transfer t = access(true, kApbCommand, kCommandRun);
-  if (t.error) b.fail("COMMAND run raised pslverr");
+  const size_t before = master.finished.size();
+  master.queue.push_back(ApbMaster::Transfer{true, kApbCommand, kCommandRun});
+  for (const auto &t : follow) master.queue.push_back(t);
+  if (!b.run_until([&] { return master.finished.size() >= before + 1 + follow.size(); }, 400))
+    b.fail("COMMAND run never completed");
+  else if (master.finished[before].error)
+    b.fail("COMMAND run raised pslverr");
   const bool accepted = model.run(transition_running);
   if (accepted && seed_table_valid(model.cpu_bank) && model.cpu_bank.mode() == kModeLbist) {
     lbist.arm(plan, b.config);

@@ -144,8 +144,9 @@ class ApbEnv {
   // lbist settings of the cpu bank: seeds, counts, signatures and mask
   void setup_lbist(const std::vector<uint64_t> &seeds, const std::vector<uint32_t> &counts,
                    const std::vector<uint64_t> &signatures, unsigned length, uint32_t mask_word = 0);
-  // COMMAND run; true when the model accepts it
-  bool start_run(bool transition_running = false);
+  // COMMAND run, with transfers queued back to back after it; true when the
+  // model accepts the run
+  bool start_run(bool transition_running = false, const std::vector<ApbMaster::Transfer> &follow = {});
   // waits for the done interrupt of an accepted run and checks the result
   bool finish_run(const std::string &where);
   uint64_t run_budget() const;

@@ -27,6 +27,7 @@ constexpr uint64_t seed_run_tap_locked = 0xA9B0000E;
 constexpr uint64_t seed_run_commit_refusals = 0xA9B0000F;
 constexpr uint64_t seed_tap_and_apb_abort = 0xA9B00010;
 constexpr uint64_t seed_run_with_live_nonce = 0xA9B00011;
+constexpr uint64_t seed_fault_sources = 0xA9B00012;
 constexpr uint64_t seed_apb_random_a = 0xA9B0A001;
 constexpr uint64_t seed_apb_random_b = 0xA9B0A002;
 
@@ -853,8 +854,13 @@ void bank_cross_writes(Bench &b) {
   b.run(2000);
   close_tap_session(env);
 
-  // the locked cpu bank refuses writes until the commit
-  if (!env.start_run()) return b.fail("run refused");
+  // the locked cpu bank refuses writes from the run command to the commit,
+  // also a write set up right after the command
+  if (!env.start_run(false, {ApbMaster::Transfer{true, kApbBank + 4 * kCfgSeedBase, 0x12345678}}))
+    return b.fail("run refused");
+  const auto &next = env.master.finished.back();
+  b.check(next.end == env.master.finished[env.master.finished.size() - 2].end + 2, "bank write not back to back");
+  b.check(next.error, "bank write right after the run command landed");
   if (!b.run_until([&] { return env.lbist.entry_flush_shifts > 20; }, 4000)) return b.fail("cpu flush did not start");
   const uint32_t status = env.access(false, kApbStatusLo).rdata;
   if (!((status >> 14) & 1)) b.fail("cpu bank not locked in the entry flush");
@@ -1013,6 +1019,31 @@ void tap_and_apb_abort(Bench &b) {
   }
 }
 
+// FAULT and the alarm interrupt for an OTP error at boot and an entropy repetition run
+void fault_sources(Bench &b) {
+  ApbEnv env(b);
+  b.otp.error_request = 5;
+  if (!env.boot(kLcManufacturing)) return;
+  b.check(env.model.otp_error && !env.model.record_error, "the boot image has an uncorrectable record");
+  env.check_registers("otp error at boot");
+  env.check_irq("otp error at boot");
+
+  b.otp.error_request = -1;
+  b.otp.accepted = 0;
+  const uint32_t word = 0x5A5A1234;
+  for (int i = 0; i < 6; i++) b.entropy.script.push_back(word);
+  b.entropy.script.push_back(0x11111111);
+  if (!env.boot(kLcManufacturing)) return;
+  env.write(kApbIrqEnable, 1u << kIrqAlarm, "enable alarm");
+  const Challenge before = b.request_challenge(kLevelCompressed);
+  Challenge now;
+  if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce after the repetition run");
+  b.check(b.model.entropy_alarm && b.top->alarm_o, "no entropy alarm");
+  env.model.raise(kIrqAlarm);
+  env.check_registers("entropy repetition run");
+  env.check_irq("entropy repetition run");
+}
+
 // random register accesses, runs with valid and refused tables, aborts at
 // random points and interrupt changes, on a fixed seed
 void apb_random(Bench &b) {
@@ -1132,6 +1163,7 @@ std::vector<TestCase> apb_tests() {
       {"run_tap_locked", seed_run_tap_locked, run_tap_locked},
       {"run_commit_refusals", seed_run_commit_refusals, run_commit_refusals},
       {"tap_and_apb_abort", seed_tap_and_apb_abort, tap_and_apb_abort},
+      {"fault_sources", seed_fault_sources, fault_sources},
       {"apb_random_a", seed_apb_random_a, apb_random},
       {"apb_random_b", seed_apb_random_b, apb_random},
   };
