@@ -583,6 +583,16 @@ core's 32 cells plus 8.
        ``lbist_config_error`` for the table faults. Acknowledge withheld:
        ``quiesce_timeout``, FAULT and the error interrupt without a flush.
        A valid table then runs
+   * - ``abort_commands``
+     - ``irq_o`` follows an IRQ_ENABLE write within one cycle, run and abort
+       in one write start no run and raise abort done, one abort-done
+       interrupt per abort, and a second abort during the first one's
+       flush runs no flush of its own
+   * - ``abort_meets_grant``
+     - APB abort swept cycle by cycle over the TAP grant: an abort that
+       reaches the block after ``quiesce_req`` has risen ends the new
+       session, an earlier one finds nothing to abort, and abort done is
+       raised every time
    * - ``fault_sources``
      - an OTP error at boot sets FAULT bits 0 (``keystore_error``) and 1,
        an entropy repetition run sets FAULT bit 2, each with the alarm

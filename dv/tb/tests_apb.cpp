@@ -28,6 +28,8 @@ constexpr uint64_t seed_run_commit_refusals = 0xA9B0000F;
 constexpr uint64_t seed_tap_and_apb_abort = 0xA9B00010;
 constexpr uint64_t seed_run_with_live_nonce = 0xA9B00011;
 constexpr uint64_t seed_fault_sources = 0xA9B00012;
+constexpr uint64_t seed_abort_commands = 0xA9B00013;
+constexpr uint64_t seed_abort_meets_grant = 0xA9B00014;
 constexpr uint64_t seed_apb_random_a = 0xA9B0A001;
 constexpr uint64_t seed_apb_random_b = 0xA9B0A002;
 
@@ -1044,6 +1046,130 @@ void fault_sources(Bench &b) {
   env.check_irq("entropy repetition run");
 }
 
+// run and abort in one write, a second abort while one runs, and irq_o timing
+void abort_commands(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  env.setup_lbist(random_seeds(b, 1), {20}, {}, lbist_length(b));
+
+  // irq_o follows an enable write by the time the next access is decoded
+  env.abort_run("abort with nothing to abort");
+  const auto enable = env.access(true, kApbIrqEnable, 1u << kIrqAbortDone);
+  env.model.irq_enable = 1u << kIrqAbortDone;
+  const uint64_t written = enable.end;
+  b.run_until([&] { return bool(b.top->irq_o); }, 8);
+  std::printf("  [%s] irq_o rose %llu cycles after the enable write\n", b.name.c_str(),
+              (unsigned long long)(b.cycle - written));
+  b.check(b.top->irq_o && b.cycle - written <= 1, "irq_o late after the enable write");
+  env.clear_irq();
+  b.run(1);
+  b.check(!b.top->irq_o, "irq_o high after the clear");
+
+  // run and abort in one write: the abort wins and no run starts
+  env.access(true, kApbCommand, kCommandRun | kCommandAbort);
+  env.model.raise(kIrqAbortDone);
+  b.run(100);
+  b.check(b.pins.mission() && !b.top->quiesce_req, "run and abort in one write started a run");
+  env.check_irq("run and abort in one write");
+  env.check_status("run and abort in one write");
+  env.clear_irq();
+
+  // a second abort while the first runs is ignored
+  if (!env.start_run()) return b.fail("run refused");
+  if (!b.run_until([&] { return env.lbist.committed() && env.lbist.pattern() == 2; }, 20000))
+    return b.fail("run did not reach its third pattern");
+  const size_t rises = env.irq_rises.size();
+  env.abort_run("first abort");
+  env.clear_irq();
+  b.check(env.irq_rises.size() == rises + 1, "abort-done raised more than once");
+  // an abort while the first one flushes
+  if (!env.start_run()) return b.fail("second run refused");
+  if (!b.run_until([&] { return env.lbist.committed(); }, 20000)) return b.fail("second run did not start");
+  const auto first = env.access(true, kApbCommand, kCommandAbort);
+  env.lbist.aborted();
+  env.commit_pending = false;
+  env.model.abort();
+  b.run(200);
+  const auto second = env.access(true, kApbCommand, kCommandAbort);
+  b.check(!first.error && !second.error, "abort raised pslverr");
+  if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > first.end; }, env.abort_bound() + 2000))
+    return b.fail("no mission after two aborts");
+  b.check(b.pins.mission_since - first.end <= env.abort_bound(), "two aborts took " +
+                                                                     std::to_string(b.pins.mission_since - first.end));
+  b.model.flush_passed();
+  env.model.raise(kIrqAbortDone);
+  const uint64_t shifts = b.pins.shift_edges;
+  b.run(b.config.flush_length() + 400);
+  b.check(b.pins.shift_edges == shifts && b.pins.mission(), "the second abort ran a flush of its own");
+  env.check_irq("two aborts");
+  env.check_status("two aborts");
+}
+
+// an apb abort swept over the cycles around a tap grant: an abort that
+// reaches the block once quiesce_req has risen ends the new session
+void abort_meets_grant(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  b.otp.ready_probability = 1.0;
+  env.write(kApbIrqEnable, 1u << kIrqAbortDone, "enable abort done");
+  b.configure_scan(kModeCompressed, lbist_length(b));
+  long distance = -1;
+  for (long offset = -1000; distance < 0 || offset <= distance + 3; offset = offset < 0 ? distance - 7 : offset + 1) {
+    env.clear_irq();
+    const Challenge before = b.request_challenge(kLevelCompressed);
+    Challenge now;
+    if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce");
+    const unsigned slot = parse_log(b.otp.memory, 64).next_slot;
+    const AesBlock tag = expected_response(b.model.personality().test_key, now.nonce, now.device_id, kLevelCompressed);
+    const size_t events = b.otp.events.size();
+    b.send_response(tag);
+    if (!b.run_until(
+            [&] {
+              for (size_t i = events; i < b.otp.events.size(); i++) {
+                const auto &e = b.otp.events[i];
+                if (!e.response && e.write && e.addr == log_word(slot) && (e.wdata & pass_bit(slot))) return true;
+              }
+              return false;
+            },
+            4000))
+      return b.fail("no pass-bit program");
+    const uint64_t program = b.cycle;
+    b.model.response(tag);
+    b.pins.arm(kModeCompressed, b.model.tap_bank);
+    const uint64_t rise_before = b.pins.last_quiesce_rise;
+    if (offset < 0) {
+      // calibration without an abort
+      if (!b.run_until([&] { return b.pins.last_quiesce_rise != rise_before; }, 400)) return b.fail("no grant");
+      distance = long(b.pins.last_quiesce_rise - program);
+      std::printf("  [%s] quiesce_req rises %ld cycles after the pass-bit program\n", b.name.c_str(), distance);
+      if (!b.wait_open(b.config.grant_to_open_limit() + 2000)) return b.fail("calibration session did not open");
+      b.model.opened(b.model.entry());
+      close_tap_session(env);
+      continue;
+    }
+    b.run_until([&] { return long(b.cycle + 2 - program) >= offset; }, 400);
+    const auto t = env.access(true, kApbCommand, kCommandAbort);
+    const bool after_rise = b.pins.last_quiesce_rise != rise_before && b.pins.last_quiesce_rise <= t.end;
+    b.run(b.config.grant_to_open_limit() + 600);
+    const bool opened = b.pins.state() == PinChecker::kOpen;
+    std::printf("  [%s] abort %ld cycles after the pass-bit program (quiesce_req %s): session %s\n", b.name.c_str(),
+                long(t.end - program), after_rise ? "high" : "low", opened ? "open" : "aborted");
+    if (after_rise && opened) b.fail("abort after quiesce_req rose left the session open");
+    env.model.raise(kIrqAbortDone);
+    env.check_irq("abort at " + std::to_string(offset));
+    if (opened) {
+      b.model.opened(b.model.entry());
+      close_tap_session(env);
+    } else {
+      b.check(b.pins.mission(), "not in mission after the abort");
+      b.pins.close();
+      b.model.abort();
+      b.model.flush_passed();
+    }
+    env.check_status("abort at " + std::to_string(offset));
+  }
+}
+
 // random register accesses, runs with valid and refused tables, aborts at
 // random points and interrupt changes, on a fixed seed
 void apb_random(Bench &b) {
@@ -1164,6 +1290,8 @@ std::vector<TestCase> apb_tests() {
       {"run_commit_refusals", seed_run_commit_refusals, run_commit_refusals},
       {"tap_and_apb_abort", seed_tap_and_apb_abort, tap_and_apb_abort},
       {"fault_sources", seed_fault_sources, fault_sources},
+      {"abort_commands", seed_abort_commands, abort_commands},
+      {"abort_meets_grant", seed_abort_meets_grant, abort_meets_grant},
       {"apb_random_a", seed_apb_random_a, apb_random},
       {"apb_random_b", seed_apb_random_b, apb_random},
   };
