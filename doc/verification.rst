@@ -594,9 +594,16 @@ core's 32 cells plus 8.
        session, an earlier one finds nothing to abort, and abort done is
        raised every time
    * - ``fault_sources``
-     - an OTP error at boot sets FAULT bits 0 (``keystore_error``) and 1,
-       an entropy repetition run sets FAULT bit 2, each with the alarm
-       interrupt
+     - an OTP error at boot sets FAULT bits 0 and 1, an entropy repetition
+       run sets FAULT bit 2, each with the alarm interrupt
+   * - ``lifecycle_advance_otp_error``
+     - an OTP error on the advance program leaves the lifecycle, sets
+       ``keystore_error``, the alarm and FAULT bit 1 (not bit 0, which
+       stands for the boot load), and the next advance programs its bit
+   * - ``apb_during_boot``
+     - in the boot after ``rst_n``: STATUS shows ``boot_busy``, a run is
+       refused with the error interrupt, an advance with ``pslverr``, and a
+       bank write lands
    * - ``apb_random_a``, ``apb_random_b``
      - 24 random steps on a random lifecycle and OTP backpressure: bursts of
        reads and writes with random strobes and ``pprot`` over the registers,
@@ -612,6 +619,10 @@ core's 32 cells plus 8.
 
 ``top-small``, ``top-mid`` and ``top-large`` also run ``apb_protocol`` and
 ``scheduler_pass``.
+
+The tests read FAULT bit 0 as the key store's boot load ending in
+``keystore_error`` (an uncorrectable record, or an OTP error during the
+load), so an OTP error on a later program sets bit 1 only.
 
 Cover points
 ------------

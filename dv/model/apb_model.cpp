@@ -89,7 +89,7 @@ uint64_t ApbModel::status_compare_mask(bool refusal) {
 }
 
 uint32_t ApbModel::fault_word() const {
-  return uint32_t(block.keystore_error) << kFaultKeystore | uint32_t(otp_error) << kFaultOtp |
+  return uint32_t(load_error) << kFaultKeystore | uint32_t(otp_error) << kFaultOtp |
          uint32_t(block.entropy_alarm) << kFaultEntropy | uint32_t(block.check_failed_chains) << kFaultFlushCheck |
          uint32_t(quiesce_timeout) << kFaultQuiesce;
 }
@@ -184,6 +184,7 @@ void ApbModel::system_reset() {
   quiesce_timeout = false;
   record_error = false;
   otp_error = false;
+  load_error = false;
   advance_busy = false;
   advance_code = 0;
 }
@@ -195,6 +196,7 @@ void ApbModel::boot(const OtpImage &image, bool error) {
   for (unsigned base : bases)
     if (!rs_decode(get_record(image, base, t), t).correctable) record_error = true;
   otp_error = error;
+  load_error = record_error || error;
   if (block.alarm) raise(kIrqAlarm);
 }
 
@@ -309,12 +311,21 @@ void ApbModel::flush_failed(const std::vector<uint8_t> &vector) {
 // lifecycle advance
 
 bool ApbModel::lc_advance_refused(unsigned code) const {
-  return code == 0 || code > kLcReturned || code <= block.lifecycle || advance_busy;
+  return !block.sys_ready || code == 0 || code > kLcReturned || code <= block.lifecycle || advance_busy;
 }
 
 void ApbModel::lc_advance(unsigned code) {
   advance_busy = true;
   advance_code = code;
+}
+
+void ApbModel::lc_failed() {
+  advance_busy = false;
+  otp_error = true;
+  block.keystore_error = true;
+  if (!block.alarm) raise(kIrqAlarm);
+  block.alarm = true;
+  if (block.owner != kOwnerCpu && !block.granted) block.mode = kModeLocked;
 }
 
 void ApbModel::lc_programmed() {

@@ -91,6 +91,8 @@ class ApbModel {
   bool lc_advance_refused(unsigned code) const;
   void lc_advance(unsigned code);
   void lc_programmed();
+  // the program returned an otp error
+  void lc_failed();
 
   BfsModel &block;
   ConfigBank cpu_bank;
@@ -102,6 +104,8 @@ class ApbModel {
   bool quiesce_timeout = false;
   bool record_error = false;
   bool otp_error = false;
+  // FAULT bit 0: the boot load ended with keystore_error, from a record or an otp error
+  bool load_error = false;
   bool advance_busy = false;
   unsigned advance_code = 0;
 };

@@ -30,6 +30,8 @@ constexpr uint64_t seed_run_with_live_nonce = 0xA9B00011;
 constexpr uint64_t seed_fault_sources = 0xA9B00012;
 constexpr uint64_t seed_abort_commands = 0xA9B00013;
 constexpr uint64_t seed_abort_meets_grant = 0xA9B00014;
+constexpr uint64_t seed_lifecycle_advance_otp_error = 0xA9B00015;
+constexpr uint64_t seed_apb_during_boot = 0xA9B00016;
 constexpr uint64_t seed_apb_random_a = 0xA9B0A001;
 constexpr uint64_t seed_apb_random_b = 0xA9B0A002;
 
@@ -1170,6 +1172,55 @@ void abort_meets_grant(Bench &b) {
   }
 }
 
+// an otp error on the advance program: no new lifecycle, key-store error,
+// alarm and a locked tap, and the next advance goes through
+void lifecycle_advance_otp_error(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  env.write(kApbIrqEnable, 1u << kIrqAlarm, "enable alarm");
+  b.otp.error_request = long(b.otp.accepted);
+  const size_t events = b.otp.events.size();
+  env.write(kApbLcAdvance, kLcPersonalized, "advance with an otp error");
+  if (!wait_otp_program(b, kOtpAdvance, 1, events, 2000)) return b.fail("advance word not programmed");
+  b.run(40);
+  b.check(b.otp.memory[kOtpAdvance] == 0, "advance bit set by a failed program");
+  env.model.lc_failed();
+  env.check_registers("after the failed advance");
+  env.check_irq("after the failed advance");
+  check_tap_status(b, "tap status after the failed advance");
+
+  const size_t again = b.otp.events.size();
+  env.write(kApbLcAdvance, kLcPersonalized, "advance after the failed one");
+  if (!wait_otp_program(b, kOtpAdvance, 1, again, 2000)) return b.fail("second advance not programmed");
+  b.run(40);
+  env.model.lc_programmed();
+  env.check_status("after the second advance");
+}
+
+// accesses while the system boots after rst_n
+void apb_during_boot(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  env.assert_rst();
+  b.run(5);
+  b.release_rst();
+  b.run(4);
+  const uint32_t status = env.access(false, kApbStatusLo).rdata;
+  b.check(!(status & 1) && (status & 2), "status during boot " + std::to_string(status & 3));
+  if (status & 1) return b.fail("boot already over");
+  env.write(kApbIrqEnable, 1u << kIrqError, "enable error in boot");
+  b.check(!env.start_run(), "model accepts a run during boot");
+  env.write(kApbLcAdvance, kLcPersonalized, "advance during boot");
+  env.bank_write(kCfgSeedBase, 0xC0FFEE11, "bank write during boot");
+  env.read(kApbIrqStatus, "run during boot");
+  b.wait_boot();
+  env.model.boot(b.otp.memory, false);
+  b.check(b.pins.mission(), "core not released after boot");
+  env.check_registers("after boot");
+  env.read(kApbBank + 4 * kCfgSeedBase, "bank word written during boot");
+  env.check_irq("after boot");
+}
+
 // random register accesses, runs with valid and refused tables, aborts at
 // random points and interrupt changes, on a fixed seed
 void apb_random(Bench &b) {
@@ -1290,6 +1341,8 @@ std::vector<TestCase> apb_tests() {
       {"run_commit_refusals", seed_run_commit_refusals, run_commit_refusals},
       {"tap_and_apb_abort", seed_tap_and_apb_abort, tap_and_apb_abort},
       {"fault_sources", seed_fault_sources, fault_sources},
+      {"lifecycle_advance_otp_error", seed_lifecycle_advance_otp_error, lifecycle_advance_otp_error},
+      {"apb_during_boot", seed_apb_during_boot, apb_during_boot},
       {"abort_commands", seed_abort_commands, abort_commands},
       {"abort_meets_grant", seed_abort_meets_grant, abort_meets_grant},
       {"apb_random_a", seed_apb_random_a, apb_random},
