@@ -604,6 +604,10 @@ core's 32 cells plus 8.
      - in the boot after ``rst_n``: STATUS shows ``boot_busy``, a run is
        refused with the error interrupt, an advance with ``pslverr``, and a
        bank write lands
+   * - ``apb_abort_tap_session``
+     - APB abort in a shift tick of a compressed scan session: mission
+       within the abort bound, abort done, the grant ended, and a CONFIG
+       apply then refused with ``REFUSE_NO_GRANT``
    * - ``apb_random_a``, ``apb_random_b``
      - 24 random steps on a random lifecycle and OTP backpressure: bursts of
        reads and writes with random strobes and ``pprot`` over the registers,

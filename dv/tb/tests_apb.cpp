@@ -32,6 +32,7 @@ constexpr uint64_t seed_abort_commands = 0xA9B00013;
 constexpr uint64_t seed_abort_meets_grant = 0xA9B00014;
 constexpr uint64_t seed_lifecycle_advance_otp_error = 0xA9B00015;
 constexpr uint64_t seed_apb_during_boot = 0xA9B00016;
+constexpr uint64_t seed_apb_abort_tap_session = 0xA9B00017;
 constexpr uint64_t seed_apb_random_a = 0xA9B0A001;
 constexpr uint64_t seed_apb_random_b = 0xA9B0A002;
 
@@ -1221,6 +1222,29 @@ void apb_during_boot(Bench &b) {
   env.check_irq("after boot");
 }
 
+// an apb abort ends a tap session and its grant
+void apb_abort_tap_session(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcReturned)) return;
+  env.write(kApbIrqEnable, 1u << kIrqAbortDone, "enable abort done");
+  if (!open_tap_session(env)) return;
+  const uint64_t patterns = b.pins.patterns;
+  if (!b.run_until([&] { return b.pins.patterns > patterns && b.pins.phase() == 3; }, 40000))
+    return b.fail("session did not reach a shift tick");
+  env.abort_run("apb abort of a tap session");
+  env.check_irq("apb abort of a tap session");
+  env.check_status("apb abort of a tap session");
+  check_tap_status(b, "tap status after the apb abort");
+  // no grant is left to apply under
+  b.config_op(kCfgOpApply, 0, 0);
+  b.model.refusal = kRefuseNoGrant;
+  b.run(200);
+  StatusMask mask;
+  mask.refusal = true;
+  check_tap_status(b, "apply after the apb abort", mask);
+  b.check(b.pins.mission(), "apply after the apb abort left mission");
+}
+
 // random register accesses, runs with valid and refused tables, aborts at
 // random points and interrupt changes, on a fixed seed
 void apb_random(Bench &b) {
@@ -1343,6 +1367,7 @@ std::vector<TestCase> apb_tests() {
       {"fault_sources", seed_fault_sources, fault_sources},
       {"lifecycle_advance_otp_error", seed_lifecycle_advance_otp_error, lifecycle_advance_otp_error},
       {"apb_during_boot", seed_apb_during_boot, apb_during_boot},
+      {"apb_abort_tap_session", seed_apb_abort_tap_session, apb_abort_tap_session},
       {"abort_commands", seed_abort_commands, abort_commands},
       {"abort_meets_grant", seed_abort_meets_grant, abort_meets_grant},
       {"apb_random_a", seed_apb_random_a, apb_random},
