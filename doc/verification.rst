@@ -495,8 +495,8 @@ an access phase in the next cycle, and two checkers.
        exactly ``MAX_CHAIN_LEN + FLUSH_VERIFY`` zero shifts before
        ``quiesce_req`` falls. The checker folds the ``chain_out`` of every
        shift into its own MISR and keeps each seed's signature, which must
-       equal the core model's. The done interrupt must not rise before the
-       core is in mission
+       equal the core model's. The done interrupt must not rise before
+       ``quiesce_req`` falls
 
 Seeds of the CPU runs are drawn on each test's named seed, and L is the
 core's 32 cells plus 8.
@@ -548,7 +548,7 @@ core's 32 cells plus 8.
      - the clear of abort done swept over the cycles around the event: the
        event is never lost
    * - ``lifecycle_advance_apb``
-     - codes 0, lower and equal codes, and a code while an advance
+     - code 0, lower and equal codes, and a code written while an advance
        programs are refused, codes 1, 2 and 3 program their bit, the
        lifecycle of both status words follows, and holds after ``rst_n``
    * - ``lifecycle_advance_ends_grant``
@@ -617,7 +617,7 @@ core's 32 cells plus 8.
        and register and status checks
    * - ``tap_and_apb_abort``
      - CONFIG abort and APB abort of one TAP session, the APB access ending
-       a few cycles before Update-DR and at three points up to about 25
+       a few cycles before Update-DR and at three points up to about 30
        cycles after it: one flush, mission within the abort bound plus the
        crossing, the abort-done interrupt
 
