@@ -608,6 +608,11 @@ core's 32 cells plus 8.
      - APB abort in a shift tick of a compressed scan session: mission
        within the abort bound, abort done, the grant ended, and a CONFIG
        apply then refused with ``REFUSE_NO_GRANT``
+   * - ``result_of_tap_run``
+     - a level 1 grant in the field runs LBIST from the TAP bank: RESULT
+       and the APB status show its result, no interrupt is raised, the
+       grant lives until a CONFIG abort. A CONFIG abort in a CPU run leaves
+       the run to finish
    * - ``apb_random_a``, ``apb_random_b``
      - 24 random steps on a random lifecycle and OTP backpressure: bursts of
        reads and writes with random strobes and ``pprot`` over the registers,

@@ -33,6 +33,7 @@ constexpr uint64_t seed_abort_meets_grant = 0xA9B00014;
 constexpr uint64_t seed_lifecycle_advance_otp_error = 0xA9B00015;
 constexpr uint64_t seed_apb_during_boot = 0xA9B00016;
 constexpr uint64_t seed_apb_abort_tap_session = 0xA9B00017;
+constexpr uint64_t seed_result_of_tap_run = 0xA9B00018;
 constexpr uint64_t seed_apb_random_a = 0xA9B0A001;
 constexpr uint64_t seed_apb_random_b = 0xA9B0A002;
 
@@ -1245,6 +1246,55 @@ void apb_abort_tap_session(Bench &b) {
   b.check(b.pins.mission(), "apply after the apb abort left mission");
 }
 
+// RESULT shows a tap-owned run, which raises no done interrupt; a tap abort
+// leaves a cpu run alone
+void result_of_tap_run(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcField)) return;
+  env.write(kApbIrqEnable, kIrqAll, "enable all");
+  const std::vector<uint64_t> seeds = random_seeds(b, 1);
+  const unsigned length = lbist_length(b);
+  for (auto [address, data] : std::vector<std::pair<unsigned, uint32_t>>{
+           {kCfgScan, length | 12u << 16},
+           {kCfgLbist, 1},
+           {kCfgSeedBase, uint32_t(seeds[0])},
+           {kCfgSeedBase + 1, uint32_t(seeds[0] >> 32)},
+           {kCfgCountBase, 3},
+           {kCfgMode, kModeLbist}}) {
+    b.config_write(address, data);
+    b.model.config_write(address, data);
+  }
+  env.lbist.arm(LbistPlan::from_bank(b.model.tap_bank, b.config.num_chains), b.config);
+  if (!b.authenticate(kLevelLbist)) return;
+  if (!b.run_until([&] { return env.lbist.phase() == LbistMonitor::kDone; }, 40000))
+    return b.fail("tap run did not end, monitor in " + std::string(LbistMonitor::phase_name(env.lbist.phase())));
+  b.run(40);
+  b.pins.close();
+  b.model.opened(b.model.entry());
+  const LbistPlan plan = LbistPlan::from_bank(b.model.tap_bank, b.config.num_chains);
+  b.model.lbist_finished(env.lbist.signatures.size() == 1 && env.lbist.signatures[0] == plan.signatures[0], 0);
+  b.model.flush_passed();
+  env.check_registers("after the tap run");
+  env.check_irq("after the tap run");
+
+  // the grant outlives the run until the tap aborts it
+  b.config_op(kCfgOpAbort, 0, 0);
+  b.model.abort();
+  b.run(200);
+  check_tap_status(b, "tap abort after the run");
+
+  // config abort while the cpu owns the resource
+  env.setup_lbist(seeds, {30}, {}, length);
+  if (!env.start_run()) return b.fail("run refused");
+  if (!b.run_until([&] { return env.lbist.committed(); }, 4000)) return b.fail("run did not start");
+  b.config_op(kCfgOpAbort, 0, 0);
+  b.run(100);
+  b.check(env.lbist.phase() >= LbistMonitor::kShift && env.lbist.phase() <= LbistMonitor::kUnload,
+          "a tap abort ended the cpu run");
+  env.finish_run("run after a tap abort");
+  env.check_registers("after the cpu run");
+}
+
 // random register accesses, runs with valid and refused tables, aborts at
 // random points and interrupt changes, on a fixed seed
 void apb_random(Bench &b) {
@@ -1368,6 +1418,7 @@ std::vector<TestCase> apb_tests() {
       {"lifecycle_advance_otp_error", seed_lifecycle_advance_otp_error, lifecycle_advance_otp_error},
       {"apb_during_boot", seed_apb_during_boot, apb_during_boot},
       {"apb_abort_tap_session", seed_apb_abort_tap_session, apb_abort_tap_session},
+      {"result_of_tap_run", seed_result_of_tap_run, result_of_tap_run},
       {"abort_commands", seed_abort_commands, abort_commands},
       {"abort_meets_grant", seed_abort_meets_grant, abort_meets_grant},
       {"apb_random_a", seed_apb_random_a, apb_random},
