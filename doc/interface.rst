@@ -1220,9 +1220,11 @@ registers return zero without an error.
 Over APB the status word is the system side's own: bit 0 is ``sys_ready``
 of the system domain, ``overrun`` (kept by the TCK side) reads zero, and
 ``refusal`` is the system side's value. RESULT shows the same LBIST fields
-as STATUS, for a run of either owner. FAULT bits follow ``keystore_error``
-(record), the OTP error, ``entropy_alarm``, ``check_failed_chains`` and
-``quiesce_timeout``. In the bank window only the words of the configuration
+as STATUS, for a run of either owner. FAULT bit 0 is set when the boot load
+of the key store ended in an error (an uncorrectable record or an OTP error
+on a load read). Bit 1 is set by any OTP error, also one after boot, which
+STATUS shows in ``keystore_error`` as well. Bits 2 to 4 follow
+``entropy_alarm``, ``check_failed_chains`` and ``quiesce_timeout``. In the bank window only the words of the configuration
 word map are mapped (0x00 to 0x03, the seed, count, signature and mask words
 of the configuration sizes, and the check vector words), and the check
 vector words are read only.
