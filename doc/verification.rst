@@ -629,10 +629,6 @@ core's 32 cells plus 8.
 ``top-small``, ``top-mid`` and ``top-large`` also run ``apb_protocol`` and
 ``scheduler_pass``.
 
-The tests read FAULT bit 0 as the key store's boot load ending in
-``keystore_error`` (an uncorrectable record, or an OTP error during the
-load), so an OTP error on a later program sets bit 1 only.
-
 Cover points
 ------------
 
