@@ -613,6 +613,9 @@ core's 32 cells plus 8.
        and the APB status show its result, no interrupt is raised, the
        grant lives until a CONFIG abort. A CONFIG abort in a CPU run leaves
        the run to finish
+   * - ``run_from_interrupt``
+     - a run command whose access ends three cycles after ``irq_o`` rises for
+       done, and again for abort done, is accepted and runs
    * - ``apb_random_a``, ``apb_random_b``
      - 24 random steps on a random lifecycle and OTP backpressure: bursts of
        reads and writes with random strobes and ``pprot`` over the registers,

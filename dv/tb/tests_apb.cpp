@@ -34,6 +34,7 @@ constexpr uint64_t seed_lifecycle_advance_otp_error = 0xA9B00015;
 constexpr uint64_t seed_apb_during_boot = 0xA9B00016;
 constexpr uint64_t seed_apb_abort_tap_session = 0xA9B00017;
 constexpr uint64_t seed_result_of_tap_run = 0xA9B00018;
+constexpr uint64_t seed_run_from_interrupt = 0xA9B00019;
 constexpr uint64_t seed_apb_random_a = 0xA9B0A001;
 constexpr uint64_t seed_apb_random_b = 0xA9B0A002;
 
@@ -1295,6 +1296,62 @@ void result_of_tap_run(Bench &b) {
   env.check_registers("after the cpu run");
 }
 
+// a run command issued as soon as the done or abort-done interrupt rises is accepted
+void run_from_interrupt(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  env.setup_lbist(random_seeds(b, 2), {2, 1}, {}, lbist_length(b));
+  write_signatures(env, model_signatures(env));
+  env.write(kApbIrqEnable, kIrqAll, "enable all");
+
+  // the run command set up in the cycle after irq_o rises
+  auto run_on_rise = [&](const std::string &where) {
+    const size_t rises = env.irq_rises.size();
+    if (!b.run_until([&] { return env.irq_rises.size() > rises; }, env.run_budget())) {
+      b.fail(where + ": no interrupt");
+      return false;
+    }
+    const size_t before = env.master.finished.size();
+    env.master.queue.push_back(ApbMaster::Transfer{true, kApbCommand, kCommandRun});
+    env.master.queue.push_back(ApbMaster::Transfer{true, kApbIrqStatus, kIrqAll});
+    b.run_until([&] { return env.master.finished.size() >= before + 2; }, 20);
+    std::printf("  [%s] %s: run command %llu cycles after irq_o rose\n", b.name.c_str(), where.c_str(),
+                (unsigned long long)(env.master.finished[before].end - env.irq_rises.back()));
+    return true;
+  };
+
+  if (!env.start_run()) return b.fail("first run refused");
+  if (!run_on_rise("after done")) return;
+  // the first run ended with the done interrupt, and the second started
+  if (env.lbist.phase() != LbistMonitor::kDone) return b.fail("first run not over at its interrupt");
+  env.model.finished(env.lbist.signatures);
+  env.model.reached_mission();
+  env.model.irq_status = 0;
+  const LbistPlan plan = LbistPlan::from_bank(env.model.cpu_bank, b.config.num_chains);
+  b.check(env.model.run(), "model refuses the second run");
+  env.lbist.arm(plan, b.config);
+  env.commit_pending = true;
+  env.rises_at_run = env.irq_rises.size();
+  if (!b.run_until([&] { return env.lbist.committed(); }, 4000)) return b.fail("run after the done interrupt did not start");
+
+  // abort it and start again from the abort-done interrupt
+  env.clear_irq();
+  env.access(true, kApbCommand, kCommandAbort);
+  env.lbist.aborted();
+  env.commit_pending = false;
+  env.model.abort();
+  if (!run_on_rise("after abort done")) return;
+  b.model.flush_passed();
+  env.model.irq_status = 0;
+  b.check(env.model.run(), "model refuses the third run");
+  env.lbist.arm(plan, b.config);
+  env.commit_pending = true;
+  env.rises_at_run = env.irq_rises.size();
+  env.finish_run("run after the abort-done interrupt");
+  b.check(env.model.block.lbist_pass, "model expects a failure");
+  env.check_registers("end");
+}
+
 // random register accesses, runs with valid and refused tables, aborts at
 // random points and interrupt changes, on a fixed seed
 void apb_random(Bench &b) {
@@ -1419,6 +1476,7 @@ std::vector<TestCase> apb_tests() {
       {"apb_during_boot", seed_apb_during_boot, apb_during_boot},
       {"apb_abort_tap_session", seed_apb_abort_tap_session, apb_abort_tap_session},
       {"result_of_tap_run", seed_result_of_tap_run, result_of_tap_run},
+      {"run_from_interrupt", seed_run_from_interrupt, run_from_interrupt},
       {"abort_commands", seed_abort_commands, abort_commands},
       {"abort_meets_grant", seed_abort_meets_grant, abort_meets_grant},
       {"apb_random_a", seed_apb_random_a, apb_random},
