@@ -520,8 +520,9 @@ core's 32 cells plus 8.
        then a read of STATUS_LO, a write and a read of ID set up in the first
        cycle after ``rst_n`` rises
    * - ``apb_rst_mid_run``
-     - ``rst_n`` alone in the second pattern of a CPU run: reset values,
-       boot flush, RESULT and interrupts cleared, a new run completes
+     - ``rst_n`` alone in the entry flush, the second pattern, a capture
+       phase and the exit flush of a CPU run: reset values, boot flush,
+       RESULT, interrupts and the CPU bank cleared, and a new run completes
    * - ``scheduler_pass``
      - mission words before the run, a run of three seeds with the core
        model's signatures and a static mask: STATUS of both ports and RESULT

@@ -288,21 +288,30 @@ void apb_rst_mid_run(Bench &b) {
   ApbEnv env(b);
   if (!env.boot(kLcManufacturing)) return;
   const auto seeds = random_seeds(b, 2);
-  env.setup_lbist(seeds, {3, 2}, {}, lbist_length(b));
-  env.write(kApbIrqEnable, kIrqAll, "enable");
-  if (!env.start_run()) return b.fail("run refused");
-  if (!b.run_until([&] { return env.lbist.phase() == LbistMonitor::kShift && env.lbist.pattern() == 1; }, 20000))
-    return b.fail("run did not reach its second pattern");
-  b.run(5);
-  env.assert_rst();
-  b.run(4);
-  b.check(b.top->quiesce_req && !b.top->irq_o && !b.top->core_scan_enable, "outputs in reset");
-  b.release_rst();
-  if (!b.wait_boot()) return;
-  env.model.boot(b.otp.memory, false);
-  b.check(b.pins.mission(), "core not released by the boot flush");
-  env.check_registers("after rst_n in the run");
-  env.check_irq("after rst_n in the run");
+  const unsigned half = b.config.flush_length() / 2;
+  const std::vector<std::pair<std::string, std::function<bool()>>> points{
+      {"the entry flush", [&] { return env.lbist.entry_flush_shifts > half; }},
+      {"the second pattern", [&] { return env.lbist.phase() == LbistMonitor::kShift && env.lbist.pattern() == 1; }},
+      {"a capture phase", [&] { return env.lbist.phase() == LbistMonitor::kCapture; }},
+      {"the exit flush", [&] { return env.lbist.exit_flush_shifts > half; }}};
+  for (const auto &[name, point] : points) {
+    env.setup_lbist(seeds, {3, 2}, {}, lbist_length(b));
+    env.write(kApbIrqEnable, kIrqAll, "enable");
+    if (!env.start_run()) return b.fail("run refused");
+    if (!b.run_until(point, 20000)) return b.fail("run did not reach " + name);
+    b.run(5);
+    env.assert_rst();
+    b.run(4);
+    b.check(b.top->quiesce_req && !b.top->irq_o && !b.top->core_scan_enable, "outputs in reset");
+    b.release_rst();
+    if (!b.wait_boot()) return;
+    env.model.boot(b.otp.memory, false);
+    b.check(b.pins.mission(), "core not released by the boot flush");
+    env.check_registers("after rst_n in " + name);
+    env.check_irq("after rst_n in " + name);
+    for (unsigned word : {kCfgMode, kCfgScan, kCfgLbist, kCfgSeedBase, kCfgCountBase})
+      env.read(kApbBank + 4 * word, "cpu bank after rst_n in " + name);
+  }
 
   env.setup_lbist(seeds, {3, 2}, {}, lbist_length(b));
   env.write(kApbIrqEnable, kIrqAll, "enable");
