@@ -79,8 +79,8 @@ void ApbMaster::drive(Bench &b) {
 // lbist monitor
 
 const char *LbistMonitor::phase_name(Phase phase) {
-  static const char *names[] = {"off",   "quiesce", "entry flush", "shift",  "capture",
-                                "unload", "exit flush", "done",     "aborted"};
+  static const char *names[] = {"off",    "quiesce",    "entry flush", "shift",  "capture",
+                                "unload", "exit flush", "done",        "aborted"};
   return names[phase];
 }
 
@@ -107,8 +107,9 @@ void LbistMonitor::arm(const LbistPlan &plan, const TopConfig &config) {
 }
 
 void LbistMonitor::error(Bench &b, const std::string &message) {
-  if (errors++ < 6) b.fail("lbist " + std::string(phase_name(phase_)) + " seed " + std::to_string(seed_) +
-                           " pattern " + std::to_string(pattern_) + ": " + message);
+  if (errors++ < 6)
+    b.fail("lbist " + std::string(phase_name(phase_)) + " seed " + std::to_string(seed_) + " pattern " +
+           std::to_string(pattern_) + ": " + message);
 }
 
 void LbistMonitor::start_seed() {

@@ -127,14 +127,11 @@ class ApbEnv {
   void assert_rst();
 
   // one access, waited for; checks the two-cycle completion outside reset
-  ApbMaster::Transfer access(bool write, unsigned addr, uint32_t data = 0, unsigned strobe = 0xF,
-                             unsigned prot = 0);
+  ApbMaster::Transfer access(bool write, unsigned addr, uint32_t data = 0, unsigned strobe = 0xF, unsigned prot = 0);
   // read or write compared with the register model
   uint32_t read(unsigned addr, const std::string &where, unsigned prot = 0);
   void write(unsigned addr, uint32_t data, const std::string &where, unsigned strobe = 0xF, unsigned prot = 0);
-  void bank_write(unsigned word, uint32_t data, const std::string &where) {
-    write(kApbBank + 4 * word, data, where);
-  }
+  void bank_write(unsigned word, uint32_t data, const std::string &where) { write(kApbBank + 4 * word, data, where); }
   bool check_status(const std::string &where, bool refusal = false);
   void check_registers(const std::string &where);
   // irq_o against the model after the line has settled

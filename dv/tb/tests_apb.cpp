@@ -236,12 +236,14 @@ void apb_rst_mid_transfer(Bench &b) {
     b.check(env.master.finished.size() == before, "access completed in reset");
     b.release_rst();
     const uint64_t release = b.cycle;
-    if (!b.run_until([&] { return env.master.finished.size() > before; }, 40)) return b.fail("access never completed after reset");
+    if (!b.run_until([&] { return env.master.finished.size() > before; }, 40))
+      return b.fail("access never completed after reset");
     const auto &done = env.master.finished.back();
     std::printf("  [%s] access waiting in phase %u completed %llu cycles after rst_n rose\n", b.name.c_str(), phase,
                 (unsigned long long)(done.end - release));
     b.check(done.end >= release + 2, "access completed inside the release synchronizer");
-    b.check(done.end <= release + 3, "access waited " + std::to_string(done.end - release) + " cycles after rst_n rose");
+    b.check(done.end <= release + 3,
+            "access waited " + std::to_string(done.end - release) + " cycles after rst_n rose");
     b.check(!done.error, "waiting write raised pslverr");
     env.model.irq_enable = 0x9;
     b.wait_boot();
@@ -474,25 +476,35 @@ void scheduler_abort_phases(Bench &b) {
   env.bank_write(kCfgTiming, dead | gap << 8 | 255u << 16, "long quiesce limit");
   b.top->quiesce_ack_block = 1;
   const uint64_t shifts = b.pins.shift_edges;
-  attempt("quiesce", [&] { return bool(b.top->quiesce_req); }, 4);
+  attempt(
+      "quiesce", [&] { return bool(b.top->quiesce_req); }, 4);
   b.check(b.pins.shift_edges == shifts, "flush ran after an abort before the acknowledge");
   b.top->quiesce_ack_block = 0;
   env.bank_write(kCfgTiming, dead | gap << 8 | 64u << 16, "quiesce limit");
 
   const unsigned half = b.config.flush_length() / 2;
-  attempt("entry flush", [&] { return env.lbist.phase() == LbistMonitor::kEntryFlush && env.lbist.entry_flush_shifts > half; }, 0);
-  attempt("shift", [&] { return env.lbist.phase() == LbistMonitor::kShift && env.lbist.shift_in_pattern() > 5; }, 1);
-  attempt("capture", [&] { return env.lbist.phase() == LbistMonitor::kCapture; }, 1);
-  attempt("unload", [&] { return env.lbist.phase() == LbistMonitor::kUnload && env.lbist.shift_in_pattern() > 3; }, 2);
-  attempt("second seed", [&] { return env.lbist.phase() == LbistMonitor::kShift && env.lbist.seed() == 1; }, 0);
-  attempt("exit flush", [&] { return env.lbist.phase() == LbistMonitor::kExitFlush && env.lbist.exit_flush_shifts > half; }, 0);
+  attempt(
+      "entry flush",
+      [&] { return env.lbist.phase() == LbistMonitor::kEntryFlush && env.lbist.entry_flush_shifts > half; }, 0);
+  attempt(
+      "shift", [&] { return env.lbist.phase() == LbistMonitor::kShift && env.lbist.shift_in_pattern() > 5; }, 1);
+  attempt(
+      "capture", [&] { return env.lbist.phase() == LbistMonitor::kCapture; }, 1);
+  attempt(
+      "unload", [&] { return env.lbist.phase() == LbistMonitor::kUnload && env.lbist.shift_in_pattern() > 3; }, 2);
+  attempt(
+      "second seed", [&] { return env.lbist.phase() == LbistMonitor::kShift && env.lbist.seed() == 1; }, 0);
+  attempt(
+      "exit flush", [&] { return env.lbist.phase() == LbistMonitor::kExitFlush && env.lbist.exit_flush_shifts > half; },
+      0);
 
   // the access phase ends at a launch pulse: swept over the cycles before each group's launch
   for (unsigned group = 0; group < 4 && !hit["launch-capture"]; group++)
     for (unsigned step = 0; step < 8 && !hit["launch-capture"]; step++) {
       const unsigned launch_index = dead + group * (2 + gap) + 4;
-      attempt("launch " + std::to_string(group), [&] { return env.lbist.phase() == LbistMonitor::kCapture; },
-              launch_index > step ? launch_index - step : 0);
+      attempt(
+          "launch " + std::to_string(group), [&] { return env.lbist.phase() == LbistMonitor::kCapture; },
+          launch_index > step ? launch_index - step : 0);
     }
   for (const char *phase : {"quiesce", "entry flush", "shift", "capture", "unload", "exit flush", "launch-capture"}) {
     std::printf("  [%s] cover abort in %s: %u\n", b.name.c_str(), phase, hit[phase]);
@@ -550,7 +562,8 @@ void irq_causes(Bench &b) {
   if (!env.start_run()) return b.fail("run refused");
   env.lbist.off();
   env.commit_pending = false;
-  if (!b.run_until([&] { return bool(b.top->alarm_o); }, b.config.flush_length() + 4000)) return b.fail("no alarm from the stuck chain");
+  if (!b.run_until([&] { return bool(b.top->alarm_o); }, b.config.flush_length() + 4000))
+    return b.fail("no alarm from the stuck chain");
   b.run(100);
   b.check(b.top->quiesce_req && (b.top->core_clock_enable & 0xF) == 0, "core not held after the failed flush");
   env.model.flush_failed(b.model.check_vector(stuck));
@@ -671,7 +684,8 @@ void lifecycle_advance_ends_grant(Bench &b) {
   if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > programmed; }, env.abort_bound() + 4000))
     return b.fail("session did not end after the lifecycle change");
   const uint64_t took = b.pins.mission_since - programmed;
-  std::printf("  [%s] mission %llu cycles after the advance program returned\n", b.name.c_str(), (unsigned long long)took);
+  std::printf("  [%s] mission %llu cycles after the advance program returned\n", b.name.c_str(),
+              (unsigned long long)took);
   b.check(took <= env.abort_bound() + kCrossing, "lifecycle change to mission took " + std::to_string(took));
   b.pins.close();
   b.model.flush_passed();
@@ -800,7 +814,8 @@ void run_refusals(Bench &b) {
   b.check(!b.model.nonce_pending, "model accepts the challenge");
   b.read_status();
   const Status tap = b.read_status();
-  b.check(tap.refusal == kRefuseOwned, "tap refusal " + std::to_string(tap.refusal) + " after a challenge in a cpu run");
+  b.check(tap.refusal == kRefuseOwned,
+          "tap refusal " + std::to_string(tap.refusal) + " after a challenge in a cpu run");
   b.check(!tap.nonce_pending && !tap.granted, "challenge in a cpu run was served");
   env.finish_run("run with a refused run command and challenge");
   env.check_status("after the refused challenge");
@@ -843,7 +858,8 @@ void run_with_live_nonce(Bench &b) {
   b.send_response(tag);
   b.model.response(tag);
   b.pins.arm(kModeCompressed, b.model.tap_bank);
-  if (!b.wait_open(b.config.grant_to_open_limit() + 4000)) return b.fail("response after the run did not open the session");
+  if (!b.wait_open(b.config.grant_to_open_limit() + 4000))
+    return b.fail("response after the run did not open the session");
   b.model.opened(b.model.entry());
   check_tap_status(b, "tap session after the run");
   env.check_status("tap session after the run");
@@ -891,8 +907,10 @@ void bank_cross_writes(Bench &b) {
   env.finish_run("run with the cpu bank's settings");
   env.read(kApbBank + 4 * kCfgSeedBase, "seed after the refused write");
   uint32_t data = 0;
-  if (b.config_read(kCfgScan, data)) b.check(data == b.model.config_read(kCfgScan), "tap bank length written in the cpu flush");
-  if (b.config_read(kCfgSeedBase, data)) b.check(data == b.model.config_read(kCfgSeedBase), "tap bank seed written in the cpu flush");
+  if (b.config_read(kCfgScan, data))
+    b.check(data == b.model.config_read(kCfgScan), "tap bank length written in the cpu flush");
+  if (b.config_read(kCfgSeedBase, data))
+    b.check(data == b.model.config_read(kCfgSeedBase), "tap bank seed written in the cpu flush");
   const Status tap = b.read_status();
   b.check(!tap.cfg_write_refused, "config write in the cpu flush refused");
   // the bank is writable again once the run has committed
@@ -993,7 +1011,6 @@ void run_commit_refusals(Bench &b) {
   env.check_registers("end");
 }
 
-
 // tap and apb aborts of one session a few cycles apart: one abort runs
 void tap_and_apb_abort(Bench &b) {
   ApbEnv env(b);
@@ -1014,7 +1031,8 @@ void tap_and_apb_abort(Bench &b) {
       b.run(wait);
       env.master.queue.push_back(ApbMaster::Transfer{true, kApbCommand, kCommandAbort});
     }
-    if (!b.run_until([&] { return env.master.finished.size() > before; }, 100)) return b.fail("apb abort never completed");
+    if (!b.run_until([&] { return env.master.finished.size() > before; }, 100))
+      return b.fail("apb abort never completed");
     const auto &t = env.master.finished.back();
     const std::string where = "apb abort " + std::to_string(long(t.end) - long(update)) + " cycles after update-dr";
     if (t.error) b.fail(where + ": COMMAND abort raised pslverr");
@@ -1108,8 +1126,8 @@ void abort_commands(Bench &b) {
   b.check(!first.error && !second.error, "abort raised pslverr");
   if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > first.end; }, env.abort_bound() + 2000))
     return b.fail("no mission after two aborts");
-  b.check(b.pins.mission_since - first.end <= env.abort_bound(), "two aborts took " +
-                                                                     std::to_string(b.pins.mission_since - first.end));
+  b.check(b.pins.mission_since - first.end <= env.abort_bound(),
+          "two aborts took " + std::to_string(b.pins.mission_since - first.end));
   b.model.flush_passed();
   env.model.raise(kIrqAbortDone);
   const uint64_t shifts = b.pins.shift_edges;
@@ -1264,13 +1282,12 @@ void result_of_tap_run(Bench &b) {
   env.write(kApbIrqEnable, kIrqAll, "enable all");
   const std::vector<uint64_t> seeds = random_seeds(b, 1);
   const unsigned length = lbist_length(b);
-  for (auto [address, data] : std::vector<std::pair<unsigned, uint32_t>>{
-           {kCfgScan, length | 12u << 16},
-           {kCfgLbist, 1},
-           {kCfgSeedBase, uint32_t(seeds[0])},
-           {kCfgSeedBase + 1, uint32_t(seeds[0] >> 32)},
-           {kCfgCountBase, 3},
-           {kCfgMode, kModeLbist}}) {
+  for (auto [address, data] : std::vector<std::pair<unsigned, uint32_t>>{{kCfgScan, length | 12u << 16},
+                                                                         {kCfgLbist, 1},
+                                                                         {kCfgSeedBase, uint32_t(seeds[0])},
+                                                                         {kCfgSeedBase + 1, uint32_t(seeds[0] >> 32)},
+                                                                         {kCfgCountBase, 3},
+                                                                         {kCfgMode, kModeLbist}}) {
     b.config_write(address, data);
     b.model.config_write(address, data);
   }
@@ -1341,7 +1358,8 @@ void run_from_interrupt(Bench &b) {
   env.lbist.arm(plan, b.config);
   env.commit_pending = true;
   env.rises_at_run = env.irq_rises.size();
-  if (!b.run_until([&] { return env.lbist.committed(); }, 4000)) return b.fail("run after the done interrupt did not start");
+  if (!b.run_until([&] { return env.lbist.committed(); }, 4000))
+    return b.fail("run after the done interrupt did not start");
 
   // abort it and start again from the abort-done interrupt
   env.clear_irq();
@@ -1371,8 +1389,8 @@ void apb_random(Bench &b) {
   env.write(kApbIrqEnable, uint32_t(b.rng()) & kIrqAll, "random enable");
 
   // the register and bank addresses, holes and unaligned ones included
-  std::vector<unsigned> addresses{kApbId, kApbStatusLo, kApbStatusHi, kApbIrqStatus, kApbIrqEnable, kApbResult,
-                                  kApbFault, 0x024, 0x3FC, 0x7C0, 0x402, 0x011};
+  std::vector<unsigned> addresses{kApbId,    kApbStatusLo, kApbStatusHi, kApbIrqStatus, kApbIrqEnable, kApbResult,
+                                  kApbFault, 0x024,        0x3FC,        0x7C0,         0x402,         0x011};
   std::vector<unsigned> mapped;
   for (unsigned w = 0; w < 0xF0; w++) {
     addresses.push_back(kApbBank + 4 * w);
@@ -1388,9 +1406,14 @@ void apb_random(Bench &b) {
     if (!valid) {
       // one of the seed-table faults
       switch (b.rng() % 3) {
-        case 0: std::fill(counts.begin(), counts.end(), 0); break;
-        case 1: table[b.rng() % seeds] = 0; break;
-        default: counts[0] = (1u << 20) + 1;
+        case 0:
+          std::fill(counts.begin(), counts.end(), 0);
+          break;
+        case 1:
+          table[b.rng() % seeds] = 0;
+          break;
+        default:
+          counts[0] = (1u << 20) + 1;
       }
     }
     env.setup_lbist(table, counts, {}, lbist_length(b) + b.rng() % 4, uint32_t(b.rng()));
