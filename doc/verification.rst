@@ -617,6 +617,10 @@ core's 32 cells plus 8.
    * - ``run_from_interrupt``
      - a run command whose access ends three cycles after ``irq_o`` rises for
        done, and again for abort done, is accepted and runs
+   * - ``scheduler_slow_flush``
+     - a CPU run with the slow-flush bit passes with both flushes at the
+       shift rate, and an abort in its entry flush reaches mission within
+       ``(MAX_CHAIN_LEN + FLUSH_VERIFY) x SHIFT_DIV + 32`` cycles
    * - ``apb_random_a``, ``apb_random_b``
      - 24 random steps on a random lifecycle and OTP backpressure: bursts of
        reads and writes with random strobes and ``pprot`` over the registers,

@@ -35,6 +35,7 @@ constexpr uint64_t seed_apb_during_boot = 0xA9B00016;
 constexpr uint64_t seed_apb_abort_tap_session = 0xA9B00017;
 constexpr uint64_t seed_result_of_tap_run = 0xA9B00018;
 constexpr uint64_t seed_run_from_interrupt = 0xA9B00019;
+constexpr uint64_t seed_scheduler_slow_flush = 0xA9B0001A;
 constexpr uint64_t seed_apb_random_a = 0xA9B0A001;
 constexpr uint64_t seed_apb_random_b = 0xA9B0A002;
 
@@ -1379,6 +1380,46 @@ void run_from_interrupt(Bench &b) {
   env.check_registers("end");
 }
 
+// a cpu run with the slow-flush bit: both flushes at the shift rate, and an
+// abort in the entry flush within the slow bound
+void scheduler_slow_flush(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  env.setup_lbist(random_seeds(b, 2), {2, 1}, {}, lbist_length(b));
+  write_signatures(env, model_signatures(env));
+  env.bank_write(kCfgMode, kModeLbist | 8, "lbist with the slow flush");
+  env.write(kApbIrqEnable, kIrqAll, "enable all");
+  const uint64_t slow = uint64_t(b.config.flush_length()) * b.config.shift_div;
+  if (!env.start_run()) return b.fail("run refused");
+  const uint64_t start = b.cycle;
+  if (!b.run_until([&] { return env.lbist.committed(); }, slow + 2000)) return b.fail("slow run did not start");
+  std::printf("  [%s] first run shift %llu cycles after the run command\n", b.name.c_str(),
+              (unsigned long long)(b.cycle - start));
+  b.check(b.cycle - start >= slow, "entry flush faster than the shift rate");
+  env.finish_run("run with the slow flush");
+  b.check(env.model.block.lbist_pass, "model expects a failure");
+
+  // abort in the slow entry flush
+  env.clear_irq();
+  if (!env.start_run()) return b.fail("second run refused");
+  if (!b.run_until([&] { return env.lbist.entry_flush_shifts > b.config.flush_length() / 2; }, slow + 2000))
+    return b.fail("second run did not reach the middle of its flush");
+  const auto t = env.access(true, kApbCommand, kCommandAbort);
+  env.lbist.aborted();
+  env.commit_pending = false;
+  env.model.abort();
+  if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > t.end; }, slow + 2000))
+    return b.fail("abort in the slow flush did not reach mission");
+  const uint64_t took = b.pins.mission_since - t.end;
+  std::printf("  [%s] abort in the slow flush: mission after %llu cycles\n", b.name.c_str(), (unsigned long long)took);
+  b.check(took <= slow + 32, "abort in the slow flush took " + std::to_string(took));
+  b.model.flush_passed();
+  env.model.raise(kIrqAbortDone);
+  b.run(20);
+  env.check_irq("abort in the slow flush");
+  env.check_status("abort in the slow flush");
+}
+
 // random register accesses, runs with valid and refused tables, aborts at
 // random points and interrupt changes, on a fixed seed
 void apb_random(Bench &b) {
@@ -1509,6 +1550,7 @@ std::vector<TestCase> apb_tests() {
       {"apb_abort_tap_session", seed_apb_abort_tap_session, apb_abort_tap_session},
       {"result_of_tap_run", seed_result_of_tap_run, result_of_tap_run},
       {"run_from_interrupt", seed_run_from_interrupt, run_from_interrupt},
+      {"scheduler_slow_flush", seed_scheduler_slow_flush, scheduler_slow_flush},
       {"abort_commands", seed_abort_commands, abort_commands},
       {"abort_meets_grant", seed_abort_meets_grant, abort_meets_grant},
       {"apb_random_a", seed_apb_random_a, apb_random},
