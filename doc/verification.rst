@@ -621,13 +621,14 @@ core's 32 cells plus 8.
      - a CPU run with the slow-flush bit passes with both flushes at the
        shift rate, and an abort in its entry flush reaches mission within
        ``(MAX_CHAIN_LEN + FLUSH_VERIFY) x SHIFT_DIV + 32`` cycles
-   * - ``apb_random_a``, ``apb_random_b``
+   * - ``apb_random_a`` to ``_c``
      - 24 random steps on a random lifecycle and OTP backpressure: bursts of
        reads and writes with random strobes and ``pprot`` over the registers,
        every bank word, holes and unaligned addresses, runs of random valid
        tables with the model's or wrong signatures, refused tables, aborts at
-       a random point before the exit flush, interrupt enables and clears,
-       and register and status checks
+       a random point before the exit flush, TAP sessions ended by CONFIG
+       or APB aborts, interrupt enables and clears, and register and status
+       checks
    * - ``tap_and_apb_abort``
      - CONFIG abort and APB abort of one TAP session, the APB access ending
        a few cycles before Update-DR and at three points up to about 30

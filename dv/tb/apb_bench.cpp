@@ -451,6 +451,9 @@ bool ApbEnv::finish_run(const std::string &where) {
 }
 
 bool ApbEnv::abort_run(const std::string &where) {
+  // between the last flush shift and the first run shift the commit may or may
+  // not have happened, so the abort waits for the first run shift
+  if (lbist.phase() == LbistMonitor::kShift && !lbist.committed()) b.run_until([&] { return lbist.committed(); }, 400);
   const ApbMaster::Transfer t = access(true, kApbCommand, kCommandAbort);
   if (t.error) b.fail(where + ": COMMAND abort raised pslverr");
   const uint64_t start = t.end;

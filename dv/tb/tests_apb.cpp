@@ -38,6 +38,7 @@ constexpr uint64_t seed_run_from_interrupt = 0xA9B00019;
 constexpr uint64_t seed_scheduler_slow_flush = 0xA9B0001A;
 constexpr uint64_t seed_apb_random_a = 0xA9B0A001;
 constexpr uint64_t seed_apb_random_b = 0xA9B0A002;
+constexpr uint64_t seed_apb_random_c = 0xA9B0A003;
 
 // cycles from update-dr until a tap command acts in the clk domain
 constexpr uint64_t kCrossing = 16;
@@ -1465,7 +1466,7 @@ void apb_random(Bench &b) {
 
   std::map<std::string, unsigned> done;
   for (int step = 0; step < 24 && b.errors == 0; step++) {
-    const unsigned op = b.rng() % 6;
+    const unsigned op = b.rng() % 7;
     if (op == 0 || op == 5) {
       for (int n = 0; n < 12; n++) {
         const unsigned addr = b.rng() % 2 ? mapped[b.rng() % mapped.size()] : addresses[b.rng() % addresses.size()];
@@ -1508,6 +1509,19 @@ void apb_random(Bench &b) {
       }
       env.check_status("after random run " + std::to_string(step));
       env.read(kApbResult, "after random run " + std::to_string(step));
+    } else if (op == 6) {
+      // a tap session, ended by the tap or by the apb
+      if (lifecycle == kLcField) continue;
+      if (!open_tap_session(env)) break;
+      b.run(b.rng() % 3000);
+      if (b.rng() % 2) {
+        close_tap_session(env);
+        done["tap sessions aborted by the tap"]++;
+      } else {
+        env.abort_run("random apb abort of a tap session");
+        done["tap sessions aborted by the apb"]++;
+      }
+      env.check_status("after random tap session " + std::to_string(step));
     } else if (op == 3) {
       env.write(kApbIrqEnable, uint32_t(b.rng()), "random enable");
       env.write(kApbIrqStatus, uint32_t(b.rng()), "random clear");
@@ -1555,6 +1569,7 @@ std::vector<TestCase> apb_tests() {
       {"abort_meets_grant", seed_abort_meets_grant, abort_meets_grant},
       {"apb_random_a", seed_apb_random_a, apb_random},
       {"apb_random_b", seed_apb_random_b, apb_random},
+      {"apb_random_c", seed_apb_random_c, apb_random},
   };
 }
 
