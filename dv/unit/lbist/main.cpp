@@ -386,10 +386,10 @@ uint64_t run_budget(const Settings& s, const Table& table) {
 
 // one run from flushed chains; signatures from the reference, with some corrupted
 bool run_and_check(Bench& b, const Settings& s, const Table& table, const std::vector<unsigned>& corrupt,
-                   int expect_first_fail, const std::string& what) {
+                   int expect_first_fail, const std::string& what, uint64_t flip = 0) {
   const Expect e = reference(s, table);
   std::vector<uint64_t> signature = e.signature;
-  for (unsigned i : corrupt) signature[i] ^= 1ULL << (i % 64);
+  for (unsigned i : corrupt) signature[i] ^= flip ? flip : 1ULL << ((23 * i + 5) % 64);
   b.program(s, table, signature);
   b.flush_core(s.core_length);
   auto* t = b.top();
@@ -515,6 +515,18 @@ int main(int argc, char** argv) {
     ok &= run_and_check(b, s, table, {15}, 15, "last seed");
     ok &= run_and_check(b, s, table, {0, 1, 2}, 0, "first seed");
     ok &= run_and_check(b, s, table, {}, -1, "results replaced by the next run");
+    return ok;
+  });
+
+  suite.run("every signature bit is compared", [](Bench& b) {
+    b.reset();
+    Settings s = default_settings();
+    s.length = 2;
+    s.core_length = 2;
+    Table table{2, {0x0f0f'0000'1234'5678ULL, 0x8000'0000'0000'0001ULL}, {1, 1}};
+    bool ok = true;
+    for (unsigned bit = 0; bit < 64; ++bit)
+      ok &= run_and_check(b, s, table, {1}, 1, "signature bit " + std::to_string(bit), 1ULL << bit);
     return ok;
   });
 
