@@ -147,23 +147,24 @@ module bfs_cfg_regs
     end
   end
 
-  // seed-table check of the locked bank. A bank stays locked through the
-  // flush before its commit, so these four stages have long settled when the
-  // result is taken with the active copy.
-  localparam int unsigned QUARTERS = (SEEDS + 3) / 4;
-  localparam int unsigned QUARTER_WIDTH = SEED_COUNT_WIDTH + 2;
-  localparam int unsigned TOTAL_WIDTH = QUARTER_WIDTH + $clog2(QUARTERS + 1);
+  // seed-table check of the locked bank, one adder level per stage. A bank
+  // stays locked through the flush before its commit, so these six stages
+  // have long settled when the result is taken with the active copy.
+  localparam int unsigned TABLE_SLOTS = 16;
+  localparam int unsigned PAIR_WIDTH = SEED_COUNT_WIDTH + 1;
+  localparam int unsigned QUAD_WIDTH = SEED_COUNT_WIDTH + 2;
+  localparam int unsigned HALF_WIDTH = SEED_COUNT_WIDTH + 3;
+  localparam int unsigned TOTAL_WIDTH = SEED_COUNT_WIDTH + 4;
   localparam logic [TOTAL_WIDTH-1:0] TOTAL_LIMIT = TOTAL_WIDTH'(1) << 20;
 
   logic table_bank;
-  logic [SEEDS-1:0][SEED_COUNT_WIDTH-1:0] table_count_q;
-  logic [SEEDS-1:0] table_zero_seed_q;
-  logic table_seeds_ok_q;
-  logic [QUARTERS-1:0][QUARTER_WIDTH-1:0] table_quarter_q;
-  logic table_zero_q;
-  logic table_shape_ok_q;
+  logic [TABLE_SLOTS-1:0][SEED_COUNT_WIDTH-1:0] table_count_q;
+  logic [TABLE_SLOTS/2-1:0][PAIR_WIDTH-1:0] table_pair_q;
+  logic [TABLE_SLOTS/4-1:0][QUAD_WIDTH-1:0] table_quad_q;
+  logic [1:0][HALF_WIDTH-1:0] table_half_q;
   logic [TOTAL_WIDTH-1:0] table_total_q;
-  logic table_flags_ok_q;
+  logic [SEEDS-1:0] table_zero_seed_q;
+  logic [4:0] table_shape_ok_q;
   logic table_ok_q;
 
   assign table_bank = locked_q[1];
@@ -171,60 +172,46 @@ module bfs_cfg_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       table_count_q <= '0;
-      table_zero_seed_q <= '0;
-      table_seeds_ok_q <= 1'b0;
-      table_quarter_q <= '0;
-      table_zero_q <= 1'b0;
-      table_shape_ok_q <= 1'b0;
+      table_pair_q <= '0;
+      table_quad_q <= '0;
+      table_half_q <= '0;
       table_total_q <= '0;
-      table_flags_ok_q <= 1'b0;
+      table_zero_seed_q <= '0;
+      table_shape_ok_q <= '0;
       table_ok_q <= 1'b0;
     end else begin
       // seeds in use
+      table_count_q <= '0;
       for (int unsigned i = 0; i < SEEDS; i++) begin
         if (5'(i) < bank_q[table_bank].scan.lbist_seeds) begin
           table_count_q[i] <= bank_q[table_bank].count[i];
           table_zero_seed_q[i] <= (bank_q[table_bank].seed[i] == '0);
         end else begin
-          table_count_q[i] <= '0;
           table_zero_seed_q[i] <= 1'b0;
         end
       end
-      table_seeds_ok_q <= bank_q[table_bank].scan.lbist_seeds != '0 &&
+      table_shape_ok_q[0] <= bank_q[table_bank].scan.lbist_seeds != '0 &&
           bank_q[table_bank].scan.lbist_seeds <= 5'(SEEDS);
 
-      // count total in two adder levels per stage
-      for (int unsigned q = 0; q < QUARTERS; q++) begin
-        table_quarter_q[q] <= quarter_sum(table_count_q, q);
+      // count total
+      for (int unsigned i = 0; i < TABLE_SLOTS / 2; i++) begin
+        table_pair_q[i] <= PAIR_WIDTH'(table_count_q[2*i]) + PAIR_WIDTH'(table_count_q[2*i+1]);
       end
-      table_zero_q <= |table_zero_seed_q;
-      table_shape_ok_q <= table_seeds_ok_q;
+      table_shape_ok_q[1] <= table_shape_ok_q[0] && (table_zero_seed_q == '0);
+      for (int unsigned i = 0; i < TABLE_SLOTS / 4; i++) begin
+        table_quad_q[i] <= QUAD_WIDTH'(table_pair_q[2*i]) + QUAD_WIDTH'(table_pair_q[2*i+1]);
+      end
+      table_shape_ok_q[2] <= table_shape_ok_q[1];
+      for (int unsigned i = 0; i < 2; i++) begin
+        table_half_q[i] <= HALF_WIDTH'(table_quad_q[2*i]) + HALF_WIDTH'(table_quad_q[2*i+1]);
+      end
+      table_shape_ok_q[3] <= table_shape_ok_q[2];
+      table_total_q <= TOTAL_WIDTH'(table_half_q[0]) + TOTAL_WIDTH'(table_half_q[1]);
+      table_shape_ok_q[4] <= table_shape_ok_q[3];
 
-      table_total_q <= total_sum(table_quarter_q);
-      table_flags_ok_q <= table_shape_ok_q && !table_zero_q;
-
-      table_ok_q <= table_flags_ok_q && table_total_q != '0 && table_total_q <= TOTAL_LIMIT;
+      table_ok_q <= table_shape_ok_q[4] && table_total_q != '0 && table_total_q <= TOTAL_LIMIT;
     end
   end
-
-  // balanced pairs, two adder levels per stage
-  function automatic logic [QUARTER_WIDTH-1:0] quarter_sum(
-      logic [SEEDS-1:0][SEED_COUNT_WIDTH-1:0] counts, int unsigned quarter);
-    logic [3:0][QUARTER_WIDTH-1:0] term;
-    term = '0;
-    for (int unsigned i = 0; i < 4; i++) begin
-      if (4 * quarter + i < SEEDS) term[i] = QUARTER_WIDTH'(counts[4*quarter+i]);
-    end
-    return (term[0] + term[1]) + (term[2] + term[3]);
-  endfunction
-
-  function automatic logic [TOTAL_WIDTH-1:0] total_sum(
-      logic [QUARTERS-1:0][QUARTER_WIDTH-1:0] quarters);
-    logic [3:0][TOTAL_WIDTH-1:0] term;
-    term = '0;
-    for (int unsigned q = 0; q < QUARTERS && q < 4; q++) term[q] = TOTAL_WIDTH'(quarters[q]);
-    return (term[0] + term[1]) + (term[2] + term[3]);
-  endfunction
 
   // active copy, loaded only at a commit
   always_ff @(posedge clk or negedge rst_n) begin
@@ -283,7 +270,7 @@ module bfs_cfg_regs
   end
 
   // the table check has settled on the committed bank
-  localparam int unsigned TABLE_STAGES = 4;
+  localparam int unsigned TABLE_STAGES = 6;
 
   logic [2:0] lock_age_q;
 
