@@ -98,6 +98,7 @@ void LbistChecker::arm(const Bench &b, const LbistPlan &plan) {
   stopped_at_boundary = false;
   stopped_in = kPhaseNone;
   launch_without_capture = -1;
+  cut_capture.clear();
   run_start = run_end = mission_cycle = 0;
   exit_shifts = 0;
   shifts_checked = 0;
@@ -189,7 +190,8 @@ void LbistChecker::sample(Bench &b) {
       capture_start = b.cycle;
     }
     if (state_ == kRun && shift) on_shift(b, b.chain_in(), b.chain_out());
-    if (state_ == kRun) return;
+    // a shift that ended the run is counted there
+    return;
   }
 
   if (state_ == kExit) {
@@ -219,6 +221,12 @@ void LbistChecker::on_shift(Bench &b, const Bits &chain_in, const Bits &chain_ou
     }
     if (chain_in != run_->expected_chain_in()) {
       stop(b, boundary_, phase());
+      exit_shifts = 1;
+      return;
+    }
+    // a zero shift off the tick grid of a pattern or unload is the flush
+    if (last_event_shift_ && run_->shift_in_pattern() != 0 && gap != shift_div_) {
+      stop(b, false, phase());
       exit_shifts = 1;
       return;
     }
@@ -278,6 +286,7 @@ void LbistChecker::end_capture(Bench &b) {
         if ((v >> g) & 1) pulses[g]++;
     for (unsigned g = 0; g < CoreModel::kGroups; g++)
       if (pulses[g] == 1) launch_without_capture = int(g);
+    for (unsigned v : trace) cut_capture += std::to_string(v);
     stop(b, false, kPhaseCapture);
     return;
   }

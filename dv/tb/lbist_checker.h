@@ -57,6 +57,8 @@ class LbistChecker {
   Phase stopped_in = kPhaseNone;
   // group whose launch pulse came without its capture pulse in the cut capture phase, or -1
   int launch_without_capture = -1;
+  // clock enables of the capture phase that the stop cut, one value per cycle
+  std::string cut_capture;
   uint64_t run_start = 0;
   // first cycle of the latest capture phase and the distance to the one before
   uint64_t capture_start = 0;

@@ -136,6 +136,8 @@ bool finish(Lbist &l, const LbistPlan &plan, const LbistOutcome &expected, const
   b.check(b.pins.mission(), where + ": core not in mission after the run");
   b.model.lbist_finished(expected.pass, expected.first_fail);
   b.model.flush_passed();
+  // tck was stopped during the run, so the first capture may hold an older snapshot
+  b.read_status();
   std::printf("  [%s] %s: %u seeds, %llu patterns, %llu shifts and %llu captures checked, run %llu cycles, %s",
               b.name.c_str(), where.c_str(), plan.seeds_in_use, (unsigned long long)plan.total(),
               (unsigned long long)l.checker->shifts_checked, (unsigned long long)l.checker->captures_checked,
@@ -151,6 +153,7 @@ bool status_while_running(Lbist &l, const std::string &where) {
     b.fail(where + ": run already over before the status read");
     return false;
   }
+  b.read_status();
   const Status seen = b.read_status();
   b.check(l.checker->state() == LbistChecker::kRun, where + ": run ended during the status read");
   const std::string diff = status_diff(b.model.expected_status(), seen, StatusMask{});
@@ -178,10 +181,25 @@ bool staged_abort(Lbist &l, const std::function<bool()> &condition, unsigned del
     return false;
   }
   const uint64_t took = b.pins.mission_since - start;
+  std::printf("  [%s] abort at cycle %llu in the %s phase%s%s, mission after %llu cycles\n", b.name.c_str(),
+              (unsigned long long)start, LbistChecker::phase_name(l.checker->stopped_in),
+              l.checker->cut_capture.empty() ? "" : ", capture enables ", l.checker->cut_capture.c_str(),
+              (unsigned long long)took);
   b.check(took <= bound, std::string("abort in the ") + LbistChecker::phase_name(l.checker->stopped_in) +
                              " phase took " + std::to_string(took) + " cycles, bound " + std::to_string(bound));
   b.model.flush_passed();
   return true;
+}
+
+// a fresh part once the attempt log runs low: the testbench clears the log,
+// which no program can do, and the block boots again
+void refresh_attempt_log(Bench &b) {
+  if (parse_log(b.otp.memory, b.config.attempt_slots).next_slot + 4 < b.config.attempt_slots) return;
+  for (unsigned w = 0; w < 4; w++) b.otp.memory[kOtpLog + w] = 0;
+  b.assert_rst();
+  b.run(5);
+  b.release_rst();
+  b.wait_boot();
 }
 
 // tests
@@ -238,7 +256,7 @@ void lbist_core_model(Bench &b) {
 void lbist_lifecycle(Bench &b, unsigned lifecycle) {
   Lbist l(b);
   if (!boot(b, lifecycle)) return;
-  LbistPlan plan = make_plan(b, {2, 3, 1, 2});
+  LbistPlan plan = make_plan(b, {2, 3, 1, 2, 1});
   sign(b, plan);
   if (!start_by_grant(l, plan, kLevelLbist)) return;
   status_while_running(l, "running");
@@ -252,7 +270,7 @@ void lbist_lifecycle(Bench &b, unsigned lifecycle) {
   b.check(!one.pass && one.first_fail == wrong, "model does not fail the wrong seed");
   if (!finish(l, bad, one, "one wrong signature")) return;
 
-  bad.signatures[3] ^= 1;
+  bad.signatures[4] ^= 1;
   if (!start_by_apply(l, bad)) return;
   const LbistOutcome two = predict(b, bad);
   b.check(two.failed.size() == 2 && two.first_fail == wrong, "model does not fail both seeds");
@@ -328,6 +346,7 @@ void lbist_refuse_table(Bench &b, const std::function<void(LbistPlan &)> &edit) 
   b.model.opened(entry);
   StatusMask mask;
   mask.refusal = true;
+  b.read_status();
   b.check_status("refused table", mask);
   b.check(b.pins.mission(), "not in mission after the refused table");
   // the entry flush, and possibly a second flush on the way back
@@ -372,6 +391,7 @@ void lbist_refuse_access(Bench &b) {
     const BfsModel::Entry entry = b.model.entry();
     b.check(!entry.opens && !entry.lbist_config_error, "model opens mode " + std::to_string(mode) + " at level 1");
     b.model.opened(entry);
+    b.read_status();
     b.check_status("mode " + std::to_string(mode) + " at level 1", mask);
     b.check(b.pins.mission(), "not in mission after the refused mode");
   }
@@ -387,6 +407,7 @@ void lbist_abort_phases(Bench &b) {
     hit[LbistChecker::phase_name(l.checker->stopped_in)]++;
     if (l.checker->launch_without_capture >= 0)
       hit["launch-capture " + std::to_string(l.checker->launch_without_capture)]++;
+    b.read_status();
     const Status s = b.read_status();
     b.check(!s.lbist_running, "lbist_running after an abort");
     b.check(s.lbist_done == (l.checker->stopped_in == LbistChecker::kPhaseExit),
@@ -434,7 +455,8 @@ void lbist_abort_phases(Bench &b) {
   record();
 
   // the exit flush of a short run
-  LbistPlan short_plan = make_plan(b, {1}, 4);
+  // long enough for the abort to be staged before the exit flush
+  LbistPlan short_plan = make_plan(b, {6});
   sign(b, short_plan);
   if (!start_by_grant(l, short_plan, kLevelLbist)) return;
   // the run is done before its exit flush, so the abort leaves lbist_done set
@@ -446,18 +468,45 @@ void lbist_abort_phases(Bench &b) {
   b.check(l.checker->completed, "short run did not finish before the exit abort");
   load_plan(b, plan);
 
-  // update points one cycle apart over a pattern period
+  // Update points are aimed at the launch of each group that has not been hit.
+  // The update-to-stop latency is taken from the last pulse of the latest cut
+  // capture phase, and the TCK crossing moves it by a cycle or two, so each
+  // group is tried at its aim and one and two cycles either side.
   uint64_t period = 0;
-  for (unsigned attempt = 0; attempt < 160; attempt++) {
-    bool all = true;
-    for (unsigned g = 0; g < 4; g++) all = all && hit["launch-capture " + std::to_string(g)] > 0;
-    if (all && hit["capture"] > 0) break;
+  bool calibrated = false;
+  int offset = 0;
+  unsigned coarse = 0, tries_at_aim = 0;
+  const int spread[] = {0, -1, 1, -2, 2, -3, 3};
+  for (unsigned attempt = 0; attempt < 80; attempt++) {
+    int missing = -1;
+    for (int g = 3; g >= 0; g--)
+      if (!hit["launch-capture " + std::to_string(g)]) missing = g;
+    if (missing < 0) break;
+    refresh_attempt_log(b);
     if (!session()) return;
     if (!b.run_until(in_pattern(1), limit)) return b.fail("second capture not reached");
     period = l.checker->capture_period ? l.checker->capture_period : period;
-    const unsigned delay = period ? unsigned(attempt % period) : attempt;
+    if (!period) return b.fail("no capture period");
+    int aim = 0;
+    if (!calibrated) {
+      aim = int(3 * coarse++);
+    } else {
+      const int launch = int(plan.dead + missing * (2 + plan.gap));
+      aim = launch - offset + spread[tries_at_aim++ % 7];
+    }
+    const unsigned delay = unsigned(((aim % int(period)) + int(period)) % int(period));
     if (!staged_abort(l, in_pattern(2), delay, limit)) return;
+    const std::string &cut = l.checker->cut_capture;
+    const size_t last = cut.find_last_not_of('0');
+    if (l.checker->stopped_in == LbistChecker::kPhaseCapture && last != std::string::npos) {
+      const bool fresh = !calibrated;
+      calibrated = true;
+      offset = int(last) - int(delay);
+      if (fresh) tries_at_aim = 0;
+    }
+    const int before = missing;
     record();
+    if (hit["launch-capture " + std::to_string(before)]) tries_at_aim = 0;
   }
   for (const char *phase : {"entry flush", "shift", "unload", "capture", "exit flush", "launch-capture 0",
                             "launch-capture 1", "launch-capture 2", "launch-capture 3"}) {
@@ -476,6 +525,7 @@ void lbist_apb_abort_capture(Bench &b) {
   for (unsigned g = 0; g < 4; g++) {
     bool landed = false;
     for (unsigned lead = 0; lead < 7 && !landed; lead++) {
+      refresh_attempt_log(b);
       if (!start_by_grant(l, plan, kLevelLbist)) return;
       // capture phase of pattern 2 from the period seen between patterns 1 and 2
       if (!b.run_until([&] { return l.checker->run()->pattern() >= 1 && l.checker->phase() == LbistChecker::kPhaseCapture; },
@@ -521,6 +571,7 @@ void lbist_rst_mid_run(Bench &b) {
   if (!start_by_grant(l, plan, kLevelLbist)) return;
   b.run_until([&] { return l.checker->run()->pattern() >= 2; }, run_budget(b, plan));
   b.run(3);
+  l.checker->expect_stop();
   b.assert_rst();
   b.run(4);
   b.check(b.top->quiesce_req, "quiesce_req low in reset");
@@ -530,6 +581,8 @@ void lbist_rst_mid_run(Bench &b) {
   b.check(b.apb.result.done, "apb access after reset never completed");
   b.wait_boot();
   b.check(b.pins.mission(), "core not released after boot");
+  // tck stopped with the last command's handshake open, which the system side discards after reset
+  b.model.dropped = b.read_status().dropped;
   b.check_status("after rst_n in the run");
 
   // a new session runs from a clean start
