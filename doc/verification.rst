@@ -439,6 +439,10 @@ chain length L is the core's 32 cells unless the table says otherwise.
    * - ``lbist_challenge_mid_run``
      - a challenge in a run ends it at the next pattern boundary through the
        flush before the nonce is issued
+   * - ``lbist_result_register``
+     - RESULT and bits 43 to 50 of STATUS_HI read over APB after boot,
+       during a run, after a passing and a failing run, and after a refused
+       table, which keeps the results of the last run
 
 ``top-small``, ``top-mid`` and ``top-large`` also run ``lbist_core_model``,
 ``lbist_manufacturing``, ``lbist_stuck_fault``, ``lbist_count_zero`` and

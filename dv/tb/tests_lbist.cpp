@@ -18,7 +18,9 @@ constexpr uint64_t seed_core_stimulus = 0xC0DE5EED;
 constexpr uint32_t mission_secret[4] = {0x0BADF00D, 0x5EC0DE01, 0x7E57C0DE, 0x1234ABCD};
 
 constexpr uint64_t kCrossing = 16;
+constexpr unsigned kApbStatusHigh = 0x008;
 constexpr unsigned kApbCommand = 0x00C;
+constexpr unsigned kApbResult = 0x018;
 constexpr uint32_t kCommandAbort = 2;
 
 struct Lbist {
@@ -630,6 +632,51 @@ void lbist_challenge_mid_run(Bench &b) {
   b.check_status("after the challenge");
 }
 
+// RESULT and STATUS_HI over APB after a passing run, a failing run and a refused table
+void lbist_result_register(Bench &b) {
+  Lbist l(b);
+  if (!boot(b, kLcManufacturing)) return;
+  auto apb_read = [&](unsigned address) {
+    b.apb_start(false, address, 0, 0, 0xF);
+    b.run_until([&] { return !b.apb.busy(); }, 16);
+    b.check(b.apb.result.done && !b.apb.result.error, "apb read of " + std::to_string(address));
+    return b.apb.result.data;
+  };
+  auto compare = [&](const std::string &where) {
+    const BfsModel &m = b.model;
+    const uint32_t expected = uint32_t(m.lbist_done) | uint32_t(m.lbist_pass) << 1 |
+                              uint32_t(m.lbist_running) << 2 | uint32_t(m.lbist_config_error) << 3 |
+                              m.lbist_first_fail << 4;
+    const uint32_t result = apb_read(kApbResult);
+    b.check(result == expected, where + ": RESULT " + std::to_string(result) + " expected " + std::to_string(expected));
+    const uint32_t high = apb_read(kApbStatusHigh);
+    const uint32_t fields = uint32_t(m.expected_status().encode() >> 43) & 0xFF;
+    b.check(((high >> 11) & 0xFF) == fields, where + ": STATUS_HI bits 18:11 " + std::to_string((high >> 11) & 0xFF) +
+                                                 " expected " + std::to_string(fields));
+  };
+  compare("after boot");
+
+  LbistPlan plan = make_plan(b, {2, 1, 2});
+  sign(b, plan);
+  if (!start_by_grant(l, plan, kLevelLbist)) return;
+  compare("running");
+  if (!finish(l, plan, predict(b, plan), "passing run")) return;
+  compare("after the passing run");
+
+  plan.signatures[2] ^= 0x100;
+  if (!start_by_apply(l, plan)) return;
+  if (!finish(l, plan, predict(b, plan), "failing run")) return;
+  compare("after the failing run");
+
+  // a refused commit keeps the results of the last run
+  write_bank(b, kCfgLbist, 0);
+  b.config_op(kCfgOpApply, 0, 0);
+  b.run(b.config.flush_length() + 800);
+  const BfsModel::Entry entry = b.model.entry();
+  b.model.opened(entry);
+  compare("after a refused table");
+}
+
 }  // namespace
 
 void add_lbist_tests(std::vector<TestCase> &t) {
@@ -670,6 +717,7 @@ void add_lbist_tests(std::vector<TestCase> &t) {
   t.push_back({"lbist_rst_mid_run", 0x2014, lbist_rst_mid_run});
   t.push_back({"lbist_trst_mid_run", 0x2015, lbist_trst_mid_run});
   t.push_back({"lbist_challenge_mid_run", 0x2016, lbist_challenge_mid_run});
+  t.push_back({"lbist_result_register", 0x2017, lbist_result_register});
 }
 
 }  // namespace bfs
