@@ -236,7 +236,7 @@ module bfs_apb_regs
   assign pslverr_o = error_q;
   assign prdata_o  = rdata_q;
 
-  // cpu bank: the write is registered to keep the pins off the bank flops. No
+  // cpu bank: the write is registered to keep the pins off the bank flops; no
   // transition can lock the bank in the cycle it lands, because the scheduler
   // holds the bank from the run command on
   always_ff @(posedge clk or negedge rst_n) begin

@@ -19,7 +19,7 @@ module bfs_scheduler
     // mode controller
     output logic          cpu_req_valid_o,
     output trans_req_t    cpu_req_o,
-    // the refusal reason is shown by STATUS, the scheduler only counts the refusal
+    // every refusal is an error, whatever its reason
     /* verilator lint_off UNUSEDSIGNAL */
     input  cpu_rsp_t      cpu_rsp_i,
     // the results are read over RESULT, only the run flag is needed here
