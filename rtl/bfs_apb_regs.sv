@@ -236,9 +236,9 @@ module bfs_apb_regs
   assign pslverr_o = error_q;
   assign prdata_o  = rdata_q;
 
-  // cpu bank: the write is registered to keep the pins off the bank flops; no
-  // transition can lock the bank in the cycle it lands, because the scheduler
-  // holds the bank from the run command on
+  // the bank write is registered to keep the pins off the bank flops, and the
+  // scheduler's hold from the run command on keeps every transition from
+  // locking the bank in the cycle that the write lands
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_write_valid_o  <= 1'b0;

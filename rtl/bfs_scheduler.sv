@@ -91,7 +91,7 @@ module bfs_scheduler
         end
       end
 
-      // the run ends when the engine stops; an exit started on its own is
+      // the run ends when the engine stops, and an exit started on its own is
       // also followed, and the session is given back in both cases
       ST_RUN: begin
         if (cpu_rsp_i.finished) begin
