@@ -91,8 +91,8 @@ module bfs_scheduler
         end
       end
 
-      // the run ends when the engine stops, and an exit started on its own is
-      // also followed, and the session is given back in both cases
+      // the run ends when the engine stops or the block leaves LBIST on its
+      // own, and the session is given back in both cases
       ST_RUN: begin
         if (cpu_rsp_i.finished) begin
           passed_d = (cpu_rsp_i.result == TRANS_MISSION);
