@@ -194,7 +194,9 @@ void ApbAgent::sample(Bench &b) {
     result.data = top.prdata;
     result.cycles = b.cycle - start_cycle_ + 1;
     phase_ = 0;
+    if (write_ && !result.error && addr_ == 0x014 && (strobe_ & 1)) irq_enable = data_ & 0xF;
   }
+  if (!top.rst_n) irq_enable = 0;
 }
 
 void ApbAgent::drive(Bench &b) {
@@ -295,7 +297,7 @@ void PinChecker::sample(Bench &b) {
   // alarm and interrupt
   if (previous_alarm_ && !top.alarm_o) b.fail("alarm_o fell without rst_n");
   previous_alarm_ = top.alarm_o;
-  if (top.irq_o) b.fail("irq_o high");
+  if (top.irq_o && irq_quiet && b.apb.irq_enable == 0) b.fail("irq_o high with every interrupt disabled");
 
   // core enables
   const Bits chain_in = b.chain_in();
@@ -566,6 +568,7 @@ void Bench::clock_rise() {
   apb.sample(*this);
   mission.sample(*this);
   pins.sample(*this);
+  for (auto &monitor : monitors) monitor(*this);
   top->clk = 1;
   eval();
   cycle++;
@@ -577,6 +580,7 @@ void Bench::clock_rise() {
   entropy.drive(*this);
   apb.drive(*this);
   mission.drive(*this);
+  for (auto &drive : drivers) drive();
   // scan_in moves only after a strobe once the pins may open
   if ((pins.state() == PinChecker::kClosed && top->rst_n) || strobed) {
     for (unsigned c = 0; c < config.num_channels; c++)

@@ -93,6 +93,8 @@ class ApbAgent {
   void start(bool write, unsigned addr, uint32_t data, unsigned prot, unsigned strobe);
   bool busy() const { return phase_ != 0; }
   Result result;
+  // IRQ_ENABLE as last written, zero after rst_n
+  uint32_t irq_enable = 0;
 
   void sample(Bench &bench);
   void drive(Bench &bench);
@@ -155,6 +157,8 @@ class PinChecker {
   uint64_t mission_since = 0;
   // the simulator applies a reset that starts low only at the first clock edge
   unsigned grace = 2;
+  // false where a test checks irq_o against its own model
+  bool irq_quiet = true;
 
  private:
   struct Tick {
@@ -293,7 +297,11 @@ class Bench {
   ApbAgent apb;
   MissionAgent mission;
   PinChecker pins;
+  // agents of a test, driven after the built-in ones
+  std::vector<std::function<void()>> drivers;
   unsigned core_chain_length = 0;
+  // further checkers, sampled after the pins in every cycle
+  std::vector<std::function<void(Bench &)>> monitors;
 
   // wide port helpers
   Bits chain_in() const;
