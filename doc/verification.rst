@@ -404,8 +404,16 @@ chain length L is the core's 32 cells unless the table says otherwise.
        faulty core model predicts and names the first of them
    * - ``lbist_one_seed``, ``lbist_sixteen_seeds``, ``lbist_count_one``,
        ``lbist_count_zero``
-     - one seed of five patterns, sixteen seeds of one to three patterns, a
-       single pattern, and a count of zero between two seeds
+     - one seed of five patterns (with counts of 2^20 on the unused seeds 1
+       and 2, which the check must ignore), sixteen seeds of one to three
+       patterns, a single pattern, and a count of zero between two seeds
+   * - ``lbist_no_dead_cycles``
+     - three seeds with D = 0 and G = 0, so the first unload shift folds the
+       bits captured in the cycle before
+   * - ``lbist_apply_mid_run``
+     - apply of a new table during a run: the run stops at a pattern
+       boundary, the flush follows with ``quiesce_req`` held, and the new
+       table runs and reports its own result
    * - ``lbist_full_total``
      - sixteen seeds whose counts add up to 2^20, with L = 1, D = 1 and
        G = 0, at the 64-chain point only (``make top-lbist-total``)

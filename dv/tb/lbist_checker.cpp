@@ -74,7 +74,7 @@ void CoreChecker::sample(Bench &b) {
 
 // lbist run order at the core ports
 
-void LbistChecker::arm(const Bench &b, const LbistPlan &plan) {
+void LbistChecker::arm(const Bench &b, const LbistPlan &plan, unsigned flushed) {
   const unsigned chains = b.config.num_chains;
   CoreModel core(chains, b.core_chain_length);
   core.set_stuck(port_bits(b.top->stuck_mask, chains), port_bits(b.top->stuck_value, chains));
@@ -83,8 +83,8 @@ void LbistChecker::arm(const Bench &b, const LbistPlan &plan) {
   flush_length_ = b.config.flush_length();
   shift_div_ = b.config.shift_div;
   state_ = kEntry;
-  entry_shifts_ = 0;
-  quiesced_ = false;
+  entry_shifts_ = flushed;
+  quiesced_ = flushed > 0;
   capture_start = capture_period = 0;
   stop_expected_ = false;
   in_capture_ = false;

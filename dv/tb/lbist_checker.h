@@ -35,7 +35,8 @@ class LbistChecker {
   // phases for the cover points of the abort tests
   enum Phase { kPhaseNone, kPhaseEntry, kPhaseShift, kPhaseCapture, kPhaseUnload, kPhaseExit };
 
-  void arm(const Bench &bench, const LbistPlan &plan);
+  // flushed: zero shifts already seen when the core is quiesced from a stopped run
+  void arm(const Bench &bench, const LbistPlan &plan, unsigned flushed = 0);
   // a stop is expected from now on; a challenge stops at a pattern boundary
   void expect_stop() {
     stop_expected_ = true;

@@ -307,6 +307,59 @@ void lbist_counts(Bench &b, const std::vector<uint32_t> &counts, unsigned lifecy
   finish(l, plan, predict(b, plan), "run");
 }
 
+// one seed in use, with counts and zero seeds beyond it that the check must ignore
+void lbist_one_seed(Bench &b) {
+  Lbist l(b);
+  if (!boot(b, kLcManufacturing)) return;
+  LbistPlan plan = make_plan(b, {5});
+  plan.counts[1] = plan.counts[2] = uint32_t(kLbistMaxTotal);
+  sign(b, plan);
+  if (!start_by_grant(l, plan, kLevelLbist)) return;
+  finish(l, plan, predict(b, plan), "run");
+}
+
+// no dead cycles and no gap between the groups
+void lbist_no_dead_cycles(Bench &b) {
+  Lbist l(b);
+  if (!boot(b, kLcPersonalized)) return;
+  LbistPlan plan = make_plan(b, {3, 2, 3});
+  plan.dead = 0;
+  plan.gap = 0;
+  sign(b, plan);
+  if (!start_by_grant(l, plan, kLevelLbist)) return;
+  finish(l, plan, predict(b, plan), "run with D = 0 and G = 0");
+}
+
+// apply of a new table in a run: the run stops at a pattern boundary, the
+// flush runs without a release, and the new table runs
+void lbist_apply_mid_run(Bench &b) {
+  Lbist l(b);
+  if (!boot(b, kLcField)) return;
+  // long enough to write the next table during the run
+  LbistPlan plan = make_plan(b, {60, 60});
+  sign(b, plan);
+  if (!start_by_grant(l, plan, kLevelLbist)) return;
+  LbistPlan next = make_plan(b, {2, 1, 3});
+  sign(b, next);
+  load_plan(b, next);
+  b.run_until([&] { return l.checker->run()->pattern() >= 2 || l.checker->state() != LbistChecker::kRun; },
+              run_budget(b, plan));
+  if (l.checker->state() != LbistChecker::kRun) return b.fail("run over before the apply");
+  l.checker->expect_stop();
+  b.config_op(kCfgOpApply, 0, 0);
+  const BfsModel::Entry entry = b.model.entry();
+  if (!b.run_until([&] { return l.checker->state() != LbistChecker::kRun; }, run_budget(b, plan)))
+    return b.fail("apply did not stop the run");
+  b.check(l.checker->stopped && l.checker->stopped_at_boundary,
+          std::string("run did not stop at a pattern boundary, stopped in the ") +
+              LbistChecker::phase_name(l.checker->stopped_in));
+  l.checker->arm(b, next, l.checker->exit_shifts);
+  if (!b.run_until([&] { return l.checker->state() != LbistChecker::kEntry; }, b.config.grant_to_open_limit() + 4000))
+    return b.fail("new table did not start");
+  b.model.opened(entry);
+  finish(l, next, predict(b, next), "new table");
+}
+
 // counts that add up to 2^20 with one-shift patterns and a short capture phase
 void lbist_full_total(Bench &b) {
   Lbist l(b);
@@ -595,7 +648,8 @@ void lbist_rst_mid_run(Bench &b) {
 void lbist_trst_mid_run(Bench &b) {
   Lbist l(b);
   if (!boot(b, kLcField)) return;
-  LbistPlan plan = make_plan(b, {8, 8});
+  // long enough to write the next table during the run
+  LbistPlan plan = make_plan(b, {60, 60});
   sign(b, plan);
   if (!start_by_grant(l, plan, kLevelLbist)) return;
   b.run_until([&] { return l.checker->run()->pattern() >= 2; }, run_budget(b, plan));
@@ -686,7 +740,7 @@ void add_lbist_tests(std::vector<TestCase> &t) {
   t.push_back({"lbist_field", 0x2004, [](Bench &b) { lbist_lifecycle(b, kLcField); }});
   t.push_back({"lbist_returned", 0x2005, [](Bench &b) { lbist_lifecycle(b, kLcReturned); }});
   t.push_back({"lbist_stuck_fault", 0x2006, lbist_stuck_fault});
-  t.push_back({"lbist_one_seed", 0x2007, [](Bench &b) { lbist_counts(b, {5}, kLcManufacturing); }});
+  t.push_back({"lbist_one_seed", 0x2007, lbist_one_seed});
   t.push_back({"lbist_sixteen_seeds", 0x2008, [](Bench &b) {
     lbist_counts(b, {1, 2, 1, 1, 2, 1, 1, 1, 2, 1, 1, 1, 1, 2, 1, 3}, kLcField);
   }});
@@ -718,6 +772,8 @@ void add_lbist_tests(std::vector<TestCase> &t) {
   t.push_back({"lbist_trst_mid_run", 0x2015, lbist_trst_mid_run});
   t.push_back({"lbist_challenge_mid_run", 0x2016, lbist_challenge_mid_run});
   t.push_back({"lbist_result_register", 0x2017, lbist_result_register});
+  t.push_back({"lbist_no_dead_cycles", 0x2018, lbist_no_dead_cycles});
+  t.push_back({"lbist_apply_mid_run", 0x2019, lbist_apply_mid_run});
 }
 
 }  // namespace bfs
