@@ -529,7 +529,8 @@ void lbist_abort_phases(Bench &b) {
   // group is tried at its aim and one and two cycles either side.
   uint64_t period = 0;
   bool calibrated = false;
-  int offset = 0;
+  // about two TCK cycles to Update-DR and the crossing, until a cut capture phase tells
+  int offset = 9 + int(kCrossing);
   unsigned coarse = 0, tries_at_aim = 0;
   const int spread[] = {0, -1, 1, -2, 2, -3, 3};
   for (unsigned attempt = 0; attempt < 80; attempt++) {
@@ -543,7 +544,7 @@ void lbist_abort_phases(Bench &b) {
     period = l.checker->capture_period ? l.checker->capture_period : period;
     if (!period) return b.fail("no capture period");
     int aim = 0;
-    if (!calibrated) {
+    if (!calibrated && tries_at_aim >= 7) {
       aim = int(3 * coarse++);
     } else {
       const int launch = int(plan.dead + missing * (2 + plan.gap));
