@@ -405,8 +405,10 @@ chain length L is the core's 32 cells unless the table says otherwise.
    * - ``lbist_one_seed``, ``lbist_sixteen_seeds``, ``lbist_count_one``,
        ``lbist_count_zero``
      - one seed of five patterns (with counts of 2^20 on the unused seeds 1
-       and 2, which the check must ignore), sixteen seeds of one to three
-       patterns, a single pattern, and a count of zero between two seeds
+       and 2, which the check must ignore) and then with its signature
+       wrong (first failing seed 0), sixteen seeds of one to three patterns
+       and then with only the signature of seed 15 wrong, a single pattern,
+       and a count of zero between two seeds
    * - ``lbist_no_dead_cycles``
      - three seeds with D = 0 and G = 0, so the first unload shift folds the
        bits captured in the cycle before
@@ -444,6 +446,11 @@ chain length L is the core's 32 cells unless the table says otherwise.
      - ``rst_n`` alone in a run, with an APB read at release: boot flush,
        results and grant cleared, a new run passes. ``trst_n`` in a run ends
        it within the abort bound
+   * - ``lbist_grant_expiry``
+     - at ``top-idle``, a run longer than the idle limit with the tester
+       silent: the grant expires no earlier than 2^GRANT_IDLE_LOG2 cycles
+       after the last command, the run stops and mission follows within the
+       abort bound, ``lbist_done`` clear and no grant
    * - ``lbist_challenge_mid_run``
      - a challenge in a run ends it at the next pattern boundary through the
        flush before the nonce is issued

@@ -315,7 +315,62 @@ void lbist_one_seed(Bench &b) {
   plan.counts[1] = plan.counts[2] = uint32_t(kLbistMaxTotal);
   sign(b, plan);
   if (!start_by_grant(l, plan, kLevelLbist)) return;
-  finish(l, plan, predict(b, plan), "run");
+  if (!finish(l, plan, predict(b, plan), "run")) return;
+
+  // a failing seed 0 reads as first failing seed 0 with lbist_pass clear
+  plan.signatures[0] ^= uint64_t{1} << 63;
+  if (!start_by_apply(l, plan)) return;
+  const LbistOutcome failed = predict(b, plan);
+  b.check(!failed.pass && failed.first_fail == 0, "model does not fail seed 0");
+  finish(l, plan, failed, "seed 0 wrong");
+}
+
+// sixteen seeds, passing and then with only the last signature wrong
+void lbist_sixteen_seeds(Bench &b) {
+  Lbist l(b);
+  if (!boot(b, kLcField)) return;
+  LbistPlan plan = make_plan(b, {1, 2, 1, 1, 2, 1, 1, 1, 2, 1, 1, 1, 1, 2, 1, 3});
+  sign(b, plan);
+  if (!start_by_grant(l, plan, kLevelLbist)) return;
+  if (!finish(l, plan, predict(b, plan), "run")) return;
+  plan.signatures[15] ^= 0x8000;
+  write_bank(b, kCfgSignatureBase + 30, uint32_t(plan.signatures[15]));
+  b.config_op(kCfgOpApply, 0, 0);
+  l.checker->arm(b, plan);
+  const BfsModel::Entry entry = b.model.entry();
+  if (!b.run_until([&] { return l.checker->state() != LbistChecker::kEntry; }, b.config.grant_to_open_limit() + 4000))
+    return b.fail("second run did not start");
+  b.model.opened(entry);
+  const LbistOutcome failed = predict(b, plan);
+  b.check(!failed.pass && failed.first_fail == 15, "model does not fail seed 15");
+  finish(l, plan, failed, "seed 15 wrong");
+}
+
+// the tester stays silent, so the grant expires in the run and stops it at once
+void lbist_grant_expiry(Bench &b) {
+  Lbist l(b);
+  if (b.config.grant_idle_log2 > 16) return b.fail("the idle limit of this build is too long to simulate");
+  if (!boot(b, kLcManufacturing)) return;
+  const uint64_t limit = b.config.grant_idle_limit();
+  LbistPlan plan = make_plan(b, {8, 8, 8, 8});
+  sign(b, plan);
+  b.check(run_budget(b, plan) > 2 * limit, "run shorter than the idle limit");
+  if (!start_by_grant(l, plan, kLevelLbist)) return;
+  const uint64_t last_command = b.last_update;
+  l.checker->expect_stop();
+  if (!b.run_until([&] { return l.checker->state() == LbistChecker::kFinished; }, 2 * limit + 4000))
+    return b.fail("grant did not expire in the run");
+  const uint64_t idle = b.pins.mission_since - last_command;
+  std::printf("  [%s] run stopped in the %s phase, mission %llu cycles after the last command\n", b.name.c_str(),
+              LbistChecker::phase_name(l.checker->stopped_in), (unsigned long long)idle);
+  b.check(!l.checker->completed, "run finished before the grant expired");
+  b.check(idle >= limit, "grant expired after " + std::to_string(idle) + " idle cycles");
+  b.check(idle <= limit + b.config.abort_to_mission_limit() + 2 * kCrossing,
+          "grant expiry to mission took " + std::to_string(idle));
+  b.model.grant_expired();
+  b.model.flush_passed();
+  b.read_status();
+  b.check_status("after the grant expired in the run");
 }
 
 // no dead cycles and no gap between the groups
@@ -742,9 +797,7 @@ void add_lbist_tests(std::vector<TestCase> &t) {
   t.push_back({"lbist_returned", 0x2005, [](Bench &b) { lbist_lifecycle(b, kLcReturned); }});
   t.push_back({"lbist_stuck_fault", 0x2006, lbist_stuck_fault});
   t.push_back({"lbist_one_seed", 0x2007, lbist_one_seed});
-  t.push_back({"lbist_sixteen_seeds", 0x2008, [](Bench &b) {
-    lbist_counts(b, {1, 2, 1, 1, 2, 1, 1, 1, 2, 1, 1, 1, 1, 2, 1, 3}, kLcField);
-  }});
+  t.push_back({"lbist_sixteen_seeds", 0x2008, lbist_sixteen_seeds});
   t.push_back({"lbist_count_one", 0x2009, [](Bench &b) { lbist_counts(b, {1}, kLcPersonalized); }});
   t.push_back({"lbist_count_zero", 0x200A, [](Bench &b) { lbist_counts(b, {2, 0, 1}, kLcReturned); }});
   t.push_back({"lbist_full_total", 0x200B, lbist_full_total, false});
@@ -775,6 +828,7 @@ void add_lbist_tests(std::vector<TestCase> &t) {
   t.push_back({"lbist_result_register", 0x2017, lbist_result_register});
   t.push_back({"lbist_no_dead_cycles", 0x2018, lbist_no_dead_cycles});
   t.push_back({"lbist_apply_mid_run", 0x2019, lbist_apply_mid_run});
+  t.push_back({"lbist_grant_expiry", 0x201A, lbist_grant_expiry, false});
 }
 
 }  // namespace bfs

@@ -48,7 +48,8 @@ top-large: top-build-large
 	$(BUILD)/top_large/top_large $(TOP_RUN) $(TOP_SWEEP_TESTS)
 
 top-idle: top-build-idle
-	$(BUILD)/top_idle/top_idle $(TOP_RUN) --test grant_expiry_idle --test compressed_manufacturing
+	$(BUILD)/top_idle/top_idle $(TOP_RUN) --test grant_expiry_idle --test compressed_manufacturing \
+	  --test lbist_grant_expiry
 
 measure-grant-to-open: top-build-small top-build-mid top-build-default top-build-large
 	@printf '%-14s %-8s %-8s %s\n' MAX_CHAIN_LEN cycles limit result
