@@ -451,6 +451,12 @@ chain length L is the core's 32 cells unless the table says otherwise.
        silent: the grant expires no earlier than 2^GRANT_IDLE_LOG2 cycles
        after the last command, the run stops and mission follows within the
        abort bound, ``lbist_done`` clear and no grant
+   * - ``lbist_random_a``, ``lbist_random_b``
+     - six tables each under one grant, applied in turn: S from 1 to 16,
+       counts of 0 to 3, L from 1 to 48 (so also shorter than the core's
+       chains, where a seed's signature depends on the runs before it), D
+       and G from 0 to 15, one chain in eight masked, one signature in four
+       wrong
    * - ``lbist_challenge_mid_run``
      - a challenge in a run ends it at the next pattern boundary through the
        flush before the nonce is issued
@@ -460,8 +466,8 @@ chain length L is the core's 32 cells unless the table says otherwise.
        table, which keeps the results of the last run
 
 ``top-small``, ``top-mid`` and ``top-large`` also run ``lbist_core_model``,
-``lbist_manufacturing``, ``lbist_stuck_fault``, ``lbist_count_zero`` and
-``lbist_abort_phases``. ``lbist_abort_phases`` prints the phase of each
+``lbist_manufacturing``, ``lbist_stuck_fault``, ``lbist_count_zero``,
+``lbist_random_a`` and ``lbist_abort_phases``. ``lbist_abort_phases`` prints the phase of each
 abort and fails unless the entry flush, shift, unload, capture and exit
 flush phases and a launch without its capture for each of the four groups
 are hit.

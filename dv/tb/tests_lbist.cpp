@@ -15,6 +15,8 @@ namespace {
 // seeds of the tables, and the stimulus of the core model check
 constexpr uint64_t seed_lbist_table = 0x1B15700D;
 constexpr uint64_t seed_core_stimulus = 0xC0DE5EED;
+constexpr uint64_t seed_lbist_random_a = 0x1B150001;
+constexpr uint64_t seed_lbist_random_b = 0x1B150002;
 constexpr uint32_t mission_secret[4] = {0x0BADF00D, 0x5EC0DE01, 0x7E57C0DE, 0x1234ABCD};
 
 constexpr uint64_t kCrossing = 16;
@@ -787,6 +789,34 @@ void lbist_result_register(Bench &b) {
   compare("after a refused table");
 }
 
+// random tables and settings under one grant: seeds in use, counts with zeros,
+// chain length below and above the core's, dead cycles, group gap, static mask
+// and wrong signatures
+void lbist_random(Bench &b) {
+  Lbist l(b);
+  if (!boot(b, kLcManufacturing)) return;
+  std::mt19937_64 &rng = b.rng;
+  for (unsigned run = 0; run < 6; run++) {
+    const unsigned seeds = 1 + rng() % kLbistSeeds;
+    std::vector<uint32_t> counts(seeds);
+    uint32_t total = 0;
+    for (auto &count : counts) total += count = rng() % 4 == 0 ? 0 : 1 + rng() % 3;
+    if (total == 0) counts[rng() % seeds] = 1;
+    LbistPlan plan = make_plan(b, counts, 1 + rng() % std::min(48u, b.config.max_chain_len));
+    for (unsigned i = 0; i < seeds; i++) plan.seeds[i] = rng() | 1;
+    plan.dead = rng() % 16;
+    plan.gap = rng() % 16;
+    for (unsigned j = 0; j < b.config.num_chains; j++) plan.mask[j] = rng() % 8 == 0;
+    sign(b, plan);
+    for (unsigned i = 0; i < seeds; i++)
+      if (rng() % 4 == 0) plan.signatures[i] ^= uint64_t{1} << (rng() % 64);
+    std::printf("  [%s] table %u: S %u, L %u, D %u, G %u\n", b.name.c_str(), run, seeds, plan.length, plan.dead,
+                plan.gap);
+    if (run == 0 ? !start_by_grant(l, plan, kLevelLbist) : !start_by_apply(l, plan)) return;
+    if (!finish(l, plan, predict(b, plan), "table " + std::to_string(run))) return;
+  }
+}
+
 }  // namespace
 
 void add_lbist_tests(std::vector<TestCase> &t) {
@@ -829,6 +859,8 @@ void add_lbist_tests(std::vector<TestCase> &t) {
   t.push_back({"lbist_no_dead_cycles", 0x2018, lbist_no_dead_cycles});
   t.push_back({"lbist_apply_mid_run", 0x2019, lbist_apply_mid_run});
   t.push_back({"lbist_grant_expiry", 0x201A, lbist_grant_expiry, false});
+  t.push_back({"lbist_random_a", seed_lbist_random_a, lbist_random});
+  t.push_back({"lbist_random_b", seed_lbist_random_b, lbist_random});
 }
 
 }  // namespace bfs

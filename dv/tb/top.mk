@@ -12,7 +12,7 @@ TOP_SWEEP_TESTS = --test compressed_manufacturing --test full_returned --test ab
 
 # lbist depends on the phase shifter, the fold, the flush length and the shift divider
 TOP_LBIST_SWEEP_TESTS = --test lbist_core_model --test lbist_manufacturing --test lbist_stuck_fault \
-  --test lbist_count_zero --test lbist_abort_phases
+  --test lbist_count_zero --test lbist_random_a --test lbist_abort_phases
 
 TOP_TESTS += top-records top-default top-small top-mid top-large top-idle
 .PHONY: top-records top-default top-small top-mid top-large top-idle top-build-default \
