@@ -214,7 +214,9 @@ Tests
    * - ``refuse_full_at_level2``, ``refuse_lbist``,
        ``refuse_compressed_at_level1_field``
      - grant made, the commit check ends the transition in mission with
-       ``REFUSE_NOT_ALLOWED`` and the pins stay closed
+       ``REFUSE_NOT_ALLOWED`` and the pins stay closed (for ``refuse_lbist``
+       the seed-table check refuses the reset table, whose counts add up to
+       zero, and sets ``lbist_config_error``)
    * - ``trst_in_challenge_window``
      - ``trst_n`` after the nonce is issued, the response to it fails, a
        new challenge opens a session
