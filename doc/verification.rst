@@ -374,7 +374,8 @@ Two more checkers run in every cycle of the LBIST tests.
        model's ``chain_out``, ticks inside a pattern and the unload come
        ``SHIFT_DIV`` cycles apart, every capture phase is D dead cycles, the
        launch and capture pulses of groups 0 to 3 with G idle cycles
-       between groups, and at least D dead cycles, the run ends with exactly
+       between groups, and D dead cycles before ``core_scan_enable`` rises,
+       the run ends with exactly
        ``MAX_CHAIN_LEN + FLUSH_VERIFY`` zero shifts before ``quiesce_req``
        falls, and ``quiesce_req`` stays high throughout. The closed-pins
        checker sees no strobe and a zero ``scan_out``

@@ -276,7 +276,7 @@ void LbistChecker::end_capture(Bench &b) {
   bool pulsed = false;
   for (unsigned v : trace) pulsed = pulsed || v != 0;
   if (!pulsed) return;
-  bool ok = trace.size() >= expected.size() + dead;
+  bool ok = trace.size() == expected.size() + dead;
   for (size_t i = 0; ok && i < expected.size(); i++) ok = trace[i] == expected[i];
   for (size_t i = expected.size(); ok && i < trace.size(); i++) ok = trace[i] == 0;
   if (!ok && stop_expected_) {
