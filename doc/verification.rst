@@ -421,7 +421,8 @@ chain length L is the core's 32 cells unless the table says otherwise.
        table runs and reports its own result
    * - ``lbist_full_total``
      - sixteen seeds whose counts add up to 2^20, with L = 1, D = 1 and
-       G = 0, at the 64-chain point only (``make top-lbist-total``)
+       G = 0, at the 64-chain point only (``make top-lbist-total``, outside
+       ``make test`` because of its run time)
    * - ``lbist_refuse_seeds_zero``, ``lbist_refuse_seeds_seventeen``,
        ``lbist_refuse_total_zero``, ``lbist_refuse_total_over``,
        ``lbist_refuse_zero_seed``
@@ -474,6 +475,12 @@ chain length L is the core's 32 cells unless the table says otherwise.
 abort and fails unless the entry flush, shift, unload, capture and exit
 flush phases and a launch without its capture for each of the four groups
 are hit.
+
+``make top-lbist-total`` passed. It simulates 12,630,681 cycles, of which
+the run itself takes 12,583,032, and took 4 minutes 25 seconds of wall
+time (2 minutes 35 seconds of CPU) on a shared 8-core machine. The core
+model is not clocked in that test, and the run model predicts the table
+once.
 
 Cover points
 ------------
@@ -532,8 +539,8 @@ files of an earlier build in place. Every test passed.
      - 4,179
      - 4,296
 
-The scrambler, LBIST and the APB register block were not exercised beyond
-the refusals and APB completion that the specification states for them. The
+The scrambler and the APB register block were not exercised beyond the
+refusals and APB completion that the specification states for them. The
 correcting decoder is also tested by ``unit-rsdec`` and through the
 key-store load of ``unit-syndrome``. The tests with corrupted records
 check the status, the challenge and the session against the model booted
