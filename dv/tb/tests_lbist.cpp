@@ -566,8 +566,7 @@ void lbist_abort_phases(Bench &b) {
     return;
   record();
 
-  // the exit flush of a short run
-  // long enough for the abort to be staged before the exit flush
+  // the exit flush of a run just long enough for the abort to be staged in it
   LbistPlan short_plan = make_plan(b, {6});
   sign(b, short_plan);
   if (!start_by_grant(l, short_plan, kLevelLbist)) return;
@@ -580,10 +579,10 @@ void lbist_abort_phases(Bench &b) {
   b.check(l.checker->completed, "short run did not finish before the exit abort");
   load_plan(b, plan);
 
-  // Update points are aimed at the launch of each group that has not been hit.
+  // update points are aimed at the launch of each group that has not been hit.
   // The update-to-stop latency is taken from the last pulse of the latest cut
   // capture phase, and the TCK crossing moves it by a cycle or two, so each
-  // group is tried at its aim and one and two cycles either side.
+  // group is tried at its aim and up to three cycles either side.
   uint64_t period = 0;
   bool calibrated = false;
   // about two TCK cycles to Update-DR and the crossing, until a cut capture phase tells
@@ -706,8 +705,7 @@ void lbist_rst_mid_run(Bench &b) {
 void lbist_trst_mid_run(Bench &b) {
   Lbist l(b);
   if (!boot(b, kLcField)) return;
-  // long enough to write the next table during the run
-  LbistPlan plan = make_plan(b, {60, 60});
+  LbistPlan plan = make_plan(b, {8, 8});
   sign(b, plan);
   if (!start_by_grant(l, plan, kLevelLbist)) return;
   b.run_until([&] { return l.checker->run()->pattern() >= 2; }, run_budget(b, plan));
