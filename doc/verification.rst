@@ -477,8 +477,8 @@ flush phases and a launch without its capture for each of the four groups
 are hit.
 
 ``make top-lbist-total`` passed. It simulates 12,630,681 cycles, of which
-the run itself takes 12,583,032, and took 4 minutes 25 seconds of wall
-time (2 minutes 35 seconds of CPU) on a shared 8-core machine. The core
+the run itself takes 12,583,032, in 2 minutes 29 seconds on a shared 8-core
+machine (4 minutes 25 seconds in an earlier run on a busier one). The core
 model is not clocked in that test, and the run model predicts the table
 once.
 
