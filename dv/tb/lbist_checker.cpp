@@ -249,6 +249,7 @@ void LbistChecker::on_shift(Bench &b, const Bits &chain_in, const Bits &chain_ou
   const unsigned seed = run_->seed();
   run_->shift();
   shifts_checked++;
+  b.pins.shifts_checked++;
   last_shift_cycle_ = b.cycle;
   last_event_shift_ = true;
   // the end of an unload is a boundary between seeds
@@ -303,6 +304,7 @@ void LbistChecker::end_capture(Bench &b) {
   }
   run_->capture();
   captures_checked++;
+  b.pins.captures_checked++;
   boundary_ = true;
 }
 
