@@ -216,7 +216,9 @@ Tests
    * - ``refuse_full_at_level2``, ``refuse_lbist``,
        ``refuse_compressed_at_level1_field``
      - grant made, the commit check ends the transition in mission with
-       ``REFUSE_NOT_ALLOWED`` and the pins stay closed
+       ``REFUSE_NOT_ALLOWED`` and the pins stay closed (for ``refuse_lbist``
+       the seed-table check refuses the reset table, whose counts add up to
+       zero, and sets ``lbist_config_error``)
    * - ``trst_in_challenge_window``
      - ``trst_n`` after the nonce is issued, the response to it fails, a
        new challenge opens a session
@@ -388,7 +390,8 @@ Two more checkers run in every cycle of the LBIST tests.
        model's ``chain_out``, ticks inside a pattern and the unload come
        ``SHIFT_DIV`` cycles apart, every capture phase is D dead cycles, the
        launch and capture pulses of groups 0 to 3 with G idle cycles
-       between groups, and at least D dead cycles, the run ends with exactly
+       between groups, and D dead cycles before ``core_scan_enable`` rises,
+       the run ends with exactly
        ``MAX_CHAIN_LEN + FLUSH_VERIFY`` zero shifts before ``quiesce_req``
        falls, and ``quiesce_req`` stays high throughout. The closed-pins
        checker sees no strobe and a zero ``scan_out``
@@ -420,11 +423,22 @@ chain length L is the core's 32 cells unless the table says otherwise.
        faulty core model predicts and names the first of them
    * - ``lbist_one_seed``, ``lbist_sixteen_seeds``, ``lbist_count_one``,
        ``lbist_count_zero``
-     - one seed of five patterns, sixteen seeds of one to three patterns, a
-       single pattern, and a count of zero between two seeds
+     - one seed of five patterns (with counts of 2^20 on the unused seeds 1
+       and 2, which the check must ignore) and then with its signature
+       wrong (first failing seed 0), sixteen seeds of one to three patterns
+       and then with only the signature of seed 15 wrong, a single pattern,
+       and a count of zero between two seeds
+   * - ``lbist_no_dead_cycles``
+     - three seeds with D = 0 and G = 0, so the first unload shift folds the
+       bits captured in the cycle before
+   * - ``lbist_apply_mid_run``
+     - apply of a new table during a run: the run stops at a pattern
+       boundary, the flush follows with ``quiesce_req`` held, and the new
+       table runs and reports its own result
    * - ``lbist_full_total``
      - sixteen seeds whose counts add up to 2^20, with L = 1, D = 1 and
-       G = 0, at the 64-chain point only (``make top-lbist-total``)
+       G = 0, at the 64-chain point only (``make top-lbist-total``, outside
+       ``make test`` because of its run time)
    * - ``lbist_refuse_seeds_zero``, ``lbist_refuse_seeds_seventeen``,
        ``lbist_refuse_total_zero``, ``lbist_refuse_total_over``,
        ``lbist_refuse_zero_seed``
@@ -452,6 +466,17 @@ chain length L is the core's 32 cells unless the table says otherwise.
      - ``rst_n`` alone in a run, with an APB read at release: boot flush,
        results and grant cleared, a new run passes. ``trst_n`` in a run ends
        it within the abort bound
+   * - ``lbist_grant_expiry``
+     - at ``top-idle``, a run longer than the idle limit with the tester
+       silent: the grant expires no earlier than 2^GRANT_IDLE_LOG2 cycles
+       after the last command, the run stops and mission follows within the
+       abort bound, ``lbist_done`` clear and no grant
+   * - ``lbist_random_a``, ``lbist_random_b``
+     - six tables each under one grant, applied in turn: S from 1 to 16,
+       counts of 0 to 3, L from 1 to 48 (so also shorter than the core's
+       chains, where a seed's signature depends on the runs before it), D
+       and G from 0 to 15, one chain in eight masked, one signature in four
+       wrong
    * - ``lbist_challenge_mid_run``
      - a challenge in a run ends it at the next pattern boundary through the
        flush before the nonce is issued
@@ -461,11 +486,17 @@ chain length L is the core's 32 cells unless the table says otherwise.
        table, which keeps the results of the last run
 
 ``top-small``, ``top-mid`` and ``top-large`` also run ``lbist_core_model``,
-``lbist_manufacturing``, ``lbist_stuck_fault``, ``lbist_count_zero`` and
-``lbist_abort_phases``. ``lbist_abort_phases`` prints the phase of each
+``lbist_manufacturing``, ``lbist_stuck_fault``, ``lbist_count_zero``,
+``lbist_random_a`` and ``lbist_abort_phases``. ``lbist_abort_phases`` prints the phase of each
 abort and fails unless the entry flush, shift, unload, capture and exit
 flush phases and a launch without its capture for each of the four groups
 are hit.
+
+``make top-lbist-total`` passed. It simulates 12,630,681 cycles, of which
+the run itself takes 12,583,032, in 2 minutes 29 seconds on a shared 8-core
+machine (4 minutes 25 seconds in an earlier run on a busier one). The core
+model is not clocked in that test, and the run model predicts the table
+once.
 
 APB register block and scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -701,8 +732,8 @@ files of an earlier build in place. Every test passed.
      - 4,179
      - 4,296
 
-The scrambler, LBIST and the APB register block were not exercised beyond
-the refusals and APB completion that the specification states for them. The
+The scrambler and the APB register block were not exercised beyond the
+refusals and APB completion that the specification states for them. The
 correcting decoder is also tested by ``unit-rsdec`` and through the
 key-store load of ``unit-syndrome``. The tests with corrupted records
 check the status, the challenge and the session against the model booted

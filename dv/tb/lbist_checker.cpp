@@ -74,7 +74,7 @@ void CoreChecker::sample(Bench &b) {
 
 // lbist run order at the core ports
 
-void LbistChecker::arm(const Bench &b, const LbistPlan &plan) {
+void LbistChecker::arm(const Bench &b, const LbistPlan &plan, unsigned flushed) {
   const unsigned chains = b.config.num_chains;
   CoreModel core(chains, b.core_chain_length);
   core.set_stuck(port_bits(b.top->stuck_mask, chains), port_bits(b.top->stuck_value, chains));
@@ -83,8 +83,8 @@ void LbistChecker::arm(const Bench &b, const LbistPlan &plan) {
   flush_length_ = b.config.flush_length();
   shift_div_ = b.config.shift_div;
   state_ = kEntry;
-  entry_shifts_ = 0;
-  quiesced_ = false;
+  entry_shifts_ = flushed;
+  quiesced_ = flushed > 0;
   capture_start = capture_period = 0;
   stop_expected_ = false;
   in_capture_ = false;
@@ -249,6 +249,7 @@ void LbistChecker::on_shift(Bench &b, const Bits &chain_in, const Bits &chain_ou
   const unsigned seed = run_->seed();
   run_->shift();
   shifts_checked++;
+  b.pins.shifts_checked++;
   last_shift_cycle_ = b.cycle;
   last_event_shift_ = true;
   // the end of an unload is a boundary between seeds
@@ -276,7 +277,7 @@ void LbistChecker::end_capture(Bench &b) {
   bool pulsed = false;
   for (unsigned v : trace) pulsed = pulsed || v != 0;
   if (!pulsed) return;
-  bool ok = trace.size() >= expected.size() + dead;
+  bool ok = trace.size() == expected.size() + dead;
   for (size_t i = 0; ok && i < expected.size(); i++) ok = trace[i] == expected[i];
   for (size_t i = expected.size(); ok && i < trace.size(); i++) ok = trace[i] == 0;
   if (!ok && stop_expected_) {
@@ -303,6 +304,7 @@ void LbistChecker::end_capture(Bench &b) {
   }
   run_->capture();
   captures_checked++;
+  b.pins.captures_checked++;
   boundary_ = true;
 }
 

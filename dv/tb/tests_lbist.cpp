@@ -15,6 +15,8 @@ namespace {
 // seeds of the tables, and the stimulus of the core model check
 constexpr uint64_t seed_lbist_table = 0x1B15700D;
 constexpr uint64_t seed_core_stimulus = 0xC0DE5EED;
+constexpr uint64_t seed_lbist_random_a = 0x1B150001;
+constexpr uint64_t seed_lbist_random_b = 0x1B150002;
 constexpr uint32_t mission_secret[4] = {0x0BADF00D, 0x5EC0DE01, 0x7E57C0DE, 0x1234ABCD};
 
 constexpr uint64_t kCrossing = 16;
@@ -307,6 +309,114 @@ void lbist_counts(Bench &b, const std::vector<uint32_t> &counts, unsigned lifecy
   finish(l, plan, predict(b, plan), "run");
 }
 
+// one seed in use, with counts and zero seeds beyond it that the check must ignore
+void lbist_one_seed(Bench &b) {
+  Lbist l(b);
+  if (!boot(b, kLcManufacturing)) return;
+  LbistPlan plan = make_plan(b, {5});
+  plan.counts[1] = plan.counts[2] = uint32_t(kLbistMaxTotal);
+  sign(b, plan);
+  if (!start_by_grant(l, plan, kLevelLbist)) return;
+  if (!finish(l, plan, predict(b, plan), "run")) return;
+
+  // a failing seed 0 reads as first failing seed 0 with lbist_pass clear
+  plan.signatures[0] ^= uint64_t{1} << 63;
+  if (!start_by_apply(l, plan)) return;
+  const LbistOutcome failed = predict(b, plan);
+  b.check(!failed.pass && failed.first_fail == 0, "model does not fail seed 0");
+  finish(l, plan, failed, "seed 0 wrong");
+}
+
+// sixteen seeds, passing and then with only the last signature wrong
+void lbist_sixteen_seeds(Bench &b) {
+  Lbist l(b);
+  if (!boot(b, kLcField)) return;
+  LbistPlan plan = make_plan(b, {1, 2, 1, 1, 2, 1, 1, 1, 2, 1, 1, 1, 1, 2, 1, 3});
+  sign(b, plan);
+  if (!start_by_grant(l, plan, kLevelLbist)) return;
+  if (!finish(l, plan, predict(b, plan), "run")) return;
+  plan.signatures[15] ^= 0x8000;
+  write_bank(b, kCfgSignatureBase + 30, uint32_t(plan.signatures[15]));
+  b.config_op(kCfgOpApply, 0, 0);
+  l.checker->arm(b, plan);
+  const BfsModel::Entry entry = b.model.entry();
+  if (!b.run_until([&] { return l.checker->state() != LbistChecker::kEntry; }, b.config.grant_to_open_limit() + 4000))
+    return b.fail("second run did not start");
+  b.model.opened(entry);
+  const LbistOutcome failed = predict(b, plan);
+  b.check(!failed.pass && failed.first_fail == 15, "model does not fail seed 15");
+  finish(l, plan, failed, "seed 15 wrong");
+}
+
+// the tester stays silent, so the grant expires in the run and stops it at once
+void lbist_grant_expiry(Bench &b) {
+  Lbist l(b);
+  if (b.config.grant_idle_log2 > 16) return b.fail("the idle limit of this build is too long to simulate");
+  if (!boot(b, kLcManufacturing)) return;
+  const uint64_t limit = b.config.grant_idle_limit();
+  LbistPlan plan = make_plan(b, {8, 8, 8, 8});
+  sign(b, plan);
+  b.check(run_budget(b, plan) > 2 * limit, "run shorter than the idle limit");
+  if (!start_by_grant(l, plan, kLevelLbist)) return;
+  const uint64_t last_command = b.last_update;
+  l.checker->expect_stop();
+  if (!b.run_until([&] { return l.checker->state() == LbistChecker::kFinished; }, 2 * limit + 4000))
+    return b.fail("grant did not expire in the run");
+  const uint64_t idle = b.pins.mission_since - last_command;
+  std::printf("  [%s] run stopped in the %s phase, mission %llu cycles after the last command\n", b.name.c_str(),
+              LbistChecker::phase_name(l.checker->stopped_in), (unsigned long long)idle);
+  b.check(!l.checker->completed, "run finished before the grant expired");
+  b.check(idle >= limit, "grant expired after " + std::to_string(idle) + " idle cycles");
+  b.check(idle <= limit + b.config.abort_to_mission_limit() + 2 * kCrossing,
+          "grant expiry to mission took " + std::to_string(idle));
+  b.model.grant_expired();
+  b.model.flush_passed();
+  b.read_status();
+  b.check_status("after the grant expired in the run");
+}
+
+// no dead cycles and no gap between the groups
+void lbist_no_dead_cycles(Bench &b) {
+  Lbist l(b);
+  if (!boot(b, kLcPersonalized)) return;
+  LbistPlan plan = make_plan(b, {3, 2, 3});
+  plan.dead = 0;
+  plan.gap = 0;
+  sign(b, plan);
+  if (!start_by_grant(l, plan, kLevelLbist)) return;
+  finish(l, plan, predict(b, plan), "run with D = 0 and G = 0");
+}
+
+// apply of a new table in a run: the run stops at a pattern boundary, the
+// flush runs without a release, and the new table runs
+void lbist_apply_mid_run(Bench &b) {
+  Lbist l(b);
+  if (!boot(b, kLcField)) return;
+  // long enough to write the next table during the run
+  LbistPlan plan = make_plan(b, {60, 60});
+  sign(b, plan);
+  if (!start_by_grant(l, plan, kLevelLbist)) return;
+  LbistPlan next = make_plan(b, {2, 1, 3});
+  sign(b, next);
+  load_plan(b, next);
+  b.run_until([&] { return l.checker->run()->pattern() >= 2 || l.checker->state() != LbistChecker::kRun; },
+              run_budget(b, plan));
+  if (l.checker->state() != LbistChecker::kRun) return b.fail("run over before the apply");
+  l.checker->expect_stop();
+  b.config_op(kCfgOpApply, 0, 0);
+  const BfsModel::Entry entry = b.model.entry();
+  if (!b.run_until([&] { return l.checker->state() != LbistChecker::kRun; }, run_budget(b, plan)))
+    return b.fail("apply did not stop the run");
+  b.check(l.checker->stopped && l.checker->stopped_at_boundary,
+          std::string("run did not stop at a pattern boundary, stopped in the ") +
+              LbistChecker::phase_name(l.checker->stopped_in));
+  l.checker->arm(b, next, l.checker->exit_shifts);
+  if (!b.run_until([&] { return l.checker->state() != LbistChecker::kEntry; }, b.config.grant_to_open_limit() + 4000))
+    return b.fail("new table did not start");
+  b.model.opened(entry);
+  finish(l, next, predict(b, next), "new table");
+}
+
 // counts that add up to 2^20 with one-shift patterns and a short capture phase
 void lbist_full_total(Bench &b) {
   Lbist l(b);
@@ -456,8 +566,7 @@ void lbist_abort_phases(Bench &b) {
     return;
   record();
 
-  // the exit flush of a short run
-  // long enough for the abort to be staged before the exit flush
+  // the exit flush of a run just long enough for the abort to be staged in it
   LbistPlan short_plan = make_plan(b, {6});
   sign(b, short_plan);
   if (!start_by_grant(l, short_plan, kLevelLbist)) return;
@@ -470,13 +579,14 @@ void lbist_abort_phases(Bench &b) {
   b.check(l.checker->completed, "short run did not finish before the exit abort");
   load_plan(b, plan);
 
-  // Update points are aimed at the launch of each group that has not been hit.
+  // update points are aimed at the launch of each group that has not been hit.
   // The update-to-stop latency is taken from the last pulse of the latest cut
   // capture phase, and the TCK crossing moves it by a cycle or two, so each
-  // group is tried at its aim and one and two cycles either side.
+  // group is tried at its aim and up to three cycles either side.
   uint64_t period = 0;
   bool calibrated = false;
-  int offset = 0;
+  // about two TCK cycles to Update-DR and the crossing, until a cut capture phase tells
+  int offset = 9 + int(kCrossing);
   unsigned coarse = 0, tries_at_aim = 0;
   const int spread[] = {0, -1, 1, -2, 2, -3, 3};
   for (unsigned attempt = 0; attempt < 80; attempt++) {
@@ -490,7 +600,7 @@ void lbist_abort_phases(Bench &b) {
     period = l.checker->capture_period ? l.checker->capture_period : period;
     if (!period) return b.fail("no capture period");
     int aim = 0;
-    if (!calibrated) {
+    if (!calibrated && tries_at_aim >= 7) {
       aim = int(3 * coarse++);
     } else {
       const int launch = int(plan.dead + missing * (2 + plan.gap));
@@ -677,6 +787,34 @@ void lbist_result_register(Bench &b) {
   compare("after a refused table");
 }
 
+// random tables and settings under one grant: seeds in use, counts with zeros,
+// chain length below and above the core's, dead cycles, group gap, static mask
+// and wrong signatures
+void lbist_random(Bench &b) {
+  Lbist l(b);
+  if (!boot(b, kLcManufacturing)) return;
+  std::mt19937_64 &rng = b.rng;
+  for (unsigned run = 0; run < 6; run++) {
+    const unsigned seeds = 1 + rng() % kLbistSeeds;
+    std::vector<uint32_t> counts(seeds);
+    uint32_t total = 0;
+    for (auto &count : counts) total += count = rng() % 4 == 0 ? 0 : 1 + rng() % 3;
+    if (total == 0) counts[rng() % seeds] = 1;
+    LbistPlan plan = make_plan(b, counts, 1 + rng() % std::min(48u, b.config.max_chain_len));
+    for (unsigned i = 0; i < seeds; i++) plan.seeds[i] = rng() | 1;
+    plan.dead = rng() % 16;
+    plan.gap = rng() % 16;
+    for (unsigned j = 0; j < b.config.num_chains; j++) plan.mask[j] = rng() % 8 == 0;
+    sign(b, plan);
+    for (unsigned i = 0; i < seeds; i++)
+      if (rng() % 4 == 0) plan.signatures[i] ^= uint64_t{1} << (rng() % 64);
+    std::printf("  [%s] table %u: S %u, L %u, D %u, G %u\n", b.name.c_str(), run, seeds, plan.length, plan.dead,
+                plan.gap);
+    if (run == 0 ? !start_by_grant(l, plan, kLevelLbist) : !start_by_apply(l, plan)) return;
+    if (!finish(l, plan, predict(b, plan), "table " + std::to_string(run))) return;
+  }
+}
+
 }  // namespace
 
 void add_lbist_tests(std::vector<TestCase> &t) {
@@ -686,10 +824,8 @@ void add_lbist_tests(std::vector<TestCase> &t) {
   t.push_back({"lbist_field", 0x2004, [](Bench &b) { lbist_lifecycle(b, kLcField); }});
   t.push_back({"lbist_returned", 0x2005, [](Bench &b) { lbist_lifecycle(b, kLcReturned); }});
   t.push_back({"lbist_stuck_fault", 0x2006, lbist_stuck_fault});
-  t.push_back({"lbist_one_seed", 0x2007, [](Bench &b) { lbist_counts(b, {5}, kLcManufacturing); }});
-  t.push_back({"lbist_sixteen_seeds", 0x2008, [](Bench &b) {
-    lbist_counts(b, {1, 2, 1, 1, 2, 1, 1, 1, 2, 1, 1, 1, 1, 2, 1, 3}, kLcField);
-  }});
+  t.push_back({"lbist_one_seed", 0x2007, lbist_one_seed});
+  t.push_back({"lbist_sixteen_seeds", 0x2008, lbist_sixteen_seeds});
   t.push_back({"lbist_count_one", 0x2009, [](Bench &b) { lbist_counts(b, {1}, kLcPersonalized); }});
   t.push_back({"lbist_count_zero", 0x200A, [](Bench &b) { lbist_counts(b, {2, 0, 1}, kLcReturned); }});
   t.push_back({"lbist_full_total", 0x200B, lbist_full_total, false});
@@ -718,6 +854,11 @@ void add_lbist_tests(std::vector<TestCase> &t) {
   t.push_back({"lbist_trst_mid_run", 0x2015, lbist_trst_mid_run});
   t.push_back({"lbist_challenge_mid_run", 0x2016, lbist_challenge_mid_run});
   t.push_back({"lbist_result_register", 0x2017, lbist_result_register});
+  t.push_back({"lbist_no_dead_cycles", 0x2018, lbist_no_dead_cycles});
+  t.push_back({"lbist_apply_mid_run", 0x2019, lbist_apply_mid_run});
+  t.push_back({"lbist_grant_expiry", 0x201A, lbist_grant_expiry, false});
+  t.push_back({"lbist_random_a", seed_lbist_random_a, lbist_random});
+  t.push_back({"lbist_random_b", seed_lbist_random_b, lbist_random});
 }
 
 }  // namespace bfs

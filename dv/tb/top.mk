@@ -13,7 +13,7 @@ TOP_SWEEP_TESTS = --test compressed_manufacturing --test full_returned --test ab
 
 # lbist depends on the phase shifter, the fold, the flush length and the shift divider
 TOP_LBIST_SWEEP_TESTS = --test lbist_core_model --test lbist_manufacturing --test lbist_stuck_fault \
-  --test lbist_count_zero --test lbist_abort_phases
+  --test lbist_count_zero --test lbist_random_a --test lbist_abort_phases
 
 # the bank window follows the chain count, and a scheduler run the flush length
 TOP_APB_SWEEP_TESTS = --test apb_protocol --test scheduler_pass
@@ -55,7 +55,8 @@ top-large: top-build-large
 	$(BUILD)/top_large/top_large $(TOP_RUN) $(TOP_SWEEP_TESTS)
 
 top-idle: top-build-idle
-	$(BUILD)/top_idle/top_idle $(TOP_RUN) --test grant_expiry_idle --test compressed_manufacturing
+	$(BUILD)/top_idle/top_idle $(TOP_RUN) --test grant_expiry_idle --test compressed_manufacturing \
+	  --test lbist_grant_expiry
 
 measure-grant-to-open: top-build-small top-build-mid top-build-default top-build-large
 	@printf '%-14s %-8s %-8s %s\n' MAX_CHAIN_LEN cycles limit result
