@@ -184,9 +184,13 @@ module bfs_aes (
     end
   end
 
-  // datapath
-  always_ff @(posedge clk) begin
-    if (accept) begin
+  // datapath, with no key material left once a block is out
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= '0;
+      round_key_q <= '0;
+      subword_q <= '0;
+    end else if (accept) begin
       state_q <= block_i ^ key_i;
       round_key_q <= key_i;
     end else if (substitute_step) begin
@@ -195,14 +199,23 @@ module bfs_aes (
     end else if (mix_step && !last_round) begin
       state_q <= mixed ^ next_round_key;
       round_key_q <= next_round_key;
+    end else if (mix_step) begin
+      state_q <= '0;
+      round_key_q <= '0;
+      subword_q <= '0;
     end
   end
 
   // the last round skips mix columns and lands in its own register, so the
-  // next block can load the state in the same cycle
-  always_ff @(posedge clk) begin
-    if (mix_step && last_round) begin
+  // next block can load the state in the same cycle; the result is held for
+  // its valid cycle only
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_block_q <= '0;
+    end else if (mix_step && last_round) begin
       out_block_q <= shifted ^ next_round_key;
+    end else if (out_valid_q) begin
+      out_block_q <= '0;
     end
   end
 
@@ -238,6 +251,14 @@ module bfs_aes (
   assert property (@(posedge clk) disable iff (!rst_n)
     in_ready_o |-> !busy_q || (mix_step && last_round))
   else $error("aes ready while a block is in flight");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !busy_q && !$past(
+      accept
+  ) |-> state_q == '0 && round_key_q == '0 && subword_q == '0)
+  else $error("aes round key or state left after a block");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !out_valid_o |-> out_block_o == '0)
+  else $error("aes result held after its valid cycle");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -153,9 +153,13 @@ module bfs_cmac #(
 
   // the chain starts as the padded last block, and the subkey K2 and the
   // first cipher block are folded into it as they return, so the last engine
-  // input is ready as soon as both results are in
-  always_ff @(posedge clk) begin
-    if (accept) begin
+  // input is ready as soon as both results are in; the tag is cleared once
+  // it has been given out
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nonce_q <= '0;
+      chain_q <= '0;
+    end else if (accept) begin
       nonce_q <= req_i.nonce;
       chain_q <= last_block(req_i.msg, req_i.device_id, req_i.level);
     end else if (aes_rsp_valid_i) begin
@@ -166,6 +170,9 @@ module bfs_cmac #(
         EXPECT_NONE: ;
         default: ;
       endcase
+      if (expect_q == EXPECT_FIRST) nonce_q <= '0;
+    end else if (rsp_valid_q) begin
+      chain_q <= '0;
     end
   end
 
@@ -214,6 +221,13 @@ module bfs_cmac #(
 
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid_o |-> ready_q && !busy_q)
   else $error("cmac tag while a message is in progress");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rsp_valid_o
+  ) && !$past(
+      accept
+  ) |-> chain_q == '0 && nonce_q == '0)
+  else $error("cmac subkey or tag left after the response");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
