@@ -82,6 +82,10 @@ package bfs_pkg;
     return $clog2(cfg.NUM_CHAINS);
   endfunction
 
+  function automatic int unsigned butterfly_bits(cfg_t cfg);
+    return (cfg.NUM_CHAINS / 2) * butterfly_stages(cfg);
+  endfunction
+
   function automatic int unsigned mask_words(cfg_t cfg);
     return (cfg.NUM_CHAINS + 31) / 32;
   endfunction
