@@ -1,7 +1,8 @@
 module bfs_scan_port #(
     parameter bfs_pkg::cfg_t CFG = bfs_pkg::CFG_DEFAULT,
     parameter type ctrl_t = bfs_pkg::scan_ctrl_t,
-    parameter type active_t = bfs_pkg::scan_cfg_t
+    parameter type active_t = bfs_pkg::scan_cfg_t,
+    localparam int unsigned CONTROL_BITS = bfs_pkg::butterfly_bits(CFG)
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
@@ -10,6 +11,13 @@ module bfs_scan_port #(
     output bfs_pkg::scan_stat_t                          scan_stat_o,
     output logic                [    CFG.NUM_CHAINS-1:0] check_vector_o,
     input  logic                                         tick_allow_i,
+    // keystream
+    input  logic                                         key_tick_valid_i,
+    input  logic                [2*CFG.NUM_CHANNELS-1:0] key_tick_bits_i,
+    output logic                                         key_tick_take_o,
+    input  logic                [      CONTROL_BITS-1:0] control_i,
+    input  logic                                         control_ready_i,
+    output logic                                         control_advance_o,
     // pins
     input  logic                [  CFG.NUM_CHANNELS-1:0] scan_in_i,
     output logic                [  CFG.NUM_CHANNELS-1:0] scan_out_o,
@@ -50,6 +58,7 @@ module bfs_scan_port #(
   logic seq_scan_enable;
   logic [GROUPS-1:0] seq_clock_enable;
   logic seq_boundary;
+  logic tick_allow;
 
   bfs_capture_seq #(
       .CFG     (CFG),
@@ -60,7 +69,7 @@ module bfs_scan_port #(
       .rst_n         (rst_n),
       .scan_ctrl_i   (scan_ctrl_i),
       .active_i      (active_i),
-      .tick_allow_i  (tick_allow_i),
+      .tick_allow_i  (tick_allow),
       .tick_o        (seq_tick),
       .phase_o       (seq_phase),
       .mode_o        (seq_mode),
@@ -69,6 +78,30 @@ module bfs_scan_port #(
       .clock_enable_o(seq_clock_enable),
       .boundary_o    (seq_boundary)
   );
+
+  // keystream gate: a pin tick needs its keystream, and the first tick of a
+  // compressed pattern its butterfly control
+  logic pin_mode;
+  logic pattern_start;
+  logic mask_started_q;
+
+  assign pin_mode = (seq_mode == MODE_COMPRESSED) || (seq_mode == MODE_FULL);
+  assign pattern_start = (seq_mode == MODE_COMPRESSED) && (seq_phase == PHASE_MASK) &&
+                         !mask_started_q;
+  assign tick_allow = tick_allow_i && (!pin_mode || key_tick_valid_i) &&
+                      (!pattern_start || control_ready_i);
+  assign key_tick_take_o = seq_tick && pin_mode;
+  assign control_advance_o = seq_tick && pattern_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_started_q <= 1'b0;
+    end else if (seq_phase != PHASE_MASK) begin
+      mask_started_q <= 1'b0;
+    end else if (seq_tick) begin
+      mask_started_q <= 1'b1;
+    end
+  end
 
   // tick pipeline, stage n is n cycles behind the sequencer and stage 3 is
   // the pin cycle
@@ -113,6 +146,7 @@ module bfs_scan_port #(
 
   // boundary inputs
   logic [NUM_CHANNELS-1:0] scan_in_q;
+  logic [NUM_CHANNELS-1:0] scan_in_plain;
   logic [  NUM_CHAINS-1:0] chain_out_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -121,7 +155,7 @@ module bfs_scan_port #(
     end else if (!scan_ctrl_i.open) begin
       scan_in_q <= '0;
     end else if (scan_strobe_o) begin
-      scan_in_q <= scan_in_i;
+      scan_in_q <= scan_in_plain;
     end
   end
 
@@ -135,7 +169,7 @@ module bfs_scan_port #(
 
   // decompressor and compactor
   logic [  NUM_CHAINS-1:0] ring_chains;
-  logic [  NUM_CHAINS-1:0] pattern_q;
+  logic [  NUM_CHAINS-1:0] permuted;
   logic [NUM_CHANNELS-1:0] compacted;
 
   bfs_decompressor #(
@@ -160,14 +194,17 @@ module bfs_scan_port #(
       .channels_o  (compacted)
   );
 
-  // the ring state of a tick is registered once before the chain mux
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pattern_q <= '0;
-    end else begin
-      pattern_q <= ring_chains;
-    end
-  end
+  // the butterfly register takes the place of the old phase shifter register,
+  // so chain_in keeps its cycle relative to the strobe
+  bfs_butterfly #(
+      .CFG(CFG)
+  ) u_butterfly (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .data_i   (ring_chains),
+      .control_i(control_i),
+      .data_o   (permuted)
+  );
 
   // full-scan stitch
   logic [  NUM_CHAINS-1:0] stitch_in;
@@ -182,7 +219,7 @@ module bfs_scan_port #(
   always_comb begin
     chain_in_d = '0;
     if (stage2_q.shift && !scan_ctrl_i.flush_shift) begin
-      if (stage2_q.compressed) chain_in_d = pattern_q;
+      if (stage2_q.compressed) chain_in_d = permuted;
       else if (stage2_q.full) chain_in_d = stitch_in;
     end
   end
@@ -198,17 +235,27 @@ module bfs_scan_port #(
   // scan pins
   logic                    pin_tick;
   logic [NUM_CHANNELS-1:0] scan_out_d;
+  logic [NUM_CHANNELS-1:0] plain_out;
 
   assign pin_tick = stage2_q.tick && (stage2_q.compressed || stage2_q.full) &&
                     scan_ctrl_i.open && !scan_ctrl_i.stop;
 
-  always_comb begin
-    scan_out_d = '0;
-    if (pin_tick && stage2_q.shift) begin
-      if (stage2_q.compressed) scan_out_d = compacted;
-      else scan_out_d = stitch_out;
-    end
-  end
+  assign plain_out = stage2_q.compressed ? compacted : stitch_out;
+
+  bfs_scrambler #(
+      .CFG(CFG)
+  ) u_scrambler (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .load_i      (key_tick_take_o),
+      .key_i       (key_tick_bits_i),
+      .clear_i     (!scan_ctrl_i.open),
+      .scan_in_i   (scan_in_i),
+      .scan_in_o   (scan_in_plain),
+      .out_enable_i(pin_tick && stage2_q.shift),
+      .scan_out_i  (plain_out),
+      .scan_out_o  (scan_out_d)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -366,6 +413,41 @@ module bfs_scan_port #(
   flush_zero_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       scan_ctrl_i.flush_shift |=> chain_in_o == '0 && core_clock_enable_o == '1);
+
+  // every pin bit carries its keystream bit
+  logic [2*NUM_CHANNELS-1:0] tick_key_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_key_q <= '0;
+    end else if (key_tick_take_o) begin
+      tick_key_q <= key_tick_bits_i;
+    end
+  end
+
+  strobe_keyed_a :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_strobe_o |-> $past(key_tick_take_o, 3));
+
+  keystream_take_a :
+  assert property (@(posedge clk) disable iff (!rst_n) key_tick_take_o |-> key_tick_valid_i);
+
+  control_ready_a :
+  assert property (@(posedge clk) disable iff (!rst_n) control_advance_o |-> control_ready_i);
+
+  scrambled_out_a :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_strobe_o |-> scan_out_o == ($past(
+      stage2_q.shift
+  ) ? $past(
+      plain_out
+  ) ^ tick_key_q[2*NUM_CHANNELS-1:NUM_CHANNELS] : '0));
+
+  scrambled_in_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_strobe_o && scan_ctrl_i.open |=> scan_in_q == ($past(
+      scan_in_i
+  ) ^ $past(
+      tick_key_q[NUM_CHANNELS-1:0]
+  )));
 
   known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

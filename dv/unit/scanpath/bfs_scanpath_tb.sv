@@ -97,6 +97,14 @@ module bfs_scanpath_tb #(
       .scan_stat_o        (scan_stat),
       .check_vector_o     (check_vector),
       .tick_allow_i       (tick_allow_i),
+      // a keystream of zeros and the identity butterfly, always ready, so the
+      // pins carry plain data and only tick_allow_i stalls
+      .key_tick_valid_i   (1'b1),
+      .key_tick_bits_i    ('0),
+      .key_tick_take_o    (),
+      .control_i          ('0),
+      .control_ready_i    (1'b1),
+      .control_advance_o  (),
       .scan_in_i          (scan_in_i[NUM_CHANNELS-1:0]),
       .scan_out_o         (scan_out),
       .scan_strobe_o      (scan_strobe_o),

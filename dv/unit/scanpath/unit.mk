@@ -1,6 +1,6 @@
 UNIT_TESTS += unit-scanpath
 SCANPATH_SOURCES = rtl/bfs_pkg.sv rtl/bfs_decompressor.sv rtl/bfs_compactor.sv \
-  rtl/bfs_capture_seq.sv rtl/bfs_scan_port.sv dv/unit/scanpath/bfs_scanpath_tb.sv \
+  rtl/bfs_capture_seq.sv rtl/bfs_butterfly.sv rtl/bfs_scrambler.sv rtl/bfs_scan_port.sv dv/unit/scanpath/bfs_scanpath_tb.sv \
   dv/unit/scanpath/main.cpp dv/model/scan_model.cpp
 # chains, channels, longest chain and shift divider of each configuration
 SCANPATH_CONFIGS = 256_8_1024_4 512_16_128_6 64_2_64_4
