@@ -244,7 +244,7 @@ module bfs_transition_seq
           rate_d  = '0;
           // an entry flush runs at the rate of the bank it is about to commit
           slow_d  = target_open_d ? bank_flush_slow_i[bank] : active_i.flush_slow;
-          if (target_open_d) begin
+          if (target_open_d && owner_q == OWNER_TAP) begin
             staged_d = 1'b1;
             key_stage_d = 1'b1;
           end
@@ -281,10 +281,8 @@ module bfs_transition_seq
               locked_d = 1'b0;
               unlock_d = 1'b1;
             end
-            if (staged_d) begin
-              staged_d   = 1'b0;
-              key_drop_d = 1'b1;
-            end
+            // the keystream of a grant continues across a failed flush
+            staged_d = 1'b0;
           end else if (target_open_d) begin
             state_d = ST_COMMIT;
           end else begin

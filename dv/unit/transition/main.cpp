@@ -721,7 +721,7 @@ int main(int argc, char** argv) {
     ok &= expect(b, b.top()->check_failed && b.top()->core_held, "failure and held core reported");
     ok &= expect(b, !b.top()->ctrl_open && b.top()->ctrl_hold && b.top()->quiesce_req, "pins closed, core held");
     ok &= expect(b, b.commits_ == 0 && b.top()->bank_locked == 0, "nothing committed, bank unlocked");
-    ok &= expect(b, b.key_drops_ == 1, "staged key dropped");
+    ok &= expect(b, b.key_drops_ == 0, "staged key kept across the failed flush");
     b.steps(2000);
     ok &= expect(b, b.top()->core_held && b.strobes_ == 0, "still held, no strobe");
     return ok;
@@ -860,6 +860,7 @@ int main(int argc, char** argv) {
     ok &= b.wait_response(&rsp, kFlushTotal + 200);
     b.steps(2);
     ok &= expect(b, b.commits_ == 1 && b.top()->active_mode == kModeLbist, "CPU bank committed");
+    ok &= expect(b, b.key_stages_ == 0 && b.key_commits_ == 0, "a CPU-owned entry takes no key");
     ok &= expect(b, rsp.result == kRefused && at_mission(b), "LBIST refused until it is built");
     return ok;
   });
