@@ -60,6 +60,7 @@ module bfs_mode_ctrl
     input  mode_e                                 active_mode_i,
     output logic                                  sys_ready_o,
     output logic                                  alarm_o,
+    output logic                                  grant_o,
     // cpu requests, tied off until the register block drives them
     input  logic                                  cpu_req_valid_i = 1'b0,
     // a cpu request is told apart by its kind alone
@@ -430,6 +431,8 @@ module bfs_mode_ctrl
       end
     end
   end
+
+  assign grant_o = grant_q;
 
   // check vector window at 0xE0 onwards
   typedef logic [CHECK_WORDS-1:0][CFG_DATA_WIDTH-1:0] check_words_t;
