@@ -21,6 +21,9 @@ rtl/bfs_mode_ctrl.sv
 rtl/bfs_transition_seq.sv
 rtl/bfs_capture_seq.sv
 rtl/bfs_decompressor.sv
+rtl/bfs_butterfly.sv
+rtl/bfs_scrambler.sv
+rtl/bfs_keystream.sv
 rtl/bfs_compactor.sv
 rtl/bfs_scan_port.sv
 rtl/bfs_apb_regs.sv

@@ -174,7 +174,12 @@ module bfs_top
   logic      [  KEY_WIDTH-1:0] test_key;
   logic      [  KEY_WIDTH-1:0] scan_key;
   logic      [  KEY_WIDTH-1:0] session_key;
-  logic                        session_key_valid;
+  logic      [  KEY_WIDTH-1:0] keystream_key;
+  logic                        ks_aes_req_valid;
+  logic                        ks_aes_req_ready;
+  aes_req_t                    ks_aes_req;
+  logic                        ks_aes_rsp_valid;
+  aes_rsp_t                    ks_aes_rsp;
 
   bfs_cmac u_cmac (
       .clk            (clk),
@@ -191,23 +196,23 @@ module bfs_top
       .aes_rsp_i      (cmac_aes_rsp)
   );
 
-  // the keystream client joins with the scrambler
+  // the session key slot carries the keystream's own copy, cleared with it
   bfs_aes_arbiter u_aes_arbiter (
       .clk                (clk),
       .rst_n              (sys_rst_n),
       .test_key_i         (test_key),
       .scan_key_i         (scan_key),
-      .session_key_i      (session_key),
+      .session_key_i      (keystream_key),
       .client0_req_valid_i(cmac_aes_req_valid),
       .client0_req_ready_o(cmac_aes_req_ready),
       .client0_req_i      (cmac_aes_req),
       .client0_rsp_valid_o(cmac_aes_rsp_valid),
       .client0_rsp_o      (cmac_aes_rsp),
-      .client1_req_valid_i(1'b0),
-      .client1_req_ready_o(),
-      .client1_req_i      ('0),
-      .client1_rsp_valid_o(),
-      .client1_rsp_o      (),
+      .client1_req_valid_i(ks_aes_req_valid),
+      .client1_req_ready_o(ks_aes_req_ready),
+      .client1_req_i      (ks_aes_req),
+      .client1_rsp_valid_o(ks_aes_rsp_valid),
+      .client1_rsp_o      (ks_aes_rsp),
       .aes_in_valid_o     (aes_in_valid),
       .aes_in_ready_i     (aes_in_ready),
       .aes_key_o          (aes_key),
@@ -340,7 +345,7 @@ module bfs_top
       .log_full_i          (log_full),
       .lock_permanent_i    (lock_permanent),
       .session_key_o       (session_key),
-      .session_key_valid_o (session_key_valid)
+      .session_key_valid_o ()
   );
 
   // control spine
@@ -376,6 +381,7 @@ module bfs_top
   logic                                                key_stage;
   logic                                                key_commit;
   logic                                                key_drop;
+  logic                                                grant;
 
   bfs_mode_ctrl #(
       .CFG(CFG)
@@ -417,7 +423,8 @@ module bfs_top
       .check_vector_i     (check_vector),
       .active_mode_i      (scan_ctrl.mode),
       .sys_ready_o        (sys_ready),
-      .alarm_o            (alarm_o)
+      .alarm_o            (alarm_o),
+      .grant_o            (grant)
   );
 
   // the cpu bank is written by the register block
@@ -486,6 +493,39 @@ module bfs_top
       .key_drop_o       (key_drop)
   );
 
+  // keystream
+  logic                           key_tick_valid;
+  logic [ 2*CFG.NUM_CHANNELS-1:0] key_tick_bits;
+  logic                           key_tick_take;
+  logic [butterfly_bits(CFG)-1:0] butterfly_control;
+  logic                           butterfly_ready;
+  logic                           butterfly_advance;
+
+  bfs_keystream #(
+      .CFG(CFG)
+  ) u_keystream (
+      .clk              (clk),
+      .rst_n            (sys_rst_n),
+      .session_key_i    (session_key),
+      .stage_i          (key_stage),
+      .commit_i         (key_commit),
+      .drop_i           (key_drop),
+      .grant_i          (grant),
+      .open_i           (scan_ctrl.open),
+      .aes_req_valid_o  (ks_aes_req_valid),
+      .aes_req_ready_i  (ks_aes_req_ready),
+      .aes_req_o        (ks_aes_req),
+      .aes_rsp_valid_i  (ks_aes_rsp_valid),
+      .aes_rsp_i        (ks_aes_rsp),
+      .key_o            (keystream_key),
+      .tick_valid_o     (key_tick_valid),
+      .tick_bits_o      (key_tick_bits),
+      .tick_take_i      (key_tick_take),
+      .control_o        (butterfly_control),
+      .control_ready_o  (butterfly_ready),
+      .control_advance_i(butterfly_advance)
+  );
+
   // scan path
   bfs_scan_port #(
       .CFG(CFG)
@@ -497,6 +537,12 @@ module bfs_top
       .scan_stat_o        (scan_stat),
       .check_vector_o     (check_vector),
       .tick_allow_i       (1'b1),
+      .key_tick_valid_i   (key_tick_valid),
+      .key_tick_bits_i    (key_tick_bits),
+      .key_tick_take_o    (key_tick_take),
+      .control_i          (butterfly_control),
+      .control_ready_i    (butterfly_ready),
+      .control_advance_o  (butterfly_advance),
       .scan_in_i          (scan_in),
       .scan_out_o         (scan_out),
       .scan_strobe_o      (scan_strobe),

@@ -10,8 +10,8 @@ for list in rtl/*.f; do
     echo "verilator lint failed on $list"
     status=1
   fi
-  # open outputs at the top are the keystream, LBIST and register-block ports,
-  # waived for verilator in syn/lint_waivers.vlt for the same reason
+  # open outputs at the top are the LBIST and register-block ports and the
+  # session key valid flag, waived for verilator in syn/lint_waivers.vlt
   if ! slang --quiet --top "$top" -Wextra -Wno-empty-output-connection -Werror -f "$list"; then
     echo "slang failed on $list"
     status=1

@@ -5,11 +5,8 @@ lint_off -rule UNUSEDSIGNAL -file "*bfs_pkg.sv"
 // the package also carries the register map for software and for units not yet built
 lint_off -rule UNUSEDPARAM -file "*bfs_pkg.sv"
 
-// outputs left open at the top belong to the keystream, LBIST and register-block
-// ports, whose consumers are not built yet
+// outputs left open at the top belong to the LBIST and register-block ports,
+// whose consumers are not built yet, and to the authenticator's session key
+// valid flag, which the keystream does not need because it stages the key
+// only at the flush of a granted entry
 lint_off -rule PINCONNECTEMPTY -file "*bfs_top.sv"
-// the session key staging signals wait for the keystream unit
-lint_off -rule UNUSEDSIGNAL -file "*bfs_top.sv" -match "*key_stage*"
-lint_off -rule UNUSEDSIGNAL -file "*bfs_top.sv" -match "*key_commit*"
-lint_off -rule UNUSEDSIGNAL -file "*bfs_top.sv" -match "*key_drop*"
-lint_off -rule UNUSEDSIGNAL -file "*bfs_top.sv" -match "*session_key_valid*"
