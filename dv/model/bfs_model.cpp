@@ -535,6 +535,7 @@ void BfsModel::tap_reset() {
   nonce_pending = false;
   draw_.clear();
   end_grant();
+  bank_locked = false;
   dropped = false;
   overrun = false;
   cfg_write_refused = false;

@@ -256,18 +256,67 @@ bool Scrambler::switch_bit(uint64_t pattern, unsigned stage, unsigned index) con
   return keystream_.bit(1, position);
 }
 
-Bits Scrambler::permute(uint64_t pattern, const Bits &chain_inputs) const {
-  Bits result = chain_inputs;
+std::vector<unsigned> Scrambler::butterfly_map(uint64_t pattern) const {
+  std::vector<unsigned> map(model_.num_chains());
+  for (unsigned i = 0; i < map.size(); ++i) map[i] = i;
   for (unsigned stage = 0; stage < stages_; ++stage) {
     unsigned span = 1u << stage;
     unsigned k = 0;
     for (unsigned i = 0; i < model_.num_chains(); ++i) {
       if (i & span) continue;
-      if (switch_bit(pattern, stage, k)) std::swap(result[i], result[i + span]);
+      if (switch_bit(pattern, stage, k)) std::swap(map[i], map[i + span]);
       ++k;
     }
   }
+  return map;
+}
+
+Bits Scrambler::permute(uint64_t pattern, const Bits &chain_inputs) const {
+  const std::vector<unsigned> map = butterfly_map(pattern);
+  Bits result(chain_inputs.size());
+  for (unsigned i = 0; i < map.size(); ++i) result[i] = chain_inputs[map[i]];
   return result;
+}
+
+ScrambleSession::ScrambleSession(const ScanConfig &config) : model_(config) {}
+
+void ScrambleSession::start(const AesKey &session_key) {
+  key_ = session_key;
+  scrambler_ = std::make_unique<Scrambler>(model_, session_key);
+  tick_ = 0;
+  patterns_ = 0;
+  map_pattern_ = ~uint64_t{0};
+}
+
+void ScrambleSession::clear() {
+  key_ = AesKey{};
+  scrambler_.reset();
+  tick_ = 0;
+  patterns_ = 0;
+  map_pattern_ = ~uint64_t{0};
+}
+
+Bits ScrambleSession::in_mask() const {
+  Bits mask(model_.num_channels(), 0);
+  for (unsigned channel = 0; scrambler_ && channel < mask.size(); ++channel)
+    mask[channel] = scrambler_->in_bit(tick_, channel);
+  return mask;
+}
+
+Bits ScrambleSession::out_mask() const {
+  Bits mask(model_.num_channels(), 0);
+  for (unsigned channel = 0; scrambler_ && channel < mask.size(); ++channel)
+    mask[channel] = scrambler_->out_bit(tick_, channel);
+  return mask;
+}
+
+const std::vector<unsigned> &ScrambleSession::butterfly(uint64_t pattern) {
+  if (!scrambler_) throw std::logic_error("butterfly without a session key");
+  if (pattern != map_pattern_) {
+    map_ = scrambler_->butterfly_map(pattern);
+    map_pattern_ = pattern;
+  }
+  return map_;
 }
 
 }  // namespace bfs

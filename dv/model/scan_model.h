@@ -3,6 +3,7 @@
 #include <array>
 #include <cstddef>
 #include <cstdint>
+#include <memory>
 #include <vector>
 
 namespace bfs {
@@ -150,12 +151,53 @@ class Scrambler {
   unsigned stages() const { return stages_; }
   uint64_t bits_per_pattern() const;
   bool switch_bit(uint64_t pattern, unsigned stage, unsigned index) const;
+  // chain i of pattern p takes phase shifter output map[i]
+  std::vector<unsigned> butterfly_map(uint64_t pattern) const;
   Bits permute(uint64_t pattern, const Bits &chain_inputs) const;
 
  private:
   const ScanModel &model_;
   Keystream keystream_;
   unsigned stages_;
+};
+
+// Keystream position of one grant. The tick counter t runs over every strobed
+// tick of the grant, in either scan mode, and the pattern counter p over the
+// compressed-scan patterns only. Both continue across the transitions of the
+// grant and restart at zero only with the key of a new grant.
+class ScrambleSession {
+ public:
+  explicit ScrambleSession(const ScanConfig &config);
+  ScrambleSession(const ScrambleSession &) = delete;
+  ScrambleSession &operator=(const ScrambleSession &) = delete;
+
+  // first commit under a new grant
+  void start(const AesKey &session_key);
+  // grant ended with the pins closed, or rst_n
+  void clear();
+  bool keyed() const { return scrambler_ != nullptr; }
+  const AesKey &key() const { return key_; }
+  uint64_t tick() const { return tick_; }
+  uint64_t patterns() const { return patterns_; }
+  const Scrambler &scrambler() const { return *scrambler_; }
+
+  // stream 0 of the current tick, then the step to the next one
+  Bits in_mask() const;
+  Bits out_mask() const;
+  void next_tick() { tick_++; }
+  // first tick of a compressed pattern, returns the p of that pattern
+  uint64_t begin_compressed_pattern() { return patterns_++; }
+  // permutation of pattern p, kept for the pattern in use
+  const std::vector<unsigned> &butterfly(uint64_t pattern);
+
+ private:
+  ScanModel model_;
+  AesKey key_{};
+  std::unique_ptr<Scrambler> scrambler_;
+  uint64_t tick_ = 0;
+  uint64_t patterns_ = 0;
+  uint64_t map_pattern_ = ~uint64_t{0};
+  std::vector<unsigned> map_;
 };
 
 }  // namespace bfs

@@ -362,12 +362,16 @@ void PinChecker::sample(Bench &b) {
     last_strobe_cycle_ = b.cycle;
   } else if ((state_ == kClosed || state_ == kArmed) && any(scan_out)) {
     b.fail("scan_out non-zero while the pins are closed");
+  } else if (state_ == kOpen && tick_in_pattern_ > 0 && b.cycle >= last_strobe_cycle_ + c.shift_div) {
+    // a due tick withheld for keystream
+    b.tester.withheld();
+    if (any(scan_out) && reported_++ < 5) b.fail("scan_out non-zero in a withheld tick");
   }
 
   if (state_ == kOpen || state_ == kClosing) {
     if (shift) {
       if (in_capture_) capture_done(b);
-      shifts_.push_back({chain_in, chain_out});
+      shifts_.push_back({chain_in, chain_out, b.cycle});
       shifts_in_pattern_++;
     }
     if (!cse && shifts_in_pattern_ > 0 && !in_capture_) {
@@ -385,28 +389,37 @@ void PinChecker::sample(Bench &b) {
   }
 }
 
-void PinChecker::tick(Bench &b, const Bits &scan_in, const Bits &scan_out) {
+void PinChecker::tick(Bench &b, const Bits &pin_in, const Bits &pin_out) {
   const TopConfig &c = b.config;
   const unsigned m = c.chains_per_channel();
   last_tick_phase = mode_ == kModeFull ? 3 : tick_in_pattern_ < m ? 1 : tick_in_pattern_ < m + fill_ ? 2 : 3;
-  if (state_ == kOpen && tick_in_pattern_ > 0 && b.cycle - last_strobe_cycle_ != c.shift_div) {
+  // a keystream stall only lengthens the gap
+  if (state_ == kOpen && tick_in_pattern_ > 0 && b.cycle - last_strobe_cycle_ < c.shift_div) {
     if (reported_++ < 5)
       b.fail("tick spacing " + std::to_string(b.cycle - last_strobe_cycle_) + " cycles inside a pattern");
   }
+  if (!b.tester.keyed() && reported_++ < 5) b.fail("strobe without a session key at the tester");
+  ScanTester &tester = b.tester;
+  if (tick_in_pattern_ == 0) tester.pattern_started(mode_ != kModeFull, b.cycle);
+  tester.ticked(b.cycle);
+  const Bits scan_in = tester.decrypt_in(pin_in);
   if (mode_ == kModeFull) {
     const size_t pattern = patterns;
-    ticks_.push_back({{}, pipe_, scan_out, pattern});
+    ticks_.push_back({{}, pipe_, tester.decrypt_out(pin_out), pattern, b.cycle, tester.timing.size() - 1});
     pipe_ = scan_in;
     if (++tick_in_pattern_ == m * length_) {
       tick_in_pattern_ = 0;
       patterns++;
     }
+    if (tester.keyed()) tester.session().next_tick();
     return;
   }
   if (tick_in_pattern_ == 0) {
     scan_->reset_pattern();
     mask_ticks_.clear();
+    if (tester.keyed()) butterfly_pattern_ = tester.session().begin_compressed_pattern();
   }
+  const Bits &scan_out = pin_out;
   if (tick_in_pattern_ < m) {
     mask_ticks_.push_back(scan_in);
     if (any(scan_out) && reported_++ < 5) b.fail("scan_out non-zero in a mask tick");
@@ -415,14 +428,20 @@ void PinChecker::tick(Bench &b, const Bits &scan_in, const Bits &scan_out) {
     scan_->step(scan_in);
     if (any(scan_out) && reported_++ < 5) b.fail("scan_out non-zero in a fill tick");
   } else {
-    Bits expected = scan_->phase_shift();
+    const Bits phase = scan_->phase_shift();
+    Bits expected = phase;
+    if (tester.keyed()) {
+      const std::vector<unsigned> &map = tester.session().butterfly(butterfly_pattern_);
+      for (size_t i = 0; i < map.size(); i++) expected[i] = phase[map[i]];
+    }
     scan_->step(scan_in);
-    ticks_.push_back({expected, {}, scan_out, masks_.size() - 1});
+    ticks_.push_back({expected, {}, tester.decrypt_out(scan_out), masks_.size() - 1, b.cycle, tester.timing.size() - 1});
   }
   if (++tick_in_pattern_ == m + fill_ + length_) {
     tick_in_pattern_ = 0;
     patterns++;
   }
+  if (tester.keyed()) tester.session().next_tick();
 }
 
 void PinChecker::match(Bench &b) {
@@ -437,12 +456,26 @@ void PinChecker::match(Bench &b) {
       expected_in = t.expected_chain_in;
       expected_out = scan_->compact(s.chain_out, masks_[t.pattern]);
     }
-    if (expected_in != s.chain_in && reported_++ < 5)
-      b.fail("chain_in at shift " + std::to_string(matched_) + " expected " + bits_text(expected_in) +
-             " seen " + bits_text(s.chain_in));
-    if (expected_out != t.scan_out && reported_++ < 5)
-      b.fail("scan_out at shift " + std::to_string(matched_) + " expected " +
-             bits_text(expected_out) + " seen " + bits_text(t.scan_out));
+    // every shift follows its strobe by the same delay, so a withheld tick shifts nothing
+    if (matched_ == 0) shift_delay_ = s.cycle - t.cycle;
+    if (state_ == kOpen && s.cycle - t.cycle != shift_delay_ && reported_++ < 5)
+      b.fail("shift " + std::to_string(matched_) + " came " + std::to_string(s.cycle - t.cycle) +
+             " cycles after its strobe, the first " + std::to_string(shift_delay_));
+    const bool mismatch = expected_in != s.chain_in || expected_out != t.scan_out;
+    if (b.tester.count_mismatches) {
+      b.tester.checked_patterns.insert(t.grant_pattern);
+      if (mismatch) {
+        b.tester.mismatched_patterns.insert(t.grant_pattern);
+        b.tester.mismatched_ticks++;
+      }
+    } else {
+      if (expected_in != s.chain_in && reported_++ < 5)
+        b.fail("chain_in at shift " + std::to_string(matched_) + " expected " + bits_text(expected_in) +
+               " seen " + bits_text(s.chain_in));
+      if (expected_out != t.scan_out && reported_++ < 5)
+        b.fail("scan_out at shift " + std::to_string(matched_) + " expected " +
+               bits_text(expected_out) + " seen " + bits_text(t.scan_out));
+    }
     matched_++;
     shifts_checked++;
   }
@@ -578,10 +611,7 @@ void Bench::clock_rise() {
   apb.drive(*this);
   mission.drive(*this);
   // scan_in moves only after a strobe once the pins may open
-  if ((pins.state() == PinChecker::kClosed && top->rst_n) || strobed) {
-    for (unsigned c = 0; c < config.num_channels; c++)
-      if (uniform() < 0.5) top->scan_in ^= 1u << c;
-  }
+  tester.drive(*this, strobed);
   eval();
 }
 
@@ -712,6 +742,7 @@ Challenge Bench::read_challenge(bool request, unsigned level, bool update) {
   if (from_bits(out, 12, 4) != 0) fail("challenge bits 15:12 not zero");
   c.device_id = from_bits(out, 16, 64);
   c.nonce = bits_to_block(out, 80);
+  if (c.valid) last_challenge = c;
   return c;
 }
 

@@ -13,6 +13,7 @@
 #include "Vtb_top.h"
 #include "bfs_model.h"
 #include "scan_model.h"
+#include "scan_tester.h"
 #include "verilated.h"
 
 namespace bfs {
@@ -162,10 +163,14 @@ class PinChecker {
     Bits pipe_in;
     Bits scan_out;
     size_t pattern;
+    uint64_t cycle;
+    // pattern of the grant, for the mismatch count
+    uint64_t grant_pattern;
   };
   struct Shift {
     Bits chain_in;
     Bits chain_out;
+    uint64_t cycle;
   };
   void tick(Bench &bench, const Bits &scan_in, const Bits &scan_out);
   void match(Bench &bench);
@@ -184,6 +189,9 @@ class PinChecker {
   unsigned tick_in_pattern_ = 0;
   Bits pipe_;
   uint64_t last_strobe_cycle_ = 0;
+  // p of the compressed pattern in progress, and the strobe-to-shift delay of the session
+  uint64_t butterfly_pattern_ = 0;
+  uint64_t shift_delay_ = 0;
   unsigned shifts_in_pattern_ = 0;
   bool in_capture_ = false;
   std::vector<unsigned> capture_trace_;
@@ -293,6 +301,8 @@ class Bench {
   ApbAgent apb;
   MissionAgent mission;
   PinChecker pins;
+  ScanTester tester;
+  Challenge last_challenge;
   unsigned core_chain_length = 0;
 
   // wide port helpers
