@@ -113,10 +113,12 @@ int main(int argc, char **argv) {
   BenchOptions options;
   std::vector<std::string> selected;
   bool measure = false;
+  bool measure_stalls = false;
   for (int i = 1; i < argc; i++) {
     if (!std::strcmp(argv[i], "--test") && i + 1 < argc) selected.push_back(argv[++i]);
     else if (!std::strcmp(argv[i], "--otp-latency") && i + 1 < argc) options.otp_read_latency = std::stoul(argv[++i]);
     else if (!std::strcmp(argv[i], "--measure-grant-to-open")) measure = true;
+    else if (!std::strcmp(argv[i], "--measure-keystream-stalls")) measure_stalls = true;
     else if (!std::strcmp(argv[i], "--dump-records") && i + 1 < argc) {
       dump_records(argv[++i]);
       return 0;
@@ -128,6 +130,7 @@ int main(int argc, char **argv) {
     }
   }
   if (measure) return measure_grant_to_open(options);
+  if (measure_stalls) return measure_keystream_stalls(options);
 
   unsigned passed = 0, failed = 0;
   for (const TestCase &test : all_tests()) {

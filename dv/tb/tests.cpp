@@ -1279,6 +1279,7 @@ std::vector<TestCase> all_tests() {
   t.push_back({"random_sessions_a", seed_random_sessions_a, random_sessions});
   t.push_back({"random_sessions_b", seed_random_sessions_b, random_sessions});
   t.push_back({"random_sessions_c", seed_random_sessions_c, random_sessions});
+  for (TestCase &test : scramble_tests()) t.push_back(test);
   return t;
 }
 

@@ -9,6 +9,7 @@
 namespace bfs {
 
 class Bench;
+struct BenchOptions;
 
 struct TestCase {
   std::string name;
@@ -19,6 +20,10 @@ struct TestCase {
 };
 
 std::vector<TestCase> all_tests();
+std::vector<TestCase> scramble_tests();
+
+// stall cycles per compressed pattern against the chain length
+int measure_keystream_stalls(const BenchOptions &options);
 
 // the corrupted records of the record tests, for the reedsolo and galois check
 void write_record_faults(std::ostream &out, unsigned rs_t);

@@ -51,3 +51,14 @@ measure-grant-to-open: top-build-small top-build-mid top-build-default top-build
 	  $(BUILD)/top_$$point/top_$$point $(TOP_RUN) --measure-grant-to-open | \
 	    awk '/^grant-to-open/ { printf "%-14s %-8s %-8s %s\n", $$3, $$5, $$7, $$8 }' || exit 1; \
 	done
+
+# scrambler tests and the keystream stall measurement
+TOP_SOURCES += dv/tb/scan_tester.cpp dv/tb/tests_scramble.cpp
+TOP_SWEEP_TESTS += --test scramble_compressed --test scramble_full --test keystream_underrun \
+  --test challenge_rekeys --test abort_in_entry_flush --test apply_keeps_stream
+.PHONY: measure-keystream-stalls
+
+measure-keystream-stalls: top-build-default top-build-large
+	@set -o pipefail; for point in default large; do \
+	  $(BUILD)/top_$$point/top_$$point $(TOP_RUN) --measure-keystream-stalls | grep '^keystream-stalls' || exit 1; \
+	done

@@ -1,0 +1,526 @@
+#include <algorithm>
+#include <cstdio>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "bench.h"
+#include "tests.h"
+
+namespace bfs {
+
+namespace {
+
+constexpr uint64_t seed_scramble_random_a = 0x5C4A0001;
+constexpr uint64_t seed_scramble_random_b = 0x5C4A0002;
+constexpr uint64_t seed_keystream_stalls = 0x5C4A57A1;
+
+// cycles from update-dr until a command acts in the clk domain
+constexpr uint64_t kCrossing = 16;
+
+// flush shifts after which a transition is stopped while the keystream fills
+constexpr unsigned kFillStop = 60;
+
+bool boot(Bench &b, unsigned lifecycle) {
+  Personality p = b.model.personality();
+  p.base_lifecycle = lifecycle;
+  b.model = BfsModel(b.config, p);
+  b.power_on(build_otp(p, b.config.rs_t));
+  if (!b.wait_boot()) return false;
+  return b.check_status("after boot");
+}
+
+unsigned session_length(const Bench &b) { return std::min(b.config.max_chain_len, b.core_chain_length + 8); }
+
+unsigned level_for(unsigned mode) { return mode == kModeFull ? kLevelFull : kLevelCompressed; }
+
+uint64_t pattern_cycles(const Bench &b, unsigned length) {
+  const TopConfig &c = b.config;
+  return uint64_t(c.chains_per_channel() * (length + 1) + 64) * c.shift_div * 3 + 2000;
+}
+
+void write_scan(Bench &b, unsigned mode, unsigned length, unsigned fill) {
+  if (fill == 0) fill = b.config.min_fill();
+  b.config_write(kCfgScan, length | (fill << 16));
+  b.model.config_write(kCfgScan, length | (fill << 16));
+  b.config_write(kCfgMode, mode);
+  b.model.config_write(kCfgMode, mode);
+}
+
+// waits for the pins of an armed session and checks grant to open
+bool wait_session(Bench &b) {
+  if (!b.wait_open(b.config.grant_to_open_limit() + 4000)) {
+    b.fail("pins did not open: " + b.read_status().describe());
+    return false;
+  }
+  const uint64_t grant_to_open = b.pins.first_strobe - b.pins.last_quiesce_rise;
+  if (grant_to_open > b.config.grant_to_open_limit())
+    b.fail("grant to open " + std::to_string(grant_to_open) + " cycles, limit " +
+           std::to_string(b.config.grant_to_open_limit()));
+  b.model.opened(b.model.entry());
+  return true;
+}
+
+bool open_session(Bench &b, unsigned mode, unsigned length = 0, unsigned fill = 0, unsigned level = 0) {
+  write_scan(b, mode, length ? length : session_length(b), fill);
+  if (!b.authenticate(level ? level : level_for(mode))) return false;
+  return wait_session(b);
+}
+
+bool run_patterns(Bench &b, uint64_t count) {
+  const uint64_t target = b.pins.patterns + count;
+  const unsigned length = b.model.tap_bank.chain_length();
+  if (!b.run_until([&] { return b.pins.patterns >= target; }, pattern_cycles(b, length) * count)) {
+    b.fail("patterns stopped at " + std::to_string(b.pins.patterns));
+    return false;
+  }
+  return true;
+}
+
+bool wait_mission_after(Bench &b, uint64_t start, uint64_t bound) {
+  if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > start; }, bound + 4000)) {
+    b.fail("no mission after the session ended");
+    return false;
+  }
+  if (b.pins.mission_since - start > bound)
+    b.fail("session end to mission " + std::to_string(b.pins.mission_since - start) + " cycles, bound " +
+           std::to_string(bound));
+  b.pins.close();
+  b.model.flush_passed();
+  return true;
+}
+
+bool abort_session(Bench &b) {
+  b.config_op(kCfgOpAbort, 0, 0);
+  const uint64_t start = b.last_update;
+  b.pins.closing(start + kCrossing);
+  b.model.abort();
+  return wait_mission_after(b, start, b.config.abort_to_mission_limit() + kCrossing);
+}
+
+// apply under the live grant: the session ends at its boundary and reopens
+bool apply(Bench &b, unsigned mode, unsigned length, unsigned fill = 0) {
+  write_scan(b, mode, length, fill);
+  const uint64_t patterns = b.pins.patterns;
+  const uint64_t shifts = b.pins.shift_edges;
+  b.config_op(kCfgOpApply, 0, 0);
+  b.pins.closing(~uint64_t(0));
+  const unsigned old_length = std::max(length, session_length(b));
+  if (!b.run_until([&] { return b.pins.patterns > patterns && b.pins.flush_count > 0 && b.pins.shift_edges > shifts; },
+                   pattern_cycles(b, old_length) * 2)) {
+    b.fail("apply did not reach the flush");
+    return false;
+  }
+  b.pins.arm(mode, b.model.tap_bank);
+  if (!b.wait_open(b.config.flush_length() + 4000)) {
+    b.fail("no session after apply: " + b.read_status().describe());
+    return false;
+  }
+  b.model.opened(b.model.entry());
+  return true;
+}
+
+bool patterns_checked(Bench &b, uint64_t before, const std::string &where) {
+  const bool ok = b.pins.shifts_checked > before;
+  b.check(ok, where + ": no shift checked");
+  return ok;
+}
+
+// tests
+
+// compressed scan with the channel XOR and the butterfly checked bit for bit
+void scramble_compressed(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  if (!open_session(b, kModeCompressed)) return;
+  run_patterns(b, 4);
+  const uint64_t patterns = b.tester.session().patterns();
+  b.check(patterns >= 4, "butterfly pattern counter " + std::to_string(patterns));
+  unsigned moved = 0;
+  for (uint64_t p = 0; p < patterns; p++) {
+    const std::vector<unsigned> &map = b.tester.session().butterfly(p);
+    for (unsigned i = 0; i < map.size(); i++) moved += map[i] != i;
+  }
+  std::printf("  [%s] %llu ticks under the key, %llu patterns, %u chain inputs moved by the butterfly\n",
+              b.name.c_str(), (unsigned long long)b.tester.session().tick(), (unsigned long long)patterns, moved);
+  b.check(moved > 0, "butterfly left every chain input in place");
+  b.check(b.tester.session().tick() == b.pins.strobes, "tester tick count " +
+                                                           std::to_string(b.tester.session().tick()) + " for " +
+                                                           std::to_string(b.pins.strobes) + " strobes");
+  b.check_status("in session");
+  abort_session(b);
+  b.check_status("after abort");
+}
+
+// full scan: the channel XOR in both directions on every tick, no butterfly
+void scramble_full(Bench &b) {
+  if (!boot(b, kLcReturned)) return;
+  if (!open_session(b, kModeFull)) return;
+  run_patterns(b, 2);
+  b.check(b.tester.session().patterns() == 0, "full scan counted butterfly patterns");
+  b.check(b.tester.session().tick() == b.pins.strobes, "tester tick count");
+  abort_session(b);
+  b.check_status("after abort");
+}
+
+// a tester with a wrong scan key sees mismatches on every pattern
+void scramble_wrong_key(Bench &b) {
+  if (!boot(b, kLcReturned)) return;
+  b.tester.wrong_scan_key = true;
+  b.tester.count_mismatches = true;
+  for (unsigned mode : {unsigned(kModeCompressed), unsigned(kModeFull)}) {
+    b.tester.mismatched_patterns.clear();
+    b.tester.checked_patterns.clear();
+    b.tester.mismatched_ticks = 0;
+    if (!open_session(b, mode)) return;
+    run_patterns(b, mode == kModeFull ? 2 : 4);
+    abort_session(b);
+    const std::string name = mode == kModeFull ? "full scan" : "compressed scan";
+    std::printf("  [%s] %s: %zu of %zu patterns mismatched, %llu ticks\n", b.name.c_str(), name.c_str(),
+                b.tester.mismatched_patterns.size(), b.tester.checked_patterns.size(),
+                (unsigned long long)b.tester.mismatched_ticks);
+    b.check(b.tester.checked_patterns.size() >= 2, name + ": too few patterns checked");
+    b.check(b.tester.mismatched_patterns == b.tester.checked_patterns,
+            name + ": a pattern matched under the wrong key");
+  }
+  b.check_status("after the sessions");
+}
+
+// short chains at which the keystream cannot keep up: stalls withhold the
+// strobe, shift nothing and leave scan_out at zero
+void keystream_underrun(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  std::vector<unsigned> lengths{1, 8, 24};
+  if (b.config.num_channels > 12) lengths = {8, 40};
+  for (unsigned length : lengths) {
+    const uint64_t before = b.pins.shifts_checked;
+    const uint64_t stalls = b.tester.stall_cycles;
+    if (!open_session(b, kModeCompressed, length)) return;
+    run_patterns(b, 6);
+    abort_session(b);
+    patterns_checked(b, before, "L " + std::to_string(length));
+    std::printf("  [%s] L %u: %llu stall cycles in 6 patterns\n", b.name.c_str(), length,
+                (unsigned long long)(b.tester.stall_cycles - stalls));
+    if (length == lengths.front())
+      b.check(b.tester.stall_cycles > stalls, "cover point keystream stall not hit at L " + std::to_string(length));
+  }
+  b.check_status("after the short sessions");
+}
+
+// a challenge in a session ends it at its boundary, and the next grant starts
+// its keystream at zero under its own key
+void challenge_rekeys(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  if (!open_session(b, kModeCompressed)) return;
+  run_patterns(b, 2);
+  const AesKey first_key = b.tester.key();
+  const uint64_t grants = b.tester.grants();
+  // every entropy word at once, so the nonce follows the exit flush closely
+  b.entropy.valid_probability = 1.0;
+  const uint64_t start = b.cycle;
+  const Challenge before = b.request_challenge(kLevelCompressed);
+  b.pins.closing(~uint64_t(0));
+  Challenge now;
+  if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce during the session");
+  b.check(b.pins.mission() && b.pins.mission_since > start, "session still running after the nonce");
+  b.check(b.pins.tick_in_pattern() == 0 && !b.pins.capture_cut, "session did not end at a pattern boundary");
+  b.pins.close();
+  b.model.flush_passed();
+  write_scan(b, kModeCompressed, session_length(b) + 3, 0);
+  const AesBlock tag = expected_response(b.model.personality().test_key, now.nonce, now.device_id, kLevelCompressed);
+  b.send_response(tag);
+  if (!b.model.response(tag).pass) return b.fail("model rejects");
+  b.pins.arm(kModeCompressed, b.model.tap_bank);
+  const uint64_t checked = b.pins.shifts_checked;
+  if (!wait_session(b)) return;
+  b.check(b.tester.grants() == grants + 1 && b.tester.key() != first_key, "tester did not take a new key");
+  run_patterns(b, 3);
+  patterns_checked(b, checked, "second session");
+  b.check(b.tester.session().patterns() >= 3, "pattern counter of the new key");
+  b.check_status("second session");
+  abort_session(b);
+}
+
+// the session ends in the entry flush while the FIFO and the first butterfly
+// control fill; the next grant starts from zero under its new key
+enum class FlushStop { kAbort, kTrst, kTestLogicReset };
+
+void stop_in_entry_flush(Bench &b, FlushStop stop) {
+  if (!boot(b, kLcManufacturing)) return;
+  const unsigned point = std::min(kFillStop, b.config.flush_length() / 2);
+  for (int round = 0; round < 2; round++) {
+    write_scan(b, kModeCompressed, session_length(b), 0);
+    const Challenge before = b.request_challenge(kLevelCompressed);
+    Challenge now;
+    if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce");
+    const AesBlock tag = expected_response(b.model.personality().test_key, now.nonce, now.device_id, kLevelCompressed);
+    b.send_response(tag);
+    b.model.response(tag);
+    b.pins.arm(kModeCompressed, b.model.tap_bank);
+    // the abort scan is staged up to exit1-dr while the otp holds the attempt
+    if (stop == FlushStop::kAbort) {
+      const double ready = b.otp.ready_probability;
+      b.otp.ready_probability = 0;
+      b.config_op(kCfgOpAbort, 0, 0, false);
+      b.otp.ready_probability = ready;
+    }
+    const uint64_t shifts = b.pins.shift_edges;
+    if (!b.run_until([&] { return b.pins.shift_edges >= shifts + point; }, b.config.grant_to_open_limit() + 40000))
+      return b.fail("entry flush not reached");
+    b.check(b.pins.state() == PinChecker::kArmed && b.pins.strobes == 0, "pins opened before the stop");
+    const uint64_t start = b.cycle;
+    b.pins.closing(~uint64_t(0));
+    if (stop == FlushStop::kAbort) {
+      b.dr_update();
+      b.model.abort();
+    } else if (stop == FlushStop::kTrst) {
+      b.trst();
+    } else {
+      b.tlr();
+    }
+    b.pins.closing(b.cycle + kCrossing);
+    if (!wait_mission_after(b, start, b.config.abort_to_mission_limit() + 2 * kCrossing + 40)) return;
+    b.check(b.pins.strobes == 0, "a strobe after the stop in the flush");
+    b.check_status("after the stop in the flush");
+  }
+  const uint64_t checked = b.pins.shifts_checked;
+  if (!open_session(b, kModeCompressed)) return;
+  run_patterns(b, 2);
+  patterns_checked(b, checked, "session after the stops");
+  b.check(b.tester.grants() == 3, "grants seen by the tester " + std::to_string(b.tester.grants()));
+  abort_session(b);
+  b.check_status("end");
+}
+
+// rst_n in mid-session clears the key and the counters
+void rst_mid_session_rekeys(Bench &b) {
+  if (!boot(b, kLcReturned)) return;
+  for (unsigned mode : {unsigned(kModeCompressed), unsigned(kModeFull)}) {
+    if (!open_session(b, mode)) return;
+    run_patterns(b, 1);
+    b.run_until([&] { return b.pins.phase() == 3; }, 40000);
+    b.run(5 + b.rng() % 8);
+    for (int i = 0; i < 8; i++) b.tck_cycle(0, 0);
+    b.assert_rst();
+    b.run(4);
+    b.release_rst();
+    if (!b.wait_boot()) return;
+    b.check_status("after rst_n in session");
+  }
+  const uint64_t checked = b.pins.shifts_checked;
+  if (!open_session(b, kModeCompressed)) return;
+  run_patterns(b, 2);
+  patterns_checked(b, checked, "session after the resets");
+  b.check(b.tester.session().patterns() == 2 || b.tester.session().patterns() == 3,
+          "pattern counter after rst_n " + std::to_string(b.tester.session().patterns()));
+  abort_session(b);
+}
+
+// apply within one grant continues t and p, through full scan and back
+void apply_keeps_stream(Bench &b) {
+  if (!boot(b, kLcReturned)) return;
+  const unsigned length = session_length(b);
+  if (!open_session(b, kModeCompressed, length, 0, kLevelFull)) return;
+  run_patterns(b, 2);
+  const uint64_t grants = b.tester.grants();
+  struct Step {
+    unsigned mode, length, fill_extra;
+  };
+  const Step steps[] = {{kModeCompressed, length + 5, 3}, {kModeFull, std::max(4u, length / 4), 0},
+                        {kModeCompressed, std::max(4u, length - 7), 0}};
+  for (const Step &step : steps) {
+    const uint64_t ticks = b.tester.session().tick();
+    if (!apply(b, step.mode, step.length, b.config.min_fill() + step.fill_extra)) return;
+    run_patterns(b, 2);
+    b.check(b.tester.session().tick() > ticks, "tick counter did not move on");
+  }
+  uint64_t started = 0;
+  for (const PatternTiming &pattern : b.tester.timing) started += pattern.compressed;
+  b.check(b.tester.grants() == grants, "apply made a new grant at the tester");
+  b.check(b.tester.session().patterns() == started,
+          "pattern counter " + std::to_string(b.tester.session().patterns()) + " for " + std::to_string(started) +
+              " compressed patterns");
+  b.check(b.tester.session().tick() == b.pins.strobes, "tick counter against the strobes");
+  b.check_status("after the applies");
+  abort_session(b);
+}
+
+// entropy stalled through a session and a challenge that ends it
+void entropy_stall_in_session(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  if (!open_session(b, kModeCompressed)) return;
+  b.entropy.stall_until = b.cycle + 40000;
+  run_patterns(b, 2);
+  const uint64_t start = b.cycle;
+  const Challenge before = b.request_challenge(kLevelCompressed);
+  b.pins.closing(~uint64_t(0));
+  if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > start; },
+                   pattern_cycles(b, session_length(b)) + b.config.abort_to_mission_limit()))
+    return b.fail("session did not end for the challenge");
+  b.pins.close();
+  b.model.flush_passed();
+  b.check(b.cycle < b.entropy.stall_until, "stall ended before the session");
+  const Challenge during = b.read_challenge();
+  b.check(!during.valid, "nonce valid during the stall");
+  b.check_status("challenge pending in the stall");
+  Challenge now;
+  b.run_until([&] { return b.cycle >= b.entropy.stall_until; }, 60000);
+  if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce after the stall");
+  write_scan(b, kModeCompressed, session_length(b), 0);
+  const AesBlock tag = expected_response(b.model.personality().test_key, now.nonce, now.device_id, kLevelCompressed);
+  b.send_response(tag);
+  if (!b.model.response(tag).pass) return b.fail("model rejects");
+  b.pins.arm(kModeCompressed, b.model.tap_bank);
+  const uint64_t checked = b.pins.shifts_checked;
+  if (!wait_session(b)) return;
+  run_patterns(b, 2);
+  patterns_checked(b, checked, "session after the stall");
+  abort_session(b);
+  b.check_status("end");
+}
+
+// random sessions, applies, aborts, challenges and tap resets on one part
+void scramble_random(Bench &b) {
+  b.otp.ready_probability = 0.3 + 0.6 * b.uniform();
+  b.entropy.valid_probability = 0.2 + 0.7 * b.uniform();
+  if (!boot(b, kLcReturned)) return;
+  const unsigned longest = std::min(b.config.max_chain_len, 2 * session_length(b));
+  auto random_length = [&] { return 1 + unsigned(b.rng() % longest); };
+  auto random_mode = [&] { return b.rng() % 3 ? unsigned(kModeCompressed) : unsigned(kModeFull); };
+  bool open = false;
+  for (int step = 0; step < 12 && b.errors == 0; step++) {
+    const unsigned op = b.rng() % 6;
+    if (!open) {
+      const uint32_t timing = unsigned(b.rng() % 7) | unsigned(b.rng() % 5) << 8 | 64u << 16;
+      b.config_write(kCfgTiming, timing);
+      b.model.config_write(kCfgTiming, timing);
+      const unsigned mode = random_mode();
+      open = open_session(b, mode, mode == kModeFull ? 1 + random_length() / 4 : random_length(),
+                          b.config.min_fill() + unsigned(b.rng() % 6), kLevelFull);
+    } else if (op <= 1) {
+      run_patterns(b, 1 + b.rng() % 2);
+    } else if (op == 2) {
+      const unsigned mode = random_mode();
+      open = apply(b, mode, mode == kModeFull ? 1 + random_length() / 4 : random_length(),
+                   b.config.min_fill() + unsigned(b.rng() % 6));
+    } else if (op == 3) {
+      abort_session(b);
+      open = false;
+    } else if (op == 4) {
+      const uint64_t start = b.cycle;
+      b.pins.closing(~uint64_t(0));
+      b.trst();
+      b.pins.closing(b.cycle + kCrossing);
+      open = false;
+      if (!wait_mission_after(b, start, b.config.abort_to_mission_limit() + 2 * kCrossing + 40)) return;
+    } else {
+      // a challenge ends the session at its boundary, the response opens the next
+      const uint64_t start = b.cycle;
+      const Challenge before = b.request_challenge(kLevelFull);
+      b.pins.closing(~uint64_t(0));
+      Challenge now;
+      if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce during the session");
+      if (!b.pins.mission() || b.pins.mission_since < start) return b.fail("session still running after the nonce");
+      b.pins.close();
+      b.model.flush_passed();
+      const unsigned mode = random_mode();
+      write_scan(b, mode, mode == kModeFull ? 1 + random_length() / 4 : random_length(), 0);
+      const AesBlock tag = expected_response(b.model.personality().test_key, now.nonce, now.device_id, kLevelFull);
+      b.send_response(tag);
+      if (!b.model.response(tag).pass) return b.fail("model rejects");
+      b.pins.arm(mode, b.model.tap_bank);
+      open = wait_session(b);
+    }
+  }
+  if (open) abort_session(b);
+  b.check_status("end of the random run");
+}
+
+}  // namespace
+
+std::vector<TestCase> scramble_tests() {
+  std::vector<TestCase> t;
+  t.push_back({"scramble_compressed", 0x2001, scramble_compressed});
+  t.push_back({"scramble_full", 0x2002, scramble_full});
+  t.push_back({"scramble_wrong_key", 0x2003, scramble_wrong_key});
+  t.push_back({"keystream_underrun", 0x2004, keystream_underrun});
+  t.push_back({"challenge_rekeys", 0x2005, challenge_rekeys});
+  t.push_back({"abort_in_entry_flush", 0x2006, [](Bench &b) { stop_in_entry_flush(b, FlushStop::kAbort); }});
+  t.push_back({"trst_in_entry_flush", 0x2007, [](Bench &b) { stop_in_entry_flush(b, FlushStop::kTrst); }});
+  t.push_back({"tlr_in_entry_flush", 0x2008, [](Bench &b) { stop_in_entry_flush(b, FlushStop::kTestLogicReset); }});
+  t.push_back({"rst_mid_session_rekeys", 0x2009, rst_mid_session_rekeys});
+  t.push_back({"apply_keeps_stream", 0x200A, apply_keeps_stream});
+  t.push_back({"entropy_stall_in_session", 0x200B, entropy_stall_in_session});
+  t.push_back({"scramble_random_a", seed_scramble_random_a, scramble_random});
+  t.push_back({"scramble_random_b", seed_scramble_random_b, scramble_random});
+  return t;
+}
+
+// Stall cycles per pattern against the chain length, after the first two
+// patterns of each length. A withheld tick inside a pattern counts one cycle
+// for each cycle past its due time, and a first tick withheld for the
+// butterfly counts the cycles its boundary gap exceeds the shortest one seen.
+int measure_keystream_stalls(const BenchOptions &options) {
+  BenchOptions run = options;
+  run.seed = seed_keystream_stalls;
+  Bench b("measure", run, default_personality());
+  const TopConfig &c = b.config;
+  std::vector<unsigned> lengths{1, 8, 16, 24, 32, 40, 48, 56, 64, 72, 80, 96, 128, 160, 200};
+  if (c.num_channels > 12) lengths = {8, 40, 100, 200, 250, 300, 350, 400, 450, 500, 600, 800};
+  struct Row {
+    unsigned length;
+    double inside;
+    double boundary;
+  };
+  std::vector<Row> rows;
+  const unsigned counted = 4;
+  try {
+    if (!boot(b, kLcManufacturing)) throw Abort("boot");
+    if (!open_session(b, kModeCompressed, lengths.front())) throw Abort("no session");
+    for (size_t i = 0; i < lengths.size() && b.errors == 0; i++) {
+      if (i > 0 && !apply(b, kModeCompressed, lengths[i])) break;
+      const size_t first = b.tester.timing.size() + 2;
+      run_patterns(b, 2 + counted + 1);
+      if (b.tester.timing.size() < first + counted) {
+        b.fail("too few patterns at L " + std::to_string(lengths[i]));
+        break;
+      }
+      Row row{lengths[i], 0, 0};
+      for (size_t p = first; p < first + counted; p++) {
+        row.inside += double(b.tester.timing[p].stall_cycles) / counted;
+        row.boundary += double(b.tester.timing[p].first_strobe - b.tester.timing[p - 1].last_strobe) / counted;
+      }
+      rows.push_back(row);
+    }
+    abort_session(b);
+  } catch (const Abort &) {
+  } catch (const std::exception &e) {
+    b.fail(e.what());
+  }
+  if (rows.size() != lengths.size() || b.errors) {
+    std::printf("keystream-stalls channels %u shift-div %u: measurement failed\n0 passed, 1 failed\n",
+                c.num_channels, c.shift_div);
+    return 1;
+  }
+  double shortest = rows.front().boundary;
+  for (const Row &row : rows) shortest = std::min(shortest, row.boundary);
+  unsigned free_from = 0;
+  for (size_t i = rows.size(); i-- > 0;) {
+    const double total = rows[i].inside + rows[i].boundary - shortest;
+    if (total > 0.5) break;
+    free_from = rows[i].length;
+  }
+  const unsigned overhead = c.chains_per_channel() + c.min_fill();
+  for (const Row &row : rows)
+    std::printf("keystream-stalls channels %u shift-div %u L %u ticks %u inside %.1f boundary %.1f per-pattern %.1f\n",
+                c.num_channels, c.shift_div, row.length, row.length + overhead, row.inside, row.boundary,
+                row.inside + row.boundary - shortest);
+  if (free_from)
+    std::printf("keystream-stalls channels %u shift-div %u no stall from L %u (%u ticks a pattern)\n", c.num_channels,
+                c.shift_div, free_from, free_from + overhead);
+  else
+    std::printf("keystream-stalls channels %u shift-div %u stalls at every measured L\n", c.num_channels, c.shift_div);
+  std::printf("1 passed, 0 failed\n");
+  return 0;
+}
+
+}  // namespace bfs
