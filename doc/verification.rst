@@ -40,9 +40,12 @@ the inputs for the next cycle.
      - random ``entropy_valid`` with stall windows and scripted words. A
        raised word is held until it is taken.
    * - tester
-     - follows ``scan_strobe``, records ``scan_out`` and changes ``scan_in``
-       only in the cycle after a strobe. While the pins are closed
-       ``scan_in`` toggles at random.
+     - follows ``scan_strobe``, records ``scan_out`` and changes its plain
+       scan-in data only in the cycle after a strobe. At each grant it
+       computes the session key itself, as OpenSSL CMAC under the scan key
+       over the captured nonce and level, drives every ``scan_in`` bit XORed
+       with its own keystream and decrypts every ``scan_out`` bit. While the
+       pins are closed ``scan_in`` toggles at random.
    * - APB and mission agents
      - one APB access at a time, and mission words to the sample core with
        its results recorded.
@@ -87,14 +90,18 @@ The checkers below run in every cycle of every test.
    * - compressed scan
      - mask and fill ticks carry a zero ``scan_out``. Shift ``k`` of the
        session puts the phase shifter outputs of the ring state before tick
-       ``k`` on ``chain_in``, and tick ``k`` carries the compaction of the
-       ``chain_out`` seen at shift ``k`` under the pattern's X-mask
+       ``k``, permuted by the butterfly of the pattern, on ``chain_in``, and
+       tick ``k`` carries the compaction of the ``chain_out`` seen at shift
+       ``k`` under the pattern's X-mask, scrambled
    * - full scan
      - ``chain_in`` of each shift is the stitch of the previous tick's
        ``scan_in`` and the current ``chain_out``, ``scan_out`` is the last
        chain of each stitch
    * - pattern shape
-     - ticks inside a pattern come ``SHIFT_DIV`` cycles apart, each
+     - ticks inside a pattern come at least ``SHIFT_DIV`` cycles apart, and
+       in every later cycle of a longer gap (a withheld tick) ``scan_out`` is
+       zero. Every shift follows its strobe by the delay of the first shift
+       of the session, so a withheld tick shifts no chain. Each
        pattern shifts L (or M x L) times, the capture phase is D dead
        cycles, launch and capture pulses of groups 0 to 3 with G idle cycles
        between groups, and at least D dead cycles
@@ -336,6 +343,81 @@ Tests
      - fourteen random steps (sessions in either scan mode with random D
        and G, patterns, aborts, wrong responses, bank writes and reads,
        status checks) with random OTP latency and backpressure
+
+Scrambler
+~~~~~~~~~
+
+The tester restarts its keystream at tick 0 and pattern 0 under the key of
+every new grant, and continues both counters across every later transition
+of the grant. The tick counter runs over every strobed tick in either scan
+mode, the pattern counter over compressed-scan patterns only. The model
+computes each keystream block with OpenSSL AES-128 from the counter block of
+the specification. Every test that opens a scan session therefore checks the
+scrambled pins, the previous tests included. The tests below are added to
+the default run, and ``scramble_compressed``, ``scramble_full``,
+``keystream_underrun``, ``challenge_rekeys``, ``abort_in_entry_flush`` and
+``apply_keeps_stream`` to the sweep set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and check
+   * - ``scramble_compressed``
+     - four compressed patterns bit for bit, the butterfly moves chain
+       inputs, the tester's tick count equals the strobes
+   * - ``scramble_full``
+     - two full-scan patterns bit for bit, no butterfly pattern counted
+   * - ``scramble_wrong_key``
+     - a tester whose scan key differs in one bit, in compressed and in full
+       scan: every checked pattern shows a mismatch, counted in the test
+   * - ``keystream_underrun``
+     - compressed sessions with L = 1, 8 and 24 (8 and 40 above 12
+       channels), six patterns each checked bit for bit with the stall rules
+       of the pattern shape checker. Where the blocks a pattern needs, at 20
+       cycles each, take over 1.1 times the cycles of its ticks and capture
+       phase (every L of the test at the default and the large point), at
+       least one tick must be withheld
+   * - ``challenge_rekeys``
+     - a challenge in a session, with entropy always valid, ends it at its
+       boundary. The next grant takes a new key and its session is checked
+       from tick 0
+   * - ``abort_in_entry_flush``, ``trst_in_entry_flush``,
+       ``tlr_in_entry_flush``
+     - twice, a CONFIG abort, ``trst_n`` or Test-Logic-Reset 60 shifts
+       into the entry flush (half of it at the small point), while the FIFO
+       and the first butterfly control fill: no strobe, mission within the
+       abort bound. A third grant then opens a session checked from tick 0
+   * - ``rst_mid_session_rekeys``
+     - ``rst_n`` in a shift tick of a compressed and of a full-scan session,
+       then a session checked from tick 0 under the next key
+   * - ``apply_keeps_stream``
+     - apply of a longer L with another F, then full scan, then a shorter
+       compressed L, all under one grant at level 3: both counters
+       continue, the pattern counter over the compressed patterns only
+   * - ``entropy_stall_in_session``
+     - entropy stalled for 40,000 cycles from the start of a session. A
+       challenge ends the session, CHALLENGE shows valid = 0 until the stall
+       ends, and the session of the next grant is checked from tick 0
+   * - ``scramble_random_a``, ``scramble_random_b``
+     - twelve random steps at level 3 (sessions in either mode with random
+       L, F, D and G, patterns, applies, aborts, ``trst_n``, a challenge in
+       a session) with random OTP and entropy backpressure
+
+A CMAC request and a keystream request cannot meet at the AES engine at the
+top level. The CMAC sequencer runs only between the issue of a nonce and the
+response, and a challenge ends a running session, which clears the
+keystream, before its nonce is drawn. The keystream block in flight at that
+clear returns long before the exit flush ends. The CMAC unit test drives
+keystream requests against CMAC requests on the shared engine.
+
+``make measure-keystream-stalls`` runs one grant at the default and the
+large point and applies a series of chain lengths within it. For each L it
+skips three patterns and averages the next four. A withheld tick inside a
+pattern counts the cycles past its due time, and the boundary gap, from the
+last strobe of a pattern to the first of the next, counts beyond the
+shortest gap seen at that point. It prints the stall cycles per pattern and
+the shortest L from which no longer L stalls.
 
 Cover points
 ------------

@@ -93,14 +93,19 @@ int measure_grant_to_open(const BenchOptions &options) {
     b.configure_scan(kModeCompressed, std::min(b.config.max_chain_len, 40u));
     b.authenticate(kLevelCompressed);
     b.wait_open(b.config.grant_to_open_limit() + 4000);
+    // the first pattern shows whether the FIFO and its butterfly control filled during the flush
+    if (b.pins.state() == PinChecker::kOpen)
+      b.run_until([&] { return b.pins.patterns >= 1; }, 200000);
   } catch (const std::exception &e) {
     b.fail(e.what());
   }
-  const bool opened = b.pins.state() == PinChecker::kOpen;
+  const bool opened = b.pins.state() == PinChecker::kOpen && b.pins.patterns >= 1;
   const uint64_t cycles = opened ? b.pins.first_strobe - b.pins.last_quiesce_rise : 0;
-  std::printf("grant-to-open MAX_CHAIN_LEN %u cycles %llu limit %u %s\n", b.config.max_chain_len,
-              (unsigned long long)cycles, b.config.grant_to_open_limit(),
-              opened && cycles <= b.config.grant_to_open_limit() && b.errors == 0 ? "met" : "missed");
+  const uint64_t stalls = b.tester.timing.empty() ? 0 : b.tester.timing.front().stall_cycles;
+  std::printf("grant-to-open MAX_CHAIN_LEN %u cycles %llu limit %u %s first-pattern-stalls %llu\n",
+              b.config.max_chain_len, (unsigned long long)cycles, b.config.grant_to_open_limit(),
+              opened && cycles <= b.config.grant_to_open_limit() && b.errors == 0 ? "met" : "missed",
+              (unsigned long long)stalls);
   const bool ok = opened && b.errors == 0;
   std::printf("%d passed, %d failed\n", ok ? 1 : 0, ok ? 0 : 1);
   return ok ? 0 : 1;

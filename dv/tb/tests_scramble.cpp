@@ -185,6 +185,18 @@ void scramble_wrong_key(Bench &b) {
   b.check_status("after the sessions");
 }
 
+// AES blocks a compressed pattern needs at 20 cycles each, against the
+// cycles of its ticks and capture phase at the reset timing
+bool keystream_short(const Bench &b, unsigned length) {
+  const TopConfig &c = b.config;
+  const unsigned ticks = c.chains_per_channel() + c.min_fill() + length;
+  unsigned stages = 0;
+  while ((1u << stages) < c.num_chains) stages++;
+  const double blocks = double(ticks) * 2 * c.num_channels / 128 + double(c.num_chains / 2) * stages / 128;
+  const double cycles = double(ticks) * c.shift_div + 4 + 8 + 3 * 2 + 4;
+  return blocks * 20 > cycles * 1.1;
+}
+
 // short chains at which the keystream cannot keep up: stalls withhold the
 // strobe, shift nothing and leave scan_out at zero
 void keystream_underrun(Bench &b) {
@@ -200,7 +212,7 @@ void keystream_underrun(Bench &b) {
     patterns_checked(b, before, "L " + std::to_string(length));
     std::printf("  [%s] L %u: %llu stall cycles in 6 patterns\n", b.name.c_str(), length,
                 (unsigned long long)(b.tester.stall_cycles - stalls));
-    if (length == lengths.front())
+    if (keystream_short(b, length))
       b.check(b.tester.stall_cycles > stalls, "cover point keystream stall not hit at L " + std::to_string(length));
   }
   b.check_status("after the short sessions");

@@ -46,10 +46,10 @@ top-idle: top-build-idle
 	$(BUILD)/top_idle/top_idle $(TOP_RUN) --test grant_expiry_idle --test compressed_manufacturing
 
 measure-grant-to-open: top-build-small top-build-mid top-build-default top-build-large
-	@printf '%-14s %-8s %-8s %s\n' MAX_CHAIN_LEN cycles limit result
+	@printf '%-14s %-8s %-8s %-8s %s\n' MAX_CHAIN_LEN cycles limit result first-pattern-stalls
 	@set -o pipefail; for point in small mid default large; do \
 	  $(BUILD)/top_$$point/top_$$point $(TOP_RUN) --measure-grant-to-open | \
-	    awk '/^grant-to-open/ { printf "%-14s %-8s %-8s %s\n", $$3, $$5, $$7, $$8 }' || exit 1; \
+	    awk '/^grant-to-open/ { printf "%-14s %-8s %-8s %-8s %s\n", $$3, $$5, $$7, $$8, $$10 }' || exit 1; \
 	done
 
 # scrambler tests and the keystream stall measurement
