@@ -395,6 +395,10 @@ the default run, and ``scramble_compressed``, ``scramble_full``,
      - apply of a longer L with another F, then full scan, then a shorter
        compressed L, all under one grant at level 3: both counters
        continue, the pattern counter over the compressed patterns only
+   * - ``failed_flush_keeps_stream``
+     - a chain stuck at one when an apply starts: the flush fails with the
+       grant kept and the core held, then the repaired chain and a second
+       apply open a session whose tick and pattern counters continue
    * - ``entropy_stall_in_session``
      - entropy stalled for 40,000 cycles from the start of a session. A
        challenge ends the session, CHALLENGE shows valid = 0 until the stall

@@ -356,6 +356,45 @@ void apply_keeps_stream(Bench &b) {
   abort_session(b);
 }
 
+// an apply whose flush fails leaves the grant and its keystream position,
+// and the next apply under the grant continues both counters
+void failed_flush_keeps_stream(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  if (!open_session(b, kModeCompressed)) return;
+  run_patterns(b, 2);
+  const std::vector<unsigned> stuck{5};
+  b.set_stuck(stuck);
+  const uint64_t patterns = b.pins.patterns;
+  b.config_op(kCfgOpApply, 0, 0);
+  b.pins.closing(~uint64_t(0));
+  if (!b.run_until([&] { return b.pins.patterns > patterns && b.pins.flush_count > 0; },
+                   pattern_cycles(b, session_length(b)) * 2))
+    return b.fail("apply did not reach the flush");
+  b.pins.close();
+  const uint64_t ticks = b.tester.session().tick();
+  b.run(b.config.grant_to_open_limit() + 2000);
+  b.check(b.top->quiesce_req && (b.top->core_clock_enable & 0xF) == 0, "core not held after the failed flush");
+  b.model.flush_failed(b.model.check_vector(stuck));
+  const Status s = b.read_status();
+  b.model.mode = s.mode;
+  b.check(s.granted && s.transition_failed, "after the failed flush: " + s.describe());
+  b.check_status("after the failed flush");
+
+  b.set_stuck({});
+  b.config_op(kCfgOpApply, 0, 0);
+  b.pins.arm(kModeCompressed, b.model.tap_bank);
+  if (!b.wait_open(b.config.flush_length() + 4000)) return b.fail("no session after the repair: " + b.read_status().describe());
+  b.model.flush_passed();
+  b.model.opened(b.model.entry());
+  const uint64_t checked = b.pins.shifts_checked;
+  run_patterns(b, 2);
+  patterns_checked(b, checked, "session after the failed flush");
+  b.check(b.tester.session().tick() > ticks && b.tester.session().tick() == b.pins.strobes,
+          "tick counter did not continue");
+  b.check_status("after the repair");
+  abort_session(b);
+}
+
 // entropy stalled through a session and a challenge that ends it
 void entropy_stall_in_session(Bench &b) {
   if (!boot(b, kLcManufacturing)) return;
@@ -462,6 +501,7 @@ std::vector<TestCase> scramble_tests() {
   t.push_back({"rst_mid_session_rekeys", 0x2009, rst_mid_session_rekeys});
   t.push_back({"apply_keeps_stream", 0x200A, apply_keeps_stream});
   t.push_back({"entropy_stall_in_session", 0x200B, entropy_stall_in_session});
+  t.push_back({"failed_flush_keeps_stream", 0x200C, failed_flush_keeps_stream});
   t.push_back({"scramble_random_a", seed_scramble_random_a, scramble_random});
   t.push_back({"scramble_random_b", seed_scramble_random_b, scramble_random});
   return t;
