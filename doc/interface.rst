@@ -1370,6 +1370,7 @@ grant, owner and status::
   cfg_read_addr_o, cfg_read_data_i            // one cycle read
   active_mode_i
   sys_ready_o, alarm_o
+  grant_o                                     // TAP grant live
 
 ``bfs_cfg_regs``: the two banks and the active copy. Writes come from
 ``bfs_mode_ctrl`` (TAP bank) and the register block (CPU bank); the commit
@@ -1411,7 +1412,11 @@ Scan path
 active settings into ticks, phases, pin traffic and core enables, and own
 every flop at the block boundary (``scan_in``, ``scan_out``,
 ``scan_strobe``, ``chain_in``, ``chain_out``, ``core_scan_enable``,
-``core_clock_enable``). They drive the datapath units below.
+``core_clock_enable``). They drive the datapath units below. The scan port
+issues a tick in compressed or full scan only while the keystream offers
+one (``tick_valid_o``), and the first tick of a compressed pattern only while
+the next butterfly control is complete (``control_ready_o``). That tick
+advances the control.
 
 ``bfs_decompressor #(CFG)``::
 
@@ -1424,6 +1429,23 @@ every flop at the block boundary (``scan_in``, ``scan_out``,
   mask_shift_i, mask_in_i[NUM_CHANNELS]        // mask <= {mask_in, mask[N-1:C]}
   chains_i[NUM_CHAINS]
   channels_o[NUM_CHANNELS]                     // registered, one cycle after chains_i
+
+``bfs_butterfly #(CFG, REGISTER_STAGE)``::
+
+  data_i[NUM_CHAINS]                           // phase shifter outputs
+  control_i[B]                                 // bit s x NUM_CHAINS / 2 + k switches k of stage s
+  data_o[NUM_CHAINS]                           // one cycle after data_i
+
+The register sits in front of stage ``REGISTER_STAGE`` (half the stages by
+default), so the network closes timing at the full clock without moving
+``chain_in`` relative to the strobe.
+
+``bfs_scrambler #(CFG)``::
+
+  load_i, key_i[2 x NUM_CHANNELS]              // keystream of a tick, taken when it is issued
+  clear_i                                      // pins closed, held bits to zero
+  scan_in_i, scan_in_o                         // pin to plain, XOR with key bits 0 to C-1
+  out_enable_i, scan_out_i, scan_out_o         // plain to pin, key bits C to 2C-1, zero unless enabled
 
 Authentication and key store
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1471,7 +1493,29 @@ Crypto
 
 ``bfs_aes_arbiter``: client 0 the CMAC sequencer, client 1 the keystream,
 client 0 first. It holds the key inputs ``test_key_i``, ``scan_key_i`` and
-``session_key_i`` and selects by ``key_select``.
+``session_key_i`` and selects by ``key_select``. ``session_key_i`` is the
+keystream's own copy of the key (``key_o``), not the authenticator's.
+
+``bfs_keystream #(CFG, type rsp_t)``::
+
+  session_key_i                                // from bfs_auth, loaded at stage_i
+  stage_i, commit_i, drop_i                    // from bfs_transition_seq
+  grant_i, open_i                              // everything cleared while both are low, or on drop_i
+  aes_req_valid_o, aes_req_ready_i, aes_req_o  // client 1 of bfs_aes_arbiter, one request at a time
+  aes_rsp_valid_i, aes_rsp_i
+  key_o                                        // zero while stale blocks are still out
+  tick_valid_o, tick_bits_o[2 x NUM_CHANNELS]  // bit j is stream 0 bit 2 x NUM_CHANNELS x t + j
+  tick_take_i
+  control_o[B], control_ready_o                // current pattern, next pattern complete
+  control_advance_i                            // next becomes current
+
+A stage loads the key only when none is held, so later stages under the
+same grant leave the stream running. Ticks and control are offered only
+after a commit. Stream 0 blocks wait in a FIFO of four. A stream 0 block is
+requested first while fewer than three are held, in flight or requested
+(fewer than one before the first tick of the key), otherwise a stream 1
+block while the next control is incomplete, otherwise a stream 0 block
+while the FIFO has room.
 
 ``bfs_aes``::
 
