@@ -44,6 +44,7 @@ module bfs_keystream #(
   localparam int unsigned CHUNK_COUNT_WIDTH = $clog2(CONTROL_CHUNKS + 4 * CHUNKS_PER_BLOCK + 1);
   localparam int unsigned STAGING_WIDTH = $clog2(CHUNKS_PER_BLOCK + 1);
   localparam int unsigned COUNTER_WIDTH = 64;
+  localparam int unsigned COUNTER_LOW = 32;
   localparam int unsigned FLIGHT_DEPTH = 2;
   localparam int unsigned FLIGHT_WIDTH = $clog2(FLIGHT_DEPTH + 1);
   localparam int unsigned SLOT_WIDTH = $clog2(FLIGHT_DEPTH);
@@ -77,6 +78,7 @@ module bfs_keystream #(
   logic req_stream_q;
   block_t req_block_q;
   counter_t counter_q[2];
+  logic [1:0] carry_q;
   logic issue;
   logic raise;
   logic raise_stream;
@@ -85,8 +87,7 @@ module bfs_keystream #(
   logic flight_stream_q[FLIGHT_DEPTH];
   logic [FLIGHT_WIDTH-1:0] flight_count_q;
   logic [FLIGHT_WIDTH-1:0] flight_count_d;
-  logic [FLIGHT_WIDTH-1:0] flight0;
-  logic [FLIGHT_WIDTH-1:0] flight1;
+  logic [FLIGHT_WIDTH-1:0] flight_q[2];
   logic [SLOT_WIDTH-1:0] flight_slot;
   logic returned;
   logic return_stream;
@@ -125,28 +126,16 @@ module bfs_keystream #(
   assign clear = (!grant_i && !open_i) || drop_i;
   assign load_key = stage_i && !keyed_q && !clear;
 
-  // in-flight count per stream
-  always_comb begin
-    flight0 = '0;
-    flight1 = '0;
-    for (int unsigned slot = 0; slot < FLIGHT_DEPTH; slot++) begin
-      if (FLIGHT_WIDTH'(slot) < flight_count_q) begin
-        if (flight_stream_q[slot]) flight1 = flight1 + 1'b1;
-        else flight0 = flight0 + 1'b1;
-      end
-    end
-  end
-
   // request choice
-  assign level0 = FILL_LEVEL_WIDTH'(fifo_count_q) + FILL_LEVEL_WIDTH'(flight0) +
+  assign level0 = FILL_LEVEL_WIDTH'(fifo_count_q) + FILL_LEVEL_WIDTH'(flight_q[0]) +
       FILL_LEVEL_WIDTH'(req_valid_q && !req_stream_q);
   assign have1 = next_chunks_q + CHUNK_COUNT_WIDTH'(staging_chunks_q) +
       CHUNK_COUNT_WIDTH'(CHUNKS_PER_BLOCK) *
-      (CHUNK_COUNT_WIDTH'(flight1) + CHUNK_COUNT_WIDTH'(req_valid_q && req_stream_q));
+      (CHUNK_COUNT_WIDTH'(flight_q[1]) + CHUNK_COUNT_WIDTH'(req_valid_q && req_stream_q));
   assign want0 = level0 < FILL_LEVEL_WIDTH'(FIFO_DEPTH);
   assign want1 = have1 < CHUNK_COUNT_WIDTH'(CONTROL_CHUNKS);
   assign urgent0 = level0 < (started_q ? RESERVE_RUNNING : RESERVE_OPENING);
-  assign raise = keyed_q && !drain_q && !clear && !req_valid_q && (want0 || want1);
+  assign raise = keyed_q && !drain_q && !clear && !req_valid_q && carry_q == '0 && (want0 || want1);
   assign raise_stream = want1 && !(want0 && urgent0);
 
   assign issue = aes_req_valid_o && aes_req_ready_i;
@@ -173,6 +162,7 @@ module bfs_keystream #(
       req_block_q <= '0;
       counter_q[0] <= '0;
       counter_q[1] <= '0;
+      carry_q <= '0;
     end else begin
       if (issue) begin
         req_valid_q  <= 1'b0;
@@ -187,6 +177,7 @@ module bfs_keystream #(
         started_q <= 1'b0;
         counter_q[0] <= '0;
         counter_q[1] <= '0;
+        carry_q <= '0;
       end else begin
         if (load_key) begin
           key_q   <= session_key_i;
@@ -195,10 +186,23 @@ module bfs_keystream #(
         if (commit_i && keyed_q) committed_q <= 1'b1;
         if (tick_take_i) started_q <= 1'b1;
         if (raise) begin
-          req_valid_q <= 1'b1;
+          req_valid_q  <= 1'b1;
           req_stream_q <= raise_stream;
-          req_block_q <= counter_block(raise_stream, counter_q[raise_stream]);
-          counter_q[raise_stream] <= counter_q[raise_stream] + 1'b1;
+          req_block_q  <= counter_block(raise_stream, counter_q[raise_stream]);
+        end
+
+        // the counter moves when its block enters the engine, low half first
+        // and the carry into the high half one cycle later; no request is
+        // raised in between, and a stale request moves nothing
+        for (int unsigned stream = 0; stream < 2; stream++) begin
+          if (issue && !drain_q && req_stream_q == 1'(stream)) begin
+            counter_q[stream][COUNTER_LOW-1:0] <= counter_q[stream][COUNTER_LOW-1:0] + 1'b1;
+            carry_q[stream] <= &counter_q[stream][COUNTER_LOW-1:0];
+          end else if (carry_q[stream]) begin
+            counter_q[stream][COUNTER_WIDTH-1:COUNTER_LOW] <=
+                counter_q[stream][COUNTER_WIDTH-1:COUNTER_LOW] + 1'b1;
+            carry_q[stream] <= 1'b0;
+          end
         end
       end
     end
@@ -217,6 +221,8 @@ module bfs_keystream #(
     if (!rst_n) begin
       for (int unsigned slot = 0; slot < FLIGHT_DEPTH; slot++) flight_stream_q[slot] <= 1'b0;
       flight_count_q <= '0;
+      flight_q[0] <= '0;
+      flight_q[1] <= '0;
       drain_q <= 1'b0;
     end else begin
       if (returned) begin
@@ -227,6 +233,11 @@ module bfs_keystream #(
       end
       if (issue) flight_stream_q[flight_slot] <= req_stream_q;
       flight_count_q <= flight_count_d;
+      for (int unsigned stream = 0; stream < 2; stream++) begin
+        flight_q[stream] <= flight_q[stream] +
+            FLIGHT_WIDTH'(issue && req_stream_q == 1'(stream)) -
+            FLIGHT_WIDTH'(returned && return_stream == 1'(stream));
+      end
       drain_q <= (clear || drain_q) && (flight_count_d != '0 || (req_valid_q && !issue));
     end
   end
@@ -381,6 +392,9 @@ module bfs_keystream #(
 
   result_owner_a :
   assert property (@(posedge clk) disable iff (!rst_n) returned |-> flight_count_q != '0);
+
+  flight_split_a :
+  assert property (@(posedge clk) disable iff (!rst_n) flight_q[0] + flight_q[1] == flight_count_q);
 
   // nothing under a new key before the stale blocks are back
   drain_quiet_a :
