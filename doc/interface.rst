@@ -1512,10 +1512,12 @@ keystream's own copy of the key (``key_o``), not the authenticator's.
 A stage loads the key only when none is held, so later stages under the
 same grant leave the stream running. Ticks and control are offered only
 after a commit. Stream 0 blocks wait in a FIFO of four. A stream 0 block is
-requested first while fewer than three are held, in flight or requested
-(fewer than one before the first tick of the key), otherwise a stream 1
-block while the next control is incomplete, otherwise a stream 0 block
-while the FIFO has room.
+requested first while fewer than R are held, in flight or requested,
+otherwise a stream 1 block while the next control is incomplete, otherwise
+a stream 0 block while the FIFO has room. R is one before the first tick
+under the key, and afterwards 1 + ceil(64 / T) but at most four, where T is
+``SHIFT_DIV x 64 / NUM_CHANNELS``, the cycles in which the ticks use up one
+block (three at the default, four at 16 channels).
 
 ``bfs_aes``::
 

@@ -49,10 +49,16 @@ module bfs_keystream #(
   localparam int unsigned FLIGHT_WIDTH = $clog2(FLIGHT_DEPTH + 1);
   localparam int unsigned SLOT_WIDTH = $clog2(FLIGHT_DEPTH);
 
-  // a running session keeps three blocks of stream 0 in hand before the
-  // butterfly control may take the engine; until the first tick one is enough,
-  // so the first pattern's control is complete early in a short flush
-  localparam logic [FILL_LEVEL_WIDTH-1:0] RESERVE_RUNNING = FILL_LEVEL_WIDTH'(3);
+  // a running session keeps enough stream 0 blocks in hand to cover a refill
+  // that waits behind a stream 1 block (two engine intervals and the latency,
+  // 64 cycles) before the butterfly control may take the engine; until the
+  // first tick one block is enough, so the first pattern's control is complete
+  // early in a short flush
+  localparam int unsigned REFILL_CYCLES = 64;
+  localparam int unsigned BLOCK_CYCLES = TICKS_PER_BLOCK * CFG.SHIFT_DIV;
+  localparam int unsigned RESERVE_BLOCKS = 1 + (REFILL_CYCLES + BLOCK_CYCLES - 1) / BLOCK_CYCLES;
+  localparam logic [FILL_LEVEL_WIDTH-1:0] RESERVE_RUNNING =
+      FILL_LEVEL_WIDTH'(RESERVE_BLOCKS < FIFO_DEPTH ? RESERVE_BLOCKS : FIFO_DEPTH);
   localparam logic [FILL_LEVEL_WIDTH-1:0] RESERVE_OPENING = FILL_LEVEL_WIDTH'(1);
 
   typedef logic [BLOCK_WIDTH-1:0] block_t;

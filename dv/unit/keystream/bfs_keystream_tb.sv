@@ -64,6 +64,7 @@ module bfs_keystream_tb #(
     cfg = bfs_pkg::CFG_DEFAULT;
     cfg.NUM_CHAINS = NUM_CHAINS;
     cfg.NUM_CHANNELS = NUM_CHANNELS;
+    cfg.SHIFT_DIV = NUM_CHANNELS > 12 ? 6 : 4;
     return cfg;
   endfunction
 
