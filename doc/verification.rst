@@ -100,8 +100,9 @@ The checkers below run in every cycle of every test.
    * - pattern shape
      - ticks inside a pattern come at least ``SHIFT_DIV`` cycles apart, and
        in every later cycle of a longer gap (a withheld tick) ``scan_out`` is
-       zero. Every shift follows its strobe by the delay of the first shift
-       of the session, so a withheld tick shifts no chain. Each
+       zero, as it is from the end of a capture phase to the first tick of
+       the next pattern. Every shift follows its strobe by the delay of the
+       first shift of the session, so a withheld tick shifts no chain. Each
        pattern shifts L (or M x L) times, the capture phase is D dead
        cycles, launch and capture pulses of groups 0 to 3 with G idle cycles
        between groups, and at least D dead cycles
@@ -374,10 +375,13 @@ the default run, and ``scramble_compressed``, ``scramble_full``,
    * - ``keystream_underrun``
      - compressed sessions with L = 1, 8 and 24 (8 and 40 above 12
        channels), six patterns each checked bit for bit with the stall rules
-       of the pattern shape checker. Where the blocks a pattern needs, at 20
-       cycles each, take over 1.1 times the cycles of its ticks and capture
-       phase (every L of the test at the default and the large point), at
-       least one tick must be withheld
+       of the pattern shape checker, then one session at the shortest L
+       whose keystream load is at most 0.9. The load is the cycles of the
+       AES blocks a pattern needs, at 20 each, over the cycles of its ticks
+       and capture phase. Stall cycles are those inside a pattern plus the
+       excess of each gap between patterns over the shortest gap of the
+       test. Every L with a load above 1.1 (all short L at the default and
+       the large point) must stall
    * - ``challenge_rekeys``
      - a challenge in a session, with entropy always valid, ends it at its
        boundary. The next grant takes a new key and its session is checked

@@ -366,6 +366,10 @@ void PinChecker::sample(Bench &b) {
     // a due tick withheld for keystream
     b.tester.withheld();
     if (any(scan_out) && reported_++ < 5) b.fail("scan_out non-zero in a withheld tick");
+  } else if (state_ == kOpen && tick_in_pattern_ == 0 && !in_capture_ && cse && shifts_in_pattern_ == 0 &&
+             any(scan_out) && reported_++ < 5) {
+    // the first tick of a pattern may be withheld for its butterfly control
+    b.fail("scan_out non-zero before the first tick of a pattern");
   }
 
   if (state_ == kOpen || state_ == kClosing) {

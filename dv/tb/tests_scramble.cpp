@@ -187,33 +187,58 @@ void scramble_wrong_key(Bench &b) {
 
 // AES blocks a compressed pattern needs at 20 cycles each, against the
 // cycles of its ticks and capture phase at the reset timing
-bool keystream_short(const Bench &b, unsigned length) {
+double keystream_load(const Bench &b, unsigned length) {
   const TopConfig &c = b.config;
   const unsigned ticks = c.chains_per_channel() + c.min_fill() + length;
   unsigned stages = 0;
   while ((1u << stages) < c.num_chains) stages++;
   const double blocks = double(ticks) * 2 * c.num_channels / 128 + double(c.num_chains / 2) * stages / 128;
   const double cycles = double(ticks) * c.shift_div + 4 + 8 + 3 * 2 + 4;
-  return blocks * 20 > cycles * 1.1;
+  return blocks * 20 / cycles;
 }
 
-// short chains at which the keystream cannot keep up: stalls withhold the
-// strobe, shift nothing and leave scan_out at zero
+// Short chains at which the keystream cannot keep up, and one long chain as
+// the reference gap between patterns. Stalls withhold the strobe, shift
+// nothing and leave scan_out at zero, inside a pattern or before its first
+// tick.
 void keystream_underrun(Bench &b) {
   if (!boot(b, kLcManufacturing)) return;
   std::vector<unsigned> lengths{1, 8, 24};
   if (b.config.num_channels > 12) lengths = {8, 40};
+  unsigned reference = lengths.back();
+  while (reference < b.config.max_chain_len && keystream_load(b, reference) > 0.9) reference++;
+  lengths.push_back(reference);
+  struct Run {
+    unsigned length;
+    uint64_t inside = 0;
+    std::vector<uint64_t> gaps;
+  };
+  std::vector<Run> runs;
+  uint64_t shortest = ~uint64_t(0);
   for (unsigned length : lengths) {
     const uint64_t before = b.pins.shifts_checked;
-    const uint64_t stalls = b.tester.stall_cycles;
     if (!open_session(b, kModeCompressed, length)) return;
     run_patterns(b, 6);
+    Run run{length};
+    const std::vector<PatternTiming> &timing = b.tester.timing;
+    for (size_t p = 1; p < timing.size(); p++) {
+      run.gaps.push_back(timing[p].first_strobe - timing[p - 1].last_strobe);
+      shortest = std::min(shortest, run.gaps.back());
+    }
+    for (const PatternTiming &pattern : timing) run.inside += pattern.stall_cycles;
+    runs.push_back(run);
     abort_session(b);
     patterns_checked(b, before, "L " + std::to_string(length));
-    std::printf("  [%s] L %u: %llu stall cycles in 6 patterns\n", b.name.c_str(), length,
-                (unsigned long long)(b.tester.stall_cycles - stalls));
-    if (keystream_short(b, length))
-      b.check(b.tester.stall_cycles > stalls, "cover point keystream stall not hit at L " + std::to_string(length));
+  }
+  for (const Run &run : runs) {
+    uint64_t boundary = 0;
+    for (uint64_t gap : run.gaps) boundary += gap - shortest;
+    const double load = keystream_load(b, run.length);
+    std::printf("  [%s] L %u: keystream load %.2f, %llu stall cycles inside and %llu before the first tick in %zu patterns\n",
+                b.name.c_str(), run.length, load, (unsigned long long)run.inside, (unsigned long long)boundary,
+                run.gaps.size() + 1);
+    if (load > 1.1)
+      b.check(run.inside + boundary > 0, "cover point keystream stall not hit at L " + std::to_string(run.length));
   }
   b.check_status("after the short sessions");
 }
