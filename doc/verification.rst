@@ -165,7 +165,7 @@ Build points
      - 8
      - 6
      - 24
-     - sweep set
+     - sweep set and ``abort_in_keystream_stall``
    * - ``top-idle``
      - 64
      - 2
@@ -173,7 +173,7 @@ Build points
      - 2
      - 4
      - 12
-     - idle expiry and one compressed session
+     - idle expiry, one compressed session and ``idle_expiry_rekeys``
 
 The sample core has 32 cells per chain at every point. The sweep set is
 ``compressed_manufacturing``, ``full_returned``, ``abort_phases``,
@@ -403,6 +403,19 @@ the default run, and ``scramble_compressed``, ``scramble_full``,
      - a chain stuck at one when an apply starts: the flush fails with the
        grant kept and the core held, then the repaired chain and a second
        apply open a session whose tick and pattern counters continue
+   * - ``refused_mode_then_apply``
+     - a level 2 grant with full scan in the TAP bank: the commit refuses
+       the mode, then an apply of compressed scan under the same grant opens
+       a session checked from tick 0 under the grant's key
+   * - ``abort_in_keystream_stall``
+     - three times, at L = 1, a CONFIG abort whose update comes 40 to 80
+       cycles after the last tick of a pattern, while the first tick of the
+       next waits for keystream: mission within the abort bound, no further
+       strobe, and a cover point for an abort before the withheld tick. Run
+       at the default and the large point only, where L = 1 stalls
+   * - ``idle_expiry_rekeys``
+     - at the idle point, a silent tester lets the grant of a compressed
+       session expire, then the next grant's session is checked from tick 0
    * - ``entropy_stall_in_session``
      - entropy stalled for 40,000 cycles from the start of a session. A
        challenge ends the session, CHALLENGE shows valid = 0 until the stall

@@ -420,6 +420,85 @@ void failed_flush_keeps_stream(Bench &b) {
   abort_session(b);
 }
 
+// a grant whose first commit refuses the mode keeps its key, and an apply of
+// an allowed mode opens the session at tick 0 under that key
+void refused_mode_then_apply(Bench &b) {
+  if (!boot(b, kLcReturned)) return;
+  write_scan(b, kModeFull, session_length(b), 0);
+  if (!b.authenticate(kLevelCompressed)) return;
+  b.run(b.config.flush_length() + 600);
+  b.model.opened(b.model.entry());
+  StatusMask mask;
+  mask.refusal = true;
+  b.check_status("refused mode", mask);
+  b.check(b.pins.mission() && b.pins.strobes == 0, "pins opened for a refused mode");
+  const uint64_t grants = b.tester.grants();
+  write_scan(b, kModeCompressed, session_length(b), 0);
+  b.config_op(kCfgOpApply, 0, 0);
+  b.pins.arm(kModeCompressed, b.model.tap_bank);
+  if (!wait_session(b)) return;
+  run_patterns(b, 2);
+  b.check(b.tester.grants() == grants, "apply made a new grant at the tester");
+  b.check(b.tester.session().tick() == b.pins.strobes, "tick counter against the strobes");
+  b.check_status("session after the refused mode");
+  abort_session(b);
+}
+
+// an abort that lands while the first tick of a pattern waits for keystream
+void abort_in_keystream_stall(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  const unsigned length = 1;
+  if (keystream_load(b, length) < 1.1)
+    return b.fail("keystream load " + std::to_string(keystream_load(b, length)) + " at L 1, this point has no stall");
+  unsigned hit = 0;
+  for (int round = 0; round < 3; round++) {
+    if (!open_session(b, kModeCompressed, length)) return;
+    run_patterns(b, 1 + round);
+    b.config_op(kCfgOpAbort, 0, 0, false);
+    const uint64_t wait = 40 + 20 * round;
+    if (!b.run_until([&] { return b.pins.tick_in_pattern() == 0 && !b.pins.in_capture() && b.pins.patterns > 0 &&
+                                  b.cycle >= b.pins.last_strobe() + wait; },
+                     pattern_cycles(b, length) * 4))
+      return b.fail("no withheld first tick");
+    const uint64_t waiting_since = b.pins.last_strobe();
+    b.dr_update();
+    const uint64_t start = b.last_update;
+    b.pins.closing(start + kCrossing);
+    b.model.abort();
+    if (!wait_mission_after(b, start, b.config.abort_to_mission_limit() + kCrossing)) return;
+    if (b.pins.last_strobe() == waiting_since) hit++;
+  }
+  std::printf("  [%s] %u of 3 aborts landed before the withheld tick\n", b.name.c_str(), hit);
+  b.check(hit > 0, "cover point abort in a withheld first tick not hit");
+  const uint64_t checked = b.pins.shifts_checked;
+  if (!open_session(b, kModeCompressed, length)) return;
+  run_patterns(b, 2);
+  patterns_checked(b, checked, "session after the aborts");
+  abort_session(b);
+  b.check_status("end");
+}
+
+// idle expiry ends the grant and clears its keystream, the next grant starts at tick 0
+void idle_expiry_rekeys(Bench &b) {
+  if (b.config.grant_idle_log2 > 16) return b.fail("the idle limit of this build is too long to simulate");
+  if (!boot(b, kLcManufacturing)) return;
+  if (!open_session(b, kModeCompressed)) return;
+  const uint64_t limit = b.config.grant_idle_limit();
+  if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > b.last_update; },
+                   limit + b.config.abort_to_mission_limit() + 4000))
+    return b.fail("grant did not expire");
+  b.pins.close();
+  b.model.grant_expired();
+  b.model.flush_passed();
+  b.check_status("after idle expiry");
+  const uint64_t checked = b.pins.shifts_checked;
+  if (!open_session(b, kModeCompressed)) return;
+  run_patterns(b, 2);
+  patterns_checked(b, checked, "session after the expiry");
+  b.check(b.tester.grants() == 2, "grants seen by the tester");
+  abort_session(b);
+}
+
 // entropy stalled through a session and a challenge that ends it
 void entropy_stall_in_session(Bench &b) {
   if (!boot(b, kLcManufacturing)) return;
@@ -527,6 +606,9 @@ std::vector<TestCase> scramble_tests() {
   t.push_back({"apply_keeps_stream", 0x200A, apply_keeps_stream});
   t.push_back({"entropy_stall_in_session", 0x200B, entropy_stall_in_session});
   t.push_back({"failed_flush_keeps_stream", 0x200C, failed_flush_keeps_stream});
+  t.push_back({"refused_mode_then_apply", 0x200D, refused_mode_then_apply});
+  t.push_back({"abort_in_keystream_stall", 0x200E, abort_in_keystream_stall});
+  t.push_back({"idle_expiry_rekeys", 0x200F, idle_expiry_rekeys, false});
   t.push_back({"scramble_random_a", seed_scramble_random_a, scramble_random});
   t.push_back({"scramble_random_b", seed_scramble_random_b, scramble_random});
   return t;

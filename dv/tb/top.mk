@@ -40,10 +40,11 @@ top-mid: top-build-mid
 	$(BUILD)/top_mid/top_mid $(TOP_RUN) $(TOP_SWEEP_TESTS)
 
 top-large: top-build-large
-	$(BUILD)/top_large/top_large $(TOP_RUN) $(TOP_SWEEP_TESTS)
+	$(BUILD)/top_large/top_large $(TOP_RUN) $(TOP_SWEEP_TESTS) $(TOP_LARGE_TESTS)
 
 top-idle: top-build-idle
-	$(BUILD)/top_idle/top_idle $(TOP_RUN) --test grant_expiry_idle --test compressed_manufacturing
+	$(BUILD)/top_idle/top_idle $(TOP_RUN) --test grant_expiry_idle --test compressed_manufacturing \
+	  --test idle_expiry_rekeys
 
 measure-grant-to-open: top-build-small top-build-mid top-build-default top-build-large
 	@printf '%-14s %-8s %-8s %-8s %s\n' MAX_CHAIN_LEN cycles limit result first-pattern-stalls
@@ -56,6 +57,8 @@ measure-grant-to-open: top-build-small top-build-mid top-build-default top-build
 TOP_SOURCES += dv/tb/scan_tester.cpp dv/tb/tests_scramble.cpp
 TOP_SWEEP_TESTS += --test scramble_compressed --test scramble_full --test keystream_underrun \
   --test challenge_rekeys --test abort_in_entry_flush --test apply_keeps_stream
+# points at which the keystream falls short at L = 1
+TOP_LARGE_TESTS = --test abort_in_keystream_stall
 .PHONY: measure-keystream-stalls
 
 measure-keystream-stalls: top-build-default top-build-large
