@@ -624,7 +624,7 @@ int measure_keystream_stalls(const BenchOptions &options) {
   Bench b("measure", run, default_personality());
   const TopConfig &c = b.config;
   std::vector<unsigned> lengths{1, 8, 16, 24, 32, 40, 48, 56, 64, 72, 80, 96, 128, 160, 200};
-  if (c.num_channels > 12) lengths = {8, 40, 100, 200, 250, 300, 350, 400, 450, 500, 600, 800};
+  if (c.num_channels > 12) lengths = {8, 40, 100, 200, 250, 300, 350, 400, 450, 500, 600, 800, 1200, 2000, 4000};
   struct Row {
     unsigned length;
     double inside;
