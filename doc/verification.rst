@@ -356,8 +356,8 @@ computes each keystream block with OpenSSL AES-128 from the counter block of
 the specification. Every test that opens a scan session therefore checks the
 scrambled pins, the previous tests included. The tests below are added to
 the default run, and ``scramble_compressed``, ``scramble_full``,
-``keystream_underrun``, ``challenge_rekeys``, ``abort_in_entry_flush`` and
-``apply_keeps_stream`` to the sweep set.
+``keystream_underrun``, ``challenge_rekeys``, ``abort_in_entry_flush``,
+``apply_keeps_stream`` and ``scramble_random_a`` to the sweep set.
 
 .. list-table::
    :header-rows: 1
@@ -413,6 +413,11 @@ the default run, and ``scramble_compressed``, ``scramble_full``,
        next waits for keystream: mission within the abort bound, no further
        strobe, and a cover point for an abort before the withheld tick. Run
        at the default and the large point only, where L = 1 stalls
+   * - ``lbist_round_trip_keeps_stream``
+     - an apply to LBIST (one seed, four patterns) from a compressed
+       session and an apply back under the same grant: the run shows its
+       capture pulses with the pins closed and leaves to mission, then
+       both counters continue. The LBIST result is not checked here
    * - ``idle_expiry_rekeys``
      - at the idle point, a silent tester lets the grant of a compressed
        session expire, then the next grant's session is checked from tick 0

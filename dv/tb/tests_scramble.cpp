@@ -478,6 +478,60 @@ void abort_in_keystream_stall(Bench &b) {
   b.check_status("end");
 }
 
+// a move to LBIST and back under one grant continues t and p; LBIST uses no
+// keystream, and its result is not checked here
+constexpr uint32_t kRoundTripSeed = 0x0BADC0DE;
+constexpr uint32_t kRoundTripPatterns = 4;
+
+void lbist_round_trip_keeps_stream(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  if (!open_session(b, kModeCompressed)) return;
+  run_patterns(b, 2);
+  for (auto [address, data] : {std::pair<unsigned, uint32_t>{kCfgSeedBase, kRoundTripSeed},
+                               {kCfgCountBase, kRoundTripPatterns}, {kCfgMode, kModeLbist}}) {
+    b.config_write(address, data);
+    b.model.config_write(address, data);
+  }
+  const uint64_t patterns = b.pins.patterns;
+  b.config_op(kCfgOpApply, 0, 0);
+  b.pins.closing(~uint64_t(0));
+  if (!b.run_until([&] { return b.pins.patterns > patterns && b.pins.flush_count > 0; },
+                   pattern_cycles(b, session_length(b)) * 2))
+    return b.fail("apply did not reach the flush");
+  b.pins.close();
+  const uint64_t ticks = b.tester.session().tick();
+  const uint64_t butterfly = b.tester.session().patterns();
+
+  // the run shows as capture pulses with the pins closed, then the exit flush releases the core
+  unsigned pulses = 0;
+  const uint64_t run_limit = uint64_t(session_length(b)) * (kRoundTripPatterns + 1) * b.config.shift_div * 4 +
+                             3 * b.config.flush_length() + 4000;
+  const uint64_t start = b.cycle;
+  b.run_until([&] {
+    const unsigned enables = b.top->core_clock_enable & 0xF;
+    if (!b.top->core_scan_enable && enables != 0 && enables != 0xF) pulses++;
+    return pulses > 0 && b.pins.mission() && b.pins.mission_since > start;
+  }, run_limit);
+  std::printf("  [%s] %u capture pulses with the pins closed\n", b.name.c_str(), pulses);
+  if (pulses < 2 * 4 * kRoundTripPatterns || !b.pins.mission())
+    return b.fail("LBIST did not run and return to mission: " + b.read_status().describe());
+  b.model.opened(b.model.entry());
+  b.model.mode = kModeMission;
+
+  b.config_write(kCfgMode, kModeCompressed);
+  b.model.config_write(kCfgMode, kModeCompressed);
+  b.config_op(kCfgOpApply, 0, 0);
+  b.pins.arm(kModeCompressed, b.model.tap_bank);
+  if (!b.wait_open(b.config.grant_to_open_limit() + 4000))
+    return b.fail("no session after LBIST: " + b.read_status().describe());
+  b.model.opened(b.model.entry());
+  run_patterns(b, 2);
+  b.check(b.tester.session().tick() > ticks && b.tester.session().tick() == b.pins.strobes,
+          "tick counter did not continue across LBIST");
+  b.check(b.tester.session().patterns() > butterfly, "pattern counter did not continue across LBIST");
+  abort_session(b);
+}
+
 // idle expiry ends the grant and clears its keystream, the next grant starts at tick 0
 void idle_expiry_rekeys(Bench &b) {
   if (b.config.grant_idle_log2 > 16) return b.fail("the idle limit of this build is too long to simulate");
@@ -609,6 +663,7 @@ std::vector<TestCase> scramble_tests() {
   t.push_back({"refused_mode_then_apply", 0x200D, refused_mode_then_apply});
   t.push_back({"abort_in_keystream_stall", 0x200E, abort_in_keystream_stall});
   t.push_back({"idle_expiry_rekeys", 0x200F, idle_expiry_rekeys, false});
+  t.push_back({"lbist_round_trip_keeps_stream", 0x2010, lbist_round_trip_keeps_stream});
   t.push_back({"scramble_random_a", seed_scramble_random_a, scramble_random});
   t.push_back({"scramble_random_b", seed_scramble_random_b, scramble_random});
   return t;
