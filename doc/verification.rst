@@ -445,6 +445,76 @@ last strobe of a pattern to the first of the next, counts beyond the
 shortest gap seen at that point. It prints the stall cycles per pattern and
 the shortest L from which no longer L stalls.
 
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - L
+     - ticks a pattern
+     - withheld inside
+     - first-tick wait
+     - stall cycles a pattern
+   * - default
+     - 1
+     - 45
+     - 0
+     - 71
+     - 71
+   * - default
+     - 24
+     - 68
+     - 0
+     - 39
+     - 39
+   * - default
+     - 40
+     - 84
+     - 0
+     - 18.8
+     - 18.8
+   * - default
+     - 48 to 200
+     - 92 to 244
+     - 0
+     - 0
+     - 0
+   * - large
+     - 8
+     - 48
+     - 0
+     - 295
+     - 295
+   * - large
+     - 200
+     - 240
+     - 0
+     - 103
+     - 103
+   * - large
+     - 250
+     - 290
+     - 0
+     - 53
+     - 53
+   * - large
+     - 300 to 4,000
+     - 340 to 4,040
+     - 1
+     - 0
+     - 1
+
+At the default point no tick is withheld from L = 48 (92 ticks a pattern),
+against about 110 ticks in the keystream budget of the architecture. Below
+that the stalls fall only on the first tick of each pattern, which waits for
+its butterfly control. At 16 channels with ``SHIFT_DIV`` 6 one tick early in
+the mask phase of every pattern is withheld for one cycle at every L up to
+4,000, so no L free of stalls was found there.
+
+``make measure-grant-to-open`` gives the same figures with the scrambler as
+in the results below (147, 339, 1,107 and 4,179 cycles), with the FIFO and
+the first butterfly control filled during the flush. The first pattern has
+no withheld tick, except one cycle at the large point.
+
 Cover points
 ------------
 
@@ -502,7 +572,7 @@ files of an earlier build in place. Every test passed.
      - 4,179
      - 4,296
 
-The scrambler, LBIST and the APB register block were not exercised beyond
+LBIST and the APB register block were not exercised beyond
 the refusals and APB completion that the specification states for them. The
 correcting decoder is also tested by ``unit-rsdec`` and through the
 key-store load of ``unit-syndrome``. The tests with corrupted records
