@@ -392,6 +392,13 @@ the default run, and ``scramble_compressed``, ``scramble_full``,
        into the entry flush (half of it at the small point), while the FIFO
        and the first butterfly control fill: no strobe, mission within the
        abort bound. A third grant then opens a session checked from tick 0
+   * - ``abort_at_entry_commit``
+     - 23 grants, each with a CONFIG abort whose Update-DR comes 44 to 0
+       cycles (in steps of 2) before the first strobe of a reference
+       session, counted from the rise of ``quiesce_req``. A session that
+       opens before the abort arrives is checked from tick 0. Cover points
+       for sessions that opened and that did not, then a session of a
+       further grant is checked from tick 0
    * - ``rst_mid_session_rekeys``
      - ``rst_n`` in a shift tick of a compressed and of a full-scan session,
        then a session checked from tick 0 under the next key

@@ -328,6 +328,51 @@ void stop_in_entry_flush(Bench &b, FlushStop stop) {
   b.check_status("end");
 }
 
+// CONFIG aborts whose crossing lands around the commit of the entry
+// transition: a session that opened first is checked from tick 0 and closed,
+// and every later grant again starts its keystream at zero
+void abort_at_entry_commit(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  if (!open_session(b, kModeCompressed)) return;
+  const uint64_t open_after = b.pins.first_strobe - b.pins.last_quiesce_rise;
+  abort_session(b);
+  unsigned opened = 0, closed = 0;
+  for (int early = 44; early >= 0 && b.errors == 0; early -= 2) {
+    write_scan(b, kModeCompressed, session_length(b), 0);
+    const Challenge before = b.request_challenge(kLevelCompressed);
+    Challenge now;
+    if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce");
+    const AesBlock tag = expected_response(b.model.personality().test_key, now.nonce, now.device_id, kLevelCompressed);
+    b.send_response(tag);
+    b.model.response(tag);
+    const uint64_t response = b.last_update;
+    b.pins.arm(kModeCompressed, b.model.tap_bank);
+    const double ready = b.otp.ready_probability;
+    b.otp.ready_probability = 0;
+    b.config_op(kCfgOpAbort, 0, 0, false);
+    b.otp.ready_probability = ready;
+    if (!b.run_until([&] { return b.pins.last_quiesce_rise > response &&
+                                  b.cycle + unsigned(early) >= b.pins.last_quiesce_rise + open_after; }, 40000))
+      return b.fail("entry transition not seen");
+    const uint64_t strobes = b.pins.strobes;
+    b.dr_update();
+    const uint64_t start = b.last_update;
+    b.model.abort();
+    b.run(kCrossing);
+    b.pins.closing(b.cycle);
+    if (!wait_mission_after(b, start, b.config.abort_to_mission_limit() + kCrossing)) return;
+    (b.pins.strobes > strobes ? opened : closed)++;
+  }
+  std::printf("  [%s] %u sessions opened before the abort arrived, %u did not\n", b.name.c_str(), opened, closed);
+  b.check(opened > 0 && closed > 0, "cover points abort before and after the open not both hit");
+  const uint64_t checked = b.pins.shifts_checked;
+  if (!open_session(b, kModeCompressed)) return;
+  run_patterns(b, 2);
+  patterns_checked(b, checked, "session after the aborts");
+  abort_session(b);
+  b.check_status("end");
+}
+
 // rst_n in mid-session clears the key and the counters
 void rst_mid_session_rekeys(Bench &b) {
   if (!boot(b, kLcReturned)) return;
@@ -657,6 +702,7 @@ std::vector<TestCase> scramble_tests() {
   t.push_back({"trst_in_entry_flush", 0x2007, [](Bench &b) { stop_in_entry_flush(b, FlushStop::kTrst); }});
   t.push_back({"tlr_in_entry_flush", 0x2008, [](Bench &b) { stop_in_entry_flush(b, FlushStop::kTestLogicReset); }});
   t.push_back({"rst_mid_session_rekeys", 0x2009, rst_mid_session_rekeys});
+  t.push_back({"abort_at_entry_commit", 0x2011, abort_at_entry_commit});
   t.push_back({"apply_keeps_stream", 0x200A, apply_keeps_stream});
   t.push_back({"entropy_stall_in_session", 0x200B, entropy_stall_in_session});
   t.push_back({"failed_flush_keeps_stream", 0x200C, failed_flush_keeps_stream});
