@@ -420,6 +420,10 @@ the default run, and ``scramble_compressed``, ``scramble_full``,
        next waits for keystream: mission within the abort bound, no further
        strobe, and a cover point for an abort before the withheld tick. Run
        at the default and the large point only, where L = 1 stalls
+   * - ``mission_round_trip_keeps_stream``
+     - an apply to mission from a compressed session keeps the grant, and
+       an apply back into compressed scan 2,000 cycles later continues both
+       counters under the same key
    * - ``lbist_round_trip_keeps_stream``
      - an apply to LBIST (one seed, four patterns) from a compressed
        session and an apply back under the same grant: the run shows its

@@ -523,6 +523,40 @@ void abort_in_keystream_stall(Bench &b) {
   b.check_status("end");
 }
 
+// an apply to mission keeps the grant, and the next apply into compressed
+// scan takes the same key without restarting its counters
+void mission_round_trip_keeps_stream(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  if (!open_session(b, kModeCompressed)) return;
+  run_patterns(b, 2);
+  b.config_write(kCfgMode, kModeMission);
+  b.model.config_write(kCfgMode, kModeMission);
+  const uint64_t start = b.cycle;
+  b.config_op(kCfgOpApply, 0, 0);
+  b.pins.closing(~uint64_t(0));
+  if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > start; },
+                   pattern_cycles(b, session_length(b)) + b.config.abort_to_mission_limit() + 2000))
+    return b.fail("apply to mission did not reach mission");
+  b.pins.close();
+  b.model.opened(b.model.entry());
+  b.check_status("in mission under the grant");
+  const uint64_t ticks = b.tester.session().tick();
+  const uint64_t butterfly = b.tester.session().patterns();
+  b.run(2000);
+
+  b.config_write(kCfgMode, kModeCompressed);
+  b.model.config_write(kCfgMode, kModeCompressed);
+  b.config_op(kCfgOpApply, 0, 0);
+  b.pins.arm(kModeCompressed, b.model.tap_bank);
+  if (!wait_session(b)) return;
+  run_patterns(b, 2);
+  b.check(b.tester.session().tick() > ticks && b.tester.session().tick() == b.pins.strobes,
+          "tick counter did not continue across mission");
+  b.check(b.tester.session().patterns() > butterfly, "pattern counter did not continue across mission");
+  b.check_status("session after mission");
+  abort_session(b);
+}
+
 // a move to LBIST and back under one grant continues t and p; LBIST uses no
 // keystream, and its result is not checked here
 constexpr uint32_t kRoundTripSeed = 0x0BADC0DE;
@@ -710,6 +744,7 @@ std::vector<TestCase> scramble_tests() {
   t.push_back({"abort_in_keystream_stall", 0x200E, abort_in_keystream_stall});
   t.push_back({"idle_expiry_rekeys", 0x200F, idle_expiry_rekeys, false});
   t.push_back({"lbist_round_trip_keeps_stream", 0x2010, lbist_round_trip_keeps_stream});
+  t.push_back({"mission_round_trip_keeps_stream", 0x2012, mission_round_trip_keeps_stream});
   t.push_back({"scramble_random_a", seed_scramble_random_a, scramble_random});
   t.push_back({"scramble_random_b", seed_scramble_random_b, scramble_random});
   return t;
