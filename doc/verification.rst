@@ -387,11 +387,12 @@ the default run, and ``scramble_compressed``, ``scramble_full``,
        boundary. The next grant takes a new key and its session is checked
        from tick 0
    * - ``abort_in_entry_flush``, ``trst_in_entry_flush``,
-       ``tlr_in_entry_flush``
-     - twice, a CONFIG abort, ``trst_n`` or Test-Logic-Reset 60 shifts
-       into the entry flush (half of it at the small point), while the FIFO
-       and the first butterfly control fill: no strobe, mission within the
-       abort bound. A third grant then opens a session checked from tick 0
+       ``tlr_in_entry_flush``, ``rst_in_entry_flush``
+     - twice, a CONFIG abort, ``trst_n``, Test-Logic-Reset or ``rst_n`` 60
+       shifts into the entry flush (half of it at the small point), while
+       the FIFO and the first butterfly control fill: no strobe, mission
+       within the abort bound (for ``rst_n``, a boot and its flush). A third grant then
+       opens a session checked from tick 0
    * - ``abort_at_entry_commit``
      - 23 grants, each with a CONFIG abort whose Update-DR comes 44 to 0
        cycles (in steps of 2) before the first strobe of a reference

@@ -279,7 +279,7 @@ void challenge_rekeys(Bench &b) {
 
 // the session ends in the entry flush while the FIFO and the first butterfly
 // control fill; the next grant starts from zero under its new key
-enum class FlushStop { kAbort, kTrst, kTestLogicReset };
+enum class FlushStop { kAbort, kTrst, kTestLogicReset, kSystemReset };
 
 void stop_in_entry_flush(Bench &b, FlushStop stop) {
   if (!boot(b, kLcManufacturing)) return;
@@ -293,13 +293,17 @@ void stop_in_entry_flush(Bench &b, FlushStop stop) {
     b.send_response(tag);
     b.model.response(tag);
     b.pins.arm(kModeCompressed, b.model.tap_bank);
-    // the abort scan is staged up to exit1-dr while the otp holds the attempt
+    // The abort scan is staged up to exit1-dr while the otp holds the attempt.
+    // Otherwise idle tck cycles close the handshake of the response, so that
+    // rst_n finds no request to discard.
+    const double ready = b.otp.ready_probability;
+    b.otp.ready_probability = 0;
     if (stop == FlushStop::kAbort) {
-      const double ready = b.otp.ready_probability;
-      b.otp.ready_probability = 0;
       b.config_op(kCfgOpAbort, 0, 0, false);
-      b.otp.ready_probability = ready;
+    } else {
+      for (int i = 0; i < 8; i++) b.tck_cycle(0, 0);
     }
+    b.otp.ready_probability = ready;
     const uint64_t shifts = b.pins.shift_edges;
     if (!b.run_until([&] { return b.pins.shift_edges >= shifts + point; }, b.config.grant_to_open_limit() + 40000))
       return b.fail("entry flush not reached");
@@ -311,11 +315,19 @@ void stop_in_entry_flush(Bench &b, FlushStop stop) {
       b.model.abort();
     } else if (stop == FlushStop::kTrst) {
       b.trst();
-    } else {
+    } else if (stop == FlushStop::kTestLogicReset) {
       b.tlr();
+    } else {
+      b.assert_rst();
+      b.run(4);
+      b.release_rst();
+      if (!b.wait_boot()) return;
     }
     b.pins.closing(b.cycle + kCrossing);
-    if (!wait_mission_after(b, start, b.config.abort_to_mission_limit() + 2 * kCrossing + 40)) return;
+    // boot after rst_n has no bound of its own
+    const uint64_t bound = stop == FlushStop::kSystemReset ? b.cycle - start + 2 * b.config.flush_length()
+                                                           : b.config.abort_to_mission_limit() + 2 * kCrossing + 40;
+    if (!wait_mission_after(b, start, bound)) return;
     b.check(b.pins.strobes == 0, "a strobe after the stop in the flush");
     b.check_status("after the stop in the flush");
   }
@@ -735,6 +747,7 @@ std::vector<TestCase> scramble_tests() {
   t.push_back({"abort_in_entry_flush", 0x2006, [](Bench &b) { stop_in_entry_flush(b, FlushStop::kAbort); }});
   t.push_back({"trst_in_entry_flush", 0x2007, [](Bench &b) { stop_in_entry_flush(b, FlushStop::kTrst); }});
   t.push_back({"tlr_in_entry_flush", 0x2008, [](Bench &b) { stop_in_entry_flush(b, FlushStop::kTestLogicReset); }});
+  t.push_back({"rst_in_entry_flush", 0x2013, [](Bench &b) { stop_in_entry_flush(b, FlushStop::kSystemReset); }});
   t.push_back({"rst_mid_session_rekeys", 0x2009, rst_mid_session_rekeys});
   t.push_back({"abort_at_entry_commit", 0x2011, abort_at_entry_commit});
   t.push_back({"apply_keeps_stream", 0x200A, apply_keeps_stream});
