@@ -187,33 +187,58 @@ void scramble_wrong_key(Bench &b) {
 
 // AES blocks a compressed pattern needs at 20 cycles each, against the
 // cycles of its ticks and capture phase at the reset timing
-bool keystream_short(const Bench &b, unsigned length) {
+double keystream_load(const Bench &b, unsigned length) {
   const TopConfig &c = b.config;
   const unsigned ticks = c.chains_per_channel() + c.min_fill() + length;
   unsigned stages = 0;
   while ((1u << stages) < c.num_chains) stages++;
   const double blocks = double(ticks) * 2 * c.num_channels / 128 + double(c.num_chains / 2) * stages / 128;
   const double cycles = double(ticks) * c.shift_div + 4 + 8 + 3 * 2 + 4;
-  return blocks * 20 > cycles * 1.1;
+  return blocks * 20 / cycles;
 }
 
-// short chains at which the keystream cannot keep up: stalls withhold the
-// strobe, shift nothing and leave scan_out at zero
+// Short chains at which the keystream cannot keep up, and one long chain as
+// the reference gap between patterns. Stalls withhold the strobe, shift
+// nothing and leave scan_out at zero, inside a pattern or before its first
+// tick.
 void keystream_underrun(Bench &b) {
   if (!boot(b, kLcManufacturing)) return;
   std::vector<unsigned> lengths{1, 8, 24};
   if (b.config.num_channels > 12) lengths = {8, 40};
+  unsigned reference = lengths.back();
+  while (reference < b.config.max_chain_len && keystream_load(b, reference) > 0.9) reference++;
+  lengths.push_back(reference);
+  struct Run {
+    unsigned length;
+    uint64_t inside = 0;
+    std::vector<uint64_t> gaps;
+  };
+  std::vector<Run> runs;
+  uint64_t shortest = ~uint64_t(0);
   for (unsigned length : lengths) {
     const uint64_t before = b.pins.shifts_checked;
-    const uint64_t stalls = b.tester.stall_cycles;
     if (!open_session(b, kModeCompressed, length)) return;
     run_patterns(b, 6);
+    Run run{length};
+    const std::vector<PatternTiming> &timing = b.tester.timing;
+    for (size_t p = 1; p < timing.size(); p++) {
+      run.gaps.push_back(timing[p].first_strobe - timing[p - 1].last_strobe);
+      shortest = std::min(shortest, run.gaps.back());
+    }
+    for (const PatternTiming &pattern : timing) run.inside += pattern.stall_cycles;
+    runs.push_back(run);
     abort_session(b);
     patterns_checked(b, before, "L " + std::to_string(length));
-    std::printf("  [%s] L %u: %llu stall cycles in 6 patterns\n", b.name.c_str(), length,
-                (unsigned long long)(b.tester.stall_cycles - stalls));
-    if (keystream_short(b, length))
-      b.check(b.tester.stall_cycles > stalls, "cover point keystream stall not hit at L " + std::to_string(length));
+  }
+  for (const Run &run : runs) {
+    uint64_t boundary = 0;
+    for (uint64_t gap : run.gaps) boundary += gap - shortest;
+    const double load = keystream_load(b, run.length);
+    std::printf("  [%s] L %u: keystream load %.2f, %llu stall cycles inside and %llu before the first tick in %zu patterns\n",
+                b.name.c_str(), run.length, load, (unsigned long long)run.inside, (unsigned long long)boundary,
+                run.gaps.size() + 1);
+    if (load > 1.1)
+      b.check(run.inside + boundary > 0, "cover point keystream stall not hit at L " + std::to_string(run.length));
   }
   b.check_status("after the short sessions");
 }
@@ -254,7 +279,7 @@ void challenge_rekeys(Bench &b) {
 
 // the session ends in the entry flush while the FIFO and the first butterfly
 // control fill; the next grant starts from zero under its new key
-enum class FlushStop { kAbort, kTrst, kTestLogicReset };
+enum class FlushStop { kAbort, kTrst, kTestLogicReset, kSystemReset };
 
 void stop_in_entry_flush(Bench &b, FlushStop stop) {
   if (!boot(b, kLcManufacturing)) return;
@@ -268,13 +293,17 @@ void stop_in_entry_flush(Bench &b, FlushStop stop) {
     b.send_response(tag);
     b.model.response(tag);
     b.pins.arm(kModeCompressed, b.model.tap_bank);
-    // the abort scan is staged up to exit1-dr while the otp holds the attempt
+    // The abort scan is staged up to exit1-dr while the otp holds the attempt.
+    // Otherwise idle tck cycles close the handshake of the response, so that
+    // rst_n finds no request to discard.
+    const double ready = b.otp.ready_probability;
+    b.otp.ready_probability = 0;
     if (stop == FlushStop::kAbort) {
-      const double ready = b.otp.ready_probability;
-      b.otp.ready_probability = 0;
       b.config_op(kCfgOpAbort, 0, 0, false);
-      b.otp.ready_probability = ready;
+    } else {
+      for (int i = 0; i < 8; i++) b.tck_cycle(0, 0);
     }
+    b.otp.ready_probability = ready;
     const uint64_t shifts = b.pins.shift_edges;
     if (!b.run_until([&] { return b.pins.shift_edges >= shifts + point; }, b.config.grant_to_open_limit() + 40000))
       return b.fail("entry flush not reached");
@@ -286,11 +315,19 @@ void stop_in_entry_flush(Bench &b, FlushStop stop) {
       b.model.abort();
     } else if (stop == FlushStop::kTrst) {
       b.trst();
-    } else {
+    } else if (stop == FlushStop::kTestLogicReset) {
       b.tlr();
+    } else {
+      b.assert_rst();
+      b.run(4);
+      b.release_rst();
+      if (!b.wait_boot()) return;
     }
     b.pins.closing(b.cycle + kCrossing);
-    if (!wait_mission_after(b, start, b.config.abort_to_mission_limit() + 2 * kCrossing + 40)) return;
+    // boot after rst_n has no bound of its own
+    const uint64_t bound = stop == FlushStop::kSystemReset ? b.cycle - start + 2 * b.config.flush_length()
+                                                           : b.config.abort_to_mission_limit() + 2 * kCrossing + 40;
+    if (!wait_mission_after(b, start, bound)) return;
     b.check(b.pins.strobes == 0, "a strobe after the stop in the flush");
     b.check_status("after the stop in the flush");
   }
@@ -299,6 +336,51 @@ void stop_in_entry_flush(Bench &b, FlushStop stop) {
   run_patterns(b, 2);
   patterns_checked(b, checked, "session after the stops");
   b.check(b.tester.grants() == 3, "grants seen by the tester " + std::to_string(b.tester.grants()));
+  abort_session(b);
+  b.check_status("end");
+}
+
+// CONFIG aborts whose crossing lands around the commit of the entry
+// transition: a session that opened first is checked from tick 0 and closed,
+// and every later grant again starts its keystream at zero
+void abort_at_entry_commit(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  if (!open_session(b, kModeCompressed)) return;
+  const uint64_t open_after = b.pins.first_strobe - b.pins.last_quiesce_rise;
+  abort_session(b);
+  unsigned opened = 0, closed = 0;
+  for (int early = 44; early >= 0 && b.errors == 0; early -= 2) {
+    write_scan(b, kModeCompressed, session_length(b), 0);
+    const Challenge before = b.request_challenge(kLevelCompressed);
+    Challenge now;
+    if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce");
+    const AesBlock tag = expected_response(b.model.personality().test_key, now.nonce, now.device_id, kLevelCompressed);
+    b.send_response(tag);
+    b.model.response(tag);
+    const uint64_t response = b.last_update;
+    b.pins.arm(kModeCompressed, b.model.tap_bank);
+    const double ready = b.otp.ready_probability;
+    b.otp.ready_probability = 0;
+    b.config_op(kCfgOpAbort, 0, 0, false);
+    b.otp.ready_probability = ready;
+    if (!b.run_until([&] { return b.pins.last_quiesce_rise > response &&
+                                  b.cycle + unsigned(early) >= b.pins.last_quiesce_rise + open_after; }, 40000))
+      return b.fail("entry transition not seen");
+    const uint64_t strobes = b.pins.strobes;
+    b.dr_update();
+    const uint64_t start = b.last_update;
+    b.model.abort();
+    b.run(kCrossing);
+    b.pins.closing(b.cycle);
+    if (!wait_mission_after(b, start, b.config.abort_to_mission_limit() + kCrossing)) return;
+    (b.pins.strobes > strobes ? opened : closed)++;
+  }
+  std::printf("  [%s] %u sessions opened before the abort arrived, %u did not\n", b.name.c_str(), opened, closed);
+  b.check(opened > 0 && closed > 0, "cover points abort before and after the open not both hit");
+  const uint64_t checked = b.pins.shifts_checked;
+  if (!open_session(b, kModeCompressed)) return;
+  run_patterns(b, 2);
+  patterns_checked(b, checked, "session after the aborts");
   abort_session(b);
   b.check_status("end");
 }
@@ -392,6 +474,173 @@ void failed_flush_keeps_stream(Bench &b) {
   b.check(b.tester.session().tick() > ticks && b.tester.session().tick() == b.pins.strobes,
           "tick counter did not continue");
   b.check_status("after the repair");
+  abort_session(b);
+}
+
+// a grant whose first commit refuses the mode keeps its key, and an apply of
+// an allowed mode opens the session at tick 0 under that key
+void refused_mode_then_apply(Bench &b) {
+  if (!boot(b, kLcReturned)) return;
+  write_scan(b, kModeFull, session_length(b), 0);
+  if (!b.authenticate(kLevelCompressed)) return;
+  b.run(b.config.flush_length() + 600);
+  b.model.opened(b.model.entry());
+  StatusMask mask;
+  mask.refusal = true;
+  b.check_status("refused mode", mask);
+  b.check(b.pins.mission() && b.pins.strobes == 0, "pins opened for a refused mode");
+  const uint64_t grants = b.tester.grants();
+  write_scan(b, kModeCompressed, session_length(b), 0);
+  b.config_op(kCfgOpApply, 0, 0);
+  b.pins.arm(kModeCompressed, b.model.tap_bank);
+  if (!wait_session(b)) return;
+  run_patterns(b, 2);
+  b.check(b.tester.grants() == grants, "apply made a new grant at the tester");
+  b.check(b.tester.session().tick() == b.pins.strobes, "tick counter against the strobes");
+  b.check_status("session after the refused mode");
+  abort_session(b);
+}
+
+// an abort that lands while the first tick of a pattern waits for keystream
+void abort_in_keystream_stall(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  const unsigned length = 1;
+  if (keystream_load(b, length) < 1.1)
+    return b.fail("keystream load " + std::to_string(keystream_load(b, length)) + " at L 1, this point has no stall");
+  unsigned hit = 0;
+  for (int round = 0; round < 3; round++) {
+    if (!open_session(b, kModeCompressed, length)) return;
+    run_patterns(b, 1 + round);
+    b.config_op(kCfgOpAbort, 0, 0, false);
+    const uint64_t wait = 40 + 20 * round;
+    if (!b.run_until([&] { return b.pins.tick_in_pattern() == 0 && !b.pins.in_capture() && b.pins.patterns > 0 &&
+                                  b.cycle >= b.pins.last_strobe() + wait; },
+                     pattern_cycles(b, length) * 4))
+      return b.fail("no withheld first tick");
+    const uint64_t waiting_since = b.pins.last_strobe();
+    b.dr_update();
+    const uint64_t start = b.last_update;
+    b.pins.closing(start + kCrossing);
+    b.model.abort();
+    if (!wait_mission_after(b, start, b.config.abort_to_mission_limit() + kCrossing)) return;
+    if (b.pins.last_strobe() == waiting_since) hit++;
+  }
+  std::printf("  [%s] %u of 3 aborts landed before the withheld tick\n", b.name.c_str(), hit);
+  b.check(hit > 0, "cover point abort in a withheld first tick not hit");
+  const uint64_t checked = b.pins.shifts_checked;
+  if (!open_session(b, kModeCompressed, length)) return;
+  run_patterns(b, 2);
+  patterns_checked(b, checked, "session after the aborts");
+  abort_session(b);
+  b.check_status("end");
+}
+
+// an apply to mission keeps the grant, and the next apply into compressed
+// scan takes the same key without restarting its counters
+void mission_round_trip_keeps_stream(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  if (!open_session(b, kModeCompressed)) return;
+  run_patterns(b, 2);
+  b.config_write(kCfgMode, kModeMission);
+  b.model.config_write(kCfgMode, kModeMission);
+  const uint64_t start = b.cycle;
+  b.config_op(kCfgOpApply, 0, 0);
+  b.pins.closing(~uint64_t(0));
+  if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > start; },
+                   pattern_cycles(b, session_length(b)) + b.config.abort_to_mission_limit() + 2000))
+    return b.fail("apply to mission did not reach mission");
+  b.pins.close();
+  b.model.opened(b.model.entry());
+  b.check_status("in mission under the grant");
+  const uint64_t ticks = b.tester.session().tick();
+  const uint64_t butterfly = b.tester.session().patterns();
+  b.run(2000);
+
+  b.config_write(kCfgMode, kModeCompressed);
+  b.model.config_write(kCfgMode, kModeCompressed);
+  b.config_op(kCfgOpApply, 0, 0);
+  b.pins.arm(kModeCompressed, b.model.tap_bank);
+  if (!wait_session(b)) return;
+  run_patterns(b, 2);
+  b.check(b.tester.session().tick() > ticks && b.tester.session().tick() == b.pins.strobes,
+          "tick counter did not continue across mission");
+  b.check(b.tester.session().patterns() > butterfly, "pattern counter did not continue across mission");
+  b.check_status("session after mission");
+  abort_session(b);
+}
+
+// a move to LBIST and back under one grant continues t and p; LBIST uses no
+// keystream, and its result is not checked here
+constexpr uint32_t kRoundTripSeed = 0x0BADC0DE;
+constexpr uint32_t kRoundTripPatterns = 4;
+
+void lbist_round_trip_keeps_stream(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  if (!open_session(b, kModeCompressed)) return;
+  run_patterns(b, 2);
+  for (auto [address, data] : {std::pair<unsigned, uint32_t>{kCfgSeedBase, kRoundTripSeed},
+                               {kCfgCountBase, kRoundTripPatterns}, {kCfgMode, kModeLbist}}) {
+    b.config_write(address, data);
+    b.model.config_write(address, data);
+  }
+  const uint64_t patterns = b.pins.patterns;
+  b.config_op(kCfgOpApply, 0, 0);
+  b.pins.closing(~uint64_t(0));
+  if (!b.run_until([&] { return b.pins.patterns > patterns && b.pins.flush_count > 0; },
+                   pattern_cycles(b, session_length(b)) * 2))
+    return b.fail("apply did not reach the flush");
+  b.pins.close();
+  const uint64_t ticks = b.tester.session().tick();
+  const uint64_t butterfly = b.tester.session().patterns();
+
+  // the run shows as capture pulses with the pins closed, then the exit flush releases the core
+  unsigned pulses = 0;
+  const uint64_t run_limit = uint64_t(session_length(b)) * (kRoundTripPatterns + 1) * b.config.shift_div * 4 +
+                             3 * b.config.flush_length() + 4000;
+  const uint64_t start = b.cycle;
+  b.run_until([&] {
+    const unsigned enables = b.top->core_clock_enable & 0xF;
+    if (!b.top->core_scan_enable && enables != 0 && enables != 0xF) pulses++;
+    return pulses > 0 && b.pins.mission() && b.pins.mission_since > start;
+  }, run_limit);
+  std::printf("  [%s] %u capture pulses with the pins closed\n", b.name.c_str(), pulses);
+  if (pulses < 2 * 4 * kRoundTripPatterns || !b.pins.mission())
+    return b.fail("LBIST did not run and return to mission: " + b.read_status().describe());
+  b.model.opened(b.model.entry());
+  b.model.mode = kModeMission;
+
+  b.config_write(kCfgMode, kModeCompressed);
+  b.model.config_write(kCfgMode, kModeCompressed);
+  b.config_op(kCfgOpApply, 0, 0);
+  b.pins.arm(kModeCompressed, b.model.tap_bank);
+  if (!b.wait_open(b.config.grant_to_open_limit() + 4000))
+    return b.fail("no session after LBIST: " + b.read_status().describe());
+  b.model.opened(b.model.entry());
+  run_patterns(b, 2);
+  b.check(b.tester.session().tick() > ticks && b.tester.session().tick() == b.pins.strobes,
+          "tick counter did not continue across LBIST");
+  b.check(b.tester.session().patterns() > butterfly, "pattern counter did not continue across LBIST");
+  abort_session(b);
+}
+
+// idle expiry ends the grant and clears its keystream, the next grant starts at tick 0
+void idle_expiry_rekeys(Bench &b) {
+  if (b.config.grant_idle_log2 > 16) return b.fail("the idle limit of this build is too long to simulate");
+  if (!boot(b, kLcManufacturing)) return;
+  if (!open_session(b, kModeCompressed)) return;
+  const uint64_t limit = b.config.grant_idle_limit();
+  if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > b.last_update; },
+                   limit + b.config.abort_to_mission_limit() + 4000))
+    return b.fail("grant did not expire");
+  b.pins.close();
+  b.model.grant_expired();
+  b.model.flush_passed();
+  b.check_status("after idle expiry");
+  const uint64_t checked = b.pins.shifts_checked;
+  if (!open_session(b, kModeCompressed)) return;
+  run_patterns(b, 2);
+  patterns_checked(b, checked, "session after the expiry");
+  b.check(b.tester.grants() == 2, "grants seen by the tester");
   abort_session(b);
 }
 
@@ -498,10 +747,17 @@ std::vector<TestCase> scramble_tests() {
   t.push_back({"abort_in_entry_flush", 0x2006, [](Bench &b) { stop_in_entry_flush(b, FlushStop::kAbort); }});
   t.push_back({"trst_in_entry_flush", 0x2007, [](Bench &b) { stop_in_entry_flush(b, FlushStop::kTrst); }});
   t.push_back({"tlr_in_entry_flush", 0x2008, [](Bench &b) { stop_in_entry_flush(b, FlushStop::kTestLogicReset); }});
+  t.push_back({"rst_in_entry_flush", 0x2013, [](Bench &b) { stop_in_entry_flush(b, FlushStop::kSystemReset); }});
   t.push_back({"rst_mid_session_rekeys", 0x2009, rst_mid_session_rekeys});
+  t.push_back({"abort_at_entry_commit", 0x2011, abort_at_entry_commit});
   t.push_back({"apply_keeps_stream", 0x200A, apply_keeps_stream});
   t.push_back({"entropy_stall_in_session", 0x200B, entropy_stall_in_session});
   t.push_back({"failed_flush_keeps_stream", 0x200C, failed_flush_keeps_stream});
+  t.push_back({"refused_mode_then_apply", 0x200D, refused_mode_then_apply});
+  t.push_back({"abort_in_keystream_stall", 0x200E, abort_in_keystream_stall});
+  t.push_back({"idle_expiry_rekeys", 0x200F, idle_expiry_rekeys, false});
+  t.push_back({"lbist_round_trip_keeps_stream", 0x2010, lbist_round_trip_keeps_stream});
+  t.push_back({"mission_round_trip_keeps_stream", 0x2012, mission_round_trip_keeps_stream});
   t.push_back({"scramble_random_a", seed_scramble_random_a, scramble_random});
   t.push_back({"scramble_random_b", seed_scramble_random_b, scramble_random});
   return t;
@@ -517,7 +773,7 @@ int measure_keystream_stalls(const BenchOptions &options) {
   Bench b("measure", run, default_personality());
   const TopConfig &c = b.config;
   std::vector<unsigned> lengths{1, 8, 16, 24, 32, 40, 48, 56, 64, 72, 80, 96, 128, 160, 200};
-  if (c.num_channels > 12) lengths = {8, 40, 100, 200, 250, 300, 350, 400, 450, 500, 600, 800};
+  if (c.num_channels > 12) lengths = {8, 40, 100, 200, 250, 300, 350, 400, 450, 500, 600, 800, 1200, 2000, 4000};
   struct Row {
     unsigned length;
     double inside;
