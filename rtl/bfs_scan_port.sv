@@ -194,7 +194,7 @@ module bfs_scan_port #(
       .channels_o  (compacted)
   );
 
-  // the butterfly register takes the place of the old phase shifter register,
+  // the butterfly holds the one register between the ring and the chain mux,
   // so chain_in keeps its cycle relative to the strobe
   bfs_butterfly #(
       .CFG(CFG)
