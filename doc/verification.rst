@@ -113,7 +113,9 @@ The checkers below run in every cycle of every test.
      - ``tdo_oe`` high exactly in Shift-IR and Shift-DR, IR capture 0x01,
        RESPONSE capture zero
    * - alarm and interrupt
-     - ``alarm_o`` never falls without ``rst_n``, ``irq_o`` stays low
+     - ``alarm_o`` never falls without ``rst_n``. ``irq_o`` stays low while
+       every bit of IRQ_ENABLE is clear, except in the APB tests, which
+       compare it with the register model
    * - status
      - at the points a test chooses, the STATUS word equals the model in
        every field. ``refusal`` is compared after a refused request only,
@@ -329,8 +331,22 @@ Tests
    * - ``otp_error_at_boot``
      - an OTP error on a boot read sets ``keystore_error`` and locks the TAP
    * - ``apb_access``
-     - every APB access completes in two cycles, non-secure, partial,
-       read-only and unmapped accesses raise ``pslverr``
+     - every APB access completes in two cycles; non-secure, read-only,
+       unaligned and unmapped accesses raise ``pslverr`` and read zero;
+       strobes merge bytes into IRQ_ENABLE and CPU bank words, and a write
+       without strobes changes nothing; STATUS over APB shows the system
+       side's word; the TAP bank keeps its own value
+   * - ``apb_lifecycle_advance``
+     - LC_ADVANCE refuses code zero, the current lifecycle and a second
+       advance while one programs; an advance to field programs bit 1 of
+       the advance word and ends a live compressed-scan session; an
+       advance to returned follows
+   * - ``apb_run_and_abort``
+     - a CPU run locks the CPU bank at once, flushes, and with MODE mission
+       ends with the error interrupt and the resource free; a run against
+       a TAP session is refused; an APB abort ends the TAP session within
+       the abort bound with the abort-done interrupt, and an abort with
+       nothing to abort raises it again
    * - ``response_overrun``
      - two RESPONSEs while the OTP stalls the first: either ``overrun`` and
        one attempt, or two attempts in order
@@ -527,13 +543,304 @@ in the results below (147, 339, 1,107 and 4,179 cycles), with the FIFO and
 the first butterfly control filled during the flush. The first pattern has
 no withheld tick, except one cycle at the large point.
 
+LBIST
+~~~~~
+
+The expected signature of every seed comes from the model. The sample core
+model (``dv/model/core_model.h``) holds the scan cells of
+``bfs_sample_core`` in its flat order (cell ``p`` of chain ``j`` at
+``p x NUM_CHAINS + j``), the mission flops in the low 303 cells with their
+capture function, the filler capture, the four capture groups and the stuck
+cell in the middle of each chain. The run model (``dv/model/lbist_model.h``)
+drives that core through the run order of the interface specification: seed
+load, shift ticks with the phase shifter outputs of the PRPG as
+``chain_in``, the MISR fold of the chain outputs before each shift under the
+static mask, the launch and capture pulses of groups 0 to 3, the unload and
+the compare. The model also applies the seed-table check of a commit into
+LBIST.
+
+Two more checkers run in every cycle of the LBIST tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - checker
+     - rule
+   * - core model
+     - the core model, clocked with the inputs that the sample core sees
+       (chain inputs, enables, quiesce, mission traffic, stuck cells),
+       shows the same ``chain_out``, ``quiesce_ack``, ``mission_ready`` and
+       results as the core, from the first ``core_rst_n``
+   * - LBIST run order
+     - after the grant or apply, exactly ``MAX_CHAIN_LEN + FLUSH_VERIFY``
+       flush shifts with a zero ``chain_in``, then every shift of the run
+       carries the model's ``chain_in`` (zero in the unload) and sees the
+       model's ``chain_out``, ticks inside a pattern and the unload come
+       ``SHIFT_DIV`` cycles apart, every capture phase is D dead cycles, the
+       launch and capture pulses of groups 0 to 3 with G idle cycles
+       between groups, and at least D dead cycles, the run ends with exactly
+       ``MAX_CHAIN_LEN + FLUSH_VERIFY`` zero shifts before ``quiesce_req``
+       falls, and ``quiesce_req`` stays high throughout. The closed-pins
+       checker sees no strobe and a zero ``scan_out``
+
+Seed tables are drawn on ``seed_lbist_table``. Chains 5 and 69 (5 and 37 at
+the 64-chain point) are removed by the static mask. The
+chain length L is the core's 32 cells unless the table says otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and check
+   * - ``lbist_core_model``
+     - secret load and mission words, a compressed session with four
+       patterns and an abort, more mission words, then a run of two seeds.
+       The core model follows the core in every cycle
+   * - ``lbist_manufacturing``, ``lbist_personalized``, ``lbist_field``,
+       ``lbist_returned``
+     - level 1 grant with mode LBIST and four seeds: the run passes, STATUS
+       read during the run shows ``lbist_running`` and mode LBIST. Under
+       the same grant, apply with one wrong signature (seed 1, 2 or 3 by
+       lifecycle) and then with a second wrong one on seed 3: every seed
+       still runs, ``lbist_first_fail`` names the lowest wrong seed, and
+       ``lbist_done``, ``lbist_pass``, mode, owner and level equal the model
+   * - ``lbist_stuck_fault``
+     - one chain with its middle cell stuck at 0, table of the fault-free
+       core, seed 0 with a count of zero: the run fails on the seeds that the
+       faulty core model predicts and names the first of them
+   * - ``lbist_one_seed``, ``lbist_sixteen_seeds``, ``lbist_count_one``,
+       ``lbist_count_zero``
+     - one seed of five patterns, sixteen seeds of one to three patterns, a
+       single pattern, and a count of zero between two seeds
+   * - ``lbist_full_total``
+     - sixteen seeds whose counts add up to 2^20, with L = 1, D = 1 and
+       G = 0, at the 64-chain point only (``make top-lbist-total``)
+   * - ``lbist_refuse_seeds_zero``, ``lbist_refuse_seeds_seventeen``,
+       ``lbist_refuse_total_zero``, ``lbist_refuse_total_over``,
+       ``lbist_refuse_zero_seed``
+     - S = 0, S = 17, counts adding up to 0, counts adding up to
+       2^20 + 1, and an all-zero seed 1: the flush runs, the commit ends in
+       mission with ``REFUSE_NOT_ALLOWED`` and ``lbist_config_error``, no
+       run shift follows. Apply of a valid table under the same grant runs
+       and clears ``lbist_config_error``
+   * - ``lbist_refuse_access``
+     - apply without a grant (``REFUSE_NO_GRANT``), a challenge for level 0,
+       and level 1 grants with mode compressed scan and with the undefined
+       mode code 5 in the TAP bank (``REFUSE_NOT_ALLOWED``, no
+       ``lbist_config_error``)
+   * - ``lbist_abort_phases``
+     - CONFIG abort in the entry flush, a shift tick, the unload, the exit
+       flush, and at update points one cycle apart over the capture phase
+       of a pattern: mission within ``MAX_CHAIN_LEN + FLUSH_VERIFY + 32``
+       cycles of the delivery (Update-DR plus 16), ``lbist_done`` clear
+       unless the run had finished
+   * - ``lbist_apb_abort_capture``
+     - APB abort placed between the launch and the capture pulse of each
+       group in turn: the capture pulse does not follow and the block
+       reaches mission within the abort bound
+   * - ``lbist_rst_mid_run``, ``lbist_trst_mid_run``
+     - ``rst_n`` alone in a run, with an APB read at release: boot flush,
+       results and grant cleared, a new run passes. ``trst_n`` in a run ends
+       it within the abort bound
+   * - ``lbist_challenge_mid_run``
+     - a challenge in a run ends it at the next pattern boundary through the
+       flush before the nonce is issued
+   * - ``lbist_result_register``
+     - RESULT and bits 43 to 50 of STATUS_HI read over APB after boot,
+       during a run, after a passing and a failing run, and after a refused
+       table, which keeps the results of the last run
+
+``top-small``, ``top-mid`` and ``top-large`` also run ``lbist_core_model``,
+``lbist_manufacturing``, ``lbist_stuck_fault``, ``lbist_count_zero`` and
+``lbist_abort_phases``. ``lbist_abort_phases`` prints the phase of each
+abort and fails unless the entry flush, shift, unload, capture and exit
+flush phases and a launch without its capture for each of the four groups
+are hit.
+
+APB register block and scheduler
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The register model (``dv/model/apb_model.h``) holds the map of the
+APB register map section of the interface specification: which addresses
+and bank words are mapped, read only or write only, the CPU bank with its
+byte strobes and lock, IRQ_STATUS and IRQ_ENABLE, RESULT and FAULT, the
+status word as the system side shows it, the refusal rules of a scheduler
+run and of a lifecycle advance, and the commit of a CPU run. It shares the
+block model's owner, mode, lifecycle and LBIST fields, so the TAP STATUS
+and the APB status are compared with one state.
+
+The APB tests add a master with a queue, so that a setup phase can follow
+an access phase in the next cycle, and two checkers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - checker
+     - rule
+   * - APB port
+     - every access outside reset takes exactly two cycles, ``pslverr`` and
+       the read data under the model's mask equal the model, ``pready`` is
+       low while ``rst_n`` is low and in the two cycles after it rises
+   * - CPU run
+     - after COMMAND run, exactly ``MAX_CHAIN_LEN + FLUSH_VERIFY`` zero
+       flush shifts, then per seed the pattern shifts with the phase shifter
+       outputs of the PRPG as ``chain_in``, ``SHIFT_DIV`` cycles apart,
+       capture phases of the CPU bank's D and G, L zero unload shifts, and
+       exactly ``MAX_CHAIN_LEN + FLUSH_VERIFY`` zero shifts before
+       ``quiesce_req`` falls. The checker folds the ``chain_out`` of every
+       shift into its own MISR and keeps each seed's signature, which must
+       equal the core model's. The done interrupt must not rise before
+       ``quiesce_req`` falls
+
+Seeds of the CPU runs are drawn on each test's named seed, and L is the
+core's 32 cells plus 8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and check
+   * - ``apb_protocol``
+     - nine back-to-back transfers, every register against the model,
+       non-secure reads and writes (``pprot`` 2, 3, 6 and 7) refused without
+       effect, unmapped addresses and the holes of the bank window, a write
+       to every read-only register and check vector word, reads of the
+       write-only registers, a full, a partial and a strobe-less write to
+       every writable register and bank word, a write-one-to-clear without
+       byte 0, COMMAND and LC_ADVANCE without byte 0
+   * - ``apb_rst_mid_transfer``
+     - ``rst_n`` in the setup and in the access phase of a write, which
+       completes two or three cycles after ``rst_n`` rises and takes effect,
+       then a read of STATUS_LO, a write and a read of ID set up in the first
+       cycle after ``rst_n`` rises
+   * - ``apb_rst_mid_run``
+     - ``rst_n`` alone in the entry flush, the second pattern, a capture
+       phase and the exit flush of a CPU run: reset values, boot flush,
+       RESULT, interrupts and the CPU bank cleared, and a new run completes
+   * - ``scheduler_pass``
+     - mission words before the run, a run of three seeds with the core
+       model's signatures and a static mask: STATUS of both ports and RESULT
+       in the run and after it, done interrupt in mission, the signatures
+       at the core ports equal the model's, and the mission results after
+       the run equal those after boot without a reset of the core
+   * - ``scheduler_fail``
+     - four seeds with counts 2, 0, 3 and 1 and wrong signatures for seeds
+       1 and 3: every seed runs, RESULT names seed 1
+   * - ``scheduler_abort_phases``
+     - APB abort while waiting for the acknowledge (no flush follows), in
+       the entry flush, a shift tick, a capture phase, the unload, the
+       second seed, the exit flush, and at points swept over the capture
+       phase until the access ends in the cycle of a launch pulse: mission
+       within ``MAX_CHAIN_LEN + FLUSH_VERIFY + 32`` cycles of the access,
+       the abort-done interrupt, status and RESULT
+   * - ``irq_causes``
+     - error (the commit refuses a CPU bank in mission mode), done, abort
+       done with nothing to abort, and alarm with error (a stuck chain fails
+       the entry flush, FAULT and the check vector words follow), each with
+       the line masked, enabled and cleared. A run with the chain repaired
+       releases the held core
+   * - ``irq_clear_meets_event``
+     - the clear of abort done swept over the cycles around the event: the
+       event is never lost
+   * - ``lifecycle_advance_apb``
+     - code 0, lower and equal codes, and a code written while an advance
+       programs are refused, codes 1, 2 and 3 program their bit, the
+       lifecycle of both status words follows, and holds after ``rst_n``
+   * - ``lifecycle_advance_ends_grant``
+     - advance to field in a compressed scan session ends the grant, no
+       strobe comes later than 16 cycles after the program response, and
+       mission follows within the abort bound plus those 16 cycles
+   * - ``run_meets_grant``
+     - COMMAND run swept over the cycles around a TAP grant: the TAP keeps
+       the resource and the run is refused with the error interrupt
+   * - ``run_refusals``
+     - runs refused with a nonce pending and in a TAP session, a second run
+       command in the entry flush of a CPU run refused without disturbing
+       it, and a challenge refused with ``REFUSE_OWNED`` while the CPU run
+       goes on to its end
+   * - ``run_with_live_nonce``
+     - a run while a nonce waits for its RESPONSE is accepted, a RESPONSE in
+       the run is refused with ``REFUSE_OWNED`` without using an attempt
+       slot, and the same RESPONSE after the run opens the TAP session
+   * - ``bank_cross_writes``
+     - APB writes to the CPU bank in the flush of a TAP grant and CONFIG
+       writes to the TAP bank in the entry flush of a CPU run land, writes
+       to the locked CPU bank (one back to back with the run command, one
+       in the entry flush) are refused, each side runs with its own bank,
+       and a write after the commit of a run lands. It needs the default
+       point, where the entry flush outlasts two CONFIG scans
+   * - ``run_tap_locked``
+     - key-store error at boot: FAULT, alarm interrupt, mode locked, and a
+       CPU run still completes
+   * - ``run_commit_refusals``
+     - CPU bank in compressed scan mode, S = 0, S = 17, no patterns,
+       2^20 + 1 patterns and a zero seed: flush, error interrupt, mission,
+       ``lbist_config_error`` for the table faults. Acknowledge withheld:
+       ``quiesce_timeout``, FAULT and the error interrupt without a flush.
+       A valid table then runs
+   * - ``abort_commands``
+     - ``irq_o`` follows an IRQ_ENABLE write within one cycle, run and abort
+       in one write start no run and raise abort done, one abort-done
+       interrupt per abort, and a second abort during the first one's
+       flush runs no flush of its own
+   * - ``abort_meets_grant``
+     - APB abort swept cycle by cycle over the TAP grant: an abort that
+       reaches the block after ``quiesce_req`` has risen ends the new
+       session, an earlier one finds nothing to abort, and abort done is
+       raised every time
+   * - ``fault_sources``
+     - an OTP error at boot sets FAULT bits 0 and 1, an entropy repetition
+       run sets FAULT bit 2, each with the alarm interrupt
+   * - ``lifecycle_advance_otp_error``
+     - an OTP error on the advance program leaves the lifecycle, sets
+       ``keystore_error``, the alarm and FAULT bit 1 (not bit 0, which
+       stands for the boot load), and the next advance programs its bit
+   * - ``apb_during_boot``
+     - in the boot after ``rst_n``: STATUS shows ``boot_busy``, a run is
+       refused with the error interrupt, an advance with ``pslverr``, and a
+       bank write lands
+   * - ``apb_abort_tap_session``
+     - APB abort in a shift tick of a compressed scan session: mission
+       within the abort bound, abort done, the grant ended, and a CONFIG
+       apply then refused with ``REFUSE_NO_GRANT``
+   * - ``result_of_tap_run``
+     - a level 1 grant in the field runs LBIST from the TAP bank: RESULT
+       and the APB status show its result, no interrupt is raised, the
+       grant lives until a CONFIG abort. A CONFIG abort in a CPU run leaves
+       the run to finish
+   * - ``run_from_interrupt``
+     - a run command whose access ends three cycles after ``irq_o`` rises for
+       done, and again for abort done, is accepted and runs
+   * - ``scheduler_slow_flush``
+     - a CPU run with the slow-flush bit passes with both flushes at the
+       shift rate, and an abort in its entry flush reaches mission within
+       ``(MAX_CHAIN_LEN + FLUSH_VERIFY) x SHIFT_DIV + 32`` cycles
+   * - ``apb_random_a`` to ``_c``
+     - 24 random steps on a random lifecycle and OTP backpressure: bursts of
+       reads and writes with random strobes and ``pprot`` over the registers,
+       every bank word, holes and unaligned addresses, runs of random valid
+       tables with the model's or wrong signatures, refused tables, aborts at
+       a random point before the exit flush, TAP sessions ended by CONFIG
+       or APB aborts, interrupt enables and clears, and register and status
+       checks
+   * - ``tap_and_apb_abort``
+     - CONFIG abort and APB abort of one TAP session, the APB access ending
+       a few cycles before Update-DR and at three points up to about 30
+       cycles after it: one flush, mission within the abort bound plus the
+       crossing, the abort-done interrupt
+
+``top-small``, ``top-mid`` and ``top-large`` also run ``apb_protocol`` and
+``scheduler_pass``.
+
 Cover points
 ------------
 
 ``abort_phases`` prints the phase in which each abort landed and fails
 unless the acknowledge wait, flush, mask, fill, shift and capture phases
-and one abort between a launch and its capture pulse are all hit. Every
-test prints the number of shifts and capture phases checked against the
+and one abort between a launch and its capture pulse are all hit.
+``scheduler_abort_phases`` does the same for the acknowledge wait, entry
+flush, shift, capture, unload and exit flush of a CPU run and an APB
+access that ends in the cycle of a launch pulse. Every test prints the number of shifts and capture phases checked against the
 model.
 
 Results

@@ -20,11 +20,16 @@ rtl/bfs_cfg_regs.sv
 rtl/bfs_mode_ctrl.sv
 rtl/bfs_transition_seq.sv
 rtl/bfs_capture_seq.sv
+rtl/bfs_phase_shifter.sv
 rtl/bfs_decompressor.sv
 rtl/bfs_butterfly.sv
 rtl/bfs_scrambler.sv
 rtl/bfs_keystream.sv
 rtl/bfs_compactor.sv
+rtl/bfs_misr.sv
+rtl/bfs_prpg.sv
+rtl/bfs_lbist.sv
 rtl/bfs_scan_port.sv
 rtl/bfs_apb_regs.sv
+rtl/bfs_scheduler.sv
 rtl/bfs_top.sv

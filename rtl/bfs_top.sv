@@ -53,6 +53,7 @@ module bfs_top
 
   localparam int unsigned BANKS = 2;
   localparam int unsigned BANK_TAP = 0;
+  localparam int unsigned BANK_CPU = 1;
 
   // resets
   logic sys_rst_n;
@@ -63,24 +64,33 @@ module bfs_top
       .rst_no(sys_rst_n)
   );
 
+  // lbist configuration and results
+  logic          [CFG.LBIST_SEEDS-1:0][      PRPG_WIDTH-1:0] lbist_seed;
+  logic          [CFG.LBIST_SEEDS-1:0][SEED_COUNT_WIDTH-1:0] lbist_count;
+  logic          [CFG.LBIST_SEEDS-1:0][      MISR_WIDTH-1:0] lbist_signature;
+  logic          [ CFG.NUM_CHAINS-1:0]                       lbist_mask;
+  logic                                                      lbist_table_ok;
+  logic                                                      lbist_done;
+  lbist_status_t                                             lbist_status;
+
   // tap and crossings
-  logic          sys_ready;
-  logic          sys_ready_tck;
-  logic          tap_reset_tck;
-  logic          tck_side_rst_n;
-  logic          tap_reset_sys;
-  logic          tap_cmd_valid_tck;
-  logic          tap_cmd_ready_tck;
-  tap_cmd_t      tap_cmd_tck;
-  logic          tap_cmd_valid;
-  tap_cmd_t      tap_cmd;
-  logic          tap_cmd_accept;
-  logic          tap_cmd_dropped;
-  logic          snapshot_valid;
-  logic          snapshot_ready;
-  tap_snapshot_t snapshot;
-  logic          snapshot_valid_tck;
-  tap_snapshot_t snapshot_tck;
+  logic                                                      sys_ready;
+  logic                                                      sys_ready_tck;
+  logic                                                      tap_reset_tck;
+  logic                                                      tck_side_rst_n;
+  logic                                                      tap_reset_sys;
+  logic                                                      tap_cmd_valid_tck;
+  logic                                                      tap_cmd_ready_tck;
+  tap_cmd_t                                                  tap_cmd_tck;
+  logic                                                      tap_cmd_valid;
+  tap_cmd_t                                                  tap_cmd;
+  logic                                                      tap_cmd_accept;
+  logic                                                      tap_cmd_dropped;
+  logic                                                      snapshot_valid;
+  logic                                                      snapshot_ready;
+  tap_snapshot_t                                             snapshot;
+  logic                                                      snapshot_valid_tck;
+  tap_snapshot_t                                             snapshot_tck;
 
   bfs_tap u_tap (
       .tck             (tck),
@@ -243,6 +253,11 @@ module bfs_top
   otp_req_t                                           auth_otp_req;
   logic                                               auth_otp_rsp_valid;
   otp_rsp_t                                           auth_otp_rsp;
+  logic                                               regs_otp_req_valid;
+  logic                                               regs_otp_req_ready;
+  otp_req_t                                           regs_otp_req;
+  logic                                               regs_otp_rsp_valid;
+  otp_rsp_t                                           regs_otp_rsp;
   logic                                               otp_error;
   keystore_status_t                                   keystore_status;
   logic             [$clog2(CFG.ATTEMPT_SLOTS+1)-1:0] log_next_slot;
@@ -266,11 +281,11 @@ module bfs_top
       .client1_req_i      (auth_otp_req),
       .client1_rsp_valid_o(auth_otp_rsp_valid),
       .client1_rsp_o      (auth_otp_rsp),
-      .client2_req_valid_i(1'b0),
-      .client2_req_ready_o(),
-      .client2_req_i      ('0),
-      .client2_rsp_valid_o(),
-      .client2_rsp_o      (),
+      .client2_req_valid_i(regs_otp_req_valid),
+      .client2_req_ready_o(regs_otp_req_ready),
+      .client2_req_i      (regs_otp_req),
+      .client2_rsp_valid_o(regs_otp_rsp_valid),
+      .client2_rsp_o      (regs_otp_rsp),
       .otp_req_valid_o    (otp_req_valid),
       .otp_req_ready_i    (otp_req_ready),
       .otp_req_write_o    (otp_req_write),
@@ -348,40 +363,55 @@ module bfs_top
       .session_key_valid_o ()
   );
 
+  // cpu side of the control spine
+  status_t                                                 sys_status;
+  logic                                                    cpu_req_valid;
+  trans_req_t                                              cpu_req;
+  cpu_rsp_t                                                cpu_rsp;
+  logic                                                    cpu_bank_hold;
+  logic       [           BANKS-1:0]                       bank_locked_shown;
+  logic                                                    cpu_write_valid;
+  logic       [  CFG_ADDR_WIDTH-1:0]                       cpu_write_addr;
+  logic       [  CFG_DATA_WIDTH-1:0]                       cpu_write_data;
+  logic       [CFG_DATA_WIDTH/8-1:0]                       cpu_write_strobe;
+  logic       [           BANKS-1:0][CFG_DATA_WIDTH/8-1:0] cfg_write_strobe;
+  logic       [  CFG_ADDR_WIDTH-1:0]                       cpu_read_addr;
+  logic       [  CFG_DATA_WIDTH-1:0]                       cpu_read_data;
+
   // control spine
-  logic                                                trans_req_valid;
-  logic                                                trans_req_ready;
-  trans_req_t                                          trans_req;
-  logic                                                trans_rsp_valid;
-  trans_rsp_t                                          trans_rsp;
-  logic                                                trans_busy;
-  logic                                                boot_done;
-  logic                                                core_held;
-  logic                                                check_failed;
-  logic       [         BANKS-1:0]                     bank_lock;
-  logic                                                bank_unlock;
-  logic                                                commit;
-  logic                                                commit_bank;
-  logic       [         BANKS-1:0]                     cfg_write_valid;
-  logic       [         BANKS-1:0][CFG_ADDR_WIDTH-1:0] cfg_write_addr;
-  logic       [         BANKS-1:0][CFG_DATA_WIDTH-1:0] cfg_write_data;
-  logic       [         BANKS-1:0]                     cfg_write_refused;
-  logic                                                cfg_read_bank;
-  logic       [CFG_ADDR_WIDTH-1:0]                     cfg_read_addr;
-  logic       [CFG_DATA_WIDTH-1:0]                     cfg_read_data;
-  logic       [         BANKS-1:0]                     bank_locked;
-  scan_cfg_t                                           active_cfg;
-  logic       [         BANKS-1:0]                     bank_flush_slow;
-  scan_ctrl_t                                          scan_ctrl;
-  scan_stat_t                                          scan_stat;
-  logic       [CFG.NUM_CHAINS-1:0]                     check_vector;
-  logic                                                tap_write_valid;
-  logic       [CFG_ADDR_WIDTH-1:0]                     tap_write_addr;
-  logic       [CFG_DATA_WIDTH-1:0]                     tap_write_data;
-  logic                                                key_stage;
-  logic                                                key_commit;
-  logic                                                key_drop;
-  logic                                                grant;
+  logic                                                    trans_req_valid;
+  logic                                                    trans_req_ready;
+  trans_req_t                                              trans_req;
+  logic                                                    trans_rsp_valid;
+  trans_rsp_t                                              trans_rsp;
+  logic                                                    trans_busy;
+  logic                                                    boot_done;
+  logic                                                    core_held;
+  logic                                                    check_failed;
+  logic       [           BANKS-1:0]                       bank_lock;
+  logic                                                    bank_unlock;
+  logic                                                    commit;
+  logic                                                    commit_bank;
+  logic       [           BANKS-1:0]                       cfg_write_valid;
+  logic       [           BANKS-1:0][  CFG_ADDR_WIDTH-1:0] cfg_write_addr;
+  logic       [           BANKS-1:0][  CFG_DATA_WIDTH-1:0] cfg_write_data;
+  logic       [           BANKS-1:0]                       cfg_write_refused;
+  logic                                                    cfg_read_bank;
+  logic       [  CFG_ADDR_WIDTH-1:0]                       cfg_read_addr;
+  logic       [  CFG_DATA_WIDTH-1:0]                       cfg_read_data;
+  logic       [           BANKS-1:0]                       bank_locked;
+  scan_cfg_t                                               active_cfg;
+  logic       [           BANKS-1:0]                       bank_flush_slow;
+  scan_ctrl_t                                              scan_ctrl;
+  scan_stat_t                                              scan_stat;
+  logic       [  CFG.NUM_CHAINS-1:0]                       check_vector;
+  logic                                                    tap_write_valid;
+  logic       [  CFG_ADDR_WIDTH-1:0]                       tap_write_addr;
+  logic       [  CFG_DATA_WIDTH-1:0]                       tap_write_data;
+  logic                                                    key_stage;
+  logic                                                    key_commit;
+  logic                                                    key_drop;
+  logic                                                    grant;
 
   bfs_mode_ctrl #(
       .CFG(CFG)
@@ -413,7 +443,7 @@ module bfs_top
       .boot_done_i        (boot_done),
       .core_held_i        (core_held),
       .check_failed_i     (check_failed),
-      .bank_locked_i      (bank_locked),
+      .bank_locked_i      (bank_locked_shown),
       .cfg_write_valid_o  (tap_write_valid),
       .cfg_write_addr_o   (tap_write_addr),
       .cfg_write_data_o   (tap_write_data),
@@ -422,19 +452,32 @@ module bfs_top
       .cfg_read_data_i    (cfg_read_data),
       .check_vector_i     (check_vector),
       .active_mode_i      (scan_ctrl.mode),
+      .lbist_status_i     (lbist_status),
       .sys_ready_o        (sys_ready),
       .alarm_o            (alarm_o),
-      .grant_o            (grant)
+      .grant_o            (grant),
+      .status_o           (sys_status),
+      .cpu_req_valid_i    (cpu_req_valid),
+      .cpu_req_i          (cpu_req),
+      .cpu_rsp_o          (cpu_rsp)
   );
 
-  // the cpu bank is written by the register block
+  // the cpu bank shows as locked from the run command on
+  assign bank_locked_shown = {bank_locked[BANK_CPU] | cpu_bank_hold, bank_locked[BANK_TAP]};
+
   always_comb begin
     cfg_write_valid = '0;
     cfg_write_addr = '0;
     cfg_write_data = '0;
+    cfg_write_strobe = '0;
     cfg_write_valid[BANK_TAP] = tap_write_valid;
     cfg_write_addr[BANK_TAP] = tap_write_addr;
     cfg_write_data[BANK_TAP] = tap_write_data;
+    cfg_write_strobe[BANK_TAP] = '1;
+    cfg_write_valid[BANK_CPU] = cpu_write_valid;
+    cfg_write_addr[BANK_CPU] = cpu_write_addr;
+    cfg_write_data[BANK_CPU] = cpu_write_data;
+    cfg_write_strobe[BANK_CPU] = cpu_write_strobe;
     cfg_read_bank = 1'b0;
   end
 
@@ -446,10 +489,13 @@ module bfs_top
       .write_valid_i    (cfg_write_valid),
       .write_addr_i     (cfg_write_addr),
       .write_data_i     (cfg_write_data),
+      .write_strobe_i   (cfg_write_strobe),
       .write_refused_o  (cfg_write_refused),
       .read_bank_i      (cfg_read_bank),
       .read_addr_i      (cfg_read_addr),
       .read_data_o      (cfg_read_data),
+      .cpu_read_addr_i  (cpu_read_addr),
+      .cpu_read_data_o  (cpu_read_data),
       .lock_i           (bank_lock),
       .unlock_i         (bank_unlock),
       .locked_o         (bank_locked),
@@ -457,10 +503,11 @@ module bfs_top
       .commit_bank_i    (commit_bank),
       .active_o         (active_cfg),
       .bank_flush_slow_o(bank_flush_slow),
-      .lbist_seed_o     (),
-      .lbist_count_o    (),
-      .lbist_signature_o(),
-      .lbist_mask_o     ()
+      .lbist_seed_o     (lbist_seed),
+      .lbist_count_o    (lbist_count),
+      .lbist_signature_o(lbist_signature),
+      .lbist_mask_o     (lbist_mask),
+      .lbist_table_ok_o (lbist_table_ok)
   );
 
   bfs_transition_seq #(
@@ -488,6 +535,8 @@ module bfs_top
       .scan_ctrl_o      (scan_ctrl),
       .scan_stat_i      (scan_stat),
       .check_vector_i   (check_vector),
+      .lbist_table_ok_i (lbist_table_ok),
+      .lbist_done_i     (lbist_done),
       .key_stage_o      (key_stage),
       .key_commit_o     (key_commit),
       .key_drop_o       (key_drop)
@@ -527,6 +576,11 @@ module bfs_top
   );
 
   // scan path
+  lbist_ctrl_t                      lbist_ctrl;
+  lbist_tick_t                      lbist_tick;
+  logic        [CFG.NUM_CHAINS-1:0] lbist_chains;
+  logic        [CFG.NUM_CHAINS-1:0] fold_chains;
+
   bfs_scan_port #(
       .CFG(CFG)
   ) u_scan_port (
@@ -537,6 +591,10 @@ module bfs_top
       .scan_stat_o        (scan_stat),
       .check_vector_o     (check_vector),
       .tick_allow_i       (1'b1),
+      .lbist_ctrl_i       (lbist_ctrl),
+      .lbist_tick_o       (lbist_tick),
+      .lbist_chains_i     (lbist_chains),
+      .fold_chains_o      (fold_chains),
       .key_tick_valid_i   (key_tick_valid),
       .key_tick_bits_i    (key_tick_bits),
       .key_tick_take_o    (key_tick_take),
@@ -552,23 +610,102 @@ module bfs_top
       .core_clock_enable_o(core_clock_enable)
   );
 
-  // register block
+  // lbist engine
+  bfs_lbist #(
+      .CFG(CFG)
+  ) u_lbist (
+      .clk            (clk),
+      .rst_n          (sys_rst_n),
+      .scan_ctrl_i    (scan_ctrl),
+      .seeds_i        (active_cfg.lbist_seeds),
+      .seed_i         (lbist_seed),
+      .count_i        (lbist_count),
+      .signature_i    (lbist_signature),
+      .mask_i         (lbist_mask),
+      .pattern_o      (lbist_ctrl),
+      .tick_i         (lbist_tick),
+      .chains_o       (lbist_chains),
+      .fold_i         (fold_chains),
+      .table_refused_i(trans_rsp_valid && trans_rsp.result == TRANS_TABLE_REFUSED),
+      .done_o         (lbist_done),
+      .status_o       (lbist_status)
+  );
+
+  // register block and scheduler
+  logic cpu_run;
+  logic cpu_abort;
+  logic run_done;
+  logic run_error;
+  logic abort_done;
+  logic cpu_bank_busy;
+
+  // the register block refuses a write exactly when the bank would
+  assign cpu_bank_busy = bank_locked[BANK_CPU] | bank_lock[BANK_CPU] | cpu_bank_hold;
+
   bfs_apb_regs #(
       .CFG(CFG)
   ) u_apb_regs (
-      .clk      (clk),
-      .rst_n    (sys_rst_n),
-      .psel_i   (psel),
-      .penable_i(penable),
-      .pwrite_i (pwrite),
-      .paddr_i  (paddr),
-      .pwdata_i (pwdata),
-      .pstrb_i  (pstrb),
-      .pprot_i  (pprot),
-      .pready_o (pready),
-      .prdata_o (prdata),
-      .pslverr_o(pslverr),
-      .irq_o    (irq_o)
+      .clk                (clk),
+      .rst_n              (sys_rst_n),
+      .psel_i             (psel),
+      .penable_i          (penable),
+      .pwrite_i           (pwrite),
+      .paddr_i            (paddr),
+      .pwdata_i           (pwdata),
+      .pstrb_i            (pstrb),
+      .pprot_i            (pprot),
+      .pready_o           (pready),
+      .prdata_o           (prdata),
+      .pslverr_o          (pslverr),
+      .irq_o              (irq_o),
+      .status_i           (sys_status),
+      .lbist_status_i     (lbist_status),
+      .keystore_error_i   (keystore_status.error),
+      .otp_error_i        (otp_error | auth_status.otp_error),
+      .alarm_i            (alarm_o),
+      .check_vector_i     (check_vector),
+      .bank_write_valid_o (cpu_write_valid),
+      .bank_write_addr_o  (cpu_write_addr),
+      .bank_write_data_o  (cpu_write_data),
+      .bank_write_strobe_o(cpu_write_strobe),
+      .bank_locked_i      (cpu_bank_busy),
+      .bank_read_addr_o   (cpu_read_addr),
+      .bank_read_data_i   (cpu_read_data),
+      .run_o              (cpu_run),
+      .abort_o            (cpu_abort),
+      .run_done_i         (run_done),
+      .run_error_i        (run_error),
+      .abort_done_i       (abort_done),
+      .otp_req_valid_o    (regs_otp_req_valid),
+      .otp_req_ready_i    (regs_otp_req_ready),
+      .otp_req_o          (regs_otp_req),
+      .otp_rsp_valid_i    (regs_otp_rsp_valid),
+      .otp_rsp_i          (regs_otp_rsp)
   );
+
+  bfs_scheduler u_scheduler (
+      .clk            (clk),
+      .rst_n          (sys_rst_n),
+      .run_i          (cpu_run),
+      .abort_i        (cpu_abort),
+      .done_o         (run_done),
+      .error_o        (run_error),
+      .abort_done_o   (abort_done),
+      .bank_hold_o    (cpu_bank_hold),
+      .bank_locked_i  (bank_locked[BANK_CPU]),
+      .cpu_req_valid_o(cpu_req_valid),
+      .cpu_req_o      (cpu_req),
+      .cpu_rsp_i      (cpu_rsp),
+      .lbist_status_i (lbist_status)
+  );
+
+`ifndef SYNTHESIS
+  // disable iff is not a synchronous use of the reset
+  /* verilator lint_off SYNCASYNCNET */
+
+  // the access phase already reported the outcome of every cpu bank write
+  cpu_write_never_refused_a :
+  assert property (@(posedge clk) disable iff (!sys_rst_n) !cfg_write_refused[BANK_CPU]);
+`endif
 
 endmodule

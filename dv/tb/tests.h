@@ -25,6 +25,10 @@ std::vector<TestCase> scramble_tests();
 // stall cycles per compressed pattern against the chain length
 int measure_keystream_stalls(const BenchOptions &options);
 
+void add_lbist_tests(std::vector<TestCase> &tests);
+// register block and scheduler tests
+std::vector<TestCase> apb_tests();
+
 // the corrupted records of the record tests, for the reedsolo and galois check
 void write_record_faults(std::ostream &out, unsigned rs_t);
 // one received record with the model's decision and decoded word

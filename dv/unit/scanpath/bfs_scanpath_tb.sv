@@ -97,6 +97,10 @@ module bfs_scanpath_tb #(
       .scan_stat_o        (scan_stat),
       .check_vector_o     (check_vector),
       .tick_allow_i       (tick_allow_i),
+      .lbist_ctrl_i       ('0),
+      .lbist_tick_o       (),
+      .lbist_chains_i     ('0),
+      .fold_chains_o      (),
       // a keystream of zeros and the identity butterfly, always ready, so the
       // pins carry plain data and only tick_allow_i stalls
       .key_tick_valid_i   (1'b1),

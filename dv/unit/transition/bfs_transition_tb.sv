@@ -50,6 +50,9 @@ module bfs_transition_tb
     input  logic                      stat_idle,
     input  logic                      stat_boundary,
     input  logic [             255:0] check_vector,
+    // lbist run
+    input  logic                      lbist_done,
+    output logic                      lbist_table_ok,
     // keystream staging
     output logic                      key_stage,
     output logic                      key_commit,
@@ -102,10 +105,13 @@ module bfs_transition_tb
       .write_valid_i    (write_valid),
       .write_addr_i     (write_addrs),
       .write_data_i     (write_datas),
+      .write_strobe_i   ({4'hF, 4'hF}),
       .write_refused_o  (write_refused),
       .read_bank_i      (read_bank),
       .read_addr_i      (read_addr),
       .read_data_o      (read_data),
+      .cpu_read_addr_i  ('0),
+      .cpu_read_data_o  (),
       .lock_i           (bank_lock),
       .unlock_i         (bank_unlock),
       .locked_o         (bank_locked),
@@ -116,7 +122,8 @@ module bfs_transition_tb
       .lbist_seed_o     (),
       .lbist_count_o    (),
       .lbist_signature_o(),
-      .lbist_mask_o     ()
+      .lbist_mask_o     (),
+      .lbist_table_ok_o (lbist_table_ok)
   );
 
   bfs_transition_seq #(
@@ -144,6 +151,8 @@ module bfs_transition_tb
       .scan_ctrl_o      (scan_ctrl),
       .scan_stat_i      (scan_stat),
       .check_vector_i   (check_vector),
+      .lbist_table_ok_i (lbist_table_ok),
+      .lbist_done_i     (lbist_done),
       .key_stage_o      (key_stage),
       .key_commit_o     (key_commit),
       .key_drop_o       (key_drop)
