@@ -1416,6 +1416,7 @@ grant, owner and status::
   active_mode_i
   lbist_status_i                              // lbist_status_t, shown in bits 43 to 50
   sys_ready_o, alarm_o
+  grant_o                                     // TAP grant live
   status_o                                    // status_t, the system side's word
   cpu_req_valid_i, cpu_req_i                  // trans_req_t from the scheduler
   cpu_rsp_o                                   // cpu_rsp_t, one-cycle pulses
@@ -1515,6 +1516,14 @@ scan port adds these ports::
 LBIST shift), ``unload`` (it belongs to the unload) and ``seed_end`` (last
 shift of the unload, or the unload itself when L is zero).
 
+For the keystream the scan port adds ``key_tick_valid_i``,
+``key_tick_bits_i``, ``key_tick_take_o``, ``control_i``,
+``control_ready_i`` and ``control_advance_o``, which connect to the tick and
+control ports of ``bfs_keystream``. It issues a tick in compressed or full
+scan only while the keystream offers one, and the first tick of a
+compressed pattern only while the next butterfly control is complete. That
+tick advances the control.
+
 ``bfs_decompressor #(CFG)``::
 
   clear_i                                      // ring to zero, wins over step
@@ -1526,6 +1535,23 @@ shift of the unload, or the unload itself when L is zero).
   mask_shift_i, mask_in_i[NUM_CHANNELS]        // mask <= {mask_in, mask[N-1:C]}
   chains_i[NUM_CHAINS]
   channels_o[NUM_CHANNELS]                     // registered, one cycle after chains_i
+
+``bfs_butterfly #(CFG, REGISTER_STAGE)``::
+
+  data_i[NUM_CHAINS]                           // phase shifter outputs
+  control_i[B]                                 // bit s x NUM_CHAINS / 2 + k switches k of stage s
+  data_o[NUM_CHAINS]                           // one cycle after data_i
+
+The register sits in front of stage ``REGISTER_STAGE`` (half the stages by
+default), so the network closes timing at the full clock without moving
+``chain_in`` relative to the strobe.
+
+``bfs_scrambler #(CFG)``::
+
+  load_i, key_i[2 x NUM_CHANNELS]              // keystream of a tick, taken when it is issued
+  clear_i                                      // pins closed, held bits to zero
+  scan_in_i, scan_in_o                         // pin to plain, XOR with key bits 0 to C-1
+  out_enable_i, scan_out_i, scan_out_o         // plain to pin, key bits C to 2C-1, zero unless enabled
 
 ``bfs_phase_shifter #(CFG)`` is combinational and has no clock::
 
@@ -1603,7 +1629,31 @@ Crypto
 
 ``bfs_aes_arbiter``: client 0 the CMAC sequencer, client 1 the keystream,
 client 0 first. It holds the key inputs ``test_key_i``, ``scan_key_i`` and
-``session_key_i`` and selects by ``key_select``.
+``session_key_i`` and selects by ``key_select``. ``session_key_i`` is the
+keystream's own copy of the key (``key_o``), not the authenticator's.
+
+``bfs_keystream #(CFG, type rsp_t)``::
+
+  session_key_i                                // from bfs_auth, loaded at stage_i
+  stage_i, commit_i, drop_i                    // from bfs_transition_seq
+  grant_i, open_i                              // everything cleared while both are low, or on drop_i
+  aes_req_valid_o, aes_req_ready_i, aes_req_o  // client 1 of bfs_aes_arbiter, one request at a time
+  aes_rsp_valid_i, aes_rsp_i
+  key_o                                        // zero while stale blocks are still out
+  tick_valid_o, tick_bits_o[2 x NUM_CHANNELS]  // bit j is stream 0 bit 2 x NUM_CHANNELS x t + j
+  tick_take_i
+  control_o[B], control_ready_o                // current pattern, next pattern complete
+  control_advance_i                            // next becomes current
+
+A stage loads the key only when none is held, so later stages under the
+same grant leave the stream running. Ticks and control are offered only
+after a commit. Stream 0 blocks wait in a FIFO of four. A stream 0 block is
+requested first while fewer than R are held, in flight or requested,
+otherwise a stream 1 block while the next control is incomplete, otherwise
+a stream 0 block while the FIFO has room. R is one before the first tick
+under the key, and afterwards 1 + ceil(64 / T) but at most four, where T is
+``SHIFT_DIV x 64 / NUM_CHANNELS``, the cycles in which the ticks use up one
+block (three at the default, four at 16 channels).
 
 ``bfs_aes``::
 

@@ -40,9 +40,12 @@ the inputs for the next cycle.
      - random ``entropy_valid`` with stall windows and scripted words. A
        raised word is held until it is taken.
    * - tester
-     - follows ``scan_strobe``, records ``scan_out`` and changes ``scan_in``
-       only in the cycle after a strobe. While the pins are closed
-       ``scan_in`` toggles at random.
+     - follows ``scan_strobe``, records ``scan_out`` and changes its plain
+       scan-in data only in the cycle after a strobe. At each grant it
+       computes the session key itself, as OpenSSL CMAC under the scan key
+       over the captured nonce and level, drives every ``scan_in`` bit XORed
+       with its own keystream and decrypts every ``scan_out`` bit. While the
+       pins are closed ``scan_in`` toggles at random.
    * - APB and mission agents
      - one APB access at a time, and mission words to the sample core with
        its results recorded.
@@ -87,14 +90,19 @@ The checkers below run in every cycle of every test.
    * - compressed scan
      - mask and fill ticks carry a zero ``scan_out``. Shift ``k`` of the
        session puts the phase shifter outputs of the ring state before tick
-       ``k`` on ``chain_in``, and tick ``k`` carries the compaction of the
-       ``chain_out`` seen at shift ``k`` under the pattern's X-mask
+       ``k``, permuted by the butterfly of the pattern, on ``chain_in``, and
+       tick ``k`` carries the compaction of the ``chain_out`` seen at shift
+       ``k`` under the pattern's X-mask, scrambled
    * - full scan
      - ``chain_in`` of each shift is the stitch of the previous tick's
        ``scan_in`` and the current ``chain_out``, ``scan_out`` is the last
        chain of each stitch
    * - pattern shape
-     - ticks inside a pattern come ``SHIFT_DIV`` cycles apart, each
+     - ticks inside a pattern come at least ``SHIFT_DIV`` cycles apart, and
+       in every later cycle of a longer gap (a withheld tick) ``scan_out`` is
+       zero, as it is from the end of a capture phase to the first tick of
+       the next pattern. Every shift follows its strobe by the delay of the
+       first shift of the session, so a withheld tick shifts no chain. Each
        pattern shifts L (or M x L) times, the capture phase is D dead
        cycles, launch and capture pulses of groups 0 to 3 with G idle cycles
        between groups, and at least D dead cycles
@@ -159,7 +167,7 @@ Build points
      - 8
      - 6
      - 24
-     - sweep set
+     - sweep set and ``abort_in_keystream_stall``
    * - ``top-idle``
      - 64
      - 2
@@ -167,7 +175,7 @@ Build points
      - 2
      - 4
      - 12
-     - idle expiry and one compressed session
+     - idle expiry, one compressed session and ``idle_expiry_rekeys``
 
 The sample core has 32 cells per chain at every point. The sweep set is
 ``compressed_manufacturing``, ``full_returned``, ``abort_phases``,
@@ -354,6 +362,188 @@ Tests
      - fourteen random steps (sessions in either scan mode with random D
        and G, patterns, aborts, wrong responses, bank writes and reads,
        status checks) with random OTP latency and backpressure
+
+Scrambler
+~~~~~~~~~
+
+The tester restarts its keystream at tick 0 and pattern 0 under the key of
+every new grant, and continues both counters across every later transition
+of the grant. The tick counter runs over every strobed tick in either scan
+mode, the pattern counter over compressed-scan patterns only. The model
+computes each keystream block with OpenSSL AES-128 from the counter block of
+the specification. Every test that opens a scan session therefore checks the
+scrambled pins, the previous tests included. The tests below are added to
+the default run, and ``scramble_compressed``, ``scramble_full``,
+``keystream_underrun``, ``challenge_rekeys``, ``abort_in_entry_flush``,
+``apply_keeps_stream`` and ``scramble_random_a`` to the sweep set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and check
+   * - ``scramble_compressed``
+     - four compressed patterns bit for bit, the butterfly moves chain
+       inputs, the tester's tick count equals the strobes
+   * - ``scramble_full``
+     - two full-scan patterns bit for bit, no butterfly pattern counted
+   * - ``scramble_wrong_key``
+     - a tester whose scan key differs in one bit, in compressed and in full
+       scan: every checked pattern shows a mismatch, counted in the test
+   * - ``keystream_underrun``
+     - compressed sessions with L = 1, 8 and 24 (8 and 40 above 12
+       channels), six patterns each checked bit for bit with the stall rules
+       of the pattern shape checker, then one session at the shortest L
+       whose keystream load is at most 0.9. The load is the cycles of the
+       AES blocks a pattern needs, at 20 each, over the cycles of its ticks
+       and capture phase. Stall cycles are those inside a pattern plus the
+       excess of each gap between patterns over the shortest gap of the
+       test. Every L with a load above 1.1 (all short L at the default and
+       the large point) must stall
+   * - ``challenge_rekeys``
+     - a challenge in a session, with entropy always valid, ends it at its
+       boundary. The next grant takes a new key and its session is checked
+       from tick 0
+   * - ``abort_in_entry_flush``, ``trst_in_entry_flush``,
+       ``tlr_in_entry_flush``, ``rst_in_entry_flush``
+     - twice, a CONFIG abort, ``trst_n``, Test-Logic-Reset or ``rst_n`` 60
+       shifts into the entry flush (half of it at the small point), while
+       the FIFO and the first butterfly control fill: no strobe, mission
+       within the abort bound (for ``rst_n``, a boot and its flush). A third grant then
+       opens a session checked from tick 0
+   * - ``abort_at_entry_commit``
+     - 23 grants, each with a CONFIG abort whose Update-DR comes 44 to 0
+       cycles (in steps of 2) before the first strobe of a reference
+       session, counted from the rise of ``quiesce_req``. A session that
+       opens before the abort arrives is checked from tick 0. Cover points
+       for sessions that opened and that did not, then a session of a
+       further grant is checked from tick 0
+   * - ``rst_mid_session_rekeys``
+     - ``rst_n`` in a shift tick of a compressed and of a full-scan session,
+       then a session checked from tick 0 under the next key
+   * - ``apply_keeps_stream``
+     - apply of a longer L with another F, then full scan, then a shorter
+       compressed L, all under one grant at level 3: both counters
+       continue, the pattern counter over the compressed patterns only
+   * - ``failed_flush_keeps_stream``
+     - a chain stuck at one when an apply starts: the flush fails with the
+       grant kept and the core held, then the repaired chain and a second
+       apply open a session whose tick and pattern counters continue
+   * - ``refused_mode_then_apply``
+     - a level 2 grant with full scan in the TAP bank: the commit refuses
+       the mode, then an apply of compressed scan under the same grant opens
+       a session checked from tick 0 under the grant's key
+   * - ``abort_in_keystream_stall``
+     - three times, at L = 1, a CONFIG abort whose update comes 40 to 80
+       cycles after the last tick of a pattern, while the first tick of the
+       next waits for keystream: mission within the abort bound, no further
+       strobe, and a cover point for an abort before the withheld tick. Run
+       at the default and the large point only, where L = 1 stalls
+   * - ``mission_round_trip_keeps_stream``
+     - an apply to mission from a compressed session keeps the grant, and
+       an apply back into compressed scan 2,000 cycles later continues both
+       counters under the same key
+   * - ``lbist_round_trip_keeps_stream``
+     - an apply to LBIST (one seed, four patterns) from a compressed
+       session and an apply back under the same grant: the run shows its
+       capture pulses with the pins closed and leaves to mission, then
+       both counters continue. The LBIST result is not checked here
+   * - ``idle_expiry_rekeys``
+     - at the idle point, a silent tester lets the grant of a compressed
+       session expire, then the next grant's session is checked from tick 0
+   * - ``entropy_stall_in_session``
+     - entropy stalled for 40,000 cycles from the start of a session. A
+       challenge ends the session, CHALLENGE shows valid = 0 until the stall
+       ends, and the session of the next grant is checked from tick 0
+   * - ``scramble_random_a``, ``scramble_random_b``
+     - twelve random steps at level 3 (sessions in either mode with random
+       L, F, D and G, patterns, applies, aborts, ``trst_n``, a challenge in
+       a session) with random OTP and entropy backpressure
+
+A CMAC request and a keystream request cannot meet at the AES engine at the
+top level. The CMAC sequencer runs only between the issue of a nonce and the
+response, and a challenge ends a running session, which clears the
+keystream, before its nonce is drawn. The keystream block in flight at that
+clear returns long before the exit flush ends. The CMAC unit test drives
+keystream requests against CMAC requests on the shared engine.
+
+``make measure-keystream-stalls`` runs one grant at the default and the
+large point and applies a series of chain lengths within it. For each L it
+skips three patterns and averages the next four. A withheld tick inside a
+pattern counts the cycles past its due time, and the boundary gap, from the
+last strobe of a pattern to the first of the next, counts beyond the
+shortest gap seen at that point. It prints the stall cycles per pattern and
+the shortest L from which no longer L stalls.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - L
+     - ticks a pattern
+     - withheld inside
+     - first-tick wait
+     - stall cycles a pattern
+   * - default
+     - 1
+     - 45
+     - 0
+     - 71
+     - 71
+   * - default
+     - 24
+     - 68
+     - 0
+     - 39
+     - 39
+   * - default
+     - 40
+     - 84
+     - 0
+     - 18.8
+     - 18.8
+   * - default
+     - 48 to 200
+     - 92 to 244
+     - 0
+     - 0
+     - 0
+   * - large
+     - 8
+     - 48
+     - 0
+     - 295
+     - 295
+   * - large
+     - 200
+     - 240
+     - 0
+     - 103
+     - 103
+   * - large
+     - 250
+     - 290
+     - 0
+     - 53
+     - 53
+   * - large
+     - 300 to 4,000
+     - 340 to 4,040
+     - 1
+     - 0
+     - 1
+
+At the default point no tick is withheld from L = 48 (92 ticks a pattern),
+against about 110 ticks in the keystream budget of the architecture. Below
+that the stalls fall only on the first tick of each pattern, which waits for
+its butterfly control. At 16 channels with ``SHIFT_DIV`` 6 one tick early in
+the mask phase of every pattern is withheld for one cycle at every L up to
+4,000, so no L free of stalls was found there.
+
+``make measure-grant-to-open`` gives the same figures with the scrambler as
+in the results below (147, 339, 1,107 and 4,179 cycles), with the FIFO and
+the first butterfly control filled during the flush. The first pattern has
+no withheld tick, except one cycle at the large point.
 
 LBIST
 ~~~~~
@@ -732,9 +922,7 @@ files of an earlier build in place. Every test passed.
      - 4,179
      - 4,296
 
-The scrambler and the APB register block were not exercised beyond the
-refusals and APB completion that the specification states for them. The
-correcting decoder is also tested by ``unit-rsdec`` and through the
+The correcting decoder is also tested by ``unit-rsdec`` and through the
 key-store load of ``unit-syndrome``. The tests with corrupted records
 check the status, the challenge and the session against the model booted
 from the corrupted image.

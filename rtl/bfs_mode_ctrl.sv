@@ -62,6 +62,7 @@ module bfs_mode_ctrl
     input  lbist_status_t                         lbist_status_i,
     output logic                                  sys_ready_o,
     output logic                                  alarm_o,
+    output logic                                  grant_o,
     output status_t                               status_o,
     // scheduler
     input  logic                                  cpu_req_valid_i,
@@ -455,6 +456,8 @@ module bfs_mode_ctrl
       end
     end
   end
+
+  assign grant_o = grant_q;
 
   // cpu side: run outcome, transition results of cpu-owned transitions,
   // release of the resource and the end of an abort

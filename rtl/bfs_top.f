@@ -22,6 +22,9 @@ rtl/bfs_transition_seq.sv
 rtl/bfs_capture_seq.sv
 rtl/bfs_phase_shifter.sv
 rtl/bfs_decompressor.sv
+rtl/bfs_butterfly.sv
+rtl/bfs_scrambler.sv
+rtl/bfs_keystream.sv
 rtl/bfs_compactor.sv
 rtl/bfs_misr.sv
 rtl/bfs_prpg.sv

@@ -9,6 +9,7 @@
 namespace bfs {
 
 class Bench;
+struct BenchOptions;
 
 struct TestCase {
   std::string name;
@@ -19,6 +20,11 @@ struct TestCase {
 };
 
 std::vector<TestCase> all_tests();
+std::vector<TestCase> scramble_tests();
+
+// stall cycles per compressed pattern against the chain length
+int measure_keystream_stalls(const BenchOptions &options);
+
 void add_lbist_tests(std::vector<TestCase> &tests);
 // register block and scheduler tests
 std::vector<TestCase> apb_tests();
