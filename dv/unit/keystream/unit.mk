@@ -5,15 +5,11 @@ KEYSTREAM_SOURCES = rtl/bfs_pkg.sv rtl/bfs_aes_sbox.sv rtl/bfs_aes.sv rtl/bfs_ae
 # chains and channels of each configuration
 KEYSTREAM_CONFIGS = 256_8 64_2 128_4 512_16
 KEYSTREAM_RUN = +verilator+rand+reset+2 +verilator+seed+5151
+$(foreach config,$(KEYSTREAM_CONFIGS),$(eval $(call model,unit_keystream_$(config),bfs_keystream_tb,\
+  $$(KEYSTREAM_SOURCES),-GNUM_CHAINS=$(word 1,$(subst _, ,$(config))) \
+  -GNUM_CHANNELS=$(word 2,$(subst _, ,$(config))))))
 
-.PHONY: unit-keystream unit-keystream-build
-unit-keystream:
-	@status=0; \
-	for config in $(KEYSTREAM_CONFIGS); do \
-	  $(MAKE) --no-print-directory unit-keystream-build KEYSTREAM_CONFIG=$$config || { status=1; continue; }; \
-	  $(BUILD)/unit_keystream_$$config/unit_keystream_$$config $(KEYSTREAM_RUN) || status=1; \
-	done; \
-	exit $$status
-
-unit-keystream-build:
-	$(call verilate,unit_keystream_$(KEYSTREAM_CONFIG),bfs_keystream_tb,$(KEYSTREAM_SOURCES),-GNUM_CHAINS=$(word 1,$(subst _, ,$(KEYSTREAM_CONFIG))) -GNUM_CHANNELS=$(word 2,$(subst _, ,$(KEYSTREAM_CONFIG))))
+.PHONY: unit-keystream $(addprefix unit-keystream-,$(KEYSTREAM_CONFIGS))
+unit-keystream: $(addprefix unit-keystream-,$(KEYSTREAM_CONFIGS))
+$(addprefix unit-keystream-,$(KEYSTREAM_CONFIGS)): unit-keystream-%: build-unit_keystream_%
+	$(BUILD)/unit_keystream_$*/unit_keystream_$* $(KEYSTREAM_RUN)
