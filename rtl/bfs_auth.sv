@@ -34,6 +34,7 @@ module bfs_auth #(
     input  logic                  [                            4:0] log_lifetime_fails_i,
     input  logic                                                    log_full_i,
     input  logic                                                    lock_permanent_i,
+    input  logic                                                    grant_i,
     output logic                  [         bfs_pkg::KEY_WIDTH-1:0] session_key_o,
     output logic                                                    session_key_valid_o
 );
@@ -286,6 +287,20 @@ module bfs_auth #(
   assign drop = (accept && (req_i.op == AUTH_OP_CHALLENGE || req_i.op == AUTH_OP_KILL_NONCE))
               || (state_q == AUTH_VERDICT && !compare_pass);
 
+  // grant end, seen as the fall of the control hub's grant
+  logic grant_q;
+  logic grant_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_q <= 1'b0;
+    end else begin
+      grant_q <= grant_i;
+    end
+  end
+
+  assign grant_end = grant_q && !grant_i;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owed_q           <= '0;
@@ -319,6 +334,11 @@ module bfs_auth #(
       end else if (state_q == AUTH_VERDICT) begin
         expected_ready_q <= 1'b0;
       end
+
+      // no tag outlives its use: the expected response goes after the
+      // verdict, the session key with its nonce or when the grant ends
+      if (drop || state_q == AUTH_VERDICT) expected_q <= '0;
+      if (drop || grant_end) session_key_q <= '0;
       owed_q    <= owed;
       discard_q <= discard;
     end
@@ -669,6 +689,13 @@ module bfs_auth #(
   else $error("compare did not take exactly eight cycles");
   assert property (@(posedge clk) disable iff (!rst_n) entropy_ready_o |-> state_q == AUTH_DRAW)
   else $error("entropy drawn outside a nonce draw");
+  assert property (@(posedge clk) disable iff (!rst_n) grant_end |=> session_key_q == '0)
+  else $error("session key kept after the grant ended");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_q == AUTH_VERDICT |=> expected_q == '0 || $past(
+      cmac_rsp_valid_i
+  ))
+  else $error("expected response kept after its verdict");
   assert property (@(posedge clk) disable iff (!rst_n)
                    entropy_valid_i && !entropy_ready_o |=> entropy_valid_i && $stable(
       entropy_data_i

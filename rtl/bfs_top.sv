@@ -329,6 +329,7 @@ module bfs_top
   logic         auth_rsp_valid;
   auth_rsp_t    auth_rsp;
   auth_status_t auth_status;
+  logic         grant;
 
   bfs_auth #(
       .CFG(CFG)
@@ -359,6 +360,7 @@ module bfs_top
       .log_lifetime_fails_i(log_lifetime_fails),
       .log_full_i          (log_full),
       .lock_permanent_i    (lock_permanent),
+      .grant_i             (grant),
       .session_key_o       (session_key),
       .session_key_valid_o ()
   );
@@ -411,7 +413,6 @@ module bfs_top
   logic                                                    key_stage;
   logic                                                    key_commit;
   logic                                                    key_drop;
-  logic                                                    grant;
 
   bfs_mode_ctrl #(
       .CFG(CFG)

@@ -180,6 +180,7 @@ module bfs_auth_tb (
       .log_lifetime_fails_i(lifetime_fails),
       .log_full_i          (log_full),
       .lock_permanent_i    (lock_permanent),
+      .grant_i             (1'b0),
       .session_key_o       (session_key_o),
       .session_key_valid_o (session_key_valid_o)
   );
