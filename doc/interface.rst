@@ -688,7 +688,8 @@ STATUS_HI.
      - the TAP advanced the lifecycle to returned since ``rst_n``
    * - 43
      - ``lbist_running``
-     - an LBIST run is in progress
+     - from the first pattern of an LBIST run to its last compare (not in
+       its flushes)
    * - 44
      - ``lbist_done``
      - the last LBIST run finished every seed
@@ -827,10 +828,11 @@ failure unless step 4 completed.
 Grant
 ~~~~~
 
-A grant carries the level and the session key. It ends on abort, on a TAP
-reset, on a new challenge, on a change of the effective lifecycle, and
-after 2^GRANT_IDLE_LOG2 ``clk`` cycles without a delivered TAP command.
-Shift ticks are not activity. When a grant ends, its session is aborted.
+A grant carries the level and the session key. It ends on an abort (CONFIG
+or APB), on a TAP reset, on a new challenge, on a change of the effective
+lifecycle, and after 2^GRANT_IDLE_LOG2 ``clk`` cycles without a delivered
+TAP command. Shift ticks are not activity. When a grant ends, its session
+is aborted, and the authenticator clears its copy of the session key.
 
 Transition
 ----------
@@ -1410,7 +1412,7 @@ grant, owner and status::
   trans_rsp_valid_i, trans_rsp_i
   trans_busy_i, boot_done_i, core_held_i, check_failed_i
   bank_locked_i[2]                            // TAP, CPU
-  cfg_write_valid_o, cfg_write_bank_o, cfg_write_addr_o, cfg_write_data_o
+  cfg_write_valid_o, cfg_write_addr_o, cfg_write_data_o
   cfg_write_refused_i
   cfg_read_addr_o, cfg_read_data_i            // one cycle read
   active_mode_i
