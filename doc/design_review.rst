@@ -3,7 +3,10 @@ Design review
 
 The architecture was reviewed twice before the RTL was written, by working
 concrete cases through the plan. Each finding that held is listed below with
-the fix taken and the test or run that covers it. Tests named ``unit-*``,
+the fix taken and the test or run that covers it. The last seven rows were
+found while the scrambler, the LBIST engine and the register block were
+specified and built, which implemented the planned units without changing
+the architecture, so no separate review round was held for them. Tests named ``unit-*``,
 ``top-*`` and ``measure-*`` are make targets. Names in the last column
 without a prefix are top-level test cases of the ``top-*`` targets.
 
@@ -27,11 +30,13 @@ without a prefix are top-level test cases of the ``top-*`` targets.
    * - The session key reaches the keystream only at commit, so the FIFO and
        the first butterfly control are empty when scan opens.
      - medium
-     - The pending key is staged in the keystream unit at flush start and
-       zeroed on abort. The sequencer provides the staging signals. The
-       keystream unit is not built yet.
-     - ``measure-grant-to-open``, ``abort_phases``; staging itself is listed
-       in the README's known issues
+     - The key of a TAP-owned entry is staged in the keystream unit when
+       the flush starts, and the FIFO and the first pattern's butterfly
+       control fill during the flush. The staged key is cleared when the
+       grant ends.
+     - ``measure-grant-to-open``, ``scramble_compressed``,
+       ``abort_in_entry_flush``, ``trst_in_entry_flush``,
+       ``rst_in_entry_flush``, ``unit-keystream``
    * - TAP CONFIG and CPU writes share one shadow, so a grant commits the
        other side's half-written settings, and same-cycle writes have no
        winner.
@@ -92,8 +97,9 @@ without a prefix are top-level test cases of the ``top-*`` targets.
      - medium
      - The shift divider is a configuration field (6 above 12 channels),
        and the butterfly gets (NUM_CHAINS / 2) x log2(NUM_CHAINS) bits per
-       pattern. The keystream unit is not built yet.
-     - ``top-large`` runs the divider of 6
+       pattern. A tick without keystream is withheld.
+     - ``top-large`` runs the divider of 6, ``keystream_underrun``,
+       ``measure-keystream-stalls``
    * - One OTP read outstanding gives 262 cycles per record against 160.
      - low
      - Up to four reads are outstanding.
@@ -164,3 +170,58 @@ without a prefix are top-level test cases of the ``top-*`` targets.
      - medium
      - A held core reports mission and its owner is released.
      - ``unit-modectrl``
+   * - The keystream counters restart at zero whenever a key is staged. A
+       grant that opens compressed scan, moves to LBIST and back, or repairs
+       a failed flush, stages the same session key again and reuses
+       keystream that already left the pins.
+     - high
+     - One continuous stream per grant. The counters, FIFO and butterfly
+       control are kept across every transition of the grant and cleared
+       only when the grant ends.
+     - ``apply_keeps_stream``, ``lbist_round_trip_keeps_stream``,
+       ``failed_flush_keeps_stream``, ``refused_mode_then_apply``
+   * - A challenge ends the grant while a pattern runs. Clearing the
+       keystream at once withholds every later tick, so the pattern never
+       reaches the boundary at which the session is to end.
+     - high
+     - The keystream is cleared only once the grant has ended and the pins
+       have closed.
+     - ``challenge_rekeys``, ``idle_expiry_rekeys``
+   * - A passing RESPONSE and a CPU run reach the control hub in one cycle,
+       and both take the test resource.
+     - high
+     - The TAP wins, because its attempt is already logged, and the run is
+       refused with the error interrupt. An assertion checks that the
+       owner is taken by one side only.
+     - ``run_meets_grant``, ``abort_meets_grant``, ``unit-modectrl``
+   * - A CPU run starts while a TAP nonce waits for its RESPONSE. The
+       RESPONSE then passes and programs its pass bit with no grant to
+       give. Refusing runs while a nonce is live instead lets a tester that
+       never answers block in-field LBIST.
+     - medium
+     - A RESPONSE that arrives while the CPU owns the resource is refused
+       with ``REFUSE_OWNED`` before any slot is programmed, and the nonce
+       stays live for a RESPONSE after the run.
+     - ``run_with_live_nonce``
+   * - The CPU bank is locked only when the transition is accepted, several
+       cycles after the run command, so a bank write right after the
+       command lands or not depending on internal timing.
+     - medium
+     - The CPU bank is locked from the run command until the commit, or
+       until the run is refused or aborted.
+     - ``bank_cross_writes``, ``unit-apb``
+   * - Without an unload between seeds, the first patterns of seed i + 1
+       unload the last capture of seed i, so a fault seen by seed i also
+       fails seed i + 1 and the signatures of a table depend on its order.
+     - medium
+     - Every seed ends with L shifts of zeros folded into its MISR, so each
+       signature depends on its own seed and count only.
+     - ``lbist_manufacturing`` (wrong signature of one seed), ``unit-lbist``
+   * - The authenticator kept the session key until the next CMAC result,
+       so key material stayed in flops after the grant had ended.
+     - medium
+     - The session key is cleared when the grant ends or its nonce is
+       dropped, and the expected response after its verdict, each checked
+       by an assertion.
+     - ``grant_expiry_trst``, ``grant_expiry_idle``, ``challenge_rekeys``
+       with the assertions of the authenticator
