@@ -539,9 +539,11 @@ model.
 Results
 -------
 
-The suite was run with ``make top-records top-default top-small top-mid
-top-large top-idle``, which took 90 seconds on 8 cores with the object
-files of an earlier build in place. Every test passed.
+The suite was run with ``make top-default top-small top-mid top-large
+top-idle`` with the scrambler in the design. ``top-records`` was not run
+again, and its figure is from the design before the scrambler.
+``lbist_round_trip_keeps_stream`` fails because LBIST is refused at its
+commit until it is built.
 
 .. list-table::
    :header-rows: 1
@@ -553,13 +555,16 @@ files of an earlier build in place. Every test passed.
      - 774
      - 0
    * - ``top-default``
-     - 55, then 4 at read latency 23
+     - 74, then 4 at read latency 23
+     - 1
+   * - ``top-small``, ``top-mid``
+     - 18 each
      - 0
-   * - ``top-small``, ``top-mid``, ``top-large``
-     - 11 each
+   * - ``top-large``
+     - 19
      - 0
    * - ``top-idle``
-     - 2
+     - 3
      - 0
 
 ``make measure-grant-to-open`` measures the cycles from the rise of
