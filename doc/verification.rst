@@ -357,7 +357,8 @@ the specification. Every test that opens a scan session therefore checks the
 scrambled pins, the previous tests included. The tests below are added to
 the default run, and ``scramble_compressed``, ``scramble_full``,
 ``keystream_underrun``, ``challenge_rekeys``, ``abort_in_entry_flush``,
-``apply_keeps_stream`` and ``scramble_random_a`` to the sweep set.
+``apply_keeps_stream``, ``scramble_random_a`` and
+``scramble_extreme_settings`` to the sweep set.
 
 .. list-table::
    :header-rows: 1
@@ -372,6 +373,10 @@ the default run, and ``scramble_compressed``, ``scramble_full``,
    * - ``scramble_wrong_key``
      - a tester whose scan key differs in one bit, in compressed and in full
        scan: every checked pattern shows a mismatch, counted in the test
+   * - ``scramble_extreme_settings``
+     - under one grant at level 3: F = 255 with L = 1, then applies to
+       L = ``MAX_CHAIN_LEN``, to full scan with L = 1, and to F = 255 with
+       L = 2, each checked bit for bit
    * - ``keystream_underrun``
      - compressed sessions with L = 1, 8 and 24 (8 and 40 above 12
        channels), six patterns each checked bit for bit with the stall rules

@@ -100,14 +100,14 @@ bool abort_session(Bench &b) {
 
 // apply under the live grant: the session ends at its boundary and reopens
 bool apply(Bench &b, unsigned mode, unsigned length, unsigned fill = 0) {
+  const unsigned running = b.model.tap_bank.chain_length();
   write_scan(b, mode, length, fill);
   const uint64_t patterns = b.pins.patterns;
   const uint64_t shifts = b.pins.shift_edges;
   b.config_op(kCfgOpApply, 0, 0);
   b.pins.closing(~uint64_t(0));
-  const unsigned old_length = std::max(length, session_length(b));
   if (!b.run_until([&] { return b.pins.patterns > patterns && b.pins.flush_count > 0 && b.pins.shift_edges > shifts; },
-                   pattern_cycles(b, old_length) * 2)) {
+                   pattern_cycles(b, std::max(running, length)) * 2)) {
     b.fail("apply did not reach the flush");
     return false;
   }
@@ -241,6 +241,23 @@ void keystream_underrun(Bench &b) {
       b.check(run.inside + boundary > 0, "cover point keystream stall not hit at L " + std::to_string(run.length));
   }
   b.check_status("after the short sessions");
+}
+
+// the widest settings under one grant: the longest fill with L = 1, the
+// longest chain, and full scan with L = 1
+void scramble_extreme_settings(Bench &b) {
+  if (!boot(b, kLcReturned)) return;
+  if (!open_session(b, kModeCompressed, 1, 255, kLevelFull)) return;
+  run_patterns(b, 3);
+  if (!apply(b, kModeCompressed, b.config.max_chain_len)) return;
+  run_patterns(b, 2);
+  if (!apply(b, kModeFull, 1)) return;
+  run_patterns(b, 4);
+  if (!apply(b, kModeCompressed, 2, 255)) return;
+  run_patterns(b, 2);
+  b.check(b.tester.session().tick() == b.pins.strobes, "tick counter against the strobes");
+  b.check_status("after the extreme settings");
+  abort_session(b);
 }
 
 // a challenge in a session ends it at its boundary, and the next grant starts
@@ -742,6 +759,7 @@ std::vector<TestCase> scramble_tests() {
   t.push_back({"scramble_compressed", 0x2001, scramble_compressed});
   t.push_back({"scramble_full", 0x2002, scramble_full});
   t.push_back({"scramble_wrong_key", 0x2003, scramble_wrong_key});
+  t.push_back({"scramble_extreme_settings", 0x2014, scramble_extreme_settings});
   t.push_back({"keystream_underrun", 0x2004, keystream_underrun});
   t.push_back({"challenge_rekeys", 0x2005, challenge_rekeys});
   t.push_back({"abort_in_entry_flush", 0x2006, [](Bench &b) { stop_in_entry_flush(b, FlushStop::kAbort); }});

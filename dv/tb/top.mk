@@ -56,7 +56,8 @@ measure-grant-to-open: top-build-small top-build-mid top-build-default top-build
 # scrambler tests and the keystream stall measurement
 TOP_SOURCES += dv/tb/scan_tester.cpp dv/tb/tests_scramble.cpp
 TOP_SWEEP_TESTS += --test scramble_compressed --test scramble_full --test keystream_underrun \
-  --test challenge_rekeys --test abort_in_entry_flush --test apply_keeps_stream --test scramble_random_a
+  --test challenge_rekeys --test abort_in_entry_flush --test apply_keeps_stream --test scramble_random_a \
+  --test scramble_extreme_settings
 # points at which the keystream falls short at L = 1
 TOP_LARGE_TESTS = --test abort_in_keystream_stall
 .PHONY: measure-keystream-stalls
