@@ -560,13 +560,13 @@ commit until it is built.
      - 774
      - 0
    * - ``top-default``
-     - 74, then 4 at read latency 23
+     - 75, then 4 at read latency 23
      - 1
    * - ``top-small``, ``top-mid``
-     - 18 each
+     - 19 each
      - 0
    * - ``top-large``
-     - 19
+     - 20
      - 0
    * - ``top-idle``
      - 3

@@ -34,9 +34,10 @@ unsigned session_length(const Bench &b) { return std::min(b.config.max_chain_len
 
 unsigned level_for(unsigned mode) { return mode == kModeFull ? kLevelFull : kLevelCompressed; }
 
+// a generous limit for one pattern of either mode, with the longest fill
 uint64_t pattern_cycles(const Bench &b, unsigned length) {
   const TopConfig &c = b.config;
-  return uint64_t(c.chains_per_channel() * (length + 1) + 64) * c.shift_div * 3 + 2000;
+  return uint64_t(c.chains_per_channel() * (length + 1) + 255 + 64) * c.shift_div * 3 + 2000;
 }
 
 void write_scan(Bench &b, unsigned mode, unsigned length, unsigned fill) {
