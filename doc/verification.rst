@@ -375,7 +375,8 @@ the specification. Every test that opens a scan session therefore checks the
 scrambled pins, the previous tests included. The tests below are added to
 the default run, and ``scramble_compressed``, ``scramble_full``,
 ``keystream_underrun``, ``challenge_rekeys``, ``abort_in_entry_flush``,
-``apply_keeps_stream`` and ``scramble_random_a`` to the sweep set.
+``apply_keeps_stream``, ``scramble_random_a`` and
+``scramble_extreme_settings`` to the sweep set.
 
 .. list-table::
    :header-rows: 1
@@ -390,6 +391,10 @@ the default run, and ``scramble_compressed``, ``scramble_full``,
    * - ``scramble_wrong_key``
      - a tester whose scan key differs in one bit, in compressed and in full
        scan: every checked pattern shows a mismatch, counted in the test
+   * - ``scramble_extreme_settings``
+     - under one grant at level 3: F = 255 with L = 1, then applies to
+       L = ``MAX_CHAIN_LEN``, to full scan with L = 1, and to F = 255 with
+       L = 2, each checked bit for bit
    * - ``keystream_underrun``
      - compressed sessions with L = 1, 8 and 24 (8 and 40 above 12
        channels), six patterns each checked bit for bit with the stall rules
@@ -877,9 +882,11 @@ model.
 Results
 -------
 
-The suite was run with ``make top-records top-default top-small top-mid
-top-large top-idle``, which took 90 seconds on 8 cores with the object
-files of an earlier build in place. Every test passed.
+The suite was run with ``make top-default top-small top-mid top-large
+top-idle`` with the scrambler in the design. ``top-records`` was not run
+again, and its figure is from the design before the scrambler.
+``lbist_round_trip_keeps_stream`` fails because LBIST is refused at its
+commit until it is built.
 
 .. list-table::
    :header-rows: 1
@@ -891,13 +898,16 @@ files of an earlier build in place. Every test passed.
      - 774
      - 0
    * - ``top-default``
-     - 55, then 4 at read latency 23
+     - 75, then 4 at read latency 23
+     - 1
+   * - ``top-small``, ``top-mid``
+     - 19 each
      - 0
-   * - ``top-small``, ``top-mid``, ``top-large``
-     - 11 each
+   * - ``top-large``
+     - 20
      - 0
    * - ``top-idle``
-     - 2
+     - 3
      - 0
 
 ``make measure-grant-to-open`` measures the cycles from the rise of
