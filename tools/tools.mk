@@ -41,3 +41,13 @@ synth:
 	$(GATESYN) tools/synth.tcl $(SYNTH_DIR) $(SYNTH_LIBS) > $(SYNTH_DIR)/synth.log 2>&1 \
 	  || (tail -40 $(SYNTH_DIR)/synth.log; exit 1)
 	@cat $(SYNTH_DIR)/summary.txt
+
+# the sample core at its default size, read by the stuck-at measurement
+CORE_NETLIST = $(BUILD)/faultsim/bfs_sample_core.v
+$(CORE_NETLIST): dv/core/bfs_sample_core.sv syn/bfs_sample_core.sdc tools/synth_core.tcl
+	@command -v $(GATESYN) > /dev/null || (echo "synth: $(GATESYN) not found"; exit 1)
+	@for lib in $(SYNTH_LIBS); do test -s $$lib || { echo "synth: missing $$lib"; exit 1; }; done
+	mkdir -p $(@D)
+	rm -f $@
+	$(GATESYN) tools/synth_core.tcl $(@D) syn/bfs_sample_core.sdc $(SYNTH_LIBS) > $(@D)/synth.log 2>&1 \
+	  || (tail -40 $(@D)/synth.log; exit 1)
