@@ -1,4 +1,5 @@
 #include "bench.h"
+#include "lbist_dump.h"
 
 #include <algorithm>
 #include <cstdio>
@@ -566,6 +567,7 @@ void Bench::clock_rise() {
   apb.sample(*this);
   mission.sample(*this);
   pins.sample(*this);
+  if (lbist_dump) lbist_dump->sample(*this);
   top->clk = 1;
   eval();
   cycle++;

@@ -30,6 +30,7 @@ struct BenchOptions {
 };
 
 class Bench;
+class LbistDump;
 
 class OtpAgent {
  public:
@@ -293,6 +294,7 @@ class Bench {
   ApbAgent apb;
   MissionAgent mission;
   PinChecker pins;
+  LbistDump *lbist_dump = nullptr;
   unsigned core_chain_length = 0;
 
   // wide port helpers

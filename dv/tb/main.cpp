@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "bench.h"
+#include "lbist_dump.h"
 #include "tests.h"
 
 using namespace bfs;
@@ -120,6 +121,8 @@ int main(int argc, char **argv) {
     else if (!std::strcmp(argv[i], "--dump-records") && i + 1 < argc) {
       dump_records(argv[++i]);
       return 0;
+    } else if (!std::strcmp(argv[i], "--dump-lbist") && i + 1 < argc) {
+      return dump_lbist(argv[++i]);
     } else if (!std::strcmp(argv[i], "--test-all")) {
       selected.clear();
     } else if (argv[i][0] != '+') {

@@ -1,5 +1,5 @@
 TOP_SOURCES = $(RTL_FILES) dv/core/bfs_sample_core.sv dv/tb/tb_top.sv \
-  dv/tb/bench.cpp dv/tb/tests.cpp dv/tb/main.cpp dv/model/bfs_model.cpp dv/model/scan_model.cpp
+  dv/tb/bench.cpp dv/tb/tests.cpp dv/tb/main.cpp dv/tb/lbist_dump.cpp dv/model/bfs_model.cpp dv/model/scan_model.cpp
 TOP_FLAGS = -CFLAGS -I$(ROOT)/dv/model -CFLAGS -I$(ROOT)/dv/tb --output-split 4000 --output-split-cfuncs 1000
 TOP_RUN = +verilator+rand+reset+2
 

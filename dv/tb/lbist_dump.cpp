@@ -1,0 +1,124 @@
+#include "lbist_dump.h"
+
+#include <cstdio>
+#include <exception>
+
+#include "bench.h"
+
+namespace bfs {
+
+namespace {
+
+// run of the measurement: one seed of 4,096 patterns over the whole core chain
+constexpr uint64_t kMeasureSeed = 0x5EED0F0A11C0FFEEull;
+constexpr unsigned kMeasurePatterns = 4096;
+constexpr unsigned kMeasureDead = 1;
+constexpr unsigned kMeasureGap = 0;
+
+std::string hex(const Bits &bits) {
+  std::string text;
+  for (size_t top = (bits.size() + 3) / 4; top-- > 0;) {
+    unsigned digit = 0;
+    for (unsigned k = 0; k < 4; k++) {
+      const size_t index = 4 * top + k;
+      if (index < bits.size() && bits[index]) digit |= 1u << k;
+    }
+    text += "0123456789abcdef"[digit];
+  }
+  return text;
+}
+
+Bits words_bits(const uint32_t *words, unsigned width) {
+  Bits bits(width);
+  for (unsigned k = 0; k < width; k++) bits[k] = (words[k / 32] >> (k % 32)) & 1;
+  return bits;
+}
+
+}  // namespace
+
+LbistDump::LbistDump(const std::string &path) : out_(path) {}
+
+LbistDump::~LbistDump() { flush_hold(); }
+
+void LbistDump::config(const std::string &key, const std::string &value) {
+  out_ << "config " << key << ' ' << value << '\n';
+}
+
+void LbistDump::flush_hold() {
+  if (hold_count_) out_ << "H " << hold_scan_enable_ << ' ' << hold_count_ << '\n';
+  hold_count_ = 0;
+}
+
+// the values the core takes at the coming rising edge, recorded while it is quiesced
+void LbistDump::sample(Bench &bench) {
+  Vtb_top &top = *bench.top;
+  if (!top.quiesce_req || !top.rst_n) return;
+  edges++;
+
+  const uint32_t data = top.mission_data;
+  const std::string side = std::to_string(top.quiesce_req) + ' ' + std::to_string(top.mission_valid) + ' ' +
+                           std::to_string(top.secret_load) + ' ' + hex(words_bits(&data, 32)) + ' ' +
+                           hex(words_bits(top.secret_data.data(), 128));
+  if (side != side_) {
+    flush_hold();
+    out_ << "I " << side << '\n';
+    side_ = side;
+  }
+
+  const unsigned scan_enable = top.core_scan_enable;
+  const unsigned enable = top.core_clock_enable;
+  if (enable == 0) {
+    if (hold_count_ && hold_scan_enable_ != scan_enable) flush_hold();
+    hold_scan_enable_ = scan_enable;
+    hold_count_++;
+    return;
+  }
+  flush_hold();
+  if (scan_enable && enable == 0xF)
+    out_ << "S " << hex(bench.chain_in()) << ' ' << hex(bench.chain_out()) << '\n';
+  else
+    out_ << "E " << scan_enable << ' ' << std::hex << enable << std::dec << ' ' << hex(bench.chain_in()) << '\n';
+}
+
+int dump_lbist(const char *path) {
+  BenchOptions options;
+  options.watchdog_cycles = 6000000;
+  Bench b("dump_lbist", options, default_personality());
+  LbistDump dump(path);
+  const unsigned length = b.core_chain_length;
+  bool done = false;
+  try {
+    b.power_on(build_otp(default_personality(), b.config.rs_t));
+    b.wait_boot();
+    dump.config("chains", std::to_string(b.config.num_chains));
+    dump.config("chain_length", std::to_string(length));
+    dump.config("seed", "0x5eed0f0a11c0ffee");
+    dump.config("patterns", std::to_string(kMeasurePatterns));
+    dump.config("timing", "L " + std::to_string(length) + " D " + std::to_string(kMeasureDead) + " G " +
+                              std::to_string(kMeasureGap));
+    dump.config("lbist_mask", "empty");
+    b.config_write(kCfgScan, length | (b.config.min_fill() << 16));
+    b.config_write(kCfgTiming, kMeasureDead | (kMeasureGap << 8) | (64u << 16));
+    b.config_write(kCfgLbist, 1);
+    b.config_write(kCfgSeedBase, uint32_t(kMeasureSeed));
+    b.config_write(kCfgSeedBase + 1, uint32_t(kMeasureSeed >> 32));
+    b.config_write(kCfgCountBase, kMeasurePatterns);
+    b.config_write(kCfgMode, kModeLbist);
+    b.lbist_dump = &dump;
+    b.authenticate(kLevelLbist);
+    done = b.run_until([&] { return dump.edges > 0 && !b.top->quiesce_req; },
+                       uint64_t(kMeasurePatterns) * (8 * length + 64) + 200000);
+    b.lbist_dump = nullptr;
+  } catch (const std::exception &e) {
+    b.fail(e.what());
+  }
+  b.lbist_dump = nullptr;
+  if (!done) b.fail("the LBIST session did not return to mission");
+  if (!dump.good()) b.fail(std::string("cannot write ") + path);
+  const bool ok = b.errors == 0;
+  std::printf("lbist dump: %llu edges to %s\n%d passed, %d failed\n", (unsigned long long)dump.edges, path,
+              ok ? 1 : 0, ok ? 0 : 1);
+  return ok ? 0 : 1;
+}
+
+}  // namespace bfs
