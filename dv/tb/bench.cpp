@@ -1,5 +1,4 @@
 #include "bench.h"
-#include "lbist_dump.h"
 
 #include <algorithm>
 #include <cstdio>
@@ -567,7 +566,7 @@ void Bench::clock_rise() {
   apb.sample(*this);
   mission.sample(*this);
   pins.sample(*this);
-  if (lbist_dump) lbist_dump->sample(*this);
+  for (auto &monitor : monitors) monitor(*this);
   top->clk = 1;
   eval();
   cycle++;

@@ -30,7 +30,6 @@ struct BenchOptions {
 };
 
 class Bench;
-class LbistDump;
 
 class OtpAgent {
  public:
@@ -294,8 +293,9 @@ class Bench {
   ApbAgent apb;
   MissionAgent mission;
   PinChecker pins;
-  LbistDump *lbist_dump = nullptr;
   unsigned core_chain_length = 0;
+  // further checkers, sampled after the pins in every cycle
+  std::vector<std::function<void(Bench &)>> monitors;
 
   // wide port helpers
   Bits chain_in() const;

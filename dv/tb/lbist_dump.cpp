@@ -104,15 +104,15 @@ int dump_lbist(const char *path) {
     b.config_write(kCfgSeedBase + 1, uint32_t(kMeasureSeed >> 32));
     b.config_write(kCfgCountBase, kMeasurePatterns);
     b.config_write(kCfgMode, kModeLbist);
-    b.lbist_dump = &dump;
+    b.monitors.push_back([&dump](Bench &bench) { dump.sample(bench); });
     b.authenticate(kLevelLbist);
     done = b.run_until([&] { return dump.edges > 0 && !b.top->quiesce_req; },
                        uint64_t(kMeasurePatterns) * (8 * length + 64) + 200000);
-    b.lbist_dump = nullptr;
+    b.monitors.clear();
   } catch (const std::exception &e) {
     b.fail(e.what());
   }
-  b.lbist_dump = nullptr;
+  b.monitors.clear();
   if (!done) b.fail("the LBIST session did not return to mission");
   if (!dump.good()) b.fail(std::string("cannot write ") + path);
   const bool ok = b.errors == 0;
