@@ -25,6 +25,7 @@ TOP_TESTS :=
 -include dv/encode/encode.mk
 -include dv/openocd/openocd.mk
 -include tools/tools.mk
+-include dv/faultsim/faultsim.mk
 
 .PHONY: all lint test elab unit mutants clean
 all: lint test elab

@@ -447,6 +447,88 @@ abort and fails unless the entry flush, shift, unload, capture and exit
 flush phases and a launch without its capture for each of the four groups
 are hit.
 
+Stuck-at coverage
+~~~~~~~~~~~~~~~~~
+
+``make measure-stuck-at`` measures the stuck-at coverage of the sample core
+under the patterns of one LBIST run at the top level. The target is outside
+``make test`` because of its run time. It prints the configuration of the run,
+the number of faults, detected and undetected, and the coverage, and writes the
+undetected faults to ``build/faultsim/undetected.txt``.
+
+The sample core is synthesized at its default size (256 chains of 32 cells)
+with ``FAULT_INJECTION`` at 0, by the project's synthesis flow into the
+slow-corner ASAP7 cells of ``make synth``. The requirement names a Yosys
+netlist. The netlist of the project's own flow is used instead, because it is
+the one that goes to layout and Kyupy reads it once its cells are described.
+The cell descriptions are built from the functions in the Liberty files, and
+the gate structure of every cell is compared with its Liberty function over
+all input values before use. Kyupy 0.0.6 and its dependencies are installed
+into ``build/faultsim/venv`` from ``dv/faultsim/requirements.txt``.
+
+The patterns come from the harness option ``--dump-lbist`` of the default
+build point. It opens an LBIST session with a TAP grant at level 1 and
+records, at every clock edge while ``quiesce_req`` is high, the scan enable,
+the clock enables, ``chain_in``, ``chain_out`` and the mission inputs of the
+core. The run uses these settings.
+
+.. list-table::
+   :header-rows: 1
+
+   * - setting
+     - value
+   * - seeds in use
+     - 1
+   * - seed 0
+     - 0x5EED0F0A11C0FFEE
+   * - pattern count
+     - 4,096
+   * - chain length L
+     - 32, the core chain length
+   * - dead cycles D, group gap G
+     - 1, 0
+   * - static LBIST mask
+     - empty
+   * - expected signature
+     - 0
+
+The expected signature is left at zero, so the run reports seed 0 as failed.
+The measurement reads the chains and not the pass bit.
+
+The fault list holds stuck-at-0 and stuck-at-1 on every line of the netlist
+as Kyupy reads it: each cell output and primary input stem and each fan-out
+branch. On a net with one reader the driving and the driven pin are one
+line. The faults are not collapsed. Lines that reach only the clock, set or
+reset pins of flops, and the outputs of tie cells, are left out.
+
+Each pattern is simulated from the chain contents before its last load
+shift, taken from the record. The frames are that shift, every edge of the
+capture phase as recorded (dead cycles, then a launch and a capture pulse
+for each group in turn), and the first unload shift. The clock enables are
+inputs of the hold multiplexers in the netlist, so a pulse clocks only the
+flops of its own group. The good machine runs in Kyupy's two-valued
+bit-parallel simulator. It must reproduce the recorded load after the last
+shift and the recorded unload of every cell of every pattern, otherwise the
+target fails. A faulty machine is evaluated over Kyupy's levelized operation
+table in words of 64 patterns, only over the fan-out of the fault site and of
+the flops whose faulty state differs, with fault dropping after every block
+of 256 patterns. A fault is detected when, after the capture phase or after
+the first unload shift, a scan cell or a ``chain_out`` port differs from the
+good machine in some pattern. Every chain is unmasked, and the MISR is
+assumed not to alias.
+
+The earlier load shifts are not simulated with the fault, so a fault in the
+shift path counts only through the last load shift and the first unload
+shift. The mission outputs of the core are not observed in LBIST, and the
+mission inputs cannot act while the core is quiesced, so their faults stay
+undetected.
+
+The target fails when a package, the synthesis tool, a Liberty file, the
+netlist or the record is missing, when a record line does not parse, when the
+record holds another number of captures than 4,096 or a capture sequence
+that differs between patterns, and when the good machine differs from the
+recorded run.
+
 Cover points
 ------------
 

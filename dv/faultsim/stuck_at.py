@@ -1,0 +1,514 @@
+import argparse
+import re
+import sys
+import time
+
+import numba
+import numpy as np
+from kyupy import logic_sim, sim, verilog
+
+import cells
+
+SIDE_INPUTS = ('quiesce_req', 'mission_valid', 'secret_load', 'mission_data', 'secret_data')
+SIDE_WIDTHS = (1, 1, 1, 32, 128)
+
+
+class FlowError(Exception):
+    pass
+
+
+def bits_of(text, width):
+    if len(text) != (width + 3) // 4:
+        raise FlowError(f'value {text} is not {width} bits wide')
+    if len(text) % 2:
+        text = '0' + text
+    bits = np.unpackbits(np.frombuffer(bytes.fromhex(text), dtype=np.uint8))[::-1]
+    if bits[width:].any():
+        raise FlowError(f'value {text} wider than {width} bits')
+    return bits[:width].copy()
+
+
+def read_patterns(path, chains, length, expected):
+    """chain loads, capture frames and responses of every pattern of the run"""
+    shifts_in, shifts_out, shifts_side, segments = [], [], [], []
+    side = np.zeros(sum(SIDE_WIDTHS), dtype=np.uint8)
+    segment, configuration = [], {}
+    with open(path) as text:
+        for number, line in enumerate(text, 1):
+            words = line.split()
+            try:
+                if words[0] == 'config':
+                    configuration[words[1]] = ' '.join(words[2:])
+                elif words[0] == 'S' and len(words) == 3:
+                    # edges before the first shift are the core leaving mission
+                    if shifts_in and any(edge[1] for edge in segment):
+                        segments.append((len(shifts_in) - 1, segment))
+                    segment = []
+                    shifts_in.append(bits_of(words[1], chains))
+                    shifts_out.append(bits_of(words[2], chains))
+                    shifts_side.append(side)
+                elif words[0] == 'E' and len(words) == 4:
+                    segment.append((int(words[1]), int(words[2], 16), bits_of(words[3], chains), side))
+                elif words[0] == 'H' and len(words) == 3:
+                    segment.extend([(int(words[1]), 0, None, side)] * int(words[2]))
+                elif words[0] == 'I' and len(words) == 6:
+                    side = np.concatenate([bits_of(w, n) for w, n in zip(words[1:], SIDE_WIDTHS)])
+                else:
+                    raise ValueError
+            except (ValueError, IndexError, FlowError) as error:
+                raise FlowError(f'{path}:{number}: unparsed line ({error})') from None
+    if len(segments) != expected:
+        raise FlowError(f'{path}: {len(segments)} captures, expected {expected}')
+
+    count = len(segments)
+    cells_total = chains * length
+    pre_state = np.zeros((count, cells_total), dtype=np.uint8)
+    load = np.zeros((count, cells_total), dtype=np.uint8)
+    response = np.zeros((count, cells_total), dtype=np.uint8)
+    schedule = None
+    frame_chain_in, frame_side = [], []
+    for index, (last, edges) in enumerate(segments):
+        previous = segments[index - 1][0] if index else -1
+        following = segments[index + 1][0] if index + 1 < count else len(shifts_in) - 1
+        if last - previous < length or following - last < length:
+            raise FlowError(f'pattern {index}: fewer than {length} shifts around its capture')
+        for position in range(length):
+            load[index, position * chains:(position + 1) * chains] = shifts_in[last - position]
+            response[index, (length - 1 - position) * chains:(length - position) * chains] = \
+                shifts_out[last + 1 + position]
+            if position < length - 1:
+                pre_state[index, position * chains:(position + 1) * chains] = shifts_in[last - 1 - position]
+        pre_state[index, (length - 1) * chains:] = shifts_out[last]
+
+        # the last load shift, the capture edges, then the first unload shift
+        frames = [(1, 0xF, shifts_in[last], shifts_side[last])]
+        frames += edges
+        frames.append((1, 0xF, shifts_in[last + 1], shifts_side[last + 1]))
+        kinds = tuple((se, en) for se, en, _, _ in frames)
+        if schedule is None:
+            schedule = kinds
+        elif kinds != schedule:
+            raise FlowError(f'pattern {index}: capture sequence differs from pattern 0')
+        zeros = np.zeros(chains, dtype=np.uint8)
+        frame_chain_in.append([zeros if bits is None else bits for _, _, bits, _ in frames])
+        frame_side.append([values for _, _, _, values in frames])
+    return {
+        'configuration': configuration,
+        'pre_state': pre_state,
+        'load': load,
+        'response': response,
+        'schedule': schedule,
+        'chain_in': np.array(frame_chain_in, dtype=np.uint8),
+        'side': np.array(frame_side, dtype=np.uint8),
+    }
+
+
+def fault_sites(circuit):
+    """every line but those that reach only flop clock, set and reset pins or come from tie cells"""
+    excluded = {}
+
+    def control_only(line):
+        if line.index in excluded:
+            return excluded[line.index]
+        reader = line.reader
+        if 'dff' in reader.kind.lower():
+            result = line.reader_pin != 0
+        elif reader.kind == '__fork__':
+            outs = [out for out in reader.outs if out is not None]
+            result = bool(outs) and all(control_only(out) for out in outs)
+        else:
+            result = False
+        excluded[line.index] = result
+        return result
+
+    sites = []
+    for line in circuit.lines:
+        driver = line.driver
+        if driver.kind.startswith('TIE') or (driver.kind == '__fork__' and driver.ins[0].driver.kind.startswith('TIE')):
+            continue
+        if not control_only(line):
+            sites.append(line)
+    return sites
+
+
+BUF1, INV1 = int(sim.BUF1), int(sim.INV1)
+AND2, AND3, AND4 = int(sim.AND2), int(sim.AND3), int(sim.AND4)
+NAND2, NAND3, NAND4 = int(sim.NAND2), int(sim.NAND3), int(sim.NAND4)
+OR2, OR3, OR4 = int(sim.OR2), int(sim.OR3), int(sim.OR4)
+NOR2, NOR3, NOR4 = int(sim.NOR2), int(sim.NOR3), int(sim.NOR4)
+XOR2, XOR3, XOR4 = int(sim.XOR2), int(sim.XOR3), int(sim.XOR4)
+XNOR2, XNOR3, XNOR4 = int(sim.XNOR2), int(sim.XNOR3), int(sim.XNOR4)
+AO21, AO22, OA21, OA22 = int(sim.AO21), int(sim.AO22), int(sim.OA21), int(sim.OA22)
+AOI21, AOI22, OAI21, OAI22 = int(sim.AOI21), int(sim.AOI22), int(sim.OAI21), int(sim.OAI22)
+AO211, OA211, AOI211, OAI211 = int(sim.AO211), int(sim.OA211), int(sim.AOI211), int(sim.OAI211)
+MUX21 = int(sim.MUX21)
+
+
+@numba.njit(cache=True)
+def evaluate(kind, a, b, c, d):
+    """one word of a kyupy primitive; unused inputs read the zero location"""
+    if kind == BUF1:
+        return a
+    if kind == INV1:
+        return ~a
+    if kind == AND2:
+        return a & b
+    if kind == AND3:
+        return a & b & c
+    if kind == AND4:
+        return a & b & c & d
+    if kind == NAND2:
+        return ~(a & b)
+    if kind == NAND3:
+        return ~(a & b & c)
+    if kind == NAND4:
+        return ~(a & b & c & d)
+    if kind == OR2:
+        return a | b
+    if kind == OR3:
+        return a | b | c
+    if kind == OR4:
+        return a | b | c | d
+    if kind == NOR2:
+        return ~(a | b)
+    if kind == NOR3:
+        return ~(a | b | c)
+    if kind == NOR4:
+        return ~(a | b | c | d)
+    if kind == XOR2:
+        return a ^ b
+    if kind == XOR3:
+        return a ^ b ^ c
+    if kind == XOR4:
+        return a ^ b ^ c ^ d
+    if kind == XNOR2:
+        return ~(a ^ b)
+    if kind == XNOR3:
+        return ~(a ^ b ^ c)
+    if kind == XNOR4:
+        return ~(a ^ b ^ c ^ d)
+    if kind == AO21:
+        return (a & b) | c
+    if kind == AO22:
+        return (a & b) | (c & d)
+    if kind == OA21:
+        return (a | b) & c
+    if kind == OA22:
+        return (a | b) & (c | d)
+    if kind == AOI21:
+        return ~((a & b) | c)
+    if kind == AOI22:
+        return ~((a & b) | (c & d))
+    if kind == OAI21:
+        return ~((a | b) & c)
+    if kind == OAI22:
+        return ~((a | b) & (c | d))
+    if kind == AO211:
+        return (a & b) | c | d
+    if kind == OA211:
+        return (a | b) & c & d
+    if kind == AOI211:
+        return ~((a & b) | c | d)
+    if kind == OAI211:
+        return ~((a | b) & c & d)
+    if kind == MUX21:
+        return (a & ~c) | (b & c)
+    raise ValueError('unknown primitive')
+
+
+@numba.njit(cache=True)
+def fault_detected(fault_row, fault_value, ops, c_locs, readers_start, readers, flop_of_line, ppi_index,
+                   observed, good, work, mask, compare_from, op_seen, written, found):
+    """simulates one fault over the frames of a block; true when an observed value differs from the good machine
+
+    A frame evaluates only the fan-out of the fault site and of the flops whose faulty state differs, over
+    words of 64 patterns. Values outside the fan-out are read from the good machine."""
+    frames, _, words = good.shape
+    state = np.empty((len(ppi_index), words), dtype=np.uint64)
+    differing = np.empty(len(ppi_index), dtype=np.int64)
+    differing_count = 0
+    changed = np.empty(len(ppi_index), dtype=np.int64)
+    for frame in range(frames):
+        count = 1
+        found[0] = fault_row
+        op_seen[fault_row] = True
+        lowest, highest = fault_row, fault_row
+        for index in range(differing_count):
+            source = ppi_index[differing[index]]
+            for k in range(readers_start[source], readers_start[source + 1]):
+                reader = readers[k]
+                if not op_seen[reader]:
+                    op_seen[reader] = True
+                    found[count] = reader
+                    count += 1
+        position = 0
+        while position < count:
+            row = found[position]
+            lowest = min(lowest, row)
+            highest = max(highest, row)
+            out = ops[row, 1]
+            position += 1
+            for k in range(readers_start[out], readers_start[out + 1]):
+                reader = readers[k]
+                if not op_seen[reader]:
+                    op_seen[reader] = True
+                    found[count] = reader
+                    count += 1
+
+        # evaluation order: sorted rows for a small fan-out, a scan of the marks for a large one
+        if count * 16 < highest - lowest:
+            rows = np.sort(found[:count])
+        else:
+            rows = np.empty(count, dtype=np.int64)
+            filled = 0
+            for row in range(lowest, highest + 1):
+                if op_seen[row]:
+                    rows[filled] = row
+                    filled += 1
+        for row in rows:
+            op_seen[row] = False
+            written[ops[row, 1]] = True
+        for row in rows:
+            for column in range(2, 6):
+                source = ops[row, column]
+                if not written[source]:
+                    location = c_locs[source]
+                    for w in range(words):
+                        work[location, w] = good[frame, location, w]
+        for index in range(differing_count):
+            slot = differing[index]
+            location = c_locs[ppi_index[slot]]
+            for w in range(words):
+                work[location, w] = state[slot, w]
+
+        changed_count = 0
+        detected = False
+        for row in rows:
+            kind, out = ops[row, 0], ops[row, 1]
+            target = c_locs[out]
+            a, b, c, d = c_locs[ops[row, 2]], c_locs[ops[row, 3]], c_locs[ops[row, 4]], c_locs[ops[row, 5]]
+            differs = False
+            for w in range(words):
+                value = evaluate(kind, work[a, w], work[b, w], work[c, w], work[d, w])
+                if row == fault_row:
+                    value = fault_value
+                work[target, w] = value
+                if (value ^ good[frame, target, w]) & mask[w]:
+                    differs = True
+            written[out] = False
+            if differs:
+                slot = flop_of_line[out]
+                if slot >= 0:
+                    for w in range(words):
+                        state[slot, w] = work[target, w]
+                    changed[changed_count] = slot
+                    changed_count += 1
+                elif frame >= compare_from and observed[out]:
+                    detected = True
+        if detected or (frame >= compare_from and changed_count):
+            return True
+        differing[:changed_count] = changed[:changed_count]
+        differing_count = changed_count
+    return False
+
+
+@numba.njit(parallel=True, cache=True)
+def simulate_faults(fault_rows, fault_values, ops, c_locs, readers_start, readers, flop_of_line, ppi_index,
+                    observed, good, mask, compare_from, work, op_seen, written, found):
+    detected = np.zeros(len(fault_rows), dtype=np.bool_)
+    for index in numba.prange(len(fault_rows)):
+        thread = numba.get_thread_id()
+        detected[index] = fault_detected(fault_rows[index], fault_values[index], ops, c_locs, readers_start,
+                                         readers, flop_of_line, ppi_index, observed, good, work[thread], mask,
+                                         compare_from, op_seen[thread], written[thread], found[thread])
+    return detected
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument('--netlist', required=True)
+    parser.add_argument('--liberty', nargs='+', required=True)
+    parser.add_argument('--patterns', required=True)
+    parser.add_argument('--count', type=int, required=True)
+    parser.add_argument('--chains', type=int, default=256)
+    parser.add_argument('--length', type=int, default=32)
+    parser.add_argument('--block', type=int, default=256)
+    parser.add_argument('--threads', type=int, default=2)
+    parser.add_argument('--undetected', help='file for the list of undetected faults')
+    args = parser.parse_args()
+    started = time.time()
+
+    # netlist
+    text = open(args.netlist).read()
+    used = set(re.findall(r'^\s*([A-Za-z]\w*)\s+\\?\S+\s*\(', text, re.M)) - {'module', 'input', 'output', 'wire'}
+    library = cells.techlib(args.liberty, used)
+    circuit = verilog.load(args.netlist, tlib=library)
+    circuit.eliminate_1to1_forks()
+    sites = fault_sites(circuit)
+    site_names = [f'{line.driver.name}->{line.reader.name}' for line in sites]
+    for node in list(circuit.nodes):
+        if node.kind in library.cells and 'dff' not in node.kind.lower():
+            circuit.substitute(node, library.cells[node.kind][0])
+    site_lines = np.array([line.index for line in sites], dtype=np.int64)
+    if any(circuit.lines[index] is not line for index, line in zip(site_lines, sites)):
+        raise FlowError('fault sites moved while the cells were resolved')
+
+    block = args.block
+    if block % 64:
+        raise FlowError('the block of patterns must be a multiple of 64')
+    simulator = logic_sim.LogicSim2V(circuit, sims=block)
+    ops = simulator.ops
+    c_locs = simulator.c_locs
+    s_nodes = circuit.s_nodes
+
+    # ports and flops
+    chains, length = args.chains, args.length
+    cell_count = chains * length
+    cell_slot = np.full(cell_count, -1, dtype=np.int64)
+    for slot, node in enumerate(s_nodes):
+        if 'dff' in node.kind.lower():
+            match = re.match(r'cell_q\[(\d+)\]', node.name)
+            if not match:
+                raise FlowError(f'flop {node.name} is no scan cell')
+            cell_slot[int(match[1])] = slot
+    if (cell_slot < 0).any():
+        raise FlowError(f'{int((cell_slot < 0).sum())} scan cells missing from the netlist')
+
+    input_slot = {}
+    for slot, node in enumerate(circuit.io_nodes):
+        if node.kind == 'input' and c_locs[simulator.ppi_offset + slot] >= 0:
+            input_slot[node.name] = slot
+    # the fault-injection ports of the core model are left unconnected at FAULT_INJECTION 0
+    known = {'clk', 'rst_n', 'scan_enable', 'stuck_mask', 'stuck_value'}
+    inputs = {}
+    for name, slot in input_slot.items():
+        match = re.match(r'(\w+)(?:\[(\d+)\])?$', name)
+        base, bit = match[1], int(match[2] or 0)
+        if base not in known and base not in SIDE_INPUTS and base not in ('chain_in', 'clock_enable'):
+            raise FlowError(f'input {name} of the netlist has no value in the pattern file')
+        inputs[(base, bit)] = slot
+
+    run = read_patterns(args.patterns, chains, length, args.count)
+    schedule = run['schedule']
+    frames = len(schedule)
+    print(f'{len(circuit.cells)} nodes after cell resolution, {len(ops)} operations, '
+          f'{len(run["load"])} patterns of {frames} frames, read in {time.time() - started:.0f} s', flush=True)
+
+    # fan-out tables
+    lines_total = len(c_locs)
+    line_count = np.zeros(lines_total + 1, dtype=np.int64)
+    for column in range(2, 6):
+        np.add.at(line_count, ops[:, column] + 1, 1)
+    readers_start = np.cumsum(line_count)
+    readers = np.zeros(readers_start[-1], dtype=np.int64)
+    fill = readers_start[:-1].copy()
+    for row, sources in enumerate(ops[:, 2:6].tolist()):
+        for source in sources:
+            readers[fill[source]] = row
+            fill[source] += 1
+    op_of_line = np.full(lines_total, -1, dtype=np.int64)
+    op_of_line[ops[:, 1]] = np.arange(len(ops))
+    flop_of_line = np.full(lines_total, -1, dtype=np.int64)
+    ppi_index = np.zeros(len(s_nodes), dtype=np.int64)
+    for slot in cell_slot:
+        flop_of_line[s_nodes[slot].ins[0].index] = slot
+        ppi_index[slot] = simulator.ppi_offset + slot
+    observed = np.zeros(lines_total, dtype=np.bool_)
+    for slot, node in enumerate(circuit.io_nodes):
+        if node.kind == 'output' and node.name.startswith('chain_out['):
+            observed[node.ins[0].index] = True
+    numba.set_num_threads(args.threads)
+    op_seen = np.zeros((args.threads, len(ops)), dtype=np.bool_)
+    written = np.zeros((args.threads, lines_total), dtype=np.bool_)
+    found = np.zeros((args.threads, len(ops)), dtype=np.int64)
+
+    def frame_inputs(frame, patterns):
+        """input rows of one frame as (c location, bits per pattern)"""
+        se, enable = schedule[frame]
+        values = []
+        for (base, bit), slot in inputs.items():
+            loc = c_locs[simulator.ppi_offset + slot]
+            if base == 'chain_in':
+                bits = run['chain_in'][patterns, frame, bit]
+            elif base == 'clock_enable':
+                bits = np.full(len(patterns), (enable >> bit) & 1, dtype=np.uint8)
+            elif base == 'scan_enable':
+                bits = np.full(len(patterns), se, dtype=np.uint8)
+            elif base == 'rst_n':
+                bits = np.ones(len(patterns), dtype=np.uint8)
+            elif base in ('clk', 'stuck_mask', 'stuck_value'):
+                bits = np.zeros(len(patterns), dtype=np.uint8)
+            else:
+                offset = sum(SIDE_WIDTHS[:SIDE_INPUTS.index(base)])
+                bits = run['side'][patterns, frame, offset + bit]
+            values.append((loc, bits))
+        return values
+
+    def pack(bits):
+        padded = np.zeros(block, dtype=np.uint8)
+        padded[:len(bits)] = bits
+        return np.packbits(padded, bitorder='little')
+
+    ppi_locs = c_locs[simulator.ppi_offset + cell_slot]
+    ppo_locs = c_locs[simulator.ppo_offset + cell_slot]
+    remaining = np.ones((len(sites), 2), dtype=np.bool_)
+    mismatches = 0
+    for first in range(0, len(run['load']), block):
+        patterns = np.arange(first, min(first + block, len(run['load'])))
+        mask = pack(np.ones(len(patterns), dtype=np.uint8)).view(np.uint64)
+
+        # good machine, checked against the load and the response of the run
+        good = np.zeros((frames,) + simulator.c.shape, dtype=np.uint8)
+        state = np.array([pack(run['pre_state'][patterns, cell]) for cell in range(cell_count)])
+        for frame in range(frames):
+            simulator.c[...] = 0
+            for loc, bits in frame_inputs(frame, patterns):
+                simulator.c[loc, 0] = pack(bits)
+            simulator.c[ppi_locs, 0] = state
+            simulator.c_prop()
+            good[frame] = simulator.c
+            state = simulator.c[ppo_locs, 0].copy()
+            if frame == 0:
+                expected = np.array([pack(run['load'][patterns, cell]) for cell in range(cell_count)])
+                mismatches += int((state != expected).any(axis=1).sum())
+            if frame == frames - 2:
+                expected = np.array([pack(run['response'][patterns, cell]) for cell in range(cell_count)])
+                mismatches += int((state != expected).any(axis=1).sum())
+        if mismatches:
+            raise FlowError(f'good machine differs from the run at {mismatches} cells in patterns from {first}')
+
+        # faulty machines
+        good = good.reshape(frames, len(simulator.c), -1).view(np.uint64)
+        work = np.zeros((args.threads,) + good.shape[1:], dtype=np.uint64)
+        sites_left, models_left = np.nonzero(remaining & (op_of_line[site_lines] >= 0)[:, None])
+        for start in range(0, len(sites_left), 20000):
+            chunk = slice(start, start + 20000)
+            rows = op_of_line[site_lines[sites_left[chunk]]]
+            values = np.where(models_left[chunk] == 1, ~np.uint64(0), np.uint64(0)).astype(np.uint64)
+            hits = simulate_faults(rows, values, ops, c_locs, readers_start, readers, flop_of_line, ppi_index,
+                                   observed, good, mask, frames - 2, work, op_seen, written, found)
+            remaining[sites_left[chunk][hits], models_left[chunk][hits]] = False
+            print(f'  {min(start + 20000, len(sites_left))} of {len(sites_left)} faults, '
+                  f'{time.time() - started:.0f} s', flush=True)
+        detected = int((~remaining).sum())
+        print(f'patterns {first} to {patterns[-1]}: {detected} of {remaining.size} faults detected, '
+              f'{time.time() - started:.0f} s', flush=True)
+
+    total = remaining.size
+    detected = int((~remaining).sum())
+    if args.undetected:
+        with open(args.undetected, 'w') as out:
+            for index, model in zip(*np.nonzero(remaining)):
+                out.write(f'{site_names[index]} stuck-at-{model}\n')
+    print(f'configuration: {run["configuration"]}')
+    print(f'patterns {len(run["load"])}, frames per capture {frames}, chains {chains} of {length} cells')
+    print(f'faults {total}, detected {detected}, undetected {total - detected}')
+    print(f'stuck-at coverage {100.0 * detected / total:.2f} %, {time.time() - started:.0f} s')
+
+
+if __name__ == '__main__':
+    try:
+        main()
+    except (FlowError, OSError) as error:
+        print(f'measure-stuck-at: {error}', file=sys.stderr)
+        sys.exit(1)
