@@ -499,7 +499,17 @@ The fault list holds stuck-at-0 and stuck-at-1 on every line of the netlist
 as Kyupy reads it: each cell output and primary input stem and each fan-out
 branch. On a net with one reader the driving and the driven pin are one
 line. The faults are not collapsed. Lines that reach only the clock, set or
-reset pins of flops, and the outputs of tie cells, are left out.
+reset pins of flops, the outputs of tie cells and cell outputs that drive no
+net (the carry output of a full adder used as a three-input XOR) are left
+out. The coverage is the detected faults over every fault of the list.
+
+Synthesis often connects one net to two pins of the same input group of a
+complex cell (``A2`` and ``A3`` of an ``OA332`` in the hold multiplexer of
+every scan cell). A stuck-at on one of these pins can leave the function of
+the cell unchanged. The script proves this for each such pin from the
+Liberty function of its cell and prints the number of these redundant
+faults. They stay in the list and count as undetected. A redundant fault
+that the simulation detects fails the target.
 
 Each pattern is simulated from the chain contents before its last load
 shift, taken from the record. The frames are that shift, every edge of the

@@ -172,12 +172,13 @@ def is_sequential(name):
 
 
 def techlib(liberty_paths, used_cells):
-    """kyupy library of the used cells, every structure checked against the liberty function"""
+    """kyupy library of the used cells, every structure checked against the liberty function, and the
+    input pins and output functions of each combinational cell"""
     cells = read_liberty(liberty_paths, set(used_cells))
     missing = sorted(set(used_cells) - set(cells))
     if missing:
         raise ValueError(f'cells not found in the liberty files: {" ".join(missing)}')
-    entries = []
+    entries, logic = [], {}
     for name in sorted(cells):
         inputs, outputs = cells[name]['inputs'], cells[name]['outputs']
         if name.startswith('DFF'):
@@ -203,8 +204,9 @@ def techlib(liberty_paths, used_cells):
             for pin in outputs:
                 if evaluate(trees[pin], assignment) != evaluate(functions[pin], assignment):
                     raise ValueError(f'structure of {name}.{pin} differs from its liberty function')
+        logic[name] = (inputs, functions)
         lines, counter = [], [0]
         for pin in outputs:
             bench_lines(trees[pin], pin, counter, lines)
         entries.append(f'{name} input({",".join(inputs)}) output({",".join(outputs)}) {" ".join(lines)}')
-    return TechLib(' ;\n'.join(entries) + ' ;\n')
+    return TechLib(' ;\n'.join(entries) + ' ;\n'), logic

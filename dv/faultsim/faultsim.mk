@@ -14,5 +14,5 @@ $(FAULTSIM_DIR)/venv/installed: dv/faultsim/requirements.txt
 measure-stuck-at: $(FAULTSIM_DIR)/venv/installed $(CORE_NETLIST) top-build-default
 	@test -n "$(CORE_NETLIST)" || (echo "measure-stuck-at: no rule for the sample core netlist"; exit 1)
 	$(BUILD)/top_default/top_default $(TOP_RUN) --dump-lbist $(FAULTSIM_DIR)/lbist_run.txt
-	$(FAULTSIM_DIR)/venv/bin/python dv/faultsim/stuck_at.py --netlist $(CORE_NETLIST) --liberty $(SYNTH_LIBS) \
+	NUMBA_CACHE_DIR=$(FAULTSIM_DIR)/numba $(FAULTSIM_DIR)/venv/bin/python dv/faultsim/stuck_at.py --netlist $(CORE_NETLIST) --liberty $(SYNTH_LIBS) \
 	  --patterns $(FAULTSIM_DIR)/lbist_run.txt --count $(FAULTSIM_PATTERNS) --undetected $(FAULTSIM_DIR)/undetected.txt

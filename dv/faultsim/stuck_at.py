@@ -1,4 +1,5 @@
 import argparse
+import itertools
 import re
 import sys
 import time
@@ -104,7 +105,7 @@ def read_patterns(path, chains, length, expected):
 
 
 def fault_sites(circuit):
-    """every line but those that reach only flop clock, set and reset pins or come from tie cells"""
+    """every line but those that drive nothing, reach only flop clock, set and reset pins or come from tie cells"""
     excluded = {}
 
     def control_only(line):
@@ -126,9 +127,51 @@ def fault_sites(circuit):
         driver = line.driver
         if driver.kind.startswith('TIE') or (driver.kind == '__fork__' and driver.ins[0].driver.kind.startswith('TIE')):
             continue
+        if line.reader.kind == '__fork__' and not any(out is not None for out in line.reader.outs):
+            continue
         if not control_only(line):
             sites.append(line)
     return sites
+
+
+def redundant_faults(circuit, logic):
+    """pin faults that leave their cell's function unchanged because another pin of the cell reads the same net"""
+    redundant, known = set(), {}
+    for node in list(circuit.cells.values()):
+        if node.kind not in logic:
+            continue
+        sources = [None if line is None else id(line.driver) if line.driver.kind == '__fork__'
+                   else (id(line.driver), line.driver_pin) for line in node.ins]
+        if len(set(sources)) == len(sources):
+            continue
+        ties = tuple(sources.index(source) for source in sources)
+        if (node.kind, ties) not in known:
+            known[(node.kind, ties)] = tied_pin_faults(logic[node.kind], ties)
+        for pin, value in known[(node.kind, ties)]:
+            redundant.add((node.ins[pin], value))
+    return redundant
+
+
+def tied_pin_faults(cell, ties):
+    """(pin, value) faults that no input value reveals when the pins with equal ties read one net"""
+    inputs, functions = cell
+    nets = sorted(set(ties))
+    faults = []
+    for pin in range(len(ties)):
+        if ties.count(ties[pin]) < 2:
+            continue
+        for value in (0, 1):
+            unchanged = True
+            for values in itertools.product((0, 1), repeat=len(nets)):
+                net_value = dict(zip(nets, values))
+                good = {name: net_value[tie] for name, tie in zip(inputs, ties)}
+                faulty = dict(good, **{inputs[pin]: value})
+                if any(cells.evaluate(tree, good) != cells.evaluate(tree, faulty) for tree in functions.values()):
+                    unchanged = False
+                    break
+            if unchanged:
+                faults.append((pin, value))
+    return faults
 
 
 BUF1, INV1 = int(sim.BUF1), int(sim.INV1)
@@ -341,10 +384,15 @@ def main():
     # netlist
     text = open(args.netlist).read()
     used = set(re.findall(r'^\s*([A-Za-z]\w*)\s+\\?\S+\s*\(', text, re.M)) - {'module', 'input', 'output', 'wire'}
-    library = cells.techlib(args.liberty, used)
+    library, logic = cells.techlib(args.liberty, used)
     circuit = verilog.load(args.netlist, tlib=library)
     circuit.eliminate_1to1_forks()
     sites = fault_sites(circuit)
+    site_of_line = {line: index for index, line in enumerate(sites)}
+    redundant = np.zeros((len(sites), 2), dtype=np.bool_)
+    for line, value in redundant_faults(circuit, logic):
+        if line in site_of_line:
+            redundant[site_of_line[line], value] = True
     site_names = [f'{line.driver.name}->{line.reader.name}' for line in sites]
     for node in list(circuit.nodes):
         if node.kind in library.cells and 'dff' not in node.kind.lower():
@@ -499,16 +547,23 @@ def main():
     if args.undetected:
         with open(args.undetected, 'w') as out:
             for index, model in zip(*np.nonzero(remaining)):
-                out.write(f'{site_names[index]} stuck-at-{model}\n')
+                note = ' redundant' if redundant[index, model] else ''
+                out.write(f'{site_names[index]} stuck-at-{model}{note}\n')
     print(f'configuration: {run["configuration"]}')
     print(f'patterns {len(run["load"])}, frames per capture {frames}, chains {chains} of {length} cells')
-    print(f'faults {total}, detected {detected}, undetected {total - detected}')
-    print(f'stuck-at coverage {100.0 * detected / total:.2f} %, {time.time() - started:.0f} s')
+    if (redundant & ~remaining).any():
+        raise FlowError('a fault proved redundant was detected')
+    proved = int(redundant.sum())
+    print(f'faults {total}, detected {detected}, undetected {total - detected}, '
+          f'of which {proved} proved redundant at their cell')
+    print(f'stuck-at coverage {100.0 * detected / total:.2f} %')
+    print(f'coverage without the redundant faults {100.0 * detected / (total - proved):.2f} %, '
+          f'{time.time() - started:.0f} s')
 
 
 if __name__ == '__main__':
     try:
         main()
-    except (FlowError, OSError) as error:
+    except (FlowError, OSError, ValueError) as error:
         print(f'measure-stuck-at: {error}', file=sys.stderr)
         sys.exit(1)
