@@ -7,7 +7,8 @@ set libs [lrange $argv 2 end]
 foreach lib $libs {
   read_liberty $lib
 }
-set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+# the mapper ties two pins of one input group of these cells to a net, which leaves a redundant fault per tie
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG* OA33* AO33* OA22* AO22* OA21* AO21* OA31* AO32*}
 set_reset_inputs {rst_n}
 set_design_rules -same_polarity
 set_thread_count 2
