@@ -503,13 +503,15 @@ reset pins of flops, the outputs of tie cells and cell outputs that drive no
 net (the carry output of a full adder used as a three-input XOR) are left
 out. The coverage is the detected faults over every fault of the list.
 
-Synthesis often connects one net to two pins of the same input group of a
-complex cell (``A2`` and ``A3`` of an ``OA332`` in the hold multiplexer of
-every scan cell). A stuck-at on one of these pins can leave the function of
-the cell unchanged. The script proves this for each such pin from the
-Liberty function of its cell and prints the number of these redundant
-faults. They stay in the list and count as undetected. A redundant fault
-that the simulation detects fails the target.
+With the full cell set, synthesis connects one net to two pins of the same
+input group of a complex cell (``A2`` and ``A3`` of an ``OA332`` in the hold
+multiplexer of every scan cell). A stuck-at on one of these pins leaves the
+function of the cell unchanged, so no pattern can detect it. The
+measurement netlist is therefore synthesized without the AO and OA cells of
+two- and three-input groups. The script still proves, from the Liberty
+function of the cell, every pin fault that a tie makes redundant, and prints
+their number. They stay in the list and count as undetected. A redundant
+fault that the simulation detects fails the target.
 
 Each pattern is simulated from the chain contents before its last load
 shift, taken from the record. The frames are that shift, every edge of the
