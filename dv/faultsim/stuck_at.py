@@ -388,6 +388,8 @@ def main():
     circuit = verilog.load(args.netlist, tlib=library)
     circuit.eliminate_1to1_forks()
     sites = fault_sites(circuit)
+    if not sites:
+        raise FlowError('the netlist has no fault sites')
     site_of_line = {line: index for index, line in enumerate(sites)}
     redundant = np.zeros((len(sites), 2), dtype=np.bool_)
     for line, value in redundant_faults(circuit, logic):
