@@ -452,7 +452,8 @@ Stuck-at coverage
 
 ``make measure-stuck-at`` measures the stuck-at coverage of the sample core
 under the patterns of one LBIST run at the top level. The target is outside
-``make test`` because of its run time. It prints the configuration of the run,
+``make test`` because of its run time (about 14 minutes, with the fault
+simulation on two threads). It prints the configuration of the run,
 the number of faults, detected and undetected, and the coverage, and writes the
 undetected faults to ``build/faultsim/undetected.txt``.
 
