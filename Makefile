@@ -90,6 +90,7 @@ TOP_TESTS :=
 -include dv/openocd/openocd.mk
 -include tools/tools.mk
 -include dv/faultsim/faultsim.mk
+-include dv/mutants/equivalence.mk
 
 .PHONY: all lint test elab unit models mutants clean
 all: lint test elab

@@ -18,6 +18,8 @@ SURVIVED = "survived"
 BUILD_ERROR = "build error"
 TIME_OUT = "time-out"
 LINE_GONE = "line gone"
+EQUIVALENT = "proved equivalent"
+NOT_PROVED = "not proved"
 
 BUILD_ERROR_PATTERNS = (
     re.compile(r"%Error: Exiting due to"),
@@ -94,10 +96,10 @@ class JobSlots:
             os.write(self.fifo, token)
 
 
-def run_target(copy, target, shared, timeout, log_path):
+def run_target(copy, target, shared, gold, timeout, log_path):
     with open(log_path, "w") as log:
         process = subprocess.Popen(
-            ["make", target, f"BUILD={copy}/build", f"SHARED={shared}"],
+            ["make", target, f"BUILD={copy}/build", f"SHARED={shared}", f"GOLD={gold}"],
             cwd=copy,
             stdout=log,
             stderr=subprocess.STDOUT,
@@ -131,9 +133,12 @@ def run_mutant(root, row, scratch, shared, timeout, keep, slots):
             with open(log_path, "w") as log:
                 log.write(lint_log)
             return identifier, BUILD_ERROR, log_path
-        status = run_target(copy, target, shared, timeout, log_path)
+        status = run_target(copy, target, shared, root, timeout, log_path)
         if status is None:
             return identifier, TIME_OUT, log_path
+        # a survivor shown equivalent runs its proof instead of a test
+        if target.startswith("prove-"):
+            return identifier, EQUIVALENT if status == 0 else NOT_PROVED, log_path
         if status == 0:
             return identifier, SURVIVED, log_path
         with open(log_path) as log:
@@ -192,9 +197,9 @@ def main():
     with open(summary, "w") as file:
         for row in rows:
             file.write(f"{row[0]}\t{unliteral(row[1])}:{row[2]}\t{results[row[0]]}\n")
-    killed = sum(1 for status in results.values() if status == KILLED)
+    killed = sum(1 for status in results.values() if status in (KILLED, EQUIVALENT))
     print(f"results in {summary}")
-    for status in (SURVIVED, BUILD_ERROR, TIME_OUT, LINE_GONE):
+    for status in (EQUIVALENT, SURVIVED, NOT_PROVED, BUILD_ERROR, TIME_OUT, LINE_GONE):
         ids = [row[0] for row in rows if results[row[0]] == status]
         if ids:
             print(f"{status}: {', '.join(ids)}")
