@@ -977,11 +977,11 @@ model.
 Results
 -------
 
-The suite was run with ``make top-default top-small top-mid top-large
-top-idle`` with the scrambler in the design. ``top-records`` was not run
-again, and its figure is from the design before the scrambler.
-``lbist_round_trip_keeps_stream`` fails because LBIST is refused at its
-commit until it is built.
+The figures below come from one run of ``make -k -j8 lint test elab
+mutants`` on the integrated design with the scrambler, the LBIST engine and
+the register block. Every test passed. Mutant 41 survived its unit test in
+that run and was then proved equivalent (see the mutant table), and
+``make mutants`` was run again for the rows it changed.
 
 .. list-table::
    :header-rows: 1
@@ -993,16 +993,22 @@ commit until it is built.
      - 774
      - 0
    * - ``top-default``
-     - 75, then 4 at read latency 23
-     - 1
+     - 133, then 4 at read latency 23
+     - 0
+   * - the same harness under the second simulator
+     - 133
+     - 0
    * - ``top-small``, ``top-mid``
-     - 19 each
+     - 27 each
      - 0
    * - ``top-large``
-     - 20
+     - 28
      - 0
    * - ``top-idle``
-     - 3
+     - 4
+     - 0
+   * - ``mutants``
+     - 43 killed, 1 proved equivalent
      - 0
 
 ``make measure-grant-to-open`` measures the cycles from the rise of
