@@ -1008,7 +1008,7 @@ that run and was then proved equivalent (see the mutant table), and
      - 4
      - 0
    * - ``mutants``
-     - 43 killed, 1 proved equivalent
+     - 42 killed, 1 proved equivalent
      - 0
 
 ``make measure-grant-to-open`` measures the cycles from the rise of
