@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import functools
 import sys
 
 import galois
@@ -8,8 +9,20 @@ import reedsolo
 FIELD = galois.GF(2**8, irreducible_poly=0x11D, primitive_element=2)
 
 
+# one codec and one decoder per RS_T, because building a galois decoder
+# dominates the run time
+@functools.lru_cache(maxsize=None)
+def reedsolo_codec(rs_t):
+    return reedsolo.RSCodec(2 * rs_t, fcr=1, prim=0x11D, generator=2)
+
+
+@functools.lru_cache(maxsize=None)
+def galois_code(rs_t):
+    return galois.ReedSolomon(255, 255 - 2 * rs_t, field=FIELD, c=1)
+
+
 def reedsolo_decode(rs_t, received):
-    codec = reedsolo.RSCodec(2 * rs_t, fcr=1, prim=0x11D, generator=2)
+    codec = reedsolo_codec(rs_t)
     try:
         return bytes(codec.decode(bytearray(received))[1])
     except reedsolo.ReedSolomonError:
@@ -18,7 +31,7 @@ def reedsolo_decode(rs_t, received):
 
 # the shortened code is the full-length code with leading zero data bytes
 def galois_decode(rs_t, received):
-    code = galois.ReedSolomon(255, 255 - 2 * rs_t, field=FIELD, c=1)
+    code = galois_code(rs_t)
     corrected, errors = code.decode(FIELD(list(received)), output="codeword", errors=True)
     if errors < 0:
         return None
@@ -80,8 +93,7 @@ with open(sys.argv[1]) as records:
         rs_t = int(fields[0])
         data = bytes.fromhex(fields[1])
         codeword = bytes.fromhex(fields[2])
-        codec = reedsolo.RSCodec(2 * rs_t, fcr=1, prim=0x11D, generator=2)
-        if bytes(codec.encode(data)) == codeword:
+        if bytes(reedsolo_codec(rs_t).encode(data)) == codeword:
             passed += 1
         else:
             print(f"record mismatch at RS_T {rs_t}: {fields[1]}")
