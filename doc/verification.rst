@@ -1067,8 +1067,13 @@ one run target per configuration that depends on ``build-<name>``, as
 ``$(call vectors,...)``. A model with long runs sets ``MODEL_OPT_<name>``. A
 recipe that loops over configurations builds them one after another.
 
-The figures below are wall-clock seconds from one run of the CI command on
-a machine with 8 cores that other jobs shared, at a load average of 8 to 15
+With the scrambler, the LBIST engine and the register block in the suite,
+two runs of ``.ci/run`` from a clean clone took 795 and 871 seconds on 8
+otherwise idle cores (88 and 92 CPU-minutes), so the aim of ten minutes is
+not met. The per-target table was not measured again for them.
+
+The figures below are wall-clock seconds from one run of the CI command,
+before those three units were added, on a machine with 8 cores that other jobs shared, at a load average of 8 to 15
 (the suite's own jobs included). The run took 491 seconds, and a second run
 of the same build took 566 seconds at a load average of 4 to 14. Before the
 builds were shared, the previous CI command (two makes, four jobs of two
