@@ -9,6 +9,24 @@
 
 namespace bfs {
 
+// boots with the lifecycle in the device record and checks the status
+bool boot(Bench &b, unsigned lifecycle, const std::function<void(OtpImage &)> &edit) {
+  Personality p = b.model.personality();
+  p.base_lifecycle = lifecycle;
+  b.model = BfsModel(b.config, p);
+  OtpImage image = build_otp(p, b.config.rs_t);
+  if (edit) edit(image);
+  b.power_on(image);
+  if (!b.wait_boot()) return false;
+  return b.check_status("after boot");
+}
+
+unsigned session_length(const Bench &b) {
+  return std::min(b.config.max_chain_len, b.core_chain_length + 8);
+}
+
+unsigned scan_level(unsigned mode) { return mode == kModeFull ? kLevelFull : kLevelCompressed; }
+
 namespace {
 
 constexpr uint64_t seed_random_sessions_a = 0x5EED0001;
@@ -28,24 +46,6 @@ OtpImage image_for(const Bench &b, unsigned lifecycle) {
   p.base_lifecycle = lifecycle;
   return build_otp(p, b.config.rs_t);
 }
-
-// boots with the lifecycle in the device record and checks the status
-bool boot(Bench &b, unsigned lifecycle, const std::function<void(OtpImage &)> &edit = nullptr) {
-  Personality p = b.model.personality();
-  p.base_lifecycle = lifecycle;
-  b.model = BfsModel(b.config, p);
-  OtpImage image = build_otp(p, b.config.rs_t);
-  if (edit) edit(image);
-  b.power_on(image);
-  if (!b.wait_boot()) return false;
-  return b.check_status("after boot");
-}
-
-unsigned session_length(const Bench &b) {
-  return std::min(b.config.max_chain_len, b.core_chain_length + 8);
-}
-
-unsigned scan_level(unsigned mode) { return mode == kModeFull ? kLevelFull : kLevelCompressed; }
 
 // authenticates and waits for the pins to open, checking grant to open
 bool open_session(Bench &b, unsigned level, unsigned mode, unsigned length = 0) {

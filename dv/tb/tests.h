@@ -6,6 +6,8 @@
 #include <string>
 #include <vector>
 
+#include "bfs_model.h"
+
 namespace bfs {
 
 class Bench;
@@ -20,6 +22,11 @@ struct TestCase {
 };
 
 std::vector<TestCase> all_tests();
+
+// shared steps of the test files
+bool boot(Bench &b, unsigned lifecycle, const std::function<void(OtpImage &)> &edit = nullptr);
+unsigned session_length(const Bench &b);
+unsigned scan_level(unsigned mode);
 std::vector<TestCase> scramble_tests();
 
 // stall cycles per compressed pattern against the chain length

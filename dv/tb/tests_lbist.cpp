@@ -38,15 +38,6 @@ struct Lbist {
   }
 };
 
-bool boot(Bench &b, unsigned lifecycle) {
-  Personality p = b.model.personality();
-  p.base_lifecycle = lifecycle;
-  b.model = BfsModel(b.config, p);
-  b.power_on(build_otp(p, b.config.rs_t));
-  if (!b.wait_boot()) return false;
-  return b.check_status("after boot");
-}
-
 void write_bank(Bench &b, unsigned address, uint32_t data) {
   b.config_write(address, data);
   b.model.config_write(address, data);

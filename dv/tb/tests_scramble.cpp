@@ -21,19 +21,6 @@ constexpr uint64_t kCrossing = 16;
 // flush shifts after which a transition is stopped while the keystream fills
 constexpr unsigned kFillStop = 60;
 
-bool boot(Bench &b, unsigned lifecycle) {
-  Personality p = b.model.personality();
-  p.base_lifecycle = lifecycle;
-  b.model = BfsModel(b.config, p);
-  b.power_on(build_otp(p, b.config.rs_t));
-  if (!b.wait_boot()) return false;
-  return b.check_status("after boot");
-}
-
-unsigned session_length(const Bench &b) { return std::min(b.config.max_chain_len, b.core_chain_length + 8); }
-
-unsigned level_for(unsigned mode) { return mode == kModeFull ? kLevelFull : kLevelCompressed; }
-
 // a generous limit for one pattern of either mode, with the longest fill
 uint64_t pattern_cycles(const Bench &b, unsigned length) {
   const TopConfig &c = b.config;
@@ -64,7 +51,7 @@ bool wait_session(Bench &b) {
 
 bool open_session(Bench &b, unsigned mode, unsigned length = 0, unsigned fill = 0, unsigned level = 0) {
   write_scan(b, mode, length ? length : session_length(b), fill);
-  if (!b.authenticate(level ? level : level_for(mode))) return false;
+  if (!b.authenticate(level ? level : scan_level(mode))) return false;
   return wait_session(b);
 }
 
