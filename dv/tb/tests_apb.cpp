@@ -703,6 +703,32 @@ void lifecycle_advance_ends_grant(Bench &b) {
 
 // concurrent requests
 
+// a passing response to a new level-2 nonce, up to the cycle in which the
+// pass bit of its attempt slot is programmed
+bool pass_level2_response(Bench &b, uint64_t &program) {
+  const Challenge before = b.request_challenge(kLevelCompressed);
+  Challenge now;
+  if (!b.poll_challenge(before.serial, now)) return false;
+  const unsigned slot = parse_log(b.otp.memory, 64).next_slot;
+  const AesBlock tag = expected_response(b.model.personality().test_key, now.nonce, now.device_id, kLevelCompressed);
+  const size_t events = b.otp.events.size();
+  b.send_response(tag);
+  if (!b.run_until(
+          [&] {
+            for (size_t i = events; i < b.otp.events.size(); i++) {
+              const auto &e = b.otp.events[i];
+              if (!e.response && e.write && e.addr == log_word(slot) && (e.wdata & pass_bit(slot))) return true;
+            }
+            return false;
+          },
+          4000))
+    return false;
+  program = b.cycle;
+  b.model.response(tag);
+  b.pins.arm(kModeCompressed, b.model.tap_bank);
+  return true;
+}
+
 // the run is swept over the cycles around the grant; the tap wins every time
 void run_meets_grant(Bench &b) {
   ApbEnv env(b);
@@ -714,26 +740,8 @@ void run_meets_grant(Bench &b) {
 
   // the grant comes a fixed distance after the pass-bit program returns
   auto grant = [&](long run_offset, long &grant_distance) {
-    const Challenge before = b.request_challenge(kLevelCompressed);
-    Challenge now;
-    if (!b.poll_challenge(before.serial, now)) return false;
-    const unsigned slot = parse_log(b.otp.memory, 64).next_slot;
-    const AesBlock tag = expected_response(b.model.personality().test_key, now.nonce, now.device_id, kLevelCompressed);
-    const size_t events = b.otp.events.size();
-    b.send_response(tag);
-    if (!b.run_until(
-            [&] {
-              for (size_t i = events; i < b.otp.events.size(); i++) {
-                const auto &e = b.otp.events[i];
-                if (!e.response && e.write && e.addr == log_word(slot) && (e.wdata & pass_bit(slot))) return true;
-              }
-              return false;
-            },
-            4000))
-      return false;
-    const uint64_t program = b.cycle;
-    b.model.response(tag);
-    b.pins.arm(kModeCompressed, b.model.tap_bank);
+    uint64_t program = 0;
+    if (!pass_level2_response(b, program)) return false;
     if (run_offset > -1000) {
       b.run_until([&] { return long(b.cycle + 1 - program) >= run_offset; }, 400);
       env.master.queue.push_back(ApbMaster::Transfer{true, kApbCommand, kCommandRun});
@@ -1150,26 +1158,8 @@ void abort_meets_grant(Bench &b) {
   long distance = -1;
   for (long offset = -1000; distance < 0 || offset <= distance + 3; offset = offset < 0 ? distance - 7 : offset + 1) {
     env.clear_irq();
-    const Challenge before = b.request_challenge(kLevelCompressed);
-    Challenge now;
-    if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce");
-    const unsigned slot = parse_log(b.otp.memory, 64).next_slot;
-    const AesBlock tag = expected_response(b.model.personality().test_key, now.nonce, now.device_id, kLevelCompressed);
-    const size_t events = b.otp.events.size();
-    b.send_response(tag);
-    if (!b.run_until(
-            [&] {
-              for (size_t i = events; i < b.otp.events.size(); i++) {
-                const auto &e = b.otp.events[i];
-                if (!e.response && e.write && e.addr == log_word(slot) && (e.wdata & pass_bit(slot))) return true;
-              }
-              return false;
-            },
-            4000))
-      return b.fail("no pass-bit program");
-    const uint64_t program = b.cycle;
-    b.model.response(tag);
-    b.pins.arm(kModeCompressed, b.model.tap_bank);
+    uint64_t program = 0;
+    if (!pass_level2_response(b, program)) return b.fail("no nonce or no pass-bit program");
     const uint64_t rise_before = b.pins.last_quiesce_rise;
     if (offset < 0) {
       // calibration without an abort
