@@ -83,6 +83,7 @@ MODELS :=
 VECTOR_FILES :=
 UNIT_TESTS :=
 TOP_TESTS :=
+FORMAL_TARGETS :=
 
 -include dv/unit/*/unit.mk
 -include dv/tb/top.mk
@@ -91,8 +92,9 @@ TOP_TESTS :=
 -include tools/tools.mk
 -include dv/faultsim/faultsim.mk
 -include dv/mutants/equivalence.mk
+-include dv/formal/*/formal.mk
 
-.PHONY: all lint test elab unit models mutants clean
+.PHONY: all lint test elab unit models mutants formal clean
 all: lint test elab
 
 MUTANT_JOBS ?= 8
@@ -104,6 +106,10 @@ lint:
 unit: $(UNIT_TESTS)
 
 models: $(addprefix build-,$(MODELS))
+
+# every proof of dv/formal; an undecided proof, a time-out or a missing engine fails its target
+formal: $(FORMAL_TARGETS)
+	@test -n "$(FORMAL_TARGETS)" || { echo "formal: no proof found"; exit 1; }
 
 # top-level tests first, as they hold the longest runs
 test: $(TOP_TESTS) $(UNIT_TESTS)
