@@ -89,7 +89,7 @@ FORMAL_TARGETS :=
 -include dv/tb/top.mk
 -include dv/encode/encode.mk
 -include dv/openocd/openocd.mk
--include tools/tools.mk
+-include tools/*.mk
 -include dv/faultsim/faultsim.mk
 -include dv/mutants/equivalence.mk
 -include dv/formal/*/formal.mk
