@@ -4,8 +4,8 @@ set tck_period 20000
 
 create_clock -name clk -period $clk_period [get_ports clk]
 create_clock -name tck -period $tck_period [get_ports tck]
-set_clock_groups -asynchronous -group {clk} -group {tck}
 
+# system ports
 set clk_inputs [all_inputs]
 foreach name {clk tck tms tdi trst_n rst_n} {
   set clk_inputs [lsearch -inline -all -not -exact $clk_inputs [get_ports $name]]
@@ -16,13 +16,51 @@ set clk_outputs [get_ports {alarm_o irq_o scan_out* scan_strobe chain_in* core_*
 set_output_delay -clock clk -max [expr {0.4 * $clk_period}] $clk_outputs
 set_output_delay -clock clk -min 50 $clk_outputs
 
+# tap ports
 set_input_delay -clock tck -max [expr {0.3 * $tck_period}] [get_ports {tms tdi}]
 set_input_delay -clock tck -min 500 [get_ports {tms tdi}]
 set_output_delay -clock tck -max [expr {0.3 * $tck_period}] [get_ports {tdo tdo_oe}]
 set_output_delay -clock tck -min 500 [get_ports {tdo tdo_oe}]
 
-# rst_n is released through a synchronizer; trst_n resets the TAP directly,
-# so its release is timed against tck for recovery and removal
-set_false_path -from [get_ports rst_n]
+# resets
+# rst_n reaches only the flops of its release synchronizer, and trst_n the tck
+# flops and one restart flag below, so recovery and removal of both are timed
+# against their own clock
+set_input_delay -clock clk -max [expr {0.4 * $clk_period}] [get_ports rst_n]
+set_input_delay -clock clk -min 50 [get_ports rst_n]
 set_input_delay -clock tck -max [expr {0.3 * $tck_period}] [get_ports trst_n]
 set_input_delay -clock tck -min 500 [get_ports trst_n]
+
+# crossings
+# Every path into a synchronizer, and every payload and reset path of a
+# handshake crossing, must settle within one clk period, the period of the
+# faster destination. Bits launched together then reach their synchronizer
+# within one sample of each other, and a payload has settled more than a
+# destination period before its request has passed the two synchronizer
+# flops. Clock latency is left out because the two trees are unrelated.
+set crossing_delay $clk_period
+
+set tck_to_clk [get_cells {
+  u_tap_reset_sync.meta_q*
+  u_cmd_crossing.u_dst_sync.meta_q*
+  u_cmd_crossing.payload_q*
+  u_cmd_crossing.restart_q*
+  u_snapshot_crossing.u_src_sync.meta_q*
+}]
+set clk_to_tck [get_cells {
+  u_sys_ready_sync.meta_q*
+  u_snapshot_crossing.u_dst_sync.meta_q*
+  u_snapshot_crossing.payload_q*
+  u_snapshot_crossing.restart_q*
+  u_cmd_crossing.u_src_sync.meta_q*
+}]
+set_max_delay $crossing_delay -ignore_clock_latency -from [get_clocks tck] -to $tck_to_clk
+set_min_delay 0 -ignore_clock_latency -from [get_clocks tck] -to $tck_to_clk
+set_max_delay $crossing_delay -ignore_clock_latency -from [get_clocks clk] -to $clk_to_tck
+set_min_delay 0 -ignore_clock_latency -from [get_clocks clk] -to $clk_to_tck
+
+# The tck half of the command crossing is reset by trst_n and by the TAP
+# reset flop together. That flop is held set by trst_n until the first tck
+# edge after trst_n rises, so the release always comes from the flop, whose
+# path is bounded above, and trst_n itself only ever asserts the restart flag.
+set_false_path -from [get_ports trst_n] -to [get_clocks clk]
