@@ -1,0 +1,69 @@
+set report_file $::env(REPORTS_DIR)/6_signoff.rpt
+set report [open $report_file w]
+
+proc section {report title} {
+  puts $report ""
+  puts $report "== $title"
+}
+
+proc capture {script} {
+  sta::redirect_string_begin
+  set failed [catch {uplevel 1 $script} message]
+  set text [sta::redirect_string_end]
+  if {$failed} {
+    error $message
+  }
+  return [string trim $text]
+}
+
+# cells and area
+set physical_only [find_physical_only_masters]
+set cells 0
+foreach inst [[ord::get_db_block] getInsts] {
+  if {[lsearch -exact $physical_only [[$inst getMaster] getName]] < 0} {
+    incr cells
+  }
+}
+section $report "cells"
+puts $report "cells $cells"
+section $report "area"
+puts $report [capture report_design_area]
+
+# nets with two or more pins and no wire
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins >= 2 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+section $report "routing"
+puts $report "unrouted nets $unrouted"
+
+# Slack per corner and capture clock. A path group holds the setup or hold
+# checks, the recovery or removal checks, or the crossing bounds of that
+# clock, and every group is listed. The worst path of each group is listed,
+# then every failing end.
+foreach corner $::env(CORNERS) {
+  foreach clock [all_clocks] {
+    set name [get_name $clock]
+    foreach {kind delay} {setup max hold min} {
+      section $report "corner $corner clock $name $kind worst"
+      puts $report [capture {
+        report_checks -path_delay $delay -corner $corner -to $clock \
+          -group_path_count 1 -endpoint_path_count 1 -format end
+      }]
+      section $report "corner $corner clock $name $kind failing"
+      puts $report [capture {
+        report_checks -path_delay $delay -corner $corner -to $clock \
+          -group_path_count 100000 -endpoint_path_count 1 -slack_max 0 -format end
+      }]
+    }
+  }
+}
+
+section $report "end"
+close $report
