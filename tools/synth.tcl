@@ -24,7 +24,9 @@ close $list
 
 read_rtl -top bfs_top {*}$sources
 read_sdc syn/bfs_top.sdc
-synthesize
+
+# the stages guide the equivalence check of the routed netlist
+synthesize -stages $out/stages
 
 write_netlist $out/bfs_top.v
 report_results > $out/results.txt

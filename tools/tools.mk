@@ -38,7 +38,7 @@ synth:
 	@command -v $(GATESYN) > /dev/null || (echo "synth: $(GATESYN) not found"; exit 1)
 	@for lib in $(SYNTH_LIBS); do test -s $$lib || { echo "synth: missing $$lib"; exit 1; }; done
 	mkdir -p $(SYNTH_DIR)
-	rm -f $(SYNTH_DIR)/bfs_top.v $(SYNTH_DIR)/*.txt
+	rm -rf $(SYNTH_DIR)/bfs_top.v $(SYNTH_DIR)/*.txt $(SYNTH_DIR)/stages
 	$(GATESYN) tools/synth.tcl $(SYNTH_DIR) $(SYNTH_LIBS) > $(SYNTH_DIR)/synth.log 2>&1 \
 	  || (tail -40 $(SYNTH_DIR)/synth.log; exit 1)
 	@cat $(SYNTH_DIR)/summary.txt
