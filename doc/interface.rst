@@ -114,6 +114,77 @@ stated, booting. While ``rst_n`` is low: ``pready``, ``entropy_ready``,
 system reset in the middle of a scan or LBIST session never releases
 tester-loaded core state; the boot flush releases it.
 
+Every path between the two clocks ends at one of the crossings below. Each
+crossing path is bounded by a maximum delay of 2,222 ps and a minimum delay
+of 0, measured from the launching flop to the capturing pin without clock
+latency. The bound is one period of ``clk``, the faster destination clock,
+so bits launched together reach their synchronizer within one sample of each
+other, and a payload has settled long before its request has passed the two
+synchronizer flops. The handshake crossings are ``u_cmd_crossing`` (TAP
+commands into the system) and ``u_snapshot_crossing`` (the status snapshot
+towards the TAP).
+
+.. list-table::
+   :header-rows: 1
+
+   * - crossing
+     - from, to
+     - synchronizer
+     - constraint
+   * - command request
+     - ``tck``, ``clk``
+     - two flops in ``u_cmd_crossing``
+     - maximum and minimum delay
+   * - command acknowledge, idle and restart flag
+     - ``clk``, ``tck``
+     - one three-bit, two-flop synchronizer in ``u_cmd_crossing``
+     - maximum and minimum delay
+   * - command payload
+     - ``tck``, ``clk``
+     - none, held stable from the request until the acknowledge is seen
+     - maximum and minimum delay
+   * - release of the command restart flag by the TAP reset flop
+     - ``tck``, ``clk``
+     - none, the flag is read only through the synchronizers of both sides
+     - maximum and minimum delay (recovery and removal)
+   * - assertion of the command restart flag by ``trst_n``
+     - ``trst_n``, ``clk``
+     - none
+     - false path, because the TAP reset flop holds the flag set until the
+       first ``tck`` edge after ``trst_n`` rises, so ``trst_n`` never
+       releases it
+   * - snapshot request
+     - ``clk``, ``tck``
+     - two flops in ``u_snapshot_crossing``
+     - maximum and minimum delay
+   * - snapshot acknowledge, idle and restart flag
+     - ``tck``, ``clk``
+     - one three-bit, two-flop synchronizer in ``u_snapshot_crossing``
+     - maximum and minimum delay
+   * - snapshot payload
+     - ``clk``, ``tck``
+     - none, held stable from the request until the acknowledge is seen
+     - maximum and minimum delay
+   * - release of the snapshot restart flag by the system reset
+     - ``clk``, ``tck``
+     - none, the flag is read only through the synchronizers of both sides
+     - maximum and minimum delay (recovery and removal)
+   * - ``sys_ready``
+     - ``clk``, ``tck``
+     - two flops, ``u_sys_ready_sync``
+     - maximum and minimum delay
+   * - TAP reset level
+     - ``tck``, ``clk``
+     - two flops, ``u_tap_reset_sync``
+     - maximum and minimum delay
+
+``rst_n`` and ``trst_n`` carry input delays like the other ports, on ``clk``
+and ``tck`` respectively. ``rst_n`` reaches only the two flops of its release
+synchronizer, and ``trst_n`` only ``tck`` flops apart from the command
+restart flag, so the recovery and removal checks of both are timed against
+their own clock, as are those of the synchronized system reset and of the
+TCK-side reset behind them.
+
 Ports
 -----
 
