@@ -1038,6 +1038,100 @@ key-store load of ``unit-syndrome``. The tests with corrupted records
 check the status, the challenge and the session against the model booted
 from the corrupted image.
 
+Layout
+------
+
+``make pnr`` synthesizes the whole design at the default configuration and
+places and routes it with the ASAP7 platform of OpenROAD-flow-scripts, from
+``syn/layout/config.mk`` and the same ``syn/bfs_top.sdc`` that synthesis
+reads. Timing is signed off at the slow (WC) and fast (BC) corners after
+extraction, with propagated clocks and the reset nets buffered, so recovery
+and removal checks count like setup and hold. The hook
+``syn/layout/signoff.tcl`` writes, per corner and capture clock, the worst
+path of every path group and every failing end, together with the cells,
+the area and the nets that have two or more pins and no wire.
+``syn/layout/read_reports.py`` prints these figures with the count of the
+router's DRC report. The target fails when a report or a section is
+missing, a line does not parse, a setup, hold, recovery or removal slack is
+negative at either corner, a net is unrouted or the router reports a DRC
+violation. The tools behind each step are listed in ``tools/README.rst``.
+
+The routed netlist is then proved equal to a reference written from the RTL.
+Both clocks are listed, registers may be merged or moved, and the netlist
+must behave as the RTL does from some power-up state of the RTL. The rule on
+glitches and crossings is off because the design has two clocks, so the
+proof says nothing of the crossings, which are bounded by the constraints
+listed in "Clocks and resets" of the interface specification. Only an exit
+with a proof passes.
+
+One run of ``make pnr`` on 4 threads, at a load average of about 18 on 8
+shared cores, took 620 seconds: 495 for the layout, 87 for the proof and the
+rest for synthesis and the report. The layout peaked at 1.7 GB. The same
+figures came from a second layout of the same netlist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - measured
+   * - cells (without fill and tap cells)
+     - 98,030, of which 19,683 registers
+   * - cell area, utilization
+     - 15,088 um^2, 49%
+   * - unrouted nets
+     - 0
+   * - router DRC violations
+     - 0
+   * - equivalence of the routed netlist
+     - proved
+
+.. list-table::
+   :header-rows: 1
+
+   * - corner
+     - clock
+     - worst setup slack (ps)
+     - total negative setup slack (ps)
+     - worst hold slack (ps)
+   * - WC
+     - ``clk`` (2,222 ps)
+     - +228.3
+     - 0
+     - +65.1
+   * - WC
+     - ``tck`` (20,000 ps)
+     - +2,024.8
+     - 0
+     - +69.0
+   * - BC
+     - ``clk``
+     - +848.3
+     - 0
+     - +27.7
+   * - BC
+     - ``tck``
+     - +2,132.3
+     - 0
+     - +32.5
+
+A figure for ``tck`` is bounded by the crossing paths that it captures,
+whose limit is one ``clk`` period. Its own worst setup path (the ``tdo_oe``
+output) has 3,752.8 ps at WC. The reset checks within these figures are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - corner
+     - worst recovery slack (ps)
+     - worst removal slack (ps)
+   * - WC
+     - +1,221.5 (``rst_n`` into its synchronizer)
+     - +95.9 (``tck``), +109.4 (``clk``, command restart flag)
+   * - BC
+     - +1,298.7 (``rst_n`` into its synchronizer)
+     - +44.5 (``tck``), +53.5 (``clk``, command restart flag)
+
 Suite time
 ----------
 
