@@ -95,16 +95,24 @@ A reset of one domain alone has the following effects.
    * - event
      - effect
    * - ``trst_n`` low, or Test-Logic-Reset
-     - IR holds IDCODE, the TCK half of every crossing is cleared, a
-       transfer in flight towards the system domain is lost. The TAP reset
-       level is synchronized into ``clk``, where it kills the nonce,
-       expires the grant and aborts a TAP-owned session. Sticky TAP status
-       flags (``dropped``, ``overrun``, ``cfg_write_refused``) are cleared.
+     - IR holds IDCODE and the TCK half of every crossing is cleared. A
+       command that was crossing towards the system domain is delivered
+       once or not at all. ``trst_n`` also clears the TCK copy of status
+       and nonce. The TAP reset level is synchronized into ``clk``, where
+       it kills the nonce, expires the grant and aborts a TAP-owned
+       session. A RESPONSE that has not yet reached the authenticator is
+       dropped and uses no slot. One that the authenticator is checking
+       completes its attempt but makes no grant. Sticky TAP status flags
+       (``dropped``, ``overrun``, ``cfg_write_refused``) are cleared, and
+       the system side sends a new snapshot once the reset ends.
    * - ``rst_n`` low
      - The TAP controller keeps running. The TCK side sees ``sys_ready``
        low within three ``tck`` edges, drops every later command and shows
        ``sys_ready`` = 0 in STATUS. All system state is cleared, including
-       the power-cycle failure count. Boot runs again after release.
+       the power-cycle failure count. Boot runs again after release. Until
+       the first snapshot after boot reaches the TCK side, the other STATUS
+       bits and the CHALLENGE capture show the state from before the reset,
+       a nonce marked valid included. A RESPONSE to that nonce fails.
 
 No port accepts a transfer while the logic behind it is in reset or, where
 stated, booting. While ``rst_n`` is low: ``pready``, ``entropy_ready``,
@@ -425,7 +433,9 @@ The effective lifecycle is the larger of the record's base state and the
 advance word: bit 0 set means at least personalized, bit 1 field, bit 2
 returned. Programming only sets bits, so the lifecycle only moves forward.
 The permanent lock is set when any bit of word 0x39 is set. The block
-programs it as 0xFFFF_FFFF.
+programs it as 0xFFFF_FFFF. While the permanent lock is set, ``alarm`` is
+high, from boot on for a part whose lock word is already programmed. The
+power-cycle lock raises no alarm.
 
 .. list-table::
    :header-rows: 1
@@ -611,7 +621,8 @@ STATUS_HI.
      - copy of ``alarm_o``
    * - 3
      - ``keystore_error``
-     - uncorrectable record or OTP error
+     - uncorrectable record, OTP error, or an attempt slot that did not
+       read back
    * - 4
      - ``lock_power``
      - three failures since ``rst_n``
@@ -831,7 +842,9 @@ Grant
 A grant carries the level and the session key. It ends on an abort (CONFIG
 or APB), on a TAP reset, on a new challenge, on a change of the effective
 lifecycle, and after 2^GRANT_IDLE_LOG2 ``clk`` cycles without a delivered
-TAP command. Shift ticks are not activity. When a grant ends, its session
+TAP command. Shift ticks are not activity, and neither are scans that send
+no command (STATUS, IDCODE, or CHALLENGE without the request bit). A tester keeps a long session, such as a
+TAP-owned LBIST run, alive with CONFIG reads. When a grant ends, its session
 is aborted, and the authenticator clears its copy of the session key.
 
 Transition
@@ -887,8 +900,11 @@ Boot
 After ``rst_n`` is released the key store reads the three records, the
 attempt log, the advance word and the lock word. At the same time the
 block runs a transition to mission: the core, held quiesced since reset, is
-flushed and checked before ``quiesce_req`` first falls. ``sys_ready`` rises
-when both have finished. A failed boot flush keeps the core held.
+flushed and checked before ``quiesce_req`` first falls. The boot flush starts
+when ``quiesce_ack`` rises or after the quiesce limit of the reset
+configuration (64 cycles), whichever comes first, so a core that does not
+acknowledge is still flushed and checked. ``sys_ready`` rises when the load
+and the flush have finished. A failed boot flush keeps the core held.
 
 Scan patterns
 -------------
@@ -1224,8 +1240,9 @@ of the system domain, ``overrun`` (kept by the TCK side) reads zero, and
 ``refusal`` is the system side's value. RESULT shows the same LBIST fields
 as STATUS, for a run of either owner. FAULT bit 0 is set when the boot load
 of the key store ended in an error (an uncorrectable record or an OTP error
-on a load read). Bit 1 is set by any OTP error, also one after boot, which
-STATUS shows in ``keystore_error`` as well. Bits 2 to 4 follow
+on a load read). Bit 1 is set by any OTP error, also one after boot, and by
+an attempt slot that does not read back. STATUS shows both in
+``keystore_error`` as well. Bits 2 to 4 follow
 ``entropy_alarm``, ``check_failed_chains`` and ``quiesce_timeout``. In the bank window only the words of the configuration
 word map are mapped (0x00 to 0x03, the seed, count, signature and mask words
 of the configuration sizes, and the check vector words), and the check
@@ -1328,10 +1345,35 @@ Concurrent requests
    * - two CMAC requests
      - served in the order issued, expected response first
    * - OTP requests of the loader, the attempt log and a lifecycle advance
-     - served in arrival order, one client at a time, loader first at boot
+     - each client's requests are served in its own order, the order
+       between clients is free, and the loader finishes before the other
+       two can issue
    * - RESPONSE while a previous RESPONSE is still being processed
      - the crossing is busy, so the second is dropped with ``overrun`` or
-       waits in the system side; responses are processed in order
+       waits in the system side, and responses are processed in order
+   * - TAP command reaching the system side while an earlier one still
+       waits there (a second RESPONSE behind one that waits for the
+       authenticator)
+     - the new command is discarded and ``refusal`` becomes 6
+   * - RESPONSE sent after a challenge request, before the tester has read
+       the new nonce
+     - one attempt, checked against the nonce that is live when the
+       authenticator takes it (the new one or none), which it kills
+   * - TAP reset while the authenticator checks a RESPONSE
+     - the attempt completes and stays counted, a pass programs its pass
+       bit, and no grant is made
+   * - challenge while the authenticator checks a RESPONSE
+     - the attempt completes as above and makes no grant, then the new
+       nonce is drawn
+   * - challenge while the transition into a TAP session has not yet
+       opened the pins
+     - the pins do not open, the block returns to mission through the
+       flush, then the nonce is drawn
+   * - lifecycle advance over APB and a passing RESPONSE of level 7
+     - both programs are issued, in either order, the lifecycle becomes
+       returned and ``lc_advanced`` is set
+   * - lifecycle advance during a CPU run
+     - the run continues, because CPU LBIST is open in every lifecycle
    * - TAP grant and CPU run in one cycle
      - the TAP wins, because its attempt is already logged in OTP, and the
        run is refused with the error interrupt
