@@ -3,12 +3,13 @@ Design review
 
 The architecture was reviewed twice before the RTL was written, by working
 concrete cases through the plan. Each finding that held is listed below with
-the fix taken and the test or run that covers it. The last seven rows were
-found while the scrambler, the LBIST engine and the register block were
-specified and built, which implemented the planned units without changing
-the architecture, so no separate review round was held for them. Tests named ``unit-*``,
-``top-*`` and ``measure-*`` are make targets. Names in the last column
-without a prefix are top-level test cases of the ``top-*`` targets.
+the fix taken and the test or run that covers it. The first nineteen rows
+are the review's. The others were found later, in the first integration of
+the top level and while the scrambler, the LBIST engine and the register
+block were specified, built and tested. None of them changed the
+architecture, so no separate review round was held for them. Tests named
+``unit-*``, ``top-*`` and ``measure-*`` are make targets. Names in the last
+column without a prefix are top-level test cases of the ``top-*`` targets.
 
 .. list-table::
    :header-rows: 1
@@ -225,3 +226,39 @@ without a prefix are top-level test cases of the ``top-*`` targets.
        by an assertion.
      - ``grant_expiry_trst``, ``grant_expiry_idle``, ``challenge_rekeys``
        with the assertions of the authenticator
+   * - Test-Logic-Reset entered through TMS reset the TAP but not the TCK
+       half of the crossings, and after a ``trst_n`` pulse the TCK copy of
+       status and nonce read zero until the system state next changed.
+     - medium
+     - The TCK half of each crossing is reset by ``trst_n`` or
+       Test-Logic-Reset, and the system side sends the snapshot again after
+       every TAP reset.
+     - ``grant_expiry_tlr``, ``grant_expiry_trst``, ``tlr_in_entry_flush``,
+       ``trst_alone``
+   * - The entry flush read the slow-flush bit of the active configuration,
+       so a session whose bank asks for the slow rate was flushed at the
+       full rate, which its core may not shift correctly.
+     - high
+     - An entry flush runs at the rate of the bank it is about to commit.
+     - ``slow_flush``, ``scheduler_slow_flush``
+   * - The grant idle counter restarted at the grant, not at the RESPONSE
+       that made it, so a silent tester kept the grant for the length of the
+       compare and the pass program longer than the limit.
+     - low
+     - Idle time runs from the last delivered TAP command.
+     - ``grant_expiry_idle`` (``top-idle``) counts from the RESPONSE
+       update, but its margin does not tell the two timings apart
+   * - With the slow-flush bit an abort in the flush cannot reach mission
+       within ``MAX_CHAIN_LEN + FLUSH_VERIFY + 32`` cycles.
+     - low
+     - The specification gives the slow flush its own bound,
+       ``(MAX_CHAIN_LEN + FLUSH_VERIFY) x SHIFT_DIV + 32`` cycles, counted
+       from the delivery of the abort.
+     - ``slow_flush``, ``scheduler_slow_flush``
+   * - At 16 channels a stream 0 refill that waited behind a stream 1 block
+       withheld a tick inside a pattern, because the stream 0 reserve did
+       not follow the shift rate.
+     - low
+     - The reserve is ``1 + ceil(64 / T)`` blocks, at most four, where T is
+       the cycles in which the ticks use up one block.
+     - ``keystream_underrun`` (``top-large``), ``measure-keystream-stalls``
