@@ -1450,6 +1450,7 @@ grant, owner and status::
   auth_rsp_valid_i, auth_rsp_i
   auth_status_i
   keystore_status_i
+  otp_error_i                                 // any OTP error, locks the TAP
   trans_req_valid_o, trans_req_ready_i, trans_req_o
   trans_rsp_valid_i, trans_rsp_i
   trans_busy_i, boot_done_i, core_held_i, check_failed_i
@@ -1457,6 +1458,7 @@ grant, owner and status::
   cfg_write_valid_o, cfg_write_addr_o, cfg_write_data_o
   cfg_write_refused_i
   cfg_read_addr_o, cfg_read_data_i            // one cycle read
+  check_vector_i[NUM_CHAINS]                  // CONFIG reads from 0xE0 on
   active_mode_i
   lbist_status_i                              // lbist_status_t, shown in bits 43 to 50
   sys_ready_o, alarm_o
@@ -1481,17 +1483,19 @@ and lock signals come from ``bfs_transition_seq`` only::
   lock_i[2], unlock_i, locked_o[2]
   commit_i, commit_bank_i
   active_o                                     // scan_cfg_t
+  bank_flush_slow_o[2]                         // slow-flush bit of each bank
   lbist_seed_o, lbist_count_o, lbist_signature_o, lbist_mask_o
   lbist_table_ok_o                             // seed table of the active copy passed
 
 ``bfs_transition_seq``::
 
   trans_req_valid_i, trans_req_ready_o, trans_req_i
-  trans_rsp_valid_o, trans_rsp_i
+  trans_rsp_valid_o, trans_rsp_o
   busy_o, boot_done_o, core_held_o, check_failed_o
   quiesce_req_o, quiesce_ack_i
   bank_lock_o[2], bank_unlock_o, commit_o, commit_bank_o
   active_i                                     // scan_cfg_t after commit
+  bank_flush_slow_i[2]                         // rate of an entry flush, from the owner's bank
   scan_ctrl_o                                  // scan_ctrl_t
   scan_stat_i                                  // scan_stat_t
   check_vector_i[NUM_CHAINS]
@@ -1545,8 +1549,20 @@ Scan path
 active settings into ticks, phases, pin traffic and core enables, and own
 every flop at the block boundary (``scan_in``, ``scan_out``,
 ``scan_strobe``, ``chain_in``, ``chain_out``, ``core_scan_enable``,
-``core_clock_enable``). They drive the datapath units below. For LBIST the
-scan port adds these ports::
+``core_clock_enable``). They drive the datapath units below.
+``bfs_scan_port #(CFG, ctrl_t, active_t, lbist_t)`` holds the capture
+sequencer::
+
+  scan_ctrl_i                                  // scan_ctrl_t from bfs_transition_seq
+  active_i                                     // scan_cfg_t
+  scan_stat_o                                  // scan_stat_t
+  check_vector_o[NUM_CHAINS]                   // OR of the flush check window
+  tick_allow_i                                 // 0 withholds every tick, tied to 1 at the top
+  scan_in_i, scan_out_o, scan_strobe_o         // the pins
+  chain_in_o, chain_out_i                      // the core chains
+  core_scan_enable_o, core_clock_enable_o
+
+For LBIST the scan port adds these ports::
 
   lbist_ctrl_i                                 // lbist_ctrl_t from bfs_lbist
   lbist_tick_o                                 // lbist_tick_t to bfs_lbist
@@ -1642,7 +1658,8 @@ Authentication and key store
   otp_rsp_valid_i, otp_rsp_i
   keystore_status_i
   log_next_slot_i, log_lifetime_fails_i, log_full_i, lock_permanent_i
-  session_key_o, session_key_valid_o
+  grant_i                                      // session key cleared when it falls
+  session_key_o, session_key_valid_o           // valid from a grant to the next request
 
 ``bfs_keystore``::
 
@@ -1653,11 +1670,40 @@ Authentication and key store
   test_key_o, scan_key_o
   log_next_slot_o, log_lifetime_fails_o, log_full_o, lock_permanent_o
 
+The decoder units handle one record at a time, and the syndromes of the
+next record accumulate while the solver and the search work on the last::
+
+  bfs_rs_syndrome #(CFG)
+    start_i, byte_valid_i, byte_i[8], last_i   // record bytes, first to last
+    syndromes_o[2 x RS_T], done_o              // [i] is S(i + 1), done a cycle after the last byte
+
+  bfs_rs_solver #(CFG)
+    start_i, syndromes_i[2 x RS_T]
+    done_o                                     // at most 5 x RS_T cycles after start_i
+    lambda_o[RS_T + 1], omega_o[RS_T]          // held until the next start
+    lambda_degree_o, omega_below_o             // deg omega < deg lambda
+
+  bfs_rs_chien #(CFG)
+    start_i, lambda_i, omega_i
+    valid_o, group_o, last_o                   // group g holds record bytes 8g to 8g + 7
+    root_o[8], omega_value_o[8], odd_value_o[8]
+
+  bfs_rs_forney #(CFG)
+    start_i, lambda_degree_i, omega_below_i
+    valid_i, group_i, last_i, root_i, omega_value_i, odd_value_i
+    error_valid_o, error_group_o, error_o[8]   // value XORed into each byte of the group
+    decision_valid_o, correctable_o            // root count equals deg lambda, omega below
+
+``bfs_gf_mul`` (``a_i``, ``b_i``, ``product_o``), ``bfs_gf_inv``
+(``value_i``, ``inverse_o``, zero maps to zero) and ``bfs_aes_sbox``
+(``data_i``, ``data_o``) are combinational and have no clock.
+
 ``bfs_otp_ctrl`` has one client port per client (``client0_`` key store,
 ``client1_`` authenticator, ``client2_`` register block), the OTP pins and
 ``otp_error_o``. It keeps at most four requests outstanding and routes each
 response back to its client. ``program_valid_o``, ``program_addr_o`` and
-``program_wdata_o`` report every program the OTP accepts, one cycle later.
+``program_wdata_o`` report every program whose response returns without an
+error, one cycle after that response.
 The key store ORs them into its copy of the attempt log, the advance word
 and the lock word, so its outputs always equal what a boot would read.
 
