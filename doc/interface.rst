@@ -100,11 +100,11 @@ A reset of one domain alone has the following effects.
        once or not at all. ``trst_n`` also clears the TCK copy of status
        and nonce. The TAP reset level is synchronized into ``clk``, where
        it kills the nonce, expires the grant and aborts a TAP-owned
-       session. A RESPONSE that has not yet reached the authenticator is
-       dropped and uses no slot. One that the authenticator is checking
-       completes its attempt but makes no grant. Sticky TAP status flags
-       (``dropped``, ``overrun``, ``cfg_write_refused``) are cleared, and
-       the system side sends a new snapshot once the reset ends.
+       session. A RESPONSE delivered before the TAP reset makes no grant.
+       It is either dropped without using a slot or, once the
+       authenticator has taken it, completes its attempt. Sticky TAP status
+       flags (``dropped``, ``overrun``, ``cfg_write_refused``) are cleared,
+       and the system side sends a new snapshot once the reset ends.
    * - ``rst_n`` low
      - The TAP controller keeps running. The TCK side sees ``sys_ready``
        low within three ``tck`` edges, drops every later command and shows
