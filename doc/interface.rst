@@ -827,7 +827,8 @@ A RESPONSE runs the following steps.
    made with the level of the nonce and the TAP starts the transition into
    the mode of the TAP bank at once. A pass with level 7 programs bit 2 of
    the lifecycle advance word instead, sets ``lc_advanced`` and makes no
-   grant.
+   grant. A TAP reset or a challenge that reaches the system side after
+   the RESPONSE also leaves the pass without a grant.
 #. On a failure, ``power_fails`` and ``lifetime_fails`` count up. At three
    power-cycle failures the TAP is locked until ``rst_n`` (``trst_n`` does
    not clear it). At sixteen lifetime failures the permanent lock is
