@@ -104,7 +104,8 @@ column without a prefix are top-level test cases of the ``top-*`` targets.
    * - One OTP read outstanding gives 262 cycles per record against 160.
      - low
      - Up to four reads are outstanding.
-     - ``unit-syndrome`` (decode time at read latency 8 and 23, RS_T 2 to 8)
+     - ``unit-syndrome`` (decode time at read latency 8 and 23, RS_T 2, 3,
+       4 and 8)
    * - A chain whose scan-enable path is stuck keeps a key register's value.
        The chain's own output is forced to zero, but capture moves key bits
        into a good chain, which reaches the pins.
