@@ -1370,9 +1370,11 @@ Concurrent requests
        opened the pins
      - the pins do not open, the block returns to mission through the
        flush, then the nonce is drawn
-   * - lifecycle advance over APB and a passing RESPONSE of level 7
-     - both programs are issued, in either order, the lifecycle becomes
-       returned and ``lc_advanced`` is set
+   * - lifecycle advance to returned over APB and a passing RESPONSE of
+       level 7
+     - an APB write accepted before the lifecycle shows returned is still
+       programmed, the order of the two programs is free, and the
+       lifecycle becomes returned with ``lc_advanced`` set
    * - lifecycle advance during a CPU run
      - the run continues, because CPU LBIST is open in every lifecycle
    * - TAP grant and CPU run in one cycle
