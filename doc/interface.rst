@@ -844,9 +844,10 @@ A grant carries the level and the session key. It ends on an abort (CONFIG
 or APB), on a TAP reset, on a new challenge, on a change of the effective
 lifecycle, and after 2^GRANT_IDLE_LOG2 ``clk`` cycles without a delivered
 TAP command. Shift ticks are not activity, and neither are scans that send
-no command (STATUS, IDCODE, or CHALLENGE without the request bit). A tester keeps a long session, such as a
-TAP-owned LBIST run, alive with CONFIG reads. When a grant ends, its session
-is aborted, and the authenticator clears its copy of the session key.
+no command (STATUS, IDCODE, or CHALLENGE without the request bit). A tester
+keeps a long session, such as a TAP-owned LBIST run, alive with CONFIG
+reads. When a grant ends, its session is aborted, and the authenticator
+clears its copy of the session key.
 
 Transition
 ----------
@@ -1453,7 +1454,7 @@ grant, owner and status::
   auth_rsp_valid_i, auth_rsp_i
   auth_status_i
   keystore_status_i
-  otp_error_i                                 // any OTP error, locks the TAP
+  otp_error_i                                 // an OTP error on the pins, locks the TAP
   trans_req_valid_o, trans_req_ready_i, trans_req_o
   trans_rsp_valid_i, trans_rsp_i
   trans_busy_i, boot_done_i, core_held_i, check_failed_i
