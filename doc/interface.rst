@@ -846,7 +846,8 @@ lifecycle, and after 2^GRANT_IDLE_LOG2 ``clk`` cycles without a delivered
 TAP command. Shift ticks are not activity, and neither are scans that send
 no command (STATUS, IDCODE, or CHALLENGE without the request bit). A tester
 keeps a long session, such as a TAP-owned LBIST run, alive with CONFIG
-reads. When a grant ends, its session is aborted, and the authenticator
+reads. When a grant ends, its session is aborted, except that a challenge
+ends an open session at its next pattern boundary. The authenticator then
 clears its copy of the session key.
 
 Transition
