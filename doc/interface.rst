@@ -1379,6 +1379,9 @@ Concurrent requests
        lifecycle becomes returned with ``lc_advanced`` set
    * - lifecycle advance during a CPU run
      - the run continues, because CPU LBIST is open in every lifecycle
+   * - CONFIG or APB read of the check vector while a flush runs
+     - returns the vector as far as the running check has built it, which
+       starts from zero in the dead cycles before the flush
    * - TAP grant and CPU run in one cycle
      - the TAP wins, because its attempt is already logged in OTP, and the
        run is refused with the error interrupt
