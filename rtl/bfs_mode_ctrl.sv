@@ -143,6 +143,7 @@ module bfs_mode_ctrl
   owner_e owner_prev_q;
   cpu_rsp_t cpu_rsp_q;
   level_e effective_level;
+  logic kill_waiting;
 
   assign tap_locked = auth_status_i.lock_power || auth_status_i.lock_permanent ||
       keystore_status_i.error || otp_error_q;
@@ -163,8 +164,12 @@ module bfs_mode_ctrl
       cmd_q.level, keystore_status_i.lifecycle
   ) && !auth_status_i.log_full;
 
+  // a nonce kill that waits behind the response was raised after it (tap
+  // reset, challenge), so the verdict it overtakes makes no grant
+  assign kill_waiting = kill_pending_q || tap_reset_i ||
+      (auth_req_valid_o && auth_req_o.op == AUTH_OP_KILL_NONCE);
   assign grant_take = auth_rsp_valid_i && (auth_rsp_i.result == AUTH_RESULT_GRANT) &&
-      (owner_q != OWNER_CPU) && !challenge_pending_q && !challenge_accept;
+      (owner_q != OWNER_CPU) && !challenge_pending_q && !challenge_accept && !kill_waiting;
 
   // a TAP grant, challenge or response in the same cycle wins over a cpu run,
   // because its attempt is already logged or about to be
@@ -287,6 +292,12 @@ module bfs_mode_ctrl
               challenge_level_q <= cmd_q.level;
               kill_pending_q <= 1'b1;
               grant_q <= 1'b0;
+              // an entry that has not opened yet is aborted, because the
+              // keystream clears with the grant and its first tick would
+              // never come
+              if (owner_q == OWNER_TAP && (trans_busy_i || trans_req_valid_o)) begin
+                abort_pending_q <= 1'b1;
+              end
             end
           end
           // a response while the cpu owns the resource is no attempt, and
@@ -613,6 +624,10 @@ module bfs_mode_ctrl
 
   grant_owner_a :
   assert property (@(posedge clk) disable iff (!rst_n) grant_q |-> owner_q == OWNER_TAP);
+
+  // no grant from a verdict that a tap reset has overtaken
+  grant_after_tap_reset_a :
+  assert property (@(posedge clk) disable iff (!rst_n) tap_reset_i |=> !$rose(grant_q));
 
   cpu_no_grant_a :
   assert property (@(posedge clk) disable iff (!rst_n) owner_q == OWNER_CPU |-> !grant_q);
