@@ -550,6 +550,7 @@ void BfsModel::boot(const OtpImage &image, bool otp_error) {
   lifecycle = effective_lifecycle(loaded_.base_lifecycle, image[kOtpAdvance]);
   log = parse_log(image, config_.attempt_slots);
   lock_permanent = image[kOtpLock] != 0;
+  alarm = alarm || lock_permanent;
   sys_ready = true;
   mode = (keystore_error || lock_permanent) ? kModeLocked : kModeMission;
 }
@@ -591,7 +592,9 @@ unsigned BfsModel::challenge(unsigned level) {
     return code;
   }
   kill_nonce();
+  // an entry that has not opened is aborted, which unlocks the bank
   end_grant();
+  bank_locked = false;
   nonce_pending = true;
   pending_level_ = level;
   draw_.clear();
@@ -671,6 +674,7 @@ BfsModel::Attempt BfsModel::response(const AesBlock &tag) {
     attempt.programs.push_back({kOtpLock, 0xFFFFFFFF});
     otp[kOtpLock] = 0xFFFFFFFF;
     lock_permanent = true;
+    alarm = true;
   }
   if (lock_power || lock_permanent) mode = kModeLocked;
   return attempt;

@@ -289,15 +289,12 @@ void lifetime_lock(Bench &b) {
   b.run(800);
   b.check(b.otp.memory[kOtpLock] == 0xFFFFFFFF, "permanent lock not programmed");
   b.check(b.otp.memory[log_word(used)] & attempt_bit(used), "attempt bit not programmed");
-  // the specification does not say whether the permanent lock raises the alarm
   StatusMask mask;
-  b.model.alarm = b.read_status().alarm;
   b.check_status("after the sixteenth failure", mask);
   b.assert_rst();
   b.run(20);
   b.release_rst();
   b.wait_boot();
-  b.model.alarm = b.read_status().alarm;
   b.check_status("permanent lock after boot");
   b.request_challenge(kLevelCompressed);
   b.run(400);

@@ -14,9 +14,14 @@ namespace {
 constexpr uint64_t seed_scramble_random_a = 0x5C4A0001;
 constexpr uint64_t seed_scramble_random_b = 0x5C4A0002;
 constexpr uint64_t seed_keystream_stalls = 0x5C4A57A1;
+constexpr uint64_t seed_trst_before_verdict = 0x5C4A0F01;
+constexpr uint64_t seed_challenge_in_entry_flush = 0x5C4A0F02;
 
 // cycles from update-dr until a command acts in the clk domain
 constexpr uint64_t kCrossing = 16;
+
+// slow-flush bit of the mode word
+constexpr unsigned kCfgModeSlowFlush = 1u << 3;
 
 // flush shifts after which a transition is stopped while the keystream fills
 constexpr unsigned kFillStop = 60;
@@ -683,6 +688,80 @@ void entropy_stall_in_session(Bench &b) {
   b.check_status("end");
 }
 
+// a tap reset after a correct response, before its verdict: the attempt is
+// logged, no grant is made and the pins stay closed; a later grant opens
+void trst_before_verdict(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  for (const unsigned delay : {0u, 20u, 40u, 60u, 80u}) {
+    write_scan(b, kModeCompressed, session_length(b), 0);
+    const Challenge before = b.request_challenge(kLevelCompressed);
+    Challenge now;
+    if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce");
+    const AesBlock tag = expected_response(b.model.personality().test_key, now.nonce, now.device_id,
+                                           kLevelCompressed);
+    b.send_response(tag);
+    b.model.response(tag);
+    b.run(delay);
+    const uint64_t strobes = b.pins.strobes;
+    b.trst();
+    b.run(4 * b.config.flush_length() + 4000);
+    const Status s = b.read_status();
+    b.check(b.pins.strobes == strobes, "strobe after a tap reset that overtook the verdict, delay " +
+                                           std::to_string(delay));
+    b.check(!s.granted && s.owner == 0 && s.mode == kModeMission,
+            "grant after a tap reset that overtook the verdict, delay " + std::to_string(delay) + ": " +
+                s.describe());
+    b.check(b.pins.mission(), "core not in mission after the tap reset");
+    if (b.errors) return;
+  }
+  const uint64_t checked = b.pins.shifts_checked;
+  if (!open_session(b, kModeCompressed)) return;
+  run_patterns(b, 2);
+  patterns_checked(b, checked, "session after the tap resets");
+  abort_session(b);
+}
+
+// a challenge while the entry flush of a grant runs: the pins never open,
+// the core returns to mission, and the new nonce is drawn and answered
+void challenge_in_entry_flush(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  write_scan(b, kModeCompressed | kCfgModeSlowFlush, session_length(b), 0);
+  const Challenge before = b.request_challenge(kLevelCompressed);
+  Challenge now;
+  if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce");
+  const AesBlock tag = expected_response(b.model.personality().test_key, now.nonce, now.device_id,
+                                         kLevelCompressed);
+  b.send_response(tag);
+  b.model.response(tag);
+  const uint64_t response_update = b.last_update;
+  b.request_challenge(kLevelCompressed);
+  const uint64_t challenge_update = b.last_update;
+  std::printf("  [%s] response update at %llu, challenge update at %llu\n", b.name.c_str(),
+              (unsigned long long)response_update, (unsigned long long)challenge_update);
+  const uint64_t slow_flush = uint64_t(b.config.flush_length()) * b.config.shift_div;
+  b.check(challenge_update - response_update < slow_flush, "challenge landed after the entry flush");
+  Challenge later;
+  if (!b.poll_challenge(now.serial, later, 60))
+    return b.fail("no nonce after a challenge in the entry flush: " + b.read_status().describe());
+  b.check(b.pins.strobes == 0, "pins opened for a grant that the challenge ended");
+  b.check(b.pins.mission(), "core not in mission when the nonce was drawn");
+  const Status s = b.read_status();
+  b.check(!s.granted && s.mode == kModeMission, "after the challenge: " + s.describe());
+  write_scan(b, kModeCompressed, session_length(b), 0);
+  const AesBlock second = expected_response(b.model.personality().test_key, later.nonce, later.device_id,
+                                            kLevelCompressed);
+  b.check(later.nonce == b.model.nonce(), "second nonce differs from the model");
+  b.send_response(second);
+  if (!b.model.response(second).pass) return b.fail("model rejects the second response");
+  b.pins.arm(kModeCompressed, b.model.tap_bank);
+  const uint64_t checked = b.pins.shifts_checked;
+  if (!wait_session(b)) return;
+  run_patterns(b, 2);
+  patterns_checked(b, checked, "session of the second nonce");
+  abort_session(b);
+  b.check_status("end");
+}
+
 // random sessions, applies, aborts, challenges and tap resets on one part
 void scramble_random(Bench &b) {
   b.otp.ready_probability = 0.3 + 0.6 * b.uniform();
@@ -764,6 +843,8 @@ std::vector<TestCase> scramble_tests() {
   t.push_back({"idle_expiry_rekeys", 0x200F, idle_expiry_rekeys, false});
   t.push_back({"lbist_round_trip_keeps_stream", 0x2010, lbist_round_trip_keeps_stream});
   t.push_back({"mission_round_trip_keeps_stream", 0x2012, mission_round_trip_keeps_stream});
+  t.push_back({"trst_before_verdict", seed_trst_before_verdict, trst_before_verdict});
+  t.push_back({"challenge_in_entry_flush", seed_challenge_in_entry_flush, challenge_in_entry_flush});
   t.push_back({"scramble_random_a", seed_scramble_random_a, scramble_random});
   t.push_back({"scramble_random_b", seed_scramble_random_b, scramble_random});
   return t;
