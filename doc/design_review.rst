@@ -263,3 +263,20 @@ column without a prefix are top-level test cases of the ``top-*`` targets.
      - The reserve is ``1 + ceil(64 / T)`` blocks, at most four, where T is
        the cycles in which the ticks use up one block.
      - ``keystream_underrun`` (``top-large``), ``measure-keystream-stalls``
+   * - A TAP reset between a correct RESPONSE and its verdict: the nonce
+       kill waited behind the busy authenticator, so the grant was made
+       first and the kill then cleared the session key before the entry
+       flush staged it. The session opened scrambled under an all-zero key.
+     - high
+     - A verdict that arrives while a nonce kill waits, or in a cycle with
+       the TAP reset asserted, makes no grant. The attempt stays logged.
+     - ``trst_before_verdict``, assertion ``grant_after_tap_reset_a``
+   * - A challenge during the entry transition of a grant ended the grant
+       without an abort. The keystream cleared with the grant, the session
+       opened without it, its first tick never came and the exit waited
+       for a pattern boundary, so no nonce was ever drawn.
+     - medium
+     - A challenge that ends a TAP grant while its transition is requested
+       or running aborts that transition, so the pins never open. An open
+       session still ends at its pattern boundary.
+     - ``challenge_in_entry_flush``

@@ -460,6 +460,14 @@ the default run, and ``scramble_compressed``, ``scramble_full``,
      - entropy stalled for 40,000 cycles from the start of a session. A
        challenge ends the session, CHALLENGE shows valid = 0 until the stall
        ends, and the session of the next grant is checked from tick 0
+   * - ``trst_before_verdict``
+     - five times, ``trst_n`` 0 to 80 cycles after the update of a correct
+       RESPONSE, before its verdict: no strobe, no grant, mission. A later
+       grant opens a session checked from tick 0
+   * - ``challenge_in_entry_flush``
+     - with the slow-flush bit, a CHALLENGE update inside the entry flush of
+       a grant: no strobe, mission, a new nonce, and its response opens a
+       session checked from tick 0
    * - ``scramble_random_a``, ``scramble_random_b``
      - twelve random steps at level 3 (sessions in either mode with random
        L, F, D and G, patterns, applies, aborts, ``trst_n``, a challenge in
