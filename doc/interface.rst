@@ -95,16 +95,24 @@ A reset of one domain alone has the following effects.
    * - event
      - effect
    * - ``trst_n`` low, or Test-Logic-Reset
-     - IR holds IDCODE, the TCK half of every crossing is cleared, a
-       transfer in flight towards the system domain is lost. The TAP reset
-       level is synchronized into ``clk``, where it kills the nonce,
-       expires the grant and aborts a TAP-owned session. Sticky TAP status
-       flags (``dropped``, ``overrun``, ``cfg_write_refused``) are cleared.
+     - IR holds IDCODE and the TCK half of every crossing is cleared. A
+       command that was crossing towards the system domain is delivered
+       once or not at all. ``trst_n`` also clears the TCK copy of status
+       and nonce. The TAP reset level is synchronized into ``clk``, where
+       it kills the nonce, expires the grant and aborts a TAP-owned
+       session. A RESPONSE delivered before the TAP reset makes no grant.
+       It is either dropped without using a slot or, once the
+       authenticator has taken it, completes its attempt. Sticky TAP status
+       flags (``dropped``, ``overrun``, ``cfg_write_refused``) are cleared,
+       and the system side sends a new snapshot once the reset ends.
    * - ``rst_n`` low
      - The TAP controller keeps running. The TCK side sees ``sys_ready``
        low within three ``tck`` edges, drops every later command and shows
        ``sys_ready`` = 0 in STATUS. All system state is cleared, including
-       the power-cycle failure count. Boot runs again after release.
+       the power-cycle failure count. Boot runs again after release. Until
+       the first snapshot after boot reaches the TCK side, the other STATUS
+       bits and the CHALLENGE capture show the state from before the reset,
+       a nonce marked valid included. A RESPONSE to that nonce fails.
 
 No port accepts a transfer while the logic behind it is in reset or, where
 stated, booting. While ``rst_n`` is low: ``pready``, ``entropy_ready``,
@@ -496,7 +504,9 @@ The effective lifecycle is the larger of the record's base state and the
 advance word: bit 0 set means at least personalized, bit 1 field, bit 2
 returned. Programming only sets bits, so the lifecycle only moves forward.
 The permanent lock is set when any bit of word 0x39 is set. The block
-programs it as 0xFFFF_FFFF.
+programs it as 0xFFFF_FFFF. While the permanent lock is set, ``alarm`` is
+high, from boot on for a part whose lock word is already programmed. The
+power-cycle lock raises no alarm.
 
 .. list-table::
    :header-rows: 1
@@ -682,7 +692,8 @@ STATUS_HI.
      - copy of ``alarm_o``
    * - 3
      - ``keystore_error``
-     - uncorrectable record or OTP error
+     - uncorrectable record, OTP error, or an attempt slot that did not
+       read back
    * - 4
      - ``lock_power``
      - three failures since ``rst_n``
@@ -887,7 +898,8 @@ A RESPONSE runs the following steps.
    made with the level of the nonce and the TAP starts the transition into
    the mode of the TAP bank at once. A pass with level 7 programs bit 2 of
    the lifecycle advance word instead, sets ``lc_advanced`` and makes no
-   grant.
+   grant. A TAP reset or a challenge that reaches the system side after
+   the RESPONSE also leaves the pass without a grant.
 #. On a failure, ``power_fails`` and ``lifetime_fails`` count up. At three
    power-cycle failures the TAP is locked until ``rst_n`` (``trst_n`` does
    not clear it). At sixteen lifetime failures the permanent lock is
@@ -902,8 +914,12 @@ Grant
 A grant carries the level and the session key. It ends on an abort (CONFIG
 or APB), on a TAP reset, on a new challenge, on a change of the effective
 lifecycle, and after 2^GRANT_IDLE_LOG2 ``clk`` cycles without a delivered
-TAP command. Shift ticks are not activity. When a grant ends, its session
-is aborted, and the authenticator clears its copy of the session key.
+TAP command. Shift ticks are not activity, and neither are scans that send
+no command (STATUS, IDCODE, or CHALLENGE without the request bit). A tester
+keeps a long session, such as a TAP-owned LBIST run, alive with CONFIG
+reads. When a grant ends, its session is aborted, except that a challenge
+ends an open session at its next pattern boundary. The authenticator then
+clears its copy of the session key.
 
 Transition
 ----------
@@ -958,8 +974,11 @@ Boot
 After ``rst_n`` is released the key store reads the three records, the
 attempt log, the advance word and the lock word. At the same time the
 block runs a transition to mission: the core, held quiesced since reset, is
-flushed and checked before ``quiesce_req`` first falls. ``sys_ready`` rises
-when both have finished. A failed boot flush keeps the core held.
+flushed and checked before ``quiesce_req`` first falls. The boot flush starts
+when ``quiesce_ack`` rises or after the quiesce limit of the reset
+configuration (64 cycles), whichever comes first, so a core that does not
+acknowledge is still flushed and checked. ``sys_ready`` rises when the load
+and the flush have finished. A failed boot flush keeps the core held.
 
 Scan patterns
 -------------
@@ -1295,8 +1314,9 @@ of the system domain, ``overrun`` (kept by the TCK side) reads zero, and
 ``refusal`` is the system side's value. RESULT shows the same LBIST fields
 as STATUS, for a run of either owner. FAULT bit 0 is set when the boot load
 of the key store ended in an error (an uncorrectable record or an OTP error
-on a load read). Bit 1 is set by any OTP error, also one after boot, which
-STATUS shows in ``keystore_error`` as well. Bits 2 to 4 follow
+on a load read). Bit 1 is set by any OTP error, also one after boot, and by
+an attempt slot that does not read back. STATUS shows both in
+``keystore_error`` as well. Bits 2 to 4 follow
 ``entropy_alarm``, ``check_failed_chains`` and ``quiesce_timeout``. In the bank window only the words of the configuration
 word map are mapped (0x00 to 0x03, the seed, count, signature and mask words
 of the configuration sizes, and the check vector words), and the check
@@ -1399,10 +1419,40 @@ Concurrent requests
    * - two CMAC requests
      - served in the order issued, expected response first
    * - OTP requests of the loader, the attempt log and a lifecycle advance
-     - served in arrival order, one client at a time, loader first at boot
+     - each client's requests are served in its own order, the order
+       between clients is free, and the loader finishes before the other
+       two can issue
    * - RESPONSE while a previous RESPONSE is still being processed
      - the crossing is busy, so the second is dropped with ``overrun`` or
-       waits in the system side; responses are processed in order
+       waits in the system side, and responses are processed in order
+   * - TAP command reaching the system side while an earlier one still
+       waits there (a second RESPONSE behind one that waits for the
+       authenticator)
+     - the new command is discarded and ``refusal`` becomes 6
+   * - RESPONSE sent after a challenge request, before the tester has read
+       the new nonce
+     - one attempt, checked against the nonce that is live when the
+       authenticator takes it (the new one or none), which it kills
+   * - TAP reset while the authenticator checks a RESPONSE
+     - the attempt completes and stays counted, a pass programs its pass
+       bit, and no grant is made
+   * - challenge while the authenticator checks a RESPONSE
+     - the attempt completes as above and makes no grant, then the new
+       nonce is drawn
+   * - challenge while the transition into a TAP session has not yet
+       opened the pins
+     - the pins do not open, the block returns to mission through the
+       flush, then the nonce is drawn
+   * - lifecycle advance to returned over APB and a passing RESPONSE of
+       level 7
+     - an APB write accepted before the lifecycle shows returned is still
+       programmed, the order of the two programs is free, and the
+       lifecycle becomes returned with ``lc_advanced`` set
+   * - lifecycle advance during a CPU run
+     - the run continues, because CPU LBIST is open in every lifecycle
+   * - CONFIG or APB read of the check vector while a flush runs
+     - returns the vector as far as the running check has built it, which
+       starts from zero in the dead cycles before the flush
    * - TAP grant and CPU run in one cycle
      - the TAP wins, because its attempt is already logged in OTP, and the
        run is refused with the error interrupt
@@ -1479,6 +1529,7 @@ grant, owner and status::
   auth_rsp_valid_i, auth_rsp_i
   auth_status_i
   keystore_status_i
+  otp_error_i                                 // an OTP error on the pins, locks the TAP
   trans_req_valid_o, trans_req_ready_i, trans_req_o
   trans_rsp_valid_i, trans_rsp_i
   trans_busy_i, boot_done_i, core_held_i, check_failed_i
@@ -1486,6 +1537,7 @@ grant, owner and status::
   cfg_write_valid_o, cfg_write_addr_o, cfg_write_data_o
   cfg_write_refused_i
   cfg_read_addr_o, cfg_read_data_i            // one cycle read
+  check_vector_i[NUM_CHAINS]                  // CONFIG reads from 0xE0 on
   active_mode_i
   lbist_status_i                              // lbist_status_t, shown in bits 43 to 50
   sys_ready_o, alarm_o
@@ -1510,17 +1562,19 @@ and lock signals come from ``bfs_transition_seq`` only::
   lock_i[2], unlock_i, locked_o[2]
   commit_i, commit_bank_i
   active_o                                     // scan_cfg_t
+  bank_flush_slow_o[2]                         // slow-flush bit of each bank
   lbist_seed_o, lbist_count_o, lbist_signature_o, lbist_mask_o
   lbist_table_ok_o                             // seed table of the active copy passed
 
 ``bfs_transition_seq``::
 
   trans_req_valid_i, trans_req_ready_o, trans_req_i
-  trans_rsp_valid_o, trans_rsp_i
+  trans_rsp_valid_o, trans_rsp_o
   busy_o, boot_done_o, core_held_o, check_failed_o
   quiesce_req_o, quiesce_ack_i
   bank_lock_o[2], bank_unlock_o, commit_o, commit_bank_o
   active_i                                     // scan_cfg_t after commit
+  bank_flush_slow_i[2]                         // rate of an entry flush, from the owner's bank
   scan_ctrl_o                                  // scan_ctrl_t
   scan_stat_i                                  // scan_stat_t
   check_vector_i[NUM_CHAINS]
@@ -1574,8 +1628,20 @@ Scan path
 active settings into ticks, phases, pin traffic and core enables, and own
 every flop at the block boundary (``scan_in``, ``scan_out``,
 ``scan_strobe``, ``chain_in``, ``chain_out``, ``core_scan_enable``,
-``core_clock_enable``). They drive the datapath units below. For LBIST the
-scan port adds these ports::
+``core_clock_enable``). They drive the datapath units below.
+``bfs_scan_port #(CFG, ctrl_t, active_t, lbist_t)`` holds the capture
+sequencer::
+
+  scan_ctrl_i                                  // scan_ctrl_t from bfs_transition_seq
+  active_i                                     // scan_cfg_t
+  scan_stat_o                                  // scan_stat_t
+  check_vector_o[NUM_CHAINS]                   // OR of the flush check window
+  tick_allow_i                                 // 0 withholds every tick, tied to 1 at the top
+  scan_in_i, scan_out_o, scan_strobe_o         // the pins
+  chain_in_o, chain_out_i                      // the core chains
+  core_scan_enable_o, core_clock_enable_o
+
+For LBIST the scan port adds these ports::
 
   lbist_ctrl_i                                 // lbist_ctrl_t from bfs_lbist
   lbist_tick_o                                 // lbist_tick_t to bfs_lbist
@@ -1671,7 +1737,8 @@ Authentication and key store
   otp_rsp_valid_i, otp_rsp_i
   keystore_status_i
   log_next_slot_i, log_lifetime_fails_i, log_full_i, lock_permanent_i
-  session_key_o, session_key_valid_o
+  grant_i                                      // session key cleared when it falls
+  session_key_o, session_key_valid_o           // valid from a grant to the next request
 
 ``bfs_keystore``::
 
@@ -1682,11 +1749,40 @@ Authentication and key store
   test_key_o, scan_key_o
   log_next_slot_o, log_lifetime_fails_o, log_full_o, lock_permanent_o
 
+The decoder units handle one record at a time, and the syndromes of the
+next record accumulate while the solver and the search work on the last::
+
+  bfs_rs_syndrome #(CFG)
+    start_i, byte_valid_i, byte_i[8], last_i   // record bytes, first to last
+    syndromes_o[2 x RS_T], done_o              // [i] is S(i + 1), done a cycle after the last byte
+
+  bfs_rs_solver #(CFG)
+    start_i, syndromes_i[2 x RS_T]
+    done_o                                     // at most 5 x RS_T cycles after start_i
+    lambda_o[RS_T + 1], omega_o[RS_T]          // held until the next start
+    lambda_degree_o, omega_below_o             // deg omega < deg lambda
+
+  bfs_rs_chien #(CFG)
+    start_i, lambda_i, omega_i
+    valid_o, group_o, last_o                   // group g holds record bytes 8g to 8g + 7
+    root_o[8], omega_value_o[8], odd_value_o[8]
+
+  bfs_rs_forney #(CFG)
+    start_i, lambda_degree_i, omega_below_i
+    valid_i, group_i, last_i, root_i, omega_value_i, odd_value_i
+    error_valid_o, error_group_o, error_o[8]   // value XORed into each byte of the group
+    decision_valid_o, correctable_o            // root count equals deg lambda, omega below
+
+``bfs_gf_mul`` (``a_i``, ``b_i``, ``product_o``), ``bfs_gf_inv``
+(``value_i``, ``inverse_o``, zero maps to zero) and ``bfs_aes_sbox``
+(``data_i``, ``data_o``) are combinational and have no clock.
+
 ``bfs_otp_ctrl`` has one client port per client (``client0_`` key store,
 ``client1_`` authenticator, ``client2_`` register block), the OTP pins and
 ``otp_error_o``. It keeps at most four requests outstanding and routes each
 response back to its client. ``program_valid_o``, ``program_addr_o`` and
-``program_wdata_o`` report every program the OTP accepts, one cycle later.
+``program_wdata_o`` report every program whose response returns without an
+error, one cycle after that response.
 The key store ORs them into its copy of the attempt log, the advance word
 and the lock word, so its outputs always equal what a boot would read.
 
