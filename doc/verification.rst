@@ -1072,10 +1072,10 @@ proof says nothing of the crossings, which are bounded by the constraints
 listed in "Clocks and resets" of the interface specification. Only an exit
 with a proof passes.
 
-One run of ``make pnr`` on 4 threads, at a load average of about 18 on 8
-shared cores, took 620 seconds: 495 for the layout, 87 for the proof and the
-rest for synthesis and the report. The layout peaked at 1.7 GB. The same
-figures came from a second layout of the same netlist.
+One run of ``make pnr`` on 4 threads, at a load average of about 15 on 8
+shared cores, took 701 seconds: 552 for the layout, 100 for the proof and
+the rest for synthesis and the report. The layout peaked at 1.7 GB. Two
+layouts of one netlist gave the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -1083,7 +1083,7 @@ figures came from a second layout of the same netlist.
    * - figure
      - measured
    * - cells (without fill and tap cells)
-     - 98,030, of which 19,683 registers
+     - 97,510, of which 19,683 registers
    * - cell area, utilization
      - 15,088 um^2, 49%
    * - unrouted nets
@@ -1103,29 +1103,30 @@ figures came from a second layout of the same netlist.
      - worst hold slack (ps)
    * - WC
      - ``clk`` (2,222 ps)
-     - +228.3
+     - +245.3
      - 0
-     - +65.1
+     - +60.9
    * - WC
      - ``tck`` (20,000 ps)
-     - +2,024.8
+     - +1,943.0
      - 0
-     - +69.0
+     - +62.4
    * - BC
      - ``clk``
-     - +848.3
+     - +831.3
      - 0
-     - +27.7
+     - +22.6
    * - BC
      - ``tck``
-     - +2,132.3
+     - +2,098.0
      - 0
-     - +32.5
+     - +27.9
 
-A figure for ``tck`` is bounded by the crossing paths that it captures,
-whose limit is one ``clk`` period. Its own worst setup path (the ``tdo_oe``
-output) has 3,752.8 ps at WC. The reset checks within these figures are
-listed below.
+The worst ``clk`` setup path at both corners runs from ``paddr`` to the APB
+read data register. A figure for ``tck`` is bounded by the crossing paths
+that it captures, whose limit is one ``clk`` period. Its own worst setup
+path (the ``tdo_oe`` output) has 3,732.5 ps at WC. The reset checks within
+these figures are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1134,11 +1135,13 @@ listed below.
      - worst recovery slack (ps)
      - worst removal slack (ps)
    * - WC
-     - +1,221.5 (``rst_n`` into its synchronizer)
-     - +95.9 (``tck``), +109.4 (``clk``, command restart flag)
+     - +1,164.1 (``rst_n`` into its synchronizer), +1,994.4 (``tck``,
+       snapshot restart flag)
+     - +121.2 (``clk``, command restart flag), +94.0 (``tck``)
    * - BC
-     - +1,298.7 (``rst_n`` into its synchronizer)
-     - +44.5 (``tck``), +53.5 (``clk``, command restart flag)
+     - +1,277.4 (``rst_n`` into its synchronizer), +2,110.1 (``tck``,
+       snapshot restart flag)
+     - +60.4 (``clk``, command restart flag), +41.7 (``tck``)
 
 Suite time
 ----------
