@@ -1074,8 +1074,7 @@ with a proof passes.
 
 One run of ``make pnr`` on 4 threads, at a load average of about 15 on 8
 shared cores, took 701 seconds: 552 for the layout, 100 for the proof and
-the rest for synthesis and the report. The layout peaked at 1.7 GB. Two
-layouts of one netlist gave the same figures.
+the rest for synthesis and the report. The layout peaked at 1.7 GB.
 
 .. list-table::
    :header-rows: 1
