@@ -362,6 +362,12 @@ Tests
      - fourteen random steps (sessions in either scan mode with random D
        and G, patterns, aborts, wrong responses, bank writes and reads,
        status checks) with random OTP latency and backpressure
+   * - ``gate_level_smoke``
+     - reads and drives the ports of ``bfs_top`` only, so that it also runs
+       on the synthesized netlist: authentication at level 2, two
+       scrambled compressed patterns with L = 4 checked bit for bit, then
+       an apply under the same grant into an LBIST run of one seed of three
+       patterns that passes with the model's signature
 
 Scrambler
 ~~~~~~~~~

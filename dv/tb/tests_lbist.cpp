@@ -17,6 +17,7 @@ constexpr uint64_t seed_lbist_table = 0x1B15700D;
 constexpr uint64_t seed_core_stimulus = 0xC0DE5EED;
 constexpr uint64_t seed_lbist_random_a = 0x1B150001;
 constexpr uint64_t seed_lbist_random_b = 0x1B150002;
+constexpr uint64_t seed_gate_level_smoke = 0x6A7E5307;
 constexpr uint32_t mission_secret[4] = {0x0BADF00D, 0x5EC0DE01, 0x7E57C0DE, 0x1234ABCD};
 
 constexpr uint64_t kCrossing = 16;
@@ -24,6 +25,10 @@ constexpr unsigned kApbStatusHigh = 0x008;
 constexpr unsigned kApbCommand = 0x00C;
 constexpr unsigned kApbResult = 0x018;
 constexpr uint32_t kCommandAbort = 2;
+
+// chain length and pattern count of the gate-level smoke test
+constexpr unsigned kSmokeChainLength = 4;
+constexpr uint32_t kSmokePatterns = 3;
 
 struct Lbist {
   Bench &bench;
@@ -806,6 +811,49 @@ void lbist_random(Bench &b) {
   }
 }
 
+// A short test that uses the ports of the top only, so that it also runs on the
+// synthesized netlist: authentication, two scrambled compressed patterns, then
+// an apply under the same grant into an LBIST run of one seed.
+void gate_level_smoke(Bench &b) {
+  Lbist l(b);
+  if (!boot(b, kLcManufacturing)) return;
+  const unsigned length = std::min(b.config.max_chain_len, kSmokeChainLength);
+
+  b.configure_scan(kModeCompressed, length);
+  if (!b.authenticate(kLevelCompressed)) return;
+  if (!b.wait_open(b.config.grant_to_open_limit() + 4000))
+    return b.fail("pins did not open: " + b.read_status().describe());
+  const uint64_t grant_to_open = b.pins.first_strobe - b.pins.last_quiesce_rise;
+  b.check(grant_to_open <= b.config.grant_to_open_limit(), "grant to open " + std::to_string(grant_to_open));
+  b.model.opened(b.model.entry());
+  const uint64_t target = b.pins.patterns + 2;
+  const uint64_t pattern = uint64_t(b.config.chains_per_channel() + b.config.min_fill() + length) *
+                               b.config.shift_div * 4 + 2000;
+  if (!b.run_until([&] { return b.pins.patterns >= target; }, 2 * pattern))
+    return b.fail("patterns stopped at " + std::to_string(b.pins.patterns));
+  b.check(b.pins.shifts_checked >= 2 * length && b.pins.captures_checked >= 1, "too few shifts checked");
+  b.check(b.tester.session().tick() == b.pins.strobes, "tester tick count differs from the strobes");
+  b.check_status("compressed session");
+
+  LbistPlan plan = make_plan(b, {kSmokePatterns}, length);
+  sign(b, plan);
+  const LbistOutcome expected = predict(b, plan);
+  b.check(expected.pass, "model fails its own signature");
+  load_plan(b, plan);
+  const uint64_t patterns = b.pins.patterns;
+  b.config_op(kCfgOpApply, 0, 0);
+  b.pins.closing(~uint64_t(0));
+  if (!b.run_until([&] { return b.pins.patterns > patterns && b.pins.flush_count > 0; }, 2 * pattern))
+    return b.fail("apply did not reach the flush");
+  b.pins.close();
+  l.checker->arm(b, plan, b.pins.flush_count);
+  const BfsModel::Entry entry = b.model.entry();
+  if (!b.run_until([&] { return l.checker->state() != LbistChecker::kEntry; }, b.config.flush_length() + 4000))
+    return b.fail("LBIST did not start after apply: " + b.read_status().describe());
+  b.model.opened(entry);
+  finish(l, plan, expected, "one seed");
+}
+
 }  // namespace
 
 void add_lbist_tests(std::vector<TestCase> &t) {
@@ -850,6 +898,7 @@ void add_lbist_tests(std::vector<TestCase> &t) {
   t.push_back({"lbist_grant_expiry", 0x201A, lbist_grant_expiry, false});
   t.push_back({"lbist_random_a", seed_lbist_random_a, lbist_random});
   t.push_back({"lbist_random_b", seed_lbist_random_b, lbist_random});
+  t.push_back({"gate_level_smoke", seed_gate_level_smoke, gate_level_smoke});
 }
 
 }  // namespace bfs
