@@ -685,6 +685,16 @@ chain length L is the core's 32 cells unless the table says otherwise.
      - RESULT and bits 43 to 50 of STATUS_HI read over APB after boot,
        during a run, after a passing and a failing run, and after a refused
        table, which keeps the results of the last run
+   * - ``lbist_abort_sources``
+     - a table of two seeds of two patterns with L = 4. APB aborts while
+       waiting for the acknowledge, in the entry flush, the flush check, a
+       shift tick, the dead cycles of a capture phase, the unload, between
+       the last unload shift of seed 0 and the first shift of seed 1, and
+       the exit flush. CONFIG aborts while waiting for the acknowledge, in
+       the flush check and between the two seeds. Mission within the abort
+       bound, ``lbist_running`` clear, ``lbist_done`` set only after the
+       exit-flush abort, status against the model and the abort-done
+       interrupt for the APB aborts
 
 ``top-small``, ``top-mid`` and ``top-large`` also run ``lbist_core_model``,
 ``lbist_manufacturing``, ``lbist_stuck_fault``, ``lbist_count_zero``,
@@ -870,6 +880,21 @@ core's 32 cells plus 8.
        a few cycles before Update-DR and at three points up to about 30
        cycles after it: one flush, mission within the abort bound plus the
        crossing, the abort-done interrupt
+   * - ``abort_sources_compressed``
+     - APB abort of a TAP compressed session while waiting for the
+       acknowledge (no flush follows), in the flush, in the flush check, in
+       a mask, fill and shift tick, and at points over the first capture
+       phase until one lands in its dead cycles and one between a launch and
+       its capture pulse. A CONFIG abort is placed so that the whole window
+       from 2 to 16 cycles after Update-DR lies in the flush check. Each
+       abort reaches mission within the abort bound with no strobe after it,
+       the abort-done interrupt and both status words equal the model
+   * - ``abort_sources_cpu_run``
+     - APB abort of a CPU run of two seeds in the flush check and between
+       the last unload shift of seed 0 and the first shift of seed 1. Then
+       CONFIG aborts in the entry flush, a shift tick, a capture phase, an
+       unload and the exit flush of one CPU run leave it to pass with its
+       done interrupt
 
 ``top-small``, ``top-mid`` and ``top-large`` also run ``apb_protocol`` and
 ``scheduler_pass``.
@@ -977,8 +1002,96 @@ unless the acknowledge wait, flush, mask, fill, shift and capture phases
 and one abort between a launch and its capture pulse are all hit.
 ``scheduler_abort_phases`` does the same for the acknowledge wait, entry
 flush, shift, capture, unload and exit flush of a CPU run and an APB
-access that ends in the cycle of a launch pulse. Every test prints the number of shifts and capture phases checked against the
-model.
+access that ends in the cycle of a launch pulse. Every test prints the
+number of shifts and capture phases checked against the model.
+
+``abort_sources_compressed``, ``lbist_abort_sources`` and
+``abort_sources_cpu_run`` name the phase of each abort from the ports in
+the cycle of its delivery, print it, and fail unless every phase of their
+rows is hit. For an APB abort the delivery is the cycle that ends the
+access. For a CONFIG abort it follows Update-DR by 2 to 16 cycles and comes
+before any effect, and the phase must be the same over that whole window.
+Between two seeds the window is too short for that, so the delivery of a
+CONFIG abort in the run is taken as its mission cycle less the
+abort-to-mission time of the APB aborts in the run of the same test, which
+is the same in every run phase (1,103 cycles at the default point). The
+flush check is the part of the flush after ``MAX_CHAIN_LEN`` shifts, up to
+the first tick or run shift. The seed compare is the time between the last
+unload shift of a seed and the first shift of the next.
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase
+     - CONFIG abort, compressed scan
+     - APB abort, compressed scan
+     - CONFIG abort, TAP LBIST
+     - APB abort, TAP LBIST
+     - APB abort, CPU run
+   * - acknowledge wait
+     - ``abort_phases``
+     - ``abort_sources_compressed``
+     - ``lbist_abort_sources``
+     - ``lbist_abort_sources``
+     - ``scheduler_abort_phases``
+   * - flush
+     - ``abort_phases``
+     - ``abort_sources_compressed``
+     - ``lbist_abort_phases``
+     - ``lbist_abort_sources``
+     - ``scheduler_abort_phases``
+   * - flush check
+     - ``abort_sources_compressed``
+     - ``abort_sources_compressed``
+     - ``lbist_abort_sources``
+     - ``lbist_abort_sources``
+     - ``abort_sources_cpu_run``
+   * - mask, fill
+     - ``abort_phases``
+     - ``abort_sources_compressed``
+     -
+     -
+     -
+   * - shift
+     - ``abort_phases``
+     - ``apb_abort_tap_session``, ``abort_sources_compressed``
+     - ``lbist_abort_phases``
+     - ``lbist_abort_sources``
+     - ``scheduler_abort_phases``
+   * - capture, dead cycles
+     - ``abort_phases``
+     - ``abort_sources_compressed``
+     - ``lbist_abort_phases``
+     - ``lbist_abort_sources``
+     - ``scheduler_abort_phases``
+   * - between a launch and its capture
+     - ``abort_phases``
+     - ``abort_sources_compressed``
+     - ``lbist_abort_phases``
+     - ``lbist_apb_abort_capture``
+     - ``scheduler_abort_phases``
+   * - unload
+     -
+     -
+     - ``lbist_abort_phases``
+     - ``lbist_abort_sources``
+     - ``scheduler_abort_phases``
+   * - seed compare
+     -
+     -
+     - ``lbist_abort_sources``
+     - ``lbist_abort_sources``
+     - ``abort_sources_cpu_run``
+   * - exit flush
+     -
+     -
+     - ``lbist_abort_phases``
+     - ``lbist_abort_sources``
+     - ``scheduler_abort_phases``
+
+A CONFIG abort does not end a CPU run. ``abort_sources_cpu_run`` checks
+that in the entry flush, a shift, a capture phase, an unload and the exit
+flush, and ``result_of_tap_run`` once in a run.
 
 Results
 -------

@@ -240,6 +240,86 @@ void LbistMonitor::end_capture(Bench &b) {
   phase_ = ++pattern_ < plan_.counts[seed_] ? kShift : kUnload;
 }
 
+// session phases
+
+void SessionWatch::sample(Bench &b) {
+  auto &top = *b.top;
+  if (!top.rst_n) {
+    previous_quiesce_ = true;
+    in_flush_ = false;
+    capturing = false;
+    shifted_ = false;
+    return;
+  }
+  const bool quiesce = top.quiesce_req;
+  const bool cse = top.core_scan_enable;
+  const unsigned cce = top.core_clock_enable & 0xF;
+  const bool shift = cse && cce == 0xF;
+  if (quiesce && !previous_quiesce_) {
+    flush_shifts = 0;
+    in_flush_ = true;
+    shifted_ = false;
+  }
+  previous_quiesce_ = quiesce;
+  if (!quiesce) {
+    flush_shifts = 0;
+    in_flush_ = false;
+  }
+  if (in_flush_) {
+    if (top.scan_strobe || (shift && flush_shifts >= b.config.flush_length())) {
+      in_flush_ = false;
+    } else if (shift) {
+      flush_shifts++;
+      return;
+    } else {
+      return;
+    }
+  }
+  if (shift) shifted_ = true;
+  if (capturing && (cse || !quiesce)) {
+    capturing = false;
+    if (pulses % 2 == 1) {
+      launch_cut = true;
+      launch_cut_group = int(last_pulse_);
+    }
+  }
+  if (!capturing && quiesce && !cse && shifted_) {
+    capturing = true;
+    capture_start = b.cycle;
+    pulses = 0;
+  }
+  if (capturing && cce != 0 && cce != 0xF) {
+    pulses++;
+    for (unsigned g = 0; g < 4; g++)
+      if ((cce >> g) & 1) last_pulse_ = g;
+  }
+}
+
+std::string SessionWatch::entry_label(const Bench &b) const {
+  if (!b.top->quiesce_req) return "mission";
+  if (!in_flush_) return "";
+  if (flush_shifts == 0) return b.top->quiesce_ack ? "quiesced" : "acknowledge";
+  return flush_shifts <= b.config.max_chain_len ? "flush" : "verify";
+}
+
+void PhaseLog::record(uint64_t cycle, const std::string &label) {
+  history_.push_back({cycle, label});
+  if (history_.size() > 16384) history_.pop_front();
+}
+
+std::string PhaseLog::at(uint64_t cycle) const {
+  for (auto it = history_.rbegin(); it != history_.rend(); ++it)
+    if (it->first == cycle) return it->second;
+  return "unrecorded";
+}
+
+std::string PhaseLog::over(uint64_t first, uint64_t last) const {
+  const std::string start = at(first);
+  for (uint64_t c = first + 1; c <= last; c++)
+    if (at(c) != start) return start + " to " + at(last);
+  return start;
+}
+
 // environment
 
 ApbEnv::ApbEnv(Bench &bench) : b(bench), model(bench.model) {
@@ -457,6 +537,7 @@ bool ApbEnv::abort_run(const std::string &where) {
   const ApbMaster::Transfer t = access(true, kApbCommand, kCommandAbort);
   if (t.error) b.fail(where + ": COMMAND abort raised pslverr");
   const uint64_t start = t.end;
+  abort_end = t.end;
   lbist.aborted();
   commit_pending = false;
   const bool had = model.abort();

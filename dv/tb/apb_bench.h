@@ -104,6 +104,41 @@ class LbistMonitor {
   std::vector<unsigned> trace_;
 };
 
+// flush and capture phases of a tap or cpu transition at the core ports: the
+// zero shifts since quiesce_req rose, and the pulses of the capture phase in progress
+class SessionWatch {
+ public:
+  void sample(Bench &bench);
+  // acknowledge, flush or verify up to the first shift after the flush, mission
+  // with quiesce_req low, otherwise empty
+  std::string entry_label(const Bench &bench) const;
+  uint64_t flush_shifts = 0;
+  bool capturing = false;
+  uint64_t capture_start = 0;
+  unsigned pulses = 0;
+  // a capture phase ended with an odd number of pulses, so a launch lost its capture
+  bool launch_cut = false;
+  int launch_cut_group = -1;
+
+ private:
+  bool previous_quiesce_ = true;
+  bool in_flush_ = false;
+  bool shifted_ = false;
+  unsigned last_pulse_ = 0;
+};
+
+// the phase of every recent cycle, named by the test, to tell where an abort landed
+class PhaseLog {
+ public:
+  void record(uint64_t cycle, const std::string &label);
+  std::string at(uint64_t cycle) const;
+  // the one phase of every cycle in the window, or both ends joined when it changes
+  std::string over(uint64_t first, uint64_t last) const;
+
+ private:
+  std::deque<std::pair<uint64_t, std::string>> history_;
+};
+
 // apb side of a test: master, register model, lbist monitor and interrupt line
 class ApbEnv {
  public:
@@ -121,6 +156,8 @@ class ApbEnv {
   bool commit_pending = false;
   // interrupt rises before the last run command
   size_t rises_at_run = 0;
+  // cycle in which the access of the last COMMAND abort ended
+  uint64_t abort_end = 0;
 
   // resets and boot of both models
   bool boot(unsigned lifecycle, const std::function<void(OtpImage &)> &edit = nullptr);

@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <functional>
 #include <map>
+#include <memory>
 
 #include "apb_bench.h"
 #include "tests.h"
@@ -36,6 +37,8 @@ constexpr uint64_t seed_apb_abort_tap_session = 0xA9B00017;
 constexpr uint64_t seed_result_of_tap_run = 0xA9B00018;
 constexpr uint64_t seed_run_from_interrupt = 0xA9B00019;
 constexpr uint64_t seed_scheduler_slow_flush = 0xA9B0001A;
+constexpr uint64_t seed_abort_sources_compressed = 0xA9B0001B;
+constexpr uint64_t seed_abort_sources_cpu_run = 0xA9B0001C;
 constexpr uint64_t seed_apb_random_a = 0xA9B0A001;
 constexpr uint64_t seed_apb_random_b = 0xA9B0A002;
 constexpr uint64_t seed_apb_random_c = 0xA9B0A003;
@@ -1527,6 +1530,237 @@ void apb_random(Bench &b) {
   std::printf("  [%s]%s\n", b.name.c_str(), summary.c_str());
 }
 
+// a fresh part once the attempt log runs low: the testbench clears the log,
+// which no program can do, and the block boots again with the same enables
+bool refresh_attempt_log(ApbEnv &env) {
+  Bench &b = env.b;
+  if (parse_log(b.otp.memory, b.config.attempt_slots).next_slot + 4 < b.config.attempt_slots) return false;
+  for (unsigned w = 0; w < 4; w++) b.otp.memory[kOtpLog + w] = 0;
+  const uint32_t enable = env.model.irq_enable;
+  env.assert_rst();
+  b.run(5);
+  b.release_rst();
+  if (!b.wait_boot()) return true;
+  env.model.boot(b.otp.memory, false);
+  env.write(kApbIrqEnable, enable, "enables after the new log");
+  return true;
+}
+
+void print_cover(Bench &b, const std::map<std::string, unsigned> &hit, const std::string &kind,
+                 const std::vector<std::string> &wanted) {
+  for (const std::string &phase : wanted) {
+    const auto it = hit.find(phase);
+    const unsigned count = it == hit.end() ? 0 : it->second;
+    std::printf("  [%s] cover %s in %s: %u\n", b.name.c_str(), kind.c_str(), phase.c_str(), count);
+    b.check(count > 0, "cover point " + kind + " in " + phase + " not hit");
+  }
+}
+
+// APB aborts of a TAP compressed session in every phase, and a CONFIG abort in
+// the flush check. The phase of an APB abort is the one in the cycle that ends
+// its access, and a launch pulse that loses its capture pulse counts as well.
+void abort_sources_compressed(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  env.write(kApbIrqEnable, 1u << kIrqAbortDone, "enable abort done");
+  auto watch = std::make_shared<SessionWatch>();
+  auto log = std::make_shared<PhaseLog>();
+  b.monitors.push_back([watch, log](Bench &bench) {
+    watch->sample(bench);
+    std::string label = watch->entry_label(bench);
+    if (label.empty())
+      label = watch->capturing ? (watch->pulses % 2 ? "launch-capture" : "capture") : bench.pins.phase_name();
+    log->record(bench.cycle, label);
+  });
+  const unsigned length = lbist_length(b);
+  const unsigned m = b.config.chains_per_channel();
+  const unsigned fill = b.config.min_fill();
+  std::map<std::string, unsigned> apb_hit, tap_hit;
+
+  auto apb_abort = [&](const std::string &aim, const std::function<bool()> &point, unsigned delay) {
+    if (refresh_attempt_log(env) || b.model.tap_bank.chain_length() != length) b.configure_scan(kModeCompressed, length);
+    env.clear_irq();
+    if (!b.authenticate(kLevelCompressed)) return false;
+    if (!b.run_until(point, 60000)) {
+      b.fail("apb abort aimed at " + aim + ": point not reached, " + b.read_status().describe());
+      return false;
+    }
+    b.run(delay);
+    if (b.pins.state() == PinChecker::kOpen) b.model.opened(b.model.entry());
+    const uint64_t shifts = b.pins.shift_edges;
+    watch->launch_cut = false;
+    if (!env.abort_run("apb abort aimed at " + aim)) return false;
+    const std::string landed = log->at(env.abort_end);
+    const uint64_t took = b.pins.mission_since - env.abort_end;
+    apb_hit[landed]++;
+    if (watch->launch_cut && landed != "launch-capture") apb_hit["launch-capture"]++;
+    std::printf("  [%s] apb abort aimed at %s landed in %s%s, mission after %llu cycles\n", b.name.c_str(),
+                aim.c_str(), landed.c_str(),
+                watch->launch_cut ? (", launch of group " + std::to_string(watch->launch_cut_group) +
+                                     " without its capture").c_str()
+                                  : "",
+                (unsigned long long)took);
+    if (landed == "acknowledge")
+      b.check(b.pins.shift_edges == shifts, "flush ran after an apb abort before the acknowledge");
+    env.check_irq("apb abort in " + landed);
+    env.check_status("apb abort in " + landed);
+    check_tap_status(b, "tap status after an apb abort in " + landed);
+    return true;
+  };
+
+  // waiting for the acknowledge
+  b.top->quiesce_ack_block = 1;
+  apb_abort("acknowledge", [&] { return bool(b.top->quiesce_req); }, 2);
+  b.top->quiesce_ack_block = 0;
+  const uint64_t half = b.config.max_chain_len / 2;
+  apb_abort("flush", [&] { return watch->flush_shifts > half; }, 0);
+  apb_abort("verify", [&] { return watch->flush_shifts > b.config.max_chain_len + 16; }, 0);
+  apb_abort("mask", [&] { return b.pins.state() == PinChecker::kOpen && b.pins.tick_in_pattern() == 2; }, 0);
+  apb_abort("fill", [&] { return b.pins.state() == PinChecker::kOpen && b.pins.tick_in_pattern() == m + 2; }, 0);
+  apb_abort("shift", [&] { return b.pins.state() == PinChecker::kOpen && b.pins.tick_in_pattern() == m + fill + 2; },
+            0);
+  // the access ends at points over the capture phase of the first pattern
+  for (unsigned delay = 0; delay < 24 && !(apb_hit["capture"] && apb_hit["launch-capture"]); delay++)
+    if (!apb_abort("capture",
+                   [&] { return watch->capturing && b.cycle == watch->capture_start + 1; },
+                   delay))
+      return;
+
+  // a CONFIG abort whose delivery window lies inside the flush check
+  if (refresh_attempt_log(env)) b.configure_scan(kModeCompressed, length);
+  const Challenge before = b.request_challenge(kLevelCompressed);
+  Challenge now;
+  if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce");
+  const AesBlock tag =
+      expected_response(b.model.personality().test_key, now.nonce, now.device_id, kLevelCompressed);
+  b.send_response(tag);
+  b.model.response(tag);
+  b.pins.arm(kModeCompressed, b.model.tap_bank);
+  const double ready = b.otp.ready_probability;
+  b.otp.ready_probability = 0;
+  b.config_op(kCfgOpAbort, 0, 0, false);
+  b.otp.ready_probability = ready;
+  if (!b.run_until([&] { return watch->flush_shifts > b.config.max_chain_len + 4; }, 40000))
+    return b.fail("flush check of the tap abort not reached");
+  b.dr_update();
+  const uint64_t update = b.last_update;
+  b.pins.closing(update + kCrossing);
+  b.model.abort();
+  const uint64_t bound = b.config.abort_to_mission_limit() + kCrossing;
+  if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > update; }, bound + 4000))
+    return b.fail("tap abort in the flush check did not reach mission");
+  const std::string landed = log->over(update, update + kCrossing);
+  tap_hit[landed]++;
+  const uint64_t took = b.pins.mission_since - update;
+  std::printf("  [%s] tap abort landed in %s, mission after %llu cycles\n", b.name.c_str(), landed.c_str(),
+              (unsigned long long)took);
+  b.check(took <= bound, "tap abort in the flush check took " + std::to_string(took) + " cycles");
+  b.pins.close();
+  b.model.flush_passed();
+  check_tap_status(b, "after the tap abort in the flush check");
+
+  print_cover(b, apb_hit, "apb abort of a tap compressed session",
+              {"acknowledge", "flush", "verify", "mask", "fill", "shift", "capture", "launch-capture"});
+  print_cover(b, tap_hit, "tap abort of a tap compressed session", {"verify"});
+}
+
+// APB aborts of a CPU run in the flush check and in the compare between two
+// seeds, which scheduler_abort_phases does not aim at, then CONFIG aborts in
+// every phase of one CPU run, which a TAP abort must leave alone
+void abort_sources_cpu_run(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcField)) return;
+  auto log = std::make_shared<PhaseLog>();
+  b.monitors.push_back([&env, log](Bench &bench) {
+    const LbistMonitor &run = env.lbist;
+    std::string label = LbistMonitor::phase_name(run.phase());
+    if (run.phase() == LbistMonitor::kQuiesce && bench.top->quiesce_req && !bench.top->quiesce_ack)
+      label = "acknowledge";
+    if (run.phase() == LbistMonitor::kEntryFlush && run.entry_flush_shifts > bench.config.max_chain_len)
+      label = "verify";
+    // after the last flush shift the check and the commit come before the first run shift
+    if (run.phase() == LbistMonitor::kShift && run.seed() == 0 && run.pattern() == 0 && run.shift_in_pattern() == 0)
+      label = "verify";
+    if (run.phase() == LbistMonitor::kShift && run.seed() > 0 && run.pattern() == 0 && run.shift_in_pattern() == 0)
+      label = "seed compare";
+    if (run.launch_pending()) label = "launch-capture";
+    log->record(bench.cycle, label);
+  });
+  const unsigned length = lbist_length(b);
+  env.setup_lbist(random_seeds(b, 2), {2, 2}, {}, length);
+  write_signatures(env, model_signatures(env));
+  env.write(kApbIrqEnable, kIrqAll, "enable");
+  std::map<std::string, unsigned> apb_hit, tap_seen;
+
+  auto apb_abort = [&](const std::string &aim, const std::function<bool()> &point, unsigned delay) {
+    env.clear_irq();
+    if (!env.start_run()) {
+      b.fail(aim + ": run refused");
+      return false;
+    }
+    if (!b.run_until(point, env.run_budget())) {
+      b.fail("apb abort aimed at " + aim + ": point not reached");
+      return false;
+    }
+    b.run(delay);
+    if (!env.abort_run("apb abort aimed at " + aim)) return false;
+    const std::string landed = log->at(env.abort_end);
+    apb_hit[landed]++;
+    std::printf("  [%s] apb abort aimed at %s landed in %s, mission after %llu cycles\n", b.name.c_str(), aim.c_str(),
+                landed.c_str(), (unsigned long long)(b.pins.mission_since - env.abort_end));
+    env.check_irq("apb abort in " + landed);
+    env.check_status("apb abort in " + landed);
+    env.read(kApbResult, "apb abort in " + landed);
+    return true;
+  };
+  apb_abort("verify", [&] {
+    return env.lbist.phase() == LbistMonitor::kEntryFlush && env.lbist.entry_flush_shifts > b.config.max_chain_len + 16;
+  }, 0);
+  for (unsigned delay = 0; delay < 4 && !apb_hit["seed compare"]; delay++)
+    apb_abort("seed compare", [&] {
+      return env.lbist.phase() == LbistMonitor::kUnload && env.lbist.seed() == 0 &&
+             env.lbist.shift_in_pattern() + 1 == length;
+    }, b.config.shift_div - 2 + delay);
+
+  // CONFIG aborts staged in turn and updated in each phase of one longer run
+  env.setup_lbist(random_seeds(b, 2), {6, 6}, {}, length);
+  write_signatures(env, model_signatures(env));
+  env.clear_irq();
+  if (!env.start_run()) return b.fail("run refused");
+  const std::vector<std::pair<std::string, std::function<bool()>>> points{
+      {"flush", [&] { return env.lbist.phase() == LbistMonitor::kEntryFlush; }},
+      {"shift", [&] { return env.lbist.phase() == LbistMonitor::kShift && env.lbist.shift_in_pattern() > 2; }},
+      {"capture", [&] { return env.lbist.phase() == LbistMonitor::kCapture; }},
+      {"unload", [&] { return env.lbist.phase() == LbistMonitor::kUnload; }},
+      {"exit flush", [&] { return env.lbist.phase() == LbistMonitor::kExitFlush; }}};
+  for (const auto &[aim, point] : points) {
+    b.config_op(kCfgOpAbort, 0, 0, false);
+    if (!b.run_until(point, env.run_budget())) {
+      b.fail("tap abort aimed at " + aim + " of a cpu run: point not reached");
+      b.dr_update();
+      break;
+    }
+    b.dr_update();
+    const uint64_t update = b.last_update;
+    b.run(kCrossing + 1);
+    const std::string landed = log->over(update + 2, update + kCrossing);
+    tap_seen[landed]++;
+    std::printf("  [%s] tap abort in the %s of a cpu run, phase %s\n", b.name.c_str(), aim.c_str(), landed.c_str());
+    b.check(env.lbist.phase() != LbistMonitor::kAborted && env.lbist.phase() != LbistMonitor::kOff,
+            "a tap abort stopped the cpu run in " + landed);
+  }
+  env.finish_run("cpu run after tap aborts");
+  b.check(env.model.block.lbist_pass, "cpu run after tap aborts failed");
+  env.check_irq("after the cpu run");
+  env.check_status("after the cpu run");
+  check_tap_status(b, "tap status after the cpu run");
+
+  print_cover(b, apb_hit, "apb abort of a cpu run", {"verify", "seed compare"});
+  std::string phases;
+  for (const auto &[phase, count] : tap_seen) phases += " " + phase;
+  std::printf("  [%s] tap aborts left the cpu run alone in:%s\n", b.name.c_str(), phases.c_str());
+}
+
 }  // namespace
 
 std::vector<TestCase> apb_tests() {
@@ -1557,6 +1791,8 @@ std::vector<TestCase> apb_tests() {
       {"scheduler_slow_flush", seed_scheduler_slow_flush, scheduler_slow_flush},
       {"abort_commands", seed_abort_commands, abort_commands},
       {"abort_meets_grant", seed_abort_meets_grant, abort_meets_grant},
+      {"abort_sources_compressed", seed_abort_sources_compressed, abort_sources_compressed},
+      {"abort_sources_cpu_run", seed_abort_sources_cpu_run, abort_sources_cpu_run},
       {"apb_random_a", seed_apb_random_a, apb_random},
       {"apb_random_b", seed_apb_random_b, apb_random},
       {"apb_random_c", seed_apb_random_c, apb_random},

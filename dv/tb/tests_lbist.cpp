@@ -4,6 +4,7 @@
 #include <map>
 #include <memory>
 
+#include "apb_bench.h"
 #include "bench.h"
 #include "lbist_checker.h"
 #include "tests.h"
@@ -18,13 +19,11 @@ constexpr uint64_t seed_core_stimulus = 0xC0DE5EED;
 constexpr uint64_t seed_lbist_random_a = 0x1B150001;
 constexpr uint64_t seed_lbist_random_b = 0x1B150002;
 constexpr uint64_t seed_gate_level_smoke = 0x6A7E5307;
+constexpr uint64_t seed_lbist_abort_sources = 0x1B15AB07;
 constexpr uint32_t mission_secret[4] = {0x0BADF00D, 0x5EC0DE01, 0x7E57C0DE, 0x1234ABCD};
 
 constexpr uint64_t kCrossing = 16;
 constexpr unsigned kApbStatusHigh = 0x008;
-constexpr unsigned kApbCommand = 0x00C;
-constexpr unsigned kApbResult = 0x018;
-constexpr uint32_t kCommandAbort = 2;
 
 // chain length and pattern count of the gate-level smoke test
 constexpr unsigned kSmokeChainLength = 4;
@@ -191,15 +190,24 @@ bool staged_abort(Lbist &l, const std::function<bool()> &condition, unsigned del
   return true;
 }
 
+void print_cover(Bench &b, std::map<std::string, unsigned> &hit, const std::string &kind,
+                 const std::vector<std::string> &wanted) {
+  for (const std::string &phase : wanted) {
+    std::printf("  [%s] cover %s in %s: %u\n", b.name.c_str(), kind.c_str(), phase.c_str(), hit[phase]);
+    b.check(hit[phase] > 0, "cover point " + kind + " in " + phase + " not hit");
+  }
+}
+
 // a fresh part once the attempt log runs low: the testbench clears the log,
 // which no program can do, and the block boots again
-void refresh_attempt_log(Bench &b) {
-  if (parse_log(b.otp.memory, b.config.attempt_slots).next_slot + 4 < b.config.attempt_slots) return;
+bool refresh_attempt_log(Bench &b) {
+  if (parse_log(b.otp.memory, b.config.attempt_slots).next_slot + 4 < b.config.attempt_slots) return false;
   for (unsigned w = 0; w < 4; w++) b.otp.memory[kOtpLog + w] = 0;
   b.assert_rst();
   b.run(5);
   b.release_rst();
   b.wait_boot();
+  return true;
 }
 
 // tests
@@ -811,6 +819,208 @@ void lbist_random(Bench &b) {
   }
 }
 
+// APB aborts of a TAP LBIST session in every phase, and CONFIG aborts in the
+// acknowledge wait, the flush check and the compare between two seeds, which
+// lbist_abort_phases does not aim at
+void lbist_abort_sources(Bench &b) {
+  Lbist l(b);
+  ApbEnv env(b);
+  if (!env.boot(kLcField)) return;
+  env.write(kApbIrqEnable, 1u << kIrqAbortDone, "enable abort done");
+  auto watch = std::make_shared<SessionWatch>();
+  auto log = std::make_shared<PhaseLog>();
+  std::shared_ptr<LbistChecker> checker = l.checker;
+  // between the last unload shift of a seed and the first shift of the next
+  auto between_seeds = [checker] {
+    const LbistRun *run = checker->run();
+    return checker->state() == LbistChecker::kRun && checker->phase() == LbistChecker::kPhaseShift && run &&
+           run->seed() > 0 && run->pattern() == 0 && run->shift_in_pattern() == 0;
+  };
+  b.monitors.push_back([watch, log, checker, between_seeds](Bench &bench) {
+    watch->sample(bench);
+    std::string label = watch->entry_label(bench);
+    if (label.empty()) {
+      if (between_seeds())
+        label = "seed compare";
+      else if (checker->phase() == LbistChecker::kPhaseCapture)
+        label = watch->pulses % 2 ? "launch-capture" : "capture";
+      else
+        label = LbistChecker::phase_name(checker->phase());
+    }
+    log->record(bench.cycle, label);
+  });
+
+  // two seeds of short patterns, so that the compare between them comes soon
+  LbistPlan plan = make_plan(b, {2, 2}, 4);
+  sign(b, plan);
+  const LbistOutcome expected = predict(b, plan);
+  const uint64_t limit = run_budget(b, plan);
+  std::map<std::string, unsigned> apb_hit, tap_hit;
+  // cycles from an abort in the run to mission, the same in every run phase
+  uint64_t run_latency = 0;
+  std::string last_landed;
+  bool loaded = false;
+
+  // grant of level 1 with the plan in the tap bank; the tap abort is staged
+  // while the otp holds the attempt
+  auto grant = [&](bool stage) {
+    // the tap bank keeps the plan until rst_n
+    if (refresh_attempt_log(b)) {
+      env.model.system_reset();
+      env.model.boot(b.otp.memory, false);
+      env.write(kApbIrqEnable, 1u << kIrqAbortDone, "enable abort done after the new log");
+      loaded = false;
+    }
+    if (!loaded) load_plan(b, plan);
+    loaded = true;
+    const Challenge before = b.request_challenge(kLevelLbist);
+    Challenge now;
+    if (!b.poll_challenge(before.serial, now)) {
+      b.fail("no nonce");
+      return false;
+    }
+    const AesBlock tag = expected_response(b.model.personality().test_key, now.nonce, now.device_id, kLevelLbist);
+    b.send_response(tag);
+    b.model.response(tag);
+    l.checker->arm(b, plan);
+    if (stage) {
+      const double ready = b.otp.ready_probability;
+      b.otp.ready_probability = 0;
+      b.config_op(kCfgOpAbort, 0, 0, false);
+      b.otp.ready_probability = ready;
+    }
+    return true;
+  };
+  // the model follows what the run reached before the abort
+  auto model_reached = [&](const BfsModel::Entry &entry) {
+    if (l.checker->run_start) b.model.opened(entry);
+    if (l.checker->completed) b.model.lbist_finished(expected.pass, expected.first_fail);
+  };
+  auto after_abort = [&](const std::string &where, const std::string &landed) {
+    b.check(l.checker->state() == LbistChecker::kFinished, where + ": checker not finished");
+    b.model.flush_passed();
+    b.read_status();
+    const Status s = b.read_status();
+    b.check(!s.lbist_running, where + ": lbist_running after the abort");
+    if (l.checker->run_start)
+      b.check(s.lbist_done == (landed == "exit flush"), where + ": lbist_done " + std::to_string(s.lbist_done));
+    b.check_status(where);
+    env.check_irq(where);
+    env.check_status(where);
+  };
+
+  auto apb_abort = [&](const std::string &aim, const std::function<bool()> &point, unsigned delay) {
+    env.clear_irq();
+    if (!grant(false)) return false;
+    const BfsModel::Entry entry = b.model.entry();
+    if (!b.run_until(point, limit)) {
+      b.fail("apb abort aimed at " + aim + ": point not reached, " + b.read_status().describe());
+      return false;
+    }
+    b.run(delay);
+    model_reached(entry);
+    l.checker->expect_stop();
+    watch->launch_cut = false;
+    const uint64_t shifts = b.pins.shift_edges;
+    if (!env.abort_run("apb abort aimed at " + aim)) return false;
+    const std::string landed = log->at(env.abort_end);
+    if (landed == "seed compare") run_latency = b.pins.mission_since - env.abort_end;
+    apb_hit[landed]++;
+    if (watch->launch_cut && landed != "launch-capture") apb_hit["launch-capture"]++;
+    std::printf("  [%s] apb abort aimed at %s landed in %s, the run stopped in the %s phase, mission after %llu cycles\n",
+                b.name.c_str(), aim.c_str(), landed.c_str(), LbistChecker::phase_name(l.checker->stopped_in),
+                (unsigned long long)(b.pins.mission_since - env.abort_end));
+    if (landed == "acknowledge")
+      b.check(b.pins.shift_edges == shifts, "flush ran after an apb abort before the acknowledge");
+    after_abort("apb abort in " + landed, landed);
+    return true;
+  };
+
+  b.top->quiesce_ack_block = 1;
+  apb_abort("acknowledge", [&] { return bool(b.top->quiesce_req); }, 2);
+  b.top->quiesce_ack_block = 0;
+  const uint64_t half = b.config.max_chain_len / 2;
+  apb_abort("flush", [&] { return watch->flush_shifts > half; }, 0);
+  apb_abort("verify", [&] { return watch->flush_shifts > b.config.max_chain_len + 16; }, 0);
+  apb_abort("shift", [&] { return l.checker->phase() == LbistChecker::kPhaseShift && l.checker->run()->shift_in_pattern() == 1; }, 0);
+  for (unsigned delay = 0; delay < 4 && !apb_hit["capture"]; delay++)
+    apb_abort("capture", [&] { return l.checker->phase() == LbistChecker::kPhaseCapture; }, delay);
+  apb_abort("unload", [&] { return l.checker->phase() == LbistChecker::kPhaseUnload && l.checker->run()->shift_in_pattern() == 1; }, 0);
+  for (unsigned delay = 0; delay < 4 && !apb_hit["seed compare"]; delay++)
+    apb_abort("seed compare", [&] {
+      return l.checker->phase() == LbistChecker::kPhaseUnload && l.checker->run()->seed() == 0 &&
+             l.checker->run()->shift_in_pattern() + 1 == plan.length;
+    }, b.config.shift_div - 2 + delay);
+  apb_abort("exit flush", [&] { return l.checker->state() == LbistChecker::kExit && l.checker->exit_shifts > half; }, 0);
+
+  // CONFIG aborts: the phase is the one over the whole delivery window, up to
+  // the crossing after update-dr, or for the seed compare the run's own stop
+  auto tap_abort = [&](const std::string &aim, const std::function<bool()> &point, unsigned delay, bool staged) {
+    if (!grant(staged)) return false;
+    const BfsModel::Entry entry = b.model.entry();
+    if (!staged) b.config_op(kCfgOpAbort, 0, 0, false);
+    if (!b.run_until(point, limit)) {
+      b.fail("tap abort aimed at " + aim + ": point not reached, " + b.read_status().describe());
+      return false;
+    }
+    b.run(delay);
+    l.checker->expect_stop();
+    const uint64_t shifts = b.pins.shift_edges;
+    b.dr_update();
+    const uint64_t update = b.last_update;
+    const uint64_t bound = b.config.abort_to_mission_limit() + kCrossing;
+    if (!b.run_until([&] { return l.checker->state() == LbistChecker::kFinished && b.pins.mission() &&
+                                  b.pins.mission_since > update && b.cycle > update + kCrossing; },
+                     bound + 4000)) {
+      b.fail("tap abort aimed at " + aim + " did not reach mission");
+      return false;
+    }
+    // the delivery follows update-dr by 2 to 16 cycles and comes before any effect, and in the run it
+    // lies the run latency of the apb aborts before mission
+    std::string landed = log->over(update + 2, std::min(update + kCrossing, b.pins.mission_since - 1));
+    uint64_t delivery = 0;
+    if (l.checker->run_start && run_latency) {
+      delivery = b.pins.mission_since - run_latency;
+      landed = log->at(delivery);
+    }
+    tap_hit[landed]++;
+    last_landed = landed;
+    const uint64_t took = b.pins.mission_since - update;
+    std::printf("  [%s] tap abort aimed at %s landed in %s%s, the run stopped in the %s phase, mission after %llu "
+                "cycles\n",
+                b.name.c_str(), aim.c_str(), landed.c_str(),
+                delivery ? (" " + std::to_string(delivery - update) + " cycles after update-dr").c_str() : "",
+                LbistChecker::phase_name(l.checker->stopped_in), (unsigned long long)took);
+    b.check(took <= bound, "tap abort in " + landed + " took " + std::to_string(took) + " cycles");
+    if (landed == "acknowledge")
+      b.check(b.pins.shift_edges == shifts, "flush ran after a tap abort before the acknowledge");
+    model_reached(entry);
+    b.model.abort();
+    after_abort("tap abort in " + landed, landed);
+    return true;
+  };
+
+  b.top->quiesce_ack_block = 1;
+  tap_abort("acknowledge", [&] { return bool(b.top->quiesce_req); }, 3, true);
+  b.top->quiesce_ack_block = 0;
+  tap_abort("verify", [&] { return watch->flush_shifts > b.config.max_chain_len + 4; }, 0, true);
+  // the update moves later while the run still reached its unload, earlier once seed 1 has shifted
+  int delay = 3;
+  for (unsigned attempt = 0; attempt < 10 && !tap_hit["seed compare"]; attempt++) {
+    if (!tap_abort("seed compare", [&] {
+          return l.checker->phase() == LbistChecker::kPhaseUnload && l.checker->run()->seed() == 0 &&
+                 l.checker->run()->shift_in_pattern() == 1;
+        }, unsigned(delay), false))
+      return;
+    delay += last_landed == "unload" ? 1 : -1;
+    delay = std::max(delay, 0);
+  }
+
+  print_cover(b, apb_hit, "apb abort of a tap lbist session",
+              {"acknowledge", "flush", "verify", "shift", "capture", "unload", "seed compare", "exit flush"});
+  print_cover(b, tap_hit, "tap abort of a tap lbist session", {"acknowledge", "verify", "seed compare"});
+}
+
 // A short test that uses the ports of the top only, so that it also runs on the
 // synthesized netlist: authentication, two scrambled compressed patterns, then
 // an apply under the same grant into an LBIST run of one seed.
@@ -898,6 +1108,7 @@ void add_lbist_tests(std::vector<TestCase> &t) {
   t.push_back({"lbist_grant_expiry", 0x201A, lbist_grant_expiry, false});
   t.push_back({"lbist_random_a", seed_lbist_random_a, lbist_random});
   t.push_back({"lbist_random_b", seed_lbist_random_b, lbist_random});
+  t.push_back({"lbist_abort_sources", seed_lbist_abort_sources, lbist_abort_sources});
   t.push_back({"gate_level_smoke", seed_gate_level_smoke, gate_level_smoke});
 }
 
