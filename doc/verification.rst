@@ -362,6 +362,24 @@ Tests
      - fourteen random steps (sessions in either scan mode with random D
        and G, patterns, aborts, wrong responses, bank writes and reads,
        status checks) with random OTP latency and backpressure
+   * - ``lifecycle_at_boot``
+     - boots with each base state in the device record and with advance
+       words 1, 2, 3 and 4 over lower and higher base states: the
+       lifecycle of both status words is the larger of the two, and a
+       challenge one level above the lifecycle's highest is refused. An
+       uncorrectable device record with the field bit in the advance word
+       boots in the field with ``keystore_error``
+   * - ``otp_four_outstanding``
+     - OTP read latency 23 and ``otp_req_ready`` always high: four reads
+       are outstanding at boot, and the loaded keys open a compressed
+       session
+   * - ``crossing_reset_drops``
+     - a CONFIG write whose command leaves the TAP with the ``tck`` edge
+       out of Update-DR, ``tck`` then held and ``trst_n`` 0 to 8 cycles
+       later: the word reads either its old or its new value, and at 0
+       cycles the write is lost. The same with ``rst_n``: after boot the
+       word reads its reset value and ``dropped`` is set, so a transfer
+       caught by the reset is discarded and not delivered after it
    * - ``gate_level_smoke``
      - reads and drives the ports of ``bfs_top`` only, so that it also runs
        on the synthesized netlist: authentication at level 2, two

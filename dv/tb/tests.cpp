@@ -2,7 +2,9 @@
 #include <cstdio>
 #include <functional>
 #include <map>
+#include <memory>
 #include <ostream>
+#include <random>
 
 #include "bench.h"
 #include "tests.h"
@@ -32,6 +34,10 @@ namespace {
 constexpr uint64_t seed_random_sessions_a = 0x5EED0001;
 constexpr uint64_t seed_random_sessions_b = 0x5EED0002;
 constexpr uint64_t seed_random_sessions_c = 0x5EED0003;
+constexpr uint64_t seed_lifecycle_at_boot = 0x1C5B0075;
+constexpr uint64_t seed_otp_four_outstanding = 0x07B40004;
+constexpr uint64_t seed_crossing_reset_drops = 0xC505D409;
+constexpr uint64_t seed_device_record_errors = 0xDE71CE05;
 
 // error patterns of the record tests
 constexpr uint64_t seed_parity_error_pattern = 0x9A417E55;
@@ -1348,6 +1354,159 @@ void slow_flush(Bench &b) {
   b.check_status("after the slow session");
 }
 
+// every lifecycle at boot, from the base state of the device record and from
+// the advance word, the larger of the two taking effect
+void lifecycle_at_boot(Bench &b) {
+  struct Point {
+    unsigned base;
+    uint32_t advance;
+  };
+  const Point points[] = {{kLcManufacturing, 0}, {kLcPersonalized, 0}, {kLcField, 0}, {kLcReturned, 0},
+                          {kLcManufacturing, 1}, {kLcManufacturing, 2}, {kLcManufacturing, 4},
+                          {kLcManufacturing, 3}, {kLcPersonalized, 4}, {kLcField, 1},
+                          {kLcReturned, 2}};
+  std::map<std::string, unsigned> hit;
+  static const char *names[] = {"manufacturing", "personalized", "field", "returned"};
+  for (const Point &point : points) {
+    const std::string where = std::string("base ") + names[point.base] + ", advance word " +
+                              std::to_string(point.advance);
+    if (!boot(b, point.base, [&](OtpImage &image) { image[kOtpAdvance] = point.advance; })) return;
+    const unsigned expected = effective_lifecycle(point.base, point.advance);
+    const Status s = b.read_status();
+    b.check(s.lifecycle == expected, where + ": lifecycle " + std::to_string(s.lifecycle));
+    const uint32_t apb_status = apb_access_once(b, false, 0x004).data;
+    b.check(((apb_status >> 24) & 3) == expected, where + ": apb lifecycle " + std::to_string((apb_status >> 24) & 3));
+    const bool from_advance = effective_lifecycle(kLcManufacturing, point.advance) > point.base;
+    hit[std::string(names[expected]) + (from_advance ? " from the advance word" : " from the base state")]++;
+    // the level above the highest of the lifecycle is refused
+    const unsigned refused = highest_level(expected) + 1;
+    if (refused <= kLevelFull) {
+      b.request_challenge(refused);
+      b.run(400);
+      StatusMask mask;
+      mask.refusal = true;
+      b.check_status(where + ": level " + std::to_string(refused) + " refused", mask);
+    }
+    std::printf("  [%s] %s: lifecycle %s\n", b.name.c_str(), where.c_str(), names[s.lifecycle & 3]);
+  }
+
+  // an uncorrectable device record loads base manufacturing, and the advance word still counts
+  std::mt19937_64 rng(seed_device_record_errors);
+  auto corrupt = [&](OtpImage &image) {
+    image[kOtpAdvance] = 2;
+    std::vector<uint8_t> word = get_record(image, kOtpDevice, b.config.rs_t);
+    std::vector<unsigned> positions(word.size());
+    for (unsigned i = 0; i < positions.size(); i++) positions[i] = i;
+    do {
+      word = get_record(image, kOtpDevice, b.config.rs_t);
+      std::shuffle(positions.begin(), positions.end(), rng);
+      for (unsigned e = 0; e <= b.config.rs_t; e++) word[positions[e]] ^= uint8_t(1 + rng() % 255);
+    } while (rs_decode(word, b.config.rs_t).correctable);
+    put_record(image, kOtpDevice, word);
+  };
+  if (!boot(b, kLcReturned, corrupt)) return;
+  const Status s = b.read_status();
+  b.check(s.keystore_error && s.lifecycle == kLcField, "uncorrectable device record: " + s.describe());
+  hit[std::string("field from the advance word with an uncorrectable device record")]++;
+  for (const char *name : names)
+    for (const char *source : {" from the base state", " from the advance word"}) {
+      const std::string point = std::string(name) + source;
+      if (point == "manufacturing from the advance word") continue;
+      std::printf("  [%s] cover lifecycle %s: %u\n", b.name.c_str(), point.c_str(), hit[point]);
+      b.check(hit[point] > 0, "cover point lifecycle " + point + " not hit");
+    }
+}
+
+// the otp answers late and never holds a request back, so the key store keeps
+// four reads in flight at boot
+void otp_four_outstanding(Bench &b) {
+  b.otp.read_latency = 23;
+  b.otp.ready_probability = 1.0;
+  auto most = std::make_shared<size_t>(0);
+  b.monitors.push_back([most](Bench &bench) {
+    if (!bench.model.sys_ready) *most = std::max(*most, bench.otp.pending.size());
+  });
+  if (!boot(b, kLcPersonalized)) return;
+  std::printf("  [%s] at most %zu otp reads outstanding at boot\n", b.name.c_str(), *most);
+  b.check(*most == 4, "cover point four otp reads outstanding at boot not hit, at most " + std::to_string(*most));
+  // the keys loaded through the full pipe open a session
+  b.otp.ready_probability = 0.75;
+  if (!open_session(b, kLevelCompressed, kModeCompressed)) return;
+  run_patterns(b, 1);
+  abort_session(b);
+  b.check_status("after the session");
+}
+
+// The CONFIG write is issued by the tck edge that leaves Update-DR. The test
+// raises that edge itself and then holds tck, so that a reset can fall a
+// chosen number of clk cycles later, while the transfer crosses.
+void issue_held(Bench &b, uint32_t value) {
+  b.config_op(kCfgOpWrite, kCfgSeedBase, value, false);
+  b.tck_cycle(1, 0);
+  b.top->tms = 0;
+  b.run(2);
+  b.top->tck = 1;
+  b.run(1);
+  b.tap_state = TapState::kIdle;
+}
+
+// a CONFIG write whose transfer is still crossing when trst_n or rst_n falls
+void crossing_reset_drops(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  unsigned lost = 0, landed = 0, dropped = 0;
+  uint32_t previous = b.model.config_read(kCfgSeedBase);
+  for (unsigned delay : {0u, 1u, 2u, 3u, 4u, 6u, 8u}) {
+    const uint32_t value = 0xC0DE0000u | delay;
+    issue_held(b, value);
+    b.run(delay);
+    b.top->tck = 0;
+    b.trst();
+    b.run(40);
+    uint32_t seen = 0;
+    if (!b.config_read(kCfgSeedBase, seen)) return;
+    const bool arrived = seen == value;
+    b.check(arrived || seen == previous, "trst " + std::to_string(delay) + " cycles after the tck edge: word reads " +
+                                             std::to_string(seen));
+    std::printf("  [%s] trst_n %u cycles after the tck edge: write %s\n", b.name.c_str(), delay,
+                arrived ? "landed" : "lost");
+    (arrived ? landed : lost)++;
+    if (arrived) {
+      b.model.config_write(kCfgSeedBase, value);
+      previous = value;
+    }
+    b.check_status("trst " + std::to_string(delay) + " cycles after the tck edge");
+  }
+  for (unsigned delay : {0u, 1u, 2u, 3u, 4u, 6u, 8u}) {
+    const uint32_t value = 0xBEEF0000u | delay;
+    issue_held(b, value);
+    b.run(delay);
+    b.assert_rst();
+    b.top->tck = 0;
+    b.run(6);
+    b.release_rst();
+    b.run(b.config.flush_length() + 600);
+    if (!b.wait_boot()) return;
+    uint32_t seen = 0;
+    if (!b.config_read(kCfgSeedBase, seen)) return;
+    // the bank resets with rst_n, so a write that came through after it was replayed
+    b.check(seen == 0, "rst_n " + std::to_string(delay) + " cycles after the tck edge: word reads " +
+                           std::to_string(seen));
+    const Status s = b.read_status();
+    b.model.dropped = s.dropped;
+    dropped += s.dropped;
+    std::printf("  [%s] rst_n %u cycles after the tck edge: %s\n", b.name.c_str(), delay,
+                s.dropped ? "transfer discarded, dropped set" : "no transfer left to discard");
+    b.check_status("rst_n " + std::to_string(delay) + " cycles after the tck edge");
+    b.trst();
+    b.run(40);
+  }
+  std::printf("  [%s] cover transfer lost to trst_n: %u, landed before trst_n: %u, discarded after rst_n: %u\n",
+              b.name.c_str(), lost, landed, dropped);
+  b.check(lost > 0, "cover point transfer lost to trst_n not hit");
+  b.check(landed > 0, "no write landed before trst_n");
+  b.check(dropped > 0, "cover point transfer discarded after rst_n not hit");
+}
+
 }  // namespace
 
 std::vector<TestCase> all_tests() {
@@ -1410,6 +1569,9 @@ std::vector<TestCase> all_tests() {
   t.push_back({"record_correctable_errors", 0x1033, record_correctable_errors});
   t.push_back({"record_five_errors", 0x1034, record_five_errors});
   t.push_back({"record_miscorrection", 0x1035, record_miscorrection});
+  t.push_back({"lifecycle_at_boot", seed_lifecycle_at_boot, lifecycle_at_boot});
+  t.push_back({"otp_four_outstanding", seed_otp_four_outstanding, otp_four_outstanding});
+  t.push_back({"crossing_reset_drops", seed_crossing_reset_drops, crossing_reset_drops});
   t.push_back({"random_sessions_a", seed_random_sessions_a, random_sessions});
   t.push_back({"random_sessions_b", seed_random_sessions_b, random_sessions});
   t.push_back({"random_sessions_c", seed_random_sessions_c, random_sessions});
