@@ -907,6 +907,20 @@ core's 32 cells plus 8.
        from 2 to 16 cycles after Update-DR lies in the flush check. Each
        abort reaches mission within the abort bound with no strobe after it,
        the abort-done interrupt and both status words equal the model
+   * - ``run_exit_flush_fails``
+     - a chain sticks once the last unload of a CPU run has ended, so the
+       exit flush check fails: the error and alarm interrupts without done,
+       the core held, FAULT bit 3, the check vector words and the resource
+       free. A run with the chain repaired then releases the core
+   * - ``pslverr_causes``
+     - one access for each cause of ``pslverr``: non-secure read and write,
+       an unmapped register, an unmapped bank word, an unaligned address,
+       writes to a read-only register and to a check vector word, a write
+       to the CPU bank back to back with the COMMAND run, and the advances
+       refused for code zero, the current and a lower lifecycle, an advance
+       still programming and a system that boots. Each reads zero and
+       changes nothing, and the test fails unless every cause was answered
+       with ``pslverr``
    * - ``abort_sources_cpu_run``
      - APB abort of a CPU run of two seeds in the flush check and between
        the last unload shift of seed 0 and the first shift of seed 1. Then

@@ -39,6 +39,8 @@ constexpr uint64_t seed_run_from_interrupt = 0xA9B00019;
 constexpr uint64_t seed_scheduler_slow_flush = 0xA9B0001A;
 constexpr uint64_t seed_abort_sources_compressed = 0xA9B0001B;
 constexpr uint64_t seed_abort_sources_cpu_run = 0xA9B0001C;
+constexpr uint64_t seed_run_exit_flush_fails = 0xA9B0001D;
+constexpr uint64_t seed_pslverr_causes = 0xA9B0001E;
 constexpr uint64_t seed_apb_random_a = 0xA9B0A001;
 constexpr uint64_t seed_apb_random_b = 0xA9B0A002;
 constexpr uint64_t seed_apb_random_c = 0xA9B0A003;
@@ -1726,6 +1728,8 @@ void abort_sources_cpu_run(Bench &b) {
   env.setup_lbist(random_seeds(b, 2), {6, 6}, {}, length);
   write_signatures(env, model_signatures(env));
   env.clear_irq();
+  // the first abort is staged before the run, because a short entry flush ends before a CONFIG scan
+  b.config_op(kCfgOpAbort, 0, 0, false);
   if (!env.start_run()) return b.fail("run refused");
   const std::vector<std::pair<std::string, std::function<bool()>>> points{
       {"flush", [&] { return env.lbist.phase() == LbistMonitor::kEntryFlush; }},
@@ -1734,7 +1738,7 @@ void abort_sources_cpu_run(Bench &b) {
       {"unload", [&] { return env.lbist.phase() == LbistMonitor::kUnload; }},
       {"exit flush", [&] { return env.lbist.phase() == LbistMonitor::kExitFlush; }}};
   for (const auto &[aim, point] : points) {
-    b.config_op(kCfgOpAbort, 0, 0, false);
+    if (aim != points.front().first) b.config_op(kCfgOpAbort, 0, 0, false);
     if (!b.run_until(point, env.run_budget())) {
       b.fail("tap abort aimed at " + aim + " of a cpu run: point not reached");
       b.dr_update();
@@ -1759,6 +1763,112 @@ void abort_sources_cpu_run(Bench &b) {
   std::string phases;
   for (const auto &[phase, count] : tap_seen) phases += " " + phase;
   std::printf("  [%s] tap aborts left the cpu run alone in:%s\n", b.name.c_str(), phases.c_str());
+}
+
+// a chain that sticks after the last unload fails the exit flush check of a
+// CPU run: error and alarm interrupts without done, the core held, the
+// resource free, and a run with the chain repaired releases the core
+void run_exit_flush_fails(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  env.setup_lbist(random_seeds(b, 1), {2}, {}, lbist_length(b));
+  write_signatures(env, model_signatures(env));
+  env.write(kApbIrqEnable, kIrqAll, "enable");
+  if (!env.start_run()) return b.fail("run refused");
+  if (!b.run_until([&] { return env.lbist.phase() == LbistMonitor::kExitFlush; }, env.run_budget()))
+    return b.fail("run did not reach its exit flush");
+  const std::vector<unsigned> stuck{7};
+  b.set_stuck(stuck);
+  env.model.finished(env.lbist.signatures);
+  env.lbist.off();
+  if (!b.run_until([&] { return bool(b.top->alarm_o); }, b.config.flush_length() + 400))
+    return b.fail("no alarm from the failed exit flush");
+  b.run(100);
+  b.check(b.top->quiesce_req && (b.top->core_clock_enable & 0xF) == 0, "core not held after the failed exit flush");
+  env.model.flush_failed(b.model.check_vector(stuck));
+  env.model.block.mode = (env.access(false, kApbStatusLo).rdata >> 16) & 7;
+  b.check(!(env.model.irq_status & (1u << kIrqDone)), "model raises done for a failed exit flush");
+  env.check_irq("after the failed exit flush");
+  env.check_status("after the failed exit flush");
+  env.check_registers("after the failed exit flush");
+  for (unsigned w = 0; w < b.config.mask_words(); w++) env.read(kApbBank + 4 * (kCfgCheckBase + w), "check vector");
+  check_tap_status(b, "tap status after the failed exit flush");
+
+  b.set_stuck({});
+  env.clear_irq();
+  if (!env.start_run()) return b.fail("run after the repair refused");
+  env.finish_run("run after the repair");
+  env.check_registers("after the repair");
+}
+
+// every cause of pslverr once, each without effect and with zero read data
+void pslverr_causes(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcPersonalized)) return;
+  std::map<std::string, unsigned> hit;
+  auto refused = [&](const std::string &cause, bool write, unsigned addr, uint32_t data = 0, unsigned prot = 0) {
+    const uint32_t before = env.model.irq_enable;
+    if (write)
+      env.write(addr, data, cause, 0xF, prot);
+    else
+      env.read(addr, cause, prot);
+    const ApbMaster::Transfer &t = env.master.finished.back();
+    if (t.error && t.rdata == 0) hit[cause]++;
+    b.check(env.model.irq_enable == before, cause + ": the model changed");
+  };
+  refused("non-secure read", false, kApbId, 0, 2);
+  refused("non-secure write", true, kApbIrqEnable, 0xF, 6);
+  refused("unmapped register", false, 0x024);
+  refused("unmapped bank word", true, kApbBank + 4 * 0x04, 1);
+  refused("unaligned address", false, kApbStatusLo + 1);
+  refused("write to a read-only register", true, kApbResult, 0xFF);
+  refused("write to a check vector word", true, kApbBank + 4 * kCfgCheckBase, 1);
+  env.read(kApbIrqEnable, "enables unchanged");
+
+  // the cpu bank is locked from the COMMAND write that starts a run
+  env.setup_lbist(random_seeds(b, 1), {1}, {}, lbist_length(b));
+  write_signatures(env, model_signatures(env));
+  const size_t before = env.master.finished.size();
+  ApbMaster::Transfer locked;
+  locked.write = true;
+  locked.addr = kApbBank + 4 * kCfgScan;
+  locked.data = 3;
+  if (!env.start_run(false, {locked})) return b.fail("run refused");
+  if (env.master.finished.size() > before + 1 && env.master.finished[before + 1].error) hit["write to the locked cpu bank"]++;
+  env.finish_run("run with a locked bank write");
+  env.read(kApbBank + 4 * kCfgScan, "bank word after the locked write");
+
+  // refused lifecycle advances
+  auto advance = [&](const std::string &cause, unsigned code) {
+    b.check(env.model.lc_advance_refused(code), "model accepts " + cause);
+    const ApbMaster::Transfer t = env.access(true, kApbLcAdvance, code);
+    if (t.error) hit[cause]++;
+  };
+  advance("advance code zero", 0);
+  advance("advance to the current lifecycle", kLcPersonalized);
+  const size_t events = b.otp.events.size();
+  const ApbMaster::Transfer first = env.access(true, kApbLcAdvance, kLcField);
+  b.check(!first.error, "advance to field refused");
+  env.model.lc_advance(kLcField);
+  advance("advance while one programs", kLcReturned);
+  if (!wait_otp_program(b, kOtpAdvance, 2, events, 2000)) return b.fail("advance word not programmed");
+  b.run(20);
+  env.model.lc_programmed();
+  advance("advance to a lower lifecycle", kLcPersonalized);
+  env.assert_rst();
+  b.run(5);
+  b.release_rst();
+  b.run(4);
+  advance("advance while the system boots", kLcReturned);
+  b.wait_boot();
+  env.model.boot(b.otp.memory, false);
+  env.check_registers("after the refused advances");
+
+  print_cover(b, hit, "pslverr",
+              {"non-secure read", "non-secure write", "unmapped register", "unmapped bank word", "unaligned address",
+               "write to a read-only register", "write to a check vector word", "write to the locked cpu bank",
+               "advance code zero", "advance to the current lifecycle", "advance to a lower lifecycle",
+               "advance while one programs", "advance while the system boots"});
 }
 
 }  // namespace
@@ -1793,6 +1903,8 @@ std::vector<TestCase> apb_tests() {
       {"abort_meets_grant", seed_abort_meets_grant, abort_meets_grant},
       {"abort_sources_compressed", seed_abort_sources_compressed, abort_sources_compressed},
       {"abort_sources_cpu_run", seed_abort_sources_cpu_run, abort_sources_cpu_run},
+      {"run_exit_flush_fails", seed_run_exit_flush_fails, run_exit_flush_fails},
+      {"pslverr_causes", seed_pslverr_causes, pslverr_causes},
       {"apb_random_a", seed_apb_random_a, apb_random},
       {"apb_random_b", seed_apb_random_b, apb_random},
       {"apb_random_c", seed_apb_random_c, apb_random},

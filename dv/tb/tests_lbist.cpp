@@ -955,11 +955,11 @@ void lbist_abort_sources(Bench &b) {
 
   // CONFIG aborts: the phase is the one over the whole delivery window, up to
   // the crossing after update-dr, or for the seed compare the run's own stop
-  auto tap_abort = [&](const std::string &aim, const std::function<bool()> &point, unsigned delay, bool staged) {
-    if (!grant(staged)) return false;
+  auto tap_abort = [&](const std::string &aim, const std::function<bool()> &point, unsigned delay) {
+    if (!grant(true)) return false;
     const BfsModel::Entry entry = b.model.entry();
-    if (!staged) b.config_op(kCfgOpAbort, 0, 0, false);
     if (!b.run_until(point, limit)) {
+      b.dr_update();
       b.fail("tap abort aimed at " + aim + ": point not reached, " + b.read_status().describe());
       return false;
     }
@@ -1001,16 +1001,16 @@ void lbist_abort_sources(Bench &b) {
   };
 
   b.top->quiesce_ack_block = 1;
-  tap_abort("acknowledge", [&] { return bool(b.top->quiesce_req); }, 3, true);
+  tap_abort("acknowledge", [&] { return bool(b.top->quiesce_req); }, 3);
   b.top->quiesce_ack_block = 0;
-  tap_abort("verify", [&] { return watch->flush_shifts > b.config.max_chain_len + 4; }, 0, true);
+  tap_abort("verify", [&] { return watch->flush_shifts > b.config.max_chain_len + 4; }, 0);
   // the update moves later while the run still reached its unload, earlier once seed 1 has shifted
   int delay = 3;
   for (unsigned attempt = 0; attempt < 10 && !tap_hit["seed compare"]; attempt++) {
     if (!tap_abort("seed compare", [&] {
           return l.checker->phase() == LbistChecker::kPhaseUnload && l.checker->run()->seed() == 0 &&
                  l.checker->run()->shift_in_pattern() == 1;
-        }, unsigned(delay), false))
+        }, unsigned(delay)))
       return;
     delay += last_landed == "unload" ? 1 : -1;
     delay = std::max(delay, 0);
