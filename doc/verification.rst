@@ -380,6 +380,12 @@ Tests
        cycles the write is lost. The same with ``rst_n``: after boot the
        word reads its reset value and ``dropped`` is set, so a transfer
        caught by the reset is discarded and not delivered after it
+   * - ``lock_in_session``, ``permanent_lock_in_session``
+     - a wrong RESPONSE in a compressed session is the third failure of the
+       power cycle, or with fifteen failures in the log the sixteenth
+       lifetime failure: the lock ends the grant, the pins close and
+       mission follows within the abort bound once the attempt is logged,
+       and the status shows the lock without a grant
    * - ``gate_level_smoke``
      - reads and drives the ports of ``bfs_top`` only, so that it also runs
        on the synthesized netlist: authentication at level 2, two

@@ -38,6 +38,8 @@ constexpr uint64_t seed_lifecycle_at_boot = 0x1C5B0075;
 constexpr uint64_t seed_otp_four_outstanding = 0x07B40004;
 constexpr uint64_t seed_crossing_reset_drops = 0xC505D409;
 constexpr uint64_t seed_device_record_errors = 0xDE71CE05;
+constexpr uint64_t seed_lock_in_session = 0x10C4D003;
+constexpr uint64_t seed_permanent_lock_in_session = 0x10C4D016;
 
 // error patterns of the record tests
 constexpr uint64_t seed_parity_error_pattern = 0x9A417E55;
@@ -1507,6 +1509,48 @@ void crossing_reset_drops(Bench &b) {
   b.check(dropped > 0, "cover point transfer discarded after rst_n not hit");
 }
 
+// The third failure of the power cycle is a wrong RESPONSE during a
+// compressed session. The lock ends the grant, so the pins close and the
+// block returns to mission within the abort bound once the attempt is logged.
+// With fifteen failures in the log the same RESPONSE is the sixteenth
+// lifetime failure and programs the permanent lock instead.
+void lock_in_session(Bench &b, bool permanent) {
+  auto fifteen = [](OtpImage &image) {
+    for (unsigned s = 0; s < 15; s++) image[log_word(s)] |= attempt_bit(s);
+  };
+  if (!boot(b, kLcManufacturing, permanent ? std::function<void(OtpImage &)>(fifteen) : nullptr)) return;
+  for (int i = 0; i < 2 && !permanent; i++) {
+    AesBlock tag = wrong_tag(b);
+    b.authenticate(kLevelCompressed, false, &tag);
+    b.run(600);
+  }
+  if (!open_session(b, kLevelCompressed, kModeCompressed)) return;
+  run_patterns(b, 1);
+  const AesBlock tag = wrong_tag(b);
+  b.send_response(tag);
+  const uint64_t start = b.last_update;
+  b.model.response(tag);
+  // the attempt program and its read-back come before the lock
+  const uint64_t settle = kCrossing + 2 * (b.otp.program_latency + b.otp.read_latency) + 64;
+  b.pins.closing(start + settle);
+  const uint64_t bound = settle + b.config.abort_to_mission_limit();
+  if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > start; }, bound + 4000))
+    return b.fail("the lock did not end the session: " + b.read_status().describe());
+  const uint64_t took = b.pins.mission_since - start;
+  std::printf("  [%s] %s failure in a session: mission after %llu cycles\n", b.name.c_str(),
+              permanent ? "sixteenth lifetime" : "third", (unsigned long long)took);
+  if (permanent) {
+    b.check(b.otp.memory[kOtpLock] == 0xFFFFFFFF, "permanent lock not programmed");
+    // the specification does not say whether the permanent lock raises the alarm
+    b.model.alarm = b.read_status().alarm;
+  }
+  b.check(took <= bound, "lock to mission took " + std::to_string(took) + " cycles");
+  b.pins.close();
+  b.model.grant_expired();
+  b.model.flush_passed();
+  b.check_status("after the lock in a session");
+}
+
 }  // namespace
 
 std::vector<TestCase> all_tests() {
@@ -1572,6 +1616,8 @@ std::vector<TestCase> all_tests() {
   t.push_back({"lifecycle_at_boot", seed_lifecycle_at_boot, lifecycle_at_boot});
   t.push_back({"otp_four_outstanding", seed_otp_four_outstanding, otp_four_outstanding});
   t.push_back({"crossing_reset_drops", seed_crossing_reset_drops, crossing_reset_drops});
+  t.push_back({"lock_in_session", seed_lock_in_session, [](Bench &b) { lock_in_session(b, false); }});
+  t.push_back({"permanent_lock_in_session", seed_permanent_lock_in_session, [](Bench &b) { lock_in_session(b, true); }});
   t.push_back({"random_sessions_a", seed_random_sessions_a, random_sessions});
   t.push_back({"random_sessions_b", seed_random_sessions_b, random_sessions});
   t.push_back({"random_sessions_c", seed_random_sessions_c, random_sessions});
