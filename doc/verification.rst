@@ -151,7 +151,7 @@ Build points
      - 2
      - 4
      - 24
-     - sweep set
+     - sweep set and the abort tests
    * - ``top-mid``
      - 128
      - 4
@@ -159,7 +159,7 @@ Build points
      - 3
      - 4
      - 24
-     - sweep set
+     - sweep set and the abort tests
    * - ``top-large``
      - 512
      - 16
@@ -180,7 +180,10 @@ Build points
 The sample core has 32 cells per chain at every point. The sweep set is
 ``compressed_manufacturing``, ``full_returned``, ``abort_phases``,
 ``flush_two_stuck_chains``, ``rst_mid_shift_compressed``,
-``reauthenticate``, ``config_interleave`` and the four record tests.
+``reauthenticate``, ``config_interleave`` and the four record tests. The
+abort tests are ``abort_sources_compressed``, ``lbist_abort_sources`` and
+``abort_sources_cpu_run``. They are left out at the large point, where
+every one of their grants pays for two flushes of 4,160 shifts.
 ``top-records`` checks the model's RS encoder against reedsolo for ``RS_T``
 2, 3, 4 and 8. At the same points it checks that reedsolo and galois both
 decode every corrupted record of ``record_parity_errors`` and

@@ -1724,8 +1724,9 @@ void abort_sources_cpu_run(Bench &b) {
              env.lbist.shift_in_pattern() + 1 == length;
     }, b.config.shift_div - 2 + delay);
 
-  // CONFIG aborts staged in turn and updated in each phase of one longer run
-  env.setup_lbist(random_seeds(b, 2), {6, 6}, {}, length);
+  // CONFIG aborts staged in turn and updated in each phase of one longer run,
+  // whose seeds each outlast three CONFIG scans
+  env.setup_lbist(random_seeds(b, 2), {12, 12}, {}, length);
   write_signatures(env, model_signatures(env));
   env.clear_irq();
   // the first abort is staged before the run, because a short entry flush ends before a CONFIG scan
@@ -1735,7 +1736,7 @@ void abort_sources_cpu_run(Bench &b) {
       {"flush", [&] { return env.lbist.phase() == LbistMonitor::kEntryFlush; }},
       {"shift", [&] { return env.lbist.phase() == LbistMonitor::kShift && env.lbist.shift_in_pattern() > 2; }},
       {"capture", [&] { return env.lbist.phase() == LbistMonitor::kCapture; }},
-      {"unload", [&] { return env.lbist.phase() == LbistMonitor::kUnload; }},
+      {"unload", [&] { return env.lbist.phase() == LbistMonitor::kUnload && env.lbist.seed() == 0; }},
       {"exit flush", [&] { return env.lbist.phase() == LbistMonitor::kExitFlush; }}};
   for (const auto &[aim, point] : points) {
     if (aim != points.front().first) b.config_op(kCfgOpAbort, 0, 0, false);

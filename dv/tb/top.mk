@@ -18,6 +18,9 @@ TOP_LBIST_SWEEP_TESTS = --test lbist_core_model --test lbist_manufacturing --tes
 # the bank window follows the chain count, and a scheduler run the flush length
 TOP_APB_SWEEP_TESTS = --test apb_protocol --test scheduler_pass
 
+# aborts from both sources in every phase, at the two points where the flush is short
+TOP_ABORT_SWEEP_TESTS = --test abort_sources_compressed --test lbist_abort_sources --test abort_sources_cpu_run
+
 TOP_TESTS += top-records top-default top-small top-mid top-large top-idle
 .PHONY: top-records top-default top-small top-mid top-large top-idle top-build-default \
   top-build-small top-build-mid top-build-large top-build-idle measure-grant-to-open top-lbist-total
@@ -46,10 +49,10 @@ top-default: top-build-default
 	  --test attempt_log_cut --test lifetime_lock --test random_sessions_a || exit 1; exit $$status
 
 top-small: top-build-small
-	$(BUILD)/top_small/top_small $(TOP_RUN) $(TOP_SWEEP_TESTS)
+	$(BUILD)/top_small/top_small $(TOP_RUN) $(TOP_SWEEP_TESTS) $(TOP_ABORT_SWEEP_TESTS)
 
 top-mid: top-build-mid
-	$(BUILD)/top_mid/top_mid $(TOP_RUN) $(TOP_SWEEP_TESTS)
+	$(BUILD)/top_mid/top_mid $(TOP_RUN) $(TOP_SWEEP_TESTS) $(TOP_ABORT_SWEEP_TESTS)
 
 top-large: top-build-large
 	$(BUILD)/top_large/top_large $(TOP_RUN) $(TOP_SWEEP_TESTS) $(TOP_LARGE_TESTS)
