@@ -249,8 +249,8 @@ Tests
      - three failures lock the TAP, ``trst_n`` keeps the lock, ``rst_n``
        clears it
    * - ``lifetime_lock``
-     - fifteen logged failures and one more program the lock word, the
-       lock holds after boot
+     - fifteen logged failures and one more program the lock word and
+       raise the alarm, and the lock and the alarm hold after boot
    * - ``log_full_at_boot``
      - the last slot is used, then challenges are refused with
        ``REFUSE_LOG_FULL``, also after boot
@@ -930,6 +930,11 @@ core's 32 cells plus 8.
        still programming and a system that boots. Each reads zero and
        changes nothing, and the test fails unless every cause was answered
        with ``pslverr``
+   * - ``run_during_abort``
+     - COMMAND abort and COMMAND run back to back, in a CPU run and in a
+       TAP session: the run finds the abort in progress and is refused with
+       the error interrupt, mission follows within the abort bound with the
+       abort-done interrupt, and no run follows
    * - ``abort_sources_cpu_run``
      - APB abort of a CPU run of two seeds in the flush check and between
        the last unload shift of seed 0 and the first shift of seed 1. Then

@@ -297,15 +297,12 @@ void lifetime_lock(Bench &b) {
   b.run(800);
   b.check(b.otp.memory[kOtpLock] == 0xFFFFFFFF, "permanent lock not programmed");
   b.check(b.otp.memory[log_word(used)] & attempt_bit(used), "attempt bit not programmed");
-  // the specification does not say whether the permanent lock raises the alarm
   StatusMask mask;
-  b.model.alarm = b.read_status().alarm;
   b.check_status("after the sixteenth failure", mask);
   b.assert_rst();
   b.run(20);
   b.release_rst();
   b.wait_boot();
-  b.model.alarm = b.read_status().alarm;
   b.check_status("permanent lock after boot");
   b.request_challenge(kLevelCompressed);
   b.run(400);
@@ -402,8 +399,9 @@ void attempt_log_cut(Bench &b) {
       const uint32_t allowed = w == log_word(new_slot) ? (attempt_bit(new_slot) | pass_bit(new_slot)) : 0;
       if (added & ~allowed) b.fail("cut at " + std::to_string(offset) + " programmed word " + std::to_string(w));
     }
-    // tck is stopped during the cut, so a finished transfer may still hold its request line
-    b.model.dropped = b.read_status().dropped;
+    // tck is stopped from the RESPONSE to the cut, so its request line is still high at rst_n
+    // and the system side discards it after the reset
+    b.model.dropped = true;
     b.check_status("cut at " + std::to_string(offset) + " lifetime " + std::to_string(log.lifetime_fails));
     if (attempt) slot++;
   }
@@ -1493,8 +1491,10 @@ void crossing_reset_drops(Bench &b) {
     // the bank resets with rst_n, so a write that came through after it was replayed
     b.check(seen == 0, "rst_n " + std::to_string(delay) + " cycles after the tck edge: word reads " +
                            std::to_string(seen));
+    // tck was held since the command's edge, so its handshake was still open at rst_n
+    // and the system side discards it after the reset
     const Status s = b.read_status();
-    b.model.dropped = s.dropped;
+    b.model.dropped = true;
     dropped += s.dropped;
     std::printf("  [%s] rst_n %u cycles after the tck edge: %s\n", b.name.c_str(), delay,
                 s.dropped ? "transfer discarded, dropped set" : "no transfer left to discard");
@@ -1539,11 +1539,7 @@ void lock_in_session(Bench &b, bool permanent) {
   const uint64_t took = b.pins.mission_since - start;
   std::printf("  [%s] %s failure in a session: mission after %llu cycles\n", b.name.c_str(),
               permanent ? "sixteenth lifetime" : "third", (unsigned long long)took);
-  if (permanent) {
-    b.check(b.otp.memory[kOtpLock] == 0xFFFFFFFF, "permanent lock not programmed");
-    // the specification does not say whether the permanent lock raises the alarm
-    b.model.alarm = b.read_status().alarm;
-  }
+  if (permanent) b.check(b.otp.memory[kOtpLock] == 0xFFFFFFFF, "permanent lock not programmed");
   b.check(took <= bound, "lock to mission took " + std::to_string(took) + " cycles");
   b.pins.close();
   b.model.grant_expired();

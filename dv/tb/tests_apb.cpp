@@ -41,6 +41,7 @@ constexpr uint64_t seed_abort_sources_compressed = 0xA9B0001B;
 constexpr uint64_t seed_abort_sources_cpu_run = 0xA9B0001C;
 constexpr uint64_t seed_run_exit_flush_fails = 0xA9B0001D;
 constexpr uint64_t seed_pslverr_causes = 0xA9B0001E;
+constexpr uint64_t seed_run_during_abort = 0xA9B0001F;
 constexpr uint64_t seed_apb_random_a = 0xA9B0A001;
 constexpr uint64_t seed_apb_random_b = 0xA9B0A002;
 constexpr uint64_t seed_apb_random_c = 0xA9B0A003;
@@ -1872,6 +1873,55 @@ void pslverr_causes(Bench &b) {
                "advance while one programs", "advance while the system boots"});
 }
 
+// A run command right behind an APB abort, of a CPU run and of a TAP
+// session, finds the abort still in progress: the error interrupt, no run,
+// and the abort-done interrupt once mission is reached.
+void run_during_abort(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  env.setup_lbist(random_seeds(b, 1), {3}, {}, lbist_length(b));
+  write_signatures(env, model_signatures(env));
+  env.write(kApbIrqEnable, kIrqAll, "enable");
+  for (const bool cpu : {true, false}) {
+    const std::string where = cpu ? "run behind the abort of a cpu run" : "run behind the abort of a tap session";
+    env.clear_irq();
+    if (cpu) {
+      if (!env.start_run()) return b.fail("run refused");
+      if (!b.run_until([&] { return env.lbist.phase() == LbistMonitor::kShift && env.lbist.committed(); }, 40000))
+        return b.fail("run did not start");
+    } else {
+      if (!open_tap_session(env)) return;
+    }
+    const size_t before = env.master.finished.size();
+    env.master.queue.push_back(ApbMaster::Transfer{true, kApbCommand, kCommandAbort});
+    env.master.queue.push_back(ApbMaster::Transfer{true, kApbCommand, kCommandRun});
+    if (!b.run_until([&] { return env.master.finished.size() >= before + 2; }, 100))
+      return b.fail(where + ": commands never completed");
+    const uint64_t start = env.master.finished[before].end;
+    b.check(!env.master.finished[before].error && !env.master.finished[before + 1].error, where + ": pslverr");
+    env.lbist.aborted();
+    env.commit_pending = false;
+    env.model.abort();
+    b.check(!env.model.run(true), where + ": the model accepts the run");
+    b.pins.closing(start + 4);
+    if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > start; }, env.abort_bound() + 4000))
+      return b.fail(where + ": no mission");
+    b.check(b.pins.mission_since - start <= env.abort_bound(),
+            where + ": mission after " + std::to_string(b.pins.mission_since - start) + " cycles");
+    b.pins.close();
+    env.model.block.flush_passed();
+    env.model.raise(kIrqAbortDone);
+    const uint64_t shifts = b.pins.shift_edges;
+    b.run(b.config.flush_length() + 400);
+    b.check(b.pins.shift_edges == shifts && b.pins.mission(), where + ": a run started");
+    std::printf("  [%s] %s: mission after %llu cycles, the run refused\n", b.name.c_str(), where.c_str(),
+                (unsigned long long)(b.pins.mission_since - start));
+    env.check_irq(where);
+    env.check_status(where);
+    env.read(kApbResult, where);
+  }
+}
+
 }  // namespace
 
 std::vector<TestCase> apb_tests() {
@@ -1906,6 +1956,7 @@ std::vector<TestCase> apb_tests() {
       {"abort_sources_cpu_run", seed_abort_sources_cpu_run, abort_sources_cpu_run},
       {"run_exit_flush_fails", seed_run_exit_flush_fails, run_exit_flush_fails},
       {"pslverr_causes", seed_pslverr_causes, pslverr_causes},
+      {"run_during_abort", seed_run_during_abort, run_during_abort},
       {"apb_random_a", seed_apb_random_a, apb_random},
       {"apb_random_b", seed_apb_random_b, apb_random},
       {"apb_random_c", seed_apb_random_c, apb_random},

@@ -672,9 +672,9 @@ void lbist_apb_abort_capture(Bench &b) {
     }
     b.check(landed, "no apb abort landed between launch and capture of group " + std::to_string(g));
   }
-  // the specification leaves open whether an apb abort also ends the tap grant
+  // an apb abort also ends the tap grant
   const Status s = b.read_status();
-  b.check(s.mode == kModeMission && !s.lbist_running && !s.lbist_done && s.sys_ready,
+  b.check(s.mode == kModeMission && !s.lbist_running && !s.lbist_done && s.sys_ready && !s.granted,
           "status after the apb aborts: " + s.describe());
 }
 
@@ -698,7 +698,7 @@ void lbist_rst_mid_run(Bench &b) {
   b.wait_boot();
   b.check(b.pins.mission(), "core not released after boot");
   // tck stopped with the last command's handshake open, which the system side discards after reset
-  b.model.dropped = b.read_status().dropped;
+  b.model.dropped = true;
   b.check_status("after rst_n in the run");
 
   // a new session runs from a clean start
