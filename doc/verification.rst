@@ -265,8 +265,9 @@ Tests
      - TAP reset in compressed scan ends the session
    * - ``grant_expiry_idle``
      - tester silent in compressed scan, the grant ends no earlier than
-       2^GRANT_IDLE_LOG2 cycles after the last delivered command and
-       reaches mission within the abort bound after it
+       2^GRANT_IDLE_LOG2 cycles after the last delivered command, the last
+       strobe comes at most 16 cycles of crossing and two ticks after that,
+       and mission follows within the abort bound
    * - ``abort_phases``
      - CONFIG abort while waiting for the acknowledge (no flush follows),
        in the flush, in mask, fill and shift ticks and at up to 40 points
@@ -389,6 +390,12 @@ Tests
        lifetime failure: the lock ends the grant, the pins close and
        mission follows within the abort bound once the attempt is logged,
        and the status shows the lock without a grant
+   * - ``responses_behind_nonce_draw``
+     - three wrong RESPONSEs while the nonce of a challenge waits 30,000
+       cycles for entropy: no attempt during the stall, then each RESPONSE
+       is either one attempt in order (the first against the new nonce,
+       which it kills), dropped with ``overrun``, or discarded with
+       ``REFUSE_BUSY``, and the status follows
    * - ``gate_level_smoke``
      - reads and drives the ports of ``bfs_top`` only, so that it also runs
        on the synthesized netlist: authentication at level 2, two
@@ -697,8 +704,9 @@ chain length L is the core's 32 cells unless the table says otherwise.
    * - ``lbist_grant_expiry``
      - at ``top-idle``, a run longer than the idle limit with the tester
        silent: the grant expires no earlier than 2^GRANT_IDLE_LOG2 cycles
-       after the last command, the run stops and mission follows within the
-       abort bound, ``lbist_done`` clear and no grant
+       after the last command, the run stops at most 16 cycles of crossing
+       and two ticks after that, mission follows within the abort bound,
+       ``lbist_done`` clear and no grant
    * - ``lbist_random_a``, ``lbist_random_b``
      - six tables each under one grant, applied in turn: S from 1 to 16,
        counts of 0 to 3, L from 1 to 48 (so also shorter than the core's

@@ -40,6 +40,7 @@ constexpr uint64_t seed_crossing_reset_drops = 0xC505D409;
 constexpr uint64_t seed_device_record_errors = 0xDE71CE05;
 constexpr uint64_t seed_lock_in_session = 0x10C4D003;
 constexpr uint64_t seed_permanent_lock_in_session = 0x10C4D016;
+constexpr uint64_t seed_responses_behind_nonce_draw = 0x4E5B0006;
 
 // error patterns of the record tests
 constexpr uint64_t seed_parity_error_pattern = 0x9A417E55;
@@ -446,8 +447,12 @@ void grant_expiry_idle(Bench &b) {
               b.name.c_str(), (unsigned long long)last_command, (unsigned long long)b.pins.last_quiesce_rise,
               (unsigned long long)(b.pins.last_strobe() - last_command), (unsigned long long)idle);
   b.check(idle >= limit, "grant expired after " + std::to_string(idle) + " idle cycles");
-  b.check(idle <= limit + b.config.abort_to_mission_limit() + 2 * kCrossing,
+  b.check(idle <= limit + b.config.abort_to_mission_limit() + kCrossing,
           "grant expiry to mission took " + std::to_string(idle));
+  // the idle time counts from the delivery of the last command, not from the grant that followed it
+  const uint64_t stopped = b.pins.last_strobe() - last_command;
+  b.check(stopped <= limit + kCrossing + 2 * b.config.shift_div,
+          "strobes went on " + std::to_string(stopped) + " cycles after the last command");
   b.pins.close();
   b.model.grant_expired();
   b.model.flush_passed();
@@ -1309,9 +1314,10 @@ void response_overrun(Bench &b) {
   if (!boot(b, kLcManufacturing)) return;
   const unsigned slot = parse_log(b.otp.memory, 64).next_slot;
   b.otp.ready_probability = 0;
-  const AesBlock first = wrong_tag(b), second = wrong_tag(b);
+  const AesBlock first = wrong_tag(b), second = wrong_tag(b), third = wrong_tag(b);
   b.send_response(first);
   b.send_response(second);
+  b.send_response(third);
   b.run(200);
   b.otp.ready_probability = 0.75;
   b.run(1500);
@@ -1547,6 +1553,44 @@ void lock_in_session(Bench &b, bool permanent) {
   b.check_status("after the lock in a session");
 }
 
+// Three RESPONSEs while the nonce of a challenge waits for stalled entropy.
+// Each is either processed in order as one attempt after the nonce, the
+// first against the new nonce, which it kills, or dropped with overrun at
+// the TCK side, or discarded with REFUSE_BUSY behind one that waits. No
+// attempt is made during the stall.
+void responses_behind_nonce_draw(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  const unsigned slot = parse_log(b.otp.memory, 64).next_slot;
+  b.entropy.stall_until = b.cycle + 30000;
+  b.request_challenge(kLevelCompressed);
+  std::vector<AesBlock> tags;
+  for (int i = 0; i < 3; i++) {
+    tags.push_back(wrong_tag(b));
+    b.send_response(tags.back());
+  }
+  b.run(200);
+  b.check(parse_log(b.otp.memory, 64).next_slot == slot, "attempt made while the nonce waits");
+  if (!b.run_until([&] { return bool(b.otp.memory[log_word(slot)] & attempt_bit(slot)); }, 40000))
+    return b.fail("no attempt after the stall");
+  b.run(800);
+  b.read_status();
+  const Status s = b.read_status();
+  const unsigned used = parse_log(b.otp.memory, 64).next_slot - slot;
+  std::printf("  [%s] %u attempts from three responses, overrun %d, refusal %u\n", b.name.c_str(), used, s.overrun,
+              s.refusal);
+  b.check(used >= 1 && used <= 3, std::to_string(used) + " attempts from three responses");
+  b.check(used == 3 || s.overrun || s.refusal == kRefuseBusy,
+          std::to_string(used) + " attempts without overrun or REFUSE_BUSY");
+  for (unsigned i = 0; i < used; i++) b.model.response(tags[i]);
+  b.model.overrun = s.overrun;
+  if (used < 3 && !s.overrun) b.model.refusal = kRefuseBusy;
+  StatusMask mask;
+  mask.refusal = true;
+  b.check_status("after the responses", mask);
+  b.read_challenge();
+  b.check(!b.read_challenge().valid, "nonce still live after the attempts");
+}
+
 }  // namespace
 
 std::vector<TestCase> all_tests() {
@@ -1614,6 +1658,7 @@ std::vector<TestCase> all_tests() {
   t.push_back({"crossing_reset_drops", seed_crossing_reset_drops, crossing_reset_drops});
   t.push_back({"lock_in_session", seed_lock_in_session, [](Bench &b) { lock_in_session(b, false); }});
   t.push_back({"permanent_lock_in_session", seed_permanent_lock_in_session, [](Bench &b) { lock_in_session(b, true); }});
+  t.push_back({"responses_behind_nonce_draw", seed_responses_behind_nonce_draw, responses_behind_nonce_draw});
   t.push_back({"random_sessions_a", seed_random_sessions_a, random_sessions});
   t.push_back({"random_sessions_b", seed_random_sessions_b, random_sessions});
   t.push_back({"random_sessions_c", seed_random_sessions_c, random_sessions});

@@ -371,8 +371,13 @@ void lbist_grant_expiry(Bench &b) {
               LbistChecker::phase_name(l.checker->stopped_in), (unsigned long long)idle);
   b.check(!l.checker->completed, "run finished before the grant expired");
   b.check(idle >= limit, "grant expired after " + std::to_string(idle) + " idle cycles");
-  b.check(idle <= limit + b.config.abort_to_mission_limit() + 2 * kCrossing,
+  b.check(idle <= limit + b.config.abort_to_mission_limit() + kCrossing,
           "grant expiry to mission took " + std::to_string(idle));
+  // the idle time counts from the delivery of the last command, not from the grant that followed it
+  const uint64_t stopped = l.checker->run_end - last_command;
+  std::printf("  [%s] run stopped %llu cycles after the last command\n", b.name.c_str(), (unsigned long long)stopped);
+  b.check(stopped <= limit + kCrossing + 2 * b.config.shift_div,
+          "run went on " + std::to_string(stopped) + " cycles after the last command");
   b.model.grant_expired();
   b.model.flush_passed();
   b.read_status();
