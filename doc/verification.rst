@@ -943,6 +943,14 @@ core's 32 cells plus 8.
        TAP session: the run finds the abort in progress and is refused with
        the error interrupt, mission follows within the abort bound with the
        abort-done interrupt, and no run follows
+   * - ``advance_during_run``
+     - an advance to field programmed in a CPU run leaves the run to pass
+       with its done interrupt, and both status words show the field
+   * - ``check_vector_in_flush``
+     - APB reads of the check vector word of a stuck chain in the entry
+       flush of a CPU run: zero before the check window, only bits of the
+       final vector, none lost from one read to the next, the stuck chain
+       seen before the flush ends, and the final vector after it
    * - ``abort_sources_cpu_run``
      - APB abort of a CPU run of two seeds in the flush check and between
        the last unload shift of seed 0 and the first shift of seed 1. Then

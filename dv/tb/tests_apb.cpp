@@ -42,6 +42,8 @@ constexpr uint64_t seed_abort_sources_cpu_run = 0xA9B0001C;
 constexpr uint64_t seed_run_exit_flush_fails = 0xA9B0001D;
 constexpr uint64_t seed_pslverr_causes = 0xA9B0001E;
 constexpr uint64_t seed_run_during_abort = 0xA9B0001F;
+constexpr uint64_t seed_advance_during_run = 0xA9B00020;
+constexpr uint64_t seed_check_vector_in_flush = 0xA9B00021;
 constexpr uint64_t seed_apb_random_a = 0xA9B0A001;
 constexpr uint64_t seed_apb_random_b = 0xA9B0A002;
 constexpr uint64_t seed_apb_random_c = 0xA9B0A003;
@@ -1922,6 +1924,86 @@ void run_during_abort(Bench &b) {
   }
 }
 
+// a lifecycle advance programmed during a CPU run leaves the run to finish
+void advance_during_run(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcPersonalized)) return;
+  env.setup_lbist(random_seeds(b, 2), {3, 3}, {}, lbist_length(b));
+  write_signatures(env, model_signatures(env));
+  env.write(kApbIrqEnable, kIrqAll, "enable");
+  if (!env.start_run()) return b.fail("run refused");
+  if (!b.run_until([&] { return env.lbist.phase() == LbistMonitor::kShift && env.lbist.committed(); }, 40000))
+    return b.fail("run did not start");
+  const size_t events = b.otp.events.size();
+  env.write(kApbLcAdvance, kLcField, "advance to field in the run");
+  env.model.lc_advance(kLcField);
+  if (!wait_otp_program(b, kOtpAdvance, 2, events, 2000)) return b.fail("advance word not programmed");
+  b.run(20);
+  env.model.lc_programmed();
+  b.check(env.lbist.phase() != LbistMonitor::kAborted && env.lbist.phase() != LbistMonitor::kOff,
+          "the advance stopped the run");
+  env.check_status("in the run after the advance");
+  env.finish_run("run across the advance");
+  b.check(env.model.block.lbist_pass, "the run across the advance failed");
+  env.check_irq("after the run");
+  env.check_registers("after the run");
+}
+
+// APB reads of the check vector during a failing flush: zero before the
+// check window, then only bits of the final vector, never one lost
+void check_vector_in_flush(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  const std::vector<unsigned> stuck{3};
+  b.set_stuck(stuck);
+  env.setup_lbist(random_seeds(b, 1), {1}, {}, lbist_length(b));
+  if (!env.start_run()) return b.fail("run refused");
+  env.lbist.off();
+  env.commit_pending = false;
+  auto watch = std::make_shared<SessionWatch>();
+  b.monitors.push_back([watch](Bench &bench) { watch->sample(bench); });
+  const uint32_t final_word = b.model.check_vector(stuck)[3] ? 1u << 3 : 0;
+  uint32_t seen = 0;
+  unsigned before_window = 0, in_window = 0;
+  for (unsigned read = 0; read < 64 && !b.top->alarm_o; read++) {
+    const uint64_t shifts = watch->flush_shifts;
+    const ApbMaster::Transfer t = env.access(false, kApbBank + 4 * kCfgCheckBase);
+    if (t.error) {
+      b.fail("check vector read raised pslverr");
+      break;
+    }
+    if (shifts + 8 < b.config.max_chain_len) {
+      b.check(t.rdata == 0, "check vector " + std::to_string(t.rdata) + " before the check window");
+      before_window++;
+    } else if (shifts > b.config.max_chain_len + 4) {
+      in_window++;
+    }
+    b.check((t.rdata & ~final_word) == 0, "check vector bit outside the final vector");
+    b.check((seen & ~t.rdata) == 0, "check vector lost a bit during the flush");
+    seen |= t.rdata;
+    if (watch->flush_shifts >= b.config.flush_length()) break;
+    b.run(watch->flush_shifts + 80 < b.config.max_chain_len ? b.config.max_chain_len / 8 : 8);
+  }
+  if (!b.run_until([&] { return bool(b.top->alarm_o); }, b.config.flush_length() + 2000))
+    return b.fail("no alarm from the failed flush");
+  b.run(100);
+  const uint32_t last = env.access(false, kApbBank + 4 * kCfgCheckBase).rdata;
+  std::printf("  [%s] %u reads before the check window and %u in it, final word %08x\n", b.name.c_str(),
+              before_window, in_window, last);
+  b.check(last == final_word, "final check vector word " + std::to_string(last));
+  b.check(before_window > 0 && in_window > 0, "reads did not cover both sides of the check window");
+  b.check(seen == final_word, "the stuck chain never showed in the check vector during the flush");
+  env.model.flush_failed(b.model.check_vector(stuck));
+  env.model.block.mode = (env.access(false, kApbStatusLo).rdata >> 16) & 7;
+  env.check_status("after the failed flush");
+
+  b.set_stuck({});
+  env.setup_lbist(random_seeds(b, 1), {1}, {}, lbist_length(b));
+  write_signatures(env, model_signatures(env));
+  if (!env.start_run()) return b.fail("run after the repair refused");
+  env.finish_run("run after the repair");
+}
+
 }  // namespace
 
 std::vector<TestCase> apb_tests() {
@@ -1957,6 +2039,8 @@ std::vector<TestCase> apb_tests() {
       {"run_exit_flush_fails", seed_run_exit_flush_fails, run_exit_flush_fails},
       {"pslverr_causes", seed_pslverr_causes, pslverr_causes},
       {"run_during_abort", seed_run_during_abort, run_during_abort},
+      {"advance_during_run", seed_advance_during_run, advance_during_run},
+      {"check_vector_in_flush", seed_check_vector_in_flush, check_vector_in_flush},
       {"apb_random_a", seed_apb_random_a, apb_random},
       {"apb_random_b", seed_apb_random_b, apb_random},
       {"apb_random_c", seed_apb_random_c, apb_random},
