@@ -381,9 +381,10 @@ Tests
      - a CONFIG write whose command leaves the TAP with the ``tck`` edge
        out of Update-DR, ``tck`` then held and ``trst_n`` 0 to 8 cycles
        later: the word reads either its old or its new value, and at 0
-       cycles the write is lost. The same with ``rst_n``: after boot the
-       word reads its reset value and ``dropped`` is set, so a transfer
-       caught by the reset is discarded and not delivered after it
+       cycles the write is lost. The same with ``rst_n`` 0 to 4 cycles
+       later: after boot the word reads its reset value and ``dropped`` is
+       set, because the held ``tck`` leaves the handshake open, so a
+       transfer caught by the reset is discarded and not delivered after it
    * - ``lock_in_session``, ``permanent_lock_in_session``
      - a wrong RESPONSE in a compressed session is the third failure of the
        power cycle, or with fifteen failures in the log the sixteenth

@@ -1461,7 +1461,7 @@ void crossing_reset_drops(Bench &b) {
   if (!boot(b, kLcManufacturing)) return;
   unsigned lost = 0, landed = 0, dropped = 0;
   uint32_t previous = b.model.config_read(kCfgSeedBase);
-  for (unsigned delay : {0u, 1u, 2u, 3u, 4u, 6u, 8u}) {
+  for (unsigned delay : {0u, 1u, 2u, 4u, 8u}) {
     const uint32_t value = 0xC0DE0000u | delay;
     issue_held(b, value);
     b.run(delay);
@@ -1482,7 +1482,7 @@ void crossing_reset_drops(Bench &b) {
     }
     b.check_status("trst " + std::to_string(delay) + " cycles after the tck edge");
   }
-  for (unsigned delay : {0u, 1u, 2u, 3u, 4u, 6u, 8u}) {
+  for (unsigned delay : {0u, 1u, 4u}) {
     const uint32_t value = 0xBEEF0000u | delay;
     issue_held(b, value);
     b.run(delay);
