@@ -1050,11 +1050,18 @@ void gate_level_smoke(Bench &b) {
   b.check(b.tester.session().tick() == b.pins.strobes, "tester tick count differs from the strobes");
   b.check_status("compressed session");
 
+  // no chain masked, and only the words that differ from the bank are written, to keep the scans few
   LbistPlan plan = make_plan(b, {kSmokePatterns}, length);
+  plan.mask.assign(b.config.num_chains, 0);
   sign(b, plan);
   const LbistOutcome expected = predict(b, plan);
   b.check(expected.pass, "model fails its own signature");
-  load_plan(b, plan);
+  std::vector<std::pair<unsigned, uint32_t>> words = plan.table_words(b.config.num_chains);
+  words.push_back({kCfgScan, plan.length | (b.config.min_fill() << 16)});
+  words.push_back({kCfgTiming, plan.dead | (plan.gap << 8) | (64u << 16)});
+  words.push_back({kCfgMode, kModeLbist});
+  for (auto [address, data] : words)
+    if (b.model.tap_bank.read(address) != (data & b.model.tap_bank.mask(address))) write_bank(b, address, data);
   const uint64_t patterns = b.pins.patterns;
   b.config_op(kCfgOpApply, 0, 0);
   b.pins.closing(~uint64_t(0));
