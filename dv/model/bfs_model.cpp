@@ -550,7 +550,6 @@ void BfsModel::boot(const OtpImage &image, bool otp_error) {
   lifecycle = effective_lifecycle(loaded_.base_lifecycle, image[kOtpAdvance]);
   log = parse_log(image, config_.attempt_slots);
   lock_permanent = image[kOtpLock] != 0;
-  // the alarm stands while the permanent lock is set, the power lock raises none
   alarm = alarm || lock_permanent;
   sys_ready = true;
   mode = (keystore_error || lock_permanent) ? kModeLocked : kModeMission;
