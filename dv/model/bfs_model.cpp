@@ -592,7 +592,9 @@ unsigned BfsModel::challenge(unsigned level) {
     return code;
   }
   kill_nonce();
+  // an entry that has not opened is aborted, which unlocks the bank
   end_grant();
+  bank_locked = false;
   nonce_pending = true;
   pending_level_ = level;
   draw_.clear();
