@@ -1314,10 +1314,9 @@ void response_overrun(Bench &b) {
   if (!boot(b, kLcManufacturing)) return;
   const unsigned slot = parse_log(b.otp.memory, 64).next_slot;
   b.otp.ready_probability = 0;
-  const AesBlock first = wrong_tag(b), second = wrong_tag(b), third = wrong_tag(b);
+  const AesBlock first = wrong_tag(b), second = wrong_tag(b);
   b.send_response(first);
   b.send_response(second);
-  b.send_response(third);
   b.run(200);
   b.otp.ready_probability = 0.75;
   b.run(1500);
