@@ -930,9 +930,11 @@ core's 32 cells plus 8.
        a mask, fill and shift tick, and at points over the first capture
        phase until one lands in its dead cycles and one between a launch and
        its capture pulse. A CONFIG abort is placed so that the whole window
-       from 2 to 16 cycles after Update-DR lies in the flush check. Each
-       abort reaches mission within the abort bound with no strobe after it,
-       the abort-done interrupt and both status words equal the model
+       from 2 to 16 cycles after Update-DR lies in the flush check. Then APB
+       aborts of a level 3 full-scan session in a shift tick and over its
+       first capture phase. Each abort reaches mission within the abort
+       bound with no strobe after it, the abort-done interrupt and both
+       status words equal the model
    * - ``run_exit_flush_fails``
      - a chain sticks once the last unload of a CPU run has ended, so the
        exit flush check fails: the error and alarm interrupts without done,
@@ -1160,7 +1162,9 @@ unload shift of a seed and the first shift of the next.
      - ``lbist_abort_sources``
      - ``scheduler_abort_phases``
 
-A CONFIG abort does not end a CPU run. ``abort_sources_cpu_run`` checks
+In full scan, which has no mask or fill ticks, ``abort_sources_compressed``
+also places APB aborts in a shift tick, the dead cycles of a capture phase
+and between a launch and its capture. A CONFIG abort does not end a CPU run. ``abort_sources_cpu_run`` checks
 that in the entry flush, a shift, a capture phase, an unload and the exit
 flush, and ``result_of_tap_run`` once in a run.
 

@@ -1561,12 +1561,13 @@ void print_cover(Bench &b, const std::map<std::string, unsigned> &hit, const std
   }
 }
 
-// APB aborts of a TAP compressed session in every phase, and a CONFIG abort in
-// the flush check. The phase of an APB abort is the one in the cycle that ends
-// its access, and a launch pulse that loses its capture pulse counts as well.
+// APB aborts of a TAP compressed session in every phase and of a full-scan
+// session in a shift tick and its capture phase, and a CONFIG abort in the
+// flush check. The phase of an APB abort is the one in the cycle that ends its
+// access, and a launch pulse that loses its capture pulse counts as well.
 void abort_sources_compressed(Bench &b) {
   ApbEnv env(b);
-  if (!env.boot(kLcManufacturing)) return;
+  if (!env.boot(kLcReturned)) return;
   env.write(kApbIrqEnable, 1u << kIrqAbortDone, "enable abort done");
   auto watch = std::make_shared<SessionWatch>();
   auto log = std::make_shared<PhaseLog>();
@@ -1582,10 +1583,14 @@ void abort_sources_compressed(Bench &b) {
   const unsigned fill = b.config.min_fill();
   std::map<std::string, unsigned> apb_hit, tap_hit;
 
+  unsigned mode = kModeCompressed;
+  std::map<std::string, unsigned> full_hit;
+
   auto apb_abort = [&](const std::string &aim, const std::function<bool()> &point, unsigned delay) {
-    if (refresh_attempt_log(env) || b.model.tap_bank.chain_length() != length) b.configure_scan(kModeCompressed, length);
+    if (refresh_attempt_log(env) || b.model.tap_bank.chain_length() != length || b.model.tap_bank.mode() != mode)
+      b.configure_scan(mode, length);
     env.clear_irq();
-    if (!b.authenticate(kLevelCompressed)) return false;
+    if (!b.authenticate(scan_level(mode))) return false;
     if (!b.run_until(point, 60000)) {
       b.fail("apb abort aimed at " + aim + ": point not reached, " + b.read_status().describe());
       return false;
@@ -1597,8 +1602,9 @@ void abort_sources_compressed(Bench &b) {
     if (!env.abort_run("apb abort aimed at " + aim)) return false;
     const std::string landed = log->at(env.abort_end);
     const uint64_t took = b.pins.mission_since - env.abort_end;
-    apb_hit[landed]++;
-    if (watch->launch_cut && landed != "launch-capture") apb_hit["launch-capture"]++;
+    std::map<std::string, unsigned> &hit = mode == kModeFull ? full_hit : apb_hit;
+    hit[landed]++;
+    if (watch->launch_cut && landed != "launch-capture") hit["launch-capture"]++;
     std::printf("  [%s] apb abort aimed at %s landed in %s%s, mission after %llu cycles\n", b.name.c_str(),
                 aim.c_str(), landed.c_str(),
                 watch->launch_cut ? (", launch of group " + std::to_string(watch->launch_cut_group) +
@@ -1664,9 +1670,17 @@ void abort_sources_compressed(Bench &b) {
   b.model.flush_passed();
   check_tap_status(b, "after the tap abort in the flush check");
 
+  // full scan: a shift tick and the capture phase
+  mode = kModeFull;
+  apb_abort("full scan shift", [&] { return b.pins.state() == PinChecker::kOpen && b.pins.tick_in_pattern() == 5; }, 0);
+  for (unsigned delay = 0; delay < 24 && !(full_hit["capture"] && full_hit["launch-capture"]); delay++)
+    if (!apb_abort("full scan capture", [&] { return watch->capturing && b.cycle == watch->capture_start + 1; }, delay))
+      return;
+
   print_cover(b, apb_hit, "apb abort of a tap compressed session",
               {"acknowledge", "flush", "verify", "mask", "fill", "shift", "capture", "launch-capture"});
   print_cover(b, tap_hit, "tap abort of a tap compressed session", {"verify"});
+  print_cover(b, full_hit, "apb abort of a tap full-scan session", {"shift", "capture", "launch-capture"});
 }
 
 // APB aborts of a CPU run in the flush check and in the compare between two
