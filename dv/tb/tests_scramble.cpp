@@ -223,9 +223,12 @@ void keystream_underrun(Bench &b) {
     abort_session(b);
     patterns_checked(b, before, "L " + std::to_string(length));
   }
+  uint64_t inside_total = 0, boundary_total = 0;
   for (const Run &run : runs) {
     uint64_t boundary = 0;
     for (uint64_t gap : run.gaps) boundary += gap - shortest;
+    inside_total += run.inside;
+    boundary_total += boundary;
     const double load = keystream_load(b, run.length);
     std::printf("  [%s] L %u: keystream load %.2f, %llu stall cycles inside and %llu before the first tick in %zu patterns\n",
                 b.name.c_str(), run.length, load, (unsigned long long)run.inside, (unsigned long long)boundary,
@@ -233,6 +236,8 @@ void keystream_underrun(Bench &b) {
     if (load > 1.1)
       b.check(run.inside + boundary > 0, "cover point keystream stall not hit at L " + std::to_string(run.length));
   }
+  std::printf("  [%s] cover keystream stall on a tick inside a pattern: %llu cycles, at a pattern boundary: %llu cycles\n",
+              b.name.c_str(), (unsigned long long)inside_total, (unsigned long long)boundary_total);
   b.check_status("after the short sessions");
 }
 
