@@ -5,6 +5,12 @@ Codewords come from reedsolo's RSCodec(2T, fcr=1, prim=0x11d, generator=2) and
 must equal galois's shortened ReedSolomon(255, 255 - 2T) with alpha = 2 and
 first root alpha^1. The expected decision and word are galois's decode; up to T
 errors it must also return the sent codeword, as must reedsolo.
+
+Words that only the degree test of omega rejects are built from their key
+equation. A locator of degree v < T with v roots inside the record and an omega
+of degree v to T - 1, prime to the locator, give the syndromes omega / lambda
+mod x^2T, and the error values on 2T random positions are solved from them.
+Both galois and reedsolo must refuse such a word.
 """
 import argparse
 import random
@@ -33,6 +39,46 @@ for _i in range(255):
 
 def gf_mul(a, b):
     return 0 if a == 0 or b == 0 else EXP[LOG[a] + LOG[b]]
+
+
+def gf_inverse(a):
+    return EXP[(255 - LOG[a]) % 255]
+
+
+def poly_mul(a, b):
+    out = [0] * (len(a) + len(b) - 1)
+    for i, x in enumerate(a):
+        for j, y in enumerate(b):
+            out[i + j] ^= gf_mul(x, y)
+    return out
+
+
+def evaluate(poly, x):
+    value = 0
+    for coefficient in reversed(poly):
+        value = gf_mul(value, x) ^ coefficient
+    return value
+
+
+def locator(position, length):
+    """Byte b of the record is the coefficient of x^(length - 1 - b)."""
+    return EXP[(length - 1 - position) % 255]
+
+
+def solve(matrix, vector):
+    """Gaussian elimination over GF(2^8) for a square, non-singular system."""
+    size = len(vector)
+    rows = [list(row) + [value] for row, value in zip(matrix, vector)]
+    for column in range(size):
+        pivot = next(r for r in range(column, size) if rows[r][column])
+        rows[column], rows[pivot] = rows[pivot], rows[column]
+        scale = gf_inverse(rows[column][column])
+        rows[column] = [gf_mul(scale, value) for value in rows[column]]
+        for r in range(size):
+            if r != column and rows[r][column]:
+                factor = rows[r][column]
+                rows[r] = [value ^ gf_mul(factor, lead) for value, lead in zip(rows[r], rows[column])]
+    return [row[size] for row in rows]
 
 
 def remainder(b, poly, nsym):
@@ -93,6 +139,30 @@ def only_omega_rejects(word, rs_t):
     return roots == span and degree(remainder(b, locator, nsym)) >= span
 
 
+def omega_error(rng, rs_t, length):
+    """An error pattern whose syndromes have a locator of degree v < T and deg omega >= v."""
+    nsym = 2 * rs_t
+    while True:
+        span = rng.randrange(1, rs_t)
+        roots = rng.sample(range(length), span)
+        lam = [1]
+        for position in roots:
+            lam = poly_mul(lam, [1, locator(position, length)])
+        omega_degree = rng.randrange(span, rs_t)
+        omega = [rng.randrange(256) for _ in range(omega_degree)] + [rng.randrange(1, 256)]
+        if any(evaluate(omega, gf_inverse(locator(position, length))) == 0 for position in roots):
+            continue
+        syndromes = []
+        for l in range(nsym):
+            value = omega[l] if l < len(omega) else 0
+            for j in range(1, min(l, span) + 1):
+                value ^= gf_mul(lam[j], syndromes[l - j])
+            syndromes.append(value)
+        positions = rng.sample(range(length), nsym)
+        matrix = [[EXP[LOG[locator(p, length)] * (l + 1) % 255] for p in positions] for l in range(nsym)]
+        return dict(zip(positions, solve(matrix, syndromes)))
+
+
 def corrupt(rng, codeword, positions):
     damaged = bytearray(codeword)
     for position in positions:
@@ -111,6 +181,7 @@ def main():
     parser.add_argument("--heavy", type=int, default=200)
     parser.add_argument("--omega", type=int, default=6)
     parser.add_argument("--omega-tries", type=int, default=15000)
+    parser.add_argument("--omega-built", type=int, default=0)
     args = parser.parse_args()
 
     rs_t = args.rs_t
@@ -159,6 +230,24 @@ def main():
             categories.append(("omega", sum(a != b for a, b in zip(word, codeword))))
             found += 1
 
+    # words built from their key equation, for T of 4 and more where the search finds none
+    for _ in range(args.omega_built):
+        data = bytes(rng.randrange(256) for _ in range(DATA_BYTES))
+        codeword = bytes(codec.encode(data))
+        word = bytearray(codeword)
+        for position, value in omega_error(rng, rs_t, length).items():
+            word[position] ^= value
+        if not only_omega_rejects(bytes(word), rs_t):
+            sys.exit("built word is not rejected by the omega degree alone at T %d" % rs_t)
+        try:
+            codec.decode(bytearray(word))
+            sys.exit("reedsolo corrects a built omega word at T %d" % rs_t)
+        except reedsolo.ReedSolomonError:
+            pass
+        sent.append(codeword)
+        received.append(bytes(word))
+        categories.append(("omega", sum(a != b for a, b in zip(word, codeword))))
+
     decoded, counts = code.decode(field(np.array([list(r) for r in received])), output="codeword",
                                   errors=True)
     decoded = np.array(decoded).astype(np.uint8)
@@ -166,6 +255,8 @@ def main():
     lines = []
     for index, (category, errors) in enumerate(categories):
         correctable = int(counts[index]) >= 0
+        if category == "omega" and correctable:
+            sys.exit("galois corrects an omega word at T %d" % rs_t)
         word = bytes(decoded[index]) if correctable else received[index]
         if errors <= rs_t:
             if not correctable or word != sent[index]:
@@ -176,6 +267,8 @@ def main():
                                            word.hex()))
 
     with open(args.out, "w") as handle:
+        options = " ".join(arg for arg in sys.argv[1:] if arg not in ("--out", args.out))
+        handle.write("# generated by dv/unit/rsdec/gen_vectors.py %s, not for editing\n" % options)
         handle.write("\n".join(lines) + "\n")
 
 

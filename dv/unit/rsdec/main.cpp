@@ -211,6 +211,7 @@ int main(int argc, char **argv) {
   std::string line;
   int unparsed = 0;
   while (std::getline(input, line)) {
+    if (!line.empty() && line[0] == '#') continue;
     std::istringstream fields(line);
     std::string kind, received, expected;
     Case entry;
@@ -254,6 +255,10 @@ int main(int argc, char **argv) {
                 entry.second.mismatches);
   }
   std::printf("RS_T %d worst latency from last byte to decision %d cycles\n", rs_t, bench.worst_latency());
+  // words that only the degree test of omega rejects, at every RS_T
+  const Tally &omega = tally["omega"];
+  check(omega.cases > 0, "omega degree words present");
+  check(omega.decoder_failed == omega.cases, "every omega degree word refused");
   check(context->errorCount() == 0, "no assertion failed (" + std::to_string(context->errorCount()) + " failures)");
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
