@@ -228,6 +228,12 @@ module bfs_cmac #(
       accept
   ) |-> chain_q == '0 && nonce_q == '0)
   else $error("cmac subkey or tag left after the response");
+
+  // none of this unit's blocks is in the engine before the subkey or the last block, so a
+  // refused request then waits for the other client
+  cp_request_waits_for_engine :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      aes_req_valid_o && !aes_req_ready_i && issue_q inside {ISSUE_SUBKEY, ISSUE_LAST});
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -597,6 +597,19 @@ module bfs_keystore #(
   assert property (@(posedge clk) disable iff (!rst_n) verdict_valid_q |-> verdicts_q < 2'(NUM_RECORDS))
   else $error("more record verdicts than records");
   assert property (@(posedge clk) disable iff (!rst_n) done_q |=> done_q);
+
+  // effective lifecycle when the load completes
+  logic boot_done;
+  assign boot_done = settle_q[SETTLE_CYCLES-1] && !done_q;
+
+  cp_boot_manufacturing :
+  cover property (@(posedge clk) disable iff (!rst_n) boot_done && lifecycle_q == LC_MANUFACTURING);
+  cp_boot_personalized :
+  cover property (@(posedge clk) disable iff (!rst_n) boot_done && lifecycle_q == LC_PERSONALIZED);
+  cp_boot_field :
+  cover property (@(posedge clk) disable iff (!rst_n) boot_done && lifecycle_q == LC_FIELD);
+  cp_boot_returned :
+  cover property (@(posedge clk) disable iff (!rst_n) boot_done && lifecycle_q == LC_RETURNED);
 `endif
 
 endmodule

@@ -142,6 +142,51 @@ bfs_pkg::record_bytes(CFG)/bfs_pkg::RS_CHIEN_POSITIONS+1
   else $error("forney started during a search");
   assert property (@(posedge clk) disable iff (!rst_n) decision_valid_q |-> error_valid_q)
   else $error("decision without its last error group");
+
+  // roots in the data bytes of the record under search
+  logic [POSITIONS-1:0] data_position;
+  logic                 data_root;
+  logic                 data_root_q;
+  logic                 roots_match;
+
+  always_comb begin
+    for (int unsigned position = 0; position < POSITIONS; position++) begin
+      data_position[position] = int'(group_q) * POSITIONS + position < bfs_pkg::RECORD_DATA_BYTES;
+    end
+  end
+
+  assign data_root   = data_root_q || |(root_q & data_position);
+  assign roots_match = count_next == COUNT_WIDTH'(degree_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_root_q <= 1'b0;
+    end else if (start_i) begin
+      data_root_q <= 1'b0;
+    end else if (valid_q) begin
+      data_root_q <= data_root;
+    end
+  end
+
+  // record outcomes
+  cp_record_clean :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      last_q && below_q && roots_match && degree_q == '0);
+  cp_record_corrected :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      last_q && below_q && roots_match && degree_q != '0
+      && degree_q != DEGREE_WIDTH'(CFG.RS_T));
+  cp_record_corrected_limit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      last_q && below_q && roots_match
+      && degree_q == DEGREE_WIDTH'(CFG.RS_T));
+  cp_record_parity_only :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      last_q && below_q && roots_match && degree_q != '0 && !data_root);
+  cp_record_root_count :
+  cover property (@(posedge clk) disable iff (!rst_n) last_q && !roots_match);
+  cp_record_omega_degree :
+  cover property (@(posedge clk) disable iff (!rst_n) last_q && !below_q && roots_match);
 `endif
 
 endmodule
