@@ -206,9 +206,8 @@ module bfs_aes (
     end
   end
 
-  // the last round skips mix columns and lands in its own register, so the
-  // next block can load the state in the same cycle; the result is held for
-  // its valid cycle only
+  // The last round skips mix columns and lands in its own register, so the next block can
+  // load the state in the same cycle. The result is held for its valid cycle only.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_block_q <= '0;

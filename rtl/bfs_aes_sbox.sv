@@ -260,6 +260,7 @@ module bfs_aes_sbox (
       8'hfc:   data_o = 8'hb0;
       8'hfd:   data_o = 8'h54;
       8'hfe:   data_o = 8'hbb;
+      // the default is the entry of 8'hff
       default: data_o = 8'h16;
     endcase
   end

@@ -151,10 +151,9 @@ module bfs_cmac #(
     end
   end
 
-  // the chain starts as the padded last block, and the subkey K2 and the
-  // first cipher block are folded into it as they return, so the last engine
-  // input is ready as soon as both results are in; the tag is cleared once
-  // it has been given out
+  // The chain starts as the padded last block, and K2 and the first cipher block are folded
+  // into it as they return, so the last engine input is ready once both are in. The tag is
+  // cleared after its response cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nonce_q <= '0;

@@ -11,7 +11,7 @@ module bfs_gf_inv (
   function automatic logic [ORDER:0][WIDTH-1:0] inverse_table();
     logic [ORDER-1:0][WIDTH-1:0] power;
     logic [  ORDER:0][WIDTH-1:0] table_value;
-    power[0] = 8'h01;
+    power[0] = WIDTH'(1);
     for (int unsigned i = 1; i < ORDER; i++) begin
       power[i] = {power[i-1][WIDTH-2:0], 1'b0} ^ (REDUCE & {WIDTH{power[i-1][WIDTH-1]}});
     end

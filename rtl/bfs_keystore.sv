@@ -28,6 +28,13 @@ module bfs_keystore #(
   localparam int unsigned RECORD_BYTES = record_bytes(CFG);
   localparam int unsigned RECORD_WORDS = record_words(CFG);
   localparam int unsigned NUM_RECORDS = 3;
+  localparam int unsigned RECORD_WIDTH = unsigned'($clog2(NUM_RECORDS + 1));
+  localparam logic [RECORD_WIDTH-1:0] RECORD_TEST_KEY = RECORD_WIDTH'(0);
+  localparam logic [RECORD_WIDTH-1:0] RECORD_SCAN_KEY = RECORD_WIDTH'(1);
+  localparam logic [RECORD_WIDTH-1:0] RECORD_DEVICE = RECORD_WIDTH'(2);
+  localparam int unsigned WORD_BYTES = OTP_DATA_WIDTH / GF_WIDTH;
+  localparam int unsigned WORD_BYTE_WIDTH = unsigned'($clog2(WORD_BYTES));
+  localparam int unsigned ADVANCE_BITS = 3;
   localparam int unsigned NUM_SYNDROMES = 2 * CFG.RS_T;
   localparam int unsigned SLOTS_PER_WORD = OTP_DATA_WIDTH / 2;
   localparam int unsigned LOG_WORDS = CFG.ATTEMPT_SLOTS / SLOTS_PER_WORD;
@@ -45,9 +52,9 @@ module bfs_keystore #(
   localparam int unsigned POINTER_WIDTH = unsigned'($clog2(BUFFER_DEPTH));
   localparam int unsigned COUNT_WIDTH = unsigned'($clog2(BUFFER_DEPTH + 1));
   localparam int unsigned SETTLE_CYCLES = 3;
-  localparam int unsigned LIFECYCLE_BYTE = DEVICE_ID_WIDTH / 8;
-  localparam int unsigned LIFECYCLE_WORD = LIFECYCLE_BYTE / 4;
-  localparam int unsigned LIFECYCLE_LSB = 31 - 8 * (LIFECYCLE_BYTE % 4) - 7;
+  localparam int unsigned LIFECYCLE_BYTE = DEVICE_ID_WIDTH / GF_WIDTH;
+  localparam int unsigned LIFECYCLE_WORD = LIFECYCLE_BYTE / WORD_BYTES;
+  localparam int unsigned LIFECYCLE_LSB = OTP_DATA_WIDTH - GF_WIDTH * (LIFECYCLE_BYTE % WORD_BYTES + 1);
   // records sit at OTP_TEST_KEY_BASE, OTP_SCAN_KEY_BASE and OTP_DEVICE_BASE, 16 words apart
   localparam int unsigned RECORD_STRIDE_LOG2 = 4;
 
@@ -61,7 +68,7 @@ module bfs_keystore #(
 
   typedef struct packed {
     load_e                       phase;
-    logic [1:0]                  record;
+    logic [RECORD_WIDTH-1:0]     record;
     logic [WORD_INDEX_WIDTH-1:0] word;
     logic [LOG_INDEX_WIDTH-1:0]  log;
   } cursor_t;
@@ -75,7 +82,7 @@ module bfs_keystore #(
       LOAD_RECORDS: begin
         if (cursor.word == WORD_INDEX_WIDTH'(RECORD_WORDS - 1)) begin
           next.word = '0;
-          if (cursor.record == 2'(NUM_RECORDS - 1)) begin
+          if (cursor.record == RECORD_WIDTH'(NUM_RECORDS - 1)) begin
             next.phase = LOAD_LOG;
           end else begin
             next.record = cursor.record + 1'b1;
@@ -92,7 +99,6 @@ module bfs_keystore #(
       end
       LOAD_ADVANCE: next.phase = LOAD_LOCK;
       LOAD_LOCK:    next.phase = LOAD_DONE;
-      LOAD_DONE:    next.phase = LOAD_DONE;
       default:      next.phase = LOAD_DONE;
     endcase
     return next;
@@ -105,7 +111,6 @@ module bfs_keystore #(
       LOAD_LOG: return OTP_ATTEMPT_LOG_BASE | OTP_ADDR_WIDTH'(cursor.log);
       LOAD_ADVANCE: return OTP_LC_ADVANCE;
       LOAD_LOCK: return OTP_PERMANENT_LOCK;
-      LOAD_DONE: return OTP_PERMANENT_LOCK;
       default: return OTP_PERMANENT_LOCK;
     endcase
   endfunction
@@ -122,25 +127,25 @@ module bfs_keystore #(
   rsp_t                                            head;
   logic                                            serial_valid_q;
   logic       [  OTP_DATA_WIDTH-1:0]               serial_word_q;
-  logic       [                 1:0]               serial_byte_q;
+  logic       [ WORD_BYTE_WIDTH-1:0]               serial_byte_q;
   logic       [BYTE_INDEX_WIDTH-1:0]               record_byte_q;
   logic                                            byte_last;
   logic                                            serial_free;
   logic       [        GF_WIDTH-1:0]               serial_data;
   logic       [   NUM_SYNDROMES-1:0][GF_WIDTH-1:0] syndromes;
   logic                                            syndromes_done;
-  logic       [                 1:0]               syndrome_record_q;
+  logic       [    RECORD_WIDTH-1:0]               syndrome_record_q;
   logic                                            verdict_valid_q;
-  logic       [                 1:0]               verdict_record_q;
+  logic       [    RECORD_WIDTH-1:0]               verdict_record_q;
   logic                                            verdict_failed_q;
-  logic       [                 1:0]               verdicts_q;
+  logic       [    RECORD_WIDTH-1:0]               verdicts_q;
   logic                                            record_error_q;
   logic                                            otp_error_q;
   logic       [       KEY_WIDTH-1:0]               key_q             [           2];
   logic       [ DEVICE_ID_WIDTH-1:0]               device_id_q;
   lifecycle_e                                      base_lifecycle_q;
   logic       [  OTP_DATA_WIDTH-1:0]               log_q             [   LOG_WORDS];
-  logic       [                 2:0]               advance_q;
+  logic       [    ADVANCE_BITS-1:0]               advance_q;
   logic                                            lock_q;
   logic       [ WORD_FAIL_WIDTH-1:0]               word_fails_q      [   LOG_WORDS];
   logic       [       LOG_WORDS-1:0]               word_open_q;
@@ -180,7 +185,7 @@ module bfs_keystore #(
 
   // response buffer
   assign head = buffer_q[buffer_read_q];
-  assign serial_free = !serial_valid_q || (serial_byte_q == 2'd3) || byte_last;
+  assign serial_free = !serial_valid_q || (serial_byte_q == WORD_BYTE_WIDTH'(WORD_BYTES - 1)) || byte_last;
   assign pop = (buffer_count_q != '0) && ((pop_q.phase != LOAD_RECORDS) || serial_free);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -267,10 +272,11 @@ module bfs_keystore #(
   localparam int unsigned DEGREE_WIDTH = unsigned'($clog2(CFG.RS_T + 1));
   localparam int unsigned GROUP_WIDTH = unsigned'($clog2(RECORD_BYTES / RS_CHIEN_POSITIONS + 1));
   localparam int unsigned KEY_BYTES = KEY_WIDTH / GF_WIDTH;
+  localparam int unsigned LIFECYCLE_WIDTH = $bits(lifecycle_e);
   localparam int unsigned DEVICE_BYTES = DEVICE_ID_WIDTH / GF_WIDTH;
 
-  logic [1:0] solver_record_q;
-  logic [1:0] search_record_q;
+  logic [RECORD_WIDTH-1:0] solver_record_q;
+  logic [RECORD_WIDTH-1:0] search_record_q;
   logic solver_done;
   logic [CFG.RS_T:0][GF_WIDTH-1:0] lambda;
   logic [CFG.RS_T-1:0][GF_WIDTH-1:0] omega;
@@ -394,53 +400,53 @@ module bfs_keystore #(
       if (pop && pop_q.phase == LOAD_RECORDS) begin
         for (int unsigned word = 0; word < KEY_WORDS; word++) begin
           if (pop_q.word == WORD_INDEX_WIDTH'(word)) begin
-            if (pop_q.record == 2'd0) begin
+            if (pop_q.record == RECORD_TEST_KEY) begin
               key_q[0][KEY_WIDTH-1-OTP_DATA_WIDTH*word-:OTP_DATA_WIDTH] <= head.rdata;
             end
-            if (pop_q.record == 2'd1) begin
+            if (pop_q.record == RECORD_SCAN_KEY) begin
               key_q[1][KEY_WIDTH-1-OTP_DATA_WIDTH*word-:OTP_DATA_WIDTH] <= head.rdata;
             end
           end
         end
         for (int unsigned word = 0; word < DEVICE_WORDS; word++) begin
-          if (pop_q.record == 2'd2 && pop_q.word == WORD_INDEX_WIDTH'(word)) begin
+          if (pop_q.record == RECORD_DEVICE && pop_q.word == WORD_INDEX_WIDTH'(word)) begin
             device_id_q[DEVICE_ID_WIDTH-1-OTP_DATA_WIDTH*word-:OTP_DATA_WIDTH] <= head.rdata;
           end
         end
-        if (pop_q.record == 2'd2 && pop_q.word == WORD_INDEX_WIDTH'(LIFECYCLE_WORD)) begin
-          base_lifecycle_q <= lifecycle_e'(head.rdata[LIFECYCLE_LSB+:2]);
+        if (pop_q.record == RECORD_DEVICE && pop_q.word == WORD_INDEX_WIDTH'(LIFECYCLE_WORD)) begin
+          base_lifecycle_q <= lifecycle_e'(head.rdata[LIFECYCLE_LSB+:LIFECYCLE_WIDTH]);
         end
       end
       // corrections, applied before the verdict and undone by the clear if it fails
       if (error_valid) begin
         for (int unsigned b = 0; b < KEY_BYTES; b++) begin
           if (error_group == GROUP_WIDTH'(b / RS_CHIEN_POSITIONS)) begin
-            if (search_record_q == 2'd0) begin
+            if (search_record_q == RECORD_TEST_KEY) begin
               key_q[0][KEY_WIDTH-1-GF_WIDTH*b-:GF_WIDTH] <= key_q[0][KEY_WIDTH-1-GF_WIDTH*b-:GF_WIDTH]
                                                          ^ errors[b%RS_CHIEN_POSITIONS];
             end
-            if (search_record_q == 2'd1) begin
+            if (search_record_q == RECORD_SCAN_KEY) begin
               key_q[1][KEY_WIDTH-1-GF_WIDTH*b-:GF_WIDTH] <= key_q[1][KEY_WIDTH-1-GF_WIDTH*b-:GF_WIDTH]
                                                          ^ errors[b%RS_CHIEN_POSITIONS];
             end
           end
         end
         for (int unsigned b = 0; b < DEVICE_BYTES; b++) begin
-          if (search_record_q == 2'd2 && error_group == GROUP_WIDTH'(b / RS_CHIEN_POSITIONS)) begin
+          if (search_record_q == RECORD_DEVICE && error_group == GROUP_WIDTH'(b / RS_CHIEN_POSITIONS)) begin
             device_id_q[DEVICE_ID_WIDTH-1-GF_WIDTH*b-:GF_WIDTH]
                 <= device_id_q[DEVICE_ID_WIDTH-1-GF_WIDTH*b-:GF_WIDTH] ^ errors[b%RS_CHIEN_POSITIONS];
           end
         end
-        if (search_record_q == 2'd2
+        if (search_record_q == RECORD_DEVICE
             && error_group == GROUP_WIDTH'(LIFECYCLE_BYTE / RS_CHIEN_POSITIONS)) begin
           base_lifecycle_q <= lifecycle_e'(base_lifecycle_q
-                                           ^ errors[LIFECYCLE_BYTE%RS_CHIEN_POSITIONS][1:0]);
+                                           ^ errors[LIFECYCLE_BYTE%RS_CHIEN_POSITIONS][LIFECYCLE_WIDTH-1:0]);
         end
       end
       if (verdict_valid_q && verdict_failed_q) begin
         case (verdict_record_q)
-          2'd0: key_q[0] <= '0;
-          2'd1: key_q[1] <= '0;
+          RECORD_TEST_KEY: key_q[0] <= '0;
+          RECORD_SCAN_KEY: key_q[1] <= '0;
           default: begin
             device_id_q      <= '0;
             base_lifecycle_q <= LC_MANUFACTURING;
@@ -468,10 +474,10 @@ module bfs_keystore #(
         end
       end
       if (pop && pop_q.phase == LOAD_ADVANCE) begin
-        advance_q <= advance_q | head.rdata[2:0];
+        advance_q <= advance_q | head.rdata[ADVANCE_BITS-1:0];
       end
       if (program_valid_i && program_addr_i == OTP_LC_ADVANCE) begin
-        advance_q <= advance_q | program_wdata_i[2:0];
+        advance_q <= advance_q | program_wdata_i[ADVANCE_BITS-1:0];
       end
       if (pop && pop_q.phase == LOAD_LOCK && |head.rdata) begin
         lock_q <= 1'b1;
@@ -555,7 +561,8 @@ module bfs_keystore #(
       done_q   <= 1'b0;
     end else begin
       settle_q <= {
-        settle_q[SETTLE_CYCLES-2:0], (pop_q.phase == LOAD_DONE) && (verdicts_q == 2'(NUM_RECORDS))
+        settle_q[SETTLE_CYCLES-2:0],
+        (pop_q.phase == LOAD_DONE) && (verdicts_q == RECORD_WIDTH'(NUM_RECORDS))
       };
       if (settle_q[SETTLE_CYCLES-1]) begin
         done_q <= 1'b1;
@@ -594,7 +601,7 @@ module bfs_keystore #(
       otp_req_o
   ))
   else $error("otp request changed before it was accepted");
-  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid_q |-> verdicts_q < 2'(NUM_RECORDS))
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid_q |-> verdicts_q < RECORD_WIDTH'(NUM_RECORDS))
   else $error("more record verdicts than records");
   assert property (@(posedge clk) disable iff (!rst_n) done_q |=> done_q);
 

@@ -27,7 +27,7 @@ module bfs_rs_chien #(
 
   function automatic logic [WIDTH-1:0] alpha_power(int unsigned exponent);
     logic [WIDTH-1:0] value;
-    value = 8'h01;
+    value = WIDTH'(1);
     for (int unsigned step = 0; step < exponent % ORDER; step++) begin
       value = {value[WIDTH-2:0], 1'b0} ^ (REDUCE & {WIDTH{value[WIDTH-1]}});
     end
