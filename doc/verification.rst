@@ -974,6 +974,141 @@ flush, shift, capture, unload and exit flush of a CPU run and an APB
 access that ends in the cycle of a launch pulse. Every test prints the number of shifts and capture phases checked against the
 model.
 
+The cover points below are ``cover property`` statements in the RTL. Each
+must be hit at least once over the test command, in any instance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - module
+     - what it shows
+     - test that hits it
+   * - ``cp_record_clean``
+     - ``bfs_rs_forney``
+     - a record decoded with no error
+     - ``unit-rsdec``, ``unit-syndrome``
+   * - ``cp_record_corrected``
+     - ``bfs_rs_forney``
+     - a record corrected with 1 to ``RS_T`` - 1 errors
+     - ``unit-rsdec``, ``unit-syndrome``
+   * - ``cp_record_corrected_limit``
+     - ``bfs_rs_forney``
+     - a record corrected with exactly ``RS_T`` errors
+     - ``unit-rsdec``, ``unit-syndrome``
+   * - ``cp_record_parity_only``
+     - ``bfs_rs_forney``
+     - a record corrected with every error in its parity bytes
+     - ``unit-rsdec``, ``unit-syndrome``
+   * - ``cp_record_root_count``
+     - ``bfs_rs_forney``
+     - a record refused because the number of roots differs from
+       ``deg Lambda`` (``RS_T`` + 1 errors and more)
+     - ``unit-rsdec``, ``unit-syndrome``
+   * - ``cp_record_omega_degree``
+     - ``bfs_rs_forney``
+     - a record refused by ``deg Omega >= deg Lambda`` alone
+     - ``unit-rsdec``
+   * - ``cp_boot_manufacturing``, ``cp_boot_personalized``,
+       ``cp_boot_field``, ``cp_boot_returned``
+     - ``bfs_keystore``
+     - the key-store load completes with each effective lifecycle
+     - ``unit-syndrome``
+   * - ``cp_request_waits_for_engine``
+     - ``bfs_cmac``
+     - a CMAC engine request held while the engine serves the keystream,
+       before the subkey block or the last block, when none of the
+       sequencer's own blocks is in the engine
+     - ``unit-cmac``
+
+The hits of the decoder and key-store points were read from coverage builds
+of ``unit-rsdec`` and ``unit-syndrome`` at ``RS_T`` 4 and of ``unit-cmac``.
+At ``RS_T`` 4 ``unit-rsdec`` hit ``cp_record_omega_degree`` eight times, once
+for each word built for it, and ``unit-syndrome`` hit every lifecycle at
+boot. The other ``RS_T`` points and the top-level tests were not read.
+
+Formal proofs
+-------------
+
+``make formal`` runs every proof with SymbiYosys. Each proof reads the RTL
+unchanged through a wrapper in ``dv/formal/<proof>/`` that holds the
+assumptions and the assertions, and each proved property is also a
+concurrent assertion of its module, so that it runs in every simulation. A
+proof fails its target unless every task ends in PASS within its time limit.
+
+The key-equation solver is proved by ``make formal-solver`` with free
+syndromes and a free start, after a reset in the first cycle. The only
+assumption is that a start never comes while a result is pending, which the
+key store meets because the syndromes of two records are at least one
+record apart. The reset is asynchronous and is sampled at the clock by
+``async2sync``. The seven properties of one size are proved together by
+k-induction with the smtbmc engine and yices, so the run time is given once
+per size. The times are wall-clock seconds on 8 cores that other jobs
+shared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - unit
+     - size
+     - unbounded or depth
+     - result
+     - run time
+   * - ``d1 > d2 >= d`` at the top of each outer iteration (the load and
+       every swap)
+     - ``bfs_rs_solver``
+     - ``RS_T`` 2 and 4
+     - unbounded, k-induction of depth 12 and 22
+     - proved
+     - 4 s and 101 s for all seven
+   * - ``deg Lambda2 = 2T - d1 > deg Lambda1`` at the top of each outer
+       iteration
+     - ``bfs_rs_solver``
+     - ``RS_T`` 2 and 4
+     - unbounded
+     - proved
+     - with the row above
+   * - ``deg Lambda1 = 2T - d2 > deg Lambda2`` after every update
+     - ``bfs_rs_solver``
+     - ``RS_T`` 2 and 4
+     - unbounded
+     - proved
+     - with the row above
+   * - ``d1`` strictly falls at each step
+     - ``bfs_rs_solver``
+     - ``RS_T`` 2 and 4
+     - unbounded
+     - proved
+     - with the row above
+   * - at most ``2 x RS_T`` steps with ``d1 >= RS_T`` per solve
+     - ``bfs_rs_solver``
+     - ``RS_T`` 2 and 4
+     - unbounded
+     - proved
+     - with the row above
+   * - busy for fewer than ``5 x RS_T`` cycles per solve
+     - ``bfs_rs_solver``
+     - ``RS_T`` 2 and 4
+     - unbounded
+     - proved
+     - with the row above
+   * - the returned ``Lambda`` is not zero
+     - ``bfs_rs_solver``
+     - ``RS_T`` 2 and 4
+     - unbounded
+     - proved
+     - with the row above
+
+Both bounds are tight at ``RS_T`` 2, where the same proof fails with a trace
+for a limit of ``2 x RS_T - 1`` steps or of fewer than ``5 x RS_T - 1``
+cycles. The solver's remaining
+assertions, ``deg(b Lambda1 mod x^2T) < d1`` after every update and the key
+equation ``deg(b Lambda mod x^2T) < RS_T`` at the finish, are checked in
+simulation only. With them in the proof neither yices nor bitwuzla finished
+the base case at ``RS_T`` 2 within five minutes, because each step
+multiplies two free polynomials over GF(2^8).
+
 Results
 -------
 
@@ -1037,6 +1172,17 @@ The correcting decoder is also tested by ``unit-rsdec`` and through the
 key-store load of ``unit-syndrome``. The tests with corrupted records
 check the status, the challenge and the session against the model booted
 from the corrupted image.
+
+``unit-rsdec`` also decodes words that only the degree test of Omega
+refuses. At ``RS_T`` 2 and 3 random search among ``RS_T`` + 1 to
+``2 x RS_T`` errors finds them. Above that they are too rare, so at
+``RS_T`` 4 and 8 the vector generator builds eight from their key equation.
+It draws a locator of degree v below ``RS_T`` with v roots inside the record
+and an Omega of degree v to ``RS_T`` - 1 with no root in common, takes the
+syndromes as Omega / Lambda mod x^(2 x ``RS_T``), and solves the error values
+on ``2 x RS_T`` random positions from them. galois and reedsolo must both
+refuse each word, and the test fails unless such words are present and the
+decoder refuses every one.
 
 Suite time
 ----------
