@@ -1021,11 +1021,13 @@ must be hit at least once over the test command, in any instance.
        sequencer's own blocks is in the engine
      - ``unit-cmac``
 
-The hits of the decoder and key-store points were read from coverage builds
-of ``unit-rsdec`` and ``unit-syndrome`` at ``RS_T`` 4 and of ``unit-cmac``.
-At ``RS_T`` 4 ``unit-rsdec`` hit ``cp_record_omega_degree`` eight times, once
-for each word built for it, and ``unit-syndrome`` hit every lifecycle at
-boot. The other ``RS_T`` points and the top-level tests were not read.
+The hits were read from coverage builds of ``unit-rsdec`` at ``RS_T`` 2, 4
+and 8, of ``unit-syndrome`` at ``RS_T`` 4 and of ``unit-cmac``. Every point
+in the table was hit by the tests named there. ``unit-rsdec`` hit
+``cp_record_omega_degree`` once for each of its omega degree words (6, 8 and
+8 times), and ``unit-syndrome`` hit every lifecycle at boot. ``unit-rsdec``
+at ``RS_T`` 3, ``unit-syndrome`` at the other points and the top-level tests
+were not read.
 
 Formal proofs
 -------------
