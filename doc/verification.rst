@@ -1107,9 +1107,10 @@ for a limit of ``2 x RS_T - 1`` steps or of fewer than ``5 x RS_T - 1``
 cycles. The solver's remaining
 assertions, ``deg(b Lambda1 mod x^2T) < d1`` after every update and the key
 equation ``deg(b Lambda mod x^2T) < RS_T`` at the finish, are checked in
-simulation only. With them in the proof neither yices nor bitwuzla finished
-the base case at ``RS_T`` 2 within five minutes, because each step
-multiplies two free polynomials over GF(2^8).
+simulation only. With them in the proof at ``RS_T`` 2, neither yices nor
+bitwuzla finished the base case within five minutes, and the bounded check
+of abc bmc3 did not get past the fourth cycle in five minutes, because each
+step multiplies two free polynomials over GF(2^8).
 
 Results
 -------
