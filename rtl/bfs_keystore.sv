@@ -432,15 +432,16 @@ module bfs_keystore #(
           end
         end
         for (int unsigned b = 0; b < DEVICE_BYTES; b++) begin
-          if (search_record_q == RECORD_DEVICE && error_group == GROUP_WIDTH'(b / RS_CHIEN_POSITIONS)) begin
+          if (search_record_q == RECORD_DEVICE
+              && error_group == GROUP_WIDTH'(b / RS_CHIEN_POSITIONS)) begin
             device_id_q[DEVICE_ID_WIDTH-1-GF_WIDTH*b-:GF_WIDTH]
                 <= device_id_q[DEVICE_ID_WIDTH-1-GF_WIDTH*b-:GF_WIDTH] ^ errors[b%RS_CHIEN_POSITIONS];
           end
         end
         if (search_record_q == RECORD_DEVICE
             && error_group == GROUP_WIDTH'(LIFECYCLE_BYTE / RS_CHIEN_POSITIONS)) begin
-          base_lifecycle_q <= lifecycle_e'(base_lifecycle_q
-                                           ^ errors[LIFECYCLE_BYTE%RS_CHIEN_POSITIONS][LIFECYCLE_WIDTH-1:0]);
+          base_lifecycle_q <= lifecycle_e'(
+              base_lifecycle_q ^ errors[LIFECYCLE_BYTE%RS_CHIEN_POSITIONS][LIFECYCLE_WIDTH-1:0]);
         end
       end
       if (verdict_valid_q && verdict_failed_q) begin
@@ -601,7 +602,8 @@ module bfs_keystore #(
       otp_req_o
   ))
   else $error("otp request changed before it was accepted");
-  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid_q |-> verdicts_q < RECORD_WIDTH'(NUM_RECORDS))
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   verdict_valid_q |-> verdicts_q < RECORD_WIDTH'(NUM_RECORDS))
   else $error("more record verdicts than records");
   assert property (@(posedge clk) disable iff (!rst_n) done_q |=> done_q);
 
