@@ -151,10 +151,9 @@ module bfs_cmac #(
     end
   end
 
-  // the chain starts as the padded last block, and the subkey K2 and the
-  // first cipher block are folded into it as they return, so the last engine
-  // input is ready as soon as both results are in; the tag is cleared once
-  // it has been given out
+  // The chain starts as the padded last block, and K2 and the first cipher block are folded
+  // into it as they return, so the last engine input is ready once both are in. The tag is
+  // cleared after its response cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nonce_q <= '0;
@@ -228,6 +227,12 @@ module bfs_cmac #(
       accept
   ) |-> chain_q == '0 && nonce_q == '0)
   else $error("cmac subkey or tag left after the response");
+
+  // none of this unit's blocks is in the engine before the subkey or the last block, so a
+  // refused request then waits for the other client
+  cp_request_waits_for_engine :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      aes_req_valid_o && !aes_req_ready_i && issue_q inside {ISSUE_SUBKEY, ISSUE_LAST});
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
