@@ -52,7 +52,10 @@ module bfs_compactor #(
     else $fatal(1, "NUM_CHANNELS must divide NUM_CHAINS with a ratio of at least two");
   end
 
+  mask_shift_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(mask_shift_i));
+
+  mask_in_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) mask_shift_i |-> !$isunknown(mask_in_i));
 `endif
 

@@ -57,7 +57,10 @@ module bfs_decompressor #(
     else $fatal(1, "NUM_CHANNELS must lie between 1 and the ring width");
   end
 
+  controls_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({clear_i, step_i}));
+
+  inject_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) step_i && !clear_i |-> !$isunknown(
       inject_i
   ));

@@ -5,24 +5,24 @@ module bfs_lbist
     parameter type ctrl_t = bfs_pkg::scan_ctrl_t,
     parameter type tick_t = bfs_pkg::lbist_tick_t
 ) (
-    input  logic                                                      clk,
-    input  logic                                                      rst_n,
-    input  ctrl_t                                                     scan_ctrl_i,
+    input  logic                                                        clk,
+    input  logic                                                        rst_n,
+    input  ctrl_t                                                       scan_ctrl_i,
     // active configuration
-    input  logic          [                4:0]                       seeds_i,
-    input  logic          [CFG.LBIST_SEEDS-1:0][      PRPG_WIDTH-1:0] seed_i,
-    input  logic          [CFG.LBIST_SEEDS-1:0][SEED_COUNT_WIDTH-1:0] count_i,
-    input  logic          [CFG.LBIST_SEEDS-1:0][      MISR_WIDTH-1:0] signature_i,
-    input  logic          [ CFG.NUM_CHAINS-1:0]                       mask_i,
+    input  logic          [LBIST_SEEDS_WIDTH-1:0]                       seeds_i,
+    input  logic          [  CFG.LBIST_SEEDS-1:0][      PRPG_WIDTH-1:0] seed_i,
+    input  logic          [  CFG.LBIST_SEEDS-1:0][SEED_COUNT_WIDTH-1:0] count_i,
+    input  logic          [  CFG.LBIST_SEEDS-1:0][      MISR_WIDTH-1:0] signature_i,
+    input  logic          [   CFG.NUM_CHAINS-1:0]                       mask_i,
     // scan path
-    output lbist_ctrl_t                                               pattern_o,
-    input  tick_t                                                     tick_i,
-    output logic          [ CFG.NUM_CHAINS-1:0]                       chains_o,
-    input  logic          [ CFG.NUM_CHAINS-1:0]                       fold_i,
+    output lbist_ctrl_t                                                 pattern_o,
+    input  tick_t                                                       tick_i,
+    output logic          [   CFG.NUM_CHAINS-1:0]                       chains_o,
+    input  logic          [   CFG.NUM_CHAINS-1:0]                       fold_i,
     // results
-    input  logic                                                      table_refused_i,
-    output logic                                                      done_o,
-    output lbist_status_t                                             status_o
+    input  logic                                                        table_refused_i,
+    output logic                                                        done_o,
+    output lbist_status_t                                               status_o
 );
 
   localparam int unsigned NUM_CHAINS = CFG.NUM_CHAINS;
@@ -108,7 +108,7 @@ module bfs_lbist
         seed_q <= seed_i[index_q];
         expected_q <= signature_i[index_q];
         remaining_q <= count_i[index_q];
-        last_q <= (index_q == LAST_INDEX) || (5'(index_q) + 5'd1 >= seeds_i);
+        last_q <= (index_q == LAST_INDEX) || (LBIST_SEEDS_WIDTH'(index_q) + 1'b1 >= seeds_i);
       end
 
       if (state_q == ST_LOAD) unload_next_q <= (remaining_q == '0);
@@ -224,7 +224,7 @@ module bfs_lbist
 
   index_in_table_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == ST_SELECT |-> 5'(index_q) < seeds_i);
+      state_q == ST_SELECT |-> LBIST_SEEDS_WIDTH'(index_q) < seeds_i);
 
   running_not_done_a :
   assert property (@(posedge clk) disable iff (!rst_n) !(status_q.running && status_q.done));

@@ -51,7 +51,10 @@ module bfs_misr #(
     else $fatal(1, "NUM_CHAINS must be a multiple of the MISR width");
   end
 
+  controls_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({clear_i, step_i}));
+
+  chains_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) step_i && !clear_i |-> !$isunknown(
       chains_i
   ));

@@ -52,6 +52,7 @@ package bfs_pkg;
   localparam int unsigned MISR_WIDTH = 64;
   localparam int unsigned PRPG_WIDTH = 64;
   localparam int unsigned SEED_COUNT_WIDTH = 21;
+  localparam int unsigned LBIST_SEEDS_WIDTH = 5;
   localparam int unsigned RECORD_DATA_BYTES = 32;
   localparam int unsigned STATUS_WIDTH = 64;
   localparam int unsigned GF_WIDTH = 8;
@@ -447,7 +448,7 @@ package bfs_pkg;
     logic [3:0] dead_cycles;
     logic [3:0] group_gap;
     logic [7:0] quiesce_limit;
-    logic [4:0] lbist_seeds;
+    logic [LBIST_SEEDS_WIDTH-1:0] lbist_seeds;
   } scan_cfg_t;
 
   // transition sequencer to scan datapath, one cycle at a time

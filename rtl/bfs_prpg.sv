@@ -42,8 +42,13 @@ module bfs_prpg #(
     else $fatal(1, "the PRPG shares the ring width of the phase shifter");
   end
 
+  controls_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({load_i, step_i}));
+
+  seed_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) load_i |-> !$isunknown(seed_i));
+
+  load_alone_a :
   assert property (@(posedge clk) disable iff (!rst_n) load_i |-> !step_i);
 `endif
 

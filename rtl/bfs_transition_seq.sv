@@ -48,7 +48,10 @@ module bfs_transition_seq
 );
 
   localparam int unsigned FLUSH_TOTAL = flush_length(CFG);
-  localparam int unsigned COUNT_WIDTH = $clog2(FLUSH_TOTAL + 1) > 8 ? $clog2(FLUSH_TOTAL + 1) : 8;
+  localparam int unsigned FLUSH_COUNT_WIDTH = $clog2(FLUSH_TOTAL + 1);
+  localparam int unsigned LIMIT_WIDTH = $bits(active_i.quiesce_limit);
+  localparam int unsigned COUNT_WIDTH =
+      FLUSH_COUNT_WIDTH > LIMIT_WIDTH ? FLUSH_COUNT_WIDTH : LIMIT_WIDTH;
   localparam int unsigned RATE_WIDTH = $clog2(CFG.SHIFT_DIV + 1);
   localparam logic [COUNT_WIDTH-1:0] LAST_SHIFT = COUNT_WIDTH'(FLUSH_TOTAL - 1);
   localparam logic [COUNT_WIDTH-1:0] CHECK_START = COUNT_WIDTH'(CFG.MAX_CHAIN_LEN);

@@ -2,7 +2,8 @@
 
 // the package's size functions each read a few fields of the configuration struct
 lint_off -rule UNUSEDSIGNAL -file "*bfs_pkg.sv"
-// the package also carries the register map for software and for units not yet built
+// the package lists the whole OTP word map, instruction set and register map, also the
+// entries that the RTL reaches by default or by a stride and only testbenches name
 lint_off -rule UNUSEDPARAM -file "*bfs_pkg.sv"
 
 // outputs left open at the top: the drop pulse of the snapshot crossing, whose
