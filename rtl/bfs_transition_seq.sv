@@ -492,11 +492,14 @@ module bfs_transition_seq
   // disable iff is not a synchronous use of the reset
   /* verilator lint_off SYNCASYNCNET */
   localparam int unsigned ABORT_BOUND = FLUSH_TOTAL + 32;
+  localparam int unsigned SLOW_ABORT_BOUND = FLUSH_TOTAL * CFG.SHIFT_DIV + 32;
+  localparam int unsigned AGE_WIDTH = $clog2(SLOW_ABORT_BOUND + 1) + 1;
 
   logic [COUNT_WIDTH:0] shifts_seen_q;
   logic verified_q;
-  logic [COUNT_WIDTH:0] abort_age_q;
+  logic [AGE_WIDTH-1:0] abort_age_q;
   logic abort_running_q;
+  logic abort_slow_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -504,6 +507,7 @@ module bfs_transition_seq
       verified_q <= 1'b0;
       abort_age_q <= '0;
       abort_running_q <= 1'b0;
+      abort_slow_q <= 1'b0;
     end else begin
       if (scan_ctrl_o.flush_clear) shifts_seen_q <= '0;
       else if (scan_ctrl_o.flush_shift) shifts_seen_q <= shifts_seen_q + 1'b1;
@@ -511,14 +515,19 @@ module bfs_transition_seq
       if (scan_ctrl_o.flush_clear) verified_q <= 1'b0;
       else if (state_q == ST_CHECK && count_q == CHECK_WAIT && !any_check_q) verified_q <= 1'b1;
 
-      if (abort && !slow_q && !active_i.flush_slow) begin
+      // the age runs from the first abort, and a flush at the shift rate in its
+      // window allows the longer bound
+      if (abort_running_q && !(state_q inside {ST_MISSION, ST_HELD})) begin
+        if (abort_age_q != '1) abort_age_q <= abort_age_q + 1'b1;
+        abort_slow_q <= abort_slow_q || slow_q;
+      end else if (abort) begin
         abort_running_q <= 1'b1;
-        abort_age_q <= '0;
-      end else if (state_q inside {ST_MISSION, ST_HELD}) begin
+        abort_age_q <= AGE_WIDTH'(1);
+        abort_slow_q <= slow_q;
+      end else begin
         abort_running_q <= 1'b0;
         abort_age_q <= '0;
-      end else if (abort_running_q) begin
-        abort_age_q <= abort_age_q + 1'b1;
+        abort_slow_q <= 1'b0;
       end
     end
   end
@@ -532,9 +541,15 @@ module bfs_transition_seq
   open_after_check_a :
   assert property (@(posedge clk) disable iff (!rst_n) scan_ctrl_o.open |-> verified_q);
 
-  // abort bound at the full-rate flush
+  // abort bound, mission or the held core
   abort_bound_a :
-  assert property (@(posedge clk) disable iff (!rst_n) abort_age_q <= (COUNT_WIDTH + 1)'(ABORT_BOUND));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_running_q && !(state_q inside {ST_MISSION, ST_HELD}) |->
+      abort_age_q < AGE_WIDTH'(abort_slow_q ? SLOW_ABORT_BOUND : ABORT_BOUND));
+
+  // patterns run only after a passing check
+  run_after_check_a :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_ctrl_o.run |-> verified_q);
 
   // scan enable and flush only while quiesced
   quiesce_cover_a :
@@ -562,7 +577,7 @@ module bfs_transition_seq
 
   held_closed_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      core_held_o |-> scan_ctrl_o.hold && !scan_ctrl_o.open && quiesce_req_o);
+      core_held_o |-> scan_ctrl_o.hold && !scan_ctrl_o.open && !scan_ctrl_o.run && quiesce_req_o);
 `endif
 
 endmodule
