@@ -356,8 +356,14 @@ module bfs_keystream #(
 `ifndef SYNTHESIS
   // disable iff is not a synchronous use of the reset
   /* verilator lint_off SYNCASYNCNET */
+  // the stream number is bit 0 of byte 0 of the counter block
+  localparam int unsigned STREAM_BIT = BLOCK_WIDTH - 8;
+
   counter_t last_counter_q[2];
   logic seen_q[2];
+  counter_t issued_q[2];
+  logic issued_seen_q[2];
+  counter_t pending_count[2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -374,6 +380,36 @@ module bfs_keystream #(
     end
   end
 
+  // blocks that leave under the key, as the engine sees them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_q[0] <= '0;
+      issued_q[1] <= '0;
+      issued_seen_q[0] <= 1'b0;
+      issued_seen_q[1] <= 1'b0;
+    end else if (clear || load_key) begin
+      issued_seen_q[0] <= 1'b0;
+      issued_seen_q[1] <= 1'b0;
+    end else if (issue && !drain_q) begin
+      issued_q[req_stream_q] <= req_block_q[COUNTER_WIDTH-1:0];
+      issued_seen_q[req_stream_q] <= 1'b1;
+    end
+  end
+
+  logic fifo_zero;
+
+  always_comb begin
+    fifo_zero = 1'b1;
+    for (int unsigned entry = 0; entry < FIFO_DEPTH; entry++) begin
+      fifo_zero &= fifo_q[entry] == '0;
+    end
+  end
+
+  for (genvar stream = 0; stream < 2; stream++) begin : g_pending
+    assign pending_count[stream] = counter_q[stream] +
+        (COUNTER_WIDTH'(carry_q[stream]) << COUNTER_LOW);
+  end
+
   initial begin
     assert (BLOCK_WIDTH % TICK_BITS == 0)
     else $fatal(1, "a block must hold a whole number of ticks");
@@ -385,6 +421,25 @@ module bfs_keystream #(
   counter_unique_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       raise && seen_q[raise_stream] |-> counter_q[raise_stream] > last_counter_q[raise_stream]);
+
+  counter_issue_unique_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue && !drain_q && issued_seen_q[req_stream_q] |->
+      req_block_q[COUNTER_WIDTH-1:0] > issued_q[req_stream_q]);
+
+  // a raised request carries its stream's counter, and each counter with its carry lies
+  // above the last block issued under the key
+  request_counter_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid_q && !drain_q |-> carry_q == '0 &&
+      req_block_q[COUNTER_WIDTH-1:0] == counter_q[req_stream_q] &&
+      req_block_q[STREAM_BIT] == req_stream_q);
+
+  counter_above_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      keyed_q && !drain_q && !clear |->
+      (!issued_seen_q[0] || issued_q[0] < pending_count[0]) &&
+      (!issued_seen_q[1] || issued_q[1] < pending_count[1]));
 
   request_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -416,6 +471,9 @@ module bfs_keystream #(
   fifo_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) level0 <= FILL_LEVEL_WIDTH'(FIFO_DEPTH));
 
+  fifo_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_count_q <= (PTR_WIDTH + 1)'(FIFO_DEPTH));
+
   tick_take_a :
   assert property (@(posedge clk) disable iff (!rst_n) tick_take_i |-> tick_valid_o);
 
@@ -426,11 +484,16 @@ module bfs_keystream #(
   control_advance_a :
   assert property (@(posedge clk) disable iff (!rst_n) control_advance_i |-> control_ready_o);
 
+  cp_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) fifo_count_q == (PTR_WIDTH + 1)'(FIFO_DEPTH));
+
+  // every key and stream register is zero after a clear
   cleared_a :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       clear
-  ) |-> key_q == '0 && fifo_count_q == '0 && !tick_valid_q && current_q == '0 &&
-      next_chunks_q == '0);
+  ) |-> key_q == '0 && key_o == '0 && counter_q[0] == '0 && counter_q[1] == '0 && fifo_zero &&
+      fifo_count_q == '0 && tick_bits_q == '0 && !tick_valid_q && staging_q == '0 && next_q == '0 &&
+      next_chunks_q == '0 && current_q == '0 && !control_ready_o);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
