@@ -707,6 +707,51 @@ module bfs_top
   // the access phase already reported the outcome of every cpu bank write
   cpu_write_never_refused_a :
   assert property (@(posedge clk) disable iff (!sys_rst_n) !cfg_write_refused[BANK_CPU]);
+
+  // flush as seen at the core: a shift with every enable and zero chain inputs, the
+  // last FLUSH_VERIFY of them with zero chain outputs; any other clock of the core ends it
+  localparam int unsigned FLUSH_TOTAL = flush_length(CFG);
+  localparam int unsigned RUN_WIDTH = $clog2(FLUSH_TOTAL + 1);
+  localparam logic [RUN_WIDTH-1:0] FLUSH_RUN = RUN_WIDTH'(FLUSH_TOTAL);
+  localparam logic [RUN_WIDTH-1:0] VERIFY_RUN = RUN_WIDTH'(CFG.FLUSH_VERIFY);
+
+  logic core_shift;
+  logic [RUN_WIDTH-1:0] zero_in_q;
+  logic [RUN_WIDTH-1:0] zero_out_q;
+  logic flushed_q;
+
+  assign core_shift = core_scan_enable && core_clock_enable == '1 && chain_in == '0;
+
+  always_ff @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
+      zero_in_q  <= '0;
+      zero_out_q <= '0;
+      flushed_q  <= 1'b0;
+    end else begin
+      if (core_clock_enable != '0 && !core_shift) begin
+        zero_in_q  <= '0;
+        zero_out_q <= '0;
+      end else if (core_shift) begin
+        if (zero_in_q != FLUSH_RUN) zero_in_q <= zero_in_q + 1'b1;
+        if (chain_out != '0) zero_out_q <= '0;
+        else if (zero_out_q != VERIFY_RUN) zero_out_q <= zero_out_q + 1'b1;
+      end
+
+      if (scan_ctrl.flush_clear) flushed_q <= 1'b0;
+      else if (zero_in_q == FLUSH_RUN && zero_out_q == VERIFY_RUN) flushed_q <= 1'b1;
+    end
+  end
+
+  // no pin bit, pattern or commit before the core is seen flushed
+  pins_after_flush_a :
+  assert property (@(posedge clk) disable iff (!sys_rst_n)
+      scan_strobe || scan_out != '0 || scan_ctrl.run || commit |-> flushed_q);
+
+  // commit at a pattern boundary, with the core at rest
+  commit_boundary_a :
+  assert property (@(posedge clk) disable iff (!sys_rst_n)
+      commit |-> scan_stat.idle && !scan_strobe && core_clock_enable == '0);
+  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule
