@@ -228,6 +228,11 @@ module bfs_lbist
 
   running_not_done_a :
   assert property (@(posedge clk) disable iff (!rst_n) !(status_q.running && status_q.done));
+
+  // named for the abort cover points of the top level
+  logic in_seed_compare;
+
+  assign in_seed_compare = state_q inside {ST_COMPARE, ST_CHECK};
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -482,6 +482,20 @@ module bfs_scan_port #(
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {scan_strobe_o, core_scan_enable_o, core_clock_enable_o}
   ));
+
+  // withheld ticks
+  logic tick_due;
+
+  assign tick_due = seq_phase inside {PHASE_MASK, PHASE_FILL, PHASE_SHIFT} &&
+      u_capture_seq.div_q == '0 && tick_allow_i && !scan_ctrl_i.stop;
+
+  cp_keystream_stall_tick :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tick_due && pin_mode && !pattern_start && !key_tick_valid_i);
+
+  cp_keystream_stall_boundary :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tick_due && pattern_start && !(key_tick_valid_i && control_ready_i));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

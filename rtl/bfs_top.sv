@@ -751,6 +751,102 @@ module bfs_top
   commit_boundary_a :
   assert property (@(posedge clk) disable iff (!sys_rst_n)
       commit |-> scan_stat.idle && !scan_strobe && core_clock_enable == '0);
+
+  // abort source: an APB abort since the last abort taken by the sequencer,
+  // otherwise the TAP side (CONFIG abort, TAP reset or grant expiry)
+  logic abort_taken;
+  logic apb_abort_seen_q;
+  logic abort_tap;
+  logic abort_apb;
+  logic abort_tap_q;
+  logic abort_apb_q;
+  logic [CFG.CAPTURE_GROUPS-1:0] clock_enable_q;
+  logic launch_at_pins;
+
+  assign abort_taken = trans_req_valid && trans_req_ready && trans_req.kind == TRANS_ABORT;
+  assign abort_apb   = abort_taken && apb_abort_seen_q;
+  assign abort_tap   = abort_taken && !apb_abort_seen_q;
+
+  always_ff @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
+      apb_abort_seen_q <= 1'b0;
+      abort_tap_q <= 1'b0;
+      abort_apb_q <= 1'b0;
+      clock_enable_q <= '0;
+    end else begin
+      if (cpu_abort) apb_abort_seen_q <= 1'b1;
+      else if (abort_taken || abort_done) apb_abort_seen_q <= 1'b0;
+      abort_tap_q <= abort_tap;
+      abort_apb_q <= abort_apb;
+      clock_enable_q <= core_clock_enable;
+    end
+  end
+
+  // phase of the abort, in the cycle the sequencer takes it
+  logic in_mask;
+  logic in_fill;
+  logic in_shift;
+  logic in_capture;
+  logic in_unload;
+
+  assign in_mask = u_scan_port.u_capture_seq.phase_q == PHASE_MASK;
+  assign in_fill = u_scan_port.u_capture_seq.phase_q == PHASE_FILL;
+  assign in_shift = u_scan_port.u_capture_seq.phase_q == PHASE_SHIFT &&
+      !u_scan_port.u_capture_seq.unload_q;
+  assign in_capture = u_scan_port.u_capture_seq.phase_q == PHASE_CAPTURE;
+  assign in_unload = u_scan_port.u_capture_seq.phase_q == PHASE_SHIFT &&
+      u_scan_port.u_capture_seq.unload_q;
+
+  // the stop of an abort taken in the cycle before a launch pulse at the pins
+  // blocks the capture pulse that would follow it
+  assign launch_at_pins = !core_scan_enable && $onehot(
+      core_clock_enable
+  ) && (core_clock_enable & clock_enable_q) == '0;
+
+  cp_abort_ack_wait_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && u_transition_seq.in_ack_wait);
+  cp_abort_ack_wait_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && u_transition_seq.in_ack_wait);
+  cp_abort_entry_flush_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && u_transition_seq.in_entry_flush);
+  cp_abort_entry_flush_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && u_transition_seq.in_entry_flush);
+  cp_abort_verify_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && u_transition_seq.in_verify);
+  cp_abort_verify_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && u_transition_seq.in_verify);
+  cp_abort_mask_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && in_mask);
+  cp_abort_mask_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && in_mask);
+  cp_abort_fill_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && in_fill);
+  cp_abort_fill_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && in_fill);
+  cp_abort_shift_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && in_shift);
+  cp_abort_shift_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && in_shift);
+  cp_abort_launch_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap_q && launch_at_pins);
+  cp_abort_launch_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb_q && launch_at_pins);
+  cp_abort_capture_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && in_capture);
+  cp_abort_capture_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && in_capture);
+  cp_abort_unload_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && in_unload);
+  cp_abort_unload_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && in_unload);
+  cp_abort_seed_compare_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && u_lbist.in_seed_compare);
+  cp_abort_seed_compare_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && u_lbist.in_seed_compare);
+  cp_abort_exit_flush_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && u_transition_seq.in_exit_flush);
+  cp_abort_exit_flush_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && u_transition_seq.in_exit_flush);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -578,6 +578,17 @@ module bfs_transition_seq
   held_closed_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       core_held_o |-> scan_ctrl_o.hold && !scan_ctrl_o.open && !scan_ctrl_o.run && quiesce_req_o);
+
+  // phases named for the abort cover points of the top level
+  logic in_ack_wait;
+  logic in_entry_flush;
+  logic in_verify;
+  logic in_exit_flush;
+
+  assign in_ack_wait = state_q == ST_QUIESCE;
+  assign in_entry_flush = state_q == ST_FLUSH && target_open_q;
+  assign in_verify = state_q == ST_CHECK;
+  assign in_exit_flush = state_q == ST_FLUSH && !target_open_q && !booting_q;
 `endif
 
 endmodule
