@@ -26,6 +26,8 @@ module bfs_scanpath_tb #(
     input  logic [              3:0] dead_cycles_i,
     input  logic [              3:0] group_gap_i,
     input  logic                     tick_allow_i,
+    input  logic                     key_valid_i,
+    input  logic                     control_ready_i,
     // status
     output logic                     at_boundary_o,
     output logic                     idle_o,
@@ -101,13 +103,13 @@ module bfs_scanpath_tb #(
       .lbist_tick_o       (),
       .lbist_chains_i     ('0),
       .fold_chains_o      (),
-      // a keystream of zeros and the identity butterfly, always ready, so the
-      // pins carry plain data and only tick_allow_i stalls
-      .key_tick_valid_i   (1'b1),
+      // a keystream of zeros and the identity butterfly, so the pins carry plain
+      // data; a stall comes from tick_allow_i, key_valid_i or control_ready_i
+      .key_tick_valid_i   (key_valid_i),
       .key_tick_bits_i    ('0),
       .key_tick_take_o    (),
       .control_i          ('0),
-      .control_ready_i    (1'b1),
+      .control_ready_i    (control_ready_i),
       .control_advance_o  (),
       .scan_in_i          (scan_in_i[NUM_CHANNELS-1:0]),
       .scan_out_o         (scan_out),

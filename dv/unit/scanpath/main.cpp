@@ -211,6 +211,8 @@ class Bench {
     top_->flush_clear_i = 0;
     top_->hold_i = 0;
     top_->tick_allow_i = 1;
+    top_->key_valid_i = 1;
+    top_->control_ready_i = 1;
   }
 
   void settings(const Settings &s) {
@@ -651,7 +653,15 @@ void test_patterns(Bench &bench, Results &results, const std::string &name, cons
   uint64_t limit = bench.cycle + 40 * (ticks * bench.shift_div + run.patterns * 64) + 200;
   uint64_t idle_cycle = 0;
   while (bench.cycle < limit) {
-    if (run.stalls) top.tick_allow_i = (stall_random() % 10) < 6;
+    // a stall withholds the tick through the scan port's own gate, the keystream or the
+    // butterfly control, which holds back only the first tick of a compressed pattern
+    if (run.stalls) {
+      const bool stall = (stall_random() % 10) >= 6;
+      const unsigned source = unsigned(stall_random() % 3);
+      top.tick_allow_i = !(stall && source == 0);
+      top.key_valid_i = !(stall && source == 1);
+      top.control_ready_i = !(stall && source == 2);
+    }
     bench.sample();
     const Sample &now = bench.now;
     if (now.boundary) ++boundaries;
@@ -670,6 +680,8 @@ void test_patterns(Bench &bench, Results &results, const std::string &name, cons
     bench.edge();
   }
   top.tick_allow_i = 1;
+  top.key_valid_i = 1;
+  top.control_ready_i = 1;
   results.check(idle_cycle != 0, "the run never went idle");
   for (unsigned i = 0; i < 24; ++i) {
     bench.sample();
