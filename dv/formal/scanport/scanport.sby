@@ -1,0 +1,29 @@
+[tasks]
+closed
+flush
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D SYNTHESIS bfs_pkg.sv bfs_transition_seq.sv bfs_phase_shifter.sv bfs_decompressor.sv bfs_compactor.sv bfs_capture_seq.sv bfs_butterfly.sv bfs_scrambler.sv bfs_scan_port.sv scanport_formal.sv --top bfs_scanport_formal
+prep -top bfs_scanport_formal
+# the reset is asynchronous; async2sync samples it at the clock edge, as the proof drives it only there
+async2sync
+closed: chformal -remove */pins_after_flush_a
+flush: chformal -remove */pins_closed_a */commit_boundary_a
+
+[files]
+../../../rtl/bfs_pkg.sv
+../../../rtl/bfs_transition_seq.sv
+../../../rtl/bfs_phase_shifter.sv
+../../../rtl/bfs_decompressor.sv
+../../../rtl/bfs_compactor.sv
+../../../rtl/bfs_capture_seq.sv
+../../../rtl/bfs_butterfly.sv
+../../../rtl/bfs_scrambler.sv
+../../../rtl/bfs_scan_port.sv
+scanport_formal.sv

@@ -1,0 +1,230 @@
+module bfs_scanport_formal
+  import bfs_pkg::*;
+#(
+    localparam cfg_t CFG = '{
+        NUM_CHAINS: 8,
+        NUM_CHANNELS: 2,
+        MAX_CHAIN_LEN: 4,
+        RS_T: CFG_DEFAULT.RS_T,
+        CAPTURE_GROUPS: 2,
+        LBIST_SEEDS: CFG_DEFAULT.LBIST_SEEDS,
+        FLUSH_VERIFY: 2,
+        GRANT_IDLE_LOG2: CFG_DEFAULT.GRANT_IDLE_LOG2,
+        SHIFT_DIV: CFG_DEFAULT.SHIFT_DIV,
+        ATTEMPT_SLOTS: CFG_DEFAULT.ATTEMPT_SLOTS,
+        LIFETIME_FAIL_LIMIT: CFG_DEFAULT.LIFETIME_FAIL_LIMIT,
+        POWER_FAIL_LIMIT: CFG_DEFAULT.POWER_FAIL_LIMIT
+    },
+    localparam int unsigned CONTROL_BITS = butterfly_bits(CFG)
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 trans_req_valid_i,
+    input trans_req_t                           trans_req_i,
+    input logic                                 quiesce_ack_i,
+    input scan_cfg_t                            active_i,
+    input logic        [                   1:0] bank_flush_slow_i,
+    input logic                                 lbist_table_ok_i,
+    input logic                                 lbist_done_i,
+    input lbist_ctrl_t                          lbist_ctrl_i,
+    input logic        [    CFG.NUM_CHAINS-1:0] lbist_chains_i,
+    input logic                                 tick_allow_i,
+    input logic                                 key_tick_valid_i,
+    input logic        [2*CFG.NUM_CHANNELS-1:0] key_tick_bits_i,
+    input logic        [      CONTROL_BITS-1:0] control_i,
+    input logic                                 control_ready_i,
+    input logic        [  CFG.NUM_CHANNELS-1:0] scan_in_i,
+    input logic        [    CFG.NUM_CHAINS-1:0] chain_out_i
+);
+
+  localparam int unsigned FLUSH_TOTAL = flush_length(CFG);
+  localparam int unsigned RUN_WIDTH = $clog2(FLUSH_TOTAL + 1);
+  localparam logic [RUN_WIDTH-1:0] FLUSH_RUN = RUN_WIDTH'(FLUSH_TOTAL);
+  localparam logic [RUN_WIDTH-1:0] VERIFY_RUN = RUN_WIDTH'(CFG.FLUSH_VERIFY);
+  localparam int unsigned FILL_LIMIT = 8;
+
+  // sequencer
+  logic trans_req_ready;
+  logic trans_rsp_valid;
+  trans_rsp_t trans_rsp;
+  logic busy;
+  logic boot_done;
+  logic core_held;
+  logic check_failed;
+  logic quiesce_req;
+  logic [1:0] bank_lock;
+  logic bank_unlock;
+  logic commit;
+  logic commit_bank;
+  scan_ctrl_t scan_ctrl;
+  scan_stat_t scan_stat;
+  logic [CFG.NUM_CHAINS-1:0] check_vector;
+  logic key_stage;
+  logic key_commit;
+  logic key_drop;
+
+  bfs_transition_seq #(
+      .CFG(CFG)
+  ) u_transition_seq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .trans_req_valid_i(trans_req_valid_i),
+      .trans_req_ready_o(trans_req_ready),
+      .trans_req_i      (trans_req_i),
+      .trans_rsp_valid_o(trans_rsp_valid),
+      .trans_rsp_o      (trans_rsp),
+      .busy_o           (busy),
+      .boot_done_o      (boot_done),
+      .core_held_o      (core_held),
+      .check_failed_o   (check_failed),
+      .quiesce_req_o    (quiesce_req),
+      .quiesce_ack_i    (quiesce_ack_i),
+      .bank_lock_o      (bank_lock),
+      .bank_unlock_o    (bank_unlock),
+      .commit_o         (commit),
+      .commit_bank_o    (commit_bank),
+      .active_i         (active_i),
+      .bank_flush_slow_i(bank_flush_slow_i),
+      .scan_ctrl_o      (scan_ctrl),
+      .scan_stat_i      (scan_stat),
+      .check_vector_i   (check_vector),
+      .lbist_table_ok_i (lbist_table_ok_i),
+      .lbist_done_i     (lbist_done_i),
+      .key_stage_o      (key_stage),
+      .key_commit_o     (key_commit),
+      .key_drop_o       (key_drop)
+  );
+
+  // scan port
+  lbist_tick_t lbist_tick;
+  logic [CFG.NUM_CHAINS-1:0] fold_chains;
+  logic key_tick_take;
+  logic control_advance;
+  logic [CFG.NUM_CHANNELS-1:0] scan_out;
+  logic scan_strobe;
+  logic [CFG.NUM_CHAINS-1:0] chain_in;
+  logic core_scan_enable;
+  logic [CFG.CAPTURE_GROUPS-1:0] core_clock_enable;
+
+  bfs_scan_port #(
+      .CFG(CFG)
+  ) u_scan_port (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .scan_ctrl_i        (scan_ctrl),
+      .active_i           (active_i),
+      .scan_stat_o        (scan_stat),
+      .check_vector_o     (check_vector),
+      .tick_allow_i       (tick_allow_i),
+      .lbist_ctrl_i       (lbist_ctrl_i),
+      .lbist_tick_o       (lbist_tick),
+      .lbist_chains_i     (lbist_chains_i),
+      .fold_chains_o      (fold_chains),
+      .key_tick_valid_i   (key_tick_valid_i),
+      .key_tick_bits_i    (key_tick_bits_i),
+      .key_tick_take_o    (key_tick_take),
+      .control_i          (control_i),
+      .control_ready_i    (control_ready_i),
+      .control_advance_o  (control_advance),
+      .scan_in_i          (scan_in_i),
+      .scan_out_o         (scan_out),
+      .scan_strobe_o      (scan_strobe),
+      .chain_in_o         (chain_in),
+      .chain_out_i        (chain_out_i),
+      .core_scan_enable_o (core_scan_enable),
+      .core_clock_enable_o(core_clock_enable)
+  );
+
+  // reset in the first cycle, free afterwards
+  logic initialized = 1'b0;
+
+  always_ff @(posedge clk) begin
+    initialized <= 1'b1;
+  end
+
+  always_comb begin
+    if (!initialized) assume (!rst_n);
+  end
+
+  // the active copy changes only in the cycle after a commit, as the bank copy does
+  logic commit_q;
+  scan_cfg_t active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_q <= 1'b1;
+      active_q <= '0;
+    end else begin
+      commit_q <= commit;
+      active_q <= active_i;
+    end
+  end
+
+  // L within the specification's limit, and F below FILL_LIMIT to keep the proof small
+  always_comb begin
+    if (rst_n && !commit_q) assume (active_i == active_q);
+    if (rst_n) begin
+      assume (active_i.chain_length <= $bits(active_i.chain_length)'(CFG.MAX_CHAIN_LEN));
+      assume (active_i.fill < $bits(active_i.fill)'(FILL_LIMIT));
+    end
+  end
+
+  // the chains as the core sees them: a shift moves every chain with all enables, zero in
+  // and the bit on chain_out leaves; any other clock of the core ends the zero runs
+  logic core_shift;
+  logic core_clocked;
+  logic [RUN_WIDTH-1:0] zero_in_q;
+  logic [RUN_WIDTH-1:0] zero_out_q;
+  logic verified_q;
+  logic open_q;
+
+  assign core_clocked = core_clock_enable != '0;
+  assign core_shift   = core_scan_enable && core_clock_enable == '1 && chain_in == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zero_in_q  <= '0;
+      zero_out_q <= '0;
+    end else if (core_clocked && !core_shift) begin
+      zero_in_q  <= '0;
+      zero_out_q <= '0;
+    end else if (core_shift) begin
+      if (zero_in_q != FLUSH_RUN) zero_in_q <= zero_in_q + 1'b1;
+      if (chain_out_i != '0) zero_out_q <= '0;
+      else if (zero_out_q != VERIFY_RUN) zero_out_q <= zero_out_q + 1'b1;
+    end
+  end
+
+  // a flush seen at the core ports since the sequencer last started one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verified_q <= 1'b0;
+      open_q <= 1'b0;
+    end else begin
+      if (scan_ctrl.flush_clear) verified_q <= 1'b0;
+      else if (zero_in_q == FLUSH_RUN && zero_out_q == VERIFY_RUN) verified_q <= 1'b1;
+      open_q <= scan_ctrl.open;
+    end
+  end
+
+  // pins zero while closed
+  pins_closed_a :
+  assert property (@(posedge clk) !rst_n || open_q || (!scan_strobe && scan_out == '0));
+
+  // no pin bit, pattern or commit before a verified flush
+  pins_after_flush_a :
+  assert property (@(posedge clk) !rst_n || !(scan_strobe || scan_out != '0 || scan_ctrl.run ||
+                                              commit) || verified_q);
+
+  // commit only at a pattern boundary, with the core at rest
+  commit_boundary_a :
+  assert property (@(posedge clk) !rst_n || !commit ||
+                   (scan_stat.idle && !scan_strobe && core_clock_enable == '0));
+
+  logic unused_outputs;
+  assign unused_outputs = ^{trans_rsp_valid, trans_rsp, busy, boot_done, core_held, check_failed,
+                            quiesce_req, bank_lock, bank_unlock, commit_bank, key_stage,
+                            key_commit, key_drop, lbist_tick, fold_chains, key_tick_take,
+                            control_advance};
+
+endmodule

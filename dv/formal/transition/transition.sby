@@ -1,0 +1,16 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D SYNTHESIS bfs_pkg.sv bfs_transition_seq.sv transition_formal.sv --top bfs_transition_formal
+prep -top bfs_transition_formal
+# the reset is asynchronous; async2sync samples it at the clock edge, as the proof drives it only there
+async2sync
+
+[files]
+../../../rtl/bfs_pkg.sv
+../../../rtl/bfs_transition_seq.sv
+transition_formal.sv

@@ -1,0 +1,154 @@
+module bfs_transition_formal (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      trans_req_valid_i,
+    input bfs_pkg::trans_req_t       trans_req_i,
+    input logic                      quiesce_ack_i,
+    input bfs_pkg::scan_cfg_t        active_i,
+    input logic                [1:0] bank_flush_slow_i,
+    input bfs_pkg::scan_stat_t       scan_stat_i,
+    input logic                [7:0] check_vector_i,
+    input logic                      lbist_table_ok_i,
+    input logic                      lbist_done_i
+);
+
+  import bfs_pkg::*;
+
+  localparam cfg_t CFG = '{
+      NUM_CHAINS: 8,
+      NUM_CHANNELS: 2,
+      MAX_CHAIN_LEN: 8,
+      RS_T: CFG_DEFAULT.RS_T,
+      CAPTURE_GROUPS: CFG_DEFAULT.CAPTURE_GROUPS,
+      LBIST_SEEDS: CFG_DEFAULT.LBIST_SEEDS,
+      FLUSH_VERIFY: 4,
+      GRANT_IDLE_LOG2: CFG_DEFAULT.GRANT_IDLE_LOG2,
+      SHIFT_DIV: CFG_DEFAULT.SHIFT_DIV,
+      ATTEMPT_SLOTS: CFG_DEFAULT.ATTEMPT_SLOTS,
+      LIFETIME_FAIL_LIMIT: CFG_DEFAULT.LIFETIME_FAIL_LIMIT,
+      POWER_FAIL_LIMIT: CFG_DEFAULT.POWER_FAIL_LIMIT
+  };
+  localparam int unsigned FLUSH_TOTAL = flush_length(CFG);
+  localparam int unsigned ABORT_BOUND = FLUSH_TOTAL + 32;
+  localparam int unsigned SLOW_ABORT_BOUND = FLUSH_TOTAL * CFG.SHIFT_DIV + 32;
+  localparam int unsigned AGE_WIDTH = 8;
+
+  logic trans_req_ready;
+  logic trans_rsp_valid;
+  trans_rsp_t trans_rsp;
+  logic busy;
+  logic boot_done;
+  logic core_held;
+  logic check_failed;
+  logic quiesce_req;
+  logic [1:0] bank_lock;
+  logic bank_unlock;
+  logic commit;
+  logic commit_bank;
+  scan_ctrl_t scan_ctrl;
+  logic key_stage;
+  logic key_commit;
+  logic key_drop;
+
+  bfs_transition_seq #(
+      .CFG(CFG)
+  ) u_transition_seq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .trans_req_valid_i(trans_req_valid_i),
+      .trans_req_ready_o(trans_req_ready),
+      .trans_req_i      (trans_req_i),
+      .trans_rsp_valid_o(trans_rsp_valid),
+      .trans_rsp_o      (trans_rsp),
+      .busy_o           (busy),
+      .boot_done_o      (boot_done),
+      .core_held_o      (core_held),
+      .check_failed_o   (check_failed),
+      .quiesce_req_o    (quiesce_req),
+      .quiesce_ack_i    (quiesce_ack_i),
+      .bank_lock_o      (bank_lock),
+      .bank_unlock_o    (bank_unlock),
+      .commit_o         (commit),
+      .commit_bank_o    (commit_bank),
+      .active_i         (active_i),
+      .bank_flush_slow_i(bank_flush_slow_i),
+      .scan_ctrl_o      (scan_ctrl),
+      .scan_stat_i      (scan_stat_i),
+      .check_vector_i   (check_vector_i),
+      .lbist_table_ok_i (lbist_table_ok_i),
+      .lbist_done_i     (lbist_done_i),
+      .key_stage_o      (key_stage),
+      .key_commit_o     (key_commit),
+      .key_drop_o       (key_drop)
+  );
+
+  // reset in the first cycle, free afterwards
+  logic initialized = 1'b0;
+
+  always_ff @(posedge clk) begin
+    initialized <= 1'b1;
+  end
+
+  always_comb begin
+    if (!initialized) assume (!rst_n);
+  end
+
+  // age of the oldest abort that has not yet reached mission or the held core; quiesce_req
+  // falls one cycle after mission unless an entry is taken in that cycle. A flush at the
+  // shift rate in the window of the abort allows the longer bound.
+  logic abort_taken;
+  logic reached;
+  logic aborting_q;
+  logic slow_q;
+  logic [AGE_WIDTH-1:0] age_q;
+
+  assign abort_taken = trans_req_valid_i && trans_req_ready && trans_req_i.kind == TRANS_ABORT;
+  assign reached = (!busy && !scan_ctrl.run) || core_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aborting_q <= 1'b0;
+      slow_q <= 1'b0;
+      age_q <= '0;
+    end else if (aborting_q && !reached) begin
+      if (age_q != '1) age_q <= age_q + 1'b1;
+      slow_q <= slow_q || u_transition_seq.slow_q;
+    end else if (abort_taken) begin
+      aborting_q <= 1'b1;
+      slow_q <= u_transition_seq.slow_q;
+      age_q <= AGE_WIDTH'(1);
+    end else begin
+      aborting_q <= 1'b0;
+      slow_q <= 1'b0;
+      age_q <= '0;
+    end
+  end
+
+  abort_bound_a :
+  assert property (@(posedge clk) !rst_n || !aborting_q || reached ||
+                   age_q < AGE_WIDTH'(slow_q ? SLOW_ABORT_BOUND : ABORT_BOUND));
+
+  // scan enable, flush and a held core only while quiesced
+  quiesce_cover_a :
+  assert property (@(posedge clk) !rst_n || !(scan_ctrl.scan_enable || scan_ctrl.flush_shift) ||
+                   quiesce_req);
+
+  held_closed_a :
+  assert property (@(posedge clk) !rst_n || !core_held ||
+                   (scan_ctrl.hold && !scan_ctrl.open && !scan_ctrl.run && quiesce_req));
+
+  // the check window lies inside the flush, and a stop never runs patterns
+  check_window_a :
+  assert property (@(posedge clk) !rst_n || !scan_ctrl.flush_check || scan_ctrl.flush_shift);
+
+  stop_run_a :
+  assert property (@(posedge clk) !rst_n || !scan_ctrl.stop || !scan_ctrl.run);
+
+  lbist_closed_a :
+  assert property (@(posedge clk) !rst_n || scan_ctrl.mode != MODE_LBIST || !scan_ctrl.open);
+
+  logic unused_outputs;
+  assign unused_outputs = ^{trans_rsp_valid, trans_rsp, busy, boot_done, check_failed, bank_lock,
+                            bank_unlock, commit, commit_bank, key_stage, key_commit, key_drop};
+
+endmodule
