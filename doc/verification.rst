@@ -974,6 +974,244 @@ flush, shift, capture, unload and exit flush of a CPU run and an APB
 access that ends in the cycle of a launch pulse. Every test prints the number of shifts and capture phases checked against the
 model.
 
+The cover points below are SVA cover properties in the RTL. The abort points
+sit in ``bfs_top``, which sees both sources. An abort counts as an APB abort
+when the register block has issued one since the sequencer last took an
+abort, otherwise as a TAP abort (a CONFIG abort, a TAP reset or a grant
+expiry). Its phase is that of the sequencer, the capture sequencer or the
+LBIST engine in the cycle in which the sequencer takes it. The tests named
+were seen to hit each point in a run of every test of the default point and
+of ``unit-scanpath`` with cover counting on. No test hits the three points
+marked as a known issue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - module
+     - what it shows
+     - test that hits it
+   * - ``cp_abort_ack_wait_tap``
+     - ``bfs_top``
+     - abort from the TAP side while the sequencer waits for ``quiesce_ack``
+     - ``abort_phases``
+   * - ``cp_abort_ack_wait_apb``
+     - ``bfs_top``
+     - APB abort while the sequencer waits for ``quiesce_ack``
+     - ``scheduler_abort_phases``, ``abort_meets_grant``
+   * - ``cp_abort_entry_flush_tap``
+     - ``bfs_top``
+     - abort from the TAP side in the flush of an entry
+     - ``abort_in_entry_flush``, ``abort_phases``, ``lbist_abort_phases``
+   * - ``cp_abort_entry_flush_apb``
+     - ``bfs_top``
+     - APB abort in the flush of an entry
+     - ``scheduler_abort_phases``, ``abort_meets_grant``
+   * - ``cp_abort_verify_tap``
+     - ``bfs_top``
+     - abort from the TAP side in the check after the flush
+     - ``abort_at_entry_commit``
+   * - ``cp_abort_verify_apb``
+     - ``bfs_top``
+     - APB abort in the check after the flush
+     - none (known issue)
+   * - ``cp_abort_mask_tap``
+     - ``bfs_top``
+     - abort from the TAP side in a mask tick
+     - ``abort_phases``
+   * - ``cp_abort_mask_apb``
+     - ``bfs_top``
+     - APB abort in a mask tick
+     - ``apb_run_and_abort``, ``apb_random_c``
+   * - ``cp_abort_fill_tap``
+     - ``bfs_top``
+     - abort from the TAP side in a fill tick
+     - ``abort_phases``
+   * - ``cp_abort_fill_apb``
+     - ``bfs_top``
+     - APB abort in a fill tick
+     - ``tap_and_apb_abort``
+   * - ``cp_abort_shift_tap``
+     - ``bfs_top``
+     - abort from the TAP side in a shift tick of a pattern
+     - ``abort_phases``, ``lbist_abort_phases``
+   * - ``cp_abort_shift_apb``
+     - ``bfs_top``
+     - APB abort in a shift tick of a pattern
+     - ``apb_abort_tap_session``, ``scheduler_abort_phases``
+   * - ``cp_abort_launch_tap``
+     - ``bfs_top``
+     - abort from the TAP side whose stop reaches the pins with a launch pulse, so that its capture pulse is blocked
+     - ``abort_phases``, ``lbist_abort_phases``
+   * - ``cp_abort_launch_apb``
+     - ``bfs_top``
+     - the same for an APB abort
+     - ``lbist_apb_abort_capture``, ``scheduler_abort_phases``
+   * - ``cp_abort_capture_tap``
+     - ``bfs_top``
+     - abort from the TAP side in a capture phase
+     - ``abort_phases``, ``lbist_abort_phases``
+   * - ``cp_abort_capture_apb``
+     - ``bfs_top``
+     - APB abort in a capture phase
+     - ``lbist_apb_abort_capture``, ``scheduler_abort_phases``
+   * - ``cp_abort_unload_tap``
+     - ``bfs_top``
+     - abort from the TAP side in an LBIST unload
+     - ``lbist_abort_phases``
+   * - ``cp_abort_unload_apb``
+     - ``bfs_top``
+     - APB abort in an LBIST unload
+     - ``scheduler_abort_phases``
+   * - ``cp_abort_seed_compare_tap``
+     - ``bfs_top``
+     - abort from the TAP side while the LBIST engine compares a seed's signature
+     - none (known issue)
+   * - ``cp_abort_seed_compare_apb``
+     - ``bfs_top``
+     - APB abort while the LBIST engine compares a seed's signature
+     - none (known issue)
+   * - ``cp_abort_exit_flush_tap``
+     - ``bfs_top``
+     - abort from the TAP side in the flush of an exit
+     - ``lbist_abort_phases``, ``tlr_in_entry_flush``
+   * - ``cp_abort_exit_flush_apb``
+     - ``bfs_top``
+     - APB abort in the flush of an exit
+     - ``scheduler_abort_phases``, ``tap_and_apb_abort``
+   * - ``cp_keystream_stall_tick``
+     - ``bfs_scan_port``
+     - a tick inside a pattern is due but withheld because no keystream is
+       offered
+     - ``unit-scanpath`` (keystream stalls)
+   * - ``cp_keystream_stall_boundary``
+     - ``bfs_scan_port``
+     - the first tick of a compressed pattern is due but withheld for its
+       keystream or its butterfly control
+     - ``keystream_underrun``, ``scramble_compressed``
+   * - ``cp_fifo_full``
+     - ``bfs_keystream``
+     - all four blocks of the stream 0 FIFO are held
+     - ``scramble_compressed``, ``keystream_underrun``
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on small wrappers in ``dv/formal``. Each
+wrapper instantiates the units at the size given below, applies the reset in
+the first cycle and leaves it free afterwards (``async2sync`` samples it at
+the clock), and leaves every other input free unless an assumption below
+restricts it. The RTL is read with ``SYNTHESIS`` defined, and each property
+is also a concurrent assertion of the same name in the RTL, where it runs in
+every simulation: in ``bfs_transition_seq``, ``bfs_scan_port`` and
+``bfs_keystream``, and in ``bfs_top`` for the properties that span the
+sequencer and the scan port. An undecided proof, a time-out or a missing
+engine fails the target.
+
+The sequencer and the scan port proof drive the sequencer with arbitrary
+requests, acknowledges, bank bits and core outputs. The active settings change
+only in the cycle after a commit, as the active copy does. The flush
+properties define a verified flush at the core ports, independently of the
+check vector: since the sequencer last started a flush, the core has shifted
+``MAX_CHAIN_LEN + FLUSH_VERIFY`` times in a row with every clock enable and
+zero chain inputs, the last ``FLUSH_VERIFY`` of them with zero chain outputs.
+The abort bound is counted from the
+cycle in which the sequencer takes the abort until it is in mission (or
+holds the core after a failed check), so a second abort does not restart it.
+``quiesce_req`` falls one cycle later, unless an entry is taken in that
+cycle.
+
+The keystream proof models the AES engine with at most two blocks in flight
+and results in order. The session key is non-zero, and neither counter
+reaches 2^64 - 1 (2^64 blocks at 20 cycles each are far beyond any session).
+A key is the value of ``key_o`` from the cycle it is taken until it changes,
+so one key covers one load between two clears. That the session key differs
+between grants is a property of the authenticator's nonce, not of this unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - unit
+     - size
+     - unbounded or depth
+     - result
+     - run time
+   * - ``abort_bound_a``: an abort reaches mission or the held core within
+       ``MAX_CHAIN_LEN + FLUSH_VERIFY + 32`` cycles, or
+       ``(MAX_CHAIN_LEN + FLUSH_VERIFY) x SHIFT_DIV + 32`` when the flush
+       at the shift rate is selected in its window
+     - ``bfs_transition_seq``
+     - ``MAX_CHAIN_LEN`` 8, ``FLUSH_VERIFY`` 4, ``SHIFT_DIV`` 4
+     - unbounded (abc pdr)
+     - proved
+     - 129 (87)
+   * - ``quiesce_cover_a``, ``held_closed_a``, ``check_window_a``,
+       ``stop_run_a``, ``lbist_closed_a``: scan enable and flush only while
+       ``quiesce_req`` is high, a held core closed with its enables at zero
+       and no run, the check window inside the flush, no run with a stop, no
+       open pin in LBIST
+     - ``bfs_transition_seq``
+     - as above
+     - unbounded (abc pdr)
+     - proved
+     - in the run above
+   * - ``pins_closed_a``: no strobe and a zero ``scan_out`` in the cycle
+       after the pins were closed
+     - ``bfs_transition_seq`` and ``bfs_scan_port``
+     - 8 chains, 2 channels, ``MAX_CHAIN_LEN`` 4, ``FLUSH_VERIFY`` 2, 2
+       capture groups, ``SHIFT_DIV`` 4, L at most 4, F below 8
+     - unbounded (abc pdr)
+     - proved
+     - 58 (32)
+   * - ``commit_boundary_a``: a commit only while no pattern runs, with no
+       strobe and the core enables at zero
+     - ``bfs_transition_seq`` and ``bfs_scan_port``
+     - as above
+     - unbounded (abc pdr)
+     - proved
+     - in the run above
+   * - ``pins_after_flush_a``: no strobe, ``scan_out`` bit, run or commit
+       before a verified flush
+     - ``bfs_transition_seq`` and ``bfs_scan_port``
+     - as above
+     - unbounded (abc pdr)
+     - proved
+     - 214 (141)
+   * - ``counter_issue_unique_a``: no counter value twice under one key, per
+       stream, with the lemmas ``request_counter_a`` and
+       ``counter_above_a``
+     - ``bfs_keystream``
+     - 64 chains, 2 channels
+     - unbounded (k-induction, depth 20)
+     - proved
+     - 21 (9)
+   * - ``cleared_a``: in the cycle after a clear the key, ``key_o``, both
+       counters, the four FIFO blocks, the tick bits, the stream 1 staging,
+       next and current control are zero and nothing is offered
+     - ``bfs_keystream``
+     - 64 chains, 2 channels
+     - unbounded (abc pdr)
+     - proved
+     - 50 (26)
+   * - ``fifo_push_a``, ``fifo_pop_a``, ``fifo_count_a``: the FIFO neither
+       overflows nor underflows
+     - ``bfs_keystream``
+     - 64 chains, 2 channels
+     - unbounded (abc pdr)
+     - proved
+     - in the run above
+
+The run times are wall-clock seconds of one ``make -j2 formal`` on a shared
+8-core machine at a load average of about 16, with the CPU seconds in
+parentheses. The whole target took 216 seconds and 255 CPU seconds. The
+property directed engine varies from run to run: the sequencer proof took 24
+CPU seconds in an earlier run of the same proof. The scan port proof runs at
+a shorter flush than the sequencer proof (``MAX_CHAIN_LEN`` 4 against 8),
+with two capture groups and the limits on L and F, because at
+``MAX_CHAIN_LEN`` 8, ``FLUSH_VERIFY`` 4, four groups and free settings the
+engine had not closed it after ten minutes.
+
 Results
 -------
 
