@@ -57,8 +57,7 @@ module bfs_transition_seq
   localparam logic [COUNT_WIDTH-1:0] CHECK_START = COUNT_WIDTH'(CFG.MAX_CHAIN_LEN);
   localparam logic [RATE_WIDTH-1:0] SLOW_RELOAD = RATE_WIDTH'(CFG.SHIFT_DIV - 1);
 
-  // the scan port makes the check vector final 4 cycles after the last shift,
-  // and one more cycle registers its reduction
+  // the check vector is final 4 cycles after the last shift, and its OR one cycle later
   localparam logic [COUNT_WIDTH-1:0] CHECK_WAIT = COUNT_WIDTH'(4);
 
   // run falls, then the capture sequencer needs two cycles to show it
