@@ -977,7 +977,7 @@ model.
 The cover points below are SVA cover properties in the RTL. The abort points
 sit in ``bfs_top``, which sees both sources. An abort counts as an APB abort
 when the register block has issued one since the sequencer last took an
-abort, otherwise as a TAP abort (a CONFIG abort, a TAP reset or a grant
+abort and the scheduler has not yet reported it done, otherwise as a TAP abort (a CONFIG abort, a TAP reset or a grant
 expiry). Its phase is that of the sequencer, the capture sequencer or the
 LBIST engine in the cycle in which the sequencer takes it. The tests named
 were seen to hit each point in a run of every test of the default point and
