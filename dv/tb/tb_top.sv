@@ -134,8 +134,11 @@ module tb_top
   logic [NUM_CHANNELS-1:0] block_scan_out;
   logic                    core_quiesce_ack;
 
+  // the synthesized netlist is built at the default point and takes no parameter
   bfs_top #(
+`ifndef TB_GATE_LEVEL
       .CFG(TB_CFG)
+`endif
   ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
