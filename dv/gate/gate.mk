@@ -13,3 +13,10 @@ GATE_RESET_SOURCES = rtl/bfs_pkg.sv dv/gate/tb_gate_reset.sv
 GATE_TOP_SOURCES = rtl/bfs_pkg.sv $(filter-out $(RTL_FILES),$(TOP_SOURCES))
 GATE_TOP_DEFINES = +define+TB_GATE_LEVEL
 GATE_TOP_TESTS = compressed_manufacturing lbist_manufacturing
+
+# deliberate test bugs, each in its own copy of the netlist, and the failure each check must report
+GATE_PROBE_DIR = $(GATE_DIR)/probes
+GATE_RESET_PROBE = strobe_without_reset
+GATE_RESET_PROBE_MESSAGE = scan_strobe is x in reset
+GATE_TOP_PROBE = compactor_inverted
+GATE_TOP_PROBE_MESSAGE = scan_out at shift
