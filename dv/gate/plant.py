@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Write a copy of the synthesized netlist with one deliberate test bug."""
 
 import argparse
 import re
