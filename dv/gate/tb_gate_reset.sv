@@ -14,7 +14,9 @@ module tb_gate_reset;
   localparam int unsigned RESET_FALL_TIME = 300;
   localparam int unsigned RESET_CHECK_TIME = 900;
   localparam int unsigned RESET_CYCLES = 16;
-  localparam int unsigned WINDOW_CYCLES = 4000;
+  localparam int unsigned WINDOW_CYCLES = 5000;
+  localparam int unsigned MISSION_RESET_CYCLE = 2000;
+  localparam int unsigned MISSION_RESET_CYCLES = 8;
   localparam int unsigned OTP_LATENCY = 8;
   localparam int unsigned APB_WAITING_READ_CYCLE = 10;
   localparam int unsigned APB_IDLE_READ_CYCLE = 40;
@@ -125,9 +127,11 @@ module tb_gate_reset;
   int unsigned cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
+  int unsigned reset_checks = 0;
   logic system_in_reset;
   logic known_window;
-  assign system_in_reset = cycle >= 1 && cycle <= RESET_CYCLES;
+  assign system_in_reset = (cycle >= 1 && cycle <= RESET_CYCLES) ||
+      (cycle > MISSION_RESET_CYCLE && cycle <= MISSION_RESET_CYCLE + MISSION_RESET_CYCLES);
   assign known_window = cycle > RESET_CYCLES && cycle <= RESET_CYCLES + WINDOW_CYCLES;
 
   // Both resets start unknown and fall before the first clock edge, so every register of the
@@ -139,6 +143,17 @@ module tb_gate_reset;
     rst_n  = 1'b0;
     trst_n = 1'b0;
     wait (cycle == RESET_CYCLES);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // rst_n alone, from mission mode after the boot flush
+    wait (cycle == MISSION_RESET_CYCLE);
+    #(RESET_FALL_TIME);
+    rst_n = 1'b0;
+    #(RESET_CHECK_TIME - RESET_FALL_TIME);
+    check_reset_values();
+    reset_checks++;
+    wait (cycle == MISSION_RESET_CYCLE + MISSION_RESET_CYCLES);
     @(negedge clk);
     rst_n = 1'b1;
   end
@@ -197,6 +212,7 @@ module tb_gate_reset;
   end
 
   always @(negedge clk) begin
+    if (rst_n !== 1'b1) otp_due.delete();
     otp_rsp_valid <= 1'b0;
     if (otp_due.size() != 0 && otp_due[0] == cycle) begin
       void'(otp_due.pop_front());
@@ -252,11 +268,17 @@ module tb_gate_reset;
     apb_read(APB_UNMAPPED_ADDRESS);
   end
 
-  // boot flush end, seen as the fall of quiesce_req
+  // boot flush end after each release, seen as the fall of quiesce_req
   int unsigned quiesce_release_cycle = 0;
+  int unsigned mission_quiesce_release_cycle = 0;
   always @(posedge clk) begin
-    if (known_window && quiesce_req === 1'b0 && quiesce_release_cycle == 0) begin
-      quiesce_release_cycle <= cycle - RESET_CYCLES;
+    if (known_window && quiesce_req === 1'b0) begin
+      if (cycle <= MISSION_RESET_CYCLE && quiesce_release_cycle == 0) begin
+        quiesce_release_cycle <= cycle - RESET_CYCLES;
+      end
+      if (cycle > MISSION_RESET_CYCLE + MISSION_RESET_CYCLES && mission_quiesce_release_cycle == 0) begin
+        mission_quiesce_release_cycle <= cycle - MISSION_RESET_CYCLE - MISSION_RESET_CYCLES;
+      end
     end
   end
 
@@ -264,11 +286,10 @@ module tb_gate_reset;
     wait (cycle == RESET_CYCLES + WINDOW_CYCLES + 1);
     $display("gate reset: outputs checked for %0d cycles of reset and %0d after its release",
              RESET_CYCLES, WINDOW_CYCLES);
-    if (quiesce_release_cycle != 0) begin
-      $display("gate reset: quiesce_req released %0d cycles after reset", quiesce_release_cycle);
-    end else begin
-      $display("gate reset: quiesce_req still asserted at the end of the window");
-    end
+    $display("gate reset: quiesce_req released %0d cycles after the reset from X",
+             quiesce_release_cycle);
+    $display("gate reset: quiesce_req released %0d cycles after the reset in mission mode",
+             mission_quiesce_release_cycle);
     $finish;
   end
 
@@ -306,8 +327,6 @@ module tb_gate_reset;
     end
   endfunction
 
-  int unsigned reset_checks = 0;
-
   initial begin
     #(RESET_CHECK_TIME);
     check_reset_values();
@@ -337,7 +356,7 @@ module tb_gate_reset;
 
   // the accesses and the IDCODE scan completed with the specified values
   final begin
-    assert (reset_checks == RESET_CYCLES + 1)
+    assert (reset_checks == RESET_CYCLES + MISSION_RESET_CYCLES + 2)
     else $error("%0d reset checks ran", reset_checks);
     assert (apb_reads_done == 3)
     else $error("%0d of 3 reads completed", apb_reads_done);
