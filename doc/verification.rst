@@ -971,6 +971,141 @@ record holds another number of captures than 4,096 or a capture sequence
 that differs between patterns, and when the good machine differs from the
 recorded run.
 
+Gate level
+----------
+
+``make gate-level`` runs the netlist of ``make synth`` (``build/synth/bfs_top.v``,
+the default point in the slow-corner RVT cells of ASAP7) in the second
+simulator, twice: under a reset testbench in four states, and inside the
+top-level harness. It is a release check of ``make pnr`` and is not part of
+the test command. It synthesizes the current RTL first. The cells are
+simulated with the functional models of the RVT cells and the empty modules
+of the physical cells that the ASAP7 platform of OpenROAD-flow-scripts
+provides (``platforms/asap7/verilog/stdcell``). Those models are the
+typical-corner files, whose cell functions are the same as those of the
+slow-corner cells. Specify blocks and timing checks are off, so the runs check
+function and reset behaviour, and timing is left to the static timing of
+synthesis and layout.
+
+Reset from X
+~~~~~~~~~~~~
+
+``make gate-reset`` runs ``dv/gate/tb_gate_reset.sv`` around the netlist.
+No register is initialized, so every flop starts at X. ``rst_n`` and
+``trst_n`` start at X and fall at 300 ps, before the first edge of ``clk``
+at 1,111 ps, and stay low for 16 ``clk`` cycles. ``rst_n`` is then released
+at a falling edge of ``clk``, and ``trst_n`` at the next falling edge of
+``tck`` with TMS high. Every other input is known from time zero. The
+testbench answers every OTP request with an erased word 8 cycles later,
+holds ``entropy_valid`` high, acknowledges quiesce one cycle after
+``quiesce_req`` and returns zeros on ``chain_out``, so the boot load and the
+boot flush run inside the window. An APB read of ID starts during the
+reset and must complete after it. After the release the TAP reads IDCODE
+through an IR and a DR scan, and the APB reads ID and an unmapped address.
+At cycle 2,000, in mission mode after the boot flush, ``rst_n`` alone falls
+300 ps after a rising edge of ``clk`` for 8 cycles, and the boot runs again.
+OTP responses still due when ``rst_n`` falls are dropped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - when
+     - outputs
+   * - reset value, as given in the interface specification (Clocks and
+       resets)
+     - 600 ps after each fall of ``rst_n``, before the next clock edge,
+       and at every falling edge of ``clk`` while ``rst_n`` is low
+     - ``alarm_o``, ``irq_o``, ``pready``, ``pslverr``, ``scan_strobe``,
+       ``scan_out``, ``chain_in``, ``core_scan_enable``,
+       ``core_clock_enable``, ``quiesce_req``, ``otp_req_valid``,
+       ``entropy_ready``, and ``tdo_oe`` and ``tdo`` while ``trst_n`` is low
+   * - known (neither X nor Z)
+     - at every rising edge of ``clk`` from the first after the release of
+       ``rst_n`` from X to 5,000 cycles later, and for ``tdo_oe`` also at every
+       rising edge of ``tck`` in that window
+     - ``alarm_o``, ``irq_o``, ``pready``, ``pslverr``, ``scan_strobe``,
+       ``core_scan_enable``, ``core_clock_enable``, ``quiesce_req``,
+       ``otp_req_valid``, ``entropy_ready``, ``tdo_oe``
+   * - function
+     - at the end of the run
+     - the read started in reset returns 0x4246_5301, as does the later
+       read of ID, both without ``pslverr``, the unmapped read returns zero
+       with ``pslverr``, and the TAP reads IDCODE 0x1BF5_1001
+
+A failed assertion fails the target, and so does a log without the closing
+line of the testbench. In the run of the current netlist every check
+passed, and ``quiesce_req`` fell 1,101 cycles after each release, at the
+end of the boot flush. The same testbench on the RTL in the same simulator
+also passes, with the same figures.
+
+Top-level test on the netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-top`` builds the top-level harness with the netlist in place of
+the RTL. Only the package of the RTL is compiled with it, for the
+testbench's types, and ``TB_GATE_LEVEL`` drops the configuration parameter
+from the instance of ``bfs_top`` in ``tb_top``. The harness reaches the
+design through the ports of ``tb_top`` only, so no other change is needed.
+The run is in two states with the random initial state of every top-level
+test, and every checker of the RTL run is active. It runs
+``compressed_manufacturing`` (authentication and a scrambled compressed
+session) and ``lbist_manufacturing`` (three LBIST runs of five seeds), and
+fails unless each test reports a pass.
+
+Probes
+~~~~~~
+
+``make gate-probes`` shows that both checks catch a fault of the netlist.
+Each row is a deliberate test bug, planted by ``dv/gate/plant.py`` into its
+own copy of the netlist and never into the design. The copy must build and
+then fail its check with the report in the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - probe
+     - change in the copy
+     - check
+     - report
+   * - ``strobe_without_reset``
+     - the ``scan_strobe`` register is a flop without asynchronous reset
+     - ``gate-reset``
+     - ``scan_strobe`` is X 600 ps after ``rst_n`` falls from X
+   * - ``compactor_inverted``
+     - channel 3 of the compactor registers the complement of its input
+     - ``gate-top``
+     - ``scan_out`` differs from the model from the first shift
+
+Run times
+~~~~~~~~~
+
+The times below are wall-clock seconds of single runs with ``JOBS=2``, on a
+machine shared with other builds (load average 17 to 26 on 8 cores).
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - make target
+     - seconds
+   * - synthesis of the whole design
+     - ``synth``
+     - 25 to 51
+   * - reset testbench, compile and 5,016 cycles
+     - ``gate-reset``
+     - 2.5
+   * - harness build around the netlist
+     - ``gate-build-top``
+     - 49 to 101
+   * - ``compressed_manufacturing`` and ``lbist_manufacturing`` (91,343
+       cycles)
+     - ``gate-top``
+     - 7
+   * - both probes, with their own synthesis and harness build
+     - ``gate-probes``
+     - 141
+
 Cover points
 ------------
 
