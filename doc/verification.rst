@@ -1053,6 +1053,10 @@ test, and every checker of the RTL run is active. It runs
 session) and ``lbist_manufacturing`` (three LBIST runs of five seeds), and
 fails unless each test reports a pass.
 
+The whole default run of the harness (``--test-all``, 135 tests at the
+default point) was also run once on the netlist of this build, with the
+binary of ``make gate-top``, and every test passed in 341 seconds.
+
 Probes
 ~~~~~~
 
