@@ -151,7 +151,7 @@ Build points
      - 2
      - 4
      - 24
-     - sweep set
+     - sweep set and the abort tests
    * - ``top-mid``
      - 128
      - 4
@@ -159,7 +159,7 @@ Build points
      - 3
      - 4
      - 24
-     - sweep set
+     - sweep set and the abort tests
    * - ``top-large``
      - 512
      - 16
@@ -180,7 +180,10 @@ Build points
 The sample core has 32 cells per chain at every point. The sweep set is
 ``compressed_manufacturing``, ``full_returned``, ``abort_phases``,
 ``flush_two_stuck_chains``, ``rst_mid_shift_compressed``,
-``reauthenticate``, ``config_interleave`` and the four record tests.
+``reauthenticate``, ``config_interleave`` and the four record tests. The
+abort tests are ``abort_sources_compressed``, ``lbist_abort_sources`` and
+``abort_sources_cpu_run``. They are left out at the large point, where
+every one of their grants pays for two flushes of 4,160 shifts.
 ``top-records`` checks the model's RS encoder against reedsolo for ``RS_T``
 2, 3, 4 and 8. At the same points it checks that reedsolo and galois both
 decode every corrupted record of ``record_parity_errors`` and
@@ -246,8 +249,8 @@ Tests
      - three failures lock the TAP, ``trst_n`` keeps the lock, ``rst_n``
        clears it
    * - ``lifetime_lock``
-     - fifteen logged failures and one more program the lock word, the
-       lock holds after boot
+     - fifteen logged failures and one more program the lock word and
+       raise the alarm, and the lock and the alarm hold after boot
    * - ``log_full_at_boot``
      - the last slot is used, then challenges are refused with
        ``REFUSE_LOG_FULL``, also after boot
@@ -262,8 +265,9 @@ Tests
      - TAP reset in compressed scan ends the session
    * - ``grant_expiry_idle``
      - tester silent in compressed scan, the grant ends no earlier than
-       2^GRANT_IDLE_LOG2 cycles after the last delivered command and
-       reaches mission within the abort bound after it
+       2^GRANT_IDLE_LOG2 cycles after the last delivered command, the last
+       strobe comes at most 16 cycles of crossing and two ticks after that,
+       and mission follows within the abort bound
    * - ``abort_phases``
      - CONFIG abort while waiting for the acknowledge (no flush follows),
        in the flush, in mask, fill and shift ticks and at up to 40 points
@@ -362,6 +366,43 @@ Tests
      - fourteen random steps (sessions in either scan mode with random D
        and G, patterns, aborts, wrong responses, bank writes and reads,
        status checks) with random OTP latency and backpressure
+   * - ``lifecycle_at_boot``
+     - boots with each base state in the device record and with advance
+       words 1, 2, 3 and 4 over lower and higher base states: the
+       lifecycle of both status words is the larger of the two, and a
+       challenge one level above the lifecycle's highest is refused. An
+       uncorrectable device record with the field bit in the advance word
+       boots in the field with ``keystore_error``
+   * - ``otp_four_outstanding``
+     - OTP read latency 23 and ``otp_req_ready`` always high: four reads
+       are outstanding at boot, and the loaded keys open a compressed
+       session
+   * - ``crossing_reset_drops``
+     - a CONFIG write whose command leaves the TAP with the ``tck`` edge
+       out of Update-DR, ``tck`` then held and ``trst_n`` 0 to 8 cycles
+       later: the word reads either its old or its new value, and at 0
+       cycles the write is lost. The same with ``rst_n`` 0 to 4 cycles
+       later: after boot the word reads its reset value and ``dropped`` is
+       set, because the held ``tck`` leaves the handshake open, so a
+       transfer caught by the reset is discarded and not delivered after it
+   * - ``lock_in_session``, ``permanent_lock_in_session``
+     - a wrong RESPONSE in a compressed session is the third failure of the
+       power cycle, or with fifteen failures in the log the sixteenth
+       lifetime failure: the lock ends the grant, the pins close and
+       mission follows within the abort bound once the attempt is logged,
+       and the status shows the lock without a grant
+   * - ``responses_behind_nonce_draw``
+     - three wrong RESPONSEs while the nonce of a challenge waits 30,000
+       cycles for entropy: no attempt during the stall, then each RESPONSE
+       is either one attempt in order (the first against the new nonce,
+       which it kills), dropped with ``overrun``, or discarded with
+       ``REFUSE_BUSY``, and the status follows
+   * - ``gate_level_smoke``
+     - reads and drives the ports of ``bfs_top`` only, so that it also runs
+       on the synthesized netlist: authentication at level 2, two
+       scrambled compressed patterns with L = 4 checked bit for bit, then
+       an apply under the same grant into an LBIST run of one seed of three
+       patterns that passes with the model's signature
 
 Scrambler
 ~~~~~~~~~
@@ -672,8 +713,9 @@ chain length L is the core's 32 cells unless the table says otherwise.
    * - ``lbist_grant_expiry``
      - at ``top-idle``, a run longer than the idle limit with the tester
        silent: the grant expires no earlier than 2^GRANT_IDLE_LOG2 cycles
-       after the last command, the run stops and mission follows within the
-       abort bound, ``lbist_done`` clear and no grant
+       after the last command, the run stops at most 16 cycles of crossing
+       and two ticks after that, mission follows within the abort bound,
+       ``lbist_done`` clear and no grant
    * - ``lbist_random_a``, ``lbist_random_b``
      - six tables each under one grant, applied in turn: S from 1 to 16,
        counts of 0 to 3, L from 1 to 48 (so also shorter than the core's
@@ -687,6 +729,16 @@ chain length L is the core's 32 cells unless the table says otherwise.
      - RESULT and bits 43 to 50 of STATUS_HI read over APB after boot,
        during a run, after a passing and a failing run, and after a refused
        table, which keeps the results of the last run
+   * - ``lbist_abort_sources``
+     - a table of two seeds of two patterns with L = 4. APB aborts while
+       waiting for the acknowledge, in the entry flush, the flush check, a
+       shift tick, the dead cycles of a capture phase, the unload, between
+       the last unload shift of seed 0 and the first shift of seed 1, and
+       the exit flush. CONFIG aborts while waiting for the acknowledge, in
+       the flush check and between the two seeds. Mission within the abort
+       bound, ``lbist_running`` clear, ``lbist_done`` set only after the
+       exit-flush abort, status against the model and the abort-done
+       interrupt for the APB aborts
 
 ``top-small``, ``top-mid`` and ``top-large`` also run ``lbist_core_model``,
 ``lbist_manufacturing``, ``lbist_stuck_fault``, ``lbist_count_zero``,
@@ -872,6 +924,50 @@ core's 32 cells plus 8.
        a few cycles before Update-DR and at three points up to about 30
        cycles after it: one flush, mission within the abort bound plus the
        crossing, the abort-done interrupt
+   * - ``abort_sources_compressed``
+     - APB abort of a TAP compressed session while waiting for the
+       acknowledge (no flush follows), in the flush, in the flush check, in
+       a mask, fill and shift tick, and at points over the first capture
+       phase until one lands in its dead cycles and one between a launch and
+       its capture pulse. A CONFIG abort is placed so that the whole window
+       from 2 to 16 cycles after Update-DR lies in the flush check. Then APB
+       aborts of a level 3 full-scan session in a shift tick and over its
+       first capture phase. Each abort reaches mission within the abort
+       bound with no strobe after it, the abort-done interrupt and both
+       status words equal the model
+   * - ``run_exit_flush_fails``
+     - a chain sticks once the last unload of a CPU run has ended, so the
+       exit flush check fails: the error and alarm interrupts without done,
+       the core held, FAULT bit 3, the check vector words and the resource
+       free. A run with the chain repaired then releases the core
+   * - ``pslverr_causes``
+     - one access for each cause of ``pslverr``: non-secure read and write,
+       an unmapped register, an unmapped bank word, an unaligned address,
+       writes to a read-only register and to a check vector word, a write
+       to the CPU bank back to back with the COMMAND run, and the advances
+       refused for code zero, the current and a lower lifecycle, an advance
+       still programming and a system that boots. Each reads zero and
+       changes nothing, and the test fails unless every cause was answered
+       with ``pslverr``
+   * - ``run_during_abort``
+     - COMMAND abort and COMMAND run back to back, in a CPU run and in a
+       TAP session: the run finds the abort in progress and is refused with
+       the error interrupt, mission follows within the abort bound with the
+       abort-done interrupt, and no run follows
+   * - ``advance_during_run``
+     - an advance to field programmed in a CPU run leaves the run to pass
+       with its done interrupt, and both status words show the field
+   * - ``check_vector_in_flush``
+     - APB reads of the check vector word of a stuck chain in the entry
+       flush of a CPU run: zero before the check window, only bits of the
+       final vector, none lost from one read to the next, the stuck chain
+       seen before the flush ends, and the final vector after it
+   * - ``abort_sources_cpu_run``
+     - APB abort of a CPU run of two seeds in the flush check and between
+       the last unload shift of seed 0 and the first shift of seed 1. Then
+       CONFIG aborts in the entry flush, a shift tick, a capture phase, an
+       unload and the exit flush of one CPU run leave it to pass with its
+       done interrupt
 
 ``top-small``, ``top-mid`` and ``top-large`` also run ``apb_protocol`` and
 ``scheduler_pass``.
@@ -1118,8 +1214,98 @@ unless the acknowledge wait, flush, mask, fill, shift and capture phases
 and one abort between a launch and its capture pulse are all hit.
 ``scheduler_abort_phases`` does the same for the acknowledge wait, entry
 flush, shift, capture, unload and exit flush of a CPU run and an APB
-access that ends in the cycle of a launch pulse. Every test prints the number of shifts and capture phases checked against the
-model.
+access that ends in the cycle of a launch pulse. Every test prints the
+number of shifts and capture phases checked against the model.
+
+``abort_sources_compressed``, ``lbist_abort_sources`` and
+``abort_sources_cpu_run`` name the phase of each abort from the ports in
+the cycle of its delivery, print it, and fail unless every phase of their
+rows is hit. For an APB abort the delivery is the cycle that ends the
+access. For a CONFIG abort it follows Update-DR by 2 to 16 cycles and comes
+before any effect, and the phase must be the same over that whole window.
+Between two seeds the window is too short for that, so the delivery of a
+CONFIG abort in the run is taken as its mission cycle less the
+abort-to-mission time of the APB aborts in the run of the same test, which
+is the same in every run phase (1,103 cycles at the default point). The
+flush check is the part of the flush after ``MAX_CHAIN_LEN`` shifts, up to
+the first tick or run shift. The seed compare is the time between the last
+unload shift of a seed and the first shift of the next.
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase
+     - CONFIG abort, compressed scan
+     - APB abort, compressed scan
+     - CONFIG abort, TAP LBIST
+     - APB abort, TAP LBIST
+     - APB abort, CPU run
+   * - acknowledge wait
+     - ``abort_phases``
+     - ``abort_sources_compressed``
+     - ``lbist_abort_sources``
+     - ``lbist_abort_sources``
+     - ``scheduler_abort_phases``
+   * - flush
+     - ``abort_phases``
+     - ``abort_sources_compressed``
+     - ``lbist_abort_phases``
+     - ``lbist_abort_sources``
+     - ``scheduler_abort_phases``
+   * - flush check
+     - ``abort_sources_compressed``
+     - ``abort_sources_compressed``
+     - ``lbist_abort_sources``
+     - ``lbist_abort_sources``
+     - ``abort_sources_cpu_run``
+   * - mask, fill
+     - ``abort_phases``
+     - ``abort_sources_compressed``
+     -
+     -
+     -
+   * - shift
+     - ``abort_phases``
+     - ``apb_abort_tap_session``, ``abort_sources_compressed``
+     - ``lbist_abort_phases``
+     - ``lbist_abort_sources``
+     - ``scheduler_abort_phases``
+   * - capture, dead cycles
+     - ``abort_phases``
+     - ``abort_sources_compressed``
+     - ``lbist_abort_phases``
+     - ``lbist_abort_sources``
+     - ``scheduler_abort_phases``
+   * - between a launch and its capture
+     - ``abort_phases``
+     - ``abort_sources_compressed``
+     - ``lbist_abort_phases``
+     - ``lbist_apb_abort_capture``
+     - ``scheduler_abort_phases``
+   * - unload
+     -
+     -
+     - ``lbist_abort_phases``
+     - ``lbist_abort_sources``
+     - ``scheduler_abort_phases``
+   * - seed compare
+     -
+     -
+     - ``lbist_abort_sources``
+     - ``lbist_abort_sources``
+     - ``abort_sources_cpu_run``
+   * - exit flush
+     -
+     -
+     - ``lbist_abort_phases``
+     - ``lbist_abort_sources``
+     - ``scheduler_abort_phases``
+
+In full scan, which has no mask or fill ticks, ``abort_sources_compressed``
+also places APB aborts in a shift tick, the dead cycles of a capture phase
+and between a launch and its capture. A CONFIG abort does not end a CPU run. ``abort_sources_cpu_run`` checks
+that in the entry flush, a shift, a capture phase, an unload and the exit
+flush, and ``result_of_tap_run`` once in a run.
 
 Results
 -------
@@ -1184,6 +1370,102 @@ The correcting decoder is also tested by ``unit-rsdec`` and through the
 key-store load of ``unit-syndrome``. The tests with corrupted records
 check the status, the challenge and the session against the model booted
 from the corrupted image.
+
+Layout
+------
+
+``make pnr`` synthesizes the whole design at the default configuration and
+places and routes it with the ASAP7 platform of OpenROAD-flow-scripts, from
+``syn/layout/config.mk`` and the same ``syn/bfs_top.sdc`` that synthesis
+reads. Timing is signed off at the slow (WC) and fast (BC) corners after
+extraction, with propagated clocks and the reset nets buffered, so recovery
+and removal checks count like setup and hold. The hook
+``syn/layout/signoff.tcl`` writes, per corner and capture clock, the worst
+path of every path group and every failing end, together with the cells,
+the area and the nets that have two or more pins and no wire.
+``syn/layout/read_reports.py`` prints these figures with the count of the
+router's DRC report. The target fails when a report or a section is
+missing, a line does not parse, a setup, hold, recovery or removal slack is
+negative at either corner, a net is unrouted or the router reports a DRC
+violation. The tools behind each step are listed in ``tools/README.rst``.
+
+The routed netlist is then proved equal to a reference written from the RTL.
+Both clocks are listed, registers may be merged or moved, and the netlist
+must behave as the RTL does from some power-up state of the RTL. The rule on
+glitches and crossings is off because the design has two clocks, so the
+proof says nothing of the crossings, which are bounded by the constraints
+listed in "Clocks and resets" of the interface specification. Only an exit
+with a proof passes.
+
+One run of ``make pnr`` on 4 threads, at a load average of about 15 on 8
+shared cores, took 701 seconds: 552 for the layout, 100 for the proof and
+the rest for synthesis and the report. The layout peaked at 1.7 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - measured
+   * - cells (without fill and tap cells)
+     - 97,510, of which 19,683 registers
+   * - cell area, utilization
+     - 15,088 um^2, 49%
+   * - unrouted nets
+     - 0
+   * - router DRC violations
+     - 0
+   * - equivalence of the routed netlist
+     - proved
+
+.. list-table::
+   :header-rows: 1
+
+   * - corner
+     - clock
+     - worst setup slack (ps)
+     - total negative setup slack (ps)
+     - worst hold slack (ps)
+   * - WC
+     - ``clk`` (2,222 ps)
+     - +245.3
+     - 0
+     - +60.9
+   * - WC
+     - ``tck`` (20,000 ps)
+     - +1,943.0
+     - 0
+     - +62.4
+   * - BC
+     - ``clk``
+     - +831.3
+     - 0
+     - +22.6
+   * - BC
+     - ``tck``
+     - +2,098.0
+     - 0
+     - +27.9
+
+The worst ``clk`` setup path at both corners runs from ``paddr`` to the APB
+read data register. A figure for ``tck`` is bounded by the crossing paths
+that it captures, whose limit is one ``clk`` period. Its own worst setup
+path (the ``tdo_oe`` output) has 3,732.5 ps at WC. The reset checks within
+these figures are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - corner
+     - worst recovery slack (ps)
+     - worst removal slack (ps)
+   * - WC
+     - +1,164.1 (``rst_n`` into its synchronizer), +1,994.4 (``tck``,
+       snapshot restart flag)
+     - +121.2 (``clk``, command restart flag), +94.0 (``tck``)
+   * - BC
+     - +1,277.4 (``rst_n`` into its synchronizer), +2,110.1 (``tck``,
+       snapshot restart flag)
+     - +60.4 (``clk``, command restart flag), +41.7 (``tck``)
 
 Suite time
 ----------

@@ -2,7 +2,9 @@
 #include <cstdio>
 #include <functional>
 #include <map>
+#include <memory>
 #include <ostream>
+#include <random>
 
 #include "bench.h"
 #include "tests.h"
@@ -32,6 +34,13 @@ namespace {
 constexpr uint64_t seed_random_sessions_a = 0x5EED0001;
 constexpr uint64_t seed_random_sessions_b = 0x5EED0002;
 constexpr uint64_t seed_random_sessions_c = 0x5EED0003;
+constexpr uint64_t seed_lifecycle_at_boot = 0x1C5B0075;
+constexpr uint64_t seed_otp_four_outstanding = 0x07B40004;
+constexpr uint64_t seed_crossing_reset_drops = 0xC505D409;
+constexpr uint64_t seed_device_record_errors = 0xDE71CE05;
+constexpr uint64_t seed_lock_in_session = 0x10C4D003;
+constexpr uint64_t seed_permanent_lock_in_session = 0x10C4D016;
+constexpr uint64_t seed_responses_behind_nonce_draw = 0x4E5B0006;
 
 // error patterns of the record tests
 constexpr uint64_t seed_parity_error_pattern = 0x9A417E55;
@@ -391,8 +400,9 @@ void attempt_log_cut(Bench &b) {
       const uint32_t allowed = w == log_word(new_slot) ? (attempt_bit(new_slot) | pass_bit(new_slot)) : 0;
       if (added & ~allowed) b.fail("cut at " + std::to_string(offset) + " programmed word " + std::to_string(w));
     }
-    // tck is stopped during the cut, so a finished transfer may still hold its request line
-    b.model.dropped = b.read_status().dropped;
+    // tck is stopped from the RESPONSE to the cut, so its request line is still high at rst_n
+    // and the system side discards it after the reset
+    b.model.dropped = true;
     b.check_status("cut at " + std::to_string(offset) + " lifetime " + std::to_string(log.lifetime_fails));
     if (attempt) slot++;
   }
@@ -437,8 +447,12 @@ void grant_expiry_idle(Bench &b) {
               b.name.c_str(), (unsigned long long)last_command, (unsigned long long)b.pins.last_quiesce_rise,
               (unsigned long long)(b.pins.last_strobe() - last_command), (unsigned long long)idle);
   b.check(idle >= limit, "grant expired after " + std::to_string(idle) + " idle cycles");
-  b.check(idle <= limit + b.config.abort_to_mission_limit() + 2 * kCrossing,
+  b.check(idle <= limit + b.config.abort_to_mission_limit() + kCrossing,
           "grant expiry to mission took " + std::to_string(idle));
+  // the idle time counts from the delivery of the last command, not from the grant that followed it
+  const uint64_t stopped = b.pins.last_strobe() - last_command;
+  b.check(stopped <= limit + kCrossing + 2 * b.config.shift_div,
+          "strobes went on " + std::to_string(stopped) + " cycles after the last command");
   b.pins.close();
   b.model.grant_expired();
   b.model.flush_passed();
@@ -1345,6 +1359,237 @@ void slow_flush(Bench &b) {
   b.check_status("after the slow session");
 }
 
+// every lifecycle at boot, from the base state of the device record and from
+// the advance word, the larger of the two taking effect
+void lifecycle_at_boot(Bench &b) {
+  struct Point {
+    unsigned base;
+    uint32_t advance;
+  };
+  const Point points[] = {{kLcManufacturing, 0}, {kLcPersonalized, 0}, {kLcField, 0}, {kLcReturned, 0},
+                          {kLcManufacturing, 1}, {kLcManufacturing, 2}, {kLcManufacturing, 4},
+                          {kLcManufacturing, 3}, {kLcPersonalized, 4}, {kLcField, 1},
+                          {kLcReturned, 2}};
+  std::map<std::string, unsigned> hit;
+  static const char *names[] = {"manufacturing", "personalized", "field", "returned"};
+  for (const Point &point : points) {
+    const std::string where = std::string("base ") + names[point.base] + ", advance word " +
+                              std::to_string(point.advance);
+    if (!boot(b, point.base, [&](OtpImage &image) { image[kOtpAdvance] = point.advance; })) return;
+    const unsigned expected = effective_lifecycle(point.base, point.advance);
+    const Status s = b.read_status();
+    b.check(s.lifecycle == expected, where + ": lifecycle " + std::to_string(s.lifecycle));
+    const uint32_t apb_status = apb_access_once(b, false, 0x004).data;
+    b.check(((apb_status >> 24) & 3) == expected, where + ": apb lifecycle " + std::to_string((apb_status >> 24) & 3));
+    const bool from_advance = effective_lifecycle(kLcManufacturing, point.advance) > point.base;
+    hit[std::string(names[expected]) + (from_advance ? " from the advance word" : " from the base state")]++;
+    // the level above the highest of the lifecycle is refused
+    const unsigned refused = highest_level(expected) + 1;
+    if (refused <= kLevelFull) {
+      b.request_challenge(refused);
+      b.run(400);
+      StatusMask mask;
+      mask.refusal = true;
+      b.check_status(where + ": level " + std::to_string(refused) + " refused", mask);
+    }
+    std::printf("  [%s] %s: lifecycle %s\n", b.name.c_str(), where.c_str(), names[s.lifecycle & 3]);
+  }
+
+  // an uncorrectable device record loads base manufacturing, and the advance word still counts
+  std::mt19937_64 rng(seed_device_record_errors);
+  auto corrupt = [&](OtpImage &image) {
+    image[kOtpAdvance] = 2;
+    std::vector<uint8_t> word = get_record(image, kOtpDevice, b.config.rs_t);
+    std::vector<unsigned> positions(word.size());
+    for (unsigned i = 0; i < positions.size(); i++) positions[i] = i;
+    do {
+      word = get_record(image, kOtpDevice, b.config.rs_t);
+      std::shuffle(positions.begin(), positions.end(), rng);
+      for (unsigned e = 0; e <= b.config.rs_t; e++) word[positions[e]] ^= uint8_t(1 + rng() % 255);
+    } while (rs_decode(word, b.config.rs_t).correctable);
+    put_record(image, kOtpDevice, word);
+  };
+  if (!boot(b, kLcReturned, corrupt)) return;
+  const Status s = b.read_status();
+  b.check(s.keystore_error && s.lifecycle == kLcField, "uncorrectable device record: " + s.describe());
+  hit[std::string("field from the advance word with an uncorrectable device record")]++;
+  for (const char *name : names)
+    for (const char *source : {" from the base state", " from the advance word"}) {
+      const std::string point = std::string(name) + source;
+      if (point == "manufacturing from the advance word") continue;
+      std::printf("  [%s] cover lifecycle %s: %u\n", b.name.c_str(), point.c_str(), hit[point]);
+      b.check(hit[point] > 0, "cover point lifecycle " + point + " not hit");
+    }
+}
+
+// the otp answers late and never holds a request back, so the key store keeps
+// four reads in flight at boot
+void otp_four_outstanding(Bench &b) {
+  b.otp.read_latency = 23;
+  b.otp.ready_probability = 1.0;
+  auto most = std::make_shared<size_t>(0);
+  b.monitors.push_back([most](Bench &bench) {
+    if (!bench.model.sys_ready) *most = std::max(*most, bench.otp.pending.size());
+  });
+  if (!boot(b, kLcPersonalized)) return;
+  std::printf("  [%s] at most %zu otp reads outstanding at boot\n", b.name.c_str(), *most);
+  b.check(*most == 4, "cover point four otp reads outstanding at boot not hit, at most " + std::to_string(*most));
+  // the keys loaded through the full pipe open a session
+  b.otp.ready_probability = 0.75;
+  if (!open_session(b, kLevelCompressed, kModeCompressed)) return;
+  run_patterns(b, 1);
+  abort_session(b);
+  b.check_status("after the session");
+}
+
+// The CONFIG write is issued by the tck edge that leaves Update-DR. The test
+// raises that edge itself and then holds tck, so that a reset can fall a
+// chosen number of clk cycles later, while the transfer crosses.
+void issue_held(Bench &b, uint32_t value) {
+  b.config_op(kCfgOpWrite, kCfgSeedBase, value, false);
+  b.tck_cycle(1, 0);
+  b.top->tms = 0;
+  b.run(2);
+  b.top->tck = 1;
+  b.run(1);
+  b.tap_state = TapState::kIdle;
+}
+
+// a CONFIG write whose transfer is still crossing when trst_n or rst_n falls
+void crossing_reset_drops(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  unsigned lost = 0, landed = 0, dropped = 0;
+  uint32_t previous = b.model.config_read(kCfgSeedBase);
+  for (unsigned delay : {0u, 1u, 2u, 4u, 8u}) {
+    const uint32_t value = 0xC0DE0000u | delay;
+    issue_held(b, value);
+    b.run(delay);
+    b.top->tck = 0;
+    b.trst();
+    b.run(40);
+    uint32_t seen = 0;
+    if (!b.config_read(kCfgSeedBase, seen)) return;
+    const bool arrived = seen == value;
+    b.check(arrived || seen == previous, "trst " + std::to_string(delay) + " cycles after the tck edge: word reads " +
+                                             std::to_string(seen));
+    std::printf("  [%s] trst_n %u cycles after the tck edge: write %s\n", b.name.c_str(), delay,
+                arrived ? "landed" : "lost");
+    (arrived ? landed : lost)++;
+    if (arrived) {
+      b.model.config_write(kCfgSeedBase, value);
+      previous = value;
+    }
+    b.check_status("trst " + std::to_string(delay) + " cycles after the tck edge");
+  }
+  for (unsigned delay : {0u, 1u, 4u}) {
+    const uint32_t value = 0xBEEF0000u | delay;
+    issue_held(b, value);
+    b.run(delay);
+    b.assert_rst();
+    b.top->tck = 0;
+    b.run(6);
+    b.release_rst();
+    b.run(b.config.flush_length() + 600);
+    if (!b.wait_boot()) return;
+    uint32_t seen = 0;
+    if (!b.config_read(kCfgSeedBase, seen)) return;
+    // the bank resets with rst_n, so a write that came through after it was replayed
+    b.check(seen == 0, "rst_n " + std::to_string(delay) + " cycles after the tck edge: word reads " +
+                           std::to_string(seen));
+    // tck was held since the command's edge, so its handshake was still open at rst_n
+    // and the system side discards it after the reset
+    const Status s = b.read_status();
+    b.model.dropped = true;
+    dropped += s.dropped;
+    std::printf("  [%s] rst_n %u cycles after the tck edge: %s\n", b.name.c_str(), delay,
+                s.dropped ? "transfer discarded, dropped set" : "no transfer left to discard");
+    b.check_status("rst_n " + std::to_string(delay) + " cycles after the tck edge");
+    b.trst();
+    b.run(40);
+  }
+  std::printf("  [%s] cover transfer lost to trst_n: %u, landed before trst_n: %u, discarded after rst_n: %u\n",
+              b.name.c_str(), lost, landed, dropped);
+  b.check(lost > 0, "cover point transfer lost to trst_n not hit");
+  b.check(landed > 0, "no write landed before trst_n");
+  b.check(dropped > 0, "cover point transfer discarded after rst_n not hit");
+}
+
+// The third failure of the power cycle is a wrong RESPONSE during a
+// compressed session. The lock ends the grant, so the pins close and the
+// block returns to mission within the abort bound once the attempt is logged.
+// With fifteen failures in the log the same RESPONSE is the sixteenth
+// lifetime failure and programs the permanent lock instead.
+void lock_in_session(Bench &b, bool permanent) {
+  auto fifteen = [](OtpImage &image) {
+    for (unsigned s = 0; s < 15; s++) image[log_word(s)] |= attempt_bit(s);
+  };
+  if (!boot(b, kLcManufacturing, permanent ? std::function<void(OtpImage &)>(fifteen) : nullptr)) return;
+  for (int i = 0; i < 2 && !permanent; i++) {
+    AesBlock tag = wrong_tag(b);
+    b.authenticate(kLevelCompressed, false, &tag);
+    b.run(600);
+  }
+  if (!open_session(b, kLevelCompressed, kModeCompressed)) return;
+  run_patterns(b, 1);
+  const AesBlock tag = wrong_tag(b);
+  b.send_response(tag);
+  const uint64_t start = b.last_update;
+  b.model.response(tag);
+  // the attempt program and its read-back come before the lock
+  const uint64_t settle = kCrossing + 2 * (b.otp.program_latency + b.otp.read_latency) + 64;
+  b.pins.closing(start + settle);
+  const uint64_t bound = settle + b.config.abort_to_mission_limit();
+  if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > start; }, bound + 4000))
+    return b.fail("the lock did not end the session: " + b.read_status().describe());
+  const uint64_t took = b.pins.mission_since - start;
+  std::printf("  [%s] %s failure in a session: mission after %llu cycles\n", b.name.c_str(),
+              permanent ? "sixteenth lifetime" : "third", (unsigned long long)took);
+  if (permanent) b.check(b.otp.memory[kOtpLock] == 0xFFFFFFFF, "permanent lock not programmed");
+  b.check(took <= bound, "lock to mission took " + std::to_string(took) + " cycles");
+  b.pins.close();
+  b.model.grant_expired();
+  b.model.flush_passed();
+  b.check_status("after the lock in a session");
+}
+
+// Three RESPONSEs while the nonce of a challenge waits for stalled entropy.
+// Each is either processed in order as one attempt after the nonce, the
+// first against the new nonce, which it kills, or dropped with overrun at
+// the TCK side, or discarded with REFUSE_BUSY behind one that waits. No
+// attempt is made during the stall.
+void responses_behind_nonce_draw(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  const unsigned slot = parse_log(b.otp.memory, 64).next_slot;
+  b.entropy.stall_until = b.cycle + 30000;
+  b.request_challenge(kLevelCompressed);
+  std::vector<AesBlock> tags;
+  for (int i = 0; i < 3; i++) {
+    tags.push_back(wrong_tag(b));
+    b.send_response(tags.back());
+  }
+  b.run(200);
+  b.check(parse_log(b.otp.memory, 64).next_slot == slot, "attempt made while the nonce waits");
+  if (!b.run_until([&] { return bool(b.otp.memory[log_word(slot)] & attempt_bit(slot)); }, 40000))
+    return b.fail("no attempt after the stall");
+  b.run(800);
+  b.read_status();
+  const Status s = b.read_status();
+  const unsigned used = parse_log(b.otp.memory, 64).next_slot - slot;
+  std::printf("  [%s] %u attempts from three responses, overrun %d, refusal %u\n", b.name.c_str(), used, s.overrun,
+              s.refusal);
+  b.check(used >= 1 && used <= 3, std::to_string(used) + " attempts from three responses");
+  b.check(used == 3 || s.overrun || s.refusal == kRefuseBusy,
+          std::to_string(used) + " attempts without overrun or REFUSE_BUSY");
+  for (unsigned i = 0; i < used; i++) b.model.response(tags[i]);
+  b.model.overrun = s.overrun;
+  if (used < 3 && !s.overrun) b.model.refusal = kRefuseBusy;
+  StatusMask mask;
+  mask.refusal = true;
+  b.check_status("after the responses", mask);
+  b.read_challenge();
+  b.check(!b.read_challenge().valid, "nonce still live after the attempts");
+}
+
 }  // namespace
 
 std::vector<TestCase> all_tests() {
@@ -1407,6 +1652,12 @@ std::vector<TestCase> all_tests() {
   t.push_back({"record_correctable_errors", 0x1033, record_correctable_errors});
   t.push_back({"record_five_errors", 0x1034, record_five_errors});
   t.push_back({"record_miscorrection", 0x1035, record_miscorrection});
+  t.push_back({"lifecycle_at_boot", seed_lifecycle_at_boot, lifecycle_at_boot});
+  t.push_back({"otp_four_outstanding", seed_otp_four_outstanding, otp_four_outstanding});
+  t.push_back({"crossing_reset_drops", seed_crossing_reset_drops, crossing_reset_drops});
+  t.push_back({"lock_in_session", seed_lock_in_session, [](Bench &b) { lock_in_session(b, false); }});
+  t.push_back({"permanent_lock_in_session", seed_permanent_lock_in_session, [](Bench &b) { lock_in_session(b, true); }});
+  t.push_back({"responses_behind_nonce_draw", seed_responses_behind_nonce_draw, responses_behind_nonce_draw});
   t.push_back({"random_sessions_a", seed_random_sessions_a, random_sessions});
   t.push_back({"random_sessions_b", seed_random_sessions_b, random_sessions});
   t.push_back({"random_sessions_c", seed_random_sessions_c, random_sessions});

@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <functional>
 #include <map>
+#include <memory>
 
 #include "apb_bench.h"
 #include "tests.h"
@@ -36,6 +37,13 @@ constexpr uint64_t seed_apb_abort_tap_session = 0xA9B00017;
 constexpr uint64_t seed_result_of_tap_run = 0xA9B00018;
 constexpr uint64_t seed_run_from_interrupt = 0xA9B00019;
 constexpr uint64_t seed_scheduler_slow_flush = 0xA9B0001A;
+constexpr uint64_t seed_abort_sources_compressed = 0xA9B0001B;
+constexpr uint64_t seed_abort_sources_cpu_run = 0xA9B0001C;
+constexpr uint64_t seed_run_exit_flush_fails = 0xA9B0001D;
+constexpr uint64_t seed_pslverr_causes = 0xA9B0001E;
+constexpr uint64_t seed_run_during_abort = 0xA9B0001F;
+constexpr uint64_t seed_advance_during_run = 0xA9B00020;
+constexpr uint64_t seed_check_vector_in_flush = 0xA9B00021;
 constexpr uint64_t seed_apb_random_a = 0xA9B0A001;
 constexpr uint64_t seed_apb_random_b = 0xA9B0A002;
 constexpr uint64_t seed_apb_random_c = 0xA9B0A003;
@@ -1527,6 +1535,489 @@ void apb_random(Bench &b) {
   std::printf("  [%s]%s\n", b.name.c_str(), summary.c_str());
 }
 
+// a fresh part once the attempt log runs low: the testbench clears the log,
+// which no program can do, and the block boots again with the same enables
+bool refresh_attempt_log(ApbEnv &env) {
+  Bench &b = env.b;
+  if (parse_log(b.otp.memory, b.config.attempt_slots).next_slot + 4 < b.config.attempt_slots) return false;
+  for (unsigned w = 0; w < 4; w++) b.otp.memory[kOtpLog + w] = 0;
+  const uint32_t enable = env.model.irq_enable;
+  env.assert_rst();
+  b.run(5);
+  b.release_rst();
+  if (!b.wait_boot()) return true;
+  env.model.boot(b.otp.memory, false);
+  env.write(kApbIrqEnable, enable, "enables after the new log");
+  return true;
+}
+
+void print_cover(Bench &b, const std::map<std::string, unsigned> &hit, const std::string &kind,
+                 const std::vector<std::string> &wanted) {
+  for (const std::string &phase : wanted) {
+    const auto it = hit.find(phase);
+    const unsigned count = it == hit.end() ? 0 : it->second;
+    std::printf("  [%s] cover %s in %s: %u\n", b.name.c_str(), kind.c_str(), phase.c_str(), count);
+    b.check(count > 0, "cover point " + kind + " in " + phase + " not hit");
+  }
+}
+
+// APB aborts of a TAP compressed session in every phase and of a full-scan
+// session in a shift tick and its capture phase, and a CONFIG abort in the
+// flush check. The phase of an APB abort is the one in the cycle that ends its
+// access, and a launch pulse that loses its capture pulse counts as well.
+void abort_sources_compressed(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcReturned)) return;
+  env.write(kApbIrqEnable, 1u << kIrqAbortDone, "enable abort done");
+  auto watch = std::make_shared<SessionWatch>();
+  auto log = std::make_shared<PhaseLog>();
+  b.monitors.push_back([watch, log](Bench &bench) {
+    watch->sample(bench);
+    std::string label = watch->entry_label(bench);
+    if (label.empty())
+      label = watch->capturing ? (watch->pulses % 2 ? "launch-capture" : "capture") : bench.pins.phase_name();
+    log->record(bench.cycle, label);
+  });
+  const unsigned length = lbist_length(b);
+  const unsigned m = b.config.chains_per_channel();
+  const unsigned fill = b.config.min_fill();
+  std::map<std::string, unsigned> apb_hit, tap_hit;
+
+  unsigned mode = kModeCompressed;
+  std::map<std::string, unsigned> full_hit;
+
+  auto apb_abort = [&](const std::string &aim, const std::function<bool()> &point, unsigned delay) {
+    if (refresh_attempt_log(env) || b.model.tap_bank.chain_length() != length || b.model.tap_bank.mode() != mode)
+      b.configure_scan(mode, length);
+    env.clear_irq();
+    if (!b.authenticate(scan_level(mode))) return false;
+    if (!b.run_until(point, 60000)) {
+      b.fail("apb abort aimed at " + aim + ": point not reached, " + b.read_status().describe());
+      return false;
+    }
+    b.run(delay);
+    if (b.pins.state() == PinChecker::kOpen) b.model.opened(b.model.entry());
+    const uint64_t shifts = b.pins.shift_edges;
+    watch->launch_cut = false;
+    if (!env.abort_run("apb abort aimed at " + aim)) return false;
+    const std::string landed = log->at(env.abort_end);
+    const uint64_t took = b.pins.mission_since - env.abort_end;
+    std::map<std::string, unsigned> &hit = mode == kModeFull ? full_hit : apb_hit;
+    hit[landed]++;
+    if (watch->launch_cut && landed != "launch-capture") hit["launch-capture"]++;
+    std::printf("  [%s] apb abort aimed at %s landed in %s%s, mission after %llu cycles\n", b.name.c_str(),
+                aim.c_str(), landed.c_str(),
+                watch->launch_cut ? (", launch of group " + std::to_string(watch->launch_cut_group) +
+                                     " without its capture").c_str()
+                                  : "",
+                (unsigned long long)took);
+    if (landed == "acknowledge")
+      b.check(b.pins.shift_edges == shifts, "flush ran after an apb abort before the acknowledge");
+    env.check_irq("apb abort in " + landed);
+    env.check_status("apb abort in " + landed);
+    check_tap_status(b, "tap status after an apb abort in " + landed);
+    return true;
+  };
+
+  // waiting for the acknowledge
+  b.top->quiesce_ack_block = 1;
+  apb_abort("acknowledge", [&] { return bool(b.top->quiesce_req); }, 2);
+  b.top->quiesce_ack_block = 0;
+  const uint64_t half = b.config.max_chain_len / 2;
+  apb_abort("flush", [&] { return watch->flush_shifts > half; }, 0);
+  apb_abort("verify", [&] { return watch->flush_shifts > b.config.max_chain_len + 16; }, 0);
+  apb_abort("mask", [&] { return b.pins.state() == PinChecker::kOpen && b.pins.tick_in_pattern() == 2; }, 0);
+  apb_abort("fill", [&] { return b.pins.state() == PinChecker::kOpen && b.pins.tick_in_pattern() == m + 2; }, 0);
+  apb_abort("shift", [&] { return b.pins.state() == PinChecker::kOpen && b.pins.tick_in_pattern() == m + fill + 2; },
+            0);
+  // the access ends at points over the capture phase of the first pattern
+  for (unsigned delay = 0; delay < 24 && !(apb_hit["capture"] && apb_hit["launch-capture"]); delay++)
+    if (!apb_abort("capture",
+                   [&] { return watch->capturing && b.cycle == watch->capture_start + 1; },
+                   delay))
+      return;
+
+  // a CONFIG abort whose delivery window lies inside the flush check
+  if (refresh_attempt_log(env)) b.configure_scan(kModeCompressed, length);
+  const Challenge before = b.request_challenge(kLevelCompressed);
+  Challenge now;
+  if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce");
+  const AesBlock tag =
+      expected_response(b.model.personality().test_key, now.nonce, now.device_id, kLevelCompressed);
+  b.send_response(tag);
+  b.model.response(tag);
+  b.pins.arm(kModeCompressed, b.model.tap_bank);
+  const double ready = b.otp.ready_probability;
+  b.otp.ready_probability = 0;
+  b.config_op(kCfgOpAbort, 0, 0, false);
+  b.otp.ready_probability = ready;
+  if (!b.run_until([&] { return watch->flush_shifts > b.config.max_chain_len + 4; }, 40000))
+    return b.fail("flush check of the tap abort not reached");
+  b.dr_update();
+  const uint64_t update = b.last_update;
+  b.pins.closing(update + kCrossing);
+  b.model.abort();
+  const uint64_t bound = b.config.abort_to_mission_limit() + kCrossing;
+  if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > update; }, bound + 4000))
+    return b.fail("tap abort in the flush check did not reach mission");
+  const std::string landed = log->over(update, update + kCrossing);
+  tap_hit[landed]++;
+  const uint64_t took = b.pins.mission_since - update;
+  std::printf("  [%s] tap abort landed in %s, mission after %llu cycles\n", b.name.c_str(), landed.c_str(),
+              (unsigned long long)took);
+  b.check(took <= bound, "tap abort in the flush check took " + std::to_string(took) + " cycles");
+  b.pins.close();
+  b.model.flush_passed();
+  check_tap_status(b, "after the tap abort in the flush check");
+
+  // full scan: a shift tick and the capture phase
+  mode = kModeFull;
+  apb_abort("full scan shift", [&] { return b.pins.state() == PinChecker::kOpen && b.pins.tick_in_pattern() == 5; }, 0);
+  for (unsigned delay = 0; delay < 24 && !(full_hit["capture"] && full_hit["launch-capture"]); delay++)
+    if (!apb_abort("full scan capture", [&] { return watch->capturing && b.cycle == watch->capture_start + 1; }, delay))
+      return;
+
+  print_cover(b, apb_hit, "apb abort of a tap compressed session",
+              {"acknowledge", "flush", "verify", "mask", "fill", "shift", "capture", "launch-capture"});
+  print_cover(b, tap_hit, "tap abort of a tap compressed session", {"verify"});
+  print_cover(b, full_hit, "apb abort of a tap full-scan session", {"shift", "capture", "launch-capture"});
+}
+
+// APB aborts of a CPU run in the flush check and in the compare between two
+// seeds, which scheduler_abort_phases does not aim at, then CONFIG aborts in
+// every phase of one CPU run, which a TAP abort must leave alone
+void abort_sources_cpu_run(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcField)) return;
+  auto log = std::make_shared<PhaseLog>();
+  b.monitors.push_back([&env, log](Bench &bench) {
+    const LbistMonitor &run = env.lbist;
+    std::string label = LbistMonitor::phase_name(run.phase());
+    if (run.phase() == LbistMonitor::kQuiesce && bench.top->quiesce_req && !bench.top->quiesce_ack)
+      label = "acknowledge";
+    if (run.phase() == LbistMonitor::kEntryFlush && run.entry_flush_shifts > bench.config.max_chain_len)
+      label = "verify";
+    // after the last flush shift the check and the commit come before the first run shift
+    if (run.phase() == LbistMonitor::kShift && run.seed() == 0 && run.pattern() == 0 && run.shift_in_pattern() == 0)
+      label = "verify";
+    if (run.phase() == LbistMonitor::kShift && run.seed() > 0 && run.pattern() == 0 && run.shift_in_pattern() == 0)
+      label = "seed compare";
+    if (run.launch_pending()) label = "launch-capture";
+    log->record(bench.cycle, label);
+  });
+  const unsigned length = lbist_length(b);
+  env.setup_lbist(random_seeds(b, 2), {2, 2}, {}, length);
+  write_signatures(env, model_signatures(env));
+  env.write(kApbIrqEnable, kIrqAll, "enable");
+  std::map<std::string, unsigned> apb_hit, tap_seen;
+
+  auto apb_abort = [&](const std::string &aim, const std::function<bool()> &point, unsigned delay) {
+    env.clear_irq();
+    if (!env.start_run()) {
+      b.fail(aim + ": run refused");
+      return false;
+    }
+    if (!b.run_until(point, env.run_budget())) {
+      b.fail("apb abort aimed at " + aim + ": point not reached");
+      return false;
+    }
+    b.run(delay);
+    if (!env.abort_run("apb abort aimed at " + aim)) return false;
+    const std::string landed = log->at(env.abort_end);
+    apb_hit[landed]++;
+    std::printf("  [%s] apb abort aimed at %s landed in %s, mission after %llu cycles\n", b.name.c_str(), aim.c_str(),
+                landed.c_str(), (unsigned long long)(b.pins.mission_since - env.abort_end));
+    env.check_irq("apb abort in " + landed);
+    env.check_status("apb abort in " + landed);
+    env.read(kApbResult, "apb abort in " + landed);
+    return true;
+  };
+  apb_abort("verify", [&] {
+    return env.lbist.phase() == LbistMonitor::kEntryFlush && env.lbist.entry_flush_shifts > b.config.max_chain_len + 16;
+  }, 0);
+  for (unsigned delay = 0; delay < 4 && !apb_hit["seed compare"]; delay++)
+    apb_abort("seed compare", [&] {
+      return env.lbist.phase() == LbistMonitor::kUnload && env.lbist.seed() == 0 &&
+             env.lbist.shift_in_pattern() + 1 == length;
+    }, b.config.shift_div - 2 + delay);
+
+  // CONFIG aborts staged in turn and updated in each phase of one longer run,
+  // whose seeds each outlast three CONFIG scans
+  env.setup_lbist(random_seeds(b, 2), {12, 12}, {}, length);
+  write_signatures(env, model_signatures(env));
+  env.clear_irq();
+  // the first abort is staged before the run, because a short entry flush ends before a CONFIG scan
+  b.config_op(kCfgOpAbort, 0, 0, false);
+  if (!env.start_run()) return b.fail("run refused");
+  const std::vector<std::pair<std::string, std::function<bool()>>> points{
+      {"flush", [&] { return env.lbist.phase() == LbistMonitor::kEntryFlush; }},
+      {"shift", [&] { return env.lbist.phase() == LbistMonitor::kShift && env.lbist.shift_in_pattern() > 2; }},
+      {"capture", [&] { return env.lbist.phase() == LbistMonitor::kCapture; }},
+      {"unload", [&] { return env.lbist.phase() == LbistMonitor::kUnload && env.lbist.seed() == 0; }},
+      {"exit flush", [&] { return env.lbist.phase() == LbistMonitor::kExitFlush; }}};
+  for (const auto &[aim, point] : points) {
+    if (aim != points.front().first) b.config_op(kCfgOpAbort, 0, 0, false);
+    if (!b.run_until(point, env.run_budget())) {
+      b.fail("tap abort aimed at " + aim + " of a cpu run: point not reached");
+      b.dr_update();
+      break;
+    }
+    b.dr_update();
+    const uint64_t update = b.last_update;
+    b.run(kCrossing + 1);
+    const std::string landed = log->over(update + 2, update + kCrossing);
+    tap_seen[landed]++;
+    std::printf("  [%s] tap abort in the %s of a cpu run, phase %s\n", b.name.c_str(), aim.c_str(), landed.c_str());
+    b.check(env.lbist.phase() != LbistMonitor::kAborted && env.lbist.phase() != LbistMonitor::kOff,
+            "a tap abort stopped the cpu run in " + landed);
+  }
+  env.finish_run("cpu run after tap aborts");
+  b.check(env.model.block.lbist_pass, "cpu run after tap aborts failed");
+  env.check_irq("after the cpu run");
+  env.check_status("after the cpu run");
+  check_tap_status(b, "tap status after the cpu run");
+
+  print_cover(b, apb_hit, "apb abort of a cpu run", {"verify", "seed compare"});
+  std::string phases;
+  for (const auto &[phase, count] : tap_seen) phases += " " + phase;
+  std::printf("  [%s] tap aborts left the cpu run alone in:%s\n", b.name.c_str(), phases.c_str());
+}
+
+// a chain that sticks after the last unload fails the exit flush check of a
+// CPU run: error and alarm interrupts without done, the core held, the
+// resource free, and a run with the chain repaired releases the core
+void run_exit_flush_fails(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  env.setup_lbist(random_seeds(b, 1), {2}, {}, lbist_length(b));
+  write_signatures(env, model_signatures(env));
+  env.write(kApbIrqEnable, kIrqAll, "enable");
+  if (!env.start_run()) return b.fail("run refused");
+  if (!b.run_until([&] { return env.lbist.phase() == LbistMonitor::kExitFlush; }, env.run_budget()))
+    return b.fail("run did not reach its exit flush");
+  const std::vector<unsigned> stuck{7};
+  b.set_stuck(stuck);
+  env.model.finished(env.lbist.signatures);
+  env.lbist.off();
+  if (!b.run_until([&] { return bool(b.top->alarm_o); }, b.config.flush_length() + 400))
+    return b.fail("no alarm from the failed exit flush");
+  b.run(100);
+  b.check(b.top->quiesce_req && (b.top->core_clock_enable & 0xF) == 0, "core not held after the failed exit flush");
+  env.model.flush_failed(b.model.check_vector(stuck));
+  env.model.block.mode = (env.access(false, kApbStatusLo).rdata >> 16) & 7;
+  b.check(!(env.model.irq_status & (1u << kIrqDone)), "model raises done for a failed exit flush");
+  env.check_irq("after the failed exit flush");
+  env.check_status("after the failed exit flush");
+  env.check_registers("after the failed exit flush");
+  for (unsigned w = 0; w < b.config.mask_words(); w++) env.read(kApbBank + 4 * (kCfgCheckBase + w), "check vector");
+  check_tap_status(b, "tap status after the failed exit flush");
+
+  b.set_stuck({});
+  env.clear_irq();
+  if (!env.start_run()) return b.fail("run after the repair refused");
+  env.finish_run("run after the repair");
+  env.check_registers("after the repair");
+}
+
+// every cause of pslverr once, each without effect and with zero read data
+void pslverr_causes(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcPersonalized)) return;
+  std::map<std::string, unsigned> hit;
+  auto refused = [&](const std::string &cause, bool write, unsigned addr, uint32_t data = 0, unsigned prot = 0) {
+    const uint32_t before = env.model.irq_enable;
+    if (write)
+      env.write(addr, data, cause, 0xF, prot);
+    else
+      env.read(addr, cause, prot);
+    const ApbMaster::Transfer &t = env.master.finished.back();
+    if (t.error && t.rdata == 0) hit[cause]++;
+    b.check(env.model.irq_enable == before, cause + ": the model changed");
+  };
+  refused("non-secure read", false, kApbId, 0, 2);
+  refused("non-secure write", true, kApbIrqEnable, 0xF, 6);
+  refused("unmapped register", false, 0x024);
+  refused("unmapped bank word", true, kApbBank + 4 * 0x04, 1);
+  refused("unaligned address", false, kApbStatusLo + 1);
+  refused("write to a read-only register", true, kApbResult, 0xFF);
+  refused("write to a check vector word", true, kApbBank + 4 * kCfgCheckBase, 1);
+  env.read(kApbIrqEnable, "enables unchanged");
+
+  // the cpu bank is locked from the COMMAND write that starts a run
+  env.setup_lbist(random_seeds(b, 1), {1}, {}, lbist_length(b));
+  write_signatures(env, model_signatures(env));
+  const size_t before = env.master.finished.size();
+  ApbMaster::Transfer locked;
+  locked.write = true;
+  locked.addr = kApbBank + 4 * kCfgScan;
+  locked.data = 3;
+  if (!env.start_run(false, {locked})) return b.fail("run refused");
+  if (env.master.finished.size() > before + 1 && env.master.finished[before + 1].error) hit["write to the locked cpu bank"]++;
+  env.finish_run("run with a locked bank write");
+  env.read(kApbBank + 4 * kCfgScan, "bank word after the locked write");
+
+  // refused lifecycle advances
+  auto advance = [&](const std::string &cause, unsigned code) {
+    b.check(env.model.lc_advance_refused(code), "model accepts " + cause);
+    const ApbMaster::Transfer t = env.access(true, kApbLcAdvance, code);
+    if (t.error) hit[cause]++;
+  };
+  advance("advance code zero", 0);
+  advance("advance to the current lifecycle", kLcPersonalized);
+  const size_t events = b.otp.events.size();
+  const ApbMaster::Transfer first = env.access(true, kApbLcAdvance, kLcField);
+  b.check(!first.error, "advance to field refused");
+  env.model.lc_advance(kLcField);
+  advance("advance while one programs", kLcReturned);
+  if (!wait_otp_program(b, kOtpAdvance, 2, events, 2000)) return b.fail("advance word not programmed");
+  b.run(20);
+  env.model.lc_programmed();
+  advance("advance to a lower lifecycle", kLcPersonalized);
+  env.assert_rst();
+  b.run(5);
+  b.release_rst();
+  b.run(4);
+  advance("advance while the system boots", kLcReturned);
+  b.wait_boot();
+  env.model.boot(b.otp.memory, false);
+  env.check_registers("after the refused advances");
+
+  print_cover(b, hit, "pslverr",
+              {"non-secure read", "non-secure write", "unmapped register", "unmapped bank word", "unaligned address",
+               "write to a read-only register", "write to a check vector word", "write to the locked cpu bank",
+               "advance code zero", "advance to the current lifecycle", "advance to a lower lifecycle",
+               "advance while one programs", "advance while the system boots"});
+}
+
+// A run command right behind an APB abort, of a CPU run and of a TAP
+// session, finds the abort still in progress: the error interrupt, no run,
+// and the abort-done interrupt once mission is reached.
+void run_during_abort(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  env.setup_lbist(random_seeds(b, 1), {3}, {}, lbist_length(b));
+  write_signatures(env, model_signatures(env));
+  env.write(kApbIrqEnable, kIrqAll, "enable");
+  for (const bool cpu : {true, false}) {
+    const std::string where = cpu ? "run behind the abort of a cpu run" : "run behind the abort of a tap session";
+    env.clear_irq();
+    if (cpu) {
+      if (!env.start_run()) return b.fail("run refused");
+      if (!b.run_until([&] { return env.lbist.phase() == LbistMonitor::kShift && env.lbist.committed(); }, 40000))
+        return b.fail("run did not start");
+    } else {
+      if (!open_tap_session(env)) return;
+    }
+    const size_t before = env.master.finished.size();
+    env.master.queue.push_back(ApbMaster::Transfer{true, kApbCommand, kCommandAbort});
+    env.master.queue.push_back(ApbMaster::Transfer{true, kApbCommand, kCommandRun});
+    if (!b.run_until([&] { return env.master.finished.size() >= before + 2; }, 100))
+      return b.fail(where + ": commands never completed");
+    const uint64_t start = env.master.finished[before].end;
+    b.check(!env.master.finished[before].error && !env.master.finished[before + 1].error, where + ": pslverr");
+    env.lbist.aborted();
+    env.commit_pending = false;
+    env.model.abort();
+    b.check(!env.model.run(true), where + ": the model accepts the run");
+    b.pins.closing(start + 4);
+    if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > start; }, env.abort_bound() + 4000))
+      return b.fail(where + ": no mission");
+    b.check(b.pins.mission_since - start <= env.abort_bound(),
+            where + ": mission after " + std::to_string(b.pins.mission_since - start) + " cycles");
+    b.pins.close();
+    env.model.block.flush_passed();
+    env.model.raise(kIrqAbortDone);
+    const uint64_t shifts = b.pins.shift_edges;
+    b.run(b.config.flush_length() + 400);
+    b.check(b.pins.shift_edges == shifts && b.pins.mission(), where + ": a run started");
+    std::printf("  [%s] %s: mission after %llu cycles, the run refused\n", b.name.c_str(), where.c_str(),
+                (unsigned long long)(b.pins.mission_since - start));
+    env.check_irq(where);
+    env.check_status(where);
+    env.read(kApbResult, where);
+  }
+}
+
+// a lifecycle advance programmed during a CPU run leaves the run to finish
+void advance_during_run(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcPersonalized)) return;
+  env.setup_lbist(random_seeds(b, 2), {3, 3}, {}, lbist_length(b));
+  write_signatures(env, model_signatures(env));
+  env.write(kApbIrqEnable, kIrqAll, "enable");
+  if (!env.start_run()) return b.fail("run refused");
+  if (!b.run_until([&] { return env.lbist.phase() == LbistMonitor::kShift && env.lbist.committed(); }, 40000))
+    return b.fail("run did not start");
+  const size_t events = b.otp.events.size();
+  env.write(kApbLcAdvance, kLcField, "advance to field in the run");
+  env.model.lc_advance(kLcField);
+  if (!wait_otp_program(b, kOtpAdvance, 2, events, 2000)) return b.fail("advance word not programmed");
+  b.run(20);
+  env.model.lc_programmed();
+  b.check(env.lbist.phase() != LbistMonitor::kAborted && env.lbist.phase() != LbistMonitor::kOff,
+          "the advance stopped the run");
+  env.check_status("in the run after the advance");
+  env.finish_run("run across the advance");
+  b.check(env.model.block.lbist_pass, "the run across the advance failed");
+  env.check_irq("after the run");
+  env.check_registers("after the run");
+}
+
+// APB reads of the check vector during a failing flush: zero before the
+// check window, then only bits of the final vector, never one lost
+void check_vector_in_flush(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  const std::vector<unsigned> stuck{3};
+  b.set_stuck(stuck);
+  env.setup_lbist(random_seeds(b, 1), {1}, {}, lbist_length(b));
+  if (!env.start_run()) return b.fail("run refused");
+  env.lbist.off();
+  env.commit_pending = false;
+  auto watch = std::make_shared<SessionWatch>();
+  b.monitors.push_back([watch](Bench &bench) { watch->sample(bench); });
+  const uint32_t final_word = b.model.check_vector(stuck)[3] ? 1u << 3 : 0;
+  uint32_t seen = 0;
+  unsigned before_window = 0, in_window = 0;
+  for (unsigned read = 0; read < 64 && !b.top->alarm_o; read++) {
+    const uint64_t shifts = watch->flush_shifts;
+    const ApbMaster::Transfer t = env.access(false, kApbBank + 4 * kCfgCheckBase);
+    if (t.error) {
+      b.fail("check vector read raised pslverr");
+      break;
+    }
+    if (shifts + 8 < b.config.max_chain_len) {
+      b.check(t.rdata == 0, "check vector " + std::to_string(t.rdata) + " before the check window");
+      before_window++;
+    } else if (shifts > b.config.max_chain_len + 4) {
+      in_window++;
+    }
+    b.check((t.rdata & ~final_word) == 0, "check vector bit outside the final vector");
+    b.check((seen & ~t.rdata) == 0, "check vector lost a bit during the flush");
+    seen |= t.rdata;
+    if (watch->flush_shifts >= b.config.flush_length()) break;
+    b.run(watch->flush_shifts + 80 < b.config.max_chain_len ? b.config.max_chain_len / 8 : 8);
+  }
+  if (!b.run_until([&] { return bool(b.top->alarm_o); }, b.config.flush_length() + 2000))
+    return b.fail("no alarm from the failed flush");
+  b.run(100);
+  const uint32_t last = env.access(false, kApbBank + 4 * kCfgCheckBase).rdata;
+  std::printf("  [%s] %u reads before the check window and %u in it, final word %08x\n", b.name.c_str(),
+              before_window, in_window, last);
+  b.check(last == final_word, "final check vector word " + std::to_string(last));
+  b.check(before_window > 0 && in_window > 0, "reads did not cover both sides of the check window");
+  b.check(seen == final_word, "the stuck chain never showed in the check vector during the flush");
+  env.model.flush_failed(b.model.check_vector(stuck));
+  env.model.block.mode = (env.access(false, kApbStatusLo).rdata >> 16) & 7;
+  env.check_status("after the failed flush");
+
+  b.set_stuck({});
+  env.setup_lbist(random_seeds(b, 1), {1}, {}, lbist_length(b));
+  write_signatures(env, model_signatures(env));
+  if (!env.start_run()) return b.fail("run after the repair refused");
+  env.finish_run("run after the repair");
+}
+
 }  // namespace
 
 std::vector<TestCase> apb_tests() {
@@ -1557,6 +2048,13 @@ std::vector<TestCase> apb_tests() {
       {"scheduler_slow_flush", seed_scheduler_slow_flush, scheduler_slow_flush},
       {"abort_commands", seed_abort_commands, abort_commands},
       {"abort_meets_grant", seed_abort_meets_grant, abort_meets_grant},
+      {"abort_sources_compressed", seed_abort_sources_compressed, abort_sources_compressed},
+      {"abort_sources_cpu_run", seed_abort_sources_cpu_run, abort_sources_cpu_run},
+      {"run_exit_flush_fails", seed_run_exit_flush_fails, run_exit_flush_fails},
+      {"pslverr_causes", seed_pslverr_causes, pslverr_causes},
+      {"run_during_abort", seed_run_during_abort, run_during_abort},
+      {"advance_during_run", seed_advance_during_run, advance_during_run},
+      {"check_vector_in_flush", seed_check_vector_in_flush, check_vector_in_flush},
       {"apb_random_a", seed_apb_random_a, apb_random},
       {"apb_random_b", seed_apb_random_b, apb_random},
       {"apb_random_c", seed_apb_random_c, apb_random},
