@@ -1145,9 +1145,8 @@ from the instance of ``bfs_top`` in ``tb_top``. The harness reaches the
 design through the ports of ``tb_top`` only, so no other change is needed.
 The run is in two states with the random initial state of every top-level
 test, and every checker of the RTL run is active. It runs
-``compressed_manufacturing`` (authentication and a scrambled compressed
-session) and ``lbist_manufacturing`` (three LBIST runs of five seeds), and
-fails unless each test reports a pass.
+``gate_level_smoke`` (authentication, two scrambled compressed patterns and
+an LBIST run of one seed) and fails unless the test reports a pass.
 
 The whole default run of the harness (``--test-all``, 135 tests at the
 default point) was also run once on the netlist of this build, with the
@@ -1181,7 +1180,7 @@ Run times
 ~~~~~~~~~
 
 The times below are wall-clock seconds of single runs with ``JOBS=2``, on a
-machine shared with other builds (load average 17 to 26 on 8 cores).
+machine shared with other builds (load average 13 to 26 on 8 cores).
 
 .. list-table::
    :header-rows: 1
@@ -1194,17 +1193,20 @@ machine shared with other builds (load average 17 to 26 on 8 cores).
      - 25 to 51
    * - reset testbench, compile and 5,016 cycles
      - ``gate-reset``
-     - 2.5
-   * - harness build around the netlist
+     - 2.5 to 3.7
+   * - harness build around the netlist, from an empty folder (with the
+       harness objects of an earlier build)
      - ``gate-build-top``
-     - 49 to 101
-   * - ``compressed_manufacturing`` and ``lbist_manufacturing`` (91,343
-       cycles)
+     - 49 to 101 (19)
+   * - ``gate_level_smoke``, 20,338 cycles
      - ``gate-top``
-     - 7
+     - 1.8 to 2.0
+   * - all of the above from an empty ``build/gate``
+     - ``gate-level``
+     - 111
    * - both probes, with their own synthesis and harness build
      - ``gate-probes``
-     - 141
+     - 82 to 141
 
 Cover points
 ------------
