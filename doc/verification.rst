@@ -1148,9 +1148,9 @@ test, and every checker of the RTL run is active. It runs
 ``gate_level_smoke`` (authentication, two scrambled compressed patterns and
 an LBIST run of one seed) and fails unless the test reports a pass.
 
-The whole default run of the harness (``--test-all``, 135 tests at the
-default point) was also run once on the netlist of this build, with the
-binary of ``make gate-top``, and every test passed in 341 seconds.
+The whole default run of the harness (``--test-all``, 150 tests at the
+default point) was also run once on the netlist, with the binary of
+``make gate-top``, and every test passed in 263 seconds.
 
 Probes
 ~~~~~~
