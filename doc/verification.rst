@@ -1073,8 +1073,8 @@ Gate level
 ``make gate-level`` runs the netlist of ``make synth`` (``build/synth/bfs_top.v``,
 the default point in the slow-corner RVT cells of ASAP7) in the second
 simulator, twice: under a reset testbench in four states, and inside the
-top-level harness. It is a release check of ``make pnr`` and is not part of
-the test command. It synthesizes the current RTL first. The cells are
+top-level harness. It is a release check, run with ``make pnr``, and is not
+part of the test command. It synthesizes the current RTL first. The cells are
 simulated with the functional models of the RVT cells and the empty modules
 of the physical cells that the ASAP7 platform of OpenROAD-flow-scripts
 provides (``platforms/asap7/verilog/stdcell``). Those models are the
