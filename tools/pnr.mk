@@ -75,7 +75,7 @@ space := $(empty) $(empty)
 comma := ,
 
 .PHONY: pnr pnr-report pnr-equivalence
-pnr: synth
+pnr: synth gate-level
 	$(pnr_layout)
 	$(pnr_report)
 	$(pnr_equivalence)
