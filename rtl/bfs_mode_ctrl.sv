@@ -130,6 +130,7 @@ module bfs_mode_ctrl
   logic quiet;
   logic lifecycle_changed;
   logic idle_expired;
+  logic grant_expiry;
   logic grant_end;
   logic tap_reset_rise;
   logic challenge_accept;
@@ -153,7 +154,7 @@ module bfs_mode_ctrl
   assign lifecycle_changed = keystore_status_i.done && (keystore_status_i.lifecycle != lifecycle_q);
   assign idle_expired = idle_q[IDLE_WIDTH-1];
   assign tap_reset_rise = tap_reset_i && !tap_reset_q;
-  assign grant_end = grant_q && (tap_reset_i || lifecycle_changed || idle_expired || tap_locked);
+  assign grant_end = grant_q && grant_expiry;
   assign effective_level = cap_level(grant_level_q, keystore_status_i.lifecycle);
   assign cmd_take = cmd_valid_q && cmd_ready(
       cmd_q.op, read_stage_q, read_result_q, response_pending_q
@@ -163,8 +164,11 @@ module bfs_mode_ctrl
       cmd_q.level, keystore_status_i.lifecycle
   ) && !auth_status_i.log_full;
 
+  // A verdict that meets a cause of grant expiry makes no grant, because the
+  // grant would outlive the event that must end it.
+  assign grant_expiry = tap_reset_i || lifecycle_changed || idle_expired || tap_locked;
   assign grant_take = auth_rsp_valid_i && (auth_rsp_i.result == AUTH_RESULT_GRANT) &&
-      (owner_q != OWNER_CPU) && !challenge_pending_q && !challenge_accept;
+      (owner_q != OWNER_CPU) && !challenge_pending_q && !challenge_accept && !grant_expiry;
 
   // a TAP grant, challenge or response in the same cycle wins over a cpu run,
   // because its attempt is already logged or about to be
@@ -384,6 +388,9 @@ module bfs_mode_ctrl
                   owner: OWNER_TAP,
                   level: cap_level(auth_rsp_i.level, keystore_status_i.lifecycle)
               };
+            end else begin
+              // a pass that makes no grant drops its session key in the authenticator
+              kill_pending_q <= 1'b1;
             end
           end
           AUTH_RESULT_REFUSED: refusal_q <= auth_rsp_i.refusal;
