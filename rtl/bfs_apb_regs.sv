@@ -65,16 +65,22 @@ module bfs_apb_regs
   localparam int unsigned SCALAR_WORDS = 4;
   localparam int unsigned BANK_RANGES = 5;
 
+  // ID: the part name "BFS" in ASCII, then the release as major and minor number
+  localparam logic [23:0] ID_PART = 24'h42_46_53;
+  localparam logic [3:0] ID_RELEASE_MAJOR = 4'd1;
+  localparam logic [3:0] ID_RELEASE_MINOR = 4'd0;
+  localparam logic [WORD-1:0] ID_VALUE = {ID_PART, ID_RELEASE_MAJOR, ID_RELEASE_MINOR};
+
   typedef enum logic [REG_INDEX_WIDTH-1:0] {
-    REG_ID = 4'(APB_ID >> 2),
-    REG_STATUS_LO = 4'(APB_STATUS_LO >> 2),
-    REG_STATUS_HI = 4'(APB_STATUS_HI >> 2),
-    REG_COMMAND = 4'(APB_COMMAND >> 2),
-    REG_IRQ_STATUS = 4'(APB_IRQ_STATUS >> 2),
-    REG_IRQ_ENABLE = 4'(APB_IRQ_ENABLE >> 2),
-    REG_RESULT = 4'(APB_RESULT >> 2),
-    REG_LC_ADVANCE = 4'(APB_LC_ADVANCE >> 2),
-    REG_FAULT = 4'(APB_FAULT >> 2)
+    REG_ID = REG_INDEX_WIDTH'(APB_ID >> 2),
+    REG_STATUS_LO = REG_INDEX_WIDTH'(APB_STATUS_LO >> 2),
+    REG_STATUS_HI = REG_INDEX_WIDTH'(APB_STATUS_HI >> 2),
+    REG_COMMAND = REG_INDEX_WIDTH'(APB_COMMAND >> 2),
+    REG_IRQ_STATUS = REG_INDEX_WIDTH'(APB_IRQ_STATUS >> 2),
+    REG_IRQ_ENABLE = REG_INDEX_WIDTH'(APB_IRQ_ENABLE >> 2),
+    REG_RESULT = REG_INDEX_WIDTH'(APB_RESULT >> 2),
+    REG_LC_ADVANCE = REG_INDEX_WIDTH'(APB_LC_ADVANCE >> 2),
+    REG_FAULT = REG_INDEX_WIDTH'(APB_FAULT >> 2)
   } reg_e;
 
   // transfer state
@@ -203,7 +209,7 @@ module bfs_apb_regs
     rdata_d = '0;
     if (in_regs) begin
       case (reg_index)
-        REG_ID: rdata_d = APB_ID_VALUE;
+        REG_ID: rdata_d = ID_VALUE;
         REG_STATUS_LO: rdata_d = status_q[WORD-1:0];
         REG_STATUS_HI: rdata_d = status_q[2*WORD-1:WORD];
         REG_IRQ_STATUS: rdata_d = WORD'(irq_status_q);

@@ -15,7 +15,8 @@
 #define BFS_FAULT_OFFSET       0x020u
 #define BFS_BANK_OFFSET        0x400u
 
-#define BFS_ID_VALUE           0x42465301u
+/* ID, "BFS" in ASCII followed by the release number, major and minor (1.0) */
+#define BFS_ID_VALUE           0x42465310u
 
 /* COMMAND, write only */
 #define BFS_COMMAND_RUN         (1u << 0)

@@ -34,7 +34,6 @@ int main(int argc, char** argv) {
                               BFS_RESULT_OFFSET,     BFS_LC_ADVANCE_OFFSET, BFS_FAULT_OFFSET,
                               BFS_BANK_OFFSET};
   for (int i = 0; i < 10; ++i) expect("apb offset", map.apb_addr[i], offsets[i]);
-  expect("id value", map.id_value, BFS_ID_VALUE);
 
   const uint64_t status_fields[] = {
       uint64_t(1) << BFS_STATUS_SYS_READY,

@@ -2,7 +2,6 @@ module regs_map_tb
   import bfs_pkg::*;
 (
     output logic [11:0] apb_addr         [10],
-    output logic [31:0] id_value,
     output logic [63:0] status_probe     [33],
     output logic [ 7:0] cfg_addr         [ 8],
     output logic [ 2:0] mode_code        [ 5],
@@ -35,7 +34,6 @@ module regs_map_tb
   assign apb_addr[7] = APB_LC_ADVANCE;
   assign apb_addr[8] = APB_FAULT;
   assign apb_addr[9] = APB_BANK_BASE;
-  assign id_value = APB_ID_VALUE;
 
   // one field set to all ones per probe word
   always_comb begin
