@@ -155,6 +155,29 @@ module bfs_aes_arbiter #(
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rsp_valid))
   else $error("aes result routed to two clients");
+
+  // reference order of the blocks in flight, by client
+  client_t issued_q[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_q.delete();
+    end else begin
+      if (aes_out_valid_i && issued_q.size() != 0) void'(issued_q.pop_front());
+      if (issue) issued_q.push_back(chosen);
+    end
+  end
+
+  // each result goes to the client that asked, in order, none lost or repeated
+  result_to_requester_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aes_out_valid_i |-> issued_q.size() != 0 && rsp_valid == CLIENTS'(1) << issued_q[0]);
+
+  client0_first_a :
+  assert property (@(posedge clk) disable iff (!rst_n) issue && req_valid[0] |-> chosen == '0);
+
+  cp_cmac_and_keystream_together :
+  cover property (@(posedge clk) disable iff (!rst_n) req_valid == '1);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -381,6 +381,46 @@ module bfs_apb_regs
 
   irq_level_a :
   assert property (@(posedge clk) disable iff (!rst_n) irq_o == |(irq_status_q & irq_enable_q));
+
+  // every cause of pslverr
+  cp_pslverr_non_secure :
+  cover property (@(posedge clk) disable iff (!rst_n) decide && !secure);
+
+  cp_pslverr_unaligned :
+  cover property (@(posedge clk) disable iff (!rst_n) decide && secure && !aligned);
+
+  cp_pslverr_unmapped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decide && secure && aligned && !in_regs && !(in_bank && bank_mapped));
+
+  cp_pslverr_read_only :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decide && secure && aligned && pwrite_i &&
+      ((in_regs && !(reg_index inside {REG_COMMAND, REG_IRQ_STATUS, REG_IRQ_ENABLE,
+                                      REG_LC_ADVANCE})) || (in_bank && bank_read_only)));
+
+  cp_pslverr_bank_locked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decide && secure && aligned && pwrite_i && in_bank && bank_mapped && !bank_read_only &&
+      bank_locked_i);
+
+  cp_pslverr_advance_refused :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decide && secure && aligned && pwrite_i && in_regs && reg_index == REG_LC_ADVANCE &&
+      byte0 && lc_refused);
+
+  // every interrupt cause
+  cp_irq_done :
+  cover property (@(posedge clk) disable iff (!rst_n) irq_set.done);
+
+  cp_irq_error :
+  cover property (@(posedge clk) disable iff (!rst_n) irq_set.error);
+
+  cp_irq_alarm :
+  cover property (@(posedge clk) disable iff (!rst_n) irq_set.alarm);
+
+  cp_irq_abort_done :
+  cover property (@(posedge clk) disable iff (!rst_n) irq_set.abort_done);
 `endif
 
 endmodule

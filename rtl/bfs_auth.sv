@@ -719,6 +719,16 @@ module bfs_auth #(
   assert property (@(posedge clk) disable iff (!rst_n) cmac_rsp_valid_i |-> owed_q != '0)
   else $error("cmac response without a request");
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({req_valid_i, entropy_valid_i}));
+
+  // the failure that takes the power-cycle lock, and the permanent lock programmed
+  cp_power_lock :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == AUTH_VERDICT && !compare_pass && !lock_power_q &&
+      power_fails_q + 1'b1 >= POWER_FAIL_WIDTH'(CFG.POWER_FAIL_LIMIT));
+
+  cp_permanent_lock :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == AUTH_LOCK_WAIT && otp_last_response && !otp_response_fault);
 `endif
 
 endmodule

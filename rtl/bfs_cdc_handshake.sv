@@ -219,6 +219,77 @@ module bfs_cdc_handshake #(
 
   valid_or_dropped :
   assert property (@(posedge dst_clk) disable iff (!dst_rst_n) !(dst_valid_o && dst_dropped_o));
+
+  // Send numbers for the checks below. They must survive a reset of either
+  // side, so they start from an initial block and no reset touches them.
+  int unsigned sent_count_q;
+  int unsigned hold_index_q;
+  int unsigned payload_index_q;
+  int unsigned delivered_index_q;
+  int unsigned resolved_index_q;
+  int unsigned destination_resets_q;
+  int unsigned resets_at_send_q;
+  logic        source_clean_q;
+
+  initial begin
+    sent_count_q = 0;
+    hold_index_q = 0;
+    payload_index_q = 0;
+    delivered_index_q = 0;
+    resolved_index_q = 0;
+    destination_resets_q = 0;
+    resets_at_send_q = 0;
+  end
+
+  always @(posedge src_clk) begin
+    if (src_valid_i && src_ready_o) begin
+      sent_count_q <= sent_count_q + 1;
+      hold_index_q <= sent_count_q + 1;
+      resets_at_send_q <= destination_resets_q;
+    end
+  end
+
+  always @(negedge dst_rst_n) begin
+    destination_resets_q <= destination_resets_q + 1;
+  end
+
+  always @(posedge dst_clk) begin
+    if (deliver) payload_index_q <= hold_index_q;
+    if (take) resolved_index_q <= hold_index_q;
+    if (dst_valid_o && dst_rst_n) delivered_index_q <= payload_index_q;
+  end
+
+  // no reset of the source since its last send
+  always_ff @(posedge src_clk or negedge src_rst_n) begin
+    if (!src_rst_n) begin
+      source_clean_q <= 1'b0;
+    end else if (src_valid_i && src_ready_o) begin
+      source_clean_q <= 1'b1;
+    end
+  end
+
+  // delivered at most once, in order, never invented
+  delivered_in_order_a :
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n)
+      dst_valid_o |-> payload_index_q > delivered_index_q);
+
+  delivered_was_sent_a :
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n)
+      dst_valid_o |-> payload_index_q != 0 && payload_index_q <= sent_count_q);
+
+  // without a reset of either side a send is delivered or discarded before the next
+  send_resolved_a :
+  assert property (@(posedge src_clk) disable iff (!src_rst_n)
+      src_valid_i && src_ready_o && source_clean_q && destination_resets_q == resets_at_send_q
+      |-> resolved_index_q == hold_index_q);
+
+  // a send lost to a source reset, and one discarded after a destination reset
+  cp_source_reset_drops_send :
+  cover property (@(posedge dst_clk) disable iff (!dst_rst_n)
+      restart_clear && resolved_index_q != hold_index_q);
+
+  cp_destination_reset_drops_send :
+  cover property (@(posedge dst_clk) disable iff (!dst_rst_n) take && !seen_low_q);
 `endif
 
 endmodule

@@ -300,10 +300,11 @@ module bfs_cfg_regs
       commit_bank_i ? bank_q[1] : bank_q[0]
   ));
 
-  // a locked bank keeps its contents
+  // no write lands in a locked bank, also in the cycle of the lock
   for (genvar b = 0; b < BANKS; b++) begin : g_lock_check
     locked_bank_a :
-    assert property (@(posedge clk) disable iff (!rst_n) locked_q[b] |=> $stable(bank_q[b]));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        locked_q[b] || lock_i[b] |=> $stable(bank_q[b]));
   end
 
   initial begin

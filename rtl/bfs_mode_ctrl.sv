@@ -649,6 +649,140 @@ module bfs_mode_ctrl
 
   no_command_before_ready_a :
   assert property (@(posedge clk) disable iff (!rst_n) !sys_ready_q |-> !cmd_valid_q);
+
+  // an entry is asked for by the owner alone
+  enter_by_owner_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trans_req_valid_o && trans_req_o.kind == TRANS_ENTER
+      |-> trans_req_o.owner == owner_q && owner_q != OWNER_NONE);
+
+  // full scan only in the returned lifecycle
+  full_scan_returned_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trans_req_valid_o && trans_req_o.kind == TRANS_ENTER && trans_req_o.level >= LEVEL_FULL
+      |-> trans_req_o.level == LEVEL_FULL && keystore_status_i.lifecycle == LC_RETURNED);
+
+  // no grant outlives a TAP reset, a lifecycle change or the idle limit
+  grant_ends_on_tap_reset_a :
+  assert property (@(posedge clk) disable iff (!rst_n) tap_reset_i |=> !grant_q);
+
+  grant_ends_on_lifecycle_change_a :
+  assert property (@(posedge clk) disable iff (!rst_n) lifecycle_changed |=> !grant_q);
+
+  grant_ends_at_idle_limit_a :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_expired |=> !grant_q);
+
+  // transitions asked for, by owner, kind and level
+  logic trans_accept;
+
+  assign trans_accept = trans_req_valid_o && trans_req_ready_i;
+
+  cp_tap_enter_lbist :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trans_accept && trans_req_o.kind == TRANS_ENTER && trans_req_o.owner == OWNER_TAP &&
+      trans_req_o.level == LEVEL_LBIST);
+
+  cp_tap_enter_compressed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trans_accept && trans_req_o.kind == TRANS_ENTER && trans_req_o.owner == OWNER_TAP &&
+      trans_req_o.level == LEVEL_COMPRESSED);
+
+  cp_tap_enter_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trans_accept && trans_req_o.kind == TRANS_ENTER && trans_req_o.owner == OWNER_TAP &&
+      trans_req_o.level == LEVEL_FULL);
+
+  cp_cpu_enter :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trans_accept && trans_req_o.kind == TRANS_ENTER && trans_req_o.owner == OWNER_CPU);
+
+  cp_tap_exit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trans_accept && trans_req_o.kind == TRANS_EXIT && trans_req_o.owner == OWNER_TAP);
+
+  cp_cpu_exit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trans_accept && trans_req_o.kind == TRANS_EXIT && trans_req_o.owner == OWNER_CPU);
+
+  cp_tap_session_abort :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trans_accept && trans_req_o.kind == TRANS_ABORT && trans_req_o.owner == OWNER_TAP);
+
+  cp_cpu_session_abort :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trans_accept && trans_req_o.kind == TRANS_ABORT && trans_req_o.owner == OWNER_CPU);
+
+  // refused requests, by cause
+  cp_tap_refused_locked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cmd_take && tap_locked && cmd_q.op inside {TAP_OP_CHALLENGE, TAP_OP_RESPONSE});
+
+  cp_tap_refused_not_allowed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cmd_take && cmd_q.op == TAP_OP_CHALLENGE && !tap_locked && owner_q != OWNER_CPU &&
+      !level_allowed(cmd_q.level, keystore_status_i.lifecycle));
+
+  cp_tap_refused_owned :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cmd_take && !tap_locked && owner_q == OWNER_CPU &&
+      cmd_q.op inside {TAP_OP_CHALLENGE, TAP_OP_RESPONSE, TAP_OP_ABORT});
+
+  cp_tap_refused_log_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cmd_take && cmd_q.op == TAP_OP_CHALLENGE && !tap_locked && owner_q != OWNER_CPU &&
+      level_allowed(cmd_q.level, keystore_status_i.lifecycle) && auth_status_i.log_full);
+
+  cp_tap_refused_no_grant :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cmd_take && cmd_q.op == TAP_OP_APPLY && !grant_q);
+
+  cp_tap_refused_busy :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (cmd_take && cmd_q.op == TAP_OP_APPLY && grant_q &&
+       (trans_req_valid_o || trans_busy_i || challenge_pending_q)) ||
+      (tap_cmd_valid_i && sys_ready_q && cmd_valid_q && !cmd_take));
+
+  cp_tap_refused_bank_locked :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_write_refused_i);
+
+  cp_commit_refused_for_tap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trans_rsp_valid_i && owner_q == OWNER_TAP &&
+      trans_rsp_i.result inside {TRANS_REFUSED, TRANS_TABLE_REFUSED});
+
+  cp_cpu_run_refused_not_ready :
+  cover property (@(posedge clk) disable iff (!rst_n) cpu_enter_request && !sys_ready_q);
+
+  cp_cpu_run_refused_owned :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpu_enter_request && sys_ready_q && (owner_q != OWNER_NONE || tap_first));
+
+  cp_cpu_run_refused_busy :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpu_enter_request && sys_ready_q && owner_q == OWNER_NONE && !tap_first && !cpu_enter);
+
+  cp_commit_refused_for_cpu :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trans_rsp_valid_i && trans_owner_q == OWNER_CPU &&
+      trans_rsp_i.result inside {TRANS_REFUSED, TRANS_TABLE_REFUSED});
+
+  // grant expiry, by cause
+  cp_grant_end_tap_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) grant_q && tap_reset_i);
+
+  cp_grant_end_lifecycle_change :
+  cover property (@(posedge clk) disable iff (!rst_n) grant_q && lifecycle_changed);
+
+  cp_grant_end_idle_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) grant_q && idle_expired);
+
+  // aborts from the TAP and from APB
+  cp_tap_abort :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cmd_take && cmd_q.op == TAP_OP_ABORT && owner_q == OWNER_TAP);
+
+  cp_apb_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) cpu_abort && owner_q != OWNER_NONE);
 `endif
 
 endmodule

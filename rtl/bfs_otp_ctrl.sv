@@ -228,6 +228,41 @@ module bfs_otp_ctrl #(
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {otp_req_ready_i, otp_rsp_valid_i}
   ));
+
+  // reference order of the requests taken, by client
+  client_e issued_q[$];
+  client_e answered_q;
+  logic    answered_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_q.delete();
+      answered_valid_q <= 1'b0;
+      answered_q <= CLIENT_KEYSTORE;
+    end else begin
+      answered_valid_q <= otp_rsp_valid_i && issued_q.size() != 0;
+      if (otp_rsp_valid_i && issued_q.size() != 0) answered_q <= issued_q.pop_front();
+      if (issue) issued_q.push_back(selected);
+    end
+  end
+
+  // each answer goes to the client that asked, once, the cycle after it
+  answer_to_requester_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid_q == (answered_valid_q ? 3'(1) << answered_q : 3'd0));
+
+  logic reads_only;
+
+  always_comb begin
+    reads_only = 1'b1;
+    for (int unsigned i = 0; i < MAX_OUTSTANDING; i++) begin
+      if (pending_q[i].write) reads_only = 1'b0;
+    end
+  end
+
+  cp_four_reads_outstanding :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      outstanding_q == COUNT_WIDTH'(MAX_OUTSTANDING) && reads_only);
 `endif
 
 endmodule
