@@ -1,0 +1,237 @@
+module bfs_otp_formal
+  import bfs_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input logic [2:0] request_i,
+    input logic [2:0] write_i,
+    input logic       otp_ready_i,
+    input logic       otp_respond_i,
+    input logic       otp_error_i
+);
+
+  localparam int unsigned CLIENTS = 3;
+  localparam int unsigned SEQUENCE_WIDTH = 2;
+  localparam int unsigned DEPTH = OTP_MAX_OUTSTANDING;
+  localparam int unsigned COUNT_WIDTH = 3;
+
+  typedef logic [SEQUENCE_WIDTH-1:0] sequence_t;
+
+  // the address names the client and its place in that client's stream
+  typedef struct packed {
+    logic [1:0] client;
+    sequence_t index;
+  } address_t;
+
+  typedef struct packed {
+    logic write;
+    address_t addr;
+    logic wdata;
+  } request_t;
+
+  typedef struct packed {
+    logic [SEQUENCE_WIDTH+1:0] rdata;
+    logic error;
+  } response_t;
+
+  logic      [CLIENTS-1:0] ready;
+  request_t  [CLIENTS-1:0] request;
+  logic      [CLIENTS-1:0] response_valid;
+  response_t [CLIENTS-1:0] response;
+
+  logic                      otp_valid;
+  logic                      otp_write;
+  logic [OTP_ADDR_WIDTH-1:0] otp_addr;
+  logic [OTP_DATA_WIDTH-1:0] otp_wdata;
+  logic                      otp_respond;
+  logic [OTP_DATA_WIDTH-1:0] otp_rdata;
+  logic                      otp_error;
+  logic                      program_valid;
+  logic [OTP_ADDR_WIDTH-1:0] program_addr;
+  logic [OTP_DATA_WIDTH-1:0] program_wdata;
+
+  bfs_otp_ctrl #(
+      .req_t(request_t),
+      .rsp_t(response_t)
+  ) u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .client0_req_valid_i(request_i[0]),
+      .client0_req_ready_o(ready[0]),
+      .client0_req_i      (request[0]),
+      .client0_rsp_valid_o(response_valid[0]),
+      .client0_rsp_o      (response[0]),
+      .client1_req_valid_i(request_i[1]),
+      .client1_req_ready_o(ready[1]),
+      .client1_req_i      (request[1]),
+      .client1_rsp_valid_o(response_valid[1]),
+      .client1_rsp_o      (response[1]),
+      .client2_req_valid_i(request_i[2]),
+      .client2_req_ready_o(ready[2]),
+      .client2_req_i      (request[2]),
+      .client2_rsp_valid_o(response_valid[2]),
+      .client2_rsp_o      (response[2]),
+      .otp_req_valid_o    (otp_valid),
+      .otp_req_ready_i    (otp_ready_i),
+      .otp_req_write_o    (otp_write),
+      .otp_req_addr_o     (otp_addr),
+      .otp_req_wdata_o    (otp_wdata),
+      .otp_rsp_valid_i    (otp_respond),
+      .otp_rsp_rdata_i    (otp_rdata),
+      .otp_rsp_error_i    (otp_error),
+      .otp_error_o        (),
+      .program_valid_o    (program_valid),
+      .program_addr_o     (program_addr),
+      .program_wdata_o    (program_wdata)
+  );
+
+  // reset at the start
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+  end
+
+  address_t otp_address;
+  logic     accept;
+
+  // clients: a request is held until it is taken
+  sequence_t [CLIENTS-1:0] sent_q;
+  sequence_t [CLIENTS-1:0] pinned_q;
+  logic [CLIENTS-1:0] waiting_q;
+  logic [CLIENTS-1:0] waiting_write_q;
+
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_client
+    assign request[c].write = write_i[c];
+    assign request[c].addr.client = 2'(c);
+    assign request[c].addr.index = sent_q[c];
+    assign request[c].wdata = write_i[c];
+
+    always_comb begin
+      if (waiting_q[c]) assume (request_i[c] && write_i[c] == waiting_write_q[c]);
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        sent_q[c] <= '0;
+        pinned_q[c] <= '0;
+        waiting_q[c] <= 1'b0;
+        waiting_write_q[c] <= 1'b0;
+      end else begin
+        if (request_i[c] && ready[c]) sent_q[c] <= sent_q[c] + 1'b1;
+        if (accept && otp_address.client == 2'(c)) pinned_q[c] <= pinned_q[c] + 1'b1;
+        waiting_q[c] <= request_i[c] && !ready[c];
+        waiting_write_q[c] <= write_i[c];
+      end
+    end
+  end
+
+  // otp macro: answers in order after a free latency, and echoes the address
+  // also for a program, so that every answer names its client
+  typedef struct packed {
+    logic write;
+    address_t addr;
+  } entry_t;
+
+  entry_t queue_q[DEPTH];
+  logic [COUNT_WIDTH-1:0] queue_count_q;
+
+  assign otp_address = address_t'(otp_addr);
+  assign accept = otp_valid && otp_ready_i;
+  assign otp_respond = otp_respond_i && queue_count_q != '0;
+  assign otp_rdata = OTP_DATA_WIDTH'(queue_q[0].addr);
+  assign otp_error = otp_error_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < DEPTH; i++) queue_q[i] <= '0;
+      queue_count_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        if (accept && COUNT_WIDTH'(i) == queue_count_q - COUNT_WIDTH'(otp_respond)) begin
+          queue_q[i] <= '{write: otp_write, addr: otp_address};
+        end else if (otp_respond && i + 1 < DEPTH) begin
+          queue_q[i] <= queue_q[i+1];
+        end
+      end
+      queue_count_q <= queue_count_q + COUNT_WIDTH'(accept) - COUNT_WIDTH'(otp_respond);
+    end
+  end
+
+  // the answer of the last cycle, as the clients must see it now
+  logic     answered_q;
+  entry_t   answered_q_entry;
+  logic     answered_error_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answered_q <= 1'b0;
+      answered_q_entry <= '0;
+      answered_error_q <= 1'b0;
+    end else begin
+      answered_q <= otp_respond;
+      answered_q_entry <= queue_q[0];
+      answered_error_q <= otp_error;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && started) begin
+      // every request reaches the pins once, in its client's order
+      if (otp_valid) begin
+        assert (otp_address.client != 2'd3);
+        for (int unsigned c = 0; c < CLIENTS; c++) begin
+          if (otp_address.client == 2'(c)) begin
+            assert (otp_address.index == pinned_q[c]);
+            assert (pinned_q[c] != sent_q[c]);
+          end
+        end
+      end
+
+      // every answer goes to the client that asked, once, the cycle after it
+      for (int unsigned c = 0; c < CLIENTS; c++) begin
+        assert (response_valid[c] == (answered_q && answered_q_entry.addr.client == 2'(c)));
+        if (response_valid[c]) begin
+          assert (response[c].rdata == (SEQUENCE_WIDTH + 2)'(answered_q_entry.addr));
+          assert (response[c].error == answered_error_q);
+        end
+      end
+
+      // a program is reported with its own address once it succeeds
+      assert (program_valid == (answered_q && answered_q_entry.write && !answered_error_q));
+      if (program_valid) assert (program_addr == OTP_ADDR_WIDTH'(answered_q_entry.addr));
+
+      // at most four requests between the controller and the macro
+      assert (queue_count_q <= COUNT_WIDTH'(DEPTH));
+      assert (4'(queue_count_q) + 4'(otp_valid) <= 4'(DEPTH));
+
+      // helper invariants for the induction
+      assert (u_dut.outstanding_q == queue_count_q + COUNT_WIDTH'(otp_valid));
+      assert (u_dut.write_pointer_q == 2'(u_dut.read_pointer_q + 2'(u_dut.outstanding_q)));
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        if (COUNT_WIDTH'(i) < queue_count_q) begin
+          assert (u_dut.tag_q[2'(u_dut.read_pointer_q + 2'(i))] == answer_client(queue_q[i]));
+          assert (u_dut.pending_q[2'(u_dut.read_pointer_q + 2'(i))].write == queue_q[i].write);
+          assert (u_dut.pending_q[2'(u_dut.read_pointer_q + 2'(i))].addr == queue_q[i].addr);
+        end
+      end
+      if (otp_valid) begin
+        assert (u_dut.tag_q[2'(u_dut.read_pointer_q + 2'(queue_count_q))] ==
+                answer_client('{write: otp_write, addr: otp_address}));
+        assert (u_dut.pending_q[2'(u_dut.read_pointer_q + 2'(queue_count_q))] == u_dut.out_req_q);
+      end
+      for (int unsigned c = 0; c < CLIENTS; c++) begin
+        assert (sent_q[c] - pinned_q[c] == SEQUENCE_WIDTH'(otp_valid && otp_address.client == 2'(c)));
+      end
+    end
+  end
+
+  function automatic logic [1:0] answer_client(entry_t entry);
+    return entry.addr.client;
+  endfunction
+
+endmodule
