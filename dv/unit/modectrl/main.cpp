@@ -867,6 +867,33 @@ int main(int argc, char** argv) {
     return ok;
   });
 
+  // the expiry ends only a live grant, so a verdict in the cycle of the change must make none
+  suite.run("pass in the cycle of a lifecycle change makes no grant", [](Bench& b) {
+    if (!b.boot()) return false;
+    auto* t = b.top();
+    b.command(kCfgWrite, 0, 0x00, kCompressed);
+    b.command(kChallenge, 2);
+    bool ok = b.wait_auth(kAuthChallenge, 200);
+    b.steps(20);
+    b.command(kResponse, 0, 0, 0x1234);
+    ok &= b.wait_auth(kAuthResponse, 100);
+    b.steps(5);
+    size_t kills = 0;
+    for (auto& r : b.auth_log_) kills += r.op == kAuthKill;
+    t->lifecycle = kPersonalized;
+    b.auth_response(kGrant, 2);
+    for (int i = 0; i < kFlushBudget + 100; i++) {
+      b.step();
+      if (t->quiesce_req || t->scan_open) ok &= expect(b, false, "no session after the lost grant");
+    }
+    Status s = b.status();
+    size_t kills_after = 0;
+    for (auto& r : b.auth_log_) kills_after += r.op == kAuthKill;
+    ok &= expect(b, !s.granted() && s.owner() == 0, "no grant and no owner");
+    ok &= expect(b, kills_after == kills + 1, "nonce killed, so the session key is dropped");
+    return ok;
+  });
+
   suite.run("failed flush of a TAP abort holds the core once",
             [](Bench& b) { return failed_exit_holds_core(b, kCauseAbort); });
   suite.run("failed flush of a TAP reset exit holds the core",
