@@ -30,10 +30,7 @@ module bfs_mode_ctrl
     output auth_req_t                             auth_req_o,
     input  logic                                  auth_rsp_valid_i,
     input  auth_rsp_t                             auth_rsp_i,
-    // the busy flag and session key state are not needed here
-    /* verilator lint_off UNUSEDSIGNAL */
     input  auth_status_t                          auth_status_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  keystore_status_t                      keystore_status_i,
     input  logic                                  otp_error_i,
     // transition sequencer
