@@ -974,6 +974,275 @@ flush, shift, capture, unload and exit flush of a CPU run and an APB
 access that ends in the cycle of a launch pulse. Every test prints the number of shifts and capture phases checked against the
 model.
 
+Every ``cover property`` whose label starts with ``cp_`` must be hit at least
+once over the test command, in any instance. The table names, for each, a
+test that hits it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - module
+     - what it shows
+     - test that hits it
+   * - ``cp_source_reset_drops_send``
+     - ``bfs_cdc_handshake``
+     - a send lost because its source side was reset before the destination took it
+     - ``unit-cdc``, ``rst_mid_shift_compressed``
+   * - ``cp_destination_reset_drops_send``
+     - ``bfs_cdc_handshake``
+     - a request still raised after a destination reset is discarded
+     - ``unit-cdc``, ``grant_expiry_trst``
+   * - ``cp_cmac_and_keystream_together``
+     - ``bfs_aes_arbiter``
+     - the CMAC sequencer and the keystream ask for the engine in one cycle
+     - ``unit-cmac``, ``unit-keystream``
+   * - ``cp_four_reads_outstanding``
+     - ``bfs_otp_ctrl``
+     - four OTP reads outstanding
+     - the boot of every top-level test
+   * - ``cp_tap_enter_lbist``
+     - ``bfs_mode_ctrl``
+     - TAP entry at level 1
+     - ``lbist_core_model``
+   * - ``cp_tap_enter_compressed``
+     - ``bfs_mode_ctrl``
+     - TAP entry at level 2
+     - ``compressed_manufacturing``
+   * - ``cp_tap_enter_full``
+     - ``bfs_mode_ctrl``
+     - TAP entry at level 3
+     - ``full_returned``
+   * - ``cp_cpu_enter``
+     - ``bfs_mode_ctrl``
+     - CPU entry
+     - ``unit-modectrl``, ``apb_run_and_abort``
+   * - ``cp_tap_exit``
+     - ``bfs_mode_ctrl``
+     - exit of a TAP session that lost its grant to a challenge
+     - ``unit-modectrl``, ``reauthenticate``
+   * - ``cp_cpu_exit``
+     - ``bfs_mode_ctrl``
+     - exit of a CPU session
+     - ``unit-modectrl``
+   * - ``cp_tap_session_abort``
+     - ``bfs_mode_ctrl``
+     - abort of a TAP session
+     - ``abort_phases``
+   * - ``cp_cpu_session_abort``
+     - ``bfs_mode_ctrl``
+     - abort of a CPU session
+     - ``unit-modectrl``
+   * - ``cp_tap_refused_locked``
+     - ``bfs_mode_ctrl``
+     - challenge or response refused while the TAP is locked
+     - ``three_strikes``, ``keystore_error``
+   * - ``cp_tap_refused_not_allowed``
+     - ``bfs_mode_ctrl``
+     - challenge for a level that the lifecycle does not allow
+     - ``refuse_level3_manufacturing``
+   * - ``cp_tap_refused_owned``
+     - ``bfs_mode_ctrl``
+     - TAP command refused while the CPU owns the resource
+     - ``unit-modectrl``
+   * - ``cp_tap_refused_log_full``
+     - ``bfs_mode_ctrl``
+     - challenge refused with a full attempt log
+     - ``log_full_at_boot``
+   * - ``cp_tap_refused_no_grant``
+     - ``bfs_mode_ctrl``
+     - apply without a grant
+     - ``apply_without_grant``
+   * - ``cp_tap_refused_busy``
+     - ``bfs_mode_ctrl``
+     - apply during a transition, or a command that finds the intake full
+     - ``unit-modectrl``
+   * - ``cp_tap_refused_bank_locked``
+     - ``bfs_mode_ctrl``
+     - CONFIG write to the locked TAP bank
+     - ``config_interleave``
+   * - ``cp_commit_refused_for_tap``
+     - ``bfs_mode_ctrl``
+     - a TAP transition whose mode or seed table is refused at commit
+     - ``refuse_full_at_level2``
+   * - ``cp_commit_refused_for_cpu``
+     - ``bfs_mode_ctrl``
+     - a CPU transition refused at commit
+     - ``unit-modectrl``
+   * - ``cp_cpu_run_refused_not_ready``
+     - ``bfs_mode_ctrl``
+     - run refused before the system is ready
+     - ``unit-modectrl``
+   * - ``cp_cpu_run_refused_owned``
+     - ``bfs_mode_ctrl``
+     - run refused while an owner holds the resource or a TAP command wins the cycle
+     - ``apb_run_and_abort``
+   * - ``cp_cpu_run_refused_busy``
+     - ``bfs_mode_ctrl``
+     - run refused while a transition, challenge, response or abort is pending
+     - ``unit-modectrl``
+   * - ``cp_grant_end_tap_reset``
+     - ``bfs_mode_ctrl``
+     - grant ended by a TAP reset
+     - ``grant_expiry_trst``, ``grant_expiry_tlr``
+   * - ``cp_grant_end_lifecycle_change``
+     - ``bfs_mode_ctrl``
+     - grant ended by a lifecycle change
+     - ``apb_lifecycle_advance``
+   * - ``cp_grant_end_idle_limit``
+     - ``bfs_mode_ctrl``
+     - grant ended after 2^GRANT_IDLE_LOG2 idle cycles
+     - ``unit-modectrl``
+   * - ``cp_tap_abort``
+     - ``bfs_mode_ctrl``
+     - abort of a TAP session from CONFIG
+     - ``abort_phases``
+   * - ``cp_apb_abort``
+     - ``bfs_mode_ctrl``
+     - abort of a session from COMMAND
+     - ``apb_run_and_abort``
+   * - ``cp_power_lock``
+     - ``bfs_auth``
+     - the third failure since ``rst_n`` locks the TAP
+     - ``three_strikes``
+   * - ``cp_permanent_lock``
+     - ``bfs_auth``
+     - the permanent lock programmed after the sixteenth lifetime failure
+     - ``lifetime_lock``
+   * - ``cp_pslverr_non_secure``
+     - ``bfs_apb_regs``
+     - non-secure access
+     - ``apb_access``
+   * - ``cp_pslverr_unaligned``
+     - ``bfs_apb_regs``
+     - address not a multiple of four
+     - ``apb_access``
+   * - ``cp_pslverr_unmapped``
+     - ``bfs_apb_regs``
+     - unmapped address
+     - ``apb_access``
+   * - ``cp_pslverr_read_only``
+     - ``bfs_apb_regs``
+     - write to a read-only register or check vector word
+     - ``apb_access``
+   * - ``cp_pslverr_bank_locked``
+     - ``bfs_apb_regs``
+     - write to the locked CPU bank
+     - ``apb_run_and_abort``
+   * - ``cp_pslverr_advance_refused``
+     - ``bfs_apb_regs``
+     - refused lifecycle advance
+     - ``apb_lifecycle_advance``
+   * - ``cp_irq_done``
+     - ``bfs_apb_regs``
+     - done interrupt
+     - ``unit-apb``, ``scheduler_pass``
+   * - ``cp_irq_error``
+     - ``bfs_apb_regs``
+     - error interrupt
+     - ``apb_run_and_abort``
+   * - ``cp_irq_alarm``
+     - ``bfs_apb_regs``
+     - alarm interrupt
+     - ``entropy_repeat``
+   * - ``cp_irq_abort_done``
+     - ``bfs_apb_regs``
+     - abort-done interrupt
+     - ``apb_run_and_abort``
+
+Formal proofs
+-------------
+
+``make formal`` runs every proof of ``dv/formal`` with SymbiYosys. Each proof
+has a wrapper that instantiates the unit at a small size, drives its inputs
+freely under the assumptions of its neighbours and states the properties as
+immediate assertions. The same properties are concurrent assertions at the
+end of the unit, so every simulation also checks them. A proof passes only
+when SymbiYosys reports PASS within five minutes of wall-clock time. The run
+times are wall-clock seconds of one ``make -j2 formal``.
+
+The crossing proof runs both clocks and both resets as free inputs, with
+``multiclock`` on, so a reset of either side can fall at any step and
+either clock can stop. Its wrapper tags one send, chosen freely, and the
+sends before and after it. The single-clock proofs take the asynchronous
+reset at the clock edge (``async2sync``) and start from reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - unit
+     - size
+     - unbounded or depth
+     - result
+     - run time
+   * - every delivered command was sent, is delivered at most once and in
+       send order, with its payload, and no delivery and discard fall in
+       one cycle, with either side reset at any time
+     - ``bfs_cdc_handshake``
+     - 4-bit payload
+     - unbounded (PDR)
+     - proved
+     - 5 s
+   * - a send after which neither side is reset is delivered or discarded
+       before the next send is taken
+     - ``bfs_cdc_handshake``
+     - 4-bit payload
+     - unbounded (PDR)
+     - proved
+     - 11 s
+   * - the owner changes only through none, a grant has the TAP as owner,
+       the CPU as owner has no grant, and only the owner asks for an entry
+     - ``bfs_mode_ctrl``, ``bfs_cfg_regs``
+     - 64 chains, 1 seed, ``GRANT_IDLE_LOG2`` 3
+     - unbounded (k-induction, k = 12)
+     - proved
+     - 10 s, one run for the four rows
+   * - an entry at level 3 is asked for only in the returned lifecycle
+     - ``bfs_mode_ctrl``
+     - as above
+     - unbounded (k-induction, k = 12)
+     - proved
+     -
+   * - no grant is live in the cycle after a TAP reset, after a change of
+       the lifecycle, or more than 2^GRANT_IDLE_LOG2 cycles after the last
+       delivered command
+     - ``bfs_mode_ctrl``
+     - as above
+     - unbounded (k-induction, k = 12)
+     - proved
+     -
+   * - no write lands in a bank that is locked or being locked
+     - ``bfs_cfg_regs``
+     - as above
+     - unbounded (k-induction, k = 12)
+     - proved
+     -
+   * - every AES result goes to the client that asked, in its order, none
+       lost or repeated, each block leaves with its client's key, and the
+       CMAC sequencer is served first
+     - ``bfs_aes_arbiter``
+     - 4-bit blocks, engine with free latency and at most two blocks in
+       flight
+     - unbounded (PDR)
+     - proved
+     - 5 s
+   * - every request reaches the OTP pins once and in its client's order,
+       every answer goes to the client that asked in the next cycle with its
+       data and error, a program is reported with its address when it
+       succeeds, and at most four requests are outstanding
+     - ``bfs_otp_ctrl``
+     - three clients, OTP with free latency, backpressure and errors
+     - unbounded (k-induction, k = 8)
+     - proved
+     - 3 s
+
+The abstract OTP of the proof echoes the address also for a program, so that
+every answer names its client. The mode controller proof leaves the
+authenticator, the sequencer, the scheduler and the TAP commands free, with
+two assumptions: the lifecycle never moves back, and no commit comes in a
+cycle that locks a bank.
+
 Results
 -------
 
