@@ -56,7 +56,7 @@ module bfs_cfg_regs
       dead_cycles: 4'(DEFAULT_DEAD_CYCLES),
       group_gap: 4'(DEFAULT_GROUP_GAP),
       quiesce_limit: 8'(DEFAULT_QUIESCE_LIMIT),
-      lbist_seeds: 5'd1
+      lbist_seeds: SEED_FIELD_WIDTH'(1)
   };
 
   localparam bank_t BANK_RESET = '{scan: SCAN_RESET, default: '0};
@@ -223,7 +223,7 @@ module bfs_cfg_regs
       // seeds in use
       table_count_q <= '0;
       for (int unsigned i = 0; i < SEEDS; i++) begin
-        if (5'(i) < bank_q[table_bank].scan.lbist_seeds) begin
+        if (SEED_FIELD_WIDTH'(i) < bank_q[table_bank].scan.lbist_seeds) begin
           table_count_q[i] <= bank_q[table_bank].count[i];
           table_zero_seed_q[i] <= (bank_q[table_bank].seed[i] == '0);
         end else begin
@@ -231,7 +231,7 @@ module bfs_cfg_regs
         end
       end
       table_shape_ok_q[0] <= bank_q[table_bank].scan.lbist_seeds != '0 &&
-          bank_q[table_bank].scan.lbist_seeds <= 5'(SEEDS);
+          bank_q[table_bank].scan.lbist_seeds <= SEED_FIELD_WIDTH'(SEEDS);
 
       // count total
       for (int unsigned i = 0; i < TABLE_SLOTS / 2; i++) begin
@@ -303,8 +303,9 @@ module bfs_cfg_regs
   // no write lands in a locked bank, also in the cycle of the lock
   for (genvar b = 0; b < BANKS; b++) begin : g_lock_check
     locked_bank_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        locked_q[b] || lock_i[b] |=> $stable(bank_q[b]));
+    assert property (@(posedge clk) disable iff (!rst_n) locked_q[b] || lock_i[b] |=> $stable(
+        bank_q[b]
+    ));
   end
 
   initial begin

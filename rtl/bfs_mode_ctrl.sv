@@ -486,7 +486,7 @@ module bfs_mode_ctrl
 
       if (trans_rsp_valid_i && trans_owner_q == OWNER_CPU) begin
         cpu_rsp_q.finished <= 1'b1;
-        cpu_rsp_q.result <= trans_rsp_i.result;
+        cpu_rsp_q.result   <= trans_rsp_i.result;
       end
 
       // an abort that found no owner ends once nothing runs
@@ -717,7 +717,9 @@ module bfs_mode_ctrl
   cp_tap_refused_not_allowed :
   cover property (@(posedge clk) disable iff (!rst_n)
       cmd_take && cmd_q.op == TAP_OP_CHALLENGE && !tap_locked && owner_q != OWNER_CPU &&
-      !level_allowed(cmd_q.level, keystore_status_i.lifecycle));
+      !level_allowed(
+      cmd_q.level, keystore_status_i.lifecycle
+  ));
 
   cp_tap_refused_owned :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -727,7 +729,9 @@ module bfs_mode_ctrl
   cp_tap_refused_log_full :
   cover property (@(posedge clk) disable iff (!rst_n)
       cmd_take && cmd_q.op == TAP_OP_CHALLENGE && !tap_locked && owner_q != OWNER_CPU &&
-      level_allowed(cmd_q.level, keystore_status_i.lifecycle) && auth_status_i.log_full);
+      level_allowed(
+      cmd_q.level, keystore_status_i.lifecycle
+  ) && auth_status_i.log_full);
 
   cp_tap_refused_no_grant :
   cover property (@(posedge clk) disable iff (!rst_n)
