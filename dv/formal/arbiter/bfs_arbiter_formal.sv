@@ -161,4 +161,15 @@ module bfs_arbiter_formal
     end
   end
 
+`ifdef REACH
+  // the checks above are not vacuous
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      cover (request_i == 2'b11 && engine_ready);
+      cover (flight_count_q == 2'(ENGINE_DEPTH) && response_valid[1] && received_q[1] == 3'd2);
+      cover (response_valid[0] && received_q[0] == 3'd2 && received_q[1] == 3'd2);
+    end
+  end
+`endif
+
 endmodule

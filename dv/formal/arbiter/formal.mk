@@ -1,11 +1,12 @@
 FORMAL_TARGETS += formal-arbiter
 
-# a proof passes only when sby exits 0 with status PASS within the wall-clock limit
+# the proof must pass and every cover of the reach task be reached, within the wall-clock limit
 .PHONY: formal-arbiter
 formal-arbiter:
 	rm -rf $(BUILD)/formal/arbiter
-	mkdir -p $(BUILD)/formal
-	cd $(ROOT)/dv/formal/arbiter && timeout 300 sby -f -d $(BUILD)/formal/arbiter arbiter.sby > $(BUILD)/formal/arbiter.log 2>&1 \
-	  || { tail -20 $(BUILD)/formal/arbiter.log; exit 1; }
-	grep -q '^PASS' $(BUILD)/formal/arbiter/status
-	@tail -1 $(BUILD)/formal/arbiter.log
+	mkdir -p $(BUILD)/formal/arbiter
+	cd $(ROOT)/dv/formal/arbiter && timeout 300 sby -f --prefix $(BUILD)/formal/arbiter/arbiter arbiter.sby \
+	  > $(BUILD)/formal/arbiter.log 2>&1 || { tail -20 $(BUILD)/formal/arbiter.log; exit 1; }
+	grep -q '^PASS' $(BUILD)/formal/arbiter/arbiter_proof/status
+	grep -q '^PASS' $(BUILD)/formal/arbiter/arbiter_reach/status
+	@grep DONE $(BUILD)/formal/arbiter.log

@@ -114,6 +114,26 @@ module bfs_crossing_formal (
   end
 `endif
 
+`ifdef REACH
+  // the checks above are not vacuous: the watched send is delivered, also
+  // after a reset of each side, and a later send follows it
+  logic src_reset_seen_q = 1'b0;
+  logic dst_reset_seen_q = 1'b0;
+
+  always_ff @(posedge formal_clock) begin
+    src_reset_seen_q <= src_reset_seen_q || (started && !src_rst_n);
+    dst_reset_seen_q <= dst_reset_seen_q || (started && !dst_rst_n);
+  end
+
+  always_ff @(posedge dst_clk) begin
+    cover (dst_valid && dst_payload.tag == TAG_WATCHED);
+    cover (dst_valid && dst_payload.tag == TAG_AFTER && watched_delivered_q);
+    cover (dst_valid && dst_payload.tag == TAG_WATCHED && src_reset_seen_q);
+    cover (dst_valid && dst_payload.tag == TAG_WATCHED && dst_reset_seen_q);
+    cover (dst_dropped && watched_sent_q && !later_sent_q);
+  end
+`endif
+
   // one pulse per delivery or discard
   always_ff @(posedge dst_clk) begin
     assert (!(dst_valid && dst_dropped));

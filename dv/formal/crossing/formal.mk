@@ -1,6 +1,6 @@
 FORMAL_TARGETS += formal-crossing
 
-# both tasks must exit 0 with status PASS within the wall-clock limit
+# both proofs must pass and every cover of the reach task be reached, within the wall-clock limit
 .PHONY: formal-crossing
 formal-crossing:
 	rm -rf $(BUILD)/formal/crossing
@@ -9,4 +9,5 @@ formal-crossing:
 	  > $(BUILD)/formal/crossing.log 2>&1 || { tail -20 $(BUILD)/formal/crossing.log; exit 1; }
 	grep -q '^PASS' $(BUILD)/formal/crossing/crossing_order/status
 	grep -q '^PASS' $(BUILD)/formal/crossing/crossing_delivery/status
+	grep -q '^PASS' $(BUILD)/formal/crossing/crossing_reach/status
 	@grep DONE $(BUILD)/formal/crossing.log

@@ -273,4 +273,19 @@ module bfs_modectrl_formal
     end
   end
 
+`ifdef REACH
+  // the checks above are not vacuous
+  always_ff @(posedge clk) begin
+    if (rst_n && started) begin
+      cover (grant && tap_reset_i);
+      cover (grant && lifecycle_change);
+      cover (grant && u_mode_ctrl.idle_expired);
+      cover (trans_req_valid && trans_req.kind == TRANS_ENTER && trans_req.level == LEVEL_FULL);
+      cover (trans_req_valid && trans_req.kind == TRANS_ENTER && trans_req.owner == OWNER_CPU);
+      cover (!bank_closed_last_q[0] && !bank_same[0]);
+      cover (!bank_closed_last_q[1] && !bank_same[1]);
+    end
+  end
+`endif
+
 endmodule

@@ -1,12 +1,19 @@
+[tasks]
+proof
+reach
+
 [options]
-mode prove
-depth 12
+reach: mode cover
+reach: depth 30
+proof: mode prove
+proof: depth 12
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS bfs_pkg.sv bfs_mode_ctrl.sv bfs_cfg_regs.sv bfs_modectrl_formal.sv --top bfs_modectrl_formal
+proof: read_slang -DSYNTHESIS bfs_pkg.sv bfs_mode_ctrl.sv bfs_cfg_regs.sv bfs_modectrl_formal.sv --top bfs_modectrl_formal
+reach: read_slang -DSYNTHESIS -D REACH bfs_pkg.sv bfs_mode_ctrl.sv bfs_cfg_regs.sv bfs_modectrl_formal.sv --top bfs_modectrl_formal
 prep -top bfs_modectrl_formal
 # one clock, so the asynchronous reset is checked at the clock edge
 async2sync

@@ -230,6 +230,24 @@ module bfs_otp_formal
     end
   end
 
+`ifdef REACH
+  // the checks above are not vacuous
+  logic [CLIENTS-1:0] response_valid_last_q;
+
+  always_ff @(posedge clk) begin
+    response_valid_last_q <= response_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && started) begin
+      cover (queue_count_q == COUNT_WIDTH'(DEPTH));
+      cover (u_dut.outstanding_q == COUNT_WIDTH'(DEPTH - 1) && response_valid[2]);
+      cover (response_valid[0] && response_valid_last_q[1]);
+      cover (program_valid);
+    end
+  end
+`endif
+
   function automatic logic [1:0] answer_client(entry_t entry);
     return entry.addr.client;
   endfunction
