@@ -1157,9 +1157,15 @@ Formal proofs
 has a wrapper that instantiates the unit at a small size, drives its inputs
 freely under the assumptions of its neighbours and states the properties as
 immediate assertions. The same properties are concurrent assertions at the
-end of the unit, so every simulation also checks them. A proof passes only
-when SymbiYosys reports PASS within five minutes of wall-clock time. The run
-times are wall-clock seconds of one ``make -j2 formal``.
+end of the unit, so every simulation also checks them. Beside each proof a
+cover task must reach, within 30 cycles (40 steps for the crossing), the
+events that the properties talk about: a delivery of the tagged send also
+after a reset of each side, a live grant meeting each cause of expiry, a
+level 3 entry, a write that lands in each bank, both AES clients asking in
+one cycle with two blocks in flight, and four OTP requests outstanding. A
+target passes only when SymbiYosys reports PASS for every task within five
+minutes of wall-clock time. The run times are wall-clock seconds of the
+proof task in one ``make -j2 formal``, which took 34 seconds in all.
 
 The crossing proof runs both clocks and both resets as free inputs, with
 ``multiclock`` on, so a reset of either side can fall at any step and
@@ -1183,21 +1189,21 @@ reset at the clock edge (``async2sync``) and start from reset.
      - 4-bit payload
      - unbounded (PDR)
      - proved
-     - 5 s
+     - 8 s
    * - a send after which neither side is reset is delivered or discarded
        before the next send is taken
      - ``bfs_cdc_handshake``
      - 4-bit payload
      - unbounded (PDR)
      - proved
-     - 11 s
+     - 15 s
    * - the owner changes only through none, a grant has the TAP as owner,
        the CPU as owner has no grant, and only the owner asks for an entry
      - ``bfs_mode_ctrl``, ``bfs_cfg_regs``
      - 64 chains, 1 seed, ``GRANT_IDLE_LOG2`` 3
      - unbounded (k-induction, k = 12)
      - proved
-     - 10 s, one run for the four rows
+     - 24 s, one run for the four rows
    * - an entry at level 3 is asked for only in the returned lifecycle
      - ``bfs_mode_ctrl``
      - as above
@@ -1226,7 +1232,7 @@ reset at the clock edge (``async2sync``) and start from reset.
        flight
      - unbounded (PDR)
      - proved
-     - 5 s
+     - 7 s
    * - every request reaches the OTP pins once and in its client's order,
        every answer goes to the client that asked in the next cycle with its
        data and error, a program is reported with its address when it
@@ -1235,7 +1241,7 @@ reset at the clock edge (``async2sync``) and start from reset.
      - three clients, OTP with free latency, backpressure and errors
      - unbounded (k-induction, k = 8)
      - proved
-     - 3 s
+     - 6 s
 
 The abstract OTP of the proof echoes the address also for a program, so that
 every answer names its client. The mode controller proof leaves the
