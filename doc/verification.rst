@@ -1182,11 +1182,12 @@ test that hits it.
    * - ``cp_source_reset_drops_send``
      - ``bfs_cdc_handshake``
      - a send lost because its source side was reset before the destination took it
-     - ``unit-cdc``, ``rst_mid_shift_compressed``
+     - ``crossing_reset_drops`` (command crossing), ``rst_mid_shift_compressed``
+       (snapshot crossing), ``unit-cdc``
    * - ``cp_destination_reset_drops_send``
      - ``bfs_cdc_handshake``
      - a request still raised after a destination reset is discarded
-     - ``unit-cdc``, ``grant_expiry_trst``
+     - ``crossing_reset_drops``, ``grant_expiry_trst``, ``unit-cdc``
    * - ``cp_cmac_and_keystream_together``
      - ``bfs_aes_arbiter``
      - the CMAC sequencer and the keystream ask for the engine in one cycle
