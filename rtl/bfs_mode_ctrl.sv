@@ -30,10 +30,7 @@ module bfs_mode_ctrl
     output auth_req_t                             auth_req_o,
     input  logic                                  auth_rsp_valid_i,
     input  auth_rsp_t                             auth_rsp_i,
-    // the busy flag and session key state are not needed here
-    /* verilator lint_off UNUSEDSIGNAL */
     input  auth_status_t                          auth_status_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  keystore_status_t                      keystore_status_i,
     input  logic                                  otp_error_i,
     // transition sequencer
@@ -130,6 +127,7 @@ module bfs_mode_ctrl
   logic quiet;
   logic lifecycle_changed;
   logic idle_expired;
+  logic grant_expiry;
   logic grant_end;
   logic tap_reset_rise;
   logic challenge_accept;
@@ -154,7 +152,7 @@ module bfs_mode_ctrl
   assign lifecycle_changed = keystore_status_i.done && (keystore_status_i.lifecycle != lifecycle_q);
   assign idle_expired = idle_q[IDLE_WIDTH-1];
   assign tap_reset_rise = tap_reset_i && !tap_reset_q;
-  assign grant_end = grant_q && (tap_reset_i || lifecycle_changed || idle_expired || tap_locked);
+  assign grant_end = grant_q && grant_expiry;
   assign effective_level = cap_level(grant_level_q, keystore_status_i.lifecycle);
   assign cmd_take = cmd_valid_q && cmd_ready(
       cmd_q.op, read_stage_q, read_result_q, response_pending_q
@@ -164,12 +162,17 @@ module bfs_mode_ctrl
       cmd_q.level, keystore_status_i.lifecycle
   ) && !auth_status_i.log_full;
 
+  // A verdict that meets a cause of grant expiry makes no grant, because the
+  // grant would outlive the event that must end it.
+  assign grant_expiry = tap_reset_i || lifecycle_changed || idle_expired || tap_locked;
+
   // a nonce kill that waits behind the response was raised after it (tap
   // reset, challenge), so the verdict it overtakes makes no grant
   assign kill_waiting = kill_pending_q || tap_reset_i ||
       (auth_req_valid_o && auth_req_o.op == AUTH_OP_KILL_NONCE);
   assign grant_take = auth_rsp_valid_i && (auth_rsp_i.result == AUTH_RESULT_GRANT) &&
-      (owner_q != OWNER_CPU) && !challenge_pending_q && !challenge_accept && !kill_waiting;
+      (owner_q != OWNER_CPU) && !challenge_pending_q && !challenge_accept && !kill_waiting &&
+      !grant_expiry;
 
   // a TAP grant, challenge or response in the same cycle wins over a cpu run,
   // because its attempt is already logged or about to be
@@ -395,6 +398,9 @@ module bfs_mode_ctrl
                   owner: OWNER_TAP,
                   level: cap_level(auth_rsp_i.level, keystore_status_i.lifecycle)
               };
+            end else if (!kill_waiting) begin
+              // a pass that makes no grant drops its session key in the authenticator
+              kill_pending_q <= 1'b1;
             end
           end
           AUTH_RESULT_REFUSED: refusal_q <= auth_rsp_i.refusal;
@@ -493,7 +499,7 @@ module bfs_mode_ctrl
 
       if (trans_rsp_valid_i && trans_owner_q == OWNER_CPU) begin
         cpu_rsp_q.finished <= 1'b1;
-        cpu_rsp_q.result <= trans_rsp_i.result;
+        cpu_rsp_q.result   <= trans_rsp_i.result;
       end
 
       // an abort that found no owner ends once nothing runs
@@ -657,6 +663,144 @@ module bfs_mode_ctrl
 
   no_command_before_ready_a :
   assert property (@(posedge clk) disable iff (!rst_n) !sys_ready_q |-> !cmd_valid_q);
+
+  // an entry is asked for by the owner alone
+  enter_by_owner_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trans_req_valid_o && trans_req_o.kind == TRANS_ENTER
+      |-> trans_req_o.owner == owner_q && owner_q != OWNER_NONE);
+
+  // full scan only in the returned lifecycle
+  full_scan_returned_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trans_req_valid_o && trans_req_o.kind == TRANS_ENTER && trans_req_o.level >= LEVEL_FULL
+      |-> trans_req_o.level == LEVEL_FULL && keystore_status_i.lifecycle == LC_RETURNED);
+
+  // no grant outlives a TAP reset, a lifecycle change or the idle limit
+  grant_ends_on_tap_reset_a :
+  assert property (@(posedge clk) disable iff (!rst_n) tap_reset_i |=> !grant_q);
+
+  grant_ends_on_lifecycle_change_a :
+  assert property (@(posedge clk) disable iff (!rst_n) lifecycle_changed |=> !grant_q);
+
+  grant_ends_at_idle_limit_a :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_expired |=> !grant_q);
+
+  // transitions asked for, by owner, kind and level
+  logic trans_accept;
+
+  assign trans_accept = trans_req_valid_o && trans_req_ready_i;
+
+  cp_tap_enter_lbist :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trans_accept && trans_req_o.kind == TRANS_ENTER && trans_req_o.owner == OWNER_TAP &&
+      trans_req_o.level == LEVEL_LBIST);
+
+  cp_tap_enter_compressed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trans_accept && trans_req_o.kind == TRANS_ENTER && trans_req_o.owner == OWNER_TAP &&
+      trans_req_o.level == LEVEL_COMPRESSED);
+
+  cp_tap_enter_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trans_accept && trans_req_o.kind == TRANS_ENTER && trans_req_o.owner == OWNER_TAP &&
+      trans_req_o.level == LEVEL_FULL);
+
+  cp_cpu_enter :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trans_accept && trans_req_o.kind == TRANS_ENTER && trans_req_o.owner == OWNER_CPU);
+
+  cp_tap_exit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trans_accept && trans_req_o.kind == TRANS_EXIT && trans_req_o.owner == OWNER_TAP);
+
+  cp_cpu_exit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trans_accept && trans_req_o.kind == TRANS_EXIT && trans_req_o.owner == OWNER_CPU);
+
+  cp_tap_session_abort :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trans_accept && trans_req_o.kind == TRANS_ABORT && trans_req_o.owner == OWNER_TAP);
+
+  cp_cpu_session_abort :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trans_accept && trans_req_o.kind == TRANS_ABORT && trans_req_o.owner == OWNER_CPU);
+
+  // refused requests, by cause
+  cp_tap_refused_locked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cmd_take && tap_locked && cmd_q.op inside {TAP_OP_CHALLENGE, TAP_OP_RESPONSE});
+
+  cp_tap_refused_not_allowed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cmd_take && cmd_q.op == TAP_OP_CHALLENGE && !tap_locked && owner_q != OWNER_CPU &&
+      !level_allowed(
+      cmd_q.level, keystore_status_i.lifecycle
+  ));
+
+  cp_tap_refused_owned :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cmd_take && !tap_locked && owner_q == OWNER_CPU &&
+      cmd_q.op inside {TAP_OP_CHALLENGE, TAP_OP_RESPONSE, TAP_OP_ABORT});
+
+  cp_tap_refused_log_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cmd_take && cmd_q.op == TAP_OP_CHALLENGE && !tap_locked && owner_q != OWNER_CPU &&
+      level_allowed(
+      cmd_q.level, keystore_status_i.lifecycle
+  ) && auth_status_i.log_full);
+
+  cp_tap_refused_no_grant :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cmd_take && cmd_q.op == TAP_OP_APPLY && !grant_q);
+
+  cp_tap_refused_busy :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (cmd_take && cmd_q.op == TAP_OP_APPLY && grant_q &&
+       (trans_req_valid_o || trans_busy_i || challenge_pending_q)) ||
+      (tap_cmd_valid_i && sys_ready_q && cmd_valid_q && !cmd_take));
+
+  cp_tap_refused_bank_locked :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_write_refused_i);
+
+  cp_commit_refused_for_tap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trans_rsp_valid_i && owner_q == OWNER_TAP &&
+      trans_rsp_i.result inside {TRANS_REFUSED, TRANS_TABLE_REFUSED});
+
+  cp_cpu_run_refused_not_ready :
+  cover property (@(posedge clk) disable iff (!rst_n) cpu_enter_request && !sys_ready_q);
+
+  cp_cpu_run_refused_owned :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpu_enter_request && sys_ready_q && (owner_q != OWNER_NONE || tap_first));
+
+  cp_cpu_run_refused_busy :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpu_enter_request && sys_ready_q && owner_q == OWNER_NONE && !tap_first && !cpu_enter);
+
+  cp_commit_refused_for_cpu :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trans_rsp_valid_i && trans_owner_q == OWNER_CPU &&
+      trans_rsp_i.result inside {TRANS_REFUSED, TRANS_TABLE_REFUSED});
+
+  // grant expiry, by cause
+  cp_grant_end_tap_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) grant_q && tap_reset_i);
+
+  cp_grant_end_lifecycle_change :
+  cover property (@(posedge clk) disable iff (!rst_n) grant_q && lifecycle_changed);
+
+  cp_grant_end_idle_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) grant_q && idle_expired);
+
+  // aborts from the TAP and from APB
+  cp_tap_abort :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cmd_take && cmd_q.op == TAP_OP_ABORT && owner_q == OWNER_TAP);
+
+  cp_apb_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) cpu_abort && owner_q != OWNER_NONE);
 `endif
 
 endmodule
