@@ -1260,6 +1260,10 @@ IRQ_ENABLE and LC_ADVANCE all sit in byte 0, so a write to one of them with
 ``pstrb[0]`` low does nothing and is no error. Reads of the write-only
 registers return zero without an error.
 
+ID holds the part name "BFS" in ASCII in bits 31:8 and the release in bits
+7:0, the major number in bits 7:4 and the minor number in bits 3:0, so
+release 1.0 reads 0x4246_5310.
+
 .. list-table::
    :header-rows: 1
 
@@ -1270,7 +1274,7 @@ registers return zero without an error.
    * - 0x000
      - ID
      - RO
-     - 0x4246_5301
+     - 0x4246_5310
    * - 0x004
      - STATUS_LO
      - RO

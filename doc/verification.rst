@@ -1125,7 +1125,7 @@ OTP responses still due when ``rst_n`` falls are dropped.
        ``otp_req_valid``, ``entropy_ready``, ``tdo_oe``
    * - function
      - at the end of the run
-     - the read started in reset returns 0x4246_5301, as does the later
+     - the read started in reset returns 0x4246_5310, as does the later
        read of ID, both without ``pslverr``, the unmapped read returns zero
        with ``pslverr``, and the TAP reads IDCODE 0x1BF5_1001
 

@@ -142,7 +142,6 @@ package bfs_pkg;
   localparam logic [APB_ADDR_WIDTH-1:0] APB_LC_ADVANCE = 12'h01C;
   localparam logic [APB_ADDR_WIDTH-1:0] APB_FAULT = 12'h020;
   localparam logic [APB_ADDR_WIDTH-1:0] APB_BANK_BASE = 12'h400;
-  localparam logic [31:0] APB_ID_VALUE = 32'h4246_5301;
 
   // configuration reset values
   localparam int unsigned DEFAULT_FILL = 12;

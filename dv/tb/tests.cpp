@@ -6,6 +6,7 @@
 #include <ostream>
 #include <random>
 
+#include "apb_model.h"
 #include "bench.h"
 #include "tests.h"
 
@@ -580,7 +581,7 @@ void rst_mid_shift(Bench &b, unsigned mode) {
   b.dr_update();
   b.run_until([&] { return !b.apb.busy(); }, 64);
   b.check(b.apb.result.done, "apb access after reset never completed");
-  b.check(b.apb.result.error || b.apb.result.data == 0x42465301, "apb id read");
+  b.check(b.apb.result.error || b.apb.result.data == kApbIdValue, "apb id read");
   b.entropy.valid_probability = 0.6;
   b.wait_boot();
   b.check(b.pins.last_quiesce_fall > b.pins.last_quiesce_rise || b.pins.mission(), "core not released after boot");
@@ -1189,7 +1190,7 @@ void apb_access(Bench &b) {
   }
 
   ApbAgent::Result id = apb_access_once(b, false, 0x000);
-  b.check(!id.error && id.data == 0x42465301, "id read");
+  b.check(!id.error && id.data == kApbIdValue, "id read");
   ApbAgent::Result lo = apb_access_once(b, false, 0x004);
   ApbAgent::Result hi = apb_access_once(b, false, 0x008);
   const uint64_t word = (uint64_t(hi.data) << 32) | lo.data;
