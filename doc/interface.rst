@@ -1392,7 +1392,7 @@ lifecycle, a write while ``sys_ready`` is 0, and a write while an earlier
 advance is still programming are refused with ``pslverr``. An advance is
 programming from its write until its response has returned and STATUS
 shows the new lifecycle, or until its response returns with an OTP error.
-A lifecycle change ends a live TAP grant.
+A lifecycle change ends a live TAP grant and kills the live nonce.
 
 Concurrent requests
 -------------------
@@ -1439,6 +1439,11 @@ Concurrent requests
    * - challenge while the authenticator checks a RESPONSE
      - the attempt completes as above and makes no grant, then the new
        nonce is drawn
+   * - lifecycle change (APB advance or level 7 pass) while a nonce is live
+       or the authenticator checks a RESPONSE
+     - the nonce is killed, so a later RESPONSE to it fails and counts as an
+       attempt, and a RESPONSE in its check completes as above and makes no
+       grant
    * - challenge while the transition into a TAP session has not yet
        opened the pins
      - the pins do not open, the block returns to mission through the

@@ -422,6 +422,9 @@ module bfs_mode_ctrl
         cfg_write_refused_q <= 1'b0;
       end
       if (tap_reset_rise) kill_pending_q <= 1'b1;
+      // a nonce drawn under the old lifecycle dies with it, also one whose
+      // response is being checked
+      if (lifecycle_changed && sys_ready_q) kill_pending_q <= 1'b1;
       if (tap_dropped_i && !tap_reset_i) dropped_q <= 1'b1;
 
       // cpu requests

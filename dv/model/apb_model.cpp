@@ -335,7 +335,7 @@ void ApbModel::lc_programmed() {
   const unsigned lifecycle = effective_lifecycle(block.loaded().base_lifecycle, block.otp[kOtpAdvance]);
   if (lifecycle == block.lifecycle) return;
   block.lifecycle = lifecycle;
-  if (block.granted) block.grant_expired();
+  block.lifecycle_changed();
 }
 
 std::string status_word_diff(uint64_t expected, uint64_t seen, uint64_t mask) {

@@ -702,6 +702,11 @@ void BfsModel::abort() {
 
 void BfsModel::grant_expired() { end_grant(); }
 
+void BfsModel::lifecycle_changed() {
+  kill_nonce();
+  if (granted) end_grant();
+}
+
 BfsModel::Entry BfsModel::entry() const {
   Entry e;
   e.mode = tap_bank.mode();

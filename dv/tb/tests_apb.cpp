@@ -21,6 +21,7 @@ constexpr uint64_t seed_irq_causes = 0xA9B00007;
 constexpr uint64_t seed_irq_clear_meets_event = 0xA9B00008;
 constexpr uint64_t seed_lifecycle_advance_apb = 0xA9B00009;
 constexpr uint64_t seed_lifecycle_advance_ends_grant = 0xA9B0000A;
+constexpr uint64_t seed_advance_kills_nonce = 0xA9B000A1;
 constexpr uint64_t seed_run_meets_grant = 0xA9B0000B;
 constexpr uint64_t seed_run_refusals = 0xA9B0000C;
 constexpr uint64_t seed_bank_cross_writes = 0xA9B0000D;
@@ -707,6 +708,30 @@ void lifecycle_advance_ends_grant(Bench &b) {
   StatusMask mask;
   mask.refusal = true;
   check_tap_status(b, "level 2 refused in the field", mask);
+}
+
+// a nonce drawn before a lifecycle change fails after it, and a new one passes
+void advance_kills_nonce(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  const Challenge before = b.request_challenge(kLevelCompressed);
+  Challenge now;
+  if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce");
+  const AesBlock tag = expected_response(b.model.personality().test_key, now.nonce, now.device_id,
+                                         kLevelCompressed);
+  const size_t events = b.otp.events.size();
+  env.write(kApbLcAdvance, kLcPersonalized, "advance to personalized with a live nonce");
+  if (!wait_otp_program(b, kOtpAdvance, 1, events, 2000)) return b.fail("advance word not programmed");
+  env.model.lc_programmed();
+  b.run(100);
+  b.send_response(tag);
+  b.check(!b.model.response(tag).pass, "model passes a nonce of the old lifecycle");
+  b.run(800);
+  b.check(b.pins.strobes == 0, "strobe after a response to a nonce of the old lifecycle");
+  b.check_status("response to a nonce of the old lifecycle");
+  if (!open_tap_session(env)) return;
+  close_tap_session(env);
+  b.check_status("end");
 }
 
 // concurrent requests
@@ -2032,6 +2057,7 @@ std::vector<TestCase> apb_tests() {
       {"irq_clear_meets_event", seed_irq_clear_meets_event, irq_clear_meets_event},
       {"lifecycle_advance_apb", seed_lifecycle_advance_apb, lifecycle_advance_apb},
       {"lifecycle_advance_ends_grant", seed_lifecycle_advance_ends_grant, lifecycle_advance_ends_grant},
+      {"advance_kills_nonce", seed_advance_kills_nonce, advance_kills_nonce},
       {"run_meets_grant", seed_run_meets_grant, run_meets_grant},
       {"run_refusals", seed_run_refusals, run_refusals},
       {"run_with_live_nonce", seed_run_with_live_nonce, run_with_live_nonce},
