@@ -1530,6 +1530,126 @@ in the table was hit by the tests named there. ``unit-rsdec`` hit
 at ``RS_T`` 3, ``unit-syndrome`` at the other points and the top-level tests
 were not read.
 
+The cover points below are SVA cover properties in the RTL. The abort points
+sit in ``bfs_top``, which sees both sources. An abort counts as an APB abort
+when the register block has issued one since the sequencer last took an
+abort and the scheduler has not yet reported it done, otherwise as a TAP abort (a CONFIG abort, a TAP reset or a grant
+expiry). Its phase is that of the sequencer, the capture sequencer or the
+LBIST engine in the cycle in which the sequencer takes it. The tests named
+were seen to hit each point in a run of every test of the default point and
+of ``unit-scanpath`` with cover counting on. No test hits the three points
+marked as a known issue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - module
+     - what it shows
+     - test that hits it
+   * - ``cp_abort_ack_wait_tap``
+     - ``bfs_top``
+     - abort from the TAP side while the sequencer waits for ``quiesce_ack``
+     - ``abort_phases``
+   * - ``cp_abort_ack_wait_apb``
+     - ``bfs_top``
+     - APB abort while the sequencer waits for ``quiesce_ack``
+     - ``scheduler_abort_phases``, ``abort_meets_grant``
+   * - ``cp_abort_entry_flush_tap``
+     - ``bfs_top``
+     - abort from the TAP side in the flush of an entry
+     - ``abort_in_entry_flush``, ``abort_phases``, ``lbist_abort_phases``
+   * - ``cp_abort_entry_flush_apb``
+     - ``bfs_top``
+     - APB abort in the flush of an entry
+     - ``scheduler_abort_phases``, ``abort_meets_grant``
+   * - ``cp_abort_verify_tap``
+     - ``bfs_top``
+     - abort from the TAP side in the check after the flush
+     - ``abort_at_entry_commit``
+   * - ``cp_abort_verify_apb``
+     - ``bfs_top``
+     - APB abort in the check after the flush
+     - none (known issue)
+   * - ``cp_abort_mask_tap``
+     - ``bfs_top``
+     - abort from the TAP side in a mask tick
+     - ``abort_phases``
+   * - ``cp_abort_mask_apb``
+     - ``bfs_top``
+     - APB abort in a mask tick
+     - ``apb_run_and_abort``, ``apb_random_c``
+   * - ``cp_abort_fill_tap``
+     - ``bfs_top``
+     - abort from the TAP side in a fill tick
+     - ``abort_phases``
+   * - ``cp_abort_fill_apb``
+     - ``bfs_top``
+     - APB abort in a fill tick
+     - ``tap_and_apb_abort``
+   * - ``cp_abort_shift_tap``
+     - ``bfs_top``
+     - abort from the TAP side in a shift tick of a pattern
+     - ``abort_phases``, ``lbist_abort_phases``
+   * - ``cp_abort_shift_apb``
+     - ``bfs_top``
+     - APB abort in a shift tick of a pattern
+     - ``apb_abort_tap_session``, ``scheduler_abort_phases``
+   * - ``cp_abort_launch_tap``
+     - ``bfs_top``
+     - abort from the TAP side whose stop reaches the pins with a launch pulse, so that its capture pulse is blocked
+     - ``abort_phases``, ``lbist_abort_phases``
+   * - ``cp_abort_launch_apb``
+     - ``bfs_top``
+     - the same for an APB abort
+     - ``lbist_apb_abort_capture``, ``scheduler_abort_phases``
+   * - ``cp_abort_capture_tap``
+     - ``bfs_top``
+     - abort from the TAP side in a capture phase
+     - ``abort_phases``, ``lbist_abort_phases``
+   * - ``cp_abort_capture_apb``
+     - ``bfs_top``
+     - APB abort in a capture phase
+     - ``lbist_apb_abort_capture``, ``scheduler_abort_phases``
+   * - ``cp_abort_unload_tap``
+     - ``bfs_top``
+     - abort from the TAP side in an LBIST unload
+     - ``lbist_abort_phases``
+   * - ``cp_abort_unload_apb``
+     - ``bfs_top``
+     - APB abort in an LBIST unload
+     - ``scheduler_abort_phases``
+   * - ``cp_abort_seed_compare_tap``
+     - ``bfs_top``
+     - abort from the TAP side while the LBIST engine compares a seed's signature
+     - none (known issue)
+   * - ``cp_abort_seed_compare_apb``
+     - ``bfs_top``
+     - APB abort while the LBIST engine compares a seed's signature
+     - none (known issue)
+   * - ``cp_abort_exit_flush_tap``
+     - ``bfs_top``
+     - abort from the TAP side in the flush of an exit
+     - ``lbist_abort_phases``, ``tlr_in_entry_flush``
+   * - ``cp_abort_exit_flush_apb``
+     - ``bfs_top``
+     - APB abort in the flush of an exit
+     - ``scheduler_abort_phases``, ``tap_and_apb_abort``
+   * - ``cp_keystream_stall_tick``
+     - ``bfs_scan_port``
+     - a tick inside a pattern is due but withheld because no keystream is
+       offered
+     - ``unit-scanpath`` (keystream stalls)
+   * - ``cp_keystream_stall_boundary``
+     - ``bfs_scan_port``
+     - the first tick of a compressed pattern is due but withheld for its
+       keystream or its butterfly control
+     - ``keystream_underrun``, ``scramble_compressed``
+   * - ``cp_fifo_full``
+     - ``bfs_keystream``
+     - all four blocks of the stream 0 FIFO are held
+     - ``scramble_compressed``, ``keystream_underrun``
+
 Formal proofs
 -------------
 
@@ -1677,6 +1797,13 @@ shared.
      - proved
      - 6 s
 
+
+The abstract OTP of the proof echoes the address also for a program, so that
+every answer names its client. The mode controller proof leaves the
+authenticator, the sequencer, the scheduler and the TAP commands free, with
+two assumptions: the lifecycle never moves back, and no commit comes in a
+cycle that locks a bank.
+
 Both bounds are tight at ``RS_T`` 2, where the same proof fails with a trace
 for a limit of ``2 x RS_T - 1`` steps or of fewer than ``5 x RS_T - 1``
 cycles. The solver's remaining
@@ -1687,128 +1814,8 @@ bitwuzla finished the base case within five minutes, and the bounded check
 of abc bmc3 did not get past the fourth cycle in five minutes, because each
 step multiplies two free polynomials over GF(2^8).
 
-The cover points below are SVA cover properties in the RTL. The abort points
-sit in ``bfs_top``, which sees both sources. An abort counts as an APB abort
-when the register block has issued one since the sequencer last took an
-abort and the scheduler has not yet reported it done, otherwise as a TAP abort (a CONFIG abort, a TAP reset or a grant
-expiry). Its phase is that of the sequencer, the capture sequencer or the
-LBIST engine in the cycle in which the sequencer takes it. The tests named
-were seen to hit each point in a run of every test of the default point and
-of ``unit-scanpath`` with cover counting on. No test hits the three points
-marked as a known issue.
-
-.. list-table::
-   :header-rows: 1
-
-   * - cover point
-     - module
-     - what it shows
-     - test that hits it
-   * - ``cp_abort_ack_wait_tap``
-     - ``bfs_top``
-     - abort from the TAP side while the sequencer waits for ``quiesce_ack``
-     - ``abort_phases``
-   * - ``cp_abort_ack_wait_apb``
-     - ``bfs_top``
-     - APB abort while the sequencer waits for ``quiesce_ack``
-     - ``scheduler_abort_phases``, ``abort_meets_grant``
-   * - ``cp_abort_entry_flush_tap``
-     - ``bfs_top``
-     - abort from the TAP side in the flush of an entry
-     - ``abort_in_entry_flush``, ``abort_phases``, ``lbist_abort_phases``
-   * - ``cp_abort_entry_flush_apb``
-     - ``bfs_top``
-     - APB abort in the flush of an entry
-     - ``scheduler_abort_phases``, ``abort_meets_grant``
-   * - ``cp_abort_verify_tap``
-     - ``bfs_top``
-     - abort from the TAP side in the check after the flush
-     - ``abort_at_entry_commit``
-   * - ``cp_abort_verify_apb``
-     - ``bfs_top``
-     - APB abort in the check after the flush
-     - none (known issue)
-   * - ``cp_abort_mask_tap``
-     - ``bfs_top``
-     - abort from the TAP side in a mask tick
-     - ``abort_phases``
-   * - ``cp_abort_mask_apb``
-     - ``bfs_top``
-     - APB abort in a mask tick
-     - ``apb_run_and_abort``, ``apb_random_c``
-   * - ``cp_abort_fill_tap``
-     - ``bfs_top``
-     - abort from the TAP side in a fill tick
-     - ``abort_phases``
-   * - ``cp_abort_fill_apb``
-     - ``bfs_top``
-     - APB abort in a fill tick
-     - ``tap_and_apb_abort``
-   * - ``cp_abort_shift_tap``
-     - ``bfs_top``
-     - abort from the TAP side in a shift tick of a pattern
-     - ``abort_phases``, ``lbist_abort_phases``
-   * - ``cp_abort_shift_apb``
-     - ``bfs_top``
-     - APB abort in a shift tick of a pattern
-     - ``apb_abort_tap_session``, ``scheduler_abort_phases``
-   * - ``cp_abort_launch_tap``
-     - ``bfs_top``
-     - abort from the TAP side whose stop reaches the pins with a launch pulse, so that its capture pulse is blocked
-     - ``abort_phases``, ``lbist_abort_phases``
-   * - ``cp_abort_launch_apb``
-     - ``bfs_top``
-     - the same for an APB abort
-     - ``lbist_apb_abort_capture``, ``scheduler_abort_phases``
-   * - ``cp_abort_capture_tap``
-     - ``bfs_top``
-     - abort from the TAP side in a capture phase
-     - ``abort_phases``, ``lbist_abort_phases``
-   * - ``cp_abort_capture_apb``
-     - ``bfs_top``
-     - APB abort in a capture phase
-     - ``lbist_apb_abort_capture``, ``scheduler_abort_phases``
-   * - ``cp_abort_unload_tap``
-     - ``bfs_top``
-     - abort from the TAP side in an LBIST unload
-     - ``lbist_abort_phases``
-   * - ``cp_abort_unload_apb``
-     - ``bfs_top``
-     - APB abort in an LBIST unload
-     - ``scheduler_abort_phases``
-   * - ``cp_abort_seed_compare_tap``
-     - ``bfs_top``
-     - abort from the TAP side while the LBIST engine compares a seed's signature
-     - none (known issue)
-   * - ``cp_abort_seed_compare_apb``
-     - ``bfs_top``
-     - APB abort while the LBIST engine compares a seed's signature
-     - none (known issue)
-   * - ``cp_abort_exit_flush_tap``
-     - ``bfs_top``
-     - abort from the TAP side in the flush of an exit
-     - ``lbist_abort_phases``, ``tlr_in_entry_flush``
-   * - ``cp_abort_exit_flush_apb``
-     - ``bfs_top``
-     - APB abort in the flush of an exit
-     - ``scheduler_abort_phases``, ``tap_and_apb_abort``
-   * - ``cp_keystream_stall_tick``
-     - ``bfs_scan_port``
-     - a tick inside a pattern is due but withheld because no keystream is
-       offered
-     - ``unit-scanpath`` (keystream stalls)
-   * - ``cp_keystream_stall_boundary``
-     - ``bfs_scan_port``
-     - the first tick of a compressed pattern is due but withheld for its
-       keystream or its butterfly control
-     - ``keystream_underrun``, ``scramble_compressed``
-   * - ``cp_fifo_full``
-     - ``bfs_keystream``
-     - all four blocks of the stream 0 FIFO are held
-     - ``scramble_compressed``, ``keystream_underrun``
-
-Formal proofs
--------------
+Scan path proofs
+~~~~~~~~~~~~~~~~
 
 ``make formal`` runs SymbiYosys on small wrappers in ``dv/formal``. Each
 wrapper instantiates the units at the size given below, applies the reset in
@@ -1924,11 +1931,6 @@ a shorter flush than the sequencer proof (``MAX_CHAIN_LEN`` 4 against 8),
 with two capture groups and the limits on L and F, because at
 ``MAX_CHAIN_LEN`` 8, ``FLUSH_VERIFY`` 4, four groups and free settings the
 engine had not closed it after ten minutes.
-The abstract OTP of the proof echoes the address also for a program, so that
-every answer names its client. The mode controller proof leaves the
-authenticator, the sequencer, the scheduler and the TAP commands free, with
-two assumptions: the lifecycle never moves back, and no commit comes in a
-cycle that locks a bank.
 
 Results
 -------
