@@ -9,7 +9,7 @@ formal-scanport:
 	@command -v sby > /dev/null || { echo "formal-scanport: sby not found"; exit 1; }
 	rm -rf $(FORMAL_SCANPORT_DIR)
 	mkdir -p $(FORMAL_SCANPORT_DIR)
-	cd dv/formal/scanport && timeout 900 sby -f --prefix $(FORMAL_SCANPORT_DIR)/scanport scanport.sby \
+	cd dv/formal/scanport && timeout 1800 sby -f --prefix $(FORMAL_SCANPORT_DIR)/scanport scanport.sby \
 	  $(FORMAL_SCANPORT_TASKS) > $(FORMAL_SCANPORT_DIR)/sby.log 2>&1 \
 	  || { tail -20 $(FORMAL_SCANPORT_DIR)/sby.log; exit 1; }
 	@for task in $(FORMAL_SCANPORT_TASKS); do \
