@@ -9,6 +9,9 @@
 
 namespace bfs {
 
+// probes where requests meet
+void add_corner_tests(std::vector<TestCase> &tests);
+
 // boots with the lifecycle in the device record and checks the status
 bool boot(Bench &b, unsigned lifecycle, const std::function<void(OtpImage &)> &edit) {
   Personality p = b.model.personality();
@@ -1412,6 +1415,7 @@ std::vector<TestCase> all_tests() {
   t.push_back({"random_sessions_c", seed_random_sessions_c, random_sessions});
   for (TestCase &test : scramble_tests()) t.push_back(test);
   add_lbist_tests(t);
+  add_corner_tests(t);
   for (TestCase &test : apb_tests()) t.push_back(test);
   return t;
 }

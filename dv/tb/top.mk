@@ -1,7 +1,8 @@
 TOP_SOURCES = $(RTL_FILES) dv/core/bfs_sample_core.sv dv/tb/tb_top.sv \
   dv/tb/bench.cpp dv/tb/tests.cpp dv/tb/main.cpp dv/model/bfs_model.cpp dv/model/scan_model.cpp \
   dv/model/core_model.cpp dv/model/lbist_model.cpp dv/tb/lbist_checker.cpp dv/tb/tests_lbist.cpp \
-  dv/tb/apb_bench.cpp dv/tb/tests_apb.cpp dv/model/apb_model.cpp dv/tb/lbist_dump.cpp
+  dv/tb/apb_bench.cpp dv/tb/tests_apb.cpp dv/model/apb_model.cpp dv/tb/lbist_dump.cpp \
+  dv/tb/tests_corner.cpp
 TOP_FLAGS = -CFLAGS -I$(ROOT)/dv/model -CFLAGS -I$(ROOT)/dv/tb --output-split 4000 --output-split-cfuncs 1000
 TOP_RUN = +verilator+rand+reset+2
 

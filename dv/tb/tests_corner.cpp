@@ -1,0 +1,622 @@
+#include <algorithm>
+#include <cstdio>
+#include <functional>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "apb_bench.h"
+#include "tests.h"
+
+namespace bfs {
+
+namespace {
+
+constexpr uint64_t seed_challenge_in_apply = 0xC0A2E001;
+constexpr uint64_t seed_abort_with_challenge_pending = 0xC0A2E002;
+constexpr uint64_t seed_advance_meets_grant = 0xC0A2E003;
+constexpr uint64_t seed_lbist_exit_challenge = 0xC0A2E004;
+constexpr uint64_t seed_lbist_exit_trst = 0xC0A2E005;
+constexpr uint64_t seed_lbist_exit_abort = 0xC0A2E006;
+constexpr uint64_t seed_run_meets_challenge = 0xC0A2E007;
+constexpr uint64_t seed_trst_in_cpu_run = 0xC0A2E008;
+constexpr uint64_t lbist_seed_value = 0x0123456789ABCDEFull;
+
+// cycles from update-dr until a tap command acts in the clk domain
+constexpr uint64_t kCrossing = 16;
+
+constexpr unsigned kCfgModeSlowFlush = 1u << 3;
+
+uint64_t pattern_cycles(const Bench &b, unsigned length) {
+  const TopConfig &c = b.config;
+  return uint64_t(c.chains_per_channel() * (length + 1) + 255 + 64) * c.shift_div * 3 + 2000;
+}
+
+AesBlock tag_for(const Bench &b, const Challenge &c, unsigned level) {
+  return expected_response(b.model.personality().test_key, c.nonce, c.device_id, level);
+}
+
+void write_bank(Bench &b, unsigned address, uint32_t data) {
+  b.config_write(address, data);
+  b.model.config_write(address, data);
+}
+
+bool open_session(Bench &b, unsigned length, unsigned mode = kModeCompressed) {
+  b.configure_scan(mode, length);
+  if (!b.authenticate(kLevelCompressed)) return false;
+  if (!b.wait_open(b.config.grant_to_open_limit() + 4000)) {
+    b.fail("pins did not open: " + b.read_status().describe());
+    return false;
+  }
+  b.model.opened(b.model.entry());
+  return true;
+}
+
+bool run_patterns(Bench &b, uint64_t count) {
+  const uint64_t target = b.pins.patterns + count;
+  if (!b.run_until([&] { return b.pins.patterns >= target; },
+                   pattern_cycles(b, b.model.tap_bank.chain_length()) * count)) {
+    b.fail("patterns stopped at " + std::to_string(b.pins.patterns));
+    return false;
+  }
+  return true;
+}
+
+bool abort_session(Bench &b) {
+  b.config_op(kCfgOpAbort, 0, 0);
+  const uint64_t start = b.last_update;
+  b.pins.closing(start + kCrossing);
+  b.model.abort();
+  const uint64_t bound = b.config.abort_to_mission_limit() + kCrossing;
+  if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > start; }, bound + 4000)) {
+    b.fail("abort did not reach mission");
+    return false;
+  }
+  b.check(b.pins.mission_since - start <= bound, "abort took " + std::to_string(b.pins.mission_since - start));
+  b.pins.close();
+  b.model.flush_passed();
+  return true;
+}
+
+// a new grant after the corner opens a session that follows the tester's keystream
+bool session_works(Bench &b, const std::string &where) {
+  const uint64_t checked = b.pins.shifts_checked;
+  if (!open_session(b, session_length(b))) {
+    b.fail(where + ": no session afterwards");
+    return false;
+  }
+  run_patterns(b, 2);
+  b.check(b.pins.shifts_checked > checked, where + ": no shift checked afterwards");
+  return abort_session(b);
+}
+
+bool otp_response_seen(const Bench &b, size_t from, unsigned addr, uint64_t &cycle) {
+  for (size_t i = from; i < b.otp.events.size(); i++) {
+    const auto &e = b.otp.events[i];
+    if (e.response && e.write && e.addr == addr) {
+      cycle = e.cycle;
+      return true;
+    }
+  }
+  return false;
+}
+
+// a challenge swept over an apply with the slow flush: a challenge that
+// reaches the block before the pins reopen keeps them closed, and every
+// challenge gets its nonce
+void challenge_in_apply(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  const unsigned lengths[2] = {session_length(b), session_length(b) - 4};
+  if (!open_session(b, lengths[0])) return;
+
+  struct Watch {
+    bool pending = false;
+    uint64_t patterns = 0;
+    uint64_t flush_start = 0;
+    bool close_on_open = false;
+  };
+  auto watch = std::make_shared<Watch>();
+  b.monitors.push_back([watch](Bench &bb) {
+    if (watch->pending && bb.pins.patterns > watch->patterns && bb.pins.flush_count > 0) {
+      watch->pending = false;
+      watch->flush_start = bb.cycle;
+      bb.pins.arm(bb.model.tap_bank.mode(), bb.model.tap_bank);
+    }
+    if (watch->close_on_open && bb.pins.state() == PinChecker::kOpen) {
+      watch->close_on_open = false;
+      bb.pins.closing(~uint64_t(0));
+    }
+  });
+
+  // the apply on its own, from the start of its flush to the first strobe
+  auto start_apply = [&](unsigned length) {
+    write_bank(b, kCfgScan, length | (b.config.min_fill() << 16));
+    write_bank(b, kCfgMode, kModeCompressed | kCfgModeSlowFlush);
+    watch->pending = true;
+    watch->patterns = b.pins.patterns;
+    b.config_op(kCfgOpApply, 0, 0);
+    b.pins.closing(~uint64_t(0));
+  };
+  start_apply(lengths[1]);
+  const uint64_t slow = uint64_t(b.config.flush_length()) * b.config.shift_div;
+  if (!b.run_until([&] { return !watch->pending && b.pins.state() == PinChecker::kOpen; },
+                   pattern_cycles(b, lengths[0]) + slow + 4000))
+    return b.fail("calibration apply did not reopen: " + b.read_status().describe());
+  const uint64_t to_open = b.pins.first_strobe - watch->flush_start;
+  std::printf("  [%s] slow apply: flush start to first strobe %llu cycles\n", b.name.c_str(),
+              (unsigned long long)to_open);
+  b.model.opened(b.model.entry());
+  run_patterns(b, 1);
+
+  std::vector<long> offsets{2500, long(to_open) - 300, long(to_open) - 60};
+  for (long o = long(to_open) - 40; o <= long(to_open) + 12; o += 4) offsets.push_back(o);
+  offsets.push_back(long(to_open) + 200);
+  unsigned index = 1;
+  for (const long offset : offsets) {
+    index ^= 1;
+    start_apply(lengths[index]);
+    const Challenge before = b.read_challenge(true, kLevelCompressed, false);
+    b.run_until([&] { return !watch->pending && long(b.cycle - watch->flush_start) >= offset; },
+                pattern_cycles(b, lengths[index ^ 1]) + slow + 4000);
+    const bool open_before = b.pins.state() == PinChecker::kOpen;
+    const uint64_t opened_at = b.pins.first_strobe;
+    b.dr_update();
+    const uint64_t delivered = b.last_update;
+    b.model.challenge(kLevelCompressed);
+    // a session that opens in the crossing of the challenge is still checked with its own start
+    if (b.pins.state() == PinChecker::kOpen) b.pins.closing(~uint64_t(0));
+    if (b.pins.state() == PinChecker::kArmed) watch->close_on_open = true;
+    const std::string where = "challenge " + std::to_string(long(delivered - watch->flush_start)) +
+                              " cycles after the flush start";
+    Challenge now;
+    if (!b.poll_challenge(before.serial, now)) return b.fail(where + ": no nonce: " + b.read_status().describe());
+    const bool opened_later = !open_before && b.pins.first_strobe > delivered + kCrossing + 4 &&
+                              b.pins.first_strobe != opened_at;
+    const bool crossed = !open_before && b.pins.first_strobe > delivered && !opened_later;
+    std::printf("  [%s] %s: pins %s\n", b.name.c_str(), where.c_str(),
+                open_before ? "open before" : opened_later ? "opened after the challenge"
+                                              : crossed    ? "opened in the crossing"
+                                                           : "stayed closed");
+    b.check(!opened_later, where + ": pins opened after the challenge reached the block");
+    b.check(b.pins.mission(), where + ": core not in mission when the nonce was issued");
+    const uint64_t strobes = b.pins.strobes;
+    b.run(400);
+    b.check(b.pins.strobes == strobes, where + ": strobes after the nonce");
+    const Status s = b.read_status();
+    b.check(!s.granted && s.mode == kModeMission && s.owner == kOwnerNone && !s.transition_busy,
+            where + ": " + s.describe());
+    watch->close_on_open = false;
+    b.pins.close();
+    b.model.flush_passed();
+    if (b.errors) return;
+
+    // the new nonce opens the next session, which must follow the tester's keystream
+    write_bank(b, kCfgMode, kModeCompressed);
+    b.check(now.nonce == b.model.nonce(), where + ": nonce differs from the model");
+    const AesBlock tag = tag_for(b, now, kLevelCompressed);
+    b.send_response(tag);
+    if (!b.model.response(tag).pass) return b.fail(where + ": model rejects the response");
+    b.pins.arm(kModeCompressed, b.model.tap_bank);
+    const uint64_t checked = b.pins.shifts_checked;
+    if (!b.wait_open(b.config.grant_to_open_limit() + 4000))
+      return b.fail(where + ": next session did not open: " + b.read_status().describe());
+    b.model.opened(b.model.entry());
+    run_patterns(b, 2);
+    b.check(b.pins.shifts_checked > checked, where + ": no shift checked in the next session");
+  }
+  abort_session(b);
+  b.check_status("end");
+}
+
+// an apb abort swept from the delivery of a challenge that ends an open
+// session to the draw of its nonce: mission within the abort bound, the
+// abort-done interrupt, and the nonce still drawn
+void abort_with_challenge_pending(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  b.otp.ready_probability = 1.0;
+  env.access(true, kApbIrqEnable, 1u << kIrqAbortDone);
+  env.model.irq_enable = 1u << kIrqAbortDone;
+  const unsigned length = session_length(b);
+  const uint64_t pattern = uint64_t(b.config.chains_per_channel() + b.config.min_fill() + length) *
+                           b.config.shift_div;
+  struct Point {
+    long delay;
+    bool stall;
+  };
+  std::vector<Point> points;
+  for (long d = 0; d <= 24; d += 2) points.push_back({d, false});
+  for (long d : {long(pattern / 2), long(pattern + 100), long(pattern + 600), long(pattern + 1100)})
+    points.push_back({d, false});
+  for (long d : {long(pattern + 1300), long(pattern + 2500)}) points.push_back({d, true});
+
+  for (const Point &p : points) {
+    if (!open_session(b, length)) return;
+    run_patterns(b, 1);
+    env.access(true, kApbIrqStatus, kIrqAll);
+    if (p.stall) b.entropy.stall_until = b.cycle + 6000;
+    const Challenge before = b.request_challenge(kLevelCompressed);
+    const uint64_t delivered = b.last_update;
+    b.pins.closing(~uint64_t(0));
+    b.run_until([&] { return long(b.cycle - delivered) >= p.delay; }, 20000);
+    const ApbMaster::Transfer t = env.access(true, kApbCommand, kCommandAbort);
+    b.model.abort();
+    const std::string where = "abort " + std::to_string(long(t.setup - delivered)) + " cycles after the challenge" +
+                              (p.stall ? " with entropy stalled" : "");
+    const uint64_t bound = b.config.abort_to_mission_limit() + 8;
+    if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > delivered; }, bound + 4000)) {
+      b.fail(where + ": no mission");
+      return;
+    }
+    if (b.pins.mission_since > t.setup && b.pins.mission_since - t.setup > bound)
+      b.fail(where + ": mission " + std::to_string(b.pins.mission_since - t.setup) + " cycles after the abort");
+    const uint64_t strobes = b.pins.strobes;
+    bool abort_done = false;
+    for (int poll = 0; poll < 20 && !abort_done; poll++) {
+      abort_done = env.access(false, kApbIrqStatus).rdata & (1u << kIrqAbortDone);
+      if (!abort_done) b.run(100);
+    }
+    b.check(abort_done, where + ": no abort-done interrupt");
+    Challenge now;
+    if (!b.poll_challenge(before.serial, now)) {
+      b.fail(where + ": no nonce after the abort: " + b.read_status().describe());
+      return;
+    }
+    b.check(b.pins.strobes == strobes, where + ": strobes after the abort");
+    const Status s = b.read_status();
+    std::printf("  [%s] %s: mission after %lld cycles, nonce serial %u\n", b.name.c_str(), where.c_str(),
+                (long long)(b.pins.mission_since - t.setup), now.serial);
+    b.check(!s.granted && s.mode == kModeMission && s.owner == kOwnerNone && !s.nonce_pending,
+            where + ": " + s.describe());
+    b.pins.close();
+    b.model.flush_passed();
+    if (b.errors) return;
+
+    // answer the nonce, so that the next point starts from a live grant
+    b.configure_scan(kModeCompressed, length);
+    const AesBlock tag = tag_for(b, now, kLevelCompressed);
+    b.check(now.nonce == b.model.nonce(), where + ": nonce differs from the model");
+    b.send_response(tag);
+    if (!b.model.response(tag).pass) return b.fail(where + ": model rejects");
+    b.pins.arm(kModeCompressed, b.model.tap_bank);
+    const uint64_t checked = b.pins.shifts_checked;
+    if (!b.wait_open(b.config.grant_to_open_limit() + 4000))
+      return b.fail(where + ": next session did not open: " + b.read_status().describe());
+    b.model.opened(b.model.entry());
+    run_patterns(b, 2);
+    b.check(b.pins.shifts_checked > checked, where + ": no shift checked in the next session");
+    abort_session(b);
+  }
+}
+
+// an advance to field over APB swept around a level-2 grant of a part in
+// manufacturing: no compressed-scan strobe once the lifecycle is field, and
+// mission within the abort bound of the change
+void advance_meets_grant(Bench &b) {
+  ApbEnv env(b);
+  long distance = -1;
+  std::vector<long> offsets{-1};
+  for (long o = -80; o <= 60; o += 10) offsets.push_back(o);
+  for (long o : {150L, 400L, 800L, 1050L, 1100L, 1150L, 1250L, 1600L}) offsets.push_back(o);
+  for (const long offset : offsets) {
+    if (!env.boot(kLcManufacturing)) return;
+    b.otp.ready_probability = 1.0;
+    b.configure_scan(kModeCompressed, session_length(b));
+    const Challenge before = b.request_challenge(kLevelCompressed);
+    Challenge now;
+    if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce");
+    const AesBlock tag = tag_for(b, now, kLevelCompressed);
+
+    // the advance is queued so that its write lands at the offset from the quiesce rise of the grant
+    struct Shot {
+      uint64_t at = ~uint64_t(0);
+      bool done = false;
+    };
+    auto shot = std::make_shared<Shot>();
+    const size_t events = b.otp.events.size();
+    b.send_response(tag);
+    const uint64_t response = b.last_update;
+    if (distance >= 0) shot->at = uint64_t(long(response) + distance + offset);
+    b.drivers.push_back([&b, &env, shot] {
+      if (!shot->done && b.cycle + 1 >= shot->at) {
+        shot->done = true;
+        env.master.queue.push_back(ApbMaster::Transfer{true, kApbLcAdvance, kLcField});
+      }
+    });
+    b.model.response(tag);
+    b.pins.arm(kModeCompressed, b.model.tap_bank);
+    const uint64_t rise_before = b.pins.last_quiesce_rise;
+
+    if (distance < 0) {
+      if (!b.run_until([&] { return b.pins.last_quiesce_rise != rise_before; }, 4000)) return b.fail("no grant");
+      distance = long(b.pins.last_quiesce_rise - response);
+      std::printf("  [%s] quiesce_req rises %ld cycles after the response update\n", b.name.c_str(), distance);
+      b.drivers.pop_back();
+      continue;
+    }
+
+    uint64_t changed = 0;
+    if (!b.run_until([&] { return otp_response_seen(b, events, kOtpAdvance, changed); }, 6000)) {
+      b.drivers.pop_back();
+      return b.fail("advance at " + std::to_string(offset) + " never programmed");
+    }
+    b.drivers.pop_back();
+    b.pins.closing(changed + 64);
+    const uint64_t strobes_before = b.pins.strobes;
+    const uint64_t bound = b.config.abort_to_mission_limit() + 64;
+    b.run(bound + 200);
+    const Status s = b.read_status();
+    const std::string where = "advance to field " + std::to_string(long(changed) - long(response) - distance) +
+                              " cycles after the grant";
+    std::printf("  [%s] %s: %llu strobes before, granted %d level %u mode %u\n", b.name.c_str(), where.c_str(),
+                (unsigned long long)strobes_before, s.granted, s.level, s.mode);
+    b.check(s.lifecycle == kLcField, where + ": lifecycle " + std::to_string(s.lifecycle));
+    b.check(b.pins.mission() && (b.pins.mission_since <= changed || b.pins.mission_since - changed <= bound),
+            where + ": not in mission within the abort bound of the change");
+    b.check(s.mode != kModeCompressed && s.mode != kModeFull, where + ": scan mode in the field lifecycle");
+    // a pass that follows the change still grants the level of its nonce, which the commit then refuses
+    if (s.granted && s.level > kLevelLbist)
+      std::printf("  [%s] %s: grant of level %u live in the field lifecycle\n", b.name.c_str(), where.c_str(), s.level);
+    b.run(2 * b.config.flush_length());
+    b.check(b.pins.strobes == strobes_before || b.pins.last_strobe() <= changed + 64,
+            where + ": strobes after the change");
+    if (b.errors) return;
+  }
+}
+
+// events swept around the exit flush of a tap-owned lbist run
+enum class ExitEvent { kChallenge, kTrst, kApbAbort };
+
+void lbist_exit_event(Bench &b, ExitEvent event) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  b.otp.ready_probability = 1.0;
+  env.access(true, kApbIrqEnable, 1u << kIrqAbortDone);
+  env.model.irq_enable = 1u << kIrqAbortDone;
+  const unsigned length = session_length(b);
+  auto load_run = [&] {
+    write_bank(b, kCfgLbist, 1);
+    write_bank(b, kCfgSeedBase, uint32_t(lbist_seed_value));
+    write_bank(b, kCfgSeedBase + 1, uint32_t(lbist_seed_value >> 32));
+    write_bank(b, kCfgCountBase, 12);
+    write_bank(b, kCfgScan, length | (b.config.min_fill() << 16));
+    write_bank(b, kCfgMode, kModeLbist);
+  };
+  // a grant that starts the run, up to the rise of quiesce_req
+  auto start_run = [&](uint64_t &rise) {
+    load_run();
+    const uint64_t rise_before = b.pins.last_quiesce_rise;
+    if (!b.authenticate(kLevelLbist)) return false;
+    b.pins.close();
+    if (!b.run_until([&] { return b.pins.last_quiesce_rise != rise_before; }, 4000)) return false;
+    rise = b.pins.last_quiesce_rise;
+    b.model.opened(b.model.entry());
+    return true;
+  };
+
+  uint64_t rise = 0;
+  if (!start_run(rise)) return b.fail("calibration run did not start");
+  if (!b.run_until([&] { return b.pins.last_quiesce_fall > rise; }, 400000)) return b.fail("calibration run did not end");
+  const long run_cycles = long(b.pins.last_quiesce_fall - rise);
+  std::printf("  [%s] run from quiesce rise to release: %ld cycles\n", b.name.c_str(), run_cycles);
+  b.model.lbist_finished(false, 0);
+  b.model.flush_passed();
+  // the grant of the calibration run ends here
+  b.config_op(kCfgOpAbort, 0, 0);
+  b.model.abort();
+  b.run(b.config.abort_to_mission_limit() + 100);
+
+  const long exit_flush = long(b.config.flush_length());
+  std::vector<long> offsets{-exit_flush - 600, -exit_flush - 60, -exit_flush - 20, -exit_flush,
+                            -exit_flush + 20, -exit_flush / 2, -40};
+  for (long o = -16; o <= 8; o += 2) offsets.push_back(o);
+  offsets.push_back(300);
+  for (const long offset : offsets) {
+    if (!start_run(rise)) return b.fail("run did not start");
+    const uint64_t target = uint64_t(long(rise) + run_cycles + offset);
+    if (event == ExitEvent::kChallenge) b.read_challenge(true, kLevelLbist, false);
+    if (b.cycle >= target) return b.fail("event point already passed");
+    const Challenge before = b.last_challenge;
+    b.run_until([&] { return b.cycle + 1 >= target; }, 400000);
+    const uint64_t release_before = b.pins.last_quiesce_fall;
+    uint64_t at = 0;
+    if (event == ExitEvent::kChallenge) {
+      b.dr_update();
+      at = b.last_update;
+      b.model.challenge(kLevelLbist);
+    } else if (event == ExitEvent::kTrst) {
+      at = b.cycle;
+      b.trst();
+    } else {
+      env.access(true, kApbIrqStatus, kIrqAll);
+      at = env.access(true, kApbCommand, kCommandAbort).setup;
+      b.model.abort();
+    }
+    const long relative = long(at) - long(rise) - run_cycles;
+    const std::string where = std::string(event == ExitEvent::kChallenge ? "challenge"
+                                          : event == ExitEvent::kTrst   ? "trst"
+                                                                        : "apb abort") +
+                              " " + std::to_string(relative) + " cycles from the release";
+    const uint64_t limit = uint64_t(std::max(0L, -relative)) + b.config.abort_to_mission_limit() + 4000;
+    if (!b.run_until([&] { return b.pins.mission() && b.pins.last_quiesce_fall > rise; }, limit)) {
+      b.fail(where + ": no mission: " + b.read_status().describe());
+      return;
+    }
+    if (event != ExitEvent::kChallenge && b.pins.last_quiesce_fall > at + kCrossing) {
+      const uint64_t took = b.pins.last_quiesce_fall - at;
+      b.check(took <= b.config.abort_to_mission_limit() + 2 * kCrossing + 40,
+              where + ": release " + std::to_string(took) + " cycles after the event");
+    }
+    bool answered = true;
+    if (event == ExitEvent::kChallenge) {
+      Challenge now;
+      answered = b.poll_challenge(before.serial, now);
+      if (!answered) b.fail(where + ": no nonce: " + b.read_status().describe());
+    } else if (event == ExitEvent::kApbAbort) {
+      answered = false;
+      for (int poll = 0; poll < 20 && !answered; poll++) {
+        answered = env.access(false, kApbIrqStatus).rdata & (1u << kIrqAbortDone);
+        if (!answered) b.run(100);
+      }
+      if (!answered) b.fail(where + ": no abort-done interrupt");
+    }
+    const Status s = b.read_status();
+    std::printf("  [%s] %s: released %s, %s\n", b.name.c_str(), where.c_str(),
+                release_before > rise ? "before" : "after", s.describe().c_str());
+    b.check(!s.granted && s.owner == kOwnerNone && s.mode == kModeMission && !s.transition_busy &&
+                !s.lbist_running,
+            where + ": " + s.describe());
+    b.check(b.pins.mission(), where + ": core not in mission");
+    if (!answered || b.errors) return;
+    b.model.flush_passed();
+    if (!session_works(b, where)) return;
+  }
+}
+
+// an apb run swept around the delivery of a tap challenge: the challenge wins
+// in the cycle of the run, and every request is answered either way
+void run_meets_challenge(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  b.otp.ready_probability = 1.0;
+  env.setup_lbist({lbist_seed_value}, {2}, {}, session_length(b));
+  env.access(true, kApbIrqEnable, (1u << kIrqDone) | (1u << kIrqError));
+  env.model.irq_enable = (1u << kIrqDone) | (1u << kIrqError);
+  unsigned taps = 0, runs = 0;
+  for (long lead = -12; lead <= 30; lead += 2) {
+    env.access(true, kApbIrqStatus, kIrqAll);
+    const Challenge before = b.read_challenge(true, kLevelCompressed, false);
+    struct Shot {
+      uint64_t at = 0;
+      bool sent = false;
+      bool decided = false;
+      bool run_won = false;
+    };
+    auto shot = std::make_shared<Shot>();
+    // the update-dr of dr_update comes about one tck after it starts
+    shot->at = uint64_t(long(b.cycle) + 9 + lead);
+    // the models learn the order from the first draw of entropy or the rise of quiesce_req, before
+    // the next entropy word is sampled
+    b.drivers.push_back([&b, &env, shot] {
+      if (!shot->sent && b.cycle + 1 >= shot->at) {
+        shot->sent = true;
+        env.master.queue.push_back(ApbMaster::Transfer{true, kApbCommand, kCommandRun});
+      }
+      if (shot->decided) return;
+      if (b.top->entropy_ready) {
+        shot->decided = true;
+        b.model.challenge(kLevelCompressed);
+        env.model.run();
+      } else if (b.top->quiesce_req) {
+        shot->decided = true;
+        shot->run_won = true;
+        env.model.run();
+        b.model.challenge(kLevelCompressed);
+      }
+    });
+    b.dr_update();
+    const uint64_t delivered = b.last_update;
+    b.run_until([&] { return shot->decided; }, 200);
+    b.run(40);
+    b.drivers.pop_back();
+    if (!shot->decided) return b.fail("neither the run nor the challenge was taken: " + b.read_status().describe());
+    const ApbMaster::Transfer run = env.master.finished.back();
+    const bool run_won = shot->run_won;
+    const std::string where = "run setup " + std::to_string(long(run.setup) - long(delivered)) +
+                              " cycles from the challenge update";
+    if (run_won)
+      runs++;
+    else
+      taps++;
+    std::printf("  [%s] %s: %s wins\n", b.name.c_str(), where.c_str(), run_won ? "the run" : "the challenge");
+
+    if (run_won) {
+      // the run ends with the done interrupt, the challenge was refused
+      uint32_t irq = 0;
+      for (int poll = 0; poll < 100 && !(irq & 3); poll++) {
+        irq = env.access(false, kApbIrqStatus).rdata;
+        if (!(irq & 3)) b.run(200);
+      }
+      b.check(irq & 3, where + ": the run never ended");
+      b.run_until([&] { return b.pins.mission(); }, 20000);
+      const Challenge after = b.read_challenge();
+      b.check(!(after.valid && after.serial != before.serial), where + ": nonce issued for a challenge in a cpu run");
+      const Status s = b.read_status();
+      b.check(s.refusal == kRefuseOwned && !s.nonce_pending && s.owner == kOwnerNone,
+              where + ": challenge in the run not refused as owned: " + s.describe());
+      env.model.commit();
+      env.model.finished({});
+      env.model.reached_mission();
+    } else {
+      Challenge now;
+      if (!b.poll_challenge(before.serial, now)) return b.fail(where + ": no nonce: " + b.read_status().describe());
+      const uint32_t irq = env.access(false, kApbIrqStatus).rdata;
+      b.check(irq & (1u << kIrqError), where + ": run not refused with the error interrupt");
+      b.check(!(irq & (1u << kIrqDone)), where + ": done interrupt for a refused run");
+      b.check(b.pins.mission() && !b.top->quiesce_req, where + ": core left mission");
+    }
+    if (b.errors) return;
+  }
+  std::printf("  [%s] the challenge won %u points, the run %u\n", b.name.c_str(), taps, runs);
+  b.check(taps > 0 && runs > 0, "the sweep did not cross the meeting point");
+  b.run(2000);
+  session_works(b, "after the sweep");
+}
+
+// trst_n alone at points of a cpu run: the run goes on and ends with the done interrupt
+void trst_in_cpu_run(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  env.setup_lbist({lbist_seed_value}, {6}, {}, session_length(b));
+  env.access(true, kApbIrqEnable, (1u << kIrqDone) | (1u << kIrqError));
+  env.model.irq_enable = (1u << kIrqDone) | (1u << kIrqError);
+  // calibration run
+  env.access(true, kApbIrqStatus, kIrqAll);
+  const uint64_t rise_before = b.pins.last_quiesce_rise;
+  env.access(true, kApbCommand, kCommandRun);
+  if (!b.run_until([&] { return b.pins.last_quiesce_rise != rise_before; }, 400)) return b.fail("run did not start");
+  const uint64_t rise = b.pins.last_quiesce_rise;
+  if (!b.run_until([&] { return b.pins.last_quiesce_fall > rise; }, 400000)) return b.fail("run did not end");
+  const long run_cycles = long(b.pins.last_quiesce_fall - rise);
+  std::printf("  [%s] cpu run of %ld cycles\n", b.name.c_str(), run_cycles);
+  const long flush = long(b.config.flush_length());
+  for (const long at : {4L, flush / 2, flush + 40, run_cycles / 2, run_cycles - flush - 10, run_cycles - flush / 2,
+                        run_cycles - 6}) {
+    env.access(true, kApbIrqStatus, kIrqAll);
+    const uint64_t before = b.pins.last_quiesce_rise;
+    env.access(true, kApbCommand, kCommandRun);
+    if (!b.run_until([&] { return b.pins.last_quiesce_rise != before; }, 400)) return b.fail("run did not start");
+    const uint64_t start = b.pins.last_quiesce_rise;
+    b.run_until([&] { return long(b.cycle - start) >= at; }, 400000);
+    b.trst();
+    const std::string where = "trst " + std::to_string(at) + " cycles into a cpu run";
+    uint32_t irq = 0;
+    for (int poll = 0; poll < 100 && !(irq & 3); poll++) {
+      irq = env.access(false, kApbIrqStatus).rdata;
+      if (!(irq & 3)) b.run(200);
+    }
+    std::printf("  [%s] %s: irq status %u\n", b.name.c_str(), where.c_str(), irq);
+    b.check(irq == (1u << kIrqDone), where + ": run did not end with the done interrupt alone");
+    b.check(b.pins.mission(), where + ": core not in mission");
+    const uint32_t result = env.access(false, kApbResult).rdata;
+    b.check(result & 1, where + ": RESULT shows no finished run");
+    if (b.errors) return;
+  }
+}
+
+}  // namespace
+
+void add_corner_tests(std::vector<TestCase> &t) {
+  t.push_back({"challenge_in_apply", seed_challenge_in_apply, challenge_in_apply});
+  t.push_back({"abort_with_challenge_pending", seed_abort_with_challenge_pending, abort_with_challenge_pending});
+  t.push_back({"advance_meets_grant", seed_advance_meets_grant, advance_meets_grant});
+  t.push_back({"lbist_exit_challenge", seed_lbist_exit_challenge,
+               [](Bench &b) { lbist_exit_event(b, ExitEvent::kChallenge); }});
+  t.push_back({"lbist_exit_trst", seed_lbist_exit_trst, [](Bench &b) { lbist_exit_event(b, ExitEvent::kTrst); }});
+  t.push_back(
+      {"lbist_exit_abort", seed_lbist_exit_abort, [](Bench &b) { lbist_exit_event(b, ExitEvent::kApbAbort); }});
+  t.push_back({"run_meets_challenge", seed_run_meets_challenge, run_meets_challenge});
+  t.push_back({"trst_in_cpu_run", seed_trst_in_cpu_run, trst_in_cpu_run});
+}
+
+}  // namespace bfs
