@@ -20,6 +20,11 @@ constexpr uint64_t seed_lbist_exit_trst = 0xC0A2E005;
 constexpr uint64_t seed_lbist_exit_abort = 0xC0A2E006;
 constexpr uint64_t seed_run_meets_challenge = 0xC0A2E007;
 constexpr uint64_t seed_trst_in_cpu_run = 0xC0A2E008;
+constexpr uint64_t seed_trst_in_apply = 0xC0A2E009;
+constexpr uint64_t seed_abort_in_apply = 0xC0A2E00A;
+constexpr uint64_t seed_advance_to_returned = 0xC0A2E00B;
+constexpr uint64_t seed_idle_expiry_meets_apply = 0xC0A2E00C;
+constexpr uint64_t seed_lbist_exit_rst = 0xC0A2E00D;
 constexpr uint64_t lbist_seed_value = 0x0123456789ABCDEFull;
 
 // cycles from update-dr until a tap command acts in the clk domain
@@ -101,11 +106,16 @@ bool otp_response_seen(const Bench &b, size_t from, unsigned addr, uint64_t &cyc
   return false;
 }
 
-// a challenge swept over an apply with the slow flush: a challenge that
-// reaches the block before the pins reopen keeps them closed, and every
-// challenge gets its nonce
-void challenge_in_apply(Bench &b) {
-  if (!boot(b, kLcManufacturing)) return;
+enum class ApplyEvent { kChallenge, kTrst, kApbAbort };
+
+// an event swept over an apply with the slow flush: a challenge that reaches
+// the block before the pins reopen keeps them closed and gets its nonce; a
+// tap reset or an apb abort closes the pins within the abort bound, and the
+// next grant runs under its own keystream
+void apply_meets(Bench &b, ApplyEvent event) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  b.otp.ready_probability = 1.0;
   const unsigned lengths[2] = {session_length(b), session_length(b) - 4};
   if (!open_session(b, lengths[0])) return;
 
@@ -155,9 +165,51 @@ void challenge_in_apply(Bench &b) {
   for (const long offset : offsets) {
     index ^= 1;
     start_apply(lengths[index]);
-    const Challenge before = b.read_challenge(true, kLevelCompressed, false);
+    const Challenge before = event == ApplyEvent::kChallenge ? b.read_challenge(true, kLevelCompressed, false)
+                                                             : b.last_challenge;
     b.run_until([&] { return !watch->pending && long(b.cycle - watch->flush_start) >= offset; },
                 pattern_cycles(b, lengths[index ^ 1]) + slow + 4000);
+    if (event != ApplyEvent::kChallenge) {
+      const bool was_open = b.pins.state() == PinChecker::kOpen;
+      uint64_t at = b.cycle;
+      if (event == ApplyEvent::kTrst) {
+        b.trst();
+      } else {
+        at = env.access(true, kApbCommand, kCommandAbort).setup;
+        b.model.abort();
+      }
+      const std::string where = std::string(event == ApplyEvent::kTrst ? "trst " : "apb abort ") +
+                                std::to_string(long(at - watch->flush_start)) + " cycles after the flush start";
+      if (b.pins.state() == PinChecker::kOpen) b.pins.closing(~uint64_t(0));
+      if (b.pins.state() == PinChecker::kArmed) watch->close_on_open = true;
+      const uint64_t bound = uint64_t(b.config.flush_length()) * b.config.shift_div + 32 + 2 * kCrossing + 40;
+      if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > at; }, bound + 4000))
+        return b.fail(where + ": no mission: " + b.read_status().describe());
+      b.check(b.pins.mission_since - at <= bound,
+              where + ": mission after " + std::to_string(b.pins.mission_since - at) + " cycles");
+      const bool opened_after = !was_open && b.pins.first_strobe > at + kCrossing + 4 &&
+                                b.pins.first_strobe > watch->flush_start;
+      b.check(!opened_after, where + ": pins opened after the event");
+      const uint64_t strobes = b.pins.strobes;
+      b.run(400);
+      b.check(b.pins.strobes == strobes, where + ": strobes after mission");
+      const Status s = b.read_status();
+      std::printf("  [%s] %s: pins %s, mission after %llu cycles\n", b.name.c_str(), where.c_str(),
+                  was_open ? "open before" : opened_after ? "opened after" : "closed",
+                  (unsigned long long)(b.pins.mission_since - at));
+      b.check(!s.granted && s.mode == kModeMission && s.owner == kOwnerNone && !s.transition_busy,
+              where + ": " + s.describe());
+      watch->close_on_open = false;
+      b.pins.close();
+      b.model.flush_passed();
+      if (b.errors) return;
+      write_bank(b, kCfgMode, kModeCompressed);
+      const uint64_t checked = b.pins.shifts_checked;
+      if (!open_session(b, lengths[index])) return b.fail(where + ": next session did not open");
+      run_patterns(b, 2);
+      b.check(b.pins.shifts_checked > checked, where + ": no shift checked in the next session");
+      continue;
+    }
     const bool open_before = b.pins.state() == PinChecker::kOpen;
     const uint64_t opened_at = b.pins.first_strobe;
     b.dr_update();
@@ -289,17 +341,19 @@ void abort_with_challenge_pending(Bench &b) {
   }
 }
 
-// an advance to field over APB swept around a level-2 grant of a part in
-// manufacturing: no compressed-scan strobe once the lifecycle is field, and
-// mission within the abort bound of the change
-void advance_meets_grant(Bench &b) {
+// an advance over APB swept around a level-2 grant: to field from
+// manufacturing, no compressed-scan strobe once the lifecycle is field; to
+// returned from personalized, the next grant runs under its own keystream;
+// mission within the abort bound of the change in both
+void advance_meets_grant(Bench &b, unsigned target) {
   ApbEnv env(b);
+  const unsigned base = target == kLcField ? kLcManufacturing : kLcPersonalized;
   long distance = -1;
   std::vector<long> offsets{-1};
   for (long o = -80; o <= 60; o += 10) offsets.push_back(o);
   for (long o : {150L, 400L, 800L, 1050L, 1100L, 1150L, 1250L, 1600L}) offsets.push_back(o);
   for (const long offset : offsets) {
-    if (!env.boot(kLcManufacturing)) return;
+    if (!env.boot(base)) return;
     b.otp.ready_probability = 1.0;
     b.configure_scan(kModeCompressed, session_length(b));
     const Challenge before = b.request_challenge(kLevelCompressed);
@@ -311,8 +365,10 @@ void advance_meets_grant(Bench &b) {
     struct Shot {
       uint64_t at = ~uint64_t(0);
       bool done = false;
+      unsigned code = 0;
     };
     auto shot = std::make_shared<Shot>();
+    shot->code = target;
     const size_t events = b.otp.events.size();
     b.send_response(tag);
     const uint64_t response = b.last_update;
@@ -320,7 +376,7 @@ void advance_meets_grant(Bench &b) {
     b.drivers.push_back([&b, &env, shot] {
       if (!shot->done && b.cycle + 1 >= shot->at) {
         shot->done = true;
-        env.master.queue.push_back(ApbMaster::Transfer{true, kApbLcAdvance, kLcField});
+        env.master.queue.push_back(ApbMaster::Transfer{true, kApbLcAdvance, shot->code});
       }
     });
     b.model.response(tag);
@@ -341,31 +397,48 @@ void advance_meets_grant(Bench &b) {
       return b.fail("advance at " + std::to_string(offset) + " never programmed");
     }
     b.drivers.pop_back();
-    b.pins.closing(changed + 64);
+    env.model.lc_advance(target);
+    env.model.lc_programmed();
+    const bool before_grant = b.pins.last_quiesce_rise == rise_before || b.pins.last_quiesce_rise > changed;
+    if (!before_grant) b.pins.closing(changed + 64);
     const uint64_t strobes_before = b.pins.strobes;
     const uint64_t bound = b.config.abort_to_mission_limit() + 64;
     b.run(bound + 200);
     const Status s = b.read_status();
-    const std::string where = "advance to field " + std::to_string(long(changed) - long(response) - distance) +
-                              " cycles after the grant";
+    const std::string where = std::string(target == kLcField ? "advance to field " : "advance to returned ") +
+                              std::to_string(long(changed) - long(response) - distance) + " cycles after the grant";
     std::printf("  [%s] %s: %llu strobes before, granted %d level %u mode %u\n", b.name.c_str(), where.c_str(),
                 (unsigned long long)strobes_before, s.granted, s.level, s.mode);
-    b.check(s.lifecycle == kLcField, where + ": lifecycle " + std::to_string(s.lifecycle));
-    b.check(b.pins.mission() && (b.pins.mission_since <= changed || b.pins.mission_since - changed <= bound),
-            where + ": not in mission within the abort bound of the change");
-    b.check(s.mode != kModeCompressed && s.mode != kModeFull, where + ": scan mode in the field lifecycle");
-    // a pass that follows the change still grants the level of its nonce, which the commit then refuses
-    if (s.granted && s.level > kLevelLbist)
-      std::printf("  [%s] %s: grant of level %u live in the field lifecycle\n", b.name.c_str(), where.c_str(), s.level);
-    b.run(2 * b.config.flush_length());
-    b.check(b.pins.strobes == strobes_before || b.pins.last_strobe() <= changed + 64,
-            where + ": strobes after the change");
+    b.check(s.lifecycle == target, where + ": lifecycle " + std::to_string(s.lifecycle));
+    if (!before_grant) {
+      b.check(!s.granted, where + ": grant live after the change");
+      b.check(b.pins.mission() && (b.pins.mission_since <= changed || b.pins.mission_since - changed <= bound),
+              where + ": not in mission within the abort bound of the change");
+      b.check(b.pins.strobes == strobes_before || b.pins.last_strobe() <= changed + 64,
+              where + ": strobes after the change");
+    } else {
+      // a pass that follows the change still grants the level of its nonce
+      std::printf("  [%s] %s: grant of level %u made after the change\n", b.name.c_str(), where.c_str(), s.level);
+    }
+    if (target == kLcField) {
+      b.check(s.mode != kModeCompressed && s.mode != kModeFull, where + ": scan mode in the field lifecycle");
+      b.run(2 * b.config.flush_length());
+      b.check(b.pins.last_strobe() <= changed + 64, where + ": strobes in the field lifecycle");
+    } else if (!b.errors) {
+      if (s.granted) {
+        if (b.pins.state() != PinChecker::kOpen) b.wait_open(b.config.grant_to_open_limit() + 2000);
+        if (b.pins.state() == PinChecker::kOpen) abort_session(b);
+      }
+      b.pins.close();
+      b.model.flush_passed();
+      session_works(b, where);
+    }
     if (b.errors) return;
   }
 }
 
 // events swept around the exit flush of a tap-owned lbist run
-enum class ExitEvent { kChallenge, kTrst, kApbAbort };
+enum class ExitEvent { kChallenge, kTrst, kApbAbort, kRst };
 
 void lbist_exit_event(Bench &b, ExitEvent event) {
   ApbEnv env(b);
@@ -427,22 +500,32 @@ void lbist_exit_event(Bench &b, ExitEvent event) {
     } else if (event == ExitEvent::kTrst) {
       at = b.cycle;
       b.trst();
-    } else {
+    } else if (event == ExitEvent::kApbAbort) {
       env.access(true, kApbIrqStatus, kIrqAll);
       at = env.access(true, kApbCommand, kCommandAbort).setup;
       b.model.abort();
+    } else {
+      at = b.cycle;
+      env.assert_rst();
+      b.run(5);
+      b.release_rst();
+      if (!b.wait_boot()) return;
+      env.model.boot(b.otp.memory, false);
+      env.access(true, kApbIrqEnable, 1u << kIrqAbortDone);
+      env.model.irq_enable = 1u << kIrqAbortDone;
     }
     const long relative = long(at) - long(rise) - run_cycles;
-    const std::string where = std::string(event == ExitEvent::kChallenge ? "challenge"
-                                          : event == ExitEvent::kTrst   ? "trst"
-                                                                        : "apb abort") +
+    const std::string where = std::string(event == ExitEvent::kChallenge  ? "challenge"
+                                          : event == ExitEvent::kTrst     ? "trst"
+                                          : event == ExitEvent::kApbAbort ? "apb abort"
+                                                                          : "rst_n") +
                               " " + std::to_string(relative) + " cycles from the release";
     const uint64_t limit = uint64_t(std::max(0L, -relative)) + b.config.abort_to_mission_limit() + 4000;
     if (!b.run_until([&] { return b.pins.mission() && b.pins.last_quiesce_fall > rise; }, limit)) {
       b.fail(where + ": no mission: " + b.read_status().describe());
       return;
     }
-    if (event != ExitEvent::kChallenge && b.pins.last_quiesce_fall > at + kCrossing) {
+    if ((event == ExitEvent::kTrst || event == ExitEvent::kApbAbort) && b.pins.last_quiesce_fall > at + kCrossing) {
       const uint64_t took = b.pins.last_quiesce_fall - at;
       b.check(took <= b.config.abort_to_mission_limit() + 2 * kCrossing + 40,
               where + ": release " + std::to_string(took) + " cycles after the event");
@@ -604,19 +687,86 @@ void trst_in_cpu_run(Bench &b) {
   }
 }
 
+// an apply swept over the cycle in which the grant's idle limit runs out: it
+// either opens a session under the grant's own keystream or is refused, and
+// the pins never open without the grant
+void idle_expiry_meets_apply(Bench &b) {
+  if (b.config.grant_idle_log2 > 16) return b.fail("the idle limit of this build is too long to simulate");
+  if (!boot(b, kLcManufacturing)) return;
+  const unsigned length = session_length(b);
+  const uint64_t limit = b.config.grant_idle_limit();
+  unsigned opened = 0, refused = 0;
+  bool live = false;
+  for (long d = -16; d <= 16; d += 2) {
+    if (!live) {
+      if (!open_session(b, length)) return;
+      run_patterns(b, 1);
+      write_bank(b, kCfgMode, kModeMission);
+      const uint64_t start = b.cycle;
+      b.config_op(kCfgOpApply, 0, 0);
+      b.pins.closing(~uint64_t(0));
+      if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > start; },
+                       pattern_cycles(b, length) + b.config.abort_to_mission_limit() + 2000))
+        return b.fail("apply to mission did not reach mission");
+      b.pins.close();
+      b.model.opened(b.model.entry());
+      live = true;
+    }
+    write_bank(b, kCfgMode, kModeCompressed);
+    const uint64_t last_command = b.last_update;
+    b.config_op(kCfgOpApply, 0, 0, false);
+    b.run_until([&] { return long(b.cycle) + 1 >= long(last_command + limit) + d; }, limit + 100);
+    b.pins.arm(kModeCompressed, b.model.tap_bank);
+    b.dr_update();
+    const uint64_t apply_update = b.last_update;
+    const long at = long(apply_update) - long(last_command + limit);
+    b.run(b.config.grant_to_open_limit() + 600);
+    const Status s = b.read_status();
+    const bool open = b.pins.state() == PinChecker::kOpen;
+    std::printf("  [%s] apply %ld cycles from the idle limit: %s, %s\n", b.name.c_str(), at,
+                open ? "session open" : "no session", s.describe().c_str());
+    const std::string where = "apply " + std::to_string(at) + " cycles from the idle limit";
+    if (open) {
+      opened++;
+      b.model.opened(b.model.entry());
+      const uint64_t checked = b.pins.shifts_checked;
+      run_patterns(b, 2);
+      b.check(b.pins.shifts_checked > checked, where + ": no shift checked");
+      abort_session(b);
+    } else {
+      refused++;
+      b.check(!s.granted && s.mode == kModeMission && s.owner == kOwnerNone, where + ": " + s.describe());
+      b.check(b.pins.mission(), where + ": core not in mission");
+      b.check(b.pins.last_strobe() < apply_update, where + ": strobes after the apply");
+      b.pins.close();
+      b.model.grant_expired();
+    }
+    live = false;
+    if (b.errors) return;
+  }
+  std::printf("  [%s] %u applies opened a session, %u found the grant expired\n", b.name.c_str(), opened, refused);
+  b.check(opened > 0 && refused > 0, "the sweep did not cross the idle limit");
+}
+
 }  // namespace
 
 void add_corner_tests(std::vector<TestCase> &t) {
-  t.push_back({"challenge_in_apply", seed_challenge_in_apply, challenge_in_apply});
+  t.push_back({"challenge_in_apply", seed_challenge_in_apply, [](Bench &b) { apply_meets(b, ApplyEvent::kChallenge); }});
+  t.push_back({"trst_in_apply", seed_trst_in_apply, [](Bench &b) { apply_meets(b, ApplyEvent::kTrst); }});
+  t.push_back({"abort_in_apply", seed_abort_in_apply, [](Bench &b) { apply_meets(b, ApplyEvent::kApbAbort); }});
   t.push_back({"abort_with_challenge_pending", seed_abort_with_challenge_pending, abort_with_challenge_pending});
-  t.push_back({"advance_meets_grant", seed_advance_meets_grant, advance_meets_grant});
+  t.push_back({"advance_meets_grant", seed_advance_meets_grant, [](Bench &b) { advance_meets_grant(b, kLcField); }});
+  t.push_back({"advance_to_returned", seed_advance_to_returned,
+               [](Bench &b) { advance_meets_grant(b, kLcReturned); }});
   t.push_back({"lbist_exit_challenge", seed_lbist_exit_challenge,
                [](Bench &b) { lbist_exit_event(b, ExitEvent::kChallenge); }});
   t.push_back({"lbist_exit_trst", seed_lbist_exit_trst, [](Bench &b) { lbist_exit_event(b, ExitEvent::kTrst); }});
   t.push_back(
       {"lbist_exit_abort", seed_lbist_exit_abort, [](Bench &b) { lbist_exit_event(b, ExitEvent::kApbAbort); }});
+  t.push_back({"lbist_exit_rst", seed_lbist_exit_rst, [](Bench &b) { lbist_exit_event(b, ExitEvent::kRst); }});
   t.push_back({"run_meets_challenge", seed_run_meets_challenge, run_meets_challenge});
   t.push_back({"trst_in_cpu_run", seed_trst_in_cpu_run, trst_in_cpu_run});
+  t.push_back({"idle_expiry_meets_apply", seed_idle_expiry_meets_apply, idle_expiry_meets_apply, false});
 }
 
 }  // namespace bfs
