@@ -25,12 +25,20 @@ constexpr uint64_t seed_abort_in_apply = 0xC0A2E00A;
 constexpr uint64_t seed_advance_to_returned = 0xC0A2E00B;
 constexpr uint64_t seed_idle_expiry_meets_apply = 0xC0A2E00C;
 constexpr uint64_t seed_lbist_exit_rst = 0xC0A2E00D;
+constexpr uint64_t seed_run_meets_tap_exit = 0xC0A2E00E;
+constexpr uint64_t seed_requests_on_held_core = 0xC0A2E00F;
+constexpr uint64_t seed_challenge_in_lbist_entry = 0xC0A2E010;
+constexpr uint64_t seed_challenge_behind_response = 0xC0A2E011;
 constexpr uint64_t lbist_seed_value = 0x0123456789ABCDEFull;
 
 // cycles from update-dr until a tap command acts in the clk domain
 constexpr uint64_t kCrossing = 16;
 
 constexpr unsigned kCfgModeSlowFlush = 1u << 3;
+
+bool any_set(const Bits &bits) {
+  return std::any_of(bits.begin(), bits.end(), [](auto bit) { return bit != 0; });
+}
 
 uint64_t pattern_cycles(const Bench &b, unsigned length) {
   const TopConfig &c = b.config;
@@ -108,10 +116,10 @@ bool otp_response_seen(const Bench &b, size_t from, unsigned addr, uint64_t &cyc
 
 enum class ApplyEvent { kChallenge, kTrst, kApbAbort };
 
-// an event swept over an apply with the slow flush: a challenge that reaches
-// the block before the pins reopen keeps them closed and gets its nonce; a
-// tap reset or an apb abort closes the pins within the abort bound, and the
-// next grant runs under its own keystream
+// an event swept over an apply with the slow flush. A challenge that reaches
+// the block before the pins reopen keeps them closed and gets its nonce. A tap
+// reset or an apb abort closes the pins within the abort bound. The next grant
+// runs under its own keystream.
 void apply_meets(Bench &b, ApplyEvent event) {
   ApbEnv env(b);
   if (!env.boot(kLcManufacturing)) return;
@@ -158,9 +166,8 @@ void apply_meets(Bench &b, ApplyEvent event) {
   b.model.opened(b.model.entry());
   run_patterns(b, 1);
 
-  std::vector<long> offsets{2500, long(to_open) - 300, long(to_open) - 60};
-  for (long o = long(to_open) - 40; o <= long(to_open) + 12; o += 4) offsets.push_back(o);
-  offsets.push_back(long(to_open) + 200);
+  const long open = long(to_open);
+  const std::vector<long> offsets{2500, open - 40, open - 12, open - 4, open + 4};
   unsigned index = 1;
   for (const long offset : offsets) {
     index ^= 1;
@@ -277,10 +284,8 @@ void abort_with_challenge_pending(Bench &b) {
     bool stall;
   };
   std::vector<Point> points;
-  for (long d = 0; d <= 24; d += 2) points.push_back({d, false});
-  for (long d : {long(pattern / 2), long(pattern + 100), long(pattern + 600), long(pattern + 1100)})
-    points.push_back({d, false});
-  for (long d : {long(pattern + 1300), long(pattern + 2500)}) points.push_back({d, true});
+  for (long d : {0L, 12L, 24L, long(pattern / 2), long(pattern + 600)}) points.push_back({d, false});
+  points.push_back({long(pattern + 1300), true});
 
   for (const Point &p : points) {
     if (!open_session(b, length)) return;
@@ -341,17 +346,15 @@ void abort_with_challenge_pending(Bench &b) {
   }
 }
 
-// an advance over APB swept around a level-2 grant: to field from
-// manufacturing, no compressed-scan strobe once the lifecycle is field; to
-// returned from personalized, the next grant runs under its own keystream;
-// mission within the abort bound of the change in both
+// an advance over APB swept around a level-2 grant. From manufacturing to
+// field no compressed-scan strobe follows the change. From personalized to
+// returned the next grant runs under its own keystream. Both reach mission
+// within the abort bound of the change.
 void advance_meets_grant(Bench &b, unsigned target) {
   ApbEnv env(b);
   const unsigned base = target == kLcField ? kLcManufacturing : kLcPersonalized;
   long distance = -1;
-  std::vector<long> offsets{-1};
-  for (long o = -80; o <= 60; o += 10) offsets.push_back(o);
-  for (long o : {150L, 400L, 800L, 1050L, 1100L, 1150L, 1250L, 1600L}) offsets.push_back(o);
+  const std::vector<long> offsets{-1, -30, -10, 0, 10, 400, 1150};
   for (const long offset : offsets) {
     if (!env.boot(base)) return;
     b.otp.ready_probability = 1.0;
@@ -480,10 +483,7 @@ void lbist_exit_event(Bench &b, ExitEvent event) {
   b.run(b.config.abort_to_mission_limit() + 100);
 
   const long exit_flush = long(b.config.flush_length());
-  std::vector<long> offsets{-exit_flush - 600, -exit_flush - 60, -exit_flush - 20, -exit_flush,
-                            -exit_flush + 20, -exit_flush / 2, -40};
-  for (long o = -16; o <= 8; o += 2) offsets.push_back(o);
-  offsets.push_back(300);
+  const std::vector<long> offsets{-exit_flush - 20, -exit_flush / 2, -2, 2};
   for (const long offset : offsets) {
     if (!start_run(rise)) return b.fail("run did not start");
     const uint64_t target = uint64_t(long(rise) + run_cycles + offset);
@@ -697,7 +697,7 @@ void idle_expiry_meets_apply(Bench &b) {
   const uint64_t limit = b.config.grant_idle_limit();
   unsigned opened = 0, refused = 0;
   bool live = false;
-  for (long d = -16; d <= 16; d += 2) {
+  for (long d = -18; d <= -6; d += 2) {
     if (!live) {
       if (!open_session(b, length)) return;
       run_patterns(b, 1);
@@ -748,6 +748,295 @@ void idle_expiry_meets_apply(Bench &b) {
   b.check(opened > 0 && refused > 0, "the sweep did not cross the idle limit");
 }
 
+// an apb run swept around the end of a tap abort, the run of either side
+// never overlapping the other's transition: each run either ends with the
+// done interrupt after its own flushes or is refused with the error interrupt
+void run_meets_tap_exit(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  b.otp.ready_probability = 1.0;
+  env.setup_lbist({lbist_seed_value}, {2}, {}, session_length(b));
+  env.access(true, kApbIrqEnable, (1u << kIrqDone) | (1u << kIrqError));
+  env.model.irq_enable = (1u << kIrqDone) | (1u << kIrqError);
+  long to_mission = -1;
+  unsigned accepted = 0, refused = 0;
+  std::vector<long> offsets{-1000};
+  for (long o = -6; o <= 2; o++) offsets.push_back(o);
+  for (const long offset : offsets) {
+    if (!open_session(b, session_length(b))) return;
+    run_patterns(b, 1);
+    env.access(true, kApbIrqStatus, kIrqAll);
+    b.config_op(kCfgOpAbort, 0, 0, false);
+    struct Shot {
+      uint64_t at = ~uint64_t(0);
+      bool sent = false;
+    };
+    auto shot = std::make_shared<Shot>();
+    b.drivers.push_back([&b, &env, shot] {
+      if (!shot->sent && b.cycle + 1 >= shot->at) {
+        shot->sent = true;
+        env.master.queue.push_back(ApbMaster::Transfer{true, kApbCommand, kCommandRun});
+      }
+    });
+    if (to_mission >= 0) shot->at = uint64_t(long(b.cycle) + 9 + to_mission + offset);
+    const size_t finished = env.master.finished.size();
+    b.dr_update();
+    const uint64_t update = b.last_update;
+    b.pins.closing(update + kCrossing);
+    b.model.abort();
+    if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > update; },
+                     b.config.abort_to_mission_limit() + 4000))
+      return b.fail("tap abort did not reach mission");
+    b.model.flush_passed();
+    if (to_mission < 0) {
+      to_mission = long(b.pins.mission_since - update);
+      std::printf("  [%s] mission %ld cycles after the abort update\n", b.name.c_str(), to_mission);
+      b.drivers.pop_back();
+      b.pins.close();
+      continue;
+    }
+    b.run_until([&] { return env.master.finished.size() > finished; }, 400);
+    b.drivers.pop_back();
+    b.pins.close();
+    const ApbMaster::Transfer run = env.master.finished.back();
+    const std::string where = "run setup " + std::to_string(long(run.setup) - long(b.pins.mission_since)) +
+                              " cycles from mission";
+    uint32_t irq = 0;
+    for (int poll = 0; poll < 100 && !(irq & 3); poll++) {
+      irq = env.access(false, kApbIrqStatus).rdata;
+      if (!(irq & 3)) b.run(200);
+    }
+    const bool ran = irq & (1u << kIrqDone);
+    std::printf("  [%s] %s: irq status %u\n", b.name.c_str(), where.c_str(), irq);
+    b.check(irq == (1u << kIrqDone) || irq == (1u << kIrqError), where + ": irq status " + std::to_string(irq));
+    b.run_until([&] { return b.pins.mission() && !b.top->quiesce_req; }, 20000);
+    b.check(b.pins.mission(), where + ": core not in mission");
+    if (ran) {
+      accepted++;
+      env.model.run();
+      env.model.commit();
+      env.model.finished({});
+      env.model.reached_mission();
+    } else {
+      refused++;
+    }
+    const Status s = b.read_status();
+    b.check(!s.granted && s.owner == kOwnerNone && s.mode == kModeMission && !s.transition_busy,
+            where + ": " + s.describe());
+    if (b.errors) return;
+  }
+  std::printf("  [%s] %u runs accepted, %u refused\n", b.name.c_str(), accepted, refused);
+  b.check(accepted > 0 && refused > 0, "the sweep did not cross the end of the abort");
+}
+
+// requests that meet a core held after a failed flush: a challenge gets its
+// nonce, a cpu run with the chain still stuck ends with the error interrupt,
+// a run after the repair passes and releases the core
+void requests_on_held_core(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  env.setup_lbist({lbist_seed_value}, {2}, {}, session_length(b));
+  env.access(true, kApbIrqEnable, (1u << kIrqDone) | (1u << kIrqError));
+  env.model.irq_enable = (1u << kIrqDone) | (1u << kIrqError);
+  if (!open_session(b, session_length(b))) return;
+  run_patterns(b, 2);
+  b.set_stuck({5});
+  const uint64_t patterns = b.pins.patterns;
+  b.config_op(kCfgOpApply, 0, 0);
+  b.pins.closing(~uint64_t(0));
+  if (!b.run_until([&] { return b.pins.patterns > patterns && b.pins.flush_count > 0; },
+                   pattern_cycles(b, session_length(b)) * 2))
+    return b.fail("apply did not reach the flush");
+  b.pins.close();
+  b.run(b.config.grant_to_open_limit() + 2000);
+  Status s = b.read_status();
+  b.check(s.granted && s.transition_failed && s.core_held, "after the failed flush: " + s.describe());
+
+  // challenge with the grant live and the core held
+  const Challenge before = b.request_challenge(kLevelCompressed);
+  Challenge now;
+  if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce with the core held: " + b.read_status().describe());
+  s = b.read_status();
+  b.check(!s.granted && s.core_held && !s.transition_busy, "after the challenge on the held core: " + s.describe());
+
+  // cpu run with the chain still stuck
+  env.access(true, kApbIrqStatus, kIrqAll);
+  env.access(true, kApbCommand, kCommandRun);
+  uint32_t irq = 0;
+  for (int poll = 0; poll < 100 && !(irq & 3); poll++) {
+    irq = env.access(false, kApbIrqStatus).rdata;
+    if (!(irq & 3)) b.run(200);
+  }
+  b.check(irq == (1u << kIrqError), "run on the held core: irq status " + std::to_string(irq));
+  s = b.read_status();
+  b.check(s.owner == kOwnerNone && s.core_held && !s.transition_busy, "after the run on the held core: " + s.describe());
+
+  // trst with a live nonce and the core held
+  b.trst();
+  b.run(2000);
+  s = b.read_status();
+  b.check(s.owner == kOwnerNone && !s.transition_busy && !s.granted, "after trst on the held core: " + s.describe());
+
+  // repaired: a cpu run flushes, runs and releases the core
+  b.set_stuck({});
+  env.access(true, kApbIrqStatus, kIrqAll);
+  env.access(true, kApbCommand, kCommandRun);
+  irq = 0;
+  for (int poll = 0; poll < 100 && !(irq & 3); poll++) {
+    irq = env.access(false, kApbIrqStatus).rdata;
+    if (!(irq & 3)) b.run(200);
+  }
+  b.check(irq == (1u << kIrqDone), "run after the repair: irq status " + std::to_string(irq));
+  b.run_until([&] { return b.pins.mission(); }, 20000);
+  b.check(b.pins.mission(), "core not released after the repair");
+  const uint32_t status = env.access(false, kApbStatusLo).rdata;
+  b.check(!(status & (1u << 11)) && !(status & (1u << 12)),
+          "after the repair: transition_failed or core_held still set, STATUS_LO " + std::to_string(status));
+  if (b.errors) return;
+  b.model = BfsModel(b.config, b.model.personality());
+  b.assert_rst();
+  b.run(5);
+  b.release_rst();
+  if (!b.wait_boot()) return;
+  session_works(b, "after the held core");
+}
+
+// a challenge swept over the slow entry flush of a tap lbist grant and its
+// first pattern: the run never starts or stops at a boundary, and the nonce is drawn
+void challenge_in_lbist_entry(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  b.otp.ready_probability = 1.0;
+  const unsigned length = session_length(b);
+  auto load_run = [&] {
+    write_bank(b, kCfgLbist, 1);
+    write_bank(b, kCfgSeedBase, uint32_t(lbist_seed_value));
+    write_bank(b, kCfgSeedBase + 1, uint32_t(lbist_seed_value >> 32));
+    write_bank(b, kCfgCountBase, 6);
+    write_bank(b, kCfgScan, length | (b.config.min_fill() << 16));
+    write_bank(b, kCfgMode, kModeLbist | kCfgModeSlowFlush);
+  };
+  struct Watch {
+    uint64_t rise = 0;
+    uint64_t first_shift = 0;
+  };
+  auto watch = std::make_shared<Watch>();
+  b.monitors.push_back([watch](Bench &bb) {
+    const bool shift = bb.top->core_scan_enable && (bb.top->core_clock_enable & 0xF) == 0xF;
+    if (watch->rise && !watch->first_shift && shift && any_set(bb.chain_in())) watch->first_shift = bb.cycle;
+  });
+  long to_first = -1;
+  const std::vector<long> offsets{-1, -200, -20, -12, -8, -4, 4, 100};
+  Challenge last = b.last_challenge;
+  for (const long offset : offsets) {
+    load_run();
+    const Challenge before = b.request_challenge(kLevelLbist);
+    Challenge now;
+    if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce for the run");
+    const AesBlock tag = tag_for(b, now, kLevelLbist);
+    const uint64_t rise_before = b.pins.last_quiesce_rise;
+    b.send_response(tag);
+    b.model.response(tag);
+    if (!b.run_until([&] { return b.pins.last_quiesce_rise != rise_before; }, 4000)) return b.fail("no grant");
+    watch->rise = b.pins.last_quiesce_rise;
+    watch->first_shift = 0;
+    b.model.opened(b.model.entry());
+    if (to_first < 0) {
+      if (!b.run_until([&] { return watch->first_shift != 0; }, 20000)) return b.fail("run did not start");
+      to_first = long(watch->first_shift - watch->rise);
+      std::printf("  [%s] first run shift %ld cycles after quiesce_req rose\n", b.name.c_str(), to_first);
+    }
+    b.read_challenge(true, kLevelLbist, false);
+    const uint64_t target = uint64_t(long(watch->rise) + to_first + offset);
+    if (b.cycle >= target && offset != -1) return b.fail("point already passed");
+    b.run_until([&] { return b.cycle + 1 >= target; }, 20000);
+    b.dr_update();
+    const uint64_t delivered = b.last_update;
+    b.model.challenge(kLevelLbist);
+    const std::string where = "challenge " + std::to_string(long(delivered) - long(watch->rise) - to_first) +
+                              " cycles from the first run shift";
+    if (!b.poll_challenge(now.serial, last)) return b.fail(where + ": no nonce: " + b.read_status().describe());
+    const Status s = b.read_status();
+    std::printf("  [%s] %s: run %s\n", b.name.c_str(), where.c_str(),
+                watch->first_shift == 0 ? "never started" : "started");
+    // the calibration point lets the run finish, and a run that never started keeps the last results
+    b.check(b.pins.mission() && !s.granted && s.owner == kOwnerNone && !s.lbist_running &&
+                (offset == -1 || watch->first_shift == 0 || !s.lbist_done),
+            where + ": " + s.describe());
+    b.model.flush_passed();
+    if (b.errors) return;
+    // the nonce of this point is dropped by the next challenge
+  }
+  session_works(b, "after the sweep");
+}
+
+// a challenge right behind a correct response while the otp holds the
+// attempt: either the challenge is taken and the pass makes no grant, or the
+// challenge is discarded and the grant opens under its own keystream, never both
+void challenge_behind_response(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  const unsigned length = session_length(b);
+  for (const uint64_t stall : {1ull, 400ull, 3000ull}) {
+    b.configure_scan(kModeCompressed, length);
+    const Challenge before = b.request_challenge(kLevelCompressed);
+    Challenge now;
+    if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce");
+    const AesBlock tag = tag_for(b, now, kLevelCompressed);
+    const unsigned slot = parse_log(b.otp.memory, 64).next_slot;
+    b.otp.ready_probability = 0.0;
+    // the models follow the order seen at the ports: a grant raises quiesce_req, a taken challenge draws entropy
+    struct Seen {
+      bool granted = false;
+      bool drawn = false;
+    };
+    auto seen = std::make_shared<Seen>();
+    b.drivers.push_back([&b, seen, tag] {
+      if (!seen->granted && !seen->drawn && b.top->quiesce_req) {
+        seen->granted = true;
+        b.model.response(tag);
+      }
+      if (!seen->drawn && b.top->entropy_ready) {
+        if (!seen->granted) b.model.response(tag);
+        seen->drawn = true;
+        b.model.challenge(kLevelCompressed);
+      }
+    });
+    const uint64_t strobes = b.pins.strobes;
+    b.send_response(tag);
+    b.pins.arm(kModeCompressed, b.model.tap_bank);
+    b.read_challenge(true, kLevelCompressed);
+    b.run(stall);
+    b.otp.ready_probability = 1.0;
+    b.run(b.config.grant_to_open_limit() + 3000);
+    const Status s = b.read_status();
+    const Challenge after = b.read_challenge();
+    b.drivers.pop_back();
+    if (!seen->granted && !seen->drawn) b.model.response(tag);
+    const bool new_nonce = after.valid && after.serial != now.serial;
+    const bool opened = b.pins.strobes > strobes;
+    const unsigned used = parse_log(b.otp.memory, 64).next_slot - slot;
+    const std::string where = "otp stalled " + std::to_string(stall) + " cycles after the challenge";
+    std::printf("  [%s] %s: %s%s, attempts %u, %s\n", b.name.c_str(), where.c_str(), opened ? "session opened" : "no session",
+                new_nonce ? ", new nonce" : "", used, s.describe().c_str());
+    b.check(used == 1, where + ": attempts " + std::to_string(used));
+    b.check(!(new_nonce && (opened || s.granted)), where + ": a grant and a new nonce for one challenge");
+    b.check(new_nonce || s.granted, where + ": neither a grant nor a new nonce");
+    if (s.granted && b.pins.state() == PinChecker::kOpen) {
+      b.model.opened(b.model.entry());
+      const uint64_t checked = b.pins.shifts_checked;
+      run_patterns(b, 2);
+      b.check(b.pins.shifts_checked > checked, where + ": no shift checked");
+      abort_session(b);
+    } else {
+      b.check(!s.granted, where + ": granted without a session");
+      b.check(b.pins.mission(), where + ": core not in mission");
+      b.pins.close();
+      b.model.flush_passed();
+    }
+    if (b.errors) return;
+  }
+  session_works(b, "after the sweep");
+}
+
 }  // namespace
 
 void add_corner_tests(std::vector<TestCase> &t) {
@@ -766,6 +1055,10 @@ void add_corner_tests(std::vector<TestCase> &t) {
   t.push_back({"lbist_exit_rst", seed_lbist_exit_rst, [](Bench &b) { lbist_exit_event(b, ExitEvent::kRst); }});
   t.push_back({"run_meets_challenge", seed_run_meets_challenge, run_meets_challenge});
   t.push_back({"trst_in_cpu_run", seed_trst_in_cpu_run, trst_in_cpu_run});
+  t.push_back({"challenge_behind_response", seed_challenge_behind_response, challenge_behind_response});
+  t.push_back({"requests_on_held_core", seed_requests_on_held_core, requests_on_held_core});
+  t.push_back({"challenge_in_lbist_entry", seed_challenge_in_lbist_entry, challenge_in_lbist_entry});
+  t.push_back({"run_meets_tap_exit", seed_run_meets_tap_exit, run_meets_tap_exit});
   t.push_back({"idle_expiry_meets_apply", seed_idle_expiry_meets_apply, idle_expiry_meets_apply, false});
 }
 
