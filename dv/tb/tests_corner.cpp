@@ -29,6 +29,7 @@ constexpr uint64_t seed_run_meets_tap_exit = 0xC0A2E00E;
 constexpr uint64_t seed_requests_on_held_core = 0xC0A2E00F;
 constexpr uint64_t seed_challenge_in_lbist_entry = 0xC0A2E010;
 constexpr uint64_t seed_challenge_behind_response = 0xC0A2E011;
+constexpr uint64_t seed_advance_meets_level7 = 0xC0A2E012;
 constexpr uint64_t lbist_seed_value = 0x0123456789ABCDEFull;
 
 // cycles from update-dr until a tap command acts in the clk domain
@@ -1037,6 +1038,63 @@ void challenge_behind_response(Bench &b) {
   session_works(b, "after the sweep");
 }
 
+// an apb advance to returned swept around the programs of a passing level-7
+// response: the lifecycle becomes returned with lc_advanced set, an apb write
+// accepted before that is still programmed, and a refused one comes after it
+void advance_meets_level7(Bench &b) {
+  ApbEnv env(b);
+  for (const long delay : {0L, 60L, 90L, 100L, 110L, 120L, 130L, 150L, 250L}) {
+    if (!env.boot(kLcField)) return;
+    b.otp.ready_probability = 1.0;
+    const Challenge before = b.request_challenge(kLevelAdvance);
+    Challenge now;
+    if (!b.poll_challenge(before.serial, now)) return b.fail("no level-7 nonce");
+    const AesBlock tag = tag_for(b, now, kLevelAdvance);
+    struct Shot {
+      uint64_t at = 0;
+      bool sent = false;
+    };
+    auto shot = std::make_shared<Shot>();
+    const size_t events = b.otp.events.size();
+    const size_t finished = env.master.finished.size();
+    b.drivers.push_back([&b, &env, shot] {
+      if (!shot->sent && shot->at && b.cycle + 1 >= shot->at) {
+        shot->sent = true;
+        env.master.queue.push_back(ApbMaster::Transfer{true, kApbLcAdvance, kLcReturned});
+      }
+    });
+    b.send_response(tag, false);
+    shot->at = b.cycle + 9 + uint64_t(delay);
+    b.dr_update();
+    const uint64_t update = b.last_update;
+    b.model.response(tag);
+    b.run(2000);
+    b.drivers.pop_back();
+    if (env.master.finished.size() <= finished) return b.fail("advance write never completed");
+    const ApbMaster::Transfer write = env.master.finished.back();
+    unsigned programs = 0;
+    uint64_t first_program = 0;
+    for (size_t i = events; i < b.otp.events.size(); i++) {
+      const auto &e = b.otp.events[i];
+      if (e.response && e.write && e.addr == kOtpAdvance) {
+        if (!programs) first_program = e.cycle;
+        programs++;
+      }
+    }
+    const Status s = b.read_status();
+    const std::string where = "apb advance " + std::to_string(long(write.setup) - long(update)) +
+                              " cycles after the level-7 response";
+    std::printf("  [%s] %s: pslverr %d, %u advance programs, lifecycle %u, lc_advanced %d\n", b.name.c_str(),
+                where.c_str(), write.error, programs, s.lifecycle, s.lc_advanced);
+    b.check(b.otp.memory[kOtpAdvance] & 4, where + ": returned bit not programmed");
+    b.check(s.lifecycle == kLcReturned && s.lc_advanced && !s.alarm && !s.keystore_error,
+            where + ": " + s.describe());
+    b.check(programs == (write.error ? 1u : 2u), where + ": " + std::to_string(programs) + " advance programs");
+    if (write.error) b.check(first_program < write.setup, where + ": apb write refused before the lifecycle changed");
+    if (b.errors) return;
+  }
+}
+
 }  // namespace
 
 void add_corner_tests(std::vector<TestCase> &t) {
@@ -1055,6 +1113,7 @@ void add_corner_tests(std::vector<TestCase> &t) {
   t.push_back({"lbist_exit_rst", seed_lbist_exit_rst, [](Bench &b) { lbist_exit_event(b, ExitEvent::kRst); }});
   t.push_back({"run_meets_challenge", seed_run_meets_challenge, run_meets_challenge});
   t.push_back({"trst_in_cpu_run", seed_trst_in_cpu_run, trst_in_cpu_run});
+  t.push_back({"advance_meets_level7", seed_advance_meets_level7, advance_meets_level7});
   t.push_back({"challenge_behind_response", seed_challenge_behind_response, challenge_behind_response});
   t.push_back({"requests_on_held_core", seed_requests_on_held_core, requests_on_held_core});
   t.push_back({"challenge_in_lbist_entry", seed_challenge_in_lbist_entry, challenge_in_lbist_entry});
