@@ -30,6 +30,7 @@ constexpr uint64_t seed_requests_on_held_core = 0xC0A2E00F;
 constexpr uint64_t seed_challenge_in_lbist_entry = 0xC0A2E010;
 constexpr uint64_t seed_challenge_behind_response = 0xC0A2E011;
 constexpr uint64_t seed_advance_meets_level7 = 0xC0A2E012;
+constexpr uint64_t seed_abort_meets_advance = 0xC0A2E013;
 constexpr uint64_t lbist_seed_value = 0x0123456789ABCDEFull;
 
 // cycles from update-dr until a tap command acts in the clk domain
@@ -1095,6 +1096,57 @@ void advance_meets_level7(Bench &b) {
   }
 }
 
+// an apb abort swept around the lifecycle change that ends an open session:
+// one abort runs, the abort-done interrupt follows it, and the next grant runs
+// under its own keystream
+void abort_meets_advance(Bench &b) {
+  ApbEnv env(b);
+  for (const long delay : {0L, 20L, 34L, 38L, 42L, 46L, 60L}) {
+    if (!env.boot(kLcPersonalized)) return;
+    b.otp.ready_probability = 1.0;
+    env.access(true, kApbIrqEnable, 1u << kIrqAbortDone);
+    env.model.irq_enable = 1u << kIrqAbortDone;
+    if (!open_session(b, session_length(b))) return;
+    run_patterns(b, 1);
+    const size_t events = b.otp.events.size();
+    const ApbMaster::Transfer advance = env.access(true, kApbLcAdvance, kLcReturned);
+    b.run_until([&] { return long(b.cycle - advance.setup) + 1 >= delay; }, 200);
+    const ApbMaster::Transfer abort = env.access(true, kApbCommand, kCommandAbort);
+    b.pins.closing(abort.setup + 8);
+    b.model.abort();
+    uint64_t changed = 0;
+    if (!b.run_until([&] { return otp_response_seen(b, events, kOtpAdvance, changed); }, 2000))
+      return b.fail("advance never programmed");
+    env.model.lc_advance(kLcReturned);
+    env.model.lc_programmed();
+    const uint64_t first = std::min(changed, abort.setup);
+    const std::string where = "abort " + std::to_string(long(abort.setup) - long(changed)) +
+                              " cycles from the lifecycle change";
+    if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > advance.setup; },
+                     b.config.abort_to_mission_limit() + 4000))
+      return b.fail(where + ": no mission");
+    b.check(b.pins.mission_since - first <= b.config.abort_to_mission_limit() + 8,
+            where + ": mission " + std::to_string(b.pins.mission_since - first) + " cycles after the first end");
+    bool abort_done = false;
+    for (int poll = 0; poll < 20 && !abort_done; poll++) {
+      abort_done = env.access(false, kApbIrqStatus).rdata & (1u << kIrqAbortDone);
+      if (!abort_done) b.run(100);
+    }
+    b.check(abort_done, where + ": no abort-done interrupt");
+    const Status s = b.read_status();
+    std::printf("  [%s] %s: mission after %llu cycles, %s\n", b.name.c_str(), where.c_str(),
+                (unsigned long long)(b.pins.mission_since - first), s.describe().c_str());
+    b.check(!s.granted && s.owner == kOwnerNone && s.mode == kModeMission && !s.transition_busy &&
+                s.lifecycle == kLcReturned,
+            where + ": " + s.describe());
+    b.pins.close();
+    b.model.flush_passed();
+    if (b.errors) return;
+    session_works(b, where);
+    if (b.errors) return;
+  }
+}
+
 }  // namespace
 
 void add_corner_tests(std::vector<TestCase> &t) {
@@ -1113,6 +1165,7 @@ void add_corner_tests(std::vector<TestCase> &t) {
   t.push_back({"lbist_exit_rst", seed_lbist_exit_rst, [](Bench &b) { lbist_exit_event(b, ExitEvent::kRst); }});
   t.push_back({"run_meets_challenge", seed_run_meets_challenge, run_meets_challenge});
   t.push_back({"trst_in_cpu_run", seed_trst_in_cpu_run, trst_in_cpu_run});
+  t.push_back({"abort_meets_advance", seed_abort_meets_advance, abort_meets_advance});
   t.push_back({"advance_meets_level7", seed_advance_meets_level7, advance_meets_level7});
   t.push_back({"challenge_behind_response", seed_challenge_behind_response, challenge_behind_response});
   t.push_back({"requests_on_held_core", seed_requests_on_held_core, requests_on_held_core});
