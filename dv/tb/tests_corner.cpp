@@ -31,6 +31,7 @@ constexpr uint64_t seed_challenge_in_lbist_entry = 0xC0A2E010;
 constexpr uint64_t seed_challenge_behind_response = 0xC0A2E011;
 constexpr uint64_t seed_advance_meets_level7 = 0xC0A2E012;
 constexpr uint64_t seed_abort_meets_advance = 0xC0A2E013;
+constexpr uint64_t seed_idle_expiry_meets_challenge = 0xC0A2E014;
 constexpr uint64_t lbist_seed_value = 0x0123456789ABCDEFull;
 
 // cycles from update-dr until a tap command acts in the clk domain
@@ -1147,6 +1148,40 @@ void abort_meets_advance(Bench &b) {
   }
 }
 
+// a challenge swept over the cycle in which the idle limit of an open
+// session's grant runs out: the session ends, and the nonce is drawn
+void idle_expiry_meets_challenge(Bench &b) {
+  if (b.config.grant_idle_log2 > 16) return b.fail("the idle limit of this build is too long to simulate");
+  if (!boot(b, kLcManufacturing)) return;
+  const unsigned length = session_length(b);
+  const uint64_t limit = b.config.grant_idle_limit();
+  for (long d = -18; d <= -6; d += 2) {
+    if (!open_session(b, length)) return;
+    const uint64_t last_command = b.last_update;
+    const Challenge before = b.read_challenge(true, kLevelCompressed, false);
+    b.run_until([&] { return long(b.cycle) + 1 >= long(last_command + limit) + d; }, limit + 100);
+    b.dr_update();
+    const uint64_t delivered = b.last_update;
+    b.model.challenge(kLevelCompressed);
+    b.pins.closing(~uint64_t(0));
+    const std::string where = "challenge " + std::to_string(long(delivered) - long(last_command + limit)) +
+                              " cycles from the idle limit";
+    Challenge now;
+    if (!b.poll_challenge(before.serial, now)) return b.fail(where + ": no nonce: " + b.read_status().describe());
+    const Status s = b.read_status();
+    std::printf("  [%s] %s: %s\n", b.name.c_str(), where.c_str(), s.describe().c_str());
+    b.check(b.pins.mission() && !s.granted && s.owner == kOwnerNone && !s.transition_busy,
+            where + ": " + s.describe());
+    const uint64_t strobes = b.pins.strobes;
+    b.run(400);
+    b.check(b.pins.strobes == strobes, where + ": strobes after the nonce");
+    b.pins.close();
+    b.model.flush_passed();
+    if (b.errors) return;
+  }
+  session_works(b, "after the sweep");
+}
+
 }  // namespace
 
 void add_corner_tests(std::vector<TestCase> &t) {
@@ -1172,6 +1207,7 @@ void add_corner_tests(std::vector<TestCase> &t) {
   t.push_back({"challenge_in_lbist_entry", seed_challenge_in_lbist_entry, challenge_in_lbist_entry});
   t.push_back({"run_meets_tap_exit", seed_run_meets_tap_exit, run_meets_tap_exit});
   t.push_back({"idle_expiry_meets_apply", seed_idle_expiry_meets_apply, idle_expiry_meets_apply, false});
+  t.push_back({"idle_expiry_meets_challenge", seed_idle_expiry_meets_challenge, idle_expiry_meets_challenge, false});
 }
 
 }  // namespace bfs
