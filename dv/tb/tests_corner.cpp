@@ -32,6 +32,7 @@ constexpr uint64_t seed_challenge_behind_response = 0xC0A2E011;
 constexpr uint64_t seed_advance_meets_level7 = 0xC0A2E012;
 constexpr uint64_t seed_abort_meets_advance = 0xC0A2E013;
 constexpr uint64_t seed_idle_expiry_meets_challenge = 0xC0A2E014;
+constexpr uint64_t seed_entropy_repeat_ends_session = 0xC0A2E015;
 constexpr uint64_t lbist_seed_value = 0x0123456789ABCDEFull;
 
 // cycles from update-dr until a tap command acts in the clk domain
@@ -1182,6 +1183,39 @@ void idle_expiry_meets_challenge(Bench &b) {
   session_works(b, "after the sweep");
 }
 
+// a repetition run in the draw of a challenge that ends an open session: the
+// alarm rises, the draw goes on, and the nonce opens the next session
+void entropy_repeat_ends_session(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  if (!open_session(b, session_length(b))) return;
+  run_patterns(b, 1);
+  const uint32_t repeated = 0x5A5A1234;
+  b.entropy.script = {repeated, repeated, repeated, repeated, repeated, 0x11112222, 0x33334444, 0x55556666};
+  b.entropy.valid_probability = 1.0;
+  const Challenge before = b.request_challenge(kLevelCompressed);
+  b.pins.closing(~uint64_t(0));
+  Challenge now;
+  if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce after the repetition run: " + b.read_status().describe());
+  b.check(b.pins.mission(), "core not in mission when the nonce was issued");
+  b.pins.close();
+  b.model.flush_passed();
+  b.check(now.nonce == b.model.nonce(), "nonce differs from the model");
+  b.check(b.top->alarm_o, "no alarm after the repetition run");
+  b.check_status("after the repetition run");
+  b.configure_scan(kModeCompressed, session_length(b));
+  const AesBlock tag = tag_for(b, now, kLevelCompressed);
+  b.send_response(tag);
+  if (!b.model.response(tag).pass) return b.fail("model rejects");
+  b.pins.arm(kModeCompressed, b.model.tap_bank);
+  const uint64_t checked = b.pins.shifts_checked;
+  if (!b.wait_open(b.config.grant_to_open_limit() + 4000)) return b.fail("no session: " + b.read_status().describe());
+  b.model.opened(b.model.entry());
+  run_patterns(b, 2);
+  b.check(b.pins.shifts_checked > checked, "no shift checked after the repetition run");
+  abort_session(b);
+  b.check_status("end");
+}
+
 }  // namespace
 
 void add_corner_tests(std::vector<TestCase> &t) {
@@ -1200,6 +1234,7 @@ void add_corner_tests(std::vector<TestCase> &t) {
   t.push_back({"lbist_exit_rst", seed_lbist_exit_rst, [](Bench &b) { lbist_exit_event(b, ExitEvent::kRst); }});
   t.push_back({"run_meets_challenge", seed_run_meets_challenge, run_meets_challenge});
   t.push_back({"trst_in_cpu_run", seed_trst_in_cpu_run, trst_in_cpu_run});
+  t.push_back({"entropy_repeat_ends_session", seed_entropy_repeat_ends_session, entropy_repeat_ends_session});
   t.push_back({"abort_meets_advance", seed_abort_meets_advance, abort_meets_advance});
   t.push_back({"advance_meets_level7", seed_advance_meets_level7, advance_meets_level7});
   t.push_back({"challenge_behind_response", seed_challenge_behind_response, challenge_behind_response});
