@@ -1260,6 +1260,10 @@ IRQ_ENABLE and LC_ADVANCE all sit in byte 0, so a write to one of them with
 ``pstrb[0]`` low does nothing and is no error. Reads of the write-only
 registers return zero without an error.
 
+ID holds the part name "BFS" in ASCII in bits 31:8 and the release in bits
+7:0, the major number in bits 7:4 and the minor number in bits 3:0, so
+release 1.0 reads 0x4246_5310.
+
 .. list-table::
    :header-rows: 1
 
@@ -1270,7 +1274,7 @@ registers return zero without an error.
    * - 0x000
      - ID
      - RO
-     - 0x4246_5301
+     - 0x4246_5310
    * - 0x004
      - STATUS_LO
      - RO
@@ -1392,7 +1396,7 @@ lifecycle, a write while ``sys_ready`` is 0, and a write while an earlier
 advance is still programming are refused with ``pslverr``. An advance is
 programming from its write until its response has returned and STATUS
 shows the new lifecycle, or until its response returns with an OTP error.
-A lifecycle change ends a live TAP grant.
+A lifecycle change ends a live TAP grant and kills the live nonce.
 
 Concurrent requests
 -------------------
@@ -1439,6 +1443,11 @@ Concurrent requests
    * - challenge while the authenticator checks a RESPONSE
      - the attempt completes as above and makes no grant, then the new
        nonce is drawn
+   * - lifecycle change (APB advance or level 7 pass) while a nonce is live
+       or the authenticator checks a RESPONSE
+     - the nonce is killed, so a later RESPONSE to it fails and counts as an
+       attempt, and a RESPONSE in its check completes as above and makes no
+       grant
    * - challenge while the transition into a TAP session has not yet
        opened the pins
      - the pins do not open, the block returns to mission through the

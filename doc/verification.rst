@@ -151,7 +151,7 @@ Build points
      - 2
      - 4
      - 24
-     - sweep set
+     - sweep set and the abort tests
    * - ``top-mid``
      - 128
      - 4
@@ -159,7 +159,7 @@ Build points
      - 3
      - 4
      - 24
-     - sweep set
+     - sweep set and the abort tests
    * - ``top-large``
      - 512
      - 16
@@ -180,7 +180,10 @@ Build points
 The sample core has 32 cells per chain at every point. The sweep set is
 ``compressed_manufacturing``, ``full_returned``, ``abort_phases``,
 ``flush_two_stuck_chains``, ``rst_mid_shift_compressed``,
-``reauthenticate``, ``config_interleave`` and the four record tests.
+``reauthenticate``, ``config_interleave`` and the four record tests. The
+abort tests are ``abort_sources_compressed``, ``lbist_abort_sources`` and
+``abort_sources_cpu_run``. They are left out at the large point, where
+every one of their grants pays for two flushes of 4,160 shifts.
 ``top-records`` checks the model's RS encoder against reedsolo for ``RS_T``
 2, 3, 4 and 8. At the same points it checks that reedsolo and galois both
 decode every corrupted record of ``record_parity_errors`` and
@@ -246,8 +249,8 @@ Tests
      - three failures lock the TAP, ``trst_n`` keeps the lock, ``rst_n``
        clears it
    * - ``lifetime_lock``
-     - fifteen logged failures and one more program the lock word, the
-       lock holds after boot
+     - fifteen logged failures and one more program the lock word and
+       raise the alarm, and the lock and the alarm hold after boot
    * - ``log_full_at_boot``
      - the last slot is used, then challenges are refused with
        ``REFUSE_LOG_FULL``, also after boot
@@ -262,8 +265,9 @@ Tests
      - TAP reset in compressed scan ends the session
    * - ``grant_expiry_idle``
      - tester silent in compressed scan, the grant ends no earlier than
-       2^GRANT_IDLE_LOG2 cycles after the last delivered command and
-       reaches mission within the abort bound after it
+       2^GRANT_IDLE_LOG2 cycles after the last delivered command, the last
+       strobe comes at most 16 cycles of crossing and two ticks after that,
+       and mission follows within the abort bound
    * - ``abort_phases``
      - CONFIG abort while waiting for the acknowledge (no flush follows),
        in the flush, in mask, fill and shift ticks and at up to 40 points
@@ -362,6 +366,43 @@ Tests
      - fourteen random steps (sessions in either scan mode with random D
        and G, patterns, aborts, wrong responses, bank writes and reads,
        status checks) with random OTP latency and backpressure
+   * - ``lifecycle_at_boot``
+     - boots with each base state in the device record and with advance
+       words 1, 2, 3 and 4 over lower and higher base states: the
+       lifecycle of both status words is the larger of the two, and a
+       challenge one level above the lifecycle's highest is refused. An
+       uncorrectable device record with the field bit in the advance word
+       boots in the field with ``keystore_error``
+   * - ``otp_four_outstanding``
+     - OTP read latency 23 and ``otp_req_ready`` always high: four reads
+       are outstanding at boot, and the loaded keys open a compressed
+       session
+   * - ``crossing_reset_drops``
+     - a CONFIG write whose command leaves the TAP with the ``tck`` edge
+       out of Update-DR, ``tck`` then held and ``trst_n`` 0 to 8 cycles
+       later: the word reads either its old or its new value, and at 0
+       cycles the write is lost. The same with ``rst_n`` 0 to 4 cycles
+       later: after boot the word reads its reset value and ``dropped`` is
+       set, because the held ``tck`` leaves the handshake open, so a
+       transfer caught by the reset is discarded and not delivered after it
+   * - ``lock_in_session``, ``permanent_lock_in_session``
+     - a wrong RESPONSE in a compressed session is the third failure of the
+       power cycle, or with fifteen failures in the log the sixteenth
+       lifetime failure: the lock ends the grant, the pins close and
+       mission follows within the abort bound once the attempt is logged,
+       and the status shows the lock without a grant
+   * - ``responses_behind_nonce_draw``
+     - three wrong RESPONSEs while the nonce of a challenge waits 30,000
+       cycles for entropy: no attempt during the stall, then each RESPONSE
+       is either one attempt in order (the first against the new nonce,
+       which it kills), dropped with ``overrun``, or discarded with
+       ``REFUSE_BUSY``, and the status follows
+   * - ``gate_level_smoke``
+     - reads and drives the ports of ``bfs_top`` only, so that it also runs
+       on the synthesized netlist: authentication at level 2, two
+       scrambled compressed patterns with L = 4 checked bit for bit, then
+       an apply under the same grant into an LBIST run of one seed of three
+       patterns that passes with the model's signature
 
 Scrambler
 ~~~~~~~~~
@@ -672,8 +713,9 @@ chain length L is the core's 32 cells unless the table says otherwise.
    * - ``lbist_grant_expiry``
      - at ``top-idle``, a run longer than the idle limit with the tester
        silent: the grant expires no earlier than 2^GRANT_IDLE_LOG2 cycles
-       after the last command, the run stops and mission follows within the
-       abort bound, ``lbist_done`` clear and no grant
+       after the last command, the run stops at most 16 cycles of crossing
+       and two ticks after that, mission follows within the abort bound,
+       ``lbist_done`` clear and no grant
    * - ``lbist_random_a``, ``lbist_random_b``
      - six tables each under one grant, applied in turn: S from 1 to 16,
        counts of 0 to 3, L from 1 to 48 (so also shorter than the core's
@@ -687,6 +729,16 @@ chain length L is the core's 32 cells unless the table says otherwise.
      - RESULT and bits 43 to 50 of STATUS_HI read over APB after boot,
        during a run, after a passing and a failing run, and after a refused
        table, which keeps the results of the last run
+   * - ``lbist_abort_sources``
+     - a table of two seeds of two patterns with L = 4. APB aborts while
+       waiting for the acknowledge, in the entry flush, the flush check, a
+       shift tick, the dead cycles of a capture phase, the unload, between
+       the last unload shift of seed 0 and the first shift of seed 1, and
+       the exit flush. CONFIG aborts while waiting for the acknowledge, in
+       the flush check and between the two seeds. Mission within the abort
+       bound, ``lbist_running`` clear, ``lbist_done`` set only after the
+       exit-flush abort, status against the model and the abort-done
+       interrupt for the APB aborts
 
 ``top-small``, ``top-mid`` and ``top-large`` also run ``lbist_core_model``,
 ``lbist_manufacturing``, ``lbist_stuck_fault``, ``lbist_count_zero``,
@@ -872,6 +924,50 @@ core's 32 cells plus 8.
        a few cycles before Update-DR and at three points up to about 30
        cycles after it: one flush, mission within the abort bound plus the
        crossing, the abort-done interrupt
+   * - ``abort_sources_compressed``
+     - APB abort of a TAP compressed session while waiting for the
+       acknowledge (no flush follows), in the flush, in the flush check, in
+       a mask, fill and shift tick, and at points over the first capture
+       phase until one lands in its dead cycles and one between a launch and
+       its capture pulse. A CONFIG abort is placed so that the whole window
+       from 2 to 16 cycles after Update-DR lies in the flush check. Then APB
+       aborts of a level 3 full-scan session in a shift tick and over its
+       first capture phase. Each abort reaches mission within the abort
+       bound with no strobe after it, the abort-done interrupt and both
+       status words equal the model
+   * - ``run_exit_flush_fails``
+     - a chain sticks once the last unload of a CPU run has ended, so the
+       exit flush check fails: the error and alarm interrupts without done,
+       the core held, FAULT bit 3, the check vector words and the resource
+       free. A run with the chain repaired then releases the core
+   * - ``pslverr_causes``
+     - one access for each cause of ``pslverr``: non-secure read and write,
+       an unmapped register, an unmapped bank word, an unaligned address,
+       writes to a read-only register and to a check vector word, a write
+       to the CPU bank back to back with the COMMAND run, and the advances
+       refused for code zero, the current and a lower lifecycle, an advance
+       still programming and a system that boots. Each reads zero and
+       changes nothing, and the test fails unless every cause was answered
+       with ``pslverr``
+   * - ``run_during_abort``
+     - COMMAND abort and COMMAND run back to back, in a CPU run and in a
+       TAP session: the run finds the abort in progress and is refused with
+       the error interrupt, mission follows within the abort bound with the
+       abort-done interrupt, and no run follows
+   * - ``advance_during_run``
+     - an advance to field programmed in a CPU run leaves the run to pass
+       with its done interrupt, and both status words show the field
+   * - ``check_vector_in_flush``
+     - APB reads of the check vector word of a stuck chain in the entry
+       flush of a CPU run: zero before the check window, only bits of the
+       final vector, none lost from one read to the next, the stuck chain
+       seen before the flush ends, and the final vector after it
+   * - ``abort_sources_cpu_run``
+     - APB abort of a CPU run of two seeds in the flush check and between
+       the last unload shift of seed 0 and the first shift of seed 1. Then
+       CONFIG aborts in the entry flush, a shift tick, a capture phase, an
+       unload and the exit flush of one CPU run leave it to pass with its
+       done interrupt
 
 ``top-small``, ``top-mid`` and ``top-large`` also run ``apb_protocol`` and
 ``scheduler_pass``.
@@ -971,6 +1067,147 @@ record holds another number of captures than 4,096 or a capture sequence
 that differs between patterns, and when the good machine differs from the
 recorded run.
 
+Gate level
+----------
+
+``make gate-level`` runs the netlist of ``make synth`` (``build/synth/bfs_top.v``,
+the default point in the slow-corner RVT cells of ASAP7) in the second
+simulator, twice: under a reset testbench in four states, and inside the
+top-level harness. It is a release check, run with ``make pnr``, and is not
+part of the test command. It synthesizes the current RTL first. The cells are
+simulated with the functional models of the RVT cells and the empty modules
+of the physical cells that the ASAP7 platform of OpenROAD-flow-scripts
+provides (``platforms/asap7/verilog/stdcell``). Those models are the
+typical-corner files, whose cell functions are the same as those of the
+slow-corner cells. Specify blocks and timing checks are off, so the runs check
+function and reset behaviour, and timing is left to the static timing of
+synthesis and layout.
+
+Reset from X
+~~~~~~~~~~~~
+
+``make gate-reset`` runs ``dv/gate/tb_gate_reset.sv`` around the netlist.
+No register is initialized, so every flop starts at X. ``rst_n`` and
+``trst_n`` start at X and fall at 300 ps, before the first edge of ``clk``
+at 1,111 ps, and stay low for 16 ``clk`` cycles. ``rst_n`` is then released
+at a falling edge of ``clk``, and ``trst_n`` at the next falling edge of
+``tck`` with TMS high. Every other input is known from time zero. The
+testbench answers every OTP request with an erased word 8 cycles later,
+holds ``entropy_valid`` high, acknowledges quiesce one cycle after
+``quiesce_req`` and returns zeros on ``chain_out``, so the boot load and the
+boot flush run inside the window. An APB read of ID starts during the
+reset and must complete after it. After the release the TAP reads IDCODE
+through an IR and a DR scan, and the APB reads ID and an unmapped address.
+At cycle 2,000, in mission mode after the boot flush, ``rst_n`` alone falls
+300 ps after a rising edge of ``clk`` for 8 cycles, and the boot runs again.
+OTP responses still due when ``rst_n`` falls are dropped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - when
+     - outputs
+   * - reset value, as given in the interface specification (Clocks and
+       resets)
+     - 600 ps after each fall of ``rst_n``, before the next clock edge,
+       and at every falling edge of ``clk`` while ``rst_n`` is low
+     - ``alarm_o``, ``irq_o``, ``pready``, ``pslverr``, ``scan_strobe``,
+       ``scan_out``, ``chain_in``, ``core_scan_enable``,
+       ``core_clock_enable``, ``quiesce_req``, ``otp_req_valid``,
+       ``entropy_ready``, and ``tdo_oe`` and ``tdo`` while ``trst_n`` is low
+   * - known (neither X nor Z)
+     - at every rising edge of ``clk`` from the first after the release of
+       ``rst_n`` from X to 5,000 cycles later, and for ``tdo_oe`` also at every
+       rising edge of ``tck`` in that window
+     - ``alarm_o``, ``irq_o``, ``pready``, ``pslverr``, ``scan_strobe``,
+       ``core_scan_enable``, ``core_clock_enable``, ``quiesce_req``,
+       ``otp_req_valid``, ``entropy_ready``, ``tdo_oe``
+   * - function
+     - at the end of the run
+     - the read started in reset returns 0x4246_5310, as does the later
+       read of ID, both without ``pslverr``, the unmapped read returns zero
+       with ``pslverr``, and the TAP reads IDCODE 0x1BF5_1001
+
+A failed assertion fails the target, and so does a log without the closing
+line of the testbench. In the run of the current netlist every check
+passed, and ``quiesce_req`` fell 1,101 cycles after each release, at the
+end of the boot flush. The same testbench on the RTL in the same simulator
+also passes, with the same figures.
+
+Top-level test on the netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-top`` builds the top-level harness with the netlist in place of
+the RTL. Only the package of the RTL is compiled with it, for the
+testbench's types, and ``TB_GATE_LEVEL`` drops the configuration parameter
+from the instance of ``bfs_top`` in ``tb_top``. The harness reaches the
+design through the ports of ``tb_top`` only, so no other change is needed.
+The run is in two states with the random initial state of every top-level
+test, and every checker of the RTL run is active. It runs
+``gate_level_smoke`` (authentication, two scrambled compressed patterns and
+an LBIST run of one seed) and fails unless the test reports a pass.
+
+The whole default run of the harness (``--test-all``, 150 tests at the
+default point) was also run once on the netlist, with the binary of
+``make gate-top``, and every test passed in 263 seconds.
+
+Probes
+~~~~~~
+
+``make gate-probes`` shows that both checks catch a fault of the netlist.
+Each row is a deliberate test bug, planted by ``dv/gate/plant.py`` into its
+own copy of the netlist and never into the design. The copy must build and
+then fail its check with the report in the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - probe
+     - change in the copy
+     - check
+     - report
+   * - ``strobe_without_reset``
+     - the ``scan_strobe`` register is a flop without asynchronous reset
+     - ``gate-reset``
+     - ``scan_strobe`` is X 600 ps after ``rst_n`` falls from X
+   * - ``compactor_inverted``
+     - channel 3 of the compactor registers the complement of its input
+     - ``gate-top``
+     - ``scan_out`` differs from the model from the first shift
+
+Run times
+~~~~~~~~~
+
+The times below are wall-clock seconds of single runs with ``JOBS=2``, on a
+machine shared with other builds (load average 13 to 26 on 8 cores).
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - make target
+     - seconds
+   * - synthesis of the whole design
+     - ``synth``
+     - 25 to 51
+   * - reset testbench, compile and 5,016 cycles
+     - ``gate-reset``
+     - 2.5 to 3.7
+   * - harness build around the netlist, from an empty folder (with the
+       harness objects of an earlier build)
+     - ``gate-build-top``
+     - 49 to 101 (19)
+   * - ``gate_level_smoke``, 20,338 cycles
+     - ``gate-top``
+     - 1.8 to 2.0
+   * - all of the above from an empty ``build/gate``
+     - ``gate-level``
+     - 111
+   * - both probes, with their own synthesis and harness build
+     - ``gate-probes``
+     - 82 to 141
+
 Cover points
 ------------
 
@@ -979,8 +1216,721 @@ unless the acknowledge wait, flush, mask, fill, shift and capture phases
 and one abort between a launch and its capture pulse are all hit.
 ``scheduler_abort_phases`` does the same for the acknowledge wait, entry
 flush, shift, capture, unload and exit flush of a CPU run and an APB
-access that ends in the cycle of a launch pulse. Every test prints the number of shifts and capture phases checked against the
-model.
+access that ends in the cycle of a launch pulse. Every test prints the
+number of shifts and capture phases checked against the model.
+
+``abort_sources_compressed``, ``lbist_abort_sources`` and
+``abort_sources_cpu_run`` name the phase of each abort from the ports in
+the cycle of its delivery, print it, and fail unless every phase of their
+rows is hit. For an APB abort the delivery is the cycle that ends the
+access. For a CONFIG abort it follows Update-DR by 2 to 16 cycles and comes
+before any effect, and the phase must be the same over that whole window.
+Between two seeds the window is too short for that, so the delivery of a
+CONFIG abort in the run is taken as its mission cycle less the
+abort-to-mission time of the APB aborts in the run of the same test, which
+is the same in every run phase (1,103 cycles at the default point). The
+flush check is the part of the flush after ``MAX_CHAIN_LEN`` shifts, up to
+the first tick or run shift. The seed compare is the time between the last
+unload shift of a seed and the first shift of the next.
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase
+     - CONFIG abort, compressed scan
+     - APB abort, compressed scan
+     - CONFIG abort, TAP LBIST
+     - APB abort, TAP LBIST
+     - APB abort, CPU run
+   * - acknowledge wait
+     - ``abort_phases``
+     - ``abort_sources_compressed``
+     - ``lbist_abort_sources``
+     - ``lbist_abort_sources``
+     - ``scheduler_abort_phases``
+   * - flush
+     - ``abort_phases``
+     - ``abort_sources_compressed``
+     - ``lbist_abort_phases``
+     - ``lbist_abort_sources``
+     - ``scheduler_abort_phases``
+   * - flush check
+     - ``abort_sources_compressed``
+     - ``abort_sources_compressed``
+     - ``lbist_abort_sources``
+     - ``lbist_abort_sources``
+     - ``abort_sources_cpu_run``
+   * - mask, fill
+     - ``abort_phases``
+     - ``abort_sources_compressed``
+     -
+     -
+     -
+   * - shift
+     - ``abort_phases``
+     - ``apb_abort_tap_session``, ``abort_sources_compressed``
+     - ``lbist_abort_phases``
+     - ``lbist_abort_sources``
+     - ``scheduler_abort_phases``
+   * - capture, dead cycles
+     - ``abort_phases``
+     - ``abort_sources_compressed``
+     - ``lbist_abort_phases``
+     - ``lbist_abort_sources``
+     - ``scheduler_abort_phases``
+   * - between a launch and its capture
+     - ``abort_phases``
+     - ``abort_sources_compressed``
+     - ``lbist_abort_phases``
+     - ``lbist_apb_abort_capture``
+     - ``scheduler_abort_phases``
+   * - unload
+     -
+     -
+     - ``lbist_abort_phases``
+     - ``lbist_abort_sources``
+     - ``scheduler_abort_phases``
+   * - seed compare
+     -
+     -
+     - ``lbist_abort_sources``
+     - ``lbist_abort_sources``
+     - ``abort_sources_cpu_run``
+   * - exit flush
+     -
+     -
+     - ``lbist_abort_phases``
+     - ``lbist_abort_sources``
+     - ``scheduler_abort_phases``
+
+In full scan, which has no mask or fill ticks, ``abort_sources_compressed``
+also places APB aborts in a shift tick, the dead cycles of a capture phase
+and between a launch and its capture. A CONFIG abort does not end a CPU run. ``abort_sources_cpu_run`` checks
+that in the entry flush, a shift, a capture phase, an unload and the exit
+flush, and ``result_of_tap_run`` once in a run.
+
+Every ``cover property`` whose label starts with ``cp_`` must be hit at least
+once over the test command, in any instance. The table names, for each, a
+test that hits it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - module
+     - what it shows
+     - test that hits it
+   * - ``cp_record_clean``
+     - ``bfs_rs_forney``
+     - a record decoded with no error
+     - ``unit-rsdec``, ``unit-syndrome``
+   * - ``cp_record_corrected``
+     - ``bfs_rs_forney``
+     - a record corrected with 1 to ``RS_T`` - 1 errors
+     - ``unit-rsdec``, ``unit-syndrome``
+   * - ``cp_record_corrected_limit``
+     - ``bfs_rs_forney``
+     - a record corrected with exactly ``RS_T`` errors
+     - ``unit-rsdec``, ``unit-syndrome``
+   * - ``cp_record_parity_only``
+     - ``bfs_rs_forney``
+     - a record corrected with every error in its parity bytes
+     - ``unit-rsdec``, ``unit-syndrome``
+   * - ``cp_record_root_count``
+     - ``bfs_rs_forney``
+     - a record refused because the number of roots differs from
+       ``deg Lambda`` (``RS_T`` + 1 errors and more)
+     - ``unit-rsdec``, ``unit-syndrome``
+   * - ``cp_record_omega_degree``
+     - ``bfs_rs_forney``
+     - a record refused by ``deg Omega >= deg Lambda`` alone
+     - ``unit-rsdec``
+   * - ``cp_boot_manufacturing``, ``cp_boot_personalized``,
+       ``cp_boot_field``, ``cp_boot_returned``
+     - ``bfs_keystore``
+     - the key-store load completes with each effective lifecycle
+     - ``unit-syndrome``
+   * - ``cp_request_waits_for_engine``
+     - ``bfs_cmac``
+     - a CMAC engine request held while the engine serves the keystream,
+       before the subkey block or the last block, when none of the
+       sequencer's own blocks is in the engine
+     - ``unit-cmac``
+   * - ``cp_source_reset_drops_send``
+     - ``bfs_cdc_handshake``
+     - a send lost because its source side was reset before the destination took it
+     - ``crossing_reset_drops`` (command crossing), ``rst_mid_shift_compressed``
+       (snapshot crossing), ``unit-cdc``
+   * - ``cp_destination_reset_drops_send``
+     - ``bfs_cdc_handshake``
+     - a request still raised after a destination reset is discarded
+     - ``crossing_reset_drops``, ``grant_expiry_trst``, ``unit-cdc``
+   * - ``cp_cmac_and_keystream_together``
+     - ``bfs_aes_arbiter``
+     - the CMAC sequencer and the keystream ask for the engine in one cycle
+     - ``unit-cmac``, ``unit-keystream``
+   * - ``cp_four_reads_outstanding``
+     - ``bfs_otp_ctrl``
+     - four OTP reads outstanding
+     - the boot of every top-level test
+   * - ``cp_tap_enter_lbist``
+     - ``bfs_mode_ctrl``
+     - TAP entry at level 1
+     - ``lbist_core_model``
+   * - ``cp_tap_enter_compressed``
+     - ``bfs_mode_ctrl``
+     - TAP entry at level 2
+     - ``compressed_manufacturing``
+   * - ``cp_tap_enter_full``
+     - ``bfs_mode_ctrl``
+     - TAP entry at level 3
+     - ``full_returned``
+   * - ``cp_cpu_enter``
+     - ``bfs_mode_ctrl``
+     - CPU entry
+     - ``unit-modectrl``, ``apb_run_and_abort``
+   * - ``cp_tap_exit``
+     - ``bfs_mode_ctrl``
+     - exit of a TAP session that lost its grant to a challenge
+     - ``unit-modectrl``, ``reauthenticate``
+   * - ``cp_cpu_exit``
+     - ``bfs_mode_ctrl``
+     - exit of a CPU session
+     - ``unit-modectrl``
+   * - ``cp_tap_session_abort``
+     - ``bfs_mode_ctrl``
+     - abort of a TAP session
+     - ``abort_phases``
+   * - ``cp_cpu_session_abort``
+     - ``bfs_mode_ctrl``
+     - abort of a CPU session
+     - ``unit-modectrl``
+   * - ``cp_tap_refused_locked``
+     - ``bfs_mode_ctrl``
+     - challenge or response refused while the TAP is locked
+     - ``three_strikes``, ``keystore_error``
+   * - ``cp_tap_refused_not_allowed``
+     - ``bfs_mode_ctrl``
+     - challenge for a level that the lifecycle does not allow
+     - ``refuse_level3_manufacturing``
+   * - ``cp_tap_refused_owned``
+     - ``bfs_mode_ctrl``
+     - TAP command refused while the CPU owns the resource
+     - ``unit-modectrl``
+   * - ``cp_tap_refused_log_full``
+     - ``bfs_mode_ctrl``
+     - challenge refused with a full attempt log
+     - ``log_full_at_boot``
+   * - ``cp_tap_refused_no_grant``
+     - ``bfs_mode_ctrl``
+     - apply without a grant
+     - ``apply_without_grant``
+   * - ``cp_tap_refused_busy``
+     - ``bfs_mode_ctrl``
+     - apply during a transition, or a command that finds the intake full
+     - ``unit-modectrl``
+   * - ``cp_tap_refused_bank_locked``
+     - ``bfs_mode_ctrl``
+     - CONFIG write to the locked TAP bank
+     - ``config_interleave``
+   * - ``cp_commit_refused_for_tap``
+     - ``bfs_mode_ctrl``
+     - a TAP transition whose mode or seed table is refused at commit
+     - ``refuse_full_at_level2``
+   * - ``cp_commit_refused_for_cpu``
+     - ``bfs_mode_ctrl``
+     - a CPU transition refused at commit
+     - ``unit-modectrl``
+   * - ``cp_cpu_run_refused_not_ready``
+     - ``bfs_mode_ctrl``
+     - run refused before the system is ready
+     - ``unit-modectrl``
+   * - ``cp_cpu_run_refused_owned``
+     - ``bfs_mode_ctrl``
+     - run refused while an owner holds the resource or a TAP command wins the cycle
+     - ``apb_run_and_abort``
+   * - ``cp_cpu_run_refused_busy``
+     - ``bfs_mode_ctrl``
+     - run refused while a transition, challenge, response or abort is pending
+     - ``unit-modectrl``
+   * - ``cp_grant_end_tap_reset``
+     - ``bfs_mode_ctrl``
+     - grant ended by a TAP reset
+     - ``grant_expiry_trst``, ``grant_expiry_tlr``
+   * - ``cp_grant_end_lifecycle_change``
+     - ``bfs_mode_ctrl``
+     - grant ended by a lifecycle change
+     - ``apb_lifecycle_advance``
+   * - ``cp_grant_end_idle_limit``
+     - ``bfs_mode_ctrl``
+     - grant ended after 2^GRANT_IDLE_LOG2 idle cycles
+     - ``unit-modectrl``
+   * - ``cp_tap_abort``
+     - ``bfs_mode_ctrl``
+     - abort of a TAP session from CONFIG
+     - ``abort_phases``
+   * - ``cp_apb_abort``
+     - ``bfs_mode_ctrl``
+     - abort of a session from COMMAND
+     - ``apb_run_and_abort``
+   * - ``cp_power_lock``
+     - ``bfs_auth``
+     - the third failure since ``rst_n`` locks the TAP
+     - ``three_strikes``
+   * - ``cp_permanent_lock``
+     - ``bfs_auth``
+     - the permanent lock programmed after the sixteenth lifetime failure
+     - ``lifetime_lock``
+   * - ``cp_pslverr_non_secure``
+     - ``bfs_apb_regs``
+     - non-secure access
+     - ``apb_access``
+   * - ``cp_pslverr_unaligned``
+     - ``bfs_apb_regs``
+     - address not a multiple of four
+     - ``apb_access``
+   * - ``cp_pslverr_unmapped``
+     - ``bfs_apb_regs``
+     - unmapped address
+     - ``apb_access``
+   * - ``cp_pslverr_read_only``
+     - ``bfs_apb_regs``
+     - write to a read-only register or check vector word
+     - ``apb_access``
+   * - ``cp_pslverr_bank_locked``
+     - ``bfs_apb_regs``
+     - write to the locked CPU bank
+     - ``apb_run_and_abort``
+   * - ``cp_pslverr_advance_refused``
+     - ``bfs_apb_regs``
+     - refused lifecycle advance
+     - ``apb_lifecycle_advance``
+   * - ``cp_irq_done``
+     - ``bfs_apb_regs``
+     - done interrupt
+     - ``unit-apb``, ``scheduler_pass``
+   * - ``cp_irq_error``
+     - ``bfs_apb_regs``
+     - error interrupt
+     - ``apb_run_and_abort``
+   * - ``cp_irq_alarm``
+     - ``bfs_apb_regs``
+     - alarm interrupt
+     - ``entropy_repeat``
+   * - ``cp_irq_abort_done``
+     - ``bfs_apb_regs``
+     - abort-done interrupt
+     - ``apb_run_and_abort``
+
+The hits were read from coverage builds of ``unit-rsdec`` at ``RS_T`` 2, 4
+and 8, of ``unit-syndrome`` at ``RS_T`` 4 and of ``unit-cmac``. Every point
+in the table was hit by the tests named there. ``unit-rsdec`` hit
+``cp_record_omega_degree`` once for each of its omega degree words (6, 8 and
+8 times), and ``unit-syndrome`` hit every lifecycle at boot. ``unit-rsdec``
+at ``RS_T`` 3, ``unit-syndrome`` at the other points and the top-level tests
+were not read.
+
+The cover points below are SVA cover properties in the RTL. The abort points
+sit in ``bfs_top``, which sees both sources. An abort counts as an APB abort
+when the register block has issued one since the sequencer last took an
+abort and the scheduler has not yet reported it done, otherwise as a TAP abort (a CONFIG abort, a TAP reset or a grant
+expiry). Its phase is that of the sequencer, the capture sequencer or the
+LBIST engine in the cycle in which the sequencer takes it. The tests named
+were seen to hit each point in a run of every test of the default point and
+of ``unit-scanpath`` with cover counting on. No test hits the three points
+marked as a known issue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - module
+     - what it shows
+     - test that hits it
+   * - ``cp_abort_ack_wait_tap``
+     - ``bfs_top``
+     - abort from the TAP side while the sequencer waits for ``quiesce_ack``
+     - ``abort_phases``
+   * - ``cp_abort_ack_wait_apb``
+     - ``bfs_top``
+     - APB abort while the sequencer waits for ``quiesce_ack``
+     - ``scheduler_abort_phases``, ``abort_meets_grant``
+   * - ``cp_abort_entry_flush_tap``
+     - ``bfs_top``
+     - abort from the TAP side in the flush of an entry
+     - ``abort_in_entry_flush``, ``abort_phases``, ``lbist_abort_phases``
+   * - ``cp_abort_entry_flush_apb``
+     - ``bfs_top``
+     - APB abort in the flush of an entry
+     - ``scheduler_abort_phases``, ``abort_meets_grant``
+   * - ``cp_abort_verify_tap``
+     - ``bfs_top``
+     - abort from the TAP side in the check after the flush
+     - ``abort_at_entry_commit``
+   * - ``cp_abort_verify_apb``
+     - ``bfs_top``
+     - APB abort in the check after the flush
+     - none (known issue)
+   * - ``cp_abort_mask_tap``
+     - ``bfs_top``
+     - abort from the TAP side in a mask tick
+     - ``abort_phases``
+   * - ``cp_abort_mask_apb``
+     - ``bfs_top``
+     - APB abort in a mask tick
+     - ``apb_run_and_abort``, ``apb_random_c``
+   * - ``cp_abort_fill_tap``
+     - ``bfs_top``
+     - abort from the TAP side in a fill tick
+     - ``abort_phases``
+   * - ``cp_abort_fill_apb``
+     - ``bfs_top``
+     - APB abort in a fill tick
+     - ``tap_and_apb_abort``
+   * - ``cp_abort_shift_tap``
+     - ``bfs_top``
+     - abort from the TAP side in a shift tick of a pattern
+     - ``abort_phases``, ``lbist_abort_phases``
+   * - ``cp_abort_shift_apb``
+     - ``bfs_top``
+     - APB abort in a shift tick of a pattern
+     - ``apb_abort_tap_session``, ``scheduler_abort_phases``
+   * - ``cp_abort_launch_tap``
+     - ``bfs_top``
+     - abort from the TAP side whose stop reaches the pins with a launch pulse, so that its capture pulse is blocked
+     - ``abort_phases``, ``lbist_abort_phases``
+   * - ``cp_abort_launch_apb``
+     - ``bfs_top``
+     - the same for an APB abort
+     - ``lbist_apb_abort_capture``, ``scheduler_abort_phases``
+   * - ``cp_abort_capture_tap``
+     - ``bfs_top``
+     - abort from the TAP side in a capture phase
+     - ``abort_phases``, ``lbist_abort_phases``
+   * - ``cp_abort_capture_apb``
+     - ``bfs_top``
+     - APB abort in a capture phase
+     - ``lbist_apb_abort_capture``, ``scheduler_abort_phases``
+   * - ``cp_abort_unload_tap``
+     - ``bfs_top``
+     - abort from the TAP side in an LBIST unload
+     - ``lbist_abort_phases``
+   * - ``cp_abort_unload_apb``
+     - ``bfs_top``
+     - APB abort in an LBIST unload
+     - ``scheduler_abort_phases``
+   * - ``cp_abort_seed_compare_tap``
+     - ``bfs_top``
+     - abort from the TAP side while the LBIST engine compares a seed's signature
+     - none (known issue)
+   * - ``cp_abort_seed_compare_apb``
+     - ``bfs_top``
+     - APB abort while the LBIST engine compares a seed's signature
+     - none (known issue)
+   * - ``cp_abort_exit_flush_tap``
+     - ``bfs_top``
+     - abort from the TAP side in the flush of an exit
+     - ``lbist_abort_phases``, ``tlr_in_entry_flush``
+   * - ``cp_abort_exit_flush_apb``
+     - ``bfs_top``
+     - APB abort in the flush of an exit
+     - ``scheduler_abort_phases``, ``tap_and_apb_abort``
+   * - ``cp_keystream_stall_tick``
+     - ``bfs_scan_port``
+     - a tick inside a pattern is due but withheld because no keystream is
+       offered
+     - ``unit-scanpath`` (keystream stalls)
+   * - ``cp_keystream_stall_boundary``
+     - ``bfs_scan_port``
+     - the first tick of a compressed pattern is due but withheld for its
+       keystream or its butterfly control
+     - ``keystream_underrun``, ``scramble_compressed``
+   * - ``cp_fifo_full``
+     - ``bfs_keystream``
+     - all four blocks of the stream 0 FIFO are held
+     - ``scramble_compressed``, ``keystream_underrun``
+
+Formal proofs
+-------------
+
+``make formal`` runs every proof of ``dv/formal`` with SymbiYosys. Each proof
+has a wrapper that instantiates the unit at a small size, drives its inputs
+freely under the assumptions of its neighbours and states the properties as
+immediate assertions. The same properties are concurrent assertions at the
+end of the unit, so every simulation also checks them. Beside each proof a
+cover task must reach, within 30 cycles (40 steps for the crossing), the
+events that the properties talk about: a delivery of the tagged send also
+after a reset of each side, a live grant meeting each cause of expiry, a
+level 3 entry, a write that lands in each bank, both AES clients asking in
+one cycle with two blocks in flight, and four OTP requests outstanding. A
+target passes only when SymbiYosys reports PASS for every task within five
+minutes of wall-clock time. The run times are wall-clock seconds of the
+proof task in one ``make -j2 formal``, which took 34 seconds in all.
+
+The crossing proof runs both clocks and both resets as free inputs, with
+``multiclock`` on, so a reset of either side can fall at any step and
+either clock can stop. Its wrapper tags one send, chosen freely, and the
+sends before and after it. The single-clock proofs take the asynchronous
+reset at the clock edge (``async2sync``) and start from reset.
+
+The key-equation solver is proved by ``make formal-solver`` with free
+syndromes and a free start, after a reset in the first cycle. The only
+assumption is that a start never comes while a result is pending, which the
+key store meets because the syndromes of two records are at least one
+record apart. The reset is asynchronous and is sampled at the clock by
+``async2sync``. The seven properties of one size are proved together by
+k-induction with the smtbmc engine and yices, so the run time is given once
+per size. The times are wall-clock seconds on 8 cores that other jobs
+shared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - unit
+     - size
+     - unbounded or depth
+     - result
+     - run time
+   * - ``d1 > d2 >= d`` at the top of each outer iteration (the load and
+       every swap)
+     - ``bfs_rs_solver``
+     - ``RS_T`` 2 and 4
+     - unbounded, k-induction of depth 12 and 22
+     - proved
+     - 4 s and 101 s for all seven
+   * - ``deg Lambda2 = 2T - d1 > deg Lambda1`` at the top of each outer
+       iteration
+     - ``bfs_rs_solver``
+     - ``RS_T`` 2 and 4
+     - unbounded
+     - proved
+     - with the row above
+   * - ``deg Lambda1 = 2T - d2 > deg Lambda2`` after every update
+     - ``bfs_rs_solver``
+     - ``RS_T`` 2 and 4
+     - unbounded
+     - proved
+     - with the row above
+   * - ``d1`` strictly falls at each step
+     - ``bfs_rs_solver``
+     - ``RS_T`` 2 and 4
+     - unbounded
+     - proved
+     - with the row above
+   * - at most ``2 x RS_T`` steps with ``d1 >= RS_T`` per solve
+     - ``bfs_rs_solver``
+     - ``RS_T`` 2 and 4
+     - unbounded
+     - proved
+     - with the row above
+   * - busy for fewer than ``5 x RS_T`` cycles per solve
+     - ``bfs_rs_solver``
+     - ``RS_T`` 2 and 4
+     - unbounded
+     - proved
+     - with the row above
+   * - the returned ``Lambda`` is not zero
+     - ``bfs_rs_solver``
+     - ``RS_T`` 2 and 4
+     - unbounded
+     - proved
+     - with the row above
+   * - every delivered command was sent, is delivered at most once and in
+       send order, with its payload, and no delivery and discard fall in
+       one cycle, with either side reset at any time
+     - ``bfs_cdc_handshake``
+     - 4-bit payload
+     - unbounded (PDR)
+     - proved
+     - 8 s
+   * - a send after which neither side is reset is delivered or discarded
+       before the next send is taken
+     - ``bfs_cdc_handshake``
+     - 4-bit payload
+     - unbounded (PDR)
+     - proved
+     - 15 s
+   * - the owner changes only through none, a grant has the TAP as owner,
+       the CPU as owner has no grant, and only the owner asks for an entry
+     - ``bfs_mode_ctrl``, ``bfs_cfg_regs``
+     - 64 chains, 1 seed, ``GRANT_IDLE_LOG2`` 3
+     - unbounded (k-induction, k = 12)
+     - proved
+     - 24 s, one run for the four rows
+   * - an entry at level 3 is asked for only in the returned lifecycle
+     - ``bfs_mode_ctrl``
+     - as above
+     - unbounded (k-induction, k = 12)
+     - proved
+     -
+   * - no grant is live in the cycle after a TAP reset, after a change of
+       the lifecycle, or more than 2^GRANT_IDLE_LOG2 cycles after the last
+       delivered command
+     - ``bfs_mode_ctrl``
+     - as above
+     - unbounded (k-induction, k = 12)
+     - proved
+     -
+   * - no write lands in a bank that is locked or being locked
+     - ``bfs_cfg_regs``
+     - as above
+     - unbounded (k-induction, k = 12)
+     - proved
+     -
+   * - every AES result goes to the client that asked, in its order, none
+       lost or repeated, each block leaves with its client's key, and the
+       CMAC sequencer is served first
+     - ``bfs_aes_arbiter``
+     - 4-bit blocks, engine with free latency and at most two blocks in
+       flight
+     - unbounded (PDR)
+     - proved
+     - 7 s
+   * - every request reaches the OTP pins once and in its client's order,
+       every answer goes to the client that asked in the next cycle with its
+       data and error, a program is reported with its address when it
+       succeeds, and at most four requests are outstanding
+     - ``bfs_otp_ctrl``
+     - three clients, OTP with free latency, backpressure and errors
+     - unbounded (k-induction, k = 8)
+     - proved
+     - 6 s
+
+
+The abstract OTP of the proof echoes the address also for a program, so that
+every answer names its client. The mode controller proof leaves the
+authenticator, the sequencer, the scheduler and the TAP commands free, with
+two assumptions: the lifecycle never moves back, and no commit comes in a
+cycle that locks a bank.
+
+Both bounds are tight at ``RS_T`` 2, where the same proof fails with a trace
+for a limit of ``2 x RS_T - 1`` steps or of fewer than ``5 x RS_T - 1``
+cycles. The solver's remaining
+assertions, ``deg(b Lambda1 mod x^2T) < d1`` after every update and the key
+equation ``deg(b Lambda mod x^2T) < RS_T`` at the finish, are checked in
+simulation only. With them in the proof at ``RS_T`` 2, neither yices nor
+bitwuzla finished the base case within five minutes, and the bounded check
+of abc bmc3 did not get past the fourth cycle in five minutes, because each
+step multiplies two free polynomials over GF(2^8).
+
+Scan path proofs
+~~~~~~~~~~~~~~~~
+
+``make formal`` runs SymbiYosys on small wrappers in ``dv/formal``. Each
+wrapper instantiates the units at the size given below, applies the reset in
+the first cycle and leaves it free afterwards (``async2sync`` samples it at
+the clock), and leaves every other input free unless an assumption below
+restricts it. The RTL is read with ``SYNTHESIS`` defined, and each property
+is also a concurrent assertion of the same name in the RTL, where it runs in
+every simulation: in ``bfs_transition_seq``, ``bfs_scan_port`` and
+``bfs_keystream``, and in ``bfs_top`` for the properties that span the
+sequencer and the scan port. An undecided proof, a time-out or a missing
+engine fails the target.
+
+The sequencer and the scan port proof drive the sequencer with arbitrary
+requests, acknowledges, bank bits and core outputs. The active settings change
+only in the cycle after a commit, as the active copy does. The flush
+properties define a verified flush at the core ports, independently of the
+check vector: since the sequencer last started a flush, the core has shifted
+``MAX_CHAIN_LEN + FLUSH_VERIFY`` times in a row with every clock enable and
+zero chain inputs, the last ``FLUSH_VERIFY`` of them with zero chain outputs.
+The abort bound is counted from the
+cycle in which the sequencer takes the abort until it is in mission (or
+holds the core after a failed check), so a second abort does not restart it.
+``quiesce_req`` falls one cycle later, unless an entry is taken in that
+cycle.
+
+The keystream proof models the AES engine with at most two blocks in flight
+and results in order. The session key is non-zero, and neither counter
+reaches 2^64 - 1 (2^64 blocks at 20 cycles each are far beyond any session).
+A key is the value of ``key_o`` from the cycle it is taken until it changes,
+so one key covers one load between two clears. That the session key differs
+between grants is a property of the authenticator's nonce, not of this unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - unit
+     - size
+     - unbounded or depth
+     - result
+     - run time
+   * - ``abort_bound_a``: an abort reaches mission or the held core within
+       ``MAX_CHAIN_LEN + FLUSH_VERIFY + 32`` cycles, or
+       ``(MAX_CHAIN_LEN + FLUSH_VERIFY) x SHIFT_DIV + 32`` when the flush
+       at the shift rate is selected in its window
+     - ``bfs_transition_seq``
+     - ``MAX_CHAIN_LEN`` 8, ``FLUSH_VERIFY`` 4, ``SHIFT_DIV`` 4
+     - unbounded (abc pdr)
+     - proved
+     - 129 (87)
+   * - ``quiesce_cover_a``, ``held_closed_a``, ``check_window_a``,
+       ``stop_run_a``, ``lbist_closed_a``: scan enable and flush only while
+       ``quiesce_req`` is high, a held core closed with its enables at zero
+       and no run, the check window inside the flush, no run with a stop, no
+       open pin in LBIST
+     - ``bfs_transition_seq``
+     - as above
+     - unbounded (abc pdr)
+     - proved
+     - in the run above
+   * - ``pins_closed_a``: no strobe and a zero ``scan_out`` in the cycle
+       after the pins were closed
+     - ``bfs_transition_seq`` and ``bfs_scan_port``
+     - 8 chains, 2 channels, ``MAX_CHAIN_LEN`` 4, ``FLUSH_VERIFY`` 2, 2
+       capture groups, ``SHIFT_DIV`` 4, L at most 4, F below 8
+     - unbounded (abc pdr)
+     - proved
+     - 58 (32)
+   * - ``commit_boundary_a``: a commit only while no pattern runs, with no
+       strobe and the core enables at zero
+     - ``bfs_transition_seq`` and ``bfs_scan_port``
+     - as above
+     - unbounded (abc pdr)
+     - proved
+     - in the run above
+   * - ``pins_after_flush_a``: no strobe, ``scan_out`` bit, run or commit
+       before a verified flush
+     - ``bfs_transition_seq`` and ``bfs_scan_port``
+     - as above
+     - unbounded (abc pdr)
+     - proved
+     - 214 (141)
+   * - ``counter_issue_unique_a``: no counter value twice under one key, per
+       stream, with the lemmas ``request_counter_a`` and
+       ``counter_above_a``
+     - ``bfs_keystream``
+     - 64 chains, 2 channels
+     - unbounded (k-induction, depth 20)
+     - proved
+     - 21 (9)
+   * - ``cleared_a``: in the cycle after a clear the key, ``key_o``, both
+       counters, the four FIFO blocks, the tick bits, the stream 1 staging,
+       next and current control are zero and nothing is offered
+     - ``bfs_keystream``
+     - 64 chains, 2 channels
+     - unbounded (abc pdr)
+     - proved
+     - 50 (26)
+   * - ``fifo_push_a``, ``fifo_pop_a``, ``fifo_count_a``: the FIFO neither
+       overflows nor underflows
+     - ``bfs_keystream``
+     - 64 chains, 2 channels
+     - unbounded (abc pdr)
+     - proved
+     - in the run above
+
+The run times are wall-clock seconds of one ``make -j2 formal`` on a shared
+8-core machine at a load average of about 16, with the CPU seconds in
+parentheses. The whole target took 216 seconds and 255 CPU seconds. The
+property directed engine varies from run to run: the sequencer proof took 24
+CPU seconds in an earlier run of the same proof. The scan port proof runs at
+a shorter flush than the sequencer proof (``MAX_CHAIN_LEN`` 4 against 8),
+with two capture groups and the limits on L and F, because at
+``MAX_CHAIN_LEN`` 8, ``FLUSH_VERIFY`` 4, four groups and free settings the
+engine had not closed it after ten minutes.
 
 Results
 -------
@@ -1045,6 +1995,17 @@ The correcting decoder is also tested by ``unit-rsdec`` and through the
 key-store load of ``unit-syndrome``. The tests with corrupted records
 check the status, the challenge and the session against the model booted
 from the corrupted image.
+
+``unit-rsdec`` also decodes words that only the degree test of Omega
+refuses. At ``RS_T`` 2 and 3 random search among ``RS_T`` + 1 to
+``2 x RS_T`` errors finds them. Above that they are too rare, so at
+``RS_T`` 4 and 8 the vector generator builds eight from their key equation.
+It draws a locator of degree v below ``RS_T`` with v roots inside the record
+and an Omega of degree v to ``RS_T`` - 1 with no root in common, takes the
+syndromes as Omega / Lambda mod x^(2 x ``RS_T``), and solves the error values
+on ``2 x RS_T`` random positions from them. galois and reedsolo must both
+refuse each word, and the test fails unless such words are present and the
+decoder refuses every one.
 
 Layout
 ------
