@@ -33,6 +33,7 @@ constexpr uint64_t seed_advance_meets_level7 = 0xC0A2E012;
 constexpr uint64_t seed_abort_meets_advance = 0xC0A2E013;
 constexpr uint64_t seed_idle_expiry_meets_challenge = 0xC0A2E014;
 constexpr uint64_t seed_entropy_repeat_ends_session = 0xC0A2E015;
+constexpr uint64_t seed_bank_unlocked_after_stops = 0xC0A2E017;
 constexpr uint64_t lbist_seed_value = 0x0123456789ABCDEFull;
 
 // cycles from update-dr until a tap command acts in the clk domain
@@ -1216,6 +1217,72 @@ void entropy_repeat_ends_session(Bench &b) {
   b.check_status("end");
 }
 
+// every way of stopping the entry flush of a tap grant unlocks the tap bank:
+// a CONFIG write after the stop lands and reads back, and nothing is refused
+void bank_unlocked_after_stops(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcPersonalized)) return;
+  b.otp.ready_probability = 1.0;
+  enum Stop { kTrst, kApbAbort, kConfigAbort, kChallenge, kAdvance };
+  const char *names[] = {"trst", "apb abort", "config abort", "challenge", "lifecycle advance"};
+  uint32_t value = 0xB0A4D000;
+  for (const Stop stop : {kTrst, kApbAbort, kConfigAbort, kChallenge, kAdvance}) {
+    const std::string where = std::string(names[stop]) + " in the entry flush";
+    b.configure_scan(kModeCompressed | kCfgModeSlowFlush, session_length(b));
+    if (!b.authenticate(kLevelCompressed)) return;
+    const uint64_t rise_before = b.pins.last_quiesce_rise;
+    if (!b.run_until([&] { return b.pins.last_quiesce_rise != rise_before; }, 4000)) return b.fail(where + ": no grant");
+    const uint64_t rise = b.pins.last_quiesce_rise;
+    if (stop == kChallenge || stop == kConfigAbort) {
+      if (stop == kChallenge)
+        b.read_challenge(true, kLevelCompressed, false);
+      else
+        b.config_op(kCfgOpAbort, 0, 0, false);
+    }
+    b.run_until([&] { return b.cycle >= rise + 2500; }, 4000);
+    b.check(b.pins.state() == PinChecker::kArmed && b.pins.strobes == 0, where + ": pins open before the stop");
+    const Challenge before = b.last_challenge;
+    if (stop == kTrst) {
+      b.trst();
+    } else if (stop == kApbAbort) {
+      env.access(true, kApbCommand, kCommandAbort);
+      b.model.abort();
+    } else if (stop == kConfigAbort) {
+      b.dr_update();
+      b.model.abort();
+    } else if (stop == kChallenge) {
+      b.dr_update();
+      b.model.challenge(kLevelCompressed);
+    } else {
+      env.access(true, kApbLcAdvance, kLcReturned);
+      env.model.lc_advance(kLcReturned);
+    }
+    const uint64_t stopped = b.cycle;
+    if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > stopped; },
+                     uint64_t(b.config.flush_length()) * b.config.shift_div + 4000))
+      return b.fail(where + ": no mission");
+    if (stop == kAdvance) env.model.lc_programmed();
+    if (stop == kChallenge) {
+      Challenge now;
+      if (!b.poll_challenge(before.serial, now)) return b.fail(where + ": no nonce");
+    }
+    b.pins.close();
+    b.model.flush_passed();
+    value++;
+    b.config_write(kCfgSeedBase, value);
+    b.model.config_write(kCfgSeedBase, value);
+    uint32_t seen = 0;
+    if (!b.config_read(kCfgSeedBase, seen)) return;
+    b.read_status();
+    const Status s = b.read_status();
+    std::printf("  [%s] %s: seed word reads %08x, %s\n", b.name.c_str(), where.c_str(), seen, s.describe().c_str());
+    b.check(seen == value, where + ": CONFIG write after the stop did not land");
+    b.check(!s.tap_bank_locked && !s.cfg_write_refused && !s.granted && !s.transition_busy, where + ": " + s.describe());
+    if (b.errors) return;
+  }
+  session_works(b, "after the stops");
+}
+
 }  // namespace
 
 void add_corner_tests(std::vector<TestCase> &t) {
@@ -1234,6 +1301,7 @@ void add_corner_tests(std::vector<TestCase> &t) {
   t.push_back({"lbist_exit_rst", seed_lbist_exit_rst, [](Bench &b) { lbist_exit_event(b, ExitEvent::kRst); }});
   t.push_back({"run_meets_challenge", seed_run_meets_challenge, run_meets_challenge});
   t.push_back({"trst_in_cpu_run", seed_trst_in_cpu_run, trst_in_cpu_run});
+  t.push_back({"bank_unlocked_after_stops", seed_bank_unlocked_after_stops, bank_unlocked_after_stops});
   t.push_back({"entropy_repeat_ends_session", seed_entropy_repeat_ends_session, entropy_repeat_ends_session});
   t.push_back({"abort_meets_advance", seed_abort_meets_advance, abort_meets_advance});
   t.push_back({"advance_meets_level7", seed_advance_meets_level7, advance_meets_level7});
