@@ -972,6 +972,61 @@ core's 32 cells plus 8.
 ``top-small``, ``top-mid`` and ``top-large`` also run ``apb_protocol`` and
 ``scheduler_pass``.
 
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+The tests of ``dv/tb/tests_corner.cpp`` sweep the cycle in which two
+requests, or a request and a reset, meet, point by point around the cycle
+where the outcome changes. At every point they check that no pin carries
+data outside a verified flush and a live grant, that the block reaches
+mission within the abort bound (the slow bound with the slow-flush bit),
+that every request is answered with a nonce, an interrupt or mission, and
+that the session opened afterwards follows the tester's keystream. They run
+in ``top-default``, and the two idle-limit tests in ``top-idle``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what meets
+   * - ``challenge_in_apply``, ``trst_in_apply``, ``abort_in_apply``
+     - a challenge, ``trst_n`` or an APB abort over an apply with the slow
+       flush, up to and past the reopen
+   * - ``abort_with_challenge_pending``
+     - an APB abort from the delivery of a challenge to its nonce draw, once
+       with the entropy source stalled
+   * - ``advance_meets_grant``, ``advance_to_returned``
+     - an APB advance to field or to returned around a level-2 grant. A change
+       before the grant kills the nonce and no grant is made
+   * - ``lbist_exit_challenge``, ``lbist_exit_trst``, ``lbist_exit_abort``,
+       ``lbist_exit_rst``
+     - a challenge, ``trst_n``, an APB abort or ``rst_n`` around the exit
+       flush of a TAP LBIST run
+   * - ``run_meets_challenge``, ``run_meets_tap_exit``
+     - an APB run against the delivery of a challenge, and around the end of
+       a TAP abort. Exactly one owner wins each point
+   * - ``trst_in_cpu_run``
+     - ``trst_n`` at seven points of a CPU run, which ends with its done
+       interrupt alone
+   * - ``requests_on_held_core``
+     - a challenge, a CPU run and ``trst_n`` on a core held after a failed
+       flush, then a run with the chain repaired releases the core
+   * - ``challenge_in_lbist_entry``
+     - a challenge over the slow entry flush of a TAP LBIST grant
+   * - ``challenge_behind_response``
+     - a challenge behind a correct RESPONSE while the OTP stalls: one
+       attempt, the challenge taken, no grant
+   * - ``advance_meets_level7``, ``abort_meets_advance``
+     - an APB advance against a passing level-7 RESPONSE, and an APB abort
+       against the lifecycle change that ends a session
+   * - ``entropy_repeat_ends_session``
+     - a repetition run in the nonce draw of a challenge that ends a session
+   * - ``bank_unlocked_after_stops``
+     - a CONFIG write after ``trst_n``, an APB abort, a CONFIG abort, a
+       challenge and an advance in an entry flush
+   * - ``idle_expiry_meets_apply``, ``idle_expiry_meets_challenge``
+     - an apply or a challenge at the idle limit (``top-idle``)
+
 Stuck-at coverage
 ~~~~~~~~~~~~~~~~~
 
