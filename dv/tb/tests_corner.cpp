@@ -351,10 +351,11 @@ void abort_with_challenge_pending(Bench &b) {
   }
 }
 
-// an advance over APB swept around a level-2 grant. From manufacturing to
-// field no compressed-scan strobe follows the change. From personalized to
-// returned the next grant runs under its own keystream. Both reach mission
-// within the abort bound of the change.
+// an advance over APB swept around a level-2 grant. A change before the
+// grant kills the nonce, so no grant is made. From manufacturing to field no
+// compressed-scan strobe follows the change. From personalized to returned
+// the next grant runs under its own keystream. Both reach mission within the
+// abort bound of the change.
 void advance_meets_grant(Bench &b, unsigned target) {
   ApbEnv env(b);
   const unsigned base = target == kLcField ? kLcManufacturing : kLcPersonalized;
@@ -425,8 +426,9 @@ void advance_meets_grant(Bench &b, unsigned target) {
       b.check(b.pins.strobes == strobes_before || b.pins.last_strobe() <= changed + 64,
               where + ": strobes after the change");
     } else {
-      // a pass that follows the change still grants the level of its nonce
-      std::printf("  [%s] %s: grant of level %u made after the change\n", b.name.c_str(), where.c_str(), s.level);
+      // the change kills the nonce, so a pass still in its check makes no grant
+      b.check(!s.granted, where + ": grant made after the change");
+      b.check(b.pins.strobes == strobes_before, where + ": strobes after the change");
     }
     if (target == kLcField) {
       b.check(s.mode != kModeCompressed && s.mode != kModeFull, where + ": scan mode in the field lifecycle");
