@@ -280,3 +280,20 @@ column without a prefix are top-level test cases of the ``top-*`` targets.
        or running aborts that transition, so the pins never open. An open
        session still ends at its pattern boundary.
      - ``challenge_in_entry_flush``
+   * - A passing verdict that reached the mode controller in the cycle of a
+       lifecycle change, of a one-cycle TAP reset level, or after the idle
+       limit made a grant that no expiry ended, because expiry only ends a
+       grant that is already live.
+     - medium
+     - No grant is made while a cause of expiry is present, and the nonce is
+       killed so that the authenticator drops the session key.
+     - ``formal-modectrl``, ``unit-modectrl`` (a pass in the cycle of a
+       lifecycle change makes no grant)
+   * - A lifecycle change between a passing RESPONSE and its grant, or
+       before the RESPONSE to a nonce drawn under the old lifecycle, still
+       granted the nonce's level.
+     - low
+     - A lifecycle change kills the live nonce, so the RESPONSE fails or its
+       verdict makes no grant.
+     - ``advance_kills_nonce``, ``advance_meets_grant``,
+       ``advance_to_returned``
