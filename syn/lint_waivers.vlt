@@ -8,6 +8,7 @@ lint_off -rule UNUSEDPARAM -file "*bfs_pkg.sv"
 
 // outputs left open at the top: the drop pulse of the snapshot crossing, whose
 // destination accepts every transfer, and the authenticator's session key
-// valid flag, which the keystream does not need because it takes the key only
-// at the flush of a granted entry
+// valid flag. The keystream takes the key only at the entry flush of a live
+// grant, and no grant is made from a verdict that a nonce kill or a cause of
+// expiry has overtaken, so the key is valid whenever it is taken
 lint_off -rule PINCONNECTEMPTY -file "*bfs_top.sv"
