@@ -5,38 +5,38 @@ module bfs_auth #(
     parameter type           otp_rsp_t         = bfs_pkg::otp_rsp_t,
     parameter type           keystore_status_t = bfs_pkg::keystore_status_t
 ) (
-    input  logic                                                    clk,
-    input  logic                                                    rst_n,
-    input  logic                                                    req_valid_i,
-    output logic                                                    req_ready_o,
-    input  req_t                                                    req_i,
-    output logic                                                    rsp_valid_o,
-    output bfs_pkg::auth_rsp_t                                      rsp_o,
-    output bfs_pkg::auth_status_t                                   status_o,
-    input  logic                                                    entropy_valid_i,
-    output logic                                                    entropy_ready_o,
-    input  logic                  [     bfs_pkg::ENTROPY_WIDTH-1:0] entropy_data_i,
-    output logic                                                    cmac_req_valid_o,
-    input  logic                                                    cmac_req_ready_i,
-    output bfs_pkg::cmac_req_t                                      cmac_req_o,
-    input  logic                                                    cmac_rsp_valid_i,
-    input  cmac_rsp_t                                               cmac_rsp_i,
-    output logic                                                    otp_req_valid_o,
-    input  logic                                                    otp_req_ready_i,
-    output bfs_pkg::otp_req_t                                       otp_req_o,
-    input  logic                                                    otp_rsp_valid_i,
-    input  otp_rsp_t                                                otp_rsp_i,
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    input  logic                                                      req_valid_i,
+    output logic                                                      req_ready_o,
+    input  req_t                                                      req_i,
+    output logic                                                      rsp_valid_o,
+    output bfs_pkg::auth_rsp_t                                        rsp_o,
+    output bfs_pkg::auth_status_t                                     status_o,
+    input  logic                                                      entropy_valid_i,
+    output logic                                                      entropy_ready_o,
+    input  logic                  [       bfs_pkg::ENTROPY_WIDTH-1:0] entropy_data_i,
+    output logic                                                      cmac_req_valid_o,
+    input  logic                                                      cmac_req_ready_i,
+    output bfs_pkg::cmac_req_t                                        cmac_req_o,
+    input  logic                                                      cmac_rsp_valid_i,
+    input  cmac_rsp_t                                                 cmac_rsp_i,
+    output logic                                                      otp_req_valid_o,
+    input  logic                                                      otp_req_ready_i,
+    output bfs_pkg::otp_req_t                                         otp_req_o,
+    input  logic                                                      otp_rsp_valid_i,
+    input  otp_rsp_t                                                  otp_rsp_i,
     // the control hub gates levels by the lifecycle
     /* verilator lint_off UNUSEDSIGNAL */
-    input  keystore_status_t                                        keystore_status_i,
+    input  keystore_status_t                                          keystore_status_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                  [$clog2(CFG.ATTEMPT_SLOTS+1)-1:0] log_next_slot_i,
-    input  logic                  [                            4:0] log_lifetime_fails_i,
-    input  logic                                                    log_full_i,
-    input  logic                                                    lock_permanent_i,
-    input  logic                                                    grant_i,
-    output logic                  [         bfs_pkg::KEY_WIDTH-1:0] session_key_o,
-    output logic                                                    session_key_valid_o
+    input  logic                  [  $clog2(CFG.ATTEMPT_SLOTS+1)-1:0] log_next_slot_i,
+    input  logic                  [bfs_pkg::LIFETIME_FAILS_WIDTH-1:0] log_lifetime_fails_i,
+    input  logic                                                      log_full_i,
+    input  logic                                                      lock_permanent_i,
+    input  logic                                                      grant_i,
+    output logic                  [           bfs_pkg::KEY_WIDTH-1:0] session_key_o,
+    output logic                                                      session_key_valid_o
 );
 
   import bfs_pkg::*;
@@ -150,7 +150,7 @@ module bfs_auth #(
 
   assign req_ready_o = (state_q == AUTH_IDLE);
   assign accept = req_valid_i && req_ready_o;
-  assign lifetime_spent = log_lifetime_fails_i >= 5'(CFG.LIFETIME_FAIL_LIMIT);
+  assign lifetime_spent = log_lifetime_fails_i >= bfs_pkg::LIFETIME_FAILS_WIDTH'(CFG.LIFETIME_FAIL_LIMIT);
   assign store_fault = !keystore_status_i.done || keystore_status_i.error || otp_fault_q;
   assign locked = lock_power_q || lock_permanent_i || store_fault || lifetime_spent;
   assign lock_missing = lifetime_spent && !lock_permanent_i && !store_fault;

@@ -38,7 +38,6 @@ module bfs_cfg_regs
   localparam int unsigned SEEDS = CFG.LBIST_SEEDS;
   localparam int unsigned MASK_WORDS = mask_words(CFG);
   localparam int unsigned WORD = CFG_DATA_WIDTH;
-  localparam int unsigned SEED_FIELD_WIDTH = 5;
 
   typedef struct packed {
     scan_cfg_t scan;
@@ -56,7 +55,7 @@ module bfs_cfg_regs
       dead_cycles: 4'(DEFAULT_DEAD_CYCLES),
       group_gap: 4'(DEFAULT_GROUP_GAP),
       quiesce_limit: 8'(DEFAULT_QUIESCE_LIMIT),
-      lbist_seeds: SEED_FIELD_WIDTH'(1)
+      lbist_seeds: LBIST_SEEDS_WIDTH'(1)
   };
 
   localparam bank_t BANK_RESET = '{scan: SCAN_RESET, default: '0};
@@ -120,7 +119,7 @@ module bfs_cfg_regs
       end
       CFG_LBIST: begin
         word = merge(WORD'(bank.scan.lbist_seeds), data, strobe);
-        next.scan.lbist_seeds = word[SEED_FIELD_WIDTH-1:0];
+        next.scan.lbist_seeds = word[LBIST_SEEDS_WIDTH-1:0];
       end
       default: begin
         for (int unsigned i = 0; i < SEEDS; i++) begin
@@ -223,7 +222,7 @@ module bfs_cfg_regs
       // seeds in use
       table_count_q <= '0;
       for (int unsigned i = 0; i < SEEDS; i++) begin
-        if (SEED_FIELD_WIDTH'(i) < bank_q[table_bank].scan.lbist_seeds) begin
+        if (LBIST_SEEDS_WIDTH'(i) < bank_q[table_bank].scan.lbist_seeds) begin
           table_count_q[i] <= bank_q[table_bank].count[i];
           table_zero_seed_q[i] <= (bank_q[table_bank].seed[i] == '0);
         end else begin
@@ -231,7 +230,7 @@ module bfs_cfg_regs
         end
       end
       table_shape_ok_q[0] <= bank_q[table_bank].scan.lbist_seeds != '0 &&
-          bank_q[table_bank].scan.lbist_seeds <= SEED_FIELD_WIDTH'(SEEDS);
+          bank_q[table_bank].scan.lbist_seeds <= LBIST_SEEDS_WIDTH'(SEEDS);
 
       // count total
       for (int unsigned i = 0; i < TABLE_SLOTS / 2; i++) begin

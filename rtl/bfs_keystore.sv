@@ -3,24 +3,24 @@ module bfs_keystore #(
     parameter type           req_t = bfs_pkg::otp_req_t,
     parameter type           rsp_t = bfs_pkg::otp_rsp_t
 ) (
-    input  logic                                                        clk,
-    input  logic                                                        rst_n,
-    output logic                                                        otp_req_valid_o,
-    input  logic                                                        otp_req_ready_i,
-    output req_t                                                        otp_req_o,
-    input  logic                                                        otp_rsp_valid_i,
-    input  rsp_t                                                        otp_rsp_i,
+    input  logic                                                          clk,
+    input  logic                                                          rst_n,
+    output logic                                                          otp_req_valid_o,
+    input  logic                                                          otp_req_ready_i,
+    output req_t                                                          otp_req_o,
+    input  logic                                                          otp_rsp_valid_i,
+    input  rsp_t                                                          otp_rsp_i,
     // programs seen on the otp pins, keep the live copy current
-    input  logic                                                        program_valid_i,
-    input  logic                      [    bfs_pkg::OTP_ADDR_WIDTH-1:0] program_addr_i,
-    input  logic                      [    bfs_pkg::OTP_DATA_WIDTH-1:0] program_wdata_i,
-    output bfs_pkg::keystore_status_t                                   status_o,
-    output logic                      [         bfs_pkg::KEY_WIDTH-1:0] test_key_o,
-    output logic                      [         bfs_pkg::KEY_WIDTH-1:0] scan_key_o,
-    output logic                      [$clog2(CFG.ATTEMPT_SLOTS+1)-1:0] log_next_slot_o,
-    output logic                      [                            4:0] log_lifetime_fails_o,
-    output logic                                                        log_full_o,
-    output logic                                                        lock_permanent_o
+    input  logic                                                          program_valid_i,
+    input  logic                      [      bfs_pkg::OTP_ADDR_WIDTH-1:0] program_addr_i,
+    input  logic                      [      bfs_pkg::OTP_DATA_WIDTH-1:0] program_wdata_i,
+    output bfs_pkg::keystore_status_t                                     status_o,
+    output logic                      [           bfs_pkg::KEY_WIDTH-1:0] test_key_o,
+    output logic                      [           bfs_pkg::KEY_WIDTH-1:0] scan_key_o,
+    output logic                      [  $clog2(CFG.ATTEMPT_SLOTS+1)-1:0] log_next_slot_o,
+    output logic                      [bfs_pkg::LIFETIME_FAILS_WIDTH-1:0] log_lifetime_fails_o,
+    output logic                                                          log_full_o,
+    output logic                                                          lock_permanent_o
 );
 
   import bfs_pkg::*;
@@ -46,7 +46,7 @@ module bfs_keystore #(
   localparam int unsigned LOG_INDEX_WIDTH = unsigned'($clog2(LOG_WORDS));
   localparam int unsigned SLOT_WIDTH = unsigned'($clog2(CFG.ATTEMPT_SLOTS + 1));
   localparam int unsigned SLOT_INDEX_WIDTH = unsigned'($clog2(SLOTS_PER_WORD));
-  localparam int unsigned FAIL_WIDTH = 5;
+  localparam int unsigned FAIL_WIDTH = LIFETIME_FAILS_WIDTH;
   localparam int unsigned WORD_FAIL_WIDTH = unsigned'($clog2(SLOTS_PER_WORD + 1));
   localparam int unsigned FAIL_SUM_WIDTH = unsigned'($clog2(CFG.ATTEMPT_SLOTS + 1));
   localparam int unsigned POINTER_WIDTH = unsigned'($clog2(BUFFER_DEPTH));

@@ -53,6 +53,7 @@ package bfs_pkg;
   localparam int unsigned PRPG_WIDTH = 64;
   localparam int unsigned SEED_COUNT_WIDTH = 21;
   localparam int unsigned LBIST_SEEDS_WIDTH = 5;
+  localparam int unsigned LIFETIME_FAILS_WIDTH = 5;
   localparam int unsigned RECORD_DATA_BYTES = 32;
   localparam int unsigned STATUS_WIDTH = 64;
   localparam int unsigned GF_WIDTH = 8;
@@ -234,7 +235,7 @@ package bfs_pkg;
     logic overrun;
     logic dropped;
     refusal_e refusal;
-    logic [4:0] lifetime_fails;
+    logic [LIFETIME_FAILS_WIDTH-1:0] lifetime_fails;
     logic [3:0] power_fails;
     lifecycle_e lifecycle;
     level_e level;
@@ -351,7 +352,7 @@ package bfs_pkg;
     logic entropy_alarm;
     logic otp_error;
     logic [3:0] power_fails;
-    logic [4:0] lifetime_fails;
+    logic [LIFETIME_FAILS_WIDTH-1:0] lifetime_fails;
   } auth_status_t;
 
   // key store results
