@@ -422,7 +422,8 @@ int main(int argc, char** argv) {
     t->lifecycle = kField;
     b.command(kChallenge, 2);
     ok &= expect(b, b.status().refusal() == kNotAllowed, "level 2 refused in the field state");
-    ok &= expect(b, b.auth_log_.empty(), "nothing sent to the authenticator");
+    ok &= expect(b, b.auth_log_.size() == 1 && b.auth_log_[0].op == kAuthKill,
+                 "only the nonce kill of the lifecycle change sent to the authenticator");
     b.command(kChallenge, 7);
     ok &= b.wait_auth(kAuthChallenge, 100);
     b.command(kApply);
