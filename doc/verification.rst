@@ -397,6 +397,11 @@ Tests
        is either one attempt in order (the first against the new nonce,
        which it kills), dropped with ``overrun``, or discarded with
        ``REFUSE_BUSY``, and the status follows
+   * - ``challenge_behind_response``
+     - a correct RESPONSE whose attempt program the OTP holds back while a
+       challenge reaches the system side: the attempt and pass bits are
+       programmed, no grant is made, ``quiesce_req`` never rises, and the
+       new nonce is issued
    * - ``gate_level_smoke``
      - reads and drives the ports of ``bfs_top`` only, so that it also runs
        on the synthesized netlist: authentication at level 2, two

@@ -41,6 +41,7 @@ constexpr uint64_t seed_device_record_errors = 0xDE71CE05;
 constexpr uint64_t seed_lock_in_session = 0x10C4D003;
 constexpr uint64_t seed_permanent_lock_in_session = 0x10C4D016;
 constexpr uint64_t seed_responses_behind_nonce_draw = 0x4E5B0006;
+constexpr uint64_t seed_challenge_behind_response = 0xC4A1BE11;
 
 // error patterns of the record tests
 constexpr uint64_t seed_parity_error_pattern = 0x9A417E55;
@@ -1590,6 +1591,33 @@ void responses_behind_nonce_draw(Bench &b) {
   b.check(!b.read_challenge().valid, "nonce still live after the attempts");
 }
 
+// A challenge reaches the system side while the OTP holds the attempt of a
+// correct RESPONSE: the attempt completes with its pass bit, no grant is
+// made and the core is never quiesced, and the new nonce follows.
+void challenge_behind_response(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  b.configure_scan(kModeCompressed, session_length(b));
+  const Challenge before = b.request_challenge(kLevelCompressed);
+  Challenge now;
+  if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce");
+  const unsigned slot = parse_log(b.otp.memory, 64).next_slot;
+  const AesBlock tag = expected_response(b.model.personality().test_key, now.nonce, now.device_id, kLevelCompressed);
+  const double ready = b.otp.ready_probability;
+  b.otp.ready_probability = 0;
+  b.send_response(tag);
+  const uint64_t update = b.last_update;
+  b.check(b.model.response(tag).pass, "model rejects the response");
+  b.request_challenge(kLevelCompressed);
+  b.otp.ready_probability = ready;
+  Challenge next;
+  if (!b.poll_challenge(now.serial, next)) return b.fail("no nonce after the challenge: " + b.read_status().describe());
+  b.check(next.nonce == b.model.nonce(), "nonce after the challenge");
+  const uint32_t log = b.otp.memory[log_word(slot)];
+  b.check((log & attempt_bit(slot)) && (log & pass_bit(slot)), "attempt and pass bits of the response not programmed");
+  b.check(b.pins.last_quiesce_rise < update && b.pins.mission(), "the core was quiesced after the response");
+  b.check_status("after the challenge behind the response");
+}
+
 }  // namespace
 
 std::vector<TestCase> all_tests() {
@@ -1658,6 +1686,7 @@ std::vector<TestCase> all_tests() {
   t.push_back({"lock_in_session", seed_lock_in_session, [](Bench &b) { lock_in_session(b, false); }});
   t.push_back({"permanent_lock_in_session", seed_permanent_lock_in_session, [](Bench &b) { lock_in_session(b, true); }});
   t.push_back({"responses_behind_nonce_draw", seed_responses_behind_nonce_draw, responses_behind_nonce_draw});
+  t.push_back({"challenge_behind_response", seed_challenge_behind_response, challenge_behind_response});
   t.push_back({"random_sessions_a", seed_random_sessions_a, random_sessions});
   t.push_back({"random_sessions_b", seed_random_sessions_b, random_sessions});
   t.push_back({"random_sessions_c", seed_random_sessions_c, random_sessions});
