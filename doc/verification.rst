@@ -402,6 +402,11 @@ Tests
        challenge reaches the system side: the attempt and pass bits are
        programmed, no grant is made, ``quiesce_req`` never rises, and the
        new nonce is issued
+   * - ``advance_meets_level7``
+     - in the field, an APB advance to returned written while the OTP holds
+       back the attempt of a passing level 7 RESPONSE: no ``pslverr``, the
+       returned bit is programmed, and both status words show the returned
+       lifecycle with ``lc_advanced``
    * - ``gate_level_smoke``
      - reads and drives the ports of ``bfs_top`` only, so that it also runs
        on the synthesized netlist: authentication at level 2, two

@@ -42,6 +42,7 @@ constexpr uint64_t seed_lock_in_session = 0x10C4D003;
 constexpr uint64_t seed_permanent_lock_in_session = 0x10C4D016;
 constexpr uint64_t seed_responses_behind_nonce_draw = 0x4E5B0006;
 constexpr uint64_t seed_challenge_behind_response = 0xC4A1BE11;
+constexpr uint64_t seed_advance_meets_level7 = 0xAD7A0007;
 
 // error patterns of the record tests
 constexpr uint64_t seed_parity_error_pattern = 0x9A417E55;
@@ -1618,6 +1619,32 @@ void challenge_behind_response(Bench &b) {
   b.check_status("after the challenge behind the response");
 }
 
+// An APB advance to returned written while the OTP holds the attempt of a
+// passing level 7 RESPONSE is accepted, both programs land in either order,
+// and the lifecycle becomes returned with lc_advanced set.
+void advance_meets_level7(Bench &b) {
+  if (!boot(b, kLcField)) return;
+  const Challenge before = b.request_challenge(kLevelAdvance);
+  Challenge now;
+  if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce for level 7");
+  const AesBlock tag = expected_response(b.model.personality().test_key, now.nonce, now.device_id, kLevelAdvance);
+  const double ready = b.otp.ready_probability;
+  b.otp.ready_probability = 0;
+  b.send_response(tag);
+  b.run(40);
+  const ApbAgent::Result advance = apb_access_once(b, true, 0x01C, kLcReturned);
+  b.check(advance.done && !advance.error, "apb advance refused while the level 7 response is checked");
+  b.otp.ready_probability = ready;
+  b.check(b.model.response(tag).advance, "model does not take the level 7 pass");
+  b.run(600);
+  b.check((b.otp.memory[kOtpAdvance] & 4) != 0, "returned bit not programmed");
+  Status seen;
+  b.wait_status([](const Status &s) { return s.lifecycle == kLcReturned; }, seen, 10);
+  b.check_status("after the advance and the level 7 pass");
+  const uint32_t status = apb_access_once(b, false, 0x004).data;
+  b.check(((status >> 24) & 3) == kLcReturned, "apb status lifecycle " + std::to_string((status >> 24) & 3));
+}
+
 }  // namespace
 
 std::vector<TestCase> all_tests() {
@@ -1687,6 +1714,7 @@ std::vector<TestCase> all_tests() {
   t.push_back({"permanent_lock_in_session", seed_permanent_lock_in_session, [](Bench &b) { lock_in_session(b, true); }});
   t.push_back({"responses_behind_nonce_draw", seed_responses_behind_nonce_draw, responses_behind_nonce_draw});
   t.push_back({"challenge_behind_response", seed_challenge_behind_response, challenge_behind_response});
+  t.push_back({"advance_meets_level7", seed_advance_meets_level7, advance_meets_level7});
   t.push_back({"random_sessions_a", seed_random_sessions_a, random_sessions});
   t.push_back({"random_sessions_b", seed_random_sessions_b, random_sessions});
   t.push_back({"random_sessions_c", seed_random_sessions_c, random_sessions});
