@@ -392,11 +392,12 @@ Tests
        mission follows within the abort bound once the attempt is logged,
        and the status shows the lock without a grant
    * - ``responses_behind_nonce_draw``
-     - three wrong RESPONSEs while the nonce of a challenge waits 30,000
+     - four wrong RESPONSEs while the nonce of a challenge waits 30,000
        cycles for entropy: no attempt during the stall, then each RESPONSE
        is either one attempt in order (the first against the new nonce,
        which it kills), dropped with ``overrun``, or discarded with
-       ``REFUSE_BUSY``, and the status follows
+       ``REFUSE_BUSY``. At most three become attempts, and the status
+       follows
    * - ``challenge_behind_response``
      - a correct RESPONSE whose attempt program the OTP holds back while a
        challenge reaches the system side: the attempt and pass bits are

@@ -1554,18 +1554,18 @@ void lock_in_session(Bench &b, bool permanent) {
   b.check_status("after the lock in a session");
 }
 
-// Three RESPONSEs while the nonce of a challenge waits for stalled entropy.
+// Four RESPONSEs while the nonce of a challenge waits for stalled entropy.
 // Each is either processed in order as one attempt after the nonce, the
 // first against the new nonce, which it kills, or dropped with overrun at
 // the TCK side, or discarded with REFUSE_BUSY behind one that waits. No
-// attempt is made during the stall.
+// attempt is made during the stall, and the system side cannot hold all four.
 void responses_behind_nonce_draw(Bench &b) {
   if (!boot(b, kLcManufacturing)) return;
   const unsigned slot = parse_log(b.otp.memory, 64).next_slot;
   b.entropy.stall_until = b.cycle + 30000;
   b.request_challenge(kLevelCompressed);
   std::vector<AesBlock> tags;
-  for (int i = 0; i < 3; i++) {
+  for (int i = 0; i < 4; i++) {
     tags.push_back(wrong_tag(b));
     b.send_response(tags.back());
   }
@@ -1577,14 +1577,14 @@ void responses_behind_nonce_draw(Bench &b) {
   b.read_status();
   const Status s = b.read_status();
   const unsigned used = parse_log(b.otp.memory, 64).next_slot - slot;
-  std::printf("  [%s] %u attempts from three responses, overrun %d, refusal %u\n", b.name.c_str(), used, s.overrun,
+  std::printf("  [%s] %u attempts from four responses, overrun %d, refusal %u\n", b.name.c_str(), used, s.overrun,
               s.refusal);
-  b.check(used >= 1 && used <= 3, std::to_string(used) + " attempts from three responses");
-  b.check(used == 3 || s.overrun || s.refusal == kRefuseBusy,
-          std::to_string(used) + " attempts without overrun or REFUSE_BUSY");
+  b.check(used >= 1 && used < 4, std::to_string(used) + " attempts from four responses");
+  b.check(s.overrun || s.refusal == kRefuseBusy, std::to_string(used) + " attempts without overrun or REFUSE_BUSY");
+  std::printf("  [%s] cover command discarded behind a waiting one: %d\n", b.name.c_str(), s.refusal == kRefuseBusy);
   for (unsigned i = 0; i < used; i++) b.model.response(tags[i]);
   b.model.overrun = s.overrun;
-  if (used < 3 && !s.overrun) b.model.refusal = kRefuseBusy;
+  if (s.refusal == kRefuseBusy) b.model.refusal = kRefuseBusy;
   StatusMask mask;
   mask.refusal = true;
   b.check_status("after the responses", mask);
