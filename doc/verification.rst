@@ -408,6 +408,20 @@ Tests
        back the attempt of a passing level 7 RESPONSE: no ``pslverr``, the
        returned bit is programmed, and both status words show the returned
        lifecycle with ``lc_advanced``
+   * - ``tap_pause_states``
+     - an IR scan, a CONFIG write and an IDCODE scan, each through
+       Pause and Exit2 in the middle of its shift, load and read the
+       same bits as without the pause
+   * - ``overrun_back_to_back``
+     - a CONFIG write and, four ``tck`` edges after its Update-DR, a
+       capture and update without a shift: the second command is dropped
+       with ``overrun``, the first lands, and ``trst_n`` clears the flag
+   * - ``config_unmapped_reads``
+     - CONFIG reads of addresses outside the word map and past the last
+       check vector word return zero
+   * - ``apply_during_transition``
+     - an apply while the entry transition of a grant runs is refused with
+       ``REFUSE_BUSY`` and the session opens as granted
    * - ``gate_level_smoke``
      - reads and drives the ports of ``bfs_top`` only, so that it also runs
        on the synthesized netlist: authentication at level 2, two

@@ -43,6 +43,10 @@ constexpr uint64_t seed_permanent_lock_in_session = 0x10C4D016;
 constexpr uint64_t seed_responses_behind_nonce_draw = 0x4E5B0006;
 constexpr uint64_t seed_challenge_behind_response = 0xC4A1BE11;
 constexpr uint64_t seed_advance_meets_level7 = 0xAD7A0007;
+constexpr uint64_t seed_tap_pause_states = 0x7A950001;
+constexpr uint64_t seed_overrun_back_to_back = 0x0E4A0002;
+constexpr uint64_t seed_config_unmapped_reads = 0xC0F60003;
+constexpr uint64_t seed_apply_during_transition = 0xA9914004;
 
 // error patterns of the record tests
 constexpr uint64_t seed_parity_error_pattern = 0x9A417E55;
@@ -1645,6 +1649,122 @@ void advance_meets_level7(Bench &b) {
   b.check(((status >> 24) & 3) == kLcReturned, "apb status lifecycle " + std::to_string((status >> 24) & 3));
 }
 
+// An IR scan and CONFIG and IDCODE scans that pass through Pause and Exit2 in
+// the middle of their shift, as IEEE 1149.1 allows
+void tap_pause_states(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  auto pause = [&](unsigned cycles) {
+    b.tck_cycle(0, 0);  // exit1 to pause
+    for (unsigned i = 1; i < cycles; i++) b.tck_cycle(0, 0);
+    b.tck_cycle(1, 0);  // pause to exit2
+    b.tck_cycle(0, 0);  // exit2 to shift
+  };
+
+  // IR scan of CONFIG with a pause after four bits
+  b.tck_cycle(1, 0);
+  b.tck_cycle(1, 0);
+  b.tck_cycle(0, 0);
+  b.tck_cycle(0, 0);
+  unsigned captured = 0;
+  for (unsigned i = 0; i < 8; i++) {
+    captured |= unsigned(b.tck_cycle(i == 3 || i == 7, (kIrConfig >> i) & 1)) << i;
+    if (i == 3) pause(3);
+  }
+  b.tck_cycle(1, 0);
+  b.tck_cycle(0, 0);
+  b.current_ir = kIrConfig;
+  b.check(captured == 0x01, "ir capture " + std::to_string(captured) + " through pause-ir");
+
+  // CONFIG write with a pause after twenty bits
+  const uint32_t value = 0x5A5AC3C3;
+  Bits in(kConfigBits, 0);
+  in[0] = 1;
+  for (unsigned i = 0; i < 8; i++) in[2 + i] = (kCfgSeedBase >> i) & 1;
+  for (unsigned i = 0; i < 32; i++) in[10 + i] = (value >> i) & 1;
+  b.tck_cycle(1, 0);
+  b.tck_cycle(0, 0);
+  b.tck_cycle(0, 0);
+  for (unsigned i = 0; i < in.size(); i++) {
+    b.tck_cycle(i == 19 || i + 1 == in.size(), in[i]);
+    if (i == 19) pause(2);
+  }
+  b.dr_update();
+  b.model.config_write(kCfgSeedBase, value);
+  uint32_t seen = 0;
+  if (b.config_read(kCfgSeedBase, seen))
+    b.check(seen == value, "word written through pause-dr reads " + std::to_string(seen));
+
+  // IDCODE with a pause after sixteen bits
+  b.select(kIrIdcode);
+  b.tck_cycle(1, 0);
+  b.tck_cycle(0, 0);
+  b.tck_cycle(0, 0);
+  uint32_t idcode = 0;
+  for (unsigned i = 0; i < 32; i++) {
+    idcode |= uint32_t(b.tck_cycle(i == 15 || i == 31, 0)) << i;
+    if (i == 15) pause(4);
+  }
+  b.dr_update();
+  b.check(idcode == kIdcode, "idcode through pause-dr " + std::to_string(idcode));
+  b.check_status("after the paused scans");
+}
+
+// A second command four tck edges after the first, while the first still
+// crosses: the second is dropped and overrun is set, the first lands, and a
+// TAP reset clears the flag
+void overrun_back_to_back(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  const uint32_t value = 0x0BAD0B0E;
+  b.config_op(kCfgOpWrite, kCfgSeedBase + 1, value);
+  // straight from update-dr to a capture and update without a shift, which
+  // writes the captured read-back word back to its own address or reads
+  b.tck_cycle(1, 0);
+  b.tck_cycle(0, 0);
+  b.tck_cycle(1, 0);
+  b.tck_cycle(1, 0);
+  b.tck_cycle(0, 0);
+  b.model.config_write(kCfgSeedBase + 1, value);
+  b.run(100);
+  const Status s = b.read_status();
+  std::printf("  [%s] overrun %d\n", b.name.c_str(), s.overrun);
+  b.check(s.overrun, "cover point overrun not hit by a command four tck edges after another");
+  b.model.overrun = s.overrun;
+  b.check_status("after the back-to-back commands");
+  uint32_t seen = 0;
+  if (b.config_read(kCfgSeedBase + 1, seen)) b.check(seen == value, "first write lost");
+  b.trst();
+  b.run(100);
+  b.check_status("overrun cleared by trst_n");
+}
+
+// CONFIG reads outside the word map and past the check vector return zero
+void config_unmapped_reads(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  for (unsigned address : {0x04u, 0x0Fu, 0x70u, 0xDFu, kCfgCheckBase + b.config.mask_words(), 0xFFu}) {
+    uint32_t data = 1;
+    if (b.config_read(address, data))
+      b.check(data == 0, "config word " + std::to_string(address) + " reads " + std::to_string(data));
+  }
+  b.check_status("after the unmapped reads");
+}
+
+// an apply while the transition of the grant runs is refused with REFUSE_BUSY
+void apply_during_transition(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  b.configure_scan(kModeCompressed, session_length(b));
+  if (!b.authenticate(kLevelCompressed)) return;
+  if (!b.run_until([&] { return bool(b.top->quiesce_req); }, 4000)) return b.fail("no transition after the grant");
+  b.config_op(kCfgOpApply, 0, 0);
+  b.model.refusal = kRefuseBusy;
+  if (!b.wait_open(b.config.grant_to_open_limit() + 4000)) return b.fail("session did not open");
+  b.model.opened(b.model.entry());
+  run_patterns(b, 1);
+  StatusMask mask;
+  mask.refusal = true;
+  b.check_status("apply during the entry transition", mask);
+  abort_session(b);
+}
+
 }  // namespace
 
 std::vector<TestCase> all_tests() {
@@ -1715,6 +1835,10 @@ std::vector<TestCase> all_tests() {
   t.push_back({"responses_behind_nonce_draw", seed_responses_behind_nonce_draw, responses_behind_nonce_draw});
   t.push_back({"challenge_behind_response", seed_challenge_behind_response, challenge_behind_response});
   t.push_back({"advance_meets_level7", seed_advance_meets_level7, advance_meets_level7});
+  t.push_back({"tap_pause_states", seed_tap_pause_states, tap_pause_states});
+  t.push_back({"overrun_back_to_back", seed_overrun_back_to_back, overrun_back_to_back});
+  t.push_back({"config_unmapped_reads", seed_config_unmapped_reads, config_unmapped_reads});
+  t.push_back({"apply_during_transition", seed_apply_during_transition, apply_during_transition});
   t.push_back({"random_sessions_a", seed_random_sessions_a, random_sessions});
   t.push_back({"random_sessions_b", seed_random_sessions_b, random_sessions});
   t.push_back({"random_sessions_c", seed_random_sessions_c, random_sessions});
