@@ -422,6 +422,19 @@ Tests
    * - ``apply_during_transition``
      - an apply while the entry transition of a grant runs is refused with
        ``REFUSE_BUSY`` and the session opens as granted
+   * - ``otp_error_on_readback``, ``otp_error_on_pass``
+     - an OTP error on the read-back of the attempt, or on the pass-bit
+       program, of a correct RESPONSE: alarm and ``keystore_error``, no
+       grant and no quiesce, and the next challenge refused as locked
+   * - ``lifetime_lock_missing``
+     - sixteen failures in the log without the lock word, as a power cut
+       between the last attempt and the lock program leaves them: the next
+       challenge is refused as locked, the lock word is programmed and the
+       lock holds after boot
+   * - ``response_while_refusing``
+     - a RESPONSE while the TAP is locked for three failures and one with
+       the attempt log full: the OTP is not programmed for either, or a
+       used slot counts a failure, and the lock and the full log hold
    * - ``gate_level_smoke``
      - reads and drives the ports of ``bfs_top`` only, so that it also runs
        on the synthesized netlist: authentication at level 2, two

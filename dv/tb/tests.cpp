@@ -47,6 +47,10 @@ constexpr uint64_t seed_tap_pause_states = 0x7A950001;
 constexpr uint64_t seed_overrun_back_to_back = 0x0E4A0002;
 constexpr uint64_t seed_config_unmapped_reads = 0xC0F60003;
 constexpr uint64_t seed_apply_during_transition = 0xA9914004;
+constexpr uint64_t seed_otp_error_on_readback = 0x07BE0005;
+constexpr uint64_t seed_otp_error_on_pass = 0x07BE0006;
+constexpr uint64_t seed_lifetime_lock_missing = 0x1F1E0007;
+constexpr uint64_t seed_response_while_refusing = 0x4E5F0008;
 
 // error patterns of the record tests
 constexpr uint64_t seed_parity_error_pattern = 0x9A417E55;
@@ -1765,6 +1769,104 @@ void apply_during_transition(Bench &b) {
   abort_session(b);
 }
 
+// An OTP error on the read-back of the attempt (step 1) or on the pass-bit
+// program (step 2) of a correct RESPONSE: alarm and keystore_error, no grant,
+// and the TAP refuses the next challenge as locked
+void otp_error_in_response(Bench &b, unsigned step) {
+  if (!boot(b, kLcManufacturing)) return;
+  b.configure_scan(kModeCompressed, session_length(b));
+  const Challenge before = b.request_challenge(kLevelCompressed);
+  Challenge now;
+  if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce");
+  const AesBlock tag = expected_response(b.model.personality().test_key, now.nonce, now.device_id, kLevelCompressed);
+  b.otp.error_request = long(b.otp.accepted + step);
+  const uint64_t rise = b.pins.last_quiesce_rise;
+  const size_t events = b.otp.events.size();
+  b.send_response(tag);
+  b.run(800);
+  unsigned request = 0;
+  for (size_t i = events; i < b.otp.events.size(); i++) {
+    const OtpAgent::Event &e = b.otp.events[i];
+    if (e.response) continue;
+    if (request++ == step)
+      std::printf("  [%s] otp error on the %s of word %u\n", b.name.c_str(), e.write ? "program" : "read", e.addr);
+  }
+  b.read_status();
+  const Status s = b.read_status();
+  b.check(s.alarm && b.top->alarm_o && s.keystore_error, "no alarm or keystore_error after the otp error: " + s.describe());
+  b.check(!s.granted && b.pins.last_quiesce_rise == rise, "grant made after an otp error in the response");
+  b.request_challenge(kLevelCompressed);
+  b.run(400);
+  b.read_status();
+  b.check(b.read_status().refusal == kRefuseLocked, "tap not locked after an otp error in the response");
+}
+
+// Sixteen failures in the log without the lock word, as a power cut between
+// the last attempt and the lock program leaves them: the next challenge is
+// refused as locked and the lock word is programmed
+void lifetime_lock_missing(Bench &b) {
+  auto edit = [](OtpImage &image) {
+    for (unsigned s = 0; s < 16; s++) image[log_word(s)] |= attempt_bit(s);
+  };
+  OtpImage image = image_for(b, kLcManufacturing);
+  edit(image);
+  b.power_on(image);
+  if (!b.wait_boot()) return;
+  b.read_status();
+  const Status booted = b.read_status();
+  std::printf("  [%s] after boot: lifetime_fails %u, lock_permanent %d, lock word %08x\n", b.name.c_str(),
+              booted.lifetime_fails, booted.lock_permanent, b.otp.memory[kOtpLock]);
+  b.check(booted.lifetime_fails == 16, "lifetime_fails " + std::to_string(booted.lifetime_fails));
+  const Challenge before = b.read_challenge(true, kLevelCompressed);
+  b.run(800);
+  b.read_status();
+  const Status s = b.read_status();
+  b.check(b.otp.memory[kOtpLock] == 0xFFFFFFFF, "lock word not programmed");
+  b.check(s.lock_permanent && s.alarm && s.refusal == kRefuseLocked, "challenge not refused as locked: " + s.describe());
+  b.check(!b.read_challenge().valid || before.valid, "nonce issued with sixteen lifetime failures");
+  b.assert_rst();
+  b.run(20);
+  b.release_rst();
+  b.wait_boot();
+  b.check_status("the lock after boot");
+}
+
+// A RESPONSE while the TAP is locked for three failures, and one with the
+// attempt log full: no slot is programmed for it and the lock holds
+void response_while_refusing(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  for (int i = 0; i < 3; i++) {
+    AesBlock tag = wrong_tag(b);
+    b.authenticate(kLevelCompressed, false, &tag);
+    b.run(600);
+  }
+  b.check_status("after three failures");
+  unsigned slot = parse_log(b.otp.memory, 64).next_slot;
+  b.send_response(wrong_tag(b));
+  b.run(600);
+  b.read_status();
+  Status s = b.read_status();
+  unsigned used = parse_log(b.otp.memory, 64).next_slot - slot;
+  std::printf("  [%s] response while locked: %u slots used, power_fails %u, refusal %u\n", b.name.c_str(), used,
+              s.power_fails, s.refusal);
+  b.check(used == 0 || s.power_fails == 4, "a response while locked used a slot without counting a failure");
+  b.check(s.lock_power && s.mode == kModeLocked, "lock lost after a response while locked");
+
+  auto full = [](OtpImage &image) {
+    for (unsigned s = 0; s < 64; s++) image[log_word(s)] |= attempt_bit(s) | pass_bit(s);
+  };
+  if (!boot(b, kLcManufacturing, full)) return;
+  const OtpImage log_before = b.otp.memory;
+  b.send_response(wrong_tag(b));
+  b.run(600);
+  b.read_status();
+  s = b.read_status();
+  std::printf("  [%s] response with the log full: power_fails %u, refusal %u\n", b.name.c_str(), s.power_fails,
+              s.refusal);
+  b.check(b.otp.memory == log_before, "a response with the log full programmed the otp");
+  b.check(s.log_full && !s.granted, "log full or grant after a response with the log full: " + s.describe());
+}
+
 }  // namespace
 
 std::vector<TestCase> all_tests() {
@@ -1839,6 +1941,10 @@ std::vector<TestCase> all_tests() {
   t.push_back({"overrun_back_to_back", seed_overrun_back_to_back, overrun_back_to_back});
   t.push_back({"config_unmapped_reads", seed_config_unmapped_reads, config_unmapped_reads});
   t.push_back({"apply_during_transition", seed_apply_during_transition, apply_during_transition});
+  t.push_back({"otp_error_on_readback", seed_otp_error_on_readback, [](Bench &b) { otp_error_in_response(b, 1); }});
+  t.push_back({"otp_error_on_pass", seed_otp_error_on_pass, [](Bench &b) { otp_error_in_response(b, 2); }});
+  t.push_back({"lifetime_lock_missing", seed_lifetime_lock_missing, lifetime_lock_missing});
+  t.push_back({"response_while_refusing", seed_response_while_refusing, response_while_refusing});
   t.push_back({"random_sessions_a", seed_random_sessions_a, random_sessions});
   t.push_back({"random_sessions_b", seed_random_sessions_b, random_sessions});
   t.push_back({"random_sessions_c", seed_random_sessions_c, random_sessions});
