@@ -964,7 +964,8 @@ core's 32 cells plus 8.
        crossing, the abort-done interrupt
    * - ``abort_sources_compressed``
      - APB abort of a TAP compressed session while waiting for the
-       acknowledge (no flush follows), in the flush, in the flush check, in
+       acknowledge (no flush follows), in the dead cycles after it, in the
+       flush, in the flush check, in
        a mask, fill and shift tick, and at points over the first capture
        phase until one lands in its dead cycles and one between a launch and
        its capture pulse. A CONFIG abort is placed so that the whole window
@@ -1145,6 +1146,12 @@ unload shift of a seed and the first shift of the next.
      - ``lbist_abort_sources``
      - ``lbist_abort_sources``
      - ``scheduler_abort_phases``
+   * - dead cycles before the flush
+     -
+     - ``abort_sources_compressed``
+     -
+     -
+     -
    * - flush
      - ``abort_phases``
      - ``abort_sources_compressed``

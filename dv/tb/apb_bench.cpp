@@ -298,7 +298,7 @@ void SessionWatch::sample(Bench &b) {
 std::string SessionWatch::entry_label(const Bench &b) const {
   if (!b.top->quiesce_req) return "mission";
   if (!in_flush_) return "";
-  if (flush_shifts == 0) return b.top->quiesce_ack ? "quiesced" : "acknowledge";
+  if (flush_shifts == 0) return b.top->quiesce_ack ? "dead cycles" : "acknowledge";
   return flush_shifts <= b.config.max_chain_len ? "flush" : "verify";
 }
 

@@ -109,8 +109,8 @@ class LbistMonitor {
 class SessionWatch {
  public:
   void sample(Bench &bench);
-  // acknowledge, flush or verify up to the first shift after the flush, mission
-  // with quiesce_req low, otherwise empty
+  // acknowledge, dead cycles, flush or verify up to the first shift after the
+  // flush, mission with quiesce_req low, otherwise empty
   std::string entry_label(const Bench &bench) const;
   uint64_t flush_shifts = 0;
   bool capturing = false;

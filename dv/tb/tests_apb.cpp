@@ -1623,6 +1623,7 @@ void abort_sources_compressed(Bench &b) {
   b.top->quiesce_ack_block = 1;
   apb_abort("acknowledge", [&] { return bool(b.top->quiesce_req); }, 2);
   b.top->quiesce_ack_block = 0;
+  apb_abort("dead cycles", [&] { return b.top->quiesce_req && b.top->quiesce_ack && watch->flush_shifts == 0; }, 0);
   const uint64_t half = b.config.max_chain_len / 2;
   apb_abort("flush", [&] { return watch->flush_shifts > half; }, 0);
   apb_abort("verify", [&] { return watch->flush_shifts > b.config.max_chain_len + 16; }, 0);
@@ -1678,7 +1679,8 @@ void abort_sources_compressed(Bench &b) {
       return;
 
   print_cover(b, apb_hit, "apb abort of a tap compressed session",
-              {"acknowledge", "flush", "verify", "mask", "fill", "shift", "capture", "launch-capture"});
+              {"acknowledge", "dead cycles", "flush", "verify", "mask", "fill", "shift", "capture",
+               "launch-capture"});
   print_cover(b, tap_hit, "tap abort of a tap compressed session", {"verify"});
   print_cover(b, full_hit, "apb abort of a tap full-scan session", {"shift", "capture", "launch-capture"});
 }
