@@ -767,6 +767,11 @@ chain length L is the core's 32 cells unless the table says otherwise.
      - RESULT and bits 43 to 50 of STATUS_HI read over APB after boot,
        during a run, after a passing and a failing run, and after a refused
        table, which keeps the results of the last run
+   * - ``lbist_zero_length``
+     - a table of two seeds of two and three patterns with L = 0: each
+       pattern is its capture phase alone, the only shifts are those of the
+       two flushes, and the run passes with zero signatures, then fails
+       with first failing seed 1 when signature 1 is not zero
    * - ``lbist_abort_sources``
      - a table of two seeds of two patterns with L = 4. APB aborts while
        waiting for the acknowledge, in the entry flush, the flush check, a

@@ -20,6 +20,7 @@ constexpr uint64_t seed_lbist_random_a = 0x1B150001;
 constexpr uint64_t seed_lbist_random_b = 0x1B150002;
 constexpr uint64_t seed_gate_level_smoke = 0x6A7E5307;
 constexpr uint64_t seed_lbist_abort_sources = 0x1B15AB07;
+constexpr uint64_t seed_lbist_zero_length = 0x1B150000;
 constexpr uint32_t mission_secret[4] = {0x0BADF00D, 0x5EC0DE01, 0x7E57C0DE, 0x1234ABCD};
 
 constexpr uint64_t kCrossing = 16;
@@ -824,6 +825,55 @@ void lbist_random(Bench &b) {
   }
 }
 
+// With L = 0 a pattern is its capture phase alone and the unload has no
+// shift, so every signature is zero: the run passes with zero signatures
+// and fails on the seed whose signature is not zero
+void lbist_zero_length(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  LbistPlan plan = make_plan(b, {2, 3}, 1);
+  plan.length = 0;
+  plan.signatures.fill(0);
+  auto pulses = std::make_shared<unsigned>(0);
+  auto shifts = std::make_shared<uint64_t>(0);
+  b.monitors.push_back([pulses, shifts](Bench &bench) {
+    const unsigned cce = bench.top->core_clock_enable & 0xF;
+    if (!bench.top->core_scan_enable && cce != 0 && cce != 0xF) (*pulses)++;
+    if (bench.top->core_scan_enable && cce == 0xF) (*shifts)++;
+  });
+  auto run = [&](const std::string &where, bool grant, const LbistPlan &table, bool pass, unsigned first_fail) {
+    load_plan(b, table);
+    *pulses = 0;
+    *shifts = 0;
+    const uint64_t start = b.cycle;
+    if (grant) {
+      if (!b.authenticate(kLevelLbist)) return false;
+    } else {
+      b.config_op(kCfgOpApply, 0, 0);
+    }
+    b.pins.close();
+    const BfsModel::Entry entry = b.model.entry();
+    if (!b.run_until([&] { return b.pins.mission() && b.pins.last_quiesce_rise > start && b.pins.mission_since > start; },
+                     4 * b.config.flush_length() + 8000)) {
+      b.fail(where + ": no mission after the run");
+      return false;
+    }
+    const unsigned expected = 2 * CoreModel::kGroups * unsigned(table.total());
+    std::printf("  [%s] %s: %u capture pulses, %llu shifts\n", b.name.c_str(), where.c_str(), *pulses,
+                (unsigned long long)*shifts);
+    b.check(*pulses == expected, where + ": " + std::to_string(*pulses) + " capture pulses, expected " +
+                                     std::to_string(expected));
+    b.check(*shifts == 2ull * b.config.flush_length(), where + ": " + std::to_string(*shifts) + " shifts");
+    b.model.opened(entry);
+    b.model.lbist_finished(pass, first_fail);
+    b.model.flush_passed();
+    b.read_status();
+    return b.check_status(where);
+  };
+  if (!run("zero signatures", true, plan, true, 0)) return;
+  plan.signatures[1] = 1;
+  run("seed 1 signature not zero", false, plan, false, 1);
+}
+
 // APB aborts of a TAP LBIST session in every phase, and CONFIG aborts in the
 // acknowledge wait, the flush check and the compare between two seeds, which
 // lbist_abort_phases does not aim at
@@ -1121,6 +1171,7 @@ void add_lbist_tests(std::vector<TestCase> &t) {
   t.push_back({"lbist_random_a", seed_lbist_random_a, lbist_random});
   t.push_back({"lbist_random_b", seed_lbist_random_b, lbist_random});
   t.push_back({"lbist_abort_sources", seed_lbist_abort_sources, lbist_abort_sources});
+  t.push_back({"lbist_zero_length", seed_lbist_zero_length, lbist_zero_length});
   t.push_back({"gate_level_smoke", seed_gate_level_smoke, gate_level_smoke});
 }
 
