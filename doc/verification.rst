@@ -435,6 +435,11 @@ Tests
      - a RESPONSE while the TAP is locked for three failures and one with
        the attempt log full: the OTP is not programmed for either, or a
        used slot counts a failure, and the lock and the full log hold
+   * - ``trst_during_cmac``
+     - ``trst_n`` 2 and 40 cycles after the last entropy word of a nonce,
+       while its expected response and session key are computed: the nonce
+       is dead after the reset, and a later grant opens a session checked
+       under its own session key
    * - ``gate_level_smoke``
      - reads and drives the ports of ``bfs_top`` only, so that it also runs
        on the synthesized netlist: authentication at level 2, two

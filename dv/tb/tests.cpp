@@ -51,6 +51,7 @@ constexpr uint64_t seed_otp_error_on_readback = 0x07BE0005;
 constexpr uint64_t seed_otp_error_on_pass = 0x07BE0006;
 constexpr uint64_t seed_lifetime_lock_missing = 0x1F1E0007;
 constexpr uint64_t seed_response_while_refusing = 0x4E5F0008;
+constexpr uint64_t seed_trst_during_cmac = 0x7C4A0009;
 
 // error patterns of the record tests
 constexpr uint64_t seed_parity_error_pattern = 0x9A417E55;
@@ -1867,6 +1868,30 @@ void response_while_refusing(Bench &b) {
   b.check(s.log_full && !s.granted, "log full or grant after a response with the log full: " + s.describe());
 }
 
+// trst_n a few cycles after the last entropy word of a nonce, while the
+// expected response and the session key are still computed: the nonce is
+// killed, and the next grant's response and session key are those of its
+// own nonce
+void trst_during_cmac(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  b.entropy.valid_probability = 1.0;
+  for (unsigned delay : {2u, 40u}) {
+    const uint64_t issued = b.entropy.issued;
+    b.request_challenge(kLevelCompressed);
+    if (!b.run_until([&] { return b.entropy.issued > issued; }, 4000)) return b.fail("no nonce drawn");
+    b.run(delay);
+    b.trst();
+    b.run(200);
+    b.read_challenge();
+    b.check(!b.read_challenge().valid, "nonce live after trst_n");
+    b.check_status("trst_n " + std::to_string(delay) + " cycles after the nonce");
+  }
+  b.entropy.valid_probability = 0.6;
+  if (!open_session(b, kLevelCompressed, kModeCompressed)) return;
+  run_patterns(b, 1);
+  abort_session(b);
+}
+
 }  // namespace
 
 std::vector<TestCase> all_tests() {
@@ -1945,6 +1970,7 @@ std::vector<TestCase> all_tests() {
   t.push_back({"otp_error_on_pass", seed_otp_error_on_pass, [](Bench &b) { otp_error_in_response(b, 2); }});
   t.push_back({"lifetime_lock_missing", seed_lifetime_lock_missing, lifetime_lock_missing});
   t.push_back({"response_while_refusing", seed_response_while_refusing, response_while_refusing});
+  t.push_back({"trst_during_cmac", seed_trst_during_cmac, trst_during_cmac});
   t.push_back({"random_sessions_a", seed_random_sessions_a, random_sessions});
   t.push_back({"random_sessions_b", seed_random_sessions_b, random_sessions});
   t.push_back({"random_sessions_c", seed_random_sessions_c, random_sessions});
