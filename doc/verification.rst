@@ -1223,6 +1223,382 @@ and between a launch and its capture. A CONFIG abort does not end a CPU run. ``a
 that in the entry flush, a shift, a capture phase, an unload and the exit
 flush, and ``result_of_tap_run`` once in a run.
 
+The cover points below are ``cover property`` statements in the RTL. Each
+must be hit at least once over the test command, in any instance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - module
+     - what it shows
+     - test that hits it
+   * - ``cp_record_clean``
+     - ``bfs_rs_forney``
+     - a record decoded with no error
+     - ``unit-rsdec``, ``unit-syndrome``
+   * - ``cp_record_corrected``
+     - ``bfs_rs_forney``
+     - a record corrected with 1 to ``RS_T`` - 1 errors
+     - ``unit-rsdec``, ``unit-syndrome``
+   * - ``cp_record_corrected_limit``
+     - ``bfs_rs_forney``
+     - a record corrected with exactly ``RS_T`` errors
+     - ``unit-rsdec``, ``unit-syndrome``
+   * - ``cp_record_parity_only``
+     - ``bfs_rs_forney``
+     - a record corrected with every error in its parity bytes
+     - ``unit-rsdec``, ``unit-syndrome``
+   * - ``cp_record_root_count``
+     - ``bfs_rs_forney``
+     - a record refused because the number of roots differs from
+       ``deg Lambda`` (``RS_T`` + 1 errors and more)
+     - ``unit-rsdec``, ``unit-syndrome``
+   * - ``cp_record_omega_degree``
+     - ``bfs_rs_forney``
+     - a record refused by ``deg Omega >= deg Lambda`` alone
+     - ``unit-rsdec``
+   * - ``cp_boot_manufacturing``, ``cp_boot_personalized``,
+       ``cp_boot_field``, ``cp_boot_returned``
+     - ``bfs_keystore``
+     - the key-store load completes with each effective lifecycle
+     - ``unit-syndrome``
+   * - ``cp_request_waits_for_engine``
+     - ``bfs_cmac``
+     - a CMAC engine request held while the engine serves the keystream,
+       before the subkey block or the last block, when none of the
+       sequencer's own blocks is in the engine
+     - ``unit-cmac``
+
+The hits were read from coverage builds of ``unit-rsdec`` at ``RS_T`` 2, 4
+and 8, of ``unit-syndrome`` at ``RS_T`` 4 and of ``unit-cmac``. Every point
+in the table was hit by the tests named there. ``unit-rsdec`` hit
+``cp_record_omega_degree`` once for each of its omega degree words (6, 8 and
+8 times), and ``unit-syndrome`` hit every lifecycle at boot. ``unit-rsdec``
+at ``RS_T`` 3, ``unit-syndrome`` at the other points and the top-level tests
+were not read.
+
+Formal proofs
+-------------
+
+``make formal`` runs every proof with SymbiYosys. Each proof reads the RTL
+unchanged through a wrapper in ``dv/formal/<proof>/`` that holds the
+assumptions and the assertions, and each proved property is also a
+concurrent assertion of its module, so that it runs in every simulation. A
+proof fails its target unless every task ends in PASS within its time limit.
+
+The key-equation solver is proved by ``make formal-solver`` with free
+syndromes and a free start, after a reset in the first cycle. The only
+assumption is that a start never comes while a result is pending, which the
+key store meets because the syndromes of two records are at least one
+record apart. The reset is asynchronous and is sampled at the clock by
+``async2sync``. The seven properties of one size are proved together by
+k-induction with the smtbmc engine and yices, so the run time is given once
+per size. The times are wall-clock seconds on 8 cores that other jobs
+shared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - unit
+     - size
+     - unbounded or depth
+     - result
+     - run time
+   * - ``d1 > d2 >= d`` at the top of each outer iteration (the load and
+       every swap)
+     - ``bfs_rs_solver``
+     - ``RS_T`` 2 and 4
+     - unbounded, k-induction of depth 12 and 22
+     - proved
+     - 4 s and 101 s for all seven
+   * - ``deg Lambda2 = 2T - d1 > deg Lambda1`` at the top of each outer
+       iteration
+     - ``bfs_rs_solver``
+     - ``RS_T`` 2 and 4
+     - unbounded
+     - proved
+     - with the row above
+   * - ``deg Lambda1 = 2T - d2 > deg Lambda2`` after every update
+     - ``bfs_rs_solver``
+     - ``RS_T`` 2 and 4
+     - unbounded
+     - proved
+     - with the row above
+   * - ``d1`` strictly falls at each step
+     - ``bfs_rs_solver``
+     - ``RS_T`` 2 and 4
+     - unbounded
+     - proved
+     - with the row above
+   * - at most ``2 x RS_T`` steps with ``d1 >= RS_T`` per solve
+     - ``bfs_rs_solver``
+     - ``RS_T`` 2 and 4
+     - unbounded
+     - proved
+     - with the row above
+   * - busy for fewer than ``5 x RS_T`` cycles per solve
+     - ``bfs_rs_solver``
+     - ``RS_T`` 2 and 4
+     - unbounded
+     - proved
+     - with the row above
+   * - the returned ``Lambda`` is not zero
+     - ``bfs_rs_solver``
+     - ``RS_T`` 2 and 4
+     - unbounded
+     - proved
+     - with the row above
+
+Both bounds are tight at ``RS_T`` 2, where the same proof fails with a trace
+for a limit of ``2 x RS_T - 1`` steps or of fewer than ``5 x RS_T - 1``
+cycles. The solver's remaining
+assertions, ``deg(b Lambda1 mod x^2T) < d1`` after every update and the key
+equation ``deg(b Lambda mod x^2T) < RS_T`` at the finish, are checked in
+simulation only. With them in the proof at ``RS_T`` 2, neither yices nor
+bitwuzla finished the base case within five minutes, and the bounded check
+of abc bmc3 did not get past the fourth cycle in five minutes, because each
+step multiplies two free polynomials over GF(2^8).
+
+The cover points below are SVA cover properties in the RTL. The abort points
+sit in ``bfs_top``, which sees both sources. An abort counts as an APB abort
+when the register block has issued one since the sequencer last took an
+abort and the scheduler has not yet reported it done, otherwise as a TAP abort (a CONFIG abort, a TAP reset or a grant
+expiry). Its phase is that of the sequencer, the capture sequencer or the
+LBIST engine in the cycle in which the sequencer takes it. The tests named
+were seen to hit each point in a run of every test of the default point and
+of ``unit-scanpath`` with cover counting on. No test hits the three points
+marked as a known issue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - module
+     - what it shows
+     - test that hits it
+   * - ``cp_abort_ack_wait_tap``
+     - ``bfs_top``
+     - abort from the TAP side while the sequencer waits for ``quiesce_ack``
+     - ``abort_phases``
+   * - ``cp_abort_ack_wait_apb``
+     - ``bfs_top``
+     - APB abort while the sequencer waits for ``quiesce_ack``
+     - ``scheduler_abort_phases``, ``abort_meets_grant``
+   * - ``cp_abort_entry_flush_tap``
+     - ``bfs_top``
+     - abort from the TAP side in the flush of an entry
+     - ``abort_in_entry_flush``, ``abort_phases``, ``lbist_abort_phases``
+   * - ``cp_abort_entry_flush_apb``
+     - ``bfs_top``
+     - APB abort in the flush of an entry
+     - ``scheduler_abort_phases``, ``abort_meets_grant``
+   * - ``cp_abort_verify_tap``
+     - ``bfs_top``
+     - abort from the TAP side in the check after the flush
+     - ``abort_at_entry_commit``
+   * - ``cp_abort_verify_apb``
+     - ``bfs_top``
+     - APB abort in the check after the flush
+     - none (known issue)
+   * - ``cp_abort_mask_tap``
+     - ``bfs_top``
+     - abort from the TAP side in a mask tick
+     - ``abort_phases``
+   * - ``cp_abort_mask_apb``
+     - ``bfs_top``
+     - APB abort in a mask tick
+     - ``apb_run_and_abort``, ``apb_random_c``
+   * - ``cp_abort_fill_tap``
+     - ``bfs_top``
+     - abort from the TAP side in a fill tick
+     - ``abort_phases``
+   * - ``cp_abort_fill_apb``
+     - ``bfs_top``
+     - APB abort in a fill tick
+     - ``tap_and_apb_abort``
+   * - ``cp_abort_shift_tap``
+     - ``bfs_top``
+     - abort from the TAP side in a shift tick of a pattern
+     - ``abort_phases``, ``lbist_abort_phases``
+   * - ``cp_abort_shift_apb``
+     - ``bfs_top``
+     - APB abort in a shift tick of a pattern
+     - ``apb_abort_tap_session``, ``scheduler_abort_phases``
+   * - ``cp_abort_launch_tap``
+     - ``bfs_top``
+     - abort from the TAP side whose stop reaches the pins with a launch pulse, so that its capture pulse is blocked
+     - ``abort_phases``, ``lbist_abort_phases``
+   * - ``cp_abort_launch_apb``
+     - ``bfs_top``
+     - the same for an APB abort
+     - ``lbist_apb_abort_capture``, ``scheduler_abort_phases``
+   * - ``cp_abort_capture_tap``
+     - ``bfs_top``
+     - abort from the TAP side in a capture phase
+     - ``abort_phases``, ``lbist_abort_phases``
+   * - ``cp_abort_capture_apb``
+     - ``bfs_top``
+     - APB abort in a capture phase
+     - ``lbist_apb_abort_capture``, ``scheduler_abort_phases``
+   * - ``cp_abort_unload_tap``
+     - ``bfs_top``
+     - abort from the TAP side in an LBIST unload
+     - ``lbist_abort_phases``
+   * - ``cp_abort_unload_apb``
+     - ``bfs_top``
+     - APB abort in an LBIST unload
+     - ``scheduler_abort_phases``
+   * - ``cp_abort_seed_compare_tap``
+     - ``bfs_top``
+     - abort from the TAP side while the LBIST engine compares a seed's signature
+     - none (known issue)
+   * - ``cp_abort_seed_compare_apb``
+     - ``bfs_top``
+     - APB abort while the LBIST engine compares a seed's signature
+     - none (known issue)
+   * - ``cp_abort_exit_flush_tap``
+     - ``bfs_top``
+     - abort from the TAP side in the flush of an exit
+     - ``lbist_abort_phases``, ``tlr_in_entry_flush``
+   * - ``cp_abort_exit_flush_apb``
+     - ``bfs_top``
+     - APB abort in the flush of an exit
+     - ``scheduler_abort_phases``, ``tap_and_apb_abort``
+   * - ``cp_keystream_stall_tick``
+     - ``bfs_scan_port``
+     - a tick inside a pattern is due but withheld because no keystream is
+       offered
+     - ``unit-scanpath`` (keystream stalls)
+   * - ``cp_keystream_stall_boundary``
+     - ``bfs_scan_port``
+     - the first tick of a compressed pattern is due but withheld for its
+       keystream or its butterfly control
+     - ``keystream_underrun``, ``scramble_compressed``
+   * - ``cp_fifo_full``
+     - ``bfs_keystream``
+     - all four blocks of the stream 0 FIFO are held
+     - ``scramble_compressed``, ``keystream_underrun``
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on small wrappers in ``dv/formal``. Each
+wrapper instantiates the units at the size given below, applies the reset in
+the first cycle and leaves it free afterwards (``async2sync`` samples it at
+the clock), and leaves every other input free unless an assumption below
+restricts it. The RTL is read with ``SYNTHESIS`` defined, and each property
+is also a concurrent assertion of the same name in the RTL, where it runs in
+every simulation: in ``bfs_transition_seq``, ``bfs_scan_port`` and
+``bfs_keystream``, and in ``bfs_top`` for the properties that span the
+sequencer and the scan port. An undecided proof, a time-out or a missing
+engine fails the target.
+
+The sequencer and the scan port proof drive the sequencer with arbitrary
+requests, acknowledges, bank bits and core outputs. The active settings change
+only in the cycle after a commit, as the active copy does. The flush
+properties define a verified flush at the core ports, independently of the
+check vector: since the sequencer last started a flush, the core has shifted
+``MAX_CHAIN_LEN + FLUSH_VERIFY`` times in a row with every clock enable and
+zero chain inputs, the last ``FLUSH_VERIFY`` of them with zero chain outputs.
+The abort bound is counted from the
+cycle in which the sequencer takes the abort until it is in mission (or
+holds the core after a failed check), so a second abort does not restart it.
+``quiesce_req`` falls one cycle later, unless an entry is taken in that
+cycle.
+
+The keystream proof models the AES engine with at most two blocks in flight
+and results in order. The session key is non-zero, and neither counter
+reaches 2^64 - 1 (2^64 blocks at 20 cycles each are far beyond any session).
+A key is the value of ``key_o`` from the cycle it is taken until it changes,
+so one key covers one load between two clears. That the session key differs
+between grants is a property of the authenticator's nonce, not of this unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - unit
+     - size
+     - unbounded or depth
+     - result
+     - run time
+   * - ``abort_bound_a``: an abort reaches mission or the held core within
+       ``MAX_CHAIN_LEN + FLUSH_VERIFY + 32`` cycles, or
+       ``(MAX_CHAIN_LEN + FLUSH_VERIFY) x SHIFT_DIV + 32`` when the flush
+       at the shift rate is selected in its window
+     - ``bfs_transition_seq``
+     - ``MAX_CHAIN_LEN`` 8, ``FLUSH_VERIFY`` 4, ``SHIFT_DIV`` 4
+     - unbounded (abc pdr)
+     - proved
+     - 129 (87)
+   * - ``quiesce_cover_a``, ``held_closed_a``, ``check_window_a``,
+       ``stop_run_a``, ``lbist_closed_a``: scan enable and flush only while
+       ``quiesce_req`` is high, a held core closed with its enables at zero
+       and no run, the check window inside the flush, no run with a stop, no
+       open pin in LBIST
+     - ``bfs_transition_seq``
+     - as above
+     - unbounded (abc pdr)
+     - proved
+     - in the run above
+   * - ``pins_closed_a``: no strobe and a zero ``scan_out`` in the cycle
+       after the pins were closed
+     - ``bfs_transition_seq`` and ``bfs_scan_port``
+     - 8 chains, 2 channels, ``MAX_CHAIN_LEN`` 4, ``FLUSH_VERIFY`` 2, 2
+       capture groups, ``SHIFT_DIV`` 4, L at most 4, F below 8
+     - unbounded (abc pdr)
+     - proved
+     - 58 (32)
+   * - ``commit_boundary_a``: a commit only while no pattern runs, with no
+       strobe and the core enables at zero
+     - ``bfs_transition_seq`` and ``bfs_scan_port``
+     - as above
+     - unbounded (abc pdr)
+     - proved
+     - in the run above
+   * - ``pins_after_flush_a``: no strobe, ``scan_out`` bit, run or commit
+       before a verified flush
+     - ``bfs_transition_seq`` and ``bfs_scan_port``
+     - as above
+     - unbounded (abc pdr)
+     - proved
+     - 214 (141)
+   * - ``counter_issue_unique_a``: no counter value twice under one key, per
+       stream, with the lemmas ``request_counter_a`` and
+       ``counter_above_a``
+     - ``bfs_keystream``
+     - 64 chains, 2 channels
+     - unbounded (k-induction, depth 20)
+     - proved
+     - 21 (9)
+   * - ``cleared_a``: in the cycle after a clear the key, ``key_o``, both
+       counters, the four FIFO blocks, the tick bits, the stream 1 staging,
+       next and current control are zero and nothing is offered
+     - ``bfs_keystream``
+     - 64 chains, 2 channels
+     - unbounded (abc pdr)
+     - proved
+     - 50 (26)
+   * - ``fifo_push_a``, ``fifo_pop_a``, ``fifo_count_a``: the FIFO neither
+       overflows nor underflows
+     - ``bfs_keystream``
+     - 64 chains, 2 channels
+     - unbounded (abc pdr)
+     - proved
+     - in the run above
+
+The run times are wall-clock seconds of one ``make -j2 formal`` on a shared
+8-core machine at a load average of about 16, with the CPU seconds in
+parentheses. The whole target took 216 seconds and 255 CPU seconds. The
+property directed engine varies from run to run: the sequencer proof took 24
+CPU seconds in an earlier run of the same proof. The scan port proof runs at
+a shorter flush than the sequencer proof (``MAX_CHAIN_LEN`` 4 against 8),
+with two capture groups and the limits on L and F, because at
+``MAX_CHAIN_LEN`` 8, ``FLUSH_VERIFY`` 4, four groups and free settings the
+engine had not closed it after ten minutes.
+
 Results
 -------
 
@@ -1286,6 +1662,17 @@ The correcting decoder is also tested by ``unit-rsdec`` and through the
 key-store load of ``unit-syndrome``. The tests with corrupted records
 check the status, the challenge and the session against the model booted
 from the corrupted image.
+
+``unit-rsdec`` also decodes words that only the degree test of Omega
+refuses. At ``RS_T`` 2 and 3 random search among ``RS_T`` + 1 to
+``2 x RS_T`` errors finds them. Above that they are too rare, so at
+``RS_T`` 4 and 8 the vector generator builds eight from their key equation.
+It draws a locator of degree v below ``RS_T`` with v roots inside the record
+and an Omega of degree v to ``RS_T`` - 1 with no root in common, takes the
+syndromes as Omega / Lambda mod x^(2 x ``RS_T``), and solves the error values
+on ``2 x RS_T`` random positions from them. galois and reedsolo must both
+refuse each word, and the test fails unless such words are present and the
+decoder refuses every one.
 
 Layout
 ------

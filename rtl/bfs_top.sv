@@ -707,6 +707,147 @@ module bfs_top
   // the access phase already reported the outcome of every cpu bank write
   cpu_write_never_refused_a :
   assert property (@(posedge clk) disable iff (!sys_rst_n) !cfg_write_refused[BANK_CPU]);
+
+  // flush as seen at the core: a shift with every enable and zero chain inputs, the
+  // last FLUSH_VERIFY of them with zero chain outputs; any other clock of the core ends it
+  localparam int unsigned FLUSH_TOTAL = flush_length(CFG);
+  localparam int unsigned RUN_WIDTH = $clog2(FLUSH_TOTAL + 1);
+  localparam logic [RUN_WIDTH-1:0] FLUSH_RUN = RUN_WIDTH'(FLUSH_TOTAL);
+  localparam logic [RUN_WIDTH-1:0] VERIFY_RUN = RUN_WIDTH'(CFG.FLUSH_VERIFY);
+
+  logic core_shift;
+  logic [RUN_WIDTH-1:0] zero_in_q;
+  logic [RUN_WIDTH-1:0] zero_out_q;
+  logic flushed_q;
+
+  assign core_shift = core_scan_enable && core_clock_enable == '1 && chain_in == '0;
+
+  always_ff @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
+      zero_in_q  <= '0;
+      zero_out_q <= '0;
+      flushed_q  <= 1'b0;
+    end else begin
+      if (core_clock_enable != '0 && !core_shift) begin
+        zero_in_q  <= '0;
+        zero_out_q <= '0;
+      end else if (core_shift) begin
+        if (zero_in_q != FLUSH_RUN) zero_in_q <= zero_in_q + 1'b1;
+        if (chain_out != '0) zero_out_q <= '0;
+        else if (zero_out_q != VERIFY_RUN) zero_out_q <= zero_out_q + 1'b1;
+      end
+
+      if (scan_ctrl.flush_clear) flushed_q <= 1'b0;
+      else if (zero_in_q == FLUSH_RUN && zero_out_q == VERIFY_RUN) flushed_q <= 1'b1;
+    end
+  end
+
+  // no pin bit, pattern or commit before the core is seen flushed
+  pins_after_flush_a :
+  assert property (@(posedge clk) disable iff (!sys_rst_n)
+      scan_strobe || scan_out != '0 || scan_ctrl.run || commit |-> flushed_q);
+
+  // commit at a pattern boundary, with the core at rest
+  commit_boundary_a :
+  assert property (@(posedge clk) disable iff (!sys_rst_n)
+      commit |-> scan_stat.idle && !scan_strobe && core_clock_enable == '0);
+
+  // abort source: an APB abort since the last abort taken by the sequencer,
+  // otherwise the TAP side (CONFIG abort, TAP reset or grant expiry)
+  logic abort_taken;
+  logic apb_abort_seen_q;
+  logic abort_tap;
+  logic abort_apb;
+  logic abort_tap_q;
+  logic abort_apb_q;
+  logic [CFG.CAPTURE_GROUPS-1:0] clock_enable_q;
+  logic launch_at_pins;
+
+  assign abort_taken = trans_req_valid && trans_req_ready && trans_req.kind == TRANS_ABORT;
+  assign abort_apb   = abort_taken && apb_abort_seen_q;
+  assign abort_tap   = abort_taken && !apb_abort_seen_q;
+
+  always_ff @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
+      apb_abort_seen_q <= 1'b0;
+      abort_tap_q <= 1'b0;
+      abort_apb_q <= 1'b0;
+      clock_enable_q <= '0;
+    end else begin
+      if (cpu_abort) apb_abort_seen_q <= 1'b1;
+      else if (abort_taken || abort_done) apb_abort_seen_q <= 1'b0;
+      abort_tap_q <= abort_tap;
+      abort_apb_q <= abort_apb;
+      clock_enable_q <= core_clock_enable;
+    end
+  end
+
+  // phase of the abort, in the cycle the sequencer takes it
+  logic in_mask;
+  logic in_fill;
+  logic in_shift;
+  logic in_capture;
+  logic in_unload;
+
+  assign in_mask = u_scan_port.u_capture_seq.phase_q == PHASE_MASK;
+  assign in_fill = u_scan_port.u_capture_seq.phase_q == PHASE_FILL;
+  assign in_shift = u_scan_port.u_capture_seq.phase_q == PHASE_SHIFT &&
+      !u_scan_port.u_capture_seq.unload_q;
+  assign in_capture = u_scan_port.u_capture_seq.phase_q == PHASE_CAPTURE;
+  assign in_unload = u_scan_port.u_capture_seq.phase_q == PHASE_SHIFT &&
+      u_scan_port.u_capture_seq.unload_q;
+
+  // the stop of an abort taken in the cycle before a launch pulse at the pins
+  // blocks the capture pulse that would follow it
+  assign launch_at_pins = !core_scan_enable && $onehot(
+      core_clock_enable
+  ) && (core_clock_enable & clock_enable_q) == '0;
+
+  cp_abort_ack_wait_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && u_transition_seq.in_ack_wait);
+  cp_abort_ack_wait_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && u_transition_seq.in_ack_wait);
+  cp_abort_entry_flush_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && u_transition_seq.in_entry_flush);
+  cp_abort_entry_flush_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && u_transition_seq.in_entry_flush);
+  cp_abort_verify_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && u_transition_seq.in_verify);
+  cp_abort_verify_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && u_transition_seq.in_verify);
+  cp_abort_mask_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && in_mask);
+  cp_abort_mask_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && in_mask);
+  cp_abort_fill_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && in_fill);
+  cp_abort_fill_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && in_fill);
+  cp_abort_shift_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && in_shift);
+  cp_abort_shift_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && in_shift);
+  cp_abort_launch_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap_q && launch_at_pins);
+  cp_abort_launch_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb_q && launch_at_pins);
+  cp_abort_capture_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && in_capture);
+  cp_abort_capture_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && in_capture);
+  cp_abort_unload_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && in_unload);
+  cp_abort_unload_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && in_unload);
+  cp_abort_seed_compare_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && u_lbist.in_seed_compare);
+  cp_abort_seed_compare_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && u_lbist.in_seed_compare);
+  cp_abort_exit_flush_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && u_transition_seq.in_exit_flush);
+  cp_abort_exit_flush_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && u_transition_seq.in_exit_flush);
+  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

@@ -48,14 +48,16 @@ module bfs_transition_seq
 );
 
   localparam int unsigned FLUSH_TOTAL = flush_length(CFG);
-  localparam int unsigned COUNT_WIDTH = $clog2(FLUSH_TOTAL + 1) > 8 ? $clog2(FLUSH_TOTAL + 1) : 8;
+  localparam int unsigned FLUSH_COUNT_WIDTH = $clog2(FLUSH_TOTAL + 1);
+  localparam int unsigned LIMIT_WIDTH = $bits(active_i.quiesce_limit);
+  localparam int unsigned COUNT_WIDTH =
+      FLUSH_COUNT_WIDTH > LIMIT_WIDTH ? FLUSH_COUNT_WIDTH : LIMIT_WIDTH;
   localparam int unsigned RATE_WIDTH = $clog2(CFG.SHIFT_DIV + 1);
   localparam logic [COUNT_WIDTH-1:0] LAST_SHIFT = COUNT_WIDTH'(FLUSH_TOTAL - 1);
   localparam logic [COUNT_WIDTH-1:0] CHECK_START = COUNT_WIDTH'(CFG.MAX_CHAIN_LEN);
   localparam logic [RATE_WIDTH-1:0] SLOW_RELOAD = RATE_WIDTH'(CFG.SHIFT_DIV - 1);
 
-  // the scan port makes the check vector final 4 cycles after the last shift,
-  // and one more cycle registers its reduction
+  // the check vector is final 4 cycles after the last shift, and its OR one cycle later
   localparam logic [COUNT_WIDTH-1:0] CHECK_WAIT = COUNT_WIDTH'(4);
 
   // run falls, then the capture sequencer needs two cycles to show it
@@ -489,11 +491,14 @@ module bfs_transition_seq
   // disable iff is not a synchronous use of the reset
   /* verilator lint_off SYNCASYNCNET */
   localparam int unsigned ABORT_BOUND = FLUSH_TOTAL + 32;
+  localparam int unsigned SLOW_ABORT_BOUND = FLUSH_TOTAL * CFG.SHIFT_DIV + 32;
+  localparam int unsigned AGE_WIDTH = $clog2(SLOW_ABORT_BOUND + 1) + 1;
 
   logic [COUNT_WIDTH:0] shifts_seen_q;
   logic verified_q;
-  logic [COUNT_WIDTH:0] abort_age_q;
+  logic [AGE_WIDTH-1:0] abort_age_q;
   logic abort_running_q;
+  logic abort_slow_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -501,6 +506,7 @@ module bfs_transition_seq
       verified_q <= 1'b0;
       abort_age_q <= '0;
       abort_running_q <= 1'b0;
+      abort_slow_q <= 1'b0;
     end else begin
       if (scan_ctrl_o.flush_clear) shifts_seen_q <= '0;
       else if (scan_ctrl_o.flush_shift) shifts_seen_q <= shifts_seen_q + 1'b1;
@@ -508,14 +514,19 @@ module bfs_transition_seq
       if (scan_ctrl_o.flush_clear) verified_q <= 1'b0;
       else if (state_q == ST_CHECK && count_q == CHECK_WAIT && !any_check_q) verified_q <= 1'b1;
 
-      if (abort && !slow_q && !active_i.flush_slow) begin
+      // the age runs from the first abort, and a flush at the shift rate in its
+      // window allows the longer bound
+      if (abort_running_q && !(state_q inside {ST_MISSION, ST_HELD})) begin
+        if (abort_age_q != '1) abort_age_q <= abort_age_q + 1'b1;
+        abort_slow_q <= abort_slow_q || slow_q;
+      end else if (abort) begin
         abort_running_q <= 1'b1;
-        abort_age_q <= '0;
-      end else if (state_q inside {ST_MISSION, ST_HELD}) begin
+        abort_age_q <= AGE_WIDTH'(1);
+        abort_slow_q <= slow_q;
+      end else begin
         abort_running_q <= 1'b0;
         abort_age_q <= '0;
-      end else if (abort_running_q) begin
-        abort_age_q <= abort_age_q + 1'b1;
+        abort_slow_q <= 1'b0;
       end
     end
   end
@@ -529,9 +540,15 @@ module bfs_transition_seq
   open_after_check_a :
   assert property (@(posedge clk) disable iff (!rst_n) scan_ctrl_o.open |-> verified_q);
 
-  // abort bound at the full-rate flush
+  // abort bound, mission or the held core
   abort_bound_a :
-  assert property (@(posedge clk) disable iff (!rst_n) abort_age_q <= (COUNT_WIDTH + 1)'(ABORT_BOUND));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_running_q && !(state_q inside {ST_MISSION, ST_HELD}) |->
+      abort_age_q < AGE_WIDTH'(abort_slow_q ? SLOW_ABORT_BOUND : ABORT_BOUND));
+
+  // patterns run only after a passing check
+  run_after_check_a :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_ctrl_o.run |-> verified_q);
 
   // scan enable and flush only while quiesced
   quiesce_cover_a :
@@ -559,7 +576,18 @@ module bfs_transition_seq
 
   held_closed_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      core_held_o |-> scan_ctrl_o.hold && !scan_ctrl_o.open && quiesce_req_o);
+      core_held_o |-> scan_ctrl_o.hold && !scan_ctrl_o.open && !scan_ctrl_o.run && quiesce_req_o);
+
+  // phases named for the abort cover points of the top level
+  logic in_ack_wait;
+  logic in_entry_flush;
+  logic in_verify;
+  logic in_exit_flush;
+
+  assign in_ack_wait = state_q == ST_QUIESCE;
+  assign in_entry_flush = state_q == ST_FLUSH && target_open_q;
+  assign in_verify = state_q == ST_CHECK;
+  assign in_exit_flush = state_q == ST_FLUSH && !target_open_q && !booting_q;
 `endif
 
 endmodule
