@@ -783,8 +783,9 @@ chain length L is the core's 32 cells unless the table says otherwise.
        shift tick, the dead cycles of a capture phase, the unload, between
        the last unload shift of seed 0 and the first shift of seed 1, and
        the exit flush. CONFIG aborts while waiting for the acknowledge, in
-       the flush check and between the two seeds. Mission within the abort
-       bound, ``lbist_running`` clear, ``lbist_done`` set only after the
+       the flush check and between the two seeds, and TAP resets swept over
+       the cycles before the end of the flush and before the last unload
+       shift of seed 0. Mission within the abort bound, ``lbist_running`` clear, ``lbist_done`` set only after the
        exit-flush abort, status against the model and the abort-done
        interrupt for the APB aborts
 
@@ -1012,8 +1013,10 @@ core's 32 cells plus 8.
        final vector, none lost from one read to the next, the stuck chain
        seen before the flush ends, and the final vector after it
    * - ``abort_sources_cpu_run``
-     - APB abort of a CPU run of two seeds in the flush check and between
-       the last unload shift of seed 0 and the first shift of seed 1. Then
+     - APB aborts of a CPU run of two seeds whose access ends from six
+       cycles before to two after the last flush shift, and the same around
+       the last unload shift of seed 0, so that aborts land in the flush
+       check and between the seeds. Then
        CONFIG aborts in the entry flush, a shift tick, a capture phase, an
        unload and the exit flush of one CPU run leave it to pass with its
        done interrupt
@@ -1368,8 +1371,10 @@ abort and the scheduler has not yet reported it done, otherwise as a TAP abort (
 expiry). Its phase is that of the sequencer, the capture sequencer or the
 LBIST engine in the cycle in which the sequencer takes it. The tests named
 were seen to hit each point in a run of every test of the default point and
-of ``unit-scanpath`` with cover counting on. No test hits the three points
-marked as a known issue.
+of ``unit-scanpath`` with cover counting on. The verify and seed compare
+points of an APB abort and the seed compare point of a TAP abort were seen
+hit in a later run of ``abort_sources_cpu_run`` and ``lbist_abort_sources``
+with cover counting on.
 
 .. list-table::
    :header-rows: 1
@@ -1401,7 +1406,7 @@ marked as a known issue.
    * - ``cp_abort_verify_apb``
      - ``bfs_top``
      - APB abort in the check after the flush
-     - none (known issue)
+     - ``abort_sources_cpu_run``
    * - ``cp_abort_mask_tap``
      - ``bfs_top``
      - abort from the TAP side in a mask tick
@@ -1453,11 +1458,11 @@ marked as a known issue.
    * - ``cp_abort_seed_compare_tap``
      - ``bfs_top``
      - abort from the TAP side while the LBIST engine compares a seed's signature
-     - none (known issue)
+     - ``lbist_abort_sources``
    * - ``cp_abort_seed_compare_apb``
      - ``bfs_top``
      - APB abort while the LBIST engine compares a seed's signature
-     - none (known issue)
+     - ``abort_sources_cpu_run``
    * - ``cp_abort_exit_flush_tap``
      - ``bfs_top``
      - abort from the TAP side in the flush of an exit

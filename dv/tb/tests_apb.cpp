@@ -1734,14 +1734,20 @@ void abort_sources_cpu_run(Bench &b) {
     env.read(kApbResult, "apb abort in " + landed);
     return true;
   };
-  apb_abort("verify", [&] {
-    return env.lbist.phase() == LbistMonitor::kEntryFlush && env.lbist.entry_flush_shifts > b.config.max_chain_len + 16;
-  }, 0);
-  for (unsigned delay = 0; delay < 4 && !apb_hit["seed compare"]; delay++)
+  // The block takes an APB abort a few cycles after its access, so the access
+  // end is swept from six cycles before to two after the last flush shift, and
+  // the same around the last unload shift of seed 0.
+  const unsigned lead = 10;
+  for (int offset = -6; offset <= 2; offset++)
+    apb_abort("verify", [&] {
+      return env.lbist.phase() == LbistMonitor::kEntryFlush &&
+             env.lbist.entry_flush_shifts + lead == b.config.flush_length();
+    }, unsigned(int(lead) + offset - 2));
+  for (int offset = -6; offset <= 2; offset++)
     apb_abort("seed compare", [&] {
       return env.lbist.phase() == LbistMonitor::kUnload && env.lbist.seed() == 0 &&
-             env.lbist.shift_in_pattern() + 1 == length;
-    }, b.config.shift_div - 2 + delay);
+             env.lbist.shift_in_pattern() + 2 == length;
+    }, unsigned(int(2 * b.config.shift_div) + offset - 2));
 
   // CONFIG aborts staged in turn and updated in each phase of one longer run,
   // whose seeds each outlast three CONFIG scans

@@ -1071,6 +1071,52 @@ void lbist_abort_sources(Bench &b) {
     delay = std::max(delay, 0);
   }
 
+  // TAP resets, whose level reaches the block without the tck jitter of a
+  // CONFIG update, swept over the cycles before the end of the entry flush and
+  // before the last unload shift of seed 0
+  auto tap_reset = [&](const std::string &aim, const std::function<bool()> &point, unsigned delay) {
+    if (!grant(false)) return false;
+    const BfsModel::Entry entry = b.model.entry();
+    if (!b.run_until(point, limit)) {
+      b.fail("tap reset aimed at " + aim + ": point not reached");
+      return false;
+    }
+    b.run(delay);
+    l.checker->expect_stop();
+    const uint64_t start = b.cycle;
+    b.trst();
+    const uint64_t bound = b.config.abort_to_mission_limit() + 2 * kCrossing + 40;
+    if (!b.run_until([&] { return l.checker->state() == LbistChecker::kFinished && b.pins.mission() &&
+                                  b.pins.mission_since > start; }, bound + 4000)) {
+      b.fail("tap reset aimed at " + aim + " did not reach mission");
+      return false;
+    }
+    // a run that started before the reset cleared the results of the last one
+    if (l.checker->run_start) {
+      b.model.opened(entry);
+      b.model.abort();
+    }
+    const std::string landed = log->over(start, start + 4);
+    tap_hit[landed]++;
+    std::printf("  [%s] tap reset aimed at %s landed in %s, the run stopped in the %s phase, mission after %llu cycles\n",
+                b.name.c_str(), aim.c_str(), landed.c_str(), LbistChecker::phase_name(l.checker->stopped_in),
+                (unsigned long long)(b.pins.mission_since - start));
+    b.check(b.pins.mission_since - start <= bound, "tap reset in " + landed + " took " +
+                                                       std::to_string(b.pins.mission_since - start) + " cycles");
+    after_abort("tap reset in " + landed, landed);
+    return true;
+  };
+  const unsigned lead = 20;
+  for (int offset = -6; offset <= -2; offset += 2)
+    tap_reset("verify", [&] {
+      return l.checker->state() == LbistChecker::kEntry && l.checker->entry_shifts() + lead == b.config.flush_length();
+    }, unsigned(int(lead) + offset));
+  for (int offset = -6; offset <= -2; offset++)
+    tap_reset("seed compare", [&] {
+      return l.checker->phase() == LbistChecker::kPhaseUnload && l.checker->run()->seed() == 0 &&
+             l.checker->run()->shift_in_pattern() + 2 == plan.length;
+    }, unsigned(int(2 * b.config.shift_div) + offset));
+
   print_cover(b, apb_hit, "apb abort of a tap lbist session",
               {"acknowledge", "flush", "verify", "shift", "capture", "unload", "seed compare", "exit flush"});
   print_cover(b, tap_hit, "tap abort of a tap lbist session", {"acknowledge", "verify", "seed compare"});
