@@ -1024,6 +1024,61 @@ core's 32 cells plus 8.
 ``top-small``, ``top-mid`` and ``top-large`` also run ``apb_protocol`` and
 ``scheduler_pass``.
 
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+The tests of ``dv/tb/tests_corner.cpp`` sweep the cycle in which two
+requests, or a request and a reset, meet, point by point around the cycle
+where the outcome changes. At every point they check that no pin carries
+data outside a verified flush and a live grant, that the block reaches
+mission within the abort bound (the slow bound with the slow-flush bit),
+that every request is answered with a nonce, an interrupt or mission, and
+that the session opened afterwards follows the tester's keystream. They run
+in ``top-default``, and the two idle-limit tests in ``top-idle``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what meets
+   * - ``challenge_in_apply``, ``trst_in_apply``, ``abort_in_apply``
+     - a challenge, ``trst_n`` or an APB abort over an apply with the slow
+       flush, up to and past the reopen
+   * - ``abort_with_challenge_pending``
+     - an APB abort from the delivery of a challenge to its nonce draw, once
+       with the entropy source stalled
+   * - ``advance_meets_grant``, ``advance_to_returned``
+     - an APB advance to field or to returned around a level-2 grant. A change
+       before the grant kills the nonce and no grant is made
+   * - ``lbist_exit_challenge``, ``lbist_exit_trst``, ``lbist_exit_abort``,
+       ``lbist_exit_rst``
+     - a challenge, ``trst_n``, an APB abort or ``rst_n`` around the exit
+       flush of a TAP LBIST run
+   * - ``run_meets_challenge``, ``run_meets_tap_exit``
+     - an APB run against the delivery of a challenge, and around the end of
+       a TAP abort. Exactly one owner wins each point
+   * - ``trst_in_cpu_run``
+     - ``trst_n`` at seven points of a CPU run, which ends with its done
+       interrupt alone
+   * - ``requests_on_held_core``
+     - a challenge, a CPU run and ``trst_n`` on a core held after a failed
+       flush, then a run with the chain repaired releases the core
+   * - ``challenge_in_lbist_entry``
+     - a challenge over the slow entry flush of a TAP LBIST grant
+   * - ``challenge_behind_response``
+     - a challenge behind a correct RESPONSE while the OTP stalls: one
+       attempt, the challenge taken, no grant
+   * - ``advance_meets_level7``, ``abort_meets_advance``
+     - an APB advance against a passing level-7 RESPONSE, and an APB abort
+       against the lifecycle change that ends a session
+   * - ``entropy_repeat_ends_session``
+     - a repetition run in the nonce draw of a challenge that ends a session
+   * - ``bank_unlocked_after_stops``
+     - a CONFIG write after ``trst_n``, an APB abort, a CONFIG abort, a
+       challenge and an advance in an entry flush
+   * - ``idle_expiry_meets_apply``, ``idle_expiry_meets_challenge``
+     - an apply or a challenge at the idle limit (``top-idle``)
+
 Stuck-at coverage
 ~~~~~~~~~~~~~~~~~
 
@@ -1118,6 +1173,147 @@ netlist or the record is missing, when a record line does not parse, when the
 record holds another number of captures than 4,096 or a capture sequence
 that differs between patterns, and when the good machine differs from the
 recorded run.
+
+Gate level
+----------
+
+``make gate-level`` runs the netlist of ``make synth`` (``build/synth/bfs_top.v``,
+the default point in the slow-corner RVT cells of ASAP7) in the second
+simulator, twice: under a reset testbench in four states, and inside the
+top-level harness. It is a release check, run with ``make pnr``, and is not
+part of the test command. It synthesizes the current RTL first. The cells are
+simulated with the functional models of the RVT cells and the empty modules
+of the physical cells that the ASAP7 platform of OpenROAD-flow-scripts
+provides (``platforms/asap7/verilog/stdcell``). Those models are the
+typical-corner files, whose cell functions are the same as those of the
+slow-corner cells. Specify blocks and timing checks are off, so the runs check
+function and reset behaviour, and timing is left to the static timing of
+synthesis and layout.
+
+Reset from X
+~~~~~~~~~~~~
+
+``make gate-reset`` runs ``dv/gate/tb_gate_reset.sv`` around the netlist.
+No register is initialized, so every flop starts at X. ``rst_n`` and
+``trst_n`` start at X and fall at 300 ps, before the first edge of ``clk``
+at 1,111 ps, and stay low for 16 ``clk`` cycles. ``rst_n`` is then released
+at a falling edge of ``clk``, and ``trst_n`` at the next falling edge of
+``tck`` with TMS high. Every other input is known from time zero. The
+testbench answers every OTP request with an erased word 8 cycles later,
+holds ``entropy_valid`` high, acknowledges quiesce one cycle after
+``quiesce_req`` and returns zeros on ``chain_out``, so the boot load and the
+boot flush run inside the window. An APB read of ID starts during the
+reset and must complete after it. After the release the TAP reads IDCODE
+through an IR and a DR scan, and the APB reads ID and an unmapped address.
+At cycle 2,000, in mission mode after the boot flush, ``rst_n`` alone falls
+300 ps after a rising edge of ``clk`` for 8 cycles, and the boot runs again.
+OTP responses still due when ``rst_n`` falls are dropped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - when
+     - outputs
+   * - reset value, as given in the interface specification (Clocks and
+       resets)
+     - 600 ps after each fall of ``rst_n``, before the next clock edge,
+       and at every falling edge of ``clk`` while ``rst_n`` is low
+     - ``alarm_o``, ``irq_o``, ``pready``, ``pslverr``, ``scan_strobe``,
+       ``scan_out``, ``chain_in``, ``core_scan_enable``,
+       ``core_clock_enable``, ``quiesce_req``, ``otp_req_valid``,
+       ``entropy_ready``, and ``tdo_oe`` and ``tdo`` while ``trst_n`` is low
+   * - known (neither X nor Z)
+     - at every rising edge of ``clk`` from the first after the release of
+       ``rst_n`` from X to 5,000 cycles later, and for ``tdo_oe`` also at every
+       rising edge of ``tck`` in that window
+     - ``alarm_o``, ``irq_o``, ``pready``, ``pslverr``, ``scan_strobe``,
+       ``core_scan_enable``, ``core_clock_enable``, ``quiesce_req``,
+       ``otp_req_valid``, ``entropy_ready``, ``tdo_oe``
+   * - function
+     - at the end of the run
+     - the read started in reset returns 0x4246_5310, as does the later
+       read of ID, both without ``pslverr``, the unmapped read returns zero
+       with ``pslverr``, and the TAP reads IDCODE 0x1BF5_1001
+
+A failed assertion fails the target, and so does a log without the closing
+line of the testbench. In the run of the current netlist every check
+passed, and ``quiesce_req`` fell 1,101 cycles after each release, at the
+end of the boot flush. The same testbench on the RTL in the same simulator
+also passes, with the same figures.
+
+Top-level test on the netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-top`` builds the top-level harness with the netlist in place of
+the RTL. Only the package of the RTL is compiled with it, for the
+testbench's types, and ``TB_GATE_LEVEL`` drops the configuration parameter
+from the instance of ``bfs_top`` in ``tb_top``. The harness reaches the
+design through the ports of ``tb_top`` only, so no other change is needed.
+The run is in two states with the random initial state of every top-level
+test, and every checker of the RTL run is active. It runs
+``gate_level_smoke`` (authentication, two scrambled compressed patterns and
+an LBIST run of one seed) and fails unless the test reports a pass.
+
+The whole default run of the harness (``--test-all``, 150 tests at the
+default point) was also run once on the netlist, with the binary of
+``make gate-top``, and every test passed in 263 seconds.
+
+Probes
+~~~~~~
+
+``make gate-probes`` shows that both checks catch a fault of the netlist.
+Each row is a deliberate test bug, planted by ``dv/gate/plant.py`` into its
+own copy of the netlist and never into the design. The copy must build and
+then fail its check with the report in the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - probe
+     - change in the copy
+     - check
+     - report
+   * - ``strobe_without_reset``
+     - the ``scan_strobe`` register is a flop without asynchronous reset
+     - ``gate-reset``
+     - ``scan_strobe`` is X 600 ps after ``rst_n`` falls from X
+   * - ``compactor_inverted``
+     - channel 3 of the compactor registers the complement of its input
+     - ``gate-top``
+     - ``scan_out`` differs from the model from the first shift
+
+Run times
+~~~~~~~~~
+
+The times below are wall-clock seconds of single runs with ``JOBS=2``, on a
+machine shared with other builds (load average 13 to 26 on 8 cores).
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - make target
+     - seconds
+   * - synthesis of the whole design
+     - ``synth``
+     - 25 to 51
+   * - reset testbench, compile and 5,016 cycles
+     - ``gate-reset``
+     - 2.5 to 3.7
+   * - harness build around the netlist, from an empty folder (with the
+       harness objects of an earlier build)
+     - ``gate-build-top``
+     - 49 to 101 (19)
+   * - ``gate_level_smoke``, 20,338 cycles
+     - ``gate-top``
+     - 1.8 to 2.0
+   * - all of the above from an empty ``build/gate``
+     - ``gate-level``
+     - 111
+   * - both probes, with their own synthesis and harness build
+     - ``gate-probes``
+     - 82 to 141
 
 Cover points
 ------------
@@ -1226,8 +1422,9 @@ and between a launch and its capture. A CONFIG abort does not end a CPU run. ``a
 that in the entry flush, a shift, a capture phase, an unload and the exit
 flush, and ``result_of_tap_run`` once in a run.
 
-The cover points below are ``cover property`` statements in the RTL. Each
-must be hit at least once over the test command, in any instance.
+Every ``cover property`` whose label starts with ``cp_`` must be hit at least
+once over the test command, in any instance. The table names, for each, a
+test that hits it.
 
 .. list-table::
    :header-rows: 1
@@ -1272,6 +1469,171 @@ must be hit at least once over the test command, in any instance.
        before the subkey block or the last block, when none of the
        sequencer's own blocks is in the engine
      - ``unit-cmac``
+   * - ``cp_source_reset_drops_send``
+     - ``bfs_cdc_handshake``
+     - a send lost because its source side was reset before the destination took it
+     - ``crossing_reset_drops`` (command crossing), ``rst_mid_shift_compressed``
+       (snapshot crossing), ``unit-cdc``
+   * - ``cp_destination_reset_drops_send``
+     - ``bfs_cdc_handshake``
+     - a request still raised after a destination reset is discarded
+     - ``crossing_reset_drops``, ``grant_expiry_trst``, ``unit-cdc``
+   * - ``cp_cmac_and_keystream_together``
+     - ``bfs_aes_arbiter``
+     - the CMAC sequencer and the keystream ask for the engine in one cycle
+     - ``unit-cmac``, ``unit-keystream``
+   * - ``cp_four_reads_outstanding``
+     - ``bfs_otp_ctrl``
+     - four OTP reads outstanding
+     - the boot of every top-level test
+   * - ``cp_tap_enter_lbist``
+     - ``bfs_mode_ctrl``
+     - TAP entry at level 1
+     - ``lbist_core_model``
+   * - ``cp_tap_enter_compressed``
+     - ``bfs_mode_ctrl``
+     - TAP entry at level 2
+     - ``compressed_manufacturing``
+   * - ``cp_tap_enter_full``
+     - ``bfs_mode_ctrl``
+     - TAP entry at level 3
+     - ``full_returned``
+   * - ``cp_cpu_enter``
+     - ``bfs_mode_ctrl``
+     - CPU entry
+     - ``unit-modectrl``, ``apb_run_and_abort``
+   * - ``cp_tap_exit``
+     - ``bfs_mode_ctrl``
+     - exit of a TAP session that lost its grant to a challenge
+     - ``unit-modectrl``, ``reauthenticate``
+   * - ``cp_cpu_exit``
+     - ``bfs_mode_ctrl``
+     - exit of a CPU session
+     - ``unit-modectrl``
+   * - ``cp_tap_session_abort``
+     - ``bfs_mode_ctrl``
+     - abort of a TAP session
+     - ``abort_phases``
+   * - ``cp_cpu_session_abort``
+     - ``bfs_mode_ctrl``
+     - abort of a CPU session
+     - ``unit-modectrl``
+   * - ``cp_tap_refused_locked``
+     - ``bfs_mode_ctrl``
+     - challenge or response refused while the TAP is locked
+     - ``three_strikes``, ``keystore_error``
+   * - ``cp_tap_refused_not_allowed``
+     - ``bfs_mode_ctrl``
+     - challenge for a level that the lifecycle does not allow
+     - ``refuse_level3_manufacturing``
+   * - ``cp_tap_refused_owned``
+     - ``bfs_mode_ctrl``
+     - TAP command refused while the CPU owns the resource
+     - ``unit-modectrl``
+   * - ``cp_tap_refused_log_full``
+     - ``bfs_mode_ctrl``
+     - challenge refused with a full attempt log
+     - ``log_full_at_boot``
+   * - ``cp_tap_refused_no_grant``
+     - ``bfs_mode_ctrl``
+     - apply without a grant
+     - ``apply_without_grant``
+   * - ``cp_tap_refused_busy``
+     - ``bfs_mode_ctrl``
+     - apply during a transition, or a command that finds the intake full
+     - ``unit-modectrl``
+   * - ``cp_tap_refused_bank_locked``
+     - ``bfs_mode_ctrl``
+     - CONFIG write to the locked TAP bank
+     - ``config_interleave``
+   * - ``cp_commit_refused_for_tap``
+     - ``bfs_mode_ctrl``
+     - a TAP transition whose mode or seed table is refused at commit
+     - ``refuse_full_at_level2``
+   * - ``cp_commit_refused_for_cpu``
+     - ``bfs_mode_ctrl``
+     - a CPU transition refused at commit
+     - ``unit-modectrl``
+   * - ``cp_cpu_run_refused_not_ready``
+     - ``bfs_mode_ctrl``
+     - run refused before the system is ready
+     - ``unit-modectrl``
+   * - ``cp_cpu_run_refused_owned``
+     - ``bfs_mode_ctrl``
+     - run refused while an owner holds the resource or a TAP command wins the cycle
+     - ``apb_run_and_abort``
+   * - ``cp_cpu_run_refused_busy``
+     - ``bfs_mode_ctrl``
+     - run refused while a transition, challenge, response or abort is pending
+     - ``unit-modectrl``
+   * - ``cp_grant_end_tap_reset``
+     - ``bfs_mode_ctrl``
+     - grant ended by a TAP reset
+     - ``grant_expiry_trst``, ``grant_expiry_tlr``
+   * - ``cp_grant_end_lifecycle_change``
+     - ``bfs_mode_ctrl``
+     - grant ended by a lifecycle change
+     - ``apb_lifecycle_advance``
+   * - ``cp_grant_end_idle_limit``
+     - ``bfs_mode_ctrl``
+     - grant ended after 2^GRANT_IDLE_LOG2 idle cycles
+     - ``unit-modectrl``
+   * - ``cp_tap_abort``
+     - ``bfs_mode_ctrl``
+     - abort of a TAP session from CONFIG
+     - ``abort_phases``
+   * - ``cp_apb_abort``
+     - ``bfs_mode_ctrl``
+     - abort of a session from COMMAND
+     - ``apb_run_and_abort``
+   * - ``cp_power_lock``
+     - ``bfs_auth``
+     - the third failure since ``rst_n`` locks the TAP
+     - ``three_strikes``
+   * - ``cp_permanent_lock``
+     - ``bfs_auth``
+     - the permanent lock programmed after the sixteenth lifetime failure
+     - ``lifetime_lock``
+   * - ``cp_pslverr_non_secure``
+     - ``bfs_apb_regs``
+     - non-secure access
+     - ``apb_access``
+   * - ``cp_pslverr_unaligned``
+     - ``bfs_apb_regs``
+     - address not a multiple of four
+     - ``apb_access``
+   * - ``cp_pslverr_unmapped``
+     - ``bfs_apb_regs``
+     - unmapped address
+     - ``apb_access``
+   * - ``cp_pslverr_read_only``
+     - ``bfs_apb_regs``
+     - write to a read-only register or check vector word
+     - ``apb_access``
+   * - ``cp_pslverr_bank_locked``
+     - ``bfs_apb_regs``
+     - write to the locked CPU bank
+     - ``apb_run_and_abort``
+   * - ``cp_pslverr_advance_refused``
+     - ``bfs_apb_regs``
+     - refused lifecycle advance
+     - ``apb_lifecycle_advance``
+   * - ``cp_irq_done``
+     - ``bfs_apb_regs``
+     - done interrupt
+     - ``unit-apb``, ``scheduler_pass``
+   * - ``cp_irq_error``
+     - ``bfs_apb_regs``
+     - error interrupt
+     - ``apb_run_and_abort``
+   * - ``cp_irq_alarm``
+     - ``bfs_apb_regs``
+     - alarm interrupt
+     - ``entropy_repeat``
+   * - ``cp_irq_abort_done``
+     - ``bfs_apb_regs``
+     - abort-done interrupt
+     - ``apb_run_and_abort``
 
 The hits were read from coverage builds of ``unit-rsdec`` at ``RS_T`` 2, 4
 and 8, of ``unit-syndrome`` at ``RS_T`` 4 and of ``unit-cmac``. Every point
@@ -1280,89 +1642,6 @@ in the table was hit by the tests named there. ``unit-rsdec`` hit
 8 times), and ``unit-syndrome`` hit every lifecycle at boot. ``unit-rsdec``
 at ``RS_T`` 3, ``unit-syndrome`` at the other points and the top-level tests
 were not read.
-
-Formal proofs
--------------
-
-``make formal`` runs every proof with SymbiYosys. Each proof reads the RTL
-unchanged through a wrapper in ``dv/formal/<proof>/`` that holds the
-assumptions and the assertions, and each proved property is also a
-concurrent assertion of its module, so that it runs in every simulation. A
-proof fails its target unless every task ends in PASS within its time limit.
-
-The key-equation solver is proved by ``make formal-solver`` with free
-syndromes and a free start, after a reset in the first cycle. The only
-assumption is that a start never comes while a result is pending, which the
-key store meets because the syndromes of two records are at least one
-record apart. The reset is asynchronous and is sampled at the clock by
-``async2sync``. The seven properties of one size are proved together by
-k-induction with the smtbmc engine and yices, so the run time is given once
-per size. The times are wall-clock seconds on 8 cores that other jobs
-shared.
-
-.. list-table::
-   :header-rows: 1
-
-   * - property
-     - unit
-     - size
-     - unbounded or depth
-     - result
-     - run time
-   * - ``d1 > d2 >= d`` at the top of each outer iteration (the load and
-       every swap)
-     - ``bfs_rs_solver``
-     - ``RS_T`` 2 and 4
-     - unbounded, k-induction of depth 12 and 22
-     - proved
-     - 4 s and 101 s for all seven
-   * - ``deg Lambda2 = 2T - d1 > deg Lambda1`` at the top of each outer
-       iteration
-     - ``bfs_rs_solver``
-     - ``RS_T`` 2 and 4
-     - unbounded
-     - proved
-     - with the row above
-   * - ``deg Lambda1 = 2T - d2 > deg Lambda2`` after every update
-     - ``bfs_rs_solver``
-     - ``RS_T`` 2 and 4
-     - unbounded
-     - proved
-     - with the row above
-   * - ``d1`` strictly falls at each step
-     - ``bfs_rs_solver``
-     - ``RS_T`` 2 and 4
-     - unbounded
-     - proved
-     - with the row above
-   * - at most ``2 x RS_T`` steps with ``d1 >= RS_T`` per solve
-     - ``bfs_rs_solver``
-     - ``RS_T`` 2 and 4
-     - unbounded
-     - proved
-     - with the row above
-   * - busy for fewer than ``5 x RS_T`` cycles per solve
-     - ``bfs_rs_solver``
-     - ``RS_T`` 2 and 4
-     - unbounded
-     - proved
-     - with the row above
-   * - the returned ``Lambda`` is not zero
-     - ``bfs_rs_solver``
-     - ``RS_T`` 2 and 4
-     - unbounded
-     - proved
-     - with the row above
-
-Both bounds are tight at ``RS_T`` 2, where the same proof fails with a trace
-for a limit of ``2 x RS_T - 1`` steps or of fewer than ``5 x RS_T - 1``
-cycles. The solver's remaining
-assertions, ``deg(b Lambda1 mod x^2T) < d1`` after every update and the key
-equation ``deg(b Lambda mod x^2T) < RS_T`` at the finish, are checked in
-simulation only. With them in the proof at ``RS_T`` 2, neither yices nor
-bitwuzla finished the base case within five minutes, and the bounded check
-of abc bmc3 did not get past the fourth cycle in five minutes, because each
-step multiplies two free polynomials over GF(2^8).
 
 The cover points below are SVA cover properties in the RTL. The abort points
 sit in ``bfs_top``, which sees both sources. An abort counts as an APB abort
@@ -1488,6 +1767,170 @@ with cover counting on.
 
 Formal proofs
 -------------
+
+``make formal`` runs every proof of ``dv/formal`` with SymbiYosys. Each proof
+has a wrapper that instantiates the unit at a small size, drives its inputs
+freely under the assumptions of its neighbours and states the properties as
+immediate assertions. The same properties are concurrent assertions at the
+end of the unit, so every simulation also checks them. Beside each proof a
+cover task must reach, within 30 cycles (40 steps for the crossing), the
+events that the properties talk about: a delivery of the tagged send also
+after a reset of each side, a live grant meeting each cause of expiry, a
+level 3 entry, a write that lands in each bank, both AES clients asking in
+one cycle with two blocks in flight, and four OTP requests outstanding. A
+target passes only when SymbiYosys reports PASS for every task within five
+minutes of wall-clock time. The run times are wall-clock seconds of the
+proof task in one ``make -j2 formal``, which took 34 seconds in all.
+
+The crossing proof runs both clocks and both resets as free inputs, with
+``multiclock`` on, so a reset of either side can fall at any step and
+either clock can stop. Its wrapper tags one send, chosen freely, and the
+sends before and after it. The single-clock proofs take the asynchronous
+reset at the clock edge (``async2sync``) and start from reset.
+
+The key-equation solver is proved by ``make formal-solver`` with free
+syndromes and a free start, after a reset in the first cycle. The only
+assumption is that a start never comes while a result is pending, which the
+key store meets because the syndromes of two records are at least one
+record apart. The reset is asynchronous and is sampled at the clock by
+``async2sync``. The seven properties of one size are proved together by
+k-induction with the smtbmc engine and yices, so the run time is given once
+per size. The times are wall-clock seconds on 8 cores that other jobs
+shared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - unit
+     - size
+     - unbounded or depth
+     - result
+     - run time
+   * - ``d1 > d2 >= d`` at the top of each outer iteration (the load and
+       every swap)
+     - ``bfs_rs_solver``
+     - ``RS_T`` 2 and 4
+     - unbounded, k-induction of depth 12 and 22
+     - proved
+     - 4 s and 101 s for all seven
+   * - ``deg Lambda2 = 2T - d1 > deg Lambda1`` at the top of each outer
+       iteration
+     - ``bfs_rs_solver``
+     - ``RS_T`` 2 and 4
+     - unbounded
+     - proved
+     - with the row above
+   * - ``deg Lambda1 = 2T - d2 > deg Lambda2`` after every update
+     - ``bfs_rs_solver``
+     - ``RS_T`` 2 and 4
+     - unbounded
+     - proved
+     - with the row above
+   * - ``d1`` strictly falls at each step
+     - ``bfs_rs_solver``
+     - ``RS_T`` 2 and 4
+     - unbounded
+     - proved
+     - with the row above
+   * - at most ``2 x RS_T`` steps with ``d1 >= RS_T`` per solve
+     - ``bfs_rs_solver``
+     - ``RS_T`` 2 and 4
+     - unbounded
+     - proved
+     - with the row above
+   * - busy for fewer than ``5 x RS_T`` cycles per solve
+     - ``bfs_rs_solver``
+     - ``RS_T`` 2 and 4
+     - unbounded
+     - proved
+     - with the row above
+   * - the returned ``Lambda`` is not zero
+     - ``bfs_rs_solver``
+     - ``RS_T`` 2 and 4
+     - unbounded
+     - proved
+     - with the row above
+   * - every delivered command was sent, is delivered at most once and in
+       send order, with its payload, and no delivery and discard fall in
+       one cycle, with either side reset at any time
+     - ``bfs_cdc_handshake``
+     - 4-bit payload
+     - unbounded (PDR)
+     - proved
+     - 8 s
+   * - a send after which neither side is reset is delivered or discarded
+       before the next send is taken
+     - ``bfs_cdc_handshake``
+     - 4-bit payload
+     - unbounded (PDR)
+     - proved
+     - 15 s
+   * - the owner changes only through none, a grant has the TAP as owner,
+       the CPU as owner has no grant, and only the owner asks for an entry
+     - ``bfs_mode_ctrl``, ``bfs_cfg_regs``
+     - 64 chains, 1 seed, ``GRANT_IDLE_LOG2`` 3
+     - unbounded (k-induction, k = 12)
+     - proved
+     - 24 s, one run for the four rows
+   * - an entry at level 3 is asked for only in the returned lifecycle
+     - ``bfs_mode_ctrl``
+     - as above
+     - unbounded (k-induction, k = 12)
+     - proved
+     -
+   * - no grant is live in the cycle after a TAP reset, after a change of
+       the lifecycle, or more than 2^GRANT_IDLE_LOG2 cycles after the last
+       delivered command
+     - ``bfs_mode_ctrl``
+     - as above
+     - unbounded (k-induction, k = 12)
+     - proved
+     -
+   * - no write lands in a bank that is locked or being locked
+     - ``bfs_cfg_regs``
+     - as above
+     - unbounded (k-induction, k = 12)
+     - proved
+     -
+   * - every AES result goes to the client that asked, in its order, none
+       lost or repeated, each block leaves with its client's key, and the
+       CMAC sequencer is served first
+     - ``bfs_aes_arbiter``
+     - 4-bit blocks, engine with free latency and at most two blocks in
+       flight
+     - unbounded (PDR)
+     - proved
+     - 7 s
+   * - every request reaches the OTP pins once and in its client's order,
+       every answer goes to the client that asked in the next cycle with its
+       data and error, a program is reported with its address when it
+       succeeds, and at most four requests are outstanding
+     - ``bfs_otp_ctrl``
+     - three clients, OTP with free latency, backpressure and errors
+     - unbounded (k-induction, k = 8)
+     - proved
+     - 6 s
+
+
+The abstract OTP of the proof echoes the address also for a program, so that
+every answer names its client. The mode controller proof leaves the
+authenticator, the sequencer, the scheduler and the TAP commands free, with
+two assumptions: the lifecycle never moves back, and no commit comes in a
+cycle that locks a bank.
+
+Both bounds are tight at ``RS_T`` 2, where the same proof fails with a trace
+for a limit of ``2 x RS_T - 1`` steps or of fewer than ``5 x RS_T - 1``
+cycles. The solver's remaining
+assertions, ``deg(b Lambda1 mod x^2T) < d1`` after every update and the key
+equation ``deg(b Lambda mod x^2T) < RS_T`` at the finish, are checked in
+simulation only. With them in the proof at ``RS_T`` 2, neither yices nor
+bitwuzla finished the base case within five minutes, and the bounded check
+of abc bmc3 did not get past the fourth cycle in five minutes, because each
+step multiplies two free polynomials over GF(2^8).
+
+Scan path proofs
+~~~~~~~~~~~~~~~~
 
 ``make formal`` runs SymbiYosys on small wrappers in ``dv/formal``. Each
 wrapper instantiates the units at the size given below, applies the reset in

@@ -53,6 +53,7 @@ package bfs_pkg;
   localparam int unsigned PRPG_WIDTH = 64;
   localparam int unsigned SEED_COUNT_WIDTH = 21;
   localparam int unsigned LBIST_SEEDS_WIDTH = 5;
+  localparam int unsigned LIFETIME_FAILS_WIDTH = 5;
   localparam int unsigned RECORD_DATA_BYTES = 32;
   localparam int unsigned STATUS_WIDTH = 64;
   localparam int unsigned GF_WIDTH = 8;
@@ -142,7 +143,6 @@ package bfs_pkg;
   localparam logic [APB_ADDR_WIDTH-1:0] APB_LC_ADVANCE = 12'h01C;
   localparam logic [APB_ADDR_WIDTH-1:0] APB_FAULT = 12'h020;
   localparam logic [APB_ADDR_WIDTH-1:0] APB_BANK_BASE = 12'h400;
-  localparam logic [31:0] APB_ID_VALUE = 32'h4246_5301;
 
   // configuration reset values
   localparam int unsigned DEFAULT_FILL = 12;
@@ -235,7 +235,7 @@ package bfs_pkg;
     logic overrun;
     logic dropped;
     refusal_e refusal;
-    logic [4:0] lifetime_fails;
+    logic [LIFETIME_FAILS_WIDTH-1:0] lifetime_fails;
     logic [3:0] power_fails;
     lifecycle_e lifecycle;
     level_e level;
@@ -352,7 +352,7 @@ package bfs_pkg;
     logic entropy_alarm;
     logic otp_error;
     logic [3:0] power_fails;
-    logic [4:0] lifetime_fails;
+    logic [LIFETIME_FAILS_WIDTH-1:0] lifetime_fails;
   } auth_status_t;
 
   // key store results
