@@ -392,11 +392,54 @@ Tests
        mission follows within the abort bound once the attempt is logged,
        and the status shows the lock without a grant
    * - ``responses_behind_nonce_draw``
-     - three wrong RESPONSEs while the nonce of a challenge waits 30,000
+     - four wrong RESPONSEs while the nonce of a challenge waits 30,000
        cycles for entropy: no attempt during the stall, then each RESPONSE
        is either one attempt in order (the first against the new nonce,
        which it kills), dropped with ``overrun``, or discarded with
-       ``REFUSE_BUSY``, and the status follows
+       ``REFUSE_BUSY``. At most three become attempts, and the status
+       follows
+   * - ``challenge_behind_response``
+     - a correct RESPONSE whose attempt program the OTP holds back while a
+       challenge reaches the system side: the attempt and pass bits are
+       programmed, no grant is made, ``quiesce_req`` never rises, and the
+       new nonce is issued
+   * - ``advance_meets_level7``
+     - in the field, an APB advance to returned written while the OTP holds
+       back the attempt of a passing level 7 RESPONSE: no ``pslverr``, the
+       returned bit is programmed, and both status words show the returned
+       lifecycle with ``lc_advanced``
+   * - ``tap_pause_states``
+     - an IR scan, a CONFIG write and an IDCODE scan, each through
+       Pause and Exit2 in the middle of its shift, load and read the
+       same bits as without the pause
+   * - ``overrun_back_to_back``
+     - a CONFIG write and, four ``tck`` edges after its Update-DR, a
+       capture and update without a shift: the second command is dropped
+       with ``overrun``, the first lands, and ``trst_n`` clears the flag
+   * - ``config_unmapped_reads``
+     - CONFIG reads of addresses outside the word map and past the last
+       check vector word return zero
+   * - ``apply_during_transition``
+     - an apply while the entry transition of a grant runs is refused with
+       ``REFUSE_BUSY`` and the session opens as granted
+   * - ``otp_error_on_readback``, ``otp_error_on_pass``
+     - an OTP error on the read-back of the attempt, or on the pass-bit
+       program, of a correct RESPONSE: alarm and ``keystore_error``, no
+       grant and no quiesce, and the next challenge refused as locked
+   * - ``lifetime_lock_missing``
+     - sixteen failures in the log without the lock word, as a power cut
+       between the last attempt and the lock program leaves them: the next
+       challenge is refused as locked, the lock word is programmed and the
+       lock holds after boot
+   * - ``response_while_refusing``
+     - a RESPONSE while the TAP is locked for three failures and one with
+       the attempt log full: the OTP is not programmed for either, or a
+       used slot counts a failure, and the lock and the full log hold
+   * - ``trst_during_cmac``
+     - ``trst_n`` 2 and 40 cycles after the last entropy word of a nonce,
+       while its expected response and session key are computed: the nonce
+       is dead after the reset, and a later grant opens a session checked
+       under its own session key
    * - ``gate_level_smoke``
      - reads and drives the ports of ``bfs_top`` only, so that it also runs
        on the synthesized netlist: authentication at level 2, two
@@ -729,14 +772,20 @@ chain length L is the core's 32 cells unless the table says otherwise.
      - RESULT and bits 43 to 50 of STATUS_HI read over APB after boot,
        during a run, after a passing and a failing run, and after a refused
        table, which keeps the results of the last run
+   * - ``lbist_zero_length``
+     - a table of two seeds of two and three patterns with L = 0: each
+       pattern is its capture phase alone, the only shifts are those of the
+       two flushes, and the run passes with zero signatures, then fails
+       with first failing seed 1 when signature 1 is not zero
    * - ``lbist_abort_sources``
      - a table of two seeds of two patterns with L = 4. APB aborts while
        waiting for the acknowledge, in the entry flush, the flush check, a
        shift tick, the dead cycles of a capture phase, the unload, between
        the last unload shift of seed 0 and the first shift of seed 1, and
        the exit flush. CONFIG aborts while waiting for the acknowledge, in
-       the flush check and between the two seeds. Mission within the abort
-       bound, ``lbist_running`` clear, ``lbist_done`` set only after the
+       the flush check and between the two seeds, and TAP resets swept over
+       the cycles before the end of the flush and before the last unload
+       shift of seed 0. Mission within the abort bound, ``lbist_running`` clear, ``lbist_done`` set only after the
        exit-flush abort, status against the model and the abort-done
        interrupt for the APB aborts
 
@@ -926,7 +975,8 @@ core's 32 cells plus 8.
        crossing, the abort-done interrupt
    * - ``abort_sources_compressed``
      - APB abort of a TAP compressed session while waiting for the
-       acknowledge (no flush follows), in the flush, in the flush check, in
+       acknowledge (no flush follows), in the dead cycles after it, in the
+       flush, in the flush check, in
        a mask, fill and shift tick, and at points over the first capture
        phase until one lands in its dead cycles and one between a launch and
        its capture pulse. A CONFIG abort is placed so that the whole window
@@ -963,8 +1013,10 @@ core's 32 cells plus 8.
        final vector, none lost from one read to the next, the stuck chain
        seen before the flush ends, and the final vector after it
    * - ``abort_sources_cpu_run``
-     - APB abort of a CPU run of two seeds in the flush check and between
-       the last unload shift of seed 0 and the first shift of seed 1. Then
+     - APB aborts of a CPU run of two seeds whose access ends from six
+       cycles before to two after the last flush shift, and the same around
+       the last unload shift of seed 0, so that aborts land in the flush
+       check and between the seeds. Then
        CONFIG aborts in the entry flush, a shift tick, a capture phase, an
        unload and the exit flush of one CPU run leave it to pass with its
        done interrupt
@@ -1303,6 +1355,12 @@ unload shift of a seed and the first shift of the next.
      - ``lbist_abort_sources``
      - ``lbist_abort_sources``
      - ``scheduler_abort_phases``
+   * - dead cycles before the flush
+     -
+     - ``abort_sources_compressed``
+     -
+     -
+     -
    * - flush
      - ``abort_phases``
      - ``abort_sources_compressed``
@@ -1592,8 +1650,10 @@ abort and the scheduler has not yet reported it done, otherwise as a TAP abort (
 expiry). Its phase is that of the sequencer, the capture sequencer or the
 LBIST engine in the cycle in which the sequencer takes it. The tests named
 were seen to hit each point in a run of every test of the default point and
-of ``unit-scanpath`` with cover counting on. No test hits the three points
-marked as a known issue.
+of ``unit-scanpath`` with cover counting on. The verify and seed compare
+points of an APB abort and the seed compare point of a TAP abort were seen
+hit in a later run of ``abort_sources_cpu_run`` and ``lbist_abort_sources``
+with cover counting on.
 
 .. list-table::
    :header-rows: 1
@@ -1625,7 +1685,7 @@ marked as a known issue.
    * - ``cp_abort_verify_apb``
      - ``bfs_top``
      - APB abort in the check after the flush
-     - none (known issue)
+     - ``abort_sources_cpu_run``
    * - ``cp_abort_mask_tap``
      - ``bfs_top``
      - abort from the TAP side in a mask tick
@@ -1677,11 +1737,11 @@ marked as a known issue.
    * - ``cp_abort_seed_compare_tap``
      - ``bfs_top``
      - abort from the TAP side while the LBIST engine compares a seed's signature
-     - none (known issue)
+     - ``lbist_abort_sources``
    * - ``cp_abort_seed_compare_apb``
      - ``bfs_top``
      - APB abort while the LBIST engine compares a seed's signature
-     - none (known issue)
+     - ``abort_sources_cpu_run``
    * - ``cp_abort_exit_flush_tap``
      - ``bfs_top``
      - abort from the TAP side in the flush of an exit

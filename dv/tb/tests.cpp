@@ -45,6 +45,17 @@ constexpr uint64_t seed_device_record_errors = 0xDE71CE05;
 constexpr uint64_t seed_lock_in_session = 0x10C4D003;
 constexpr uint64_t seed_permanent_lock_in_session = 0x10C4D016;
 constexpr uint64_t seed_responses_behind_nonce_draw = 0x4E5B0006;
+constexpr uint64_t seed_challenge_behind_response = 0xC4A1BE11;
+constexpr uint64_t seed_advance_meets_level7 = 0xAD7A0007;
+constexpr uint64_t seed_tap_pause_states = 0x7A950001;
+constexpr uint64_t seed_overrun_back_to_back = 0x0E4A0002;
+constexpr uint64_t seed_config_unmapped_reads = 0xC0F60003;
+constexpr uint64_t seed_apply_during_transition = 0xA9914004;
+constexpr uint64_t seed_otp_error_on_readback = 0x07BE0005;
+constexpr uint64_t seed_otp_error_on_pass = 0x07BE0006;
+constexpr uint64_t seed_lifetime_lock_missing = 0x1F1E0007;
+constexpr uint64_t seed_response_while_refusing = 0x4E5F0008;
+constexpr uint64_t seed_trst_during_cmac = 0x7C4A0009;
 
 // error patterns of the record tests
 constexpr uint64_t seed_parity_error_pattern = 0x9A417E55;
@@ -1556,18 +1567,18 @@ void lock_in_session(Bench &b, bool permanent) {
   b.check_status("after the lock in a session");
 }
 
-// Three RESPONSEs while the nonce of a challenge waits for stalled entropy.
+// Four RESPONSEs while the nonce of a challenge waits for stalled entropy.
 // Each is either processed in order as one attempt after the nonce, the
 // first against the new nonce, which it kills, or dropped with overrun at
 // the TCK side, or discarded with REFUSE_BUSY behind one that waits. No
-// attempt is made during the stall.
+// attempt is made during the stall, and the system side cannot hold all four.
 void responses_behind_nonce_draw(Bench &b) {
   if (!boot(b, kLcManufacturing)) return;
   const unsigned slot = parse_log(b.otp.memory, 64).next_slot;
   b.entropy.stall_until = b.cycle + 30000;
   b.request_challenge(kLevelCompressed);
   std::vector<AesBlock> tags;
-  for (int i = 0; i < 3; i++) {
+  for (int i = 0; i < 4; i++) {
     tags.push_back(wrong_tag(b));
     b.send_response(tags.back());
   }
@@ -1579,19 +1590,310 @@ void responses_behind_nonce_draw(Bench &b) {
   b.read_status();
   const Status s = b.read_status();
   const unsigned used = parse_log(b.otp.memory, 64).next_slot - slot;
-  std::printf("  [%s] %u attempts from three responses, overrun %d, refusal %u\n", b.name.c_str(), used, s.overrun,
+  std::printf("  [%s] %u attempts from four responses, overrun %d, refusal %u\n", b.name.c_str(), used, s.overrun,
               s.refusal);
-  b.check(used >= 1 && used <= 3, std::to_string(used) + " attempts from three responses");
-  b.check(used == 3 || s.overrun || s.refusal == kRefuseBusy,
-          std::to_string(used) + " attempts without overrun or REFUSE_BUSY");
+  b.check(used >= 1 && used < 4, std::to_string(used) + " attempts from four responses");
+  b.check(s.overrun || s.refusal == kRefuseBusy, std::to_string(used) + " attempts without overrun or REFUSE_BUSY");
+  std::printf("  [%s] cover command discarded behind a waiting one: %d\n", b.name.c_str(), s.refusal == kRefuseBusy);
   for (unsigned i = 0; i < used; i++) b.model.response(tags[i]);
   b.model.overrun = s.overrun;
-  if (used < 3 && !s.overrun) b.model.refusal = kRefuseBusy;
+  if (s.refusal == kRefuseBusy) b.model.refusal = kRefuseBusy;
   StatusMask mask;
   mask.refusal = true;
   b.check_status("after the responses", mask);
   b.read_challenge();
   b.check(!b.read_challenge().valid, "nonce still live after the attempts");
+}
+
+// A challenge reaches the system side while the OTP holds the attempt of a
+// correct RESPONSE: the attempt completes with its pass bit, no grant is
+// made and the core is never quiesced, and the new nonce follows.
+void challenge_behind_response(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  b.configure_scan(kModeCompressed, session_length(b));
+  const Challenge before = b.request_challenge(kLevelCompressed);
+  Challenge now;
+  if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce");
+  const unsigned slot = parse_log(b.otp.memory, 64).next_slot;
+  const AesBlock tag = expected_response(b.model.personality().test_key, now.nonce, now.device_id, kLevelCompressed);
+  const double ready = b.otp.ready_probability;
+  b.otp.ready_probability = 0;
+  b.send_response(tag);
+  const uint64_t update = b.last_update;
+  b.check(b.model.response(tag).pass, "model rejects the response");
+  b.request_challenge(kLevelCompressed);
+  b.otp.ready_probability = ready;
+  Challenge next;
+  if (!b.poll_challenge(now.serial, next)) return b.fail("no nonce after the challenge: " + b.read_status().describe());
+  b.check(next.nonce == b.model.nonce(), "nonce after the challenge");
+  const uint32_t log = b.otp.memory[log_word(slot)];
+  b.check((log & attempt_bit(slot)) && (log & pass_bit(slot)), "attempt and pass bits of the response not programmed");
+  b.check(b.pins.last_quiesce_rise < update && b.pins.mission(), "the core was quiesced after the response");
+  b.check_status("after the challenge behind the response");
+}
+
+// An APB advance to returned written while the OTP holds the attempt of a
+// passing level 7 RESPONSE is accepted, both programs land in either order,
+// and the lifecycle becomes returned with lc_advanced set.
+void advance_meets_level7(Bench &b) {
+  if (!boot(b, kLcField)) return;
+  const Challenge before = b.request_challenge(kLevelAdvance);
+  Challenge now;
+  if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce for level 7");
+  const AesBlock tag = expected_response(b.model.personality().test_key, now.nonce, now.device_id, kLevelAdvance);
+  const double ready = b.otp.ready_probability;
+  b.otp.ready_probability = 0;
+  b.send_response(tag);
+  b.run(40);
+  const ApbAgent::Result advance = apb_access_once(b, true, 0x01C, kLcReturned);
+  b.check(advance.done && !advance.error, "apb advance refused while the level 7 response is checked");
+  b.otp.ready_probability = ready;
+  b.check(b.model.response(tag).advance, "model does not take the level 7 pass");
+  b.run(600);
+  b.check((b.otp.memory[kOtpAdvance] & 4) != 0, "returned bit not programmed");
+  Status seen;
+  b.wait_status([](const Status &s) { return s.lifecycle == kLcReturned; }, seen, 10);
+  b.check_status("after the advance and the level 7 pass");
+  const uint32_t status = apb_access_once(b, false, 0x004).data;
+  b.check(((status >> 24) & 3) == kLcReturned, "apb status lifecycle " + std::to_string((status >> 24) & 3));
+}
+
+// An IR scan and CONFIG and IDCODE scans that pass through Pause and Exit2 in
+// the middle of their shift, as IEEE 1149.1 allows
+void tap_pause_states(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  auto pause = [&](unsigned cycles) {
+    b.tck_cycle(0, 0);  // exit1 to pause
+    for (unsigned i = 1; i < cycles; i++) b.tck_cycle(0, 0);
+    b.tck_cycle(1, 0);  // pause to exit2
+    b.tck_cycle(0, 0);  // exit2 to shift
+  };
+
+  // IR scan of CONFIG with a pause after four bits
+  b.tck_cycle(1, 0);
+  b.tck_cycle(1, 0);
+  b.tck_cycle(0, 0);
+  b.tck_cycle(0, 0);
+  unsigned captured = 0;
+  for (unsigned i = 0; i < 8; i++) {
+    captured |= unsigned(b.tck_cycle(i == 3 || i == 7, (kIrConfig >> i) & 1)) << i;
+    if (i == 3) pause(3);
+  }
+  b.tck_cycle(1, 0);
+  b.tck_cycle(0, 0);
+  b.current_ir = kIrConfig;
+  b.check(captured == 0x01, "ir capture " + std::to_string(captured) + " through pause-ir");
+
+  // CONFIG write with a pause after twenty bits
+  const uint32_t value = 0x5A5AC3C3;
+  Bits in(kConfigBits, 0);
+  in[0] = 1;
+  for (unsigned i = 0; i < 8; i++) in[2 + i] = (kCfgSeedBase >> i) & 1;
+  for (unsigned i = 0; i < 32; i++) in[10 + i] = (value >> i) & 1;
+  b.tck_cycle(1, 0);
+  b.tck_cycle(0, 0);
+  b.tck_cycle(0, 0);
+  for (unsigned i = 0; i < in.size(); i++) {
+    b.tck_cycle(i == 19 || i + 1 == in.size(), in[i]);
+    if (i == 19) pause(2);
+  }
+  b.dr_update();
+  b.model.config_write(kCfgSeedBase, value);
+  uint32_t seen = 0;
+  if (b.config_read(kCfgSeedBase, seen))
+    b.check(seen == value, "word written through pause-dr reads " + std::to_string(seen));
+
+  // IDCODE with a pause after sixteen bits
+  b.select(kIrIdcode);
+  b.tck_cycle(1, 0);
+  b.tck_cycle(0, 0);
+  b.tck_cycle(0, 0);
+  uint32_t idcode = 0;
+  for (unsigned i = 0; i < 32; i++) {
+    idcode |= uint32_t(b.tck_cycle(i == 15 || i == 31, 0)) << i;
+    if (i == 15) pause(4);
+  }
+  b.dr_update();
+  b.check(idcode == kIdcode, "idcode through pause-dr " + std::to_string(idcode));
+  b.check_status("after the paused scans");
+}
+
+// A second command four tck edges after the first, while the first still
+// crosses: the second is dropped and overrun is set, the first lands, and a
+// TAP reset clears the flag
+void overrun_back_to_back(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  const uint32_t value = 0x0BAD0B0E;
+  b.config_op(kCfgOpWrite, kCfgSeedBase + 1, value);
+  // straight from update-dr to a capture and update without a shift, which
+  // writes the captured read-back word back to its own address or reads
+  b.tck_cycle(1, 0);
+  b.tck_cycle(0, 0);
+  b.tck_cycle(1, 0);
+  b.tck_cycle(1, 0);
+  b.tck_cycle(0, 0);
+  b.model.config_write(kCfgSeedBase + 1, value);
+  b.run(100);
+  const Status s = b.read_status();
+  std::printf("  [%s] overrun %d\n", b.name.c_str(), s.overrun);
+  b.check(s.overrun, "cover point overrun not hit by a command four tck edges after another");
+  b.model.overrun = s.overrun;
+  b.check_status("after the back-to-back commands");
+  uint32_t seen = 0;
+  if (b.config_read(kCfgSeedBase + 1, seen)) b.check(seen == value, "first write lost");
+  b.trst();
+  b.run(100);
+  b.check_status("overrun cleared by trst_n");
+}
+
+// CONFIG reads outside the word map and past the check vector return zero
+void config_unmapped_reads(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  for (unsigned address : {0x04u, 0x0Fu, 0x70u, 0xDFu, kCfgCheckBase + b.config.mask_words(), 0xFFu}) {
+    uint32_t data = 1;
+    if (b.config_read(address, data))
+      b.check(data == 0, "config word " + std::to_string(address) + " reads " + std::to_string(data));
+  }
+  b.check_status("after the unmapped reads");
+}
+
+// an apply while the transition of the grant runs is refused with REFUSE_BUSY
+void apply_during_transition(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  b.configure_scan(kModeCompressed, session_length(b));
+  if (!b.authenticate(kLevelCompressed)) return;
+  if (!b.run_until([&] { return bool(b.top->quiesce_req); }, 4000)) return b.fail("no transition after the grant");
+  b.config_op(kCfgOpApply, 0, 0);
+  b.model.refusal = kRefuseBusy;
+  if (!b.wait_open(b.config.grant_to_open_limit() + 4000)) return b.fail("session did not open");
+  b.model.opened(b.model.entry());
+  run_patterns(b, 1);
+  StatusMask mask;
+  mask.refusal = true;
+  b.check_status("apply during the entry transition", mask);
+  abort_session(b);
+}
+
+// An OTP error on the read-back of the attempt (step 1) or on the pass-bit
+// program (step 2) of a correct RESPONSE: alarm and keystore_error, no grant,
+// and the TAP refuses the next challenge as locked
+void otp_error_in_response(Bench &b, unsigned step) {
+  if (!boot(b, kLcManufacturing)) return;
+  b.configure_scan(kModeCompressed, session_length(b));
+  const Challenge before = b.request_challenge(kLevelCompressed);
+  Challenge now;
+  if (!b.poll_challenge(before.serial, now)) return b.fail("no nonce");
+  const AesBlock tag = expected_response(b.model.personality().test_key, now.nonce, now.device_id, kLevelCompressed);
+  b.otp.error_request = long(b.otp.accepted + step);
+  const uint64_t rise = b.pins.last_quiesce_rise;
+  const size_t events = b.otp.events.size();
+  b.send_response(tag);
+  b.run(800);
+  unsigned request = 0;
+  for (size_t i = events; i < b.otp.events.size(); i++) {
+    const OtpAgent::Event &e = b.otp.events[i];
+    if (e.response) continue;
+    if (request++ == step)
+      std::printf("  [%s] otp error on the %s of word %u\n", b.name.c_str(), e.write ? "program" : "read", e.addr);
+  }
+  b.read_status();
+  const Status s = b.read_status();
+  b.check(s.alarm && b.top->alarm_o && s.keystore_error, "no alarm or keystore_error after the otp error: " + s.describe());
+  b.check(!s.granted && b.pins.last_quiesce_rise == rise, "grant made after an otp error in the response");
+  b.request_challenge(kLevelCompressed);
+  b.run(400);
+  b.read_status();
+  b.check(b.read_status().refusal == kRefuseLocked, "tap not locked after an otp error in the response");
+}
+
+// Sixteen failures in the log without the lock word, as a power cut between
+// the last attempt and the lock program leaves them: the next challenge is
+// refused as locked and the lock word is programmed
+void lifetime_lock_missing(Bench &b) {
+  auto edit = [](OtpImage &image) {
+    for (unsigned s = 0; s < 16; s++) image[log_word(s)] |= attempt_bit(s);
+  };
+  OtpImage image = image_for(b, kLcManufacturing);
+  edit(image);
+  b.power_on(image);
+  if (!b.wait_boot()) return;
+  b.read_status();
+  const Status booted = b.read_status();
+  std::printf("  [%s] after boot: lifetime_fails %u, lock_permanent %d, lock word %08x\n", b.name.c_str(),
+              booted.lifetime_fails, booted.lock_permanent, b.otp.memory[kOtpLock]);
+  b.check(booted.lifetime_fails == 16, "lifetime_fails " + std::to_string(booted.lifetime_fails));
+  const Challenge before = b.read_challenge(true, kLevelCompressed);
+  b.run(800);
+  b.read_status();
+  const Status s = b.read_status();
+  b.check(b.otp.memory[kOtpLock] == 0xFFFFFFFF, "lock word not programmed");
+  b.check(s.lock_permanent && s.alarm && s.refusal == kRefuseLocked, "challenge not refused as locked: " + s.describe());
+  b.check(!b.read_challenge().valid || before.valid, "nonce issued with sixteen lifetime failures");
+  b.assert_rst();
+  b.run(20);
+  b.release_rst();
+  b.wait_boot();
+  b.check_status("the lock after boot");
+}
+
+// A RESPONSE while the TAP is locked for three failures, and one with the
+// attempt log full: no slot is programmed for it and the lock holds
+void response_while_refusing(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  for (int i = 0; i < 3; i++) {
+    AesBlock tag = wrong_tag(b);
+    b.authenticate(kLevelCompressed, false, &tag);
+    b.run(600);
+  }
+  b.check_status("after three failures");
+  unsigned slot = parse_log(b.otp.memory, 64).next_slot;
+  b.send_response(wrong_tag(b));
+  b.run(600);
+  b.read_status();
+  Status s = b.read_status();
+  unsigned used = parse_log(b.otp.memory, 64).next_slot - slot;
+  std::printf("  [%s] response while locked: %u slots used, power_fails %u, refusal %u\n", b.name.c_str(), used,
+              s.power_fails, s.refusal);
+  b.check(used == 0 || s.power_fails == 4, "a response while locked used a slot without counting a failure");
+  b.check(s.lock_power && s.mode == kModeLocked, "lock lost after a response while locked");
+
+  auto full = [](OtpImage &image) {
+    for (unsigned s = 0; s < 64; s++) image[log_word(s)] |= attempt_bit(s) | pass_bit(s);
+  };
+  if (!boot(b, kLcManufacturing, full)) return;
+  const OtpImage log_before = b.otp.memory;
+  b.send_response(wrong_tag(b));
+  b.run(600);
+  b.read_status();
+  s = b.read_status();
+  std::printf("  [%s] response with the log full: power_fails %u, refusal %u\n", b.name.c_str(), s.power_fails,
+              s.refusal);
+  b.check(b.otp.memory == log_before, "a response with the log full programmed the otp");
+  b.check(s.log_full && !s.granted, "log full or grant after a response with the log full: " + s.describe());
+}
+
+// trst_n a few cycles after the last entropy word of a nonce, while the
+// expected response and the session key are still computed: the nonce is
+// killed, and the next grant's response and session key are those of its
+// own nonce
+void trst_during_cmac(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  b.entropy.valid_probability = 1.0;
+  for (unsigned delay : {2u, 40u}) {
+    const uint64_t issued = b.entropy.issued;
+    b.request_challenge(kLevelCompressed);
+    if (!b.run_until([&] { return b.entropy.issued > issued; }, 4000)) return b.fail("no nonce drawn");
+    b.run(delay);
+    b.trst();
+    b.run(200);
+    b.read_challenge();
+    b.check(!b.read_challenge().valid, "nonce live after trst_n");
+    b.check_status("trst_n " + std::to_string(delay) + " cycles after the nonce");
+  }
+  b.entropy.valid_probability = 0.6;
+  if (!open_session(b, kLevelCompressed, kModeCompressed)) return;
+  run_patterns(b, 1);
+  abort_session(b);
 }
 
 }  // namespace
@@ -1662,6 +1964,17 @@ std::vector<TestCase> all_tests() {
   t.push_back({"lock_in_session", seed_lock_in_session, [](Bench &b) { lock_in_session(b, false); }});
   t.push_back({"permanent_lock_in_session", seed_permanent_lock_in_session, [](Bench &b) { lock_in_session(b, true); }});
   t.push_back({"responses_behind_nonce_draw", seed_responses_behind_nonce_draw, responses_behind_nonce_draw});
+  t.push_back({"challenge_behind_response", seed_challenge_behind_response, challenge_behind_response});
+  t.push_back({"advance_meets_level7", seed_advance_meets_level7, advance_meets_level7});
+  t.push_back({"tap_pause_states", seed_tap_pause_states, tap_pause_states});
+  t.push_back({"overrun_back_to_back", seed_overrun_back_to_back, overrun_back_to_back});
+  t.push_back({"config_unmapped_reads", seed_config_unmapped_reads, config_unmapped_reads});
+  t.push_back({"apply_during_transition", seed_apply_during_transition, apply_during_transition});
+  t.push_back({"otp_error_on_readback", seed_otp_error_on_readback, [](Bench &b) { otp_error_in_response(b, 1); }});
+  t.push_back({"otp_error_on_pass", seed_otp_error_on_pass, [](Bench &b) { otp_error_in_response(b, 2); }});
+  t.push_back({"lifetime_lock_missing", seed_lifetime_lock_missing, lifetime_lock_missing});
+  t.push_back({"response_while_refusing", seed_response_while_refusing, response_while_refusing});
+  t.push_back({"trst_during_cmac", seed_trst_during_cmac, trst_during_cmac});
   t.push_back({"random_sessions_a", seed_random_sessions_a, random_sessions});
   t.push_back({"random_sessions_b", seed_random_sessions_b, random_sessions});
   t.push_back({"random_sessions_c", seed_random_sessions_c, random_sessions});

@@ -1648,6 +1648,7 @@ void abort_sources_compressed(Bench &b) {
   b.top->quiesce_ack_block = 1;
   apb_abort("acknowledge", [&] { return bool(b.top->quiesce_req); }, 2);
   b.top->quiesce_ack_block = 0;
+  apb_abort("dead cycles", [&] { return b.top->quiesce_req && b.top->quiesce_ack && watch->flush_shifts == 0; }, 0);
   const uint64_t half = b.config.max_chain_len / 2;
   apb_abort("flush", [&] { return watch->flush_shifts > half; }, 0);
   apb_abort("verify", [&] { return watch->flush_shifts > b.config.max_chain_len + 16; }, 0);
@@ -1703,7 +1704,8 @@ void abort_sources_compressed(Bench &b) {
       return;
 
   print_cover(b, apb_hit, "apb abort of a tap compressed session",
-              {"acknowledge", "flush", "verify", "mask", "fill", "shift", "capture", "launch-capture"});
+              {"acknowledge", "dead cycles", "flush", "verify", "mask", "fill", "shift", "capture",
+               "launch-capture"});
   print_cover(b, tap_hit, "tap abort of a tap compressed session", {"verify"});
   print_cover(b, full_hit, "apb abort of a tap full-scan session", {"shift", "capture", "launch-capture"});
 }
@@ -1757,14 +1759,20 @@ void abort_sources_cpu_run(Bench &b) {
     env.read(kApbResult, "apb abort in " + landed);
     return true;
   };
-  apb_abort("verify", [&] {
-    return env.lbist.phase() == LbistMonitor::kEntryFlush && env.lbist.entry_flush_shifts > b.config.max_chain_len + 16;
-  }, 0);
-  for (unsigned delay = 0; delay < 4 && !apb_hit["seed compare"]; delay++)
+  // The block takes an APB abort a few cycles after its access, so the access
+  // end is swept from six cycles before to two after the last flush shift, and
+  // the same around the last unload shift of seed 0.
+  const unsigned lead = 10;
+  for (int offset = -6; offset <= 2; offset++)
+    apb_abort("verify", [&] {
+      return env.lbist.phase() == LbistMonitor::kEntryFlush &&
+             env.lbist.entry_flush_shifts + lead == b.config.flush_length();
+    }, unsigned(int(lead) + offset - 2));
+  for (int offset = -6; offset <= 2; offset++)
     apb_abort("seed compare", [&] {
       return env.lbist.phase() == LbistMonitor::kUnload && env.lbist.seed() == 0 &&
-             env.lbist.shift_in_pattern() + 1 == length;
-    }, b.config.shift_div - 2 + delay);
+             env.lbist.shift_in_pattern() + 2 == length;
+    }, unsigned(int(2 * b.config.shift_div) + offset - 2));
 
   // CONFIG aborts staged in turn and updated in each phase of one longer run,
   // whose seeds each outlast three CONFIG scans
