@@ -297,3 +297,16 @@ column without a prefix are top-level test cases of the ``top-*`` targets.
        verdict makes no grant.
      - ``advance_kills_nonce``, ``advance_meets_grant``,
        ``advance_to_returned``
+   * - A RESPONSE while the TAP is locked or the attempt log is full: the
+       specification counted every RESPONSE as an attempt, which a full log
+       cannot record and a locked TAP must not take.
+     - low
+     - The RESPONSE is refused with ``REFUSE_LOCKED`` or ``REFUSE_LOG_FULL``
+       and uses no slot.
+     - ``response_while_refusing``
+   * - Four RESPONSEs sent behind a stalled nonce draw: the intake holds one
+       command, so a command that arrives while it waits was not specified.
+     - low
+     - Three are taken in order and the fourth is discarded with
+       ``REFUSE_BUSY``, as the specification now states.
+     - ``responses_behind_nonce_draw``

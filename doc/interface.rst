@@ -1437,6 +1437,9 @@ Concurrent requests
        the new nonce
      - one attempt, checked against the nonce that is live when the
        authenticator takes it (the new one or none), which it kills
+   * - RESPONSE while the TAP is locked or the attempt log is full
+     - refused with ``REFUSE_LOCKED`` or ``REFUSE_LOG_FULL``. No slot is
+       used and no failure is counted
    * - TAP reset while the authenticator checks a RESPONSE
      - the attempt completes and stays counted, a pass programs its pass
        bit, and no grant is made

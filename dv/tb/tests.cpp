@@ -1854,7 +1854,8 @@ void response_while_refusing(Bench &b) {
   unsigned used = parse_log(b.otp.memory, 64).next_slot - slot;
   std::printf("  [%s] response while locked: %u slots used, power_fails %u, refusal %u\n", b.name.c_str(), used,
               s.power_fails, s.refusal);
-  b.check(used == 0 || s.power_fails == 4, "a response while locked used a slot without counting a failure");
+  b.check(used == 0 && s.power_fails == 3 && s.refusal == kRefuseLocked,
+          "a response while locked is refused without an attempt: " + s.describe());
   b.check(s.lock_power && s.mode == kModeLocked, "lock lost after a response while locked");
 
   auto full = [](OtpImage &image) {
@@ -1869,7 +1870,8 @@ void response_while_refusing(Bench &b) {
   std::printf("  [%s] response with the log full: power_fails %u, refusal %u\n", b.name.c_str(), s.power_fails,
               s.refusal);
   b.check(b.otp.memory == log_before, "a response with the log full programmed the otp");
-  b.check(s.log_full && !s.granted, "log full or grant after a response with the log full: " + s.describe());
+  b.check(s.log_full && !s.granted && s.refusal == kRefuseLogFull,
+          "a response with the log full is refused: " + s.describe());
 }
 
 // trst_n a few cycles after the last entropy word of a nonce, while the
