@@ -175,7 +175,8 @@ Build points
      - 2
      - 4
      - 12
-     - idle expiry, one compressed session and ``idle_expiry_rekeys``
+     - idle expiry, one compressed session, ``idle_expiry_rekeys`` and the two
+       idle-limit tests where requests meet
 
 The sample core has 32 cells per chain at every point. The sweep set is
 ``compressed_manufacturing``, ``full_returned``, ``abort_phases``,

@@ -12,9 +12,6 @@
 
 namespace bfs {
 
-// probes where requests meet
-void add_corner_tests(std::vector<TestCase> &tests);
-
 // boots with the lifecycle in the device record and checks the status
 bool boot(Bench &b, unsigned lifecycle, const std::function<void(OtpImage &)> &edit) {
   Personality p = b.model.personality();

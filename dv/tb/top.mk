@@ -60,7 +60,8 @@ top-large: top-build-large
 
 top-idle: top-build-idle
 	$(BUILD)/top_idle/top_idle $(TOP_RUN) --test grant_expiry_idle --test compressed_manufacturing \
-	  --test lbist_grant_expiry --test idle_expiry_rekeys
+	  --test lbist_grant_expiry --test idle_expiry_rekeys --test idle_expiry_meets_apply \
+	  --test idle_expiry_meets_challenge
 
 measure-grant-to-open: top-build-small top-build-mid top-build-default top-build-large
 	@printf '%-14s %-8s %-8s %-8s %s\n' MAX_CHAIN_LEN cycles limit result first-pattern-stalls
