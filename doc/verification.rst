@@ -566,38 +566,38 @@ the shortest L from which no longer L stalls.
      - 8
      - 48
      - 0
-     - 295
-     - 295
+     - 300
+     - 300
    * - large
      - 200
      - 240
      - 0
-     - 103
-     - 103
+     - 108
+     - 108
    * - large
      - 250
      - 290
      - 0
-     - 53
-     - 53
+     - 58
+     - 58
    * - large
      - 300 to 4,000
      - 340 to 4,040
-     - 1
      - 0
-     - 1
+     - 0
+     - 0
 
 At the default point no tick is withheld from L = 48 (92 ticks a pattern),
 against about 110 ticks in the keystream budget of the architecture. Below
 that the stalls fall only on the first tick of each pattern, which waits for
-its butterfly control. At 16 channels with ``SHIFT_DIV`` 6 one tick early in
-the mask phase of every pattern is withheld for one cycle at every L up to
-4,000, so no L free of stalls was found there.
+its butterfly control. At 16 channels with ``SHIFT_DIV`` 6 no tick is
+withheld from L = 300 (340 ticks a pattern), and below that the stalls also
+fall on the first tick of each pattern.
 
 ``make measure-grant-to-open`` gives the same figures with the scrambler as
 in the results below (147, 339, 1,107 and 4,179 cycles), with the FIFO and
 the first butterfly control filled during the flush. The first pattern has
-no withheld tick, except one cycle at the large point.
+no withheld tick at any point.
 
 LBIST
 ~~~~~
@@ -749,7 +749,8 @@ are hit.
 
 ``make top-lbist-total`` passed. It simulates 12,630,681 cycles, of which
 the run itself takes 12,583,032, in 2 minutes 29 seconds on a shared 8-core
-machine (4 minutes 25 seconds in an earlier run on a busier one). The core
+machine, in 4 minutes 25 seconds in an earlier run on a busier one, and in 4
+minutes 32 seconds at a load average of about 10. The core
 model is not clocked in that test, and the run model predicts the table
 once.
 
@@ -977,8 +978,8 @@ Stuck-at coverage
 
 ``make measure-stuck-at`` measures the stuck-at coverage of the sample core
 under the patterns of one LBIST run at the top level. The target is outside
-``make test`` because of its run time (about 14 minutes, with the fault
-simulation on two threads). It prints the configuration of the run,
+``make test`` because of its run time (14 to 18 minutes on a shared 8-core
+machine, with the fault simulation on two threads). It prints the configuration of the run,
 the number of faults, detected and undetected, and the coverage, and writes the
 undetected faults to ``build/faultsim/undetected.txt``.
 
@@ -1788,7 +1789,11 @@ with a proof passes.
 
 One run of ``make pnr`` on 4 threads, at a load average of about 15 on 8
 shared cores, took 701 seconds: 552 for the layout, 100 for the proof and
-the rest for synthesis and the report. The layout peaked at 1.7 GB.
+the rest for synthesis and the report. The layout peaked at 1.7 GB. A later
+run, with the gate-level checks ahead of the layout, took 404 seconds at a
+load average of about 10: 273 for the layout, 58 for the proof and the rest
+for synthesis, the gate-level checks and the report. Both runs gave the
+figures below.
 
 .. list-table::
    :header-rows: 1
