@@ -392,11 +392,54 @@ Tests
        mission follows within the abort bound once the attempt is logged,
        and the status shows the lock without a grant
    * - ``responses_behind_nonce_draw``
-     - three wrong RESPONSEs while the nonce of a challenge waits 30,000
+     - four wrong RESPONSEs while the nonce of a challenge waits 30,000
        cycles for entropy: no attempt during the stall, then each RESPONSE
        is either one attempt in order (the first against the new nonce,
        which it kills), dropped with ``overrun``, or discarded with
-       ``REFUSE_BUSY``, and the status follows
+       ``REFUSE_BUSY``. At most three become attempts, and the status
+       follows
+   * - ``challenge_behind_response``
+     - a correct RESPONSE whose attempt program the OTP holds back while a
+       challenge reaches the system side: the attempt and pass bits are
+       programmed, no grant is made, ``quiesce_req`` never rises, and the
+       new nonce is issued
+   * - ``advance_meets_level7``
+     - in the field, an APB advance to returned written while the OTP holds
+       back the attempt of a passing level 7 RESPONSE: no ``pslverr``, the
+       returned bit is programmed, and both status words show the returned
+       lifecycle with ``lc_advanced``
+   * - ``tap_pause_states``
+     - an IR scan, a CONFIG write and an IDCODE scan, each through
+       Pause and Exit2 in the middle of its shift, load and read the
+       same bits as without the pause
+   * - ``overrun_back_to_back``
+     - a CONFIG write and, four ``tck`` edges after its Update-DR, a
+       capture and update without a shift: the second command is dropped
+       with ``overrun``, the first lands, and ``trst_n`` clears the flag
+   * - ``config_unmapped_reads``
+     - CONFIG reads of addresses outside the word map and past the last
+       check vector word return zero
+   * - ``apply_during_transition``
+     - an apply while the entry transition of a grant runs is refused with
+       ``REFUSE_BUSY`` and the session opens as granted
+   * - ``otp_error_on_readback``, ``otp_error_on_pass``
+     - an OTP error on the read-back of the attempt, or on the pass-bit
+       program, of a correct RESPONSE: alarm and ``keystore_error``, no
+       grant and no quiesce, and the next challenge refused as locked
+   * - ``lifetime_lock_missing``
+     - sixteen failures in the log without the lock word, as a power cut
+       between the last attempt and the lock program leaves them: the next
+       challenge is refused as locked, the lock word is programmed and the
+       lock holds after boot
+   * - ``response_while_refusing``
+     - a RESPONSE while the TAP is locked for three failures and one with
+       the attempt log full: the OTP is not programmed for either, or a
+       used slot counts a failure, and the lock and the full log hold
+   * - ``trst_during_cmac``
+     - ``trst_n`` 2 and 40 cycles after the last entropy word of a nonce,
+       while its expected response and session key are computed: the nonce
+       is dead after the reset, and a later grant opens a session checked
+       under its own session key
    * - ``gate_level_smoke``
      - reads and drives the ports of ``bfs_top`` only, so that it also runs
        on the synthesized netlist: authentication at level 2, two
@@ -729,14 +772,20 @@ chain length L is the core's 32 cells unless the table says otherwise.
      - RESULT and bits 43 to 50 of STATUS_HI read over APB after boot,
        during a run, after a passing and a failing run, and after a refused
        table, which keeps the results of the last run
+   * - ``lbist_zero_length``
+     - a table of two seeds of two and three patterns with L = 0: each
+       pattern is its capture phase alone, the only shifts are those of the
+       two flushes, and the run passes with zero signatures, then fails
+       with first failing seed 1 when signature 1 is not zero
    * - ``lbist_abort_sources``
      - a table of two seeds of two patterns with L = 4. APB aborts while
        waiting for the acknowledge, in the entry flush, the flush check, a
        shift tick, the dead cycles of a capture phase, the unload, between
        the last unload shift of seed 0 and the first shift of seed 1, and
        the exit flush. CONFIG aborts while waiting for the acknowledge, in
-       the flush check and between the two seeds. Mission within the abort
-       bound, ``lbist_running`` clear, ``lbist_done`` set only after the
+       the flush check and between the two seeds, and TAP resets swept over
+       the cycles before the end of the flush and before the last unload
+       shift of seed 0. Mission within the abort bound, ``lbist_running`` clear, ``lbist_done`` set only after the
        exit-flush abort, status against the model and the abort-done
        interrupt for the APB aborts
 
@@ -927,7 +976,8 @@ core's 32 cells plus 8.
        crossing, the abort-done interrupt
    * - ``abort_sources_compressed``
      - APB abort of a TAP compressed session while waiting for the
-       acknowledge (no flush follows), in the flush, in the flush check, in
+       acknowledge (no flush follows), in the dead cycles after it, in the
+       flush, in the flush check, in
        a mask, fill and shift tick, and at points over the first capture
        phase until one lands in its dead cycles and one between a launch and
        its capture pulse. A CONFIG abort is placed so that the whole window
@@ -964,14 +1014,71 @@ core's 32 cells plus 8.
        final vector, none lost from one read to the next, the stuck chain
        seen before the flush ends, and the final vector after it
    * - ``abort_sources_cpu_run``
-     - APB abort of a CPU run of two seeds in the flush check and between
-       the last unload shift of seed 0 and the first shift of seed 1. Then
+     - APB aborts of a CPU run of two seeds whose access ends from six
+       cycles before to two after the last flush shift, and the same around
+       the last unload shift of seed 0, so that aborts land in the flush
+       check and between the seeds. Then
        CONFIG aborts in the entry flush, a shift tick, a capture phase, an
        unload and the exit flush of one CPU run leave it to pass with its
        done interrupt
 
 ``top-small``, ``top-mid`` and ``top-large`` also run ``apb_protocol`` and
 ``scheduler_pass``.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+The tests of ``dv/tb/tests_corner.cpp`` sweep the cycle in which two
+requests, or a request and a reset, meet, point by point around the cycle
+where the outcome changes. At every point they check that no pin carries
+data outside a verified flush and a live grant, that the block reaches
+mission within the abort bound (the slow bound with the slow-flush bit),
+that every request is answered with a nonce, an interrupt or mission, and
+that the session opened afterwards follows the tester's keystream. They run
+in ``top-default``, and the two idle-limit tests in ``top-idle``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what meets
+   * - ``challenge_in_apply``, ``trst_in_apply``, ``abort_in_apply``
+     - a challenge, ``trst_n`` or an APB abort over an apply with the slow
+       flush, up to and past the reopen
+   * - ``abort_with_challenge_pending``
+     - an APB abort from the delivery of a challenge to its nonce draw, once
+       with the entropy source stalled
+   * - ``advance_meets_grant``, ``advance_to_returned``
+     - an APB advance to field or to returned around a level-2 grant. A change
+       before the grant kills the nonce and no grant is made
+   * - ``lbist_exit_challenge``, ``lbist_exit_trst``, ``lbist_exit_abort``,
+       ``lbist_exit_rst``
+     - a challenge, ``trst_n``, an APB abort or ``rst_n`` around the exit
+       flush of a TAP LBIST run
+   * - ``run_meets_challenge``, ``run_meets_tap_exit``
+     - an APB run against the delivery of a challenge, and around the end of
+       a TAP abort. Exactly one owner wins each point
+   * - ``trst_in_cpu_run``
+     - ``trst_n`` at seven points of a CPU run, which ends with its done
+       interrupt alone
+   * - ``requests_on_held_core``
+     - a challenge, a CPU run and ``trst_n`` on a core held after a failed
+       flush, then a run with the chain repaired releases the core
+   * - ``challenge_in_lbist_entry``
+     - a challenge over the slow entry flush of a TAP LBIST grant
+   * - ``challenge_behind_response``
+     - a challenge behind a correct RESPONSE while the OTP stalls: one
+       attempt, the challenge taken, no grant
+   * - ``advance_meets_level7``, ``abort_meets_advance``
+     - an APB advance against a passing level-7 RESPONSE, and an APB abort
+       against the lifecycle change that ends a session
+   * - ``entropy_repeat_ends_session``
+     - a repetition run in the nonce draw of a challenge that ends a session
+   * - ``bank_unlocked_after_stops``
+     - a CONFIG write after ``trst_n``, an APB abort, a CONFIG abort, a
+       challenge and an advance in an entry flush
+   * - ``idle_expiry_meets_apply``, ``idle_expiry_meets_challenge``
+     - an apply or a challenge at the idle limit (``top-idle``)
 
 Stuck-at coverage
 ~~~~~~~~~~~~~~~~~
@@ -1126,7 +1233,7 @@ OTP responses still due when ``rst_n`` falls are dropped.
        ``otp_req_valid``, ``entropy_ready``, ``tdo_oe``
    * - function
      - at the end of the run
-     - the read started in reset returns 0x4246_5301, as does the later
+     - the read started in reset returns 0x4246_5310, as does the later
        read of ID, both without ``pslverr``, the unmapped read returns zero
        with ``pslverr``, and the TAP reads IDCODE 0x1BF5_1001
 
@@ -1249,6 +1356,12 @@ unload shift of a seed and the first shift of the next.
      - ``lbist_abort_sources``
      - ``lbist_abort_sources``
      - ``scheduler_abort_phases``
+   * - dead cycles before the flush
+     -
+     - ``abort_sources_compressed``
+     -
+     -
+     -
    * - flush
      - ``abort_phases``
      - ``abort_sources_compressed``
@@ -1310,8 +1423,9 @@ and between a launch and its capture. A CONFIG abort does not end a CPU run. ``a
 that in the entry flush, a shift, a capture phase, an unload and the exit
 flush, and ``result_of_tap_run`` once in a run.
 
-The cover points below are ``cover property`` statements in the RTL. Each
-must be hit at least once over the test command, in any instance.
+Every ``cover property`` whose label starts with ``cp_`` must be hit at least
+once over the test command, in any instance. The table names, for each, a
+test that hits it.
 
 .. list-table::
    :header-rows: 1
@@ -1356,6 +1470,171 @@ must be hit at least once over the test command, in any instance.
        before the subkey block or the last block, when none of the
        sequencer's own blocks is in the engine
      - ``unit-cmac``
+   * - ``cp_source_reset_drops_send``
+     - ``bfs_cdc_handshake``
+     - a send lost because its source side was reset before the destination took it
+     - ``crossing_reset_drops`` (command crossing), ``rst_mid_shift_compressed``
+       (snapshot crossing), ``unit-cdc``
+   * - ``cp_destination_reset_drops_send``
+     - ``bfs_cdc_handshake``
+     - a request still raised after a destination reset is discarded
+     - ``crossing_reset_drops``, ``grant_expiry_trst``, ``unit-cdc``
+   * - ``cp_cmac_and_keystream_together``
+     - ``bfs_aes_arbiter``
+     - the CMAC sequencer and the keystream ask for the engine in one cycle
+     - ``unit-cmac``, ``unit-keystream``
+   * - ``cp_four_reads_outstanding``
+     - ``bfs_otp_ctrl``
+     - four OTP reads outstanding
+     - the boot of every top-level test
+   * - ``cp_tap_enter_lbist``
+     - ``bfs_mode_ctrl``
+     - TAP entry at level 1
+     - ``lbist_core_model``
+   * - ``cp_tap_enter_compressed``
+     - ``bfs_mode_ctrl``
+     - TAP entry at level 2
+     - ``compressed_manufacturing``
+   * - ``cp_tap_enter_full``
+     - ``bfs_mode_ctrl``
+     - TAP entry at level 3
+     - ``full_returned``
+   * - ``cp_cpu_enter``
+     - ``bfs_mode_ctrl``
+     - CPU entry
+     - ``unit-modectrl``, ``apb_run_and_abort``
+   * - ``cp_tap_exit``
+     - ``bfs_mode_ctrl``
+     - exit of a TAP session that lost its grant to a challenge
+     - ``unit-modectrl``, ``reauthenticate``
+   * - ``cp_cpu_exit``
+     - ``bfs_mode_ctrl``
+     - exit of a CPU session
+     - ``unit-modectrl``
+   * - ``cp_tap_session_abort``
+     - ``bfs_mode_ctrl``
+     - abort of a TAP session
+     - ``abort_phases``
+   * - ``cp_cpu_session_abort``
+     - ``bfs_mode_ctrl``
+     - abort of a CPU session
+     - ``unit-modectrl``
+   * - ``cp_tap_refused_locked``
+     - ``bfs_mode_ctrl``
+     - challenge or response refused while the TAP is locked
+     - ``three_strikes``, ``keystore_error``
+   * - ``cp_tap_refused_not_allowed``
+     - ``bfs_mode_ctrl``
+     - challenge for a level that the lifecycle does not allow
+     - ``refuse_level3_manufacturing``
+   * - ``cp_tap_refused_owned``
+     - ``bfs_mode_ctrl``
+     - TAP command refused while the CPU owns the resource
+     - ``unit-modectrl``
+   * - ``cp_tap_refused_log_full``
+     - ``bfs_mode_ctrl``
+     - challenge refused with a full attempt log
+     - ``log_full_at_boot``
+   * - ``cp_tap_refused_no_grant``
+     - ``bfs_mode_ctrl``
+     - apply without a grant
+     - ``apply_without_grant``
+   * - ``cp_tap_refused_busy``
+     - ``bfs_mode_ctrl``
+     - apply during a transition, or a command that finds the intake full
+     - ``unit-modectrl``
+   * - ``cp_tap_refused_bank_locked``
+     - ``bfs_mode_ctrl``
+     - CONFIG write to the locked TAP bank
+     - ``config_interleave``
+   * - ``cp_commit_refused_for_tap``
+     - ``bfs_mode_ctrl``
+     - a TAP transition whose mode or seed table is refused at commit
+     - ``refuse_full_at_level2``
+   * - ``cp_commit_refused_for_cpu``
+     - ``bfs_mode_ctrl``
+     - a CPU transition refused at commit
+     - ``unit-modectrl``
+   * - ``cp_cpu_run_refused_not_ready``
+     - ``bfs_mode_ctrl``
+     - run refused before the system is ready
+     - ``unit-modectrl``
+   * - ``cp_cpu_run_refused_owned``
+     - ``bfs_mode_ctrl``
+     - run refused while an owner holds the resource or a TAP command wins the cycle
+     - ``apb_run_and_abort``
+   * - ``cp_cpu_run_refused_busy``
+     - ``bfs_mode_ctrl``
+     - run refused while a transition, challenge, response or abort is pending
+     - ``unit-modectrl``
+   * - ``cp_grant_end_tap_reset``
+     - ``bfs_mode_ctrl``
+     - grant ended by a TAP reset
+     - ``grant_expiry_trst``, ``grant_expiry_tlr``
+   * - ``cp_grant_end_lifecycle_change``
+     - ``bfs_mode_ctrl``
+     - grant ended by a lifecycle change
+     - ``apb_lifecycle_advance``
+   * - ``cp_grant_end_idle_limit``
+     - ``bfs_mode_ctrl``
+     - grant ended after 2^GRANT_IDLE_LOG2 idle cycles
+     - ``unit-modectrl``
+   * - ``cp_tap_abort``
+     - ``bfs_mode_ctrl``
+     - abort of a TAP session from CONFIG
+     - ``abort_phases``
+   * - ``cp_apb_abort``
+     - ``bfs_mode_ctrl``
+     - abort of a session from COMMAND
+     - ``apb_run_and_abort``
+   * - ``cp_power_lock``
+     - ``bfs_auth``
+     - the third failure since ``rst_n`` locks the TAP
+     - ``three_strikes``
+   * - ``cp_permanent_lock``
+     - ``bfs_auth``
+     - the permanent lock programmed after the sixteenth lifetime failure
+     - ``lifetime_lock``
+   * - ``cp_pslverr_non_secure``
+     - ``bfs_apb_regs``
+     - non-secure access
+     - ``apb_access``
+   * - ``cp_pslverr_unaligned``
+     - ``bfs_apb_regs``
+     - address not a multiple of four
+     - ``apb_access``
+   * - ``cp_pslverr_unmapped``
+     - ``bfs_apb_regs``
+     - unmapped address
+     - ``apb_access``
+   * - ``cp_pslverr_read_only``
+     - ``bfs_apb_regs``
+     - write to a read-only register or check vector word
+     - ``apb_access``
+   * - ``cp_pslverr_bank_locked``
+     - ``bfs_apb_regs``
+     - write to the locked CPU bank
+     - ``apb_run_and_abort``
+   * - ``cp_pslverr_advance_refused``
+     - ``bfs_apb_regs``
+     - refused lifecycle advance
+     - ``apb_lifecycle_advance``
+   * - ``cp_irq_done``
+     - ``bfs_apb_regs``
+     - done interrupt
+     - ``unit-apb``, ``scheduler_pass``
+   * - ``cp_irq_error``
+     - ``bfs_apb_regs``
+     - error interrupt
+     - ``apb_run_and_abort``
+   * - ``cp_irq_alarm``
+     - ``bfs_apb_regs``
+     - alarm interrupt
+     - ``entropy_repeat``
+   * - ``cp_irq_abort_done``
+     - ``bfs_apb_regs``
+     - abort-done interrupt
+     - ``apb_run_and_abort``
 
 The hits were read from coverage builds of ``unit-rsdec`` at ``RS_T`` 2, 4
 and 8, of ``unit-syndrome`` at ``RS_T`` 4 and of ``unit-cmac``. Every point
@@ -1365,14 +1644,150 @@ in the table was hit by the tests named there. ``unit-rsdec`` hit
 at ``RS_T`` 3, ``unit-syndrome`` at the other points and the top-level tests
 were not read.
 
+The cover points below are SVA cover properties in the RTL. The abort points
+sit in ``bfs_top``, which sees both sources. An abort counts as an APB abort
+when the register block has issued one since the sequencer last took an
+abort and the scheduler has not yet reported it done, otherwise as a TAP abort (a CONFIG abort, a TAP reset or a grant
+expiry). Its phase is that of the sequencer, the capture sequencer or the
+LBIST engine in the cycle in which the sequencer takes it. The tests named
+were seen to hit each point in a run of every test of the default point and
+of ``unit-scanpath`` with cover counting on. The verify and seed compare
+points of an APB abort and the seed compare point of a TAP abort were seen
+hit in a later run of ``abort_sources_cpu_run`` and ``lbist_abort_sources``
+with cover counting on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - module
+     - what it shows
+     - test that hits it
+   * - ``cp_abort_ack_wait_tap``
+     - ``bfs_top``
+     - abort from the TAP side while the sequencer waits for ``quiesce_ack``
+     - ``abort_phases``
+   * - ``cp_abort_ack_wait_apb``
+     - ``bfs_top``
+     - APB abort while the sequencer waits for ``quiesce_ack``
+     - ``scheduler_abort_phases``, ``abort_meets_grant``
+   * - ``cp_abort_entry_flush_tap``
+     - ``bfs_top``
+     - abort from the TAP side in the flush of an entry
+     - ``abort_in_entry_flush``, ``abort_phases``, ``lbist_abort_phases``
+   * - ``cp_abort_entry_flush_apb``
+     - ``bfs_top``
+     - APB abort in the flush of an entry
+     - ``scheduler_abort_phases``, ``abort_meets_grant``
+   * - ``cp_abort_verify_tap``
+     - ``bfs_top``
+     - abort from the TAP side in the check after the flush
+     - ``abort_at_entry_commit``
+   * - ``cp_abort_verify_apb``
+     - ``bfs_top``
+     - APB abort in the check after the flush
+     - ``abort_sources_cpu_run``
+   * - ``cp_abort_mask_tap``
+     - ``bfs_top``
+     - abort from the TAP side in a mask tick
+     - ``abort_phases``
+   * - ``cp_abort_mask_apb``
+     - ``bfs_top``
+     - APB abort in a mask tick
+     - ``apb_run_and_abort``, ``apb_random_c``
+   * - ``cp_abort_fill_tap``
+     - ``bfs_top``
+     - abort from the TAP side in a fill tick
+     - ``abort_phases``
+   * - ``cp_abort_fill_apb``
+     - ``bfs_top``
+     - APB abort in a fill tick
+     - ``tap_and_apb_abort``
+   * - ``cp_abort_shift_tap``
+     - ``bfs_top``
+     - abort from the TAP side in a shift tick of a pattern
+     - ``abort_phases``, ``lbist_abort_phases``
+   * - ``cp_abort_shift_apb``
+     - ``bfs_top``
+     - APB abort in a shift tick of a pattern
+     - ``apb_abort_tap_session``, ``scheduler_abort_phases``
+   * - ``cp_abort_launch_tap``
+     - ``bfs_top``
+     - abort from the TAP side whose stop reaches the pins with a launch pulse, so that its capture pulse is blocked
+     - ``abort_phases``, ``lbist_abort_phases``
+   * - ``cp_abort_launch_apb``
+     - ``bfs_top``
+     - the same for an APB abort
+     - ``lbist_apb_abort_capture``, ``scheduler_abort_phases``
+   * - ``cp_abort_capture_tap``
+     - ``bfs_top``
+     - abort from the TAP side in a capture phase
+     - ``abort_phases``, ``lbist_abort_phases``
+   * - ``cp_abort_capture_apb``
+     - ``bfs_top``
+     - APB abort in a capture phase
+     - ``lbist_apb_abort_capture``, ``scheduler_abort_phases``
+   * - ``cp_abort_unload_tap``
+     - ``bfs_top``
+     - abort from the TAP side in an LBIST unload
+     - ``lbist_abort_phases``
+   * - ``cp_abort_unload_apb``
+     - ``bfs_top``
+     - APB abort in an LBIST unload
+     - ``scheduler_abort_phases``
+   * - ``cp_abort_seed_compare_tap``
+     - ``bfs_top``
+     - abort from the TAP side while the LBIST engine compares a seed's signature
+     - ``lbist_abort_sources``
+   * - ``cp_abort_seed_compare_apb``
+     - ``bfs_top``
+     - APB abort while the LBIST engine compares a seed's signature
+     - ``abort_sources_cpu_run``
+   * - ``cp_abort_exit_flush_tap``
+     - ``bfs_top``
+     - abort from the TAP side in the flush of an exit
+     - ``lbist_abort_phases``, ``tlr_in_entry_flush``
+   * - ``cp_abort_exit_flush_apb``
+     - ``bfs_top``
+     - APB abort in the flush of an exit
+     - ``scheduler_abort_phases``, ``tap_and_apb_abort``
+   * - ``cp_keystream_stall_tick``
+     - ``bfs_scan_port``
+     - a tick inside a pattern is due but withheld because no keystream is
+       offered
+     - ``unit-scanpath`` (keystream stalls)
+   * - ``cp_keystream_stall_boundary``
+     - ``bfs_scan_port``
+     - the first tick of a compressed pattern is due but withheld for its
+       keystream or its butterfly control
+     - ``keystream_underrun``, ``scramble_compressed``
+   * - ``cp_fifo_full``
+     - ``bfs_keystream``
+     - all four blocks of the stream 0 FIFO are held
+     - ``scramble_compressed``, ``keystream_underrun``
+
 Formal proofs
 -------------
 
-``make formal`` runs every proof with SymbiYosys. Each proof reads the RTL
-unchanged through a wrapper in ``dv/formal/<proof>/`` that holds the
-assumptions and the assertions, and each proved property is also a
-concurrent assertion of its module, so that it runs in every simulation. A
-proof fails its target unless every task ends in PASS within its time limit.
+``make formal`` runs every proof of ``dv/formal`` with SymbiYosys. Each proof
+has a wrapper that instantiates the unit at a small size, drives its inputs
+freely under the assumptions of its neighbours and states the properties as
+immediate assertions. The same properties are concurrent assertions at the
+end of the unit, so every simulation also checks them. Beside each proof a
+cover task must reach, within 30 cycles (40 steps for the crossing), the
+events that the properties talk about: a delivery of the tagged send also
+after a reset of each side, a live grant meeting each cause of expiry, a
+level 3 entry, a write that lands in each bank, both AES clients asking in
+one cycle with two blocks in flight, and four OTP requests outstanding. A
+target passes only when SymbiYosys reports PASS for every task within five
+minutes of wall-clock time. The run times are wall-clock seconds of the
+proof task in one ``make -j2 formal``, which took 34 seconds in all.
+
+The crossing proof runs both clocks and both resets as free inputs, with
+``multiclock`` on, so a reset of either side can fall at any step and
+either clock can stop. Its wrapper tags one send, chosen freely, and the
+sends before and after it. The single-clock proofs take the asynchronous
+reset at the clock edge (``async2sync``) and start from reset.
 
 The key-equation solver is proved by ``make formal-solver`` with free
 syndromes and a free start, after a reset in the first cycle. The only
@@ -1437,6 +1852,73 @@ shared.
      - unbounded
      - proved
      - with the row above
+   * - every delivered command was sent, is delivered at most once and in
+       send order, with its payload, and no delivery and discard fall in
+       one cycle, with either side reset at any time
+     - ``bfs_cdc_handshake``
+     - 4-bit payload
+     - unbounded (PDR)
+     - proved
+     - 8 s
+   * - a send after which neither side is reset is delivered or discarded
+       before the next send is taken
+     - ``bfs_cdc_handshake``
+     - 4-bit payload
+     - unbounded (PDR)
+     - proved
+     - 15 s
+   * - the owner changes only through none, a grant has the TAP as owner,
+       the CPU as owner has no grant, and only the owner asks for an entry
+     - ``bfs_mode_ctrl``, ``bfs_cfg_regs``
+     - 64 chains, 1 seed, ``GRANT_IDLE_LOG2`` 3
+     - unbounded (k-induction, k = 12)
+     - proved
+     - 24 s, one run for the four rows
+   * - an entry at level 3 is asked for only in the returned lifecycle
+     - ``bfs_mode_ctrl``
+     - as above
+     - unbounded (k-induction, k = 12)
+     - proved
+     -
+   * - no grant is live in the cycle after a TAP reset, after a change of
+       the lifecycle, or more than 2^GRANT_IDLE_LOG2 cycles after the last
+       delivered command
+     - ``bfs_mode_ctrl``
+     - as above
+     - unbounded (k-induction, k = 12)
+     - proved
+     -
+   * - no write lands in a bank that is locked or being locked
+     - ``bfs_cfg_regs``
+     - as above
+     - unbounded (k-induction, k = 12)
+     - proved
+     -
+   * - every AES result goes to the client that asked, in its order, none
+       lost or repeated, each block leaves with its client's key, and the
+       CMAC sequencer is served first
+     - ``bfs_aes_arbiter``
+     - 4-bit blocks, engine with free latency and at most two blocks in
+       flight
+     - unbounded (PDR)
+     - proved
+     - 7 s
+   * - every request reaches the OTP pins once and in its client's order,
+       every answer goes to the client that asked in the next cycle with its
+       data and error, a program is reported with its address when it
+       succeeds, and at most four requests are outstanding
+     - ``bfs_otp_ctrl``
+     - three clients, OTP with free latency, backpressure and errors
+     - unbounded (k-induction, k = 8)
+     - proved
+     - 6 s
+
+
+The abstract OTP of the proof echoes the address also for a program, so that
+every answer names its client. The mode controller proof leaves the
+authenticator, the sequencer, the scheduler and the TAP commands free, with
+two assumptions: the lifecycle never moves back, and no commit comes in a
+cycle that locks a bank.
 
 Both bounds are tight at ``RS_T`` 2, where the same proof fails with a trace
 for a limit of ``2 x RS_T - 1`` steps or of fewer than ``5 x RS_T - 1``
@@ -1448,128 +1930,8 @@ bitwuzla finished the base case within five minutes, and the bounded check
 of abc bmc3 did not get past the fourth cycle in five minutes, because each
 step multiplies two free polynomials over GF(2^8).
 
-The cover points below are SVA cover properties in the RTL. The abort points
-sit in ``bfs_top``, which sees both sources. An abort counts as an APB abort
-when the register block has issued one since the sequencer last took an
-abort and the scheduler has not yet reported it done, otherwise as a TAP abort (a CONFIG abort, a TAP reset or a grant
-expiry). Its phase is that of the sequencer, the capture sequencer or the
-LBIST engine in the cycle in which the sequencer takes it. The tests named
-were seen to hit each point in a run of every test of the default point and
-of ``unit-scanpath`` with cover counting on. No test hits the three points
-marked as a known issue.
-
-.. list-table::
-   :header-rows: 1
-
-   * - cover point
-     - module
-     - what it shows
-     - test that hits it
-   * - ``cp_abort_ack_wait_tap``
-     - ``bfs_top``
-     - abort from the TAP side while the sequencer waits for ``quiesce_ack``
-     - ``abort_phases``
-   * - ``cp_abort_ack_wait_apb``
-     - ``bfs_top``
-     - APB abort while the sequencer waits for ``quiesce_ack``
-     - ``scheduler_abort_phases``, ``abort_meets_grant``
-   * - ``cp_abort_entry_flush_tap``
-     - ``bfs_top``
-     - abort from the TAP side in the flush of an entry
-     - ``abort_in_entry_flush``, ``abort_phases``, ``lbist_abort_phases``
-   * - ``cp_abort_entry_flush_apb``
-     - ``bfs_top``
-     - APB abort in the flush of an entry
-     - ``scheduler_abort_phases``, ``abort_meets_grant``
-   * - ``cp_abort_verify_tap``
-     - ``bfs_top``
-     - abort from the TAP side in the check after the flush
-     - ``abort_at_entry_commit``
-   * - ``cp_abort_verify_apb``
-     - ``bfs_top``
-     - APB abort in the check after the flush
-     - none (known issue)
-   * - ``cp_abort_mask_tap``
-     - ``bfs_top``
-     - abort from the TAP side in a mask tick
-     - ``abort_phases``
-   * - ``cp_abort_mask_apb``
-     - ``bfs_top``
-     - APB abort in a mask tick
-     - ``apb_run_and_abort``, ``apb_random_c``
-   * - ``cp_abort_fill_tap``
-     - ``bfs_top``
-     - abort from the TAP side in a fill tick
-     - ``abort_phases``
-   * - ``cp_abort_fill_apb``
-     - ``bfs_top``
-     - APB abort in a fill tick
-     - ``tap_and_apb_abort``
-   * - ``cp_abort_shift_tap``
-     - ``bfs_top``
-     - abort from the TAP side in a shift tick of a pattern
-     - ``abort_phases``, ``lbist_abort_phases``
-   * - ``cp_abort_shift_apb``
-     - ``bfs_top``
-     - APB abort in a shift tick of a pattern
-     - ``apb_abort_tap_session``, ``scheduler_abort_phases``
-   * - ``cp_abort_launch_tap``
-     - ``bfs_top``
-     - abort from the TAP side whose stop reaches the pins with a launch pulse, so that its capture pulse is blocked
-     - ``abort_phases``, ``lbist_abort_phases``
-   * - ``cp_abort_launch_apb``
-     - ``bfs_top``
-     - the same for an APB abort
-     - ``lbist_apb_abort_capture``, ``scheduler_abort_phases``
-   * - ``cp_abort_capture_tap``
-     - ``bfs_top``
-     - abort from the TAP side in a capture phase
-     - ``abort_phases``, ``lbist_abort_phases``
-   * - ``cp_abort_capture_apb``
-     - ``bfs_top``
-     - APB abort in a capture phase
-     - ``lbist_apb_abort_capture``, ``scheduler_abort_phases``
-   * - ``cp_abort_unload_tap``
-     - ``bfs_top``
-     - abort from the TAP side in an LBIST unload
-     - ``lbist_abort_phases``
-   * - ``cp_abort_unload_apb``
-     - ``bfs_top``
-     - APB abort in an LBIST unload
-     - ``scheduler_abort_phases``
-   * - ``cp_abort_seed_compare_tap``
-     - ``bfs_top``
-     - abort from the TAP side while the LBIST engine compares a seed's signature
-     - none (known issue)
-   * - ``cp_abort_seed_compare_apb``
-     - ``bfs_top``
-     - APB abort while the LBIST engine compares a seed's signature
-     - none (known issue)
-   * - ``cp_abort_exit_flush_tap``
-     - ``bfs_top``
-     - abort from the TAP side in the flush of an exit
-     - ``lbist_abort_phases``, ``tlr_in_entry_flush``
-   * - ``cp_abort_exit_flush_apb``
-     - ``bfs_top``
-     - APB abort in the flush of an exit
-     - ``scheduler_abort_phases``, ``tap_and_apb_abort``
-   * - ``cp_keystream_stall_tick``
-     - ``bfs_scan_port``
-     - a tick inside a pattern is due but withheld because no keystream is
-       offered
-     - ``unit-scanpath`` (keystream stalls)
-   * - ``cp_keystream_stall_boundary``
-     - ``bfs_scan_port``
-     - the first tick of a compressed pattern is due but withheld for its
-       keystream or its butterfly control
-     - ``keystream_underrun``, ``scramble_compressed``
-   * - ``cp_fifo_full``
-     - ``bfs_keystream``
-     - all four blocks of the stream 0 FIFO are held
-     - ``scramble_compressed``, ``keystream_underrun``
-
-Formal proofs
--------------
+Scan path proofs
+~~~~~~~~~~~~~~~~
 
 ``make formal`` runs SymbiYosys on small wrappers in ``dv/formal``. Each
 wrapper instantiates the units at the size given below, applies the reset in

@@ -20,6 +20,7 @@ constexpr uint64_t seed_lbist_random_a = 0x1B150001;
 constexpr uint64_t seed_lbist_random_b = 0x1B150002;
 constexpr uint64_t seed_gate_level_smoke = 0x6A7E5307;
 constexpr uint64_t seed_lbist_abort_sources = 0x1B15AB07;
+constexpr uint64_t seed_lbist_zero_length = 0x1B150000;
 constexpr uint32_t mission_secret[4] = {0x0BADF00D, 0x5EC0DE01, 0x7E57C0DE, 0x1234ABCD};
 
 constexpr uint64_t kCrossing = 16;
@@ -824,6 +825,55 @@ void lbist_random(Bench &b) {
   }
 }
 
+// With L = 0 a pattern is its capture phase alone and the unload has no
+// shift, so every signature is zero: the run passes with zero signatures
+// and fails on the seed whose signature is not zero
+void lbist_zero_length(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  LbistPlan plan = make_plan(b, {2, 3}, 1);
+  plan.length = 0;
+  plan.signatures.fill(0);
+  auto pulses = std::make_shared<unsigned>(0);
+  auto shifts = std::make_shared<uint64_t>(0);
+  b.monitors.push_back([pulses, shifts](Bench &bench) {
+    const unsigned cce = bench.top->core_clock_enable & 0xF;
+    if (!bench.top->core_scan_enable && cce != 0 && cce != 0xF) (*pulses)++;
+    if (bench.top->core_scan_enable && cce == 0xF) (*shifts)++;
+  });
+  auto run = [&](const std::string &where, bool grant, const LbistPlan &table, bool pass, unsigned first_fail) {
+    load_plan(b, table);
+    *pulses = 0;
+    *shifts = 0;
+    const uint64_t start = b.cycle;
+    if (grant) {
+      if (!b.authenticate(kLevelLbist)) return false;
+    } else {
+      b.config_op(kCfgOpApply, 0, 0);
+    }
+    b.pins.close();
+    const BfsModel::Entry entry = b.model.entry();
+    if (!b.run_until([&] { return b.pins.mission() && b.pins.last_quiesce_rise > start && b.pins.mission_since > start; },
+                     4 * b.config.flush_length() + 8000)) {
+      b.fail(where + ": no mission after the run");
+      return false;
+    }
+    const unsigned expected = 2 * CoreModel::kGroups * unsigned(table.total());
+    std::printf("  [%s] %s: %u capture pulses, %llu shifts\n", b.name.c_str(), where.c_str(), *pulses,
+                (unsigned long long)*shifts);
+    b.check(*pulses == expected, where + ": " + std::to_string(*pulses) + " capture pulses, expected " +
+                                     std::to_string(expected));
+    b.check(*shifts == 2ull * b.config.flush_length(), where + ": " + std::to_string(*shifts) + " shifts");
+    b.model.opened(entry);
+    b.model.lbist_finished(pass, first_fail);
+    b.model.flush_passed();
+    b.read_status();
+    return b.check_status(where);
+  };
+  if (!run("zero signatures", true, plan, true, 0)) return;
+  plan.signatures[1] = 1;
+  run("seed 1 signature not zero", false, plan, false, 1);
+}
+
 // APB aborts of a TAP LBIST session in every phase, and CONFIG aborts in the
 // acknowledge wait, the flush check and the compare between two seeds, which
 // lbist_abort_phases does not aim at
@@ -1021,6 +1071,52 @@ void lbist_abort_sources(Bench &b) {
     delay = std::max(delay, 0);
   }
 
+  // TAP resets, whose level reaches the block without the tck jitter of a
+  // CONFIG update, swept over the cycles before the end of the entry flush and
+  // before the last unload shift of seed 0
+  auto tap_reset = [&](const std::string &aim, const std::function<bool()> &point, unsigned delay) {
+    if (!grant(false)) return false;
+    const BfsModel::Entry entry = b.model.entry();
+    if (!b.run_until(point, limit)) {
+      b.fail("tap reset aimed at " + aim + ": point not reached");
+      return false;
+    }
+    b.run(delay);
+    l.checker->expect_stop();
+    const uint64_t start = b.cycle;
+    b.trst();
+    const uint64_t bound = b.config.abort_to_mission_limit() + 2 * kCrossing + 40;
+    if (!b.run_until([&] { return l.checker->state() == LbistChecker::kFinished && b.pins.mission() &&
+                                  b.pins.mission_since > start; }, bound + 4000)) {
+      b.fail("tap reset aimed at " + aim + " did not reach mission");
+      return false;
+    }
+    // a run that started before the reset cleared the results of the last one
+    if (l.checker->run_start) {
+      b.model.opened(entry);
+      b.model.abort();
+    }
+    const std::string landed = log->over(start, start + 4);
+    tap_hit[landed]++;
+    std::printf("  [%s] tap reset aimed at %s landed in %s, the run stopped in the %s phase, mission after %llu cycles\n",
+                b.name.c_str(), aim.c_str(), landed.c_str(), LbistChecker::phase_name(l.checker->stopped_in),
+                (unsigned long long)(b.pins.mission_since - start));
+    b.check(b.pins.mission_since - start <= bound, "tap reset in " + landed + " took " +
+                                                       std::to_string(b.pins.mission_since - start) + " cycles");
+    after_abort("tap reset in " + landed, landed);
+    return true;
+  };
+  const unsigned lead = 20;
+  for (int offset = -6; offset <= -2; offset += 2)
+    tap_reset("verify", [&] {
+      return l.checker->state() == LbistChecker::kEntry && l.checker->entry_shifts() + lead == b.config.flush_length();
+    }, unsigned(int(lead) + offset));
+  for (int offset = -6; offset <= -2; offset++)
+    tap_reset("seed compare", [&] {
+      return l.checker->phase() == LbistChecker::kPhaseUnload && l.checker->run()->seed() == 0 &&
+             l.checker->run()->shift_in_pattern() + 2 == plan.length;
+    }, unsigned(int(2 * b.config.shift_div) + offset));
+
   print_cover(b, apb_hit, "apb abort of a tap lbist session",
               {"acknowledge", "flush", "verify", "shift", "capture", "unload", "seed compare", "exit flush"});
   print_cover(b, tap_hit, "tap abort of a tap lbist session", {"acknowledge", "verify", "seed compare"});
@@ -1121,6 +1217,7 @@ void add_lbist_tests(std::vector<TestCase> &t) {
   t.push_back({"lbist_random_a", seed_lbist_random_a, lbist_random});
   t.push_back({"lbist_random_b", seed_lbist_random_b, lbist_random});
   t.push_back({"lbist_abort_sources", seed_lbist_abort_sources, lbist_abort_sources});
+  t.push_back({"lbist_zero_length", seed_lbist_zero_length, lbist_zero_length});
   t.push_back({"gate_level_smoke", seed_gate_level_smoke, gate_level_smoke});
 }
 
