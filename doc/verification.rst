@@ -2151,11 +2151,11 @@ with a proof passes.
 
 One run of ``make pnr`` on 4 threads, at a load average of about 15 on 8
 shared cores, took 701 seconds: 552 for the layout, 100 for the proof and
-the rest for synthesis and the report. The layout peaked at 1.7 GB. A later
-run, with the gate-level checks ahead of the layout, took 404 seconds at a
-load average of about 10: 273 for the layout, 58 for the proof and the rest
-for synthesis, the gate-level checks and the report. Both runs gave the
-figures below.
+the rest for synthesis and the report. The layout peaked at 1.7 GB. The
+figures below are from a later run on the release RTL, with the gate-level
+checks ahead of the layout, which took 632 seconds at a load average of about
+10: 422 for the layout, 57 for the proof and the rest for synthesis, the
+gate-level checks and the report.
 
 .. list-table::
    :header-rows: 1
@@ -2163,9 +2163,9 @@ figures below.
    * - figure
      - measured
    * - cells (without fill and tap cells)
-     - 97,510, of which 19,683 registers
+     - 98,010, of which 19,683 registers
    * - cell area, utilization
-     - 15,088 um^2, 49%
+     - 15,079 um^2, 49%
    * - unrouted nets
      - 0
    * - router DRC violations
@@ -2183,29 +2183,29 @@ figures below.
      - worst hold slack (ps)
    * - WC
      - ``clk`` (2,222 ps)
-     - +245.3
+     - +417.3
      - 0
-     - +60.9
+     - +66.7
    * - WC
      - ``tck`` (20,000 ps)
-     - +1,943.0
+     - +2,014.2
      - 0
-     - +62.4
+     - +68.4
    * - BC
      - ``clk``
-     - +831.3
+     - +919.2
      - 0
-     - +22.6
+     - +23.9
    * - BC
      - ``tck``
-     - +2,098.0
+     - +2,123.4
      - 0
-     - +27.9
+     - +31.6
 
-The worst ``clk`` setup path at both corners runs from ``paddr`` to the APB
-read data register. A figure for ``tck`` is bounded by the crossing paths
+The worst ``clk`` setup path at both corners runs from the ``entropy_data``
+input to the last-word register of the authenticator. A figure for ``tck`` is bounded by the crossing paths
 that it captures, whose limit is one ``clk`` period. Its own worst setup
-path (the ``tdo_oe`` output) has 3,732.5 ps at WC. The reset checks within
+path (the ``tdo`` output) has 3,751.2 ps at WC. The reset checks within
 these figures are listed below.
 
 .. list-table::
@@ -2215,13 +2215,13 @@ these figures are listed below.
      - worst recovery slack (ps)
      - worst removal slack (ps)
    * - WC
-     - +1,164.1 (``rst_n`` into its synchronizer), +1,994.4 (``tck``,
+     - +1,181.6 (``rst_n`` into its synchronizer), +2,014.2 (``tck``,
        snapshot restart flag)
-     - +121.2 (``clk``, command restart flag), +94.0 (``tck``)
+     - +115.9 (``clk``, command restart flag), +98.5 (``tck``)
    * - BC
-     - +1,277.4 (``rst_n`` into its synchronizer), +2,110.1 (``tck``,
+     - +1,281.2 (``rst_n`` into its synchronizer), +2,123.4 (``tck``,
        snapshot restart flag)
-     - +60.4 (``clk``, command restart flag), +41.7 (``tck``)
+     - +54.5 (``clk``, command restart flag), +45.5 (``tck``)
 
 Suite time
 ----------
