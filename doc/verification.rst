@@ -610,38 +610,38 @@ the shortest L from which no longer L stalls.
      - 8
      - 48
      - 0
-     - 295
-     - 295
+     - 300
+     - 300
    * - large
      - 200
      - 240
      - 0
-     - 103
-     - 103
+     - 108
+     - 108
    * - large
      - 250
      - 290
      - 0
-     - 53
-     - 53
+     - 58
+     - 58
    * - large
      - 300 to 4,000
      - 340 to 4,040
-     - 1
      - 0
-     - 1
+     - 0
+     - 0
 
 At the default point no tick is withheld from L = 48 (92 ticks a pattern),
 against about 110 ticks in the keystream budget of the architecture. Below
 that the stalls fall only on the first tick of each pattern, which waits for
-its butterfly control. At 16 channels with ``SHIFT_DIV`` 6 one tick early in
-the mask phase of every pattern is withheld for one cycle at every L up to
-4,000, so no L free of stalls was found there.
+its butterfly control. At 16 channels with ``SHIFT_DIV`` 6 no tick is
+withheld from L = 300 (340 ticks a pattern), and below that the stalls also
+fall on the first tick of each pattern.
 
 ``make measure-grant-to-open`` gives the same figures with the scrambler as
 in the results below (147, 339, 1,107 and 4,179 cycles), with the FIFO and
 the first butterfly control filled during the flush. The first pattern has
-no withheld tick, except one cycle at the large point.
+no withheld tick at any point.
 
 LBIST
 ~~~~~
@@ -799,7 +799,8 @@ are hit.
 
 ``make top-lbist-total`` passed. It simulates 12,630,681 cycles, of which
 the run itself takes 12,583,032, in 2 minutes 29 seconds on a shared 8-core
-machine (4 minutes 25 seconds in an earlier run on a busier one). The core
+machine, in 4 minutes 25 seconds in an earlier run on a busier one, and in 4
+minutes 32 seconds at a load average of about 10. The core
 model is not clocked in that test, and the run model predicts the table
 once.
 
@@ -1085,8 +1086,8 @@ Stuck-at coverage
 
 ``make measure-stuck-at`` measures the stuck-at coverage of the sample core
 under the patterns of one LBIST run at the top level. The target is outside
-``make test`` because of its run time (about 14 minutes, with the fault
-simulation on two threads). It prints the configuration of the run,
+``make test`` because of its run time (14 to 18 minutes on a shared 8-core
+machine, with the fault simulation on two threads). It prints the configuration of the run,
 the number of faults, detected and undetected, and the coverage, and writes the
 undetected faults to ``build/faultsim/undetected.txt``.
 
@@ -2151,7 +2152,11 @@ with a proof passes.
 
 One run of ``make pnr`` on 4 threads, at a load average of about 15 on 8
 shared cores, took 701 seconds: 552 for the layout, 100 for the proof and
-the rest for synthesis and the report. The layout peaked at 1.7 GB.
+the rest for synthesis and the report. The layout peaked at 1.7 GB. The
+figures below are from a later run on the release RTL, with the gate-level
+checks ahead of the layout, which took 632 seconds at a load average of about
+10: 422 for the layout, 57 for the proof and the rest for synthesis, the
+gate-level checks and the report.
 
 .. list-table::
    :header-rows: 1
@@ -2159,9 +2164,9 @@ the rest for synthesis and the report. The layout peaked at 1.7 GB.
    * - figure
      - measured
    * - cells (without fill and tap cells)
-     - 97,510, of which 19,683 registers
+     - 98,010, of which 19,683 registers
    * - cell area, utilization
-     - 15,088 um^2, 49%
+     - 15,079 um^2, 49%
    * - unrouted nets
      - 0
    * - router DRC violations
@@ -2179,29 +2184,29 @@ the rest for synthesis and the report. The layout peaked at 1.7 GB.
      - worst hold slack (ps)
    * - WC
      - ``clk`` (2,222 ps)
-     - +245.3
+     - +417.3
      - 0
-     - +60.9
+     - +66.7
    * - WC
      - ``tck`` (20,000 ps)
-     - +1,943.0
+     - +2,014.2
      - 0
-     - +62.4
+     - +68.4
    * - BC
      - ``clk``
-     - +831.3
+     - +919.2
      - 0
-     - +22.6
+     - +23.9
    * - BC
      - ``tck``
-     - +2,098.0
+     - +2,123.4
      - 0
-     - +27.9
+     - +31.6
 
-The worst ``clk`` setup path at both corners runs from ``paddr`` to the APB
-read data register. A figure for ``tck`` is bounded by the crossing paths
+The worst ``clk`` setup path at both corners runs from the ``entropy_data``
+input to the last-word register of the authenticator. A figure for ``tck`` is bounded by the crossing paths
 that it captures, whose limit is one ``clk`` period. Its own worst setup
-path (the ``tdo_oe`` output) has 3,732.5 ps at WC. The reset checks within
+path (the ``tdo`` output) has 3,751.2 ps at WC. The reset checks within
 these figures are listed below.
 
 .. list-table::
@@ -2211,13 +2216,13 @@ these figures are listed below.
      - worst recovery slack (ps)
      - worst removal slack (ps)
    * - WC
-     - +1,164.1 (``rst_n`` into its synchronizer), +1,994.4 (``tck``,
+     - +1,181.6 (``rst_n`` into its synchronizer), +2,014.2 (``tck``,
        snapshot restart flag)
-     - +121.2 (``clk``, command restart flag), +94.0 (``tck``)
+     - +115.9 (``clk``, command restart flag), +98.5 (``tck``)
    * - BC
-     - +1,277.4 (``rst_n`` into its synchronizer), +2,110.1 (``tck``,
+     - +1,281.2 (``rst_n`` into its synchronizer), +2,123.4 (``tck``,
        snapshot restart flag)
-     - +60.4 (``clk``, command restart flag), +41.7 (``tck``)
+     - +54.5 (``clk``, command restart flag), +45.5 (``tck``)
 
 Suite time
 ----------
