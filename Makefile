@@ -19,17 +19,26 @@ export CCACHE_BASEDIR := $(ROOT)
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 VERILATOR_OPTIONS = --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -O2 \
-  -CFLAGS -std=c++17 -LDFLAGS -lcrypto
+  -CFLAGS -std=c++17 -LDFLAGS -lcrypto $(COVERAGE_OPTIONS)
+
+# Every model counts line, branch and cover points, and each model writes its counts to
+# $(BUILD)/<name>/coverage when it is deleted. COVERAGE= builds models without them.
+COVERAGE ?= 1
+COVERAGE_OPTIONS = $(if $(COVERAGE),--coverage-line --coverage-user)
+COVERAGE_GLUE = $(if $(COVERAGE),$(ROOT)/dv/coverage/coverage.vlt $(ROOT)/dv/coverage/coverage_dump.cpp \
+  -LDFLAGS -Wl$(comma)--wrap=_ZN13VerilatedSymsD2Ev)
+comma := ,
 
 # Most models run for seconds, so their compile time counts most and they are compiled at -O1. A
 # model with long runs sets MODEL_OPT_<name>. Code that runs once at start-up is not optimized.
 model_optimization = $(or $(MODEL_OPT_$(1)),-O1)
 
-# The runtime library of the simulator is compiled once and linked into every model. A model
-# with tracing, coverage, timing or SystemC needs a runtime of its own and compiles it itself.
+# The runtime library of the simulator, coverage writer included, is compiled once and linked into
+# every model. A model with tracing, timing or SystemC needs a runtime of its own and compiles it
+# itself.
 RUNTIME_DIR = $(SHARED)/simulator_runtime
 RUNTIME_LIB = $(RUNTIME_DIR)/libverilated.a
-runtime_flags = $(if $(filter --trace% --coverage% --timing --sc,$(1)),,VM_GLOBAL_FAST= VM_GLOBAL_SLOW= \
+runtime_flags = $(if $(filter --trace% --timing --sc,$(1)),,VM_GLOBAL_FAST= VM_GLOBAL_SLOW= \
   USER_LDLIBS=$(RUNTIME_LIB))
 
 # C++ compiles share the jobs of the calling make, or take JOBS when it runs alone
@@ -41,7 +50,9 @@ model_make = +$(MAKE) --no-print-directory -C $(BUILD)/$(1) -f V$(2).mk OBJCACHE
 # build to need the runtime library compiles it under the lock while the others wait.
 define verilate
 	mkdir -p $(BUILD)/$(1) $(RUNTIME_DIR)
-	$(VERILATOR) --cc --exe $(VERILATOR_OPTIONS) -Mdir $(BUILD)/$(1) --top-module $(2) $(4) $(3) -o $(1) \
+	rm -rf $(BUILD)/$(1)/coverage
+	$(VERILATOR) --cc --exe $(VERILATOR_OPTIONS) -Mdir $(BUILD)/$(1) --top-module $(2) $(4) $(3) $(COVERAGE_GLUE) \
+	  -o $(1) \
 	  > $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
 	flock $(RUNTIME_DIR)/lock $(MAKE) --no-print-directory $(RUNTIME_LIB) >> $(BUILD)/$(1)/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
@@ -72,10 +83,11 @@ $(RUNTIME_LIB):
 	mkdir -p $(RUNTIME_DIR)
 	+work=$$(mktemp -d $(RUNTIME_DIR)/work.XXXXXX) && cd $$work && \
 	printf 'module bfs_runtime;\nendmodule\n' > bfs_runtime.sv && \
-	$(VERILATOR) --cc $(VERILATOR_OPTIONS) -Mdir . bfs_runtime.sv > build.log 2>&1 && \
+	$(VERILATOR) --cc $(VERILATOR_OPTIONS) --coverage-line -Mdir . bfs_runtime.sv > build.log 2>&1 && \
 	$(MAKE) --no-print-directory -f Vbfs_runtime.mk OBJCACHE=$(CCACHE) $(model_jobs) OPT_GLOBAL=-O2 \
-	  verilated.o verilated_threads.o >> build.log 2>&1 && \
-	ar rcs libverilated.a verilated.o verilated_threads.o && mv libverilated.a $@ && \
+	  verilated.o verilated_threads.o verilated_cov.o verilated_covergroup.o >> build.log 2>&1 && \
+	ar rcs libverilated.a verilated.o verilated_threads.o verilated_cov.o verilated_covergroup.o && \
+	mv libverilated.a $@ && \
 	cd .. && rm -rf $$work || { tail -40 $$work/build.log; exit 1; }
 endif
 
@@ -94,7 +106,7 @@ FORMAL_TARGETS :=
 -include dv/mutants/equivalence.mk
 -include dv/formal/*/formal.mk
 
-.PHONY: all lint test elab unit models mutants formal clean
+.PHONY: all lint test elab unit models mutants formal coverage clean
 all: lint test elab
 
 MUTANT_JOBS ?= 8
@@ -118,9 +130,17 @@ test: $(TOP_TESTS) $(UNIT_TESTS)
 # ready in mid-walk waits for every job queued behind it. When the whole suite is asked for,
 # the other models and the vectors wait for the default top-level model, which feeds the
 # longest runs after the second simulator and leaves the harness objects in the cache.
-ifneq ($(filter all test mutants,$(MAKECMDGOALS)),)
+ifneq ($(filter all test coverage mutants,$(MAKECMDGOALS)),)
 $(addprefix build-,$(filter-out top_default,$(MODELS))) $(VECTOR_FILES): | build-top_default
 endif
+
+# Line and branch coverage of rtl/ and its cover points, merged over every model of the test runs
+COVERAGE_MIN_LINES = 90
+COVERAGE_MIN_BRANCHES = 90
+coverage: test
+	@test -n "$(COVERAGE)" || { echo "coverage: models built without coverage"; exit 1; }
+	python3 dv/coverage/report.py --out $(BUILD)/coverage --min-lines $(COVERAGE_MIN_LINES) \
+	  --min-branches $(COVERAGE_MIN_BRANCHES) $(foreach name,$(MODELS),$(BUILD)/$(name)/coverage)
 
 # Each deliberate test bug of dv/mutants/mutants.rst against its own test, on copies of HEAD.
 # The unit models are built first, so the copies find their unchanged objects in the cache.
