@@ -43,8 +43,11 @@ runtime_flags = $(if $(filter --trace% --timing --sc,$(1)),,VM_GLOBAL_FAST= VM_G
 
 # C++ compiles share the jobs of the calling make, or take JOBS when it runs alone
 model_jobs = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
+# Each generated file is compiled on its own, so the long start-up code that inserts the coverage
+# points is compiled without optimization; in one file with the rest it took minutes at -O1.
 model_make = +$(MAKE) --no-print-directory -C $(BUILD)/$(1) -f V$(2).mk OBJCACHE=$(CCACHE) $(model_jobs) \
-  OPT_FAST=$(call model_optimization,$(1)) OPT_SLOW= OPT_GLOBAL=-O2 $(call runtime_flags,$(3))
+  OPT_FAST=$(call model_optimization,$(1)) OPT_SLOW= OPT_GLOBAL=-O2 VM_PARALLEL_BUILDS=1 \
+  $(call runtime_flags,$(3))
 
 # Verilator build of a C++ harness: $(call verilate,name,top,sources,extra flags). The first
 # build to need the runtime library compiles it under the lock while the others wait.
