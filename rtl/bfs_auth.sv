@@ -566,7 +566,10 @@ module bfs_auth #(
             state_q <= AUTH_IDLE;
           end
         end
+        // state_q is reset to a listed state and only loaded with listed states
+        // verilator coverage_off
         default: state_q <= AUTH_IDLE;
+        // verilator coverage_on
       endcase
     end
   end

@@ -16,11 +16,14 @@ module bfs_butterfly #(
   localparam int unsigned SWITCHES = NUM_CHAINS / 2;
 
   // lower index of switch k in stage s: k with a zero inserted at bit s
+  // runs only at elaboration, for a generate index, so no simulation reaches it
+  // verilator coverage_off
   function automatic int unsigned lower_index(int unsigned stage, int unsigned switch_index);
     int unsigned low_mask;
     low_mask = (1 << stage) - 1;
     return ((switch_index >> stage) << (stage + 1)) | (switch_index & low_mask);
   endfunction
+  // verilator coverage_on
 
   logic [STAGES:0][NUM_CHAINS-1:0] level;
   logic [STAGES-1:0][NUM_CHAINS-1:0] stage_in;

@@ -8,6 +8,8 @@ module bfs_gf_inv (
   localparam logic [WIDTH-1:0] REDUCE = bfs_pkg::GF_POLY[WIDTH-1:0];
 
   // walk the powers of alpha once, alpha^i and alpha^(255-i) are inverses
+  // runs only at elaboration, for a localparam, so no simulation reaches it
+  // verilator coverage_off
   function automatic logic [ORDER:0][WIDTH-1:0] inverse_table();
     logic [ORDER-1:0][WIDTH-1:0] power;
     logic [  ORDER:0][WIDTH-1:0] table_value;
@@ -21,6 +23,7 @@ module bfs_gf_inv (
     end
     return table_value;
   endfunction
+  // verilator coverage_on
 
   // zero maps to zero
   localparam logic [ORDER:0][WIDTH-1:0] INVERSE = inverse_table();

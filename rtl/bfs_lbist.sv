@@ -77,7 +77,10 @@ module bfs_lbist
       ST_COMPARE: state_d = ST_CHECK;
       ST_CHECK: state_d = last_q ? ST_DONE : ST_SELECT;
       ST_DONE: ;
+      // every encoding of state_q is a listed state
+      // verilator coverage_off
       default: state_d = ST_IDLE;
+      // verilator coverage_on
     endcase
     if (!active && state_q != ST_DONE) state_d = ST_IDLE;
     if (state_q == ST_DONE && !scan_ctrl_i.run) state_d = ST_IDLE;

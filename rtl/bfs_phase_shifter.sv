@@ -19,6 +19,8 @@ module bfs_phase_shifter #(
 
   // tap gaps (g1, g2, g3) summing to the ring width, each rotation class once,
   // so no chain repeats another one tick later
+  // runs only at elaboration, for a localparam, so no simulation reaches it
+  // verilator coverage_off
   function automatic taps_t [NUM_CHAINS-1:0] phase_taps();
     taps_t [NUM_CHAINS-1:0] table_taps;
     int unsigned chain;
@@ -39,6 +41,7 @@ module bfs_phase_shifter #(
     end
     return table_taps;
   endfunction
+  // verilator coverage_on
 
   localparam taps_t [NUM_CHAINS-1:0] PHASE_TAPS = phase_taps();
 

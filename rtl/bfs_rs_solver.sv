@@ -247,7 +247,10 @@ module bfs_rs_solver #(
           phase_q  <= PHASE_IDLE;
         end
 
+        // every encoding of phase_q is a listed phase
+        // verilator coverage_off
         default: phase_q <= PHASE_IDLE;
+        // verilator coverage_on
       endcase
     end
   end

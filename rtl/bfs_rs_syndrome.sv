@@ -15,6 +15,8 @@ module bfs_rs_syndrome #(
   localparam int unsigned NUM_SYNDROMES = 2 * CFG.RS_T;
   localparam logic [WIDTH-1:0] REDUCE = bfs_pkg::GF_POLY[WIDTH-1:0];
 
+  // runs only at elaboration, for a localparam, so no simulation reaches it
+  // verilator coverage_off
   function automatic logic [WIDTH-1:0] alpha_power(int unsigned exponent);
     logic [WIDTH-1:0] value;
     value = 8'h01;
@@ -23,6 +25,7 @@ module bfs_rs_syndrome #(
     end
     return value;
   endfunction
+  // verilator coverage_on
 
   logic [NUM_SYNDROMES-1:0][WIDTH-1:0] accumulator_q;
   logic [NUM_SYNDROMES-1:0][WIDTH-1:0] accumulator_next;
