@@ -96,7 +96,7 @@ def main():
         return 1
 
     # branch arms on one line are told apart by their order within the instance
-    line_hits, branch_hits, cover_hits = {}, {}, defaultdict(int)
+    line_hits, branch_hits, arm_lines, cover_hits = {}, {}, {}, defaultdict(int)
     for path in files:
         try:
             points = read_points(path)
@@ -123,6 +123,7 @@ def main():
                 ranks[(fields.get("h"),) + arm] += 1
                 key = arm + (rank,)
                 branch_hits[key] = branch_hits.get(key, False) or count > 0
+                arm_lines[key] = fields.get("S", "")
 
     # merged data and annotated sources for reading
     merged = os.path.join(args.out, "merged.dat")
@@ -146,9 +147,13 @@ def main():
         for (name, number), hit in sorted(line_hits.items()):
             if not hit:
                 out.write(f"line {name}:{number}: {text(name, number)}\n")
-        for (name, number, what, rank), hit in sorted(branch_hits.items()):
+        # the simulator drops the count of an arm that leaves its function by return
+        for key, hit in sorted(branch_hits.items()):
+            name, number, what, rank = key
             if not hit:
-                out.write(f"branch {name}:{number} {what} {rank}: {text(name, number)}\n")
+                returns = any(re.search(r"\breturn\b", text(name, line)) for line in line_ranges(arm_lines[key]))
+                note = " (arm with return, never counted)" if returns else ""
+                out.write(f"branch {name}:{number} {what} {rank}: {text(name, number)}{note}\n")
         for (name, label), number in sorted(covers.items()):
             if cover_hits.get((name, label), 0) == 0:
                 state = "never hit" if (name, label) in cover_hits else "not in the data"
