@@ -52,6 +52,7 @@ package bfs_pkg;
   localparam int unsigned MISR_WIDTH = 64;
   localparam int unsigned PRPG_WIDTH = 64;
   localparam int unsigned SEED_COUNT_WIDTH = 21;
+  localparam int unsigned LBIST_SEEDS_WIDTH = 5;
   localparam int unsigned RECORD_DATA_BYTES = 32;
   localparam int unsigned STATUS_WIDTH = 64;
   localparam int unsigned GF_WIDTH = 8;
@@ -141,7 +142,6 @@ package bfs_pkg;
   localparam logic [APB_ADDR_WIDTH-1:0] APB_LC_ADVANCE = 12'h01C;
   localparam logic [APB_ADDR_WIDTH-1:0] APB_FAULT = 12'h020;
   localparam logic [APB_ADDR_WIDTH-1:0] APB_BANK_BASE = 12'h400;
-  localparam logic [31:0] APB_ID_VALUE = 32'h4246_5301;
 
   // configuration reset values
   localparam int unsigned DEFAULT_FILL = 12;
@@ -447,7 +447,7 @@ package bfs_pkg;
     logic [3:0] dead_cycles;
     logic [3:0] group_gap;
     logic [7:0] quiesce_limit;
-    logic [4:0] lbist_seeds;
+    logic [LBIST_SEEDS_WIDTH-1:0] lbist_seeds;
   } scan_cfg_t;
 
   // transition sequencer to scan datapath, one cycle at a time
