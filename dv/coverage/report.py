@@ -50,10 +50,11 @@ def scan_sources(root):
     for path in sorted(glob.glob(os.path.join(root, "rtl", "*.sv"))):
         name = os.path.relpath(path, root)
         lines = open(path).read().split("\n")
+        code = "\n".join(text.split("//", 1)[0] for text in lines)
+        for match in COVER_PROPERTY.finditer(code):
+            covers[(name, match.group(1))] = code.count("\n", 0, match.start()) + 1
         start = None
         for number, text in enumerate(lines, 1):
-            for label in COVER_PROPERTY.findall(text.split("//", 1)[0]):
-                covers[(name, label)] = number
             reason = lines[number - 2].strip() if number > 1 else ""
             if "verilator coverage_off" in text or "verilator coverage_block_off" in text:
                 if start is not None or not reason.startswith("//") or "verilator" in reason:
