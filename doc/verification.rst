@@ -1263,6 +1263,130 @@ machine shared with other builds (load average 13 to 26 on 8 cores).
      - ``gate-probes``
      - 82 to 141
 
+Coverage
+--------
+
+Every simulator model of the test command is built once, with line and
+cover point counting (Verilator ``--coverage-line --coverage-user``), so the
+runs of ``make test`` also give the coverage data. The sources under
+``dv/`` are not counted (``dv/coverage/coverage.vlt``). A model writes its
+counts to ``build/<model>/coverage/<pid>_<n>.dat`` when it is deleted and
+then clears them, because several harnesses build one model per test on one
+simulation context and not all of them call ``final()``. The writer is
+``dv/coverage/coverage_dump.cpp``, which the link wraps around the
+destructor of the simulator's symbol table base (``-Wl,--wrap``), so no
+harness calls it. Building a model removes its old data.
+
+``make coverage`` runs after ``make test`` in the same make and reads the
+data of every model of the suite. ``dv/coverage/report.py`` reads every
+file, merges them with ``verilator_coverage`` into
+``build/coverage/merged.dat`` and writes the files below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``summary.txt``
+     - the three figures, as printed
+   * - ``uncovered.txt``
+     - every line, branch and cover point that was never hit
+   * - ``exclusions.txt``
+     - every exclusion with its lines and reason
+   * - ``annotated/``
+     - the sources with the count of each point
+
+Only points in ``rtl/`` are counted. Verilator 5.052 gives each statement
+block a point (kind ``block``) and each arm of a decision a point: the then
+and else arms of an ``if`` (``if``, ``elsif``, ``else``), every case item
+including ``default``, and both sides of ``?:`` (``cond_then``,
+``cond_else``). A loop body is a block. A point carries the source lines of
+its own statements. An ``else`` arm that is not written in the source has a
+point but no line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - counted item
+     - hit when
+   * - lines
+     - a line of ``rtl/`` that some point carries
+     - a point that carries it counted at least once, in any instance of
+       any model
+   * - branches
+     - an arm of a decision (every point but ``block``), arms on one line
+       told apart by their order
+     - it counted at least once, in any instance of any model
+   * - cover points
+     - a ``cp_`` label of a ``cover property`` in ``rtl/``, found by reading
+       the sources
+     - its count over every instance and model is not zero
+
+The target fails below 90% of the lines or 90% of the branches. It also
+fails when a model of the suite left no data, a data file holds a line
+that does not parse or a point of another kind, the merge fails, an
+exclusion has no reason, or a cover point was never hit or is missing from
+the data. It prints both figures and the number of cover points hit.
+
+Verilator 5.052 never counts an ``if`` or case arm that leaves its function
+by ``return``, because it places the count after the jump. Such arms and
+their lines therefore stay missed although they run, and
+``uncovered.txt`` marks them. They are not excluded.
+
+Code that no simulation can reach is excluded where it is written, with the
+reason on the comment line above the Verilator comment. A
+``coverage_off`` and ``coverage_on`` pair removes the points of the lines
+between them, and ``coverage_block_off`` removes the arm that holds it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - excluded
+     - reason
+   * - ``bfs_phase_shifter.sv``, ``bfs_gf_inv.sv``, ``bfs_rs_syndrome.sv``
+     - ``phase_taps``, ``inverse_table``, ``alpha_power``
+     - functions that compute a localparam, run only at elaboration
+   * - ``bfs_butterfly.sv``
+     - ``lower_index``
+     - function of generate indices, runs only at elaboration
+   * - ``bfs_keystream.sv``
+     - the carry arm of each counter
+     - the carry into the upper 32 bits needs 2^32 blocks under one key
+   * - ``bfs_lbist.sv``, ``bfs_rs_solver.sv``
+     - ``default`` of the state case
+     - every encoding of the state register is a listed state
+   * - ``bfs_auth.sv``
+     - ``default`` of the state case
+     - ``state_q`` is reset to a listed state and only loaded with listed
+       states
+
+The figures below come from the data of one run of the test command from a
+clean clone of the merged design, read by ``dv/coverage/report.py`` as
+``make coverage`` calls it. In that run ``unit-modectrl`` failed its test
+``challenge refusals``, so make did not start ``make coverage`` itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - requirement
+     - measured
+   * - lines of ``rtl/``
+     - at least 90%
+     - 3,082 of 3,128 (98.5%)
+   * - branches of ``rtl/``
+     - at least 90%
+     - 1,517 of 1,567 (96.8%)
+   * - cover points
+     - every one hit
+     - 73 of 77, not met (``cp_cpu_exit``, ``cp_abort_verify_apb``,
+       ``cp_abort_seed_compare_tap`` and ``cp_abort_seed_compare_apb`` never
+       hit)
+
+Of the missed branches, 30 are arms that end in ``return``.
+
 Cover points
 ------------
 
@@ -2162,19 +2286,22 @@ Suite time
 ----------
 
 Each simulator model is one make target, ``build-<name>``, and every test
-of that configuration runs the same model (``unit-regs`` builds its one
-model in its own recipe). The runtime library of the
-simulator is compiled once per build folder, every C++ compile goes through
-ccache with its cache in ``build/ccache``, and generated test vectors are
-written once to ``build/vectors``. Models are compiled at ``-O1``, except the
-default and large top-level points, whose runs are long and which are
-compiled at ``-O2``. Code that runs only at start-up is compiled without
-optimization. The mutant copies link the runtime, read the vectors and use
+of that configuration runs the same model. The runtime library of the
+simulator, with its coverage writer, is compiled once per build folder,
+every C++ compile goes through ccache with its cache in ``build/ccache``,
+and generated test vectors are written once to ``build/vectors``. Models are
+compiled at ``-O1``, except the default and large top-level points, whose
+runs are long and which are compiled at ``-O2``. Each generated file is
+compiled on its own, and code that runs only at start-up, such as the
+insertion of the coverage points, is compiled without optimization. In one
+file with the rest, a unit model with 256 chains took minutes to compile at
+``-O1``. The mutant copies link the runtime, read the vectors and use
 the cache of the checkout's build folder, so a copy recompiles only the
 generated files that its one-line change touches.
 
-CI runs ``make lint test elab mutants`` as one make with ``-k -j$(nproc)``,
-so builds, test runs and mutant copies share one job limit. Make starts
+CI runs ``make lint test elab coverage formal mutants`` as one make with
+``-k -j$(nproc)``, so builds, test runs and mutant copies share one job
+limit. Make starts
 ready jobs in the order of its walk through the goals, so a long run that
 becomes ready in mid-walk would wait for every build queued behind it. When
 the whole suite is asked for, every other model and the vectors therefore
@@ -2191,6 +2318,24 @@ With the scrambler, the LBIST engine and the register block in the suite,
 two runs of ``.ci/run`` from a clean clone took 795 and 871 seconds on 8
 otherwise idle cores (88 and 92 CPU-minutes), so the aim of ten minutes is
 not met. The per-target table was not measured again for them.
+
+Counting makes the models slower. One top-level test
+(``compressed_manufacturing``) took 1.44 billion instructions without
+counting and 2.40 billion with it (callgrind), of which about 0.5 billion go
+to inserting and writing the points of the test's own model. The default
+top-level model took 218 CPU-seconds to build without counting and 234 with
+it, and ``unit-auth`` 30 and 47. Coverage needs the run of every test, so
+building each model twice would add a second build of every model and a
+second run of every test. Every model is therefore built once, with
+counting. The mutant copies count as well, so that they find the unchanged
+objects of the checkout in the cache, which holds only counting objects.
+Their cost without counting was not measured.
+
+The test command with coverage was not timed to its end. In one run of
+``make -k -j4 test coverage`` on a shared 8-core machine with a warm compiler
+cache, before the cover points were added, the tests and the coverage report
+took 1,204 seconds and 56 CPU-minutes. Reading and merging the 569 data
+files takes about 25 seconds.
 
 The figures below are wall-clock seconds from one run of the CI command,
 before those three units were added, on a machine with 8 cores that other jobs shared, at a load average of 8 to 15
