@@ -2331,7 +2331,10 @@ counting. The mutant copies count as well, so that they find the unchanged
 objects of the checkout in the cache, which holds only counting objects.
 Their cost without counting was not measured.
 
-The test command with coverage was not timed to its end. In one run of
+One run of the whole test command with coverage, from a clean clone with
+an empty compiler cache at ``-j4`` on a shared 8-core machine, took 2,893
+seconds and 152 CPU-minutes (formal proofs and 43 mutant copies included),
+so a 2-core machine needs at least 76 minutes. In one run of
 ``make -k -j4 test coverage`` on a shared 8-core machine with a warm compiler
 cache, before the cover points were added, the tests and the coverage report
 took 1,204 seconds and 56 CPU-minutes. Reading and merging the 569 data
