@@ -270,7 +270,7 @@ column without a prefix are top-level test cases of the ``top-*`` targets.
      - high
      - A verdict that arrives while a nonce kill waits, or in a cycle with
        the TAP reset asserted, makes no grant. The attempt stays logged.
-     - ``trst_before_verdict``, assertion ``grant_after_tap_reset_a``
+     - ``trst_before_verdict``, assertion ``grant_ends_on_tap_reset_a``
    * - A challenge during the entry transition of a grant ended the grant
        without an abort. The keystream cleared with the grant, the session
        opened without it, its first tick never came and the exit waited

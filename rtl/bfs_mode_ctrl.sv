@@ -162,8 +162,8 @@ module bfs_mode_ctrl
       cmd_q.level, keystore_status_i.lifecycle
   ) && !auth_status_i.log_full;
 
-  // A verdict that meets a cause of grant expiry makes no grant, because the
-  // grant would outlive the event that must end it.
+  // a verdict that meets a cause of grant expiry makes no grant, because the
+  // grant would outlive the event that must end it
   assign grant_expiry = tap_reset_i || lifecycle_changed || idle_expired || tap_locked;
 
   // a nonce kill that waits behind the response was raised after it (tap
@@ -633,10 +633,6 @@ module bfs_mode_ctrl
 
   grant_owner_a :
   assert property (@(posedge clk) disable iff (!rst_n) grant_q |-> owner_q == OWNER_TAP);
-
-  // no grant from a verdict that a tap reset has overtaken
-  grant_after_tap_reset_a :
-  assert property (@(posedge clk) disable iff (!rst_n) tap_reset_i |=> !$rose(grant_q));
 
   cpu_no_grant_a :
   assert property (@(posedge clk) disable iff (!rst_n) owner_q == OWNER_CPU |-> !grant_q);
