@@ -1634,8 +1634,10 @@ test that hits it.
      - ``unit-modectrl``, ``reauthenticate``
    * - ``cp_cpu_exit``
      - ``bfs_mode_ctrl``
-     - exit of a CPU session
-     - ``unit-modectrl``
+     - a CPU run gives its session back. A finished run leaves LBIST through
+       the sequencer's own exit flush, so no exit request of the CPU reaches
+       the sequencer
+     - ``scheduler_pass``, ``unit-modectrl``
    * - ``cp_tap_session_abort``
      - ``bfs_mode_ctrl``
      - abort of a TAP session

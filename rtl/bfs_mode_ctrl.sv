@@ -713,9 +713,11 @@ module bfs_mode_ctrl
   cover property (@(posedge clk) disable iff (!rst_n)
       trans_accept && trans_req_o.kind == TRANS_EXIT && trans_req_o.owner == OWNER_TAP);
 
+  // a finished cpu run leaves LBIST through the sequencer's own exit flush,
+  // so its exit shows as the session given back, not as a request
   cp_cpu_exit :
   cover property (@(posedge clk) disable iff (!rst_n)
-      trans_accept && trans_req_o.kind == TRANS_EXIT && trans_req_o.owner == OWNER_CPU);
+      cpu_req_valid_i && cpu_req_i.kind == TRANS_EXIT && owner_q == OWNER_CPU && cpu_session_q);
 
   cp_tap_session_abort :
   cover property (@(posedge clk) disable iff (!rst_n)
