@@ -94,6 +94,24 @@ $(RUNTIME_LIB):
 	cd .. && rm -rf $$work || { tail -40 $$work/build.log; exit 1; }
 endif
 
+# $(call sby_proof,name,tasks,seconds) runs dv/formal/<name>/<name>.sby within a wall-clock limit,
+# and every task must end in PASS
+define sby_proof
+FORMAL_TARGETS += formal-$(1)
+.PHONY: formal-$(1)
+formal-$(1):
+	@command -v sby > /dev/null || { echo "formal-$(1): sby not found"; exit 1; }
+	rm -rf $$(BUILD)/formal/$(1)
+	mkdir -p $$(BUILD)/formal/$(1)
+	cd dv/formal/$(1) && timeout $(3) sby -f --prefix $$(BUILD)/formal/$(1)/$(1) $(1).sby $(2) \
+	  > $$(BUILD)/formal/$(1)/sby.log 2>&1 || { tail -20 $$(BUILD)/formal/$(1)/sby.log; exit 1; }
+	@for task in $(2); do \
+	  grep -q '^PASS' $$(BUILD)/formal/$(1)/$(1)_$$$$task/status \
+	    || { echo "formal-$(1): $$$$task did not pass"; exit 1; }; \
+	  echo "formal-$(1) $$$$task: $$$$(cat $$(BUILD)/formal/$(1)/$(1)_$$$$task/status)"; \
+	done
+endef
+
 MODELS :=
 VECTOR_FILES :=
 UNIT_TESTS :=

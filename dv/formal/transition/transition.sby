@@ -1,3 +1,6 @@
+[tasks]
+proof
+
 [options]
 mode prove
 
