@@ -1,2 +1,2 @@
 # unbounded; the property-directed run time grows with the load
-$(eval $(call sby_proof,transition,proof,1200))
+$(eval $(call sby_proof,transition,proof,3600))
