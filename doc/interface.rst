@@ -443,6 +443,8 @@ OTP word map
      - lifecycle advance word
    * - 0x39
      - permanent lock word
+   * - 0x40 to 0x7F
+     - four memory repair slots of 16 words (see Memory BIST and repair)
 
 Key records
 ~~~~~~~~~~~
@@ -551,6 +553,9 @@ Modes, levels and owners
    * - 4
      - full scan
      - level 3, TAP owner, lifecycle returned
+   * - 5
+     - memory BIST
+     - level 1 or more, or the CPU as owner
 
 Level 1 opens LBIST, level 2 adds compressed scan and level 3 adds full
 scan. The highest level a challenge may request is given by the lifecycle
@@ -784,7 +789,12 @@ STATUS_HI.
    * - 50
      - ``lbist_config_error``
      - the last LBIST commit was refused for its seed table
-   * - 63:51
+   * - 51 to 57
+     - memory BIST and repair
+     - ``mbist_running``, ``mbist_done``, ``mbist_pass``,
+       ``mbist_config_error``, ``repair_dirty``, ``repair_programming``,
+       ``repair_fault`` (see Memory BIST and repair)
+   * - 63:58
      - zero
      -
 
@@ -1206,6 +1216,10 @@ it. STATUS shows this lock in ``cpu_bank_locked``.
      - 4:0 seeds in use S (1 to 16)
      -
      - 1
+   * - 0x04 MBIST, 0x08 to 0x0F
+     - memory BIST settings and programmed elements
+     - see Memory BIST and repair
+     - 0
    * - 0x10 + 2i, 0x11 + 2i
      - seed ``i``, low and high word
      -
@@ -1221,6 +1235,10 @@ it. STATUS shows this lock in ``cpu_bank_locked``.
    * - 0x60 + w
      - static LBIST mask, chains ``32w`` to ``32w + 31``
      -
+     - 0
+   * - 0xC0 to 0xC3, 0xD0 to 0xDF (read only)
+     - memory BIST results, repair status and fail log
+     - see Memory BIST and repair
      - 0
    * - 0xE0 + w (read only)
      - check vector of the last flush, chains ``32w`` to ``32w + 31``
@@ -1307,7 +1325,8 @@ release 1.0 reads 0x4246_5310.
    * - 0x020
      - FAULT
      - RO
-     - bit 0 key store, 1 OTP, 2 entropy, 3 flush check, 4 quiesce timeout
+     - bit 0 key store, 1 OTP, 2 entropy, 3 flush check, 4 quiesce timeout,
+       5 repair fault
    * - 0x400 to 0x7BC
      - CPU bank
      - RW, check vector RO
@@ -1322,9 +1341,10 @@ on a load read). Bit 1 is set by any OTP error, also one after boot, and by
 an attempt slot that does not read back. STATUS shows both in
 ``keystore_error`` as well. Bits 2 to 4 follow
 ``entropy_alarm``, ``check_failed_chains`` and ``quiesce_timeout``. In the bank window only the words of the configuration
-word map are mapped (0x00 to 0x03, the seed, count, signature and mask words
-of the configuration sizes, and the check vector words), and the check
-vector words are read only.
+word map are mapped (0x00 to 0x04, 0x08 to 0x0F, the seed, count,
+signature and mask words of the configuration sizes, the memory BIST result
+words and the check vector words), and the result and check vector words are
+read only. Bit 5 of FAULT follows ``repair_fault``.
 
 Interrupt
 ~~~~~~~~~
@@ -1369,7 +1389,8 @@ quiesced, the chains are flushed and checked, the CPU bank is committed,
 LBIST runs, the block leaves through the exit flush and releases quiesce,
 ownership returns to none, and the done interrupt is raised with the result
 in RESULT. The run ends when the engine reports that it no longer runs.
-The CPU bank's MODE word must select LBIST, otherwise the commit refuses the
+The CPU bank's MODE word must select LBIST or MBIST (a memory BIST run then
+takes the place of LBIST), otherwise the commit refuses the
 run (error interrupt) and the block returns to mission. The core is never
 reset. CPU LBIST is open in every lifecycle state and also while the TAP is
 locked. A run command while an earlier run or abort of the CPU is still in
@@ -1397,6 +1418,576 @@ advance is still programming are refused with ``pslverr``. An advance is
 programming from its write until its response has returned and STATUS
 shows the new lifecycle, or until its response returns with an OTP error.
 A lifecycle change ends a live TAP grant and kills the live nonce.
+
+Memory BIST and repair
+----------------------
+
+The block tests the secure element's SRAMs at speed, finds the rows to
+replace, repairs them for the rest of the power cycle and, on request,
+records the repair in OTP so that every later boot applies it before the
+core runs. Memory BIST is mode 5 of the mode machine. It is owned, entered,
+aborted and left like LBIST: quiesce, entry flush and check, commit, run,
+exit flush and release.
+
+Each SRAM has a collar, ``bfs_mbist_collar``, that the integrator places
+beside the memory, outside ``bfs_top``. The collar is one 2:1 multiplexer
+on the memory inputs in mission. ``bfs_top`` reaches the collars over a
+narrow bus on ``clk``: one broadcast command, one return per memory and a
+serial repair chain. ``MBIST_BUS_STAGES`` register stages
+(``bfs_mbist_stage``) sit on the bus in each direction, placed by the
+integrator along the route.
+
+Configuration
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - default
+     - range tested
+     - meaning
+   * - ``NUM_MEMS``
+     - 4
+     - 1 to 8
+     - memories with a collar
+   * - ``SPARE_ROWS``
+     - 2
+     - 1 or 2
+     - spare rows of every memory
+   * - ``MBIST_BUS_STAGES``
+     - 1
+     - 0 to 2
+     - register stages on the bus in each direction
+   * - ``MEM_ADDR_BITS[m]``
+     - 12, 10, 8, 11 for memories 0 to 3
+     - 6 to 16
+     - log2 of the words of memory ``m``, equal to the ``DEPTH`` of its
+       collar
+
+``NUM_MEMS x SPARE_ROWS`` is at most 16. Each collar has its own ``DEPTH``
+(a power of two, 64 to 65,536 words), ``WIDTH`` (8 to 64 bits) and
+``COL_MUX`` (4 or 8 words per physical row). Word address ``a`` lies in
+physical row ``a / COL_MUX`` (at most 14 bits) and word column
+``a mod COL_MUX``. Bit ``b`` of that word lies in physical column
+``b x COL_MUX + a mod COL_MUX``.
+
+Integration rules
+~~~~~~~~~~~~~~~~~
+
+Collars and memories run on ``clk`` and are reset by the system reset
+``rst_n``. A collar's live repair register, its repair chain stage, its
+analysis table and its test select are not on the core's scan chains and are
+reset only by ``rst_n``, because every flush shifts zeros through the chains
+and zero means no repair. Collar ``m`` takes bit ``m`` of the command's
+``select`` and ``step_mask`` fields. The chain runs from the command's
+``chain_si`` into collar 0, from each collar's ``chain_o`` to the next
+collar's ``chain_i``, and from the last collar's ``chain_o`` back to
+``mbist_chain_ret``. The memory applies the repair register: row ``r`` is
+replaced by spare ``k`` when entry ``k`` is valid, not retired and holds row
+``r``.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - reset
+     - description
+   * - ``mbist_cmd``
+     - out
+     - ``mbist_cmd_t``
+     - 0
+     - broadcast command, from a flop
+   * - ``mbist_ret``
+     - in
+     - ``NUM_MEMS`` x ``mbist_ret_t``
+     -
+     - return of memory ``m`` in element ``m``, after the return stages
+   * - ``mbist_chain_ret``
+     - in
+     - 1
+     -
+     - serial output of the last collar, after the return stages
+
+Command fields (``mbist_cmd_t``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``select[8]``
+     - test select of each memory, a level; the collar registers it
+   * - ``op``
+     - 0 none, 1 write, 2 read and compare
+   * - ``addr[16]``
+     - word address; a collar ignores an address at or above its ``DEPTH``
+   * - ``background``, ``invert``
+     - data of a write and expected data of a read (backgrounds below)
+   * - ``run``
+     - 0 plain, 1 analysis, 2 verify: how the analysis table takes a fail
+       of this read
+   * - ``step``, ``step_mask[8]``
+     - repair step for the memories in the mask: 1 load, 2 apply, 3 commit,
+       4 revert
+   * - ``chain_capture``, ``chain_shift``, ``chain_update``, ``chain_si``
+     - repair chain strobes and serial input
+
+Return fields (``mbist_ret_t``), each from a flop of the collar:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``fail``
+     - the read issued ``mbist_fail_latency`` cycles earlier differed from
+       its expected data (a one-cycle pulse)
+   * - ``bit_index[6]``, ``multi``
+     - lowest differing bit, and more than one bit differs
+   * - ``unrepairable``
+     - since the last load, a fail found no free spare
+   * - ``spare_free``
+     - an entry of the analysis table is free
+   * - ``pending``
+     - an entry is new
+   * - ``verify_failed``
+     - a verify read failed since the last load or apply
+
+A command that leaves ``mbist_cmd`` in cycle ``t`` reaches the collars in
+cycle ``t + S`` (S = ``MBIST_BUS_STAGES``), where a read or write drives the
+memory inputs directly. Read data returns one cycle later, the collar
+compares and registers it, and the fail reaches ``mbist_ret`` in cycle
+``t + 2S + 2`` (``mbist_fail_latency``). A step, a chain strobe and an
+analysis table update take effect at the clock edge that ends the cycle in
+which they reach the collar, and the status fields of ``mbist_ret`` reflect
+every read and step issued up to cycle ``t`` from cycle ``t + 2S + 6``
+(``mbist_settle_latency``) on. The bit shifted out of the last collar by the
+chain strobe issued in cycle ``t`` is on ``mbist_chain_ret`` in cycle
+``t + 2S``. While ``rst_n`` is low ``mbist_cmd`` is zero.
+
+Backgrounds and operations
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For the bit in physical row ``r`` and physical column ``c``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - background
+     - bit value
+   * - 0
+     - solid
+     - 0
+   * - 1
+     - checkerboard
+     - ``(r + c) mod 2``
+   * - 2
+     - row stripe
+     - ``r mod 2``
+   * - 3
+     - column stripe
+     - ``c mod 2``
+
+A march operation is w0, w1, r0 or r1. w0 writes the background and w1 its
+complement (``invert`` = 1). r0 and r1 read and compare with the background
+or its complement.
+
+Algorithms
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - algorithm
+     - elements (u up, d down)
+   * - 0
+     - MATS+ (5N)
+     - u(w0); u(r0,w1); d(r1,w0)
+   * - 1
+     - March C- (10N)
+     - u(w0); u(r0,w1); u(r1,w0); d(r0,w1); d(r1,w0); u(r0)
+   * - 2
+     - March SS (22N)
+     - u(w0); u(r0,r0,w0,r0,w1); u(r1,r1,w1,r1,w0); d(r0,r0,w0,r0,w1);
+       d(r1,r1,w1,r1,w0); u(r0)
+   * - 3
+     - programmed
+     - elements 0 to count - 1 of the table in the configuration bank
+
+A run executes the algorithm once for each background set in the
+background mask, in code order. An element visits every address of the
+range once, ascending (up) or descending (down), and issues its operations
+on each address in order, one per cycle, to every selected memory in the
+same cycle. The range is 0 to ``2^A - 1``, where A is the largest
+``MEM_ADDR_BITS`` of the selected memories. At most 2 idle cycles separate
+two elements, and two backgrounds. March C- over a 4,096-word memory with
+one background takes at most ``10 x 4,096 + 64`` cycles from its first
+command to the end of its run.
+
+Every algorithm starts with an element that writes every address before
+any read, so mission data, keys in crypto buffers among it, is overwritten
+before anything is compared or logged. The fail log holds only the position
+of a difference, never data.
+
+Configuration words
+~~~~~~~~~~~~~~~~~~~
+
+Both banks gain the words below (layout ``mbist_cfg_t`` and
+``mbist_element_t``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+     - reset
+   * - 0x04 MBIST
+     - 1:0 algorithm, 7:4 background mask (bit ``k`` background ``k``),
+       15:8 memory mask (bit ``m`` memory ``m``), 16 repair enable,
+       17 program enable, 27:24 programmed element count (1 to 8)
+     - 0
+   * - 0x08 + e
+     - element ``e`` of the programmed table: 2:0 operation count (1 to
+       6), 3 down, bits ``5 + 2k : 4 + 2k`` operation ``k`` (0 w0, 1 w1,
+       2 r0, 3 r1)
+     - 0
+
+Memory mask bits at and above ``NUM_MEMS`` read as zero. A commit into
+MBIST checks the words of the bank it copies. A background mask of zero, a
+memory mask of zero and, for the programmed algorithm, an element count
+outside 1 to 8, an operation count outside 1 to 6 in a used element, or an
+element 0 that holds a read are refused: the transition ends in mission,
+``mbist_config_error`` is set, and the TAP sees ``REFUSE_NOT_ALLOWED`` (the
+CPU sees the error interrupt).
+
+Fail log and results
+~~~~~~~~~~~~~~~~~~~~
+
+The engine attributes each fail to the read issued ``mbist_fail_latency``
+cycles before it, through a delay line of issued command descriptors. The
+fail log keeps the first 8 fails of a session, in the order they return and,
+within one cycle, in memory order. The fail count adds one for every failing
+read of every memory and saturates at 0xFFFF. Log and count are cleared when
+a run starts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits of a log entry (``mbist_log_t``)
+     - field
+   * - word 0, 15:0
+     - address
+   * - word 0, 18:16
+     - memory
+   * - word 0, 22:20
+     - element
+   * - word 0, 26:24
+     - operation, its index within the element
+   * - word 0, 27
+     - invert of the operation (r1)
+   * - word 0, 29:28
+     - background
+   * - word 1, 5:0
+     - lowest failing bit
+   * - word 1, 8
+     - more than one bit failed
+   * - word 1, 13:12
+     - repair round
+   * - word 1, 14
+     - the read belonged to a verify run
+
+Each selected memory ends a run with an outcome: 1 pass (no fail), 2
+repaired (a repair was committed in this session), 3 fail (fails without
+repair enabled, or unrepairable). Unselected memories show 0. ``mbist_pass``
+is set when a run has finished and every selected memory passed or was
+repaired.
+
+The results read as configuration words, read only, over CONFIG and in the
+APB bank window, and they stay until the next run starts or ``rst_n``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - content
+   * - 0xC0 MBIST_RESULT
+     - 0 done, 1 pass, 2 running, 3 config error, 11:8 log entries held
+   * - 0xC1 MBIST_OUTCOME
+     - bits ``2m + 1 : 2m`` outcome of memory ``m``
+   * - 0xC2 MBIST_FAIL_COUNT
+     - 15:0 fail count
+   * - 0xC3 REPAIR_STATUS
+     - 2:0 program status, 4 dirty, 5 programming, 6 repair fault, 7 boot
+       repair loaded, 9:8 slot loaded at boot, bits ``17 + 2s : 16 + 2s``
+       state of slot ``s`` (0 blank, 1 sealed, 2 torn)
+   * - 0xD0 + 2e, 0xD1 + 2e
+     - fail log entry ``e``, words 0 and 1, zero beyond the entries held
+
+STATUS gains bit 51 ``mbist_running``, 52 ``mbist_done``, 53
+``mbist_pass``, 54 ``mbist_config_error``, 55 ``repair_dirty``, 56
+``repair_programming`` and 57 ``repair_fault``. FAULT gains bit 5, repair
+fault.
+
+Redundancy analysis
+~~~~~~~~~~~~~~~~~~~
+
+Each collar has an analysis table of ``SPARE_ROWS`` entries of a state
+(free, new, committed, retired) and a row, and keeps a saved copy of its live
+repair register. The steps act on the memories in ``step_mask``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - effect
+   * - load
+     - saved copy from the live register; each table entry from its live
+       entry: valid as committed, retired as retired, otherwise free;
+       ``unrepairable`` and ``verify_failed`` cleared
+   * - apply
+     - live register from the table: new and committed entries valid with
+       their row, retired entries retired, free entries zero;
+       ``verify_failed`` cleared
+   * - commit
+     - new entries become committed, saved copy from the live register
+   * - revert
+     - live register from the saved copy, and the table as by a load
+
+A fail of a read with ``run`` = analysis in row ``r``: a new entry on ``r``
+covers it; a committed entry on ``r`` has failed, so it is retired and ``r``
+takes the lowest free entry; any other fail takes the lowest free entry. A
+fail that finds no free entry sets ``unrepairable``. A fail of a read with
+``run`` = verify retires a new or committed entry on its row and sets
+``verify_failed``. Retired entries never match a row and are never reused.
+The fail is registered before the lookup, and lookup and allocate take two
+stages with a bypass, so two fails in one row on consecutive cycles take one
+spare. A plain read's fail leaves the table as it is.
+
+Repair loop
+~~~~~~~~~~~
+
+Without repair enable a session makes one plain run. With it, the engine
+loads every selected memory and runs rounds. Each round is an analysis run
+of the memories still in the loop, then, for each of them:
+
+#. ``unrepairable``: revert, outcome fail.
+#. Round 0 with no fail in the analysis run and no new entry: outcome
+   pass, nothing changes.
+#. Otherwise apply, and the memory joins the round's verify run.
+
+After the verify run a memory without ``verify_failed`` is committed
+(outcome repaired, dirty set). A memory with ``verify_failed`` takes
+another round while ``spare_free`` is set and fewer than
+``SPARE_ROWS + 1`` rounds have run, otherwise it is reverted (outcome
+fail). One unrepairable memory does not stop the others. An abort reverts
+every memory still in the loop. Each memory therefore leaves a session with
+exactly its old repair or with one that passed a full verify run.
+
+The dirty flag is set by every commit, and cleared when a record is sealed
+and at ``rst_n``.
+
+Repair chain
+~~~~~~~~~~~~
+
+Each collar has a chain stage of ``SPARE_ROWS`` entries of 16 bits
+(``repair_entry_t``: 15 valid, 14 retired, 13:0 row), separate from the live
+register. Capture copies live to stage, a shift moves the stage one bit
+towards ``chain_o`` (``stage = {chain_i, stage[16 x SPARE_ROWS - 1:1]}``,
+``chain_o = stage[0]``, entry ``k`` in bits ``16k + 15 : 16k``), and update
+copies stage to live. Chain position 0 is bit 0 of the last collar's stage.
+The repair controller shifts a load in from position 0 upwards, so after
+``16 x NUM_MEMS x SPARE_ROWS`` shifts the bit shifted in first sits at
+position 0, and it reads a capture out in the same order.
+
+OTP repair slots
+~~~~~~~~~~~~~~~~
+
+Words 0x40 to 0x7F hold four repair slots of 16 words, slot ``s`` at
+``0x40 + 16s``. A slot holds one RS(32 + 2T, 32) record in its first
+``record_words`` words, with the code and byte order of the key records,
+and a seal word in its last word (``0x4F + 16s``). Record data byte ``2i``
+holds bits 15:8 and byte ``2i + 1`` bits 7:0 of entry ``i``, the entry of
+spare ``i mod SPARE_ROWS`` of memory ``i / SPARE_ROWS``. Bytes after the
+last entry are zero.
+
+A slot is sealed when at least 24 bits of its seal word are set, blank when
+all 16 words read zero, and torn otherwise. The block programs the seal as
+0xFFFF_FFFF.
+
+At boot, after the key records, the attempt log, the advance word and the
+lock word, the key store reads all 64 words of the repair area and decodes
+the highest sealed slot through the key record decoder. If that record is
+uncorrectable, ``repair_fault`` and ``alarm`` are raised and the next lower
+sealed slot is decoded. The first slot that decodes is shifted into the
+chain and updated, so every live register holds its entries as committed.
+Without a sealed slot that decodes, the memories run unrepaired. Neither
+case locks the TAP. An OTP error on any read keeps its rule (TAP locked,
+``keystore_error``). ``quiesce_req`` first falls only after the chain load
+and the boot flush have both finished, and ``sys_ready`` rises with it.
+
+Programming
+~~~~~~~~~~~
+
+A session with the program enable bit programs after its run, before the
+exit flush, and then ends the run. It checks in this order, when
+programming starts: the effective lifecycle is returned (status refused),
+the dirty flag is clear (status nothing to program), no slot is blank
+(status no slot). Otherwise the repair controller captures the chain,
+shifts it out without update, encodes the record with ``bfs_rs_encoder``,
+and programs the record words of the lowest blank slot in order, each
+followed by a read of the same word that must return the programmed value.
+The seal is programmed last and read back, and then the status is
+programmed and the dirty flag clears. A read-back that differs ends with
+status mismatch, an OTP error with status OTP error, and an abort with
+status aborted; in each case the slot is left torn and no further program is
+issued. The repair controller programs only words 0x40 to 0x7F, and the OTP
+controller refuses (asserts and never issues) any other program of that
+client.
+
+.. list-table::
+   :header-rows: 1
+
+   * - program status
+     - meaning
+   * - 0
+     - none since ``rst_n``
+   * - 1
+     - programmed and sealed
+   * - 2
+     - nothing to program (dirty clear)
+   * - 3
+     - no blank slot
+   * - 4
+     - read-back mismatch
+   * - 5
+     - OTP error
+   * - 6
+     - refused in the returned state
+   * - 7
+     - aborted
+
+Modes, owners and aborts
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Mode 5 (MBIST) needs level 1 or more, or the CPU as owner, in every
+lifecycle state, and is open to the CPU while the TAP is locked. The CPU
+starts it with COMMAND run when the CPU bank's MODE word selects MBIST. The
+TAP may program at level 1. During a run ``core_scan_enable`` is high,
+``core_clock_enable`` is zero, the scan pins stay closed and the collars of
+the selected memories hold their test select. At every other time every
+test select is low.
+
+The pattern boundary of an MBIST session, where a challenge or a TAP exit
+ends it, is the end of the current march element, or the end of the record
+while one is programming. The run then stops as on an abort. An abort stops
+the engine at once: no further command or OTP program is issued, every
+memory still in the repair loop is reverted, and the return pipeline drain,
+the revert and the outstanding OTP responses overlap the exit flush. The
+abort bound is unchanged.
+
+A run that finishes raises ``mbist_done`` and, for a CPU run, the done
+interrupt once the block is back in mission. A run refused at commit or a
+failed flush raises the error interrupt. An aborted run leaves
+``mbist_done`` clear.
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests that meet
+     - outcome
+   * - challenge during an MBIST run
+     - the run ends at the end of the current element, or of the record
+       being programmed, then the block returns to mission through the
+       flush and the nonce is drawn
+   * - APB or TAP abort during a run or a program
+     - the engine stops at once, uncommitted repairs are reverted, no
+       further program is issued and a slot being programmed is left torn
+   * - lifecycle advance during a CPU run
+     - the run continues; programming checks the lifecycle when it starts
+   * - lifecycle advance during a TAP run
+     - the grant ends and the run is aborted
+   * - ``trst_n`` alone during a TAP run
+     - the grant expires and the run is aborted
+   * - ``rst_n`` alone during a run or a program
+     - every collar's test select and repair register are cleared, the
+       memories return to mission unrepaired until the boot chain load, and
+       a slot being programmed is left torn
+   * - repair program, lifecycle advance and attempt-log write on the OTP
+       port
+     - each client's requests are served in its own order, and the order
+       between clients is free
+   * - CPU run with MODE MBIST while the TAP owns the resource, or a TAP
+       challenge while the CPU owns it
+     - refused as for LBIST
+
+Unit interfaces
+~~~~~~~~~~~~~~~
+
+``bfs_mbist #(CFG)`` is the engine::
+
+  scan_ctrl_i                                  // mode, run and stop are read
+  mbist_cfg_i, table_i[8]                      // active configuration
+  table_refused_i                              // sets config_error
+  boundary_o                                   // pulse at the end of each element or record
+  done_o                                       // run and program finished, until run falls
+  status_o                                     // mbist_status_t
+  log_o[8]                                     // mbist_log_t
+  cmd_o                                        // mbist_cmd_t, chain fields zero, from flops
+  ret_i[NUM_MEMS]                              // mbist_ret_t from the port
+  dirty_set_o                                  // pulse at a commit
+  program_start_o                              // pulse, the run asks for a program
+  program_done_i                               // pulse from the repair controller
+
+``bfs_mbist_collar #(CFG, INDEX, DEPTH, WIDTH, COL_MUX, cmd_t, ret_t)``::
+
+  cmd_i                                        // after the bus stages
+  ret_o                                        // mbist_ret_t, from flops
+  chain_i, chain_o                             // repair chain
+  func_en_i, func_write_i, func_addr_i, func_wdata_i, func_rdata_o
+  mem_en_o, mem_write_o, mem_addr_o, mem_wdata_o, mem_rdata_i  // read latency 1
+  repair_o[SPARE_ROWS]                         // live repair register, repair_entry_t
+
+``bfs_mbist_stage #(type data_t)`` is one register stage with
+asynchronous reset to zero: ``data_i``, ``data_o``.
+
+``bfs_repair_ctrl #(CFG)``::
+
+  boot_valid_i, boot_entries_i[NUM_MEMS x SPARE_ROWS]  // decoded slot, a pulse
+  boot_none_i                                  // boot found no slot that decodes
+  boot_done_o                                  // chain loaded (or nothing to load)
+  program_start_i, program_done_o              // from and to the engine
+  abort_i                                      // stop at once
+  lifecycle_i
+  dirty_set_i
+  slot_state_i[4]                              // slot_state_e from the key store
+  status_o                                     // repair_status_t without boot and slot fields
+  chain_capture_o, chain_shift_o, chain_update_o, chain_si_o  // from flops
+  chain_ret_i                                  // mbist_chain_ret
+  encode_start_o, encode_valid_o, encode_byte_o
+  encode_done_i, encode_parity_i[2 x RS_T]
+  otp_req_valid_o, otp_req_ready_i, otp_req_o  // client 3 of bfs_otp_ctrl
+  otp_rsp_valid_i, otp_rsp_i
+
+``bfs_rs_encoder #(CFG)``::
+
+  start_i                                      // clears the remainder
+  valid_i, byte_i[8]                           // data bytes 0 to 31, one per cycle
+  done_o, parity_o[2 x RS_T]                   // a cycle after byte 31, [0] is record byte 32
+
+The key store adds ``slot_state_o[4]``, ``boot_valid_o``,
+``boot_entries_o``, ``boot_none_o``, ``repair_fault_o`` and
+``boot_slot_o``, and updates the slot states from the OTP controller's
+program reports. ``bfs_otp_ctrl`` adds ``client3_`` for the repair
+controller.
 
 Concurrent requests
 -------------------

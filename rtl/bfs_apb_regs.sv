@@ -197,6 +197,7 @@ module bfs_apb_regs
         done: lbist_status_i.done
     };
     fault = '{
+        repair: 1'b0,
         quiesce_timeout: status_q.quiesce_timeout,
         flush_check: status_q.check_failed_chains,
         entropy: status_q.entropy_alarm,

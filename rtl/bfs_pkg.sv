@@ -14,6 +14,10 @@ package bfs_pkg;
     int unsigned ATTEMPT_SLOTS;
     int unsigned LIFETIME_FAIL_LIMIT;
     int unsigned POWER_FAIL_LIMIT;
+    int unsigned NUM_MEMS;
+    int unsigned SPARE_ROWS;
+    int unsigned MBIST_BUS_STAGES;
+    logic [7:0][4:0] MEM_ADDR_BITS;
   } cfg_t;
 
   localparam cfg_t CFG_DEFAULT = '{
@@ -28,7 +32,11 @@ package bfs_pkg;
       SHIFT_DIV: 4,
       ATTEMPT_SLOTS: 64,
       LIFETIME_FAIL_LIMIT: 16,
-      POWER_FAIL_LIMIT: 3
+      POWER_FAIL_LIMIT: 3,
+      NUM_MEMS: 4,
+      SPARE_ROWS: 2,
+      MBIST_BUS_STAGES: 1,
+      MEM_ADDR_BITS: {5'd0, 5'd0, 5'd0, 5'd0, 5'd11, 5'd8, 5'd10, 5'd12}
   };
 
   // fixed widths
@@ -58,6 +66,18 @@ package bfs_pkg;
   localparam int unsigned STATUS_WIDTH = 64;
   localparam int unsigned GF_WIDTH = 8;
   localparam int unsigned RS_CHIEN_POSITIONS = 8;
+  localparam int unsigned MAX_MEMS = 8;
+  localparam int unsigned MEM_ADDR_WIDTH = 16;
+  localparam int unsigned MEM_ROW_WIDTH = 14;
+  localparam int unsigned MEM_BIT_INDEX_WIDTH = 6;
+  localparam int unsigned MBIST_ELEMENTS = 8;
+  localparam int unsigned MBIST_ELEMENT_OPS = 6;
+  localparam int unsigned MBIST_LOG_ENTRIES = 8;
+  localparam int unsigned MBIST_FAIL_COUNT_WIDTH = 16;
+  localparam int unsigned REPAIR_SLOTS = 4;
+  localparam int unsigned REPAIR_SLOT_WORDS = 16;
+  localparam int unsigned REPAIR_SEAL_THRESHOLD = 24;
+  localparam int unsigned REPAIR_ENTRY_WIDTH = 16;
 
   // derived sizes
   function automatic int unsigned chain_len_width(cfg_t cfg);
@@ -92,6 +112,34 @@ package bfs_pkg;
     return (cfg.NUM_CHAINS + 31) / 32;
   endfunction
 
+  // command at the port to its fail return at the port
+  function automatic int unsigned mbist_fail_latency(cfg_t cfg);
+    return 2 * cfg.MBIST_BUS_STAGES + 2;
+  endfunction
+
+  // command at the port to repair status final at the port
+  function automatic int unsigned mbist_settle_latency(cfg_t cfg);
+    return 2 * cfg.MBIST_BUS_STAGES + 6;
+  endfunction
+
+  function automatic int unsigned repair_entries(cfg_t cfg);
+    return cfg.NUM_MEMS * cfg.SPARE_ROWS;
+  endfunction
+
+  function automatic int unsigned repair_chain_length(cfg_t cfg);
+    return repair_entries(cfg) * REPAIR_ENTRY_WIDTH;
+  endfunction
+
+  // words of the largest memory among the selected ones, as an address width
+  function automatic logic [4:0] mbist_addr_bits(cfg_t cfg, logic [MAX_MEMS-1:0] select);
+    logic [4:0] bits;
+    bits = '0;
+    for (int unsigned m = 0; m < MAX_MEMS; m++) begin
+      if (m < cfg.NUM_MEMS && select[m] && cfg.MEM_ADDR_BITS[m] > bits) bits = cfg.MEM_ADDR_BITS[m];
+    end
+    return bits;
+  endfunction
+
   // x^64 + x^4 + x^3 + x + 1, shared by the ring generator, PRPG and MISR
   localparam logic [RING_WIDTH-1:0] RING_POLY = 64'h0000_0000_0000_001B;
 
@@ -119,17 +167,26 @@ package bfs_pkg;
   localparam logic [OTP_ADDR_WIDTH-1:0] OTP_ATTEMPT_LOG_BASE = 8'h30;
   localparam logic [OTP_ADDR_WIDTH-1:0] OTP_LC_ADVANCE = 8'h38;
   localparam logic [OTP_ADDR_WIDTH-1:0] OTP_PERMANENT_LOCK = 8'h39;
+  localparam logic [OTP_ADDR_WIDTH-1:0] OTP_REPAIR_BASE = 8'h40;
+  localparam logic [OTP_ADDR_WIDTH-1:0] OTP_REPAIR_LAST = 8'h7F;
 
   // configuration bank word map, shared by the TAP bank and the CPU bank
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_MODE = 8'h00;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_SCAN = 8'h01;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_TIMING = 8'h02;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_LBIST = 8'h03;
+  localparam logic [CFG_ADDR_WIDTH-1:0] CFG_MBIST = 8'h04;
+  localparam logic [CFG_ADDR_WIDTH-1:0] CFG_ELEMENT_BASE = 8'h08;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_SEED_BASE = 8'h10;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_COUNT_BASE = 8'h30;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_SIGNATURE_BASE = 8'h40;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_LBIST_MASK_BASE = 8'h60;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_BANK_END = 8'h70;
+  localparam logic [CFG_ADDR_WIDTH-1:0] CFG_MBIST_RESULT = 8'hC0;
+  localparam logic [CFG_ADDR_WIDTH-1:0] CFG_MBIST_OUTCOME = 8'hC1;
+  localparam logic [CFG_ADDR_WIDTH-1:0] CFG_MBIST_FAIL_COUNT = 8'hC2;
+  localparam logic [CFG_ADDR_WIDTH-1:0] CFG_REPAIR_STATUS = 8'hC3;
+  localparam logic [CFG_ADDR_WIDTH-1:0] CFG_FAIL_LOG_BASE = 8'hD0;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_CHECK_VECTOR_BASE = 8'hE0;
 
   // apb register map
@@ -155,7 +212,8 @@ package bfs_pkg;
     MODE_LOCKED = 3'd1,
     MODE_LBIST = 3'd2,
     MODE_COMPRESSED = 3'd3,
-    MODE_FULL = 3'd4
+    MODE_FULL = 3'd4,
+    MODE_MBIST = 3'd5
   } mode_e;
 
   typedef enum logic [1:0] {
@@ -223,7 +281,14 @@ package bfs_pkg;
 
   // status word, identical in the TAP STATUS register and over APB
   typedef struct packed {
-    logic [63:51] reserved;
+    logic [63:58] reserved;
+    logic repair_fault;
+    logic repair_programming;
+    logic repair_dirty;
+    logic mbist_config_error;
+    logic mbist_pass;
+    logic mbist_done;
+    logic mbist_running;
     logic lbist_config_error;
     logic [3:0] lbist_first_fail;
     logic lbist_pass;
@@ -283,6 +348,7 @@ package bfs_pkg;
   } apb_result_t;
 
   typedef struct packed {
+    logic repair;
     logic quiesce_timeout;
     logic flush_check;
     logic entropy;
@@ -484,5 +550,178 @@ package bfs_pkg;
     logic unload;
     logic seed_end;
   } lbist_tick_t;
+
+  // memory test bus, broadcast from the block to every collar
+  typedef enum logic [1:0] {
+    MBIST_NOP   = 2'd0,
+    MBIST_WRITE = 2'd1,
+    MBIST_READ  = 2'd2
+  } mbist_op_e;
+
+  typedef enum logic [1:0] {
+    BG_SOLID = 2'd0,
+    BG_CHECKER = 2'd1,
+    BG_ROW_STRIPE = 2'd2,
+    BG_COLUMN_STRIPE = 2'd3
+  } mbist_background_e;
+
+  // how the analysis table of a collar treats a read fail
+  typedef enum logic [1:0] {
+    RUN_PLAIN = 2'd0,
+    RUN_ANALYSIS = 2'd1,
+    RUN_VERIFY = 2'd2
+  } mbist_run_e;
+
+  typedef enum logic [2:0] {
+    STEP_NONE   = 3'd0,
+    STEP_LOAD   = 3'd1,
+    STEP_APPLY  = 3'd2,
+    STEP_COMMIT = 3'd3,
+    STEP_REVERT = 3'd4
+  } mbist_step_e;
+
+  typedef struct packed {
+    logic [MAX_MEMS-1:0] select;
+    mbist_op_e op;
+    logic [MEM_ADDR_WIDTH-1:0] addr;
+    mbist_background_e background;
+    logic invert;
+    mbist_run_e run;
+    mbist_step_e step;
+    logic [MAX_MEMS-1:0] step_mask;
+    logic chain_capture;
+    logic chain_shift;
+    logic chain_update;
+    logic chain_si;
+  } mbist_cmd_t;
+
+  // collar to block, one per memory
+  typedef struct packed {
+    logic fail;
+    logic multi;
+    logic [MEM_BIT_INDEX_WIDTH-1:0] bit_index;
+    logic unrepairable;
+    logic spare_free;
+    logic pending;
+    logic verify_failed;
+  } mbist_ret_t;
+
+  // live repair register and repair chain entry
+  typedef struct packed {
+    logic valid;
+    logic retired;
+    logic [MEM_ROW_WIDTH-1:0] row;
+  } repair_entry_t;
+
+  typedef enum logic [1:0] {
+    SPARE_FREE = 2'd0,
+    SPARE_NEW = 2'd1,
+    SPARE_COMMITTED = 2'd2,
+    SPARE_RETIRED = 2'd3
+  } spare_state_e;
+
+  // programmed march element, one configuration word each
+  typedef enum logic [1:0] {
+    MARCH_W0 = 2'd0,
+    MARCH_W1 = 2'd1,
+    MARCH_R0 = 2'd2,
+    MARCH_R1 = 2'd3
+  } march_op_e;
+
+  typedef struct packed {
+    logic [31:16] reserved;
+    march_op_e [MBIST_ELEMENT_OPS-1:0] ops;
+    logic down;
+    logic [2:0] op_count;
+  } mbist_element_t;
+
+  typedef enum logic [1:0] {
+    ALGO_MATS_PLUS = 2'd0,
+    ALGO_MARCH_C_MINUS = 2'd1,
+    ALGO_MARCH_SS = 2'd2,
+    ALGO_PROGRAMMED = 2'd3
+  } mbist_algorithm_e;
+
+  // configuration word MBIST
+  typedef struct packed {
+    logic [31:28] reserved_high;
+    logic [3:0] element_count;
+    logic [23:18] reserved;
+    logic program_enable;
+    logic repair_enable;
+    logic [MAX_MEMS-1:0] memories;
+    logic [3:0] backgrounds;
+    logic [3:2] reserved_low;
+    mbist_algorithm_e algorithm;
+  } mbist_cfg_t;
+
+  typedef enum logic [1:0] {
+    OUTCOME_NONE = 2'd0,
+    OUTCOME_PASS = 2'd1,
+    OUTCOME_REPAIRED = 2'd2,
+    OUTCOME_FAIL = 2'd3
+  } mbist_outcome_e;
+
+  // results, shown in STATUS and the result words
+  typedef struct packed {
+    logic running;
+    logic done;
+    logic pass;
+    logic config_error;
+    mbist_outcome_e [MAX_MEMS-1:0] outcome;
+    logic [MBIST_FAIL_COUNT_WIDTH-1:0] fail_count;
+    logic [3:0] log_count;
+  } mbist_status_t;
+
+  // fail log entry, two words, the address word first
+  typedef struct packed {
+    logic [31:15] reserved_3;
+    logic verify;
+    logic [1:0] round;
+    logic [11:9] reserved_2;
+    logic multi;
+    logic [7:6] reserved_1;
+    logic [MEM_BIT_INDEX_WIDTH-1:0] bit_index;
+    logic [31:30] reserved_0;
+    mbist_background_e background;
+    logic invert;
+    logic [2:0] operation;
+    logic reserved_element;
+    logic [2:0] element;
+    logic reserved_memory;
+    logic [2:0] memory;
+    logic [MEM_ADDR_WIDTH-1:0] addr;
+  } mbist_log_t;
+
+  typedef enum logic [2:0] {
+    PROGRAM_NONE = 3'd0,
+    PROGRAM_DONE = 3'd1,
+    PROGRAM_NOTHING = 3'd2,
+    PROGRAM_NO_SLOT = 3'd3,
+    PROGRAM_MISMATCH = 3'd4,
+    PROGRAM_OTP_ERROR = 3'd5,
+    PROGRAM_REFUSED = 3'd6,
+    PROGRAM_ABORTED = 3'd7
+  } program_status_e;
+
+  typedef enum logic [1:0] {
+    SLOT_BLANK  = 2'd0,
+    SLOT_SEALED = 2'd1,
+    SLOT_TORN   = 2'd2
+  } slot_state_e;
+
+  // repair controller status, the word REPAIR_STATUS
+  typedef struct packed {
+    logic [31:24] reserved_high;
+    slot_state_e [REPAIR_SLOTS-1:0] slots;
+    logic [15:10] reserved;
+    logic [1:0] boot_slot;
+    logic boot_loaded;
+    logic fault;
+    logic programming;
+    logic dirty;
+    logic reserved_low;
+    program_status_e program_status;
+  } repair_status_t;
 
 endpackage

@@ -53,7 +53,11 @@ module bfs_modectrl_formal
       SHIFT_DIV: 4,
       ATTEMPT_SLOTS: 64,
       LIFETIME_FAIL_LIMIT: 16,
-      POWER_FAIL_LIMIT: 3
+      POWER_FAIL_LIMIT: 3,
+      NUM_MEMS: CFG_DEFAULT.NUM_MEMS,
+      SPARE_ROWS: CFG_DEFAULT.SPARE_ROWS,
+      MBIST_BUS_STAGES: CFG_DEFAULT.MBIST_BUS_STAGES,
+      MEM_ADDR_BITS: CFG_DEFAULT.MEM_ADDR_BITS
   };
 
   keystore_status_t                                     keystore_status;

@@ -19,7 +19,11 @@ module bfs_solver_formal #(
       SHIFT_DIV: bfs_pkg::CFG_DEFAULT.SHIFT_DIV,
       ATTEMPT_SLOTS: bfs_pkg::CFG_DEFAULT.ATTEMPT_SLOTS,
       LIFETIME_FAIL_LIMIT: bfs_pkg::CFG_DEFAULT.LIFETIME_FAIL_LIMIT,
-      POWER_FAIL_LIMIT: bfs_pkg::CFG_DEFAULT.POWER_FAIL_LIMIT
+      POWER_FAIL_LIMIT: bfs_pkg::CFG_DEFAULT.POWER_FAIL_LIMIT,
+      NUM_MEMS: bfs_pkg::CFG_DEFAULT.NUM_MEMS,
+      SPARE_ROWS: bfs_pkg::CFG_DEFAULT.SPARE_ROWS,
+      MBIST_BUS_STAGES: bfs_pkg::CFG_DEFAULT.MBIST_BUS_STAGES,
+      MEM_ADDR_BITS: bfs_pkg::CFG_DEFAULT.MEM_ADDR_BITS
   };
   localparam int unsigned WIDTH = bfs_pkg::GF_WIDTH;
   localparam int unsigned NUM_SYNDROMES = 2 * RS_T;

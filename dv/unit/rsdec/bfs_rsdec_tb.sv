@@ -28,7 +28,11 @@ module bfs_rsdec_tb #(
       SHIFT_DIV: bfs_pkg::CFG_DEFAULT.SHIFT_DIV,
       ATTEMPT_SLOTS: bfs_pkg::CFG_DEFAULT.ATTEMPT_SLOTS,
       LIFETIME_FAIL_LIMIT: bfs_pkg::CFG_DEFAULT.LIFETIME_FAIL_LIMIT,
-      POWER_FAIL_LIMIT: bfs_pkg::CFG_DEFAULT.POWER_FAIL_LIMIT
+      POWER_FAIL_LIMIT: bfs_pkg::CFG_DEFAULT.POWER_FAIL_LIMIT,
+      NUM_MEMS: bfs_pkg::CFG_DEFAULT.NUM_MEMS,
+      SPARE_ROWS: bfs_pkg::CFG_DEFAULT.SPARE_ROWS,
+      MBIST_BUS_STAGES: bfs_pkg::CFG_DEFAULT.MBIST_BUS_STAGES,
+      MEM_ADDR_BITS: bfs_pkg::CFG_DEFAULT.MEM_ADDR_BITS
   };
   localparam int unsigned GROUP_WIDTH = $clog2(bfs_pkg::record_bytes(CFG) / 8 + 1);
   localparam int unsigned DEGREE_WIDTH = $clog2(RS_T + 1);
