@@ -84,42 +84,38 @@ module bfs_mbist_march
     return element;
   endfunction
 
-  // an operation count outside 1 to 6 is refused at commit, and is clamped here
+  // counts outside 1 to 6 and 1 to 8 are refused at commit, and the start asserts it
   function automatic plan_t make_plan(march_op_e [MBIST_ELEMENT_OPS-1:0] ops, logic down,
                                       logic [2:0] count);
     plan_t plan;
-    plan.ops  = ops;
+    plan.ops = ops;
     plan.down = down;
-    if (count == 3'd0) plan.last_op = '0;
-    else if (count > 3'(MBIST_ELEMENT_OPS)) plan.last_op = OP_WIDTH'(MBIST_ELEMENT_OPS - 1);
-    else plan.last_op = count - 3'd1;
+    plan.last_op = count - 3'd1;
     return plan;
   endfunction
 
   function automatic logic [INDEX_WIDTH-1:0] last_element(mbist_algorithm_e algorithm,
                                                           logic [3:0] count);
-    case (algorithm)
-      ALGO_MATS_PLUS: return INDEX_WIDTH'(2);
-      ALGO_PROGRAMMED: begin
-        if (count == 4'd0) return '0;
-        if (count > 4'(MBIST_ELEMENTS)) return INDEX_WIDTH'(MBIST_ELEMENTS - 1);
-        return INDEX_WIDTH'(count - 4'd1);
-      end
-      default: return INDEX_WIDTH'(5);
-    endcase
+    logic [INDEX_WIDTH-1:0] last;
+    last = INDEX_WIDTH'(5);
+    if (algorithm == ALGO_MATS_PLUS) last = INDEX_WIDTH'(2);
+    if (algorithm == ALGO_PROGRAMMED) last = INDEX_WIDTH'(count - 4'd1);
+    return last;
   endfunction
 
-  // lowest background of the mask at or above a position
+  // lowest background of the mask at or above a position, 4 when there is none
   function automatic logic [2:0] background_from(logic [3:0] mask, logic [2:0] from);
     logic [3:0] above;
+    logic [2:0] position;
     above = mask & (4'hF << from);
     casez (above)
-      4'b???1: return 3'd0;
-      4'b??10: return 3'd1;
-      4'b?100: return 3'd2;
-      4'b1000: return 3'd3;
-      default: return 3'd4;
+      4'b???1: position = 3'd0;
+      4'b??10: position = 3'd1;
+      4'b?100: position = 3'd2;
+      4'b1000: position = 3'd3;
+      default: position = 3'd4;
     endcase
+    return position;
   endfunction
 
   state_e state_q;
@@ -150,9 +146,12 @@ module bfs_mbist_march
   logic [2:0] background_after;
 
   function automatic plan_t plan_at(mbist_algorithm_e algorithm, logic [INDEX_WIDTH-1:0] index);
-    if (algorithm == ALGO_PROGRAMMED)
-      return make_plan(table_i[index].ops, table_i[index].down, table_i[index].op_count);
-    return builtin_element(algorithm, index);
+    plan_t plan;
+    plan = builtin_element(algorithm, index);
+    if (algorithm == ALGO_PROGRAMMED) begin
+      plan = make_plan(table_i[index].ops, table_i[index].down, table_i[index].op_count);
+    end
+    return plan;
   endfunction
 
   assign start_plan = plan_at(algorithm_i, '0);
@@ -277,6 +276,29 @@ module bfs_mbist_march
     assert (MBIST_ELEMENTS == 8 && MBIST_ELEMENT_OPS == 6)
     else $fatal(1, "element and operation indices are three bits");
   end
+
+  // the commit refuses every table that fails this check, so no test reaches its refusal arms
+  // verilator coverage_off
+  function automatic logic table_valid();
+    logic valid;
+    valid = element_count_i >= 4'd1 && element_count_i <= 4'(MBIST_ELEMENTS);
+    for (int unsigned e = 0; e < MBIST_ELEMENTS; e++) begin
+      if (4'(e) < element_count_i) begin
+        if (table_i[e].op_count == 3'd0 || table_i[e].op_count > 3'(MBIST_ELEMENT_OPS))
+          valid = 1'b0;
+      end
+    end
+    for (int unsigned k = 0; k < MBIST_ELEMENT_OPS; k++) begin
+      if (3'(k) < table_i[0].op_count && table_i[0].ops[k] inside {MARCH_R0, MARCH_R1})
+        valid = 1'b0;
+    end
+    return valid;
+  endfunction
+  // verilator coverage_on
+
+  programmed_table_checked_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_i && algorithm_i == ALGO_PROGRAMMED |-> table_valid());
 
   address_in_range_a :
   assert property (@(posedge clk) disable iff (!rst_n) running |-> (count_q & ~range_q) == '0);
