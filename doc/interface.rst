@@ -1677,7 +1677,9 @@ cycles before it, through a delay line of issued command descriptors. The
 fail log keeps the first 8 fails of a session, in the order they return and,
 within one cycle, in memory order. The fail count adds one for every failing
 read of every memory and saturates at 0xFFFF. Log and count are cleared when
-a run starts.
+a run starts, once per session. The analysis and verify runs of the repair
+loop add to the same log, and their entries carry the round and the verify
+flag.
 
 .. list-table::
    :header-rows: 1
@@ -1791,6 +1793,16 @@ another round while ``spare_free`` is set and fewer than
 fail). One unrepairable memory does not stop the others. An abort reverts
 every memory still in the loop. Each memory therefore leaves a session with
 exactly its old repair or with one that passed a full verify run.
+
+The test selects of the memory mask stay high for the whole run, so the
+reads of an analysis or verify run also reach memories that have left the
+loop, and the address range stays that of the memory mask. The engine
+ignores the returns of those memories: their fails are neither logged nor
+counted, and the next load discards what they change in an analysis table.
+A memory is in the loop from its load until its commit or revert leaves the
+engine, and a memory that passes in round 0 leaves it without a step. The
+engine reads the status fields ``mbist_settle_latency`` cycles after the last
+command of a run.
 
 The dirty flag is set by every commit, and cleared when a record is sealed
 and at ``rst_n``.
@@ -1946,6 +1958,16 @@ Unit interfaces
   dirty_set_o                                  // pulse at a commit
   program_start_o                              // pulse, the run asks for a program
   program_done_i                               // pulse from the repair controller
+
+The engine starts a session when ``scan_ctrl_i`` shows mode MBIST with
+``run`` set, and ends it at once on ``stop`` or when ``run`` falls before
+``done_o``. ``boundary_o`` is high in the cycle in which the last operation of
+an element is on ``cmd_o``, and in the cycle after ``program_done_i``. The
+operations that leave after a boundary, before the stop arrives, belong to
+the next element and do no harm. A memory whose session ends before its
+outcome is decided keeps outcome 0. ``bfs_mbist`` also takes the type
+parameters ``ctrl_t``, ``settings_t``, ``element_t`` and ``ret_t``, with the
+package types as defaults.
 
 ``bfs_mbist_collar #(CFG, INDEX, DEPTH, WIDTH, COL_MUX, cmd_t, ret_t)``::
 
