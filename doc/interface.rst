@@ -1563,7 +1563,10 @@ A command that leaves ``mbist_cmd`` in cycle ``t`` reaches the collars in
 cycle ``t + S`` (S = ``MBIST_BUS_STAGES``), where a read or write drives the
 memory inputs directly. Read data returns one cycle later, the collar
 compares and registers it, and the fail reaches ``mbist_ret`` in cycle
-``t + 2S + 2`` (``mbist_fail_latency``). A step, a chain strobe and an
+``t + 2S + 2`` (``mbist_fail_latency``). A read or write reaches the memory
+only while the collar's registered test select is high, that is when the
+command of the previous cycle selected it. ``bit_index`` and ``multi`` are
+zero while ``fail`` is low. A step, a chain strobe and an
 analysis table update take effect at the clock edge that ends the cycle in
 which they reach the collar, and the status fields of ``mbist_ret`` reflect
 every read and step issued up to cycle ``t`` from cycle ``t + 2S + 6``
@@ -1766,11 +1769,23 @@ A fail of a read with ``run`` = analysis in row ``r``: a new entry on ``r``
 covers it; a committed entry on ``r`` has failed, so it is retired and ``r``
 takes the lowest free entry; any other fail takes the lowest free entry. A
 fail that finds no free entry sets ``unrepairable``. A fail of a read with
-``run`` = verify retires a new or committed entry on its row and sets
-``verify_failed``. Retired entries never match a row and are never reused.
+``run`` = verify sets ``verify_failed`` and retires a new or committed
+entry on its row, if there is one. Retired entries never match a row and are
+never reused. Apply writes a retired entry with ``valid`` clear, ``retired``
+set and its row kept. Revert clears ``unrepairable`` and ``verify_failed``
+as a load does.
 The fail is registered before the lookup, and lookup and allocate take two
 stages with a bypass, so two fails in one row on consecutive cycles take one
 spare. A plain read's fail leaves the table as it is.
+
+A step discards the table updates still in flight in the collar, those of
+the reads that reached it in the three cycles before the step, because the
+lookup of such a read was made against the table that the step replaces.
+Their fails are still returned. The engine waits for the status to settle
+before a step, so no update is lost in a session. A step reads the live
+register as it was before its clock edge, and when an apply or a revert
+meets a chain update, the live register takes the value of the step. A
+chain update must not leave two valid entries of one collar on one row.
 
 Repair loop
 ~~~~~~~~~~~
@@ -1803,7 +1818,8 @@ Each collar has a chain stage of ``SPARE_ROWS`` entries of 16 bits
 register. Capture copies live to stage, a shift moves the stage one bit
 towards ``chain_o`` (``stage = {chain_i, stage[16 x SPARE_ROWS - 1:1]}``,
 ``chain_o = stage[0]``, entry ``k`` in bits ``16k + 15 : 16k``), and update
-copies stage to live. Chain position 0 is bit 0 of the last collar's stage.
+copies stage to live. A capture and a shift in one cycle capture. Chain
+position 0 is bit 0 of the last collar's stage.
 The repair controller shifts a load in from position 0 upwards, so after
 ``16 x NUM_MEMS x SPARE_ROWS`` shifts the bit shifted in first sits at
 position 0, and it reads a capture out in the same order.
