@@ -122,6 +122,104 @@ The checkers below run in every cycle of every test.
        and the transient bits (``boot_busy``, ``transition_busy``, bank
        locks) are not compared
 
+Testbench memories
+------------------
+
+``tb_memories`` places ``NUM_MEMS`` collars beside their SRAM models and
+``MBIST_BUS_STAGES`` bus stages in each direction, wired as an integrator
+would wire them. The shape of each memory is a parameter of the testbench
+(``MEM_WIDTH`` and ``MEM_COL_MUX`` per memory), and its depth is
+``2^MEM_ADDR_BITS[m]``. At the default point memory 0 is 4,096 x 32 at
+``COL_MUX`` 8, memory 1 1,024 x 64 at 4, memory 2 256 x 16 at 4 and memory 3
+2,048 x 8 at 8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - description
+   * - ``mbist_cmd``, ``mbist_ret``, ``mbist_chain_ret``
+     - the bus of ``bfs_top``
+   * - ``func_mem[3]``, ``func_en``, ``func_write``, ``func_addr[16]``,
+       ``func_wdata[64]``, ``func_rdata[64]``
+     - functional port shared by every memory. ``func_mem`` selects the
+       memory, and ``func_rdata`` shows the memory read last, one cycle
+       after the read, until the next read
+   * - ``fault_mem[3]``, ``fault_write``, ``fault_clear``,
+       ``fault_index[3]``, ``fault``
+     - fault programming of memory ``fault_mem``. ``fault_write`` writes
+       entry ``fault_index`` and ``fault_clear`` clears every entry, both at
+       the clock edge
+   * - ``repair_view``
+     - every memory's live repair register, 8 x 2 entries of 16 bits, zero
+       beyond ``NUM_MEMS`` and ``SPARE_ROWS``
+   * - ``read_before_write``
+     - count of reads issued to a memory while its test select is high at
+       an address that the current test select period has not yet written.
+       It must stay zero, and the assertion ``no_read_before_write_a`` fires
+       on each such read
+
+The SRAM model ``bfs_sram_model`` has one port with a read latency of one
+cycle. Its read data changes at the clock edge that ends a read and holds
+until the next read. It holds ``SPARE_ROWS`` spare rows, up to 8 faults
+(``MAX_FAULTS``), and every cell is 0 at time zero. A cell is named by a
+spare flag, a row (or spare index when the flag is set), a word column and a
+bit. Word address ``a`` lies in row ``a / COL_MUX`` and word column
+``a mod COL_MUX``.
+
+An access of address ``a`` is carried out in this order:
+
+#. The first address fault whose ``address`` equals ``a`` makes the access
+   use address ``target`` instead, so the cells of ``a`` are never reached.
+#. If repair entry ``k`` (lowest first) is valid, not retired and holds the
+   row of the address, the access uses spare row ``k`` in the same word
+   column. Otherwise it uses the normal row.
+#. A read returns the stored value of each cell, except that a cell with a
+   stuck fault returns the fault's value (the lowest fault index wins).
+#. A write of word ``W`` treats each bit with old stored value ``o`` and new
+   value ``n = W[b]`` as follows. A stuck cell keeps ``o``. A transition
+   cell with value 1 (the rise fails) keeps 0 when ``o`` = 0 and ``n`` = 1,
+   and with value 0 (the fall fails) keeps 1 when ``o`` = 1 and ``n`` = 0.
+   Every other cell stores ``n``.
+#. Then every coupling fault, in fault index order, whose aggressor is a
+   cell of this write and whose stored value the write changed in the
+   fault's direction (``rising`` = 1 means from 0 to 1) acts on its victim.
+   The change is judged from the write alone, before any coupling fault
+   acts. An inversion fault inverts the victim's stored value and an
+   idempotent fault sets it to the fault's value. The victim may lie in the
+   written word.
+
+A fault written in the cycle of an access takes effect from the next
+access. The fault entry ``tb_mem_pkg::sram_fault_t`` is packed in the order
+below, first field highest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - meaning
+   * - ``kind``
+     - 3
+     - 0 none, 1 stuck, 2 transition, 3 inversion coupling, 4 idempotent
+       coupling, 5 address
+   * - ``spare``, ``row``, ``column``, ``bit_index``
+     - 1, 14, 3, 6
+     - victim cell, ``row`` holding the spare index when ``spare`` is set
+   * - ``value``
+     - 1
+     - stuck value, failing transition (1 for the rise) or forced value
+   * - ``aggressor_spare``, ``aggressor_row``, ``aggressor_column``,
+       ``aggressor_bit``
+     - 1, 14, 3, 6
+     - aggressor cell of a coupling fault
+   * - ``rising``
+     - 1
+     - direction of the aggressor change
+   * - ``address``, ``target``
+     - 16, 16
+     - address fault
+
 Build points
 ------------
 
