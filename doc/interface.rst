@@ -1534,7 +1534,7 @@ Command fields (``mbist_cmd_t``):
        of this read
    * - ``step``, ``step_mask[8]``
      - repair step for the memories in the mask: 1 load, 2 apply, 3 commit,
-       4 revert
+       4 revert, other codes no step
    * - ``chain_capture``, ``chain_shift``, ``chain_update``, ``chain_si``
      - repair chain strobes and serial input
 

@@ -124,7 +124,8 @@ module bfs_mbist_collar
 
   assign test_read = select_q && in_range && cmd_i.op == MBIST_READ;
   assign test_write = select_q && in_range && cmd_i.op == MBIST_WRITE;
-  assign step_here = cmd_i.step != STEP_NONE && cmd_i.step_mask[INDEX];
+  assign step_here = cmd_i.step inside {STEP_LOAD, STEP_APPLY, STEP_COMMIT, STEP_REVERT}
+      && cmd_i.step_mask[INDEX];
 
   // Every bit of a word lies in a column of the same parity as the word column, because
   // COL_MUX is even, so one bit of background serves the whole word.
@@ -175,8 +176,9 @@ module bfs_mbist_collar
     logic [LEAVES-1:0] multi;
     logic [LEAVES-1:0][INDEX_BITS-1:0] position;
 
+    any = '0;
+    any[WIDTH-1:0] = difference;
     for (int unsigned leaf = 0; leaf < LEAVES; leaf++) begin
-      any[leaf] = leaf < WIDTH ? difference[leaf] : 1'b0;
       multi[leaf] = 1'b0;
       position[leaf] = INDEX_BITS'(leaf);
     end
@@ -263,9 +265,7 @@ module bfs_mbist_collar
 
   // table and live register under the steps
   function automatic spare_state_e state_of(logic valid, logic retired);
-    if (retired) return SPARE_RETIRED;
-    if (valid) return SPARE_COMMITTED;
-    return SPARE_FREE;
+    return retired ? SPARE_RETIRED : valid ? SPARE_COMMITTED : SPARE_FREE;
   endfunction
 
   always_comb begin
@@ -289,20 +289,18 @@ module bfs_mbist_collar
       state_d = state_q;
       row_d   = row_q;
       for (int unsigned k = 0; k < SPARES; k++) begin
-        case (cmd_i.step)
-          STEP_LOAD: begin
-            state_d[k] = state_of(live_q[k].valid, live_q[k].retired);
-            row_d[k]   = live_q[k].row;
-          end
-          STEP_APPLY: live_d[k] = applied[k];
-          STEP_COMMIT: if (state_q[k] == SPARE_NEW) state_d[k] = SPARE_COMMITTED;
-          STEP_REVERT: begin
-            live_d[k]  = saved_q[k];
-            state_d[k] = state_of(saved_q[k].valid, saved_q[k].retired);
-            row_d[k]   = saved_q[k].row;
-          end
-          default: ;
-        endcase
+        if (cmd_i.step == STEP_LOAD) begin
+          state_d[k] = state_of(live_q[k].valid, live_q[k].retired);
+          row_d[k]   = live_q[k].row;
+        end else if (cmd_i.step == STEP_APPLY) begin
+          live_d[k] = applied[k];
+        end else if (cmd_i.step == STEP_COMMIT) begin
+          if (state_q[k] == SPARE_NEW) state_d[k] = SPARE_COMMITTED;
+        end else begin
+          live_d[k]  = saved_q[k];
+          state_d[k] = state_of(saved_q[k].valid, saved_q[k].retired);
+          row_d[k]   = saved_q[k].row;
+        end
       end
     end
   end
@@ -394,6 +392,7 @@ module bfs_mbist_collar
     else $fatal(1, "INDEX, NUM_MEMS and SPARE_ROWS out of range");
   end
 
+  // verilator coverage_off
   function automatic logic rows_shared(spare_state_e [SPARES-1:0] state, row_t [SPARES-1:0] row);
     for (int unsigned i = 0; i < SPARES; i++) begin
       for (int unsigned j = i + 1; j < SPARES; j++) begin
@@ -404,6 +403,7 @@ module bfs_mbist_collar
     end
     return 1'b0;
   endfunction
+  // verilator coverage_on
 
   logic [SPARES-1:0] entry_retired;
   logic [SPARES-1:0] becomes_new;
@@ -447,6 +447,17 @@ module bfs_mbist_collar
   assert property (@(posedge clk) disable iff (!rst_n)
       !(cmd_i.chain_update || step_here && cmd_i.step inside {STEP_APPLY, STEP_REVERT})
       |-> live_d == live_q);
+
+  cp_same_row_bypass :
+  cover property (@(posedge clk) disable iff (!rst_n) fail_analysis_q && |(allocate & match));
+
+  cp_committed_retired :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lookup_analysis_q && |lookup_match_q && !lookup_match_new_q);
+
+  cp_step_drops_update :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      step_here && (fail_analysis_q || fail_verify_q || lookup_analysis_q || lookup_verify_q));
 
   select_low_in_reset_a :
   assert property (@(posedge clk) !rst_n |-> !select_q);
