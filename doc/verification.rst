@@ -1702,6 +1702,19 @@ test that hits it.
      - ``bfs_aes_arbiter``
      - the CMAC sequencer and the keystream ask for the engine in one cycle
      - ``unit-cmac``, ``unit-keystream``
+   * - ``cp_same_row_bypass``
+     - ``bfs_mbist_collar``
+     - a fail looks up its row while the allocate stage gives that row a
+       spare
+     - ``unit-collar``
+   * - ``cp_committed_retired``
+     - ``bfs_mbist_collar``
+     - an analysis fail on the row of a committed entry
+     - ``unit-collar``
+   * - ``cp_step_drops_update``
+     - ``bfs_mbist_collar``
+     - a step meets a table update in flight
+     - ``unit-collar``
    * - ``cp_four_reads_outstanding``
      - ``bfs_otp_ctrl``
      - four OTP reads outstanding
