@@ -220,6 +220,41 @@ below, first field highest.
      - 16, 16
      - address fault
 
+``unit-collar`` runs ``tb_memories`` at two points against a C++ reference
+of the collar and of the SRAM faults, both written from the specification.
+The reference computes every background bit from the physical row and
+column. In every cycle the harness compares the fail, lowest bit and
+``multi`` of each memory with the read issued ``mbist_fail_latency`` cycles
+earlier, ``repair_view`` with the reference's live registers, and
+``mbist_chain_ret`` with the bit shifted out ``2 x MBIST_BUS_STAGES`` cycles
+earlier. The status fields are compared in every cycle that follows
+``mbist_settle_latency`` cycles without a step or an analysis or verify
+read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - ``SPARE_ROWS``
+     - ``MBIST_BUS_STAGES``
+     - memories (words x bits, ``COL_MUX``)
+   * - ``wide``
+     - 2
+     - 0
+     - 256 x 8 at 4, 512 x 64 at 8, 256 x 64 at 4, 128 x 8 at 8
+   * - ``staged``
+     - 1
+     - 2
+     - 256 x 8 at 8, 64 x 64 at 4
+
+Its tests cover every background and polarity, addresses at and above
+``DEPTH``, each fault class under March C-, the analysis rules (a new entry
+covering its row, a failing committed entry retired and its row moved to a
+free spare, no free spare, a verify fail, two fails of one row in
+consecutive cycles), the four steps, a step that meets updates in flight,
+chain capture, shift and update, mission multiplexing with select low,
+reset in mid-run, and random traffic with faults, steps and chain strobes.
+
 Build points
 ------------
 
