@@ -1,0 +1,2 @@
+rtl/bfs_pkg.sv
+rtl/bfs_repair_ctrl.sv
