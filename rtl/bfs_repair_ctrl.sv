@@ -266,7 +266,10 @@ module bfs_repair_ctrl #(
           state_d = STATE_IDLE;
         end
       end
+      // state_q is reset to a listed state and only loaded with listed states
+      // verilator coverage_off
       default:           state_d = STATE_IDLE;
+      // verilator coverage_on
     endcase
   end
 
