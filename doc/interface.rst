@@ -1861,13 +1861,22 @@ the dirty flag is clear (status nothing to program), no slot is blank
 shifts it out without update, encodes the record with ``bfs_rs_encoder``,
 and programs the record words of the lowest blank slot in order, each
 followed by a read of the same word that must return the programmed value.
-The seal is programmed last and read back, and then the status is
-programmed and the dirty flag clears. A read-back that differs ends with
-status mismatch, an OTP error with status OTP error, and an abort with
-status aborted; in each case the slot is left torn and no further program is
-issued. The repair controller programs only words 0x40 to 0x7F, and the OTP
+The seal is programmed last and read back, and the read must show at least
+24 bits set. The status then becomes programmed and sealed, and the dirty
+flag clears. A read-back that differs ends with status mismatch, an OTP
+error with status OTP error, and an abort with status aborted; in each case
+the slot is left torn and no further program is issued. The repair controller programs only words 0x40 to 0x7F, and the OTP
 controller refuses (asserts and never issues) any other program of that
 client.
+
+The repair controller offers a word's read right after its program, so at
+most two of its requests are outstanding. An abort cannot withdraw a request
+that is already offered, because a valid/ready request is held until it is
+accepted, but no request is offered after the abort. The controller reports
+the abort only when every outstanding response has returned. An abort that
+arrives after the seal's program was accepted can leave the slot sealed,
+and the status is still aborted with the dirty flag set. An abort in the
+cycle of the program start issues nothing.
 
 .. list-table::
    :header-rows: 1
@@ -1975,12 +1984,12 @@ Unit interfaces
 ``bfs_mbist_stage #(type data_t)`` is one register stage with
 asynchronous reset to zero: ``data_i``, ``data_o``.
 
-``bfs_repair_ctrl #(CFG)``::
+``bfs_repair_ctrl #(CFG, entry_t, otp_rsp_t)``::
 
   boot_valid_i, boot_entries_i[NUM_MEMS x SPARE_ROWS]  // decoded slot, a pulse
   boot_none_i                                  // boot found no slot that decodes
-  boot_done_o                                  // chain loaded (or nothing to load)
-  program_start_i, program_done_o              // from and to the engine
+  boot_done_o                                  // chain loaded (or nothing to load), held until rst_n
+  program_start_i, program_done_o              // from and to the engine, one done per start
   abort_i                                      // stop at once
   lifecycle_i
   dirty_set_i
@@ -1993,11 +2002,20 @@ asynchronous reset to zero: ``data_i``, ``data_o``.
   otp_req_valid_o, otp_req_ready_i, otp_req_o  // client 3 of bfs_otp_ctrl
   otp_rsp_valid_i, otp_rsp_i
 
+``bfs_top`` drives the chain fields of ``mbist_cmd`` from the controller's
+flops without a further stage, so a chain strobe on these ports in cycle
+``t`` reaches the collars in cycle ``t + S``, and the bit that it shifts out
+is on ``chain_ret_i`` in cycle ``t + 2S``. ``boot_done_o`` rises when the
+update has reached the collars, ``S + 1`` cycles after the update strobe.
+``program_done_o`` pulses in the first cycle in which ``status_o`` shows the
+outcome.
+
 ``bfs_rs_encoder #(CFG)``::
 
-  start_i                                      // clears the remainder
+  start_i                                      // clears the remainder, a byte with it is byte 0
   valid_i, byte_i[8]                           // data bytes 0 to 31, one per cycle
-  done_o, parity_o[2 x RS_T]                   // a cycle after byte 31, [0] is record byte 32
+  done_o, parity_o[2 x RS_T]                   // a cycle after byte 31, [0] is record byte 32,
+                                               // held until the next start
 
 The key store adds ``slot_state_o[4]``, ``boot_valid_o``,
 ``boot_entries_o``, ``boot_none_o``, ``repair_fault_o`` and
