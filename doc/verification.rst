@@ -1889,6 +1889,33 @@ with cover counting on.
      - all four blocks of the stream 0 FIFO are held
      - ``scramble_compressed``, ``keystream_underrun``
 
+The repair controller's points below were read from the coverage builds of
+``unit-repair`` at its three configurations, and each was hit at all three.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - module
+     - what it shows
+     - test that hits it
+   * - ``cp_abort_in_chain_read``
+     - ``bfs_repair_ctrl``
+     - abort while the chain is shifted out for a program
+     - ``unit-repair`` (abort at several points of the chain shift)
+   * - ``cp_abort_with_otp_outstanding``
+     - ``bfs_repair_ctrl``
+     - abort that waits for outstanding OTP responses
+     - ``unit-repair`` (abort at several points of the word programs)
+   * - ``cp_readback_mismatch``
+     - ``bfs_repair_ctrl``
+     - a record word or the seal read back differently
+     - ``unit-repair`` (read-back mismatch, seal read-back)
+   * - ``cp_record_sealed``
+     - ``bfs_repair_ctrl``
+     - a record programmed and sealed
+     - ``unit-repair`` (records of every vector)
+
 Formal proofs
 -------------
 
