@@ -1845,6 +1845,9 @@ the highest sealed slot through the key record decoder. If that record is
 uncorrectable, ``repair_fault`` and ``alarm`` are raised and the next lower
 sealed slot is decoded. The first slot that decodes is shifted into the
 chain and updated, so every live register holds its entries as committed.
+Where two entries of one memory are valid, not retired and on one row,
+which only a miscorrected record can hold, the higher spare is loaded with
+its valid bit clear, because a chain update must not leave such a pair.
 Without a sealed slot that decodes, the memories run unrepaired. Neither
 case locks the TAP. An OTP error on any read keeps its rule (TAP locked,
 ``keystore_error``). ``quiesce_req`` first falls only after the chain load

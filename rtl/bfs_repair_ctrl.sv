@@ -70,6 +70,9 @@ module bfs_repair_ctrl #(
   state_e                                                state_d;
   logic            [     CHAIN_LENGTH-1:0]               image_q;
   logic            [     CHAIN_LENGTH-1:0]               boot_image;
+  entry_t          [          ENTRIES-1:0]               boot_entries;
+  entry_t                                                lower;
+  entry_t                                                higher;
   logic            [      COUNT_WIDTH-1:0]               issued_q;
   logic            [      COUNT_WIDTH-1:0]               received_q;
   logic            [ BYTE_INDEX_WIDTH-1:0]               byte_index_q;
@@ -114,8 +117,28 @@ module bfs_repair_ctrl #(
         (entry % CFG.SPARE_ROWS) * REPAIR_ENTRY_WIDTH;
   endfunction
 
+  // A miscorrected record can hold two replacing entries of one memory on one row, which a
+  // chain update must never leave in a collar. The higher spare then loses its valid bit.
+  always_comb begin
+    boot_entries = boot_entries_i;
+    lower        = '0;
+    higher       = '0;
+    for (int unsigned m = 0; m < CFG.NUM_MEMS; m++) begin
+      for (int unsigned k = 1; k < CFG.SPARE_ROWS; k++) begin
+        for (int unsigned j = 0; j < k; j++) begin
+          lower  = boot_entries_i[m*CFG.SPARE_ROWS+j];
+          higher = boot_entries_i[m*CFG.SPARE_ROWS+k];
+          if (lower.valid && !lower.retired && higher.valid && !higher.retired &&
+              lower.row == higher.row) begin
+            boot_entries[m*CFG.SPARE_ROWS+k].valid = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
-    assign boot_image[entry_position(i)+:REPAIR_ENTRY_WIDTH] = boot_entries_i[i];
+    assign boot_image[entry_position(i)+:REPAIR_ENTRY_WIDTH] = boot_entries[i];
     assign captured[i] = image_q[entry_position(i)+:REPAIR_ENTRY_WIDTH];
   end
 

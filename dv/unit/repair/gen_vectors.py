@@ -44,6 +44,9 @@ def cases(rng, mems, spares, count):
     yield "last_entry", [0] * (total - 1) + [VALID | ROW_MASK]
     yield "retired_only", [RETIRED | (0x1555 + i) for i in range(total)]
     yield "all_valid", [VALID | ((0x2AAA + 37 * i) & ROW_MASK) for i in range(total)]
+    if spares > 1:
+        # a miscorrected record: two replacing entries of memory 0 on one row
+        yield "duplicate_row", [VALID | 0x0123, VALID | 0x0123] + [0] * (total - 2)
     for index in range(count):
         yield "random_%d" % index, random_entries(rng, mems, spares, 20 + 60 * (index % 2))
 

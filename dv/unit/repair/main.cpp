@@ -287,13 +287,33 @@ int chain_position(int entry, int bit) {
   return (kMems - 1 - entry / kSpares) * 16 * kSpares + (entry % kSpares) * 16 + bit;
 }
 
+// live registers after a boot load: of two valid, not retired entries of one memory on one row,
+// the higher spare loses its valid bit
+std::vector<uint16_t> loaded(const std::vector<uint16_t>& entries) {
+  std::vector<uint16_t> result = entries;
+  auto replaces = [](uint16_t entry) { return (entry & 0x8000) && !(entry & 0x4000); };
+  for (int m = 0; m < kMems; m++) {
+    for (int k = 1; k < kSpares; k++) {
+      for (int j = 0; j < k; j++) {
+        uint16_t lower = entries[m * kSpares + j];
+        uint16_t higher = entries[m * kSpares + k];
+        if (replaces(lower) && replaces(higher) && (lower & 0x3FFF) == (higher & 0x3FFF)) {
+          result[m * kSpares + k] &= 0x7FFF;
+        }
+      }
+    }
+  }
+  return result;
+}
+
 // boot load in the first cycle after reset, checked in the first cycle of boot done
-bool boot(Bench& b, const std::vector<uint16_t>& entries, const std::string& tag) {
+bool boot(Bench& b, const std::vector<uint16_t>& booted, const std::string& tag) {
+  std::vector<uint16_t> entries = loaded(booted);
   Vbfs_repair_tb& dut = b.dut();
   b.reset();
   b.clear_otp();
   for (int i = 0; i < kEntries; i++) {
-    dut.boot_entries_i[i / 2] |= static_cast<uint32_t>(entries[i]) << (16 * (i % 2));
+    dut.boot_entries_i[i / 2] |= static_cast<uint32_t>(booted[i]) << (16 * (i % 2));
   }
   dut.boot_valid_i = 1;
   uint64_t start = b.cycle();
@@ -621,6 +641,8 @@ int main(int argc, char** argv) {
     std::mt19937 rng(seed_slot_states);
     bool ok = true;
     for (size_t index = 0; index < cases.size(); index++) {
+      // a record that the boot load changes is checked by the boot test only
+      if (loaded(cases[index].entries) != cases[index].entries) continue;
       std::vector<int> states(4);
       do {
         for (int& s : states) s = static_cast<int>(rng() % 3);
