@@ -117,8 +117,8 @@ module bfs_repair_ctrl #(
         (entry % CFG.SPARE_ROWS) * REPAIR_ENTRY_WIDTH;
   endfunction
 
-  // A miscorrected record can hold two replacing entries of one memory on one row, which a
-  // chain update must never leave in a collar. The higher spare then loses its valid bit.
+  // a miscorrected record can hold two replacing entries of one memory on one row, which no
+  // chain update may leave in a collar, so the higher spare loads without its valid bit
   always_comb begin
     boot_entries = boot_entries_i;
     lower        = '0;
