@@ -1978,7 +1978,9 @@ Unit interfaces
 The engine starts a session when ``scan_ctrl_i`` shows mode MBIST with
 ``run`` set, and ends it at once on ``stop`` or when ``run`` falls before
 ``done_o``. ``boundary_o`` is high in the cycle in which the last operation of
-an element is on ``cmd_o``, and in the cycle after ``program_done_i``. The
+an element is on ``cmd_o``, and in the cycle after ``program_done_i``.
+``done_o`` and ``program_start_o`` wait ``mbist_settle_latency`` cycles after
+the last step of the repair loop, so that it has reached every collar. The
 operations that leave after a boundary, before the stop arrives, belong to
 the next element and do no harm. A memory whose session ends before its
 outcome is decided keeps outcome 0. ``bfs_mbist`` also takes the type

@@ -86,6 +86,7 @@ module bfs_mbist
   logic start;
   logic march_start;
   logic drained;
+  logic finished;
   logic all_passed;
   logic [MAX_MEMS-1:0] memories;
   logic [MAX_MEMS-1:0] unrepairable;
@@ -118,6 +119,7 @@ module bfs_mbist
   assign abort = !active && !(state_q inside {ST_IDLE, ST_DONE});
   assign memories = mbist_cfg_i.memories & MEMS_PRESENT;
   assign drained = (state_q == ST_DRAIN) && (drain_q == '0);
+  assign finished = (state_q == ST_FINISH) && (drain_q == '0);
   assign march_start = (state_q == ST_START) || (state_q == ST_STEP_SECOND && |retry_q);
 
   // collar status, sampled once the last command of a run has settled
@@ -255,11 +257,13 @@ module bfs_mbist
               round_q <= round_q + 1'b1;
             end
           end else begin
+            // done waits until the last step has reached every collar
             state_q <= ST_FINISH;
+            drain_q <= DRAIN_CYCLES;
           end
         end
 
-        ST_FINISH: state_q <= program_q ? ST_PROGRAM : ST_DONE;
+        ST_FINISH: if (finished) state_q <= program_q ? ST_PROGRAM : ST_DONE;
 
         ST_PROGRAM: if (program_done_i) state_q <= ST_DONE;
 
@@ -332,7 +336,7 @@ module bfs_mbist
       boundary_q <= !abort && ((state_q == ST_RUN && march_element_end) ||
                                (state_q == ST_PROGRAM && program_done_i));
       dirty_q <= !abort && state_q == ST_STEP_FIRST && first_step_q == STEP_COMMIT && |first_mask_q;
-      program_start_q <= !abort && state_q == ST_FINISH && program_q;
+      program_start_q <= !abort && finished && program_q;
     end
   end
 
@@ -366,7 +370,7 @@ module bfs_mbist
             status_q.outcome[m] <= OUTCOME_FAIL;
           end
         end
-        if ((state_q == ST_FINISH && !program_q) || (state_q == ST_PROGRAM && program_done_i)) begin
+        if ((finished && !program_q) || (state_q == ST_PROGRAM && program_done_i)) begin
           status_q.running <= 1'b0;
           status_q.done <= 1'b1;
           status_q.pass <= all_passed;
