@@ -15,6 +15,7 @@
 #include "Vbfs_mbist_tb.h"
 #include "verilated.h"
 #include "../common/unit_suite.h"
+#include "mbist_reference.h"
 
 #ifndef TB_MEMS
 #error "TB_MEMS must be defined"
@@ -28,8 +29,13 @@
 #ifndef TB_ADDR_BITS
 #error "TB_ADDR_BITS must be defined"
 #endif
+#ifndef TB_REAL_COLLARS
+#error "TB_REAL_COLLARS must be defined"
+#endif
 
 namespace {
+
+using namespace mbist_reference;
 
 constexpr unsigned kMems = TB_MEMS;
 constexpr unsigned kStages = TB_STAGES;
@@ -37,10 +43,9 @@ constexpr unsigned kSpares = TB_SPARES;
 constexpr uint64_t kAddrBitsPacked = TB_ADDR_BITS;
 constexpr unsigned kFailLatency = 2 * kStages + 2;
 constexpr unsigned kSettleLatency = 2 * kStages + 6;
-constexpr unsigned kWidth = 16;
+constexpr bool kRealCollars = TB_REAL_COLLARS;
 constexpr unsigned kModeMbist = 5;
 constexpr unsigned kModeLbist = 2;
-constexpr unsigned kLogEntries = 8;
 constexpr unsigned kHistory = 64;
 
 constexpr uint64_t seed_mission_data = 0x3b15'7000'da7a'0001ULL;
@@ -49,179 +54,27 @@ enum Op { kOpNone = 0, kOpWrite = 1, kOpRead = 2 };
 enum Run { kRunPlain = 0, kRunAnalysis = 1, kRunVerify = 2 };
 enum Step { kStepNone = 0, kStepLoad = 1, kStepApply = 2, kStepCommit = 3, kStepRevert = 4 };
 enum Outcome { kOutcomeNone = 0, kOutcomePass = 1, kOutcomeRepaired = 2, kOutcomeFail = 3 };
-enum Algorithm { kMatsPlus = 0, kMarchCMinus = 1, kMarchSs = 2, kProgrammed = 3 };
 
 unsigned addr_bits(unsigned m) { return (kAddrBitsPacked >> (5 * m)) & 31; }
 unsigned depth(unsigned m) { return 1u << addr_bits(m); }
-unsigned col_mux(unsigned m) { return m % 2 ? 8 : 4; }
+// the widths and column multiplexers that the testbench gives its memories
+unsigned width(unsigned m) { return std::array<unsigned, 4>{32, 64, 16, 8}[m % 4]; }
+unsigned col_mux(unsigned m) { return std::array<unsigned, 4>{8, 4, 4, 8}[m % 4]; }
+uint64_t word_mask(unsigned m) { return width(m) == 64 ? ~0ULL : (1ULL << width(m)) - 1; }
 unsigned all_memories() { return (1u << kMems) - 1; }
+Shape shape(unsigned m) { return Shape{addr_bits(m), width(m), col_mux(m)}; }
+
+std::vector<Shape> shapes() {
+  std::vector<Shape> v;
+  for (unsigned m = 0; m < kMems; ++m) v.push_back(shape(m));
+  return v;
+}
 
 unsigned range_bits(unsigned memories) {
   unsigned bits = 0;
   for (unsigned m = 0; m < kMems; ++m)
     if ((memories >> m) & 1) bits = std::max(bits, addr_bits(m));
   return bits;
-}
-
-// march notation: u or d, then the operations w0, w1, r0, r1 (codes 0 to 3)
-struct Element {
-  bool down = false;
-  std::vector<unsigned> ops;
-};
-
-std::vector<Element> parse_march(const std::string& text) {
-  std::vector<Element> elements;
-  Element element;
-  for (std::size_t i = 0; i < text.size(); ++i) {
-    const char c = text[i];
-    if (c == 'u' || c == 'd') {
-      element = Element{c == 'd', {}};
-    } else if (c == 'w' || c == 'r') {
-      element.ops.push_back((c == 'r' ? 2u : 0u) + unsigned(text[i + 1] - '0'));
-      ++i;
-    } else if (c == ')') {
-      elements.push_back(element);
-    }
-  }
-  return elements;
-}
-
-std::vector<Element> builtin(unsigned algorithm) {
-  switch (algorithm) {
-    case kMatsPlus: return parse_march("u(w0); u(r0,w1); d(r1,w0)");
-    case kMarchCMinus: return parse_march("u(w0); u(r0,w1); u(r1,w0); d(r0,w1); d(r1,w0); u(r0)");
-    default:
-      return parse_march(
-          "u(w0); u(r0,r0,w0,r0,w1); u(r1,r1,w1,r1,w0); d(r0,r0,w0,r0,w1); d(r1,r1,w1,r1,w0); u(r0)");
-  }
-}
-
-struct MarchOp {
-  unsigned addr;
-  unsigned element;
-  unsigned index;
-  unsigned background;
-  bool read;
-  bool invert;
-};
-
-// every background of the mask in code order, every element, every address, every operation
-std::vector<MarchOp> march_reference(const std::vector<Element>& elements, unsigned backgrounds, unsigned bits) {
-  std::vector<MarchOp> ops;
-  const unsigned words = 1u << bits;
-  for (unsigned bg = 0; bg < 4; ++bg) {
-    if (!((backgrounds >> bg) & 1)) continue;
-    for (unsigned e = 0; e < elements.size(); ++e) {
-      for (unsigned i = 0; i < words; ++i) {
-        const unsigned addr = elements[e].down ? words - 1 - i : i;
-        for (unsigned k = 0; k < elements[e].ops.size(); ++k) {
-          const unsigned op = elements[e].ops[k];
-          ops.push_back({addr, e, k, bg, op >= 2, (op & 1) != 0});
-        }
-      }
-    }
-  }
-  return ops;
-}
-
-// background bit of physical row r and column c
-unsigned background_bit(unsigned bg, unsigned row, unsigned column) {
-  switch (bg) {
-    case 0: return 0;
-    case 1: return (row + column) % 2;
-    case 2: return row % 2;
-    default: return column % 2;
-  }
-}
-
-uint64_t background_word(unsigned m, unsigned bg, unsigned addr, bool invert) {
-  const unsigned row = addr / col_mux(m);
-  uint64_t word = 0;
-  for (unsigned b = 0; b < kWidth; ++b) {
-    const unsigned column = b * col_mux(m) + addr % col_mux(m);
-    word |= uint64_t(background_bit(bg, row, column) ^ unsigned(invert)) << b;
-  }
-  return word;
-}
-
-// a bit of the main array stuck at a value; addr -1 means every word
-struct Stuck {
-  unsigned mem;
-  int addr;
-  unsigned bit;
-  unsigned value;
-};
-
-uint64_t apply_stuck(const std::vector<Stuck>& stuck, unsigned m, unsigned addr, uint64_t word) {
-  for (const Stuck& s : stuck) {
-    if (s.mem != m || (s.addr >= 0 && unsigned(s.addr) != addr)) continue;
-    word = (word & ~(1ULL << s.bit)) | (uint64_t(s.value) << s.bit);
-  }
-  return word;
-}
-
-unsigned lowest_bit(uint64_t v) {
-  unsigned b = 0;
-  while (!((v >> b) & 1)) ++b;
-  return b;
-}
-
-unsigned ones(uint64_t v) {
-  unsigned n = 0;
-  for (; v; v &= v - 1) ++n;
-  return n;
-}
-
-struct LogEntry {
-  unsigned addr = 0, mem = 0, element = 0, op = 0, invert = 0, background = 0, bit = 0, multi = 0, round = 0,
-           verify = 0;
-  bool operator==(const LogEntry& o) const {
-    return addr == o.addr && mem == o.mem && element == o.element && op == o.op && invert == o.invert &&
-           background == o.background && bit == o.bit && multi == o.multi && round == o.round &&
-           verify == o.verify;
-  }
-  std::string text() const {
-    std::ostringstream s;
-    s << "addr " << addr << " mem " << mem << " element " << element << " op " << op << " inv " << invert
-      << " bg " << background << " bit " << bit << " multi " << multi << " round " << round << " verify "
-      << verify;
-    return s.str();
-  }
-};
-
-struct FailReference {
-  std::vector<LogEntry> log;
-  uint64_t total = 0;
-  unsigned failed = 0;
-};
-
-// fails of a run in return order: by read, then by memory; a read above a memory's depth is ignored
-FailReference fail_reference(const std::vector<MarchOp>& ops, unsigned memories, const std::vector<Stuck>& stuck) {
-  FailReference r;
-  for (const MarchOp& op : ops) {
-    if (!op.read) continue;
-    for (unsigned m = 0; m < kMems; ++m) {
-      if (!((memories >> m) & 1) || op.addr >= depth(m)) continue;
-      const uint64_t expected = background_word(m, op.background, op.addr, op.invert);
-      const uint64_t diff = expected ^ apply_stuck(stuck, m, op.addr, expected);
-      if (!diff) continue;
-      r.total++;
-      r.failed |= 1u << m;
-      if (r.log.size() < kLogEntries) {
-        LogEntry e;
-        e.addr = op.addr;
-        e.mem = m;
-        e.element = op.element;
-        e.op = op.index;
-        e.invert = op.invert;
-        e.background = op.background;
-        e.bit = lowest_bit(diff);
-        e.multi = ones(diff) > 1;
-        r.log.push_back(e);
-      }
-    }
-  }
-  return r;
 }
 
 // ---- collar stand-in, written from the redundancy analysis rules ----
@@ -269,7 +122,7 @@ struct Collar {
   explicit Collar(unsigned m, std::mt19937_64& rng)
       : index(m), words(depth(m)), spare(kSpares, std::vector<uint64_t>(col_mux(m))), live(kSpares),
         saved(kSpares), state(kSpares, kFree), row(kSpares, 0) {
-    for (auto& w : words) w = rng() & ((1ULL << kWidth) - 1);
+    for (auto& w : words) w = rng() & word_mask(m);
   }
 
   void reset() {
@@ -360,7 +213,7 @@ struct Collar {
     const bool selected_now = (cmd.select >> index) & 1;
     if (cmd.op != kOpNone && selected_now && !select) ops_without_select++;
     if (cmd.op != kOpNone && select && cmd.addr < depth(index)) {
-      const uint64_t expected = background_word(index, cmd.background, cmd.addr, cmd.invert);
+      const uint64_t expected = background_word(shape(index), cmd.background, cmd.addr, cmd.invert);
       if (cmd.op == kOpWrite) {
         write_word(cmd.addr, expected);
       } else {
@@ -458,6 +311,51 @@ class Bench {
 
   Collar& collar(unsigned m) { return collars_[m]; }
 
+  // live repair register of a memory, from the stand-in or from the testbench memories
+  std::vector<Entry> live(unsigned m) const {
+    if (!kRealCollars) return collars_[m].live;
+    std::vector<Entry> v(kSpares);
+    for (unsigned k = 0; k < kSpares; ++k) {
+      const unsigned bit = (2 * m + k) * 16;
+      const uint32_t entry = (top_->repair_view_o[bit / 32] >> (bit % 32)) & 0xFFFF;
+      v[k] = Entry{((entry >> 15) & 1) != 0, ((entry >> 14) & 1) != 0, entry & 0x3FFF};
+    }
+    return v;
+  }
+
+  // the faults of the stand-in collars, written into the testbench memories
+  void program_faults() {
+    auto* t = top_.get();
+    t->fault_clear_i = 1;
+    for (unsigned m = 0; m < kMems; ++m) {
+      t->fault_mem_i = m;
+      step();
+    }
+    t->fault_clear_i = 0;
+    for (unsigned m = 0; m < kMems; ++m) {
+      unsigned slot = 0;
+      auto write = [&](bool spare, unsigned row, unsigned column, unsigned bit, unsigned value) {
+        t->fault_mem_i = m;
+        t->fault_index_i = slot++;
+        t->fault_kind_i = 1;
+        t->fault_spare_i = spare;
+        t->fault_row_i = row;
+        t->fault_column_i = column;
+        t->fault_bit_i = bit;
+        t->fault_value_i = value;
+        t->fault_write_i = 1;
+        step();
+        t->fault_write_i = 0;
+      };
+      for (const Stuck& st : collars_[m].stuck) {
+        if (st.mem != m) continue;
+        if (st.addr < 0) error("a fault on every word cannot be placed in the testbench memories");
+        else write(false, unsigned(st.addr) / col_mux(m), unsigned(st.addr) % col_mux(m), st.bit, st.value);
+      }
+      for (const SpareStuck& st : collars_[m].spare_stuck) write(true, st.spare, st.column, st.bit, st.value);
+    }
+  }
+
   Cmd command() const {
     const auto* t = top_.get();
     return Cmd{t->cmd_select_o, t->cmd_op_o,   t->cmd_addr_o,      t->cmd_background_o, t->cmd_invert_o,
@@ -468,26 +366,7 @@ class Bench {
     auto* t = top_.get();
     if (cycle_ >= budget_) throw CycleBudgetExceeded("cycle budget of " + std::to_string(budget_) + " exceeded");
 
-    // returns of this cycle: fails after the fail latency, status after the settle latency
-    const auto& fails = history_[(cycle_ + kHistory - kFailLatency) % kHistory];
-    const auto& settled = history_[(cycle_ + kHistory - kSettleLatency) % kHistory];
-    uint32_t fail = 0, multi = 0, bits = 0, unrepairable = 0, spare_free = 0, pending = 0, verify_failed = 0;
-    for (unsigned m = 0; m < kMems; ++m) {
-      fail |= uint32_t(fails[m].fail) << m;
-      multi |= uint32_t(fails[m].multi) << m;
-      bits |= fails[m].bit << (6 * m);
-      unrepairable |= uint32_t(settled[m].unrepairable) << m;
-      spare_free |= uint32_t(settled[m].spare_free) << m;
-      pending |= uint32_t(settled[m].pending) << m;
-      verify_failed |= uint32_t(settled[m].verify_failed) << m;
-    }
-    t->ret_fail_i = fail;
-    t->ret_multi_i = multi;
-    t->ret_bit_index_i = bits;
-    t->ret_unrepairable_i = unrepairable;
-    t->ret_spare_free_i = spare_free;
-    t->ret_pending_i = pending;
-    t->ret_verify_failed_i = verify_failed;
+    if (!kRealCollars) drive_returns();
     t->program_done_i = (program_due_ == cycle_);
     t->clk = 0;
     t->eval();
@@ -514,7 +393,7 @@ class Bench {
       for (auto& h : history_) h.fill(Ret{});
     }
     auto& slot = history_[cycle_ % kHistory];
-    for (unsigned m = 0; m < kMems; ++m) {
+    for (unsigned m = 0; m < kMems && !kRealCollars; ++m) {
       Ret r = t->rst_n ? collars_[m].apply(cmd) : Ret{};
       const Ret s = collars_[m].status();
       r.unrepairable = s.unrepairable;
@@ -534,6 +413,30 @@ class Bench {
     t->clk = 1;
     t->eval();
     cycle_++;
+  }
+
+  // returns of this cycle: fails after the fail latency, status after the settle latency
+  void drive_returns() {
+    auto* t = top_.get();
+    const auto& fails = history_[(cycle_ + kHistory - kFailLatency) % kHistory];
+    const auto& settled = history_[(cycle_ + kHistory - kSettleLatency) % kHistory];
+    uint32_t fail = 0, multi = 0, bits = 0, unrepairable = 0, spare_free = 0, pending = 0, verify_failed = 0;
+    for (unsigned m = 0; m < kMems; ++m) {
+      fail |= uint32_t(fails[m].fail) << m;
+      multi |= uint32_t(fails[m].multi) << m;
+      bits |= fails[m].bit << (6 * m);
+      unrepairable |= uint32_t(settled[m].unrepairable) << m;
+      spare_free |= uint32_t(settled[m].spare_free) << m;
+      pending |= uint32_t(settled[m].pending) << m;
+      verify_failed |= uint32_t(settled[m].verify_failed) << m;
+    }
+    t->ret_fail_i = fail;
+    t->ret_multi_i = multi;
+    t->ret_bit_index_i = bits;
+    t->ret_unrepairable_i = unrepairable;
+    t->ret_spare_free_i = spare_free;
+    t->ret_pending_i = pending;
+    t->ret_verify_failed_i = verify_failed;
   }
 
   void steps(uint64_t n) {
@@ -576,6 +479,7 @@ class Bench {
     steps_after_stop_ = 0;
     revert_mask_after_stop_ = 0;
     for (auto& c : collars_) c.reads = 0;
+    if (kRealCollars) program_faults();
     auto* t = top_.get();
     t->mode_i = kModeMbist;
     t->run_i = 1;
@@ -727,7 +631,7 @@ bool plain_run(Bench& b, const Session& s, const std::vector<Stuck>& stuck, cons
   auto* t = b.top();
   const auto elements = elements_of(s);
   const auto ref = march_reference(elements, s.backgrounds, range_bits(s.memories));
-  const FailReference fails = fail_reference(ref, s.memories, stuck);
+  const FailReference fails = fail_reference(ref, s.memories, shapes(), stuck);
   ok &= check_order(b, run_operations(b.records_, kRunPlain), ref, what);
   ok &= check_log(b, fails, what);
   ok &= expect(b, t->finished_o && !t->running_o, what + ": done and not running");
@@ -742,6 +646,7 @@ bool plain_run(Bench& b, const Session& s, const std::vector<Stuck>& stuck, cons
                what + ": select two cycles before the first command");
   for (unsigned m = 0; m < kMems; ++m)
     ok &= expect(b, b.collar(m).ops_without_select == 0, what + ": operation before the collar's select");
+  ok &= expect(b, t->read_before_write_o == 0, what + ": read of a word not written under this select");
   ok &= expect(b, t->cmd_select_o == 0, what + ": select low once done");
   b.leave();
   ok &= expect(b, !t->done_o && t->finished_o, what + ": done output falls with run, status keeps done");
@@ -774,7 +679,8 @@ int main(int argc, char** argv) {
   context->commandArgs(argc, argv);
   context->fatalOnError(false);
   Suite<Bench> suite{context.get()};
-  std::printf("memory BIST engine: %u memories, %u bus stages, %u spare rows, address bits", kMems, kStages, kSpares);
+  std::printf("memory BIST engine with %s: %u memories, %u bus stages, %u spare rows, address bits",
+              kRealCollars ? "the testbench memories" : "stand-in collars", kMems, kStages, kSpares);
   for (unsigned m = 0; m < kMems; ++m) std::printf(" %u", addr_bits(m));
   std::printf("\n");
 
@@ -839,7 +745,8 @@ int main(int argc, char** argv) {
   // Saturation needs 65,536 failing reads in one run, which a single memory of 512 words cannot
   // give, so the case runs in the configurations of four memories only.
   const uint64_t largest_run = 2 * 13 * (uint64_t(kMems) << range_bits(every));
-  if (largest_run <= 0xFFFF) std::printf("fail count saturates: not run, at most %llu failing reads here\n",
+  if (kRealCollars) std::printf("fail count saturates: not run, the testbench memories have no fault on every word\n");
+  else if (largest_run <= 0xFFFF) std::printf("fail count saturates: not run, at most %llu failing reads here\n",
                                          (unsigned long long)largest_run);
   else suite.run("fail count saturates", [&](Bench& b) {
     b.reset();
@@ -849,7 +756,7 @@ int main(int argc, char** argv) {
       stuck.push_back({m, -1, 7, 0});
     }
     const Session s = plain(kMarchSs, 0x5, every);
-    const auto ref = fail_reference(march_reference(builtin(kMarchSs), s.backgrounds, range_bits(every)), every, stuck);
+    const auto ref = fail_reference(march_reference(builtin(kMarchSs), s.backgrounds, range_bits(every)), every, shapes(), stuck);
     bool ok = expect(b, ref.total > 0xFFFF, "reference fail total above the count range");
     return ok && plain_run(b, s, stuck, "every word failing");
   });
@@ -880,14 +787,16 @@ int main(int argc, char** argv) {
     s.repair = true;
     // memory 0 clean with a repair from boot, 1 one bad row, 2 more bad rows than spares, 3 a bad spare
     const unsigned r1 = 3, r3 = 5;
-    b.collar(0).live = entries({Entry{true, false, 9}});
+    // the stand-in starts memory 0 with a repair as from boot; the testbench memories start unrepaired
+    const Entry boot = kRealCollars ? Entry{} : Entry{true, false, 9};
+    b.collar(0).live = entries({boot});
     if (kMems > 1) b.collar(1).stuck = {{1, int(r1 * col_mux(1) + 2), 6, 1}};
     if (kMems > 2) {
       for (unsigned k = 0; k <= kSpares; ++k) b.collar(2).stuck.push_back({2, int((2 + 4 * k) * col_mux(2)), 1, 0});
     }
     if (kMems > 3) {
       b.collar(3).stuck = {{3, int(r3 * col_mux(3)), 2, 1}};
-      b.collar(3).spare_stuck = {{0, 1, 11, 0}};
+      b.collar(3).spare_stuck = {{0, 1, 5, 0}};
     }
     b.start(s);
     bool ok = b.wait_done(run_budget(s));
@@ -897,11 +806,11 @@ int main(int argc, char** argv) {
       ok &= expect(b, b.outcome(m) == want[m], "outcome of memory " + std::to_string(m) + " is " +
                                                    std::to_string(b.outcome(m)));
     ok &= expect(b, t->finished_o && t->pass_o == (kMems < 3), "pass flag");
-    ok &= expect(b, b.collar(0).live == entries({Entry{true, false, 9}}), "memory 0 keeps its boot repair");
-    if (kMems > 1) ok &= expect(b, b.collar(1).live == entries({Entry{true, false, r1}}), "memory 1 repaired");
-    if (kMems > 2) ok &= expect(b, b.collar(2).live == entries({}), "memory 2 reverted");
+    ok &= expect(b, b.live(0) == entries({boot}), "memory 0 keeps its boot repair");
+    if (kMems > 1) ok &= expect(b, b.live(1) == entries({Entry{true, false, r1}}), "memory 1 repaired");
+    if (kMems > 2) ok &= expect(b, b.live(2) == entries({}), "memory 2 reverted");
     if (kMems > 3) {
-      ok &= expect(b, b.collar(3).live == entries({Entry{false, true, r3}, Entry{true, false, r3}}),
+      ok &= expect(b, b.live(3) == entries({Entry{false, true, r3}, Entry{true, false, r3}}),
                    "memory 3 repaired by its second spare");
       ok &= expect(b, b.dirty_pulses_ == 2, "one dirty pulse per commit, " + std::to_string(b.dirty_pulses_));
     }
@@ -911,7 +820,7 @@ int main(int argc, char** argv) {
     std::vector<Stuck> stuck;
     for (unsigned m = 0; m < kMems; ++m)
       for (const Stuck& st : b.collar(m).stuck) stuck.push_back(st);
-    const FailReference first = fail_reference(ref, every, stuck);
+    const FailReference first = fail_reference(ref, every, shapes(), stuck);
     if (first.total >= kLogEntries) {
       for (unsigned e = 0; e < kLogEntries; ++e)
         ok &= expect(b, b.log_entry(e) == first.log[e], "log entry " + std::to_string(e) + " from round 0");
@@ -938,13 +847,18 @@ int main(int argc, char** argv) {
     while (!run_operations(b.records_, kRunVerify, verify_runs).empty()) verify_runs++;
     ok &= expect(b, b.outcome(m) == kOutcomeFail, "outcome fail");
     ok &= expect(b, verify_runs == kSpares, "one verify run per spare, " + std::to_string(verify_runs));
-    ok &= expect(b, b.collar(m).live == entries({}), "repair register reverted");
+    ok &= expect(b, b.live(m) == entries({}), "repair register reverted, entry 0 " + std::to_string(b.live(m)[0].valid) +
+                                                  std::to_string(b.live(m)[0].retired) + " row " +
+                                                  std::to_string(b.live(m)[0].row));
     ok &= expect(b, b.dirty_pulses_ == 0, "no commit");
     b.leave();
     return ok;
   });
 
-  suite.run("verify fails in every round", [&](Bench& b) {
+  // a row that fails only in verify runs, and a single flipped read, exist in the stand-in only
+  if (kRealCollars) std::printf("verify fails in every round, unrepairable from the last read of a run: not run, "
+                                "the testbench memories have no transient fault\n");
+  if (!kRealCollars) suite.run("verify fails in every round", [&](Bench& b) {
     b.reset();
     const unsigned m = 0;
     Session s = plain(kMatsPlus, 0x1, 1u << m);
@@ -957,14 +871,14 @@ int main(int argc, char** argv) {
     unsigned verify_runs = 0;
     while (!run_operations(b.records_, kRunVerify, verify_runs).empty()) verify_runs++;
     ok &= expect(b, verify_runs == kSpares + 1, "SPARE_ROWS + 1 rounds, " + std::to_string(verify_runs));
-    ok &= expect(b, b.outcome(m) == kOutcomeFail && b.collar(m).live == entries({}), "reverted after the last round");
+    ok &= expect(b, b.outcome(m) == kOutcomeFail && b.live(m) == entries({}), "reverted after the last round");
     b.leave();
     b.collar(m).stuck.clear();
     b.collar(m).verify_flip_row = -1;
     return ok;
   });
 
-  suite.run("unrepairable from the last read of a run", [&](Bench& b) {
+  if (!kRealCollars) suite.run("unrepairable from the last read of a run", [&](Bench& b) {
     b.reset();
     const unsigned m = 0;
     // March C- ends with a read, so the flipped read is the last command of the run
@@ -979,7 +893,7 @@ int main(int argc, char** argv) {
     b.start(s);
     bool ok = b.wait_done(run_budget(s));
     ok &= expect(b, b.outcome(m) == kOutcomeFail, "outcome fail, seen only at the settle latency");
-    ok &= expect(b, b.collar(m).live == entries({}), "repair register reverted");
+    ok &= expect(b, b.live(m) == entries({}), "repair register reverted");
     b.leave();
     b.collar(m).stuck.clear();
     b.collar(m).transient_read = -1;
@@ -1009,7 +923,8 @@ int main(int argc, char** argv) {
     b.reset();
     Session s = plain(kMarchCMinus, 0x1, every);
     s.repair = true;
-    b.collar(0).live = entries({Entry{true, false, 2}});
+    const Entry boot = kRealCollars ? Entry{} : Entry{true, false, 2};
+    b.collar(0).live = entries({boot});
     b.collar(0).stuck = {{0, 12 * int(col_mux(0)), 3, 1}};
     if (kMems > 1) b.collar(1).stuck = {{1, 4 * int(col_mux(1)), 3, 1}};
     b.start(s);
@@ -1023,8 +938,8 @@ int main(int argc, char** argv) {
     const unsigned loop = kMems > 1 ? 3u : 1u;
     ok &= expect(b, b.steps_after_stop_ == 1 && b.revert_mask_after_stop_ == loop,
                  "one revert of the memories in the loop, mask " + std::to_string(b.revert_mask_after_stop_));
-    ok &= expect(b, b.collar(0).live == entries({Entry{true, false, 2}}), "memory 0 back to its old repair");
-    if (kMems > 1) ok &= expect(b, b.collar(1).live == entries({}), "memory 1 back to no repair");
+    ok &= expect(b, b.live(0) == entries({boot}), "memory 0 back to its old repair");
+    if (kMems > 1) ok &= expect(b, b.live(1) == entries({}), "memory 1 back to no repair");
     ok &= expect(b, !b.top()->finished_o && b.dirty_pulses_ == 0, "not done, nothing committed");
     for (unsigned m = 0; m < kMems; ++m) b.collar(m).stuck.clear();
     return ok;
