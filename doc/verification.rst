@@ -255,6 +255,75 @@ consecutive cycles), the four steps, a step that meets updates in flight,
 chain capture, shift and update, mission multiplexing with select low,
 reset in mid-run, and random traffic with faults, steps and chain strobes.
 
+``unit-mbist`` runs the engine at six points. At the three stand-in points
+the harness answers ``cmd_o`` with behavioural collars of its own, written
+from the redundancy analysis rules, whose fails arrive exactly
+``mbist_fail_latency`` cycles and whose status fields exactly
+``mbist_settle_latency`` cycles after the command, so an engine that reads
+either one cycle early misattributes a fail or decides on a stale status.
+At the other three points
+``tb_memories`` answers with the collars, SRAM models and bus stages. The
+expected bus order, element pacing and fail log come from a reference of
+the march order in the harness, written from the specification, that lists
+every operation of a run and attributes each stuck cell's fails by read and
+then by memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - ``NUM_MEMS``
+     - ``MBIST_BUS_STAGES``
+     - ``MEM_ADDR_BITS``
+     - memory side
+   * - ``4_0_stand``
+     - 4
+     - 0
+     - 12, 10, 8, 11
+     - stand-in
+   * - ``4_2_stand``
+     - 4
+     - 2
+     - 12, 6, 9, 7
+     - stand-in
+   * - ``1_1_stand``
+     - 1
+     - 1
+     - 9
+     - stand-in
+   * - ``4_1_real``
+     - 4
+     - 1
+     - 12, 10, 8, 11
+     - testbench memories
+   * - ``4_2_real``
+     - 4
+     - 2
+     - 12, 6, 9, 7
+     - testbench memories
+   * - ``1_1_real``
+     - 1
+     - 1
+     - 9
+     - testbench memories
+
+Memories 0 to 3 are 32, 64, 16 and 8 bits wide at ``COL_MUX`` 8, 4, 4 and
+8, and every point has two spare rows. The tests run each built-in
+algorithm, every background alone and together, a programmed table of eight
+elements with a six-operation element and a single down element, each
+memory alone under up and down elements, a full fail log with two memories
+failing in one cycle, the March C- run time over 4,096 words (at most
+``10 x 4,096 + 64`` cycles from the first command to ``done_o``, measured
+40,968 to 40,972), the repair outcomes pass, repaired, fail and repaired
+after a failed verify run, a retry limit reached for want of spares, a stop
+in a plain run and in a verify run, a reset in mid-run with a session
+started in the first cycle after it, the program request and its boundary,
+and a refused table. Three cases need faults that the SRAM model lacks and
+run at the stand-in points only: a saturated fail count (every word
+failing, which also needs the four-memory points), a verify fail in every
+round up to ``SPARE_ROWS + 1`` rounds, and an unrepairable status raised by
+the last read of a run.
+
 Build points
 ------------
 
@@ -1904,6 +1973,14 @@ test that hits it.
      - ``bfs_apb_regs``
      - abort-done interrupt
      - ``apb_run_and_abort``
+   * - ``cp_repair_retry``
+     - ``bfs_mbist``
+     - a memory takes another repair round after a failed verify run
+     - ``unit-mbist`` (repair outcomes)
+   * - ``cp_abort_revert``
+     - ``bfs_mbist``
+     - a stop reverts memories still in the repair loop
+     - ``unit-mbist`` (stop during a verify run)
 
 The hits were read from coverage builds of ``unit-rsdec`` at ``RS_T`` 2, 4
 and 8, of ``unit-syndrome`` at ``RS_T`` 4 and of ``unit-cmac``. Every point
