@@ -310,3 +310,96 @@ column without a prefix are top-level test cases of the ``top-*`` targets.
      - Three are taken in order and the fourth is discarded with
        ``REFUSE_BUSY``, as the specification now states.
      - ``responses_behind_nonce_draw``
+
+Memory BIST and repair
+----------------------
+
+The memory BIST plan was reviewed once more before its RTL was written,
+against the requirements and the released design. The first five rows below
+are that review's. The others were found while the block was specified and
+its units were built and tested.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - failing case
+     - severity
+     - fix or reason for none
+     - test or run
+   * - Repair slots placed after the key records at a 16-word spacing start
+       at 0x30, so a CPU run with programming writes its record over the
+       attempt log (counted as lifetime failures), the advance word
+       (lifecycle up to returned, full scan open) and the lock word.
+     - high (security)
+     - Four slots at fixed bases 0x40 to 0x7F. The OTP controller issues
+       programs of the repair controller only inside that window, and
+       programs of every other client only outside it, as assertions and a
+       formal property.
+     - ``repair_hard_tap`` (every word outside 0x40 to 0x7F unchanged),
+       ``formal-otp``, ``unit-repair``
+   * - Programming reads the repair chain by rotating it, so an abort after
+       40 of 128 shifts leaves every live repair register holding its
+       neighbour's bits, and finishing the rotation misses the abort bound at
+       8 memories.
+     - high
+     - Each collar has a chain stage separate from its live register
+       (capture, shift, update). Programming never updates, so an abort in
+       mid-shift changes no live register.
+     - ``repair_abort_chain_shift``, ``unit-repair``, ``unit-collar``
+   * - Collars beside the memories are scan-inserted with the core, so the
+       boot flush and every later flush shift zeros into the repair
+       registers, and the part runs unrepaired while it reports repaired.
+     - high
+     - Integration rule: repair register, chain stage, analysis table and
+       test select are off the core's scan chains and reset only by
+       ``rst_n``. The testbench's collars sit outside the sample core.
+     - ``repair_kept_across_sessions`` (flush, LBIST and compressed scan
+       after a committed repair)
+   * - A soft repair that was verified but whose programming was aborted, or
+       not asked for, can never be programmed later, because the next
+       analysis passes behind the repair and nothing commits.
+     - medium
+     - A dirty flag is set by every commit and cleared by a seal. A session
+       with the program bit programs whenever it is set, and otherwise ends
+       with status nothing to program.
+     - ``repair_dirty_after_abort``, ``repair_dirty_without_program``,
+       ``repair_nothing_to_program``
+   * - Row 7 stuck, spare 0 bad and spare 1 good: analysis picks spare 0, the
+       verify fails and the memory is unrepairable on every retry. A
+       committed spare that fails later also makes the memory unrepairable
+       with a spare still free.
+     - medium
+     - Spare states free, new, committed and retired. A failing spare is
+       retired and its row takes another spare, for up to
+       ``SPARE_ROWS + 1`` rounds of analysis, apply and verify.
+     - ``repair_spare_retired``, ``repair_committed_spare_fails``,
+       ``repair_both_spares_bad``, ``unit-mbist``
+   * - The engine raised ``done`` as soon as the last repair step left, so the
+       transition could start the exit while a final revert was still on its
+       way to a collar behind the bus stages.
+     - medium
+     - ``done`` and the program request wait ``mbist_settle_latency``
+       cycles after the last step.
+     - ``unit-mbist`` (stop during a verify run, real collars behind two
+       stages)
+   * - A step that meets the analysis table updates of reads still in the
+       collar's lookup and allocate stages would apply them to the table that
+       the step replaces.
+     - low
+     - A step discards the updates still in flight, and the engine waits for
+       the status to settle before every step, so no update of a session is
+       lost.
+     - ``unit-collar`` (cover point of a step meeting an update in flight)
+   * - A miscorrected boot record can hold two replacing entries of one
+       memory on one row, which the collar forbids.
+     - low
+     - The boot load clears the valid bit of the higher spare of such a pair.
+     - ``unit-repair``
+   * - An abort after the seal's program was accepted cannot withdraw it, so
+       the slot can end sealed while the status reads aborted.
+     - low
+     - The status stays aborted and the dirty flag stays set, so the next
+       session with the program bit uses another slot. The key store
+       follows the program reports, so the slot state is what a boot reads.
+     - ``unit-repair`` (aborts at seven points of the word programs)
