@@ -22,6 +22,12 @@ module bfs_otp_ctrl #(
     input  req_t                               client2_req_i,
     output logic                               client2_rsp_valid_o,
     output rsp_t                               client2_rsp_o,
+    // repair controller, words OTP_REPAIR_BASE to OTP_REPAIR_LAST only
+    input  logic                               client3_req_valid_i,
+    output logic                               client3_req_ready_o,
+    input  req_t                               client3_req_i,
+    output logic                               client3_rsp_valid_o,
+    output rsp_t                               client3_rsp_o,
     // otp pins
     output logic                               otp_req_valid_o,
     input  logic                               otp_req_ready_i,
@@ -41,12 +47,18 @@ module bfs_otp_ctrl #(
   localparam int unsigned MAX_OUTSTANDING = bfs_pkg::OTP_MAX_OUTSTANDING;
   localparam int unsigned POINTER_WIDTH = unsigned'($clog2(MAX_OUTSTANDING));
   localparam int unsigned COUNT_WIDTH = unsigned'($clog2(MAX_OUTSTANDING + 1));
+  localparam int unsigned CLIENTS = 4;
 
   typedef enum logic [1:0] {
     CLIENT_KEYSTORE = 2'd0,
     CLIENT_AUTH     = 2'd1,
-    CLIENT_REGS     = 2'd2
+    CLIENT_REGS     = 2'd2,
+    CLIENT_REPAIR   = 2'd3
   } client_e;
+
+  function automatic logic in_repair_area(logic [bfs_pkg::OTP_ADDR_WIDTH-1:0] addr);
+    return addr >= bfs_pkg::OTP_REPAIR_BASE && addr <= bfs_pkg::OTP_REPAIR_LAST;
+  endfunction
 
   logic                                  out_valid_q;
   req_t                                  out_req_q;
@@ -57,11 +69,13 @@ module bfs_otp_ctrl #(
   logic    [          POINTER_WIDTH-1:0] read_pointer_q;
   logic                                  can_issue;
   logic                                  issue;
+  logic                                  drained;
+  logic                                  refuse;
   client_e                               selected;
   req_t                                  selected_req;
   logic                                  otp_accept;
   client_e                               head;
-  logic    [                        2:0] rsp_valid_q;
+  logic    [                CLIENTS-1:0] rsp_valid_q;
   rsp_t                                  rsp_q;
   logic                                  otp_error_q;
   logic                                  program_valid_q;
@@ -70,22 +84,33 @@ module bfs_otp_ctrl #(
 
   // fixed priority, key store first
   always_comb begin
-    selected     = CLIENT_REGS;
-    selected_req = client2_req_i;
+    selected     = CLIENT_REPAIR;
+    selected_req = client3_req_i;
     if (client0_req_valid_i) begin
       selected     = CLIENT_KEYSTORE;
       selected_req = client0_req_i;
     end else if (client1_req_valid_i) begin
       selected     = CLIENT_AUTH;
       selected_req = client1_req_i;
+    end else if (client2_req_valid_i) begin
+      selected     = CLIENT_REGS;
+      selected_req = client2_req_i;
     end
   end
 
+  // A repair request outside the repair area never reaches the pins. It is taken once nothing is
+  // outstanding and answered with an error, so the client still sees its answers in order.
+  assign refuse = (selected == CLIENT_REPAIR) && client3_req_valid_i && !in_repair_area(
+      client3_req_i.addr
+  );
+  assign drained = outstanding_q == '0;
   assign can_issue = (!out_valid_q || otp_req_ready_i) && (outstanding_q < COUNT_WIDTH'(MAX_OUTSTANDING));
-  assign issue = can_issue && (client0_req_valid_i || client1_req_valid_i || client2_req_valid_i);
+  assign issue = can_issue && !refuse
+               && (client0_req_valid_i || client1_req_valid_i || client2_req_valid_i || client3_req_valid_i);
   assign client0_req_ready_o = can_issue && (selected == CLIENT_KEYSTORE);
   assign client1_req_ready_o = can_issue && (selected == CLIENT_AUTH);
   assign client2_req_ready_o = can_issue && (selected == CLIENT_REGS);
+  assign client3_req_ready_o = (selected == CLIENT_REPAIR) && (refuse ? drained : can_issue);
 
   // pin request register
   assign otp_accept = out_valid_q && otp_req_ready_i;
@@ -147,6 +172,10 @@ module bfs_otp_ctrl #(
         rsp_valid_q[head] <= 1'b1;
         rsp_q.rdata       <= otp_rsp_rdata_i;
         rsp_q.error       <= otp_rsp_error_i;
+      end else if (refuse && drained) begin
+        rsp_valid_q[CLIENT_REPAIR] <= 1'b1;
+        rsp_q.rdata                <= '0;
+        rsp_q.error                <= 1'b1;
       end
     end
   end
@@ -154,9 +183,11 @@ module bfs_otp_ctrl #(
   assign client0_rsp_valid_o = rsp_valid_q[CLIENT_KEYSTORE];
   assign client1_rsp_valid_o = rsp_valid_q[CLIENT_AUTH];
   assign client2_rsp_valid_o = rsp_valid_q[CLIENT_REGS];
+  assign client3_rsp_valid_o = rsp_valid_q[CLIENT_REPAIR];
   assign client0_rsp_o       = rsp_q;
   assign client1_rsp_o       = rsp_q;
   assign client2_rsp_o       = rsp_q;
+  assign client3_rsp_o       = rsp_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -218,11 +249,17 @@ module bfs_otp_ctrl #(
                    |=> client2_req_valid_i && $stable(
       client2_req_i
   ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   client3_req_valid_i && !client3_req_ready_o
+                   |=> client3_req_valid_i && $stable(
+      client3_req_i
+  ));
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {
         client0_req_ready_o && client0_req_valid_i,
         client1_req_ready_o && client1_req_valid_i,
-        client2_req_ready_o && client2_req_valid_i
+        client2_req_ready_o && client2_req_valid_i,
+        client3_req_ready_o && client3_req_valid_i
       }
   ));
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -233,23 +270,43 @@ module bfs_otp_ctrl #(
   client_e issued_q[$];
   client_e answered_q;
   logic    answered_valid_q;
+  logic    refused_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issued_q.delete();
       answered_valid_q <= 1'b0;
       answered_q <= CLIENT_KEYSTORE;
+      refused_q <= 1'b0;
     end else begin
       answered_valid_q <= otp_rsp_valid_i && issued_q.size() != 0;
       if (otp_rsp_valid_i && issued_q.size() != 0) answered_q <= issued_q.pop_front();
       if (issue) issued_q.push_back(selected);
+      refused_q <= client3_req_valid_i && client3_req_ready_o && refuse;
     end
   end
 
   // each answer goes to the client that asked, once, the cycle after it
   answer_to_requester_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_valid_q == (answered_valid_q ? 3'(1) << answered_q : 3'd0));
+      rsp_valid_q == (answered_valid_q ? 4'(1) << answered_q : refused_q ? 4'(1) << CLIENT_REPAIR : 4'd0));
+  refusal_answered_with_error_a :
+  assert property (@(posedge clk) disable iff (!rst_n) refused_q |-> rsp_q.error && !answered_valid_q);
+
+  // the pin request was taken last, so its client is the newest tag
+  client_e pin_client;
+  assign pin_client = tag_q[write_pointer_q-1'b1];
+
+  client3_window_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      otp_req_valid_o && pin_client == CLIENT_REPAIR |-> in_repair_area(
+      otp_req_addr_o
+  ));
+  repair_area_programs_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      otp_req_valid_o && otp_req_write_o && in_repair_area(
+      otp_req_addr_o
+  ) |-> pin_client == CLIENT_REPAIR);
 
   logic reads_only;
 
@@ -263,6 +320,8 @@ module bfs_otp_ctrl #(
   cp_four_reads_outstanding :
   cover property (@(posedge clk) disable iff (!rst_n)
       outstanding_q == COUNT_WIDTH'(MAX_OUTSTANDING) && reads_only);
+  cp_repair_request_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) refused_q);
 `endif
 
 endmodule

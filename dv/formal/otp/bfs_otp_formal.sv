@@ -3,24 +3,30 @@ module bfs_otp_formal
 (
     input logic       clk,
     input logic       rst_n,
-    input logic [2:0] request_i,
-    input logic [2:0] write_i,
+    input logic [3:0] request_i,
+    input logic [3:0] write_i,
+    input logic [3:0] window_i,
     input logic       otp_ready_i,
     input logic       otp_respond_i,
     input logic       otp_error_i
 );
 
-  localparam int unsigned CLIENTS = 3;
+  localparam int unsigned CLIENTS = 4;
+  localparam logic [1:0] REPAIR = 2'd3;
   localparam int unsigned SEQUENCE_WIDTH = 2;
   localparam int unsigned DEPTH = OTP_MAX_OUTSTANDING;
   localparam int unsigned COUNT_WIDTH = 3;
 
   typedef logic [SEQUENCE_WIDTH-1:0] sequence_t;
 
-  // the address names the client and its place in that client's stream
+  // the address names the client and its place in that client's stream, and the
+  // window bit places it in the repair area (0x40 to 0x7F) or below it
   typedef struct packed {
+    logic       high;
+    logic       window;
+    logic [1:0] pad;
     logic [1:0] client;
-    sequence_t index;
+    sequence_t  index;
   } address_t;
 
   typedef struct packed {
@@ -71,6 +77,11 @@ module bfs_otp_formal
       .client2_req_i      (request[2]),
       .client2_rsp_valid_o(response_valid[2]),
       .client2_rsp_o      (response[2]),
+      .client3_req_valid_i(request_i[3]),
+      .client3_req_ready_o(ready[3]),
+      .client3_req_i      (request[3]),
+      .client3_rsp_valid_o(response_valid[3]),
+      .client3_rsp_o      (response[3]),
       .otp_req_valid_o    (otp_valid),
       .otp_req_ready_i    (otp_ready_i),
       .otp_req_write_o    (otp_write),
@@ -98,21 +109,34 @@ module bfs_otp_formal
 
   address_t otp_address;
   logic     accept;
+  logic     refused;
+  logic     refused_q;
+
+  // a repair request outside the repair area, taken without reaching the pins
+  assign refused = request_i[3] && ready[3] && !window_i[3];
 
   // clients: a request is held until it is taken
   sequence_t [CLIENTS-1:0] sent_q;
   sequence_t [CLIENTS-1:0] pinned_q;
   logic [CLIENTS-1:0] waiting_q;
   logic [CLIENTS-1:0] waiting_write_q;
+  logic [CLIENTS-1:0] waiting_window_q;
 
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client
     assign request[c].write = write_i[c];
+    assign request[c].addr.high = 1'b0;
+    assign request[c].addr.window = window_i[c];
+    assign request[c].addr.pad = 2'b00;
     assign request[c].addr.client = 2'(c);
     assign request[c].addr.index = sent_q[c];
     assign request[c].wdata = write_i[c];
 
     always_comb begin
-      if (waiting_q[c]) assume (request_i[c] && write_i[c] == waiting_write_q[c]);
+      if (waiting_q[c]) begin
+        assume (request_i[c] && write_i[c] == waiting_write_q[c] && window_i[c] == waiting_window_q[c]);
+      end
+      // only the repair controller programs the repair area
+      if (c != REPAIR && request_i[c] && write_i[c]) assume (!window_i[c]);
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -121,11 +145,16 @@ module bfs_otp_formal
         pinned_q[c] <= '0;
         waiting_q[c] <= 1'b0;
         waiting_write_q[c] <= 1'b0;
+        waiting_window_q[c] <= 1'b0;
       end else begin
         if (request_i[c] && ready[c]) sent_q[c] <= sent_q[c] + 1'b1;
-        if (accept && otp_address.client == 2'(c)) pinned_q[c] <= pinned_q[c] + 1'b1;
+        // a refused request leaves in order as if it had been taken at the pins
+        if ((accept && otp_address.client == 2'(c)) || (c == REPAIR && refused)) begin
+          pinned_q[c] <= pinned_q[c] + 1'b1;
+        end
         waiting_q[c] <= request_i[c] && !ready[c];
         waiting_write_q[c] <= write_i[c];
+        waiting_window_q[c] <= window_i[c];
       end
     end
   end
@@ -172,7 +201,9 @@ module bfs_otp_formal
       answered_q <= 1'b0;
       answered_q_entry <= '0;
       answered_error_q <= 1'b0;
+      refused_q <= 1'b0;
     end else begin
+      refused_q <= refused;
       answered_q <= otp_respond;
       answered_q_entry <= queue_q[0];
       answered_error_q <= otp_error;
@@ -183,7 +214,6 @@ module bfs_otp_formal
     if (rst_n && started) begin
       // every request reaches the pins once, in its client's order
       if (otp_valid) begin
-        assert (otp_address.client != 2'd3);
         for (int unsigned c = 0; c < CLIENTS; c++) begin
           if (otp_address.client == 2'(c)) begin
             assert (otp_address.index == pinned_q[c]);
@@ -192,14 +222,22 @@ module bfs_otp_formal
         end
       end
 
-      // every answer goes to the client that asked, once, the cycle after it
+      // the repair window: a repair request reaches the pins only inside the repair area,
+      // and a program inside it only from the repair controller
+      if (otp_valid && otp_address.client == REPAIR) assert (otp_address.window);
+      if (otp_valid && otp_write && otp_address.window) assert (otp_address.client == REPAIR);
+
+      // every answer goes to the client that asked, once, the cycle after it, and a refused
+      // request is answered with an error
       for (int unsigned c = 0; c < CLIENTS; c++) begin
-        assert (response_valid[c] == (answered_q && answered_q_entry.addr.client == 2'(c)));
-        if (response_valid[c]) begin
+        assert (response_valid[c] == ((answered_q && answered_q_entry.addr.client == 2'(c))
+                                      || (c == REPAIR && refused_q)));
+        if (response_valid[c] && !refused_q) begin
           assert (response[c].rdata == (SEQUENCE_WIDTH + 2)'(answered_q_entry.addr));
           assert (response[c].error == answered_error_q);
         end
       end
+      if (refused_q) assert (!answered_q && response[REPAIR].error);
 
       // a program is reported with its own address once it succeeds
       assert (program_valid == (answered_q && answered_q_entry.write && !answered_error_q));
@@ -244,6 +282,8 @@ module bfs_otp_formal
       cover (u_dut.outstanding_q == COUNT_WIDTH'(DEPTH - 1) && response_valid[2]);
       cover (response_valid[0] && response_valid_last_q[1]);
       cover (program_valid);
+      cover (refused_q && response_valid_last_q[REPAIR]);
+      cover (otp_valid && otp_write && otp_address.client == REPAIR);
     end
   end
 `endif
