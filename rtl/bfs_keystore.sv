@@ -20,7 +20,14 @@ module bfs_keystore #(
     output logic                      [  $clog2(CFG.ATTEMPT_SLOTS+1)-1:0] log_next_slot_o,
     output logic                      [bfs_pkg::LIFETIME_FAILS_WIDTH-1:0] log_lifetime_fails_o,
     output logic                                                          log_full_o,
-    output logic                                                          lock_permanent_o
+    output logic                                                          lock_permanent_o,
+    // repair slots, current from the boot read on
+    output bfs_pkg::slot_state_e      [        bfs_pkg::REPAIR_SLOTS-1:0] slot_state_o,
+    output logic                                                          boot_valid_o,
+    output bfs_pkg::repair_entry_t    [ bfs_pkg::repair_entries(CFG)-1:0] boot_entries_o,
+    output logic                                                          boot_none_o,
+    output logic                                                          repair_fault_o,
+    output logic                      [$clog2(bfs_pkg::REPAIR_SLOTS)-1:0] boot_slot_o
 );
 
   import bfs_pkg::*;
@@ -28,7 +35,9 @@ module bfs_keystore #(
   localparam int unsigned RECORD_BYTES = record_bytes(CFG);
   localparam int unsigned RECORD_WORDS = record_words(CFG);
   localparam int unsigned NUM_RECORDS = 3;
-  localparam int unsigned RECORD_WIDTH = unsigned'($clog2(NUM_RECORDS + 1));
+  // the three key records, then one record per repair slot
+  localparam int unsigned NUM_DECODES = NUM_RECORDS + REPAIR_SLOTS;
+  localparam int unsigned RECORD_WIDTH = unsigned'($clog2(NUM_DECODES + 1));
   localparam logic [RECORD_WIDTH-1:0] RECORD_TEST_KEY = RECORD_WIDTH'(0);
   localparam logic [RECORD_WIDTH-1:0] RECORD_SCAN_KEY = RECORD_WIDTH'(1);
   localparam logic [RECORD_WIDTH-1:0] RECORD_DEVICE = RECORD_WIDTH'(2);
@@ -41,7 +50,9 @@ module bfs_keystore #(
   localparam int unsigned KEY_WORDS = KEY_WIDTH / OTP_DATA_WIDTH;
   localparam int unsigned DEVICE_WORDS = DEVICE_ID_WIDTH / OTP_DATA_WIDTH;
   localparam int unsigned BUFFER_DEPTH = OTP_MAX_OUTSTANDING;
-  localparam int unsigned WORD_INDEX_WIDTH = unsigned'($clog2(RECORD_WORDS));
+  localparam int unsigned WORD_INDEX_WIDTH = unsigned'($clog2(REPAIR_SLOT_WORDS));
+  localparam int unsigned REPAIR_SLOT_WIDTH = unsigned'($clog2(REPAIR_SLOTS));
+  localparam logic [WORD_INDEX_WIDTH-1:0] SEAL_WORD = WORD_INDEX_WIDTH'(REPAIR_SLOT_WORDS - 1);
   localparam int unsigned BYTE_INDEX_WIDTH = unsigned'($clog2(RECORD_BYTES));
   localparam int unsigned LOG_INDEX_WIDTH = unsigned'($clog2(LOG_WORDS));
   localparam int unsigned SLOT_WIDTH = unsigned'($clog2(CFG.ATTEMPT_SLOTS + 1));
@@ -63,17 +74,25 @@ module bfs_keystore #(
     LOAD_LOG,
     LOAD_ADVANCE,
     LOAD_LOCK,
+    LOAD_REPAIR,
     LOAD_DONE
   } load_e;
 
   typedef struct packed {
-    load_e                       phase;
-    logic [RECORD_WIDTH-1:0]     record;
-    logic [WORD_INDEX_WIDTH-1:0] word;
-    logic [LOG_INDEX_WIDTH-1:0]  log;
+    load_e                        phase;
+    logic [RECORD_WIDTH-1:0]      record;
+    logic [REPAIR_SLOT_WIDTH-1:0] slot;
+    logic [WORD_INDEX_WIDTH-1:0]  word;
+    logic [LOG_INDEX_WIDTH-1:0]   log;
   } cursor_t;
 
-  localparam cursor_t CURSOR_START = '{phase: LOAD_RECORDS, record: '0, word: '0, log: '0};
+  localparam cursor_t CURSOR_START = '{
+      phase: LOAD_RECORDS,
+      record: '0,
+      slot: '0,
+      word: '0,
+      log: '0
+  };
 
   function automatic cursor_t cursor_step(cursor_t cursor);
     cursor_t next;
@@ -98,10 +117,28 @@ module bfs_keystore #(
         end
       end
       LOAD_ADVANCE: next.phase = LOAD_LOCK;
-      LOAD_LOCK:    next.phase = LOAD_DONE;
-      default:      next.phase = LOAD_DONE;
+      // each slot from its seal word, so a slot is known sealed before its record is decided
+      LOAD_LOCK: begin
+        next.phase = LOAD_REPAIR;
+        next.word  = SEAL_WORD;
+      end
+      LOAD_REPAIR: begin
+        next.word = cursor.word + 1'b1;
+        if (cursor.word == SEAL_WORD - 1'b1) begin
+          next.word = SEAL_WORD;
+          next.slot = cursor.slot + 1'b1;
+          if (cursor.slot == REPAIR_SLOT_WIDTH'(REPAIR_SLOTS - 1)) begin
+            next.phase = LOAD_DONE;
+          end
+        end
+      end
+      default: next.phase = LOAD_DONE;
     endcase
     return next;
+  endfunction
+
+  function automatic logic record_word(load_e phase, logic [WORD_INDEX_WIDTH-1:0] word);
+    return phase == LOAD_RECORDS || (phase == LOAD_REPAIR && word < WORD_INDEX_WIDTH'(RECORD_WORDS));
   endfunction
 
   function automatic logic [OTP_ADDR_WIDTH-1:0] cursor_addr(cursor_t cursor);
@@ -111,6 +148,7 @@ module bfs_keystore #(
       LOAD_LOG: return OTP_ATTEMPT_LOG_BASE | OTP_ADDR_WIDTH'(cursor.log);
       LOAD_ADVANCE: return OTP_LC_ADVANCE;
       LOAD_LOCK: return OTP_PERMANENT_LOCK;
+      LOAD_REPAIR: return OTP_REPAIR_BASE | OTP_ADDR_WIDTH'({cursor.slot, cursor.word});
       default: return OTP_PERMANENT_LOCK;
     endcase
   endfunction
@@ -156,6 +194,9 @@ module bfs_keystore #(
   lifecycle_e                                      lifecycle_q;
   logic       [   SETTLE_CYCLES-1:0]               settle_q;
   logic                                            done_q;
+  logic       [                 1:0]               repair_busy;
+  logic                                            repair_wait;
+  logic                                            pop_record;
 
   // read issue, one buffer credit per read
   assign otp_req_valid_o = (issue_q.phase != LOAD_DONE)
@@ -186,7 +227,10 @@ module bfs_keystore #(
   // response buffer
   assign head = buffer_q[buffer_read_q];
   assign serial_free = !serial_valid_q || (serial_byte_q == WORD_BYTE_WIDTH'(WORD_BYTES - 1)) || byte_last;
-  assign pop = (buffer_count_q != '0) && ((pop_q.phase != LOAD_RECORDS) || serial_free);
+  assign pop_record = record_word(pop_q.phase, pop_q.word);
+  // a slot record waits while the slot two below still holds its buffer for corrections
+  assign repair_wait = pop_q.phase == LOAD_REPAIR && pop_q.word == '0 && repair_busy[pop_q.slot[0]];
+  assign pop = (buffer_count_q != '0) && (!pop_record || serial_free) && !repair_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,7 +281,7 @@ module bfs_keystore #(
       serial_valid_q <= 1'b0;
       serial_word_q  <= '0;
       serial_byte_q  <= '0;
-    end else if (pop && pop_q.phase == LOAD_RECORDS) begin
+    end else if (pop && pop_record) begin
       serial_valid_q <= 1'b1;
       serial_word_q  <= head.rdata;
       serial_byte_q  <= '0;
@@ -377,13 +421,14 @@ module bfs_keystore #(
     end
   end
 
+  // a repair record that fails is the repair slots' own fault, never a key store error
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       verdicts_q     <= '0;
       record_error_q <= 1'b0;
     end else if (verdict_valid_q) begin
       verdicts_q <= verdicts_q + 1'b1;
-      if (verdict_failed_q) begin
+      if (verdict_failed_q && verdict_record_q < RECORD_WIDTH'(NUM_RECORDS)) begin
         record_error_q <= 1'b1;
       end
     end
@@ -448,10 +493,11 @@ module bfs_keystore #(
         case (verdict_record_q)
           RECORD_TEST_KEY: key_q[0] <= '0;
           RECORD_SCAN_KEY: key_q[1] <= '0;
-          default: begin
+          RECORD_DEVICE: begin
             device_id_q      <= '0;
             base_lifecycle_q <= LC_MANUFACTURING;
           end
+          default:         ;
         endcase
       end
     end
@@ -563,13 +609,43 @@ module bfs_keystore #(
     end else begin
       settle_q <= {
         settle_q[SETTLE_CYCLES-2:0],
-        (pop_q.phase == LOAD_DONE) && (verdicts_q == RECORD_WIDTH'(NUM_RECORDS))
+        (pop_q.phase == LOAD_DONE) && (verdicts_q == RECORD_WIDTH'(NUM_DECODES))
       };
       if (settle_q[SETTLE_CYCLES-1]) begin
         done_q <= 1'b1;
       end
     end
   end
+
+  // repair slots, decoded after the key records
+  bfs_repair_slots #(
+      .CFG(CFG)
+  ) u_repair_slots (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .word_valid_i    (pop && pop_q.phase == LOAD_REPAIR),
+      .word_slot_i     (pop_q.slot),
+      .word_index_i    (pop_q.word),
+      .word_i          (head.rdata),
+      .error_valid_i   (error_valid && search_record_q >= RECORD_WIDTH'(NUM_RECORDS)),
+      .error_slot_i    (REPAIR_SLOT_WIDTH'(search_record_q - RECORD_WIDTH'(NUM_RECORDS))),
+      .error_group_i   (error_group),
+      .error_i         (errors),
+      .verdict_valid_i (verdict_valid_q && verdict_record_q >= RECORD_WIDTH'(NUM_RECORDS)),
+      .verdict_slot_i  (REPAIR_SLOT_WIDTH'(verdict_record_q - RECORD_WIDTH'(NUM_RECORDS))),
+      .verdict_failed_i(verdict_failed_q),
+      .busy_o          (repair_busy),
+      .finish_i        (settle_q[SETTLE_CYCLES-1] && !done_q),
+      .program_valid_i (program_valid_i),
+      .program_addr_i  (program_addr_i),
+      .program_wdata_i (program_wdata_i),
+      .slot_state_o    (slot_state_o),
+      .boot_valid_o    (boot_valid_o),
+      .boot_entries_o  (boot_entries_o),
+      .boot_none_o     (boot_none_o),
+      .repair_fault_o  (repair_fault_o),
+      .boot_slot_o     (boot_slot_o)
+  );
 
   assign status_o.done = done_q;
   assign status_o.error = record_error_q || otp_error_q;
@@ -603,7 +679,7 @@ module bfs_keystore #(
   ))
   else $error("otp request changed before it was accepted");
   assert property (@(posedge clk) disable iff (!rst_n)
-                   verdict_valid_q |-> verdicts_q < RECORD_WIDTH'(NUM_RECORDS))
+                   verdict_valid_q |-> verdicts_q < RECORD_WIDTH'(NUM_DECODES))
   else $error("more record verdicts than records");
   assert property (@(posedge clk) disable iff (!rst_n) done_q |=> done_q);
 

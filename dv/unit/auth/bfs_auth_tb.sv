@@ -115,6 +115,11 @@ module bfs_auth_tb (
       .client2_req_i      ('0),
       .client2_rsp_valid_o(),
       .client2_rsp_o      (),
+      .client3_req_valid_i(1'b0),
+      .client3_req_ready_o(),
+      .client3_req_i      ('0),
+      .client3_rsp_valid_o(),
+      .client3_rsp_o      (),
       .otp_req_valid_o    (otp_req_valid_o),
       .otp_req_ready_i    (otp_req_ready_i),
       .otp_req_write_o    (otp_req_write_o),
@@ -148,7 +153,13 @@ module bfs_auth_tb (
       .log_next_slot_o     (log_next_slot_o),
       .log_lifetime_fails_o(lifetime_fails),
       .log_full_o          (log_full),
-      .lock_permanent_o    (lock_permanent)
+      .lock_permanent_o    (lock_permanent),
+      .slot_state_o        (),
+      .boot_valid_o        (),
+      .boot_entries_o      (),
+      .boot_none_o         (),
+      .repair_fault_o      (),
+      .boot_slot_o         ()
   );
 
   bfs_auth #(
