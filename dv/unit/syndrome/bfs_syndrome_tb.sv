@@ -1,5 +1,7 @@
 module bfs_syndrome_tb #(
-    parameter int unsigned RS_T = 4
+    parameter int unsigned RS_T       = 4,
+    parameter int unsigned NUM_MEMS   = 4,
+    parameter int unsigned SPARE_ROWS = 2
 ) (
     input  logic         clk,
     input  logic         rst_n,
@@ -26,6 +28,15 @@ module bfs_syndrome_tb #(
     input  logic [  7:0] program_addr_i,
     input  logic [ 31:0] program_wdata_i,
     output logic         program_done_o,
+    // requests of the repair controller's port
+    input  logic         repair_req_valid_i,
+    output logic         repair_req_ready_o,
+    input  logic         repair_req_write_i,
+    input  logic [  7:0] repair_req_addr_i,
+    input  logic [ 31:0] repair_req_wdata_i,
+    output logic         repair_rsp_valid_o,
+    output logic [ 31:0] repair_rsp_rdata_o,
+    output logic         repair_rsp_error_o,
     // key store results
     output logic         done_flag_o,
     output logic         error_flag_o,
@@ -38,7 +49,14 @@ module bfs_syndrome_tb #(
     output logic         log_full_o,
     output logic         lock_permanent_o,
     output logic         verdict_valid_o,
-    output logic [  1:0] verdict_record_o
+    output logic [  2:0] verdict_record_o,
+    // repair slots
+    output logic [  7:0] slot_state_o,
+    output logic         boot_valid_o,
+    output logic [255:0] boot_entries_o,
+    output logic         boot_none_o,
+    output logic         repair_fault_o,
+    output logic [  1:0] boot_slot_o
 );
 
   localparam bfs_pkg::cfg_t CFG = '{
@@ -54,8 +72,8 @@ module bfs_syndrome_tb #(
       ATTEMPT_SLOTS: bfs_pkg::CFG_DEFAULT.ATTEMPT_SLOTS,
       LIFETIME_FAIL_LIMIT: bfs_pkg::CFG_DEFAULT.LIFETIME_FAIL_LIMIT,
       POWER_FAIL_LIMIT: bfs_pkg::CFG_DEFAULT.POWER_FAIL_LIMIT,
-      NUM_MEMS: bfs_pkg::CFG_DEFAULT.NUM_MEMS,
-      SPARE_ROWS: bfs_pkg::CFG_DEFAULT.SPARE_ROWS,
+      NUM_MEMS: NUM_MEMS,
+      SPARE_ROWS: SPARE_ROWS,
       MBIST_BUS_STAGES: bfs_pkg::CFG_DEFAULT.MBIST_BUS_STAGES,
       MEM_ADDR_BITS: bfs_pkg::CFG_DEFAULT.MEM_ADDR_BITS
   };
@@ -75,20 +93,29 @@ module bfs_syndrome_tb #(
       .done_o      (done_o)
   );
 
-  logic                             ks_req_valid;
-  logic                             ks_req_ready;
-  bfs_pkg::otp_req_t                ks_req;
-  logic                             ks_rsp_valid;
-  bfs_pkg::otp_rsp_t                ks_rsp;
-  bfs_pkg::otp_req_t                regs_req;
-  logic                             seen_valid;
-  logic                      [ 7:0] seen_addr;
-  logic                      [31:0] seen_wdata;
-  bfs_pkg::keystore_status_t        status;
+  logic                                                ks_req_valid;
+  logic                                                ks_req_ready;
+  bfs_pkg::otp_req_t                                   ks_req;
+  logic                                                ks_rsp_valid;
+  bfs_pkg::otp_rsp_t                                   ks_rsp;
+  bfs_pkg::otp_req_t                                   regs_req;
+  logic                                                seen_valid;
+  logic                      [                    7:0] seen_addr;
+  logic                      [                   31:0] seen_wdata;
+  bfs_pkg::keystore_status_t                           status;
+  bfs_pkg::otp_req_t                                   repair_req;
+  bfs_pkg::otp_rsp_t                                   repair_rsp;
+  bfs_pkg::slot_state_e      [                    3:0] slot_states;
+  bfs_pkg::repair_entry_t    [NUM_MEMS*SPARE_ROWS-1:0] entries;
 
   assign syndromes_o = 128'(syndromes);
 
   assign regs_req = '{write: 1'b1, addr: program_addr_i, wdata: program_wdata_i};
+  assign repair_req = '{
+          write: repair_req_write_i,
+          addr: repair_req_addr_i,
+          wdata: repair_req_wdata_i
+      };
 
   bfs_otp_ctrl u_otp_ctrl (
       .clk                (clk),
@@ -108,6 +135,11 @@ module bfs_syndrome_tb #(
       .client2_req_i      (regs_req),
       .client2_rsp_valid_o(program_done_o),
       .client2_rsp_o      (),
+      .client3_req_valid_i(repair_req_valid_i),
+      .client3_req_ready_o(repair_req_ready_o),
+      .client3_req_i      (repair_req),
+      .client3_rsp_valid_o(repair_rsp_valid_o),
+      .client3_rsp_o      (repair_rsp),
       .otp_req_valid_o    (otp_req_valid_o),
       .otp_req_ready_i    (otp_req_ready_i),
       .otp_req_write_o    (otp_req_write_o),
@@ -141,14 +173,24 @@ module bfs_syndrome_tb #(
       .log_next_slot_o     (log_next_slot_o),
       .log_lifetime_fails_o(log_lifetime_fails_o),
       .log_full_o          (log_full_o),
-      .lock_permanent_o    (lock_permanent_o)
+      .lock_permanent_o    (lock_permanent_o),
+      .slot_state_o        (slot_states),
+      .boot_valid_o        (boot_valid_o),
+      .boot_entries_o      (entries),
+      .boot_none_o         (boot_none_o),
+      .repair_fault_o      (repair_fault_o),
+      .boot_slot_o         (boot_slot_o)
   );
 
-  assign done_flag_o      = status.done;
-  assign error_flag_o     = status.error;
-  assign device_id_o      = status.device_id;
-  assign lifecycle_o      = status.lifecycle;
-  assign verdict_valid_o  = u_keystore.verdict_valid_q;
-  assign verdict_record_o = u_keystore.verdict_record_q;
+  assign done_flag_o        = status.done;
+  assign error_flag_o       = status.error;
+  assign device_id_o        = status.device_id;
+  assign lifecycle_o        = status.lifecycle;
+  assign verdict_valid_o    = u_keystore.verdict_valid_q;
+  assign verdict_record_o   = u_keystore.verdict_record_q;
+  assign slot_state_o       = slot_states;
+  assign boot_entries_o     = 256'(entries);
+  assign repair_rsp_rdata_o = repair_rsp.rdata;
+  assign repair_rsp_error_o = repair_rsp.error;
 
 endmodule

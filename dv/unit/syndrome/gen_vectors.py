@@ -5,6 +5,10 @@ Codewords come from reedsolo's RSCodec(2T, fcr=1, prim=0x11d, generator=2).
 Syndromes are taken from reedsolo and checked against an evaluation in galois.
 A key-store record is expected to load as galois's shortened ReedSolomon decode
 (alpha = 2, first root alpha^1) gives it, or to fail where galois fails.
+
+Repair-area images hold four slots of 16 words. Their expected slot states and
+boot outcome follow the interface specification's rules for the OTP repair
+slots, with galois deciding each sealed record.
 """
 import argparse
 import random
@@ -16,7 +20,11 @@ import reedsolo
 
 FIELD_POLY = 0x11D
 DATA_BYTES = 32
+SLOTS = 4
+SLOT_WORDS = 16
+SEAL_THRESHOLD = 24
 seed_vectors = 0x5EED_0A11
+seed_repair = 0x5107_BA5E
 
 field = galois.GF(2**8, irreducible_poly=FIELD_POLY)
 alpha = field(2)
@@ -65,12 +73,157 @@ def device_record(rng, codec):
     return bytearray(codec.encode(data))
 
 
+def record_words(record):
+    padded = bytes(record) + bytes(-len(record) % 4)
+    return [int.from_bytes(padded[i:i + 4], "big") for i in range(0, len(padded), 4)]
+
+
+def repair_record(rng, codec, entries):
+    data = bytes(rng.randrange(256) for _ in range(2 * entries))
+    return bytearray(codec.encode(data + bytes(DATA_BYTES - len(data))))
+
+
+def seal_word(rng, cleared):
+    word = 0xFFFFFFFF
+    for bit in rng.sample(range(32), cleared):
+        word &= ~(1 << bit)
+    return word
+
+
+class RepairImage:
+    """Four slots built from named kinds, with the outcome the specification gives them."""
+
+    def __init__(self, rng, codec, code, entries, nsym):
+        self.rng = rng
+        self.codec = codec
+        self.code = code
+        self.entries = entries
+        self.nsym = nsym
+        self.words = [[0] * SLOT_WORDS for _ in range(SLOTS)]
+
+    def put_record(self, slot, record, count=None):
+        words = record_words(record)
+        for index, word in enumerate(words[:count]):
+            self.words[slot][index] = word
+
+    def fill(self, slot, kind):
+        rng, nsym = self.rng, self.nsym
+        record = repair_record(rng, self.codec, self.entries)
+        length = len(record)
+        if kind == "blank":
+            return
+        if kind == "sealed":
+            self.put_record(slot, record)
+        elif kind == "sealed_corrected":
+            self.put_record(slot, corrupt(rng, record, rng.randrange(1, nsym // 2 + 1)))
+        elif kind == "sealed_limit":
+            self.put_record(slot, corrupt(rng, record, nsym // 2, range(DATA_BYTES)))
+        elif kind == "sealed_parity":
+            self.put_record(slot, corrupt(rng, record, rng.randrange(1, nsym // 2 + 1), range(DATA_BYTES, length)))
+        elif kind == "sealed_bad":
+            while True:
+                damaged = corrupt(rng, record, rng.randrange(nsym // 2 + 1, nsym + 3))
+                if decode(self.code, damaged)[0]:
+                    break
+            self.put_record(slot, damaged)
+        elif kind == "sealed_padded":
+            self.put_record(slot, record)
+            for index in range((length + 3) // 4, SLOT_WORDS - 1):
+                self.words[slot][index] = rng.getrandbits(32)
+        elif kind == "torn_partial":
+            self.put_record(slot, record, rng.randrange(1, (length + 3) // 4 + 1))
+            return
+        elif kind == "torn_unsealed":
+            self.put_record(slot, record)
+            return
+        elif kind == "torn_weak_seal":
+            self.put_record(slot, record)
+            self.words[slot][SLOT_WORDS - 1] = seal_word(rng, rng.randrange(9, 32))
+            return
+        elif kind == "torn_seal_only":
+            self.words[slot][SLOT_WORDS - 1] = seal_word(rng, 32 - SEAL_THRESHOLD + 1)
+            return
+        else:
+            raise ValueError(kind)
+        self.words[slot][SLOT_WORDS - 1] = seal_word(rng, rng.randrange(0, 32 - SEAL_THRESHOLD + 1))
+
+    def slot_record(self, slot):
+        data = b"".join(word.to_bytes(4, "big") for word in self.words[slot])
+        return bytearray(data[:DATA_BYTES + self.nsym])
+
+    def expected(self):
+        states = []
+        for slot in range(SLOTS):
+            seal = self.words[slot][SLOT_WORDS - 1]
+            if bin(seal).count("1") >= SEAL_THRESHOLD:
+                states.append(1)
+            elif any(self.words[slot]):
+                states.append(2)
+            else:
+                states.append(0)
+        chosen, fault, entries = -1, 0, bytes(2 * self.entries)
+        for slot in reversed(range(SLOTS)):
+            if states[slot] != 1:
+                continue
+            bad, word = decode(self.code, self.slot_record(slot))
+            if bad:
+                fault = 1
+                continue
+            chosen, entries = slot, word[:2 * self.entries]
+            break
+        return states, chosen, fault, entries
+
+    def line(self, keys):
+        states, chosen, fault, entries = self.expected()
+        area = "".join("%08x" % word for slot in self.words for word in slot)
+        return "R %s %s %s %d %d %s" % (" ".join(bytes(r).hex() for r in keys), area,
+                                         "".join(str(state) for state in states), chosen, fault, entries.hex())
+
+
+# slot kinds of the directed images, slot 0 first
+DIRECTED_IMAGES = [
+    ["blank", "blank", "blank", "blank"],
+    ["sealed", "blank", "blank", "blank"],
+    ["sealed", "sealed", "sealed", "sealed"],
+    ["sealed", "sealed", "torn_partial", "blank"],
+    ["blank", "blank", "sealed", "sealed_bad"],
+    ["sealed_bad", "sealed_bad", "sealed_bad", "sealed_bad"],
+    ["torn_partial", "torn_unsealed", "torn_weak_seal", "torn_seal_only"],
+    ["sealed_limit", "sealed_corrected", "sealed_parity", "blank"],
+    ["sealed", "sealed_bad", "torn_unsealed", "sealed_bad"],
+    ["sealed_corrected", "sealed_padded", "sealed_bad", "sealed"],
+    ["sealed_limit", "blank", "blank", "blank"],
+]
+
+SLOT_KINDS = ["blank", "sealed", "sealed_corrected", "sealed_limit", "sealed_parity", "sealed_bad",
+              "sealed_padded", "torn_partial", "torn_unsealed", "torn_weak_seal", "torn_seal_only"]
+
+
+def repair_lines(rng, codec, code, entries, nsym, randoms):
+    lines = []
+    layouts = DIRECTED_IMAGES + [[rng.choice(SLOT_KINDS) for _ in range(SLOTS)] for _ in range(randoms)]
+    for kinds in layouts:
+        image = RepairImage(rng, codec, code, entries, nsym)
+        for slot, kind in enumerate(kinds):
+            image.fill(slot, kind)
+        keys = [key_record(rng, codec), key_record(rng, codec), device_record(rng, codec)]
+        lines.append(image.line(keys))
+
+    # clean records for the test to program into blank slots
+    for _ in range(2):
+        record = repair_record(rng, codec, entries)
+        lines.append("P %s %s" % (bytes(record).hex(), bytes(record[:2 * entries]).hex()))
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--rs-t", type=int, required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--codewords", type=int, default=200)
     parser.add_argument("--images", type=int, default=40)
+    parser.add_argument("--entries", type=int, required=True)
+    parser.add_argument("--repair-images", type=int, default=30)
     args = parser.parse_args()
 
     nsym = 2 * args.rs_t
@@ -126,6 +279,9 @@ def main():
         lines.append("K %s %s %s" % (" ".join(bytes(r).hex() for r in records),
                                      " ".join(str(bad) for bad, _ in results),
                                      " ".join(word.hex() for _, word in results)))
+
+    lines += repair_lines(random.Random(seed_repair + args.rs_t), codec, code, args.entries, nsym,
+                          args.repair_images)
 
     with open(args.out, "w") as handle:
         handle.write("\n".join(lines) + "\n")

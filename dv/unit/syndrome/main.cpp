@@ -7,6 +7,7 @@
 #include <random>
 #include <sstream>
 #include <string>
+#include <tuple>
 #include <vector>
 
 #include "Vbfs_syndrome_tb.h"
@@ -25,6 +26,16 @@ constexpr int kAdvanceWord = 0x38;
 constexpr int kLockWord = 0x39;
 constexpr int kSlots = 64;
 constexpr int kLifetimeLimit = 16;
+constexpr int kKeyRecords = 3;
+constexpr int kRepairSlots = 4;
+constexpr int kDecodes = kKeyRecords + kRepairSlots;
+constexpr int kRepairBase = 0x40;
+constexpr int kRepairLast = 0x7F;
+constexpr int kSlotWords = 16;
+constexpr int kSealWord = 15;
+constexpr int kSlotBlank = 0;
+constexpr int kSlotSealed = 1;
+constexpr int kSlotTorn = 2;
 
 int passed = 0;
 int failed = 0;
@@ -64,6 +75,39 @@ struct Image {
   std::vector<std::vector<uint8_t>> decoded;
 };
 
+// key records and the 64 words of the repair area, with the outcome the vectors expect
+struct RepairImage {
+  std::vector<std::vector<uint8_t>> records;
+  std::vector<uint32_t> area;
+  std::vector<int> states;
+  int chosen = -1;
+  int fault = 0;
+  std::vector<uint8_t> entries;
+};
+
+struct CleanRecord {
+  std::vector<uint8_t> record;
+  std::vector<uint8_t> entries;
+};
+
+std::vector<uint32_t> record_to_words(const std::vector<uint8_t> &bytes) {
+  std::vector<uint32_t> words((bytes.size() + 3) / 4, 0);
+  for (size_t b = 0; b < bytes.size(); b++) words[b / 4] |= static_cast<uint32_t>(bytes[b]) << (24 - 8 * (b % 4));
+  return words;
+}
+
+int slot_state(const Vbfs_syndrome_tb &dut, int slot) { return (dut.slot_state_o >> (2 * slot)) & 3; }
+
+// entry i as data bytes 2i and 2i + 1
+bool entries_equal(const Vbfs_syndrome_tb &dut, const std::vector<uint8_t> &bytes) {
+  for (size_t i = 0; i + 1 < bytes.size(); i += 2) {
+    int entry = static_cast<int>(i / 2);
+    uint32_t word = dut.boot_entries_o[entry / 2] >> (16 * (entry % 2));
+    if (((word >> 8) & 0xFF) != bytes[i] || (word & 0xFF) != bytes[i + 1]) return false;
+  }
+  return true;
+}
+
 class Bench {
  public:
   Bench(int rs_t, VerilatedContext *context)
@@ -92,6 +136,10 @@ class Bench {
     dut_->program_valid_i = 0;
     dut_->program_addr_i = 0;
     dut_->program_wdata_i = 0;
+    dut_->repair_req_valid_i = 0;
+    dut_->repair_req_write_i = 0;
+    dut_->repair_req_addr_i = 0;
+    dut_->repair_req_wdata_i = 0;
   }
 
   void reset() {
@@ -99,8 +147,11 @@ class Bench {
     dut_->rst_n = 0;
     for (int i = 0; i < 3; i++) step();
     dut_->rst_n = 1;
-    first_read_.assign(3, -1);
-    decode_time_.assign(3, -1);
+    first_read_.assign(kDecodes, -1);
+    decode_time_.assign(kDecodes, -1);
+    released_ = cycle_;
+    boot_outcomes_ = 0;
+    boot_time_ = -1;
   }
 
   // one clock: drive the otp pins, take the request, then the rising edge
@@ -117,27 +168,42 @@ class Bench {
     }
     dut_->eval();
     program_accepted_ = live && dut_->program_valid_i && dut_->program_ready_o;
-    if (live && dut_->otp_req_valid_o && dut_->otp_req_ready_i) {
+    repair_accepted_ = live && dut_->repair_req_valid_i && dut_->repair_req_ready_o;
+    pin_request_ = live && dut_->otp_req_valid_o && dut_->otp_req_ready_i;
+    if (pin_request_) {
       int addr = dut_->otp_req_addr_o;
+      pin_addr_ = addr;
       otp_.accept(cycle_, dut_->otp_req_write_o, addr, dut_->otp_req_wdata_o);
-      if (!dut_->otp_req_write_o && (addr & 0xF) == 0 && addr < 0x30) {
-        int record = addr >> 4;
-        if (first_read_[record] < 0) first_read_[record] = static_cast<int64_t>(cycle_);
+      // a record is timed from the read of its first word
+      int record = -1;
+      if (!dut_->otp_req_write_o && (addr & 0xF) == 0 && addr < 0x30) record = addr >> 4;
+      if (!dut_->otp_req_write_o && (addr & 0xF) == 0 && addr >= kRepairBase && addr <= kRepairLast) {
+        record = kKeyRecords + ((addr - kRepairBase) >> 4);
       }
+      if (record >= 0 && first_read_[record] < 0) first_read_[record] = static_cast<int64_t>(cycle_);
     }
     dut_->clk = 1;
     dut_->eval();
     dut_->clk = 0;
     dut_->eval();
     cycle_++;
-    if (dut_->verdict_valid_o) {
+    if (dut_->verdict_valid_o && dut_->verdict_record_o < kDecodes) {
       int record = dut_->verdict_record_o;
       decode_time_[record] = static_cast<int64_t>(cycle_) - first_read_[record];
+    }
+    if (dut_->rst_n && (dut_->boot_valid_o || dut_->boot_none_o)) {
+      boot_outcomes_ += dut_->boot_valid_o + dut_->boot_none_o;
+      if (boot_time_ < 0) boot_time_ = static_cast<int64_t>(cycle_ - released_);
     }
   }
 
   const std::vector<int64_t> &decode_time() const { return decode_time_; }
   bool program_accepted() const { return program_accepted_; }
+  bool repair_accepted() const { return repair_accepted_; }
+  bool pin_request() const { return pin_request_; }
+  int pin_addr() const { return pin_addr_; }
+  int boot_outcomes() const { return boot_outcomes_; }
+  int64_t boot_time() const { return boot_time_; }
 
  private:
   int rs_t_;
@@ -145,8 +211,14 @@ class Bench {
   OtpModel otp_;
   uint64_t cycle_ = 0;
   bool program_accepted_ = false;
-  std::vector<int64_t> first_read_ = std::vector<int64_t>(3, -1);
-  std::vector<int64_t> decode_time_ = std::vector<int64_t>(3, -1);
+  bool repair_accepted_ = false;
+  bool pin_request_ = false;
+  int pin_addr_ = 0;
+  uint64_t released_ = 0;
+  int boot_outcomes_ = 0;
+  int64_t boot_time_ = -1;
+  std::vector<int64_t> first_read_ = std::vector<int64_t>(kDecodes, -1);
+  std::vector<int64_t> decode_time_ = std::vector<int64_t>(kDecodes, -1);
 };
 
 // syndrome unit alone: records back to back, with gaps now and then
@@ -308,6 +380,9 @@ void run_keystore(Bench &bench, const std::vector<Image> &images, int read_laten
     check(dut.log_lifetime_fails_o == log.lifetime, tag + " lifetime failures");
     check(dut.log_full_o == log.full, tag + " log full");
     check(dut.lock_permanent_o == (otp.mem[kLockWord] != 0), tag + " permanent lock");
+    check(dut.slot_state_o == 0 && dut.boot_none_o == 1 && dut.boot_valid_o == 0 && dut.repair_fault_o == 0 &&
+              bench.boot_outcomes() == 1,
+          tag + " blank repair area boots with no repair");
 
     if (stall_percent == 0) {
       for (int record = 0; record < 3; record++) {
@@ -359,6 +434,221 @@ void run_keystore(Bench &bench, const std::vector<Image> &images, int read_laten
   }
 }
 
+void clear_otp(OtpModel &otp) {
+  for (int addr = 0; addr < OtpModel::kWords; addr++) {
+    otp.mem[addr] = 0;
+    otp.read_error[addr] = false;
+    otp.program_error[addr] = false;
+  }
+}
+
+bool boot(Bench &bench) {
+  bench.reset();
+  int waited = 0;
+  while (!bench.dut().done_flag_o && waited < kBootTimeout) {
+    bench.step();
+    waited++;
+  }
+  // the outcome pulse comes with done
+  for (int i = 0; i < 2; i++) bench.step();
+  return bench.dut().done_flag_o;
+}
+
+void load_repair_image(OtpModel &otp, const RepairImage &image) {
+  clear_otp(otp);
+  for (int record = 0; record < kKeyRecords; record++) {
+    std::vector<uint32_t> words = record_to_words(image.records[record]);
+    for (size_t w = 0; w < words.size(); w++) otp.mem[16 * record + w] = words[w];
+  }
+  for (int w = 0; w < kRepairSlots * kSlotWords; w++) otp.mem[kRepairBase + w] = image.area[w];
+}
+
+void check_repair_outcome(Bench &bench, const RepairImage &image, const std::string &tag) {
+  Vbfs_syndrome_tb &dut = bench.dut();
+  for (int slot = 0; slot < kRepairSlots; slot++) {
+    check(slot_state(dut, slot) == image.states[slot], tag + " slot " + std::to_string(slot) + " state");
+  }
+  check(bench.boot_outcomes() == 1, tag + " one repair outcome per boot");
+  check(dut.repair_fault_o == image.fault, tag + " repair fault");
+  if (image.chosen < 0) {
+    std::vector<uint8_t> zero(image.entries.size(), 0);
+    check(entries_equal(dut, zero), tag + " no entries without a slot");
+  } else {
+    check(dut.boot_slot_o == image.chosen, tag + " boot slot");
+    check(entries_equal(dut, image.entries), tag + " boot entries");
+  }
+}
+
+// boot on each repair image; outcome pulses are counted by the bench
+void run_repair(Bench &bench, const std::vector<RepairImage> &images, int read_latency, int stall_percent,
+                int64_t &worst_decode, int64_t &worst_boot) {
+  Vbfs_syndrome_tb &dut = bench.dut();
+  OtpModel &otp = bench.otp();
+  otp.read_latency = read_latency;
+  otp.stall_percent = stall_percent;
+  for (size_t index = 0; index < images.size(); index++) {
+    const RepairImage &image = images[index];
+    std::string tag = "repair latency " + std::to_string(read_latency) + " stall " + std::to_string(stall_percent) +
+                      " image " + std::to_string(index);
+    load_repair_image(otp, image);
+    // an OTP error on a repair read is a key store error and leaves the data as read
+    bool read_fault = index % 7 == 4;
+    if (read_fault) otp.read_error[kRepairBase + 16 * (index % 4) + static_cast<int>(index % 16)] = true;
+    bool early_outcome = false;
+    bench.reset();
+    int waited = 0;
+    while (!dut.done_flag_o && waited < kBootTimeout) {
+      bench.step();
+      waited++;
+      if (!dut.done_flag_o && (dut.boot_valid_o || dut.boot_none_o)) early_outcome = true;
+    }
+    check(dut.done_flag_o, tag + " load finished");
+    if (!dut.done_flag_o) continue;
+    check(!early_outcome, tag + " outcome not before done");
+    check(dut.boot_valid_o == (image.chosen >= 0) && dut.boot_none_o == (image.chosen < 0),
+          tag + " outcome pulse with done");
+    for (int i = 0; i < 2; i++) bench.step();
+    check(dut.boot_valid_o == 0 && dut.boot_none_o == 0, tag + " outcome is a pulse");
+    check(dut.error_flag_o == read_fault, tag + " uncorrectable repair records leave no key store error");
+    check_repair_outcome(bench, image, tag);
+    if (stall_percent == 0) {
+      for (int record = kKeyRecords; record < kDecodes; record++) {
+        int64_t time = bench.decode_time()[record];
+        check(time > 0 && time <= kDecodeBudget,
+              tag + " slot " + std::to_string(record - kKeyRecords) + " decode time " + std::to_string(time));
+        worst_decode = std::max(worst_decode, time);
+      }
+      worst_boot = std::max(worst_boot, bench.boot_time());
+    }
+    check(otp.outstanding_violations == 0, tag + " at most four otp requests outstanding");
+  }
+}
+
+struct RepairAnswer {
+  bool error;
+  uint32_t rdata;
+};
+
+// requests of the repair port back to back; answers in the order they return
+std::vector<RepairAnswer> repair_requests(Bench &bench, const std::vector<std::tuple<bool, int, uint32_t>> &requests,
+                                          bool &outside_at_pins) {
+  Vbfs_syndrome_tb &dut = bench.dut();
+  std::vector<RepairAnswer> answers;
+  size_t next = 0;
+  int guard = 0;
+  while ((next < requests.size() || answers.size() < requests.size()) && guard < 2000) {
+    if (next < requests.size()) {
+      dut.repair_req_valid_i = 1;
+      dut.repair_req_write_i = std::get<0>(requests[next]);
+      dut.repair_req_addr_i = std::get<1>(requests[next]);
+      dut.repair_req_wdata_i = std::get<2>(requests[next]);
+    } else {
+      dut.repair_req_valid_i = 0;
+    }
+    bench.step();
+    guard++;
+    if (bench.pin_request() && (bench.pin_addr() < kRepairBase || bench.pin_addr() > kRepairLast)) {
+      outside_at_pins = true;
+    }
+    if (bench.repair_accepted()) next++;
+    if (dut.repair_rsp_valid_o) answers.push_back({static_cast<bool>(dut.repair_rsp_error_o), dut.repair_rsp_rdata_o});
+  }
+  dut.repair_req_valid_i = 0;
+  return answers;
+}
+
+// program a record and seal into a blank slot through the repair port, word by word with read-back
+void run_repair_programs(Bench &bench, const RepairImage &blank, const std::vector<CleanRecord> &clean) {
+  Vbfs_syndrome_tb &dut = bench.dut();
+  OtpModel &otp = bench.otp();
+  otp.read_latency = 8;
+  otp.stall_percent = 0;
+  load_repair_image(otp, blank);
+  check(boot(bench), "programs: load finished");
+  check(dut.boot_none_o == 0 && bench.boot_outcomes() == 1 && dut.slot_state_o == 0,
+        "programs: blank area boots with no repair");
+  bool outside_at_pins = false;
+
+  auto settle = [&]() {
+    for (int i = 0; i < 4; i++) bench.step();
+  };
+
+  // slot 0: each record word, then the full seal
+  std::vector<uint32_t> words = record_to_words(clean[0].record);
+  bool written = false;
+  for (size_t w = 0; w < words.size(); w++) {
+    int addr = kRepairBase + static_cast<int>(w);
+    std::vector<RepairAnswer> answers = repair_requests(bench, {{true, addr, words[w]}, {false, addr, 0}}, outside_at_pins);
+    check(answers.size() == 2 && !answers[0].error && !answers[1].error && answers[1].rdata == words[w],
+          "programs: slot 0 word " + std::to_string(w) + " read back");
+    settle();
+    written = written || words[w] != 0;
+    check(slot_state(dut, 0) == (written ? kSlotTorn : kSlotBlank),
+          "programs: slot 0 torn while its record is written");
+  }
+  repair_requests(bench, {{true, kRepairBase + kSealWord, 0xFFFFFFFFu}}, outside_at_pins);
+  settle();
+  check(slot_state(dut, 0) == kSlotSealed, "programs: slot 0 sealed by its seal");
+
+  // slot 1: the record, then a seal of 23 bits that the next program brings to 24
+  words = record_to_words(clean[1].record);
+  std::vector<std::tuple<bool, int, uint32_t>> batch;
+  for (size_t w = 0; w < words.size(); w++) batch.push_back({true, kRepairBase + 16 + static_cast<int>(w), words[w]});
+  std::vector<RepairAnswer> answers = repair_requests(bench, batch, outside_at_pins);
+  check(answers.size() == words.size(), "programs: slot 1 record answered");
+  repair_requests(bench, {{true, kRepairBase + 16 + kSealWord, 0x007FFFFFu}}, outside_at_pins);
+  settle();
+  check(slot_state(dut, 1) == kSlotTorn, "programs: a seal of 23 bits leaves slot 1 torn");
+  repair_requests(bench, {{true, kRepairBase + 16 + kSealWord, 0x01000000u}}, outside_at_pins);
+  settle();
+  check(slot_state(dut, 1) == kSlotSealed, "programs: a seal of 24 bits seals slot 1");
+  check(slot_state(dut, 2) == kSlotBlank && slot_state(dut, 3) == kSlotBlank, "programs: slots 2 and 3 blank");
+
+  // the window: requests outside the repair area are answered with an error in order and never reach the pins
+  uint32_t lock_before = otp.mem[kLockWord];
+  answers = repair_requests(bench,
+                            {{false, kRepairBase, 0},
+                             {false, kRepairBase + 16 + kSealWord, 0},
+                             {true, kLockWord, 0xFFFFFFFFu},
+                             {false, kRepairBase - 1, 0},
+                             {false, kRepairBase + 1, 0},
+                             {false, kRepairLast + 1, 0},
+                             {false, 0x00, 0},
+                             {false, kRepairLast, 0}},
+                            outside_at_pins);
+  bool order = answers.size() == 8;
+  if (order) {
+    order = !answers[0].error && answers[0].rdata == otp.mem[kRepairBase] && !answers[1].error &&
+            answers[1].rdata == otp.mem[kRepairBase + 16 + kSealWord] && answers[2].error && answers[3].error &&
+            !answers[4].error && answers[4].rdata == otp.mem[kRepairBase + 1] && answers[5].error && answers[6].error &&
+            !answers[7].error && answers[7].rdata == otp.mem[kRepairLast];
+  }
+  check(order, "window: answers in request order, errors outside the repair area");
+  check(!outside_at_pins, "window: no repair request outside the repair area at the pins");
+  settle();
+  check(otp.mem[kLockWord] == lock_before && !dut.lock_permanent_o, "window: a refused program leaves the lock word");
+  check(!dut.otp_error_o, "window: a refusal is no otp error");
+
+  // a failed program leaves its slot as it was
+  otp.program_error[kRepairBase + 32] = true;
+  answers = repair_requests(bench, {{true, kRepairBase + 32, 0x12345678u}}, outside_at_pins);
+  settle();
+  check(answers.size() == 1 && answers[0].error && slot_state(dut, 2) == kSlotBlank,
+        "programs: a program with an OTP error leaves slot 2 blank");
+  otp.program_error[kRepairBase + 32] = false;
+
+  // the next boot loads the highest sealed slot
+  RepairImage expected;
+  expected.states = {kSlotSealed, kSlotSealed, kSlotBlank, kSlotBlank};
+  expected.chosen = 1;
+  expected.fault = 0;
+  expected.entries = clean[1].entries;
+  bench.otp().power_cut();
+  check(boot(bench), "programs: reboot finished");
+  check(dut.boot_valid_o == 0 && !dut.error_flag_o, "programs: reboot without a key store error");
+  check_repair_outcome(bench, expected, "programs: reboot");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -377,6 +667,8 @@ int main(int argc, char **argv) {
   }
   std::vector<std::pair<std::vector<uint8_t>, std::vector<uint8_t>>> codewords;
   std::vector<Image> images;
+  std::vector<RepairImage> repair_images;
+  std::vector<CleanRecord> clean_records;
   std::string line;
   int unparsed = 0;
   while (std::getline(input, line)) {
@@ -412,12 +704,46 @@ int main(int argc, char **argv) {
         if (image.decoded.back().size() != static_cast<size_t>(32 + 2 * rs_t)) unparsed++;
       }
       images.push_back(image);
+    } else if (kind == "R") {
+      RepairImage image;
+      for (int record = 0; record < kKeyRecords; record++) {
+        std::string text;
+        fields >> text;
+        image.records.push_back(from_hex(text));
+        if (image.records.back().size() != static_cast<size_t>(32 + 2 * rs_t)) unparsed++;
+      }
+      std::string area, states, entries;
+      fields >> area >> states >> image.chosen >> image.fault >> entries;
+      std::vector<uint8_t> bytes = from_hex(area);
+      if (bytes.size() != static_cast<size_t>(4 * kRepairSlots * kSlotWords) || states.size() != kRepairSlots) {
+        unparsed++;
+      } else {
+        for (size_t w = 0; w < bytes.size() / 4; w++) {
+          image.area.push_back(static_cast<uint32_t>(bytes[4 * w]) << 24 | static_cast<uint32_t>(bytes[4 * w + 1]) << 16 |
+                               static_cast<uint32_t>(bytes[4 * w + 2]) << 8 | bytes[4 * w + 3]);
+        }
+        for (char state : states) image.states.push_back(state - '0');
+      }
+      image.entries = from_hex(entries);
+      if (fields.fail() || image.entries.empty()) unparsed++;
+      repair_images.push_back(image);
+    } else if (kind == "P") {
+      CleanRecord record;
+      std::string text, entries;
+      fields >> text >> entries;
+      record.record = from_hex(text);
+      record.entries = from_hex(entries);
+      if (record.record.size() != static_cast<size_t>(32 + 2 * rs_t) || record.entries.empty()) unparsed++;
+      clean_records.push_back(record);
     } else if (!line.empty()) {
       unparsed++;
     }
   }
   check(unparsed == 0, "vector file parsed");
   check(!codewords.empty() && !images.empty(), "vector file has codewords and images");
+  check(!repair_images.empty() && clean_records.size() == 2 && repair_images[0].chosen < 0 &&
+            repair_images[0].states == std::vector<int>(kRepairSlots, kSlotBlank),
+        "vector file has repair images, a blank one first, and two clean records");
 
   Bench bench(rs_t, context.get());
   run_syndromes(bench, codewords);
@@ -431,6 +757,19 @@ int main(int argc, char **argv) {
   }
   std::vector<int64_t> unused(3, 0);
   run_keystore(bench, images, 8, 30, unused);
+
+  for (int latency : {8, 23}) {
+    int64_t worst_decode = 0;
+    int64_t worst_boot = 0;
+    run_repair(bench, repair_images, latency, 0, worst_decode, worst_boot);
+    std::printf("RS_T %d read latency %d: worst slot record decode time %lld cycles (budget %d), "
+                "worst boot to the repair outcome %lld cycles\n",
+                rs_t, latency, static_cast<long long>(worst_decode), kDecodeBudget, static_cast<long long>(worst_boot));
+  }
+  int64_t unused_decode = 0;
+  int64_t unused_boot = 0;
+  run_repair(bench, repair_images, 8, 30, unused_decode, unused_boot);
+  if (!repair_images.empty() && clean_records.size() == 2) run_repair_programs(bench, repair_images[0], clean_records);
 
   check(context->errorCount() == 0, "no assertion failed (" + std::to_string(context->errorCount()) + " failures)");
   std::printf("%d passed, %d failed\n", passed, failed);
