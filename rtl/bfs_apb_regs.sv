@@ -62,8 +62,10 @@ module bfs_apb_regs
   localparam int unsigned CHECK_INDEX_WIDTH = $clog2(CHECK_WORDS);
   localparam int unsigned REG_INDEX_WIDTH = 4;
   localparam int unsigned LC_ADVANCE_BITS = 3;
-  localparam int unsigned SCALAR_WORDS = 4;
-  localparam int unsigned BANK_RANGES = 5;
+  localparam int unsigned SCALAR_WORDS = 5;
+  localparam int unsigned BANK_RANGES = 6;
+  localparam int unsigned RESULT_WORDS = 4;
+  localparam int unsigned LOG_WORDS = 2 * MBIST_LOG_ENTRIES;
 
   // ID: the part name "BFS" in ASCII, then the release as major and minor number
   localparam logic [23:0] ID_PART = 24'h42_46_53;
@@ -98,6 +100,7 @@ module bfs_apb_regs
   logic [CFG_ADDR_WIDTH-1:0] bank_word;
   logic [BANK_RANGES-1:0] bank_hit;
   logic bank_mapped;
+  logic bank_check;
   logic bank_read_only;
   logic byte0;
   logic [APB_LC_CODE_WIDTH-1:0] lc_code;
@@ -144,9 +147,15 @@ module bfs_apb_regs
     return int'(word) >= int'(base) && int'(word) < int'(base) + int'(count);
   endfunction
 
-  assign bank_read_only = in_range(bank_word, CFG_CHECK_VECTOR_BASE, CHECK_WORDS);
+  assign bank_check = in_range(bank_word, CFG_CHECK_VECTOR_BASE, CHECK_WORDS);
+  assign bank_read_only = bank_check || in_range(
+      bank_word, CFG_MBIST_RESULT, RESULT_WORDS
+  ) || in_range(
+      bank_word, CFG_FAIL_LOG_BASE, LOG_WORDS
+  );
   assign bank_hit = {
     in_range(bank_word, CFG_MODE, SCALAR_WORDS),
+    in_range(bank_word, CFG_ELEMENT_BASE, MBIST_ELEMENTS),
     in_range(bank_word, CFG_SEED_BASE, 2 * SEEDS),
     in_range(bank_word, CFG_COUNT_BASE, SEEDS),
     in_range(bank_word, CFG_SIGNATURE_BASE, 2 * SEEDS),
@@ -197,7 +206,7 @@ module bfs_apb_regs
         done: lbist_status_i.done
     };
     fault = '{
-        repair: 1'b0,
+        repair: status_q.repair_fault,
         quiesce_timeout: status_q.quiesce_timeout,
         flush_check: status_q.check_failed_chains,
         entropy: status_q.entropy_alarm,
@@ -219,7 +228,7 @@ module bfs_apb_regs
         REG_FAULT: rdata_d = WORD'(fault);
         default: rdata_d = '0;
       endcase
-    end else if (bank_read_only) begin
+    end else if (bank_check) begin
       rdata_d = check_word;
     end else begin
       rdata_d = bank_read_data_i;

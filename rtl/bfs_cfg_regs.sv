@@ -1,37 +1,47 @@
 module bfs_cfg_regs
   import bfs_pkg::*;
 #(
-    parameter cfg_t CFG = CFG_DEFAULT
+    parameter cfg_t CFG = CFG_DEFAULT,
+    parameter type mbist_status_t = bfs_pkg::mbist_status_t,
+    parameter type repair_status_t = bfs_pkg::repair_status_t,
+    parameter type log_t = bfs_pkg::mbist_log_t
 ) (
-    input  logic                                                  clk,
-    input  logic                                                  rst_n,
+    input  logic                                                         clk,
+    input  logic                                                         rst_n,
     // bank writes, 0 TAP and 1 CPU
-    input  logic      [                1:0]                       write_valid_i,
-    input  logic      [                1:0][  CFG_ADDR_WIDTH-1:0] write_addr_i,
-    input  logic      [                1:0][  CFG_DATA_WIDTH-1:0] write_data_i,
-    input  logic      [                1:0][CFG_DATA_WIDTH/8-1:0] write_strobe_i,
-    output logic      [                1:0]                       write_refused_o,
+    input  logic           [                  1:0]                       write_valid_i,
+    input  logic           [                  1:0][  CFG_ADDR_WIDTH-1:0] write_addr_i,
+    input  logic           [                  1:0][  CFG_DATA_WIDTH-1:0] write_data_i,
+    input  logic           [                  1:0][CFG_DATA_WIDTH/8-1:0] write_strobe_i,
+    output logic           [                  1:0]                       write_refused_o,
     // bank read, data one cycle after the address
-    input  logic                                                  read_bank_i,
-    input  logic      [ CFG_ADDR_WIDTH-1:0]                       read_addr_i,
-    output logic      [ CFG_DATA_WIDTH-1:0]                       read_data_o,
+    input  logic                                                         read_bank_i,
+    input  logic           [   CFG_ADDR_WIDTH-1:0]                       read_addr_i,
+    output logic           [   CFG_DATA_WIDTH-1:0]                       read_data_o,
     // cpu bank read, data in the same cycle
-    input  logic      [ CFG_ADDR_WIDTH-1:0]                       cpu_read_addr_i,
-    output logic      [ CFG_DATA_WIDTH-1:0]                       cpu_read_data_o,
+    input  logic           [   CFG_ADDR_WIDTH-1:0]                       cpu_read_addr_i,
+    output logic           [   CFG_DATA_WIDTH-1:0]                       cpu_read_data_o,
     // transition control
-    input  logic      [                1:0]                       lock_i,
-    input  logic                                                  unlock_i,
-    output logic      [                1:0]                       locked_o,
-    input  logic                                                  commit_i,
-    input  logic                                                  commit_bank_i,
+    input  logic           [                  1:0]                       lock_i,
+    input  logic                                                         unlock_i,
+    output logic           [                  1:0]                       locked_o,
+    input  logic                                                         commit_i,
+    input  logic                                                         commit_bank_i,
     // active copy
-    output scan_cfg_t                                             active_o,
-    output logic      [                1:0]                       bank_flush_slow_o,
-    output logic      [CFG.LBIST_SEEDS-1:0][      PRPG_WIDTH-1:0] lbist_seed_o,
-    output logic      [CFG.LBIST_SEEDS-1:0][SEED_COUNT_WIDTH-1:0] lbist_count_o,
-    output logic      [CFG.LBIST_SEEDS-1:0][      MISR_WIDTH-1:0] lbist_signature_o,
-    output logic      [ CFG.NUM_CHAINS-1:0]                       lbist_mask_o,
-    output logic                                                  lbist_table_ok_o
+    output scan_cfg_t                                                    active_o,
+    output logic           [                  1:0]                       bank_flush_slow_o,
+    output logic           [  CFG.LBIST_SEEDS-1:0][      PRPG_WIDTH-1:0] lbist_seed_o,
+    output logic           [  CFG.LBIST_SEEDS-1:0][SEED_COUNT_WIDTH-1:0] lbist_count_o,
+    output logic           [  CFG.LBIST_SEEDS-1:0][      MISR_WIDTH-1:0] lbist_signature_o,
+    output logic           [   CFG.NUM_CHAINS-1:0]                       lbist_mask_o,
+    output logic                                                         lbist_table_ok_o,
+    output mbist_cfg_t                                                   mbist_cfg_o,
+    output mbist_element_t [   MBIST_ELEMENTS-1:0]                       mbist_table_o,
+    output logic                                                         mbist_table_ok_o,
+    // memory BIST results, read only in both read paths
+    input  mbist_status_t                                                mbist_status_i,
+    input  repair_status_t                                               repair_status_i,
+    input  log_t           [MBIST_LOG_ENTRIES-1:0]                       mbist_log_i
 );
 
   localparam int unsigned BANKS = 2;
@@ -41,6 +51,8 @@ module bfs_cfg_regs
 
   typedef struct packed {
     scan_cfg_t scan;
+    mbist_cfg_t mbist;
+    mbist_element_t [MBIST_ELEMENTS-1:0] element;
     logic [SEEDS-1:0][PRPG_WIDTH-1:0] seed;
     logic [SEEDS-1:0][SEED_COUNT_WIDTH-1:0] count;
     logic [SEEDS-1:0][MISR_WIDTH-1:0] signature;
@@ -58,7 +70,7 @@ module bfs_cfg_regs
       lbist_seeds: LBIST_SEEDS_WIDTH'(1)
   };
 
-  localparam bank_t BANK_RESET = '{scan: SCAN_RESET, default: '0};
+  localparam bank_t BANK_RESET = '{scan: SCAN_RESET, mbist: '0, element: '0, default: '0};
 
   bank_t [BANKS-1:0] bank_q;
   bank_t active_q;
@@ -89,6 +101,26 @@ module bfs_cfg_regs
     return {8'd0, scan.quiesce_limit, 4'd0, scan.group_gap, 4'd0, scan.dead_cycles};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // memory BIST words keep their fields only, and no mask bit of a memory that is not there
+  localparam logic [MAX_MEMS-1:0] MEMORY_MASK = MAX_MEMS'((1 << CFG.NUM_MEMS) - 1);
+
+  function automatic mbist_cfg_t mbist_fields(logic [WORD-1:0] word);
+    mbist_cfg_t fields;
+    fields = mbist_cfg_t'(word);
+    fields.reserved_high = '0;
+    fields.reserved = '0;
+    fields.reserved_low = '0;
+    fields.memories = fields.memories & MEMORY_MASK;
+    return fields;
+  endfunction
+
+  function automatic mbist_element_t element_fields(logic [WORD-1:0] word);
+    mbist_element_t fields;
+    fields = mbist_element_t'(word);
+    fields.reserved = '0;
+    return fields;
+  endfunction
 
   // one word written into a bank image; each target merges with its own old
   // value, so the strobes add no read mux to the write path
@@ -121,7 +153,12 @@ module bfs_cfg_regs
         word = merge(WORD'(bank.scan.lbist_seeds), data, strobe);
         next.scan.lbist_seeds = word[LBIST_SEEDS_WIDTH-1:0];
       end
+      CFG_MBIST: next.mbist = mbist_fields(merge(WORD'(bank.mbist), data, strobe));
       default: begin
+        for (int unsigned e = 0; e < MBIST_ELEMENTS; e++) begin
+          if (addr == CFG_ELEMENT_BASE + CFG_ADDR_WIDTH'(e))
+            next.element[e] = element_fields(merge(WORD'(bank.element[e]), data, strobe));
+        end
         for (int unsigned i = 0; i < SEEDS; i++) begin
           if (addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i))
             next.seed[i][31:0] = merge(bank.seed[i][31:0], data, strobe);
@@ -154,6 +191,10 @@ module bfs_cfg_regs
     data |= scan_word(bank.scan) & {WORD{addr == CFG_SCAN}};
     data |= timing_word(bank.scan) & {WORD{addr == CFG_TIMING}};
     data |= WORD'(bank.scan.lbist_seeds) & {WORD{addr == CFG_LBIST}};
+    data |= WORD'(bank.mbist) & {WORD{addr == CFG_MBIST}};
+    for (int unsigned e = 0; e < MBIST_ELEMENTS; e++) begin
+      data |= WORD'(bank.element[e]) & {WORD{addr == CFG_ELEMENT_BASE + CFG_ADDR_WIDTH'(e)}};
+    end
     for (int unsigned i = 0; i < SEEDS; i++) begin
       data |= bank.seed[i][31:0] & {WORD{addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i)}};
       data |= bank.seed[i][63:32] & {WORD{addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i + 1)}};
@@ -252,26 +293,126 @@ module bfs_cfg_regs
     end
   end
 
+  // memory BIST word check of the locked bank, in two stages
+  localparam logic [3:0] ELEMENT_COUNT_MAX = 4'(MBIST_ELEMENTS);
+  localparam logic [2:0] OP_COUNT_MAX = 3'(MBIST_ELEMENT_OPS);
+
+  // the check reads the masks, the algorithm and the element count
+  /* verilator lint_off UNUSEDSIGNAL */
+  mbist_cfg_t check_mbist;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic check_masks_ok_q;
+  logic check_programmed_q;
+  logic check_count_ok_q;
+  logic [MBIST_ELEMENTS-1:0] check_element_ok_q;
+  logic mbist_table_ok_q;
+  logic active_mbist_ok_q;
+
+  assign check_mbist = bank_q[table_bank].mbist;
+
+  // element 0 must write before any read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic element_reads(mbist_element_t element);
+    logic reads;
+    reads = 1'b0;
+    for (int unsigned k = 0; k < MBIST_ELEMENT_OPS; k++) begin
+      if (3'(k) < element.op_count && element.ops[k] inside {MARCH_R0, MARCH_R1}) reads = 1'b1;
+    end
+    return reads;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_masks_ok_q   <= 1'b0;
+      check_programmed_q <= 1'b0;
+      check_count_ok_q   <= 1'b0;
+      check_element_ok_q <= '0;
+      mbist_table_ok_q   <= 1'b0;
+    end else begin
+      check_masks_ok_q <= check_mbist.backgrounds != '0 && check_mbist.memories != '0;
+      check_programmed_q <= check_mbist.algorithm == ALGO_PROGRAMMED;
+      check_count_ok_q <= check_mbist.element_count != '0 &&
+          check_mbist.element_count <= ELEMENT_COUNT_MAX;
+      for (int unsigned e = 0; e < MBIST_ELEMENTS; e++) begin
+        check_element_ok_q[e] <= 4'(e) >= check_mbist.element_count ||
+            (bank_q[table_bank].element[e].op_count != '0 &&
+             bank_q[table_bank].element[e].op_count <= OP_COUNT_MAX &&
+             (e != 0 || !element_reads(bank_q[table_bank].element[e])));
+      end
+
+      mbist_table_ok_q <= check_masks_ok_q &&
+          (!check_programmed_q || (check_count_ok_q && &check_element_ok_q));
+    end
+  end
+
   // active copy, loaded only at a commit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= BANK_RESET;
       active_table_ok_q <= 1'b0;
+      active_mbist_ok_q <= 1'b0;
     end else if (commit_i) begin
       active_q <= bank_q[commit_bank_i];
       active_table_ok_q <= table_ok_q;
+      active_mbist_ok_q <= mbist_table_ok_q;
     end
   end
+
+  // result words at 0xC0 and fail log at 0xD0, indexed by the low address bits like the check
+  // vector, so that they sit beside the bank select rather than in series with it
+  localparam int unsigned RESULT_WORDS = 4;
+  localparam int unsigned LOG_WORDS = 2 * MBIST_LOG_ENTRIES;
+
+  logic [RESULT_WORDS-1:0][WORD-1:0] result_words;
+  logic [LOG_WORDS-1:0][WORD-1:0] log_words;
+  mbist_outcome_e [MAX_MEMS-1:0] outcome;
+
+  always_comb begin
+    outcome = mbist_status_i.outcome;
+    for (int unsigned m = CFG.NUM_MEMS; m < MAX_MEMS; m++) outcome[m] = OUTCOME_NONE;
+    result_words[0] = {
+      20'd0,
+      mbist_status_i.log_count,
+      4'd0,
+      mbist_status_i.config_error,
+      mbist_status_i.running,
+      mbist_status_i.pass,
+      mbist_status_i.done
+    };
+    result_words[1] = WORD'(outcome);
+    result_words[2] = WORD'(mbist_status_i.fail_count);
+    result_words[3] = WORD'(repair_status_i);
+    for (int unsigned e = 0; e < MBIST_LOG_ENTRIES; e++) begin
+      log_words[2*e]   = mbist_log_i[e][WORD-1:0] & {WORD{4'(e) < mbist_status_i.log_count}};
+      log_words[2*e+1] = mbist_log_i[e][2*WORD-1:WORD] & {WORD{4'(e) < mbist_status_i.log_count}};
+    end
+  end
+
+  function automatic logic [WORD-1:0] result_word(logic [CFG_ADDR_WIDTH-1:0] addr,
+                                                  logic [RESULT_WORDS-1:0][WORD-1:0] results,
+                                                  logic [LOG_WORDS-1:0][WORD-1:0] log);
+    logic result_hit;
+    logic log_hit;
+    result_hit = addr[CFG_ADDR_WIDTH-1:2] == CFG_MBIST_RESULT[CFG_ADDR_WIDTH-1:2];
+    log_hit = addr[CFG_ADDR_WIDTH-1:4] == CFG_FAIL_LOG_BASE[CFG_ADDR_WIDTH-1:4];
+    return (results[addr[1:0]] & {WORD{result_hit}}) | (log[addr[3:0]] & {WORD{log_hit}});
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_data_o <= '0;
     end else begin
-      read_data_o <= read_word(bank_q[read_bank_i], read_addr_i);
+      read_data_o <= read_word(bank_q[read_bank_i], read_addr_i) |
+          result_word(read_addr_i, result_words, log_words);
     end
   end
 
-  assign cpu_read_data_o = read_word(bank_q[1], cpu_read_addr_i);
+  assign cpu_read_data_o = read_word(
+      bank_q[1], cpu_read_addr_i
+  ) | result_word(
+      cpu_read_addr_i, result_words, log_words
+  );
 
   assign locked_o = locked_q;
   assign active_o = active_q.scan;
@@ -285,6 +426,9 @@ module bfs_cfg_regs
   assign lbist_signature_o = active_q.signature;
   assign lbist_mask_o = active_q.mask;
   assign lbist_table_ok_o = active_table_ok_q;
+  assign mbist_cfg_o = active_q.mbist;
+  assign mbist_table_o = active_q.element;
+  assign mbist_table_ok_o = active_mbist_ok_q;
 
 `ifndef SYNTHESIS
   // disable iff is not a synchronous use of the reset

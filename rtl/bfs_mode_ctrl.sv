@@ -8,7 +8,9 @@ module bfs_mode_ctrl
     parameter type keystore_status_t = bfs_pkg::keystore_status_t,
     parameter type trans_rsp_t = bfs_pkg::trans_rsp_t,
     parameter type cpu_req_t = bfs_pkg::trans_req_t,
-    parameter type lbist_status_t = bfs_pkg::lbist_status_t
+    parameter type lbist_status_t = bfs_pkg::lbist_status_t,
+    parameter type mbist_status_t = bfs_pkg::mbist_status_t,
+    parameter type repair_status_t = bfs_pkg::repair_status_t
 ) (
     input  logic                                  clk,
     // the assertions read this reset in disable iff only
@@ -57,6 +59,11 @@ module bfs_mode_ctrl
     input  logic             [CFG.NUM_CHAINS-1:0] check_vector_i,
     input  mode_e                                 active_mode_i,
     input  lbist_status_t                         lbist_status_i,
+    // memory BIST flags of the status word; outcome, count and the slot fields are read elsewhere
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mbist_status_t                         mbist_status_i,
+    input  repair_status_t                        repair_status_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                  sys_ready_o,
     output logic                                  alarm_o,
     output logic                                  grant_o,
@@ -545,7 +552,8 @@ module bfs_mode_ctrl
       check_any_q <= |check_vector_i;
       if (otp_error_i || auth_status_i.otp_error) otp_error_q <= 1'b1;
       if (keystore_status_i.error || otp_error_i || auth_status_i.otp_error ||
-          auth_status_i.entropy_alarm || check_failed_i || auth_status_i.lock_permanent) begin
+          auth_status_i.entropy_alarm || check_failed_i || auth_status_i.lock_permanent ||
+          repair_status_i.fault) begin
         alarm_q <= 1'b1;
       end
     end
@@ -591,6 +599,13 @@ module bfs_mode_ctrl
     snapshot_current.status.lbist_pass = lbist_status_i.pass;
     snapshot_current.status.lbist_first_fail = lbist_status_i.first_fail;
     snapshot_current.status.lbist_config_error = lbist_status_i.config_error;
+    snapshot_current.status.mbist_running = mbist_status_i.running;
+    snapshot_current.status.mbist_done = mbist_status_i.done;
+    snapshot_current.status.mbist_pass = mbist_status_i.pass;
+    snapshot_current.status.mbist_config_error = mbist_status_i.config_error;
+    snapshot_current.status.repair_dirty = repair_status_i.dirty;
+    snapshot_current.status.repair_programming = repair_status_i.programming;
+    snapshot_current.status.repair_fault = repair_status_i.fault;
     snapshot_current.nonce = auth_status_i.nonce;
     snapshot_current.device_id = keystore_status_i.device_id;
     snapshot_current.nonce_level = auth_status_i.nonce_level;

@@ -454,6 +454,8 @@ module bfs_top
       .check_vector_i     (check_vector),
       .active_mode_i      (scan_ctrl.mode),
       .lbist_status_i     (lbist_status),
+      .mbist_status_i     ('0),
+      .repair_status_i    ('0),
       .sys_ready_o        (sys_ready),
       .alarm_o            (alarm_o),
       .grant_o            (grant),
@@ -508,7 +510,13 @@ module bfs_top
       .lbist_count_o    (lbist_count),
       .lbist_signature_o(lbist_signature),
       .lbist_mask_o     (lbist_mask),
-      .lbist_table_ok_o (lbist_table_ok)
+      .lbist_table_ok_o (lbist_table_ok),
+      .mbist_cfg_o      (),
+      .mbist_table_o    (),
+      .mbist_table_ok_o (),
+      .mbist_status_i   ('0),
+      .repair_status_i  ('0),
+      .mbist_log_i      ('0)
   );
 
   bfs_transition_seq #(
@@ -538,6 +546,10 @@ module bfs_top
       .check_vector_i   (check_vector),
       .lbist_table_ok_i (lbist_table_ok),
       .lbist_done_i     (lbist_done),
+      .mbist_table_ok_i (1'b0),
+      .mbist_done_i     (1'b0),
+      .mbist_boundary_i (1'b0),
+      .repair_loaded_i  (1'b1),
       .key_stage_o      (key_stage),
       .key_commit_o     (key_commit),
       .key_drop_o       (key_drop)
@@ -611,6 +623,12 @@ module bfs_top
       .core_clock_enable_o(core_clock_enable)
   );
 
+  // a refused table belongs to the mode just committed
+  logic lbist_table_refused;
+
+  assign lbist_table_refused = trans_rsp_valid && trans_rsp.result == TRANS_TABLE_REFUSED &&
+      active_cfg.mode == MODE_LBIST;
+
   // lbist engine
   bfs_lbist #(
       .CFG(CFG)
@@ -627,7 +645,7 @@ module bfs_top
       .tick_i         (lbist_tick),
       .chains_o       (lbist_chains),
       .fold_i         (fold_chains),
-      .table_refused_i(trans_rsp_valid && trans_rsp.result == TRANS_TABLE_REFUSED),
+      .table_refused_i(lbist_table_refused),
       .done_o         (lbist_done),
       .status_o       (lbist_status)
   );

@@ -41,6 +41,11 @@ module bfs_transition_seq
     // lbist run
     input  logic                            lbist_table_ok_i,
     input  logic                            lbist_done_i,
+    // memory BIST run and the boot load of the repair chain
+    input  logic                            mbist_table_ok_i,
+    input  logic                            mbist_done_i,
+    input  logic                            mbist_boundary_i,
+    input  logic                            repair_loaded_i,
     // keystream staging
     output logic                            key_stage_o,
     output logic                            key_commit_o,
@@ -94,6 +99,7 @@ module bfs_transition_seq
   level_e level_q, level_d;
   mode_e mode_q, mode_d;
   logic any_check_q;
+  logic mbist_stopped;
 
   logic accept;
   logic abort;
@@ -223,7 +229,8 @@ module bfs_transition_seq
           state_d = ST_BOUNDARY;
           count_d = '0;
           if (!enter) target_open_d = 1'b0;
-        end else if (lbist_done_i && mode_q == MODE_LBIST) begin
+        end else if ((lbist_done_i && mode_q == MODE_LBIST) ||
+                     (mbist_done_i && mode_q == MODE_MBIST)) begin
           // a finished run leaves through the exit flush of its own
           state_d = ST_BOUNDARY;
           count_d = '0;
@@ -235,7 +242,8 @@ module bfs_transition_seq
         if (count_q < BOUNDARY_SETTLE) count_d = count_q + 1'b1;
         if (abort) begin
           state_d = ST_STOP;
-        end else if (count_q >= BOUNDARY_SETTLE && scan_stat_i.idle) begin
+        end else if (mode_q == MODE_MBIST ? mbist_stopped :
+                     (count_q >= BOUNDARY_SETTLE && scan_stat_i.idle)) begin
           state_d = ST_DEAD;
           count_d = '0;
         end
@@ -274,9 +282,11 @@ module bfs_transition_seq
         end
       end
 
+      // the boot check waits at its last step for the boot load of the repair chain, so that
+      // quiesce_req falls only once the memories hold their repair
       ST_CHECK: begin
-        count_d = count_q + 1'b1;
-        if (count_q == CHECK_WAIT) begin
+        if (count_q != CHECK_WAIT) count_d = count_q + 1'b1;
+        if (count_q == CHECK_WAIT && (!booting_q || repair_loaded_i)) begin
           booting_d = 1'b0;
           if (booting_q) boot_done_d = 1'b1;
           check_failed_d = any_check_q;
@@ -331,7 +341,8 @@ module bfs_transition_seq
           rsp_valid_d   = 1'b1;
           if (mode_allowed(
                   active_i.mode, owner_q, level_q
-              ) && (active_i.mode != MODE_LBIST || lbist_table_ok_i)) begin
+              ) && (active_i.mode != MODE_LBIST || lbist_table_ok_i) &&
+                  (active_i.mode != MODE_MBIST || mbist_table_ok_i)) begin
             state_d = ST_SESSION;
             mode_d = active_i.mode;
             rsp_result_d = TRANS_OPENED;
@@ -359,6 +370,10 @@ module bfs_transition_seq
     endcase
   end
 
+  // The memory BIST engine ends its session at once when run falls, so run stays high through
+  // the boundary wait and falls after the engine's element or record boundary, or its done.
+  assign mbist_stopped = mbist_boundary_i || mbist_done_i;
+
   // the sequencer sees the grant level already capped by the lifecycle
   function automatic logic mode_allowed(mode_e mode, owner_e owner, level_e level);
     logic tap_level_1;
@@ -368,7 +383,7 @@ module bfs_transition_seq
         (level == LEVEL_LBIST || level == LEVEL_COMPRESSED || level == LEVEL_FULL);
     tap_level_2 = (owner == OWNER_TAP) && (level == LEVEL_COMPRESSED || level == LEVEL_FULL);
     tap_level_3 = (owner == OWNER_TAP) && (level == LEVEL_FULL);
-    if (mode == MODE_LBIST) return tap_level_1 || (owner == OWNER_CPU);
+    if (mode == MODE_LBIST || mode == MODE_MBIST) return tap_level_1 || (owner == OWNER_CPU);
     if (mode == MODE_COMPRESSED) return tap_level_2;
     if (mode == MODE_FULL) return tap_level_3;
     return 1'b0;
@@ -388,6 +403,8 @@ module bfs_transition_seq
       ST_BOUNDARY: begin
         ctrl_d.scan_enable = 1'b1;
         ctrl_d.open = scan_ctrl_o.open;
+        ctrl_d.run = (mode_d == MODE_MBIST);
+        ctrl_d.hold = (mode_d == MODE_MBIST);
       end
       ST_STOP: begin
         ctrl_d.stop = 1'b1;
@@ -409,10 +426,12 @@ module bfs_transition_seq
         ctrl_d.scan_enable = 1'b1;
         ctrl_d.hold = 1'b1;
       end
+      // memory BIST keeps the core clocks off and the pins closed
       ST_SESSION: begin
         ctrl_d.scan_enable = 1'b1;
         ctrl_d.run = 1'b1;
-        ctrl_d.open = (mode_d != MODE_LBIST);
+        ctrl_d.open = !(mode_d inside {MODE_LBIST, MODE_MBIST});
+        ctrl_d.hold = (mode_d == MODE_MBIST);
       end
       ST_HELD: ctrl_d.hold = 1'b1;
       default: ctrl_d.hold = 1'b1;
@@ -573,6 +592,23 @@ module bfs_transition_seq
   lbist_closed_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       scan_ctrl_o.mode == MODE_LBIST |-> !scan_ctrl_o.open);
+
+  // a memory BIST run keeps the pins closed and the core clocks off
+  mbist_closed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_ctrl_o.mode == MODE_MBIST |-> !scan_ctrl_o.open);
+
+  mbist_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_ctrl_o.mode == MODE_MBIST && scan_ctrl_o.run |-> scan_ctrl_o.hold && scan_ctrl_o.scan_enable);
+
+  // sys_ready and the first fall of quiesce_req wait for the repair chain
+  boot_after_repair_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      boot_done_o
+  ) |-> $past(
+      repair_loaded_i
+  ));
 
   held_closed_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -45,6 +45,7 @@
 #define BFS_FAULT_ENTROPY       (1u << 2)
 #define BFS_FAULT_FLUSH_CHECK   (1u << 3)
 #define BFS_FAULT_QUIESCE       (1u << 4)
+#define BFS_FAULT_REPAIR        (1u << 5)
 
 /* status word, STATUS_HI holds bits 63:32 */
 #define BFS_STATUS_SYS_READY           0
@@ -88,17 +89,33 @@
 #define BFS_STATUS_LBIST_FIRST_FAIL_SHIFT 46
 #define BFS_STATUS_LBIST_FIRST_FAIL_WIDTH 4
 #define BFS_STATUS_LBIST_CONFIG_ERROR  50
+#define BFS_STATUS_MBIST_RUNNING       51
+#define BFS_STATUS_MBIST_DONE          52
+#define BFS_STATUS_MBIST_PASS          53
+#define BFS_STATUS_MBIST_CONFIG_ERROR  54
+#define BFS_STATUS_REPAIR_DIRTY        55
+#define BFS_STATUS_REPAIR_PROGRAMMING  56
+#define BFS_STATUS_REPAIR_FAULT        57
 
 /* configuration bank words, byte address BFS_BANK_OFFSET + 4 * word */
 #define BFS_CFG_MODE            0x00u
 #define BFS_CFG_SCAN            0x01u
 #define BFS_CFG_TIMING          0x02u
 #define BFS_CFG_LBIST           0x03u
+#define BFS_CFG_MBIST           0x04u
+#define BFS_CFG_ELEMENT(e)      (0x08u + (e))
 #define BFS_CFG_SEED(i)         (0x10u + 2u * (i))
 #define BFS_CFG_COUNT(i)        (0x30u + (i))
 #define BFS_CFG_SIGNATURE(i)    (0x40u + 2u * (i))
 #define BFS_CFG_LBIST_MASK(w)   (0x60u + (w))
 #define BFS_CFG_CHECK_VECTOR(w) (0xE0u + (w))
+
+/* memory BIST results, read only; entry e of the fail log is two words, address word first */
+#define BFS_CFG_MBIST_RESULT     0xC0u
+#define BFS_CFG_MBIST_OUTCOME    0xC1u
+#define BFS_CFG_MBIST_FAIL_COUNT 0xC2u
+#define BFS_CFG_REPAIR_STATUS    0xC3u
+#define BFS_CFG_FAIL_LOG(e)      (0xD0u + 2u * (e))
 
 /* fields of the bank words */
 #define BFS_CFG_MODE_MODE_SHIFT          0u
@@ -117,12 +134,99 @@
 #define BFS_CFG_LBIST_SEEDS_SHIFT        0u
 #define BFS_CFG_LBIST_SEEDS_WIDTH        5u
 #define BFS_CFG_COUNT_WIDTH              21u
+#define BFS_CFG_MBIST_ALGORITHM_SHIFT    0u
+#define BFS_CFG_MBIST_ALGORITHM_WIDTH    2u
+#define BFS_CFG_MBIST_BACKGROUNDS_SHIFT  4u
+#define BFS_CFG_MBIST_BACKGROUNDS_WIDTH  4u
+#define BFS_CFG_MBIST_MEMORIES_SHIFT     8u
+#define BFS_CFG_MBIST_MEMORIES_WIDTH     8u
+#define BFS_CFG_MBIST_REPAIR_ENABLE      (1u << 16)
+#define BFS_CFG_MBIST_PROGRAM_ENABLE     (1u << 17)
+#define BFS_CFG_MBIST_ELEMENTS_SHIFT     24u
+#define BFS_CFG_MBIST_ELEMENTS_WIDTH     4u
+#define BFS_CFG_ELEMENT_OP_COUNT_SHIFT   0u
+#define BFS_CFG_ELEMENT_OP_COUNT_WIDTH   3u
+#define BFS_CFG_ELEMENT_DOWN             (1u << 3)
+#define BFS_CFG_ELEMENT_OP_SHIFT(k)      (4u + 2u * (k))
+#define BFS_CFG_ELEMENT_OP_WIDTH         2u
+
+/* fields of the memory BIST result words */
+#define BFS_MBIST_RESULT_DONE            (1u << 0)
+#define BFS_MBIST_RESULT_PASS            (1u << 1)
+#define BFS_MBIST_RESULT_RUNNING         (1u << 2)
+#define BFS_MBIST_RESULT_CONFIG_ERROR    (1u << 3)
+#define BFS_MBIST_RESULT_LOG_SHIFT       8u
+#define BFS_MBIST_RESULT_LOG_WIDTH       4u
+#define BFS_MBIST_OUTCOME_SHIFT(m)       (2u * (m))
+#define BFS_MBIST_OUTCOME_WIDTH          2u
+#define BFS_MBIST_FAIL_COUNT_WIDTH       16u
+#define BFS_REPAIR_PROGRAM_SHIFT         0u
+#define BFS_REPAIR_PROGRAM_WIDTH         3u
+#define BFS_REPAIR_DIRTY                 (1u << 4)
+#define BFS_REPAIR_PROGRAMMING           (1u << 5)
+#define BFS_REPAIR_FAULT                 (1u << 6)
+#define BFS_REPAIR_BOOT_LOADED           (1u << 7)
+#define BFS_REPAIR_BOOT_SLOT_SHIFT       8u
+#define BFS_REPAIR_BOOT_SLOT_WIDTH       2u
+#define BFS_REPAIR_SLOT_SHIFT(s)         (16u + 2u * (s))
+#define BFS_REPAIR_SLOT_WIDTH            2u
+#define BFS_FAIL_LOG_ADDR_SHIFT          0u
+#define BFS_FAIL_LOG_ADDR_WIDTH          16u
+#define BFS_FAIL_LOG_MEMORY_SHIFT        16u
+#define BFS_FAIL_LOG_MEMORY_WIDTH        3u
+#define BFS_FAIL_LOG_ELEMENT_SHIFT       20u
+#define BFS_FAIL_LOG_ELEMENT_WIDTH       3u
+#define BFS_FAIL_LOG_OPERATION_SHIFT     24u
+#define BFS_FAIL_LOG_OPERATION_WIDTH     3u
+#define BFS_FAIL_LOG_INVERT              (1u << 27)
+#define BFS_FAIL_LOG_BACKGROUND_SHIFT    28u
+#define BFS_FAIL_LOG_BACKGROUND_WIDTH    2u
+#define BFS_FAIL_LOG_BIT_SHIFT           0u
+#define BFS_FAIL_LOG_BIT_WIDTH           6u
+#define BFS_FAIL_LOG_MULTI               (1u << 8)
+#define BFS_FAIL_LOG_ROUND_SHIFT         12u
+#define BFS_FAIL_LOG_ROUND_WIDTH         2u
+#define BFS_FAIL_LOG_VERIFY              (1u << 14)
 
 #define BFS_MODE_MISSION        0u
 #define BFS_MODE_LOCKED         1u
 #define BFS_MODE_LBIST          2u
 #define BFS_MODE_COMPRESSED     3u
 #define BFS_MODE_FULL           4u
+#define BFS_MODE_MBIST          5u
+
+#define BFS_ALGO_MATS_PLUS      0u
+#define BFS_ALGO_MARCH_C_MINUS  1u
+#define BFS_ALGO_MARCH_SS       2u
+#define BFS_ALGO_PROGRAMMED     3u
+
+#define BFS_MARCH_W0            0u
+#define BFS_MARCH_W1            1u
+#define BFS_MARCH_R0            2u
+#define BFS_MARCH_R1            3u
+
+#define BFS_BACKGROUND_SOLID    0u
+#define BFS_BACKGROUND_CHECKER  1u
+#define BFS_BACKGROUND_ROWS     2u
+#define BFS_BACKGROUND_COLUMNS  3u
+
+#define BFS_OUTCOME_NONE        0u
+#define BFS_OUTCOME_PASS        1u
+#define BFS_OUTCOME_REPAIRED    2u
+#define BFS_OUTCOME_FAIL        3u
+
+#define BFS_PROGRAM_NONE        0u
+#define BFS_PROGRAM_DONE        1u
+#define BFS_PROGRAM_NOTHING     2u
+#define BFS_PROGRAM_NO_SLOT     3u
+#define BFS_PROGRAM_MISMATCH    4u
+#define BFS_PROGRAM_OTP_ERROR   5u
+#define BFS_PROGRAM_REFUSED     6u
+#define BFS_PROGRAM_ABORTED     7u
+
+#define BFS_SLOT_BLANK          0u
+#define BFS_SLOT_SEALED         1u
+#define BFS_SLOT_TORN           2u
 
 #define BFS_LC_MANUFACTURING    0u
 #define BFS_LC_PERSONALIZED     1u

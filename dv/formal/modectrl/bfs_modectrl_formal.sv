@@ -128,6 +128,8 @@ module bfs_modectrl_formal
       .check_vector_i     ('0),
       .active_mode_i      (active_mode_i),
       .lbist_status_i     (lbist_status_i),
+      .mbist_status_i     ('0),
+      .repair_status_i    ('0),
       .sys_ready_o        (),
       .alarm_o            (),
       .grant_o            (grant),
@@ -163,7 +165,13 @@ module bfs_modectrl_formal
       .lbist_count_o    (),
       .lbist_signature_o(),
       .lbist_mask_o     (),
-      .lbist_table_ok_o ()
+      .lbist_table_ok_o (),
+      .mbist_cfg_o      (),
+      .mbist_table_o    (),
+      .mbist_table_ok_o (),
+      .mbist_status_i   ('0),
+      .repair_status_i  ('0),
+      .mbist_log_i      ('0)
   );
 
   // reset at the start

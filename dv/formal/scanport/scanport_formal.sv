@@ -94,6 +94,11 @@ module bfs_scanport_formal
       .check_vector_i   (check_vector),
       .lbist_table_ok_i (lbist_table_ok_i),
       .lbist_done_i     (lbist_done_i),
+      // memory BIST is never committed here, and the repair chain is loaded at once
+      .mbist_table_ok_i (1'b0),
+      .mbist_done_i     (1'b0),
+      .mbist_boundary_i (1'b0),
+      .repair_loaded_i  (1'b1),
       .key_stage_o      (key_stage),
       .key_commit_o     (key_commit),
       .key_drop_o       (key_drop)

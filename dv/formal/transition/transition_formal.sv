@@ -9,7 +9,11 @@ module bfs_transition_formal (
     input bfs_pkg::scan_stat_t       scan_stat_i,
     input logic                [7:0] check_vector_i,
     input logic                      lbist_table_ok_i,
-    input logic                      lbist_done_i
+    input logic                      lbist_done_i,
+    input logic                      mbist_table_ok_i,
+    input logic                      mbist_done_i,
+    input logic                      mbist_boundary_i,
+    input logic                      repair_loaded_i
 );
 
   import bfs_pkg::*;
@@ -81,6 +85,10 @@ module bfs_transition_formal (
       .check_vector_i   (check_vector_i),
       .lbist_table_ok_i (lbist_table_ok_i),
       .lbist_done_i     (lbist_done_i),
+      .mbist_table_ok_i (mbist_table_ok_i),
+      .mbist_done_i     (mbist_done_i),
+      .mbist_boundary_i (mbist_boundary_i),
+      .repair_loaded_i  (repair_loaded_i),
       .key_stage_o      (key_stage),
       .key_commit_o     (key_commit),
       .key_drop_o       (key_drop)
@@ -150,6 +158,14 @@ module bfs_transition_formal (
 
   lbist_closed_a :
   assert property (@(posedge clk) !rst_n || scan_ctrl.mode != MODE_LBIST || !scan_ctrl.open);
+
+  // a memory BIST run keeps the pins closed and the core clocks off
+  mbist_closed_a :
+  assert property (@(posedge clk) !rst_n || scan_ctrl.mode != MODE_MBIST || !scan_ctrl.open);
+
+  mbist_hold_a :
+  assert property (@(posedge clk) !rst_n || scan_ctrl.mode != MODE_MBIST || !scan_ctrl.run ||
+                   (scan_ctrl.hold && scan_ctrl.scan_enable));
 
   logic unused_outputs;
   assign unused_outputs = ^{trans_rsp_valid, trans_rsp, busy, boot_done, check_failed, bank_lock,

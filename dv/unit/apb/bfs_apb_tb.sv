@@ -26,6 +26,10 @@ module bfs_apb_tb
     input  logic         otp_error,
     input  logic         alarm,
     input  logic [255:0] check_vector,
+    // memory BIST results as the engine and the repair controller show them
+    input  logic [ 39:0] mbist_status,
+    input  logic [ 31:0] repair_status,
+    input  logic [511:0] mbist_log,
     // transition sequencer stand-in for the cpu bank lock
     input  logic         bank_lock,
     input  logic         bank_unlock,
@@ -169,7 +173,14 @@ module bfs_apb_tb
       .lbist_seed_o     (),
       .lbist_count_o    (),
       .lbist_signature_o(),
-      .lbist_mask_o     ()
+      .lbist_mask_o     (),
+      .lbist_table_ok_o (),
+      .mbist_cfg_o      (),
+      .mbist_table_o    (),
+      .mbist_table_ok_o (),
+      .mbist_status_i   (mbist_status_t'(mbist_status)),
+      .repair_status_i  (repair_status_t'(repair_status)),
+      .mbist_log_i      (mbist_log)
   );
 
   assign bank_locked   = locked[1];

@@ -269,7 +269,14 @@ int main(int argc, char** argv) {
         {true, 0x024, 0, true},                    {false, 0x3FC, 0, true},
         {false, 0x002, 0, true},                   {true, BFS_IRQ_ENABLE_OFFSET + 1, 0, true},
         {false, 0x7C0, 0, true},                   {false, 0x800, 0, true},
-        {false, 0xFFC, 0, true},                   {false, bfs_cfg_address(0x04), 0, true},
+        {false, 0xFFC, 0, true},                   {false, bfs_cfg_address(0x05), 0, true},
+        {false, bfs_cfg_address(0x07), 0, true},   {false, bfs_cfg_address(0x04), 0, false},
+        {false, bfs_cfg_address(0x0F), 0, false},  {false, bfs_cfg_address(0xBF), 0, true},
+        {false, bfs_cfg_address(0xC0), 0, false},  {false, bfs_cfg_address(0xC3), 0, false},
+        {false, bfs_cfg_address(0xC4), 0, true},   {false, bfs_cfg_address(0xCF), 0, true},
+        {false, bfs_cfg_address(0xD0), 0, false},  {false, bfs_cfg_address(0xDF), 0, false},
+        {true, bfs_cfg_address(0xC0), 0, true},    {true, bfs_cfg_address(0xC3), 0, true},
+        {true, bfs_cfg_address(0xD0), 0, true},    {true, bfs_cfg_address(0xDF), 0, true},
         {false, bfs_cfg_address(0x70), 0, true},   {false, bfs_cfg_address(0xE8), 0, true},
         {true, bfs_cfg_address(0xE0), 0, true},    {true, bfs_cfg_address(0xE7), 0, true},
         {false, bfs_cfg_address(0xE7), 0, false},  {false, bfs_cfg_address(0x67), 0, false},
@@ -324,6 +331,51 @@ int main(int argc, char** argv) {
     ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_CHECK_VECTOR(3))) == 0xDEADBEEFu, "check word 3");
     ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_CHECK_VECTOR(7))) == 0x80000001u, "check word 7");
     ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_CHECK_VECTOR(0))) == 0, "check word 0");
+    return ok;
+  });
+
+  suite.run("memory BIST result words, fail log and repair fault", [](Bench& b) {
+    auto* t = b.top();
+    // mbist_status_t from its top bit: running, done, pass, config error, outcome of memories 7
+    // to 0, fail count, log entries
+    const uint64_t outcomes = 0xC000 | (BFS_OUTCOME_FAIL << 6) | (BFS_OUTCOME_REPAIRED << 4) |
+                              (BFS_OUTCOME_PASS << 2) | BFS_OUTCOME_FAIL;
+    t->mbist_status = (uint64_t(0xB) << 36) | (outcomes << 20) | (uint64_t(0x1234) << 4) | 3;
+    t->repair_status = 0x0029'0397u;
+    for (int w = 0; w < 16; w++) t->mbist_log[w] = 0xA000'0000u + 0x0101u * w;
+    b.step();
+    bool ok = expect(b, b.read(bfs_cfg_address(BFS_CFG_MBIST_RESULT)) ==
+                            (BFS_MBIST_RESULT_RUNNING | BFS_MBIST_RESULT_PASS | BFS_MBIST_RESULT_CONFIG_ERROR |
+                             3u << BFS_MBIST_RESULT_LOG_SHIFT),
+                     "MBIST_RESULT");
+    // memories 4 to 7 are not in the default configuration
+    ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_MBIST_OUTCOME)) == (outcomes & 0xFF), "MBIST_OUTCOME");
+    ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_MBIST_FAIL_COUNT)) == 0x1234, "MBIST_FAIL_COUNT");
+    ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_REPAIR_STATUS)) == 0x0029'0397u, "REPAIR_STATUS");
+    for (int e = 0; e < 8; e++) {
+      for (int w = 0; w < 2; w++) {
+        const uint32_t expected = e < 3 ? 0xA000'0000u + 0x0101u * (2 * e + w) : 0;
+        ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_FAIL_LOG(e) + w)) == expected,
+                     "fail log entry " + std::to_string(e) + " word " + std::to_string(w));
+      }
+    }
+    ok &= expect(b, b.apb(true, bfs_cfg_address(BFS_CFG_FAIL_LOG(0)), 0).error, "fail log read only");
+    ok &= expect(b, b.read(BFS_FAULT_OFFSET) == 0, "no repair fault yet");
+    t->status = (uint64_t(1) << BFS_STATUS_REPAIR_FAULT) | (uint64_t(1) << BFS_STATUS_SYS_READY);
+    b.step();
+    ok &= expect(b, b.read(BFS_FAULT_OFFSET) == BFS_FAULT_REPAIR, "FAULT repair bit");
+    return ok;
+  });
+
+  suite.run("memory BIST words in the bank window", [](Bench& b) {
+    b.write(bfs_cfg_address(BFS_CFG_MBIST), 0xFFFF'FFFFu);
+    b.write(bfs_cfg_address(BFS_CFG_ELEMENT(0)), 0xFFFF'FFFFu);
+    b.write(bfs_cfg_address(BFS_CFG_ELEMENT(7)), 0x0000'0A53u, 0x1);
+    // four memories in the default configuration
+    bool ok = expect(b, b.read(bfs_cfg_address(BFS_CFG_MBIST)) == 0x0F03'0FF3u, "MBIST word fields");
+    ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_ELEMENT(0))) == 0xFFFFu, "element word fields");
+    ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_ELEMENT(7))) == 0x53u, "element byte strobe");
+    ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_ELEMENT(3))) == 0, "other elements untouched");
     return ok;
   });
 

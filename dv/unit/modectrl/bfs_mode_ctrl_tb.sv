@@ -54,6 +54,16 @@ module bfs_mode_ctrl_tb
     input  logic                      stat_idle,
     input  logic [             255:0] check_vector,
     input  logic [               7:0] lbist_status,
+    // memory BIST engine and repair controller stand-ins
+    input  logic                      mbist_done,
+    input  logic                      mbist_boundary,
+    input  logic [               3:0] mbist_flags,
+    input  logic [               2:0] repair_flags,
+    input  logic                      repair_boot_done,
+    // cpu bank writes
+    input  logic                      cpu_write_valid,
+    input  logic [CFG_ADDR_WIDTH-1:0] cpu_write_addr,
+    input  logic [CFG_DATA_WIDTH-1:0] cpu_write_data,
     // cpu requests
     input  logic                      cpu_req_valid,
     input  logic [               1:0] cpu_req_kind,
@@ -118,6 +128,21 @@ module bfs_mode_ctrl_tb
   scan_cfg_t active;
   scan_ctrl_t scan_ctrl;
   scan_stat_t scan_stat;
+  mbist_status_t mbist_status;
+  repair_status_t repair_status;
+  logic mbist_table_ok;
+
+  always_comb begin
+    mbist_status = '0;
+    mbist_status.running = mbist_flags[0];
+    mbist_status.done = mbist_flags[1];
+    mbist_status.pass = mbist_flags[2];
+    mbist_status.config_error = mbist_flags[3];
+    repair_status = '0;
+    repair_status.dirty = repair_flags[0];
+    repair_status.programming = repair_flags[1];
+    repair_status.fault = repair_flags[2];
+  end
 
   assign tap_cmd = '{
           op: tap_op_e'(cmd_op),
@@ -187,6 +212,8 @@ module bfs_mode_ctrl_tb
       .check_vector_i     (check_vector),
       .active_mode_i      (scan_ctrl.mode),
       .lbist_status_i     (lbist_status_t'(lbist_status)),
+      .mbist_status_i     (mbist_status),
+      .repair_status_i    (repair_status),
       .sys_ready_o        (sys_ready),
       .alarm_o            (alarm),
       .status_o           (),
@@ -202,10 +229,10 @@ module bfs_mode_ctrl_tb
   ) u_cfg_regs (
       .clk              (clk),
       .rst_n            (rst_n),
-      .write_valid_i    ({1'b0, tap_write_valid}),
-      .write_addr_i     ({CFG_ADDR_WIDTH'(0), tap_write_addr}),
-      .write_data_i     ({CFG_DATA_WIDTH'(0), tap_write_data}),
-      .write_strobe_i   ({4'h0, 4'hF}),
+      .write_valid_i    ({cpu_write_valid, tap_write_valid}),
+      .write_addr_i     ({cpu_write_addr, tap_write_addr}),
+      .write_data_i     ({cpu_write_data, tap_write_data}),
+      .write_strobe_i   ({4'hF, 4'hF}),
       .write_refused_o  (write_refused),
       .read_bank_i      (1'b0),
       .read_addr_i      (cfg_read_addr),
@@ -223,7 +250,13 @@ module bfs_mode_ctrl_tb
       .lbist_count_o    (),
       .lbist_signature_o(),
       .lbist_mask_o     (),
-      .lbist_table_ok_o (lbist_table_ok)
+      .lbist_table_ok_o (lbist_table_ok),
+      .mbist_cfg_o      (),
+      .mbist_table_o    (),
+      .mbist_table_ok_o (mbist_table_ok),
+      .mbist_status_i   (mbist_status),
+      .repair_status_i  (repair_status),
+      .mbist_log_i      ('0)
   );
 
   bfs_transition_seq #(
@@ -253,6 +286,10 @@ module bfs_mode_ctrl_tb
       .check_vector_i   (check_vector),
       .lbist_table_ok_i (lbist_table_ok),
       .lbist_done_i     (1'b0),
+      .mbist_table_ok_i (mbist_table_ok),
+      .mbist_done_i     (mbist_done),
+      .mbist_boundary_i (mbist_boundary),
+      .repair_loaded_i  (repair_boot_done),
       .key_stage_o      (),
       .key_commit_o     (),
       .key_drop_o       ()

@@ -33,7 +33,11 @@ enum AuthOp { kAuthChallenge = 0, kAuthResponse = 1, kAuthKill = 2 };
 enum AuthResult { kFail = 0, kGrant = 1, kAdvanced = 2, kAuthRefused = 3 };
 enum Refusal { kNone = 0, kLocked = 1, kNotAllowed = 2, kOwned = 3, kLogFull = 4, kNoGrant = 5, kBusy = 6, kBankLocked = 7 };
 enum Lifecycle { kManufacturing = 0, kPersonalized = 1, kField = 2, kReturned = 3 };
-enum Mode { kMission = 0, kLocked_ = 1, kLbist = 2, kCompressed = 3, kFull = 4 };
+enum Mode { kMission = 0, kLocked_ = 1, kLbist = 2, kCompressed = 3, kFull = 4, kMbist = 5 };
+
+// memory BIST engine stand-in: march elements of a fixed length
+constexpr int kElementCycles = 45;
+constexpr uint32_t kMbistWord = 0x0000'0111;
 
 // status word fields
 struct Status {
@@ -58,6 +62,7 @@ struct Status {
   int cfg_write_refused() const { return bit(40); }
   int check_failed_chains() const { return bit(41); }
   int lbist_fields() const { return field(43, 8); }
+  int mbist_fields() const { return field(51, 7); }
 };
 
 struct CpuEvent {
@@ -75,7 +80,9 @@ struct AuthRequest {
 
 class Bench {
  public:
-  explicit Bench(VerilatedContext* context) : top_(new Vbfs_mode_ctrl_tb{context}) {}
+  explicit Bench(VerilatedContext* context) : top_(new Vbfs_mode_ctrl_tb{context}) {
+    top_->repair_boot_done = 1;
+  }
   Vbfs_mode_ctrl_tb* top() { return top_.get(); }
   uint64_t cycle() const { return cycle_; }
   int errors() const { return errors_; }
@@ -91,6 +98,8 @@ class Bench {
     t->stat_idle = !pattern_;
     t->snapshot_ready = snapshot_busy_ == 0;
     t->auth_req_ready = 1;
+    t->mbist_boundary = mbist_boundary_;
+    t->mbist_done = mbist_done_;
     t->clk = 0;
     t->eval();
 
@@ -132,6 +141,31 @@ class Bench {
     }
     run_prev_ = t->scan_run;
 
+    // memory BIST engine stand-in: a fall of run or a stop ends the session at once, and the
+    // boundary and done flags are flops
+    mbist_boundary_ = false;
+    if (mbist_active_ && (t->scan_stop || !t->scan_run)) {
+      if (t->scan_stop) mbist_stops_++;
+      else if (mbist_pos_ > 1) mbist_cuts_++;
+      mbist_active_ = false;
+    } else if (mbist_active_) {
+      if (t->scan_flush_shift) mbist_overlaps_++;
+      if (++mbist_pos_ == kElementCycles) {
+        mbist_pos_ = 0;
+        mbist_boundary_ = true;
+        mbist_elements_++;
+        if (mbist_elements_ == mbist_run_elements_) {
+          mbist_active_ = false;
+          mbist_done_ = true;
+        }
+      }
+    } else if (t->scan_run && t->scan_mode == kMbist && !mbist_done_) {
+      mbist_active_ = true;
+      mbist_pos_ = 0;
+      mbist_elements_ = 0;
+    }
+    if (!t->scan_run) mbist_done_ = false;
+
     // core stand-in
     if (t->quiesce_req) {
       if (++quiesce_high_ >= ack_delay_) ack_ = true;
@@ -156,6 +190,7 @@ class Bench {
     auto* t = top_.get();
     t->rst_n = 0;
     t->keystore_done = 1;
+    t->repair_boot_done = 1;
     t->lifecycle = kManufacturing;
     steps(3);
     t->rst_n = 1;
@@ -286,6 +321,23 @@ class Bench {
   int read_valid_ = 0;
   int read_addr_ = 0;
   uint32_t read_data_ = 0;
+  bool mbist_active_ = false;
+  bool mbist_done_ = false;
+  bool mbist_boundary_ = false;
+  int mbist_pos_ = 0;
+  int mbist_elements_ = 0;
+  int mbist_run_elements_ = 1 << 30;
+  int mbist_stops_ = 0;
+  int mbist_cuts_ = 0;
+  int mbist_overlaps_ = 0;
+
+  void cpu_bank_write(int addr, uint32_t data) {
+    top_->cpu_write_valid = 1;
+    top_->cpu_write_addr = addr;
+    top_->cpu_write_data = data;
+    step();
+    top_->cpu_write_valid = 0;
+  }
 
  private:
   std::unique_ptr<Vbfs_mode_ctrl_tb> top_;
@@ -390,6 +442,7 @@ int main(int argc, char** argv) {
     auto* t = b.top();
     t->rst_n = 0;
     t->keystore_done = 0;
+    t->repair_boot_done = 1;
     b.steps(3);
     t->rst_n = 1;
     b.steps(400);
@@ -460,6 +513,92 @@ int main(int argc, char** argv) {
       b.steps(40);
       ok &= expect(b, b.status().lbist_fields() == int(fields), "LBIST fields for struct value " + std::to_string(pattern));
     }
+    return ok;
+  });
+
+  suite.run("memory BIST at level 1 in the field state, its status bits", [](Bench& b) {
+    if (!b.boot()) return false;
+    auto* t = b.top();
+    t->lifecycle = kField;
+    b.steps(5);
+    b.command(kCfgWrite, 0, 0x04, kMbistWord);
+    b.mbist_run_elements_ = 3;
+    bool ok = b.grant(1, kMbist);
+    for (int i = 0; i < kFlushBudget + 100 && !(t->scan_run && t->scan_mode == kMbist); i++) b.step();
+    ok &= expect(b, t->scan_run && t->scan_mode == kMbist && !t->scan_open && t->scan_hold, "memory BIST runs with the pins closed");
+    ok &= expect(b, b.status(20).mode() == kMbist, "mode 5 in STATUS");
+    // reads keep the grant alive through the run
+    for (int i = 0; i < 4 && !(!t->quiesce_req && t->scan_mode == kMission); i++) {
+      b.command(kCfgRead, 0, 0x01);
+      b.steps(100);
+    }
+    ok &= b.wait_mission(10);
+    Status s = b.status();
+    ok &= expect(b, b.mbist_elements_ == 3 && s.granted() && s.owner() == 1, "finished run leaves, the grant stays");
+    // running, done, pass, config error, dirty, programming, fault from bit 51
+    const int cases[][3] = {{0x1, 0, 0x01}, {0x2, 0, 0x02}, {0x4, 0, 0x04}, {0x8, 0, 0x08},
+                            {0, 0x1, 0x10}, {0, 0x2, 0x20}, {0, 0x4, 0x40}};
+    for (const auto& c : cases) {
+      t->mbist_flags = c[0];
+      t->repair_flags = c[1];
+      b.command(kCfgRead, 0, 0x01);
+      ok &= expect(b, b.status(40).mbist_fields() == c[2], "status bits " + std::to_string(c[2]));
+    }
+    ok &= expect(b, b.status().alarm() && t->alarm, "repair fault raises the alarm");
+    t->repair_flags = 0;
+    ok &= expect(b, b.status(40).alarm(), "alarm stays");
+    return ok;
+  });
+
+  suite.run("challenge during a memory BIST session waits for its element", [](Bench& b) {
+    if (!b.boot()) return false;
+    auto* t = b.top();
+    b.command(kCfgWrite, 0, 0x04, kMbistWord);
+    bool ok = b.grant(1, kMbist);
+    for (int i = 0; i < kFlushBudget + 100 && !b.mbist_active_; i++) b.step();
+    b.command(kCfgRead, 0, 0x01);
+    b.steps(2 * kElementCycles + 10);
+    int elements = b.mbist_elements_;
+    b.command(kChallenge, 1);
+    AuthRequest seen{};
+    ok &= b.wait_auth(kAuthChallenge, kFlushBudget + 2 * kElementCycles + 200, &seen);
+    ok &= expect(b, seen.scan_mode == kMission, "nonce requested from mission");
+    ok &= expect(b, b.mbist_elements_ == elements + 1 && b.mbist_stops_ == 0 && b.mbist_cuts_ == 0,
+                 "run ended at its element boundary (elements " + std::to_string(b.mbist_elements_ - elements) +
+                     ", stops " + std::to_string(b.mbist_stops_) + ")");
+    ok &= expect(b, b.mbist_overlaps_ == 0, "no flush while the engine ran");
+    ok &= expect(b, !t->scan_run && b.status().owner() == 0, "owner released");
+    return ok;
+  });
+
+  suite.run("cpu memory BIST run while the TAP is locked", [](Bench& b) {
+    if (!b.boot()) return false;
+    auto* t = b.top();
+    t->auth_lock_power = 1;
+    b.cpu_bank_write(0x04, kMbistWord);
+    b.cpu_bank_write(0x00, kMbist);
+    b.mbist_run_elements_ = 2;
+    b.cpu_request(0);
+    CpuEvent e;
+    bool ok = b.wait_cpu(CpuEvent::kAccepted, 2, &e);
+    ok &= b.wait_cpu(CpuEvent::kTransition, kFlushBudget + 100, &e);
+    ok &= expect(b, e.value == 0, "memory BIST opened (saw " + std::to_string(e.value) + ")");
+    ok &= expect(b, b.status(20).mode() == kMbist && b.status().owner() == 2, "mode 5 shown under the lock");
+    ok &= b.wait_cpu(CpuEvent::kTransition, 2 * kElementCycles + kFlushBudget + 100, &e);
+    ok &= expect(b, e.value == 1, "finished run back in mission");
+    b.cpu_request(1);
+    ok &= b.wait_cpu(CpuEvent::kReleased, 10);
+    ok &= expect(b, b.mbist_elements_ == 2 && b.status().mode() == kLocked_, "locked again after the run");
+    return ok;
+  });
+
+  suite.run("memory BIST word refused at commit for the TAP", [](Bench& b) {
+    if (!b.boot()) return false;
+    bool ok = b.grant(1, kMbist);
+    ok &= b.wait_mission(kFlushBudget + 200);
+    Status s = b.status();
+    ok &= expect(b, s.refusal() == kNotAllowed && s.mode() == kMission, "refused as not allowed");
+    ok &= expect(b, b.mbist_elements_ == 0, "engine never ran");
     return ok;
   });
 

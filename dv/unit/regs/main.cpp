@@ -68,24 +68,51 @@ int main(int argc, char** argv) {
       uint64_t(1) << BFS_STATUS_LBIST_DONE,
       uint64_t(1) << BFS_STATUS_LBIST_PASS,
       field_mask(BFS_STATUS_LBIST_FIRST_FAIL_SHIFT, BFS_STATUS_LBIST_FIRST_FAIL_WIDTH),
-      uint64_t(1) << BFS_STATUS_LBIST_CONFIG_ERROR};
-  for (int i = 0; i < 33; ++i) expect("status field", map.status_probe[i], status_fields[i]);
+      uint64_t(1) << BFS_STATUS_LBIST_CONFIG_ERROR,
+      uint64_t(1) << BFS_STATUS_MBIST_RUNNING,
+      uint64_t(1) << BFS_STATUS_MBIST_DONE,
+      uint64_t(1) << BFS_STATUS_MBIST_PASS,
+      uint64_t(1) << BFS_STATUS_MBIST_CONFIG_ERROR,
+      uint64_t(1) << BFS_STATUS_REPAIR_DIRTY,
+      uint64_t(1) << BFS_STATUS_REPAIR_PROGRAMMING,
+      uint64_t(1) << BFS_STATUS_REPAIR_FAULT};
+  for (int i = 0; i < 40; ++i) expect("status field", map.status_probe[i], status_fields[i]);
 
   const uint32_t register_fields[] = {
       BFS_COMMAND_RUN,         BFS_COMMAND_ABORT,      BFS_IRQ_DONE,          BFS_IRQ_ERROR,
       BFS_IRQ_ALARM,           BFS_IRQ_ABORT_DONE,     BFS_RESULT_DONE,       BFS_RESULT_PASS,
       BFS_RESULT_RUNNING,      BFS_RESULT_CONFIG_ERROR, BFS_RESULT_FIRST_FAIL_MASK, BFS_FAULT_KEYSTORE,
-      BFS_FAULT_OTP,           BFS_FAULT_ENTROPY,      BFS_FAULT_FLUSH_CHECK, BFS_FAULT_QUIESCE};
-  for (int i = 0; i < 16; ++i) expect("register field", map.register_probe[i], register_fields[i]);
+      BFS_FAULT_OTP,           BFS_FAULT_ENTROPY,      BFS_FAULT_FLUSH_CHECK, BFS_FAULT_QUIESCE,
+      BFS_FAULT_REPAIR};
+  for (int i = 0; i < 17; ++i) expect("register field", map.register_probe[i], register_fields[i]);
   expect("lifecycle advance code", map.lc_code_mask, BFS_LC_ADVANCE_CODE_MASK);
 
-  const uint32_t words[] = {BFS_CFG_MODE,    BFS_CFG_SCAN,     BFS_CFG_TIMING,       BFS_CFG_LBIST,
-                            BFS_CFG_SEED(0), BFS_CFG_COUNT(0), BFS_CFG_SIGNATURE(0), BFS_CFG_LBIST_MASK(0)};
-  for (int i = 0; i < 8; ++i) expect("bank word", map.cfg_addr[i], words[i]);
+  const uint32_t words[] = {BFS_CFG_MODE,         BFS_CFG_SCAN,          BFS_CFG_TIMING,
+                            BFS_CFG_LBIST,        BFS_CFG_SEED(0),       BFS_CFG_COUNT(0),
+                            BFS_CFG_SIGNATURE(0), BFS_CFG_LBIST_MASK(0), BFS_CFG_MBIST,
+                            BFS_CFG_ELEMENT(0),   BFS_CFG_MBIST_RESULT,  BFS_CFG_MBIST_OUTCOME,
+                            BFS_CFG_MBIST_FAIL_COUNT, BFS_CFG_REPAIR_STATUS, BFS_CFG_FAIL_LOG(0)};
+  for (int i = 0; i < 15; ++i) expect("bank word", map.cfg_addr[i], words[i]);
 
   const uint32_t modes[] = {BFS_MODE_MISSION, BFS_MODE_LOCKED, BFS_MODE_LBIST, BFS_MODE_COMPRESSED,
-                            BFS_MODE_FULL};
-  for (int i = 0; i < 5; ++i) expect("mode code", map.mode_code[i], modes[i]);
+                            BFS_MODE_FULL,    BFS_MODE_MBIST};
+  for (int i = 0; i < 6; ++i) expect("mode code", map.mode_code[i], modes[i]);
+  const uint32_t algorithms[] = {BFS_ALGO_MATS_PLUS, BFS_ALGO_MARCH_C_MINUS, BFS_ALGO_MARCH_SS,
+                                 BFS_ALGO_PROGRAMMED};
+  for (int i = 0; i < 4; ++i) expect("algorithm code", map.algorithm_code[i], algorithms[i]);
+  const uint32_t marches[] = {BFS_MARCH_W0, BFS_MARCH_W1, BFS_MARCH_R0, BFS_MARCH_R1};
+  for (int i = 0; i < 4; ++i) expect("march operation code", map.march_code[i], marches[i]);
+  const uint32_t backgrounds[] = {BFS_BACKGROUND_SOLID, BFS_BACKGROUND_CHECKER, BFS_BACKGROUND_ROWS,
+                                  BFS_BACKGROUND_COLUMNS};
+  for (int i = 0; i < 4; ++i) expect("background code", map.background_code[i], backgrounds[i]);
+  const uint32_t outcomes[] = {BFS_OUTCOME_NONE, BFS_OUTCOME_PASS, BFS_OUTCOME_REPAIRED, BFS_OUTCOME_FAIL};
+  for (int i = 0; i < 4; ++i) expect("outcome code", map.outcome_code[i], outcomes[i]);
+  const uint32_t programs[] = {BFS_PROGRAM_NONE,     BFS_PROGRAM_DONE,      BFS_PROGRAM_NOTHING,
+                               BFS_PROGRAM_NO_SLOT,  BFS_PROGRAM_MISMATCH,  BFS_PROGRAM_OTP_ERROR,
+                               BFS_PROGRAM_REFUSED,  BFS_PROGRAM_ABORTED};
+  for (int i = 0; i < 8; ++i) expect("program status code", map.program_code[i], programs[i]);
+  const uint32_t slots[] = {BFS_SLOT_BLANK, BFS_SLOT_SEALED, BFS_SLOT_TORN};
+  for (int i = 0; i < 3; ++i) expect("slot state code", map.slot_code[i], slots[i]);
   const uint32_t lifecycles[] = {BFS_LC_MANUFACTURING, BFS_LC_PERSONALIZED, BFS_LC_FIELD,
                                  BFS_LC_RETURNED};
   for (int i = 0; i < 4; ++i) expect("lifecycle code", map.lifecycle_code[i], lifecycles[i]);
@@ -106,6 +133,7 @@ int main(int argc, char** argv) {
   };
   map.rst_n = 0;
   map.write_valid = 0;
+  map.probe_kind = 0;
   tick();
   map.rst_n = 1;
   tick();
@@ -130,7 +158,17 @@ int main(int argc, char** argv) {
       {"COUNT", BFS_CFG_COUNT(15), uint32_t(field_mask(0, BFS_CFG_COUNT_WIDTH))},
       {"SIGNATURE low", BFS_CFG_SIGNATURE(15), 0xFFFFFFFFu},
       {"SIGNATURE high", BFS_CFG_SIGNATURE(15) + 1, 0xFFFFFFFFu},
-      {"LBIST_MASK", BFS_CFG_LBIST_MASK(7), 0xFFFFFFFFu}};
+      {"LBIST_MASK", BFS_CFG_LBIST_MASK(7), 0xFFFFFFFFu},
+      // the default configuration has four memories, so four mask bits hold a value
+      {"MBIST", BFS_CFG_MBIST,
+       uint32_t(field_mask(BFS_CFG_MBIST_ALGORITHM_SHIFT, BFS_CFG_MBIST_ALGORITHM_WIDTH) |
+                field_mask(BFS_CFG_MBIST_BACKGROUNDS_SHIFT, BFS_CFG_MBIST_BACKGROUNDS_WIDTH) |
+                field_mask(BFS_CFG_MBIST_MEMORIES_SHIFT, 4) | BFS_CFG_MBIST_REPAIR_ENABLE |
+                BFS_CFG_MBIST_PROGRAM_ENABLE |
+                field_mask(BFS_CFG_MBIST_ELEMENTS_SHIFT, BFS_CFG_MBIST_ELEMENTS_WIDTH))},
+      {"ELEMENT", BFS_CFG_ELEMENT(7),
+       uint32_t(field_mask(BFS_CFG_ELEMENT_OP_COUNT_SHIFT, BFS_CFG_ELEMENT_OP_COUNT_WIDTH) |
+                BFS_CFG_ELEMENT_DOWN | field_mask(BFS_CFG_ELEMENT_OP_SHIFT(0), 6 * BFS_CFG_ELEMENT_OP_WIDTH))}};
   for (const Word& w : bank_words) {
     map.write_valid = 1;
     map.write_addr = w.addr;
@@ -141,6 +179,66 @@ int main(int argc, char** argv) {
     map.read_addr = w.addr;
     tick();
     expect((std::string("bank word ") + w.name).c_str(), map.read_data, w.mask);
+  }
+
+  // each field of a result source lands where the header places it in the result words
+  auto read_word = [&](uint32_t addr) {
+    map.read_addr = addr;
+    map.eval();
+    return uint32_t(map.read_data);
+  };
+  struct Probe {
+    const char* name;
+    uint32_t addr;
+    uint32_t mask;
+  };
+  const Probe mbist_fields[] = {
+      {"MBIST_RESULT done", BFS_CFG_MBIST_RESULT, BFS_MBIST_RESULT_DONE},
+      {"MBIST_RESULT pass", BFS_CFG_MBIST_RESULT, BFS_MBIST_RESULT_PASS},
+      {"MBIST_RESULT running", BFS_CFG_MBIST_RESULT, BFS_MBIST_RESULT_RUNNING},
+      {"MBIST_RESULT config error", BFS_CFG_MBIST_RESULT, BFS_MBIST_RESULT_CONFIG_ERROR},
+      {"MBIST_RESULT log entries", BFS_CFG_MBIST_RESULT,
+       uint32_t(field_mask(BFS_MBIST_RESULT_LOG_SHIFT, BFS_MBIST_RESULT_LOG_WIDTH))},
+      {"MBIST_OUTCOME memory 0", BFS_CFG_MBIST_OUTCOME,
+       uint32_t(field_mask(BFS_MBIST_OUTCOME_SHIFT(0), BFS_MBIST_OUTCOME_WIDTH))},
+      {"MBIST_OUTCOME memory 3", BFS_CFG_MBIST_OUTCOME,
+       uint32_t(field_mask(BFS_MBIST_OUTCOME_SHIFT(3), BFS_MBIST_OUTCOME_WIDTH))},
+      {"MBIST_FAIL_COUNT", BFS_CFG_MBIST_FAIL_COUNT, uint32_t(field_mask(0, BFS_MBIST_FAIL_COUNT_WIDTH))}};
+  map.probe_kind = 1;
+  for (int i = 0; i < 8; ++i) {
+    map.probe_index = i;
+    expect(mbist_fields[i].name, read_word(mbist_fields[i].addr), mbist_fields[i].mask);
+  }
+  const uint32_t repair_fields[] = {
+      uint32_t(field_mask(BFS_REPAIR_PROGRAM_SHIFT, BFS_REPAIR_PROGRAM_WIDTH)),
+      BFS_REPAIR_DIRTY,
+      BFS_REPAIR_PROGRAMMING,
+      BFS_REPAIR_FAULT,
+      BFS_REPAIR_BOOT_LOADED,
+      uint32_t(field_mask(BFS_REPAIR_BOOT_SLOT_SHIFT, BFS_REPAIR_BOOT_SLOT_WIDTH)),
+      uint32_t(field_mask(BFS_REPAIR_SLOT_SHIFT(3), BFS_REPAIR_SLOT_WIDTH))};
+  map.probe_kind = 2;
+  for (int i = 0; i < 7; ++i) {
+    map.probe_index = i;
+    expect("REPAIR_STATUS field", read_word(BFS_CFG_REPAIR_STATUS), repair_fields[i]);
+  }
+  const uint64_t log_fields[] = {
+      field_mask(BFS_FAIL_LOG_ADDR_SHIFT, BFS_FAIL_LOG_ADDR_WIDTH),
+      field_mask(BFS_FAIL_LOG_MEMORY_SHIFT, BFS_FAIL_LOG_MEMORY_WIDTH),
+      field_mask(BFS_FAIL_LOG_ELEMENT_SHIFT, BFS_FAIL_LOG_ELEMENT_WIDTH),
+      field_mask(BFS_FAIL_LOG_OPERATION_SHIFT, BFS_FAIL_LOG_OPERATION_WIDTH),
+      BFS_FAIL_LOG_INVERT,
+      field_mask(BFS_FAIL_LOG_BACKGROUND_SHIFT, BFS_FAIL_LOG_BACKGROUND_WIDTH),
+      field_mask(BFS_FAIL_LOG_BIT_SHIFT, BFS_FAIL_LOG_BIT_WIDTH) << 32,
+      uint64_t(BFS_FAIL_LOG_MULTI) << 32,
+      field_mask(BFS_FAIL_LOG_ROUND_SHIFT, BFS_FAIL_LOG_ROUND_WIDTH) << 32,
+      uint64_t(BFS_FAIL_LOG_VERIFY) << 32};
+  map.probe_kind = 3;
+  for (int i = 0; i < 10; ++i) {
+    map.probe_index = i;
+    const uint64_t entry =
+        read_word(BFS_CFG_FAIL_LOG(0)) | uint64_t(read_word(BFS_CFG_FAIL_LOG(0) + 1)) << 32;
+    expect("fail log field", entry, log_fields[i]);
   }
 
   std::printf("%d passed, %d failed\n", passed, failed);

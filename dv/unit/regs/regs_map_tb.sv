@@ -2,13 +2,19 @@ module regs_map_tb
   import bfs_pkg::*;
 (
     output logic [11:0] apb_addr         [10],
-    output logic [63:0] status_probe     [33],
-    output logic [ 7:0] cfg_addr         [ 8],
-    output logic [ 2:0] mode_code        [ 5],
+    output logic [63:0] status_probe     [40],
+    output logic [ 7:0] cfg_addr         [15],
+    output logic [ 2:0] mode_code        [ 6],
+    output logic [ 1:0] algorithm_code   [ 4],
+    output logic [ 1:0] march_code       [ 4],
+    output logic [ 1:0] background_code  [ 4],
+    output logic [ 1:0] outcome_code     [ 4],
+    output logic [ 2:0] program_code     [ 8],
+    output logic [ 1:0] slot_code        [ 3],
     output logic [ 1:0] lifecycle_code   [ 4],
     output logic [ 1:0] owner_code       [ 3],
     output logic [ 2:0] refusal_code     [ 8],
-    output logic [31:0] register_probe   [16],
+    output logic [31:0] register_probe   [17],
     output logic [ 7:0] check_vector_base,
     output logic [31:0] lc_code_mask,
     // cpu bank, written and read back to find its field positions
@@ -19,10 +25,13 @@ module regs_map_tb
     input  logic [31:0] write_data,
     input  logic [ 3:0] write_strobe,
     input  logic [ 7:0] read_addr,
-    output logic [31:0] read_data
+    output logic [31:0] read_data,
+    // result words fed from one probe: 0 none, 1 memory BIST status, 2 repair status, 3 log entry 0
+    input  logic [ 1:0] probe_kind,
+    input  logic [ 3:0] probe_index
 );
 
-  status_t probe[33];
+  status_t probe[40];
 
   assign apb_addr[0] = APB_ID;
   assign apb_addr[1] = APB_STATUS_LO;
@@ -37,7 +46,7 @@ module regs_map_tb
 
   // one field set to all ones per probe word
   always_comb begin
-    for (int i = 0; i < 33; i++) probe[i] = '0;
+    for (int i = 0; i < 40; i++) probe[i] = '0;
     probe[0].sys_ready = 1'b1;
     probe[1].boot_busy = 1'b1;
     probe[2].alarm = 1'b1;
@@ -71,7 +80,14 @@ module regs_map_tb
     probe[30].lbist_pass = 1'b1;
     probe[31].lbist_first_fail = '1;
     probe[32].lbist_config_error = 1'b1;
-    for (int i = 0; i < 33; i++) status_probe[i] = probe[i];
+    probe[33].mbist_running = 1'b1;
+    probe[34].mbist_done = 1'b1;
+    probe[35].mbist_pass = 1'b1;
+    probe[36].mbist_config_error = 1'b1;
+    probe[37].repair_dirty = 1'b1;
+    probe[38].repair_programming = 1'b1;
+    probe[39].repair_fault = 1'b1;
+    for (int i = 0; i < 40; i++) status_probe[i] = probe[i];
   end
 
   assign cfg_addr[0] = CFG_MODE;
@@ -82,12 +98,53 @@ module regs_map_tb
   assign cfg_addr[5] = CFG_COUNT_BASE;
   assign cfg_addr[6] = CFG_SIGNATURE_BASE;
   assign cfg_addr[7] = CFG_LBIST_MASK_BASE;
+  assign cfg_addr[8] = CFG_MBIST;
+  assign cfg_addr[9] = CFG_ELEMENT_BASE;
+  assign cfg_addr[10] = CFG_MBIST_RESULT;
+  assign cfg_addr[11] = CFG_MBIST_OUTCOME;
+  assign cfg_addr[12] = CFG_MBIST_FAIL_COUNT;
+  assign cfg_addr[13] = CFG_REPAIR_STATUS;
+  assign cfg_addr[14] = CFG_FAIL_LOG_BASE;
 
   assign mode_code[0] = MODE_MISSION;
   assign mode_code[1] = MODE_LOCKED;
   assign mode_code[2] = MODE_LBIST;
   assign mode_code[3] = MODE_COMPRESSED;
   assign mode_code[4] = MODE_FULL;
+  assign mode_code[5] = MODE_MBIST;
+
+  assign algorithm_code[0] = ALGO_MATS_PLUS;
+  assign algorithm_code[1] = ALGO_MARCH_C_MINUS;
+  assign algorithm_code[2] = ALGO_MARCH_SS;
+  assign algorithm_code[3] = ALGO_PROGRAMMED;
+
+  assign march_code[0] = MARCH_W0;
+  assign march_code[1] = MARCH_W1;
+  assign march_code[2] = MARCH_R0;
+  assign march_code[3] = MARCH_R1;
+
+  assign background_code[0] = BG_SOLID;
+  assign background_code[1] = BG_CHECKER;
+  assign background_code[2] = BG_ROW_STRIPE;
+  assign background_code[3] = BG_COLUMN_STRIPE;
+
+  assign outcome_code[0] = OUTCOME_NONE;
+  assign outcome_code[1] = OUTCOME_PASS;
+  assign outcome_code[2] = OUTCOME_REPAIRED;
+  assign outcome_code[3] = OUTCOME_FAIL;
+
+  assign program_code[0] = PROGRAM_NONE;
+  assign program_code[1] = PROGRAM_DONE;
+  assign program_code[2] = PROGRAM_NOTHING;
+  assign program_code[3] = PROGRAM_NO_SLOT;
+  assign program_code[4] = PROGRAM_MISMATCH;
+  assign program_code[5] = PROGRAM_OTP_ERROR;
+  assign program_code[6] = PROGRAM_REFUSED;
+  assign program_code[7] = PROGRAM_ABORTED;
+
+  assign slot_code[0] = SLOT_BLANK;
+  assign slot_code[1] = SLOT_SEALED;
+  assign slot_code[2] = SLOT_TORN;
 
   assign lifecycle_code[0] = LC_MANUFACTURING;
   assign lifecycle_code[1] = LC_PERSONALIZED;
@@ -114,7 +171,7 @@ module regs_map_tb
   apb_command_t command_probe[2];
   apb_irq_t irq_probe[4];
   apb_result_t result_probe[6];
-  apb_fault_t fault_probe[5];
+  apb_fault_t fault_probe[6];
 
   always_comb begin
     command_probe = '{default: '0};
@@ -137,12 +194,65 @@ module regs_map_tb
     fault_probe[2].entropy = 1'b1;
     fault_probe[3].flush_check = 1'b1;
     fault_probe[4].quiesce_timeout = 1'b1;
+    fault_probe[5].repair = 1'b1;
     register_probe = '{default: '0};
     register_probe[0] = 32'(command_probe[0]);
     register_probe[1] = 32'(command_probe[1]);
     for (int i = 0; i < 4; i++) register_probe[2+i] = 32'(irq_probe[i]);
     for (int i = 0; i < 5; i++) register_probe[6+i] = 32'(result_probe[i]);
-    for (int i = 0; i < 5; i++) register_probe[11+i] = 32'(fault_probe[i]);
+    for (int i = 0; i < 6; i++) register_probe[11+i] = 32'(fault_probe[i]);
+  end
+
+  // one field of a result source set per probe
+  mbist_status_t mbist_probe[8];
+  repair_status_t repair_probe[7];
+  mbist_log_t log_probe[10];
+  mbist_status_t mbist_status;
+  repair_status_t repair_status;
+  mbist_log_t [MBIST_LOG_ENTRIES-1:0] mbist_log;
+
+  always_comb begin
+    mbist_probe = '{default: '0};
+    mbist_probe[0].done = 1'b1;
+    mbist_probe[1].pass = 1'b1;
+    mbist_probe[2].running = 1'b1;
+    mbist_probe[3].config_error = 1'b1;
+    mbist_probe[4].log_count = '1;
+    mbist_probe[5].outcome[0] = OUTCOME_FAIL;
+    mbist_probe[6].outcome[CFG_DEFAULT.NUM_MEMS-1] = OUTCOME_FAIL;
+    mbist_probe[7].fail_count = '1;
+    repair_probe = '{default: '0};
+    repair_probe[0].program_status = PROGRAM_ABORTED;
+    repair_probe[1].dirty = 1'b1;
+    repair_probe[2].programming = 1'b1;
+    repair_probe[3].fault = 1'b1;
+    repair_probe[4].boot_loaded = 1'b1;
+    repair_probe[5].boot_slot = '1;
+    repair_probe[6].slots[REPAIR_SLOTS-1] = slot_state_e'('1);
+    log_probe = '{default: '0};
+    log_probe[0].addr = '1;
+    log_probe[1].memory = '1;
+    log_probe[2].element = '1;
+    log_probe[3].operation = '1;
+    log_probe[4].invert = 1'b1;
+    log_probe[5].background = mbist_background_e'('1);
+    log_probe[6].bit_index = '1;
+    log_probe[7].multi = 1'b1;
+    log_probe[8].round = '1;
+    log_probe[9].verify = 1'b1;
+
+    mbist_status = '0;
+    repair_status = '0;
+    mbist_log = '0;
+    case (probe_kind)
+      2'd1: mbist_status = mbist_probe[probe_index[2:0]];
+      2'd2: repair_status = repair_probe[probe_index[2:0]];
+      2'd3: begin
+        mbist_status.log_count = 4'd1;
+        mbist_log[0] = log_probe[probe_index];
+      end
+      default: ;
+    endcase
   end
 
   bfs_cfg_regs #(
@@ -170,7 +280,14 @@ module regs_map_tb
       .lbist_seed_o     (),
       .lbist_count_o    (),
       .lbist_signature_o(),
-      .lbist_mask_o     ()
+      .lbist_mask_o     (),
+      .lbist_table_ok_o (),
+      .mbist_cfg_o      (),
+      .mbist_table_o    (),
+      .mbist_table_ok_o (),
+      .mbist_status_i   (mbist_status),
+      .repair_status_i  (repair_status),
+      .mbist_log_i      (mbist_log)
   );
 
 endmodule

@@ -53,6 +53,11 @@ module bfs_transition_tb
     // lbist run
     input  logic                      lbist_done,
     output logic                      lbist_table_ok,
+    // memory BIST run and repair chain boot load
+    input  logic                      mbist_done,
+    input  logic                      mbist_boundary,
+    input  logic                      repair_boot_done,
+    output logic                      mbist_table_ok,
     // keystream staging
     output logic                      key_stage,
     output logic                      key_commit,
@@ -127,7 +132,13 @@ module bfs_transition_tb
       .lbist_count_o    (),
       .lbist_signature_o(),
       .lbist_mask_o     (),
-      .lbist_table_ok_o (lbist_table_ok)
+      .lbist_table_ok_o (lbist_table_ok),
+      .mbist_cfg_o      (),
+      .mbist_table_o    (),
+      .mbist_table_ok_o (mbist_table_ok),
+      .mbist_status_i   ('0),
+      .repair_status_i  ('0),
+      .mbist_log_i      ('0)
   );
 
   bfs_transition_seq #(
@@ -157,6 +168,10 @@ module bfs_transition_tb
       .check_vector_i   (check_vector),
       .lbist_table_ok_i (lbist_table_ok),
       .lbist_done_i     (lbist_done),
+      .mbist_table_ok_i (mbist_table_ok),
+      .mbist_done_i     (mbist_done),
+      .mbist_boundary_i (mbist_boundary),
+      .repair_loaded_i  (repair_boot_done),
       .key_stage_o      (key_stage),
       .key_commit_o     (key_commit),
       .key_drop_o       (key_drop)

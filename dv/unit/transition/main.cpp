@@ -41,6 +41,9 @@ constexpr int kGroupStep = 3;
 constexpr int kPatternCapture = 2 * kCaptureDead + kGroups * kGroupStep;
 constexpr int kPatternLength = kPatternShift + kPatternCapture;
 
+// memory BIST engine stand-in: march elements of a fixed length
+constexpr int kElementCycles = 37;
+
 // every test ends within this many cycles, so a stuck design fails instead of hanging
 constexpr uint64_t kCycleBudget = 4 * kFlushTotal * kShiftDiv + 8000;
 
@@ -50,7 +53,7 @@ enum Kind { kEnter = 0, kExit = 1, kAbort = 2 };
 enum Owner { kOwnerNone = 0, kOwnerTap = 1, kOwnerCpu = 2 };
 enum Level { kLevelNone = 0, kLevelLbist = 1, kLevelCompressed = 2, kLevelFull = 3 };
 enum Result { kOpened = 0, kMission = 1, kRefused = 2, kCheckFailed = 3, kQuiesceTimeout = 4, kTableRefused = 5 };
-enum Mode { kModeMission = 0, kModeLocked = 1, kModeLbist = 2, kModeCompressed = 3, kModeFull = 4 };
+enum Mode { kModeMission = 0, kModeLocked = 1, kModeLbist = 2, kModeCompressed = 3, kModeFull = 4, kModeMbist = 5 };
 enum State {
   kStBoot = 0,
   kStMission,
@@ -75,6 +78,8 @@ const char* state_name(int s) {
 constexpr uint8_t kAddrMode = 0x00;
 constexpr uint8_t kAddrTiming = 0x02;
 constexpr uint8_t kAddrLbist = 0x03;
+constexpr uint8_t kAddrMbist = 0x04;
+constexpr uint8_t kAddrElementBase = 0x08;
 constexpr uint8_t kAddrSeedBase = 0x10;
 constexpr uint8_t kAddrCountBase = 0x30;
 constexpr uint32_t kPatternTotalLimit = 1u << 20;
@@ -150,6 +155,9 @@ class Bench {
     t->quiesce_ack = ack_;
     t->stat_idle = !pattern_running_;
     t->stat_boundary = boundary_pulse_;
+    t->mbist_boundary = mbist_boundary_;
+    t->mbist_done = mbist_done_;
+    t->repair_boot_done = repair_boot_done_;
     for (int w = 0; w < kChains / 32; w++) {
       uint32_t word = 0;
       for (int b = 0; b < 32; b++) word |= uint32_t(check_visible_[w * 32 + b]) << b;
@@ -183,6 +191,9 @@ class Bench {
     auto* t = top_.get();
     t->rst_n = 0;
     t->lbist_done = 0;
+    mbist_active_ = false;
+    mbist_done_ = false;
+    mbist_boundary_ = false;
     t->req_valid = 0;
     t->tap_write_valid = 0;
     t->cpu_write_valid = 0;
@@ -304,6 +315,15 @@ class Bench {
   bool verified_ = false;
   // the core runs again right after the release, so its state is kept from that moment
   bool zero_at_release_ = false;
+  // memory BIST engine stand-in and the repair chain's boot load
+  bool repair_boot_done_ = true;
+  bool mbist_active_ = false;
+  bool mbist_done_ = false;
+  bool mbist_boundary_ = false;
+  int mbist_pos_ = 0;
+  int mbist_elements_ = 0;
+  int mbist_run_elements_ = 1 << 30;
+  int mbist_cuts_ = 0;
 
   void arm_open_measure() {
     first_strobe_ = -1;
@@ -375,7 +395,8 @@ class Bench {
         pattern_pos_ = 0;
         pattern_running_ = t->ctrl_run;
       }
-    } else if (t->ctrl_run && t->ctrl_scan_enable) {
+    } else if (t->ctrl_run && t->ctrl_scan_enable && t->ctrl_mode != kModeMbist) {
+      // memory BIST runs no scan pattern
       pattern_running_ = true;
       pattern_pos_ = 0;
     }
@@ -415,6 +436,30 @@ class Bench {
       pin_ce_ = (t->ctrl_flush_shift || runs) ? 0xF : 0;
     }
 
+    // memory BIST engine stand-in: a fall of run or a stop ends the session at once, and the
+    // boundary and done flags are flops, so they show one cycle after the element's end
+    mbist_boundary_ = false;
+    if (mbist_active_ && (t->ctrl_stop || !t->ctrl_run)) {
+      mbist_active_ = false;
+      // the first command of the next element may still leave before run falls
+      if (!t->ctrl_stop && mbist_pos_ > 1) mbist_cuts_++;
+    } else if (mbist_active_) {
+      if (++mbist_pos_ == kElementCycles) {
+        mbist_pos_ = 0;
+        mbist_boundary_ = true;
+        mbist_elements_++;
+        if (mbist_elements_ == mbist_run_elements_) {
+          mbist_active_ = false;
+          mbist_done_ = true;
+        }
+      }
+    } else if (t->ctrl_run && t->ctrl_mode == kModeMbist && !mbist_done_) {
+      mbist_active_ = true;
+      mbist_pos_ = 0;
+      mbist_elements_ = 0;
+    }
+    if (!t->ctrl_run) mbist_done_ = false;
+
     // quiesce handshake of the core
     if (t->quiesce_req) {
       quiesce_high_++;
@@ -433,6 +478,9 @@ class Bench {
     if (t->ctrl_flush_check && !t->ctrl_flush_shift) error("flush_check without flush_shift");
     if (t->ctrl_stop && t->ctrl_run) error("stop with run");
     if (t->core_held && (!t->ctrl_hold || t->ctrl_open || !t->quiesce_req)) error("held core not closed");
+    if (mbist_active_ && t->ctrl_flush_shift) error("flush while the memory BIST engine runs");
+    if (t->ctrl_mode == kModeMbist && t->ctrl_run && (t->ctrl_open || !t->ctrl_hold || !t->ctrl_scan_enable))
+      error("memory BIST run without closed pins, held clocks and scan enable");
 
     // flush bookkeeping from the model's own count
     if (t->ctrl_flush_clear) {
@@ -555,6 +603,64 @@ bool abort_in(Bench& b, int state, int extra, bool from_session) {
   } else {
     ok &= expect(b, b.last_flush_length_ == kFlushTotal, "flush of the full length");
     ok &= expect(b, b.zero_at_release_, "core flushed to zero");
+  }
+  return ok;
+}
+
+// commits of one group of memory BIST words, each case entering from mission
+bool mbist_word_cases(Bench& b, size_t first, size_t count) {
+  if (!b.boot()) return false;
+  auto mbist = [](int algorithm, int backgrounds, int memories, int count) {
+    return uint32_t(algorithm | backgrounds << 4 | memories << 8 | count << 24);
+  };
+  auto element = [](int count, std::vector<int> ops) {
+    uint32_t word = count;
+    for (size_t k = 0; k < ops.size(); k++) word |= uint32_t(ops[k]) << (4 + 2 * k);
+    return word;
+  };
+  enum { kW0 = 0, kW1 = 1, kR0 = 2, kR1 = 3 };
+  struct Case {
+    const char* name;
+    uint32_t word;
+    std::vector<uint32_t> elements;
+    int result;
+  };
+  const std::vector<Case> cases = {
+      {"reset word", 0, {}, kTableRefused},
+      {"no memory", mbist(1, 1, 0, 0), {}, kTableRefused},
+      {"no background", mbist(1, 0, 1, 0), {}, kTableRefused},
+      {"only a memory that is not there", mbist(1, 1, 1 << 5, 0), {}, kTableRefused},
+      {"March C- on one memory", mbist(1, 1, 1, 0), {}, kOpened},
+      {"MATS+ on all memories, all backgrounds", mbist(0, 0xF, 0xF, 0), {}, kOpened},
+      {"programmed without elements", mbist(3, 1, 1, 0), {element(1, {kW0})}, kTableRefused},
+      {"programmed, nine elements", mbist(3, 1, 1, 9), std::vector<uint32_t>(8, element(1, {kW0})), kTableRefused},
+      {"programmed, two elements", mbist(3, 1, 1, 2), {element(1, {kW0}), element(2, {kR0, kW1})}, kOpened},
+      {"programmed, eight elements", mbist(3, 2, 3, 8), std::vector<uint32_t>(8, element(6, {kW0, kW1, kW0, kW1, kW0, kW1})), kOpened},
+      {"first element reads", mbist(3, 1, 1, 2), {element(2, {kW0, kR0}), element(1, {kR0})}, kTableRefused},
+      {"first element reads past its count", mbist(3, 1, 1, 2), {element(1, {kW0, kR1}), element(1, {kR0})}, kOpened},
+      {"used element without operations", mbist(3, 1, 1, 2), {element(1, {kW0}), element(0, {})}, kTableRefused},
+      {"used element with seven operations", mbist(3, 1, 1, 2), {element(1, {kW0}), element(7, {kR0})}, kTableRefused},
+      {"unused element without operations", mbist(3, 1, 1, 1), {element(1, {kW1}), element(0, {})}, kOpened},
+  };
+  bool ok = true;
+  b.write_bank(0, kAddrMode, kModeMbist);
+  for (size_t i = first; i < cases.size() && i < first + count; i++) {
+    const Case& c = cases[i];
+    for (int e = 0; e < 8; e++) b.write_bank(0, kAddrElementBase + e, e < (int)c.elements.size() ? c.elements[e] : 0);
+    b.write_bank(0, kAddrMbist, c.word);
+    ok &= b.request(kEnter, kOwnerTap, kLevelLbist);
+    Response rsp{};
+    ok &= b.wait_response(&rsp, kFlushTotal + 200);
+    b.steps(3);
+    ok &= expect(b, rsp.result == c.result, c.name);
+    if (c.result == kOpened) {
+      ok &= b.request(kExit, kOwnerTap, kLevelLbist);
+      ok &= b.wait_response(&rsp, kFlushTotal + 2 * kElementCycles + 200);
+      b.steps(3);
+      ok &= expect(b, rsp.result == kMission && at_mission(b), std::string(c.name) + ": exit");
+    } else {
+      ok &= expect(b, at_mission(b), std::string(c.name) + ": mission after refusal");
+    }
   }
   return ok;
 }
@@ -973,6 +1079,116 @@ int main(int argc, char** argv) {
     b.steps(3);
     ok &= expect(b, rsp.result == kMission && at_mission(b), "mission after the exit flush");
     ok &= expect(b, b.last_flush_length_ == kFlushTotal, "exit flush length");
+    return ok;
+  });
+
+  // a group of cases per test keeps each within its cycle budget at the longest flush
+  for (size_t first = 0; first < 15; first += 5) {
+    suite.run("memory BIST word checked at commit, cases " + std::to_string(first) + " to " + std::to_string(first + 4),
+              [first](Bench& b) { return mbist_word_cases(b, first, 5); });
+  }
+
+  suite.run("memory BIST run ends at the engine's element boundary", [](Bench& b) {
+    if (!b.boot()) return false;
+    b.fill_random();
+    b.write_bank(0, kAddrMbist, 0x0000'0111);
+    b.write_bank(0, kAddrMode, kModeMbist);
+    bool ok = b.request(kEnter, kOwnerTap, kLevelLbist);
+    Response rsp{};
+    ok &= b.wait_response(&rsp, kFlushTotal + 200);
+    ok &= expect(b, rsp.result == kOpened && rsp.mode == kModeMbist, "memory BIST opened at level 1");
+    ok &= expect(b, b.top()->ctrl_run && !b.top()->ctrl_open && b.top()->ctrl_hold, "pins closed and clocks held");
+    b.steps(3 * kElementCycles + kElementCycles / 2);
+    int elements = b.mbist_elements_;
+    ok &= b.request(kExit, kOwnerTap, kLevelLbist, 1);
+    ok &= b.wait_response(&rsp, kFlushTotal + 2 * kElementCycles + 200);
+    b.steps(3);
+    ok &= expect(b, b.mbist_elements_ == elements + 1, "the element in progress finished");
+    ok &= expect(b, b.mbist_cuts_ == 0, "run held until the element's end");
+    ok &= expect(b, b.stops_seen_ == 0 && !b.mbist_active_, "engine stopped at its boundary");
+    ok &= expect(b, rsp.result == kMission && at_mission(b) && b.zero_at_release_, "flushed core in mission");
+    ok &= expect(b, b.last_flush_length_ == kFlushTotal, "exit flush length");
+    return ok;
+  });
+
+  suite.run("memory BIST exit at an element's end and before the engine starts", [](Bench& b) {
+    if (!b.boot()) return false;
+    b.write_bank(0, kAddrMbist, 0x0000'0111);
+    b.write_bank(0, kAddrMode, kModeMbist);
+    bool ok = true;
+    for (int pass = 0; pass < 2; pass++) {
+      ok &= b.request(kEnter, kOwnerTap, kLevelLbist);
+      Response rsp{};
+      ok &= b.wait_response(&rsp, kFlushTotal + 200);
+      ok &= expect(b, rsp.result == kOpened, "memory BIST opened");
+      int elements = b.mbist_elements_;
+      if (pass == 0) {
+        // the exit is taken in the cycle that ends an element
+        b.steps(kElementCycles);
+        for (int i = 0; i < kElementCycles && b.mbist_pos_ != kElementCycles - 1; i++) b.step();
+        elements = b.mbist_elements_;
+      }
+      ok &= b.request(kExit, kOwnerTap, kLevelLbist, 1);
+      ok &= b.wait_response(&rsp, kFlushTotal + 2 * kElementCycles + 200);
+      b.steps(3);
+      ok &= expect(b, b.mbist_elements_ == elements + 1, "one element ends the session");
+      ok &= expect(b, b.mbist_cuts_ == 0 && !b.mbist_active_, "engine stopped at its boundary");
+      ok &= expect(b, rsp.result == kMission && at_mission(b), "mission after the exit flush");
+    }
+    return ok;
+  });
+
+  suite.run("finished memory BIST run leaves through the exit flush", [](Bench& b) {
+    if (!b.boot()) return false;
+    b.write_bank(1, kAddrMbist, 0x0000'0F11);
+    b.write_bank(1, kAddrMode, kModeMbist);
+    b.mbist_run_elements_ = 4;
+    bool ok = b.request(kEnter, kOwnerCpu, kLevelNone);
+    Response rsp{};
+    ok &= b.wait_response(&rsp, kFlushTotal + 200);
+    ok &= expect(b, rsp.result == kOpened && rsp.mode == kModeMbist, "CPU memory BIST opened");
+    ok &= b.wait_response(&rsp, kFlushTotal + 5 * kElementCycles + 200);
+    b.steps(3);
+    ok &= expect(b, b.mbist_elements_ == 4, "every element ran");
+    ok &= expect(b, rsp.result == kMission && at_mission(b), "mission after the exit flush");
+    ok &= expect(b, b.last_flush_length_ == kFlushTotal, "exit flush length");
+    b.mbist_run_elements_ = 1 << 30;
+    return ok;
+  });
+
+  suite.run("abort in a memory BIST run", [](Bench& b) {
+    if (!b.boot()) return false;
+    b.fill_random();
+    b.write_bank(1, kAddrMbist, 0x0000'0111);
+    b.write_bank(1, kAddrMode, kModeMbist);
+    bool ok = b.request(kEnter, kOwnerCpu, kLevelNone);
+    Response rsp{};
+    ok &= b.wait_response(&rsp, kFlushTotal + 200);
+    b.steps(kElementCycles + 11);
+    ok &= expect(b, b.mbist_active_, "engine running");
+    ok &= b.request(kAbort, kOwnerCpu, kLevelNone, 1);
+    uint64_t abort_cycle = b.accept_cycle_;
+    ok &= b.wait_response(&rsp, kAbortBound + 100);
+    b.steps(2);
+    int64_t took = b.mission_cycle_ - (int64_t)abort_cycle;
+    ok &= expect(b, !b.mbist_active_, "engine stopped at once");
+    ok &= expect(b, rsp.result == kMission && at_mission(b) && b.zero_at_release_, "flushed core in mission");
+    ok &= expect(b, took >= 0 && took <= kAbortBound, "mission within the abort bound (took " + std::to_string(took) + ")");
+    return ok;
+  });
+
+  suite.run("boot waits for the repair chain load", [](Bench& b) {
+    b.fill_random();
+    b.repair_boot_done_ = false;
+    b.set_ack(5, false);
+    b.reset();
+    b.steps(kFlushTotal + 300);
+    bool ok = expect(b, b.top()->quiesce_req && !b.top()->boot_done, "core kept quiesced while the chain loads");
+    ok &= expect(b, b.last_flush_length_ == kFlushTotal, "boot flush already done");
+    ok &= expect(b, !b.offer(kEnter, kOwnerCpu, kLevelNone), "no request taken while booting");
+    b.repair_boot_done_ = true;
+    b.steps(4);
+    ok &= expect(b, b.top()->boot_done && at_mission(b) && b.zero_at_release_, "released once the chain is loaded");
     return ok;
   });
 
