@@ -29,6 +29,11 @@ rtl/bfs_compactor.sv
 rtl/bfs_misr.sv
 rtl/bfs_prpg.sv
 rtl/bfs_lbist.sv
+rtl/bfs_mbist_march.sv
+rtl/bfs_mbist_log.sv
+rtl/bfs_mbist.sv
+rtl/bfs_rs_encoder.sv
+rtl/bfs_repair_ctrl.sv
 rtl/bfs_scan_port.sv
 rtl/bfs_apb_regs.sv
 rtl/bfs_scheduler.sv

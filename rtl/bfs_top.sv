@@ -3,52 +3,56 @@ module bfs_top
 #(
     parameter cfg_t CFG = CFG_DEFAULT
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    output logic                          alarm_o,
-    output logic                          irq_o,
+    input  logic                                clk,
+    input  logic                                rst_n,
+    output logic                                alarm_o,
+    output logic                                irq_o,
     // tap
-    input  logic                          tck,
-    input  logic                          tms,
-    input  logic                          tdi,
-    input  logic                          trst_n,
-    output logic                          tdo,
-    output logic                          tdo_oe,
+    input  logic                                tck,
+    input  logic                                tms,
+    input  logic                                tdi,
+    input  logic                                trst_n,
+    output logic                                tdo,
+    output logic                                tdo_oe,
     // scan pins
-    input  logic [  CFG.NUM_CHANNELS-1:0] scan_in,
-    output logic [  CFG.NUM_CHANNELS-1:0] scan_out,
-    output logic                          scan_strobe,
+    input  logic       [  CFG.NUM_CHANNELS-1:0] scan_in,
+    output logic       [  CFG.NUM_CHANNELS-1:0] scan_out,
+    output logic                                scan_strobe,
     // core
-    output logic [    CFG.NUM_CHAINS-1:0] chain_in,
-    input  logic [    CFG.NUM_CHAINS-1:0] chain_out,
-    output logic                          core_scan_enable,
-    output logic [CFG.CAPTURE_GROUPS-1:0] core_clock_enable,
-    output logic                          quiesce_req,
-    input  logic                          quiesce_ack,
+    output logic       [    CFG.NUM_CHAINS-1:0] chain_in,
+    input  logic       [    CFG.NUM_CHAINS-1:0] chain_out,
+    output logic                                core_scan_enable,
+    output logic       [CFG.CAPTURE_GROUPS-1:0] core_clock_enable,
+    output logic                                quiesce_req,
+    input  logic                                quiesce_ack,
     // apb
-    input  logic                          psel,
-    input  logic                          penable,
-    input  logic                          pwrite,
-    input  logic [    APB_ADDR_WIDTH-1:0] paddr,
-    input  logic [    APB_DATA_WIDTH-1:0] pwdata,
-    input  logic [  APB_DATA_WIDTH/8-1:0] pstrb,
-    input  logic [                   2:0] pprot,
-    output logic                          pready,
-    output logic [    APB_DATA_WIDTH-1:0] prdata,
-    output logic                          pslverr,
+    input  logic                                psel,
+    input  logic                                penable,
+    input  logic                                pwrite,
+    input  logic       [    APB_ADDR_WIDTH-1:0] paddr,
+    input  logic       [    APB_DATA_WIDTH-1:0] pwdata,
+    input  logic       [  APB_DATA_WIDTH/8-1:0] pstrb,
+    input  logic       [                   2:0] pprot,
+    output logic                                pready,
+    output logic       [    APB_DATA_WIDTH-1:0] prdata,
+    output logic                                pslverr,
     // otp
-    output logic                          otp_req_valid,
-    input  logic                          otp_req_ready,
-    output logic                          otp_req_write,
-    output logic [    OTP_ADDR_WIDTH-1:0] otp_req_addr,
-    output logic [    OTP_DATA_WIDTH-1:0] otp_req_wdata,
-    input  logic                          otp_rsp_valid,
-    input  logic [    OTP_DATA_WIDTH-1:0] otp_rsp_rdata,
-    input  logic                          otp_rsp_error,
+    output logic                                otp_req_valid,
+    input  logic                                otp_req_ready,
+    output logic                                otp_req_write,
+    output logic       [    OTP_ADDR_WIDTH-1:0] otp_req_addr,
+    output logic       [    OTP_DATA_WIDTH-1:0] otp_req_wdata,
+    input  logic                                otp_rsp_valid,
+    input  logic       [    OTP_DATA_WIDTH-1:0] otp_rsp_rdata,
+    input  logic                                otp_rsp_error,
     // entropy
-    input  logic                          entropy_valid,
-    output logic                          entropy_ready,
-    input  logic [     ENTROPY_WIDTH-1:0] entropy_data
+    input  logic                                entropy_valid,
+    output logic                                entropy_ready,
+    input  logic       [     ENTROPY_WIDTH-1:0] entropy_data,
+    // memory test bus
+    output mbist_cmd_t                          mbist_cmd,
+    input  mbist_ret_t [      CFG.NUM_MEMS-1:0] mbist_ret,
+    input  logic                                mbist_chain_ret
 );
 
   localparam int unsigned BANKS = 2;
@@ -322,6 +326,43 @@ module bfs_top
       .lock_permanent_o    (lock_permanent)
   );
 
+  // repair slots found at boot, and the repair controller's OTP client
+  logic                                    repair_boot_valid;
+  repair_entry_t [repair_entries(CFG)-1:0] repair_boot_entries;
+  logic                                    repair_boot_none;
+  slot_state_e   [       REPAIR_SLOTS-1:0] repair_slot_state;
+  logic                                    repair_fault;
+  logic                                    repair_boot_loaded;
+  logic          [                    1:0] repair_boot_slot;
+  // the interim tie-off below reads no request
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                    repair_otp_req_valid;
+  logic                                    repair_otp_req_ready;
+  otp_req_t                                repair_otp_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                    repair_otp_rsp_valid;
+  otp_rsp_t                                repair_otp_rsp;
+  logic                                    keystore_done_q;
+
+  // Until the key store reads the repair area and the OTP controller serves the repair
+  // controller, boot finds no slot once the key records are loaded, every slot shows as blank,
+  // and a program request waits for the OTP until an abort ends it.
+  always_ff @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) keystore_done_q <= 1'b0;
+    else keystore_done_q <= keystore_status.done;
+  end
+
+  assign repair_boot_valid = 1'b0;
+  assign repair_boot_entries = '0;
+  assign repair_boot_none = keystore_status.done && !keystore_done_q;
+  assign repair_slot_state = {REPAIR_SLOTS{SLOT_BLANK}};
+  assign repair_fault = 1'b0;
+  assign repair_boot_loaded = 1'b0;
+  assign repair_boot_slot = '0;
+  assign repair_otp_req_ready = 1'b0;
+  assign repair_otp_rsp_valid = 1'b0;
+  assign repair_otp_rsp = '0;
+
   // authenticator
   logic         auth_req_valid;
   logic         auth_req_ready;
@@ -366,53 +407,65 @@ module bfs_top
   );
 
   // cpu side of the control spine
-  status_t                                                 sys_status;
-  logic                                                    cpu_req_valid;
-  trans_req_t                                              cpu_req;
-  cpu_rsp_t                                                cpu_rsp;
-  logic                                                    cpu_bank_hold;
-  logic       [           BANKS-1:0]                       bank_locked_shown;
-  logic                                                    cpu_write_valid;
-  logic       [  CFG_ADDR_WIDTH-1:0]                       cpu_write_addr;
-  logic       [  CFG_DATA_WIDTH-1:0]                       cpu_write_data;
-  logic       [CFG_DATA_WIDTH/8-1:0]                       cpu_write_strobe;
-  logic       [           BANKS-1:0][CFG_DATA_WIDTH/8-1:0] cfg_write_strobe;
-  logic       [  CFG_ADDR_WIDTH-1:0]                       cpu_read_addr;
-  logic       [  CFG_DATA_WIDTH-1:0]                       cpu_read_data;
+  status_t                                                      sys_status;
+  logic                                                         cpu_req_valid;
+  trans_req_t                                                   cpu_req;
+  cpu_rsp_t                                                     cpu_rsp;
+  logic                                                         cpu_bank_hold;
+  logic           [            BANKS-1:0]                       bank_locked_shown;
+  logic                                                         cpu_write_valid;
+  logic           [   CFG_ADDR_WIDTH-1:0]                       cpu_write_addr;
+  logic           [   CFG_DATA_WIDTH-1:0]                       cpu_write_data;
+  logic           [ CFG_DATA_WIDTH/8-1:0]                       cpu_write_strobe;
+  logic           [            BANKS-1:0][CFG_DATA_WIDTH/8-1:0] cfg_write_strobe;
+  logic           [   CFG_ADDR_WIDTH-1:0]                       cpu_read_addr;
+  logic           [   CFG_DATA_WIDTH-1:0]                       cpu_read_data;
 
   // control spine
-  logic                                                    trans_req_valid;
-  logic                                                    trans_req_ready;
-  trans_req_t                                              trans_req;
-  logic                                                    trans_rsp_valid;
-  trans_rsp_t                                              trans_rsp;
-  logic                                                    trans_busy;
-  logic                                                    boot_done;
-  logic                                                    core_held;
-  logic                                                    check_failed;
-  logic       [           BANKS-1:0]                       bank_lock;
-  logic                                                    bank_unlock;
-  logic                                                    commit;
-  logic                                                    commit_bank;
-  logic       [           BANKS-1:0]                       cfg_write_valid;
-  logic       [           BANKS-1:0][  CFG_ADDR_WIDTH-1:0] cfg_write_addr;
-  logic       [           BANKS-1:0][  CFG_DATA_WIDTH-1:0] cfg_write_data;
-  logic       [           BANKS-1:0]                       cfg_write_refused;
-  logic                                                    cfg_read_bank;
-  logic       [  CFG_ADDR_WIDTH-1:0]                       cfg_read_addr;
-  logic       [  CFG_DATA_WIDTH-1:0]                       cfg_read_data;
-  logic       [           BANKS-1:0]                       bank_locked;
-  scan_cfg_t                                               active_cfg;
-  logic       [           BANKS-1:0]                       bank_flush_slow;
-  scan_ctrl_t                                              scan_ctrl;
-  scan_stat_t                                              scan_stat;
-  logic       [  CFG.NUM_CHAINS-1:0]                       check_vector;
-  logic                                                    tap_write_valid;
-  logic       [  CFG_ADDR_WIDTH-1:0]                       tap_write_addr;
-  logic       [  CFG_DATA_WIDTH-1:0]                       tap_write_data;
-  logic                                                    key_stage;
-  logic                                                    key_commit;
-  logic                                                    key_drop;
+  logic                                                         trans_req_valid;
+  logic                                                         trans_req_ready;
+  trans_req_t                                                   trans_req;
+  logic                                                         trans_rsp_valid;
+  trans_rsp_t                                                   trans_rsp;
+  logic                                                         trans_busy;
+  logic                                                         boot_done;
+  logic                                                         core_held;
+  logic                                                         check_failed;
+  logic           [            BANKS-1:0]                       bank_lock;
+  logic                                                         bank_unlock;
+  logic                                                         commit;
+  logic                                                         commit_bank;
+  logic           [            BANKS-1:0]                       cfg_write_valid;
+  logic           [            BANKS-1:0][  CFG_ADDR_WIDTH-1:0] cfg_write_addr;
+  logic           [            BANKS-1:0][  CFG_DATA_WIDTH-1:0] cfg_write_data;
+  logic           [            BANKS-1:0]                       cfg_write_refused;
+  logic                                                         cfg_read_bank;
+  logic           [   CFG_ADDR_WIDTH-1:0]                       cfg_read_addr;
+  logic           [   CFG_DATA_WIDTH-1:0]                       cfg_read_data;
+  logic           [            BANKS-1:0]                       bank_locked;
+  scan_cfg_t                                                    active_cfg;
+  logic           [            BANKS-1:0]                       bank_flush_slow;
+  scan_ctrl_t                                                   scan_ctrl;
+  scan_stat_t                                                   scan_stat;
+  logic           [   CFG.NUM_CHAINS-1:0]                       check_vector;
+  logic                                                         tap_write_valid;
+  logic           [   CFG_ADDR_WIDTH-1:0]                       tap_write_addr;
+  logic           [   CFG_DATA_WIDTH-1:0]                       tap_write_data;
+  logic                                                         key_stage;
+  logic                                                         key_commit;
+  logic                                                         key_drop;
+
+  // memory BIST and repair
+  mbist_cfg_t                                                   mbist_cfg;
+  mbist_element_t [   MBIST_ELEMENTS-1:0]                       mbist_table;
+  logic                                                         mbist_table_ok;
+  logic                                                         mbist_table_refused;
+  logic                                                         mbist_boundary;
+  logic                                                         mbist_done;
+  mbist_status_t                                                mbist_status;
+  mbist_log_t     [MBIST_LOG_ENTRIES-1:0]                       mbist_log;
+  repair_status_t                                               repair_status;
+  logic                                                         repair_loaded;
 
   bfs_mode_ctrl #(
       .CFG(CFG)
@@ -454,8 +507,8 @@ module bfs_top
       .check_vector_i     (check_vector),
       .active_mode_i      (scan_ctrl.mode),
       .lbist_status_i     (lbist_status),
-      .mbist_status_i     ('0),
-      .repair_status_i    ('0),
+      .mbist_status_i     (mbist_status),
+      .repair_status_i    (repair_status),
       .sys_ready_o        (sys_ready),
       .alarm_o            (alarm_o),
       .grant_o            (grant),
@@ -511,12 +564,12 @@ module bfs_top
       .lbist_signature_o(lbist_signature),
       .lbist_mask_o     (lbist_mask),
       .lbist_table_ok_o (lbist_table_ok),
-      .mbist_cfg_o      (),
-      .mbist_table_o    (),
-      .mbist_table_ok_o (),
-      .mbist_status_i   ('0),
-      .repair_status_i  ('0),
-      .mbist_log_i      ('0)
+      .mbist_cfg_o      (mbist_cfg),
+      .mbist_table_o    (mbist_table),
+      .mbist_table_ok_o (mbist_table_ok),
+      .mbist_status_i   (mbist_status),
+      .repair_status_i  (repair_status),
+      .mbist_log_i      (mbist_log)
   );
 
   bfs_transition_seq #(
@@ -546,10 +599,10 @@ module bfs_top
       .check_vector_i   (check_vector),
       .lbist_table_ok_i (lbist_table_ok),
       .lbist_done_i     (lbist_done),
-      .mbist_table_ok_i (1'b0),
-      .mbist_done_i     (1'b0),
-      .mbist_boundary_i (1'b0),
-      .repair_loaded_i  (1'b1),
+      .mbist_table_ok_i (mbist_table_ok),
+      .mbist_done_i     (mbist_done),
+      .mbist_boundary_i (mbist_boundary),
+      .repair_loaded_i  (repair_loaded),
       .key_stage_o      (key_stage),
       .key_commit_o     (key_commit),
       .key_drop_o       (key_drop)
@@ -649,6 +702,120 @@ module bfs_top
       .done_o         (lbist_done),
       .status_o       (lbist_status)
   );
+
+  // memory BIST engine
+  mbist_cmd_t engine_cmd;
+  logic       dirty_set;
+  logic       program_start;
+  logic       program_done;
+
+  assign mbist_table_refused = trans_rsp_valid && trans_rsp.result == TRANS_TABLE_REFUSED &&
+      active_cfg.mode == MODE_MBIST;
+
+  bfs_mbist #(
+      .CFG(CFG)
+  ) u_mbist (
+      .clk            (clk),
+      .rst_n          (sys_rst_n),
+      .scan_ctrl_i    (scan_ctrl),
+      .mbist_cfg_i    (mbist_cfg),
+      .table_i        (mbist_table),
+      .table_refused_i(mbist_table_refused),
+      .boundary_o     (mbist_boundary),
+      .done_o         (mbist_done),
+      .status_o       (mbist_status),
+      .log_o          (mbist_log),
+      .cmd_o          (engine_cmd),
+      .ret_i          (mbist_ret),
+      .dirty_set_o    (dirty_set),
+      .program_start_o(program_start),
+      .program_done_i (program_done)
+  );
+
+  // repair controller and its record encoder
+  logic                                          chain_capture;
+  logic                                          chain_shift;
+  logic                                          chain_update;
+  logic                                          chain_si;
+  logic                                          encode_start;
+  logic                                          encode_valid;
+  logic           [  GF_WIDTH-1:0]               encode_byte;
+  logic                                          encode_done;
+  logic           [2*CFG.RS_T-1:0][GF_WIDTH-1:0] encode_parity;
+  // the repair controller fills the program fields only
+  /* verilator lint_off UNUSEDSIGNAL */
+  repair_status_t                                repair_ctrl_status;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                          repair_abort;
+
+  // the stop of an abort ends a program at once; a challenge or an exit lets the record finish
+  assign repair_abort = scan_ctrl.stop;
+
+  bfs_repair_ctrl #(
+      .CFG(CFG)
+  ) u_repair_ctrl (
+      .clk            (clk),
+      .rst_n          (sys_rst_n),
+      .boot_valid_i   (repair_boot_valid),
+      .boot_entries_i (repair_boot_entries),
+      .boot_none_i    (repair_boot_none),
+      .boot_done_o    (repair_loaded),
+      .program_start_i(program_start),
+      .program_done_o (program_done),
+      .abort_i        (repair_abort),
+      .lifecycle_i    (keystore_status.lifecycle),
+      .dirty_set_i    (dirty_set),
+      .slot_state_i   (repair_slot_state),
+      .status_o       (repair_ctrl_status),
+      .chain_capture_o(chain_capture),
+      .chain_shift_o  (chain_shift),
+      .chain_update_o (chain_update),
+      .chain_si_o     (chain_si),
+      .chain_ret_i    (mbist_chain_ret),
+      .encode_start_o (encode_start),
+      .encode_valid_o (encode_valid),
+      .encode_byte_o  (encode_byte),
+      .encode_done_i  (encode_done),
+      .encode_parity_i(encode_parity),
+      .otp_req_valid_o(repair_otp_req_valid),
+      .otp_req_ready_i(repair_otp_req_ready),
+      .otp_req_o      (repair_otp_req),
+      .otp_rsp_valid_i(repair_otp_rsp_valid),
+      .otp_rsp_i      (repair_otp_rsp)
+  );
+
+  bfs_rs_encoder #(
+      .CFG(CFG)
+  ) u_rs_encoder (
+      .clk     (clk),
+      .rst_n   (sys_rst_n),
+      .start_i (encode_start),
+      .valid_i (encode_valid),
+      .byte_i  (encode_byte),
+      .done_o  (encode_done),
+      .parity_o(encode_parity)
+  );
+
+  // the boot and slot fields come from the key store, the rest from the repair controller
+  always_comb begin
+    repair_status = '0;
+    repair_status.program_status = repair_ctrl_status.program_status;
+    repair_status.dirty = repair_ctrl_status.dirty;
+    repair_status.programming = repair_ctrl_status.programming;
+    repair_status.fault = repair_ctrl_status.fault || repair_fault;
+    repair_status.boot_loaded = repair_boot_loaded;
+    repair_status.boot_slot = repair_boot_slot;
+    repair_status.slots = repair_slot_state;
+  end
+
+  // the bus takes the engine's fields and the chain fields, each straight from its flop
+  always_comb begin
+    mbist_cmd = engine_cmd;
+    mbist_cmd.chain_capture = chain_capture;
+    mbist_cmd.chain_shift = chain_shift;
+    mbist_cmd.chain_update = chain_update;
+    mbist_cmd.chain_si = chain_si;
+  end
 
   // register block and scheduler
   logic cpu_run;

@@ -28,46 +28,54 @@ module tb_gate_reset;
   localparam logic [31:0] IDCODE_VALUE = 32'h1bf5_1001;
   localparam logic [31:0] ENTROPY_WORD = 32'h5a3c_96e1;
 
-  logic                      clk;
-  logic                      rst_n;
-  logic                      tck;
-  logic                      tms;
-  logic                      tdi;
-  logic                      trst_n;
-  logic                      tdo;
-  logic                      tdo_oe;
-  logic                      alarm_o;
-  logic                      irq_o;
-  logic [  NUM_CHANNELS-1:0] scan_in;
-  logic [  NUM_CHANNELS-1:0] scan_out;
-  logic                      scan_strobe;
-  logic [    NUM_CHAINS-1:0] chain_in;
-  logic [    NUM_CHAINS-1:0] chain_out;
-  logic                      core_scan_enable;
-  logic [CAPTURE_GROUPS-1:0] core_clock_enable;
-  logic                      quiesce_req;
-  logic                      quiesce_ack;
-  logic                      psel;
-  logic                      penable;
-  logic                      pwrite;
-  logic [              11:0] paddr;
-  logic [              31:0] pwdata;
-  logic [               3:0] pstrb;
-  logic [               2:0] pprot;
-  logic                      pready;
-  logic [              31:0] prdata;
-  logic                      pslverr;
-  logic                      otp_req_valid;
-  logic                      otp_req_ready;
-  logic                      otp_req_write;
-  logic [               7:0] otp_req_addr;
-  logic [              31:0] otp_req_wdata;
-  logic                      otp_rsp_valid;
-  logic [              31:0] otp_rsp_rdata;
-  logic                      otp_rsp_error;
-  logic                      entropy_valid;
-  logic                      entropy_ready;
-  logic [              31:0] entropy_data;
+  logic                                  clk;
+  logic                                  rst_n;
+  logic                                  tck;
+  logic                                  tms;
+  logic                                  tdi;
+  logic                                  trst_n;
+  logic                                  tdo;
+  logic                                  tdo_oe;
+  logic                                  alarm_o;
+  logic                                  irq_o;
+  logic       [        NUM_CHANNELS-1:0] scan_in;
+  logic       [        NUM_CHANNELS-1:0] scan_out;
+  logic                                  scan_strobe;
+  logic       [          NUM_CHAINS-1:0] chain_in;
+  logic       [          NUM_CHAINS-1:0] chain_out;
+  logic                                  core_scan_enable;
+  logic       [      CAPTURE_GROUPS-1:0] core_clock_enable;
+  logic                                  quiesce_req;
+  logic                                  quiesce_ack;
+  logic                                  psel;
+  logic                                  penable;
+  logic                                  pwrite;
+  logic       [                    11:0] paddr;
+  logic       [                    31:0] pwdata;
+  logic       [                     3:0] pstrb;
+  logic       [                     2:0] pprot;
+  logic                                  pready;
+  logic       [                    31:0] prdata;
+  logic                                  pslverr;
+  logic                                  otp_req_valid;
+  logic                                  otp_req_ready;
+  logic                                  otp_req_write;
+  logic       [                     7:0] otp_req_addr;
+  logic       [                    31:0] otp_req_wdata;
+  logic                                  otp_rsp_valid;
+  logic       [                    31:0] otp_rsp_rdata;
+  logic                                  otp_rsp_error;
+  logic                                  entropy_valid;
+  logic                                  entropy_ready;
+  logic       [                    31:0] entropy_data;
+
+  // no collar on the memory test bus
+  mbist_cmd_t                            mbist_cmd;
+  mbist_ret_t [CFG_DEFAULT.NUM_MEMS-1:0] mbist_ret;
+  logic                                  mbist_chain_ret;
+
+  assign mbist_ret = '0;
+  assign mbist_chain_ret = 1'b0;
 
   bfs_top dut (
       .clk              (clk),
@@ -109,7 +117,10 @@ module tb_gate_reset;
       .otp_rsp_error    (otp_rsp_error),
       .entropy_valid    (entropy_valid),
       .entropy_ready    (entropy_ready),
-      .entropy_data     (entropy_data)
+      .entropy_data     (entropy_data),
+      .mbist_cmd        (mbist_cmd),
+      .mbist_ret        (mbist_ret),
+      .mbist_chain_ret  (mbist_chain_ret)
   );
 
   // clocks
@@ -319,6 +330,8 @@ module tb_gate_reset;
     else $error("otp_req_valid is %b in reset", otp_req_valid);
     assert (entropy_ready === 1'b0)
     else $error("entropy_ready is %b in reset", entropy_ready);
+    assert (mbist_cmd === '0)
+    else $error("mbist_cmd is not zero in reset");
     if (trst_n === 1'b0) begin
       assert (tdo_oe === 1'b0)
       else $error("tdo_oe is %b in reset", tdo_oe);
@@ -351,6 +364,7 @@ module tb_gate_reset;
   assert property (@(posedge clk) known_window |-> !$isunknown(quiesce_req));
   assert property (@(posedge clk) known_window |-> !$isunknown(otp_req_valid));
   assert property (@(posedge clk) known_window |-> !$isunknown(entropy_ready));
+  assert property (@(posedge clk) known_window |-> !$isunknown(mbist_cmd));
   assert property (@(posedge clk) known_window |-> !$isunknown(tdo_oe));
   assert property (@(posedge tck) known_window |-> !$isunknown(tdo_oe));
 

@@ -53,7 +53,10 @@ bool ApbModel::mapped(unsigned a) const {
   if (!bank_word(a)) return false;
   const unsigned w = (a - kApbBank) / 4;
   const TopConfig &c = block.config();
-  if (w <= kCfgLbist) return true;
+  if (w <= kCfgMbist) return true;
+  if (w >= kCfgElementBase && w < kCfgElementBase + kCfgElements) return true;
+  if (w >= kCfgMbistResultBase && w < kCfgMbistResultBase + kCfgMbistResultWords) return true;
+  if (w >= kCfgFailLogBase && w < kCfgFailLogBase + kCfgFailLogWords) return true;
   if (w >= kCfgSeedBase && w < kCfgSeedBase + 2 * c.lbist_seeds) return true;
   if (w >= kCfgCountBase && w < kCfgCountBase + c.lbist_seeds) return true;
   if (w >= kCfgSignatureBase && w < kCfgSignatureBase + 2 * c.lbist_seeds) return true;
@@ -63,7 +66,7 @@ bool ApbModel::mapped(unsigned a) const {
 
 bool ApbModel::read_only(unsigned a) const {
   if (a == kApbId || a == kApbStatusLo || a == kApbStatusHi || a == kApbResult || a == kApbFault) return true;
-  return bank_word(a) && (a - kApbBank) / 4 >= kCfgCheckBase;
+  return bank_word(a) && (a - kApbBank) / 4 >= kCfgMbistResultBase;
 }
 
 uint64_t ApbModel::status_word() const {
@@ -130,6 +133,7 @@ ApbModel::Expect ApbModel::read(unsigned a, unsigned prot) const {
       e.data = 0;
       break;
     default: {
+      // the memory BIST result words keep their reset value of zero, as no collar answers here
       const unsigned w = (a - kApbBank) / 4;
       e.data = w >= kCfgCheckBase ? block.check_word(w - kCfgCheckBase) : cpu_bank.read(w);
     }

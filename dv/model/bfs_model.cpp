@@ -469,6 +469,8 @@ uint32_t ConfigBank::mask(unsigned a) const {
   if (a == kCfgScan) return 0x00FF1FFF;
   if (a == kCfgTiming) return 0x00FF0F0F;
   if (a == kCfgLbist) return 0x1F;
+  if (a == kCfgMbist) return 0x0F0300F3u | ((1u << config.num_mems) - 1) << 8;
+  if (a >= kCfgElementBase && a < kCfgElementBase + kCfgElements) return 0xFFFF;
   if (a >= kCfgSeedBase && a < kCfgSeedBase + 2 * config.lbist_seeds) return 0xFFFFFFFF;
   if (a >= kCfgCountBase && a < kCfgCountBase + config.lbist_seeds) return 0x1FFFFF;
   if (a >= kCfgSignatureBase && a < kCfgSignatureBase + 2 * config.lbist_seeds) return 0xFFFFFFFF;

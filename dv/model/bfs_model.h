@@ -23,6 +23,7 @@ struct TopConfig {
   unsigned attempt_slots = 64;
   unsigned lifetime_fail_limit = 16;
   unsigned power_fail_limit = 3;
+  unsigned num_mems = 4;
 
   unsigned chains_per_channel() const { return num_chains / num_channels; }
   unsigned flush_length() const { return max_chain_len + flush_verify; }
@@ -77,10 +78,17 @@ constexpr unsigned kCfgMode = 0x00;
 constexpr unsigned kCfgScan = 0x01;
 constexpr unsigned kCfgTiming = 0x02;
 constexpr unsigned kCfgLbist = 0x03;
+constexpr unsigned kCfgMbist = 0x04;
+constexpr unsigned kCfgElementBase = 0x08;
+constexpr unsigned kCfgElements = 8;
 constexpr unsigned kCfgSeedBase = 0x10;
 constexpr unsigned kCfgCountBase = 0x30;
 constexpr unsigned kCfgSignatureBase = 0x40;
 constexpr unsigned kCfgMaskBase = 0x60;
+constexpr unsigned kCfgMbistResultBase = 0xC0;
+constexpr unsigned kCfgMbistResultWords = 4;
+constexpr unsigned kCfgFailLogBase = 0xD0;
+constexpr unsigned kCfgFailLogWords = 16;
 constexpr unsigned kCfgCheckBase = 0xE0;
 
 enum ConfigOp : unsigned { kCfgOpRead = 0, kCfgOpWrite = 1, kCfgOpAbort = 2, kCfgOpApply = 3 };

@@ -133,10 +133,18 @@ module tb_top
       MEM_ADDR_BITS: CFG_DEFAULT.MEM_ADDR_BITS
   };
 
-  logic [  NUM_CHAINS-1:0] block_chain_in;
-  logic [  NUM_CHAINS-1:0] core_chain_out;
-  logic [NUM_CHANNELS-1:0] block_scan_out;
-  logic                    core_quiesce_ack;
+  logic       [     NUM_CHAINS-1:0] block_chain_in;
+  logic       [     NUM_CHAINS-1:0] core_chain_out;
+  logic       [   NUM_CHANNELS-1:0] block_scan_out;
+  logic                             core_quiesce_ack;
+
+  // the memory test bus has no collar in this harness
+  mbist_cmd_t                       mbist_cmd;
+  mbist_ret_t [TB_CFG.NUM_MEMS-1:0] mbist_ret;
+  logic                             mbist_chain_ret;
+
+  assign mbist_ret = '0;
+  assign mbist_chain_ret = 1'b0;
 
   // the synthesized netlist is built at the default point and takes no parameter
   bfs_top #(
@@ -183,7 +191,10 @@ module tb_top
       .otp_rsp_error    (otp_rsp_error),
       .entropy_valid    (entropy_valid),
       .entropy_ready    (entropy_ready),
-      .entropy_data     (entropy_data)
+      .entropy_data     (entropy_data),
+      .mbist_cmd        (mbist_cmd),
+      .mbist_ret        (mbist_ret),
+      .mbist_chain_ret  (mbist_chain_ret)
   );
 
   bfs_sample_core #(

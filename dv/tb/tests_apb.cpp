@@ -173,7 +173,8 @@ void apb_protocol(Bench &b) {
   // unmapped, including the holes of the bank window
   const unsigned masks = b.config.mask_words();
   std::vector<unsigned> unmapped{0x024, 0x028, 0x100, 0x3FC, 0x7C0, 0x800, 0xFFC};
-  for (unsigned word : {0x04u, 0x0Fu, kCfgMaskBase + masks, 0x70u, 0xDFu, kCfgCheckBase + masks, 0xEFu}) {
+  for (unsigned word : {0x05u, 0x07u, kCfgMaskBase + masks, 0x70u, 0xBFu, 0xC4u, 0xCFu, kCfgCheckBase + masks,
+                        0xEFu}) {
     if (word == 0xEF && kCfgCheckBase + masks > 0xEF) continue;
     unmapped.push_back(kApbBank + 4 * word);
   }
