@@ -844,7 +844,8 @@ CONFIG
      - read-back data
 
 A write sets one word of the TAP bank. A read asks for one word of the TAP
-bank, or of the check vector at addresses 0xE0 onwards, and the word
+bank, of the memory BIST result words at 0xC0 to 0xC3 and 0xD0 to 0xDF, or
+of the check vector at addresses 0xE0 onwards, and the word
 appears in a later CONFIG capture with its address and valid = 1. Abort
 ends the TAP session and the grant. Apply starts a transition to the mode
 and settings of the TAP bank under the live grant, at the next pattern
@@ -988,7 +989,9 @@ flushed and checked before ``quiesce_req`` first falls. The boot flush starts
 when ``quiesce_ack`` rises or after the quiesce limit of the reset
 configuration (64 cycles), whichever comes first, so a core that does not
 acknowledge is still flushed and checked. ``sys_ready`` rises when the load
-and the flush have finished. A failed boot flush keeps the core held.
+and the flush have finished. The boot check also waits for the boot load of
+the repair chain (see Memory BIST and repair), whether the flush passed or
+failed. A failed boot flush keeps the core held.
 
 Scan patterns
 -------------
@@ -1366,10 +1369,10 @@ in progress reads back from the access that follows the COMMAND write.
        and the resource is free again
    * - 1 error
      - a run was refused (resource owned, transition running, system not
-       ready, a run or abort of the CPU still in progress, seed table
-       refused at commit, quiesce timeout) or a flush check of its entry or
-       exit failed; for a run that was accepted, the bit is set once the
-       resource is free again
+       ready, a run or abort of the CPU still in progress, seed table or
+       MBIST words refused at commit, quiesce timeout) or a flush check of
+       its entry or exit failed; for a run that was accepted, the bit is
+       set once the resource is free again
    * - 2 alarm
      - ``alarm_o`` rose
    * - 3 abort done
@@ -1388,7 +1391,8 @@ error interrupt. Once accepted the CPU owns the resource: the core is
 quiesced, the chains are flushed and checked, the CPU bank is committed,
 LBIST runs, the block leaves through the exit flush and releases quiesce,
 ownership returns to none, and the done interrupt is raised with the result
-in RESULT. The run ends when the engine reports that it no longer runs.
+in RESULT. The run ends when the engine reports that it no longer runs, and
+a memory BIST run when the engine reports that it is done.
 The CPU bank's MODE word must select LBIST or MBIST (a memory BIST run then
 takes the place of LBIST), otherwise the commit refuses the
 run (error interrupt) and the block returns to mission. The core is never
@@ -1668,7 +1672,8 @@ Memory mask bits at and above ``NUM_MEMS`` read as zero. A commit into
 MBIST checks the words of the bank it copies. A background mask of zero, a
 memory mask of zero and, for the programmed algorithm, an element count
 outside 1 to 8, an operation count outside 1 to 6 in a used element, or an
-element 0 that holds a read are refused: the transition ends in mission,
+element 0 with a read among its first operation-count operations are
+refused: the transition ends in mission,
 ``mbist_config_error`` is set, and the TAP sees ``REFUSE_NOT_ALLOWED`` (the
 CPU sees the error interrupt).
 
@@ -1904,7 +1909,14 @@ test select is low.
 
 The pattern boundary of an MBIST session, where a challenge or a TAP exit
 ends it, is the end of the current march element, or the end of the record
-while one is programming. The run then stops as on an abort. An abort stops
+while one is programming. The run then stops as on an abort. The engine
+ends a session at once when ``run`` falls, so the transition keeps ``run``
+high while it waits for the boundary and lowers it when the engine's
+boundary pulse or done arrives. Because that pulse comes from a flop, the
+first command of the next element still leaves before the engine stops, and
+a fail of that command is logged and counted like any other. A run ended at
+an element boundary leaves ``mbist_done`` clear, while a record that
+finishes programming also finishes the run. An abort stops
 the engine at once: no further command or OTP program is issued, every
 memory still in the repair loop is reverted, and the return pipeline drain,
 the revert and the outstanding OTP responses overlap the exit flush. The
@@ -2159,6 +2171,8 @@ grant, owner and status::
   check_vector_i[NUM_CHAINS]                  // CONFIG reads from 0xE0 on
   active_mode_i
   lbist_status_i                              // lbist_status_t, shown in bits 43 to 50
+  mbist_status_i                              // mbist_status_t, shown in bits 51 to 54
+  repair_status_i                             // repair_status_t, bits 55 to 57, alarm on fault
   sys_ready_o, alarm_o
   grant_o                                     // TAP grant live
   status_o                                    // status_t, the system side's word
@@ -2184,6 +2198,9 @@ and lock signals come from ``bfs_transition_seq`` only::
   bank_flush_slow_o[2]                         // slow-flush bit of each bank
   lbist_seed_o, lbist_count_o, lbist_signature_o, lbist_mask_o
   lbist_table_ok_o                             // seed table of the active copy passed
+  mbist_cfg_o, mbist_table_o[8]                // MBIST and element words of the active copy
+  mbist_table_ok_o                             // MBIST words of the active copy passed
+  mbist_status_i, repair_status_i, mbist_log_i[8]  // result words 0xC0 on, both read paths
 
 ``bfs_transition_seq``::
 
@@ -2198,6 +2215,9 @@ and lock signals come from ``bfs_transition_seq`` only::
   scan_stat_i                                  // scan_stat_t
   check_vector_i[NUM_CHAINS]
   lbist_table_ok_i, lbist_done_i               // seed-table check, run finished
+  mbist_table_ok_i, mbist_done_i               // MBIST word check, run finished
+  mbist_boundary_i                             // the engine's boundary pulse
+  repair_loaded_i                              // boot load of the repair chain finished
   key_stage_o, key_commit_o, key_drop_o        // keystream staging
 
 ``scan_ctrl_t`` fields: ``mode`` (active mode), ``open`` (pins open),
