@@ -272,6 +272,19 @@ module bfs_top
   logic             [             OTP_ADDR_WIDTH-1:0] otp_program_addr;
   logic             [             OTP_DATA_WIDTH-1:0] otp_program_wdata;
 
+  // repair slots found at boot, and the repair controller's OTP client
+  logic                                               repair_boot_valid;
+  repair_entry_t    [        repair_entries(CFG)-1:0] repair_boot_entries;
+  logic                                               repair_boot_none;
+  slot_state_e      [               REPAIR_SLOTS-1:0] repair_slot_state;
+  logic                                               repair_fault;
+  logic             [                            1:0] repair_boot_slot;
+  logic                                               repair_otp_req_valid;
+  logic                                               repair_otp_req_ready;
+  otp_req_t                                           repair_otp_req;
+  logic                                               repair_otp_rsp_valid;
+  otp_rsp_t                                           repair_otp_rsp;
+
   bfs_otp_ctrl u_otp_ctrl (
       .clk                (clk),
       .rst_n              (sys_rst_n),
@@ -290,6 +303,11 @@ module bfs_top
       .client2_req_i      (regs_otp_req),
       .client2_rsp_valid_o(regs_otp_rsp_valid),
       .client2_rsp_o      (regs_otp_rsp),
+      .client3_req_valid_i(repair_otp_req_valid),
+      .client3_req_ready_o(repair_otp_req_ready),
+      .client3_req_i      (repair_otp_req),
+      .client3_rsp_valid_o(repair_otp_rsp_valid),
+      .client3_rsp_o      (repair_otp_rsp),
       .otp_req_valid_o    (otp_req_valid),
       .otp_req_ready_i    (otp_req_ready),
       .otp_req_write_o    (otp_req_write),
@@ -323,45 +341,14 @@ module bfs_top
       .log_next_slot_o     (log_next_slot),
       .log_lifetime_fails_o(log_lifetime_fails),
       .log_full_o          (log_full),
-      .lock_permanent_o    (lock_permanent)
+      .lock_permanent_o    (lock_permanent),
+      .slot_state_o        (repair_slot_state),
+      .boot_valid_o        (repair_boot_valid),
+      .boot_entries_o      (repair_boot_entries),
+      .boot_none_o         (repair_boot_none),
+      .repair_fault_o      (repair_fault),
+      .boot_slot_o         (repair_boot_slot)
   );
-
-  // repair slots found at boot, and the repair controller's OTP client
-  logic                                    repair_boot_valid;
-  repair_entry_t [repair_entries(CFG)-1:0] repair_boot_entries;
-  logic                                    repair_boot_none;
-  slot_state_e   [       REPAIR_SLOTS-1:0] repair_slot_state;
-  logic                                    repair_fault;
-  logic                                    repair_boot_loaded;
-  logic          [                    1:0] repair_boot_slot;
-  // the interim tie-off below reads no request
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                    repair_otp_req_valid;
-  logic                                    repair_otp_req_ready;
-  otp_req_t                                repair_otp_req;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                    repair_otp_rsp_valid;
-  otp_rsp_t                                repair_otp_rsp;
-  logic                                    keystore_done_q;
-
-  // Until the key store reads the repair area and the OTP controller serves the repair
-  // controller, boot finds no slot once the key records are loaded, every slot shows as blank,
-  // and a program request waits for the OTP until an abort ends it.
-  always_ff @(posedge clk or negedge sys_rst_n) begin
-    if (!sys_rst_n) keystore_done_q <= 1'b0;
-    else keystore_done_q <= keystore_status.done;
-  end
-
-  assign repair_boot_valid = 1'b0;
-  assign repair_boot_entries = '0;
-  assign repair_boot_none = keystore_status.done && !keystore_done_q;
-  assign repair_slot_state = {REPAIR_SLOTS{SLOT_BLANK}};
-  assign repair_fault = 1'b0;
-  assign repair_boot_loaded = 1'b0;
-  assign repair_boot_slot = '0;
-  assign repair_otp_req_ready = 1'b0;
-  assign repair_otp_rsp_valid = 1'b0;
-  assign repair_otp_rsp = '0;
 
   // authenticator
   logic         auth_req_valid;
@@ -795,6 +782,17 @@ module bfs_top
       .done_o  (encode_done),
       .parity_o(encode_parity)
   );
+
+  // a slot found at boot counts as loaded once the repair controller has shifted it in
+  logic boot_slot_found_q;
+  logic repair_boot_loaded;
+
+  always_ff @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) boot_slot_found_q <= 1'b0;
+    else if (repair_boot_valid) boot_slot_found_q <= 1'b1;
+  end
+
+  assign repair_boot_loaded = boot_slot_found_q && repair_loaded;
 
   // the boot and slot fields come from the key store, the rest from the repair controller
   always_comb begin
