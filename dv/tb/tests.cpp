@@ -1189,7 +1189,7 @@ void apb_access(Bench &b) {
                             {true, 0x004, 0, 0xF, true},   {true, 0x018, 0, 0xF, true},
                             {true, 0x020, 0, 0xF, true},   {false, 0x024, 0, 0xF, true},
                             {false, 0xFFC, 0, 0xF, true},  {false, 0x001, 0, 0xF, true},
-                            {false, 0x410, 0, 0xF, true},  {true, 0x780, 0, 0xF, true},
+                            {false, 0x414, 0, 0xF, true},  {true, 0x780, 0, 0xF, true},
                             {false, 0x7C0, 0, 0xF, true},  {true, 0x014, 2, 0xF, true},
                             {false, 0x00C, 0, 0xF, false}, {false, 0x01C, 0, 0xF, false},
                             {false, 0x780, 0, 0xF, false}, {true, 0x010, 0, 0x0, false}};
