@@ -27,7 +27,9 @@ const StatusField kStatusFields[] = {
     {"overrun", 39, 1},           {"cfg_write_refused", 40, 1}, {"check_failed_chains", 41, 1},
     {"lc_advanced", 42, 1},       {"lbist_running", 43, 1},     {"lbist_done", 44, 1},
     {"lbist_pass", 45, 1},        {"lbist_first_fail", 46, 4},  {"lbist_config_error", 50, 1},
-    {"zero", 51, 13}};
+    {"mbist_running", 51, 1},     {"mbist_done", 52, 1},        {"mbist_pass", 53, 1},
+    {"mbist_config_error", 54, 1}, {"repair_dirty", 55, 1},     {"repair_programming", 56, 1},
+    {"repair_fault", 57, 1},      {"zero", 58, 6}};
 
 }  // namespace
 
@@ -53,7 +55,10 @@ bool ApbModel::mapped(unsigned a) const {
   if (!bank_word(a)) return false;
   const unsigned w = (a - kApbBank) / 4;
   const TopConfig &c = block.config();
-  if (w <= kCfgLbist) return true;
+  if (w <= kCfgMbist) return true;
+  if (w >= kCfgElementBase && w < kCfgElementBase + kMbistElements) return true;
+  if (w >= kCfgMbistResult && w <= kCfgRepairStatus) return true;
+  if (w >= kCfgFailLogBase && w < kCfgFailLogBase + 2 * kMbistLogEntries) return true;
   if (w >= kCfgSeedBase && w < kCfgSeedBase + 2 * c.lbist_seeds) return true;
   if (w >= kCfgCountBase && w < kCfgCountBase + c.lbist_seeds) return true;
   if (w >= kCfgSignatureBase && w < kCfgSignatureBase + 2 * c.lbist_seeds) return true;
@@ -63,7 +68,7 @@ bool ApbModel::mapped(unsigned a) const {
 
 bool ApbModel::read_only(unsigned a) const {
   if (a == kApbId || a == kApbStatusLo || a == kApbStatusHi || a == kApbResult || a == kApbFault) return true;
-  return bank_word(a) && (a - kApbBank) / 4 >= kCfgCheckBase;
+  return bank_word(a) && (a - kApbBank) / 4 >= kCfgMbistResult;
 }
 
 uint64_t ApbModel::status_word() const {
@@ -91,7 +96,7 @@ uint64_t ApbModel::status_compare_mask(bool refusal) {
 uint32_t ApbModel::fault_word() const {
   return uint32_t(load_error) << kFaultKeystore | uint32_t(otp_error) << kFaultOtp |
          uint32_t(block.entropy_alarm) << kFaultEntropy | uint32_t(block.check_failed_chains) << kFaultFlushCheck |
-         uint32_t(quiesce_timeout) << kFaultQuiesce;
+         uint32_t(quiesce_timeout) << kFaultQuiesce | uint32_t(block.mbist.repair_fault) << kFaultRepair;
 }
 
 ApbModel::Expect ApbModel::read(unsigned a, unsigned prot) const {
@@ -131,7 +136,9 @@ ApbModel::Expect ApbModel::read(unsigned a, unsigned prot) const {
       break;
     default: {
       const unsigned w = (a - kApbBank) / 4;
-      e.data = w >= kCfgCheckBase ? block.check_word(w - kCfgCheckBase) : cpu_bank.read(w);
+      e.data = w >= kCfgCheckBase    ? block.check_word(w - kCfgCheckBase)
+               : w >= kCfgMbistResult ? block.mbist_word(w)
+                                      : cpu_bank.read(w);
     }
   }
   return e;
@@ -232,6 +239,19 @@ unsigned idle_mode(const BfsModel &block) {
 
 bool ApbModel::commit() {
   cpu_bank_locked = false;
+  if (cpu_bank.mode() == kModeMbist) {
+    if (!BfsModel::mbist_settings(cpu_bank).valid(block.config().mbist)) {
+      block.mbist.refused();
+      raise(kIrqError);
+      block.owner = kOwnerNone;
+      block.mode = idle_mode(block);
+      cpu_running = false;
+      return false;
+    }
+    quiesce_timeout = false;
+    block.mode = kModeMbist;
+    return true;
+  }
   const bool mode_ok = cpu_bank.mode() == kModeLbist;
   if (!mode_ok || !seed_table_valid(cpu_bank)) {
     if (mode_ok) block.lbist_config_error = true;

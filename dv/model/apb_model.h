@@ -34,6 +34,7 @@ constexpr unsigned kFaultOtp = 1;
 constexpr unsigned kFaultEntropy = 2;
 constexpr unsigned kFaultFlushCheck = 3;
 constexpr unsigned kFaultQuiesce = 4;
+constexpr unsigned kFaultRepair = 5;
 
 // 64-bit misr step of the lbist unload: shift, feedback of p(x), fold
 uint64_t misr_step(uint64_t misr, uint64_t fold);

@@ -61,7 +61,14 @@ Status Status::decode(uint64_t word) {
   s.lbist_pass = field(word, 45, 1);
   s.lbist_first_fail = field(word, 46, 4);
   s.lbist_config_error = field(word, 50, 1);
-  s.reserved = field(word, 51, 13);
+  s.mbist_running = field(word, 51, 1);
+  s.mbist_done = field(word, 52, 1);
+  s.mbist_pass = field(word, 53, 1);
+  s.mbist_config_error = field(word, 54, 1);
+  s.repair_dirty = field(word, 55, 1);
+  s.repair_programming = field(word, 56, 1);
+  s.repair_fault = field(word, 57, 1);
+  s.reserved = field(word, 58, 6);
   return s;
 }
 
@@ -100,7 +107,14 @@ uint64_t Status::encode() const {
   put(w, 45, 1, lbist_pass);
   put(w, 46, 4, lbist_first_fail);
   put(w, 50, 1, lbist_config_error);
-  put(w, 51, 13, reserved);
+  put(w, 51, 1, mbist_running);
+  put(w, 52, 1, mbist_done);
+  put(w, 53, 1, mbist_pass);
+  put(w, 54, 1, mbist_config_error);
+  put(w, 55, 1, repair_dirty);
+  put(w, 56, 1, repair_programming);
+  put(w, 57, 1, repair_fault);
+  put(w, 58, 6, reserved);
   return w;
 }
 
@@ -116,7 +130,9 @@ std::string Status::describe() const {
       << " cfg_ref=" << cfg_write_refused << " chk=" << check_failed_chains
       << " lc_adv=" << lc_advanced << " lbist_run=" << lbist_running << " lbist_done=" << lbist_done
       << " lbist_pass=" << lbist_pass << " lbist_first_fail=" << lbist_first_fail
-      << " lbist_cfg_err=" << lbist_config_error;
+      << " lbist_cfg_err=" << lbist_config_error << " mbist_run=" << mbist_running
+      << " mbist_done=" << mbist_done << " mbist_pass=" << mbist_pass << " mbist_cfg_err=" << mbist_config_error
+      << " dirty=" << repair_dirty << " programming=" << repair_programming << " repair_fault=" << repair_fault;
   return out.str();
 }
 
@@ -153,6 +169,13 @@ std::string status_diff(const Status &e, const Status &s, const StatusMask &mask
   cmp("lbist_pass", e.lbist_pass, s.lbist_pass);
   cmp("lbist_first_fail", e.lbist_first_fail, s.lbist_first_fail);
   cmp("lbist_config_error", e.lbist_config_error, s.lbist_config_error);
+  cmp("mbist_running", e.mbist_running, s.mbist_running);
+  cmp("mbist_done", e.mbist_done, s.mbist_done);
+  cmp("mbist_pass", e.mbist_pass, s.mbist_pass);
+  cmp("mbist_config_error", e.mbist_config_error, s.mbist_config_error);
+  cmp("repair_dirty", e.repair_dirty, s.repair_dirty);
+  cmp("repair_programming", e.repair_programming, s.repair_programming);
+  cmp("repair_fault", e.repair_fault, s.repair_fault);
   cmp("reserved", 0, s.reserved);
   if (mask.refusal) cmp("refusal", e.refusal, s.refusal);
   if (mask.transient) {
@@ -447,6 +470,7 @@ bool tap_mode_allowed(unsigned mode, unsigned level, unsigned lifecycle) {
     case kModeFull:
       return level == 3 && lifecycle == kLcReturned;
     case kModeLbist:
+    case kModeMbist:
       return level >= 1 && level <= 3;
     default:
       return false;
@@ -469,6 +493,9 @@ uint32_t ConfigBank::mask(unsigned a) const {
   if (a == kCfgScan) return 0x00FF1FFF;
   if (a == kCfgTiming) return 0x00FF0F0F;
   if (a == kCfgLbist) return 0x1F;
+  // memory mask bits at and above NUM_MEMS read as zero
+  if (a == kCfgMbist) return 0x0F0300F3 | config.mbist.memory_mask() << 8;
+  if (a >= kCfgElementBase && a < kCfgElementBase + kMbistElements) return 0xFFFF;
   if (a >= kCfgSeedBase && a < kCfgSeedBase + 2 * config.lbist_seeds) return 0xFFFFFFFF;
   if (a >= kCfgCountBase && a < kCfgCountBase + config.lbist_seeds) return 0x1FFFFF;
   if (a >= kCfgSignatureBase && a < kCfgSignatureBase + 2 * config.lbist_seeds) return 0xFFFFFFFF;
@@ -485,7 +512,7 @@ uint32_t ConfigBank::read(unsigned a) const { return a < words.size() ? words[a]
 // block model
 
 BfsModel::BfsModel(const TopConfig &config, const Personality &personality)
-    : tap_bank(config), config_(config), personality_(personality), loaded_(personality) {
+    : tap_bank(config), mbist(config.mbist), config_(config), personality_(personality), loaded_(personality) {
   system_reset();
 }
 
@@ -521,6 +548,10 @@ void BfsModel::system_reset() {
   discard_run_ = 0;
   last_check_vector.assign(config_.num_chains, 0);
   tap_bank.reset();
+  mbist.system_reset();
+  repair_slots.fill(kSlotBlank);
+  boot_repair_loaded = false;
+  boot_repair_slot = 0;
 }
 
 void BfsModel::boot(const OtpImage &image, bool otp_error) {
@@ -551,6 +582,7 @@ void BfsModel::boot(const OtpImage &image, bool otp_error) {
   log = parse_log(image, config_.attempt_slots);
   lock_permanent = image[kOtpLock] != 0;
   alarm = alarm || lock_permanent;
+  boot_repair(image);
   sys_ready = true;
   mode = (keystore_error || lock_permanent) ? kModeLocked : kModeMission;
 }
@@ -692,6 +724,7 @@ bool BfsModel::config_write(unsigned address, uint32_t data) {
 
 uint32_t BfsModel::config_read(unsigned address) const {
   if (address >= kCfgCheckBase) return check_word(address - kCfgCheckBase);
+  if (address >= kCfgMbistResult) return mbist_word(address);
   return tap_bank.read(address);
 }
 
@@ -727,6 +760,12 @@ BfsModel::Entry BfsModel::entry() const {
     e.lbist_config_error = true;
     return e;
   }
+  if (e.mode == kModeMbist && !mbist_settings(tap_bank).valid(config_.mbist)) {
+    e.refusal = kRefuseNotAllowed;
+    e.mode = kModeMission;
+    e.mbist_config_error = true;
+    return e;
+  }
   e.opens = true;
   return e;
 }
@@ -736,6 +775,7 @@ void BfsModel::opened(const Entry &e) {
   mode = e.opens ? e.mode : kModeMission;
   if (e.refusal != kRefuseNone) refusal = e.refusal;
   if (e.lbist_config_error) lbist_config_error = true;
+  if (e.mbist_config_error) mbist.refused();
   if (e.opens && e.mode == kModeLbist) {
     lbist_config_error = false;
     lbist_running = true;
@@ -751,6 +791,62 @@ void BfsModel::lbist_finished(bool pass, unsigned first_fail) {
   lbist_pass = pass;
   lbist_first_fail = pass ? 0 : first_fail;
   if (mode == kModeLbist) mode = kModeMission;
+}
+
+MbistSettings BfsModel::mbist_settings(const ConfigBank &bank) {
+  std::array<uint32_t, kMbistElements> table{};
+  for (unsigned e = 0; e < kMbistElements; e++) table[e] = bank.read(kCfgElementBase + e);
+  return MbistSettings::from_words(bank.read(kCfgMbist), table);
+}
+
+// slot states, then the highest sealed slot that decodes goes into the repair registers
+void BfsModel::boot_repair(const OtpImage &image) {
+  boot_repair_loaded = false;
+  boot_repair_slot = 0;
+  for (unsigned slot = 0; slot < kRepairSlots; slot++) {
+    const unsigned base = kOtpRepairBase + kRepairSlotWords * slot;
+    bool blank = true;
+    for (unsigned w = 0; w < kRepairSlotWords; w++) blank = blank && image[base + w] == 0;
+    const unsigned seal_bits = unsigned(__builtin_popcount(image[base + kRepairSlotWords - 1]));
+    repair_slots[slot] = seal_bits >= 24 ? kSlotSealed : blank ? kSlotBlank : kSlotTorn;
+  }
+  for (unsigned slot = kRepairSlots; slot-- > 0;) {
+    if (repair_slots[slot] != kSlotSealed) continue;
+    const unsigned base = kOtpRepairBase + kRepairSlotWords * slot;
+    const RsDecode decoded = rs_decode(get_record(image, base, config_.rs_t), config_.rs_t);
+    if (!decoded.correctable) {
+      mbist.repair_fault = true;
+      alarm = true;
+      continue;
+    }
+    const std::vector<uint8_t> data(decoded.codeword.begin(), decoded.codeword.begin() + 32);
+    mbist.boot_load(repair_record_entries(config_.mbist, data));
+    boot_repair_loaded = true;
+    boot_repair_slot = slot;
+    break;
+  }
+}
+
+void BfsModel::mbist_finished() {
+  if (mode == kModeMbist) mode = kModeMission;
+}
+
+uint32_t BfsModel::mbist_word(unsigned address) const {
+  const MbistResults &r = mbist.results();
+  switch (address) {
+    case kCfgMbistResult:
+      return r.result_word();
+    case kCfgMbistOutcome:
+      return r.outcome_word();
+    case kCfgMbistFailCount:
+      return r.fail_count;
+    case kCfgRepairStatus:
+      return mbist.repair_status_word(repair_slots, boot_repair_loaded, boot_repair_slot);
+    default:
+      if (address >= kCfgFailLogBase && address < kCfgFailLogBase + 2 * kMbistLogEntries)
+        return r.log_word(address - kCfgFailLogBase);
+      return 0;
+  }
 }
 
 void BfsModel::flush_failed(const std::vector<uint8_t> &vector) {
@@ -814,6 +910,13 @@ Status BfsModel::expected_status() const {
   s.lbist_pass = lbist_pass;
   s.lbist_first_fail = lbist_first_fail;
   s.lbist_config_error = lbist_config_error;
+  const MbistResults &r = mbist.results();
+  s.mbist_running = r.running;
+  s.mbist_done = r.done;
+  s.mbist_pass = r.pass;
+  s.mbist_config_error = r.config_error;
+  s.repair_dirty = mbist.dirty;
+  s.repair_fault = mbist.repair_fault;
   return s;
 }
 

@@ -6,6 +6,7 @@
 #include <utility>
 #include <vector>
 
+#include "mbist_model.h"
 #include "scan_model.h"
 
 namespace bfs {
@@ -23,6 +24,7 @@ struct TopConfig {
   unsigned attempt_slots = 64;
   unsigned lifetime_fail_limit = 16;
   unsigned power_fail_limit = 3;
+  MbistConfig mbist = default_mbist_config();
 
   unsigned chains_per_channel() const { return num_chains / num_channels; }
   unsigned flush_length() const { return max_chain_len + flush_verify; }
@@ -35,7 +37,14 @@ struct TopConfig {
   unsigned abort_to_mission_limit() const { return max_chain_len + flush_verify + 32; }
 };
 
-enum Mode : unsigned { kModeMission = 0, kModeLocked = 1, kModeLbist = 2, kModeCompressed = 3, kModeFull = 4 };
+enum Mode : unsigned {
+  kModeMission = 0,
+  kModeLocked = 1,
+  kModeLbist = 2,
+  kModeCompressed = 3,
+  kModeFull = 4,
+  kModeMbist = 5
+};
 enum Lifecycle : unsigned { kLcManufacturing = 0, kLcPersonalized = 1, kLcField = 2, kLcReturned = 3 };
 enum Owner : unsigned { kOwnerNone = 0, kOwnerTap = 1, kOwnerCpu = 2 };
 enum Level : unsigned { kLevelNone = 0, kLevelLbist = 1, kLevelCompressed = 2, kLevelFull = 3, kLevelAdvance = 7 };
@@ -121,6 +130,13 @@ struct Status {
   bool lbist_pass = false;
   unsigned lbist_first_fail = 0;
   bool lbist_config_error = false;
+  bool mbist_running = false;
+  bool mbist_done = false;
+  bool mbist_pass = false;
+  bool mbist_config_error = false;
+  bool repair_dirty = false;
+  bool repair_programming = false;
+  bool repair_fault = false;
   unsigned reserved = 0;
 
   static Status decode(uint64_t word);
@@ -254,6 +270,7 @@ class BfsModel {
     unsigned mode = kModeMission;
     unsigned refusal = kRefuseNone;
     bool lbist_config_error = false;
+    bool mbist_config_error = false;
   };
   Entry entry() const;
   void opened(const Entry &entry);
@@ -261,6 +278,16 @@ class BfsModel {
   void flush_passed();
   // an LBIST run that finished every seed and left through the exit flush
   void lbist_finished(bool pass, unsigned first_fail);
+  // settings of the MBIST words of a bank
+  static MbistSettings mbist_settings(const ConfigBank &bank);
+  // a memory BIST run that finished and left through the exit flush
+  void mbist_finished();
+  // result and repair words at 0xC0 to 0xDF
+  uint32_t mbist_word(unsigned address) const;
+  enum SlotState : unsigned { kSlotBlank = 0, kSlotSealed = 1, kSlotTorn = 2 };
+  std::array<unsigned, kRepairSlots> repair_slots{};
+  bool boot_repair_loaded = false;
+  unsigned boot_repair_slot = 0;
 
   Status expected_status() const;
 
@@ -270,6 +297,7 @@ class BfsModel {
 
   OtpImage otp{};
   ConfigBank tap_bank;
+  MbistModel mbist;
   std::vector<uint8_t> last_check_vector;
 
   // state seen at the tap
@@ -304,6 +332,7 @@ class BfsModel {
 
  private:
   void kill_nonce() { nonce_live_ = false; }
+  void boot_repair(const OtpImage &image);
   void end_grant();
 
   TopConfig config_;
