@@ -215,6 +215,71 @@ void ApbAgent::drive(Bench &b) {
   }
 }
 
+// memories
+
+void MemoryAgent::sample(Bench &b) {
+  auto &top = *b.top;
+  if (read_due_ && b.cycle == read_cycle_ + 1) {
+    read_data.push_back(top.func_rdata);
+    read_due_ = false;
+  }
+  if (top.read_before_write && !reported_) {
+    reported_ = true;
+    b.fail("read_before_write " + std::to_string(top.read_before_write));
+  }
+  const uint64_t bus = top.mbist_bus;
+  Command c;
+  c.cycle = b.cycle;
+  c.command.select = unsigned(bus >> 38) & 0xFF;
+  c.command.op = unsigned(bus >> 36) & 3;
+  c.command.address = unsigned(bus >> 20) & 0xFFFF;
+  c.command.background = unsigned(bus >> 18) & 3;
+  c.command.invert = (bus >> 17) & 1;
+  c.command.run = unsigned(bus >> 15) & 3;
+  c.step = unsigned(bus >> 12) & 7;
+  c.step_mask = unsigned(bus >> 4) & 0xFF;
+  if (!top.rst_n && bus && b.cycle >= 2) b.fail("mbist_cmd not zero in reset");
+  select = c.command.select;
+  if (select) {
+    select_cycles++;
+    const bool held = top.quiesce_req && top.core_scan_enable && (top.core_clock_enable & 0xF) == 0;
+    if (!held) b.fail("test select high while the core is not held in memory BIST");
+  }
+  if (c.command.op) commands.push_back(c);
+  if (c.step) steps.push_back(c);
+}
+
+void MemoryAgent::drive(Bench &b) {
+  auto &top = *b.top;
+  top.func_en = 0;
+  top.func_write = 0;
+  top.fault_write = 0;
+  top.fault_clear = 0;
+  if (!faults.empty()) {
+    const Fault f = faults.front();
+    faults.pop_front();
+    top.fault_mem = f.memory;
+    top.fault_index = f.index;
+    top.fault_clear = f.clear;
+    top.fault_write = !f.clear;
+    const auto words = f.fault.pack();
+    for (unsigned w = 0; w < 3; w++) top.fault_word[w] = words[w];
+  }
+  if (!accesses.empty() && !read_due_) {
+    const Access a = accesses.front();
+    accesses.pop_front();
+    top.func_en = 1;
+    top.func_write = a.write;
+    top.func_mem = a.memory;
+    top.func_addr = a.address;
+    top.func_wdata = a.data;
+    if (!a.write) {
+      read_due_ = true;
+      read_cycle_ = b.cycle;
+    }
+  }
+}
+
 // mission traffic
 
 void MissionAgent::sample(Bench &b) {
@@ -560,6 +625,16 @@ Bench::Bench(const std::string &test_name, const BenchOptions &opts, const Perso
   top->mission_valid = 0;
   top->mission_data = 0;
   top->secret_load = 0;
+  top->func_mem = 0;
+  top->func_en = 0;
+  top->func_write = 0;
+  top->func_addr = 0;
+  top->func_wdata = 0;
+  top->fault_mem = 0;
+  top->fault_write = 0;
+  top->fault_clear = 0;
+  top->fault_index = 0;
+  for (unsigned w = 0; w < 3; w++) top->fault_word[w] = 0;
   for (unsigned w = 0; w < 4; w++) top->secret_data[w] = 0;
   eval();
   top->rst_n = 0;
@@ -573,6 +648,14 @@ Bench::Bench(const std::string &test_name, const BenchOptions &opts, const Perso
   config.shift_div = top->point_shift_div;
   config.grant_idle_log2 = top->point_grant_idle_log2;
   core_chain_length = top->point_core_chain_length;
+  config.mbist.num_mems = top->point_num_mems;
+  config.mbist.spare_rows = top->point_spare_rows;
+  config.mbist.bus_stages = top->point_mbist_bus_stages;
+  for (unsigned m = 0; m < kMaxMems; m++) {
+    config.mbist.memories[m].addr_bits = unsigned(top->point_mem_addr_bits >> (5 * m)) & 0x1F;
+    config.mbist.memories[m].width = unsigned(top->point_mem_width >> (7 * m)) & 0x7F;
+    config.mbist.memories[m].col_mux = unsigned(top->point_mem_col_mux >> (4 * m)) & 0xF;
+  }
   model = BfsModel(config, personality);
   otp.read_latency = opts.otp_read_latency;
   otp.ready_probability = opts.otp_ready_probability;
@@ -604,6 +687,7 @@ void Bench::clock_rise() {
   entropy.sample(*this);
   apb.sample(*this);
   mission.sample(*this);
+  memories.sample(*this);
   pins.sample(*this);
   for (auto &monitor : monitors) monitor(*this);
   top->clk = 1;
@@ -617,6 +701,7 @@ void Bench::clock_rise() {
   entropy.drive(*this);
   apb.drive(*this);
   mission.drive(*this);
+  memories.drive(*this);
   for (auto &drive : drivers) drive();
   // scan_in moves only after a strobe once the pins may open
   tester.drive(*this, strobed);
@@ -942,6 +1027,16 @@ Bits Bench::scan_out() const { return to_bits(top->scan_out, config.num_channels
 Bits Bench::scan_in() const { return to_bits(top->scan_in, config.num_channels); }
 
 void Bench::set_scan_in(const Bits &bits) { top->scan_in = uint32_t(from_bits(bits, 0, bits.size())); }
+
+std::vector<RepairRegister> Bench::repair_view() const {
+  std::vector<RepairRegister> view(config.mbist.num_mems, RepairRegister(config.mbist.spare_rows));
+  for (unsigned m = 0; m < config.mbist.num_mems; m++)
+    for (unsigned k = 0; k < config.mbist.spare_rows; k++) {
+      const unsigned bit = 32 * m + 16 * k;
+      view[m][k] = RepairEntry::decode(uint16_t(top->repair_view[bit / 32] >> (bit % 32)));
+    }
+  return view;
+}
 
 void Bench::set_stuck(const std::vector<unsigned> &chains) {
   for (unsigned w = 0; w < 16; w++) {

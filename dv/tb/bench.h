@@ -108,6 +108,47 @@ class ApbAgent {
   uint64_t start_cycle_ = 0;
 };
 
+// functional and fault ports of the testbench memories, and the memory test bus at the block
+class MemoryAgent {
+ public:
+  struct Access {
+    bool write = false;
+    unsigned memory = 0;
+    unsigned address = 0;
+    uint64_t data = 0;
+  };
+  struct Fault {
+    unsigned memory = 0;
+    unsigned index = 0;
+    bool clear = false;
+    SramFault fault;
+  };
+  struct Command {
+    uint64_t cycle = 0;
+    MbistCommand command;
+    unsigned step = 0;
+    unsigned step_mask = 0;
+  };
+
+  std::deque<Access> accesses;
+  std::deque<Fault> faults;
+  std::vector<uint64_t> read_data;
+  // bus commands with an operation, and those with a repair step
+  std::vector<Command> commands;
+  std::vector<Command> steps;
+  unsigned select = 0;
+  uint64_t select_cycles = 0;
+  bool idle() const { return accesses.empty() && faults.empty() && !read_due_; }
+
+  void sample(Bench &bench);
+  void drive(Bench &bench);
+
+ private:
+  bool read_due_ = false;
+  uint64_t read_cycle_ = 0;
+  bool reported_ = false;
+};
+
 class MissionAgent {
  public:
   bool enabled = false;
@@ -304,6 +345,7 @@ class Bench {
   EntropyAgent entropy;
   ApbAgent apb;
   MissionAgent mission;
+  MemoryAgent memories;
   PinChecker pins;
   ScanTester tester;
   Challenge last_challenge;
@@ -320,6 +362,7 @@ class Bench {
   Bits scan_in() const;
   void set_scan_in(const Bits &bits);
   void set_stuck(const std::vector<unsigned> &chains);
+  std::vector<RepairRegister> repair_view() const;
   double uniform() { return std::uniform_real_distribution<double>(0, 1)(rng); }
 
  private:

@@ -8,6 +8,12 @@ module tb_top
     parameter int unsigned RS_T = 2,
     parameter int unsigned SHIFT_DIV = 4,
     parameter int unsigned GRANT_IDLE_LOG2 = 24,
+    parameter int unsigned NUM_MEMS = 1,
+    parameter int unsigned SPARE_ROWS = 1,
+    parameter int unsigned MBIST_BUS_STAGES = 0,
+    parameter logic [7:0][4:0] MEM_ADDR_BITS = {5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd8},
+    parameter logic [7:0][6:0] MEM_WIDTH = {7'd0, 7'd0, 7'd0, 7'd0, 7'd0, 7'd0, 7'd0, 7'd16},
+    parameter logic [7:0][3:0] MEM_COL_MUX = {4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd4},
 `elsif TB_POINT_IDLE
     parameter int unsigned NUM_CHAINS = 64,
     parameter int unsigned NUM_CHANNELS = 2,
@@ -15,6 +21,12 @@ module tb_top
     parameter int unsigned RS_T = 2,
     parameter int unsigned SHIFT_DIV = 4,
     parameter int unsigned GRANT_IDLE_LOG2 = 12,
+    parameter int unsigned NUM_MEMS = 2,
+    parameter int unsigned SPARE_ROWS = 2,
+    parameter int unsigned MBIST_BUS_STAGES = 1,
+    parameter logic [7:0][4:0] MEM_ADDR_BITS = {5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd8, 5'd10},
+    parameter logic [7:0][6:0] MEM_WIDTH = {7'd0, 7'd0, 7'd0, 7'd0, 7'd0, 7'd0, 7'd8, 7'd16},
+    parameter logic [7:0][3:0] MEM_COL_MUX = {4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd4, 4'd8},
 `elsif TB_POINT_LARGE
     parameter int unsigned NUM_CHAINS = 512,
     parameter int unsigned NUM_CHANNELS = 16,
@@ -22,6 +34,12 @@ module tb_top
     parameter int unsigned RS_T = 8,
     parameter int unsigned SHIFT_DIV = 6,
     parameter int unsigned GRANT_IDLE_LOG2 = 24,
+    parameter int unsigned NUM_MEMS = 8,
+    parameter int unsigned SPARE_ROWS = 2,
+    parameter int unsigned MBIST_BUS_STAGES = 2,
+    parameter logic [7:0][4:0] MEM_ADDR_BITS = {5'd7, 5'd8, 5'd6, 5'd9, 5'd8, 5'd7, 5'd6, 5'd10},
+    parameter logic [7:0][6:0] MEM_WIDTH = {7'd64, 7'd32, 7'd16, 7'd8, 7'd64, 7'd32, 7'd16, 7'd8},
+    parameter logic [7:0][3:0] MEM_COL_MUX = {4'd8, 4'd4, 4'd8, 4'd4, 4'd8, 4'd4, 4'd8, 4'd4},
 `elsif TB_POINT_MID
     parameter int unsigned NUM_CHAINS = 128,
     parameter int unsigned NUM_CHANNELS = 4,
@@ -29,6 +47,12 @@ module tb_top
     parameter int unsigned RS_T = 3,
     parameter int unsigned SHIFT_DIV = 4,
     parameter int unsigned GRANT_IDLE_LOG2 = 24,
+    parameter int unsigned NUM_MEMS = 3,
+    parameter int unsigned SPARE_ROWS = 1,
+    parameter int unsigned MBIST_BUS_STAGES = 1,
+    parameter logic [7:0][4:0] MEM_ADDR_BITS = {5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd7, 5'd6, 5'd9},
+    parameter logic [7:0][6:0] MEM_WIDTH = {7'd0, 7'd0, 7'd0, 7'd0, 7'd0, 7'd64, 7'd32, 7'd8},
+    parameter logic [7:0][3:0] MEM_COL_MUX = {4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd4, 4'd4, 4'd8},
 `else
     parameter int unsigned NUM_CHAINS = 256,
     parameter int unsigned NUM_CHANNELS = 8,
@@ -36,6 +60,12 @@ module tb_top
     parameter int unsigned RS_T = 4,
     parameter int unsigned SHIFT_DIV = 4,
     parameter int unsigned GRANT_IDLE_LOG2 = 24,
+    parameter int unsigned NUM_MEMS = 4,
+    parameter int unsigned SPARE_ROWS = 2,
+    parameter int unsigned MBIST_BUS_STAGES = 1,
+    parameter logic [7:0][4:0] MEM_ADDR_BITS = {5'd0, 5'd0, 5'd0, 5'd0, 5'd11, 5'd8, 5'd10, 5'd12},
+    parameter logic [7:0][6:0] MEM_WIDTH = {7'd0, 7'd0, 7'd0, 7'd0, 7'd8, 7'd16, 7'd64, 7'd32},
+    parameter logic [7:0][3:0] MEM_COL_MUX = {4'd0, 4'd0, 4'd0, 4'd0, 4'd8, 4'd4, 4'd4, 4'd8},
 `endif
     parameter int unsigned CORE_CHAIN_LENGTH = 32,
     parameter int unsigned CHAIN_PORT = 512,
@@ -104,6 +134,22 @@ module tb_top
     input  logic                    entropy_valid,
     output logic                    entropy_ready,
     input  logic [            31:0] entropy_data,
+    // memories: functional port, fault port and checkers
+    input  logic [             2:0] func_mem,
+    input  logic                    func_en,
+    input  logic                    func_write,
+    input  logic [            15:0] func_addr,
+    input  logic [            63:0] func_wdata,
+    output logic [            63:0] func_rdata,
+    input  logic [             2:0] fault_mem,
+    input  logic                    fault_write,
+    input  logic                    fault_clear,
+    input  logic [             2:0] fault_index,
+    input  tb_mem_pkg::sram_fault_t fault_word,
+    output logic [           255:0] repair_view,
+    output logic [            31:0] read_before_write,
+    // memory test bus at the block
+    output logic [            63:0] mbist_bus,
     // configuration of this build
     output logic [            31:0] point_num_chains,
     output logic [            31:0] point_num_channels,
@@ -111,7 +157,13 @@ module tb_top
     output logic [            31:0] point_rs_t,
     output logic [            31:0] point_shift_div,
     output logic [            31:0] point_grant_idle_log2,
-    output logic [            31:0] point_core_chain_length
+    output logic [            31:0] point_core_chain_length,
+    output logic [            31:0] point_num_mems,
+    output logic [            31:0] point_spare_rows,
+    output logic [            31:0] point_mbist_bus_stages,
+    output logic [            39:0] point_mem_addr_bits,
+    output logic [            63:0] point_mem_width,
+    output logic [            31:0] point_mem_col_mux
 );
 
   localparam cfg_t TB_CFG = '{
@@ -127,16 +179,19 @@ module tb_top
       ATTEMPT_SLOTS: 64,
       LIFETIME_FAIL_LIMIT: 16,
       POWER_FAIL_LIMIT: 3,
-      NUM_MEMS: CFG_DEFAULT.NUM_MEMS,
-      SPARE_ROWS: CFG_DEFAULT.SPARE_ROWS,
-      MBIST_BUS_STAGES: CFG_DEFAULT.MBIST_BUS_STAGES,
-      MEM_ADDR_BITS: CFG_DEFAULT.MEM_ADDR_BITS
+      NUM_MEMS: NUM_MEMS,
+      SPARE_ROWS: SPARE_ROWS,
+      MBIST_BUS_STAGES: MBIST_BUS_STAGES,
+      MEM_ADDR_BITS: MEM_ADDR_BITS
   };
 
   logic [  NUM_CHAINS-1:0] block_chain_in;
   logic [  NUM_CHAINS-1:0] core_chain_out;
   logic [NUM_CHANNELS-1:0] block_scan_out;
   logic                    core_quiesce_ack;
+  mbist_cmd_t              mbist_cmd;
+  mbist_ret_t [NUM_MEMS-1:0] mbist_ret;
+  logic                    mbist_chain_ret;
 
   // the synthesized netlist is built at the default point and takes no parameter
   bfs_top #(
@@ -183,8 +238,38 @@ module tb_top
       .otp_rsp_error    (otp_rsp_error),
       .entropy_valid    (entropy_valid),
       .entropy_ready    (entropy_ready),
-      .entropy_data     (entropy_data)
+      .entropy_data     (entropy_data),
+      .mbist_cmd        (mbist_cmd),
+      .mbist_ret        (mbist_ret),
+      .mbist_chain_ret  (mbist_chain_ret)
   );
+
+  tb_memories #(
+      .CFG    (TB_CFG),
+      .WIDTH  (MEM_WIDTH),
+      .COL_MUX(MEM_COL_MUX)
+  ) memories (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .mbist_cmd        (mbist_cmd),
+      .mbist_ret        (mbist_ret),
+      .mbist_chain_ret  (mbist_chain_ret),
+      .func_mem         (func_mem),
+      .func_en          (func_en),
+      .func_write       (func_write),
+      .func_addr        (func_addr),
+      .func_wdata       (func_wdata),
+      .func_rdata       (func_rdata),
+      .fault_mem        (fault_mem),
+      .fault_write      (fault_write),
+      .fault_clear      (fault_clear),
+      .fault_index      (fault_index),
+      .fault_i          (fault_word),
+      .repair_view      (repair_view),
+      .read_before_write(read_before_write)
+  );
+
+  assign mbist_bus = 64'(mbist_cmd);
 
   bfs_sample_core #(
       .NUM_CHAINS     (NUM_CHAINS),
@@ -225,5 +310,11 @@ module tb_top
   assign point_shift_div = SHIFT_DIV;
   assign point_grant_idle_log2 = GRANT_IDLE_LOG2;
   assign point_core_chain_length = CORE_CHAIN_LENGTH;
+  assign point_num_mems = NUM_MEMS;
+  assign point_spare_rows = SPARE_ROWS;
+  assign point_mbist_bus_stages = MBIST_BUS_STAGES;
+  assign point_mem_addr_bits = MEM_ADDR_BITS;
+  assign point_mem_width = MEM_WIDTH;
+  assign point_mem_col_mux = MEM_COL_MUX;
 
 endmodule
