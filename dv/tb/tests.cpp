@@ -1746,7 +1746,7 @@ void overrun_back_to_back(Bench &b) {
 // CONFIG reads outside the word map and past the check vector return zero
 void config_unmapped_reads(Bench &b) {
   if (!boot(b, kLcManufacturing)) return;
-  for (unsigned address : {0x04u, 0x0Fu, 0x70u, 0xDFu, kCfgCheckBase + b.config.mask_words(), 0xFFu}) {
+  for (unsigned address : {0x05u, 0x07u, 0x70u, 0xC4u, 0xCFu, kCfgCheckBase + b.config.mask_words(), 0xFFu}) {
     uint32_t data = 1;
     if (b.config_read(address, data))
       b.check(data == 0, "config word " + std::to_string(address) + " reads " + std::to_string(data));
@@ -1981,6 +1981,7 @@ std::vector<TestCase> all_tests() {
   add_lbist_tests(t);
   add_corner_tests(t);
   for (TestCase &test : apb_tests()) t.push_back(test);
+  add_mbist_tests(t);
   return t;
 }
 

@@ -3,6 +3,9 @@ TOP_SOURCES = $(RTL_FILES) dv/core/bfs_sample_core.sv dv/tb/tb_top.sv \
   dv/model/core_model.cpp dv/model/lbist_model.cpp dv/tb/lbist_checker.cpp dv/tb/tests_lbist.cpp \
   dv/tb/apb_bench.cpp dv/tb/tests_apb.cpp dv/model/apb_model.cpp dv/tb/lbist_dump.cpp \
   dv/tb/tests_corner.cpp
+# the testbench memories with their collars and bus stages sit beside the block
+TOP_SOURCES += rtl/bfs_mbist_stage.sv rtl/bfs_mbist_collar.sv dv/mem/tb_mem_pkg.sv dv/mem/bfs_sram_model.sv \
+  dv/mem/tb_memories.sv dv/model/mbist_model.cpp dv/tb/tests_mbist.cpp
 TOP_FLAGS = -CFLAGS -I$(ROOT)/dv/model -CFLAGS -I$(ROOT)/dv/tb --output-split 4000 --output-split-cfuncs 1000
 TOP_RUN = +verilator+rand+reset+2
 
@@ -18,6 +21,10 @@ TOP_LBIST_SWEEP_TESTS = --test lbist_core_model --test lbist_manufacturing --tes
 
 # the bank window follows the chain count, and a scheduler run the flush length
 TOP_APB_SWEEP_TESTS = --test apb_protocol --test scheduler_pass
+
+# memory BIST over every memory of the point, and the apb abort in each phase of a run
+TOP_MBIST_SWEEP_TESTS = --test mbist_sweep --test mbist_apb_abort_phases --test mbist_algorithms
+TOP_SWEEP_TESTS += $(TOP_MBIST_SWEEP_TESTS)
 
 # aborts from both sources in every phase, at the two points where the flush is short
 TOP_ABORT_SWEEP_TESTS = --test abort_sources_compressed --test lbist_abort_sources --test abort_sources_cpu_run
@@ -61,7 +68,7 @@ top-large: top-build-large
 top-idle: top-build-idle
 	$(BUILD)/top_idle/top_idle $(TOP_RUN) --test grant_expiry_idle --test compressed_manufacturing \
 	  --test lbist_grant_expiry --test idle_expiry_rekeys --test idle_expiry_meets_apply \
-	  --test idle_expiry_meets_challenge
+	  --test idle_expiry_meets_challenge --test mbist_idle_expiry
 
 measure-grant-to-open: top-build-small top-build-mid top-build-default top-build-large
 	@printf '%-14s %-8s %-8s %-8s %s\n' MAX_CHAIN_LEN cycles limit result first-pattern-stalls
