@@ -245,9 +245,9 @@ module tb_top
   );
 
   tb_memories #(
-      .CFG    (TB_CFG),
-      .WIDTH  (MEM_WIDTH),
-      .COL_MUX(MEM_COL_MUX)
+      .CFG        (TB_CFG),
+      .MEM_WIDTH  (MEM_WIDTH),
+      .MEM_COL_MUX(MEM_COL_MUX)
   ) memories (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -264,7 +264,7 @@ module tb_top
       .fault_write      (fault_write),
       .fault_clear      (fault_clear),
       .fault_index      (fault_index),
-      .fault_i          (fault_word),
+      .fault            (fault_word),
       .repair_view      (repair_view),
       .read_before_write(read_before_write)
   );
