@@ -165,11 +165,15 @@ SramModel::Location SramModel::locate(unsigned address, const RepairRegister &re
 uint64_t SramModel::read(unsigned address, const RepairRegister &repair) const {
   const Location at = locate(address, repair);
   uint64_t data = word(at.spare, at.row, at.column);
+  // the lowest fault index wins on a bit
+  uint64_t forced = 0;
   for (const SramFault &f : faults_) {
     if (f.kind != FaultKind::kStuck) continue;
     if (f.victim.spare != at.spare || f.victim.row != at.row || f.victim.column != at.column) continue;
-    if (f.victim.bit >= shape_.width) continue;
-    data = (data & ~(uint64_t{1} << f.victim.bit)) | (uint64_t(f.value) << f.victim.bit);
+    const uint64_t bit = uint64_t{1} << f.victim.bit;
+    if (f.victim.bit >= shape_.width || (forced & bit)) continue;
+    forced |= bit;
+    data = (data & ~bit) | (uint64_t(f.value) << f.victim.bit);
   }
   return data & width_mask();
 }
