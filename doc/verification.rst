@@ -1179,6 +1179,173 @@ in ``top-default``, and the two idle-limit tests in ``top-idle``.
    * - ``idle_expiry_meets_apply``, ``idle_expiry_meets_challenge``
      - an apply or a challenge at the idle limit (``top-idle``)
 
+Memory BIST
+~~~~~~~~~~~
+
+The memory BIST model (``dv/model/mbist_model.h``) holds a copy of every
+testbench SRAM with its spare rows and faults, applied by the access rules
+of the testbench memories above, and the live repair register and analysis
+table of every collar. A session runs the algorithm of the committed
+settings once for each background in code order, element by element over
+the range of the largest selected memory, and skips an address at or above
+the depth of a smaller memory. Each read is compared with the background of
+the command's address, and a fail adds to the saturating count, enters the
+log while it holds fewer than 8 entries (memory order within one read) and,
+in an analysis or verify run, updates the table. With repair enabled the
+model loads the selected memories and runs rounds of an analysis run and a
+verify run of the memories still in the loop, with the outcomes, commits,
+reverts and dirty flag of the repair loop. A session can be stopped after a
+given number of commands, as an abort stops it, and then reverts every
+memory still in the loop. The model also writes and reads the repair
+record of the OTP slots. Its expected fail logs come from its own
+simulation of the same faulty memories, including the mission data written
+before entry. ``make unit-mbist-model`` checks the model alone on hand-worked
+cases: the backgrounds, each fault class under MATS+ and March C-, the log
+order over two memories, the saturating count, a memory smaller than the
+range, a repair in round 0, a faulty spare replaced in round 1, an
+unrepairable memory beside a repaired one, an abort in the verify run, the
+commit check of the programmed table and the record bytes.
+
+Two checkers run in every cycle of every test. The memory test bus checker
+reads ``mbist_cmd`` at the block, keeps every command with an operation and
+every repair step with its cycle, and fails when a test select is high
+while the core is not held (``quiesce_req`` and ``core_scan_enable`` high,
+``core_clock_enable`` zero) or when ``mbist_cmd`` is not zero in reset. The
+read-before-write checker fails when ``read_before_write`` leaves zero.
+
+A session is checked against the model command by command: select, operation,
+address, background, invert and run kind in order, no idle cycle inside an
+element and at most 2 between two elements of one run. After the run the
+result, outcome, fail count and fail log words are read over APB (CPU
+sessions) or CONFIG (TAP sessions), the dirty and repair fault bits of
+REPAIR_STATUS, the status word and every live repair register through
+``repair_view`` (the row of a retired entry is not compared). CPU sessions
+select the two or three smallest memories of the point unless a test says
+otherwise, so that the default point stays short.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and check
+   * - ``mbist_algorithms``
+     - MATS+, March C-, March SS and a programmed table of five elements,
+       each with all four backgrounds, on fault-free memories by CPU runs:
+       every memory passes, and mission reads after the runs return the
+       model's data
+   * - ``mbist_march_c_budget``
+     - March C- with the solid background over every memory, so over
+       4,096 words at the default point: the cycles from the first command
+       to the return of the last read are printed as ``march-c-cycles`` and
+       must not exceed ``10 x 4,096 + 64``
+   * - ``mbist_fault_classes``
+     - stuck-at 0 and 1, rising and falling transition, inversion and
+       idempotent coupling (also within one word) and an address decoder
+       fault, each alone in one memory under March C- with two
+       backgrounds, then four mixed faults in each of three memories at
+       once, then six faulty words in each memory at the same addresses, so
+       one read fills several entries and the log fills: log, count and
+       outcomes equal the model's
+   * - ``mbist_repair``
+     - repair enabled: one faulty row in each of two memories is repaired
+       in round 0 and sets the dirty flag, a second session passes on the
+       spares, a faulty spare in use is retired in a later round, and more
+       faulty rows than spares leave one memory failed and reverted beside a
+       repaired one
+   * - ``mbist_mission_data``
+     - random mission data written through the functional port before
+       entry, then a programmed table that writes downwards first and March
+       SS: ``read_before_write`` stays zero and mission reads afterwards
+       return the model's data
+   * - ``mbist_table_refused``
+     - a programmed table whose element 0 reads: the CPU commit is refused
+       with the error interrupt and ``mbist_config_error``, no command is
+       issued, and a TAP grant with the same table ends in mission with
+       ``REFUSE_NOT_ALLOWED``; an apply of a good table then runs and clears
+       the error
+   * - ``mbist_tap_session``
+     - challenge and response of level 1 in the field state with MBIST in
+       the TAP bank, repair enabled, two faults, then an apply of new
+       settings under the same grant: results read over CONFIG
+   * - ``mbist_refusals``
+     - level 2 refused in the field state, a TAP challenge refused with
+       ``REFUSE_OWNED`` during a CPU run, a CPU run refused with the error
+       interrupt during a TAP run, a challenge refused while the TAP is
+       locked after three failures, and a CPU run that passes while the TAP
+       is locked
+   * - ``mbist_challenge_in_run``
+     - a challenge whose update lands in the middle of element 2 of a TAP
+       run: the run ends exactly at an element end, no later command is
+       issued, the block returns to mission and the nonce is drawn
+   * - ``mbist_apb_abort_phases``, ``mbist_tap_abort_phases``,
+       ``mbist_trst_phases``
+     - an APB abort of a CPU run, and a CONFIG abort or ``trst_n`` of a TAP
+       run, in the entry flush, the first element, the middle of element 2,
+       at the end of element 1 and in the exit flush, with a faulty row and
+       repair enabled: mission within ``MAX_CHAIN_LEN + FLUSH_VERIFY + 32``
+       cycles of the abort reaching the block, every test select low, the
+       commands before the abort as the model's, and the repair registers
+       reverted (kept after a finished run). Whether the abort landed on the
+       element end is printed
+   * - ``mbist_idle_expiry``
+     - at the idle point, a TAP run longer than the idle limit without a
+       command: the expiry ends the run within the abort bound of its last
+       command, with the repair state of the model
+   * - ``mbist_rst_mid_run``
+     - a repair, then ``rst_n`` alone in the middle of element 2 of a
+       repair run: every test select and repair register is cleared in
+       reset, and a memory write and read and an APB read issued in the
+       first cycle after the release complete; after boot a new run passes
+   * - ``mbist_boot_repair``
+     - a sealed record in slot 1 and a torn slot 2: the boot loads the
+       record into every repair register, REPAIR_STATUS shows the slot
+       states and slot 1, and a repair run passes on the loaded spares
+   * - ``mbist_sweep``
+     - the small, mid and large points: three faults near the top, in the
+       middle and in row 0 of every memory, March C- with two backgrounds
+       over every memory, MATS+ with repair, and March SS without the
+       largest memory, so that every smaller memory is skipped above its
+       depth under up and down elements
+
+The memory sets of the build points are below. ``mbist_sweep``,
+``mbist_apb_abort_phases`` and ``mbist_algorithms`` join the sweep set, and
+``mbist_idle_expiry`` runs at the idle point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - ``NUM_MEMS``
+     - ``SPARE_ROWS``
+     - ``MBIST_BUS_STAGES``
+     - memories (words x bits, ``COL_MUX``)
+   * - default
+     - 4
+     - 2
+     - 1
+     - 4,096 x 32, 8; 1,024 x 64, 4; 256 x 16, 4; 2,048 x 8, 8
+   * - small
+     - 1
+     - 1
+     - 0
+     - 256 x 16, 4
+   * - mid
+     - 3
+     - 1
+     - 1
+     - 512 x 8, 8; 64 x 32, 4; 128 x 64, 4
+   * - large
+     - 8
+     - 2
+     - 2
+     - 1,024 x 8, 4; 64 x 16, 8; 128 x 32, 4; 256 x 64, 8; 512 x 8, 4;
+       64 x 16, 8; 256 x 32, 4; 128 x 64, 8
+   * - idle
+     - 2
+     - 2
+     - 1
+     - 1,024 x 16, 8; 256 x 8, 4
+
 Stuck-at coverage
 ~~~~~~~~~~~~~~~~~
 
