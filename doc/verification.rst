@@ -1204,7 +1204,12 @@ cases: the backgrounds, each fault class under MATS+ and March C-, the log
 order over two memories, the saturating count, a memory smaller than the
 range, a repair in round 0, a faulty spare replaced in round 1, an
 unrepairable memory beside a repaired one, an abort in the verify run, the
-commit check of the programmed table and the record bytes.
+commit check of the programmed table and the record bytes. ``make
+unit-mbist-memories`` drives ``tb_memories`` at the default shapes with the
+model's commands of plain runs (fault-free, stuck-at and transition,
+coupling, address decoder, two memories at once) and compares the fail,
+lowest failing bit and multi return of every memory after
+``mbist_fail_latency`` with the model's compare of the same read.
 
 Two checkers run in every cycle of every test. The memory test bus checker
 reads ``mbist_cmd`` at the block, keeps every command with an operation and
