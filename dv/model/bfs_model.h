@@ -6,6 +6,7 @@
 #include <utility>
 #include <vector>
 
+#include "mbist_model.h"
 #include "scan_model.h"
 
 namespace bfs {
@@ -23,7 +24,7 @@ struct TopConfig {
   unsigned attempt_slots = 64;
   unsigned lifetime_fail_limit = 16;
   unsigned power_fail_limit = 3;
-  unsigned num_mems = 4;
+  MbistConfig mbist = default_mbist_config();
 
   unsigned chains_per_channel() const { return num_chains / num_channels; }
   unsigned flush_length() const { return max_chain_len + flush_verify; }
@@ -36,7 +37,14 @@ struct TopConfig {
   unsigned abort_to_mission_limit() const { return max_chain_len + flush_verify + 32; }
 };
 
-enum Mode : unsigned { kModeMission = 0, kModeLocked = 1, kModeLbist = 2, kModeCompressed = 3, kModeFull = 4 };
+enum Mode : unsigned {
+  kModeMission = 0,
+  kModeLocked = 1,
+  kModeLbist = 2,
+  kModeCompressed = 3,
+  kModeFull = 4,
+  kModeMbist = 5
+};
 enum Lifecycle : unsigned { kLcManufacturing = 0, kLcPersonalized = 1, kLcField = 2, kLcReturned = 3 };
 enum Owner : unsigned { kOwnerNone = 0, kOwnerTap = 1, kOwnerCpu = 2 };
 enum Level : unsigned { kLevelNone = 0, kLevelLbist = 1, kLevelCompressed = 2, kLevelFull = 3, kLevelAdvance = 7 };
@@ -78,17 +86,10 @@ constexpr unsigned kCfgMode = 0x00;
 constexpr unsigned kCfgScan = 0x01;
 constexpr unsigned kCfgTiming = 0x02;
 constexpr unsigned kCfgLbist = 0x03;
-constexpr unsigned kCfgMbist = 0x04;
-constexpr unsigned kCfgElementBase = 0x08;
-constexpr unsigned kCfgElements = 8;
 constexpr unsigned kCfgSeedBase = 0x10;
 constexpr unsigned kCfgCountBase = 0x30;
 constexpr unsigned kCfgSignatureBase = 0x40;
 constexpr unsigned kCfgMaskBase = 0x60;
-constexpr unsigned kCfgMbistResultBase = 0xC0;
-constexpr unsigned kCfgMbistResultWords = 4;
-constexpr unsigned kCfgFailLogBase = 0xD0;
-constexpr unsigned kCfgFailLogWords = 16;
 constexpr unsigned kCfgCheckBase = 0xE0;
 
 enum ConfigOp : unsigned { kCfgOpRead = 0, kCfgOpWrite = 1, kCfgOpAbort = 2, kCfgOpApply = 3 };
@@ -129,6 +130,13 @@ struct Status {
   bool lbist_pass = false;
   unsigned lbist_first_fail = 0;
   bool lbist_config_error = false;
+  bool mbist_running = false;
+  bool mbist_done = false;
+  bool mbist_pass = false;
+  bool mbist_config_error = false;
+  bool repair_dirty = false;
+  bool repair_programming = false;
+  bool repair_fault = false;
   unsigned reserved = 0;
 
   static Status decode(uint64_t word);
@@ -262,6 +270,7 @@ class BfsModel {
     unsigned mode = kModeMission;
     unsigned refusal = kRefuseNone;
     bool lbist_config_error = false;
+    bool mbist_config_error = false;
   };
   Entry entry() const;
   void opened(const Entry &entry);
@@ -269,6 +278,16 @@ class BfsModel {
   void flush_passed();
   // an LBIST run that finished every seed and left through the exit flush
   void lbist_finished(bool pass, unsigned first_fail);
+  // settings of the MBIST words of a bank
+  static MbistSettings mbist_settings(const ConfigBank &bank);
+  // a memory BIST run that finished and left through the exit flush
+  void mbist_finished();
+  // result and repair words at 0xC0 to 0xDF
+  uint32_t mbist_word(unsigned address) const;
+  enum SlotState : unsigned { kSlotBlank = 0, kSlotSealed = 1, kSlotTorn = 2 };
+  std::array<unsigned, kRepairSlots> repair_slots{};
+  bool boot_repair_loaded = false;
+  unsigned boot_repair_slot = 0;
 
   Status expected_status() const;
 
@@ -278,6 +297,7 @@ class BfsModel {
 
   OtpImage otp{};
   ConfigBank tap_bank;
+  MbistModel mbist;
   std::vector<uint8_t> last_check_vector;
 
   // state seen at the tap
@@ -312,6 +332,7 @@ class BfsModel {
 
  private:
   void kill_nonce() { nonce_live_ = false; }
+  void boot_repair(const OtpImage &image);
   void end_grant();
 
   TopConfig config_;

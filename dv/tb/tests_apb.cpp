@@ -187,6 +187,8 @@ void apb_protocol(Bench &b) {
   // read-only registers and words
   std::vector<unsigned> read_only{kApbId, kApbStatusLo, kApbStatusHi, kApbResult, kApbFault};
   for (unsigned w = 0; w < masks; w++) read_only.push_back(kApbBank + 4 * (kCfgCheckBase + w));
+  for (unsigned w : {kCfgMbistResult, kCfgRepairStatus, kCfgFailLogBase, kCfgFailLogBase + 15})
+    read_only.push_back(kApbBank + 4 * w);
   for (unsigned addr : read_only) env.write(addr, 0xFFFFFFFF, "read only");
   env.check_registers("after the refused writes");
 
@@ -1871,7 +1873,7 @@ void pslverr_causes(Bench &b) {
   refused("non-secure read", false, kApbId, 0, 2);
   refused("non-secure write", true, kApbIrqEnable, 0xF, 6);
   refused("unmapped register", false, 0x024);
-  refused("unmapped bank word", true, kApbBank + 4 * 0x04, 1);
+  refused("unmapped bank word", true, kApbBank + 4 * 0x05, 1);
   refused("unaligned address", false, kApbStatusLo + 1);
   refused("write to a read-only register", true, kApbResult, 0xFF);
   refused("write to a check vector word", true, kApbBank + 4 * kCfgCheckBase, 1);
