@@ -9,6 +9,7 @@
 
 #include "bench.h"
 #include "lbist_dump.h"
+#include "repair_env.h"
 #include "tests.h"
 
 using namespace bfs;
@@ -123,6 +124,7 @@ int main(int argc, char **argv) {
   for (int i = 1; i < argc; i++) {
     if (!std::strcmp(argv[i], "--test") && i + 1 < argc) selected.push_back(argv[++i]);
     else if (!std::strcmp(argv[i], "--otp-latency") && i + 1 < argc) options.otp_read_latency = std::stoul(argv[++i]);
+    else if (!std::strcmp(argv[i], "--repair-vectors") && i + 1 < argc) repair_vector_path = argv[++i];
     else if (!std::strcmp(argv[i], "--measure-grant-to-open")) measure = true;
     else if (!std::strcmp(argv[i], "--measure-keystream-stalls")) measure_stalls = true;
     else if (!std::strcmp(argv[i], "--dump-records") && i + 1 < argc) {

@@ -35,6 +35,8 @@ int measure_keystream_stalls(const BenchOptions &options);
 void add_lbist_tests(std::vector<TestCase> &tests);
 // tests where two requests, or a request and a reset, meet
 void add_corner_tests(std::vector<TestCase> &tests);
+// memory repair, boot slots and record programming
+void add_repair_tests(std::vector<TestCase> &tests);
 // register block and scheduler tests
 std::vector<TestCase> apb_tests();
 

@@ -50,10 +50,10 @@ top-default: top-build-default
 	  --test attempt_log_cut --test lifetime_lock --test random_sessions_a || exit 1; exit $$status
 
 top-small: top-build-small
-	$(BUILD)/top_small/top_small $(TOP_RUN) $(TOP_SWEEP_TESTS) $(TOP_ABORT_SWEEP_TESTS)
+	$(BUILD)/top_small/top_small $(TOP_RUN) $(TOP_SWEEP_TESTS) $(TOP_ABORT_SWEEP_TESTS) $(TOP_SMALL_TESTS)
 
 top-mid: top-build-mid
-	$(BUILD)/top_mid/top_mid $(TOP_RUN) $(TOP_SWEEP_TESTS) $(TOP_ABORT_SWEEP_TESTS)
+	$(BUILD)/top_mid/top_mid $(TOP_RUN) $(TOP_SWEEP_TESTS) $(TOP_ABORT_SWEEP_TESTS) $(TOP_MID_TESTS)
 
 top-large: top-build-large
 	$(BUILD)/top_large/top_large $(TOP_RUN) $(TOP_SWEEP_TESTS) $(TOP_LARGE_TESTS)
@@ -87,3 +87,27 @@ measure-keystream-stalls: top-build-default top-build-large
 # 2^20 patterns at the small point, outside the test target because of its run time
 top-lbist-total: top-build-small
 	$(BUILD)/top_small/top_small $(TOP_RUN) --test lbist_full_total
+
+# memory repair: slot images and records from reedsolo, checked against galois
+$(eval $(call vectors,repair,dv/tb/repair_vectors.py,--rs-t 2 --rs-t 3 --rs-t 4 --rs-t 8))
+TOP_SOURCES += dv/model/mbist_model.cpp dv/tb/repair_env.cpp dv/tb/tests_repair.cpp
+TOP_RUN += --repair-vectors $(SHARED)/vectors/repair.txt
+$(addprefix top-,$(TOP_POINTS)): $(SHARED)/vectors/repair.txt
+
+# points with one spare row run the repair tests that need no second spare
+TOP_REPAIR_SMALL_TESTS = --test repair_one_row_each --test repair_rows_beyond_spares --test repair_hard_tap \
+  --test repair_boot_slots --test repair_nothing_to_program --test repair_torn_points \
+  --test repair_abort_chain_shift --test repair_refused_returned
+TOP_REPAIR_MID_TESTS = --test repair_one_row_each --test repair_one_unrepairable --test repair_hard_tap \
+  --test repair_boot_slots
+# eight memories of two spares fill the record
+TOP_REPAIR_LARGE_TESTS = --test repair_hard_record_full --test repair_hard_tap --test repair_boot_slots \
+  --test repair_four_slots --test repair_torn_points --test repair_spare_retired
+TOP_SMALL_TESTS = $(TOP_REPAIR_SMALL_TESTS)
+TOP_MID_TESTS = $(TOP_REPAIR_MID_TESTS)
+TOP_LARGE_TESTS += $(TOP_REPAIR_LARGE_TESTS)
+
+.PHONY: measure-repair-times
+measure-repair-times: top-build-default $(SHARED)/vectors/repair.txt
+	@set -o pipefail; $(BUILD)/top_default/top_default $(TOP_RUN) --test repair_program_time | \
+	  grep -E '^repair-(program|boot)|passed'
