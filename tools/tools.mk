@@ -14,7 +14,7 @@ POPPY_TOP_DIR = $(BUILD)/top_poppy
 # the longest run of the suite, so it starts first
 TOP_TESTS := top-poppy $(TOP_TESTS)
 .PHONY: top-poppy
-top-poppy:
+top-poppy: $(SHARED)/vectors/repair.txt
 	mkdir -p $(POPPY_TOP_DIR)
 	cd $(POPPY_TOP_DIR) && $(POPPY) verilate --cc --exe --build -j $(JOBS) --assert -O2 \
 	  -CFLAGS "-O2 -std=c++17" -LDFLAGS "-lcrypto" -Mdir obj --top-module tb_top \
