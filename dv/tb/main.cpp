@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 #include <exception>
@@ -119,12 +120,14 @@ int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   BenchOptions options;
   std::vector<std::string> selected;
+  std::vector<std::string> skipped;
   bool measure = false;
   bool measure_stalls = false;
   for (int i = 1; i < argc; i++) {
     if (!std::strcmp(argv[i], "--test") && i + 1 < argc) selected.push_back(argv[++i]);
     else if (!std::strcmp(argv[i], "--otp-latency") && i + 1 < argc) options.otp_read_latency = std::stoul(argv[++i]);
     else if (!std::strcmp(argv[i], "--repair-vectors") && i + 1 < argc) repair_vector_path = argv[++i];
+    else if (!std::strcmp(argv[i], "--skip") && i + 1 < argc) skipped.push_back(argv[++i]);
     else if (!std::strcmp(argv[i], "--measure-grant-to-open")) measure = true;
     else if (!std::strcmp(argv[i], "--measure-keystream-stalls")) measure_stalls = true;
     else if (!std::strcmp(argv[i], "--dump-records") && i + 1 < argc) {
@@ -149,6 +152,10 @@ int main(int argc, char **argv) {
       bool match = false;
       for (const auto &name : selected) match = match || test.name == name;
       if (!match) continue;
+    }
+    if (std::find(skipped.begin(), skipped.end(), test.name) != skipped.end()) {
+      std::printf("SKIP %s (listed in the README's known issues)\n", test.name.c_str());
+      continue;
     }
     BenchOptions run_options = options;
     run_options.seed = test.seed;

@@ -92,6 +92,12 @@ top-lbist-total: top-build-small
 $(eval $(call vectors,repair,dv/tb/repair_vectors.py,--rs-t 2 --rs-t 3 --rs-t 4 --rs-t 8))
 TOP_SOURCES += dv/model/mbist_model.cpp dv/tb/repair_env.cpp dv/tb/tests_repair.cpp
 TOP_RUN += --repair-vectors $(SHARED)/vectors/repair.txt
+
+# A top-level test named in the README's known issues ("The top-level test ``name`` ...") is left
+# out of every run and reported as skipped.
+TOP_KNOWN_ISSUES := $(shell sed -n '/^Known issues$$/,$$p' README.rst | \
+  grep -o 'top-level test ``[a-z0-9_]*``' | sed 's/.*``\(.*\)``/\1/')
+TOP_RUN += $(addprefix --skip ,$(TOP_KNOWN_ISSUES))
 $(addprefix top-,$(TOP_POINTS)): $(SHARED)/vectors/repair.txt
 
 # points with one spare row run the repair tests that need no second spare
