@@ -1081,6 +1081,131 @@ in ``top-default``, and the two idle-limit tests in ``top-idle``.
    * - ``idle_expiry_meets_apply``, ``idle_expiry_meets_challenge``
      - an apply or a challenge at the idle limit (``top-idle``)
 
+Memory repair
+~~~~~~~~~~~~~
+
+The repair tests check the repair loop, the boot load of the OTP repair
+slots and the programming of a record through the ports of the block, the
+testbench memories and the OTP model. The memory BIST model
+(``dv/model/mbist_model.h``) runs every session in step with the design,
+with the same faults, and gives the expected outcomes, fail count, fail log
+and repair registers, which the test reads over APB and from the
+``repair_view`` port after the session. The test also states the repair
+registers it expects for each case, so a fault shared by the model and the
+design still fails it.
+
+Expected slot images and records come from ``dv/tb/repair_vectors.py``,
+which the ``vectors`` rule runs at test time for RS_T 2, 3, 4 and 8 and for
+every shape from one to eight memories of one or two spare rows. It encodes
+each entry set with reedsolo's ``RSCodec(2T, fcr=1, prim=0x11d,
+generator=2)``, compares the parity with galois's ``ReedSolomon(255, 255 -
+2T)``, and writes sealed, blank and torn slots, seals with one to nine bits
+clear, records with one to RS_T byte errors that both decoders correct, and
+records with RS_T + 1 and 2 x RS_T + 2 errors that both refuse. A
+programmed slot must equal its reedsolo image word for word, the seal
+included.
+
+A bad row is a cell of word column 0, bit 0, stuck at one, found by the
+``r0`` of MATS+ on the solid background. The bad rows lie below row 8, so
+they exist in every memory of every point. Sessions are CPU runs unless the
+table says otherwise, and single-memory sessions use the smallest memory of
+the point. The test fails unless each CPU run ends with the done interrupt,
+or with the abort-done interrupt alone after an abort.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and check
+   * - ``repair_one_row_each``
+     - one bad row in every memory: each memory repaired with spare 0,
+       ``repair_dirty`` set, then a run without repair passes with no fail
+   * - ``repair_spare_retired``
+     - a bad row and a bad spare 0: spare 0 retired in the verify run, the
+       row moves to spare 1 in the second round, and a run without repair
+       passes
+   * - ``repair_committed_spare_fails``
+     - a committed spare that fails in a second session is retired and its
+       row moves to spare 1
+   * - ``repair_both_spares_bad``
+     - both spares bad, in a memory with a committed repair of another row
+       and in one without a repair: both unrepairable, the first keeps its
+       old repair and the second stays unrepaired
+   * - ``repair_rows_beyond_spares``
+     - ``SPARE_ROWS + 1`` bad rows: unrepairable and no register changed
+   * - ``repair_one_unrepairable``
+     - memory 1 unrepairable beside one bad row in every other memory, then
+       the record of the others is programmed
+   * - ``repair_hard_tap``
+     - a TAP grant of level 1 in the field state repairs and programs: the
+       slot equals the reedsolo record, the other slots stay blank, no word
+       outside 0x40 to 0x7F changes and no other word is programmed in the
+       session. After ``rst_n`` the boot loads slot 0 and a run without
+       repair passes
+   * - ``repair_hard_record_full``
+     - as above with two bad rows in each of eight memories, so all 16
+       entries of the record are valid (``top-large``)
+   * - ``repair_boot_slots``
+     - boots with blank, sealed and torn slots, holes below a sealed slot,
+       seals with up to 8 bits clear (sealed) and 9 bits clear (torn), every
+       torn image of the generator, records with 1 to RS_T byte errors, and
+       an uncorrectable highest slot that falls back to the next with
+       ``repair_fault``, ``alarm``, FAULT bit 5 and the TAP still issuing a
+       nonce
+   * - ``repair_four_slots``
+     - four sealed slots: the boot loads slot 3, and a new repair ends with
+       program status no slot, the flag still dirty and the OTP unchanged
+   * - ``repair_dirty_after_abort``
+     - an APB abort after the first record word leaves slot 0 torn and the
+       flag dirty, a session with the program bit alone programs slot 1, and
+       the boot loads slot 1
+   * - ``repair_dirty_without_program``
+     - a repair without the program bit issues no program, a later session
+       with the program bit alone programs it, and a third finds nothing to
+       program
+   * - ``repair_nothing_to_program``
+     - a session with repair and program on fault-free memories issues no
+       program and ends with status nothing to program
+   * - ``repair_torn_points``
+     - aborts after the first, the middle and the last record word leave
+       slots 0 to 2 torn, each with exactly that many programs, the next
+       session seals slot 3, and the boot loads slot 3
+   * - ``repair_abort_chain_shift``
+     - APB aborts after 1, a quarter, half, three quarters and all but 4 of
+       the chain shifts of a program: status aborted, no program, repair
+       registers unchanged and a run without repair passes, then a last
+       session programs slot 0
+   * - ``repair_kept_across_sessions``
+     - after a committed repair, a CPU LBIST run, a compressed scan session
+       with an abort and an aborted MBIST run leave the repair registers
+       unchanged, and a run without repair passes
+   * - ``repair_refused_returned``
+     - a repair in the returned state ends with program status refused and
+       no program
+   * - ``repair_refused_after_advance``
+     - an APB advance to returned during a CPU run: the run repairs, the
+       program is refused, and no repair word is programmed
+   * - ``repair_program_time``
+     - the boot time with every slot blank, then the flow of
+       ``repair_hard_tap`` as a CPU run, printing the record program time
+       and the boot time with slot 0 sealed (``measure-repair-times``)
+
+The record program time runs from the first record program to the response
+of the seal's read-back, with the 32-cycle program latency of the OTP model,
+and must be at most 2,000 cycles. The boot time runs from the release of
+``rst_n`` to the first fall of ``quiesce_req``.
+
+``top-small`` (one memory, one spare, RS_T 2) runs the tests that need no
+second spare, ``top-mid`` (three memories, one spare, RS_T 3) runs
+``repair_one_row_each``, ``repair_one_unrepairable``, ``repair_hard_tap``
+and ``repair_boot_slots``, and ``top-large`` (eight memories, two spares,
+RS_T 8) runs ``repair_hard_record_full``, ``repair_hard_tap``,
+``repair_boot_slots``, ``repair_four_slots``, ``repair_torn_points`` and
+``repair_spare_retired``.
+
+A top-level test named in the README's known issues is left out of every
+run of the harness and reported as skipped.
+
 Stuck-at coverage
 ~~~~~~~~~~~~~~~~~
 
