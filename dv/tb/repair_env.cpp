@@ -11,7 +11,6 @@ namespace bfs {
 
 namespace {
 
-constexpr unsigned kModeMbist = 5;
 constexpr unsigned kSealThreshold = 24;
 constexpr unsigned kSlotSeal = kRepairSlotWords - 1;
 constexpr unsigned kOtpRepairLast = kOtpRepairBase + kRepairSlots * kRepairSlotWords - 1;
@@ -40,6 +39,16 @@ std::string hex_word(uint32_t value) {
   char text[16];
   std::snprintf(text, sizeof text, "0x%08x", value);
   return text;
+}
+
+// valid, retired and the row of a valid entry; the row a retired entry keeps is not specified
+bool same_entries(const std::vector<uint16_t> &expected, const std::vector<uint16_t> &seen) {
+  if (expected.size() != seen.size()) return false;
+  for (size_t i = 0; i < seen.size(); i++) {
+    const uint16_t mask = (expected[i] & 0x8000) ? 0xFFFF : 0xC000;
+    if ((expected[i] ^ seen[i]) & mask) return false;
+  }
+  return true;
 }
 
 std::string entries_text(const std::vector<uint16_t> &entries) {
@@ -107,10 +116,7 @@ std::vector<std::string> RepairVectors::names(unsigned rs_t, unsigned mems, unsi
 
 // environment
 
-RepairEnv::RepairEnv(Bench &bench) : b(bench), point(read_point(bench)), model(point), trace_(std::make_shared<Trace>()) {
-  auto &top = *b.top;
-  top.fault_write = 0;
-  top.fault_clear = 0;
+RepairEnv::RepairEnv(Bench &bench) : b(bench), point(bench.config.mbist), trace_(std::make_shared<Trace>()) {
   std::string error;
   if (repair_vector_path.empty()) b.fail("no --repair-vectors file given");
   else if (!vectors.load(repair_vector_path, error)) b.fail(error);
@@ -137,23 +143,6 @@ RepairEnv::RepairEnv(Bench &bench) : b(bench), point(read_point(bench)), model(p
   });
 }
 
-MbistConfig RepairEnv::read_point(Bench &bench) {
-  auto &top = *bench.top;
-  MbistConfig c;
-  c.num_mems = top.point_num_mems;
-  c.spare_rows = top.point_spare_rows;
-  c.bus_stages = top.point_mbist_bus_stages;
-  const uint64_t addr_bits = top.point_mem_addr_bits;
-  const uint64_t widths = top.point_mem_width;
-  const uint32_t col_mux = top.point_mem_col_mux;
-  for (unsigned m = 0; m < kMaxMems; m++) {
-    c.memories[m].addr_bits = unsigned(addr_bits >> (5 * m)) & 0x1F;
-    c.memories[m].width = unsigned(widths >> (7 * m)) & 0x7F;
-    c.memories[m].col_mux = (col_mux >> (4 * m)) & 0xF;
-  }
-  return c;
-}
-
 bool RepairEnv::boot(unsigned lifecycle) { return boot(lifecycle, SlotImages{}); }
 
 bool RepairEnv::boot(unsigned lifecycle, const SlotImages &images) {
@@ -166,7 +155,6 @@ bool RepairEnv::boot(unsigned lifecycle, const SlotImages &images) {
     for (unsigned w = 0; w < kRepairSlotWords; w++) image[kOtpRepairBase + kRepairSlotWords * s + w] = images[s][w];
   b.power_on(image);
   if (!b.wait_boot()) return false;
-  model_boot(image);
   reapply_faults();
   return true;
 }
@@ -178,7 +166,6 @@ uint64_t RepairEnv::power_cycle(unsigned lifecycle) {
   b.model = BfsModel(b.config, p);
   b.power_on(image);
   if (!b.wait_boot()) return 0;
-  model_boot(image);
   reapply_faults();
   if (!trace_->first_quiesce_fall || trace_->first_quiesce_fall < trace_->release) {
     b.fail("quiesce_req did not fall after boot");
@@ -187,35 +174,16 @@ uint64_t RepairEnv::power_cycle(unsigned lifecycle) {
   return trace_->first_quiesce_fall - trace_->release;
 }
 
-// the highest sealed slot that the harness's own decoder corrects
-void RepairEnv::model_boot(const OtpImage &image) {
-  model.system_reset();
-  for (unsigned s = kRepairSlots; s-- > 0;) {
-    const unsigned base = kOtpRepairBase + kRepairSlotWords * s;
-    if (std::bitset<32>(image[base + kSlotSeal]).count() < kSealThreshold) continue;
-    const RsDecode decoded = rs_decode(get_record(image, base, b.config.rs_t), b.config.rs_t);
-    if (!decoded.correctable) continue;
-    const std::vector<uint8_t> data(decoded.codeword.begin(), decoded.codeword.begin() + 32);
-    model.boot_load(repair_record_entries(point, data));
-    return;
-  }
-}
-
 void RepairEnv::inject(unsigned memory, unsigned index, const SramFault &fault) {
   if (memory >= point.num_mems || index >= kSramMaxFaults) {
     b.fail("fault outside the point: memory " + std::to_string(memory) + " index " + std::to_string(index));
     return;
   }
   faults_[memory][index] = fault;
-  model.set_fault(memory, index, fault);
-  auto &top = *b.top;
-  const std::array<uint32_t, 3> words = fault.pack();
-  top.fault_mem = memory;
-  top.fault_index = index;
-  for (unsigned w = 0; w < 3; w++) top.fault_word[w] = words[w];
-  top.fault_write = 1;
+  model().set_fault(memory, index, fault);
+  b.memories.faults.push_back({memory, index, false, fault});
+  if (!b.run_until([&] { return b.memories.faults.empty(); }, 100)) b.fail("fault port did not drain");
   b.run(1);
-  top.fault_write = 0;
 }
 
 void RepairEnv::inject_rows(const std::vector<uint16_t> &entries) {
@@ -232,8 +200,8 @@ void RepairEnv::reapply_faults() {
 
 std::vector<uint16_t> RepairEnv::live() const {
   std::vector<uint16_t> out;
-  for (unsigned m = 0; m < point.num_mems; m++)
-    for (unsigned k = 0; k < point.spare_rows; k++) out.push_back(uint16_t(b.top->repair_view[m] >> (16 * k)));
+  for (const RepairRegister &memory : b.repair_view())
+    for (const RepairEntry &entry : memory) out.push_back(entry.encode());
   return out;
 }
 
@@ -275,7 +243,7 @@ uint64_t RepairEnv::session_budget(uint64_t commands, bool program) const {
 }
 
 bool RepairEnv::cpu_run(const MbistSettings &settings, const std::string &where) {
-  const MbistModel::Session session = model.run(settings);
+  const MbistModel::Session session = model().run(settings);
   tap_session_ = false;
   trace_->programs.clear();
   trace_->chain_shifts = 0;
@@ -305,16 +273,25 @@ bool RepairEnv::cpu_run(const MbistSettings &settings, const std::string &where)
 }
 
 bool RepairEnv::tap_run(const MbistSettings &settings, unsigned level, const std::string &where) {
-  const MbistModel::Session session = model.run(settings);
+  const MbistModel::Session session = model().run(settings);
   tap_session_ = true;
   trace_->programs.clear();
   trace_->chain_shifts = 0;
   b.config_write(kCfgMbist, settings.word());
+  b.model.config_write(kCfgMbist, settings.word());
   b.config_write(kCfgMode, kModeMbist);
   b.model.config_write(kCfgMode, kModeMbist);
   if (!b.authenticate(level)) return false;
+  const BfsModel::Entry entry = b.model.entry();
+  if (!entry.opens) {
+    b.fail(where + ": the model refuses the MBIST entry");
+    return false;
+  }
+  b.model.opened(entry);
   bool aborted = false;
   if (!wait_end(where, session_budget(session.commands.size(), settings.program), false, aborted)) return false;
+  b.model.mbist_finished();
+  b.model.flush_passed();
   read_results();
   // the TAP path to the same word
   uint32_t repair_status = 0;
@@ -371,7 +348,7 @@ void RepairEnv::read_results() {
 }
 
 void RepairEnv::compare_model(const std::string &where, bool finished) {
-  const MbistResults &r = model.results();
+  const MbistResults &r = model().results();
   uint32_t result = r.result_word() & ~4u;
   if (!finished) result &= ~3u;
   b.check(last.result == result, where + ": MBIST_RESULT " + hex_word(last.result) + ", model " + hex_word(result));
@@ -388,9 +365,9 @@ void RepairEnv::compare_model(const std::string &where, bool finished) {
     }
   std::vector<uint16_t> expected;
   for (unsigned m = 0; m < point.num_mems; m++)
-    for (const RepairEntry &e : model.live(m)) expected.push_back(e.encode());
+    for (const RepairEntry &e : model().live(m)) expected.push_back(e.encode());
   const std::vector<uint16_t> seen = live();
-  b.check(seen == expected, where + ": repair registers " + entries_text(seen) + ", model " + entries_text(expected));
+  b.check(same_entries(expected, seen), where + ": repair registers " + entries_text(seen) + ", model " + entries_text(expected));
   const uint32_t high = apb_read(kApbStatusHi);
   b.check(bool((high >> kHiMbistDone) & 1) == finished, where + ": mbist_done " + std::to_string((high >> kHiMbistDone) & 1));
   b.check(bool((high >> kHiMbistPass) & 1) == (finished && r.pass), where + ": mbist_pass");
@@ -466,7 +443,7 @@ void RepairEnv::aborted_run(const std::string &where) {
 
 void RepairEnv::check_live(const std::string &where, const std::vector<uint16_t> &expected) {
   const std::vector<uint16_t> seen = live();
-  b.check(seen == expected, where + ": repair registers " + entries_text(seen) + ", expected " + entries_text(expected));
+  b.check(same_entries(expected, seen), where + ": repair registers " + entries_text(seen) + ", expected " + entries_text(expected));
 }
 
 void RepairEnv::check_repair_status(const std::string &where, unsigned program_status, bool dirty) {

@@ -14,7 +14,9 @@ namespace bfs {
 // path of the slot images written by repair_vectors.py, from --repair-vectors
 extern std::string repair_vector_path;
 
-enum SlotState : unsigned { kSlotBlank = 0, kSlotSealed = 1, kSlotTorn = 2 };
+constexpr unsigned kSlotBlank = BfsModel::kSlotBlank;
+constexpr unsigned kSlotSealed = BfsModel::kSlotSealed;
+constexpr unsigned kSlotTorn = BfsModel::kSlotTorn;
 
 using SlotWords = std::array<uint32_t, kRepairSlotWords>;
 using SlotImages = std::array<SlotWords, kRepairSlots>;
@@ -57,7 +59,6 @@ class RepairEnv {
 
   Bench &b;
   MbistConfig point;
-  MbistModel model;
   RepairVectors vectors;
   RepairResults last;
 
@@ -66,6 +67,9 @@ class RepairEnv {
   unsigned abort_at_program = 0;
   unsigned abort_at_shift = 0;
   unsigned advance_in_run = 0;
+
+  // the harness's memory BIST model, rebuilt with the block model at every boot
+  MbistModel &model() { return b.model.mbist; }
 
   // boot with blank slots or the given images; power_cycle keeps the OTP and
   // returns the cycles from the release of rst_n to the first fall of quiesce_req
@@ -121,8 +125,6 @@ class RepairEnv {
   };
 
  private:
-  static MbistConfig read_point(Bench &bench);
-  void model_boot(const OtpImage &image);
   bool wait_end(const std::string &where, uint64_t budget, bool cpu, bool &aborted);
   void read_results();
   void compare_model(const std::string &where, bool finished);

@@ -87,7 +87,7 @@ void one_row_each(Bench &b) {
   env.check_live("after repair", env.vectors_entries("record_one_row_each"));
   env.check_repair_status("after repair", kProgramNone, true);
   for (unsigned m = 0; m < env.point.num_mems; m++)
-    b.check(env.model.results().outcomes[m] == kOutcomeRepaired, "model outcome of memory " + std::to_string(m));
+    b.check(env.model().results().outcomes[m] == kOutcomeRepaired, "model outcome of memory " + std::to_string(m));
 
   if (!env.cpu_run(settings(all, false, false), "run without repair")) return;
   b.check(env.last.fail_count == 0, "fails after the repair");
