@@ -1357,7 +1357,9 @@ with the same faults, and gives the expected outcomes, fail count, fail log
 and repair registers, which the test reads over APB and from the
 ``repair_view`` port after the session. The test also states the repair
 registers it expects for each case, so a fault shared by the model and the
-design still fails it.
+design still fails it. As in the memory BIST tests, the row of a retired
+entry is not compared, because the interface specification does not say
+which row a retired entry keeps in the live register or the record.
 
 Expected slot images and records come from ``dv/tb/repair_vectors.py``,
 which the ``vectors`` rule runs at test time for RS_T 2, 3, 4 and 8 and for
