@@ -37,6 +37,8 @@ void add_lbist_tests(std::vector<TestCase> &tests);
 void add_corner_tests(std::vector<TestCase> &tests);
 // memory BIST and repair
 void add_mbist_tests(std::vector<TestCase> &tests);
+// memory repair, boot slots and record programming
+void add_repair_tests(std::vector<TestCase> &tests);
 // register block and scheduler tests
 std::vector<TestCase> apb_tests();
 
