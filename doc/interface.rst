@@ -982,7 +982,8 @@ Boot
 ~~~~
 
 After ``rst_n`` is released the key store reads the three records, the
-attempt log, the advance word and the lock word. At the same time the
+attempt log, the advance word, the lock word and the memory repair slots,
+and its load ends when all of them are read and decoded. At the same time the
 block runs a transition to mission: the core, held quiesced since reset, is
 flushed and checked before ``quiesce_req`` first falls. The boot flush starts
 when ``quiesce_ack`` rises or after the quiesce limit of the reset
@@ -1824,15 +1825,27 @@ all 16 words read zero, and torn otherwise. The block programs the seal as
 0xFFFF_FFFF.
 
 At boot, after the key records, the attempt log, the advance word and the
-lock word, the key store reads all 64 words of the repair area and decodes
-the highest sealed slot through the key record decoder. If that record is
-uncorrectable, ``repair_fault`` and ``alarm`` are raised and the next lower
-sealed slot is decoded. The first slot that decodes is shifted into the
-chain and updated, so every live register holds its entries as committed.
-Without a sealed slot that decodes, the memories run unrepaired. Neither
-case locks the TAP. An OTP error on any read keeps its rule (TAP locked,
-``keystore_error``). ``quiesce_req`` first falls only after the chain load
-and the boot flush have both finished, and ``sys_ready`` rises with it.
+lock word, the key store reads all 64 words of the repair area, slot 0
+first, and each slot's seal word before its other words, which follow in
+address order. It decodes the highest sealed slot through the key record
+decoder. If that record is uncorrectable, ``repair_fault`` and ``alarm`` are
+raised and the next lower sealed slot is decoded. The first slot that
+decodes is shifted into the chain and updated, so every live register holds
+its entries as committed. Without a sealed slot that decodes, the memories
+run unrepaired. Neither case locks the TAP. An OTP error on any read keeps
+its rule (TAP locked, ``keystore_error``), and the word is taken as it was
+returned, as for the key records. ``quiesce_req`` first falls only after the
+chain load and the boot flush have both finished, and ``sys_ready`` rises
+with it.
+
+The key store decodes every slot record as it is read, which gives the same
+outcome in a load time that does not depend on how many sealed slots fail.
+The outcome is given in the cycle in which its load ends, as a
+one-cycle ``boot_valid`` with ``boot_entries`` and ``boot_slot``, or a
+one-cycle ``boot_none``. Entries and slot then hold until ``rst_n``, with
+zero entries after ``boot_none``, and ``repair_fault`` is a level from that
+cycle on. The slot states are valid from the same cycle and then follow
+every program report of the OTP controller.
 
 Programming
 ~~~~~~~~~~~
@@ -1849,9 +1862,11 @@ The seal is programmed last and read back, and then the status is
 programmed and the dirty flag clears. A read-back that differs ends with
 status mismatch, an OTP error with status OTP error, and an abort with
 status aborted; in each case the slot is left torn and no further program is
-issued. The repair controller programs only words 0x40 to 0x7F, and the OTP
-controller refuses (asserts and never issues) any other program of that
-client.
+issued. The repair controller reads and programs only words 0x40 to 0x7F.
+The OTP controller never issues a request of that client outside these
+words. It takes such a request once none of its requests is outstanding and
+answers it with an error response, which sets neither ``otp_error`` nor a
+program report. No other client programs a word of the repair area.
 
 .. list-table::
    :header-rows: 1
@@ -2381,9 +2396,9 @@ next record accumulate while the solver and the search work on the last::
 (``data_i``, ``data_o``) are combinational and have no clock.
 
 ``bfs_otp_ctrl`` has one client port per client (``client0_`` key store,
-``client1_`` authenticator, ``client2_`` register block), the OTP pins and
-``otp_error_o``. It keeps at most four requests outstanding and routes each
-response back to its client. ``program_valid_o``, ``program_addr_o`` and
+``client1_`` authenticator, ``client2_`` register block, ``client3_`` repair
+controller), the OTP pins and ``otp_error_o``. It keeps at most four
+requests outstanding and routes each response back to its client. ``program_valid_o``, ``program_addr_o`` and
 ``program_wdata_o`` report every program whose response returns without an
 error, one cycle after that response.
 The key store ORs them into its copy of the attempt log, the advance word
