@@ -1585,6 +1585,27 @@ test that hits it.
      - ``bfs_keystore``
      - the key-store load completes with each effective lifecycle
      - ``unit-syndrome``
+   * - ``cp_boot_repair_loaded``
+     - ``bfs_repair_slots``
+     - the highest sealed slot decodes at boot
+     - ``unit-syndrome``
+   * - ``cp_boot_repair_fallback``
+     - ``bfs_repair_slots``
+     - a lower sealed slot is loaded after a higher one failed, with
+       ``repair_fault``
+     - ``unit-syndrome``
+   * - ``cp_boot_repair_none``
+     - ``bfs_repair_slots``
+     - no sealed slot decodes at boot
+     - ``unit-syndrome``
+   * - ``cp_slot_state_from_program``
+     - ``bfs_repair_slots``
+     - a program report after boot changes a slot state
+     - ``unit-syndrome``
+   * - ``cp_repair_request_refused``
+     - ``bfs_otp_ctrl``
+     - a repair request outside the repair area answered with an error
+     - ``unit-syndrome``
    * - ``cp_request_waits_for_engine``
      - ``bfs_cmac``
      - a CMAC engine request held while the engine serves the keystream,
@@ -2029,12 +2050,17 @@ shared.
    * - every request reaches the OTP pins once and in its client's order,
        every answer goes to the client that asked in the next cycle with its
        data and error, a program is reported with its address when it
-       succeeds, and at most four requests are outstanding
+       succeeds, and at most four requests are outstanding. A repair request
+       outside the repair area never reaches the pins and is answered with
+       an error in its client's order, and a program inside it comes only
+       from the repair controller (``client3_window_a`` and
+       ``repair_area_programs_a`` in simulation)
      - ``bfs_otp_ctrl``
-     - three clients, OTP with free latency, backpressure and errors
+     - four clients, OTP with free latency, backpressure and errors, the
+       other clients never program the repair area
      - unbounded (k-induction, k = 8)
      - proved
-     - 6 s
+     - 3 s
 
 
 The abstract OTP of the proof echoes the address also for a program, so that
@@ -2243,6 +2269,58 @@ syndromes as Omega / Lambda mod x^(2 x ``RS_T``), and solves the error values
 on ``2 x RS_T`` random positions from them. galois and reedsolo must both
 refuse each word, and the test fails unless such words are present and the
 decoder refuses every one.
+
+``unit-syndrome`` also boots the key store on images of the repair area. The
+vector generator applies the rules of the interface specification's "OTP
+repair slots" section to each image and lets galois decide each sealed
+record, and the test compares the slot states, the outcome pulse, the slot,
+the entries and ``repair_fault`` with them. Eleven directed images hold a
+blank area, one sealed slot, four sealed slots, a torn slot above two sealed
+ones, an uncorrectable highest slot above a sealed one, four uncorrectable
+slots, four kinds of torn slot (part of a record, a record without seal, a
+seal with 9 or more bits clear, and a seal of 23 bits alone), up to
+``RS_T`` errors in the data or parity bytes, seals with up to 8 bits clear
+and words after the record that are not zero. Thirty more draw the kind of
+each slot on the seed ``seed_repair``. Every image boots at read latency 8
+and 23 and with 30% backpressure, and one image in seven has an OTP error on
+one repair read, which must set the key-store error and leave the outcome
+as read. The models differ in memories and spare rows (3 x 1 at ``RS_T`` 2,
+4 x 2 at 3 and 4, 8 x 2 at 8), so an odd number of entries and all 16
+entries are loaded.
+
+The test then programs a blank area through the repair port of the OTP
+controller, word by word with read-back, and checks the slot states after
+each program report. A slot is torn while its record is written, sealed by
+its seal, torn with a seal of 23 bits and sealed at 24, and stays blank
+after a program that returned an error. Reads and programs outside the
+repair area, sent among reads inside it, must be answered in request order
+with an error, must not reach the OTP pins and must leave the lock word and
+``otp_error`` as they were. A second boot must then load the highest sealed
+slot.
+
+The decode time runs from the read of a record's first word to its verdict,
+as for the key records. The boot time runs from the release of ``rst_n`` to
+the outcome pulse, which comes with the end of the key-store load. Both are
+the worst over the images without backpressure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``RS_T``
+     - slot record decode, read latency 8 (23)
+     - boot to the repair outcome, read latency 8 (23)
+   * - 2
+     - 66 (103) cycles
+     - 368 (679) cycles
+   * - 3
+     - 73 (110) cycles
+     - 383 (691) cycles
+   * - 4
+     - 80 (117) cycles
+     - 394 (694) cycles
+   * - 8
+     - 109 (157) cycles
+     - 450 (769) cycles
 
 Layout
 ------
