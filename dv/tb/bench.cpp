@@ -240,7 +240,8 @@ void MemoryAgent::sample(Bench &b) {
   c.step_mask = unsigned(bus >> 4) & 0xFF;
   if (!top.rst_n && bus && b.cycle >= 2) b.fail("mbist_cmd not zero in reset");
   select = c.command.select;
-  if (select) {
+  // flops with an asynchronous reset hold their power-up value until the first clock edge
+  if (select && top.rst_n && b.cycle >= 2) {
     select_cycles++;
     const bool held = top.quiesce_req && top.core_scan_enable && (top.core_clock_enable & 0xF) == 0;
     if (!held) b.fail("test select high while the core is not held in memory BIST");
