@@ -151,6 +151,7 @@ class Bench {
     decode_time_.assign(kDecodes, -1);
     released_ = cycle_;
     boot_outcomes_ = 0;
+    edge_outcomes_ = 0;
     boot_time_ = -1;
   }
 
@@ -167,6 +168,8 @@ class Bench {
       dut_->otp_rsp_error_i = error;
     }
     dut_->eval();
+    // the repair controller samples the outcome at this edge, the first one after a reset included
+    if (live && (dut_->boot_valid_o || dut_->boot_none_o)) edge_outcomes_++;
     program_accepted_ = live && dut_->program_valid_i && dut_->program_ready_o;
     repair_accepted_ = live && dut_->repair_req_valid_i && dut_->repair_req_ready_o;
     pin_request_ = live && dut_->otp_req_valid_o && dut_->otp_req_ready_i;
@@ -203,6 +206,7 @@ class Bench {
   bool pin_request() const { return pin_request_; }
   int pin_addr() const { return pin_addr_; }
   int boot_outcomes() const { return boot_outcomes_; }
+  int edge_outcomes() const { return edge_outcomes_; }
   int64_t boot_time() const { return boot_time_; }
 
  private:
@@ -216,6 +220,7 @@ class Bench {
   int pin_addr_ = 0;
   uint64_t released_ = 0;
   int boot_outcomes_ = 0;
+  int edge_outcomes_ = 0;
   int64_t boot_time_ = -1;
   std::vector<int64_t> first_read_ = std::vector<int64_t>(kDecodes, -1);
   std::vector<int64_t> decode_time_ = std::vector<int64_t>(kDecodes, -1);
@@ -469,6 +474,7 @@ void check_repair_outcome(Bench &bench, const RepairImage &image, const std::str
     check(slot_state(dut, slot) == image.states[slot], tag + " slot " + std::to_string(slot) + " state");
   }
   check(bench.boot_outcomes() == 1, tag + " one repair outcome per boot");
+  check(bench.edge_outcomes() == 1, tag + " one repair outcome at the clock edges since the reset");
   check(dut.repair_fault_o == image.fault, tag + " repair fault");
   if (image.chosen < 0) {
     std::vector<uint8_t> zero(image.entries.size(), 0);
@@ -649,6 +655,34 @@ void run_repair_programs(Bench &bench, const RepairImage &blank, const std::vect
   check_repair_outcome(bench, expected, "programs: reboot");
 }
 
+// resets before and in the middle of the repair area read; no outcome in the first cycle after each
+void run_repair_resets(Bench &bench, const RepairImage &blank) {
+  Vbfs_syndrome_tb &dut = bench.dut();
+  OtpModel &otp = bench.otp();
+  otp.read_latency = 8;
+  otp.stall_percent = 0;
+  load_repair_image(otp, blank);
+  for (int cut : {0, 1, 150, 300}) {
+    std::string tag = "reset after " + std::to_string(cut) + " cycles of boot";
+    bench.reset();
+    for (int i = 0; i < cut; i++) bench.step();
+    bool finished = dut.done_flag_o;
+    check(finished || bench.edge_outcomes() == 0, tag + ": no outcome before the load ends");
+    bench.reset();
+    dut.eval();
+    check(dut.boot_valid_o == 0 && dut.boot_none_o == 0, tag + ": no outcome in the first cycle after the reset");
+    int waited = 0;
+    while (!dut.done_flag_o && waited < kBootTimeout) {
+      bench.step();
+      waited++;
+    }
+    for (int i = 0; i < 2; i++) bench.step();
+    check(dut.done_flag_o, tag + ": load finished");
+    check(bench.edge_outcomes() == 1 && bench.boot_outcomes() == 1, tag + ": one boot_none at the load end");
+    check(dut.slot_state_o == 0 && !dut.repair_fault_o, tag + ": blank slots, no repair fault");
+  }
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -769,6 +803,7 @@ int main(int argc, char **argv) {
   int64_t unused_decode = 0;
   int64_t unused_boot = 0;
   run_repair(bench, repair_images, 8, 30, unused_decode, unused_boot);
+  if (!repair_images.empty()) run_repair_resets(bench, repair_images[0]);
   if (!repair_images.empty() && clean_records.size() == 2) run_repair_programs(bench, repair_images[0], clean_records);
 
   check(context->errorCount() == 0, "no assertion failed (" + std::to_string(context->errorCount()) + " failures)");
