@@ -138,7 +138,6 @@ module bfs_repair_tb #(
       .parity_o(encode_parity)
   );
 
-  // the repair controller sits on the register block's port until the otp controller has its own
   assign other_req = '{write: 1'b0, addr: other_req_addr_i, wdata: '0};
 
   bfs_otp_ctrl u_otp_ctrl (
@@ -154,11 +153,16 @@ module bfs_repair_tb #(
       .client1_req_i      (other_req),
       .client1_rsp_valid_o(other_rsp_valid_o),
       .client1_rsp_o      (),
-      .client2_req_valid_i(req_valid),
-      .client2_req_ready_o(req_ready),
-      .client2_req_i      (req),
-      .client2_rsp_valid_o(rsp_valid),
-      .client2_rsp_o      (rsp),
+      .client2_req_valid_i(1'b0),
+      .client2_req_ready_o(),
+      .client2_req_i      ('0),
+      .client2_rsp_valid_o(),
+      .client2_rsp_o      (),
+      .client3_req_valid_i(req_valid),
+      .client3_req_ready_o(req_ready),
+      .client3_req_i      (req),
+      .client3_rsp_valid_o(rsp_valid),
+      .client3_rsp_o      (rsp),
       .otp_req_valid_o    (otp_req_valid_o),
       .otp_req_ready_i    (otp_req_ready_i),
       .otp_req_write_o    (otp_req_write_o),
