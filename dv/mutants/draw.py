@@ -222,14 +222,19 @@ def unliteral(text):
     return text[2:-2] if text.startswith("``") and text.endswith("``") else text
 
 
-def read_removals(path):
+def read_notes(path):
+    """Paragraphs between the seeds and the table: removals and notes on single rows."""
     if not os.path.exists(path):
         return []
     with open(path) as file:
-        return re.findall(r"^(Row \d+ was removed: .*)$", file.read(), re.M)
+        text = file.read()
+    match = re.search(r"^Seeds of the draws: [^\n]*\n(.*?)^\.\. list-table::", text, re.M | re.S)
+    if not match:
+        return []
+    return [paragraph.strip() for paragraph in match.group(1).split("\n\n") if paragraph.strip()]
 
 
-def write_table(path, rows, seeds, removals=()):
+def write_table(path, rows, seeds, notes=()):
     header = [
         "Mutants",
         "=======",
@@ -244,7 +249,7 @@ def write_table(path, rows, seeds, removals=()):
         "",
         "Seeds of the draws: " + ", ".join(f"``{seed}``" for seed in seeds) + ".",
         "",
-        *[line for removal in removals for line in (removal, "")],
+        *[line for note in notes for line in (note, "")],
         ".. list-table::",
         "   :header-rows: 1",
         "",
@@ -280,7 +285,7 @@ def main():
     root = os.path.abspath(args.root)
     table = os.path.join(root, args.table)
     existing = parse_table(table)
-    removals = read_removals(table)
+    notes = read_notes(table)
     if args.remove:
         if not args.reason:
             raise SystemExit("a removal needs --reason")
@@ -289,7 +294,7 @@ def main():
             raise SystemExit(f"no row {args.remove}")
         with open(table) as file:
             seeds = re.findall(r"``([^`]+)``", re.search(r"^Seeds of the draws: (.*)\.$", file.read(), re.M).group(1))
-        write_table(table, kept, seeds, removals + [f"Row {args.remove} was removed: {args.reason}."])
+        write_table(table, kept, seeds, notes + [f"Row {args.remove} was removed: {args.reason}."])
         print(f"row {args.remove} removed")
         return 0
     if existing and not args.add:
@@ -349,7 +354,7 @@ def main():
         )
         next_id += 1
 
-    write_table(table, rows, seeds + [args.seed], removals)
+    write_table(table, rows, seeds + [args.seed], notes)
     print(f"{len(drawn)} mutants drawn with seed {args.seed} into {args.table}")
     return 0
 
