@@ -2746,6 +2746,32 @@ with two capture groups and the limits on L and F, because at
 ``MAX_CHAIN_LEN`` 8, ``FLUSH_VERIFY`` 4, four groups and free settings the
 engine had not closed it after ten minutes.
 
+Mutants
+-------
+
+``make mutants`` runs every row of the mutant table against its test. Each
+row is a deliberate test bug, one line of a unit changed on a copy of the
+committed design, and a row passes when its test fails, or when the proof
+named in its test column shows the mutated unit equivalent to the original.
+A build error or a time-out is a failure of the row. Unit tests with several
+build points build every point, except for the memory BIST and repair units,
+whose rows each run the one point named in their test column
+(``unit-mbist-4_2_stand`` for the engine, ``unit-collar-wide`` and
+``unit-collar-staged`` for the collar and the bus stage,
+``unit-repair-4_2_1_4``, ``unit-encoder-t4`` and ``unit-syndrome-t4`` for the
+key store's repair slot reader).
+
+The twelve rows of the memory BIST and repair units (45 to 56) were run
+with ``python3 dv/mutants/run.py --ids 45,...,56 --jobs 3`` on a shared
+8-core machine, after their unit models had been built once in the same
+build folder. Eleven were killed. Row 49, which holds ``boot_valid`` high in
+reset, survived ``unit-syndrome-t4``, because the test read the outcome
+only after each clock edge. The outcome count and the reset cases of the
+key store test described above were added, and the row was then killed.
+The twelve rows took 185 seconds and 359 CPU seconds, of which row 49's
+second run took 27. The other rows of the table were not run again for
+this.
+
 Results
 -------
 
@@ -2836,6 +2862,14 @@ one repair read, which must set the key-store error and leave the outcome
 as read. The models differ in memories and spare rows (3 x 1 at ``RS_T`` 2,
 4 x 2 at 3 and 4, 8 x 2 at 8), so an odd number of entries and all 16
 entries are loaded.
+
+The outcome pulses are also counted as the repair controller samples them,
+before each clock edge, from the first cycle after the reset on, and every
+boot must show exactly one. The key store is then reset with a blank area
+after 0, 1, 150 and 300 cycles of boot, the last two in the middle of the
+repair area read. No outcome may come before the load ends or in the first
+cycle after the second reset, and the boot that follows must end in one
+``boot_none``.
 
 The test then programs a blank area through the repair port of the OTP
 controller, word by word with read-back, and checks the slot states after
