@@ -2768,9 +2768,29 @@ build folder. Eleven were killed. Row 49, which holds ``boot_valid`` high in
 reset, survived ``unit-syndrome-t4``, because the test read the outcome
 only after each clock edge. The outcome count and the reset cases of the
 key store test described above were added, and the row was then killed.
-The twelve rows took 185 seconds and 359 CPU seconds, of which row 49's
-second run took 27. The other rows of the table were not run again for
-this.
+A last run of the twelve rows with that test killed all twelve.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run of rows 45 to 56, three at a time
+     - killed
+     - seconds
+     - CPU seconds
+   * - first run
+     - 11
+     - 185
+     - 359
+   * - row 49 alone, with the new test
+     - 1
+     - 47
+     - 27
+   * - last run
+     - 12
+     - 153
+     - 271
+
+The other rows of the table were not run again for this.
 
 Results
 -------
