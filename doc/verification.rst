@@ -2767,7 +2767,7 @@ with ``python3 dv/mutants/run.py --ids 45,...,56 --jobs 3`` on a shared
 build folder. Eleven were killed. Row 49, which holds ``boot_valid`` high in
 reset, survived ``unit-syndrome-t4``, because the test read the outcome
 only after each clock edge. The outcome count and the reset cases of the
-key store test described above were added, and the row was then killed.
+key store test (under Results) were added, and the row was then killed.
 A last run of the twelve rows with that test killed all twelve.
 
 .. list-table::
