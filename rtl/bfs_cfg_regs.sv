@@ -8,12 +8,12 @@ module bfs_cfg_regs
 ) (
     input  logic                                                         clk,
     input  logic                                                         rst_n,
-    // bank writes, 0 TAP and 1 CPU
-    input  logic           [                  1:0]                       write_valid_i,
-    input  logic           [                  1:0][  CFG_ADDR_WIDTH-1:0] write_addr_i,
-    input  logic           [                  1:0][  CFG_DATA_WIDTH-1:0] write_data_i,
-    input  logic           [                  1:0][CFG_DATA_WIDTH/8-1:0] write_strobe_i,
-    output logic           [                  1:0]                       write_refused_o,
+    // bank writes, one port per bank
+    input  logic           [        CFG_BANKS-1:0]                       write_valid_i,
+    input  logic           [        CFG_BANKS-1:0][  CFG_ADDR_WIDTH-1:0] write_addr_i,
+    input  logic           [        CFG_BANKS-1:0][  CFG_DATA_WIDTH-1:0] write_data_i,
+    input  logic           [        CFG_BANKS-1:0][CFG_DATA_WIDTH/8-1:0] write_strobe_i,
+    output logic           [        CFG_BANKS-1:0]                       write_refused_o,
     // bank read, data one cycle after the address
     input  logic                                                         read_bank_i,
     input  logic           [   CFG_ADDR_WIDTH-1:0]                       read_addr_i,
@@ -22,14 +22,14 @@ module bfs_cfg_regs
     input  logic           [   CFG_ADDR_WIDTH-1:0]                       cpu_read_addr_i,
     output logic           [   CFG_DATA_WIDTH-1:0]                       cpu_read_data_o,
     // transition control
-    input  logic           [                  1:0]                       lock_i,
+    input  logic           [        CFG_BANKS-1:0]                       lock_i,
     input  logic                                                         unlock_i,
-    output logic           [                  1:0]                       locked_o,
+    output logic           [        CFG_BANKS-1:0]                       locked_o,
     input  logic                                                         commit_i,
     input  logic                                                         commit_bank_i,
     // active copy
     output scan_cfg_t                                                    active_o,
-    output logic           [                  1:0]                       bank_flush_slow_o,
+    output logic           [        CFG_BANKS-1:0]                       bank_flush_slow_o,
     output logic           [  CFG.LBIST_SEEDS-1:0][      PRPG_WIDTH-1:0] lbist_seed_o,
     output logic           [  CFG.LBIST_SEEDS-1:0][SEED_COUNT_WIDTH-1:0] lbist_count_o,
     output logic           [  CFG.LBIST_SEEDS-1:0][      MISR_WIDTH-1:0] lbist_signature_o,
@@ -44,7 +44,6 @@ module bfs_cfg_regs
     input  log_t           [MBIST_LOG_ENTRIES-1:0]                       mbist_log_i
 );
 
-  localparam int unsigned BANKS = 2;
   localparam int unsigned SEEDS = CFG.LBIST_SEEDS;
   localparam int unsigned MASK_WORDS = mask_words(CFG);
   localparam int unsigned WORD = CFG_DATA_WIDTH;
@@ -72,9 +71,9 @@ module bfs_cfg_regs
 
   localparam bank_t BANK_RESET = '{scan: SCAN_RESET, mbist: '0, element: '0, default: '0};
 
-  bank_t [BANKS-1:0] bank_q;
+  bank_t [CFG_BANKS-1:0] bank_q;
   bank_t active_q;
-  logic [BANKS-1:0] locked_q;
+  logic [CFG_BANKS-1:0] locked_q;
   logic active_table_ok_q;
 
   // bytes with their strobe set take the new data
@@ -212,11 +211,11 @@ module bfs_cfg_regs
   // banks and locks
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned b = 0; b < BANKS; b++) bank_q[b] <= BANK_RESET;
+      for (int unsigned b = 0; b < CFG_BANKS; b++) bank_q[b] <= BANK_RESET;
       locked_q <= '0;
       write_refused_o <= '0;
     end else begin
-      for (int unsigned b = 0; b < BANKS; b++) begin
+      for (int unsigned b = 0; b < CFG_BANKS; b++) begin
         if (write_valid_i[b] && !locked_q[b] && !lock_i[b]) begin
           bank_q[b] <= write_word(bank_q[b], write_addr_i[b], write_data_i[b], write_strobe_i[b]);
         end
@@ -247,7 +246,7 @@ module bfs_cfg_regs
   logic [4:0] table_shape_ok_q;
   logic table_ok_q;
 
-  assign table_bank = locked_q[1];
+  assign table_bank = locked_q[BANK_CPU];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -409,7 +408,7 @@ module bfs_cfg_regs
   end
 
   assign cpu_read_data_o = read_word(
-      bank_q[1], cpu_read_addr_i
+      bank_q[BANK_CPU], cpu_read_addr_i
   ) | result_word(
       cpu_read_addr_i, result_words, log_words
   );
@@ -418,7 +417,7 @@ module bfs_cfg_regs
   assign active_o = active_q.scan;
 
   // the entry flush runs at the rate of the bank it will commit
-  for (genvar b = 0; b < BANKS; b++) begin : g_flush_slow
+  for (genvar b = 0; b < CFG_BANKS; b++) begin : g_flush_slow
     assign bank_flush_slow_o[b] = bank_q[b].scan.flush_slow;
   end
   assign lbist_seed_o = active_q.seed;
@@ -440,11 +439,11 @@ module bfs_cfg_regs
 
   active_source_a :
   assert property (@(posedge clk) disable iff (!rst_n) commit_i |=> active_q == $past(
-      commit_bank_i ? bank_q[1] : bank_q[0]
+      commit_bank_i ? bank_q[BANK_CPU] : bank_q[BANK_TAP]
   ));
 
   // no write lands in a locked bank, also in the cycle of the lock
-  for (genvar b = 0; b < BANKS; b++) begin : g_lock_check
+  for (genvar b = 0; b < CFG_BANKS; b++) begin : g_lock_check
     locked_bank_a :
     assert property (@(posedge clk) disable iff (!rst_n) locked_q[b] || lock_i[b] |=> $stable(
         bank_q[b]

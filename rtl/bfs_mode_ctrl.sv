@@ -48,7 +48,7 @@ module bfs_mode_ctrl
     input  logic                                  boot_done_i,
     input  logic                                  core_held_i,
     input  logic                                  check_failed_i,
-    input  logic             [               1:0] bank_locked_i,
+    input  logic             [     CFG_BANKS-1:0] bank_locked_i,
     // tap bank
     output logic                                  cfg_write_valid_o,
     output logic             [CFG_ADDR_WIDTH-1:0] cfg_write_addr_o,
@@ -579,8 +579,8 @@ module bfs_mode_ctrl
     snapshot_current.status.transition_busy = trans_busy_i || trans_req_valid_o;
     snapshot_current.status.transition_failed = check_failed_i;
     snapshot_current.status.core_held = core_held_i;
-    snapshot_current.status.tap_bank_locked = bank_locked_i[0];
-    snapshot_current.status.cpu_bank_locked = bank_locked_i[1];
+    snapshot_current.status.tap_bank_locked = bank_locked_i[BANK_TAP];
+    snapshot_current.status.cpu_bank_locked = bank_locked_i[BANK_CPU];
     snapshot_current.status.quiesce_timeout = quiesce_timeout_q;
     snapshot_current.status.mode = (tap_locked && quiet && owner_q == OWNER_NONE) ? MODE_LOCKED :
         active_mode_i;

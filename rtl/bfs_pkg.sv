@@ -79,6 +79,11 @@ package bfs_pkg;
   localparam int unsigned REPAIR_SEAL_THRESHOLD = 24;
   localparam int unsigned REPAIR_ENTRY_WIDTH = 16;
 
+  // configuration banks, each with its own writer
+  localparam int unsigned CFG_BANKS = 2;
+  localparam int unsigned BANK_TAP = 0;
+  localparam int unsigned BANK_CPU = 1;
+
   // derived sizes
   function automatic int unsigned chain_len_width(cfg_t cfg);
     return $clog2(cfg.MAX_CHAIN_LEN + 1);

@@ -55,10 +55,6 @@ module bfs_top
     input  logic                                mbist_chain_ret
 );
 
-  localparam int unsigned BANKS = 2;
-  localparam int unsigned BANK_TAP = 0;
-  localparam int unsigned BANK_CPU = 1;
-
   // resets
   logic sys_rst_n;
 
@@ -399,12 +395,12 @@ module bfs_top
   trans_req_t                                                   cpu_req;
   cpu_rsp_t                                                     cpu_rsp;
   logic                                                         cpu_bank_hold;
-  logic           [            BANKS-1:0]                       bank_locked_shown;
+  logic           [        CFG_BANKS-1:0]                       bank_locked_shown;
   logic                                                         cpu_write_valid;
   logic           [   CFG_ADDR_WIDTH-1:0]                       cpu_write_addr;
   logic           [   CFG_DATA_WIDTH-1:0]                       cpu_write_data;
   logic           [ CFG_DATA_WIDTH/8-1:0]                       cpu_write_strobe;
-  logic           [            BANKS-1:0][CFG_DATA_WIDTH/8-1:0] cfg_write_strobe;
+  logic           [        CFG_BANKS-1:0][CFG_DATA_WIDTH/8-1:0] cfg_write_strobe;
   logic           [   CFG_ADDR_WIDTH-1:0]                       cpu_read_addr;
   logic           [   CFG_DATA_WIDTH-1:0]                       cpu_read_data;
 
@@ -418,20 +414,20 @@ module bfs_top
   logic                                                         boot_done;
   logic                                                         core_held;
   logic                                                         check_failed;
-  logic           [            BANKS-1:0]                       bank_lock;
+  logic           [        CFG_BANKS-1:0]                       bank_lock;
   logic                                                         bank_unlock;
   logic                                                         commit;
   logic                                                         commit_bank;
-  logic           [            BANKS-1:0]                       cfg_write_valid;
-  logic           [            BANKS-1:0][  CFG_ADDR_WIDTH-1:0] cfg_write_addr;
-  logic           [            BANKS-1:0][  CFG_DATA_WIDTH-1:0] cfg_write_data;
-  logic           [            BANKS-1:0]                       cfg_write_refused;
+  logic           [        CFG_BANKS-1:0]                       cfg_write_valid;
+  logic           [        CFG_BANKS-1:0][  CFG_ADDR_WIDTH-1:0] cfg_write_addr;
+  logic           [        CFG_BANKS-1:0][  CFG_DATA_WIDTH-1:0] cfg_write_data;
+  logic           [        CFG_BANKS-1:0]                       cfg_write_refused;
   logic                                                         cfg_read_bank;
   logic           [   CFG_ADDR_WIDTH-1:0]                       cfg_read_addr;
   logic           [   CFG_DATA_WIDTH-1:0]                       cfg_read_data;
-  logic           [            BANKS-1:0]                       bank_locked;
+  logic           [        CFG_BANKS-1:0]                       bank_locked;
   scan_cfg_t                                                    active_cfg;
-  logic           [            BANKS-1:0]                       bank_flush_slow;
+  logic           [        CFG_BANKS-1:0]                       bank_flush_slow;
   scan_ctrl_t                                                   scan_ctrl;
   scan_stat_t                                                   scan_stat;
   logic           [   CFG.NUM_CHAINS-1:0]                       check_vector;

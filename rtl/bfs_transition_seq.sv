@@ -22,7 +22,7 @@ module bfs_transition_seq
     output logic                            quiesce_req_o,
     input  logic                            quiesce_ack_i,
     // configuration banks
-    output logic       [               1:0] bank_lock_o,
+    output logic       [     CFG_BANKS-1:0] bank_lock_o,
     output logic                            bank_unlock_o,
     output logic                            commit_o,
     output logic                            commit_bank_o,
@@ -30,7 +30,7 @@ module bfs_transition_seq
     /* verilator lint_off UNUSEDSIGNAL */
     input  active_t                         active_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       [               1:0] bank_flush_slow_i,
+    input  logic       [     CFG_BANKS-1:0] bank_flush_slow_i,
     // scan path
     output scan_ctrl_t                      scan_ctrl_o,
     // idle marks the boundary, so the pulse and phase are not read
@@ -496,7 +496,7 @@ module bfs_transition_seq
       boot_done_o <= boot_done_d;
       core_held_o <= (state_d == ST_HELD);
       check_failed_o <= check_failed_d;
-      bank_lock_o <= lock_d ? (owner_d == OWNER_CPU ? 2'b10 : 2'b01) : 2'b00;
+      bank_lock_o <= CFG_BANKS'(lock_d) << (owner_d == OWNER_CPU ? BANK_CPU : BANK_TAP);
       bank_unlock_o <= unlock_d;
       commit_o <= commit_d;
       if (commit_d) commit_bank_o <= bank;
