@@ -51,7 +51,6 @@ module bfs_auth #(
   localparam int unsigned SLOT_WIDTH = unsigned'($clog2(CFG.ATTEMPT_SLOTS + 1));
   localparam int unsigned SLOTS_PER_WORD = OTP_DATA_WIDTH / 2;
   localparam int unsigned SLOT_BIT_WIDTH = unsigned'($clog2(SLOTS_PER_WORD));
-  localparam int unsigned POWER_FAIL_WIDTH = 4;
   localparam int unsigned OWED_WIDTH = 3;
   localparam int unsigned OTP_PENDING_WIDTH = unsigned'($clog2(OTP_MAX_OUTSTANDING + 1));
   localparam logic [OTP_DATA_WIDTH-1:0] ATTEMPT_BIT = 32'h0000_0001;
@@ -130,7 +129,7 @@ module bfs_auth #(
   logic      [  OTP_PENDING_WIDTH-1:0] otp_pending_q;
   logic                                otp_fault_seen_q;
   logic                                otp_fault_q;
-  logic      [   POWER_FAIL_WIDTH-1:0] power_fails_q;
+  logic      [  POWER_FAILS_WIDTH-1:0] power_fails_q;
   logic                                lock_power_q;
   logic                                otp_issue;
   logic                                otp_last_response;
@@ -425,7 +424,7 @@ module bfs_auth #(
       if (power_fails_q != '1) begin
         power_fails_q <= power_fails_q + 1'b1;
       end
-      if (power_fails_q + 1'b1 >= POWER_FAIL_WIDTH'(CFG.POWER_FAIL_LIMIT)) begin
+      if (power_fails_q + 1'b1 >= POWER_FAILS_WIDTH'(CFG.POWER_FAIL_LIMIT)) begin
         lock_power_q <= 1'b1;
       end
     end
@@ -727,7 +726,7 @@ module bfs_auth #(
   cp_power_lock :
   cover property (@(posedge clk) disable iff (!rst_n)
       state_q == AUTH_VERDICT && !compare_pass && !lock_power_q &&
-      power_fails_q + 1'b1 >= POWER_FAIL_WIDTH'(CFG.POWER_FAIL_LIMIT));
+      power_fails_q + 1'b1 >= POWER_FAILS_WIDTH'(CFG.POWER_FAIL_LIMIT));
 
   cp_permanent_lock :
   cover property (@(posedge clk) disable iff (!rst_n)

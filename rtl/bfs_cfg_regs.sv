@@ -61,11 +61,11 @@ module bfs_cfg_regs
   localparam scan_cfg_t SCAN_RESET = '{
       mode: MODE_MISSION,
       flush_slow: 1'b0,
-      chain_length: 13'(CFG.MAX_CHAIN_LEN),
-      fill: 8'(DEFAULT_FILL),
-      dead_cycles: 4'(DEFAULT_DEAD_CYCLES),
-      group_gap: 4'(DEFAULT_GROUP_GAP),
-      quiesce_limit: 8'(DEFAULT_QUIESCE_LIMIT),
+      chain_length: CHAIN_LENGTH_WIDTH'(CFG.MAX_CHAIN_LEN),
+      fill: FILL_WIDTH'(DEFAULT_FILL),
+      dead_cycles: DEAD_CYCLES_WIDTH'(DEFAULT_DEAD_CYCLES),
+      group_gap: GROUP_GAP_WIDTH'(DEFAULT_GROUP_GAP),
+      quiesce_limit: QUIESCE_LIMIT_WIDTH'(DEFAULT_QUIESCE_LIMIT),
       lbist_seeds: LBIST_SEEDS_WIDTH'(1)
   };
 
@@ -89,15 +89,27 @@ module bfs_cfg_regs
   // the scalar words as they read back, each from a few fields of the settings
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [WORD-1:0] mode_word(scan_cfg_t scan);
-    return {28'd0, scan.flush_slow, scan.mode};
+    logic [WORD-1:0] word;
+    word = WORD'(scan.mode);
+    word[FLUSH_SLOW_BIT] = scan.flush_slow;
+    return word;
   endfunction
 
   function automatic logic [WORD-1:0] scan_word(scan_cfg_t scan);
-    return {8'd0, scan.fill, 3'd0, scan.chain_length};
+    logic [WORD-1:0] word;
+    word = '0;
+    word[CHAIN_LENGTH_LSB+:CHAIN_LENGTH_WIDTH] = scan.chain_length;
+    word[FILL_LSB+:FILL_WIDTH] = scan.fill;
+    return word;
   endfunction
 
   function automatic logic [WORD-1:0] timing_word(scan_cfg_t scan);
-    return {8'd0, scan.quiesce_limit, 4'd0, scan.group_gap, 4'd0, scan.dead_cycles};
+    logic [WORD-1:0] word;
+    word = '0;
+    word[DEAD_CYCLES_LSB+:DEAD_CYCLES_WIDTH] = scan.dead_cycles;
+    word[GROUP_GAP_LSB+:GROUP_GAP_WIDTH] = scan.group_gap;
+    word[QUIESCE_LIMIT_LSB+:QUIESCE_LIMIT_WIDTH] = scan.quiesce_limit;
+    return word;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -134,19 +146,19 @@ module bfs_cfg_regs
     case (addr)
       CFG_MODE: begin
         word = merge(mode_word(bank.scan), data, strobe);
-        next.scan.mode = mode_e'(word[2:0]);
-        next.scan.flush_slow = word[3];
+        next.scan.mode = mode_e'(word[$bits(mode_e)-1:0]);
+        next.scan.flush_slow = word[FLUSH_SLOW_BIT];
       end
       CFG_SCAN: begin
         word = merge(scan_word(bank.scan), data, strobe);
-        next.scan.chain_length = word[12:0];
-        next.scan.fill = word[23:16];
+        next.scan.chain_length = word[CHAIN_LENGTH_LSB+:CHAIN_LENGTH_WIDTH];
+        next.scan.fill = word[FILL_LSB+:FILL_WIDTH];
       end
       CFG_TIMING: begin
         word = merge(timing_word(bank.scan), data, strobe);
-        next.scan.dead_cycles = word[3:0];
-        next.scan.group_gap = word[11:8];
-        next.scan.quiesce_limit = word[23:16];
+        next.scan.dead_cycles = word[DEAD_CYCLES_LSB+:DEAD_CYCLES_WIDTH];
+        next.scan.group_gap = word[GROUP_GAP_LSB+:GROUP_GAP_WIDTH];
+        next.scan.quiesce_limit = word[QUIESCE_LIMIT_LSB+:QUIESCE_LIMIT_WIDTH];
       end
       CFG_LBIST: begin
         word = merge(WORD'(bank.scan.lbist_seeds), data, strobe);
@@ -160,17 +172,19 @@ module bfs_cfg_regs
         end
         for (int unsigned i = 0; i < SEEDS; i++) begin
           if (addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i))
-            next.seed[i][31:0] = merge(bank.seed[i][31:0], data, strobe);
+            next.seed[i][WORD-1:0] = merge(bank.seed[i][WORD-1:0], data, strobe);
           if (addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i + 1))
-            next.seed[i][63:32] = merge(bank.seed[i][63:32], data, strobe);
+            next.seed[i][2*WORD-1:WORD] = merge(bank.seed[i][2*WORD-1:WORD], data, strobe);
           if (addr == CFG_COUNT_BASE + CFG_ADDR_WIDTH'(i)) begin
             word = merge(WORD'(bank.count[i]), data, strobe);
             next.count[i] = word[SEED_COUNT_WIDTH-1:0];
           end
           if (addr == CFG_SIGNATURE_BASE + CFG_ADDR_WIDTH'(2 * i))
-            next.signature[i][31:0] = merge(bank.signature[i][31:0], data, strobe);
+            next.signature[i][WORD-1:0] = merge(bank.signature[i][WORD-1:0], data, strobe);
           if (addr == CFG_SIGNATURE_BASE + CFG_ADDR_WIDTH'(2 * i + 1))
-            next.signature[i][63:32] = merge(bank.signature[i][63:32], data, strobe);
+            next.signature[i][2*WORD-1:WORD] = merge(
+                bank.signature[i][2*WORD-1:WORD], data, strobe
+            );
         end
         for (int unsigned w = 0; w < MASK_WORDS; w++) begin
           if (addr == CFG_LBIST_MASK_BASE + CFG_ADDR_WIDTH'(w))
@@ -195,11 +209,13 @@ module bfs_cfg_regs
       data |= WORD'(bank.element[e]) & {WORD{addr == CFG_ELEMENT_BASE + CFG_ADDR_WIDTH'(e)}};
     end
     for (int unsigned i = 0; i < SEEDS; i++) begin
-      data |= bank.seed[i][31:0] & {WORD{addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i)}};
-      data |= bank.seed[i][63:32] & {WORD{addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i + 1)}};
+      data |= bank.seed[i][WORD-1:0] & {WORD{addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i)}};
+      data |= bank.seed[i][2*WORD-1:WORD] &
+          {WORD{addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i + 1)}};
       data |= WORD'(bank.count[i]) & {WORD{addr == CFG_COUNT_BASE + CFG_ADDR_WIDTH'(i)}};
-      data |= bank.signature[i][31:0] & {WORD{addr == CFG_SIGNATURE_BASE + CFG_ADDR_WIDTH'(2 * i)}};
-      data |= bank.signature[i][63:32] &
+      data |= bank.signature[i][WORD-1:0] &
+          {WORD{addr == CFG_SIGNATURE_BASE + CFG_ADDR_WIDTH'(2 * i)}};
+      data |= bank.signature[i][2*WORD-1:WORD] &
           {WORD{addr == CFG_SIGNATURE_BASE + CFG_ADDR_WIDTH'(2 * i + 1)}};
     end
     for (int unsigned w = 0; w < MASK_WORDS; w++) begin
@@ -293,8 +309,10 @@ module bfs_cfg_regs
   end
 
   // memory BIST word check of the locked bank, in two stages
-  localparam logic [3:0] ELEMENT_COUNT_MAX = 4'(MBIST_ELEMENTS);
-  localparam logic [2:0] OP_COUNT_MAX = 3'(MBIST_ELEMENT_OPS);
+  localparam logic [MBIST_ELEMENT_COUNT_WIDTH-1:0] ELEMENT_COUNT_MAX =
+      MBIST_ELEMENT_COUNT_WIDTH'(MBIST_ELEMENTS);
+  localparam logic [MBIST_OP_COUNT_WIDTH-1:0] OP_COUNT_MAX =
+      MBIST_OP_COUNT_WIDTH'(MBIST_ELEMENT_OPS);
 
   // the check reads the masks, the algorithm and the element count
   /* verilator lint_off UNUSEDSIGNAL */
@@ -315,7 +333,8 @@ module bfs_cfg_regs
     logic reads;
     reads = 1'b0;
     for (int unsigned k = 0; k < MBIST_ELEMENT_OPS; k++) begin
-      if (3'(k) < element.op_count && element.ops[k] inside {MARCH_R0, MARCH_R1}) reads = 1'b1;
+      if (MBIST_OP_COUNT_WIDTH'(k) < element.op_count && element.ops[k] inside {MARCH_R0, MARCH_R1})
+        reads = 1'b1;
     end
     return reads;
   endfunction
@@ -334,7 +353,7 @@ module bfs_cfg_regs
       check_count_ok_q <= check_mbist.element_count != '0 &&
           check_mbist.element_count <= ELEMENT_COUNT_MAX;
       for (int unsigned e = 0; e < MBIST_ELEMENTS; e++) begin
-        check_element_ok_q[e] <= 4'(e) >= check_mbist.element_count ||
+        check_element_ok_q[e] <= MBIST_ELEMENT_COUNT_WIDTH'(e) >= check_mbist.element_count ||
             (bank_q[table_bank].element[e].op_count != '0 &&
              bank_q[table_bank].element[e].op_count <= OP_COUNT_MAX &&
              (e != 0 || !element_reads(bank_q[table_bank].element[e])));
@@ -370,21 +389,18 @@ module bfs_cfg_regs
   always_comb begin
     outcome = mbist_status_i.outcome;
     for (int unsigned m = CFG.NUM_MEMS; m < MAX_MEMS; m++) outcome[m] = OUTCOME_NONE;
-    result_words[0] = {
-      20'd0,
-      mbist_status_i.log_count,
-      4'd0,
-      mbist_status_i.config_error,
-      mbist_status_i.running,
-      mbist_status_i.pass,
-      mbist_status_i.done
-    };
+    result_words[0] = WORD'({
+      mbist_status_i.config_error, mbist_status_i.running, mbist_status_i.pass, mbist_status_i.done
+    });
+    result_words[0][MBIST_LOG_COUNT_LSB+:MBIST_LOG_COUNT_WIDTH] = mbist_status_i.log_count;
     result_words[1] = WORD'(outcome);
     result_words[2] = WORD'(mbist_status_i.fail_count);
     result_words[3] = WORD'(repair_status_i);
     for (int unsigned e = 0; e < MBIST_LOG_ENTRIES; e++) begin
-      log_words[2*e]   = mbist_log_i[e][WORD-1:0] & {WORD{4'(e) < mbist_status_i.log_count}};
-      log_words[2*e+1] = mbist_log_i[e][2*WORD-1:WORD] & {WORD{4'(e) < mbist_status_i.log_count}};
+      log_words[2*e] = mbist_log_i[e][WORD-1:0] &
+          {WORD{MBIST_LOG_COUNT_WIDTH'(e) < mbist_status_i.log_count}};
+      log_words[2*e+1] = mbist_log_i[e][2*WORD-1:WORD] &
+          {WORD{MBIST_LOG_COUNT_WIDTH'(e) < mbist_status_i.log_count}};
     end
   end
 

@@ -84,6 +84,35 @@ package bfs_pkg;
   localparam int unsigned BANK_TAP = 0;
   localparam int unsigned BANK_CPU = 1;
 
+  // fields of the MODE, SCAN and TIMING words
+  localparam int unsigned FLUSH_SLOW_BIT = 3;
+  localparam int unsigned CHAIN_LENGTH_LSB = 0;
+  localparam int unsigned CHAIN_LENGTH_WIDTH = 13;
+  localparam int unsigned FILL_LSB = 16;
+  localparam int unsigned FILL_WIDTH = 8;
+  localparam int unsigned DEAD_CYCLES_LSB = 0;
+  localparam int unsigned DEAD_CYCLES_WIDTH = 4;
+  localparam int unsigned GROUP_GAP_LSB = 8;
+  localparam int unsigned GROUP_GAP_WIDTH = 4;
+  localparam int unsigned QUIESCE_LIMIT_LSB = 16;
+  localparam int unsigned QUIESCE_LIMIT_WIDTH = 8;
+
+  // fields of the status and result words
+  localparam int unsigned POWER_FAILS_WIDTH = 4;
+  localparam int unsigned FIRST_FAIL_WIDTH = 4;
+
+  // fields of the memory BIST words
+  localparam int unsigned MBIST_BACKGROUNDS = 4;
+  localparam int unsigned MBIST_ELEMENT_COUNT_WIDTH = 4;
+  localparam int unsigned MBIST_OP_COUNT_WIDTH = 3;
+  localparam int unsigned MBIST_LOG_COUNT_LSB = 8;
+  localparam int unsigned MBIST_LOG_COUNT_WIDTH = 4;
+  localparam int unsigned MBIST_MEMORY_INDEX_WIDTH = 3;
+  localparam int unsigned MBIST_ELEMENT_INDEX_WIDTH = 3;
+  localparam int unsigned MBIST_OP_INDEX_WIDTH = 3;
+  localparam int unsigned MBIST_ROUND_WIDTH = 2;
+  localparam int unsigned REPAIR_SLOT_INDEX_WIDTH = 2;
+
   // derived sizes
   function automatic int unsigned chain_len_width(cfg_t cfg);
     return $clog2(cfg.MAX_CHAIN_LEN + 1);
@@ -295,7 +324,7 @@ package bfs_pkg;
     logic mbist_done;
     logic mbist_running;
     logic lbist_config_error;
-    logic [3:0] lbist_first_fail;
+    logic [FIRST_FAIL_WIDTH-1:0] lbist_first_fail;
     logic lbist_pass;
     logic lbist_done;
     logic lbist_running;
@@ -306,7 +335,7 @@ package bfs_pkg;
     logic dropped;
     refusal_e refusal;
     logic [LIFETIME_FAILS_WIDTH-1:0] lifetime_fails;
-    logic [3:0] power_fails;
+    logic [POWER_FAILS_WIDTH-1:0] power_fails;
     lifecycle_e lifecycle;
     level_e level;
     owner_e owner;
@@ -345,7 +374,7 @@ package bfs_pkg;
   } apb_irq_t;
 
   typedef struct packed {
-    logic [3:0] first_fail;
+    logic [FIRST_FAIL_WIDTH-1:0] first_fail;
     logic config_error;
     logic running;
     logic pass;
@@ -366,7 +395,7 @@ package bfs_pkg;
     logic running;
     logic done;
     logic pass;
-    logic [3:0] first_fail;
+    logic [FIRST_FAIL_WIDTH-1:0] first_fail;
     logic config_error;
   } lbist_status_t;
 
@@ -422,7 +451,7 @@ package bfs_pkg;
     logic log_full;
     logic entropy_alarm;
     logic otp_error;
-    logic [3:0] power_fails;
+    logic [POWER_FAILS_WIDTH-1:0] power_fails;
     logic [LIFETIME_FAILS_WIDTH-1:0] lifetime_fails;
   } auth_status_t;
 
@@ -514,11 +543,11 @@ package bfs_pkg;
   typedef struct packed {
     mode_e mode;
     logic flush_slow;
-    logic [12:0] chain_length;
-    logic [7:0] fill;
-    logic [3:0] dead_cycles;
-    logic [3:0] group_gap;
-    logic [7:0] quiesce_limit;
+    logic [CHAIN_LENGTH_WIDTH-1:0] chain_length;
+    logic [FILL_WIDTH-1:0] fill;
+    logic [DEAD_CYCLES_WIDTH-1:0] dead_cycles;
+    logic [GROUP_GAP_WIDTH-1:0] group_gap;
+    logic [QUIESCE_LIMIT_WIDTH-1:0] quiesce_limit;
     logic [LBIST_SEEDS_WIDTH-1:0] lbist_seeds;
   } scan_cfg_t;
 
@@ -637,7 +666,7 @@ package bfs_pkg;
     logic [31:16] reserved;
     march_op_e [MBIST_ELEMENT_OPS-1:0] ops;
     logic down;
-    logic [2:0] op_count;
+    logic [MBIST_OP_COUNT_WIDTH-1:0] op_count;
   } mbist_element_t;
 
   typedef enum logic [1:0] {
@@ -650,12 +679,12 @@ package bfs_pkg;
   // configuration word MBIST
   typedef struct packed {
     logic [31:28] reserved_high;
-    logic [3:0] element_count;
+    logic [MBIST_ELEMENT_COUNT_WIDTH-1:0] element_count;
     logic [23:18] reserved;
     logic program_enable;
     logic repair_enable;
     logic [MAX_MEMS-1:0] memories;
-    logic [3:0] backgrounds;
+    logic [MBIST_BACKGROUNDS-1:0] backgrounds;
     logic [3:2] reserved_low;
     mbist_algorithm_e algorithm;
   } mbist_cfg_t;
@@ -675,14 +704,14 @@ package bfs_pkg;
     logic config_error;
     mbist_outcome_e [MAX_MEMS-1:0] outcome;
     logic [MBIST_FAIL_COUNT_WIDTH-1:0] fail_count;
-    logic [3:0] log_count;
+    logic [MBIST_LOG_COUNT_WIDTH-1:0] log_count;
   } mbist_status_t;
 
   // fail log entry, two words, the address word first
   typedef struct packed {
     logic [31:15] reserved_3;
     logic verify;
-    logic [1:0] round;
+    logic [MBIST_ROUND_WIDTH-1:0] round;
     logic [11:9] reserved_2;
     logic multi;
     logic [7:6] reserved_1;
@@ -690,11 +719,11 @@ package bfs_pkg;
     logic [31:30] reserved_0;
     mbist_background_e background;
     logic invert;
-    logic [2:0] operation;
+    logic [MBIST_OP_INDEX_WIDTH-1:0] operation;
     logic reserved_element;
-    logic [2:0] element;
+    logic [MBIST_ELEMENT_INDEX_WIDTH-1:0] element;
     logic reserved_memory;
-    logic [2:0] memory;
+    logic [MBIST_MEMORY_INDEX_WIDTH-1:0] memory;
     logic [MEM_ADDR_WIDTH-1:0] addr;
   } mbist_log_t;
 
@@ -720,7 +749,7 @@ package bfs_pkg;
     logic [31:24] reserved_high;
     slot_state_e [REPAIR_SLOTS-1:0] slots;
     logic [15:10] reserved;
-    logic [1:0] boot_slot;
+    logic [REPAIR_SLOT_INDEX_WIDTH-1:0] boot_slot;
     logic boot_loaded;
     logic fault;
     logic programming;
