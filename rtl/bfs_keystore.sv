@@ -668,19 +668,28 @@ module bfs_keystore #(
     else $fatal(1, "lifetime failures must fit five bits");
   end
 
+  buffer_limit_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    in_flight_q + buffer_count_q <= COUNT_WIDTH'(BUFFER_DEPTH))
   else $error("response buffer overbooked");
+
+  otp_response_expected_a :
   assert property (@(posedge clk) disable iff (!rst_n) otp_rsp_valid_i |-> in_flight_q != '0)
   else $error("otp response without a read");
+
+  otp_request_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    otp_req_valid_o && !otp_req_ready_i |=> otp_req_valid_o && $stable(
       otp_req_o
   ))
   else $error("otp request changed before it was accepted");
+
+  verdict_count_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    verdict_valid_q |-> verdicts_q < RECORD_WIDTH'(NUM_DECODES))
   else $error("more record verdicts than records");
+
+  done_sticky_a :
   assert property (@(posedge clk) disable iff (!rst_n) done_q |=> done_q);
 
   // effective lifecycle when the load completes

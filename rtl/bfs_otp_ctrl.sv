@@ -222,38 +222,55 @@ module bfs_otp_ctrl #(
 `ifndef SYNTHESIS
   // disable iff is not a synchronous use of the reset
   /* verilator lint_off SYNCASYNCNET */
+  outstanding_limit_a :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding_q <= COUNT_WIDTH'(MAX_OUTSTANDING))
   else $error("more than four otp requests outstanding");
+
+  response_expected_a :
   assert property (@(posedge clk) disable iff (!rst_n) otp_rsp_valid_i |-> outstanding_q != '0)
   else $error("otp response without a request");
+
+  response_after_accept_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    otp_rsp_valid_i |-> outstanding_q > (out_valid_q ? 1 : 0))
   else $error("otp response before its request was accepted");
+
+  request_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    out_valid_q && !otp_req_ready_i |=> out_valid_q && $stable(
       out_req_q
   ))
   else $error("otp request changed before it was accepted");
+
+  client0_request_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    client0_req_valid_i && !client0_req_ready_o
                    |=> client0_req_valid_i && $stable(
       client0_req_i
   ));
+
+  client1_request_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    client1_req_valid_i && !client1_req_ready_o
                    |=> client1_req_valid_i && $stable(
       client1_req_i
   ));
+
+  client2_request_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    client2_req_valid_i && !client2_req_ready_o
                    |=> client2_req_valid_i && $stable(
       client2_req_i
   ));
+
+  client3_request_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    client3_req_valid_i && !client3_req_ready_o
                    |=> client3_req_valid_i && $stable(
       client3_req_i
   ));
+
+  single_accept_a :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {
         client0_req_ready_o && client0_req_valid_i,
@@ -262,6 +279,8 @@ module bfs_otp_ctrl #(
         client3_req_ready_o && client3_req_valid_i
       }
   ));
+
+  inputs_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {otp_req_ready_i, otp_rsp_valid_i}
   ));

@@ -225,6 +225,8 @@ bfs_pkg::record_bytes(CFG)/bfs_pkg::RS_CHIEN_POSITIONS+1
       word_valid_i && word_index_i == '0 |-> !busy_q[word_slot_i[0]]);
   seal_before_verdict_a :
   assert property (@(posedge clk) disable iff (!rst_n) verdict_valid_i |-> seal_read_q[verdict_slot_i]);
+
+  correction_after_read_a :
   assert property (@(posedge clk) disable iff (!rst_n) error_valid_i |-> seal_read_q[error_slot_i])
   else $error("correction for a slot not yet read");
   // one outcome per boot
@@ -238,10 +240,13 @@ bfs_pkg::record_bytes(CFG)/bfs_pkg::RS_CHIEN_POSITIONS+1
     end
   end
 
+  boot_outcome_a :
   assert property (@(posedge clk) disable iff (!rst_n) finish_i |=> $onehot(
       {boot_valid_o, boot_none_o}
   ))
   else $error("boot ended without exactly one repair outcome");
+
+  single_outcome_a :
   assert property (@(posedge clk) disable iff (!rst_n) finish_i |-> !finished_q)
   else $error("repair outcome given twice");
 
