@@ -8,12 +8,12 @@ module bfs_cfg_regs
 ) (
     input  logic                                                         clk,
     input  logic                                                         rst_n,
-    // bank writes, 0 TAP and 1 CPU
-    input  logic           [                  1:0]                       write_valid_i,
-    input  logic           [                  1:0][  CFG_ADDR_WIDTH-1:0] write_addr_i,
-    input  logic           [                  1:0][  CFG_DATA_WIDTH-1:0] write_data_i,
-    input  logic           [                  1:0][CFG_DATA_WIDTH/8-1:0] write_strobe_i,
-    output logic           [                  1:0]                       write_refused_o,
+    // bank writes, one port per bank
+    input  logic           [        CFG_BANKS-1:0]                       write_valid_i,
+    input  logic           [        CFG_BANKS-1:0][  CFG_ADDR_WIDTH-1:0] write_addr_i,
+    input  logic           [        CFG_BANKS-1:0][  CFG_DATA_WIDTH-1:0] write_data_i,
+    input  logic           [        CFG_BANKS-1:0][CFG_DATA_WIDTH/8-1:0] write_strobe_i,
+    output logic           [        CFG_BANKS-1:0]                       write_refused_o,
     // bank read, data one cycle after the address
     input  logic                                                         read_bank_i,
     input  logic           [   CFG_ADDR_WIDTH-1:0]                       read_addr_i,
@@ -22,14 +22,14 @@ module bfs_cfg_regs
     input  logic           [   CFG_ADDR_WIDTH-1:0]                       cpu_read_addr_i,
     output logic           [   CFG_DATA_WIDTH-1:0]                       cpu_read_data_o,
     // transition control
-    input  logic           [                  1:0]                       lock_i,
+    input  logic           [        CFG_BANKS-1:0]                       lock_i,
     input  logic                                                         unlock_i,
-    output logic           [                  1:0]                       locked_o,
+    output logic           [        CFG_BANKS-1:0]                       locked_o,
     input  logic                                                         commit_i,
     input  logic                                                         commit_bank_i,
     // active copy
     output scan_cfg_t                                                    active_o,
-    output logic           [                  1:0]                       bank_flush_slow_o,
+    output logic           [        CFG_BANKS-1:0]                       bank_flush_slow_o,
     output logic           [  CFG.LBIST_SEEDS-1:0][      PRPG_WIDTH-1:0] lbist_seed_o,
     output logic           [  CFG.LBIST_SEEDS-1:0][SEED_COUNT_WIDTH-1:0] lbist_count_o,
     output logic           [  CFG.LBIST_SEEDS-1:0][      MISR_WIDTH-1:0] lbist_signature_o,
@@ -44,7 +44,6 @@ module bfs_cfg_regs
     input  log_t           [MBIST_LOG_ENTRIES-1:0]                       mbist_log_i
 );
 
-  localparam int unsigned BANKS = 2;
   localparam int unsigned SEEDS = CFG.LBIST_SEEDS;
   localparam int unsigned MASK_WORDS = mask_words(CFG);
   localparam int unsigned WORD = CFG_DATA_WIDTH;
@@ -62,19 +61,19 @@ module bfs_cfg_regs
   localparam scan_cfg_t SCAN_RESET = '{
       mode: MODE_MISSION,
       flush_slow: 1'b0,
-      chain_length: 13'(CFG.MAX_CHAIN_LEN),
-      fill: 8'(DEFAULT_FILL),
-      dead_cycles: 4'(DEFAULT_DEAD_CYCLES),
-      group_gap: 4'(DEFAULT_GROUP_GAP),
-      quiesce_limit: 8'(DEFAULT_QUIESCE_LIMIT),
+      chain_length: CHAIN_LENGTH_WIDTH'(CFG.MAX_CHAIN_LEN),
+      fill: FILL_WIDTH'(DEFAULT_FILL),
+      dead_cycles: DEAD_CYCLES_WIDTH'(DEFAULT_DEAD_CYCLES),
+      group_gap: GROUP_GAP_WIDTH'(DEFAULT_GROUP_GAP),
+      quiesce_limit: QUIESCE_LIMIT_WIDTH'(DEFAULT_QUIESCE_LIMIT),
       lbist_seeds: LBIST_SEEDS_WIDTH'(1)
   };
 
   localparam bank_t BANK_RESET = '{scan: SCAN_RESET, mbist: '0, element: '0, default: '0};
 
-  bank_t [BANKS-1:0] bank_q;
+  bank_t [CFG_BANKS-1:0] bank_q;
   bank_t active_q;
-  logic [BANKS-1:0] locked_q;
+  logic [CFG_BANKS-1:0] locked_q;
   logic active_table_ok_q;
 
   // bytes with their strobe set take the new data
@@ -90,15 +89,27 @@ module bfs_cfg_regs
   // the scalar words as they read back, each from a few fields of the settings
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [WORD-1:0] mode_word(scan_cfg_t scan);
-    return {28'd0, scan.flush_slow, scan.mode};
+    logic [WORD-1:0] word;
+    word = WORD'(scan.mode);
+    word[FLUSH_SLOW_BIT] = scan.flush_slow;
+    return word;
   endfunction
 
   function automatic logic [WORD-1:0] scan_word(scan_cfg_t scan);
-    return {8'd0, scan.fill, 3'd0, scan.chain_length};
+    logic [WORD-1:0] word;
+    word = '0;
+    word[CHAIN_LENGTH_LSB+:CHAIN_LENGTH_WIDTH] = scan.chain_length;
+    word[FILL_LSB+:FILL_WIDTH] = scan.fill;
+    return word;
   endfunction
 
   function automatic logic [WORD-1:0] timing_word(scan_cfg_t scan);
-    return {8'd0, scan.quiesce_limit, 4'd0, scan.group_gap, 4'd0, scan.dead_cycles};
+    logic [WORD-1:0] word;
+    word = '0;
+    word[DEAD_CYCLES_LSB+:DEAD_CYCLES_WIDTH] = scan.dead_cycles;
+    word[GROUP_GAP_LSB+:GROUP_GAP_WIDTH] = scan.group_gap;
+    word[QUIESCE_LIMIT_LSB+:QUIESCE_LIMIT_WIDTH] = scan.quiesce_limit;
+    return word;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -135,19 +146,19 @@ module bfs_cfg_regs
     case (addr)
       CFG_MODE: begin
         word = merge(mode_word(bank.scan), data, strobe);
-        next.scan.mode = mode_e'(word[2:0]);
-        next.scan.flush_slow = word[3];
+        next.scan.mode = mode_e'(word[$bits(mode_e)-1:0]);
+        next.scan.flush_slow = word[FLUSH_SLOW_BIT];
       end
       CFG_SCAN: begin
         word = merge(scan_word(bank.scan), data, strobe);
-        next.scan.chain_length = word[12:0];
-        next.scan.fill = word[23:16];
+        next.scan.chain_length = word[CHAIN_LENGTH_LSB+:CHAIN_LENGTH_WIDTH];
+        next.scan.fill = word[FILL_LSB+:FILL_WIDTH];
       end
       CFG_TIMING: begin
         word = merge(timing_word(bank.scan), data, strobe);
-        next.scan.dead_cycles = word[3:0];
-        next.scan.group_gap = word[11:8];
-        next.scan.quiesce_limit = word[23:16];
+        next.scan.dead_cycles = word[DEAD_CYCLES_LSB+:DEAD_CYCLES_WIDTH];
+        next.scan.group_gap = word[GROUP_GAP_LSB+:GROUP_GAP_WIDTH];
+        next.scan.quiesce_limit = word[QUIESCE_LIMIT_LSB+:QUIESCE_LIMIT_WIDTH];
       end
       CFG_LBIST: begin
         word = merge(WORD'(bank.scan.lbist_seeds), data, strobe);
@@ -161,17 +172,19 @@ module bfs_cfg_regs
         end
         for (int unsigned i = 0; i < SEEDS; i++) begin
           if (addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i))
-            next.seed[i][31:0] = merge(bank.seed[i][31:0], data, strobe);
+            next.seed[i][WORD-1:0] = merge(bank.seed[i][WORD-1:0], data, strobe);
           if (addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i + 1))
-            next.seed[i][63:32] = merge(bank.seed[i][63:32], data, strobe);
+            next.seed[i][2*WORD-1:WORD] = merge(bank.seed[i][2*WORD-1:WORD], data, strobe);
           if (addr == CFG_COUNT_BASE + CFG_ADDR_WIDTH'(i)) begin
             word = merge(WORD'(bank.count[i]), data, strobe);
             next.count[i] = word[SEED_COUNT_WIDTH-1:0];
           end
           if (addr == CFG_SIGNATURE_BASE + CFG_ADDR_WIDTH'(2 * i))
-            next.signature[i][31:0] = merge(bank.signature[i][31:0], data, strobe);
+            next.signature[i][WORD-1:0] = merge(bank.signature[i][WORD-1:0], data, strobe);
           if (addr == CFG_SIGNATURE_BASE + CFG_ADDR_WIDTH'(2 * i + 1))
-            next.signature[i][63:32] = merge(bank.signature[i][63:32], data, strobe);
+            next.signature[i][2*WORD-1:WORD] = merge(
+                bank.signature[i][2*WORD-1:WORD], data, strobe
+            );
         end
         for (int unsigned w = 0; w < MASK_WORDS; w++) begin
           if (addr == CFG_LBIST_MASK_BASE + CFG_ADDR_WIDTH'(w))
@@ -196,11 +209,13 @@ module bfs_cfg_regs
       data |= WORD'(bank.element[e]) & {WORD{addr == CFG_ELEMENT_BASE + CFG_ADDR_WIDTH'(e)}};
     end
     for (int unsigned i = 0; i < SEEDS; i++) begin
-      data |= bank.seed[i][31:0] & {WORD{addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i)}};
-      data |= bank.seed[i][63:32] & {WORD{addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i + 1)}};
+      data |= bank.seed[i][WORD-1:0] & {WORD{addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i)}};
+      data |= bank.seed[i][2*WORD-1:WORD] &
+          {WORD{addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i + 1)}};
       data |= WORD'(bank.count[i]) & {WORD{addr == CFG_COUNT_BASE + CFG_ADDR_WIDTH'(i)}};
-      data |= bank.signature[i][31:0] & {WORD{addr == CFG_SIGNATURE_BASE + CFG_ADDR_WIDTH'(2 * i)}};
-      data |= bank.signature[i][63:32] &
+      data |= bank.signature[i][WORD-1:0] &
+          {WORD{addr == CFG_SIGNATURE_BASE + CFG_ADDR_WIDTH'(2 * i)}};
+      data |= bank.signature[i][2*WORD-1:WORD] &
           {WORD{addr == CFG_SIGNATURE_BASE + CFG_ADDR_WIDTH'(2 * i + 1)}};
     end
     for (int unsigned w = 0; w < MASK_WORDS; w++) begin
@@ -212,11 +227,11 @@ module bfs_cfg_regs
   // banks and locks
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned b = 0; b < BANKS; b++) bank_q[b] <= BANK_RESET;
+      for (int unsigned b = 0; b < CFG_BANKS; b++) bank_q[b] <= BANK_RESET;
       locked_q <= '0;
       write_refused_o <= '0;
     end else begin
-      for (int unsigned b = 0; b < BANKS; b++) begin
+      for (int unsigned b = 0; b < CFG_BANKS; b++) begin
         if (write_valid_i[b] && !locked_q[b] && !lock_i[b]) begin
           bank_q[b] <= write_word(bank_q[b], write_addr_i[b], write_data_i[b], write_strobe_i[b]);
         end
@@ -247,7 +262,7 @@ module bfs_cfg_regs
   logic [4:0] table_shape_ok_q;
   logic table_ok_q;
 
-  assign table_bank = locked_q[1];
+  assign table_bank = locked_q[BANK_CPU];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -294,8 +309,10 @@ module bfs_cfg_regs
   end
 
   // memory BIST word check of the locked bank, in two stages
-  localparam logic [3:0] ELEMENT_COUNT_MAX = 4'(MBIST_ELEMENTS);
-  localparam logic [2:0] OP_COUNT_MAX = 3'(MBIST_ELEMENT_OPS);
+  localparam logic [MBIST_ELEMENT_COUNT_WIDTH-1:0] ELEMENT_COUNT_MAX =
+      MBIST_ELEMENT_COUNT_WIDTH'(MBIST_ELEMENTS);
+  localparam logic [MBIST_OP_COUNT_WIDTH-1:0] OP_COUNT_MAX =
+      MBIST_OP_COUNT_WIDTH'(MBIST_ELEMENT_OPS);
 
   // the check reads the masks, the algorithm and the element count
   /* verilator lint_off UNUSEDSIGNAL */
@@ -316,7 +333,8 @@ module bfs_cfg_regs
     logic reads;
     reads = 1'b0;
     for (int unsigned k = 0; k < MBIST_ELEMENT_OPS; k++) begin
-      if (3'(k) < element.op_count && element.ops[k] inside {MARCH_R0, MARCH_R1}) reads = 1'b1;
+      if (MBIST_OP_COUNT_WIDTH'(k) < element.op_count && element.ops[k] inside {MARCH_R0, MARCH_R1})
+        reads = 1'b1;
     end
     return reads;
   endfunction
@@ -335,7 +353,7 @@ module bfs_cfg_regs
       check_count_ok_q <= check_mbist.element_count != '0 &&
           check_mbist.element_count <= ELEMENT_COUNT_MAX;
       for (int unsigned e = 0; e < MBIST_ELEMENTS; e++) begin
-        check_element_ok_q[e] <= 4'(e) >= check_mbist.element_count ||
+        check_element_ok_q[e] <= MBIST_ELEMENT_COUNT_WIDTH'(e) >= check_mbist.element_count ||
             (bank_q[table_bank].element[e].op_count != '0 &&
              bank_q[table_bank].element[e].op_count <= OP_COUNT_MAX &&
              (e != 0 || !element_reads(bank_q[table_bank].element[e])));
@@ -371,21 +389,18 @@ module bfs_cfg_regs
   always_comb begin
     outcome = mbist_status_i.outcome;
     for (int unsigned m = CFG.NUM_MEMS; m < MAX_MEMS; m++) outcome[m] = OUTCOME_NONE;
-    result_words[0] = {
-      20'd0,
-      mbist_status_i.log_count,
-      4'd0,
-      mbist_status_i.config_error,
-      mbist_status_i.running,
-      mbist_status_i.pass,
-      mbist_status_i.done
-    };
+    result_words[0] = WORD'({
+      mbist_status_i.config_error, mbist_status_i.running, mbist_status_i.pass, mbist_status_i.done
+    });
+    result_words[0][MBIST_LOG_COUNT_LSB+:MBIST_LOG_COUNT_WIDTH] = mbist_status_i.log_count;
     result_words[1] = WORD'(outcome);
     result_words[2] = WORD'(mbist_status_i.fail_count);
     result_words[3] = WORD'(repair_status_i);
     for (int unsigned e = 0; e < MBIST_LOG_ENTRIES; e++) begin
-      log_words[2*e]   = mbist_log_i[e][WORD-1:0] & {WORD{4'(e) < mbist_status_i.log_count}};
-      log_words[2*e+1] = mbist_log_i[e][2*WORD-1:WORD] & {WORD{4'(e) < mbist_status_i.log_count}};
+      log_words[2*e] = mbist_log_i[e][WORD-1:0] &
+          {WORD{MBIST_LOG_COUNT_WIDTH'(e) < mbist_status_i.log_count}};
+      log_words[2*e+1] = mbist_log_i[e][2*WORD-1:WORD] &
+          {WORD{MBIST_LOG_COUNT_WIDTH'(e) < mbist_status_i.log_count}};
     end
   end
 
@@ -409,7 +424,7 @@ module bfs_cfg_regs
   end
 
   assign cpu_read_data_o = read_word(
-      bank_q[1], cpu_read_addr_i
+      bank_q[BANK_CPU], cpu_read_addr_i
   ) | result_word(
       cpu_read_addr_i, result_words, log_words
   );
@@ -418,7 +433,7 @@ module bfs_cfg_regs
   assign active_o = active_q.scan;
 
   // the entry flush runs at the rate of the bank it will commit
-  for (genvar b = 0; b < BANKS; b++) begin : g_flush_slow
+  for (genvar b = 0; b < CFG_BANKS; b++) begin : g_flush_slow
     assign bank_flush_slow_o[b] = bank_q[b].scan.flush_slow;
   end
   assign lbist_seed_o = active_q.seed;
@@ -440,11 +455,11 @@ module bfs_cfg_regs
 
   active_source_a :
   assert property (@(posedge clk) disable iff (!rst_n) commit_i |=> active_q == $past(
-      commit_bank_i ? bank_q[1] : bank_q[0]
+      commit_bank_i ? bank_q[BANK_CPU] : bank_q[BANK_TAP]
   ));
 
   // no write lands in a locked bank, also in the cycle of the lock
-  for (genvar b = 0; b < BANKS; b++) begin : g_lock_check
+  for (genvar b = 0; b < CFG_BANKS; b++) begin : g_lock_check
     locked_bank_a :
     assert property (@(posedge clk) disable iff (!rst_n) locked_q[b] || lock_i[b] |=> $stable(
         bank_q[b]
