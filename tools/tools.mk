@@ -33,13 +33,15 @@ SYNTH_LIBS = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
   OA_RVT_SS_nldm_211120.lib.gz \
   SIMPLE_RVT_SS_nldm_211120.lib.gz)
 
+# With a run record, gatesyn ends with exit 2 when a constraint command fails (SDC-002), which
+# read_sdc else only warns of, so a crossing pattern of the SDC that matches no cell stops the target
 .PHONY: synth
 synth:
 	@command -v $(GATESYN) > /dev/null || (echo "synth: $(GATESYN) not found"; exit 1)
 	@for lib in $(SYNTH_LIBS); do test -s $$lib || { echo "synth: missing $$lib"; exit 1; }; done
 	mkdir -p $(SYNTH_DIR)
-	rm -rf $(SYNTH_DIR)/bfs_top.v $(SYNTH_DIR)/*.txt $(SYNTH_DIR)/stages
-	$(GATESYN) tools/synth.tcl $(SYNTH_DIR) $(SYNTH_LIBS) > $(SYNTH_DIR)/synth.log 2>&1 \
+	rm -rf $(SYNTH_DIR)/bfs_top.v $(SYNTH_DIR)/*.txt $(SYNTH_DIR)/stages $(SYNTH_DIR)/run.json
+	$(GATESYN) --run-record $(SYNTH_DIR)/run.json tools/synth.tcl $(SYNTH_DIR) $(SYNTH_LIBS) > $(SYNTH_DIR)/synth.log 2>&1 \
 	  || (tail -40 $(SYNTH_DIR)/synth.log; exit 1)
 	@cat $(SYNTH_DIR)/summary.txt
 
