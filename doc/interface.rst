@@ -130,7 +130,9 @@ so bits launched together reach their synchronizer within one sample of each
 other, and a payload has settled long before its request has passed the two
 synchronizer flops. The handshake crossings are ``u_cmd_crossing`` (TAP
 commands into the system) and ``u_snapshot_crossing`` (the status snapshot
-towards the TAP).
+towards the TAP). The constraints pick the crossing flops by instance name,
+and a name pattern that matches no cell stops synthesis and layout with an
+error.
 
 .. list-table::
    :header-rows: 1

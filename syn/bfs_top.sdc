@@ -40,14 +40,30 @@ set_input_delay -clock tck -min 500 [get_ports trst_n]
 # flops. Clock latency is left out because the two trees are unrelated.
 set crossing_delay $clk_period
 
-set tck_to_clk [get_cells {
+# The crossing flops are picked by instance name. Each pattern must match at
+# least one cell, so a rename in the RTL that leaves a pattern matching nothing
+# stops synthesis and layout here instead of timing the path under the
+# default rule.
+proc crossing_cells {patterns} {
+  set cells {}
+  foreach pattern $patterns {
+    set matched [get_cells -quiet $pattern]
+    if {[llength $matched] == 0} {
+      error "crossing constraint: pattern $pattern matches no cell"
+    }
+    set cells [concat $cells $matched]
+  }
+  return $cells
+}
+
+set tck_to_clk [crossing_cells {
   u_tap_reset_sync.meta_q*
   u_cmd_crossing.u_dst_sync.meta_q*
   u_cmd_crossing.payload_q*
   u_cmd_crossing.restart_q*
   u_snapshot_crossing.u_src_sync.meta_q*
 }]
-set clk_to_tck [get_cells {
+set clk_to_tck [crossing_cells {
   u_sys_ready_sync.meta_q*
   u_snapshot_crossing.u_dst_sync.meta_q*
   u_snapshot_crossing.payload_q*
