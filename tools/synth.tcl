@@ -26,7 +26,7 @@ read_rtl -top bfs_top {*}$sources
 read_sdc syn/bfs_top.sdc
 
 # the stages guide the equivalence check of the routed netlist
-synthesize -stages $out/stages
+synthesize -stages $out/stages -removed $out/removed.txt
 
 write_netlist $out/bfs_top.v
 report_results > $out/results.txt
