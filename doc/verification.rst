@@ -2244,6 +2244,68 @@ on ``2 x RS_T`` random positions from them. galois and reedsolo must both
 refuse each word, and the test fails unless such words are present and the
 decoder refuses every one.
 
+Synthesis
+---------
+
+``make synth`` writes the fate of every register bit of the RTL to
+``build/synth/removed.txt``: kept, or removed as constant, as unread or as
+equal to another bit. Its note on constant bits counts only the 28 bits
+without a reset, the holding and payload registers of the snapshot crossing,
+but the list holds every removed bit.
+
+On the release RTL, 158 register bits were removed as constant. Of these,
+69 were constant by design and are no longer stored: the upper half of the
+keystream's request register (63 bits), which held a whole counter block
+although only the counter and the stream number change, the top bit of the
+authenticator's state (16 states in five bits), and the owner and level
+fields of the scheduler's transition request (5 bits), which are always the
+CPU and no level. The netlist is unchanged in its registers (19,683) and has
+84,907 cells, with a worst ``clk`` setup slack of +227.4 ps after synthesis
+against +341.0 ps on the release RTL, because any change of the text draws
+the cells anew. The layout was not repeated after this change. The
+remaining 89 bits stay in the RTL for the reasons below, and synthesis
+removes them at no cost.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register bits
+     - constant value
+     - reason they stay
+   * - ``status_q[39]`` and ``status_q[63:51]`` in ``u_apb_regs``, and
+       bits 284 and 296 to 308 of ``u_mode_ctrl.snapshot_q``,
+       ``u_snapshot_crossing.hold_q``, ``u_snapshot_crossing.payload_q``
+       and ``u_tap.snapshot_q`` (70 bits)
+     - 0
+     - These are the reserved bits of the status word and its ``overrun``
+       bit. ``overrun`` is set on the TAP side, which replaces the bit of
+       the snapshot, so the system copies never set it. Every copy holds
+       the status word in the layout of the interface specification, and
+       leaving the bits out would need a second status type at the source
+       and at both readers.
+   * - ``u_auth.rsp_q[1]`` and ``u_auth.final_rsp_q[2:1]``
+     - 0
+     - Refusal field of the authenticator's response in the shared refusal
+       code. The authenticator answers only with no refusal, locked or log
+       full.
+   * - ``u_cmac.msg_q[1]``
+     - 0
+     - The two message codes of the shared two-bit code.
+   * - ``u_transition_seq.level_q[2]`` and ``u_mode_ctrl.trans_req_o[2]``
+     - 0
+     - Level field in the shared level code, whose advance level (7) never
+       reaches a transition.
+   * - ``u_mode_ctrl.cpu_rsp_q[1]``
+     - 0
+     - ``released`` of the registered CPU response, which the port drives
+       from the owner instead.
+   * - ``u_otp_ctrl.out_req_q[39:38]``, ``u_otp_ctrl.pending_q[0:3][39:38]``
+       and ``u_otp_ctrl.program_addr_q[7:6]`` (12 bits)
+     - 0
+     - The two top bits of the OTP word address. The controller serves the
+       whole 8-bit address of the macro, and the map of the package ends at
+       word 0x39.
+
 Layout
 ------
 

@@ -59,7 +59,7 @@ module bfs_auth #(
   localparam logic [OTP_DATA_WIDTH-1:0] ADVANCE_RETURNED = 32'h0000_0004;
   localparam logic [OTP_DATA_WIDTH-1:0] LOCK_PATTERN = 32'hFFFF_FFFF;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [3:0] {
     AUTH_IDLE,
     AUTH_DRAW,
     AUTH_CHECK,

@@ -82,7 +82,7 @@ module bfs_keystream #(
   // engine requests
   logic req_valid_q;
   logic req_stream_q;
-  block_t req_block_q;
+  counter_t req_counter_q;
   counter_t counter_q[2];
   logic [1:0] carry_q;
   logic issue;
@@ -146,7 +146,10 @@ module bfs_keystream #(
 
   assign issue = aes_req_valid_o && aes_req_ready_i;
   assign aes_req_valid_o = req_valid_q;
-  assign aes_req_o = '{key_select: KEY_SESSION, block: req_block_q};
+  assign aes_req_o = '{
+          key_select: KEY_SESSION,
+          block: counter_block(req_stream_q, req_counter_q)
+      };
 
   // a stale request still leaves under the zero key, never under a new one
   assign key_o = drain_q ? '0 : key_q;
@@ -165,15 +168,15 @@ module bfs_keystream #(
       started_q <= 1'b0;
       req_valid_q <= 1'b0;
       req_stream_q <= 1'b0;
-      req_block_q <= '0;
+      req_counter_q <= '0;
       counter_q[0] <= '0;
       counter_q[1] <= '0;
       carry_q <= '0;
     end else begin
       if (issue) begin
-        req_valid_q  <= 1'b0;
-        req_block_q  <= '0;
-        req_stream_q <= 1'b0;
+        req_valid_q   <= 1'b0;
+        req_counter_q <= '0;
+        req_stream_q  <= 1'b0;
       end
 
       if (clear) begin
@@ -192,9 +195,9 @@ module bfs_keystream #(
         if (commit_i && keyed_q) committed_q <= 1'b1;
         if (tick_take_i) started_q <= 1'b1;
         if (raise) begin
-          req_valid_q  <= 1'b1;
-          req_stream_q <= raise_stream;
-          req_block_q  <= counter_block(raise_stream, counter_q[raise_stream]);
+          req_valid_q   <= 1'b1;
+          req_stream_q  <= raise_stream;
+          req_counter_q <= counter_q[raise_stream];
         end
 
         // the counter moves when its block enters the engine, low half first
@@ -358,9 +361,6 @@ module bfs_keystream #(
 `ifndef SYNTHESIS
   // disable iff is not a synchronous use of the reset
   /* verilator lint_off SYNCASYNCNET */
-  // the stream number is bit 0 of byte 0 of the counter block
-  localparam int unsigned STREAM_BIT = BLOCK_WIDTH - 8;
-
   counter_t last_counter_q[2];
   logic seen_q[2];
   counter_t issued_q[2];
@@ -393,7 +393,7 @@ module bfs_keystream #(
       issued_seen_q[0] <= 1'b0;
       issued_seen_q[1] <= 1'b0;
     end else if (issue && !drain_q) begin
-      issued_q[req_stream_q] <= req_block_q[COUNTER_WIDTH-1:0];
+      issued_q[req_stream_q] <= req_counter_q;
       issued_seen_q[req_stream_q] <= 1'b1;
     end
   end
@@ -427,15 +427,13 @@ module bfs_keystream #(
   counter_issue_unique_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       issue && !drain_q && issued_seen_q[req_stream_q] |->
-      req_block_q[COUNTER_WIDTH-1:0] > issued_q[req_stream_q]);
+      req_counter_q > issued_q[req_stream_q]);
 
   // a raised request carries its stream's counter, and each counter with its carry lies
   // above the last block issued under the key
   request_counter_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid_q && !drain_q |-> carry_q == '0 &&
-      req_block_q[COUNTER_WIDTH-1:0] == counter_q[req_stream_q] &&
-      req_block_q[STREAM_BIT] == req_stream_q);
+      req_valid_q && !drain_q |-> carry_q == '0 && req_counter_q == counter_q[req_stream_q]);
 
   counter_above_a :
   assert property (@(posedge clk) disable iff (!rst_n)

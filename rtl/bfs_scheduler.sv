@@ -43,6 +43,7 @@ module bfs_scheduler
   logic hold_q, hold_d;
   logic send;
   trans_kind_e send_kind;
+  trans_kind_e cpu_kind_q;
 
   always_comb begin
     state_d = state_q;
@@ -148,18 +149,19 @@ module bfs_scheduler
       seen_running_q <= 1'b0;
       hold_q <= 1'b0;
       cpu_req_valid_o <= 1'b0;
-      cpu_req_o <= '{kind: TRANS_EXIT, owner: OWNER_CPU, level: LEVEL_NONE};
+      cpu_kind_q <= TRANS_EXIT;
     end else begin
       state_q <= state_d;
       passed_q <= passed_d;
       seen_running_q <= seen_running_d;
       hold_q <= hold_d;
       cpu_req_valid_o <= send;
-      if (send) cpu_req_o <= '{kind: send_kind, owner: OWNER_CPU, level: LEVEL_NONE};
+      if (send) cpu_kind_q <= send_kind;
     end
   end
 
   assign bank_hold_o = hold_q;
+  assign cpu_req_o   = '{kind: cpu_kind_q, owner: OWNER_CPU, level: LEVEL_NONE};
 
 `ifndef SYNTHESIS
   // disable iff is not a synchronous use of the reset

@@ -163,9 +163,7 @@ module bfs_keystream_formal
   request_counter_a :
   assert property (@(posedge clk) !rst_n || !u_keystream.req_valid_q || u_keystream.drain_q ||
                    (u_keystream.carry_q == '0 &&
-                    u_keystream.req_block_q[COUNTER_WIDTH-1:0] ==
-                    u_keystream.counter_q[u_keystream.req_block_q[STREAM_BIT]] &&
-                    u_keystream.req_stream_q == u_keystream.req_block_q[STREAM_BIT]));
+                    u_keystream.req_counter_q == u_keystream.counter_q[u_keystream.req_stream_q]));
 
   counter_above_a :
   assert property (@(posedge clk) !rst_n || key == '0 || new_key ||

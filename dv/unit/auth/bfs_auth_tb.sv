@@ -255,6 +255,6 @@ module bfs_auth_tb (
   assign keystore_error_o = keystore_status.error;
   assign lifecycle_o      = keystore_status.lifecycle;
   // position of AUTH_COMPARE in the state enum, the hierarchical enum name crashes the model build
-  assign comparing_o      = u_auth.state_q == 5'd8;
+  assign comparing_o      = u_auth.state_q == 4'd8;
 
 endmodule
