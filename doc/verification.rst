@@ -2133,10 +2133,13 @@ between grants is a property of the authenticator's nonce, not of this unit.
    * - ``pins_after_flush_a``: no strobe, ``scan_out`` bit, run or commit
        before a verified flush
      - ``bfs_transition_seq`` and ``bfs_scan_port``
-     - as above
+     - 8 chains, 2 channels, ``MAX_CHAIN_LEN`` 2, ``FLUSH_VERIFY`` 1, 2
+       capture groups, ``SHIFT_DIV`` 2, L at most 2, F below 2, dead
+       cycles, group gap and quiesce limit below 4, decompressor and
+       compactor outputs free
      - unbounded (abc pdr)
      - proved
-     - 214 (141)
+     - 53 (35 to 51)
    * - ``counter_issue_unique_a``: no counter value twice under one key, per
        stream, with the lemmas ``request_counter_a`` and
        ``counter_above_a``
@@ -2170,6 +2173,21 @@ a shorter flush than the sequencer proof (``MAX_CHAIN_LEN`` 4 against 8),
 with two capture groups and the limits on L and F, because at
 ``MAX_CHAIN_LEN`` 8, ``FLUSH_VERIFY`` 4, four groups and free settings the
 engine had not closed it after ten minutes.
+
+The flush rule runs at a smaller size still, in a task of its own
+(``FLUSH_PROOF`` defined). At the size of the other scan port properties it
+took 106 to 141 CPU seconds, and 18 minutes of wall-clock time under the
+full load of ``.ci/run``. Shorter chains and verify window alone, the limits
+on the settings alone, or a cut data path alone left it at 80 to over 240
+CPU seconds. Together, with the decompressor's ring output and the
+compactor's output cut to free values, it took 33 to 51 CPU seconds in three
+runs at a load average of 5 to 14. A free output covers every value the cut
+logic can give, so the proof also holds for the real data path. The chain
+inputs of a flush shift are forced to zero after the cut, and the scrambler,
+which closes the pins, is not cut. The time in the table is from one
+``make formal-scanport`` at a load average of about 7, in which the two
+tasks took 37 seconds and 55 CPU seconds together. The target's wall-clock
+limit is ten minutes.
 
 Results
 -------

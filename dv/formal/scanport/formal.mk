@@ -1,2 +1,2 @@
-# unbounded, one task per group of properties; the property-directed run time grows with the load
-$(eval $(call sby_proof,scanport,closed flush,3600))
+# unbounded, one task per group of properties; the flush task runs at its own small size
+$(eval $(call sby_proof,scanport,closed flush,600))

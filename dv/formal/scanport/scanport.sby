@@ -9,12 +9,15 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS bfs_pkg.sv bfs_transition_seq.sv bfs_phase_shifter.sv bfs_decompressor.sv bfs_compactor.sv bfs_capture_seq.sv bfs_butterfly.sv bfs_scrambler.sv bfs_scan_port.sv scanport_formal.sv --top bfs_scanport_formal
+closed: read_slang -D SYNTHESIS bfs_pkg.sv bfs_transition_seq.sv bfs_phase_shifter.sv bfs_decompressor.sv bfs_compactor.sv bfs_capture_seq.sv bfs_butterfly.sv bfs_scrambler.sv bfs_scan_port.sv scanport_formal.sv --top bfs_scanport_formal
+flush: read_slang -D SYNTHESIS -D FLUSH_PROOF bfs_pkg.sv bfs_transition_seq.sv bfs_phase_shifter.sv bfs_decompressor.sv bfs_compactor.sv bfs_capture_seq.sv bfs_butterfly.sv bfs_scrambler.sv bfs_scan_port.sv scanport_formal.sv --top bfs_scanport_formal
 prep -top bfs_scanport_formal
 # the reset is asynchronous; async2sync samples it at the clock edge, as the proof drives it only there
 async2sync
 closed: chformal -remove */pins_after_flush_a
 flush: chformal -remove */pins_closed_a */commit_boundary_a
+# the data path is cut free, so the proof holds for any decompressor and compactor output
+flush: cutpoint w:u_scan_port.permuted w:u_scan_port.plain_out
 
 [files]
 ../../../rtl/bfs_pkg.sv

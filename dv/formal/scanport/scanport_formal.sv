@@ -1,16 +1,31 @@
+// The flush rule is proved at the shortest flush, a shift divider of 2 and short dead, gap and
+// quiesce settings, with the decompressor and compactor outputs cut free. At the size of the
+// other task the property-directed engine took minutes, and ten times that under load.
+`ifdef FLUSH_PROOF
+`define SCANPORT_CHAIN_LEN 2
+`define SCANPORT_VERIFY 1
+`define SCANPORT_SHIFT_DIV 2
+`define SCANPORT_FILL_LIMIT 2
+`else
+`define SCANPORT_CHAIN_LEN 4
+`define SCANPORT_VERIFY 2
+`define SCANPORT_SHIFT_DIV CFG_DEFAULT.SHIFT_DIV
+`define SCANPORT_FILL_LIMIT 8
+`endif
+
 module bfs_scanport_formal
   import bfs_pkg::*;
 #(
     localparam cfg_t CFG = '{
         NUM_CHAINS: 8,
         NUM_CHANNELS: 2,
-        MAX_CHAIN_LEN: 4,
+        MAX_CHAIN_LEN: `SCANPORT_CHAIN_LEN,
         RS_T: CFG_DEFAULT.RS_T,
         CAPTURE_GROUPS: 2,
         LBIST_SEEDS: CFG_DEFAULT.LBIST_SEEDS,
-        FLUSH_VERIFY: 2,
+        FLUSH_VERIFY: `SCANPORT_VERIFY,
         GRANT_IDLE_LOG2: CFG_DEFAULT.GRANT_IDLE_LOG2,
-        SHIFT_DIV: CFG_DEFAULT.SHIFT_DIV,
+        SHIFT_DIV: `SCANPORT_SHIFT_DIV,
         ATTEMPT_SLOTS: CFG_DEFAULT.ATTEMPT_SLOTS,
         LIFETIME_FAIL_LIMIT: CFG_DEFAULT.LIFETIME_FAIL_LIMIT,
         POWER_FAIL_LIMIT: CFG_DEFAULT.POWER_FAIL_LIMIT
@@ -41,7 +56,7 @@ module bfs_scanport_formal
   localparam int unsigned RUN_WIDTH = $clog2(FLUSH_TOTAL + 1);
   localparam logic [RUN_WIDTH-1:0] FLUSH_RUN = RUN_WIDTH'(FLUSH_TOTAL);
   localparam logic [RUN_WIDTH-1:0] VERIFY_RUN = RUN_WIDTH'(CFG.FLUSH_VERIFY);
-  localparam int unsigned FILL_LIMIT = 8;
+  localparam int unsigned FILL_LIMIT = `SCANPORT_FILL_LIMIT;
 
   // sequencer
   logic trans_req_ready;
@@ -166,6 +181,11 @@ module bfs_scanport_formal
     if (rst_n) begin
       assume (active_i.chain_length <= $bits(active_i.chain_length)'(CFG.MAX_CHAIN_LEN));
       assume (active_i.fill < $bits(active_i.fill)'(FILL_LIMIT));
+`ifdef FLUSH_PROOF
+      assume (active_i.dead_cycles < 4'd4);
+      assume (active_i.group_gap < 4'd4);
+      assume (active_i.quiesce_limit < 8'd4);
+`endif
     end
   end
 
