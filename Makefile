@@ -163,6 +163,19 @@ coverage: test
 	python3 dv/coverage/report.py --out $(BUILD)/coverage --min-lines $(COVERAGE_MIN_LINES) \
 	  --min-branches $(COVERAGE_MIN_BRANCHES) $(foreach name,$(MODELS),$(BUILD)/$(name)/coverage)
 
+# The top-level tests that the second simulator runs: together they reach every concurrent
+# assertion of rtl/ that any test of the default point reaches (make assertion-reach)
+SECOND_SIM_TESTS = lifecycle_advance_otp_error run_tap_locked quiesce_release_order response_overrun \
+  apb_protocol check_vector_in_flush compressed_returned_level3 advance_meets_level7
+
+# Which top-level tests reach each concurrent assertion of rtl/, from a copy of the checkout with a
+# cover point on each assertion's antecedent, and whether the tests of the second simulator reach
+# every assertion that any test reaches
+.PHONY: assertion-reach
+assertion-reach: $(RUNTIME_LIB)
+	+python3 dv/coverage/assertion_reach.py --work $(BUILD)/assertion_reach --shared $(SHARED) \
+	  --run "$(TOP_RUN)" --subset "$(SECOND_SIM_TESTS)"
+
 # Each deliberate test bug of dv/mutants/mutants.rst against its own test, on copies of HEAD.
 # The unit models are built first, so the copies find their unchanged objects in the cache.
 mutants: $(VECTOR_FILES) $(addprefix build-,$(filter unit_%,$(MODELS)))

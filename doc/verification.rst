@@ -2208,7 +2208,8 @@ proved equivalent as in earlier runs (see the mutant table).
    * - ``top-default``
      - 183, then 4 at read latency 23
      - 0
-   * - the same harness under the second simulator
+   * - the same harness under the second simulator (all tests then, the
+       tests of ``SECOND_SIM_TESTS`` now)
      - 183
      - 0
    * - ``top-small``, ``top-mid``
@@ -2464,6 +2465,75 @@ point never hit, which was redefined before the second run, and the second
 run passed. Before coverage and the proofs, two
 runs took 795 and 871 seconds (88 and 92 CPU-minutes). The per-target table
 below was not measured again for either.
+
+Second simulator
+~~~~~~~~~~~~~~~~
+
+The second simulator builds the harness of the default point and runs the
+tests named in ``SECOND_SIM_TESTS`` (``Makefile``), not all of them. These
+tests together reach every concurrent assertion of ``rtl/`` that any test of
+the default point reaches, so each such assertion is also evaluated by the
+second simulator with its antecedent true. An assertion counts as reached by
+a test when its antecedent held in at least one cycle outside reset, and an
+assertion without an implication when the test ran out of reset. The
+target fails when a named test does not report a pass, as the harness
+passes over a name it does not know.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - cycles in the first simulator
+   * - ``lifecycle_advance_otp_error``
+     - 3,659
+   * - ``run_tap_locked``
+     - 5,590
+   * - ``quiesce_release_order``
+     - 14,245
+   * - ``response_overrun``
+     - 8,450
+   * - ``apb_protocol``
+     - 3,913
+   * - ``check_vector_in_flush``
+     - 6,061
+   * - ``compressed_returned_level3``
+     - 16,450
+   * - ``advance_meets_level7`` (two tests of this name)
+     - 12,111 and 109,972
+
+``make assertion-reach`` chose them and checks them. It copies the checkout,
+puts a cover property beside every assertion of ``rtl/`` on the assertion's
+antecedent under its clock and disable condition, builds the default
+top-level model of the copy and runs ``--test-all``. Every test writes the
+counts of its own model, so each assertion gets the list of tests that
+reach it. The target prints these lists and a covering subset, picked
+greedily by assertions reached per cycle, and fails when
+``SECOND_SIM_TESTS`` misses an assertion that some test reaches or names a
+test that ``--test-all`` does not run. It is not part of the test command,
+because it builds and runs the default model once more (about 19
+CPU-minutes). It must be run again when an assertion or a top-level test is
+added.
+
+On the RTL of this revision 177 of the 180 concurrent assertions are reached
+by the 183 tests of ``--test-all`` (9,799,489 cycles), and the eight names
+of ``SECOND_SIM_TESTS`` (nine tests, 180,451 cycles) reach all 177. No test
+of the default point reaches the other three, so they ran with effect under
+neither simulator before this choice either.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - why no top-level test reaches it
+   * - ``input_stable_a`` in ``bfs_aes``
+     - the arbiter raises the engine's valid only together with its ready,
+       so a block never waits at the engine. ``unit-aes`` reaches it.
+   * - ``snapshot_hold_a`` in ``bfs_mode_ctrl``
+     - the snapshot crossing took every snapshot in the cycle it was
+       offered
+   * - ``grant_ends_at_idle_limit_a`` in ``bfs_mode_ctrl``
+     - the grant idle limit of the default point (2^24 cycles) is reached
+       only at the idle point, which runs under the first simulator alone
 
 Counting makes the models slower. One top-level test
 (``compressed_manufacturing``) took 1.44 billion instructions without

@@ -1,0 +1,225 @@
+#!/usr/bin/env python3
+"""Which top-level tests reach each concurrent assertion of rtl/, and a subset that reaches all.
+
+A copy of the checkout gets a cover property beside every assertion of rtl/, on the assertion's
+antecedent under its clock and disable condition (on every enabled cycle where it has none). The
+default top-level model of the copy runs the tests of --test-all, and each test writes the counts
+of its own model, so a cover point hit in a test shows that the test reached the assertion.
+"""
+
+import argparse
+import glob
+import json
+import os
+import re
+import shutil
+import subprocess
+import sys
+from collections import defaultdict
+
+from report import DataError, read_points
+
+ASSERTION = re.compile(r"(?:\b(\w+)\s*:\s*)?assert\s+property\s*\(")
+CLOCK = re.compile(r"^\s*@\s*\(")
+DISABLE = re.compile(r"^\s*disable\s+iff\s*\(")
+PREFIX = "reach__"
+
+
+def closing(text, start):
+    """Index just past the parenthesis that closes the one opened before start."""
+    depth = 1
+    index = start
+    while depth:
+        if index >= len(text):
+            raise ValueError("unbalanced parentheses")
+        depth += {"(": 1, ")": -1}.get(text[index], 0)
+        index += 1
+    return index
+
+
+def split_top_level(body):
+    """Antecedent of an implication at the outer level, or None."""
+    depth = 0
+    for index, char in enumerate(body):
+        depth += {"(": 1, ")": -1, "[": 1, "]": -1, "{": 1, "}": -1}.get(char, 0)
+        if depth == 0 and body.startswith(("|->", "|=>"), index):
+            return body[:index].strip()
+    return None
+
+
+def reach_covers(path, name):
+    """Source with a cover property after each assertion, and the list of (label, line)."""
+    text = open(path).read()
+    # comments blanked in place, so offsets match the source
+    code = re.sub(r"//[^\n]*", lambda match: " " * len(match.group(0)), text)
+    inserts, labels = [], []
+    for match in ASSERTION.finditer(code):
+        end = closing(code, match.end())
+        semicolon = code.index(";", end)
+        body = code[match.end():end - 1]
+        clock_match = CLOCK.match(body)
+        if not clock_match:
+            raise ValueError(f"{name}: assertion without a clock at offset {match.start()}")
+        clock_end = closing(body, clock_match.end())
+        clock = body[:clock_end].strip()
+        rest = body[clock_end:]
+        disable = ""
+        disable_match = DISABLE.match(rest)
+        if disable_match:
+            disable_end = closing(rest, disable_match.end())
+            disable = rest[:disable_end].strip()
+            rest = rest[disable_end:]
+        antecedent = split_top_level(rest) or "1'b1"
+        line = code.count("\n", 0, match.start()) + 1
+        label = match.group(1) or f"line_{line}"
+        cover_label = f"{PREFIX}{os.path.basename(name)[:-3]}__{label}"
+        labels.append((name, label, line))
+        inserts.append((semicolon + 1, f"\n  {cover_label} : cover property ({clock} {disable} {antecedent});"))
+    for offset, insert in reversed(inserts):
+        text = text[:offset] + insert + text[offset:]
+    return text, labels
+
+
+def copy_checkout(root, destination):
+    listed = subprocess.run(["git", "-C", root, "ls-files", "-z"], capture_output=True, check=True)
+    for relative in filter(None, listed.stdout.decode().split("\0")):
+        source = os.path.join(root, relative)
+        if not os.path.isfile(source):
+            continue
+        target = os.path.join(destination, relative)
+        os.makedirs(os.path.dirname(target), exist_ok=True)
+        shutil.copy2(source, target)
+
+
+def tests_of_run(log):
+    """Names of the tests in the order of the run, and the cycles of each."""
+    tests, cycles = [], {}
+    for line in log.splitlines():
+        if line.startswith(("PASS ", "FAIL ")):
+            name = line.split()[1]
+            tests.append(name)
+            match = re.search(r"(\d+) cycles", line)
+            # tests that share a name run together, so their cycles add up
+            cycles[name] = cycles.get(name, 0) + (int(match.group(1)) if match else 1)
+    return tests, cycles
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--root", default=".")
+    parser.add_argument("--work", required=True, help="folder for the copy, its build and the results")
+    parser.add_argument("--shared", required=True, help="build folder whose runtime and cache the copy uses")
+    parser.add_argument("--run", default="+verilator+rand+reset+2", help="plusargs of the top-level run")
+    parser.add_argument("--subset", default="", help="tests whose reach is checked, separated by spaces")
+    parser.add_argument("--reuse", action="store_true", help="read the data of the last run, without a build")
+    args = parser.parse_args()
+    root = os.path.abspath(args.root)
+    work = os.path.abspath(args.work)
+    copy = os.path.join(work, "copy")
+
+    build = os.path.join(copy, "build")
+    data = os.path.join(build, "top_default", "coverage")
+    run_log = os.path.join(work, "run.log")
+    if not args.reuse:
+        shutil.rmtree(copy, ignore_errors=True)
+        copy_checkout(root, copy)
+    assertions = []
+    for path in sorted(glob.glob(os.path.join(copy, "rtl", "*.sv"))):
+        name = os.path.relpath(path, copy)
+        if args.reuse:
+            # the copy holds the cover points already; the assertions are read from the checkout
+            labels = reach_covers(os.path.join(root, name), name)[1]
+        else:
+            text, labels = reach_covers(path, name)
+            with open(path, "w") as file:
+                file.write(text)
+        assertions += labels
+    print(f"assertion-reach: {len(assertions)} concurrent assertions in rtl/")
+
+    if not args.reuse:
+        result = subprocess.run(["make", "--no-print-directory", "build-top_default", f"BUILD={build}",
+                                 f"SHARED={os.path.abspath(args.shared)}"], cwd=copy, text=True,
+                                capture_output=True)
+        if result.returncode != 0:
+            print(result.stdout[-3000:] + result.stderr[-3000:])
+            print("assertion-reach: the model did not build")
+            return 1
+        model = os.path.join(build, "top_default", "top_default")
+        shutil.rmtree(data, ignore_errors=True)
+        run = subprocess.run([model] + args.run.split() + ["--test-all"], cwd=copy, text=True,
+                             capture_output=True)
+        with open(run_log, "w") as file:
+            file.write(run.stdout)
+        if run.returncode != 0:
+            print(run.stdout[-3000:])
+            print("assertion-reach: a test failed")
+            return 1
+    with open(run_log) as file:
+        tests, cycles = tests_of_run(file.read())
+    files = glob.glob(os.path.join(data, "*.dat"))
+    if not tests or len(files) != len(tests):
+        print(f"assertion-reach: {len(tests)} tests ran and wrote {len(files)} data files")
+        return 1
+
+    # one data file per test, numbered in the order of the run
+    reached = defaultdict(set)
+    for path in files:
+        index = int(os.path.basename(path).split("_")[1].split(".")[0])
+        try:
+            points = read_points(path)
+        except (DataError, OSError, ValueError) as error:
+            print(f"assertion-reach: {error}")
+            return 1
+        for fields, count in points:
+            # the simulator writes the second _ of a doubled underscore in a name as __05F
+            what = fields.get("o", "").replace("__05F", "_")
+            if fields.get("t") == "user" and what.startswith(PREFIX) and count > 0:
+                reached[what].add(tests[index])
+
+    table = []
+    for name, label, line in assertions:
+        key = f"{PREFIX}{os.path.basename(name)[:-3]}__{label}"
+        table.append({"file": name, "label": label, "line": line, "tests": sorted(reached.get(key, ()))})
+    unreached = [row for row in table if not row["tests"]]
+
+    # greedy cover: the test that reaches most of what is left for its cycles
+    left = {(row["file"], row["label"]) for row in table if row["tests"]}
+    reaches = defaultdict(set)
+    for row in table:
+        for test in row["tests"]:
+            reaches[test].add((row["file"], row["label"]))
+    subset = []
+    while left:
+        best = max(sorted(reaches), key=lambda test: len(reaches[test] & left) / max(cycles[test], 1))
+        subset.append(best)
+        left -= reaches[best]
+
+    with open(os.path.join(work, "reach.json"), "w") as file:
+        json.dump({"tests": tests, "assertions": table, "subset": subset}, file, indent=1)
+    for row in table:
+        print(f"{row['file']}:{row['line']} {row['label']}: {len(row['tests'])} tests")
+    print(f"assertion-reach: {len(table) - len(unreached)} of {len(table)} assertions reached by "
+          f"{len(tests)} tests in {sum(cycles.values())} cycles; a subset of {len(subset)} in "
+          f"{sum(cycles[test] for test in subset)} cycles reaches the same: {' '.join(subset)}")
+    for row in unreached:
+        print(f"assertion-reach: no test reaches {row['file']}:{row['line']} {row['label']}")
+
+    # an assertion that no test reaches is listed above, and only the subset's misses fail
+    status = 0
+    if args.subset:
+        chosen = set(args.subset.split())
+        unknown = chosen - set(tests)
+        missed = [row for row in table if row["tests"] and not chosen & set(row["tests"])]
+        for test in sorted(unknown):
+            print(f"assertion-reach: {test} is no test of --test-all")
+        for row in missed:
+            print(f"assertion-reach: the subset misses {row['file']}:{row['line']} {row['label']}")
+        print(f"assertion-reach: the given subset of {len(chosen)} tests reaches "
+              f"{len(table) - len(unreached) - len(missed)} of {len(table)} assertions")
+        if unknown or missed:
+            status = 1
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
