@@ -9,18 +9,24 @@ POPPY ?= poppy
 elab:
 	$(GATESYN) lint --top bfs_top --rules chip --no-latches -f rtl/bfs_top.f
 
-# the top-level harness built by the second simulator from the same sources and options
+# The top-level harness built by Poppy from the same sources and options. It runs the tests of
+# SECOND_SIM_TESTS, which together reach every concurrent assertion that the default point's tests
+# reach. Every named test must report a pass, since the harness skips a name it does not know.
+# The runs are short, so the harness is compiled at -O1, which took 68 CPU seconds against 98.
 POPPY_TOP_DIR = $(BUILD)/top_poppy
-# the longest run of the suite, so it starts first
 TOP_TESTS := top-poppy $(TOP_TESTS)
 .PHONY: top-poppy
 top-poppy:
+	@test -n "$(SECOND_SIM_TESTS)" || { echo "top-poppy: no test named"; exit 1; }
 	mkdir -p $(POPPY_TOP_DIR)
-	cd $(POPPY_TOP_DIR) && $(POPPY) verilate --cc --exe --build -j $(JOBS) --assert -O2 \
-	  -CFLAGS "-O2 -std=c++17" -LDFLAGS "-lcrypto" -Mdir obj --top-module tb_top \
+	cd $(POPPY_TOP_DIR) && $(POPPY) verilate --cc --exe --build -j $(JOBS) --assert -O1 \
+	  -CFLAGS "-O1 -std=c++17" -LDFLAGS "-lcrypto" -Mdir obj --top-module tb_top \
 	  $(TOP_FLAGS) $(addprefix $(ROOT)/,$(TOP_SOURCES)) -o top_poppy > build.log 2>&1 \
 	  || (tail -40 build.log; exit 1)
-	$(POPPY_TOP_DIR)/obj/top_poppy $(TOP_RUN) --test-all
+	set -o pipefail && $(POPPY_TOP_DIR)/obj/top_poppy $(TOP_RUN) $(addprefix --test ,$(SECOND_SIM_TESTS)) \
+	  | tee $(POPPY_TOP_DIR)/run.log
+	@for test in $(SECOND_SIM_TESTS); do grep -q "^PASS $$test " $(POPPY_TOP_DIR)/run.log \
+	  || { echo "top-poppy: $$test did not pass"; exit 1; }; done
 
 # synthesis at the slow corner: netlist and reports in $(BUILD)/synth
 FLOW_HOME ?= /opt/orfs/flow
