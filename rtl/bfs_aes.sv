@@ -228,34 +228,41 @@ module bfs_aes (
   logic [bfs_pkg::KEY_WIDTH+bfs_pkg::BLOCK_WIDTH-1:0] input_word;
   assign input_word = {key_i, block_i};
 
+  input_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     in_valid_i && !in_ready_o |=> in_valid_i && $stable(
       input_word
   ))
   else $error("aes input changed before it was accepted");
 
+  initiation_interval_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     accept |=> !in_ready_o [* (INTERVAL - 1)] ##1 in_ready_o)
   else $error("aes initiation interval is not 20 cycles");
 
+  result_latency_a :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> ##LATENCY out_valid_o)
   else $error("aes result missing 21 cycles after accept");
 
   // the check looks back over one whole block, a 21-deep history in simulation only
   /* verilator lint_off TICKCOUNT */
+  result_accepted_a :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid_o |-> $past(accept, LATENCY))
   else $error("aes result without a block accepted 21 cycles before");
   /* verilator lint_on TICKCOUNT */
 
+  ready_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     in_ready_o |-> !busy_q || (mix_step && last_round))
   else $error("aes ready while a block is in flight");
 
+  cleared_after_block_a :
   assert property (@(posedge clk) disable iff (!rst_n) !busy_q && !$past(
       accept
   ) |-> state_q == '0 && round_key_q == '0 && subword_q == '0)
   else $error("aes round key or state left after a block");
 
+  result_cleared_a :
   assert property (@(posedge clk) disable iff (!rst_n) !out_valid_o |-> out_block_o == '0)
   else $error("aes result held after its valid cycle");
   /* verilator lint_on SYNCASYNCNET */

@@ -136,6 +136,7 @@ module bfs_aes_arbiter #(
   // disable iff is not a synchronous use of the reset
   /* verilator lint_off SYNCASYNCNET */
   for (genvar client = 0; client < CLIENTS; client++) begin : g_client_check
+    request_stable_a :
     assert property (@(posedge clk) disable iff (!rst_n)
       req_valid[client] && !req_ready[client] |=> req_valid[client] && $stable(
         req[client]
@@ -143,16 +144,20 @@ module bfs_aes_arbiter #(
     else $error("aes client %0d changed its request before it was accepted", client);
   end
 
+  flight_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> count_q < COUNT_WIDTH'(OWNER_DEPTH))
   else $error("more than two aes blocks in flight");
 
+  result_owned_a :
   assert property (@(posedge clk) disable iff (!rst_n) aes_out_valid_i |-> count_q != '0)
   else $error("aes result without an owner");
 
+  key_select_known_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     issue |-> selected.key_select inside {bfs_pkg::KEY_TEST, bfs_pkg::KEY_SCAN, bfs_pkg::KEY_SESSION})
   else $error("aes request with an unknown key select");
 
+  result_onehot_a :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rsp_valid))
   else $error("aes result routed to two clients");
 

@@ -680,47 +680,60 @@ module bfs_auth #(
     end
   end
 
+  single_pass_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    state_q == AUTH_VERDICT && compare_armed_q && difference_q == '0 |-> !nonce_passed_q)
   else $error("second pass on one nonce");
+  grant_programmed_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    rsp_valid_o && rsp_o.result == AUTH_RESULT_GRANT |-> pass_q && pass_programmed_q)
   else $error("grant without a pass and a programmed pass bit");
+  compare_cycles_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    state_q != AUTH_COMPARE ##1 state_q == AUTH_COMPARE
                    |-> state_q == AUTH_COMPARE [* COMPARE_CYCLES] ##1 state_q == AUTH_VERDICT)
   else $error("compare did not take exactly eight cycles");
+  entropy_in_draw_a :
   assert property (@(posedge clk) disable iff (!rst_n) entropy_ready_o |-> state_q == AUTH_DRAW)
   else $error("entropy drawn outside a nonce draw");
+  session_key_cleared_a :
   assert property (@(posedge clk) disable iff (!rst_n) grant_end |=> session_key_q == '0)
   else $error("session key kept after the grant ended");
+  expected_cleared_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    state_q == AUTH_VERDICT |=> expected_q == '0 || $past(
       cmac_rsp_valid_i
   ))
   else $error("expected response kept after its verdict");
+  entropy_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    entropy_valid_i && !entropy_ready_o |=> entropy_valid_i && $stable(
       entropy_data_i
   ))
   else $error("entropy word changed before it was taken");
+  otp_request_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    otp_req_valid_o && !otp_req_ready_i |=> otp_req_valid_o && $stable(
       otp_req_o
   ))
   else $error("otp request changed before it was accepted");
+  cmac_request_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    cmac_req_valid_o && !cmac_req_ready_i |=> cmac_req_valid_o && $stable(
       cmac_req_o
   ))
   else $error("cmac request changed before it was accepted");
+  otp_outstanding_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    otp_pending_q <= OTP_PENDING_WIDTH'(OTP_MAX_OUTSTANDING))
   else $error("more than four otp requests outstanding");
+  otp_response_owed_a :
   assert property (@(posedge clk) disable iff (!rst_n) otp_rsp_valid_i |-> otp_pending_q != '0)
   else $error("otp response without a request");
+  cmac_response_owed_a :
   assert property (@(posedge clk) disable iff (!rst_n) cmac_rsp_valid_i |-> owed_q != '0)
   else $error("cmac response without a request");
+  inputs_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({req_valid_i, entropy_valid_i}));
 
   // the failure that takes the power-cycle lock, and the permanent lock programmed

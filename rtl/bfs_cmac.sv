@@ -187,40 +187,49 @@ module bfs_cmac #(
 `ifndef SYNTHESIS
   // disable iff is not a synchronous use of the reset
   /* verilator lint_off SYNCASYNCNET */
+  request_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     req_valid_i && !req_ready_o |=> req_valid_i && $stable(
       req_i
   ))
   else $error("cmac request changed before it was accepted");
 
+  engine_request_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     aes_req_valid_o && !aes_req_ready_i |=> aes_req_valid_o && $stable(
       aes_req_o
   ))
   else $error("cmac engine request changed before it was accepted");
 
+  ready_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n) req_ready_o |-> !busy_q)
   else $error("cmac ready while busy");
 
   // each result follows its own request
+  subkey_order_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     aes_rsp_valid_i && expect_q == EXPECT_SUBKEY |-> busy_q && issue_q != ISSUE_SUBKEY)
   else $error("cmac subkey result before its request");
 
+  first_block_order_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     aes_rsp_valid_i && expect_q == EXPECT_FIRST |-> busy_q && issue_q inside {ISSUE_LAST, ISSUE_NONE})
   else $error("cmac first block result before its request");
 
+  tag_order_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     aes_rsp_valid_i && expect_q == EXPECT_TAG |-> busy_q && issue_q == ISSUE_NONE)
   else $error("cmac tag before the last block was sent");
 
+  response_latency_a :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> ##[1:RESPONSE_LIMIT] rsp_valid_o)
   else $error("cmac tag later than 103 cycles after the request");
 
+  response_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid_o |-> ready_q && !busy_q)
   else $error("cmac tag while a message is in progress");
 
+  cleared_after_response_a :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rsp_valid_o
   ) && !$past(

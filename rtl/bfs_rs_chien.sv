@@ -169,8 +169,10 @@ module bfs_rs_chien #(
 `ifndef SYNTHESIS
   // disable iff is not a synchronous use of the reset
   /* verilator lint_off SYNCASYNCNET */
+  start_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n) start_i |-> !active_q)
   else $error("chien search started while busy");
+  group_range_a :
   assert property (@(posedge clk) disable iff (!rst_n) valid_q |-> int'(group_out_q) < int'(GROUPS));
 `endif
 

@@ -138,8 +138,10 @@ bfs_pkg::record_bytes(CFG)/bfs_pkg::RS_CHIEN_POSITIONS+1
 `ifndef SYNTHESIS
   // disable iff is not a synchronous use of the reset
   /* verilator lint_off SYNCASYNCNET */
+  start_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n) start_i |-> !valid_i && !valid_q)
   else $error("forney started during a search");
+  decision_after_errors_a :
   assert property (@(posedge clk) disable iff (!rst_n) decision_valid_q |-> error_valid_q)
   else $error("decision without its last error group");
 

@@ -350,20 +350,24 @@ module bfs_rs_solver #(
     else $fatal(1, "the solver must finish within the byte time of one record");
   end
 
+  start_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n) start_i |-> phase_q == PHASE_IDLE)
   else $error("solver started while busy");
 
   // loop assertions of the same paper, section VI, d1 > d2 >= d
+  outer_distance_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    outer_top |-> top_d1 > top_d2 && top_d2 >= int'(T))
   else $error("outer iteration without d1 > d2 >= d");
 
   // deg lambda2 = 2T - d1 > deg lambda1
+  outer_degree_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    outer_top |-> top_degree2 == int'(NUM_SYNDROMES) - top_d1 && top_degree2 > top_degree1)
   else $error("outer iteration without deg lambda2 = 2T - d1 > deg lambda1");
 
   // every update leaves deg(b lambda1 mod x^2T) below d1, with deg lambda1 = 2T - d2 > deg lambda2
+  update_remainder_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    phase_q == PHASE_UPDATE || (phase_q == PHASE_IDLE && start_i && iterate) |=>
                    remainder_degree(
@@ -377,21 +381,26 @@ module bfs_rs_solver #(
   ))
   else $error("update did not lower the remainder degree below d1");
 
+  step_position_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    phase_q == PHASE_STEP |-> d1_q != '0 && position_q == NUM_SYNDROMES'(1) << (d1_q - 1'b1))
   else $error("step position does not match d1");
 
   // d1 strictly falls at each step
+  d1_falls_a :
   assert property (@(posedge clk) disable iff (!rst_n) phase_q == PHASE_STEP |=> d1_q < $past(d1_q))
   else $error("d1 did not fall");
 
+  step_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) steps_q <= int'(STEP_LIMIT))
   else $error("solver took more than %0d steps", STEP_LIMIT);
 
+  cycle_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) phase_q != PHASE_IDLE |-> cycles_q < int'(CYCLE_LIMIT))
   else $error("solver busy for more than %0d cycles", CYCLE_LIMIT);
 
   // the key equation holds for the returned lambda
+  key_equation_a :
   assert property (@(posedge clk) disable iff (!rst_n) phase_q == PHASE_FINISH |-> remainder_degree(
       syndrome_q, lambda1_q
   ) < int'(T) && degree_of(

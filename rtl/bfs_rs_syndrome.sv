@@ -86,12 +86,16 @@ module bfs_rs_syndrome #(
 `ifndef SYNTHESIS
   // disable iff is not a synchronous use of the reset
   /* verilator lint_off SYNCASYNCNET */
+  byte_valid_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(byte_valid_i));
+  byte_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) byte_valid_i |-> !$isunknown(
       {start_i, last_i, byte_i}
   ));
+  byte_in_record_a :
   assert property (@(posedge clk) disable iff (!rst_n) byte_valid_i && !start_i |-> active_q)
   else $error("byte without a record start");
+  start_after_record_a :
   assert property (@(posedge clk) disable iff (!rst_n) byte_valid_i && start_i |-> !active_q)
   else $error("record started before the previous one ended");
 `endif
