@@ -60,15 +60,15 @@ def apply_mutant(copy, path, number, old_text, new_text):
 
 
 def lint_copy(copy, path, timeout):
-    """The mutated file must still elaborate in the shipped file list."""
-    with open(os.path.join(copy, "rtl/bfs_top.f")) as file:
-        files = [line.split("#", 1)[0].strip() for line in file]
-    files = [name for name in files if name]
-    if path not in files:
-        files = ["rtl/bfs_pkg.sv", path]
-    top = ["--top-module", "bfs_top"] if "rtl/bfs_top.sv" in files else []
+    """The mutated module must still elaborate with the units it instantiates.
+
+    Its own file is read with the package, and the simulator finds the modules below it in rtl/
+    by name, one module to a file, so the read costs a fraction of the whole design's.
+    """
+    module = os.path.splitext(os.path.basename(path))[0]
     result = subprocess.run(
-        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", *top, *files],
+        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-y", "rtl",
+         "--top-module", module, "rtl/bfs_pkg.sv", path],
         cwd=copy,
         capture_output=True,
         text=True,
