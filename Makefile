@@ -172,7 +172,7 @@ SECOND_SIM_TESTS = lifecycle_advance_otp_error run_tap_locked quiesce_release_or
 # cover point on each assertion's antecedent, and whether the tests of the second simulator reach
 # every assertion that any test reaches
 .PHONY: assertion-reach
-assertion-reach: $(RUNTIME_LIB)
+assertion-reach: $(RUNTIME_LIB) $(VECTOR_FILES)
 	+python3 dv/coverage/assertion_reach.py --work $(BUILD)/assertion_reach --shared $(SHARED) \
 	  --run "$(TOP_RUN)" --subset "$(SECOND_SIM_TESTS)"
 

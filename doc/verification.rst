@@ -2466,6 +2466,46 @@ run passed. Before coverage and the proofs, two
 runs took 795 and 871 seconds (88 and 92 CPU-minutes). The per-target table
 below was not measured again for either.
 
+The second simulator's run of every top-level test and the mutant copies
+were the largest shares of CPU time. The table below gives the CPU time of
+the targets that changed, each measured alone with ``/usr/bin/time`` at
+``-j2`` (two mutant copies at a time) on the shared 8-core machine, while
+other work kept the load average between 4 and 21. The mutant copies ran
+with the compiler cache of a fresh build of the unit models, as in CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - CPU seconds before
+     - CPU seconds after
+     - change
+   * - ``top-poppy``
+     - 1,072 (183 tests, 1,358 s of wall-clock time)
+     - 91 (nine tests, 106 s)
+     - the tests of ``SECOND_SIM_TESTS`` on a harness compiled at ``-O1``
+   * - ``mutants`` (43 copies)
+     - 1,519 (load average 6 to 12)
+     - 1,071 (load average 14 to 19)
+     - each copy checks that the mutated module still elaborates with the
+       units below it, instead of reading the whole design. Over the 43
+       copies that check took 693 CPU seconds before and 30 after, measured
+       one after the other.
+   * - ``formal-scanport``
+     - about 140 to 175 (106 to 141 for the flush task)
+     - 55
+     - the flush task at its own smaller size (see the scan path proofs)
+
+Together this takes about 25 CPU-minutes from the test command (about 29 if
+the mutant copies save what their check saved alone), so the two
+clean-clone runs above would have taken about 128 to 149 CPU-minutes. The
+whole command was not run again, so these are estimates from the targets. The
+run under the second simulator was the longest single job, so the
+wall-clock time falls as well. At the upper end of that range little is left
+below 150 CPU-minutes for a new block, and the next largest shares are the
+builds of the five top-level models and the runs of ``top-default`` and
+``top-records``.
+
 Second simulator
 ~~~~~~~~~~~~~~~~
 
@@ -2637,7 +2677,8 @@ column the sum of its runs.
      - 
      - 247
 
-The longest single jobs are the run under the second simulator and the
-record check of ``top-records``, whose time goes mostly to constructing a
-galois decoder for every record. Neither can be split by make, because the
-harness has no option that lists its tests or runs a share of them.
+In that run the longest single jobs were the run under the second simulator
+and the record check of ``top-records``, whose time goes mostly to
+constructing a galois decoder for every record. The second simulator now
+runs only the tests of ``SECOND_SIM_TESTS``, named with ``--test``, so the
+record check is the longest run left.

@@ -111,7 +111,8 @@ def main():
     parser.add_argument("--shared", required=True, help="build folder whose runtime and cache the copy uses")
     parser.add_argument("--run", default="+verilator+rand+reset+2", help="plusargs of the top-level run")
     parser.add_argument("--subset", default="", help="tests whose reach is checked, separated by spaces")
-    parser.add_argument("--reuse", action="store_true", help="read the data of the last run, without a build")
+    parser.add_argument("--reuse", action="store_true",
+                        help="read the data of the last run, without a build; rtl/ must be as it was then")
     args = parser.parse_args()
     root = os.path.abspath(args.root)
     work = os.path.abspath(args.work)
