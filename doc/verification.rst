@@ -2708,10 +2708,13 @@ between grants is a property of the authenticator's nonce, not of this unit.
    * - ``pins_after_flush_a``: no strobe, ``scan_out`` bit, run or commit
        before a verified flush
      - ``bfs_transition_seq`` and ``bfs_scan_port``
-     - as above
+     - 8 chains, 2 channels, ``MAX_CHAIN_LEN`` 2, ``FLUSH_VERIFY`` 1, 2
+       capture groups, ``SHIFT_DIV`` 2, L at most 2, F below 2, dead
+       cycles, group gap and quiesce limit below 4, decompressor and
+       compactor outputs free
      - unbounded (abc pdr)
      - proved
-     - 214 (141)
+     - 53 (35 to 51)
    * - ``counter_issue_unique_a``: no counter value twice under one key, per
        stream, with the lemmas ``request_counter_a`` and
        ``counter_above_a``
@@ -2745,6 +2748,21 @@ a shorter flush than the sequencer proof (``MAX_CHAIN_LEN`` 4 against 8),
 with two capture groups and the limits on L and F, because at
 ``MAX_CHAIN_LEN`` 8, ``FLUSH_VERIFY`` 4, four groups and free settings the
 engine had not closed it after ten minutes.
+
+The flush rule runs at a smaller size still, in a task of its own
+(``FLUSH_PROOF`` defined). At the size of the other scan port properties it
+took 106 to 141 CPU seconds, and 18 minutes of wall-clock time under the
+full load of ``.ci/run``. Shorter chains and verify window alone, the limits
+on the settings alone, or a cut data path alone left it at 80 to over 240
+CPU seconds. Together, with the decompressor's ring output and the
+compactor's output cut to free values, it took 33 to 51 CPU seconds in three
+runs at a load average of 5 to 14. A free output covers every value the cut
+logic can give, so the proof also holds for the real data path. The chain
+inputs of a flush shift are forced to zero after the cut, and the scrambler,
+which closes the pins, is not cut. The time in the table is from one
+``make formal-scanport`` at a load average of about 7, in which the two
+tasks took 37 seconds and 55 CPU seconds together. The target's wall-clock
+limit is ten minutes.
 
 Mutants
 -------
@@ -2811,7 +2829,8 @@ proved equivalent as in earlier runs (see the mutant table).
    * - ``top-default``
      - 183, then 4 at read latency 23
      - 0
-   * - the same harness under the second simulator
+   * - the same harness under the second simulator (all tests then, the
+       tests of ``SECOND_SIM_TESTS`` now)
      - 183
      - 0
    * - ``top-small``, ``top-mid``
@@ -2924,6 +2943,68 @@ the worst over the images without backpressure.
    * - 8
      - 109 (157) cycles
      - 450 (769) cycles
+
+Synthesis
+---------
+
+``make synth`` writes the fate of every register bit of the RTL to
+``build/synth/removed.txt``: kept, or removed as constant, as unread or as
+equal to another bit. Its note on constant bits counts only the 28 bits
+without a reset, the holding and payload registers of the snapshot crossing,
+but the list holds every removed bit.
+
+On the release RTL, 158 register bits were removed as constant. Of these,
+69 were constant by design and are no longer stored: the upper half of the
+keystream's request register (63 bits), which held a whole counter block
+although only the counter and the stream number change, the top bit of the
+authenticator's state (16 states in five bits), and the owner and level
+fields of the scheduler's transition request (5 bits), which are always the
+CPU and no level. The netlist is unchanged in its registers (19,683) and has
+84,907 cells, with a worst ``clk`` setup slack of +227.4 ps after synthesis
+against +341.0 ps on the release RTL, because any change of the text draws
+the cells anew. The layout was not repeated after this change. The
+remaining 89 bits stay in the RTL for the reasons below, and synthesis
+removes them at no cost.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register bits
+     - constant value
+     - reason they stay
+   * - ``status_q[39]`` and ``status_q[63:51]`` in ``u_apb_regs``, and
+       bits 284 and 296 to 308 of ``u_mode_ctrl.snapshot_q``,
+       ``u_snapshot_crossing.hold_q``, ``u_snapshot_crossing.payload_q``
+       and ``u_tap.snapshot_q`` (70 bits)
+     - 0
+     - These are the reserved bits of the status word and its ``overrun``
+       bit. ``overrun`` is set on the TAP side, which replaces the bit of
+       the snapshot, so the system copies never set it. Every copy holds
+       the status word in the layout of the interface specification, and
+       leaving the bits out would need a second status type at the source
+       and at both readers.
+   * - ``u_auth.rsp_q[1]`` and ``u_auth.final_rsp_q[2:1]``
+     - 0
+     - Refusal field of the authenticator's response in the shared refusal
+       code. The authenticator answers only with no refusal, locked or log
+       full.
+   * - ``u_cmac.msg_q[1]``
+     - 0
+     - The two message codes of the shared two-bit code.
+   * - ``u_transition_seq.level_q[2]`` and ``u_mode_ctrl.trans_req_o[2]``
+     - 0
+     - Level field in the shared level code, whose advance level (7) never
+       reaches a transition.
+   * - ``u_mode_ctrl.cpu_rsp_q[1]``
+     - 0
+     - ``released`` of the registered CPU response, which the port drives
+       from the owner instead.
+   * - ``u_otp_ctrl.out_req_q[39:38]``, ``u_otp_ctrl.pending_q[0:3][39:38]``
+       and ``u_otp_ctrl.program_addr_q[7:6]`` (12 bits)
+     - 0
+     - The two top bits of the OTP word address. The controller serves the
+       whole 8-bit address of the macro, and the map of the package ends at
+       word 0x39.
 
 Layout
 ------
@@ -3066,6 +3147,115 @@ run passed. Before coverage and the proofs, two
 runs took 795 and 871 seconds (88 and 92 CPU-minutes). The per-target table
 below was not measured again for either.
 
+The second simulator's run of every top-level test and the mutant copies
+were the largest shares of CPU time. The table below gives the CPU time of
+the targets that changed, each measured alone with ``/usr/bin/time`` at
+``-j2`` (two mutant copies at a time) on the shared 8-core machine, while
+other work kept the load average between 4 and 21. The mutant copies ran
+with the compiler cache of a fresh build of the unit models, as in CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - CPU seconds before
+     - CPU seconds after
+     - change
+   * - ``top-poppy``
+     - 1,072 (183 tests, 1,358 s of wall-clock time)
+     - 91 (nine tests, 106 s)
+     - the tests of ``SECOND_SIM_TESTS`` on a harness compiled at ``-O1``
+   * - ``mutants`` (43 copies)
+     - 1,519 (load average 6 to 12)
+     - 1,071 (load average 14 to 19)
+     - each copy checks that the mutated module still elaborates with the
+       units below it, instead of reading the whole design. Over the 43
+       copies that check took 693 CPU seconds before and 30 after, measured
+       one after the other.
+   * - ``formal-scanport``
+     - about 140 to 175 (106 to 141 for the flush task)
+     - 55
+     - the flush task at its own smaller size (see the scan path proofs)
+
+Together this takes about 25 CPU-minutes from the test command (about 29 if
+the mutant copies save what their check saved alone), so the two
+clean-clone runs above would have taken about 128 to 149 CPU-minutes. The
+whole command was not run again, so these are estimates from the targets. The
+run under the second simulator was the longest single job, so the
+wall-clock time falls as well. At the upper end of that range little is left
+below 150 CPU-minutes for a new block, and the next largest shares are the
+builds of the five top-level models and the runs of ``top-default`` and
+``top-records``.
+
+Second simulator
+~~~~~~~~~~~~~~~~
+
+The second simulator builds the harness of the default point and runs the
+tests named in ``SECOND_SIM_TESTS`` (``Makefile``), not all of them. These
+tests together reach every concurrent assertion of ``rtl/`` that any test of
+the default point reaches, so each such assertion is also evaluated by the
+second simulator with its antecedent true. An assertion counts as reached by
+a test when its antecedent held in at least one cycle outside reset, and an
+assertion without an implication when the test ran out of reset. The
+target fails when a named test does not report a pass, as the harness
+passes over a name it does not know.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - cycles in the first simulator
+   * - ``lifecycle_advance_otp_error``
+     - 3,659
+   * - ``run_tap_locked``
+     - 5,590
+   * - ``quiesce_release_order``
+     - 14,245
+   * - ``response_overrun``
+     - 8,450
+   * - ``apb_protocol``
+     - 3,913
+   * - ``check_vector_in_flush``
+     - 6,061
+   * - ``compressed_returned_level3``
+     - 16,450
+   * - ``advance_meets_level7`` (two tests of this name)
+     - 12,111 and 109,972
+
+``make assertion-reach`` chose them and checks them. It copies the checkout,
+puts a cover property beside every assertion of ``rtl/`` on the assertion's
+antecedent under its clock and disable condition, builds the default
+top-level model of the copy and runs ``--test-all``. Every test writes the
+counts of its own model, so each assertion gets the list of tests that
+reach it. The target prints these lists and a covering subset, picked
+greedily by assertions reached per cycle, and fails when
+``SECOND_SIM_TESTS`` misses an assertion that some test reaches or names a
+test that ``--test-all`` does not run. It is not part of the test command,
+because it builds and runs the default model once more (about 19
+CPU-minutes). It must be run again when an assertion or a top-level test is
+added.
+
+On the RTL of this revision 177 of the 180 concurrent assertions are reached
+by the 183 tests of ``--test-all`` (9,799,489 cycles), and the eight names
+of ``SECOND_SIM_TESTS`` (nine tests, 180,451 cycles) reach all 177. No test
+of the default point reaches the other three, so they ran with effect under
+neither simulator before this choice either.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - why no top-level test reaches it
+   * - ``input_stable_a`` in ``bfs_aes``
+     - the arbiter raises the engine's valid only together with its ready,
+       so a block never waits at the engine. ``unit-aes`` reaches it.
+   * - ``snapshot_hold_a`` in ``bfs_mode_ctrl``
+     - the snapshot crossing took every snapshot in the cycle it was
+       offered
+   * - ``grant_ends_at_idle_limit_a`` in ``bfs_mode_ctrl``
+     - the grant idle limit of the default point (2^24 cycles) is reached
+       only at the idle point, which runs under the first simulator alone
+
 Counting makes the models slower. One top-level test
 (``compressed_manufacturing``) took 1.44 billion instructions without
 counting and 2.40 billion with it (callgrind), of which about 0.5 billion go
@@ -3168,7 +3358,8 @@ column the sum of its runs.
      - 
      - 247
 
-The longest single jobs are the run under the second simulator and the
-record check of ``top-records``, whose time goes mostly to constructing a
-galois decoder for every record. Neither can be split by make, because the
-harness has no option that lists its tests or runs a share of them.
+In that run the longest single jobs were the run under the second simulator
+and the record check of ``top-records``, whose time goes mostly to
+constructing a galois decoder for every record. The second simulator now
+runs only the tests of ``SECOND_SIM_TESTS``, named with ``--test``, so the
+record check is the longest run left.
