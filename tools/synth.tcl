@@ -31,6 +31,7 @@ synthesize -stages $out/stages
 write_netlist $out/bfs_top.v
 report_results > $out/results.txt
 report_cell_usage -flat > $out/cells.txt
+write_register_record -declared $out/registers.txt
 
 # setup paths per clock, to data pins and ports only
 # resets are unbuffered before placement, so recovery is left to layout
@@ -67,6 +68,21 @@ close $results
 puts $summary "latches [llength $latches]"
 foreach cell $latches {
   puts $summary "  latch [get_full_name $cell]"
+}
+
+# register bits removed as constants
+set record [open $out/registers.txt]
+set constants {}
+foreach line [lrange [split [read $record] \n] 1 end] {
+  set fields [split $line \t]
+  if {[lindex $fields 1] eq "removed" && [regexp {constant} [lindex $fields 5]]} {
+    lappend constants "[lindex $fields 0] ([lindex $fields 5])"
+  }
+}
+close $record
+puts $summary "constant register bits [llength $constants]"
+foreach bit $constants {
+  puts $summary "  constant $bit"
 }
 foreach clock {clk tck} {
   set report [open $out/paths_$clock.txt]

@@ -52,3 +52,16 @@ $(CORE_NETLIST): dv/core/bfs_sample_core.sv syn/bfs_sample_core.sdc tools/synth_
 	rm -f $@
 	$(GATESYN) tools/synth_core.tcl $(@D) syn/bfs_sample_core.sdc $(SYNTH_LIBS) > $(@D)/synth.log 2>&1 \
 	  || (tail -40 $(@D)/synth.log; exit 1)
+
+# the memory collar at 65,536 x 64, COL_MUX 8, with its own constraints
+COLLAR_DIR = $(BUILD)/synth_collar
+.PHONY: synth-collar
+synth-collar:
+	@command -v $(GATESYN) > /dev/null || (echo "synth-collar: $(GATESYN) not found"; exit 1)
+	@for lib in $(SYNTH_LIBS); do test -s $$lib || { echo "synth-collar: missing $$lib"; exit 1; }; done
+	mkdir -p $(COLLAR_DIR)
+	rm -rf $(COLLAR_DIR)/bfs_mbist_collar.v $(COLLAR_DIR)/*.txt
+	$(GATESYN) tools/synth_collar.tcl $(COLLAR_DIR) syn/bfs_mbist_collar.sdc $(SYNTH_LIBS) \
+	  > $(COLLAR_DIR)/synth.log 2>&1 || (tail -40 $(COLLAR_DIR)/synth.log; exit 1)
+	@grep -E 'Warning|FLOW-0(40|42|50)' $(COLLAR_DIR)/synth.log || true
+	@cat $(COLLAR_DIR)/summary.txt
