@@ -30,6 +30,7 @@ constexpr uint64_t seed_mbist_idle_expiry_phases = 0x3B15700D;
 constexpr uint64_t seed_mbist_rst_mid_run = 0x3B15700E;
 constexpr uint64_t seed_mbist_sweep = 0x3B15700F;
 constexpr uint64_t seed_mbist_boot_repair = 0x3B157010;
+constexpr uint64_t seed_gate_level_mbist = 0x3B157011;
 // mission data written before entry
 constexpr uint64_t seed_mission_words = 0x3B15D474;
 
@@ -867,6 +868,16 @@ void boot_repair(Bench &b) {
 
 }  // namespace
 
+// A CPU run of MATS+ over every memory with the solid background, through the top's ports only, so
+// that it also runs on the synthesized netlist. Result bit 1 is the pass flag.
+void gate_level_mbist(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcField)) return;
+  if (!cpu_session(env, make_settings(kMatsPlus, 1, b.config.mbist.memory_mask()), "MATS+")) return;
+  const uint32_t result = env.access(false, kApbBank + 4 * kCfgMbistResult).rdata;
+  b.check((result & 0x3) == 0x3, "MATS+ result word " + std::to_string(result) + ", done and pass expected");
+}
+
 void add_mbist_tests(std::vector<TestCase> &t) {
   t.push_back({"mbist_algorithms", seed_mbist_algorithms, algorithms});
   t.push_back({"mbist_march_c_budget", seed_mbist_march_c_budget, march_c_budget});
@@ -884,6 +895,7 @@ void add_mbist_tests(std::vector<TestCase> &t) {
   t.push_back({"mbist_rst_mid_run", seed_mbist_rst_mid_run, rst_mid_run});
   t.push_back({"mbist_sweep", seed_mbist_sweep, sweep, false});
   t.push_back({"mbist_boot_repair", seed_mbist_boot_repair, boot_repair});
+  t.push_back({"gate_level_mbist", seed_gate_level_mbist, gate_level_mbist});
 }
 
 }  // namespace bfs
