@@ -127,6 +127,7 @@ module bfs_mbist_march
   logic [MEM_ADDR_WIDTH-1:0] count_q;
   logic count_last_q;
   logic [OP_WIDTH-1:0] op_q;
+  logic [OP_WIDTH-1:0] op_index;
   logic op_last_q;
   logic [INDEX_WIDTH-1:0] element_q;
   logic element_last_q;
@@ -261,7 +262,11 @@ module bfs_mbist_march
   assign unused_table = ^table_i;
 
   assign valid_o = running;
-  assign op_o = current_q.ops[op_q];
+  // op_q never passes the last operation. The read is clamped all the same, because each
+  // synthesis run builds a read past the end of ops differently, and the equivalence proof of the
+  // routed netlist then stays open.
+  assign op_index = op_q < OP_WIDTH'(MBIST_ELEMENT_OPS) ? op_q : '0;
+  assign op_o = current_q.ops[op_index];
   assign addr_o = count_q ^ (current_q.down ? range_q : '0);
   assign background_o = mbist_background_e'(background_q);
   assign element_o = element_q;
