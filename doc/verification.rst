@@ -1409,6 +1409,11 @@ otherwise, so that the default point stays short.
      - a sealed record in slot 1 and a torn slot 2: the boot loads the
        record into every repair register, REPAIR_STATUS shows the slot
        states and slot 1, and a repair run passes on the loaded spares
+   * - ``gate_level_mbist``
+     - reads and drives the ports of ``tb_top`` only, so that it also runs
+       on the synthesized netlist: a CPU run of MATS+ with the solid
+       background over every memory, fault-free, whose commands match the
+       model's and whose result word shows done and pass
    * - ``mbist_sweep``
      - the small, mid and large points: three faults near the top, in the
        middle and in row 0 of every memory, March C- with two backgrounds
@@ -1725,14 +1730,16 @@ OTP responses still due when ``rst_n`` falls are dropped.
      - ``alarm_o``, ``irq_o``, ``pready``, ``pslverr``, ``scan_strobe``,
        ``scan_out``, ``chain_in``, ``core_scan_enable``,
        ``core_clock_enable``, ``quiesce_req``, ``otp_req_valid``,
-       ``entropy_ready``, and ``tdo_oe`` and ``tdo`` while ``trst_n`` is low
+       ``entropy_ready``, ``mbist_cmd`` (zero), and ``tdo_oe`` and ``tdo``
+       while ``trst_n`` is low
    * - known (neither X nor Z)
      - at every rising edge of ``clk`` from the first after the release of
        ``rst_n`` from X to 5,000 cycles later, and for ``tdo_oe`` also at every
        rising edge of ``tck`` in that window
      - ``alarm_o``, ``irq_o``, ``pready``, ``pslverr``, ``scan_strobe``,
        ``core_scan_enable``, ``core_clock_enable``, ``quiesce_req``,
-       ``otp_req_valid``, ``entropy_ready``, ``tdo_oe``
+       ``otp_req_valid``, ``entropy_ready``, every bit of ``mbist_cmd``
+       (its ``select`` and ``op`` fields among them), ``tdo_oe``
    * - function
      - at the end of the run
      - the read started in reset returns 0x4246_5310, as does the later
@@ -1756,7 +1763,12 @@ design through the ports of ``tb_top`` only, so no other change is needed.
 The run is in two states with the random initial state of every top-level
 test, and every checker of the RTL run is active. It runs
 ``gate_level_smoke`` (authentication, two scrambled compressed patterns and
-an LBIST run of one seed) and fails unless the test reports a pass.
+an LBIST run of one seed) and ``gate_level_mbist``, and fails unless both
+report a pass. ``gate_level_mbist`` boots in the field state and runs MATS+
+from the CPU over the four fault-free testbench memories with the solid
+background. Its commands are compared with the model, and the result word
+must show done and pass. The collars, SRAM models and bus stages of the
+testbench stay RTL around the netlist.
 
 The whole default run of the harness (``--test-all``, 150 tests at the
 default point) was also run once on the netlist, with the binary of
@@ -1811,6 +1823,10 @@ machine shared with other builds (load average 13 to 26 on 8 cores).
    * - ``gate_level_smoke``, 20,338 cycles
      - ``gate-top``
      - 1.8 to 2.0
+   * - ``gate_level_mbist``, 24,984 cycles (7.6 seconds of CPU time, at a
+       load average of about 20)
+     - ``gate-top``
+     - 40
    * - all of the above from an empty ``build/gate``
      - ``gate-level``
      - 111
@@ -2871,6 +2887,157 @@ the worst over the images without backpressure.
      - 109 (157) cycles
      - 450 (769) cycles
 
+Synthesis
+---------
+
+``make synth`` synthesizes the whole design at the default configuration
+into the slow-corner RVT cells of ASAP7, with ``syn/bfs_top.sdc``: ``clk`` at
+2,222 ps (450 MHz) and ``tck`` at 20,000 ps. Every port has a minimum and a
+maximum delay. The memory test bus ports (``mbist_cmd`` out, ``mbist_ret``
+and ``mbist_chain_ret`` in) take the budget of the other system ports, 40%
+of the ``clk`` period as the maximum and 50 ps as the minimum. The target
+fails on a latch. The paths are reported to data pins and ports, and reset
+recovery is left to layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - measured by ``make synth``
+   * - cells, of which registers
+     - 93,082, of which 21,873
+   * - latches
+     - 0
+   * - worst setup slack of ``clk``
+     - +266.4 ps, inside the key-equation solver, from its ``kappa``
+       register to its phase register (25 levels)
+   * - worst setup slack of ``clk`` in the memory BIST and repair units
+     - +611.9 ps, from the engine's state register into the element
+       register of the march sequencer
+   * - worst setup slack of ``tck``
+     - +1,967.4 ps, a crossing path bounded by one ``clk`` period
+   * - total negative slack
+     - 0
+
+No path missed the clock, so no RTL change was needed for timing. The
+synthesis tool's own estimate of the layout reports the ``clk`` period
+missed by 27 ps on the recovery arc from ``trst_n`` that the constraints
+cut (see the README's known issues).
+
+Constant register bits
+~~~~~~~~~~~~~~~~~~~~~~
+
+Synthesis writes a record of every register bit to
+``build/synth/registers.txt``, and ``summary.txt`` lists those it removed as
+constants (1,132 at the default configuration). The 583 of the memory BIST
+and repair units are listed below. ``bfs_repair_slots`` and
+``bfs_rs_encoder`` have none. Most of them are fields of a packed interface
+type (``mbist_cmd_t``, ``mbist_status_t``, ``mbist_log_t``, ``otp_req_t``)
+whose value is fixed by its format or by the configuration. They are kept
+in the RTL, because a register of the whole type is simpler to read and to
+check against the specification, and synthesis removes them at no cost.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register bits (``u_mbist`` unless named)
+     - count
+     - reason
+   * - ``cmd_q`` ``select[7:4]`` and ``step_mask[7:4]``; ``memories_q``,
+       ``run_mask_q``, ``loop_q``, ``failed_q``, ``first_mask_q``,
+       ``second_mask_q``, ``retry_q`` bits 7:4; ``status_q`` bit 1 of the
+       outcomes of memories 4 to 7 (bit 0 is unread)
+     - 40
+     - memories at and above ``NUM_MEMS`` (4), which the registers hold
+       for up to 8
+   * - ``u_log.fail_q[7:4]``, ``u_log.multi_q[7:4]``,
+       ``u_log.bit_index_q`` of memories 4 to 7, ``memory[2]`` of every
+       ``u_log.log_q`` entry
+     - 40
+     - the same, in the fail log
+   * - ``u_log.rank_q``, ``u_log.total_q[3]``
+     - 12
+     - a rank among 4 memories is at most 3, and the total at most 4
+   * - ``addr_bits_q[4]``, ``u_march.range_q[15]``,
+       ``u_march.penultimate_q[15]``
+     - 3
+     - the largest ``MEM_ADDR_BITS`` of the default configuration is 12
+   * - ``cmd_q`` chain fields (bits 3:0)
+     - 4
+     - zero by the engine's interface, because ``bfs_top`` takes them from
+       the repair controller
+   * - ``status_q`` fail count and log count (bits 19:0)
+     - 20
+     - never written, because ``status_o`` takes both from the fail log
+   * - reserved fields of ``u_log.line_q``, ``u_log.entry_q`` and
+       ``u_log.log_q``
+     - 390
+     - zero by the format of ``mbist_log_t``
+   * - ``memory``, ``bit_index`` and ``multi`` of ``u_log.line_q`` and
+       ``u_log.entry_q``
+     - 70
+     - an issued command's descriptor carries none of them, and the log
+       fills them from the return when it writes an entry
+   * - ``second_step_q[0]``, ``u_repair_ctrl.fail_q[1]``
+     - 2
+     - the codes these registers hold (none, apply, revert, and none, OTP
+       error, mismatch) all have this bit clear
+   * - ``u_march.penultimate_q[0]``
+     - 1
+     - the last but one address of a range of ``2^A`` words is even
+   * - ``u_repair_ctrl.req_q[39]``, bit 7 of the OTP address
+     - 1
+     - the controller addresses only words 0x40 to 0x7F
+
+Memory collar
+~~~~~~~~~~~~~
+
+``make synth-collar`` synthesizes ``bfs_mbist_collar`` alone at its largest
+default shape (``DEPTH`` 65,536, ``WIDTH`` 64, ``COL_MUX`` 8, ``SPARE_ROWS``
+2) into the same cells at 450 MHz, with ``syn/bfs_mbist_collar.sdc``. Its
+port delays stand for the memory macro and the bus stages beside the
+collar. The comments of the constraints give the reason for each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - maximum (ps)
+     - minimum (ps)
+   * - ``cmd_i``, from the last command stage
+     - 400 input
+     - 50 input
+   * - ``mem_rdata_i``, the macro's read data
+     - 1,000 input
+     - 50 input
+   * - ``mem_en_o``, ``mem_write_o``, ``mem_addr_o``, ``mem_wdata_o``,
+       ``repair_o``, the macro's inputs
+     - 200 output
+     - -50 output
+   * - ``ret_o``, ``chain_o``, ``func_rdata_o``, ``chain_i`` and the
+       functional inputs
+     - 889 (40%)
+     - 50
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - measured by ``make synth-collar``
+   * - cells, of which registers
+     - 1,147, of which 195
+   * - latches
+     - 0
+   * - worst setup slack
+     - +311.2 ps, the read data passed through to ``func_rdata_o``
+   * - worst setup slack to a register
+     - +675.6 ps, from the read data through the compare into the bit
+       index of the return register
+
+The row bit 13 of ``read_row_q``, ``fail_row_q`` and ``lookup_row_q`` is
+removed as a constant, because a row of this shape has 13 bits and the
+repair entry's row field has 14.
+
 Layout
 ------
 
@@ -2897,23 +3064,20 @@ proof says nothing of the crossings, which are bounded by the constraints
 listed in "Clocks and resets" of the interface specification. Only an exit
 with a proof passes.
 
-One run of ``make pnr`` on 4 threads, at a load average of about 15 on 8
-shared cores, took 701 seconds: 552 for the layout, 100 for the proof and
-the rest for synthesis and the report. The layout peaked at 1.7 GB. The
-figures below are from a later run on the release RTL, with the gate-level
-checks ahead of the layout, which took 632 seconds at a load average of about
-10: 422 for the layout, 57 for the proof and the rest for synthesis, the
-gate-level checks and the report.
+The figures below are from one run of the layout and the proof of
+``make pnr`` on 4 threads, at a load average of 15 to 22 on 8 shared cores.
+The layout took 472 seconds and peaked at 1.8 GB, and the proof took 67
+seconds. The gate-level checks of the same netlist ran after it.
 
 .. list-table::
    :header-rows: 1
 
    * - figure
-     - measured
+     - measured by ``make pnr``
    * - cells (without fill and tap cells)
-     - 98,010, of which 19,683 registers
+     - 107,672, of which 21,873 registers
    * - cell area, utilization
-     - 15,079 um^2, 49%
+     - 16,712 um^2, 49%
    * - unrouted nets
      - 0
    * - router DRC violations
@@ -2931,30 +3095,31 @@ gate-level checks and the report.
      - worst hold slack (ps)
    * - WC
      - ``clk`` (2,222 ps)
-     - +417.3
+     - +270.8
      - 0
-     - +66.7
+     - +52.2
    * - WC
      - ``tck`` (20,000 ps)
-     - +2,014.2
+     - +1,973.5
      - 0
-     - +68.4
+     - +64.9
    * - BC
      - ``clk``
-     - +919.2
+     - +852.9
      - 0
-     - +23.9
+     - +22.1
    * - BC
      - ``tck``
-     - +2,123.4
+     - +2,110.2
      - 0
-     - +31.6
+     - +29.5
 
-The worst ``clk`` setup path at both corners runs from the ``entropy_data``
-input to the last-word register of the authenticator. A figure for ``tck`` is bounded by the crossing paths
-that it captures, whose limit is one ``clk`` period. Its own worst setup
-path (the ``tdo`` output) has 3,751.2 ps at WC. The reset checks within
-these figures are listed below.
+The worst ``clk`` setup path at both corners ends in the state register of
+the authenticator, and the worst ``clk`` hold path in the error value
+register of the Forney unit. A figure for ``tck`` is bounded by the
+crossing and reset paths that it captures, whose limit is one ``clk``
+period. Its own worst setup path (the ``tdo_oe`` output) has 3,717.1 ps at
+WC. The reset checks within these figures are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -2963,13 +3128,21 @@ these figures are listed below.
      - worst recovery slack (ps)
      - worst removal slack (ps)
    * - WC
-     - +1,181.6 (``rst_n`` into its synchronizer), +2,014.2 (``tck``,
+     - +1,186.3 (``rst_n`` into its synchronizer), +2,043.7 (``tck``,
        snapshot restart flag)
-     - +115.9 (``clk``, command restart flag), +98.5 (``tck``)
+     - +155.9 (``clk``, command restart flag), +139.4 (``tck``)
    * - BC
-     - +1,281.2 (``rst_n`` into its synchronizer), +2,123.4 (``tck``,
+     - +1,278.2 (``rst_n`` into its synchronizer), +2,140.7 (``tck``,
        snapshot restart flag)
-     - +54.5 (``clk``, command restart flag), +45.5 (``tck``)
+     - +73.5 (``clk``, command restart flag), +63.0 (``tck``)
+
+A first layout of the design with the memory BIST units met every timing
+and routing figure, but its proof stayed open after 13 minutes on five
+points, all bits driven by the operation read of the march sequencer. That
+read could index past the end of the element's operations, which the RTL
+never does but which each synthesis run is free to build in its own way,
+so the reference and the netlist differed there. The read is now clamped
+inside the array, and the proof above passed on the layout of that RTL.
 
 Suite time
 ----------
