@@ -403,7 +403,42 @@ module bfs_mbist_collar
     end
     return 1'b0;
   endfunction
+
+  function automatic logic live_shared(repair_entry_t [SPARES-1:0] entries);
+    for (int unsigned i = 0; i < SPARES; i++) begin
+      for (int unsigned j = i + 1; j < SPARES; j++) begin
+        if (entries[i].valid && !entries[i].retired && entries[j].valid && !entries[j].retired
+            && entries[i].row == entries[j].row)
+          return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
   // verilator coverage_on
+
+  logic reload;
+  logic taken;
+  logic new_on_row;
+  logic [SPARES-1:0] retired_kept;
+  logic [SPARES:0] allocations_q;
+
+  assign reload = step_here && cmd_i.step inside {STEP_LOAD, STEP_REVERT};
+  assign taken  = allocate != '0 && !step_here;
+
+  always_comb begin
+    new_on_row = 1'b0;
+    for (int unsigned k = 0; k < SPARES; k++) begin
+      if (state_q[k] == SPARE_NEW && row_q[k] == lookup_row_q) new_on_row = 1'b1;
+      retired_kept[k] = state_q[k] != SPARE_RETIRED || state_d[k] == SPARE_RETIRED;
+    end
+  end
+
+  // spares taken since the last load or revert
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) allocations_q <= '0;
+    else if (reload) allocations_q <= '0;
+    else if (taken) allocations_q <= allocations_q + 1'b1;
+  end
 
   logic [SPARES-1:0] entry_retired;
   logic [SPARES-1:0] becomes_new;
@@ -432,6 +467,20 @@ module bfs_mbist_collar
 
   one_entry_per_row_a :
   assert property (@(posedge clk) disable iff (!rst_n) !rows_shared(state_q, row_q));
+
+  live_one_entry_per_row_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !live_shared(live_q));
+
+  // a fail in a row that a new entry covers takes no spare, and an allocation takes one entry
+  spare_once_per_row_a :
+  assert property (@(posedge clk) disable iff (!rst_n) taken |-> $onehot(allocate) && !new_on_row);
+
+  // only a load or a revert, which reset the table from the live register, ends a retirement
+  retired_until_reload_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !reload |-> retired_kept == '1);
+
+  allocations_bounded_a :
+  assert property (@(posedge clk) disable iff (!rst_n) allocations_q <= (SPARES + 1)'(SPARES));
 
   retired_never_new_a :
   assert property (@(posedge clk) disable iff (!rst_n) (entry_retired & becomes_new) == '0);

@@ -1,0 +1,1 @@
+$(eval $(call sby_proof,collar,proof reach,300))
