@@ -480,6 +480,11 @@ module bfs_repair_ctrl #(
       otp_req_o.addr >= OTP_REPAIR_BASE && otp_req_o.addr <= OTP_REPAIR_LAST)
   else $error("repair program outside the repair slots");
 
+  request_in_repair_area_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      otp_req_valid_o |-> otp_req_o.addr >= OTP_REPAIR_BASE && otp_req_o.addr <= OTP_REPAIR_LAST)
+  else $error("repair read outside the repair slots");
+
   request_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       otp_req_valid_o && !otp_req_ready_i |=> otp_req_valid_o && $stable(

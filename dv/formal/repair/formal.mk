@@ -1,0 +1,1 @@
+$(eval $(call sby_proof,repair,proof reach,300))
