@@ -338,6 +338,39 @@ module bfs_mbist_march
   assert property (@(posedge clk) disable iff (!rst_n)
       element_end && element_last_q |-> background_last_q == background_after[2]);
 
+  // position within the element, counted apart from the address counter
+  logic [MEM_ADDR_WIDTH-1:0] position_q;
+  logic first_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      position_q   <= '0;
+      first_done_q <= 1'b0;
+    end else if (stop_i || !running) begin
+      position_q <= '0;
+      if (start_i) first_done_q <= 1'b0;
+    end else if (element_end) begin
+      position_q <= '0;
+      if (element_q == '0) first_done_q <= 1'b1;
+    end else if (op_q == current_q.last_op) begin
+      position_q <= position_q + 1'b1;
+    end
+  end
+
+  // each address of the range once per element, in the element's direction
+  address_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running |-> position_q <= range_q &&
+      addr_o == (current_q.down ? range_q - position_q : position_q));
+
+  element_complete_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running |-> element_end == (op_q == current_q.last_op && position_q == range_q));
+
+  read_after_first_element_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running && op_o inside {MARCH_R0, MARCH_R1} |-> first_done_q);
+
   start_only_when_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n) start_i |-> state_q == ST_IDLE);
   /* verilator lint_on SYNCASYNCNET */

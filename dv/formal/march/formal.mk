@@ -1,0 +1,1 @@
+$(eval $(call sby_proof,march,proof reach,300))
