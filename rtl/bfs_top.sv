@@ -935,6 +935,20 @@ module bfs_top
   assert property (@(posedge clk) disable iff (!sys_rst_n)
       commit |-> scan_stat.idle && !scan_strobe && core_clock_enable == '0);
 
+  // A command's select is decided from the scan control of the cycle before it leaves, so in
+  // the cycle after run falls the last select is still on the bus, with the core held.
+  logic mbist_run_q;
+
+  always_ff @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) mbist_run_q <= 1'b0;
+    else mbist_run_q <= scan_ctrl.mode == MODE_MBIST && scan_ctrl.run && scan_ctrl.hold;
+  end
+
+  select_in_mbist_a :
+  assert property (@(posedge clk) disable iff (!sys_rst_n)
+      mbist_cmd.select != '0 |->
+      mbist_run_q && scan_ctrl.mode == MODE_MBIST && scan_ctrl.hold && quiesce_req);
+
   // abort source: an APB abort since the last abort taken by the sequencer,
   // otherwise the TAP side (CONFIG abort, TAP reset or grant expiry)
   logic abort_taken;

@@ -1,0 +1,1 @@
+$(eval $(call sby_proof,select,proof reach,300))
