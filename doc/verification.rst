@@ -2746,6 +2746,152 @@ with two capture groups and the limits on L and F, because at
 ``MAX_CHAIN_LEN`` 8, ``FLUSH_VERIFY`` 4, four groups and free settings the
 engine had not closed it after ten minutes.
 
+Memory BIST proofs
+~~~~~~~~~~~~~~~~~~
+
+The memory BIST and repair units have four proofs, ``make formal-collar``,
+``make formal-march``, ``make formal-select`` and ``make formal-repair``. Each
+wrapper applies the reset in the first cycle, leaves it free afterwards
+(``async2sync`` samples it at the clock) and reads the RTL with
+``SYNTHESIS`` defined. Each property is also a concurrent assertion of the
+same name at the end of the unit named in the table, where every simulation
+checks it. Every target has a cover task and a wall-clock limit of five
+minutes.
+
+The collar proof drives every command field, the chain input and the read
+data freely, so reads, steps and chain strobes meet in any order and in any
+cycle. Its only assumption is the integration rule that a chain update
+which no apply or revert overrides leaves no two valid, unretired entries on
+one row. A retired entry keeps its state until a load or a revert, because
+both set the table from the live register or its saved copy, which may hold
+the entry as valid or free again. The proof carries the lemmas
+``lookup_current_a`` (the lookup registers hold the lookup of the table as it
+is), ``saved_one_entry_per_row_a`` and ``allocations_in_use_a`` (every spare
+taken since the last load or revert is still in use).
+
+The march proof drives the engine's sequencer with free starts, stops,
+algorithms, background masks and tables. A start comes only while the
+sequencer is idle and never with a stop, and the table holds for the whole
+run, as the engine and the active configuration guarantee. A programmed
+table passes the commit check. The expected element directions and
+operations of the three fixed algorithms are written out in the wrapper
+from the algorithm table of the specification. The engine puts each
+operation of the sequencer on ``mbist_cmd`` in the next cycle, unless its
+session ends in that cycle, and issues no other read or write, so the order
+at the sequencer is the order on the bus. The
+engine's own ``no_read_before_range_written_a`` checks the command stream in
+simulation.
+
+The test select proof runs the engine and the transition sequencer
+together, with every other input of both free. A command's select is
+decided from the scan control of the cycle before it leaves the engine, so
+in the cycle after a stop or after the boundary wait ends, the last select
+is still on ``mbist_cmd`` while ``run`` is already low. The property
+therefore asks for ``run`` in the previous cycle and for MBIST mode, hold
+and ``quiesce_req`` in the current one. The same-cycle form fails at the
+first such cycle (step 34 of a bounded run), which the cover task also
+reaches. The core stays quiesced and held in that cycle, so this is not a
+fault.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - unit
+     - size
+     - engine
+     - unbounded or depth
+     - run time
+   * - ``one_entry_per_row_a``, ``live_one_entry_per_row_a``: no two new or
+       committed entries of the table, and no two valid unretired entries
+       of the live register, on one row
+     - ``bfs_mbist_collar``
+     - 64 words of 8 bits, ``COL_MUX`` 4, 2 spares
+     - smtbmc yices
+     - unbounded (k-induction, depth 6)
+     - 2 (1), one run for the six rows
+   * - ``spare_once_per_row_a``: an allocation takes exactly one entry, and
+       never for a row that a new entry covers
+     - ``bfs_mbist_collar``
+     - as above
+     - smtbmc yices
+     - unbounded (k-induction, depth 6)
+     - in the run above
+   * - ``retired_until_reload_a``: a retired entry stays retired in every
+       cycle without a load or a revert step
+     - ``bfs_mbist_collar``
+     - as above
+     - smtbmc yices
+     - unbounded (k-induction, depth 6)
+     - in the run above
+   * - ``allocations_bounded_a``: at most ``SPARE_ROWS`` spares are taken
+       between two loads or reverts
+     - ``bfs_mbist_collar``
+     - as above
+     - smtbmc yices
+     - unbounded (k-induction, depth 6)
+     - in the run above
+   * - ``live_only_at_update_apply_revert_a``: the live repair register
+       changes only at a chain update, an apply or a revert, never at a
+       shift or a capture
+     - ``bfs_mbist_collar``
+     - as above
+     - smtbmc yices
+     - unbounded (k-induction, depth 6)
+     - in the run above
+   * - ``address_order_a``, ``element_complete_a``: within an element each
+       address of the range once, ascending or descending as the element
+       says, with its operations in order, and the element ends exactly at
+       the last operation on the last address
+     - ``bfs_mbist_march``
+     - ranges of 64 and 128 words, every algorithm and background mask,
+       programmed tables that pass the commit check
+     - smtbmc yices
+     - unbounded (k-induction, depth 4)
+     - 1 (2), one run for both rows
+   * - ``read_after_first_element_a``: no read before the first element of
+       the run has ended, which has then written every address of the
+       range
+     - ``bfs_mbist_march``
+     - as above
+     - smtbmc yices
+     - unbounded (k-induction, depth 4)
+     - in the run above
+   * - ``select_in_mbist_a``: ``mbist_cmd.select`` is non-zero only when the
+       scan control was in MBIST mode with ``run`` and ``hold`` in the
+       previous cycle, and is in MBIST mode with ``hold`` and
+       ``quiesce_req`` high in the current one (asserted in ``bfs_top``)
+     - ``bfs_mbist``, ``bfs_transition_seq``
+     - 2 memories of 64 and 128 words, 8 chains, ``MAX_CHAIN_LEN`` 4,
+       ``FLUSH_VERIFY`` 2
+     - smtbmc yices
+     - unbounded (k-induction, depth 4)
+     - 2 (3)
+   * - ``program_in_repair_area_a``, ``request_in_repair_area_a``: every
+       program and read-back of the repair controller lies in words 0x40
+       to 0x7F
+     - ``bfs_repair_ctrl``
+     - 1 memory, 2 spares, ``RS_T`` 2, free slot states, OTP handshake,
+       encoder and aborts
+     - abc pdr
+     - unbounded
+     - 2 (2)
+
+The run times are wall-clock seconds of the proof task, with CPU seconds in
+parentheses, from one run of the four targets in turn on the shared 8-core
+machine. The cover tasks took 3, 14, 56 and 35 seconds for the collar, the
+march, the test select and the repair controller, and the four targets 112
+seconds and 118 CPU seconds in all. The collar's covers reach two fails of
+one row in consecutive cycles that take one spare, the retirement of a
+failing committed entry, an unrepairable fail after ``SPARE_ROWS`` spares, a
+new entry after a reload, and live register writes by an update and an
+apply. The march covers run at ranges of 4 and 8 words, so that their
+traces stay short, and reach the last address of a down element, a read of
+March SS, a programmed down element and the last background. The test select
+covers reach a write to both memories and the select of the cycle after
+``run`` falls. The repair controller covers reach the first program and
+read-back of slots 0 and 3.
+
 Mutants
 -------
 
