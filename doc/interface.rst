@@ -1946,8 +1946,10 @@ lifecycle state, and is open to the CPU while the TAP is locked. The CPU
 starts it with COMMAND run when the CPU bank's MODE word selects MBIST. The
 TAP may program at level 1. During a run ``core_scan_enable`` is high,
 ``core_clock_enable`` is zero, the scan pins stay closed and the collars of
-the selected memories hold their test select. At every other time every
-test select is low.
+the selected memories hold their test select. The selects leave the
+engine's command register, so the last one is still on ``mbist_cmd`` in the
+cycle after the run ends, while the core is still quiesced and held. At
+every other time every test select is low.
 
 The pattern boundary of an MBIST session, where a challenge or a TAP exit
 ends it, is the end of the current march element, or the end of the record
