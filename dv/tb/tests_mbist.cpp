@@ -691,6 +691,9 @@ MbistSettings abort_settings(Bench &b) {
 void apb_abort_phases(Bench &b) {
   ApbEnv env(b);
   if (!env.boot(kLcManufacturing)) return;
+  // The abort between elements is aimed by the commands that still left after the
+  // count was reached in the first element, where one command leaves per cycle.
+  uint64_t lead = 2;
   for (unsigned phase = 0; phase < kPhases; phase++) {
     const MbistSettings s = abort_settings(b);
     write_cpu_settings(env, s);
@@ -700,11 +703,17 @@ void apb_abort_phases(Bench &b) {
     MbistModel preview = b.model.mbist;
     aim.full = preview.run(s);
     if (!env.start_run()) return b.fail("the model refuses the run");
-    if (!reach(b, aim, phase, 2)) return b.fail(std::string("run did not reach the ") + kPhaseNames[phase]);
+    if (!reach(b, aim, phase, lead)) return b.fail(std::string("run did not reach the ") + kPhaseNames[phase]);
+    const size_t reached = b.memories.commands.size();
     if (phase != kEntryFlush) env.model.commit();
     const ApbMaster::Transfer t = env.access(true, kApbCommand, kCommandAbort);
     env.model.abort();
     after_abort(b, aim, s, t.setup, phase, "apb abort");
+    const size_t seen = b.memories.commands.size() - aim.from;
+    if (phase == kFirstElement) lead = b.memories.commands.size() - reached;
+    if (phase == kBetweenElements)
+      b.check(std::find(aim.full.element_ends.begin(), aim.full.element_ends.end(), seen) != aim.full.element_ends.end(),
+              "apb abort between elements stopped the run after " + std::to_string(seen) + " commands");
     env.model.raise(kIrqAbortDone);
     b.run(40);
     env.model.irq_status = env.access(false, kApbIrqStatus).rdata;
