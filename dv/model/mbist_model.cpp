@@ -477,6 +477,11 @@ void MbistModel::issue(const MbistCommand &command, const Run &run, std::array<b
     }
     const uint64_t differ = (srams_[m].read(command.address, live_[m]) ^ expected) & srams_[m].width_mask();
     if (!differ) continue;
+    // the collar still updates its table, and the next load discards it
+    if (!((run.loop >> m) & 1)) {
+      tables_[m].fail(command.address / shape.col_mux, run.kind);
+      continue;
+    }
     failed[m] = true;
     if (results_.fail_count < 0xFFFF) results_.fail_count++;
     if (results_.log.size() < kMbistLogEntries) {
@@ -545,7 +550,7 @@ MbistModel::Session MbistModel::run(const MbistSettings &settings, size_t limit)
   };
 
   if (!settings.repair) {
-    if (!march(settings, {selected, kRunPlain, 0}, session, limit, failed)) return stop(0);
+    if (!march(settings, {selected, kRunPlain, 0, selected}, session, limit, failed)) return stop(0);
     for (unsigned m = 0; m < config_.num_mems; m++)
       if ((selected >> m) & 1) results_.outcomes[m] = failed[m] ? kOutcomeFail : kOutcomePass;
   } else {
@@ -554,7 +559,7 @@ MbistModel::Session MbistModel::run(const MbistSettings &settings, size_t limit)
     unsigned loop = selected;
     for (unsigned round = 0; loop; round++) {
       failed = {};
-      if (!march(settings, {loop, kRunAnalysis, round}, session, limit, failed)) return stop(loop);
+      if (!march(settings, {selected, kRunAnalysis, round, loop}, session, limit, failed)) return stop(loop);
       unsigned verify = 0;
       for (unsigned m = 0; m < config_.num_mems; m++) {
         if (!((loop >> m) & 1)) continue;
@@ -571,7 +576,7 @@ MbistModel::Session MbistModel::run(const MbistSettings &settings, size_t limit)
       }
       loop = verify;
       if (!verify) break;
-      if (!march(settings, {verify, kRunVerify, round}, session, limit, failed)) return stop(loop);
+      if (!march(settings, {selected, kRunVerify, round, verify}, session, limit, failed)) return stop(loop);
       for (unsigned m = 0; m < config_.num_mems; m++) {
         if (!((verify >> m) & 1)) continue;
         AnalysisTable &table = tables_[m];

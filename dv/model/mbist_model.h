@@ -287,10 +287,13 @@ class MbistModel {
                               unsigned boot_slot) const;
 
  private:
+  // The test selects and the address range follow the memory mask for the whole
+  // session, while the engine takes the returns of the memories still in the loop only.
   struct Run {
     unsigned select = 0;
     unsigned kind = kRunPlain;
     unsigned round = 0;
+    unsigned loop = 0;
   };
   // one run of the algorithm over every background; false when the limit stopped it
   bool march(const MbistSettings &settings, const Run &run, Session &session, size_t limit,
