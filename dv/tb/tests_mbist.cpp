@@ -524,7 +524,11 @@ void refusals(Bench &b) {
   mask.refusal = true;
   b.check_status("level 2 in the field", mask);
 
-  // the cpu owns the resource: a tap challenge is refused
+  // the cpu owns the resource: a tap challenge is refused. The run takes every
+  // background, so that it outlasts the challenge scan, and the status is read once
+  // the run has ended and the model has caught up with it.
+  const MbistSettings long_run = make_settings(kMarchCMinus, 0xF, memories);
+  write_cpu_settings(env, long_run);
   env.clear_irq();
   const size_t from = b.memories.commands.size();
   if (!env.start_run()) return b.fail("the model refuses the cpu run");
@@ -532,18 +536,21 @@ void refusals(Bench &b) {
     return b.fail("cpu run did not start");
   b.check(env.model.commit(), "the model refuses the commit");
   MbistModel preview = b.model.mbist;
-  const MbistModel::Session expected = preview.run(s);
+  const MbistModel::Session expected = preview.run(long_run);
   b.request_challenge(kLevelLbist);
-  b.run(100);
-  b.check_status("challenge while the cpu owns the resource", mask);
+  b.run(kCrossing);
+  b.check(b.memories.commands.size() < from + expected.commands.size(), "cpu run ended before the challenge arrived");
   if (!b.run_until([&] { return b.memories.commands.size() >= from + expected.commands.size() && b.pins.mission(); },
                    run_budget(b, expected)))
     b.fail("cpu run did not finish");
-  b.model.mbist.run(s);
+  b.model.mbist.run(long_run);
   b.run(200);
   env.model.reached_mission();
   b.model.mbist_finished();
+  b.read_status();
+  b.check_status("challenge while the cpu owns the resource", mask);
   env.clear_irq();
+  write_cpu_settings(env, s);
 
   // the tap owns the resource: a cpu run is refused with the error interrupt
   if (!b.authenticate(kLevelLbist)) return;
@@ -553,6 +560,8 @@ void refusals(Bench &b) {
   if (!b.run_until([&] { return b.memories.commands.size() > tap_from; }, b.config.grant_to_open_limit() + 4000))
     return b.fail("tap run did not start");
   b.check(!env.start_run(), "the model accepts the cpu run");
+  // only a refusal for a run of the cpu still in progress is read back at the next access
+  b.run(50);
   const uint32_t irq = env.access(false, kApbIrqStatus).rdata;
   b.check(irq & (1u << kIrqError), "no error interrupt for the run refused while the tap owns");
   env.model.irq_status = irq;
