@@ -610,9 +610,11 @@ void challenge_in_run(Bench &b) {
   b.model.challenge(kLevelLbist);
   if (!b.run_until([&] { return b.pins.mission(); }, run_budget(b, full)))
     return b.fail("no mission after the challenge");
+  // the boundary pulse comes from a flop, so the first command of the next element still leaves
   const size_t seen = b.memories.commands.size() - from;
-  const auto end = std::find(full.element_ends.begin(), full.element_ends.end(), seen);
-  b.check(end != full.element_ends.end(), "run stopped after " + std::to_string(seen) + " commands, not at an element end");
+  const auto end = std::find(full.element_ends.begin(), full.element_ends.end(), seen - 1);
+  b.check(end != full.element_ends.end(),
+          "run stopped after " + std::to_string(seen) + " commands, not one past an element end");
   b.check(seen < full.commands.size(), "run did not stop early");
   const MbistModel::Session stopped = b.model.mbist.run(s, seen);
   compare_commands(b, from, stopped, "stopped run", seen);
