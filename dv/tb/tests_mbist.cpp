@@ -737,6 +737,8 @@ void apb_abort_phases(Bench &b) {
 void tap_phases(Bench &b, bool trst) {
   const std::string source = trst ? "trst_n" : "tap abort";
   if (!boot(b, kLcManufacturing)) return;
+  // the lead between elements is measured in the first element, as for the apb abort
+  uint64_t lead = trst ? 4 : 40;
   for (unsigned phase = 0; phase < kPhases; phase++) {
     const MbistSettings s = abort_settings(b);
     write_tap_settings(b, s);
@@ -747,19 +749,23 @@ void tap_phases(Bench &b, bool trst) {
     if (!b.authenticate(kLevelLbist)) return;
     b.model.opened(b.model.entry());
     uint64_t start = 0;
+    size_t reached = 0;
     if (!trst) {
       // the update waits in Exit1-DR, so the abort leaves with two tck cycles
       b.config_op(kCfgOpAbort, 0, 0, false);
-      if (!reach(b, aim, phase, 40)) return b.fail(std::string("run did not reach the ") + kPhaseNames[phase]);
+      if (!reach(b, aim, phase, lead)) return b.fail(std::string("run did not reach the ") + kPhaseNames[phase]);
+      reached = b.memories.commands.size();
       b.dr_update();
       start = b.last_update + kCrossing;
       b.model.abort();
     } else {
-      if (!reach(b, aim, phase, 4)) return b.fail(std::string("run did not reach the ") + kPhaseNames[phase]);
+      if (!reach(b, aim, phase, lead)) return b.fail(std::string("run did not reach the ") + kPhaseNames[phase]);
+      reached = b.memories.commands.size();
       start = b.cycle + 3;
       b.trst();
     }
     after_abort(b, aim, s, start, phase, source);
+    if (phase == kFirstElement) lead = b.memories.commands.size() - reached;
     b.read_status();
     b.check_status("after the " + source + " in the " + kPhaseNames[phase]);
   }
