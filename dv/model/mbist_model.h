@@ -266,8 +266,8 @@ class MbistModel {
   void clear_faults(unsigned memory) { srams_.at(memory).clear_faults(); }
 
   // A session from commit to the end of the run. limit stops it after that many
-  // operation commands, as an abort does: uncommitted repairs are reverted and done
-  // stays clear. boundary stops it at the end of the element that holds command limit.
+  // operation commands, as an abort or an element boundary does: uncommitted repairs
+  // are reverted and done stays clear.
   struct Session {
     std::vector<MbistCommand> commands;
     // command index at which each element ends, counted after its last command
