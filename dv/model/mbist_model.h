@@ -266,8 +266,8 @@ class MbistModel {
   void clear_faults(unsigned memory) { srams_.at(memory).clear_faults(); }
 
   // A session from commit to the end of the run. limit stops it after that many
-  // operation commands, as an abort does: uncommitted repairs are reverted and done
-  // stays clear. boundary stops it at the end of the element that holds command limit.
+  // operation commands, as an abort or an element boundary does: uncommitted repairs
+  // are reverted and done stays clear.
   struct Session {
     std::vector<MbistCommand> commands;
     // command index at which each element ends, counted after its last command
@@ -287,10 +287,13 @@ class MbistModel {
                               unsigned boot_slot) const;
 
  private:
+  // The test selects and the address range follow the memory mask for the whole
+  // session, while the engine takes the returns of the memories still in the loop only.
   struct Run {
     unsigned select = 0;
     unsigned kind = kRunPlain;
     unsigned round = 0;
+    unsigned loop = 0;
   };
   // one run of the algorithm over every background; false when the limit stopped it
   bool march(const MbistSettings &settings, const Run &run, Session &session, size_t limit,

@@ -525,7 +525,11 @@ void refusals(Bench &b) {
   mask.refusal = true;
   b.check_status("level 2 in the field", mask);
 
-  // the cpu owns the resource: a tap challenge is refused
+  // the cpu owns the resource: a tap challenge is refused. The run takes every
+  // background, so that it outlasts the challenge scan, and the status is read once
+  // the run has ended and the model has caught up with it.
+  const MbistSettings long_run = make_settings(kMarchCMinus, 0xF, memories);
+  write_cpu_settings(env, long_run);
   env.clear_irq();
   const size_t from = b.memories.commands.size();
   if (!env.start_run()) return b.fail("the model refuses the cpu run");
@@ -533,18 +537,21 @@ void refusals(Bench &b) {
     return b.fail("cpu run did not start");
   b.check(env.model.commit(), "the model refuses the commit");
   MbistModel preview = b.model.mbist;
-  const MbistModel::Session expected = preview.run(s);
+  const MbistModel::Session expected = preview.run(long_run);
   b.request_challenge(kLevelLbist);
-  b.run(100);
-  b.check_status("challenge while the cpu owns the resource", mask);
+  b.run(kCrossing);
+  b.check(b.memories.commands.size() < from + expected.commands.size(), "cpu run ended before the challenge arrived");
   if (!b.run_until([&] { return b.memories.commands.size() >= from + expected.commands.size() && b.pins.mission(); },
                    run_budget(b, expected)))
     b.fail("cpu run did not finish");
-  b.model.mbist.run(s);
+  b.model.mbist.run(long_run);
   b.run(200);
   env.model.reached_mission();
   b.model.mbist_finished();
+  b.read_status();
+  b.check_status("challenge while the cpu owns the resource", mask);
   env.clear_irq();
+  write_cpu_settings(env, s);
 
   // the tap owns the resource: a cpu run is refused with the error interrupt
   if (!b.authenticate(kLevelLbist)) return;
@@ -554,6 +561,8 @@ void refusals(Bench &b) {
   if (!b.run_until([&] { return b.memories.commands.size() > tap_from; }, b.config.grant_to_open_limit() + 4000))
     return b.fail("tap run did not start");
   b.check(!env.start_run(), "the model accepts the cpu run");
+  // only a refusal for a run of the cpu still in progress is read back at the next access
+  b.run(50);
   const uint32_t irq = env.access(false, kApbIrqStatus).rdata;
   b.check(irq & (1u << kIrqError), "no error interrupt for the run refused while the tap owns");
   env.model.irq_status = irq;
@@ -602,9 +611,11 @@ void challenge_in_run(Bench &b) {
   b.model.challenge(kLevelLbist);
   if (!b.run_until([&] { return b.pins.mission(); }, run_budget(b, full)))
     return b.fail("no mission after the challenge");
+  // the boundary pulse comes from a flop, so the first command of the next element still leaves
   const size_t seen = b.memories.commands.size() - from;
-  const auto end = std::find(full.element_ends.begin(), full.element_ends.end(), seen);
-  b.check(end != full.element_ends.end(), "run stopped after " + std::to_string(seen) + " commands, not at an element end");
+  const auto end = std::find(full.element_ends.begin(), full.element_ends.end(), seen - 1);
+  b.check(end != full.element_ends.end(),
+          "run stopped after " + std::to_string(seen) + " commands, not one past an element end");
   b.check(seen < full.commands.size(), "run did not stop early");
   const MbistModel::Session stopped = b.model.mbist.run(s, seen);
   compare_commands(b, from, stopped, "stopped run", seen);
@@ -692,6 +703,9 @@ MbistSettings abort_settings(Bench &b) {
 void apb_abort_phases(Bench &b) {
   ApbEnv env(b);
   if (!env.boot(kLcManufacturing)) return;
+  // The abort between elements is aimed by the commands that still left after the
+  // count was reached in the first element, where one command leaves per cycle.
+  uint64_t lead = 2;
   for (unsigned phase = 0; phase < kPhases; phase++) {
     const MbistSettings s = abort_settings(b);
     write_cpu_settings(env, s);
@@ -701,11 +715,17 @@ void apb_abort_phases(Bench &b) {
     MbistModel preview = b.model.mbist;
     aim.full = preview.run(s);
     if (!env.start_run()) return b.fail("the model refuses the run");
-    if (!reach(b, aim, phase, 2)) return b.fail(std::string("run did not reach the ") + kPhaseNames[phase]);
+    if (!reach(b, aim, phase, lead)) return b.fail(std::string("run did not reach the ") + kPhaseNames[phase]);
+    const size_t reached = b.memories.commands.size();
     if (phase != kEntryFlush) env.model.commit();
     const ApbMaster::Transfer t = env.access(true, kApbCommand, kCommandAbort);
     env.model.abort();
     after_abort(b, aim, s, t.setup, phase, "apb abort");
+    const size_t seen = b.memories.commands.size() - aim.from;
+    if (phase == kFirstElement) lead = b.memories.commands.size() - reached;
+    if (phase == kBetweenElements)
+      b.check(std::find(aim.full.element_ends.begin(), aim.full.element_ends.end(), seen) != aim.full.element_ends.end(),
+              "apb abort between elements stopped the run after " + std::to_string(seen) + " commands");
     env.model.raise(kIrqAbortDone);
     b.run(40);
     env.model.irq_status = env.access(false, kApbIrqStatus).rdata;
@@ -718,6 +738,8 @@ void apb_abort_phases(Bench &b) {
 void tap_phases(Bench &b, bool trst) {
   const std::string source = trst ? "trst_n" : "tap abort";
   if (!boot(b, kLcManufacturing)) return;
+  // the lead between elements is measured in the first element, as for the apb abort
+  uint64_t lead = trst ? 4 : 40;
   for (unsigned phase = 0; phase < kPhases; phase++) {
     const MbistSettings s = abort_settings(b);
     write_tap_settings(b, s);
@@ -728,19 +750,23 @@ void tap_phases(Bench &b, bool trst) {
     if (!b.authenticate(kLevelLbist)) return;
     b.model.opened(b.model.entry());
     uint64_t start = 0;
+    size_t reached = 0;
     if (!trst) {
       // the update waits in Exit1-DR, so the abort leaves with two tck cycles
       b.config_op(kCfgOpAbort, 0, 0, false);
-      if (!reach(b, aim, phase, 40)) return b.fail(std::string("run did not reach the ") + kPhaseNames[phase]);
+      if (!reach(b, aim, phase, lead)) return b.fail(std::string("run did not reach the ") + kPhaseNames[phase]);
+      reached = b.memories.commands.size();
       b.dr_update();
       start = b.last_update + kCrossing;
       b.model.abort();
     } else {
-      if (!reach(b, aim, phase, 4)) return b.fail(std::string("run did not reach the ") + kPhaseNames[phase]);
+      if (!reach(b, aim, phase, lead)) return b.fail(std::string("run did not reach the ") + kPhaseNames[phase]);
+      reached = b.memories.commands.size();
       start = b.cycle + 3;
       b.trst();
     }
     after_abort(b, aim, s, start, phase, source);
+    if (phase == kFirstElement) lead = b.memories.commands.size() - reached;
     b.read_status();
     b.check_status("after the " + source + " in the " + kPhaseNames[phase]);
   }
