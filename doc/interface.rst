@@ -1286,7 +1286,7 @@ registers return zero without an error.
 
 ID holds the part name "BFS" in ASCII in bits 31:8 and the release in bits
 7:0, the major number in bits 7:4 and the minor number in bits 3:0, so
-release 1.0 reads 0x4246_5310.
+release 1.1 reads 0x4246_5311.
 
 .. list-table::
    :header-rows: 1
@@ -1298,7 +1298,7 @@ release 1.0 reads 0x4246_5310.
    * - 0x000
      - ID
      - RO
-     - 0x4246_5310
+     - 0x4246_5311
    * - 0x004
      - STATUS_LO
      - RO

@@ -1742,7 +1742,7 @@ OTP responses still due when ``rst_n`` falls are dropped.
        (its ``select`` and ``op`` fields among them), ``tdo_oe``
    * - function
      - at the end of the run
-     - the read started in reset returns 0x4246_5310, as does the later
+     - the read started in reset returns 0x4246_5311, as does the later
        read of ID, both without ``pslverr``, the unmapped read returns zero
        with ``pslverr``, and the TAP reads IDCODE 0x1BF5_1001
 

@@ -16,7 +16,7 @@
 #define BFS_BANK_OFFSET        0x400u
 
 /* ID, "BFS" in ASCII followed by the release number, major and minor (1.0) */
-#define BFS_ID_VALUE           0x42465310u
+#define BFS_ID_VALUE           0x42465311u
 
 /* COMMAND, write only */
 #define BFS_COMMAND_RUN         (1u << 0)
