@@ -403,3 +403,20 @@ its units were built and tested.
        session with the program bit uses another slot. The key store
        follows the program reports, so the slot state is what a boot reads.
      - ``unit-repair`` (aborts at seven points of the word programs)
+   * - The last test select of a run is still on ``mbist_cmd`` in the cycle
+       after the run ends, because the engine decides each select a cycle
+       before it leaves its register, so a select can be high while the
+       sequencer's run is already low.
+     - low
+     - None in the RTL: the core is still quiesced and held in that cycle.
+       The specification states the cycle, and the proof of the select
+       rule looks one cycle back.
+     - ``formal-select``, assertion ``select_in_mbist_a``
+   * - A memory that has left the repair loop still receives the reads of
+       later analysis and verify runs, whose fails would change its analysis
+       table.
+     - low
+     - The test selects and the address range stay those of the memory
+       mask for the whole run, the engine ignores the returns of memories
+       outside the loop, and the next load discards their table changes.
+     - ``mbist_repair``, ``unit-mbist``
