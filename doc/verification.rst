@@ -2502,9 +2502,14 @@ clean-clone runs above would have taken about 128 to 149 CPU-minutes. The
 whole command was not run again, so these are estimates from the targets. The
 run under the second simulator was the longest single job, so the
 wall-clock time falls as well. At the upper end of that range little is left
-below 150 CPU-minutes for a new block, and the next largest shares are the
-builds of the five top-level models and the runs of ``top-default`` and
-``top-records``.
+below 150 CPU-minutes for a new block. Other targets measured the same way
+show where the rest goes: the 183 tests of ``--test-all`` on the default
+model took 609 CPU seconds, the default model's build with an empty
+compiler cache about 290, all 36 unit models with their vectors 1,381 (802
+again with the vectors in place and an empty cache), the record check of
+``top-records`` 60, ``formal-arbiter`` and ``formal-solver`` together 114,
+``formal-keystream`` 56 and ``lint`` about 30. The builds of the top-level
+models and the default point's run are therefore the next largest shares.
 
 Second simulator
 ~~~~~~~~~~~~~~~~
