@@ -122,6 +122,208 @@ The checkers below run in every cycle of every test.
        and the transient bits (``boot_busy``, ``transition_busy``, bank
        locks) are not compared
 
+Testbench memories
+------------------
+
+``tb_memories`` places ``NUM_MEMS`` collars beside their SRAM models and
+``MBIST_BUS_STAGES`` bus stages in each direction, wired as an integrator
+would wire them. The shape of each memory is a parameter of the testbench
+(``MEM_WIDTH`` and ``MEM_COL_MUX`` per memory), and its depth is
+``2^MEM_ADDR_BITS[m]``. At the default point memory 0 is 4,096 x 32 at
+``COL_MUX`` 8, memory 1 1,024 x 64 at 4, memory 2 256 x 16 at 4 and memory 3
+2,048 x 8 at 8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - description
+   * - ``mbist_cmd``, ``mbist_ret``, ``mbist_chain_ret``
+     - the bus of ``bfs_top``
+   * - ``func_mem[3]``, ``func_en``, ``func_write``, ``func_addr[16]``,
+       ``func_wdata[64]``, ``func_rdata[64]``
+     - functional port shared by every memory. ``func_mem`` selects the
+       memory, and ``func_rdata`` shows the memory read last, one cycle
+       after the read, until the next read
+   * - ``fault_mem[3]``, ``fault_write``, ``fault_clear``,
+       ``fault_index[3]``, ``fault``
+     - fault programming of memory ``fault_mem``. ``fault_write`` writes
+       entry ``fault_index`` and ``fault_clear`` clears every entry, both at
+       the clock edge
+   * - ``repair_view``
+     - every memory's live repair register, 8 x 2 entries of 16 bits, zero
+       beyond ``NUM_MEMS`` and ``SPARE_ROWS``
+   * - ``read_before_write``
+     - count of reads issued to a memory while its test select is high at
+       an address that the current test select period has not yet written.
+       It must stay zero, and the assertion ``no_read_before_write_a`` fires
+       on each such read
+
+The SRAM model ``bfs_sram_model`` has one port with a read latency of one
+cycle. Its read data changes at the clock edge that ends a read and holds
+until the next read. It holds ``SPARE_ROWS`` spare rows, up to 8 faults
+(``MAX_FAULTS``), and every cell is 0 at time zero. A cell is named by a
+spare flag, a row (or spare index when the flag is set), a word column and a
+bit. Word address ``a`` lies in row ``a / COL_MUX`` and word column
+``a mod COL_MUX``.
+
+An access of address ``a`` is carried out in this order:
+
+#. The first address fault whose ``address`` equals ``a`` makes the access
+   use address ``target`` instead, so the cells of ``a`` are never reached.
+#. If repair entry ``k`` (lowest first) is valid, not retired and holds the
+   row of the address, the access uses spare row ``k`` in the same word
+   column. Otherwise it uses the normal row.
+#. A read returns the stored value of each cell, except that a cell with a
+   stuck fault returns the fault's value (the lowest fault index wins).
+#. A write of word ``W`` treats each bit with old stored value ``o`` and new
+   value ``n = W[b]`` as follows. A stuck cell keeps ``o``. A transition
+   cell with value 1 (the rise fails) keeps 0 when ``o`` = 0 and ``n`` = 1,
+   and with value 0 (the fall fails) keeps 1 when ``o`` = 1 and ``n`` = 0.
+   Every other cell stores ``n``.
+#. Then every coupling fault, in fault index order, whose aggressor is a
+   cell of this write and whose stored value the write changed in the
+   fault's direction (``rising`` = 1 means from 0 to 1) acts on its victim.
+   The change is judged from the write alone, before any coupling fault
+   acts. An inversion fault inverts the victim's stored value and an
+   idempotent fault sets it to the fault's value. The victim may lie in the
+   written word.
+
+A fault written in the cycle of an access takes effect from the next
+access. The fault entry ``tb_mem_pkg::sram_fault_t`` is packed in the order
+below, first field highest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - meaning
+   * - ``kind``
+     - 3
+     - 0 none, 1 stuck, 2 transition, 3 inversion coupling, 4 idempotent
+       coupling, 5 address
+   * - ``spare``, ``row``, ``column``, ``bit_index``
+     - 1, 14, 3, 6
+     - victim cell, ``row`` holding the spare index when ``spare`` is set
+   * - ``value``
+     - 1
+     - stuck value, failing transition (1 for the rise) or forced value
+   * - ``aggressor_spare``, ``aggressor_row``, ``aggressor_column``,
+       ``aggressor_bit``
+     - 1, 14, 3, 6
+     - aggressor cell of a coupling fault
+   * - ``rising``
+     - 1
+     - direction of the aggressor change
+   * - ``address``, ``target``
+     - 16, 16
+     - address fault
+
+``unit-collar`` runs ``tb_memories`` at two points against a C++ reference
+of the collar and of the SRAM faults, both written from the specification.
+The reference computes every background bit from the physical row and
+column. In every cycle the harness compares the fail, lowest bit and
+``multi`` of each memory with the read issued ``mbist_fail_latency`` cycles
+earlier, ``repair_view`` with the reference's live registers, and
+``mbist_chain_ret`` with the bit shifted out ``2 x MBIST_BUS_STAGES`` cycles
+earlier. The status fields are compared in every cycle that follows
+``mbist_settle_latency`` cycles without a step or an analysis or verify
+read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - ``SPARE_ROWS``
+     - ``MBIST_BUS_STAGES``
+     - memories (words x bits, ``COL_MUX``)
+   * - ``wide``
+     - 2
+     - 0
+     - 256 x 8 at 4, 512 x 64 at 8, 256 x 64 at 4, 128 x 8 at 8
+   * - ``staged``
+     - 1
+     - 2
+     - 256 x 8 at 8, 64 x 64 at 4
+
+Its tests cover every background and polarity, addresses at and above
+``DEPTH``, each fault class under March C-, the analysis rules (a new entry
+covering its row, a failing committed entry retired and its row moved to a
+free spare, no free spare, a verify fail, two fails of one row in
+consecutive cycles), the four steps, a step that meets updates in flight,
+chain capture, shift and update, mission multiplexing with select low,
+reset in mid-run, and random traffic with faults, steps and chain strobes.
+
+``unit-mbist`` runs the engine at six points. At the three stand-in points
+the harness answers ``cmd_o`` with behavioural collars of its own, written
+from the redundancy analysis rules, whose fails arrive exactly
+``mbist_fail_latency`` cycles and whose status fields exactly
+``mbist_settle_latency`` cycles after the command, so an engine that reads
+either one cycle early misattributes a fail or decides on a stale status.
+At the other three points
+``tb_memories`` answers with the collars, SRAM models and bus stages. The
+expected bus order, element pacing and fail log come from a reference of
+the march order in the harness, written from the specification, that lists
+every operation of a run and attributes each stuck cell's fails by read and
+then by memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - ``NUM_MEMS``
+     - ``MBIST_BUS_STAGES``
+     - ``MEM_ADDR_BITS``
+     - memory side
+   * - ``4_0_stand``
+     - 4
+     - 0
+     - 12, 10, 8, 11
+     - stand-in
+   * - ``4_2_stand``
+     - 4
+     - 2
+     - 12, 6, 9, 7
+     - stand-in
+   * - ``1_1_stand``
+     - 1
+     - 1
+     - 9
+     - stand-in
+   * - ``4_1_real``
+     - 4
+     - 1
+     - 12, 10, 8, 11
+     - testbench memories
+   * - ``4_2_real``
+     - 4
+     - 2
+     - 12, 6, 9, 7
+     - testbench memories
+   * - ``1_1_real``
+     - 1
+     - 1
+     - 9
+     - testbench memories
+
+Memories 0 to 3 are 32, 64, 16 and 8 bits wide at ``COL_MUX`` 8, 4, 4 and
+8, and every point has two spare rows. The tests run each built-in
+algorithm, every background alone and together, a programmed table of eight
+elements with a six-operation element and a single down element, each
+memory alone under up and down elements, a full fail log with two memories
+failing in one cycle, the March C- run time over 4,096 words (at most
+``10 x 4,096 + 64`` cycles from the first command to ``done_o``, measured
+40,968 to 40,972), the repair outcomes pass, repaired, fail and repaired
+after a failed verify run, a retry limit reached for want of spares, a stop
+in a plain run and in a verify run, a reset in mid-run with a session
+started in the first cycle after it, the program request and its boundary,
+and a refused table. Three cases need faults that the SRAM model lacks and
+run at the stand-in points only: a saturated fail count (every word
+failing, which also needs the four-memory points), a verify fail in every
+round up to ``SPARE_ROWS + 1`` rounds, and an unrepairable status raised by
+the last read of a run.
+
 Build points
 ------------
 
@@ -1081,6 +1283,305 @@ in ``top-default``, and the two idle-limit tests in ``top-idle``.
    * - ``idle_expiry_meets_apply``, ``idle_expiry_meets_challenge``
      - an apply or a challenge at the idle limit (``top-idle``)
 
+Memory BIST
+~~~~~~~~~~~
+
+The memory BIST model (``dv/model/mbist_model.h``) holds a copy of every
+testbench SRAM with its spare rows and faults, applied by the access rules
+of the testbench memories above, and the live repair register and analysis
+table of every collar. A session runs the algorithm of the committed
+settings once for each background in code order, element by element over
+the range of the largest selected memory, and skips an address at or above
+the depth of a smaller memory. Each read is compared with the background of
+the command's address, and a fail adds to the saturating count, enters the
+log while it holds fewer than 8 entries (memory order within one read) and,
+in an analysis or verify run, updates the table. With repair enabled the
+model loads the selected memories and runs rounds of an analysis run and a
+verify run of the memories still in the loop, with the outcomes, commits,
+reverts and dirty flag of the repair loop. A session can be stopped after a
+given number of commands, as an abort stops it, and then reverts every
+memory still in the loop. The model also writes and reads the repair
+record of the OTP slots. Its expected fail logs come from its own
+simulation of the same faulty memories, including the mission data written
+before entry. ``make unit-mbist-model`` checks the model alone on hand-worked
+cases: the backgrounds, each fault class under MATS+ and March C-, the log
+order over two memories, the saturating count, a memory smaller than the
+range, a repair in round 0, a faulty spare replaced in round 1, an
+unrepairable memory beside a repaired one, an abort in the verify run, the
+commit check of the programmed table and the record bytes. ``make
+unit-mbist-memories`` drives ``tb_memories`` at the default shapes with the
+model's commands of plain runs (fault-free, stuck-at and transition,
+coupling, address decoder, two memories at once) and compares the fail,
+lowest failing bit and multi return of every memory after
+``mbist_fail_latency`` with the model's compare of the same read.
+
+Two checkers run in every cycle of every test. The memory test bus checker
+reads ``mbist_cmd`` at the block, keeps every command with an operation and
+every repair step with its cycle, and fails when a test select is high
+while the core is not held (``quiesce_req`` and ``core_scan_enable`` high,
+``core_clock_enable`` zero) or when ``mbist_cmd`` is not zero in reset. The
+read-before-write checker fails when ``read_before_write`` leaves zero.
+
+A session is checked against the model command by command: select, operation,
+address, background, invert and run kind in order, no idle cycle inside an
+element and at most 2 between two elements of one run. After the run the
+result, outcome, fail count and fail log words are read over APB (CPU
+sessions) or CONFIG (TAP sessions), the dirty and repair fault bits of
+REPAIR_STATUS, the status word and every live repair register through
+``repair_view`` (the row of a retired entry is not compared). CPU sessions
+select the two or three smallest memories of the point unless a test says
+otherwise, so that the default point stays short.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and check
+   * - ``mbist_algorithms``
+     - MATS+, March C-, March SS and a programmed table of five elements,
+       each with all four backgrounds, on fault-free memories by CPU runs:
+       every memory passes, and mission reads after the runs return the
+       model's data
+   * - ``mbist_march_c_budget``
+     - March C- with the solid background over every memory, so over
+       4,096 words at the default point: the cycles from the first command
+       to the return of the last read are printed as ``march-c-cycles`` and
+       must not exceed ``10 x 4,096 + 64``
+   * - ``mbist_fault_classes``
+     - stuck-at 0 and 1, rising and falling transition, inversion and
+       idempotent coupling (also within one word) and an address decoder
+       fault, each alone in one memory under March C- with two
+       backgrounds, then four mixed faults in each of three memories at
+       once, then six faulty words in each memory at the same addresses, so
+       one read fills several entries and the log fills: log, count and
+       outcomes equal the model's
+   * - ``mbist_repair``
+     - repair enabled: one faulty row in each of two memories is repaired
+       in round 0 and sets the dirty flag, a second session passes on the
+       spares, a faulty spare in use is retired in a later round, and more
+       faulty rows than spares leave one memory failed and reverted beside a
+       repaired one
+   * - ``mbist_mission_data``
+     - random mission data written through the functional port before
+       entry, then a programmed table that writes downwards first and March
+       SS: ``read_before_write`` stays zero and mission reads afterwards
+       return the model's data
+   * - ``mbist_table_refused``
+     - a programmed table whose element 0 reads: the CPU commit is refused
+       with the error interrupt and ``mbist_config_error``, no command is
+       issued, and a TAP grant with the same table ends in mission with
+       ``REFUSE_NOT_ALLOWED``; an apply of a good table then runs and clears
+       the error
+   * - ``mbist_tap_session``
+     - challenge and response of level 1 in the field state with MBIST in
+       the TAP bank, repair enabled, two faults, then an apply of new
+       settings under the same grant: results read over CONFIG
+   * - ``mbist_refusals``
+     - level 2 refused in the field state, a TAP challenge refused with
+       ``REFUSE_OWNED`` during a CPU run, a CPU run refused with the error
+       interrupt during a TAP run, a challenge refused while the TAP is
+       locked after three failures, and a CPU run that passes while the TAP
+       is locked
+   * - ``mbist_challenge_in_run``
+     - a challenge whose update lands in the middle of element 2 of a TAP
+       run: the run ends exactly at an element end, no later command is
+       issued, the block returns to mission and the nonce is drawn
+   * - ``mbist_apb_abort_phases``, ``mbist_tap_abort_phases``,
+       ``mbist_trst_phases``
+     - an APB abort of a CPU run, and a CONFIG abort or ``trst_n`` of a TAP
+       run, in the entry flush, the first element, the middle of element 2,
+       at the end of element 1 and in the exit flush, with a faulty row and
+       repair enabled: mission within ``MAX_CHAIN_LEN + FLUSH_VERIFY + 32``
+       cycles of the abort reaching the block, every test select low, the
+       commands before the abort as the model's, and the repair registers
+       reverted (kept after a finished run). Whether the abort landed on the
+       element end is printed
+   * - ``mbist_idle_expiry``
+     - at the idle point, a TAP run longer than the idle limit without a
+       command: the expiry ends the run within the abort bound of its last
+       command, with the repair state of the model
+   * - ``mbist_rst_mid_run``
+     - a repair, then ``rst_n`` alone in the middle of element 2 of a
+       repair run: every test select and repair register is cleared in
+       reset, and a memory write and read and an APB read issued in the
+       first cycle after the release complete; after boot a new run passes
+   * - ``mbist_boot_repair``
+     - a sealed record in slot 1 and a torn slot 2: the boot loads the
+       record into every repair register, REPAIR_STATUS shows the slot
+       states and slot 1, and a repair run passes on the loaded spares
+   * - ``mbist_sweep``
+     - the small, mid and large points: three faults near the top, in the
+       middle and in row 0 of every memory, March C- with two backgrounds
+       over every memory, MATS+ with repair, and March SS without the
+       largest memory, so that every smaller memory is skipped above its
+       depth under up and down elements
+
+The memory sets of the build points are below. ``mbist_sweep``,
+``mbist_apb_abort_phases`` and ``mbist_algorithms`` join the sweep set, and
+``mbist_idle_expiry`` runs at the idle point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - ``NUM_MEMS``
+     - ``SPARE_ROWS``
+     - ``MBIST_BUS_STAGES``
+     - memories (words x bits, ``COL_MUX``)
+   * - default
+     - 4
+     - 2
+     - 1
+     - 4,096 x 32, 8; 1,024 x 64, 4; 256 x 16, 4; 2,048 x 8, 8
+   * - small
+     - 1
+     - 1
+     - 0
+     - 256 x 16, 4
+   * - mid
+     - 3
+     - 1
+     - 1
+     - 512 x 8, 8; 64 x 32, 4; 128 x 64, 4
+   * - large
+     - 8
+     - 2
+     - 2
+     - 1,024 x 8, 4; 64 x 16, 8; 128 x 32, 4; 256 x 64, 8; 512 x 8, 4;
+       64 x 16, 8; 256 x 32, 4; 128 x 64, 8
+   * - idle
+     - 2
+     - 2
+     - 1
+     - 1,024 x 16, 8; 256 x 8, 4
+
+Memory repair
+~~~~~~~~~~~~~
+
+The repair tests check the repair loop, the boot load of the OTP repair
+slots and the programming of a record through the ports of the block, the
+testbench memories and the OTP model. The memory BIST model
+(``dv/model/mbist_model.h``) runs every session in step with the design,
+with the same faults, and gives the expected outcomes, fail count, fail log
+and repair registers, which the test reads over APB and from the
+``repair_view`` port after the session. The test also states the repair
+registers it expects for each case, so a fault shared by the model and the
+design still fails it. As in the memory BIST tests, the row of a retired
+entry is not compared, because the interface specification does not say
+which row a retired entry keeps in the live register or the record.
+
+Expected slot images and records come from ``dv/tb/repair_vectors.py``,
+which the ``vectors`` rule runs at test time for RS_T 2, 3, 4 and 8 and for
+every shape from one to eight memories of one or two spare rows. It encodes
+each entry set with reedsolo's ``RSCodec(2T, fcr=1, prim=0x11d,
+generator=2)``, compares the parity with galois's ``ReedSolomon(255, 255 -
+2T)``, and writes sealed, blank and torn slots, seals with one to nine bits
+clear, records with one to RS_T byte errors that both decoders correct, and
+records with RS_T + 1 and 2 x RS_T + 2 errors that both refuse. A
+programmed slot must equal its reedsolo image word for word, the seal
+included.
+
+A bad row is a cell of word column 0, bit 0, stuck at one, found by the
+``r0`` of MATS+ on the solid background. The bad rows lie below row 8, so
+they exist in every memory of every point. Sessions are CPU runs unless the
+table says otherwise, and single-memory sessions use the smallest memory of
+the point. The test fails unless each CPU run ends with the done interrupt,
+or with the abort-done interrupt alone after an abort.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and check
+   * - ``repair_one_row_each``
+     - one bad row in every memory: each memory repaired with spare 0,
+       ``repair_dirty`` set, then a run without repair passes with no fail
+   * - ``repair_spare_retired``
+     - a bad row and a bad spare 0: spare 0 retired in the verify run, the
+       row moves to spare 1 in the second round, and a run without repair
+       passes
+   * - ``repair_committed_spare_fails``
+     - a committed spare that fails in a second session is retired and its
+       row moves to spare 1
+   * - ``repair_both_spares_bad``
+     - both spares bad, in a memory with a committed repair of another row
+       and in one without a repair: both unrepairable, the first keeps its
+       old repair and the second stays unrepaired
+   * - ``repair_rows_beyond_spares``
+     - ``SPARE_ROWS + 1`` bad rows: unrepairable and no register changed
+   * - ``repair_one_unrepairable``
+     - memory 1 unrepairable beside one bad row in every other memory, then
+       the record of the others is programmed
+   * - ``repair_hard_tap``
+     - a TAP grant of level 1 in the field state repairs and programs: the
+       slot equals the reedsolo record, the other slots stay blank, no word
+       outside 0x40 to 0x7F changes and no other word is programmed in the
+       session. After ``rst_n`` the boot loads slot 0 and a run without
+       repair passes
+   * - ``repair_hard_record_full``
+     - as above with two bad rows in each of eight memories, so all 16
+       entries of the record are valid (``top-large``)
+   * - ``repair_boot_slots``
+     - boots with blank, sealed and torn slots, holes below a sealed slot,
+       seals with up to 8 bits clear (sealed) and 9 bits clear (torn), every
+       torn image of the generator, records with 1 to RS_T byte errors, and
+       an uncorrectable highest slot that falls back to the next with
+       ``repair_fault``, ``alarm``, FAULT bit 5 and the TAP still issuing a
+       nonce
+   * - ``repair_four_slots``
+     - four sealed slots: the boot loads slot 3, and a new repair ends with
+       program status no slot, the flag still dirty and the OTP unchanged
+   * - ``repair_dirty_after_abort``
+     - an APB abort after the first record word leaves slot 0 torn and the
+       flag dirty, a session with the program bit alone programs slot 1, and
+       the boot loads slot 1
+   * - ``repair_dirty_without_program``
+     - a repair without the program bit issues no program, a later session
+       with the program bit alone programs it, and a third finds nothing to
+       program
+   * - ``repair_nothing_to_program``
+     - a session with repair and program on fault-free memories issues no
+       program and ends with status nothing to program
+   * - ``repair_torn_points``
+     - aborts after the first, the middle and the last record word leave
+       slots 0 to 2 torn, each with exactly that many programs, the next
+       session seals slot 3, and the boot loads slot 3
+   * - ``repair_abort_chain_shift``
+     - APB aborts after 1, a quarter, half, three quarters and all but 4 of
+       the chain shifts of a program: status aborted, no program, repair
+       registers unchanged and a run without repair passes, then a last
+       session programs slot 0
+   * - ``repair_kept_across_sessions``
+     - after a committed repair, a CPU LBIST run, a compressed scan session
+       with an abort and an aborted MBIST run leave the repair registers
+       unchanged, and a run without repair passes
+   * - ``repair_refused_returned``
+     - a repair in the returned state ends with program status refused and
+       no program
+   * - ``repair_refused_after_advance``
+     - an APB advance to returned during a CPU run: the run repairs, the
+       program is refused, and no repair word is programmed
+   * - ``repair_program_time``
+     - the boot time with every slot blank, then the flow of
+       ``repair_hard_tap`` as a CPU run, printing the record program time
+       and the boot time with slot 0 sealed (``measure-repair-times``)
+
+The record program time runs from the first record program to the response
+of the seal's read-back, with the 32-cycle program latency of the OTP model,
+and must be at most 2,000 cycles. The boot time runs from the release of
+``rst_n`` to the first fall of ``quiesce_req``.
+
+``top-small`` (one memory, one spare, RS_T 2) runs the tests that need no
+second spare, ``top-mid`` (three memories, one spare, RS_T 3) runs
+``repair_one_row_each``, ``repair_one_unrepairable``, ``repair_hard_tap``
+and ``repair_boot_slots``, and ``top-large`` (eight memories, two spares,
+RS_T 8) runs ``repair_hard_record_full``, ``repair_hard_tap``,
+``repair_boot_slots``, ``repair_four_slots``, ``repair_torn_points`` and
+``repair_spare_retired``.
+
+A top-level test named in the README's known issues is left out of every
+run of the harness and reported as skipped.
+
 Stuck-at coverage
 ~~~~~~~~~~~~~~~~~
 
@@ -1585,6 +2086,27 @@ test that hits it.
      - ``bfs_keystore``
      - the key-store load completes with each effective lifecycle
      - ``unit-syndrome``
+   * - ``cp_boot_repair_loaded``
+     - ``bfs_repair_slots``
+     - the highest sealed slot decodes at boot
+     - ``unit-syndrome``
+   * - ``cp_boot_repair_fallback``
+     - ``bfs_repair_slots``
+     - a lower sealed slot is loaded after a higher one failed, with
+       ``repair_fault``
+     - ``unit-syndrome``
+   * - ``cp_boot_repair_none``
+     - ``bfs_repair_slots``
+     - no sealed slot decodes at boot
+     - ``unit-syndrome``
+   * - ``cp_slot_state_from_program``
+     - ``bfs_repair_slots``
+     - a program report after boot changes a slot state
+     - ``unit-syndrome``
+   * - ``cp_repair_request_refused``
+     - ``bfs_otp_ctrl``
+     - a repair request outside the repair area answered with an error
+     - ``unit-syndrome``
    * - ``cp_request_waits_for_engine``
      - ``bfs_cmac``
      - a CMAC engine request held while the engine serves the keystream,
@@ -1604,6 +2126,19 @@ test that hits it.
      - ``bfs_aes_arbiter``
      - the CMAC sequencer and the keystream ask for the engine in one cycle
      - ``unit-cmac``, ``unit-keystream``
+   * - ``cp_same_row_bypass``
+     - ``bfs_mbist_collar``
+     - a fail looks up its row while the allocate stage gives that row a
+       spare
+     - ``unit-collar``
+   * - ``cp_committed_retired``
+     - ``bfs_mbist_collar``
+     - an analysis fail on the row of a committed entry
+     - ``unit-collar``
+   * - ``cp_step_drops_update``
+     - ``bfs_mbist_collar``
+     - a step meets a table update in flight
+     - ``unit-collar``
    * - ``cp_four_reads_outstanding``
      - ``bfs_otp_ctrl``
      - four OTP reads outstanding
@@ -1758,6 +2293,14 @@ test that hits it.
      - ``bfs_apb_regs``
      - abort-done interrupt
      - ``apb_run_and_abort``
+   * - ``cp_repair_retry``
+     - ``bfs_mbist``
+     - a memory takes another repair round after a failed verify run
+     - ``unit-mbist`` (repair outcomes)
+   * - ``cp_abort_revert``
+     - ``bfs_mbist``
+     - a stop reverts memories still in the repair loop
+     - ``unit-mbist`` (stop during a verify run)
 
 The hits were read from coverage builds of ``unit-rsdec`` at ``RS_T`` 2, 4
 and 8, of ``unit-syndrome`` at ``RS_T`` 4 and of ``unit-cmac``. Every point
@@ -1888,6 +2431,33 @@ with cover counting on.
      - ``bfs_keystream``
      - all four blocks of the stream 0 FIFO are held
      - ``scramble_compressed``, ``keystream_underrun``
+
+The repair controller's points below were read from the coverage builds of
+``unit-repair`` at its three configurations, and each was hit at all three.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - module
+     - what it shows
+     - test that hits it
+   * - ``cp_abort_in_chain_read``
+     - ``bfs_repair_ctrl``
+     - abort while the chain is shifted out for a program
+     - ``unit-repair`` (abort at several points of the chain shift)
+   * - ``cp_abort_with_otp_outstanding``
+     - ``bfs_repair_ctrl``
+     - abort that waits for outstanding OTP responses
+     - ``unit-repair`` (abort at several points of the word programs)
+   * - ``cp_readback_mismatch``
+     - ``bfs_repair_ctrl``
+     - a record word or the seal read back differently
+     - ``unit-repair`` (read-back mismatch, seal read-back)
+   * - ``cp_record_sealed``
+     - ``bfs_repair_ctrl``
+     - a record programmed and sealed
+     - ``unit-repair`` (records of every vector)
 
 Formal proofs
 -------------
@@ -2029,12 +2599,17 @@ shared.
    * - every request reaches the OTP pins once and in its client's order,
        every answer goes to the client that asked in the next cycle with its
        data and error, a program is reported with its address when it
-       succeeds, and at most four requests are outstanding
+       succeeds, and at most four requests are outstanding. A repair request
+       outside the repair area never reaches the pins and is answered with
+       an error in its client's order, and a program inside it comes only
+       from the repair controller (``client3_window_a`` and
+       ``repair_area_programs_a`` in simulation)
      - ``bfs_otp_ctrl``
-     - three clients, OTP with free latency, backpressure and errors
+     - four clients, OTP with free latency, backpressure and errors, the
+       other clients never program the repair area
      - unbounded (k-induction, k = 8)
      - proved
-     - 6 s
+     - 3 s
 
 
 The abstract OTP of the proof echoes the address also for a program, so that
@@ -2189,6 +2764,52 @@ which closes the pins, is not cut. The time in the table is from one
 tasks took 37 seconds and 55 CPU seconds together. The target's wall-clock
 limit is ten minutes.
 
+Mutants
+-------
+
+``make mutants`` runs every row of the mutant table against its test. Each
+row is a deliberate test bug, one line of a unit changed on a copy of the
+committed design, and a row passes when its test fails, or when the proof
+named in its test column shows the mutated unit equivalent to the original.
+A build error or a time-out is a failure of the row. Unit tests with several
+build points build every point, except for the memory BIST and repair units,
+whose rows each run the one point named in their test column
+(``unit-mbist-4_2_stand`` for the engine, ``unit-collar-wide`` and
+``unit-collar-staged`` for the collar and the bus stage,
+``unit-repair-4_2_1_4``, ``unit-encoder-t4`` and ``unit-syndrome-t4`` for the
+key store's repair slot reader).
+
+The twelve rows of the memory BIST and repair units (45 to 56) were run
+with ``python3 dv/mutants/run.py --ids 45,...,56 --jobs 3`` on a shared
+8-core machine, after their unit models had been built once in the same
+build folder. Eleven were killed. Row 49, which holds ``boot_valid`` high in
+reset, survived ``unit-syndrome-t4``, because the test read the outcome
+only after each clock edge. The outcome count and the reset cases of the
+key store test (under Results) were added, and the row was then killed.
+A last run of the twelve rows with that test killed all twelve.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run of rows 45 to 56, three at a time
+     - killed
+     - seconds
+     - CPU seconds
+   * - first run
+     - 11
+     - 185
+     - 359
+   * - row 49 alone, with the new test
+     - 1
+     - 47
+     - 27
+   * - last run
+     - 12
+     - 153
+     - 271
+
+The other rows of the table were not run again for this.
+
 Results
 -------
 
@@ -2262,6 +2883,66 @@ syndromes as Omega / Lambda mod x^(2 x ``RS_T``), and solves the error values
 on ``2 x RS_T`` random positions from them. galois and reedsolo must both
 refuse each word, and the test fails unless such words are present and the
 decoder refuses every one.
+
+``unit-syndrome`` also boots the key store on images of the repair area. The
+vector generator applies the rules of the interface specification's "OTP
+repair slots" section to each image and lets galois decide each sealed
+record, and the test compares the slot states, the outcome pulse, the slot,
+the entries and ``repair_fault`` with them. Eleven directed images hold a
+blank area, one sealed slot, four sealed slots, a torn slot above two sealed
+ones, an uncorrectable highest slot above a sealed one, four uncorrectable
+slots, four kinds of torn slot (part of a record, a record without seal, a
+seal with 9 or more bits clear, and a seal of 23 bits alone), up to
+``RS_T`` errors in the data or parity bytes, seals with up to 8 bits clear
+and words after the record that are not zero. Thirty more draw the kind of
+each slot on the seed ``seed_repair``. Every image boots at read latency 8
+and 23 and with 30% backpressure, and one image in seven has an OTP error on
+one repair read, which must set the key-store error and leave the outcome
+as read. The models differ in memories and spare rows (3 x 1 at ``RS_T`` 2,
+4 x 2 at 3 and 4, 8 x 2 at 8), so an odd number of entries and all 16
+entries are loaded.
+
+The outcome pulses are also counted as the repair controller samples them,
+before each clock edge, from the first cycle after the reset on, and every
+boot must show exactly one. The key store is then reset with a blank area
+after 0, 1, 150 and 300 cycles of boot, the last two in the middle of the
+repair area read. No outcome may come before the load ends or in the first
+cycle after the second reset, and the boot that follows must end in one
+``boot_none``.
+
+The test then programs a blank area through the repair port of the OTP
+controller, word by word with read-back, and checks the slot states after
+each program report. A slot is torn while its record is written, sealed by
+its seal, torn with a seal of 23 bits and sealed at 24, and stays blank
+after a program that returned an error. Reads and programs outside the
+repair area, sent among reads inside it, must be answered in request order
+with an error, must not reach the OTP pins and must leave the lock word and
+``otp_error`` as they were. A second boot must then load the highest sealed
+slot.
+
+The decode time runs from the read of a record's first word to its verdict,
+as for the key records. The boot time runs from the release of ``rst_n`` to
+the outcome pulse, which comes with the end of the key-store load. Both are
+the worst over the images without backpressure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``RS_T``
+     - slot record decode, read latency 8 (23)
+     - boot to the repair outcome, read latency 8 (23)
+   * - 2
+     - 66 (103) cycles
+     - 368 (679) cycles
+   * - 3
+     - 73 (110) cycles
+     - 383 (691) cycles
+   * - 4
+     - 80 (117) cycles
+     - 394 (694) cycles
+   * - 8
+     - 109 (157) cycles
+     - 450 (769) cycles
 
 Synthesis
 ---------

@@ -228,7 +228,7 @@ module bfs_aes (
   logic [bfs_pkg::KEY_WIDTH+bfs_pkg::BLOCK_WIDTH-1:0] input_word;
   assign input_word = {key_i, block_i};
 
-  input_stable_a :
+  input_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     in_valid_i && !in_ready_o |=> in_valid_i && $stable(
       input_word
@@ -246,7 +246,7 @@ module bfs_aes (
 
   // the check looks back over one whole block, a 21-deep history in simulation only
   /* verilator lint_off TICKCOUNT */
-  result_accepted_a :
+  result_source_a :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid_o |-> $past(accept, LATENCY))
   else $error("aes result without a block accepted 21 cycles before");
   /* verilator lint_on TICKCOUNT */
@@ -256,7 +256,7 @@ module bfs_aes (
     in_ready_o |-> !busy_q || (mix_step && last_round))
   else $error("aes ready while a block is in flight");
 
-  cleared_after_block_a :
+  state_cleared_a :
   assert property (@(posedge clk) disable iff (!rst_n) !busy_q && !$past(
       accept
   ) |-> state_q == '0 && round_key_q == '0 && subword_q == '0)

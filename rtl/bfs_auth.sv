@@ -51,7 +51,6 @@ module bfs_auth #(
   localparam int unsigned SLOT_WIDTH = unsigned'($clog2(CFG.ATTEMPT_SLOTS + 1));
   localparam int unsigned SLOTS_PER_WORD = OTP_DATA_WIDTH / 2;
   localparam int unsigned SLOT_BIT_WIDTH = unsigned'($clog2(SLOTS_PER_WORD));
-  localparam int unsigned POWER_FAIL_WIDTH = 4;
   localparam int unsigned OWED_WIDTH = 3;
   localparam int unsigned OTP_PENDING_WIDTH = unsigned'($clog2(OTP_MAX_OUTSTANDING + 1));
   localparam logic [OTP_DATA_WIDTH-1:0] ATTEMPT_BIT = 32'h0000_0001;
@@ -130,7 +129,7 @@ module bfs_auth #(
   logic      [  OTP_PENDING_WIDTH-1:0] otp_pending_q;
   logic                                otp_fault_seen_q;
   logic                                otp_fault_q;
-  logic      [   POWER_FAIL_WIDTH-1:0] power_fails_q;
+  logic      [  POWER_FAILS_WIDTH-1:0] power_fails_q;
   logic                                lock_power_q;
   logic                                otp_issue;
   logic                                otp_last_response;
@@ -425,7 +424,7 @@ module bfs_auth #(
       if (power_fails_q != '1) begin
         power_fails_q <= power_fails_q + 1'b1;
       end
-      if (power_fails_q + 1'b1 >= POWER_FAIL_WIDTH'(CFG.POWER_FAIL_LIMIT)) begin
+      if (power_fails_q + 1'b1 >= POWER_FAILS_WIDTH'(CFG.POWER_FAIL_LIMIT)) begin
         lock_power_q <= 1'b1;
       end
     end
@@ -684,55 +683,67 @@ module bfs_auth #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    state_q == AUTH_VERDICT && compare_armed_q && difference_q == '0 |-> !nonce_passed_q)
   else $error("second pass on one nonce");
-  grant_programmed_a :
+
+  grant_pass_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    rsp_valid_o && rsp_o.result == AUTH_RESULT_GRANT |-> pass_q && pass_programmed_q)
   else $error("grant without a pass and a programmed pass bit");
+
   compare_cycles_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    state_q != AUTH_COMPARE ##1 state_q == AUTH_COMPARE
                    |-> state_q == AUTH_COMPARE [* COMPARE_CYCLES] ##1 state_q == AUTH_VERDICT)
   else $error("compare did not take exactly eight cycles");
+
   entropy_in_draw_a :
   assert property (@(posedge clk) disable iff (!rst_n) entropy_ready_o |-> state_q == AUTH_DRAW)
   else $error("entropy drawn outside a nonce draw");
+
   session_key_cleared_a :
   assert property (@(posedge clk) disable iff (!rst_n) grant_end |=> session_key_q == '0)
   else $error("session key kept after the grant ended");
+
   expected_cleared_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    state_q == AUTH_VERDICT |=> expected_q == '0 || $past(
       cmac_rsp_valid_i
   ))
   else $error("expected response kept after its verdict");
-  entropy_stable_a :
+
+  entropy_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    entropy_valid_i && !entropy_ready_o |=> entropy_valid_i && $stable(
       entropy_data_i
   ))
   else $error("entropy word changed before it was taken");
-  otp_request_stable_a :
+
+  otp_request_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    otp_req_valid_o && !otp_req_ready_i |=> otp_req_valid_o && $stable(
       otp_req_o
   ))
   else $error("otp request changed before it was accepted");
-  cmac_request_stable_a :
+
+  cmac_request_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    cmac_req_valid_o && !cmac_req_ready_i |=> cmac_req_valid_o && $stable(
       cmac_req_o
   ))
   else $error("cmac request changed before it was accepted");
-  otp_outstanding_a :
+
+  otp_outstanding_limit_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    otp_pending_q <= OTP_PENDING_WIDTH'(OTP_MAX_OUTSTANDING))
   else $error("more than four otp requests outstanding");
-  otp_response_owed_a :
+
+  otp_response_expected_a :
   assert property (@(posedge clk) disable iff (!rst_n) otp_rsp_valid_i |-> otp_pending_q != '0)
   else $error("otp response without a request");
-  cmac_response_owed_a :
+
+  cmac_response_expected_a :
   assert property (@(posedge clk) disable iff (!rst_n) cmac_rsp_valid_i |-> owed_q != '0)
   else $error("cmac response without a request");
+
   inputs_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({req_valid_i, entropy_valid_i}));
 
@@ -740,7 +751,7 @@ module bfs_auth #(
   cp_power_lock :
   cover property (@(posedge clk) disable iff (!rst_n)
       state_q == AUTH_VERDICT && !compare_pass && !lock_power_q &&
-      power_fails_q + 1'b1 >= POWER_FAIL_WIDTH'(CFG.POWER_FAIL_LIMIT));
+      power_fails_q + 1'b1 >= POWER_FAILS_WIDTH'(CFG.POWER_FAIL_LIMIT));
 
   cp_permanent_lock :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -1,46 +1,57 @@
 module bfs_cfg_regs
   import bfs_pkg::*;
 #(
-    parameter cfg_t CFG = CFG_DEFAULT
+    parameter cfg_t CFG = CFG_DEFAULT,
+    parameter type mbist_status_t = bfs_pkg::mbist_status_t,
+    parameter type repair_status_t = bfs_pkg::repair_status_t,
+    parameter type log_t = bfs_pkg::mbist_log_t
 ) (
-    input  logic                                                  clk,
-    input  logic                                                  rst_n,
-    // bank writes, 0 TAP and 1 CPU
-    input  logic      [                1:0]                       write_valid_i,
-    input  logic      [                1:0][  CFG_ADDR_WIDTH-1:0] write_addr_i,
-    input  logic      [                1:0][  CFG_DATA_WIDTH-1:0] write_data_i,
-    input  logic      [                1:0][CFG_DATA_WIDTH/8-1:0] write_strobe_i,
-    output logic      [                1:0]                       write_refused_o,
+    input  logic                                                         clk,
+    input  logic                                                         rst_n,
+    // bank writes, one port per bank
+    input  logic           [        CFG_BANKS-1:0]                       write_valid_i,
+    input  logic           [        CFG_BANKS-1:0][  CFG_ADDR_WIDTH-1:0] write_addr_i,
+    input  logic           [        CFG_BANKS-1:0][  CFG_DATA_WIDTH-1:0] write_data_i,
+    input  logic           [        CFG_BANKS-1:0][CFG_DATA_WIDTH/8-1:0] write_strobe_i,
+    output logic           [        CFG_BANKS-1:0]                       write_refused_o,
     // bank read, data one cycle after the address
-    input  logic                                                  read_bank_i,
-    input  logic      [ CFG_ADDR_WIDTH-1:0]                       read_addr_i,
-    output logic      [ CFG_DATA_WIDTH-1:0]                       read_data_o,
+    input  logic                                                         read_bank_i,
+    input  logic           [   CFG_ADDR_WIDTH-1:0]                       read_addr_i,
+    output logic           [   CFG_DATA_WIDTH-1:0]                       read_data_o,
     // cpu bank read, data in the same cycle
-    input  logic      [ CFG_ADDR_WIDTH-1:0]                       cpu_read_addr_i,
-    output logic      [ CFG_DATA_WIDTH-1:0]                       cpu_read_data_o,
+    input  logic           [   CFG_ADDR_WIDTH-1:0]                       cpu_read_addr_i,
+    output logic           [   CFG_DATA_WIDTH-1:0]                       cpu_read_data_o,
     // transition control
-    input  logic      [                1:0]                       lock_i,
-    input  logic                                                  unlock_i,
-    output logic      [                1:0]                       locked_o,
-    input  logic                                                  commit_i,
-    input  logic                                                  commit_bank_i,
+    input  logic           [        CFG_BANKS-1:0]                       lock_i,
+    input  logic                                                         unlock_i,
+    output logic           [        CFG_BANKS-1:0]                       locked_o,
+    input  logic                                                         commit_i,
+    input  logic                                                         commit_bank_i,
     // active copy
-    output scan_cfg_t                                             active_o,
-    output logic      [                1:0]                       bank_flush_slow_o,
-    output logic      [CFG.LBIST_SEEDS-1:0][      PRPG_WIDTH-1:0] lbist_seed_o,
-    output logic      [CFG.LBIST_SEEDS-1:0][SEED_COUNT_WIDTH-1:0] lbist_count_o,
-    output logic      [CFG.LBIST_SEEDS-1:0][      MISR_WIDTH-1:0] lbist_signature_o,
-    output logic      [ CFG.NUM_CHAINS-1:0]                       lbist_mask_o,
-    output logic                                                  lbist_table_ok_o
+    output scan_cfg_t                                                    active_o,
+    output logic           [        CFG_BANKS-1:0]                       bank_flush_slow_o,
+    output logic           [  CFG.LBIST_SEEDS-1:0][      PRPG_WIDTH-1:0] lbist_seed_o,
+    output logic           [  CFG.LBIST_SEEDS-1:0][SEED_COUNT_WIDTH-1:0] lbist_count_o,
+    output logic           [  CFG.LBIST_SEEDS-1:0][      MISR_WIDTH-1:0] lbist_signature_o,
+    output logic           [   CFG.NUM_CHAINS-1:0]                       lbist_mask_o,
+    output logic                                                         lbist_table_ok_o,
+    output mbist_cfg_t                                                   mbist_cfg_o,
+    output mbist_element_t [   MBIST_ELEMENTS-1:0]                       mbist_table_o,
+    output logic                                                         mbist_table_ok_o,
+    // memory BIST results, read only in both read paths
+    input  mbist_status_t                                                mbist_status_i,
+    input  repair_status_t                                               repair_status_i,
+    input  log_t           [MBIST_LOG_ENTRIES-1:0]                       mbist_log_i
 );
 
-  localparam int unsigned BANKS = 2;
   localparam int unsigned SEEDS = CFG.LBIST_SEEDS;
   localparam int unsigned MASK_WORDS = mask_words(CFG);
   localparam int unsigned WORD = CFG_DATA_WIDTH;
 
   typedef struct packed {
     scan_cfg_t scan;
+    mbist_cfg_t mbist;
+    mbist_element_t [MBIST_ELEMENTS-1:0] element;
     logic [SEEDS-1:0][PRPG_WIDTH-1:0] seed;
     logic [SEEDS-1:0][SEED_COUNT_WIDTH-1:0] count;
     logic [SEEDS-1:0][MISR_WIDTH-1:0] signature;
@@ -50,19 +61,19 @@ module bfs_cfg_regs
   localparam scan_cfg_t SCAN_RESET = '{
       mode: MODE_MISSION,
       flush_slow: 1'b0,
-      chain_length: 13'(CFG.MAX_CHAIN_LEN),
-      fill: 8'(DEFAULT_FILL),
-      dead_cycles: 4'(DEFAULT_DEAD_CYCLES),
-      group_gap: 4'(DEFAULT_GROUP_GAP),
-      quiesce_limit: 8'(DEFAULT_QUIESCE_LIMIT),
+      chain_length: CHAIN_LENGTH_WIDTH'(CFG.MAX_CHAIN_LEN),
+      fill: FILL_WIDTH'(DEFAULT_FILL),
+      dead_cycles: DEAD_CYCLES_WIDTH'(DEFAULT_DEAD_CYCLES),
+      group_gap: GROUP_GAP_WIDTH'(DEFAULT_GROUP_GAP),
+      quiesce_limit: QUIESCE_LIMIT_WIDTH'(DEFAULT_QUIESCE_LIMIT),
       lbist_seeds: LBIST_SEEDS_WIDTH'(1)
   };
 
-  localparam bank_t BANK_RESET = '{scan: SCAN_RESET, default: '0};
+  localparam bank_t BANK_RESET = '{scan: SCAN_RESET, mbist: '0, element: '0, default: '0};
 
-  bank_t [BANKS-1:0] bank_q;
+  bank_t [CFG_BANKS-1:0] bank_q;
   bank_t active_q;
-  logic [BANKS-1:0] locked_q;
+  logic [CFG_BANKS-1:0] locked_q;
   logic active_table_ok_q;
 
   // bytes with their strobe set take the new data
@@ -78,17 +89,49 @@ module bfs_cfg_regs
   // the scalar words as they read back, each from a few fields of the settings
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [WORD-1:0] mode_word(scan_cfg_t scan);
-    return {28'd0, scan.flush_slow, scan.mode};
+    logic [WORD-1:0] word;
+    word = WORD'(scan.mode);
+    word[FLUSH_SLOW_BIT] = scan.flush_slow;
+    return word;
   endfunction
 
   function automatic logic [WORD-1:0] scan_word(scan_cfg_t scan);
-    return {8'd0, scan.fill, 3'd0, scan.chain_length};
+    logic [WORD-1:0] word;
+    word = '0;
+    word[CHAIN_LENGTH_LSB+:CHAIN_LENGTH_WIDTH] = scan.chain_length;
+    word[FILL_LSB+:FILL_WIDTH] = scan.fill;
+    return word;
   endfunction
 
   function automatic logic [WORD-1:0] timing_word(scan_cfg_t scan);
-    return {8'd0, scan.quiesce_limit, 4'd0, scan.group_gap, 4'd0, scan.dead_cycles};
+    logic [WORD-1:0] word;
+    word = '0;
+    word[DEAD_CYCLES_LSB+:DEAD_CYCLES_WIDTH] = scan.dead_cycles;
+    word[GROUP_GAP_LSB+:GROUP_GAP_WIDTH] = scan.group_gap;
+    word[QUIESCE_LIMIT_LSB+:QUIESCE_LIMIT_WIDTH] = scan.quiesce_limit;
+    return word;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // memory BIST words keep their fields only, and no mask bit of a memory that is not there
+  localparam logic [MAX_MEMS-1:0] MEMORY_MASK = MAX_MEMS'((1 << CFG.NUM_MEMS) - 1);
+
+  function automatic mbist_cfg_t mbist_fields(logic [WORD-1:0] word);
+    mbist_cfg_t fields;
+    fields = mbist_cfg_t'(word);
+    fields.reserved_high = '0;
+    fields.reserved = '0;
+    fields.reserved_low = '0;
+    fields.memories = fields.memories & MEMORY_MASK;
+    return fields;
+  endfunction
+
+  function automatic mbist_element_t element_fields(logic [WORD-1:0] word);
+    mbist_element_t fields;
+    fields = mbist_element_t'(word);
+    fields.reserved = '0;
+    return fields;
+  endfunction
 
   // one word written into a bank image; each target merges with its own old
   // value, so the strobes add no read mux to the write path
@@ -103,38 +146,45 @@ module bfs_cfg_regs
     case (addr)
       CFG_MODE: begin
         word = merge(mode_word(bank.scan), data, strobe);
-        next.scan.mode = mode_e'(word[2:0]);
-        next.scan.flush_slow = word[3];
+        next.scan.mode = mode_e'(word[$bits(mode_e)-1:0]);
+        next.scan.flush_slow = word[FLUSH_SLOW_BIT];
       end
       CFG_SCAN: begin
         word = merge(scan_word(bank.scan), data, strobe);
-        next.scan.chain_length = word[12:0];
-        next.scan.fill = word[23:16];
+        next.scan.chain_length = word[CHAIN_LENGTH_LSB+:CHAIN_LENGTH_WIDTH];
+        next.scan.fill = word[FILL_LSB+:FILL_WIDTH];
       end
       CFG_TIMING: begin
         word = merge(timing_word(bank.scan), data, strobe);
-        next.scan.dead_cycles = word[3:0];
-        next.scan.group_gap = word[11:8];
-        next.scan.quiesce_limit = word[23:16];
+        next.scan.dead_cycles = word[DEAD_CYCLES_LSB+:DEAD_CYCLES_WIDTH];
+        next.scan.group_gap = word[GROUP_GAP_LSB+:GROUP_GAP_WIDTH];
+        next.scan.quiesce_limit = word[QUIESCE_LIMIT_LSB+:QUIESCE_LIMIT_WIDTH];
       end
       CFG_LBIST: begin
         word = merge(WORD'(bank.scan.lbist_seeds), data, strobe);
         next.scan.lbist_seeds = word[LBIST_SEEDS_WIDTH-1:0];
       end
+      CFG_MBIST: next.mbist = mbist_fields(merge(WORD'(bank.mbist), data, strobe));
       default: begin
+        for (int unsigned e = 0; e < MBIST_ELEMENTS; e++) begin
+          if (addr == CFG_ELEMENT_BASE + CFG_ADDR_WIDTH'(e))
+            next.element[e] = element_fields(merge(WORD'(bank.element[e]), data, strobe));
+        end
         for (int unsigned i = 0; i < SEEDS; i++) begin
           if (addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i))
-            next.seed[i][31:0] = merge(bank.seed[i][31:0], data, strobe);
+            next.seed[i][WORD-1:0] = merge(bank.seed[i][WORD-1:0], data, strobe);
           if (addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i + 1))
-            next.seed[i][63:32] = merge(bank.seed[i][63:32], data, strobe);
+            next.seed[i][2*WORD-1:WORD] = merge(bank.seed[i][2*WORD-1:WORD], data, strobe);
           if (addr == CFG_COUNT_BASE + CFG_ADDR_WIDTH'(i)) begin
             word = merge(WORD'(bank.count[i]), data, strobe);
             next.count[i] = word[SEED_COUNT_WIDTH-1:0];
           end
           if (addr == CFG_SIGNATURE_BASE + CFG_ADDR_WIDTH'(2 * i))
-            next.signature[i][31:0] = merge(bank.signature[i][31:0], data, strobe);
+            next.signature[i][WORD-1:0] = merge(bank.signature[i][WORD-1:0], data, strobe);
           if (addr == CFG_SIGNATURE_BASE + CFG_ADDR_WIDTH'(2 * i + 1))
-            next.signature[i][63:32] = merge(bank.signature[i][63:32], data, strobe);
+            next.signature[i][2*WORD-1:WORD] = merge(
+                bank.signature[i][2*WORD-1:WORD], data, strobe
+            );
         end
         for (int unsigned w = 0; w < MASK_WORDS; w++) begin
           if (addr == CFG_LBIST_MASK_BASE + CFG_ADDR_WIDTH'(w))
@@ -154,12 +204,18 @@ module bfs_cfg_regs
     data |= scan_word(bank.scan) & {WORD{addr == CFG_SCAN}};
     data |= timing_word(bank.scan) & {WORD{addr == CFG_TIMING}};
     data |= WORD'(bank.scan.lbist_seeds) & {WORD{addr == CFG_LBIST}};
+    data |= WORD'(bank.mbist) & {WORD{addr == CFG_MBIST}};
+    for (int unsigned e = 0; e < MBIST_ELEMENTS; e++) begin
+      data |= WORD'(bank.element[e]) & {WORD{addr == CFG_ELEMENT_BASE + CFG_ADDR_WIDTH'(e)}};
+    end
     for (int unsigned i = 0; i < SEEDS; i++) begin
-      data |= bank.seed[i][31:0] & {WORD{addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i)}};
-      data |= bank.seed[i][63:32] & {WORD{addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i + 1)}};
+      data |= bank.seed[i][WORD-1:0] & {WORD{addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i)}};
+      data |= bank.seed[i][2*WORD-1:WORD] &
+          {WORD{addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i + 1)}};
       data |= WORD'(bank.count[i]) & {WORD{addr == CFG_COUNT_BASE + CFG_ADDR_WIDTH'(i)}};
-      data |= bank.signature[i][31:0] & {WORD{addr == CFG_SIGNATURE_BASE + CFG_ADDR_WIDTH'(2 * i)}};
-      data |= bank.signature[i][63:32] &
+      data |= bank.signature[i][WORD-1:0] &
+          {WORD{addr == CFG_SIGNATURE_BASE + CFG_ADDR_WIDTH'(2 * i)}};
+      data |= bank.signature[i][2*WORD-1:WORD] &
           {WORD{addr == CFG_SIGNATURE_BASE + CFG_ADDR_WIDTH'(2 * i + 1)}};
     end
     for (int unsigned w = 0; w < MASK_WORDS; w++) begin
@@ -171,11 +227,11 @@ module bfs_cfg_regs
   // banks and locks
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned b = 0; b < BANKS; b++) bank_q[b] <= BANK_RESET;
+      for (int unsigned b = 0; b < CFG_BANKS; b++) bank_q[b] <= BANK_RESET;
       locked_q <= '0;
       write_refused_o <= '0;
     end else begin
-      for (int unsigned b = 0; b < BANKS; b++) begin
+      for (int unsigned b = 0; b < CFG_BANKS; b++) begin
         if (write_valid_i[b] && !locked_q[b] && !lock_i[b]) begin
           bank_q[b] <= write_word(bank_q[b], write_addr_i[b], write_data_i[b], write_strobe_i[b]);
         end
@@ -206,7 +262,7 @@ module bfs_cfg_regs
   logic [4:0] table_shape_ok_q;
   logic table_ok_q;
 
-  assign table_bank = locked_q[1];
+  assign table_bank = locked_q[BANK_CPU];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -252,32 +308,132 @@ module bfs_cfg_regs
     end
   end
 
+  // memory BIST word check of the locked bank, in two stages
+  localparam logic [MBIST_ELEMENT_COUNT_WIDTH-1:0] ELEMENT_COUNT_MAX =
+      MBIST_ELEMENT_COUNT_WIDTH'(MBIST_ELEMENTS);
+  localparam logic [MBIST_OP_COUNT_WIDTH-1:0] OP_COUNT_MAX =
+      MBIST_OP_COUNT_WIDTH'(MBIST_ELEMENT_OPS);
+
+  // the check reads the masks, the algorithm and the element count
+  /* verilator lint_off UNUSEDSIGNAL */
+  mbist_cfg_t check_mbist;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic check_masks_ok_q;
+  logic check_programmed_q;
+  logic check_count_ok_q;
+  logic [MBIST_ELEMENTS-1:0] check_element_ok_q;
+  logic mbist_table_ok_q;
+  logic active_mbist_ok_q;
+
+  assign check_mbist = bank_q[table_bank].mbist;
+
+  // element 0 must write before any read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic element_reads(mbist_element_t element);
+    logic reads;
+    reads = 1'b0;
+    for (int unsigned k = 0; k < MBIST_ELEMENT_OPS; k++) begin
+      if (MBIST_OP_COUNT_WIDTH'(k) < element.op_count && element.ops[k] inside {MARCH_R0, MARCH_R1})
+        reads = 1'b1;
+    end
+    return reads;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_masks_ok_q   <= 1'b0;
+      check_programmed_q <= 1'b0;
+      check_count_ok_q   <= 1'b0;
+      check_element_ok_q <= '0;
+      mbist_table_ok_q   <= 1'b0;
+    end else begin
+      check_masks_ok_q <= check_mbist.backgrounds != '0 && check_mbist.memories != '0;
+      check_programmed_q <= check_mbist.algorithm == ALGO_PROGRAMMED;
+      check_count_ok_q <= check_mbist.element_count != '0 &&
+          check_mbist.element_count <= ELEMENT_COUNT_MAX;
+      for (int unsigned e = 0; e < MBIST_ELEMENTS; e++) begin
+        check_element_ok_q[e] <= MBIST_ELEMENT_COUNT_WIDTH'(e) >= check_mbist.element_count ||
+            (bank_q[table_bank].element[e].op_count != '0 &&
+             bank_q[table_bank].element[e].op_count <= OP_COUNT_MAX &&
+             (e != 0 || !element_reads(bank_q[table_bank].element[e])));
+      end
+
+      mbist_table_ok_q <= check_masks_ok_q &&
+          (!check_programmed_q || (check_count_ok_q && &check_element_ok_q));
+    end
+  end
+
   // active copy, loaded only at a commit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= BANK_RESET;
       active_table_ok_q <= 1'b0;
+      active_mbist_ok_q <= 1'b0;
     end else if (commit_i) begin
       active_q <= bank_q[commit_bank_i];
       active_table_ok_q <= table_ok_q;
+      active_mbist_ok_q <= mbist_table_ok_q;
     end
   end
+
+  // result words at 0xC0 and fail log at 0xD0, indexed by the low address bits like the check
+  // vector, so that they sit beside the bank select rather than in series with it
+  localparam int unsigned RESULT_WORDS = 4;
+  localparam int unsigned LOG_WORDS = 2 * MBIST_LOG_ENTRIES;
+
+  logic [RESULT_WORDS-1:0][WORD-1:0] result_words;
+  logic [LOG_WORDS-1:0][WORD-1:0] log_words;
+  mbist_outcome_e [MAX_MEMS-1:0] outcome;
+
+  always_comb begin
+    outcome = mbist_status_i.outcome;
+    for (int unsigned m = CFG.NUM_MEMS; m < MAX_MEMS; m++) outcome[m] = OUTCOME_NONE;
+    result_words[0] = WORD'({
+      mbist_status_i.config_error, mbist_status_i.running, mbist_status_i.pass, mbist_status_i.done
+    });
+    result_words[0][MBIST_LOG_COUNT_LSB+:MBIST_LOG_COUNT_WIDTH] = mbist_status_i.log_count;
+    result_words[1] = WORD'(outcome);
+    result_words[2] = WORD'(mbist_status_i.fail_count);
+    result_words[3] = WORD'(repair_status_i);
+    for (int unsigned e = 0; e < MBIST_LOG_ENTRIES; e++) begin
+      log_words[2*e] = mbist_log_i[e][WORD-1:0] &
+          {WORD{MBIST_LOG_COUNT_WIDTH'(e) < mbist_status_i.log_count}};
+      log_words[2*e+1] = mbist_log_i[e][2*WORD-1:WORD] &
+          {WORD{MBIST_LOG_COUNT_WIDTH'(e) < mbist_status_i.log_count}};
+    end
+  end
+
+  function automatic logic [WORD-1:0] result_word(logic [CFG_ADDR_WIDTH-1:0] addr,
+                                                  logic [RESULT_WORDS-1:0][WORD-1:0] results,
+                                                  logic [LOG_WORDS-1:0][WORD-1:0] log);
+    logic result_hit;
+    logic log_hit;
+    result_hit = addr[CFG_ADDR_WIDTH-1:2] == CFG_MBIST_RESULT[CFG_ADDR_WIDTH-1:2];
+    log_hit = addr[CFG_ADDR_WIDTH-1:4] == CFG_FAIL_LOG_BASE[CFG_ADDR_WIDTH-1:4];
+    return (results[addr[1:0]] & {WORD{result_hit}}) | (log[addr[3:0]] & {WORD{log_hit}});
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_data_o <= '0;
     end else begin
-      read_data_o <= read_word(bank_q[read_bank_i], read_addr_i);
+      read_data_o <= read_word(bank_q[read_bank_i], read_addr_i) |
+          result_word(read_addr_i, result_words, log_words);
     end
   end
 
-  assign cpu_read_data_o = read_word(bank_q[1], cpu_read_addr_i);
+  assign cpu_read_data_o = read_word(
+      bank_q[BANK_CPU], cpu_read_addr_i
+  ) | result_word(
+      cpu_read_addr_i, result_words, log_words
+  );
 
   assign locked_o = locked_q;
   assign active_o = active_q.scan;
 
   // the entry flush runs at the rate of the bank it will commit
-  for (genvar b = 0; b < BANKS; b++) begin : g_flush_slow
+  for (genvar b = 0; b < CFG_BANKS; b++) begin : g_flush_slow
     assign bank_flush_slow_o[b] = bank_q[b].scan.flush_slow;
   end
   assign lbist_seed_o = active_q.seed;
@@ -285,6 +441,9 @@ module bfs_cfg_regs
   assign lbist_signature_o = active_q.signature;
   assign lbist_mask_o = active_q.mask;
   assign lbist_table_ok_o = active_table_ok_q;
+  assign mbist_cfg_o = active_q.mbist;
+  assign mbist_table_o = active_q.element;
+  assign mbist_table_ok_o = active_mbist_ok_q;
 
 `ifndef SYNTHESIS
   // disable iff is not a synchronous use of the reset
@@ -296,11 +455,11 @@ module bfs_cfg_regs
 
   active_source_a :
   assert property (@(posedge clk) disable iff (!rst_n) commit_i |=> active_q == $past(
-      commit_bank_i ? bank_q[1] : bank_q[0]
+      commit_bank_i ? bank_q[BANK_CPU] : bank_q[BANK_TAP]
   ));
 
   // no write lands in a locked bank, also in the cycle of the lock
-  for (genvar b = 0; b < BANKS; b++) begin : g_lock_check
+  for (genvar b = 0; b < CFG_BANKS; b++) begin : g_lock_check
     locked_bank_a :
     assert property (@(posedge clk) disable iff (!rst_n) locked_q[b] || lock_i[b] |=> $stable(
         bank_q[b]

@@ -187,14 +187,14 @@ module bfs_cmac #(
 `ifndef SYNTHESIS
   // disable iff is not a synchronous use of the reset
   /* verilator lint_off SYNCASYNCNET */
-  request_stable_a :
+  request_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     req_valid_i && !req_ready_o |=> req_valid_i && $stable(
       req_i
   ))
   else $error("cmac request changed before it was accepted");
 
-  engine_request_stable_a :
+  engine_request_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     aes_req_valid_o && !aes_req_ready_i |=> aes_req_valid_o && $stable(
       aes_req_o
@@ -221,15 +221,15 @@ module bfs_cmac #(
     aes_rsp_valid_i && expect_q == EXPECT_TAG |-> busy_q && issue_q == ISSUE_NONE)
   else $error("cmac tag before the last block was sent");
 
-  response_latency_a :
+  tag_latency_a :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> ##[1:RESPONSE_LIMIT] rsp_valid_o)
   else $error("cmac tag later than 103 cycles after the request");
 
-  response_idle_a :
+  tag_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid_o |-> ready_q && !busy_q)
   else $error("cmac tag while a message is in progress");
 
-  cleared_after_response_a :
+  state_cleared_a :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rsp_valid_o
   ) && !$past(

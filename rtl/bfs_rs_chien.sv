@@ -172,6 +172,7 @@ module bfs_rs_chien #(
   start_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n) start_i |-> !active_q)
   else $error("chien search started while busy");
+
   group_range_a :
   assert property (@(posedge clk) disable iff (!rst_n) valid_q |-> int'(group_out_q) < int'(GROUPS));
 `endif

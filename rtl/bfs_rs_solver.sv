@@ -391,11 +391,11 @@ module bfs_rs_solver #(
   assert property (@(posedge clk) disable iff (!rst_n) phase_q == PHASE_STEP |=> d1_q < $past(d1_q))
   else $error("d1 did not fall");
 
-  step_bound_a :
+  step_limit_a :
   assert property (@(posedge clk) disable iff (!rst_n) steps_q <= int'(STEP_LIMIT))
   else $error("solver took more than %0d steps", STEP_LIMIT);
 
-  cycle_bound_a :
+  cycle_limit_a :
   assert property (@(posedge clk) disable iff (!rst_n) phase_q != PHASE_IDLE |-> cycles_q < int'(CYCLE_LIMIT))
   else $error("solver busy for more than %0d cycles", CYCLE_LIMIT);
 

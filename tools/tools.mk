@@ -16,7 +16,7 @@ elab:
 POPPY_TOP_DIR = $(BUILD)/top_poppy
 TOP_TESTS := top-poppy $(TOP_TESTS)
 .PHONY: top-poppy
-top-poppy:
+top-poppy: $(SHARED)/vectors/repair.txt
 	@test -n "$(SECOND_SIM_TESTS)" || { echo "top-poppy: no test named"; exit 1; }
 	mkdir -p $(POPPY_TOP_DIR)
 	cd $(POPPY_TOP_DIR) && $(POPPY) verilate --cc --exe --build -j $(JOBS) --assert -O1 \

@@ -1189,7 +1189,7 @@ void apb_access(Bench &b) {
                             {true, 0x004, 0, 0xF, true},   {true, 0x018, 0, 0xF, true},
                             {true, 0x020, 0, 0xF, true},   {false, 0x024, 0, 0xF, true},
                             {false, 0xFFC, 0, 0xF, true},  {false, 0x001, 0, 0xF, true},
-                            {false, 0x410, 0, 0xF, true},  {true, 0x780, 0, 0xF, true},
+                            {false, 0x414, 0, 0xF, true},  {true, 0x780, 0, 0xF, true},
                             {false, 0x7C0, 0, 0xF, true},  {true, 0x014, 2, 0xF, true},
                             {false, 0x00C, 0, 0xF, false}, {false, 0x01C, 0, 0xF, false},
                             {false, 0x780, 0, 0xF, false}, {true, 0x010, 0, 0x0, false}};
@@ -1746,7 +1746,7 @@ void overrun_back_to_back(Bench &b) {
 // CONFIG reads outside the word map and past the check vector return zero
 void config_unmapped_reads(Bench &b) {
   if (!boot(b, kLcManufacturing)) return;
-  for (unsigned address : {0x04u, 0x0Fu, 0x70u, 0xDFu, kCfgCheckBase + b.config.mask_words(), 0xFFu}) {
+  for (unsigned address : {0x05u, 0x07u, 0x70u, 0xC4u, 0xCFu, kCfgCheckBase + b.config.mask_words(), 0xFFu}) {
     uint32_t data = 1;
     if (b.config_read(address, data))
       b.check(data == 0, "config word " + std::to_string(address) + " reads " + std::to_string(data));
@@ -1980,7 +1980,9 @@ std::vector<TestCase> all_tests() {
   for (TestCase &test : scramble_tests()) t.push_back(test);
   add_lbist_tests(t);
   add_corner_tests(t);
+  add_repair_tests(t);
   for (TestCase &test : apb_tests()) t.push_back(test);
+  add_mbist_tests(t);
   return t;
 }
 

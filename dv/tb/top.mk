@@ -3,6 +3,9 @@ TOP_SOURCES = $(RTL_FILES) dv/core/bfs_sample_core.sv dv/tb/tb_top.sv \
   dv/model/core_model.cpp dv/model/lbist_model.cpp dv/tb/lbist_checker.cpp dv/tb/tests_lbist.cpp \
   dv/tb/apb_bench.cpp dv/tb/tests_apb.cpp dv/model/apb_model.cpp dv/tb/lbist_dump.cpp \
   dv/tb/tests_corner.cpp
+# the testbench memories with their collars and bus stages sit beside the block
+TOP_SOURCES += rtl/bfs_mbist_stage.sv rtl/bfs_mbist_collar.sv dv/mem/tb_mem_pkg.sv dv/mem/bfs_sram_model.sv \
+  dv/mem/tb_memories.sv dv/model/mbist_model.cpp dv/tb/tests_mbist.cpp
 TOP_FLAGS = -CFLAGS -I$(ROOT)/dv/model -CFLAGS -I$(ROOT)/dv/tb --output-split 4000 --output-split-cfuncs 1000
 TOP_RUN = +verilator+rand+reset+2
 
@@ -18,6 +21,10 @@ TOP_LBIST_SWEEP_TESTS = --test lbist_core_model --test lbist_manufacturing --tes
 
 # the bank window follows the chain count, and a scheduler run the flush length
 TOP_APB_SWEEP_TESTS = --test apb_protocol --test scheduler_pass
+
+# memory BIST over every memory of the point, and the apb abort in each phase of a run
+TOP_MBIST_SWEEP_TESTS = --test mbist_sweep --test mbist_apb_abort_phases --test mbist_algorithms
+TOP_SWEEP_TESTS += $(TOP_MBIST_SWEEP_TESTS)
 
 # aborts from both sources in every phase, at the two points where the flush is short
 TOP_ABORT_SWEEP_TESTS = --test abort_sources_compressed --test lbist_abort_sources --test abort_sources_cpu_run
@@ -50,10 +57,10 @@ top-default: top-build-default
 	  --test attempt_log_cut --test lifetime_lock --test random_sessions_a || exit 1; exit $$status
 
 top-small: top-build-small
-	$(BUILD)/top_small/top_small $(TOP_RUN) $(TOP_SWEEP_TESTS) $(TOP_ABORT_SWEEP_TESTS)
+	$(BUILD)/top_small/top_small $(TOP_RUN) $(TOP_SWEEP_TESTS) $(TOP_ABORT_SWEEP_TESTS) $(TOP_SMALL_TESTS)
 
 top-mid: top-build-mid
-	$(BUILD)/top_mid/top_mid $(TOP_RUN) $(TOP_SWEEP_TESTS) $(TOP_ABORT_SWEEP_TESTS)
+	$(BUILD)/top_mid/top_mid $(TOP_RUN) $(TOP_SWEEP_TESTS) $(TOP_ABORT_SWEEP_TESTS) $(TOP_MID_TESTS)
 
 top-large: top-build-large
 	$(BUILD)/top_large/top_large $(TOP_RUN) $(TOP_SWEEP_TESTS) $(TOP_LARGE_TESTS)
@@ -61,7 +68,7 @@ top-large: top-build-large
 top-idle: top-build-idle
 	$(BUILD)/top_idle/top_idle $(TOP_RUN) --test grant_expiry_idle --test compressed_manufacturing \
 	  --test lbist_grant_expiry --test idle_expiry_rekeys --test idle_expiry_meets_apply \
-	  --test idle_expiry_meets_challenge
+	  --test idle_expiry_meets_challenge --test mbist_idle_expiry
 
 measure-grant-to-open: top-build-small top-build-mid top-build-default top-build-large
 	@printf '%-14s %-8s %-8s %-8s %s\n' MAX_CHAIN_LEN cycles limit result first-pattern-stalls
@@ -87,3 +94,33 @@ measure-keystream-stalls: top-build-default top-build-large
 # 2^20 patterns at the small point, outside the test target because of its run time
 top-lbist-total: top-build-small
 	$(BUILD)/top_small/top_small $(TOP_RUN) --test lbist_full_total
+
+# memory repair: slot images and records from reedsolo, checked against galois
+$(eval $(call vectors,repair,dv/tb/repair_vectors.py,--rs-t 2 --rs-t 3 --rs-t 4 --rs-t 8))
+TOP_SOURCES += dv/tb/repair_env.cpp dv/tb/tests_repair.cpp
+TOP_RUN += --repair-vectors $(SHARED)/vectors/repair.txt
+
+# A top-level test named in the README's known issues ("The top-level test ``name`` ...") is left
+# out of every run and reported as skipped.
+TOP_KNOWN_ISSUES := $(shell sed -n '/^Known issues$$/,$$p' README.rst | \
+  grep -o 'top-level test ``[a-z0-9_]*``' | sed 's/.*``\(.*\)``/\1/')
+TOP_RUN += $(addprefix --skip ,$(TOP_KNOWN_ISSUES))
+$(addprefix top-,$(TOP_POINTS)): $(SHARED)/vectors/repair.txt
+
+# points with one spare row run the repair tests that need no second spare
+TOP_REPAIR_SMALL_TESTS = --test repair_one_row_each --test repair_rows_beyond_spares --test repair_hard_tap \
+  --test repair_boot_slots --test repair_nothing_to_program --test repair_torn_points \
+  --test repair_abort_chain_shift --test repair_refused_returned
+TOP_REPAIR_MID_TESTS = --test repair_one_row_each --test repair_one_unrepairable --test repair_hard_tap \
+  --test repair_boot_slots
+# eight memories of two spares fill the record
+TOP_REPAIR_LARGE_TESTS = --test repair_hard_record_full --test repair_hard_tap --test repair_boot_slots \
+  --test repair_four_slots --test repair_torn_points --test repair_spare_retired
+TOP_SMALL_TESTS = $(TOP_REPAIR_SMALL_TESTS)
+TOP_MID_TESTS = $(TOP_REPAIR_MID_TESTS)
+TOP_LARGE_TESTS += $(TOP_REPAIR_LARGE_TESTS)
+
+.PHONY: measure-repair-times
+measure-repair-times: top-build-default $(SHARED)/vectors/repair.txt
+	@set -o pipefail; $(BUILD)/top_default/top_default $(TOP_RUN) --test repair_program_time | \
+	  grep -E '^repair-(program|boot)|passed'

@@ -53,7 +53,11 @@ module bfs_modectrl_formal
       SHIFT_DIV: 4,
       ATTEMPT_SLOTS: 64,
       LIFETIME_FAIL_LIMIT: 16,
-      POWER_FAIL_LIMIT: 3
+      POWER_FAIL_LIMIT: 3,
+      NUM_MEMS: CFG_DEFAULT.NUM_MEMS,
+      SPARE_ROWS: CFG_DEFAULT.SPARE_ROWS,
+      MBIST_BUS_STAGES: CFG_DEFAULT.MBIST_BUS_STAGES,
+      MEM_ADDR_BITS: CFG_DEFAULT.MEM_ADDR_BITS
   };
 
   keystore_status_t                                     keystore_status;
@@ -124,6 +128,8 @@ module bfs_modectrl_formal
       .check_vector_i     ('0),
       .active_mode_i      (active_mode_i),
       .lbist_status_i     (lbist_status_i),
+      .mbist_status_i     ('0),
+      .repair_status_i    ('0),
       .sys_ready_o        (),
       .alarm_o            (),
       .grant_o            (grant),
@@ -159,7 +165,13 @@ module bfs_modectrl_formal
       .lbist_count_o    (),
       .lbist_signature_o(),
       .lbist_mask_o     (),
-      .lbist_table_ok_o ()
+      .lbist_table_ok_o (),
+      .mbist_cfg_o      (),
+      .mbist_table_o    (),
+      .mbist_table_ok_o (),
+      .mbist_status_i   ('0),
+      .repair_status_i  ('0),
+      .mbist_log_i      ('0)
   );
 
   // reset at the start

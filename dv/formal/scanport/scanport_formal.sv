@@ -28,7 +28,11 @@ module bfs_scanport_formal
         SHIFT_DIV: `SCANPORT_SHIFT_DIV,
         ATTEMPT_SLOTS: CFG_DEFAULT.ATTEMPT_SLOTS,
         LIFETIME_FAIL_LIMIT: CFG_DEFAULT.LIFETIME_FAIL_LIMIT,
-        POWER_FAIL_LIMIT: CFG_DEFAULT.POWER_FAIL_LIMIT
+        POWER_FAIL_LIMIT: CFG_DEFAULT.POWER_FAIL_LIMIT,
+        NUM_MEMS: CFG_DEFAULT.NUM_MEMS,
+        SPARE_ROWS: CFG_DEFAULT.SPARE_ROWS,
+        MBIST_BUS_STAGES: CFG_DEFAULT.MBIST_BUS_STAGES,
+        MEM_ADDR_BITS: CFG_DEFAULT.MEM_ADDR_BITS
     },
     localparam int unsigned CONTROL_BITS = butterfly_bits(CFG)
 ) (
@@ -105,6 +109,11 @@ module bfs_scanport_formal
       .check_vector_i   (check_vector),
       .lbist_table_ok_i (lbist_table_ok_i),
       .lbist_done_i     (lbist_done_i),
+      // memory BIST is never committed here, and the repair chain is loaded at once
+      .mbist_table_ok_i (1'b0),
+      .mbist_done_i     (1'b0),
+      .mbist_boundary_i (1'b0),
+      .repair_loaded_i  (1'b1),
       .key_stage_o      (key_stage),
       .key_commit_o     (key_commit),
       .key_drop_o       (key_drop)
