@@ -3006,6 +3006,17 @@ removes them at no cost.
        whole 8-bit address of the macro, and the map of the package ends at
        word 0x39.
 
+The table above was drawn up on the release RTL. With the memory BIST block,
+the repair controller and the repair slots in the design, one run of
+``make synth`` removed 911 register bits as constant. Of these, 48 lie in
+the units of the table, with fewer of them than above: the status word and
+the snapshot now carry fields in bits 51 to 57, and the OTP map reaches
+beyond word 0x3F, so only the top address bit stays 0. The other 863 lie
+in the memory BIST engine and its log, the repair controller and the
+configuration banks (288 bits of ``u_cfg_regs.bank_q``), and were not
+reviewed here. The worst ``clk`` setup slack after synthesis was +151.4 ps
+in that run.
+
 Layout
 ------
 
