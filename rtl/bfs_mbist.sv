@@ -501,6 +501,43 @@ module bfs_mbist
 
   cp_abort_revert :
   cover property (@(posedge clk) disable iff (!rst_n) abort && |loop_q);
+
+  // algorithms
+  cp_algorithm_mats_plus :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      start && mbist_cfg_i.algorithm == ALGO_MATS_PLUS);
+  cp_algorithm_march_c_minus :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      start && mbist_cfg_i.algorithm == ALGO_MARCH_C_MINUS);
+  cp_algorithm_march_ss :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      start && mbist_cfg_i.algorithm == ALGO_MARCH_SS);
+  cp_algorithm_programmed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      start && mbist_cfg_i.algorithm == ALGO_PROGRAMMED);
+
+  // repair outcomes
+  cp_repair_passed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      drained && run_kind_q == RUN_ANALYSIS && |passed);
+  cp_repair_repaired :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == ST_STEP_FIRST && first_step_q == STEP_COMMIT && |first_mask_q);
+  cp_repair_unrepairable :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == ST_STEP_FIRST && first_step_q == STEP_REVERT && |first_mask_q);
+  cp_repair_spares_exhausted :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == ST_STEP_SECOND && second_step_q == STEP_REVERT && |second_mask_q);
+
+  // named for the abort cover points of the top level
+  logic in_run;
+  logic in_element_end;
+  logic in_program;
+
+  assign in_run = state_q == ST_RUN && !march_element_end;
+  assign in_element_end = state_q == ST_RUN && march_element_end && !march_last;
+  assign in_program = state_q == ST_PROGRAM;
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

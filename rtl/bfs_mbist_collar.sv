@@ -508,6 +508,15 @@ module bfs_mbist_collar
   cover property (@(posedge clk) disable iff (!rst_n)
       step_here && (fail_analysis_q || fail_verify_q || lookup_analysis_q || lookup_verify_q));
 
+  cp_fail_single_bit :
+  cover property (@(posedge clk) disable iff (!rst_n) compare_any && !compare_multi);
+
+  cp_fail_multi_bit :
+  cover property (@(posedge clk) disable iff (!rst_n) compare_multi);
+
+  cp_new_spare_retired :
+  cover property (@(posedge clk) disable iff (!rst_n) |(retire & entry_new));
+
   select_low_in_reset_a :
   assert property (@(posedge clk) !rst_n |-> !select_q);
   /* verilator lint_on SYNCASYNCNET */

@@ -169,6 +169,10 @@ module bfs_mbist_log
   fail_matches_read_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       |(ret_fail & mask_i) |-> line_q[LINE_LAST].read);
+
+  cp_log_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !clear_i && log_count_q < LOG_FULL && log_sum >= 5'(LOG_FULL));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

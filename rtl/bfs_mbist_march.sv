@@ -378,6 +378,20 @@ module bfs_mbist_march
 
   start_only_when_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n) start_i |-> state_q == ST_IDLE);
+
+  // a background run completes
+  cp_background_solid :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      element_end && element_last_q && background_q == BG_SOLID);
+  cp_background_checker :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      element_end && element_last_q && background_q == BG_CHECKER);
+  cp_background_row_stripe :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      element_end && element_last_q && background_q == BG_ROW_STRIPE);
+  cp_background_column_stripe :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      element_end && element_last_q && background_q == BG_COLUMN_STRIPE);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -542,6 +542,21 @@ module bfs_repair_ctrl #(
 
   cp_record_sealed :
   cover property (@(posedge clk) disable iff (!rst_n) finish && finish_status == PROGRAM_DONE);
+
+  cp_program_nothing :
+  cover property (@(posedge clk) disable iff (!rst_n) finish && finish_status == PROGRAM_NOTHING);
+
+  cp_program_no_slot :
+  cover property (@(posedge clk) disable iff (!rst_n) finish && finish_status == PROGRAM_NO_SLOT);
+
+  cp_program_otp_error :
+  cover property (@(posedge clk) disable iff (!rst_n) finish && finish_status == PROGRAM_OTP_ERROR);
+
+  cp_program_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) finish && finish_status == PROGRAM_REFUSED);
+
+  cp_program_aborted :
+  cover property (@(posedge clk) disable iff (!rst_n) finish && finish_status == PROGRAM_ABORTED);
 `endif
 
 endmodule

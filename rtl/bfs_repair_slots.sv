@@ -256,6 +256,25 @@ bfs_pkg::record_bytes(CFG)/bfs_pkg::RS_CHIEN_POSITIONS+1
   cover property (@(posedge clk) disable iff (!rst_n) boot_valid_o && repair_fault_o);
   cp_boot_repair_none :
   cover property (@(posedge clk) disable iff (!rst_n) boot_none_o);
+  // slot states as the boot leaves them
+  logic boot_blank_slot;
+  logic boot_torn_slot;
+
+  always_comb begin
+    boot_blank_slot = 1'b0;
+    boot_torn_slot  = 1'b0;
+    for (int unsigned slot = 0; slot < REPAIR_SLOTS; slot++) begin
+      if (state_q[slot] == SLOT_BLANK) boot_blank_slot = 1'b1;
+      if (state_q[slot] == SLOT_TORN) boot_torn_slot = 1'b1;
+    end
+  end
+
+  cp_boot_slot_blank :
+  cover property (@(posedge clk) disable iff (!rst_n) finish_i && boot_blank_slot);
+
+  cp_boot_slot_torn :
+  cover property (@(posedge clk) disable iff (!rst_n) finish_i && boot_torn_slot);
+
   cp_slot_state_from_program :
   cover property (@(posedge clk) disable iff (!rst_n) finished_q && program_valid_i ##2 $changed(
       state_q

@@ -1040,6 +1040,35 @@ module bfs_top
   cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && u_transition_seq.in_exit_flush);
   cp_abort_exit_flush_apb :
   cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && u_transition_seq.in_exit_flush);
+
+  // memory BIST phases; an entry flush reads the mode from the bank of the entering owner
+  logic mbist_entry_flush;
+  logic mbist_exit_flush;
+
+  assign mbist_entry_flush = u_transition_seq.in_entry_flush &&
+      u_cfg_regs.bank_q[u_transition_seq.bank].scan.mode == MODE_MBIST;
+  assign mbist_exit_flush = u_transition_seq.in_exit_flush && scan_ctrl.mode == MODE_MBIST;
+
+  cp_mbist_abort_entry_flush_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && mbist_entry_flush);
+  cp_mbist_abort_entry_flush_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && mbist_entry_flush);
+  cp_mbist_abort_run_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && u_mbist.in_run);
+  cp_mbist_abort_run_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && u_mbist.in_run);
+  cp_mbist_abort_element_end_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && u_mbist.in_element_end);
+  cp_mbist_abort_element_end_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && u_mbist.in_element_end);
+  cp_mbist_abort_program_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && u_mbist.in_program);
+  cp_mbist_abort_program_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && u_mbist.in_program);
+  cp_mbist_abort_exit_flush_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && mbist_exit_flush);
+  cp_mbist_abort_exit_flush_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && mbist_exit_flush);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
