@@ -392,6 +392,7 @@ module bfs_mbist_collar
     else $fatal(1, "INDEX, NUM_MEMS and SPARE_ROWS out of range");
   end
 
+  // helpers of the assertions below, whose match arms run only when an assertion fails
   // verilator coverage_off
   function automatic logic rows_shared(spare_state_e [SPARES-1:0] state, row_t [SPARES-1:0] row);
     for (int unsigned i = 0; i < SPARES; i++) begin

@@ -312,7 +312,10 @@ bool RepairEnv::wait_end(const std::string &where, uint64_t budget, bool cpu, bo
     const bool at_program = abort_at_program && trace_->programs.size() >= abort_at_program;
     const bool at_shift = abort_at_shift && trace_->chain_shifts >= abort_at_shift;
     if (!aborted && (at_program || at_shift)) {
-      apb_write(kApbCommand, 2);
+      if (abort_by_trst)
+        b.trst();
+      else
+        apb_write(kApbCommand, 2);
       aborted = true;
       continue;
     }

@@ -62,11 +62,13 @@ class RepairEnv {
   RepairVectors vectors;
   RepairResults last;
 
-  // hooks of the next run: an APB abort once this many record programs or chain
-  // shifts were issued, and an APB lifecycle advance right after the run command
+  // hooks of the next run: an APB abort (trst_n with abort_by_trst) once this many
+  // record programs or chain shifts were issued, and an APB lifecycle advance right
+  // after the run command
   unsigned abort_at_program = 0;
   unsigned abort_at_shift = 0;
   unsigned advance_in_run = 0;
+  bool abort_by_trst = false;
 
   // the harness's memory BIST model, rebuilt with the block model at every boot
   MbistModel &model() { return b.model.mbist; }

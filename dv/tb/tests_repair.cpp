@@ -37,6 +37,7 @@ constexpr uint64_t seed_repair_kept_across_sessions = 0x4E9A0010;
 constexpr uint64_t seed_repair_refused_returned = 0x4E9A0011;
 constexpr uint64_t seed_repair_refused_after_advance = 0x4E9A0012;
 constexpr uint64_t seed_repair_program_time = 0x4E9A0013;
+constexpr uint64_t seed_repair_trst_in_program = 0x4E9A0014;
 
 // bad rows of the tests, as the vector generator places them
 constexpr unsigned kRowSingle[kMaxMems] = {5, 0, 3, 6, 1, 4, 7, 2};
@@ -448,6 +449,23 @@ void abort_chain_shift(Bench &b) {
   env.check_slot_words("programmed slot", 0, "record_one_row_each");
 }
 
+// trst_n during the program of a TAP session leaves a torn slot and the repair dirty
+void trst_in_program(Bench &b) {
+  RepairEnv env(b);
+  if (!env.boot(kLcField)) return;
+  const std::vector<uint16_t> entries = env.vectors_entries("record_one_row_each");
+  env.inject_rows(entries);
+  env.abort_at_program = 1;
+  env.abort_by_trst = true;
+  const bool ran = env.tap_run(settings(env.point.memory_mask(), true, true), kLevelLbist, "trst_n in the program");
+  env.abort_at_program = 0;
+  env.abort_by_trst = false;
+  if (!ran) return;
+  env.check_repair_status("after trst_n", kProgramAborted, true);
+  env.check_slot_states("after trst_n", {kSlotTorn, kSlotBlank, kSlotBlank, kSlotBlank});
+  env.check_live("after trst_n", entries);
+}
+
 // a flush, an LBIST run and a compressed scan session leave the committed repair in place
 void kept_across_sessions(Bench &b) {
   RepairEnv env(b);
@@ -518,6 +536,7 @@ void add_repair_tests(std::vector<TestCase> &tests) {
   tests.push_back({"repair_nothing_to_program", seed_repair_nothing_to_program, nothing_to_program});
   tests.push_back({"repair_torn_points", seed_repair_torn_points, torn_points});
   tests.push_back({"repair_abort_chain_shift", seed_repair_abort_chain_shift, abort_chain_shift});
+  tests.push_back({"repair_trst_in_program", seed_repair_trst_in_program, trst_in_program});
   tests.push_back({"repair_kept_across_sessions", seed_repair_kept_across_sessions, kept_across_sessions});
   tests.push_back({"repair_refused_returned", seed_repair_refused_returned, refused_returned});
   tests.push_back({"repair_refused_after_advance", seed_repair_refused_after_advance, refused_after_advance});
