@@ -1556,6 +1556,10 @@ or with the abort-done interrupt alone after an abort.
        the chain shifts of a program: status aborted, no program, repair
        registers unchanged and a run without repair passes, then a last
        session programs slot 0
+   * - ``repair_trst_in_program``
+     - in the field state, ``trst_n`` after the first record word of a TAP
+       session with repair and program on every memory: status aborted,
+       the flag dirty, slot 0 torn and the committed repair registers kept
    * - ``repair_kept_across_sessions``
      - after a committed repair, a CPU LBIST run, a compressed scan session
        with an abort and an aborted MBIST run leave the repair registers
@@ -2474,6 +2478,159 @@ The repair controller's points below were read from the coverage builds of
      - ``bfs_repair_ctrl``
      - a record programmed and sealed
      - ``unit-repair`` (records of every vector)
+
+The memory BIST and repair points below were read from coverage builds of
+``unit-mbist`` at its six points, ``unit-collar`` at both points,
+``unit-repair`` at its three configurations, ``unit-syndrome`` at every
+``RS_T`` and ``unit-encoder``, and from the default point running
+``mbist_apb_abort_phases``, ``mbist_tap_abort_phases``,
+``mbist_trst_phases``, ``repair_abort_chain_shift`` and
+``repair_trst_in_program``. Each unit point in the table was hit at every
+configuration of its unit, except ``cp_repair_unrepairable``, which the
+single-memory point with real collars of ``unit-mbist`` does not reach. The
+counts were read per model, not per case, so a case named in parentheses is
+the case written for that event, taken from the test source. The top-level
+abort points were also read from runs of ``repair_trst_in_program`` and
+``mbist_tap_abort_phases`` alone, which named the test of each.
+
+A fault class is a notion of the testbench SRAM model, so the collar covers
+a fail with one differing bit and a fail with several. Every class (stuck-at
+0 and 1, rising and falling transition, inversion and idempotent coupling,
+coupling within one word and an address decoder fault) is injected alone
+by the ``unit-collar`` case for the fault classes of the SRAM model, under
+March C- at both points, and by ``mbist_fault_classes`` at the top level.
+Both check every fail against their own reference.
+
+The MBIST abort points sit in ``bfs_top`` and name the source as the other
+abort points do. The entry flush is an entry flush while the bank of the
+entering owner selects MBIST, and the exit flush is an exit flush with the
+scan control still in MBIST. The run and element end phases are read from
+the engine in the cycle in which the sequencer takes the abort. An abort
+at an element end is taken in the cycle of the last operation of an
+element that is not the last of the run, so that the run stops exactly on
+the element boundary. ``mbist_tap_abort_phases`` aims its CONFIG abort
+there but lands two commands early under Verilator (see the README's known
+issues), so the TAP point is hit by ``trst_n``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - module
+     - what it shows
+     - test that hits it
+   * - ``cp_algorithm_mats_plus``, ``cp_algorithm_march_c_minus``,
+       ``cp_algorithm_march_ss``, ``cp_algorithm_programmed``
+     - ``bfs_mbist``
+     - a session starts with each algorithm
+     - ``unit-mbist``
+   * - ``cp_background_solid``, ``cp_background_checker``,
+       ``cp_background_row_stripe``, ``cp_background_column_stripe``
+     - ``bfs_mbist_march``
+     - the last element of a run completes in each background
+     - ``unit-mbist`` (each background alone)
+   * - ``cp_repair_passed``
+     - ``bfs_mbist``
+     - a memory passes its analysis run in round 0
+     - ``unit-mbist`` (repair outcomes)
+   * - ``cp_repair_repaired``
+     - ``bfs_mbist``
+     - a memory is committed after a clean verify run
+     - ``unit-mbist`` (repair outcomes)
+   * - ``cp_repair_unrepairable``
+     - ``bfs_mbist``
+     - an unrepairable memory is reverted after its analysis run
+     - ``unit-mbist`` (repair outcomes)
+   * - ``cp_repair_spares_exhausted``
+     - ``bfs_mbist``
+     - a memory is reverted after a failed verify run with no spare or
+       round left
+     - ``unit-mbist`` (repair retries exhausted)
+   * - ``cp_log_full``
+     - ``bfs_mbist_log``
+     - the fail log reaches its eight entries
+     - ``unit-mbist`` (full fail log across memories)
+   * - ``cp_fail_single_bit``
+     - ``bfs_mbist_collar``
+     - a read differs from the expected data in one bit
+     - ``unit-collar`` (fault classes of the SRAM model)
+   * - ``cp_fail_multi_bit``
+     - ``bfs_mbist_collar``
+     - a read differs from the expected data in several bits
+     - ``unit-collar`` (fault classes of the SRAM model)
+   * - ``cp_new_spare_retired``
+     - ``bfs_mbist_collar``
+     - a verify fail retires a spare taken in this session
+     - ``unit-collar`` (verify retires and sets verify_failed)
+   * - ``cp_boot_slot_blank``, ``cp_boot_slot_torn``
+     - ``bfs_repair_slots``
+     - the boot ends with a blank slot, or with a torn slot
+     - ``unit-syndrome``
+   * - ``cp_program_nothing``
+     - ``bfs_repair_ctrl``
+     - a program with the dirty flag clear
+     - ``unit-repair`` (nothing to program)
+   * - ``cp_program_no_slot``
+     - ``bfs_repair_ctrl``
+     - a program that finds no blank slot
+     - ``unit-repair``
+   * - ``cp_program_otp_error``
+     - ``bfs_repair_ctrl``
+     - a program ended by an OTP error response
+     - ``unit-repair`` (OTP error on a program and on a read)
+   * - ``cp_program_refused``
+     - ``bfs_repair_ctrl``
+     - a program refused in the returned state
+     - ``unit-repair`` (refused in the returned state)
+   * - ``cp_program_aborted``
+     - ``bfs_repair_ctrl``
+     - a program ended by an abort
+     - ``unit-repair`` (abort at several points of the chain shift and
+       of the word programs)
+   * - ``cp_mbist_abort_entry_flush_tap``
+     - ``bfs_top``
+     - abort from the TAP side in the entry flush of an MBIST session
+     - ``mbist_tap_abort_phases``, ``mbist_trst_phases``
+   * - ``cp_mbist_abort_entry_flush_apb``
+     - ``bfs_top``
+     - APB abort in the entry flush of an MBIST session
+     - ``mbist_apb_abort_phases``
+   * - ``cp_mbist_abort_run_tap``
+     - ``bfs_top``
+     - abort from the TAP side while the engine issues an element
+     - ``mbist_tap_abort_phases``, ``mbist_trst_phases``
+   * - ``cp_mbist_abort_run_apb``
+     - ``bfs_top``
+     - APB abort while the engine issues an element
+     - ``mbist_apb_abort_phases``
+   * - ``cp_mbist_abort_element_end_tap``
+     - ``bfs_top``
+     - abort from the TAP side at the end of an element
+     - ``mbist_trst_phases``
+   * - ``cp_mbist_abort_element_end_apb``
+     - ``bfs_top``
+     - APB abort at the end of an element
+     - ``mbist_apb_abort_phases``
+   * - ``cp_mbist_abort_program_tap``
+     - ``bfs_top``
+     - abort from the TAP side while the repair record is programmed
+     - ``repair_trst_in_program``
+   * - ``cp_mbist_abort_program_apb``
+     - ``bfs_top``
+     - APB abort while the repair record is programmed
+     - ``repair_abort_chain_shift``
+   * - ``cp_mbist_abort_exit_flush_tap``
+     - ``bfs_top``
+     - abort from the TAP side in the exit flush of an MBIST session
+     - ``mbist_tap_abort_phases``, ``mbist_trst_phases``,
+       ``repair_trst_in_program``
+   * - ``cp_mbist_abort_exit_flush_apb``
+     - ``bfs_top``
+     - APB abort in the exit flush of an MBIST session
+     - ``mbist_apb_abort_phases``
+
+The repair chain shift cut by an abort is ``cp_abort_in_chain_read`` above,
+which ``repair_abort_chain_shift`` also hits at the top level.
 
 Formal proofs
 -------------
