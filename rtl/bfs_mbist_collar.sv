@@ -392,6 +392,7 @@ module bfs_mbist_collar
     else $fatal(1, "INDEX, NUM_MEMS and SPARE_ROWS out of range");
   end
 
+  // helpers of the assertions below, whose match arms run only when an assertion fails
   // verilator coverage_off
   function automatic logic rows_shared(spare_state_e [SPARES-1:0] state, row_t [SPARES-1:0] row);
     for (int unsigned i = 0; i < SPARES; i++) begin
@@ -507,6 +508,15 @@ module bfs_mbist_collar
   cp_step_drops_update :
   cover property (@(posedge clk) disable iff (!rst_n)
       step_here && (fail_analysis_q || fail_verify_q || lookup_analysis_q || lookup_verify_q));
+
+  cp_fail_single_bit :
+  cover property (@(posedge clk) disable iff (!rst_n) compare_any && !compare_multi);
+
+  cp_fail_multi_bit :
+  cover property (@(posedge clk) disable iff (!rst_n) compare_multi);
+
+  cp_new_spare_retired :
+  cover property (@(posedge clk) disable iff (!rst_n) |(retire & entry_new));
 
   select_low_in_reset_a :
   assert property (@(posedge clk) !rst_n |-> !select_q);
