@@ -165,8 +165,9 @@ coverage: test
 
 # The top-level tests that the second simulator runs: together they reach every concurrent
 # assertion of rtl/ that any test of the default point reaches (make assertion-reach)
-SECOND_SIM_TESTS = lifecycle_advance_otp_error run_tap_locked quiesce_release_order response_overrun \
-  apb_protocol check_vector_in_flush compressed_returned_level3 advance_meets_level7
+SECOND_SIM_TESTS = lifecycle_advance_otp_error repair_nothing_to_program record_miscorrection \
+  check_vector_in_flush repair_refused_returned apb_protocol repair_dirty_after_abort response_overrun \
+  compressed_returned_level3 mbist_mission_data advance_meets_level7 mbist_repair
 
 # Which top-level tests reach each concurrent assertion of rtl/, from a copy of the checkout with a
 # cover point on each assertion's antecedent, and whether the tests of the second simulator reach

@@ -3699,20 +3699,28 @@ passes over a name it does not know.
      - cycles in the first simulator
    * - ``lifecycle_advance_otp_error``
      - 3,659
-   * - ``run_tap_locked``
-     - 5,590
-   * - ``quiesce_release_order``
-     - 14,245
-   * - ``response_overrun``
-     - 8,450
-   * - ``apb_protocol``
-     - 3,913
+   * - ``repair_nothing_to_program``
+     - 5,856
+   * - ``record_miscorrection``
+     - 14,982
    * - ``check_vector_in_flush``
      - 6,061
+   * - ``repair_refused_returned``
+     - 7,143
+   * - ``apb_protocol``
+     - 4,028
+   * - ``repair_dirty_after_abort``
+     - 52,059
+   * - ``response_overrun``
+     - 8,450
    * - ``compressed_returned_level3``
      - 16,450
+   * - ``mbist_mission_data``
+     - 40,237
    * - ``advance_meets_level7`` (two tests of this name)
      - 12,111 and 109,972
+   * - ``mbist_repair``
+     - 72,985
 
 ``make assertion-reach`` chose them and checks them. It copies the checkout,
 puts a cover property beside every assertion of ``rtl/`` on the assertion's
@@ -3727,11 +3735,12 @@ because it builds and runs the default model once more (about 19
 CPU-minutes). It must be run again when an assertion or a top-level test is
 added.
 
-On the RTL of this revision 177 of the 180 concurrent assertions are reached
-by the 183 tests of ``--test-all`` (9,799,489 cycles), and the eight names
-of ``SECOND_SIM_TESTS`` (nine tests, 180,451 cycles) reach all 177. No test
-of the default point reaches the other three, so they ran with effect under
-neither simulator before this choice either.
+On the RTL of this revision, with the memory BIST block, 245 of the 251
+concurrent assertions are reached by the 215 tests of ``--test-all``
+(11,956,316 cycles), and the twelve names of ``SECOND_SIM_TESTS`` (thirteen
+tests, 353,993 cycles) reach all 245. No test of the default point reaches
+the other six, so they run with effect under neither simulator at the top
+level.
 
 .. list-table::
    :header-rows: 1
@@ -3747,6 +3756,15 @@ neither simulator before this choice either.
    * - ``grant_ends_at_idle_limit_a`` in ``bfs_mode_ctrl``
      - the grant idle limit of the default point (2^24 cycles) is reached
        only at the idle point, which runs under the first simulator alone
+   * - ``fail_count_saturates_a`` in ``bfs_mbist_log``
+     - no top-level test fails 65,535 reads. ``unit-mbist`` reaches it with
+       its stand-in collars
+   * - ``refusal_answered_with_error_a`` in ``bfs_otp_ctrl``
+     - the repair controller never sends a request outside the repair
+       area. ``unit-syndrome`` reaches it
+   * - ``no_request_after_abort_a`` in ``bfs_repair_ctrl``
+     - no top-level test aborts while a repair request waits for the OTP
+       controller. ``unit-repair`` reaches it
 
 Counting makes the models slower. One top-level test
 (``compressed_manufacturing``) took 1.44 billion instructions without
