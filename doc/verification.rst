@@ -3757,14 +3757,16 @@ level.
      - the grant idle limit of the default point (2^24 cycles) is reached
        only at the idle point, which runs under the first simulator alone
    * - ``fail_count_saturates_a`` in ``bfs_mbist_log``
-     - no top-level test fails 65,535 reads. ``unit-mbist`` reaches it with
-       its stand-in collars
+     - no top-level test fails 65,535 reads. ``unit-mbist`` saturates the
+       count with its stand-in collars (not measured by this target)
    * - ``refusal_answered_with_error_a`` in ``bfs_otp_ctrl``
      - the repair controller never sends a request outside the repair
-       area. ``unit-syndrome`` reaches it
+       area. ``unit-syndrome`` sends such requests (not measured by this
+       target)
    * - ``no_request_after_abort_a`` in ``bfs_repair_ctrl``
      - no top-level test aborts while a repair request waits for the OTP
-       controller. ``unit-repair`` reaches it
+       controller. ``unit-repair`` has that case (not measured by this
+       target)
 
 Counting makes the models slower. One top-level test
 (``compressed_manufacturing``) took 1.44 billion instructions without
