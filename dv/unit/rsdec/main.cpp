@@ -12,6 +12,7 @@
 
 #include "Vbfs_rsdec_tb.h"
 #include "verilated.h"
+#include "../common/vector_check.h"
 
 namespace {
 
@@ -19,26 +20,6 @@ constexpr uint32_t seed_byte_gaps = 0x6A95EED1u;
 constexpr uint32_t seed_reset_cut = 0x2E5E7C07u;
 constexpr int kPositions = 8;
 constexpr int kDrainCycles = 200;
-
-int passed = 0;
-int failed = 0;
-
-void check(bool ok, const std::string &what) {
-  if (ok) {
-    passed++;
-  } else {
-    failed++;
-    std::printf("FAIL %s\n", what.c_str());
-  }
-}
-
-std::vector<uint8_t> from_hex(const std::string &text) {
-  std::vector<uint8_t> bytes;
-  for (size_t i = 0; i + 1 < text.size(); i += 2) {
-    bytes.push_back(static_cast<uint8_t>(std::stoul(text.substr(i, 2), nullptr, 16)));
-  }
-  return bytes;
-}
 
 std::string to_hex(const std::vector<uint8_t> &bytes) {
   std::string text;

@@ -13,6 +13,7 @@
 #include "Vbfs_syndrome_tb.h"
 #include "bfs_otp_model.h"
 #include "verilated.h"
+#include "../common/vector_check.h"
 
 namespace {
 
@@ -36,26 +37,6 @@ constexpr int kSealWord = 15;
 constexpr int kSlotBlank = 0;
 constexpr int kSlotSealed = 1;
 constexpr int kSlotTorn = 2;
-
-int passed = 0;
-int failed = 0;
-
-void check(bool ok, const std::string &what) {
-  if (ok) {
-    passed++;
-  } else {
-    failed++;
-    std::printf("FAIL %s\n", what.c_str());
-  }
-}
-
-std::vector<uint8_t> from_hex(const std::string &text) {
-  std::vector<uint8_t> bytes;
-  for (size_t i = 0; i + 1 < text.size(); i += 2) {
-    bytes.push_back(static_cast<uint8_t>(std::stoul(text.substr(i, 2), nullptr, 16)));
-  }
-  return bytes;
-}
 
 uint8_t wide_byte(const VlWide<4> &value, int index) {
   return static_cast<uint8_t>(value[index / 4] >> (8 * (index % 4)));
