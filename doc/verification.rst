@@ -2935,7 +2935,9 @@ inputs of a flush shift are forced to zero after the cut, and the scrambler,
 which closes the pins, is not cut. The time in the table is from one
 ``make formal-scanport`` at a load average of about 7, in which the two
 tasks took 37 seconds and 55 CPU seconds together. The target's wall-clock
-limit is ten minutes.
+limit is 30 minutes, because in one ``.ci/run`` with the memory BIST block
+on 8 cores the task of the closed pins was still running after ten minutes
+under the full load.
 
 Memory BIST proofs
 ~~~~~~~~~~~~~~~~~~
