@@ -17,6 +17,8 @@ CCACHE ?= $(shell command -v ccache 2> /dev/null)
 export CCACHE_DIR ?= $(SHARED)/ccache
 export CCACHE_BASEDIR := $(ROOT)
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+# precompiled headers take about 12 MB each in the cache, so it is bounded
+export CCACHE_MAXSIZE ?= 3G
 
 VERILATOR_OPTIONS = --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -O2 \
   -CFLAGS -std=c++17 -LDFLAGS -lcrypto $(COVERAGE_OPTIONS)
@@ -51,6 +53,7 @@ model_make = +$(MAKE) --no-print-directory -C $(BUILD)/$(1) -f V$(2).mk OBJCACHE
 
 # Verilator build of a C++ harness: $(call verilate,name,top,sources,extra flags). The first
 # build to need the runtime library compiles it under the lock while the others wait.
+# The two precompiled headers of a model take about 160 MB, so they are deleted once it is linked.
 define verilate
 	mkdir -p $(BUILD)/$(1) $(RUNTIME_DIR)
 	rm -rf $(BUILD)/$(1)/coverage
@@ -60,6 +63,7 @@ define verilate
 	flock $(RUNTIME_DIR)/lock $(MAKE) --no-print-directory $(RUNTIME_LIB) >> $(BUILD)/$(1)/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
 	$(call model_make,$(1),$(2),$(4)) >> $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
+	rm -f $(BUILD)/$(1)/*.gch
 endef
 
 # $(call model,name,top,sources,extra flags) defines build-<name>, which leaves $(BUILD)/<name>/<name>
