@@ -10,6 +10,7 @@ import signal
 import subprocess
 import sys
 import tempfile
+import threading
 
 from draw import parse_table, unliteral
 
@@ -96,21 +97,50 @@ class JobSlots:
             os.write(self.fifo, token)
 
 
+# a mutant that fires an assertion every cycle can print hundreds of megabytes
+LOG_HEAD_BYTES = 1 << 20
+LOG_TAIL_BYTES = 1 << 20
+
+
+def copy_bounded(stream, log):
+    """Writes the first and last megabyte of the stream, and how much was left out between them."""
+    written = 0
+    tail = bytearray()
+    dropped = 0
+    for chunk in iter(lambda: stream.read(65536), b""):
+        room = LOG_HEAD_BYTES - written
+        if room > 0:
+            log.write(chunk[:room])
+            written += min(room, len(chunk))
+            chunk = chunk[room:]
+        tail += chunk
+        if len(tail) > LOG_TAIL_BYTES:
+            dropped += len(tail) - LOG_TAIL_BYTES
+            del tail[: len(tail) - LOG_TAIL_BYTES]
+    if dropped:
+        log.write(f"\n[{dropped} bytes of output left out]\n".encode())
+    log.write(bytes(tail))
+
+
 def run_target(copy, target, shared, gold, timeout, log_path):
-    with open(log_path, "w") as log:
+    with open(log_path, "wb") as log:
         process = subprocess.Popen(
             ["make", target, f"BUILD={copy}/build", f"SHARED={shared}", f"GOLD={gold}"],
             cwd=copy,
-            stdout=log,
+            stdout=subprocess.PIPE,
             stderr=subprocess.STDOUT,
             start_new_session=True,
         )
+        reader = threading.Thread(target=copy_bounded, args=(process.stdout, log))
+        reader.start()
         try:
             process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
+            reader.join()
             return None
+        reader.join()
     return process.returncode
 
 
@@ -141,7 +171,7 @@ def run_mutant(root, row, scratch, shared, timeout, keep, slots):
             return identifier, EQUIVALENT if status == 0 else NOT_PROVED, log_path
         if status == 0:
             return identifier, SURVIVED, log_path
-        with open(log_path) as log:
+        with open(log_path, errors="replace") as log:
             text = log.read()
         if any(pattern.search(text) for pattern in BUILD_ERROR_PATTERNS):
             return identifier, BUILD_ERROR, log_path
