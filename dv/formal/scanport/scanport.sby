@@ -4,9 +4,13 @@ flush
 
 [options]
 mode prove
+closed: depth 6
+# the closed task takes seconds, so it has a wall-clock limit of its own
+closed: timeout 300
 
 [engines]
-abc pdr
+closed: smtbmc yices
+flush: abc pdr
 
 [script]
 closed: read_slang -D SYNTHESIS bfs_pkg.sv bfs_transition_seq.sv bfs_phase_shifter.sv bfs_decompressor.sv bfs_compactor.sv bfs_capture_seq.sv bfs_butterfly.sv bfs_scrambler.sv bfs_scan_port.sv scanport_formal.sv --top bfs_scanport_formal
@@ -15,7 +19,7 @@ prep -top bfs_scanport_formal
 # the reset is asynchronous; async2sync samples it at the clock edge, as the proof drives it only there
 async2sync
 closed: chformal -remove */pins_after_flush_a
-flush: chformal -remove */pins_closed_a */commit_boundary_a
+flush: chformal -remove */quiet_a */pins_closed_a */commit_boundary_a
 # the data path is cut free, so the proof holds for any decompressor and compactor output
 flush: cutpoint w:u_scan_port.permuted w:u_scan_port.plain_out
 

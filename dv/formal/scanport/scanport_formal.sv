@@ -1,27 +1,32 @@
 // The flush rule is proved at the shortest flush, a shift divider of 2 and short dead, gap and
-// quiesce settings, with the decompressor and compactor outputs cut free. At the size of the
-// other task the property-directed engine took minutes, and ten times that under load.
+// quiesce settings, with the decompressor and compactor outputs cut free. At a flush of six the
+// property-directed engine took minutes, and ten times that under load. The other properties
+// are proved by k-induction at the default configuration, with quiet_a as their lemma.
 `ifdef FLUSH_PROOF
+`define SCANPORT_CHAINS 8
+`define SCANPORT_CHANNELS 2
+`define SCANPORT_GROUPS 2
 `define SCANPORT_CHAIN_LEN 2
 `define SCANPORT_VERIFY 1
 `define SCANPORT_SHIFT_DIV 2
-`define SCANPORT_FILL_LIMIT 2
 `else
-`define SCANPORT_CHAIN_LEN 4
-`define SCANPORT_VERIFY 2
+`define SCANPORT_CHAINS CFG_DEFAULT.NUM_CHAINS
+`define SCANPORT_CHANNELS CFG_DEFAULT.NUM_CHANNELS
+`define SCANPORT_GROUPS CFG_DEFAULT.CAPTURE_GROUPS
+`define SCANPORT_CHAIN_LEN CFG_DEFAULT.MAX_CHAIN_LEN
+`define SCANPORT_VERIFY CFG_DEFAULT.FLUSH_VERIFY
 `define SCANPORT_SHIFT_DIV CFG_DEFAULT.SHIFT_DIV
-`define SCANPORT_FILL_LIMIT 8
 `endif
 
 module bfs_scanport_formal
   import bfs_pkg::*;
 #(
     localparam cfg_t CFG = '{
-        NUM_CHAINS: 8,
-        NUM_CHANNELS: 2,
+        NUM_CHAINS: `SCANPORT_CHAINS,
+        NUM_CHANNELS: `SCANPORT_CHANNELS,
         MAX_CHAIN_LEN: `SCANPORT_CHAIN_LEN,
         RS_T: CFG_DEFAULT.RS_T,
-        CAPTURE_GROUPS: 2,
+        CAPTURE_GROUPS: `SCANPORT_GROUPS,
         LBIST_SEEDS: CFG_DEFAULT.LBIST_SEEDS,
         FLUSH_VERIFY: `SCANPORT_VERIFY,
         GRANT_IDLE_LOG2: CFG_DEFAULT.GRANT_IDLE_LOG2,
@@ -60,7 +65,6 @@ module bfs_scanport_formal
   localparam int unsigned RUN_WIDTH = $clog2(FLUSH_TOTAL + 1);
   localparam logic [RUN_WIDTH-1:0] FLUSH_RUN = RUN_WIDTH'(FLUSH_TOTAL);
   localparam logic [RUN_WIDTH-1:0] VERIFY_RUN = RUN_WIDTH'(CFG.FLUSH_VERIFY);
-  localparam int unsigned FILL_LIMIT = `SCANPORT_FILL_LIMIT;
 
   // sequencer
   logic trans_req_ready;
@@ -184,13 +188,13 @@ module bfs_scanport_formal
     end
   end
 
-  // L within the specification's limit, and F below FILL_LIMIT to keep the proof small
+  // L within the specification's limit, and short settings for the flush rule
   always_comb begin
     if (rst_n && !commit_q) assume (active_i == active_q);
     if (rst_n) begin
       assume (active_i.chain_length <= $bits(active_i.chain_length)'(CFG.MAX_CHAIN_LEN));
-      assume (active_i.fill < $bits(active_i.fill)'(FILL_LIMIT));
 `ifdef FLUSH_PROOF
+      assume (active_i.fill < 8'd2);
       assume (active_i.dead_cycles < 4'd4);
       assume (active_i.group_gap < 4'd4);
       assume (active_i.quiesce_limit < 8'd4);
@@ -235,6 +239,17 @@ module bfs_scanport_formal
       open_q <= scan_ctrl.open;
     end
   end
+
+  // Outside a session, a stop and the boundary wait the scan control carries neither run nor
+  // stop, and scan enable only with hold or a flush shift. No pattern is then in flight, and this
+  // lemma makes the two properties after it inductive.
+  logic quiet;
+
+  assign quiet = !scan_ctrl.run && !scan_ctrl.stop &&
+                 (!scan_ctrl.scan_enable || scan_ctrl.hold || scan_ctrl.flush_shift);
+
+  quiet_a :
+  assert property (@(posedge clk) !rst_n || !quiet || (scan_stat.idle && !scan_strobe));
 
   // pins zero while closed
   pins_closed_a :
