@@ -2866,16 +2866,17 @@ between grants is a property of the authenticator's nonce, not of this unit.
    * - ``pins_closed_a``: no strobe and a zero ``scan_out`` in the cycle
        after the pins were closed
      - ``bfs_transition_seq`` and ``bfs_scan_port``
-     - 8 chains, 2 channels, ``MAX_CHAIN_LEN`` 4, ``FLUSH_VERIFY`` 2, 2
-       capture groups, ``SHIFT_DIV`` 4, L at most 4, F below 8
-     - unbounded (abc pdr)
+     - default configuration (256 chains, 8 channels, ``MAX_CHAIN_LEN``
+       1,024, ``FLUSH_VERIFY`` 64, 4 capture groups, ``SHIFT_DIV`` 4), L at
+       most ``MAX_CHAIN_LEN``, F free
+     - unbounded (k-induction, depth 6), with the lemma ``quiet_a``
      - proved
-     - 58 (32)
+     - 8 to 11 (7)
    * - ``commit_boundary_a``: a commit only while no pattern runs, with no
        strobe and the core enables at zero
      - ``bfs_transition_seq`` and ``bfs_scan_port``
      - as above
-     - unbounded (abc pdr)
+     - unbounded (k-induction, depth 6), with the lemma ``quiet_a``
      - proved
      - in the run above
    * - ``pins_after_flush_a``: no strobe, ``scan_out`` bit, run or commit
@@ -2916,14 +2917,25 @@ The run times are wall-clock seconds of one ``make -j2 formal`` on a shared
 8-core machine at a load average of about 16, with the CPU seconds in
 parentheses. The whole target took 216 seconds and 255 CPU seconds. The
 property directed engine varies from run to run: the sequencer proof took 24
-CPU seconds in an earlier run of the same proof. The scan port proof runs at
-a shorter flush than the sequencer proof (``MAX_CHAIN_LEN`` 4 against 8),
-with two capture groups and the limits on L and F, because at
-``MAX_CHAIN_LEN`` 8, ``FLUSH_VERIFY`` 4, four groups and free settings the
-engine had not closed it after ten minutes.
+CPU seconds in an earlier run of the same proof.
 
-The flush rule runs at a smaller size still, in a task of its own
-(``FLUSH_PROOF`` defined). At the size of the other scan port properties it
+The closed-pins and commit properties are proved by k-induction with the
+smtbmc engine and yices, together with the lemma ``quiet_a`` of the wrapper:
+while the scan control carries neither run nor stop, and scan enable only
+with hold or a flush shift, the scan port is idle and gives no strobe. That
+holds in every sequencer state but a session, a stop and the boundary wait.
+With the lemma the three assertions are inductive at a depth of 4, and the
+task runs at depth 6. The lemma is an added assertion, proved in the same
+run, so neither property is weaker for it. It exists only in the wrapper,
+not in the RTL. Without it the property-directed engine needed 278 CPU
+seconds on an idle machine and 526 under a load average of 12 to 16 at
+``MAX_CHAIN_LEN`` 4, ``FLUSH_VERIFY`` 2 and two capture groups, and more
+than ten minutes of wall-clock time under the full load of ``.ci/run``. The
+times in the table are from three runs of ``make formal-scanport`` at a
+load average of 10 to 14.
+
+The flush rule runs at a reduced size, in a task of its own
+(``FLUSH_PROOF`` defined). At ``MAX_CHAIN_LEN`` 4 and ``FLUSH_VERIFY`` 2 it
 took 106 to 141 CPU seconds, and 18 minutes of wall-clock time under the
 full load of ``.ci/run``. Shorter chains and verify window alone, the limits
 on the settings alone, or a cut data path alone left it at 80 to over 240
@@ -2934,10 +2946,14 @@ logic can give, so the proof also holds for the real data path. The chain
 inputs of a flush shift are forced to zero after the cut, and the scrambler,
 which closes the pins, is not cut. The time in the table is from one
 ``make formal-scanport`` at a load average of about 7, in which the two
-tasks took 37 seconds and 55 CPU seconds together. The target's wall-clock
-limit is 30 minutes, because in one ``.ci/run`` with the memory BIST block
-on 8 cores the task of the closed pins was still running after ten minutes
-under the full load.
+tasks took 37 seconds and 55 CPU seconds together. In the three runs that
+timed the closed task it took 33 to 54 seconds (34 to 50 CPU seconds). The
+flush task is now the longer one and sets the target's wall-clock limit of
+20 minutes. That is twice the ten minutes that its CPU time predicts under
+the full load of ``.ci/run``, where at ``MAX_CHAIN_LEN`` 4 it took 18
+minutes for 100 to 140 CPU seconds. The closed task has a limit of five
+minutes in its own options. Neither task has been run under ``.ci/run`` in
+its present form.
 
 Memory BIST proofs
 ~~~~~~~~~~~~~~~~~~
