@@ -3307,8 +3307,10 @@ Constant register bits
 
 Synthesis writes a record of every register bit to
 ``build/synth/registers.txt``, and ``summary.txt`` lists those it removed as
-constants (1,132 at the default configuration). The 583 of the memory BIST
-and repair units are listed below. ``bfs_repair_slots`` and
+constants. On the RTL of release 1.1 at the default configuration these
+are 1,063 bits: 583 in the memory BIST and repair units, 432 in the configuration
+banks and 48 in the first release's units. The 583 of the memory BIST and
+repair units are listed below. ``bfs_repair_slots`` and
 ``bfs_rs_encoder`` have none. Most of them are fields of a packed interface
 type (``mbist_cmd_t``, ``mbist_status_t``, ``mbist_log_t``, ``otp_req_t``)
 whose value is fixed by its format or by the configuration. They are kept
@@ -3421,9 +3423,9 @@ Constant register bits of the first release's units
 
 ``make synth`` writes the fate of every register bit of the RTL to
 ``build/synth/removed.txt``: kept, or removed as constant, as unread or as
-equal to another bit. Its note on constant bits counts only the 28 bits
-without a reset, the holding and payload registers of the snapshot crossing,
-but the list holds every removed bit.
+equal to another bit. Its note on constant bits counts only the bits
+without a reset, the holding and payload registers of the snapshot crossing
+(14 on the RTL of release 1.1), but the list holds every removed bit.
 
 On the release RTL, 158 register bits were removed as constant. Of these,
 69 were constant by design and are no longer stored: the upper half of the
@@ -3478,16 +3480,40 @@ removes them at no cost.
        whole 8-bit address of the macro, and the map of the package ends at
        word 0x39.
 
-The table above was drawn up on the release RTL. With the memory BIST block,
-the repair controller and the repair slots in the design, one run of
-``make synth`` removed 911 register bits as constant. Of these, 48 lie in
-the units of the table, with fewer of them than above: the status word and
-the snapshot now carry fields in bits 51 to 57, and the OTP map reaches
-beyond word 0x3F, so only the top address bit stays 0. The other 863 lie
-in the memory BIST engine and its log, the repair controller and the
-configuration banks (288 bits of ``u_cfg_regs.bank_q``), and were not
-reviewed here. The worst ``clk`` setup slack after synthesis was +151.4 ps
-in that run.
+The table above was drawn up on the first release's RTL. On the RTL of
+release 1.1, ``make synth`` lists 1,063 register bits in ``registers.txt`` as
+removed constants. Of these, 48 lie in the units of the table, fewer than
+above, because the status word and the snapshot now carry fields in bits 51
+to 57 and the OTP map reaches beyond word 0x3F, so only the top address bit
+stays 0. The 583 of the memory BIST and repair units are listed in
+"Constant register bits" above. The other 432 lie in the configuration
+banks, 144 in each of the two banks (``u_cfg_regs.bank_q``) and 144 in the
+active copy (``u_cfg_regs.active_q``), all constant 0. They stay for the
+same reason as the memory BIST fields, because each bank holds its words in
+the packed types of the package.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits of each bank and of the active copy
+     - count
+     - reason
+   * - bits 31:16 of the eight element words
+     - 128
+     - reserved in ``mbist_element_t``, cleared by every write
+   * - bits 31:28, 23:18 and 3:2 of the MBIST word
+     - 12
+     - reserved in ``mbist_cfg_t``, cleared by every write
+   * - bits 15:12 of the MBIST word, the mask bits of memories 4 to 7
+     - 4
+     - a write clears the mask bits at and above ``NUM_MEMS`` (4)
+
+``removed.txt`` of the same run gives 911 of the 1,063 bits as constant and
+the other 152 as unread, because they are both: the 144 bits of the active
+copy, bits 7:4 of ``u_mbist.run_mask_q`` and bit 1 of the outcomes of
+memories 4 to 7 in ``u_mbist.status_q``. The worst ``clk`` setup slack after synthesis was
++232.7 ps in that run, and the cells numbered 93,340, of which 21,873
+registers.
 
 Layout
 ------
