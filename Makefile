@@ -31,6 +31,13 @@ COVERAGE_GLUE = $(if $(COVERAGE),$(ROOT)/dv/coverage/coverage.vlt $(ROOT)/dv/cov
   -LDFLAGS -Wl$(comma)--wrap=_ZN13VerilatedSymsD2Ev)
 comma := ,
 
+# Every model answers the assertion-control queries of its assertions from a cache, and drops
+# the cache on each control call (dv/sim/assert_control.cpp).
+ASSERT_WRAPS = _ZNK16VerilatedContext12assertCtlGetE23VerilatedAssertCtlQueryhh _ZN16VerilatedContext8assertOnEb \
+  _ZN16VerilatedContext11assertOnSetEhh _ZN16VerilatedContext13assertOnClearEhh _ZN16VerilatedContext9assertCtlEjhh \
+  _ZN16VerilatedContext16assertCtlsLockedEb
+ASSERT_GLUE = $(ROOT)/dv/sim/assert_control.cpp $(foreach symbol,$(ASSERT_WRAPS),-LDFLAGS -Wl$(comma)--wrap=$(symbol))
+
 # Most models run for seconds, so their compile time counts most and they are compiled at -O1. A
 # model with long runs sets MODEL_OPT_<name>. Code that runs once at start-up is not optimized.
 model_optimization = $(or $(MODEL_OPT_$(1)),-O1)
@@ -57,7 +64,7 @@ model_make = +$(MAKE) --no-print-directory -C $(BUILD)/$(1) -f V$(2).mk OBJCACHE
 define verilate
 	mkdir -p $(BUILD)/$(1) $(RUNTIME_DIR)
 	rm -rf $(BUILD)/$(1)/coverage
-	$(VERILATOR) --cc --exe $(VERILATOR_OPTIONS) -Mdir $(BUILD)/$(1) --top-module $(2) $(4) $(3) $(COVERAGE_GLUE) \
+	$(VERILATOR) --cc --exe $(VERILATOR_OPTIONS) -Mdir $(BUILD)/$(1) --top-module $(2) $(4) $(3) $(COVERAGE_GLUE) $(ASSERT_GLUE) \
 	  -o $(1) \
 	  > $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
 	flock $(RUNTIME_DIR)/lock $(MAKE) --no-print-directory $(RUNTIME_LIB) >> $(BUILD)/$(1)/build.log 2>&1 \
