@@ -1328,7 +1328,8 @@ element and at most 2 between two elements of one run. After the run the
 result, outcome, fail count and fail log words are read over APB (CPU
 sessions) or CONFIG (TAP sessions), the dirty and repair fault bits of
 REPAIR_STATUS, the status word and every live repair register through
-``repair_view`` (the row of a retired entry is not compared). CPU sessions
+``repair_view``. A valid or retired entry is compared with its row, and a
+free entry by its valid and retired bits. CPU sessions
 select the two or three smallest memories of the point unless a test says
 otherwise, so that the default point stays short.
 
@@ -1471,9 +1472,12 @@ with the same faults, and gives the expected outcomes, fail count, fail log
 and repair registers, which the test reads over APB and from the
 ``repair_view`` port after the session. The test also states the repair
 registers it expects for each case, so a fault shared by the model and the
-design still fails it. As in the memory BIST tests, the row of a retired
-entry is not compared, because the interface specification does not say
-which row a retired entry keeps in the live register or the record.
+design still fails it. As in the memory BIST tests, a valid or retired entry
+is compared with its row, because a retired entry keeps its row in the live
+register and so in a programmed record. Where a test compares a programmed
+slot with the model, the expected slot is the record of the model's repair
+registers after the session, encoded by the model's RS encoder, with the
+seal 0xFFFF_FFFF in its last word.
 
 Expected slot images and records come from ``dv/tb/repair_vectors.py``,
 which the ``vectors`` rule runs at test time for RS_T 2, 3, 4 and 8 and for
@@ -1502,12 +1506,15 @@ or with the abort-done interrupt alone after an abort.
      - one bad row in every memory: each memory repaired with spare 0,
        ``repair_dirty`` set, then a run without repair passes with no fail
    * - ``repair_spare_retired``
-     - a bad row and a bad spare 0: spare 0 retired in the verify run, the
-       row moves to spare 1 in the second round, and a run without repair
-       passes
+     - a bad row and a bad spare 0: spare 0 retired in the verify run with
+       its row kept, the row moves to spare 1 in the second round, and the
+       record programmed in the same session equals the model's. After
+       ``rst_n`` the boot loads both entries, rows included, and a run
+       without repair passes
    * - ``repair_committed_spare_fails``
-     - a committed spare that fails in a second session is retired and its
-       row moves to spare 1
+     - a committed spare that fails in a second session is retired with its
+       row kept and its row moves to spare 1, and the record programmed in
+       that session equals the model's
    * - ``repair_both_spares_bad``
      - both spares bad, in a memory with a committed repair of another row
        and in one without a repair: both unrepairable, the first keeps its

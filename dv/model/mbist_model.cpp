@@ -612,6 +612,8 @@ uint32_t MbistModel::repair_status_word(const std::array<unsigned, kRepairSlots>
 
 // repair record
 
+std::vector<uint8_t> MbistModel::record_data() const { return repair_record_data(config_, live_); }
+
 std::vector<uint8_t> repair_record_data(const MbistConfig &config, const std::vector<RepairRegister> &live) {
   std::vector<uint8_t> data(32, 0);
   for (unsigned i = 0; i < config.entries() && 2 * i + 1 < data.size(); i++) {

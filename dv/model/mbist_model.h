@@ -279,6 +279,8 @@ class MbistModel {
   void refused();
 
   const RepairRegister &live(unsigned memory) const { return live_.at(memory); }
+  // data bytes of the record that a program of the live registers writes
+  std::vector<uint8_t> record_data() const;
   const MbistResults &results() const { return results_; }
   bool dirty = false;
   bool repair_fault = false;

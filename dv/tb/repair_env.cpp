@@ -41,11 +41,11 @@ std::string hex_word(uint32_t value) {
   return text;
 }
 
-// valid, retired and the row of a valid entry; the row a retired entry keeps is not specified
+// valid and retired entries keep their row; a free entry is compared on its flags
 bool same_entries(const std::vector<uint16_t> &expected, const std::vector<uint16_t> &seen) {
   if (expected.size() != seen.size()) return false;
   for (size_t i = 0; i < seen.size(); i++) {
-    const uint16_t mask = (expected[i] & 0x8000) ? 0xFFFF : 0xC000;
+    const uint16_t mask = (expected[i] & 0xC000) ? 0xFFFF : 0xC000;
     if ((expected[i] ^ seen[i]) & mask) return false;
   }
   return true;
@@ -366,11 +366,7 @@ void RepairEnv::compare_model(const std::string &where, bool finished) {
              hex_word(r.log_word(i)));
       break;
     }
-  std::vector<uint16_t> expected;
-  for (unsigned m = 0; m < point.num_mems; m++)
-    for (const RepairEntry &e : model().live(m)) expected.push_back(e.encode());
-  const std::vector<uint16_t> seen = live();
-  b.check(same_entries(expected, seen), where + ": repair registers " + entries_text(seen) + ", model " + entries_text(expected));
+  check_live_model(where);
   const uint32_t high = apb_read(kApbStatusHi);
   b.check(bool((high >> kHiMbistDone) & 1) == finished, where + ": mbist_done " + std::to_string((high >> kHiMbistDone) & 1));
   b.check(bool((high >> kHiMbistPass) & 1) == (finished && r.pass), where + ": mbist_pass");
@@ -449,6 +445,15 @@ void RepairEnv::check_live(const std::string &where, const std::vector<uint16_t>
   b.check(same_entries(expected, seen), where + ": repair registers " + entries_text(seen) + ", expected " + entries_text(expected));
 }
 
+void RepairEnv::check_live_model(const std::string &where) {
+  std::vector<uint16_t> expected;
+  for (unsigned m = 0; m < point.num_mems; m++)
+    for (const RepairEntry &e : model().live(m)) expected.push_back(e.encode());
+  const std::vector<uint16_t> seen = live();
+  b.check(same_entries(expected, seen),
+          where + ": repair registers " + entries_text(seen) + ", model " + entries_text(expected));
+}
+
 void RepairEnv::check_repair_status(const std::string &where, unsigned program_status, bool dirty) {
   const uint32_t word = apb_read(bank_address(kCfgRepairStatus));
   const uint32_t high = apb_read(kApbStatusHi);
@@ -498,6 +503,24 @@ void RepairEnv::check_slot_words(const std::string &where, unsigned slot, const 
     if (seen != image->words[w]) {
       b.fail(where + ": slot " + std::to_string(slot) + " word " + std::to_string(w) + " " + hex_word(seen) +
              ", reedsolo record " + hex_word(image->words[w]));
+      return;
+    }
+  }
+}
+
+// the record of the model's repair registers, encoded by the model and sealed, or its
+// first words alone in a slot torn by an abort
+void RepairEnv::check_slot_record(const std::string &where, unsigned slot, unsigned programmed) {
+  OtpImage expected{};
+  const unsigned base = kOtpRepairBase + kRepairSlotWords * slot;
+  put_record(expected, base, rs_encode(model().record_data(), b.config.rs_t));
+  expected[base + kSlotSeal] = 0xFFFFFFFF;
+  for (unsigned w = programmed; w < kRepairSlotWords; w++) expected[base + w] = 0;
+  for (unsigned w = 0; w < kRepairSlotWords; w++) {
+    const uint32_t seen = b.otp.memory[base + w];
+    if (seen != expected[base + w]) {
+      b.fail(where + ": slot " + std::to_string(slot) + " word " + std::to_string(w) + " " + hex_word(seen) +
+             ", model record " + hex_word(expected[base + w]));
       return;
     }
   }

@@ -99,11 +99,13 @@ class RepairEnv {
 
   // checks
   void check_live(const std::string &where, const std::vector<uint16_t> &expected);
+  void check_live_model(const std::string &where);
   void check_repair_status(const std::string &where, unsigned program_status, bool dirty);
   void check_slot_states(const std::string &where, const std::array<unsigned, kRepairSlots> &states);
   void check_boot(const std::string &where, const std::array<unsigned, kRepairSlots> &states, bool loaded,
                   unsigned slot, bool fault);
   void check_slot_words(const std::string &where, unsigned slot, const std::string &name);
+  void check_slot_record(const std::string &where, unsigned slot, unsigned programmed = kRepairSlotWords);
   void check_slot_blank(const std::string &where, unsigned slot);
   void check_otp_outside_slots(const std::string &where, const OtpImage &before);
   void check_tap_open(const std::string &where);

@@ -159,8 +159,8 @@ void check_repair_view(Bench &b, const std::string &where) {
     for (unsigned k = 0; k < b.config.mbist.spare_rows; k++) {
       const RepairEntry &e = b.model.mbist.live(m)[k];
       const RepairEntry &s = seen[m][k];
-      // the row of a retired entry is not specified
-      const bool same = e.valid == s.valid && e.retired == s.retired && (!e.valid || e.row == s.row);
+      // a free entry is compared on its flags only
+      const bool same = e.valid == s.valid && e.retired == s.retired && ((!e.valid && !e.retired) || e.row == s.row);
       if (!same)
         b.fail(where + ": repair register of memory " + std::to_string(m) + " spare " + std::to_string(k) +
                " holds " + std::to_string(s.encode()) + ", expected " + std::to_string(e.encode()));

@@ -95,20 +95,25 @@ void one_row_each(Bench &b) {
   b.check((env.last.result & 3) == 3, "run without repair did not pass");
 }
 
-// spare 0 bad: retired in verify, the row moves to spare 1
+// spare 0 bad: retired in verify, the row moves to spare 1, and the record keeps both
 void spare_retired(Bench &b) {
   RepairEnv env(b);
   if (!needs_spares(env, 2) || !env.boot(kLcManufacturing)) return;
   const unsigned m = by_size(env.point)[0];
   env.inject(m, 0, bad_row(kRowSpareTest));
   env.inject(m, 1, bad_spare(0));
-  if (!env.cpu_run(settings(1u << m, true, false), "repair run")) return;
+  if (!env.cpu_run(settings(1u << m, true, true), "repair and program")) return;
   std::vector<uint16_t> expected(env.point.entries(), 0);
   expected[m * env.point.spare_rows] = 0x4000 | kRowSpareTest;
   expected[m * env.point.spare_rows + 1] = 0x8000 | kRowSpareTest;
   env.check_live("after repair", expected);
   b.check(env.outcome(m) == kOutcomeRepaired, "outcome " + std::to_string(env.outcome(m)) + ", expected repaired");
+  env.check_repair_status("after programming", kProgramDone, false);
+  env.check_slot_record("programmed slot", 0);
 
+  if (!env.power_cycle(kLcManufacturing)) return;
+  env.check_live("after boot", expected);
+  env.check_live_model("after boot");
   if (!env.cpu_run(settings(1u << m, false, false), "run without repair")) return;
   b.check((env.last.result & 3) == 3 && env.last.fail_count == 0, "run without repair did not pass");
 }
@@ -125,11 +130,13 @@ void committed_spare_fails(Bench &b) {
   env.check_live("after the first repair", expected);
 
   env.inject(m, 1, bad_spare(0));
-  if (!env.cpu_run(settings(1u << m, true, false), "second repair")) return;
+  if (!env.cpu_run(settings(1u << m, true, true), "second repair and program")) return;
   expected[m * env.point.spare_rows] = 0x4000 | kRowSpareTest;
   expected[m * env.point.spare_rows + 1] = 0x8000 | kRowSpareTest;
   env.check_live("after the second repair", expected);
   b.check(env.outcome(m) == kOutcomeRepaired, "second session outcome " + std::to_string(env.outcome(m)));
+  env.check_repair_status("after programming", kProgramDone, false);
+  env.check_slot_record("programmed slot", 0);
 
   if (!env.cpu_run(settings(1u << m, false, false), "run without repair")) return;
   b.check((env.last.result & 3) == 3 && env.last.fail_count == 0, "run without repair did not pass");
