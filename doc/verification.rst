@@ -1395,8 +1395,8 @@ otherwise, so that the default point stays short.
        repair enabled: mission within ``MAX_CHAIN_LEN + FLUSH_VERIFY + 32``
        cycles of the abort reaching the block, every test select low, the
        commands before the abort as the model's, and the repair registers
-       reverted (kept after a finished run). Whether the abort landed on the
-       element end is printed
+       reverted (kept after a finished run). The abort at the end of
+       element 1 must stop the run exactly on that element end
    * - ``mbist_idle_expiry``
      - at the idle point, a TAP run longer than the idle limit without a
        command: the expiry ends the run within the abort bound of its last
@@ -1421,6 +1421,17 @@ otherwise, so that the default point stays short.
        over every memory, MATS+ with repair, and March SS without the
        largest memory, so that every smaller memory is skipped above its
        depth under up and down elements
+
+The abort tests aim the abort at the end of element 1 with the number of
+commands that still left after an abort in the first element, where one
+command leaves per cycle. The cycle in which a ``tck`` edge or ``trst_n``
+reaches ``clk`` through its synchronizer depends on where the edge falls in
+the ``clk`` period, and ``tck`` half periods carry a random jitter of up to
+1 ns. The TAP abort and ``trst_n`` therefore start at the same point of the
+``clk`` period (555 ps after a rising edge) in every phase, and the two
+``tck`` cycles of the CONFIG update run without jitter, so the lead measured
+in the first element holds at the element end. With jitter the CONFIG abort
+landed two commands early under Verilator.
 
 The memory sets of the build points are below. ``mbist_sweep``,
 ``mbist_apb_abort_phases`` and ``mbist_algorithms`` join the sweep set, and
@@ -2515,9 +2526,8 @@ scan control still in MBIST. The run and element end phases are read from
 the engine in the cycle in which the sequencer takes the abort. An abort
 at an element end is taken in the cycle of the last operation of an
 element that is not the last of the run, so that the run stops exactly on
-the element boundary. ``mbist_tap_abort_phases`` aims its CONFIG abort
-there but lands two commands early under Verilator (see the README's known
-issues), so the TAP point is hit by ``trst_n``.
+the element boundary. ``mbist_tap_abort_phases`` and ``mbist_trst_phases``
+both land there.
 
 .. list-table::
    :header-rows: 1
@@ -2613,7 +2623,7 @@ issues), so the TAP point is hit by ``trst_n``.
    * - ``cp_mbist_abort_element_end_tap``
      - ``bfs_top``
      - abort from the TAP side at the end of an element
-     - ``mbist_trst_phases``
+     - ``mbist_tap_abort_phases``, ``mbist_trst_phases``
    * - ``cp_mbist_abort_element_end_apb``
      - ``bfs_top``
      - APB abort at the end of an element

@@ -736,7 +736,13 @@ bool Bench::run_until(const std::function<bool()> &condition, uint64_t limit) {
 }
 
 uint64_t Bench::tck_half() {
+  if (!tck_jitter) return kTckHalf;
   return kTckHalf - kTckJitter + rng() % (2 * kTckJitter + 1);
+}
+
+void Bench::align_to_clk(uint64_t offset) {
+  const uint64_t rise = clk_high_ ? next_edge_ + kClkHalf : next_edge_;
+  advance(rise + offset % (2 * kClkHalf) - now_);
 }
 
 // the tester drives tms and tdi at the falling edge and samples tdo at the rising edge

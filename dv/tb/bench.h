@@ -323,6 +323,10 @@ class Bench {
   TapState tap_state = TapState::kReset;
   unsigned current_ir = kIrIdcode;
   uint64_t last_update = 0;
+  // tck half periods without jitter, and the next tck edge placed this many
+  // picoseconds after a clk rising edge, for a crossing that must land on a cycle
+  bool tck_jitter = true;
+  void align_to_clk(uint64_t offset);
 
   // flows
   bool authenticate(unsigned level, bool expect_pass = true, const AesBlock *tag = nullptr);

@@ -36,6 +36,8 @@ constexpr uint64_t seed_mission_words = 0x3B15D474;
 
 // cycles from update-dr until a command acts in the clk domain
 constexpr uint64_t kCrossing = 16;
+// start of an aimed abort, in picoseconds after a clk rising edge
+constexpr uint64_t kAbortClkOffset = 555;
 
 const char *const kPhaseNames[] = {"entry flush", "first element", "mid-element", "between elements", "exit flush"};
 enum Phase : unsigned { kEntryFlush, kFirstElement, kMidElement, kBetweenElements, kExitFlush, kPhases };
@@ -751,15 +753,22 @@ void tap_phases(Bench &b, bool trst) {
     b.model.opened(b.model.entry());
     uint64_t start = 0;
     size_t reached = 0;
+    // The cycle in which a tck edge is synchronized into clk depends on where it falls
+    // in the clk period, so the abort leaves at the same clk phase and without tck
+    // jitter in every phase, and the lead measured in the first element holds.
     if (!trst) {
       // the update waits in Exit1-DR, so the abort leaves with two tck cycles
       b.config_op(kCfgOpAbort, 0, 0, false);
+      b.align_to_clk(kAbortClkOffset);
       if (!reach(b, aim, phase, lead)) return b.fail(std::string("run did not reach the ") + kPhaseNames[phase]);
       reached = b.memories.commands.size();
+      b.tck_jitter = false;
       b.dr_update();
+      b.tck_jitter = true;
       start = b.last_update + kCrossing;
       b.model.abort();
     } else {
+      b.align_to_clk(kAbortClkOffset);
       if (!reach(b, aim, phase, lead)) return b.fail(std::string("run did not reach the ") + kPhaseNames[phase]);
       reached = b.memories.commands.size();
       start = b.cycle + 3;
@@ -767,6 +776,11 @@ void tap_phases(Bench &b, bool trst) {
     }
     after_abort(b, aim, s, start, phase, source);
     if (phase == kFirstElement) lead = b.memories.commands.size() - reached;
+    if (phase == kBetweenElements) {
+      const size_t seen = b.memories.commands.size() - aim.from;
+      b.check(std::find(aim.full.element_ends.begin(), aim.full.element_ends.end(), seen) != aim.full.element_ends.end(),
+              source + " between elements stopped the run after " + std::to_string(seen) + " commands");
+    }
     b.read_status();
     b.check_status("after the " + source + " in the " + kPhaseNames[phase]);
   }
