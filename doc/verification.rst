@@ -1415,6 +1415,18 @@ otherwise, so that the default point stays short.
        on the synthesized netlist: a CPU run of MATS+ with the solid
        background over every memory, fault-free, whose commands match the
        model's and whose result word shows done and pass
+   * - ``mbist_fail_count_saturates``
+     - a programmed table of one write element and nine reads of the
+       complement over every memory, so that every read fails: the fail
+       count saturates at 0xFFFF before the run ends (66,816 failing reads)
+       and stays there, and log, outcomes and count equal the model's
+       (45,594 cycles)
+   * - ``mbist_trst_at_command``
+     - ``trst_n`` 0 to 4 cycles after the setup of the COMMAND run write of a
+       CPU run, so that in one of the points the status change of the run is
+       offered to the snapshot crossing in the cycle in which the TAP reset
+       makes it busy: the run passes as the model's, and STATUS read over
+       the TAP afterwards equals the model's (27,538 cycles)
    * - ``mbist_sweep``
      - the small, mid and large points: three faults near the top, in the
        middle and in row 0 of every memory, March C- with two backgrounds

@@ -31,6 +31,12 @@ constexpr uint64_t seed_mbist_rst_mid_run = 0x3B15700E;
 constexpr uint64_t seed_mbist_sweep = 0x3B15700F;
 constexpr uint64_t seed_mbist_boot_repair = 0x3B157010;
 constexpr uint64_t seed_gate_level_mbist = 0x3B157011;
+constexpr uint64_t seed_mbist_fail_count_saturates = 0x3B157012;
+constexpr uint64_t seed_mbist_trst_at_command = 0x3B157013;
+// cycles from the setup of the COMMAND run write to trst_n, and how long trst_n stays low
+constexpr unsigned kTrstOffsetFirst = 0;
+constexpr unsigned kTrstOffsetLast = 4;
+constexpr uint64_t kTrstCycles = 14;
 // mission data written before entry
 constexpr uint64_t seed_mission_words = 0x3B15D474;
 
@@ -883,6 +889,62 @@ void sweep(Bench &b) {
   settle(b);
 }
 
+// Element 0 writes the background and the next elements read its complement, so every
+// read of every memory fails and the count passes 0xFFFF before the run ends
+void fail_count_saturates(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  const MbistConfig &c = b.config.mbist;
+  MbistSettings s = make_settings(kProgrammed, 1u << kSolid, c.memory_mask());
+  s.set_table({{false, {kW0}}, {false, {kR1, kR1, kR1, kR1, kR1, kR1}}, {false, {kR1, kR1, kR1}}});
+  MbistModel preview = b.model.mbist;
+  preview.run(s);
+  if (preview.results().fail_count != 0xFFFF) return b.fail("the table does not saturate the model's count");
+  if (!cpu_session(env, s, "every read failing")) return;
+  check_results_apb(env, "every read failing", true);
+  const uint32_t count = env.access(false, kApbBank + 4 * kCfgMbistFailCount).rdata;
+  b.check(count == 0xFFFF, "fail count " + std::to_string(count) + ", expected 0xffff");
+}
+
+// A TAP reset makes the snapshot crossing busy two clk edges after trst_n falls, without a
+// handshake, so trst_n is swept around the COMMAND run write until the status change of the
+// run is offered in that cycle. The snapshot then waits, and STATUS over the TAP must show it
+// once tck runs again.
+void trst_at_command(Bench &b) {
+  ApbEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  const MbistSettings s = make_settings(kMatsPlus, 1, smallest_memories(b, 1));
+  for (unsigned offset = kTrstOffsetFirst; offset <= kTrstOffsetLast; offset++) {
+    const std::string where = "trst_n " + std::to_string(offset) + " cycles after the run command";
+    // the crossing is idle before the command
+    for (int i = 0; i < 10; i++) b.tck_cycle(0, 0);
+    b.run(40);
+
+    uint64_t trst_at = 0;
+    b.drivers.push_back([&b, &trst_at, offset] {
+      auto &t = *b.top;
+      if (!trst_at && t.psel && !t.penable && t.pwrite && t.paddr == kApbCommand) trst_at = b.cycle + offset;
+      if (trst_at && b.cycle == trst_at) {
+        t.tms = 1;
+        t.trst_n = 0;
+        b.model.tap_reset();
+      }
+      if (trst_at && b.cycle == trst_at + kTrstCycles) {
+        t.trst_n = 1;
+        b.tap_state = TapState::kReset;
+        b.current_ir = kIrIdcode;
+      }
+    });
+    const bool ran = cpu_session(env, s, where);
+    b.drivers.pop_back();
+    if (!ran) return;
+    b.check(trst_at != 0 && b.cycle > trst_at + kTrstCycles, where + ": trst_n was not applied");
+    b.tck_cycle(0, 0);
+    b.read_status();
+    b.check_status(where);
+  }
+}
+
 // a sealed repair record in OTP is loaded at boot; a torn record beside it is skipped
 void boot_repair(Bench &b) {
   const MbistConfig &c = b.config.mbist;
@@ -935,6 +997,8 @@ void add_mbist_tests(std::vector<TestCase> &t) {
   t.push_back({"mbist_rst_mid_run", seed_mbist_rst_mid_run, rst_mid_run});
   t.push_back({"mbist_sweep", seed_mbist_sweep, sweep, false});
   t.push_back({"mbist_boot_repair", seed_mbist_boot_repair, boot_repair});
+  t.push_back({"mbist_fail_count_saturates", seed_mbist_fail_count_saturates, fail_count_saturates});
+  t.push_back({"mbist_trst_at_command", seed_mbist_trst_at_command, trst_at_command});
   t.push_back({"gate_level_mbist", seed_gate_level_mbist, gate_level_mbist});
 }
 
