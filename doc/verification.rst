@@ -1586,6 +1586,13 @@ or with the abort-done interrupt alone after an abort.
        the chain shifts of a program: status aborted, no program, repair
        registers unchanged and a run without repair passes, then a last
        session programs slot 0
+   * - ``repair_abort_held_program``
+     - the OTP port stops taking requests after the record words before
+       the first entry of the smallest memory (two words at the default
+       point), and an APB abort comes 64 cycles later, while the next
+       program waits for the port: status aborted, the flag dirty, slot 0
+       torn with exactly the words up to the held one, each equal to the
+       model's record, and no request to a later word (7,399 cycles)
    * - ``repair_trst_in_program``
      - in the field state, ``trst_n`` after the first record word of a TAP
        session with repair and program on every memory: status aborted,

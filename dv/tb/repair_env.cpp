@@ -31,6 +31,11 @@ constexpr uint32_t kAbortDoneIrq = 1u << kIrqAbortDone;
 // chain_shift of mbist_cmd_t, counted from chain_si at bit 0
 constexpr unsigned kBusChainShift = 2;
 
+// A held record program: cycles from the stop of the OTP port to the abort, longer than a
+// program's response, and from the abort until the port takes requests again
+constexpr uint64_t kHeldWait = 64;
+constexpr uint64_t kStallAfterAbort = 200;
+
 bool in_repair_area(unsigned address) { return address >= kOtpRepairBase && address <= kOtpRepairLast; }
 
 unsigned bank_address(unsigned word) { return kApbBank + 4 * word; }
@@ -308,7 +313,24 @@ bool RepairEnv::wait_end(const std::string &where, uint64_t budget, bool cpu, bo
   uint64_t next_poll = b.cycle + 128;
   bool started = cpu;
   aborted = false;
-  while (b.cycle < deadline) {
+  const double ready_probability = b.otp.ready_probability;
+  uint64_t stall_end = 0;
+  uint64_t abort_at = 0;
+  bool ended = false;
+  while (!ended && b.cycle < deadline) {
+    if (hold_program && !stall_end && trace_->chain_shifts >= 16 * point.entries() &&
+        trace_->programs.size() >= hold_after) {
+      b.otp.ready_probability = 0;
+      stall_end = deadline;
+      abort_at = b.cycle + kHeldWait;
+    }
+    if (abort_at && !aborted && b.cycle >= abort_at) {
+      apb_write(kApbCommand, 2);
+      aborted = true;
+      stall_end = b.cycle + kStallAfterAbort;
+      continue;
+    }
+    if (stall_end && b.cycle >= stall_end) b.otp.ready_probability = ready_probability;
     const bool at_program = abort_at_program && trace_->programs.size() >= abort_at_program;
     const bool at_shift = abort_at_shift && trace_->chain_shifts >= abort_at_shift;
     if (!aborted && (at_program || at_shift)) {
@@ -323,7 +345,7 @@ bool RepairEnv::wait_end(const std::string &where, uint64_t budget, bool cpu, bo
       next_poll = b.cycle + 128;
       if (cpu) {
         last.irq = apb_read(kApbIrqStatus);
-        if (aborted ? (last.irq & kAbortDoneIrq) : (last.irq & (kDoneIrq | kErrorIrq))) return true;
+        ended = aborted ? (last.irq & kAbortDoneIrq) : (last.irq & (kDoneIrq | kErrorIrq));
       } else {
         const uint32_t low = apb_read(kApbStatusLo);
         const uint32_t high = apb_read(kApbStatusHi);
@@ -333,11 +355,13 @@ bool RepairEnv::wait_end(const std::string &where, uint64_t budget, bool cpu, bo
           trace_->command = b.cycle;
         }
         const bool busy = (low >> 10) & 1 || (high >> kHiMbistRunning) & 1 || (high >> kHiRepairProgramming) & 1;
-        if (started && mode == kModeMission && !busy) return true;
+        ended = started && mode == kModeMission && !busy;
       }
     }
-    b.run(1);
+    if (!ended) b.run(1);
   }
+  b.otp.ready_probability = ready_probability;
+  if (ended) return true;
   b.fail(where + ": session did not end within " + std::to_string(budget) + " cycles, " + b.read_status().describe());
   return false;
 }

@@ -69,6 +69,10 @@ class RepairEnv {
   unsigned abort_at_shift = 0;
   unsigned advance_in_run = 0;
   bool abort_by_trst = false;
+  // the OTP port stops taking requests once the chain is read out for a program and
+  // hold_after record programs were taken, and an APB abort follows while the next one waits
+  bool hold_program = false;
+  unsigned hold_after = 0;
 
   // the harness's memory BIST model, rebuilt with the block model at every boot
   MbistModel &model() { return b.model.mbist; }

@@ -38,6 +38,7 @@ constexpr uint64_t seed_repair_refused_returned = 0x4E9A0011;
 constexpr uint64_t seed_repair_refused_after_advance = 0x4E9A0012;
 constexpr uint64_t seed_repair_program_time = 0x4E9A0013;
 constexpr uint64_t seed_repair_trst_in_program = 0x4E9A0014;
+constexpr uint64_t seed_repair_abort_held_program = 0x4E9A0015;
 
 // bad rows of the tests, as the vector generator places them
 constexpr unsigned kRowSingle[kMaxMems] = {5, 0, 3, 6, 1, 4, 7, 2};
@@ -473,6 +474,34 @@ void trst_in_program(Bench &b) {
   env.check_live("after trst_n", entries);
 }
 
+// An APB abort while a record program waits for the OTP port. The held program is still
+// taken, and nothing of a later word is offered. The port stops after the programs of the
+// words before the first entry of the memory, so that the held word is not zero.
+void abort_held_program(Bench &b) {
+  RepairEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  const unsigned m = by_size(env.point)[0];
+  const unsigned held = m * env.point.spare_rows / 2;
+  env.inject(m, 0, bad_row(kRowSpareTest));
+  env.hold_program = true;
+  env.hold_after = held;
+  const size_t events = b.otp.events.size();
+  const bool ran = env.cpu_run(settings(1u << m, true, true), "abort with a held program");
+  env.hold_program = false;
+  if (!ran) return;
+  b.check(env.outcome(m) == kOutcomeRepaired, "outcome " + std::to_string(env.outcome(m)) + ", expected repaired");
+  env.check_repair_status("after the abort", kProgramAborted, true);
+  env.check_slot_states("after the abort", {kSlotTorn, kSlotBlank, kSlotBlank, kSlotBlank});
+  b.check(env.repair_programs() == held + 1,
+          std::to_string(env.repair_programs()) + " programs issued, expected " + std::to_string(held + 1));
+  env.check_slot_record("torn slot", 0, held + 1);
+  for (size_t i = events; i < b.otp.events.size(); i++) {
+    const OtpAgent::Event &e = b.otp.events[i];
+    if (!e.response && e.addr > kOtpRepairBase + held && e.addr < kOtpRepairBase + kRepairSlots * kRepairSlotWords)
+      b.fail("request to OTP word " + std::to_string(e.addr) + " after the abort");
+  }
+}
+
 // a flush, an LBIST run and a compressed scan session leave the committed repair in place
 void kept_across_sessions(Bench &b) {
   RepairEnv env(b);
@@ -544,6 +573,7 @@ void add_repair_tests(std::vector<TestCase> &tests) {
   tests.push_back({"repair_torn_points", seed_repair_torn_points, torn_points});
   tests.push_back({"repair_abort_chain_shift", seed_repair_abort_chain_shift, abort_chain_shift});
   tests.push_back({"repair_trst_in_program", seed_repair_trst_in_program, trst_in_program});
+  tests.push_back({"repair_abort_held_program", seed_repair_abort_held_program, abort_held_program});
   tests.push_back({"repair_kept_across_sessions", seed_repair_kept_across_sessions, kept_across_sessions});
   tests.push_back({"repair_refused_returned", seed_repair_refused_returned, refused_returned});
   tests.push_back({"repair_refused_after_advance", seed_repair_refused_after_advance, refused_after_advance});
