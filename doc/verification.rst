@@ -2797,8 +2797,11 @@ shared.
      - proved
      -
    * - every AES result goes to the client that asked, in its order, none
-       lost or repeated, each block leaves with its client's key, and the
-       CMAC sequencer is served first
+       lost or repeated, each block leaves with its client's key, the
+       CMAC sequencer is served first, and a block is offered to the engine
+       only in a cycle in which the engine is ready (this last property has
+       no concurrent assertion in the arbiter, and it is why ``input_hold_a``
+       of ``bfs_aes`` is never reached at the top level)
      - ``bfs_aes_arbiter``
      - 4-bit blocks, engine with free latency and at most two blocks in
        flight

@@ -161,6 +161,11 @@ module bfs_arbiter_formal
     end
   end
 
+  // a block is offered to the engine only while the engine takes it, for any ready sequence
+  always_ff @(posedge clk) begin
+    if (rst_n && engine_valid) assert (engine_ready);
+  end
+
 `ifdef REACH
   // the checks above are not vacuous
   always_ff @(posedge clk) begin
