@@ -168,10 +168,11 @@ coverage: test
 	  --min-branches $(COVERAGE_MIN_BRANCHES) $(foreach name,$(MODELS),$(BUILD)/$(name)/coverage)
 
 # The top-level tests that the second simulator runs: together they reach every concurrent
-# assertion of rtl/ that any test of the default point reaches (make assertion-reach)
-SECOND_SIM_TESTS = lifecycle_advance_otp_error repair_nothing_to_program record_miscorrection \
-  check_vector_in_flush repair_refused_returned apb_protocol repair_dirty_after_abort response_overrun \
-  compressed_returned_level3 mbist_mission_data advance_meets_level7 mbist_repair
+# assertion of rtl/ that any test of the default point reaches (make assertion-reach), and
+# mbist_tap_abort_phases aims a TAP abort at an element end, which must land under both simulators
+SECOND_SIM_TESTS = lifecycle_advance_otp_error repair_abort_held_program entropy_repeat run_tap_locked \
+  response_overrun apb_protocol compressed_returned_level3 check_vector_in_flush repair_four_slots \
+  mbist_fail_count_saturates mbist_trst_at_command advance_meets_level7 mbist_tap_abort_phases
 
 # Which top-level tests reach each concurrent assertion of rtl/, from a copy of the checkout with a
 # cover point on each assertion's antecedent, and whether the tests of the second simulator reach

@@ -3727,7 +3727,9 @@ The second simulator builds the harness of the default point and runs the
 tests named in ``SECOND_SIM_TESTS`` (``Makefile``), not all of them. These
 tests together reach every concurrent assertion of ``rtl/`` that any test of
 the default point reaches, so each such assertion is also evaluated by the
-second simulator with its antecedent true. An assertion counts as reached by
+second simulator with its antecedent true. ``mbist_tap_abort_phases`` is
+named as well, because its TAP abort must land on an element end under both
+simulators. An assertion counts as reached by
 a test when its antecedent held in at least one cycle outside reset, and an
 assertion without an implication when the test ran out of reset. The
 target fails when a named test does not report a pass, as the harness
@@ -3740,30 +3742,33 @@ passes over a name it does not know.
      - cycles in the first simulator
    * - ``lifecycle_advance_otp_error``
      - 3,659
-   * - ``repair_nothing_to_program``
-     - 5,856
-   * - ``record_miscorrection``
-     - 14,982
-   * - ``check_vector_in_flush``
-     - 6,061
-   * - ``repair_refused_returned``
-     - 7,143
-   * - ``apb_protocol``
-     - 4,028
-   * - ``repair_dirty_after_abort``
-     - 52,059
+   * - ``repair_abort_held_program``
+     - 7,399
+   * - ``entropy_repeat``
+     - 13,015
+   * - ``run_tap_locked``
+     - 5,590
    * - ``response_overrun``
      - 8,450
+   * - ``apb_protocol``
+     - 4,028
    * - ``compressed_returned_level3``
      - 16,450
-   * - ``mbist_mission_data``
-     - 40,237
+   * - ``check_vector_in_flush``
+     - 6,061
+   * - ``repair_four_slots``
+     - 14,824
+   * - ``mbist_fail_count_saturates``
+     - 45,594
+   * - ``mbist_trst_at_command``
+     - 27,538
    * - ``advance_meets_level7`` (two tests of this name)
      - 12,111 and 109,972
-   * - ``mbist_repair``
-     - 72,985
+   * - ``mbist_tap_abort_phases``
+     - 65,920
 
-``make assertion-reach`` chose them and checks them. It copies the checkout,
+``make assertion-reach`` chose them, apart from ``mbist_tap_abort_phases``,
+and checks them. It copies the checkout,
 puts a cover property beside every assertion of ``rtl/`` on the assertion's
 antecedent under its clock and disable condition, builds the default
 top-level model of the copy and runs ``--test-all``. Every test writes the
@@ -3772,42 +3777,46 @@ reach it. The target prints these lists and a covering subset, picked
 greedily by assertions reached per cycle, and fails when
 ``SECOND_SIM_TESTS`` misses an assertion that some test reaches or names a
 test that ``--test-all`` does not run. It is not part of the test command,
-because it builds and runs the default model once more (about 19
-CPU-minutes). It must be run again when an assertion or a top-level test is
-added.
+because it builds and runs the default model once more (about 28
+CPU-minutes on a shared machine). It must be run again when an assertion
+or a top-level test is added.
 
-On the RTL of this revision, with the memory BIST block, 245 of the 251
-concurrent assertions are reached by the 215 tests of ``--test-all``
-(11,956,316 cycles), and the twelve names of ``SECOND_SIM_TESTS`` (thirteen
-tests, 353,993 cycles) reach all 245. No test of the default point reaches
-the other six, so they run with effect under neither simulator at the top
-level.
+On the RTL of this revision, 248 of the 251 concurrent assertions are
+reached by the 219 tests of ``--test-all`` (12,097,107 cycles), and the
+names of ``SECOND_SIM_TESTS`` (fourteen tests, 340,611 cycles) reach all
+248. ``fail_count_saturates_a`` is reached by ``mbist_fail_count_saturates``
+alone, ``snapshot_hold_a`` by ``mbist_trst_at_command`` alone and
+``no_request_after_abort_a`` by ``repair_abort_held_program`` alone. No
+test of the default point reaches the other three, so they run with effect
+under neither simulator at the top level. Two of them cannot be reached
+from the ports of ``bfs_top``, and the third costs too much time.
 
 .. list-table::
    :header-rows: 1
 
    * - assertion
      - why no top-level test reaches it
-   * - ``input_stable_a`` in ``bfs_aes``
-     - the arbiter raises the engine's valid only together with its ready,
-       so a block never waits at the engine. ``unit-aes`` reaches it.
-   * - ``snapshot_hold_a`` in ``bfs_mode_ctrl``
-     - the snapshot crossing took every snapshot in the cycle it was
-       offered
+   * - ``input_hold_a`` in ``bfs_aes``
+     - its antecedent is a block offered to the engine while the engine is
+       not ready. The engine's input is driven by ``bfs_aes_arbiter``
+       alone, and the arbiter proof of ``make formal`` proves that the
+       arbiter offers a block only in a cycle in which the engine is ready,
+       for any ready sequence. ``unit-aes`` reaches it.
    * - ``grant_ends_at_idle_limit_a`` in ``bfs_mode_ctrl``
-     - the grant idle limit of the default point (2^24 cycles) is reached
-       only at the idle point, which runs under the first simulator alone
-   * - ``fail_count_saturates_a`` in ``bfs_mbist_log``
-     - no top-level test fails 65,535 reads. ``unit-mbist`` saturates the
-       count with its stand-in collars (not measured by this target)
+     - it needs a grant that sees no TAP command for 2^24 cycles at the
+       default point. In one run by hand the default model took 166
+       CPU-seconds for 2^21 idle cycles after boot, so the wait alone would
+       cost about 22 CPU-minutes, longer than the whole ``--test-all`` run
+       of about 17 CPU-minutes.
+       The expiry tests of the idle point, which has a shorter limit
+       (``grant_expiry_idle``, ``mbist_idle_expiry``), run under the first
+       simulator only.
    * - ``refusal_answered_with_error_a`` in ``bfs_otp_ctrl``
-     - the repair controller never sends a request outside the repair
-       area. ``unit-syndrome`` sends such requests (not measured by this
-       target)
-   * - ``no_request_after_abort_a`` in ``bfs_repair_ctrl``
-     - no top-level test aborts while a repair request waits for the OTP
-       controller. ``unit-repair`` has that case (not measured by this
-       target)
+     - its antecedent is a request of client 3 outside words 0x40 to 0x7F.
+       Client 3 is the repair controller, whose
+       ``request_in_repair_area_a`` (proved unbounded by ``make
+       formal-repair``) keeps every request inside them. ``unit-syndrome``
+       sends such requests (not measured by this target)
 
 Counting makes the models slower. One top-level test
 (``compressed_manufacturing``) took 1.44 billion instructions without
