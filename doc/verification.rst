@@ -1328,7 +1328,8 @@ element and at most 2 between two elements of one run. After the run the
 result, outcome, fail count and fail log words are read over APB (CPU
 sessions) or CONFIG (TAP sessions), the dirty and repair fault bits of
 REPAIR_STATUS, the status word and every live repair register through
-``repair_view`` (the row of a retired entry is not compared). CPU sessions
+``repair_view``. A valid or retired entry is compared with its row, and a
+free entry by its valid and retired bits. CPU sessions
 select the two or three smallest memories of the point unless a test says
 otherwise, so that the default point stays short.
 
@@ -1394,8 +1395,8 @@ otherwise, so that the default point stays short.
        repair enabled: mission within ``MAX_CHAIN_LEN + FLUSH_VERIFY + 32``
        cycles of the abort reaching the block, every test select low, the
        commands before the abort as the model's, and the repair registers
-       reverted (kept after a finished run). Whether the abort landed on the
-       element end is printed
+       reverted (kept after a finished run). The abort at the end of
+       element 1 must stop the run exactly on that element end
    * - ``mbist_idle_expiry``
      - at the idle point, a TAP run longer than the idle limit without a
        command: the expiry ends the run within the abort bound of its last
@@ -1414,12 +1415,35 @@ otherwise, so that the default point stays short.
        on the synthesized netlist: a CPU run of MATS+ with the solid
        background over every memory, fault-free, whose commands match the
        model's and whose result word shows done and pass
+   * - ``mbist_fail_count_saturates``
+     - a programmed table of one write element and nine reads of the
+       complement over every memory, so that every read fails: the fail
+       count saturates at 0xFFFF before the run ends (66,816 failing reads)
+       and stays there, and log, outcomes and count equal the model's
+       (45,594 cycles)
+   * - ``mbist_trst_at_command``
+     - ``trst_n`` 0 to 4 cycles after the setup of the COMMAND run write of a
+       CPU run, so that in one of the points the status change of the run is
+       offered to the snapshot crossing in the cycle in which the TAP reset
+       makes it busy: the run passes as the model's, and STATUS read over
+       the TAP afterwards equals the model's (27,538 cycles)
    * - ``mbist_sweep``
      - the small, mid and large points: three faults near the top, in the
        middle and in row 0 of every memory, March C- with two backgrounds
        over every memory, MATS+ with repair, and March SS without the
        largest memory, so that every smaller memory is skipped above its
        depth under up and down elements
+
+The abort tests aim the abort at the end of element 1 with the number of
+commands that still left after an abort in the first element, where one
+command leaves per cycle. The cycle in which a ``tck`` edge or ``trst_n``
+reaches ``clk`` through its synchronizer depends on where the edge falls in
+the ``clk`` period, and ``tck`` half periods carry a random jitter of up to
+1 ns. The TAP abort and ``trst_n`` therefore start at the same point of the
+``clk`` period (555 ps after a rising edge) in every phase, and the two
+``tck`` cycles of the CONFIG update run without jitter, so the lead measured
+in the first element holds at the element end. With jitter the CONFIG abort
+landed two commands early under Verilator.
 
 The memory sets of the build points are below. ``mbist_sweep``,
 ``mbist_apb_abort_phases`` and ``mbist_algorithms`` join the sweep set, and
@@ -1471,9 +1495,12 @@ with the same faults, and gives the expected outcomes, fail count, fail log
 and repair registers, which the test reads over APB and from the
 ``repair_view`` port after the session. The test also states the repair
 registers it expects for each case, so a fault shared by the model and the
-design still fails it. As in the memory BIST tests, the row of a retired
-entry is not compared, because the interface specification does not say
-which row a retired entry keeps in the live register or the record.
+design still fails it. As in the memory BIST tests, a valid or retired entry
+is compared with its row, because a retired entry keeps its row in the live
+register and so in a programmed record. Where a test compares a programmed
+slot with the model, the expected slot is the record of the model's repair
+registers after the session, encoded by the model's RS encoder, with the
+seal 0xFFFF_FFFF in its last word.
 
 Expected slot images and records come from ``dv/tb/repair_vectors.py``,
 which the ``vectors`` rule runs at test time for RS_T 2, 3, 4 and 8 and for
@@ -1502,12 +1529,15 @@ or with the abort-done interrupt alone after an abort.
      - one bad row in every memory: each memory repaired with spare 0,
        ``repair_dirty`` set, then a run without repair passes with no fail
    * - ``repair_spare_retired``
-     - a bad row and a bad spare 0: spare 0 retired in the verify run, the
-       row moves to spare 1 in the second round, and a run without repair
-       passes
+     - a bad row and a bad spare 0: spare 0 retired in the verify run with
+       its row kept, the row moves to spare 1 in the second round, and the
+       record programmed in the same session equals the model's. After
+       ``rst_n`` the boot loads both entries, rows included, and a run
+       without repair passes
    * - ``repair_committed_spare_fails``
-     - a committed spare that fails in a second session is retired and its
-       row moves to spare 1
+     - a committed spare that fails in a second session is retired with its
+       row kept and its row moves to spare 1, and the record programmed in
+       that session equals the model's
    * - ``repair_both_spares_bad``
      - both spares bad, in a memory with a committed repair of another row
        and in one without a repair: both unrepairable, the first keeps its
@@ -1556,6 +1586,13 @@ or with the abort-done interrupt alone after an abort.
        the chain shifts of a program: status aborted, no program, repair
        registers unchanged and a run without repair passes, then a last
        session programs slot 0
+   * - ``repair_abort_held_program``
+     - the OTP port stops taking requests after the record words before
+       the first entry of the smallest memory (two words at the default
+       point), and an APB abort comes 64 cycles later, while the next
+       program waits for the port: status aborted, the flag dirty, slot 0
+       torn with exactly the words up to the held one, each equal to the
+       model's record, and no request to a later word (7,399 cycles)
    * - ``repair_trst_in_program``
      - in the field state, ``trst_n`` after the first record word of a TAP
        session with repair and program on every memory: status aborted,
@@ -2508,9 +2545,8 @@ scan control still in MBIST. The run and element end phases are read from
 the engine in the cycle in which the sequencer takes the abort. An abort
 at an element end is taken in the cycle of the last operation of an
 element that is not the last of the run, so that the run stops exactly on
-the element boundary. ``mbist_tap_abort_phases`` aims its CONFIG abort
-there but lands two commands early under Verilator (see the README's known
-issues), so the TAP point is hit by ``trst_n``.
+the element boundary. ``mbist_tap_abort_phases`` and ``mbist_trst_phases``
+both land there.
 
 .. list-table::
    :header-rows: 1
@@ -2606,7 +2642,7 @@ issues), so the TAP point is hit by ``trst_n``.
    * - ``cp_mbist_abort_element_end_tap``
      - ``bfs_top``
      - abort from the TAP side at the end of an element
-     - ``mbist_trst_phases``
+     - ``mbist_tap_abort_phases``, ``mbist_trst_phases``
    * - ``cp_mbist_abort_element_end_apb``
      - ``bfs_top``
      - APB abort at the end of an element
@@ -2761,8 +2797,11 @@ shared.
      - proved
      -
    * - every AES result goes to the client that asked, in its order, none
-       lost or repeated, each block leaves with its client's key, and the
-       CMAC sequencer is served first
+       lost or repeated, each block leaves with its client's key, the
+       CMAC sequencer is served first, and a block is offered to the engine
+       only in a cycle in which the engine is ready (this last property has
+       no concurrent assertion in the arbiter, and it is why ``input_hold_a``
+       of ``bfs_aes`` is never reached at the top level)
      - ``bfs_aes_arbiter``
      - 4-bit blocks, engine with free latency and at most two blocks in
        flight
@@ -3730,7 +3769,9 @@ The second simulator builds the harness of the default point and runs the
 tests named in ``SECOND_SIM_TESTS`` (``Makefile``), not all of them. These
 tests together reach every concurrent assertion of ``rtl/`` that any test of
 the default point reaches, so each such assertion is also evaluated by the
-second simulator with its antecedent true. An assertion counts as reached by
+second simulator with its antecedent true. ``mbist_tap_abort_phases`` is
+named as well, because its TAP abort must land on an element end under both
+simulators. An assertion counts as reached by
 a test when its antecedent held in at least one cycle outside reset, and an
 assertion without an implication when the test ran out of reset. The
 target fails when a named test does not report a pass, as the harness
@@ -3743,30 +3784,33 @@ passes over a name it does not know.
      - cycles in the first simulator
    * - ``lifecycle_advance_otp_error``
      - 3,659
-   * - ``repair_nothing_to_program``
-     - 5,856
-   * - ``record_miscorrection``
-     - 14,982
-   * - ``check_vector_in_flush``
-     - 6,061
-   * - ``repair_refused_returned``
-     - 7,143
-   * - ``apb_protocol``
-     - 4,028
-   * - ``repair_dirty_after_abort``
-     - 52,059
+   * - ``repair_abort_held_program``
+     - 7,399
+   * - ``entropy_repeat``
+     - 13,015
+   * - ``run_tap_locked``
+     - 5,590
    * - ``response_overrun``
      - 8,450
+   * - ``apb_protocol``
+     - 4,028
    * - ``compressed_returned_level3``
      - 16,450
-   * - ``mbist_mission_data``
-     - 40,237
+   * - ``check_vector_in_flush``
+     - 6,061
+   * - ``repair_four_slots``
+     - 14,824
+   * - ``mbist_fail_count_saturates``
+     - 45,594
+   * - ``mbist_trst_at_command``
+     - 27,538
    * - ``advance_meets_level7`` (two tests of this name)
      - 12,111 and 109,972
-   * - ``mbist_repair``
-     - 72,985
+   * - ``mbist_tap_abort_phases``
+     - 65,920
 
-``make assertion-reach`` chose them and checks them. It copies the checkout,
+``make assertion-reach`` chose them, apart from ``mbist_tap_abort_phases``,
+and checks them. It copies the checkout,
 puts a cover property beside every assertion of ``rtl/`` on the assertion's
 antecedent under its clock and disable condition, builds the default
 top-level model of the copy and runs ``--test-all``. Every test writes the
@@ -3775,42 +3819,46 @@ reach it. The target prints these lists and a covering subset, picked
 greedily by assertions reached per cycle, and fails when
 ``SECOND_SIM_TESTS`` misses an assertion that some test reaches or names a
 test that ``--test-all`` does not run. It is not part of the test command,
-because it builds and runs the default model once more (about 19
-CPU-minutes). It must be run again when an assertion or a top-level test is
-added.
+because it builds and runs the default model once more (about 28
+CPU-minutes on a shared machine). It must be run again when an assertion
+or a top-level test is added.
 
-On the RTL of this revision, with the memory BIST block, 245 of the 251
-concurrent assertions are reached by the 215 tests of ``--test-all``
-(11,956,316 cycles), and the twelve names of ``SECOND_SIM_TESTS`` (thirteen
-tests, 353,993 cycles) reach all 245. No test of the default point reaches
-the other six, so they run with effect under neither simulator at the top
-level.
+On the RTL of this revision, 248 of the 251 concurrent assertions are
+reached by the 219 tests of ``--test-all`` (12,097,107 cycles), and the
+names of ``SECOND_SIM_TESTS`` (fourteen tests, 340,611 cycles) reach all
+248. ``fail_count_saturates_a`` is reached by ``mbist_fail_count_saturates``
+alone, ``snapshot_hold_a`` by ``mbist_trst_at_command`` alone and
+``no_request_after_abort_a`` by ``repair_abort_held_program`` alone. No
+test of the default point reaches the other three, so they run with effect
+under neither simulator at the top level. Two of them cannot be reached
+from the ports of ``bfs_top``, and the third costs too much time.
 
 .. list-table::
    :header-rows: 1
 
    * - assertion
      - why no top-level test reaches it
-   * - ``input_stable_a`` in ``bfs_aes``
-     - the arbiter raises the engine's valid only together with its ready,
-       so a block never waits at the engine. ``unit-aes`` reaches it.
-   * - ``snapshot_hold_a`` in ``bfs_mode_ctrl``
-     - the snapshot crossing took every snapshot in the cycle it was
-       offered
+   * - ``input_hold_a`` in ``bfs_aes``
+     - its antecedent is a block offered to the engine while the engine is
+       not ready. The engine's input is driven by ``bfs_aes_arbiter``
+       alone, and the arbiter proof of ``make formal`` proves that the
+       arbiter offers a block only in a cycle in which the engine is ready,
+       for any ready sequence. ``unit-aes`` reaches it.
    * - ``grant_ends_at_idle_limit_a`` in ``bfs_mode_ctrl``
-     - the grant idle limit of the default point (2^24 cycles) is reached
-       only at the idle point, which runs under the first simulator alone
-   * - ``fail_count_saturates_a`` in ``bfs_mbist_log``
-     - no top-level test fails 65,535 reads. ``unit-mbist`` saturates the
-       count with its stand-in collars (not measured by this target)
+     - it needs a grant that sees no TAP command for 2^24 cycles at the
+       default point. In one run by hand the default model took 166
+       CPU-seconds for 2^21 idle cycles after boot, so the wait alone would
+       cost about 22 CPU-minutes, longer than the whole ``--test-all`` run
+       of about 17 CPU-minutes.
+       The expiry tests of the idle point, which has a shorter limit
+       (``grant_expiry_idle``, ``mbist_idle_expiry``), run under the first
+       simulator only.
    * - ``refusal_answered_with_error_a`` in ``bfs_otp_ctrl``
-     - the repair controller never sends a request outside the repair
-       area. ``unit-syndrome`` sends such requests (not measured by this
-       target)
-   * - ``no_request_after_abort_a`` in ``bfs_repair_ctrl``
-     - no top-level test aborts while a repair request waits for the OTP
-       controller. ``unit-repair`` has that case (not measured by this
-       target)
+     - its antecedent is a request of client 3 outside words 0x40 to 0x7F.
+       Client 3 is the repair controller, whose
+       ``request_in_repair_area_a`` (proved unbounded by ``make
+       formal-repair``) keeps every request inside them. ``unit-syndrome``
+       sends such requests (not measured by this target)
 
 Counting makes the models slower. One top-level test
 (``compressed_manufacturing``) took 1.44 billion instructions without

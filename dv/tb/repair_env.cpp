@@ -31,6 +31,11 @@ constexpr uint32_t kAbortDoneIrq = 1u << kIrqAbortDone;
 // chain_shift of mbist_cmd_t, counted from chain_si at bit 0
 constexpr unsigned kBusChainShift = 2;
 
+// A held record program: cycles from the stop of the OTP port to the abort, longer than a
+// program's response, and from the abort until the port takes requests again
+constexpr uint64_t kHeldWait = 64;
+constexpr uint64_t kStallAfterAbort = 200;
+
 bool in_repair_area(unsigned address) { return address >= kOtpRepairBase && address <= kOtpRepairLast; }
 
 unsigned bank_address(unsigned word) { return kApbBank + 4 * word; }
@@ -41,11 +46,11 @@ std::string hex_word(uint32_t value) {
   return text;
 }
 
-// valid, retired and the row of a valid entry; the row a retired entry keeps is not specified
+// valid and retired entries keep their row; a free entry is compared on its flags
 bool same_entries(const std::vector<uint16_t> &expected, const std::vector<uint16_t> &seen) {
   if (expected.size() != seen.size()) return false;
   for (size_t i = 0; i < seen.size(); i++) {
-    const uint16_t mask = (expected[i] & 0x8000) ? 0xFFFF : 0xC000;
+    const uint16_t mask = (expected[i] & 0xC000) ? 0xFFFF : 0xC000;
     if ((expected[i] ^ seen[i]) & mask) return false;
   }
   return true;
@@ -308,7 +313,24 @@ bool RepairEnv::wait_end(const std::string &where, uint64_t budget, bool cpu, bo
   uint64_t next_poll = b.cycle + 128;
   bool started = cpu;
   aborted = false;
-  while (b.cycle < deadline) {
+  const double ready_probability = b.otp.ready_probability;
+  uint64_t stall_end = 0;
+  uint64_t abort_at = 0;
+  bool ended = false;
+  while (!ended && b.cycle < deadline) {
+    if (hold_program && !stall_end && trace_->chain_shifts >= 16 * point.entries() &&
+        trace_->programs.size() >= hold_after) {
+      b.otp.ready_probability = 0;
+      stall_end = deadline;
+      abort_at = b.cycle + kHeldWait;
+    }
+    if (abort_at && !aborted && b.cycle >= abort_at) {
+      apb_write(kApbCommand, 2);
+      aborted = true;
+      stall_end = b.cycle + kStallAfterAbort;
+      continue;
+    }
+    if (stall_end && b.cycle >= stall_end) b.otp.ready_probability = ready_probability;
     const bool at_program = abort_at_program && trace_->programs.size() >= abort_at_program;
     const bool at_shift = abort_at_shift && trace_->chain_shifts >= abort_at_shift;
     if (!aborted && (at_program || at_shift)) {
@@ -323,7 +345,7 @@ bool RepairEnv::wait_end(const std::string &where, uint64_t budget, bool cpu, bo
       next_poll = b.cycle + 128;
       if (cpu) {
         last.irq = apb_read(kApbIrqStatus);
-        if (aborted ? (last.irq & kAbortDoneIrq) : (last.irq & (kDoneIrq | kErrorIrq))) return true;
+        ended = aborted ? (last.irq & kAbortDoneIrq) : (last.irq & (kDoneIrq | kErrorIrq));
       } else {
         const uint32_t low = apb_read(kApbStatusLo);
         const uint32_t high = apb_read(kApbStatusHi);
@@ -333,11 +355,13 @@ bool RepairEnv::wait_end(const std::string &where, uint64_t budget, bool cpu, bo
           trace_->command = b.cycle;
         }
         const bool busy = (low >> 10) & 1 || (high >> kHiMbistRunning) & 1 || (high >> kHiRepairProgramming) & 1;
-        if (started && mode == kModeMission && !busy) return true;
+        ended = started && mode == kModeMission && !busy;
       }
     }
-    b.run(1);
+    if (!ended) b.run(1);
   }
+  b.otp.ready_probability = ready_probability;
+  if (ended) return true;
   b.fail(where + ": session did not end within " + std::to_string(budget) + " cycles, " + b.read_status().describe());
   return false;
 }
@@ -366,11 +390,7 @@ void RepairEnv::compare_model(const std::string &where, bool finished) {
              hex_word(r.log_word(i)));
       break;
     }
-  std::vector<uint16_t> expected;
-  for (unsigned m = 0; m < point.num_mems; m++)
-    for (const RepairEntry &e : model().live(m)) expected.push_back(e.encode());
-  const std::vector<uint16_t> seen = live();
-  b.check(same_entries(expected, seen), where + ": repair registers " + entries_text(seen) + ", model " + entries_text(expected));
+  check_live_model(where);
   const uint32_t high = apb_read(kApbStatusHi);
   b.check(bool((high >> kHiMbistDone) & 1) == finished, where + ": mbist_done " + std::to_string((high >> kHiMbistDone) & 1));
   b.check(bool((high >> kHiMbistPass) & 1) == (finished && r.pass), where + ": mbist_pass");
@@ -449,6 +469,15 @@ void RepairEnv::check_live(const std::string &where, const std::vector<uint16_t>
   b.check(same_entries(expected, seen), where + ": repair registers " + entries_text(seen) + ", expected " + entries_text(expected));
 }
 
+void RepairEnv::check_live_model(const std::string &where) {
+  std::vector<uint16_t> expected;
+  for (unsigned m = 0; m < point.num_mems; m++)
+    for (const RepairEntry &e : model().live(m)) expected.push_back(e.encode());
+  const std::vector<uint16_t> seen = live();
+  b.check(same_entries(expected, seen),
+          where + ": repair registers " + entries_text(seen) + ", model " + entries_text(expected));
+}
+
 void RepairEnv::check_repair_status(const std::string &where, unsigned program_status, bool dirty) {
   const uint32_t word = apb_read(bank_address(kCfgRepairStatus));
   const uint32_t high = apb_read(kApbStatusHi);
@@ -498,6 +527,24 @@ void RepairEnv::check_slot_words(const std::string &where, unsigned slot, const 
     if (seen != image->words[w]) {
       b.fail(where + ": slot " + std::to_string(slot) + " word " + std::to_string(w) + " " + hex_word(seen) +
              ", reedsolo record " + hex_word(image->words[w]));
+      return;
+    }
+  }
+}
+
+// the record of the model's repair registers, encoded by the model and sealed, or its
+// first words alone in a slot torn by an abort
+void RepairEnv::check_slot_record(const std::string &where, unsigned slot, unsigned programmed) {
+  OtpImage expected{};
+  const unsigned base = kOtpRepairBase + kRepairSlotWords * slot;
+  put_record(expected, base, rs_encode(model().record_data(), b.config.rs_t));
+  expected[base + kSlotSeal] = 0xFFFFFFFF;
+  for (unsigned w = programmed; w < kRepairSlotWords; w++) expected[base + w] = 0;
+  for (unsigned w = 0; w < kRepairSlotWords; w++) {
+    const uint32_t seen = b.otp.memory[base + w];
+    if (seen != expected[base + w]) {
+      b.fail(where + ": slot " + std::to_string(slot) + " word " + std::to_string(w) + " " + hex_word(seen) +
+             ", model record " + hex_word(expected[base + w]));
       return;
     }
   }
