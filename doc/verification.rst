@@ -2799,9 +2799,9 @@ shared.
    * - every AES result goes to the client that asked, in its order, none
        lost or repeated, each block leaves with its client's key, the
        CMAC sequencer is served first, and a block is offered to the engine
-       only in a cycle in which the engine is ready (this last property has
-       no concurrent assertion in the arbiter, and it is why ``input_hold_a``
-       of ``bfs_aes`` is never reached at the top level)
+       only in a cycle in which the engine is ready (``offer_while_ready_a``
+       in simulation, and the reason why ``input_hold_a`` of ``bfs_aes`` is
+       never reached at the top level)
      - ``bfs_aes_arbiter``
      - 4-bit blocks, engine with free latency and at most two blocks in
        flight

@@ -144,6 +144,10 @@ module bfs_aes_arbiter #(
     else $error("aes client %0d changed its request before it was accepted", client);
   end
 
+  offer_while_ready_a :
+  assert property (@(posedge clk) disable iff (!rst_n) aes_in_valid_o |-> aes_in_ready_i)
+  else $error("aes block offered while the engine was not ready");
+
   in_flight_limit_a :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> count_q < COUNT_WIDTH'(OWNER_DEPTH))
   else $error("more than two aes blocks in flight");
