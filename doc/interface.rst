@@ -2027,9 +2027,13 @@ an element is on ``cmd_o``, and in the cycle after ``program_done_i``.
 the last step of the repair loop, so that it has reached every collar. The
 operations that leave after a boundary, before the stop arrives, belong to
 the next element and do no harm. A memory whose session ends before its
-outcome is decided keeps outcome 0. ``bfs_mbist`` also takes the type
-parameters ``ctrl_t``, ``settings_t``, ``element_t`` and ``ret_t``, with the
-package types as defaults.
+outcome is decided keeps outcome 0. The algorithm, element count,
+backgrounds and memory mask are taken when a run starts, but ``table_i`` is
+not copied. Each element of a programmed table is read from it in the
+cycles before the element starts, so ``table_i`` must hold from the start of
+a run to its end, as the active copy does between commits. ``bfs_mbist``
+also takes the type parameters ``ctrl_t``, ``settings_t``, ``element_t`` and
+``ret_t``, with the package types as defaults.
 
 ``bfs_mbist_collar #(CFG, INDEX, DEPTH, WIDTH, COL_MUX, cmd_t, ret_t)``::
 

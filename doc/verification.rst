@@ -3592,8 +3592,14 @@ and routing figure, but its proof stayed open after 13 minutes on five
 points, all bits driven by the operation read of the march sequencer. That
 read could index past the end of the element's operations, which the RTL
 never does but which each synthesis run is free to build in its own way,
-so the reference and the netlist differed there. The read is now clamped
-inside the array, and the proof above passed on the layout of that RTL.
+so the reference and the netlist differed there. The read was then clamped
+inside the array, and the proof above passed on the layout of that RTL. The
+read now indexes a table of eight entries, one for every value of the
+operation counter, in which the entries past the last operation repeat the
+first, so elaboration no longer warns of a read past the end. This gives the
+same function as the clamp. An equivalence proof of the two versions of the
+march sequencer by eqy passed (a run by hand, which no make target repeats),
+and the layout was not run again.
 
 Suite time
 ----------

@@ -26,12 +26,15 @@ module bfs_mbist_march
 
   localparam int unsigned INDEX_WIDTH = $clog2(MBIST_ELEMENTS);
   localparam int unsigned OP_WIDTH = $clog2(MBIST_ELEMENT_OPS);
+  localparam int unsigned OP_ENTRIES = 2 ** OP_WIDTH;
 
   typedef enum logic [1:0] {
     ST_IDLE,
     ST_PREP,
     ST_RUN
   } state_e;
+
+  typedef march_op_e [OP_ENTRIES-1:0] op_table_t;
 
   // an element as the sequencer walks it
   typedef struct packed {
@@ -127,7 +130,6 @@ module bfs_mbist_march
   logic [MEM_ADDR_WIDTH-1:0] count_q;
   logic count_last_q;
   logic [OP_WIDTH-1:0] op_q;
-  logic [OP_WIDTH-1:0] op_index;
   logic op_last_q;
   logic [INDEX_WIDTH-1:0] element_q;
   logic element_last_q;
@@ -137,6 +139,7 @@ module bfs_mbist_march
   plan_t current_q;
   plan_t next_q;
   plan_t first_q;
+  op_table_t op_table;
 
   logic running;
   logic element_end;
@@ -146,18 +149,21 @@ module bfs_mbist_march
   logic [1:0] background_first;
   logic [2:0] background_after;
 
-  function automatic plan_t plan_at(mbist_algorithm_e algorithm, logic [INDEX_WIDTH-1:0] index);
+  // The table is an argument, not a read of the port, so that an event-driven simulator
+  // re-evaluates the plans when it changes.
+  function automatic plan_t plan_at(mbist_algorithm_e algorithm, logic [INDEX_WIDTH-1:0] index,
+                                    element_t [MBIST_ELEMENTS-1:0] elements);
     plan_t plan;
     plan = builtin_element(algorithm, index);
     if (algorithm == ALGO_PROGRAMMED) begin
-      plan = make_plan(table_i[index].ops, table_i[index].down, table_i[index].op_count);
+      plan = make_plan(elements[index].ops, elements[index].down, elements[index].op_count);
     end
     return plan;
   endfunction
 
-  assign start_plan = plan_at(algorithm_i, '0);
-  assign next_plan = plan_at(algorithm_q, element_q + 1'b1);
-  assign first_plan = plan_at(algorithm_q, '0);
+  assign start_plan = plan_at(algorithm_i, '0, table_i);
+  assign next_plan = plan_at(algorithm_q, element_q + 1'b1, table_i);
+  assign first_plan = plan_at(algorithm_q, '0, table_i);
   assign running = (state_q == ST_RUN);
   assign element_end = running && op_last_q && count_last_q;
   assign background_first = 2'(background_from(backgrounds_i, 3'd0));
@@ -262,11 +268,13 @@ module bfs_mbist_march
   assign unused_table = ^table_i;
 
   assign valid_o = running;
-  // op_q never passes the last operation. The read is clamped all the same, because each
-  // synthesis run builds a read past the end of ops differently, and the equivalence proof of the
-  // routed netlist then stays open.
-  assign op_index = op_q < OP_WIDTH'(MBIST_ELEMENT_OPS) ? op_q : '0;
-  assign op_o = current_q.ops[op_index];
+  // op_q never passes the last operation. The read still covers every value of op_q, with the
+  // first operation repeated past the end, because each synthesis run builds a read past the end
+  // of ops differently, and the equivalence proof of the routed netlist then stays open.
+  assign op_table = op_table_t'({
+    {(OP_ENTRIES - MBIST_ELEMENT_OPS) {current_q.ops[0]}}, current_q.ops
+  });
+  assign op_o = op_table[op_q];
   assign addr_o = count_q ^ (current_q.down ? range_q : '0);
   assign background_o = mbist_background_e'(background_q);
   assign element_o = element_q;
@@ -284,17 +292,17 @@ module bfs_mbist_march
 
   // the commit refuses every table that fails this check, so no test reaches its refusal arms
   // verilator coverage_off
-  function automatic logic table_valid();
+  function automatic logic table_valid(element_t [MBIST_ELEMENTS-1:0] elements, logic [3:0] count);
     logic valid;
-    valid = element_count_i >= 4'd1 && element_count_i <= 4'(MBIST_ELEMENTS);
+    valid = count >= 4'd1 && count <= 4'(MBIST_ELEMENTS);
     for (int unsigned e = 0; e < MBIST_ELEMENTS; e++) begin
-      if (4'(e) < element_count_i) begin
-        if (table_i[e].op_count == 3'd0 || table_i[e].op_count > 3'(MBIST_ELEMENT_OPS))
+      if (4'(e) < count) begin
+        if (elements[e].op_count == 3'd0 || elements[e].op_count > 3'(MBIST_ELEMENT_OPS))
           valid = 1'b0;
       end
     end
     for (int unsigned k = 0; k < MBIST_ELEMENT_OPS; k++) begin
-      if (3'(k) < table_i[0].op_count && table_i[0].ops[k] inside {MARCH_R0, MARCH_R1})
+      if (3'(k) < elements[0].op_count && elements[0].ops[k] inside {MARCH_R0, MARCH_R1})
         valid = 1'b0;
     end
     return valid;
@@ -303,7 +311,9 @@ module bfs_mbist_march
 
   programmed_table_checked_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start_i && algorithm_i == ALGO_PROGRAMMED |-> table_valid());
+      start_i && algorithm_i == ALGO_PROGRAMMED |-> table_valid(
+      table_i, element_count_i
+  ));
 
   address_in_range_a :
   assert property (@(posedge clk) disable iff (!rst_n) running |-> (count_q & ~range_q) == '0);
