@@ -171,7 +171,7 @@ coverage: test
 # assertion of rtl/ that any test of the default point reaches (make assertion-reach)
 SECOND_SIM_TESTS = lifecycle_advance_otp_error repair_nothing_to_program record_miscorrection \
   check_vector_in_flush repair_refused_returned apb_protocol repair_dirty_after_abort response_overrun \
-  compressed_returned_level3 mbist_mission_data advance_meets_level7 mbist_repair
+  apb_run_and_abort compressed_returned_level3 mbist_mission_data advance_meets_level7 mbist_repair
 
 # Which top-level tests reach each concurrent assertion of rtl/, from a copy of the checkout with a
 # cover point on each assertion's antecedent, and whether the tests of the second simulator reach

@@ -1362,6 +1362,17 @@ bit is set by its event and cleared only by writing one to it (or
 bit set because a run command found an earlier run or abort of the CPU still
 in progress reads back from the access that follows the COMMAND write.
 
+A run refused when it asks for the resource (owned by the TAP, a transition
+running or waiting to start, the system not ready, a TAP challenge pending,
+or the authenticator drawing a nonce or checking a RESPONSE) sets the error
+bit in cycle ``n + 3``, where ``n`` is the access phase of its COMMAND
+write, and ``irq_o`` is high from that cycle on when the bit is enabled. An
+access whose setup phase is cycle ``n + 3`` or later reads the bit, so
+back-to-back accesses see it from the second access after the COMMAND write
+on. When the TAP owns the resource, STATUS read by such an access shows
+owner 1 (TAP) for as long as the TAP keeps it. A COMMAND abort in the access
+that follows the run cancels the error with the run.
+
 .. list-table::
    :header-rows: 1
 

@@ -1101,12 +1101,17 @@ core's 32 cells plus 8.
        mission follows within the abort bound plus those 16 cycles
    * - ``run_meets_grant``
      - COMMAND run swept over the cycles around a TAP grant: the TAP keeps
-       the resource and the run is refused with the error interrupt
+       the resource and the run is refused with the error interrupt, which
+       rises exactly three cycles after the access phase of the COMMAND
+       write
    * - ``run_refusals``
-     - runs refused with a nonce pending and in a TAP session, a second run
-       command in the entry flush of a CPU run refused without disturbing
-       it, and a challenge refused with ``REFUSE_OWNED`` while the CPU run
-       goes on to its end
+     - runs refused with a nonce pending and in a TAP session, each with
+       ``irq_o`` rising exactly three cycles after the access phase of the
+       COMMAND write and the error bit clear in the access that follows the
+       write and set in the one after it, a second run command in the
+       entry flush of a CPU run refused without disturbing it, and a
+       challenge refused with ``REFUSE_OWNED`` while the CPU run goes on to
+       its end
    * - ``run_with_live_nonce``
      - a run while a nonce waits for its RESPONSE is accepted, a RESPONSE in
        the run is refused with ``REFUSE_OWNED`` without using an attempt
@@ -3721,6 +3726,8 @@ passes over a name it does not know.
      - 52,059
    * - ``response_overrun``
      - 8,450
+   * - ``apb_run_and_abort``
+     - 15,619
    * - ``compressed_returned_level3``
      - 16,450
    * - ``mbist_mission_data``
@@ -3743,19 +3750,19 @@ because it builds and runs the default model once more (about 19
 CPU-minutes). It must be run again when an assertion or a top-level test is
 added.
 
-On the RTL of this revision, with the memory BIST block, 245 of the 251
-concurrent assertions are reached by the 215 tests of ``--test-all``
-(11,956,316 cycles), and the twelve names of ``SECOND_SIM_TESTS`` (thirteen
-tests, 353,993 cycles) reach all 245. No test of the default point reaches
-the other six, so they run with effect under neither simulator at the top
-level.
+On the RTL of this revision, with the memory BIST block, 246 of the 252
+concurrent assertions are reached by the 216 tests of ``--test-all``
+(12,012,684 cycles), and the thirteen names of ``SECOND_SIM_TESTS``
+(fourteen tests, 369,612 cycles) reach all 246. No test of the default
+point reaches the other six, so they run with effect under neither simulator
+at the top level.
 
 .. list-table::
    :header-rows: 1
 
    * - assertion
      - why no top-level test reaches it
-   * - ``input_stable_a`` in ``bfs_aes``
+   * - ``input_hold_a`` in ``bfs_aes``
      - the arbiter raises the engine's valid only together with its ready,
        so a block never waits at the engine. ``unit-aes`` reaches it.
    * - ``snapshot_hold_a`` in ``bfs_mode_ctrl``

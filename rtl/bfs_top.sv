@@ -1069,6 +1069,14 @@ module bfs_top
   cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && mbist_exit_flush);
   cp_mbist_abort_exit_flush_apb :
   cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && mbist_exit_flush);
+
+  // a run refused as owned by the TAP: error bit, irq_o and owner three cycles after the access
+  // phase of its COMMAND write, unless the next access aborts it
+  refused_run_error_bound_a :
+  assert property (@(posedge clk) disable iff (!sys_rst_n)
+      cpu_run ##1 cpu_req_valid && cpu_req.kind == TRANS_ENTER && sys_status.owner == OWNER_TAP
+      ##1 !cpu_abort && sys_status.owner == OWNER_TAP |=> u_apb_regs.irq_status_q.error &&
+      (irq_o || !u_apb_regs.irq_enable_q.error) && u_apb_regs.status_q.owner == OWNER_TAP);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

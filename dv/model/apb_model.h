@@ -28,6 +28,9 @@ constexpr uint32_t kCommandAbort = 1u << 1;
 
 enum IrqBit : unsigned { kIrqDone = 0, kIrqError = 1, kIrqAlarm = 2, kIrqAbortDone = 3 };
 constexpr uint32_t kIrqAll = 0xF;
+// a run refused when it asks for the resource sets the error bit this many cycles after the
+// access phase of its COMMAND write
+constexpr uint64_t kRefusedRunErrorCycles = 3;
 
 constexpr unsigned kFaultKeystore = 0;
 constexpr unsigned kFaultOtp = 1;

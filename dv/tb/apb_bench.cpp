@@ -475,12 +475,37 @@ bool ApbEnv::start_run(bool transition_running, const std::vector<ApbMaster::Tra
     b.fail("COMMAND run never completed");
   else if (master.finished[before].error)
     b.fail("COMMAND run raised pslverr");
+  else
+    run_access = master.finished[before].end;
   const bool accepted = model.run(transition_running);
   if (accepted && seed_table_valid(model.cpu_bank) && model.cpu_bank.mode() == kModeLbist) {
     lbist.arm(plan, b.config);
     commit_pending = true;
   }
   return accepted;
+}
+
+std::vector<ApbMaster::Transfer> ApbEnv::refusal_reads() {
+  return {ApbMaster::Transfer{false, kApbIrqStatus}, ApbMaster::Transfer{false, kApbIrqStatus}};
+}
+
+void ApbEnv::check_refused_run_bound(const std::string &where, bool reads_follow) {
+  const uint64_t due = run_access + kRefusedRunErrorCycles;
+  if (b.cycle <= due) b.run(due + 1 - b.cycle);
+  const bool risen = irq_rises.size() > rises_at_run;
+  if (!risen || irq_rises[rises_at_run] != due)
+    b.fail(where + ": error interrupt " +
+           (risen ? std::to_string(long(irq_rises[rises_at_run]) - long(run_access)) + " cycles" : "not seen") +
+           " after the access phase of the COMMAND write, expected " + std::to_string(kRefusedRunErrorCycles));
+  if (!reads_follow) return;
+
+  // the first read is decoded before the bit is set, the second in the cycle it is set
+  const ApbMaster::Transfer &early = master.finished[master.finished.size() - 2];
+  const ApbMaster::Transfer &late = master.finished.back();
+  if (early.setup != run_access + 1 || late.setup != due)
+    return b.fail(where + ": IRQ_STATUS reads not back to back behind the COMMAND write");
+  if (early.rdata & (1u << kIrqError)) b.fail(where + ": error bit already set in the access after the COMMAND write");
+  if (!(late.rdata & (1u << kIrqError))) b.fail(where + ": error bit clear in the second access after the COMMAND write");
 }
 
 uint64_t ApbEnv::run_budget() const {

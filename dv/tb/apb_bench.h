@@ -154,8 +154,9 @@ class ApbEnv {
   bool irq_seen = false;
   // an armed run whose commit the model takes at the first shift of its first seed
   bool commit_pending = false;
-  // interrupt rises before the last run command
+  // interrupt rises before the last run command, and the access phase of that command
   size_t rises_at_run = 0;
+  uint64_t run_access = 0;
   // cycle in which the access of the last COMMAND abort ended
   uint64_t abort_end = 0;
 
@@ -181,6 +182,10 @@ class ApbEnv {
   // COMMAND run, with transfers queued back to back after it; true when the
   // model accepts the run
   bool start_run(bool transition_running = false, const std::vector<ApbMaster::Transfer> &follow = {});
+  // error interrupt of the last COMMAND run, refused at its request, against its bound; the two
+  // reads of refusal_reads() queued behind the write must see the bit clear, then set
+  static std::vector<ApbMaster::Transfer> refusal_reads();
+  void check_refused_run_bound(const std::string &where, bool reads_follow);
   // waits for the done interrupt of an accepted run and checks the result
   bool finish_run(const std::string &where);
   uint64_t run_budget() const;

@@ -795,11 +795,13 @@ void run_meets_grant(Bench &b) {
   close_tap_session(env);
   for (long offset = distance - 6; offset <= distance + 1; offset++) {
     env.clear_irq();
+    env.rises_at_run = env.irq_rises.size();
     long seen = 0;
     if (!grant(offset, seen)) return b.fail("session with the run at " + std::to_string(offset) + " did not open");
     const auto &run = env.master.finished.back();
     b.check(!run.error, "COMMAND run raised pslverr");
-    b.run(50);
+    env.run_access = run.end;
+    env.check_refused_run_bound("run at offset " + std::to_string(offset), false);
     env.model.run();
     env.check_irq("run " + std::to_string(long(run.end) - long(b.cycle)) + " at offset " + std::to_string(offset));
     env.check_status("run at offset " + std::to_string(offset));
@@ -821,8 +823,8 @@ void run_refusals(Bench &b) {
   b.run(200);
   env.check_status("nonce pending");
   env.clear_irq();
-  b.check(!env.start_run(), "model accepts a run with a nonce pending");
-  b.run(50);
+  b.check(!env.start_run(false, ApbEnv::refusal_reads()), "model accepts a run with a nonce pending");
+  env.check_refused_run_bound("run with a nonce pending", true);
   env.check_irq("run with a nonce pending");
   b.check(b.pins.mission() && !b.top->quiesce_req, "run with a nonce pending left mission");
 
@@ -838,8 +840,8 @@ void run_refusals(Bench &b) {
   if (!b.wait_open(b.config.grant_to_open_limit() + 4000)) return b.fail("tap session did not open");
   b.model.opened(b.model.entry());
   env.clear_irq();
-  b.check(!env.start_run(), "model accepts a run in a tap session");
-  b.run(50);
+  b.check(!env.start_run(false, ApbEnv::refusal_reads()), "model accepts a run in a tap session");
+  env.check_refused_run_bound("run in a tap session", true);
   env.check_irq("run in a tap session");
   env.check_status("run in a tap session");
   b.check(b.pins.state() == PinChecker::kOpen, "tap session ended by a refused run");

@@ -29,7 +29,11 @@ struct Access {
   bool error = false;
   uint32_t data = 0;
   int cycles = 0;
+  uint64_t access_cycle = 0;
 };
+
+// cycles from the access phase of a COMMAND run refused at its request to its error bit
+constexpr uint64_t kRefusedRunErrorCycles = 3;
 
 class Bench {
  public:
@@ -60,6 +64,7 @@ class Bench {
     t->eval();
     if (t->cpu_req_valid) requests_.push_back(t->cpu_req_kind);
     if (t->irq != irq_prev_) irq_changes_++;
+    if (t->irq && !irq_prev_) irq_rise_ = cycle_;
     irq_prev_ = t->irq;
     // otp controller stand-in: one program at a time, answered after its latency
     if (t->otp_req_valid && t->otp_req_ready) {
@@ -117,6 +122,7 @@ class Bench {
       if (t->pready) {
         result.error = t->pslverr;
         result.data = t->prdata;
+        result.access_cycle = cycle_;
         edge();
         t->psel = 0;
         t->penable = 0;
@@ -196,6 +202,7 @@ class Bench {
   std::vector<OtpRequest> otp_log_;
   bool otp_error_next_ = false;
   int irq_changes_ = 0;
+  uint64_t irq_rise_ = 0;
 
  private:
   std::unique_ptr<Vbfs_apb_tb> top_;
@@ -543,6 +550,60 @@ int main(int argc, char** argv) {
     b.answer([](Vbfs_apb_tb* t) { t->rsp_released = 1; });
     b.step();
     ok &= expect(b, b.irq_status() == BFS_IRQ_ERROR, "failed exit flush is an error");
+    return ok;
+  });
+
+  suite.run("run refused at its request: error three cycles after the access phase", [](Bench& b) {
+    auto* t = b.top();
+    t->status = uint64_t(1) << BFS_STATUS_SYS_READY | uint64_t(BFS_OWNER_TAP) << BFS_STATUS_OWNER_SHIFT;
+    b.write(BFS_IRQ_ENABLE_OFFSET, BFS_IRQ_ERROR);
+
+    // the mode controller stand-in refuses every enter request in the cycle after it
+    bool refuse_next = false;
+    b.hook = [&refuse_next](Bench& b) {
+      auto* t = b.top();
+      t->rsp_refused = refuse_next;
+      refuse_next = t->cpu_req_valid && t->cpu_req_kind == kEnter;
+    };
+
+    // back to back: the next access still reads the bit clear, the one after reads it set
+    b.irq_rise_ = 0;
+    const Access run = b.apb(true, BFS_COMMAND_OFFSET, BFS_COMMAND_RUN);
+    const uint32_t next = b.irq_status();
+    const uint32_t after = b.irq_status();
+    const uint32_t status = b.read(BFS_STATUS_LO_OFFSET);
+    bool ok = expect(b, !run.error, "run write accepted");
+    ok &= expect(b, next == 0, "error bit clear in the access that follows");
+    ok &= expect(b, after == BFS_IRQ_ERROR, "error bit set in the second access");
+    ok &= expect(b, b.irq_rise_ == run.access_cycle + kRefusedRunErrorCycles,
+                 "irq rose " + std::to_string(b.irq_rise_ - run.access_cycle) + " cycles after the access phase");
+    ok &= expect(b, (status >> BFS_STATUS_OWNER_SHIFT & 3u) == BFS_OWNER_TAP, "status shows the TAP as owner");
+    ok &= b.wait_request(kEnter, 0);
+    b.clear_irq();
+
+    // with idle cycles after the write the bit is set from the same cycle on
+    b.irq_rise_ = 0;
+    const Access idle_run = b.apb(true, BFS_COMMAND_OFFSET, BFS_COMMAND_RUN);
+    b.steps(int(kRefusedRunErrorCycles) - 1);
+    const Access read = b.apb(false, BFS_IRQ_STATUS_OFFSET);
+    ok &= expect(b, read.access_cycle == idle_run.access_cycle + kRefusedRunErrorCycles + 1, "read placed");
+    ok &= expect(b, read.data == BFS_IRQ_ERROR, "error bit read in the cycle it is set");
+    ok &= expect(b, b.irq_rise_ == idle_run.access_cycle + kRefusedRunErrorCycles, "irq bound with idle cycles");
+    ok &= b.wait_request(kEnter, 0);
+    b.clear_irq();
+
+    // an abort in the access that follows cancels the error with the run
+    b.write(BFS_IRQ_ENABLE_OFFSET, BFS_IRQ_ERROR | BFS_IRQ_ABORT_DONE);
+    b.write(BFS_COMMAND_OFFSET, BFS_COMMAND_RUN);
+    b.write(BFS_COMMAND_OFFSET, BFS_COMMAND_ABORT);
+    ok &= expect(b, b.irq_status() == 0, "no error with the abort behind the run");
+    b.hook = nullptr;
+    ok &= b.wait_request(kEnter, 0) && b.wait_request(kAbort, 4);
+    b.answer([](Vbfs_apb_tb* t) { t->rsp_abort_done = 1; });
+    b.step();
+    ok &= expect(b, b.irq_status() == BFS_IRQ_ABORT_DONE, "abort done only");
+    b.clear_irq();
+    t->status = uint64_t(1) << BFS_STATUS_SYS_READY;
     return ok;
   });
 

@@ -987,6 +987,22 @@ int main(int argc, char** argv) {
     return ok;
   });
 
+  suite.run("cpu run in a TAP session is refused as owned in the next cycle", [](Bench& b) {
+    if (!b.boot()) return false;
+    auto* t = b.top();
+    bool ok = b.grant(2, kCompressed);
+    ok &= b.wait_open(kFlushBudget + 100);
+    const uint64_t asked = b.cycle();
+    b.cpu_request(0);
+    CpuEvent e;
+    ok &= b.wait_cpu(CpuEvent::kRefused, 2, &e);
+    ok &= expect(b, e.cycle == asked + 1, "answer " + std::to_string(e.cycle - asked) + " cycles after the request");
+    ok &= expect(b, e.value == kOwned, "refused as owned");
+    Status s = b.status();
+    ok &= expect(b, s.granted() && s.owner() == 1 && t->scan_open, "TAP session goes on");
+    return ok;
+  });
+
   suite.run("cpu abort with nothing to abort, and of a TAP session", [](Bench& b) {
     if (!b.boot()) return false;
     auto* t = b.top();
