@@ -179,7 +179,8 @@ coverage: test
 # mbist_tap_abort_phases aims a TAP abort at an element end, which must land under both simulators
 SECOND_SIM_TESTS = lifecycle_advance_otp_error repair_abort_held_program entropy_repeat run_tap_locked \
   response_overrun apb_protocol compressed_returned_level3 check_vector_in_flush repair_four_slots \
-  mbist_fail_count_saturates mbist_trst_at_command advance_meets_level7 mbist_tap_abort_phases
+  mbist_fail_count_saturates mbist_trst_at_command advance_meets_level7 mbist_tap_abort_phases \
+  apb_run_and_abort
 
 # Which top-level tests reach each concurrent assertion of rtl/, from a copy of the checkout with a
 # cover point on each assertion's antecedent, and whether the tests of the second simulator reach

@@ -1362,6 +1362,17 @@ bit is set by its event and cleared only by writing one to it (or
 bit set because a run command found an earlier run or abort of the CPU still
 in progress reads back from the access that follows the COMMAND write.
 
+A run refused when it asks for the resource (owned by the TAP, a transition
+running or waiting to start, the system not ready, a TAP challenge pending,
+or the authenticator drawing a nonce or checking a RESPONSE) sets the error
+bit in cycle ``n + 3``, where ``n`` is the access phase of its COMMAND
+write, and ``irq_o`` is high from that cycle on when the bit is enabled. An
+access whose setup phase is cycle ``n + 3`` or later reads the bit, so
+back-to-back accesses see it from the second access after the COMMAND write
+on. When the TAP owns the resource, STATUS read by such an access shows
+owner 1 (TAP) for as long as the TAP keeps it. A COMMAND abort in the access
+that follows the run cancels the error with the run.
+
 .. list-table::
    :header-rows: 1
 
@@ -2027,9 +2038,13 @@ an element is on ``cmd_o``, and in the cycle after ``program_done_i``.
 the last step of the repair loop, so that it has reached every collar. The
 operations that leave after a boundary, before the stop arrives, belong to
 the next element and do no harm. A memory whose session ends before its
-outcome is decided keeps outcome 0. ``bfs_mbist`` also takes the type
-parameters ``ctrl_t``, ``settings_t``, ``element_t`` and ``ret_t``, with the
-package types as defaults.
+outcome is decided keeps outcome 0. The algorithm, element count,
+backgrounds and memory mask are taken when a run starts, but ``table_i`` is
+not copied. Each element of a programmed table is read from it in the
+cycles before the element starts, so ``table_i`` must hold from the start of
+a run to its end, as the active copy does between commits. ``bfs_mbist``
+also takes the type parameters ``ctrl_t``, ``settings_t``, ``element_t`` and
+``ret_t``, with the package types as defaults.
 
 ``bfs_mbist_collar #(CFG, INDEX, DEPTH, WIDTH, COL_MUX, cmd_t, ret_t)``::
 

@@ -1101,12 +1101,17 @@ core's 32 cells plus 8.
        mission follows within the abort bound plus those 16 cycles
    * - ``run_meets_grant``
      - COMMAND run swept over the cycles around a TAP grant: the TAP keeps
-       the resource and the run is refused with the error interrupt
+       the resource and the run is refused with the error interrupt, which
+       rises exactly three cycles after the access phase of the COMMAND
+       write
    * - ``run_refusals``
-     - runs refused with a nonce pending and in a TAP session, a second run
-       command in the entry flush of a CPU run refused without disturbing
-       it, and a challenge refused with ``REFUSE_OWNED`` while the CPU run
-       goes on to its end
+     - runs refused with a nonce pending and in a TAP session, each with
+       ``irq_o`` rising exactly three cycles after the access phase of the
+       COMMAND write and the error bit clear in the access that follows the
+       write and set in the one after it, a second run command in the
+       entry flush of a CPU run refused without disturbing it, and a
+       challenge refused with ``REFUSE_OWNED`` while the CPU run goes on to
+       its end
    * - ``run_with_live_nonce``
      - a run while a nonce waits for its RESPONSE is accepted, a RESPONSE in
        the run is refused with ``REFUSE_OWNED`` without using an attempt
@@ -3673,8 +3678,14 @@ and routing figure, but its proof stayed open after 13 minutes on five
 points, all bits driven by the operation read of the march sequencer. That
 read could index past the end of the element's operations, which the RTL
 never does but which each synthesis run is free to build in its own way,
-so the reference and the netlist differed there. The read is now clamped
-inside the array, and the proof above passed on the layout of that RTL.
+so the reference and the netlist differed there. The read was then clamped
+inside the array, and the proof above passed on the layout of that RTL. The
+read now indexes a table of eight entries, one for every value of the
+operation counter, in which the entries past the last operation repeat the
+first, so elaboration no longer warns of a read past the end. This gives the
+same function as the clamp. An equivalence proof of the two versions of the
+march sequencer by eqy passed (a run by hand, which no make target repeats),
+and the layout was not run again.
 
 Suite time
 ----------
@@ -3794,6 +3805,8 @@ passes over a name it does not know.
      - 8,450
    * - ``apb_protocol``
      - 4,028
+   * - ``apb_run_and_abort``
+     - 15,619
    * - ``compressed_returned_level3``
      - 16,450
    * - ``check_vector_in_flush``
