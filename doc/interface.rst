@@ -1323,7 +1323,7 @@ release 1.1 reads 0x4246_5311.
      - RESULT
      - RO
      - bit 0 done, bit 1 pass, bit 2 running, bit 3 config error, 7:4 first
-       failing seed
+       failing seed, 10:8 ``run_refusal``
    * - 0x01C
      - LC_ADVANCE
      - WO
@@ -1341,7 +1341,9 @@ release 1.1 reads 0x4246_5311.
 Over APB the status word is the system side's own: bit 0 is ``sys_ready``
 of the system domain, ``overrun`` (kept by the TCK side) reads zero, and
 ``refusal`` is the system side's value. RESULT shows the same LBIST fields
-as STATUS, for a run of either owner. FAULT bit 0 is set when the boot load
+as STATUS, for a run of either owner. Its ``run_refusal`` field belongs to
+the runs of the CPU alone (see In-field LBIST), and neither STATUS nor a
+CONFIG read-back of the TAP shows it. FAULT bit 0 is set when the boot load
 of the key store ended in an error (an uncorrectable record or an OTP error
 on a load read). Bit 1 is set by any OTP error, also one after boot, and by
 an attempt slot that does not read back. STATUS shows both in
@@ -1412,11 +1414,55 @@ takes the place of LBIST), otherwise the commit refuses the
 run (error interrupt) and the block returns to mission. The core is never
 reset. CPU LBIST is open in every lifecycle state and also while the TAP is
 locked. A run command while an earlier run or abort of the CPU is still in
-progress is refused with the error interrupt and changes nothing else.
+progress is refused with the error interrupt and changes nothing else but
+``run_refusal``.
 
 A failure at any step ends the run with the error interrupt and leaves the
 block in mission, or with the core held after a failed flush
 (``core_held``). The resource returns to none in both cases.
+
+The reason of a refused run is kept in ``run_refusal`` (RESULT bits 10:8,
+reset value 0) with the codes of the mode controller. The scheduler writes
+the field in every cycle in which it sets the error bit, so an access that
+reads the error bit set also reads the new code:
+
+* A run refused when it asks for the resource writes the code that the
+  mode controller gives (1, 3 or 6 in the table below).
+* A run command that finds an earlier run or abort of the CPU in progress
+  writes 6, also when a refusal of the earlier run arrives in the same
+  cycle.
+* A run that was accepted and then failed writes 0.
+
+The field is cleared to 0 when the mode controller accepts a run. Nothing
+else changes it. Writing one to the error bit, an abort, the end of a run
+and a run whose refusal is cancelled by an abort in the next access leave
+it as it is.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``run_refusal``
+     - name
+     - the run was refused because
+   * - 0
+     - ``REFUSE_NONE``
+     - no run was refused since the last accepted run or ``rst_n``, or the
+       last error came from an accepted run
+   * - 1
+     - ``REFUSE_LOCKED``
+     - the system was not ready (boot load or boot flush)
+   * - 3
+     - ``REFUSE_OWNED``
+     - the TAP owned the resource, or a TAP grant, CHALLENGE or RESPONSE was
+       taken in the cycle of the request
+   * - 6
+     - ``REFUSE_BUSY``
+     - a transition was running or waiting to start, an abort was pending, a
+       TAP challenge was pending, the authenticator was drawing a nonce or
+       checking a RESPONSE, or an earlier run or abort of the CPU was in
+       progress
+
+Codes 2, 4, 5 and 7 are never written to ``run_refusal``.
 
 Writing COMMAND with bit 1 set aborts the session of either owner at once
 (an abort in the same write as a run wins, and the run is not started). The
@@ -2166,13 +2212,13 @@ Concurrent requests
        starts from zero in the dead cycles before the flush
    * - TAP grant and CPU run in one cycle
      - the TAP wins, because its attempt is already logged in OTP, and the
-       run is refused with the error interrupt
+       run is refused with the error interrupt and ``run_refusal`` 3
    * - TAP challenge or RESPONSE reaching the system side in the cycle of a
        CPU run
      - the TAP command is taken and the run is refused with the error
-       interrupt
+       interrupt and ``run_refusal`` 3
    * - CPU run while a TAP challenge is pending or a RESPONSE is checked
-     - refused with the error interrupt
+     - refused with the error interrupt and ``run_refusal`` 6
    * - RESPONSE while the CPU owns the resource
      - refused with ``REFUSE_OWNED``, no attempt is used and the nonce stays
        live
@@ -2327,6 +2373,7 @@ bank in the decode cycle::
   bank_read_addr_o, bank_read_data_i           // same cycle
   run_o, abort_o                               // one-cycle pulses
   run_done_i, run_error_i, abort_done_i        // interrupt causes
+  run_refusal_i                                // refusal_e, shown in RESULT
   otp_req_valid_o, otp_req_ready_i, otp_req_o  // client of bfs_otp_ctrl
   otp_rsp_valid_i, otp_rsp_i
 
@@ -2334,6 +2381,7 @@ bank in the decode cycle::
 
   run_i, abort_i
   done_o, error_o, abort_done_o                // one-cycle pulses
+  refusal_o                                    // refusal_e, written with error_o
   bank_hold_o                                  // CPU bank held before the lock
   bank_locked_i                                // lock of the CPU bank
   cpu_req_valid_o, cpu_req_o                   // trans_req_t to bfs_mode_ctrl

@@ -552,10 +552,12 @@ Tests
        advance to returned follows
    * - ``apb_run_and_abort``
      - a CPU run locks the CPU bank at once, flushes, and with MODE mission
-       ends with the error interrupt and the resource free; a run against
-       a TAP session is refused; an APB abort ends the TAP session within
-       the abort bound with the abort-done interrupt, and an abort with
-       nothing to abort raises it again
+       ends with the error interrupt, the resource free and ``run_refusal``
+       0; a run against a TAP session is refused with ``irq_o`` rising
+       exactly three cycles after the access phase of the COMMAND write and
+       the model's ``run_refusal`` (3); an APB abort ends the TAP session
+       within the abort bound with the abort-done interrupt, and an abort
+       with nothing to abort raises it again and leaves ``run_refusal``
    * - ``response_overrun``
      - two RESPONSEs while the OTP stalls the first: either ``overrun`` and
        one attempt, or two attempts in order
@@ -1103,15 +1105,21 @@ core's 32 cells plus 8.
      - COMMAND run swept over the cycles around a TAP grant: the TAP keeps
        the resource and the run is refused with the error interrupt, which
        rises exactly three cycles after the access phase of the COMMAND
-       write
+       write, and with the model's ``run_refusal``. That is 6 (the
+       authenticator still checks the RESPONSE) for a run that asks the mode
+       controller three or more cycles before ``quiesce_req`` rises and 3
+       from the rise on. In the two cycles between, either is accepted,
+       because ``quiesce_req`` may rise up to two cycles after the grant
    * - ``run_refusals``
      - runs refused with a nonce pending and in a TAP session, each with
        ``irq_o`` rising exactly three cycles after the access phase of the
-       COMMAND write and the error bit clear in the access that follows the
-       write and set in the one after it, a second run command in the
-       entry flush of a CPU run refused without disturbing it, and a
+       COMMAND write, the error bit clear in the access that follows the
+       write and set in the one after it (for the nonce), and
+       ``run_refusal`` changing from 6 to 3 between the same two accesses
+       (for the session), a second run command in the entry flush of a CPU
+       run refused with ``run_refusal`` 6 without disturbing it, and a
        challenge refused with ``REFUSE_OWNED`` while the CPU run goes on to
-       its end
+       its end, after which ``run_refusal`` still reads 6
    * - ``run_with_live_nonce``
      - a run while a nonce waits for its RESPONSE is accepted, a RESPONSE in
        the run is refused with ``REFUSE_OWNED`` without using an attempt
@@ -1151,8 +1159,8 @@ core's 32 cells plus 8.
        stands for the boot load), and the next advance programs its bit
    * - ``apb_during_boot``
      - in the boot after ``rst_n``: STATUS shows ``boot_busy``, a run is
-       refused with the error interrupt, an advance with ``pslverr``, and a
-       bank write lands
+       refused with the error interrupt and ``run_refusal`` 1, an advance
+       with ``pslverr``, and a bank write lands
    * - ``apb_abort_tap_session``
      - APB abort in a shift tick of a compressed scan session: mission
        within the abort bound, abort done, the grant ended, and a CONFIG
@@ -1211,8 +1219,8 @@ core's 32 cells plus 8.
    * - ``run_during_abort``
      - COMMAND abort and COMMAND run back to back, in a CPU run and in a
        TAP session: the run finds the abort in progress and is refused with
-       the error interrupt, mission follows within the abort bound with the
-       abort-done interrupt, and no run follows
+       the error interrupt and ``run_refusal`` 6, mission follows within the
+       abort bound with the abort-done interrupt, and no run follows
    * - ``advance_during_run``
      - an advance to field programmed in a CPU run leaves the run to pass
        with its done interrupt, and both status words show the field
@@ -3806,7 +3814,7 @@ passes over a name it does not know.
    * - ``apb_protocol``
      - 4,028
    * - ``apb_run_and_abort``
-     - 15,619
+     - 15,613
    * - ``compressed_returned_level3``
      - 16,450
    * - ``check_vector_in_flush``
@@ -3845,6 +3853,13 @@ alone, ``snapshot_hold_a`` by ``mbist_trst_at_command`` alone and
 test of the default point reaches the other three, so they run with effect
 under neither simulator at the top level. Two of them cannot be reached
 from the ports of ``bfs_top``, and the third costs too much time.
+
+``refusal_kept_a`` in ``bfs_scheduler`` came after that count, and
+``make assertion-reach`` has not been run since. Its antecedent is a run
+refused at its request with neither a run nor an abort in the same cycle.
+``apb_run_and_abort`` makes one (its run against a TAP session, followed by
+a read), so the second simulator's list needs no new test, and the check of
+``make assertion-reach`` is still to be repeated.
 
 .. list-table::
    :header-rows: 1

@@ -44,6 +44,7 @@ module bfs_apb_regs
     input  logic                                 run_done_i,
     input  logic                                 run_error_i,
     input  logic                                 abort_done_i,
+    input  refusal_e                             run_refusal_i,
     // lifecycle advance through the otp controller
     output logic                                 otp_req_valid_o,
     input  logic                                 otp_req_ready_i,
@@ -199,6 +200,7 @@ module bfs_apb_regs
 
   always_comb begin
     result = '{
+        run_refusal: run_refusal_i,
         first_fail: lbist_status_i.first_fail,
         config_error: lbist_status_i.config_error,
         running: lbist_status_i.running,

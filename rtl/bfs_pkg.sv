@@ -374,6 +374,7 @@ package bfs_pkg;
   } apb_irq_t;
 
   typedef struct packed {
+    refusal_e run_refusal;
     logic [FIRST_FAIL_WIDTH-1:0] first_fail;
     logic config_error;
     logic running;

@@ -13,16 +13,17 @@ module bfs_scheduler
     output logic          done_o,
     output logic          error_o,
     output logic          abort_done_o,
+    // reason of the last refused run, written with the error pulse
+    output refusal_e      refusal_o,
     // cpu bank held from the run command until the transition has locked it
     output logic          bank_hold_o,
     input  logic          bank_locked_i,
     // mode controller
     output logic          cpu_req_valid_o,
     output trans_req_t    cpu_req_o,
-    // every refusal is an error, whatever its reason
-    /* verilator lint_off UNUSEDSIGNAL */
     input  cpu_rsp_t      cpu_rsp_i,
     // the results are read over RESULT, only the run flag is needed here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  lbist_status_t lbist_status_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
@@ -41,9 +42,14 @@ module bfs_scheduler
   logic passed_q, passed_d;
   logic seen_running_q, seen_running_d;
   logic hold_q, hold_d;
+  refusal_e refusal_q, refusal_d;
+  logic run_busy;
   logic send;
   trans_kind_e send_kind;
   trans_kind_e cpu_kind_q;
+
+  // a run command while a run or abort of the cpu is in progress
+  assign run_busy = run_i && !abort_i && state_q != ST_IDLE;
 
   always_comb begin
     state_d = state_q;
@@ -142,12 +148,25 @@ module bfs_scheduler
     end
   end
 
+  // reason of the last error: the refusal code, or none once a run was accepted
+  always_comb begin
+    refusal_d = refusal_q;
+    if (run_busy) begin
+      refusal_d = REFUSE_BUSY;
+    end else if (state_q == ST_ASK && cpu_rsp_i.refused && !abort_i) begin
+      refusal_d = cpu_rsp_i.refusal;
+    end else if (error_o || (state_q == ST_ASK && cpu_rsp_i.accepted)) begin
+      refusal_d = REFUSE_NONE;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ST_IDLE;
       passed_q <= 1'b0;
       seen_running_q <= 1'b0;
       hold_q <= 1'b0;
+      refusal_q <= REFUSE_NONE;
       cpu_req_valid_o <= 1'b0;
       cpu_kind_q <= TRANS_EXIT;
     end else begin
@@ -155,12 +174,14 @@ module bfs_scheduler
       passed_q <= passed_d;
       seen_running_q <= seen_running_d;
       hold_q <= hold_d;
+      refusal_q <= refusal_d;
       cpu_req_valid_o <= send;
       if (send) cpu_kind_q <= send_kind;
     end
   end
 
   assign bank_hold_o = hold_q;
+  assign refusal_o   = refusal_q;
   assign cpu_req_o   = '{kind: cpu_kind_q, owner: OWNER_CPU, level: LEVEL_NONE};
 
 `ifndef SYNTHESIS
@@ -183,6 +204,14 @@ module bfs_scheduler
 
   hold_only_while_entering_a :
   assert property (@(posedge clk) disable iff (!rst_n) hold_q |-> state_q inside {ST_ASK, ST_ENTER});
+
+  // a run refused at its request raises the error and keeps the mode controller's reason
+  refusal_kept_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == ST_ASK && cpu_rsp_i.refused && !abort_i && !run_i |->
+      error_o ##1 refusal_o == $past(
+      cpu_rsp_i.refusal
+  ));
 `endif
 
 endmodule

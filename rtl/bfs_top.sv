@@ -817,6 +817,7 @@ module bfs_top
   logic run_done;
   logic run_error;
   logic abort_done;
+  refusal_e run_refusal;
   logic cpu_bank_busy;
 
   // the register block refuses a write exactly when the bank would
@@ -856,6 +857,7 @@ module bfs_top
       .run_done_i         (run_done),
       .run_error_i        (run_error),
       .abort_done_i       (abort_done),
+      .run_refusal_i      (run_refusal),
       .otp_req_valid_o    (regs_otp_req_valid),
       .otp_req_ready_i    (regs_otp_req_ready),
       .otp_req_o          (regs_otp_req),
@@ -871,6 +873,7 @@ module bfs_top
       .done_o         (run_done),
       .error_o        (run_error),
       .abort_done_o   (abort_done),
+      .refusal_o      (run_refusal),
       .bank_hold_o    (cpu_bank_hold),
       .bank_locked_i  (bank_locked[BANK_CPU]),
       .cpu_req_valid_o(cpu_req_valid),
@@ -1070,13 +1073,14 @@ module bfs_top
   cp_mbist_abort_exit_flush_apb :
   cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && mbist_exit_flush);
 
-  // a run refused as owned by the TAP: error bit, irq_o and owner three cycles after the access
-  // phase of its COMMAND write, unless the next access aborts it
+  // a run refused as owned by the TAP: error bit, irq_o, owner and reason three cycles after the
+  // access phase of its COMMAND write, unless the next access aborts it
   refused_run_error_bound_a :
   assert property (@(posedge clk) disable iff (!sys_rst_n)
       cpu_run ##1 cpu_req_valid && cpu_req.kind == TRANS_ENTER && sys_status.owner == OWNER_TAP
       ##1 !cpu_abort && sys_status.owner == OWNER_TAP |=> u_apb_regs.irq_status_q.error &&
-      (irq_o || !u_apb_regs.irq_enable_q.error) && u_apb_regs.status_q.owner == OWNER_TAP);
+      (irq_o || !u_apb_regs.irq_enable_q.error) && u_apb_regs.status_q.owner == OWNER_TAP &&
+      run_refusal == REFUSE_OWNED);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -82,7 +82,8 @@ uint64_t ApbModel::status_word() const {
 
 uint32_t ApbModel::result_word() const {
   return uint32_t(block.lbist_done) | uint32_t(block.lbist_pass) << 1 | uint32_t(block.lbist_running) << 2 |
-         uint32_t(block.lbist_config_error) << 3 | (block.lbist_first_fail & 0xF) << 4;
+         uint32_t(block.lbist_config_error) << 3 | (block.lbist_first_fail & 0xF) << 4 |
+         run_refusal_code << kResultRefusalShift;
 }
 
 uint64_t ApbModel::status_compare_mask(bool refusal) {
@@ -189,6 +190,7 @@ void ApbModel::system_reset() {
   cpu_bank_locked = false;
   cpu_running = false;
   quiesce_timeout = false;
+  run_refusal_code = kRefuseNone;
   record_error = false;
   otp_error = false;
   load_error = false;
@@ -210,6 +212,7 @@ void ApbModel::boot(const OtpImage &image, bool error) {
 // scheduler
 
 ApbModel::Refuse ApbModel::run_refusal(bool transition_running) const {
+  if (block.owner == kOwnerCpu) return Refuse::kInProgress;
   if (!block.sys_ready) return Refuse::kNotReady;
   if (block.owner != kOwnerNone) return Refuse::kOwned;
   if (block.nonce_pending) return Refuse::kChallenge;
@@ -217,8 +220,24 @@ ApbModel::Refuse ApbModel::run_refusal(bool transition_running) const {
   return Refuse::kNone;
 }
 
+// a pending challenge, a running transition and a run or abort of the cpu in progress
+// all read as busy
+unsigned ApbModel::refusal_code(Refuse refuse) {
+  switch (refuse) {
+    case Refuse::kNone:
+      return kRefuseNone;
+    case Refuse::kNotReady:
+      return kRefuseLocked;
+    case Refuse::kOwned:
+      return kRefuseOwned;
+    default:
+      return kRefuseBusy;
+  }
+}
+
 bool ApbModel::run(bool transition_running) {
   const Refuse refuse = run_refusal(transition_running);
+  run_refusal_code = refusal_code(refuse);
   if (refuse != Refuse::kNone) {
     raise(kIrqError);
     return false;
@@ -242,6 +261,7 @@ bool ApbModel::commit() {
   if (cpu_bank.mode() == kModeMbist) {
     if (!BfsModel::mbist_settings(cpu_bank).valid(block.config().mbist)) {
       block.mbist.refused();
+      run_refusal_code = kRefuseNone;
       raise(kIrqError);
       block.owner = kOwnerNone;
       block.mode = idle_mode(block);
@@ -255,6 +275,7 @@ bool ApbModel::commit() {
   const bool mode_ok = cpu_bank.mode() == kModeLbist;
   if (!mode_ok || !seed_table_valid(cpu_bank)) {
     if (mode_ok) block.lbist_config_error = true;
+    run_refusal_code = kRefuseNone;
     raise(kIrqError);
     block.owner = kOwnerNone;
     block.mode = idle_mode(block);
@@ -314,6 +335,7 @@ void ApbModel::quiesce_timed_out() {
   cpu_bank_locked = false;
   cpu_running = false;
   block.owner = kOwnerNone;
+  run_refusal_code = kRefuseNone;
   raise(kIrqError);
 }
 
@@ -321,6 +343,7 @@ void ApbModel::flush_failed(const std::vector<uint8_t> &vector) {
   const bool alarm_before = block.alarm;
   block.flush_failed(vector);
   if (!alarm_before) raise(kIrqAlarm);
+  run_refusal_code = kRefuseNone;
   raise(kIrqError);
   block.lbist_running = false;
   cpu_bank_locked = false;

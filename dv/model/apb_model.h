@@ -32,6 +32,10 @@ constexpr uint32_t kIrqAll = 0xF;
 // access phase of its COMMAND write
 constexpr uint64_t kRefusedRunErrorCycles = 3;
 
+// RESULT: lbist fields in bits 7:0, the refusal code of the last refused run in 10:8
+constexpr unsigned kResultRefusalShift = 8;
+constexpr uint32_t kResultRefusalMask = 7u << kResultRefusalShift;
+
 constexpr unsigned kFaultKeystore = 0;
 constexpr unsigned kFaultOtp = 1;
 constexpr unsigned kFaultEntropy = 2;
@@ -79,8 +83,9 @@ class ApbModel {
   bool irq_line() const { return (irq_status & irq_enable) != 0; }
 
   // scheduler; run() returns false for a refused run
-  enum class Refuse { kNone, kNotReady, kOwned, kChallenge, kBusy };
+  enum class Refuse { kNone, kNotReady, kOwned, kChallenge, kBusy, kInProgress };
   Refuse run_refusal(bool transition_running) const;
+  static unsigned refusal_code(Refuse refuse);
   bool run(bool transition_running = false);
   // the commit of a cpu run after its entry flush; false when refused
   bool commit();
@@ -106,6 +111,8 @@ class ApbModel {
   bool cpu_bank_locked = false;
   bool cpu_running = false;
   bool quiesce_timeout = false;
+  // RESULT refusal field
+  unsigned run_refusal_code = kRefuseNone;
   bool record_error = false;
   bool otp_error = false;
   // FAULT bit 0: the boot load ended with keystore_error, from a record or an otp error

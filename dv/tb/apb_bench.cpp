@@ -477,6 +477,7 @@ bool ApbEnv::start_run(bool transition_running, const std::vector<ApbMaster::Tra
     b.fail("COMMAND run raised pslverr");
   else
     run_access = master.finished[before].end;
+  refusal_before_run = model.run_refusal_code;
   const bool accepted = model.run(transition_running);
   if (accepted && seed_table_valid(model.cpu_bank) && model.cpu_bank.mode() == kModeLbist) {
     lbist.arm(plan, b.config);
@@ -485,8 +486,8 @@ bool ApbEnv::start_run(bool transition_running, const std::vector<ApbMaster::Tra
   return accepted;
 }
 
-std::vector<ApbMaster::Transfer> ApbEnv::refusal_reads() {
-  return {ApbMaster::Transfer{false, kApbIrqStatus}, ApbMaster::Transfer{false, kApbIrqStatus}};
+std::vector<ApbMaster::Transfer> ApbEnv::refusal_reads(unsigned addr) {
+  return {ApbMaster::Transfer{false, addr}, ApbMaster::Transfer{false, addr}};
 }
 
 void ApbEnv::check_refused_run_bound(const std::string &where, bool reads_follow) {
@@ -503,9 +504,27 @@ void ApbEnv::check_refused_run_bound(const std::string &where, bool reads_follow
   const ApbMaster::Transfer &early = master.finished[master.finished.size() - 2];
   const ApbMaster::Transfer &late = master.finished.back();
   if (early.setup != run_access + 1 || late.setup != due)
-    return b.fail(where + ": IRQ_STATUS reads not back to back behind the COMMAND write");
+    return b.fail(where + ": reads not back to back behind the COMMAND write");
+  if (late.addr == kApbResult) {
+    const unsigned before = (early.rdata & kResultRefusalMask) >> kResultRefusalShift;
+    const unsigned after = (late.rdata & kResultRefusalMask) >> kResultRefusalShift;
+    if (before != refusal_before_run)
+      b.fail(where + ": refusal " + std::to_string(before) + " in the access after the COMMAND write, expected " +
+             std::to_string(refusal_before_run));
+    if (after != model.run_refusal_code)
+      b.fail(where + ": refusal " + std::to_string(after) + " in the second access after the COMMAND write, expected " +
+             std::to_string(model.run_refusal_code));
+    return;
+  }
   if (early.rdata & (1u << kIrqError)) b.fail(where + ": error bit already set in the access after the COMMAND write");
   if (!(late.rdata & (1u << kIrqError))) b.fail(where + ": error bit clear in the second access after the COMMAND write");
+}
+
+void ApbEnv::check_run_refusal(const std::string &where) {
+  const ApbMaster::Transfer t = access(false, kApbResult);
+  const unsigned seen = (t.rdata & kResultRefusalMask) >> kResultRefusalShift;
+  if (t.error || seen != model.run_refusal_code)
+    b.fail(where + ": RESULT refusal " + std::to_string(seen) + ", model " + std::to_string(model.run_refusal_code));
 }
 
 uint64_t ApbEnv::run_budget() const {

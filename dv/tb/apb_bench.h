@@ -157,6 +157,8 @@ class ApbEnv {
   // interrupt rises before the last run command, and the access phase of that command
   size_t rises_at_run = 0;
   uint64_t run_access = 0;
+  // RESULT refusal field of the model before the last run command
+  unsigned refusal_before_run = 0;
   // cycle in which the access of the last COMMAND abort ended
   uint64_t abort_end = 0;
 
@@ -183,9 +185,12 @@ class ApbEnv {
   // model accepts the run
   bool start_run(bool transition_running = false, const std::vector<ApbMaster::Transfer> &follow = {});
   // error interrupt of the last COMMAND run, refused at its request, against its bound; the two
-  // reads of refusal_reads() queued behind the write must see the bit clear, then set
-  static std::vector<ApbMaster::Transfer> refusal_reads();
+  // reads of refusal_reads() queued behind the write must see the error bit clear, then set,
+  // or, as reads of RESULT, the earlier refusal code, then the model's new one
+  static std::vector<ApbMaster::Transfer> refusal_reads(unsigned addr = kApbIrqStatus);
   void check_refused_run_bound(const std::string &where, bool reads_follow);
+  // RESULT refusal field against the model
+  void check_run_refusal(const std::string &where);
   // waits for the done interrupt of an accepted run and checks the result
   bool finish_run(const std::string &where);
   uint64_t run_budget() const;

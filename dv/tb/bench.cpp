@@ -193,6 +193,8 @@ void ApbAgent::sample(Bench &b) {
     result.error = top.pslverr;
     result.data = top.prdata;
     result.cycles = b.cycle - start_cycle_ + 1;
+    result.setup = start_cycle_;
+    result.end = b.cycle;
     phase_ = 0;
     if (write_ && !result.error && addr_ == 0x014 && (strobe_ & 1)) irq_enable = data_ & 0xF;
   }

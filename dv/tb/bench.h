@@ -90,6 +90,9 @@ class ApbAgent {
     bool error = false;
     uint32_t data = 0;
     uint64_t cycles = 0;
+    // cycles of the setup and access phases
+    uint64_t setup = 0;
+    uint64_t end = 0;
   };
   void start(bool write, unsigned addr, uint32_t data, unsigned prot, unsigned strobe);
   bool busy() const { return phase_ != 0; }

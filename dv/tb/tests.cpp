@@ -1275,7 +1275,10 @@ void apb_lifecycle_advance(Bench &b) {
 // a run against a TAP session is refused, and an APB abort ends the TAP session
 void apb_run_and_abort(Bench &b) {
   if (!boot(b, kLcManufacturing)) return;
+  const ApbModel registers(b.model);
+  auto refusal_field = [&] { return (apb_access_once(b, false, 0x018).data & kResultRefusalMask) >> kResultRefusalShift; };
   b.check(!apb_access_once(b, true, 0x014, 0xF).error, "enable every interrupt");
+  const unsigned accepted_reason = ApbModel::refusal_code(registers.run_refusal(false));
   const uint64_t start = b.cycle;
   b.check(!apb_access_once(b, true, 0x00C, 1).error, "run command");
   b.check(apb_access_once(b, true, 0x400 + 4 * kCfgScan, 0).error, "cpu bank locked after the run command");
@@ -1286,6 +1289,7 @@ void apb_run_and_abort(Bench &b) {
   b.check(b.cycle - start > b.config.max_chain_len, "the run flushed before its commit");
   b.check(b.pins.strobes == 0, "no scan pins for a cpu run");
   b.check(apb_access_once(b, false, 0x010).data == 2, "error interrupt for a run in mission mode");
+  b.check(refusal_field() == accepted_reason, "refusal of an accepted run that failed at its commit");
   ApbAgent::Result hi = apb_access_once(b, false, 0x008);
   ApbAgent::Result lo = apb_access_once(b, false, 0x004);
   b.check(((lo.data >> 19) & 3) == kOwnerNone && ((lo.data >> 16) & 7) == kModeMission && !((lo.data >> 12) & 1),
@@ -1296,9 +1300,28 @@ void apb_run_and_abort(Bench &b) {
 
   if (!open_session(b, kLevelCompressed, kModeCompressed)) return;
   run_patterns(b, 1);
-  b.check(!apb_access_once(b, true, 0x00C, 1).error, "run command against a TAP session");
-  b.run(20);
+  // the error bit and its reason land exactly at their bound after the access phase
+  const unsigned owned_reason = ApbModel::refusal_code(registers.run_refusal(false));
+  uint64_t rise = 0;
+  b.monitors.push_back([&rise](Bench &bench) {
+    if (bench.top->irq_o && !rise) rise = bench.cycle;
+  });
+  const ApbAgent::Result run = apb_access_once(b, true, 0x00C, 1);
+  b.check(!run.error, "run command against a TAP session");
+  const uint64_t due = run.end + kRefusedRunErrorCycles;
+  const ApbAgent::Result early = apb_access_once(b, false, 0x010);
+  b.check(bool(early.data & 2) == (early.setup >= due),
+          "error bit " + std::to_string(early.data & 2) + " in the read set up " +
+              std::to_string(early.setup - run.end) + " cycles after the access phase");
+  b.run_until([&] { return rise != 0; }, 20);
+  b.monitors.pop_back();
+  b.check(rise == due, "irq_o rose " + std::to_string(long(rise) - long(run.end)) +
+                           " cycles after the access phase of the run command, expected " +
+                           std::to_string(kRefusedRunErrorCycles));
   b.check(apb_access_once(b, false, 0x010).data == 2, "run refused with the error interrupt");
+  const unsigned seen = refusal_field();
+  b.check(seen == owned_reason, "refusal " + std::to_string(seen) + " for a run against a TAP session, model " +
+                                    std::to_string(owned_reason));
   b.check(!apb_access_once(b, true, 0x010, 0xF).error, "clear");
   b.check(!apb_access_once(b, true, 0x00C, 2).error, "abort command");
   const uint64_t abort_at = b.cycle;
@@ -1318,6 +1341,7 @@ void apb_run_and_abort(Bench &b) {
   b.check(!apb_access_once(b, true, 0x00C, 2).error, "abort with nothing to abort");
   b.run(20);
   b.check(apb_access_once(b, false, 0x010).data == 8, "abort done again");
+  b.check(refusal_field() == owned_reason, "refusal kept through the aborts");
 }
 
 // a second response while the first waits on a stalled otp is either dropped

@@ -740,8 +740,9 @@ void advance_kills_nonce(Bench &b) {
 // concurrent requests
 
 // a passing response to a new level-2 nonce, up to the cycle in which the
-// pass bit of its attempt slot is programmed
-bool pass_level2_response(Bench &b, uint64_t &program) {
+// pass bit of its attempt slot is programmed; before_grant runs on the models
+// ahead of the grant
+bool pass_level2_response(Bench &b, uint64_t &program, const std::function<void()> &before_grant = nullptr) {
   const Challenge before = b.request_challenge(kLevelCompressed);
   Challenge now;
   if (!b.poll_challenge(before.serial, now)) return false;
@@ -760,6 +761,7 @@ bool pass_level2_response(Bench &b, uint64_t &program) {
           4000))
     return false;
   program = b.cycle;
+  if (before_grant) before_grant();
   b.model.response(tag);
   b.pins.arm(kModeCompressed, b.model.tap_bank);
   return true;
@@ -775,14 +777,16 @@ void run_meets_grant(Bench &b) {
   b.configure_scan(kModeCompressed, lbist_length(b));
 
   // the grant comes a fixed distance after the pass-bit program returns
-  auto grant = [&](long run_offset, long &grant_distance) {
+  uint64_t quiesce_rise = 0;
+  auto grant = [&](long run_offset, long &grant_distance, const std::function<void()> &before_grant) {
     uint64_t program = 0;
-    if (!pass_level2_response(b, program)) return false;
+    if (!pass_level2_response(b, program, before_grant)) return false;
     if (run_offset > -1000) {
       b.run_until([&] { return long(b.cycle + 1 - program) >= run_offset; }, 400);
       env.master.queue.push_back(ApbMaster::Transfer{true, kApbCommand, kCommandRun});
     }
     if (!b.run_until([&] { return bool(b.top->quiesce_req); }, 400)) return false;
+    quiesce_rise = b.cycle;
     grant_distance = long(b.cycle - program);
     if (!b.wait_open(b.config.grant_to_open_limit() + 2000)) return false;
     b.model.opened(b.model.entry());
@@ -790,19 +794,38 @@ void run_meets_grant(Bench &b) {
   };
 
   long distance = 0;
-  if (!grant(-1000, distance)) return b.fail("calibration session did not open");
+  if (!grant(-1000, distance, nullptr)) return b.fail("calibration session did not open");
   std::printf("  [%s] quiesce_req %ld cycles after the pass-bit program was accepted\n", b.name.c_str(), distance);
   close_tap_session(env);
   for (long offset = distance - 6; offset <= distance + 1; offset++) {
     env.clear_irq();
     env.rises_at_run = env.irq_rises.size();
+    // The run asks the mode controller in the cycle after the access phase of its write, two
+    // cycles after the offset. The grant comes at most 2 cycles before quiesce_req rises, so a
+    // run that asks 3 or more cycles before the rise finds the authenticator still checking the
+    // RESPONSE (busy in the model), one that asks from the rise on finds the TAP as owner, and
+    // the two cycles between may show either reason.
+    const long ask = offset + 2 - distance;
+    const bool run_first = ask <= -3;
     long seen = 0;
-    if (!grant(offset, seen)) return b.fail("session with the run at " + std::to_string(offset) + " did not open");
+    if (!grant(offset, seen, [&] {
+          if (run_first) env.model.run(true);
+        }))
+      return b.fail("session with the run at " + std::to_string(offset) + " did not open");
     const auto &run = env.master.finished.back();
+    const std::string where = "run at offset " + std::to_string(offset);
     b.check(!run.error, "COMMAND run raised pslverr");
+    b.check(long(run.end) + 1 - long(quiesce_rise) == ask, where + ": asks " +
+                                                             std::to_string(long(run.end) + 1 - long(quiesce_rise)) +
+                                                             " cycles from quiesce_req, planned " + std::to_string(ask));
     env.run_access = run.end;
-    env.check_refused_run_bound("run at offset " + std::to_string(offset), false);
-    env.model.run();
+    env.check_refused_run_bound(where, false);
+    if (!run_first) env.model.run();
+    const unsigned reason = (env.access(false, kApbResult).rdata & kResultRefusalMask) >> kResultRefusalShift;
+    const bool either = ask == -2 || ask == -1;
+    if (either && reason == ApbModel::refusal_code(ApbModel::Refuse::kBusy)) env.model.run_refusal_code = reason;
+    std::printf("  [%s] %s: asks %ld cycles from quiesce_req, refusal %u\n", b.name.c_str(), where.c_str(), ask, reason);
+    env.check_run_refusal(where);
     env.check_irq("run " + std::to_string(long(run.end) - long(b.cycle)) + " at offset " + std::to_string(offset));
     env.check_status("run at offset " + std::to_string(offset));
     b.check(b.pins.state() == PinChecker::kOpen && b.model.owner == kOwnerTap, "tap lost the resource");
@@ -826,6 +849,7 @@ void run_refusals(Bench &b) {
   b.check(!env.start_run(false, ApbEnv::refusal_reads()), "model accepts a run with a nonce pending");
   env.check_refused_run_bound("run with a nonce pending", true);
   env.check_irq("run with a nonce pending");
+  env.check_run_refusal("run with a nonce pending");
   b.check(b.pins.mission() && !b.top->quiesce_req, "run with a nonce pending left mission");
 
   // tap owns the resource
@@ -840,7 +864,8 @@ void run_refusals(Bench &b) {
   if (!b.wait_open(b.config.grant_to_open_limit() + 4000)) return b.fail("tap session did not open");
   b.model.opened(b.model.entry());
   env.clear_irq();
-  b.check(!env.start_run(false, ApbEnv::refusal_reads()), "model accepts a run in a tap session");
+  // the reason changes in the cycle that sets the error bit
+  b.check(!env.start_run(false, ApbEnv::refusal_reads(kApbResult)), "model accepts a run in a tap session");
   env.check_refused_run_bound("run in a tap session", true);
   env.check_irq("run in a tap session");
   env.check_status("run in a tap session");
@@ -852,9 +877,11 @@ void run_refusals(Bench &b) {
   env.write(kApbIrqEnable, kIrqAll, "enable all");
   if (!env.start_run()) return b.fail("run refused");
   if (!b.run_until([&] { return env.lbist.entry_flush_shifts > 20; }, 4000)) return b.fail("run did not start");
+  env.check_run_refusal("accepted run");
   env.access(true, kApbCommand, kCommandRun);
-  env.model.raise(kIrqError);
+  b.check(!env.model.run(), "model accepts a second run command");
   env.read(kApbIrqStatus, "second run command");
+  env.check_run_refusal("second run command");
   env.clear_irq();
   b.check(env.lbist.phase() == LbistMonitor::kEntryFlush, "second run command disturbed the flush");
   b.request_challenge(kLevelCompressed);
@@ -867,6 +894,7 @@ void run_refusals(Bench &b) {
   b.check(!tap.nonce_pending && !tap.granted, "challenge in a cpu run was served");
   env.finish_run("run with a refused run command and challenge");
   env.check_status("after the refused challenge");
+  env.check_run_refusal("after the run");
 }
 
 // a run while a nonce waits for its response is accepted; the response in the
@@ -1273,6 +1301,7 @@ void apb_during_boot(Bench &b) {
   env.write(kApbLcAdvance, kLcPersonalized, "advance during boot");
   env.bank_write(kCfgSeedBase, 0xC0FFEE11, "bank write during boot");
   env.read(kApbIrqStatus, "run during boot");
+  env.check_run_refusal("run during boot");
   b.wait_boot();
   env.model.boot(b.otp.memory, false);
   b.check(b.pins.mission(), "core not released after boot");
@@ -1973,6 +2002,7 @@ void run_during_abort(Bench &b) {
     env.check_irq(where);
     env.check_status(where);
     env.read(kApbResult, where);
+    env.check_run_refusal(where);
   }
 }
 

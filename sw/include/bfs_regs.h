@@ -35,6 +35,9 @@
 #define BFS_RESULT_CONFIG_ERROR (1u << 3)
 #define BFS_RESULT_FIRST_FAIL_SHIFT 4u
 #define BFS_RESULT_FIRST_FAIL_MASK  (0xFu << BFS_RESULT_FIRST_FAIL_SHIFT)
+/* reason of the last refused CPU run, a BFS_REFUSE_ code */
+#define BFS_RESULT_REFUSAL_SHIFT    8u
+#define BFS_RESULT_REFUSAL_MASK     (0x7u << BFS_RESULT_REFUSAL_SHIFT)
 
 /* LC_ADVANCE, write only: the lifecycle code to advance to */
 #define BFS_LC_ADVANCE_CODE_MASK 0x3u

@@ -40,6 +40,7 @@ module bfs_apb_tb
     output logic [  1:0] cpu_req_kind,
     input  logic         rsp_accepted,
     input  logic         rsp_refused,
+    input  logic [  2:0] rsp_refusal,
     input  logic         rsp_finished,
     input  logic [  2:0] rsp_result,
     input  logic         rsp_released,
@@ -72,6 +73,7 @@ module bfs_apb_tb
   logic run_done;
   logic run_error;
   logic abort_done;
+  refusal_e run_refusal;
 
   assign lbist_status = '{
           running: lbist_running,
@@ -83,7 +85,7 @@ module bfs_apb_tb
   assign cpu_rsp = '{
           accepted: rsp_accepted,
           refused: rsp_refused,
-          refusal: REFUSE_BUSY,
+          refusal: refusal_e'(rsp_refusal),
           finished: rsp_finished,
           result: trans_result_e'(rsp_result),
           released: rsp_released,
@@ -125,6 +127,7 @@ module bfs_apb_tb
       .run_done_i         (run_done),
       .run_error_i        (run_error),
       .abort_done_i       (abort_done),
+      .run_refusal_i      (run_refusal),
       .otp_req_valid_o    (otp_req_valid),
       .otp_req_ready_i    (otp_req_ready),
       .otp_req_o          (otp_req),
@@ -140,6 +143,7 @@ module bfs_apb_tb
       .done_o         (run_done),
       .error_o        (run_error),
       .abort_done_o   (abort_done),
+      .refusal_o      (run_refusal),
       .bank_hold_o    (bank_hold),
       .bank_locked_i  (locked[1]),
       .cpu_req_valid_o(cpu_req_valid),

@@ -42,6 +42,7 @@ class Bench {
     t->rst_n = 0;
     t->otp_req_ready = 1;
     t->status = uint64_t(1) << BFS_STATUS_SYS_READY;
+    t->rsp_refusal = BFS_REFUSE_BUSY;
     steps(3);
     t->rst_n = 1;
     steps(2);
@@ -177,6 +178,7 @@ class Bench {
   }
 
   uint32_t irq_status() { return read(BFS_IRQ_STATUS_OFFSET); }
+  unsigned refusal() { return (read(BFS_RESULT_OFFSET) & BFS_RESULT_REFUSAL_MASK) >> BFS_RESULT_REFUSAL_SHIFT; }
   void clear_irq() { write(BFS_IRQ_STATUS_OFFSET, 0xF); }
 
   // an accepted run with the bank lock taken over, up to the open
@@ -489,7 +491,10 @@ int main(int argc, char** argv) {
     b.answer([](Vbfs_apb_tb* t) { t->rsp_released = 1; });
     b.step();
     ok &= expect(b, t->irq && b.irq_status() == BFS_IRQ_DONE, "done interrupt");
-    ok &= expect(b, b.read(BFS_RESULT_OFFSET) == (BFS_RESULT_DONE | BFS_RESULT_PASS), "result");
+    // the second run command's reason stays until the next accepted run
+    ok &= expect(b, b.read(BFS_RESULT_OFFSET) == (BFS_RESULT_DONE | BFS_RESULT_PASS |
+                                                  BFS_REFUSE_BUSY << BFS_RESULT_REFUSAL_SHIFT),
+                 "result");
     // exit result and release in the same cycle
     b.clear_irq();
     ok &= b.run_to_open();
@@ -604,6 +609,84 @@ int main(int argc, char** argv) {
     ok &= expect(b, b.irq_status() == BFS_IRQ_ABORT_DONE, "abort done only");
     b.clear_irq();
     t->status = uint64_t(1) << BFS_STATUS_SYS_READY;
+    return ok;
+  });
+
+  suite.run("refused run leaves its reason in RESULT until a run is accepted", [](Bench& b) {
+    auto* t = b.top();
+    b.write(BFS_IRQ_ENABLE_OFFSET, BFS_IRQ_ERROR);
+    bool ok = expect(b, b.refusal() == BFS_REFUSE_NONE, "no reason after reset");
+
+    // every reason the mode controller gives a cpu run
+    unsigned reason = BFS_REFUSE_NONE;
+    bool refuse_next = false;
+    b.hook = [&reason, &refuse_next](Bench& b) {
+      auto* t = b.top();
+      t->rsp_refused = refuse_next;
+      t->rsp_refusal = reason;
+      refuse_next = t->cpu_req_valid && t->cpu_req_kind == kEnter;
+    };
+    unsigned previous = BFS_REFUSE_NONE;
+    for (const unsigned code : {BFS_REFUSE_LOCKED, BFS_REFUSE_BUSY, BFS_REFUSE_OWNED}) {
+      const std::string name = "reason " + std::to_string(code);
+      reason = code;
+      b.irq_rise_ = 0;
+      const Access run = b.apb(true, BFS_COMMAND_OFFSET, BFS_COMMAND_RUN);
+      const Access early = b.apb(false, BFS_RESULT_OFFSET);
+      const Access late = b.apb(false, BFS_RESULT_OFFSET);
+      ok &= expect(b, (early.data & BFS_RESULT_REFUSAL_MASK) >> BFS_RESULT_REFUSAL_SHIFT == previous,
+                   name + ": earlier reason in the access that follows the run");
+      ok &= expect(b, (late.data & BFS_RESULT_REFUSAL_MASK) >> BFS_RESULT_REFUSAL_SHIFT == code,
+                   name + ": new reason in the second access");
+      ok &= expect(b, b.irq_rise_ == run.access_cycle + kRefusedRunErrorCycles, name + ": with the error bit");
+      ok &= b.wait_request(kEnter, 0);
+      // clearing the error bit keeps the reason
+      b.clear_irq();
+      ok &= expect(b, b.refusal() == code, name + ": kept after the error bit is cleared");
+      previous = code;
+    }
+
+    // an abort in the access behind the run cancels the error and leaves the reason
+    reason = BFS_REFUSE_LOCKED;
+    b.write(BFS_COMMAND_OFFSET, BFS_COMMAND_RUN);
+    b.write(BFS_COMMAND_OFFSET, BFS_COMMAND_ABORT);
+    b.hook = nullptr;
+    ok &= b.wait_request(kEnter, 0) && b.wait_request(kAbort, 4);
+    ok &= expect(b, b.irq_status() == 0 && b.refusal() == BFS_REFUSE_OWNED, "abort behind the run");
+
+    // a run while the abort runs is refused by the scheduler as busy
+    b.write(BFS_COMMAND_OFFSET, BFS_COMMAND_RUN);
+    ok &= expect(b, b.irq_status() == BFS_IRQ_ERROR && b.refusal() == BFS_REFUSE_BUSY, "run during the abort");
+    b.answer([](Vbfs_apb_tb* t) { t->rsp_abort_done = 1; });
+    b.clear_irq();
+
+    // an accepted run clears the reason, a second run command sets it again, and the
+    // error of the failed run writes none
+    t->rsp_refusal = BFS_REFUSE_OWNED;
+    b.write(BFS_COMMAND_OFFSET, BFS_COMMAND_RUN);
+    ok &= b.wait_request(kEnter, 2);
+    b.answer([](Vbfs_apb_tb* t) { t->rsp_refused = 1; });
+    b.step();
+    ok &= expect(b, b.refusal() == BFS_REFUSE_OWNED, "refused as owned");
+    b.clear_irq();
+    b.write(BFS_COMMAND_OFFSET, BFS_COMMAND_RUN);
+    ok &= b.wait_request(kEnter, 2);
+    b.answer([](Vbfs_apb_tb* t) { t->rsp_accepted = 1; });
+    ok &= expect(b, b.refusal() == BFS_REFUSE_NONE, "accepted run clears the reason");
+    b.write(BFS_COMMAND_OFFSET, BFS_COMMAND_RUN);
+    ok &= expect(b, b.irq_status() == BFS_IRQ_ERROR && b.refusal() == BFS_REFUSE_BUSY, "run while one runs");
+    b.clear_irq();
+    b.steps(10);
+    b.answer([](Vbfs_apb_tb* t) {
+      t->rsp_finished = 1;
+      t->rsp_result = kCheckFailed;
+    });
+    ok &= b.wait_request(kExit, 3);
+    b.answer([](Vbfs_apb_tb* t) { t->rsp_released = 1; });
+    b.step();
+    ok &= expect(b, b.irq_status() == BFS_IRQ_ERROR && b.refusal() == BFS_REFUSE_NONE, "failed run writes none");
+    b.clear_irq();
+    t->rsp_refusal = BFS_REFUSE_BUSY;
     return ok;
   });
 

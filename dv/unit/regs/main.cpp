@@ -81,10 +81,10 @@ int main(int argc, char** argv) {
   const uint32_t register_fields[] = {
       BFS_COMMAND_RUN,         BFS_COMMAND_ABORT,      BFS_IRQ_DONE,          BFS_IRQ_ERROR,
       BFS_IRQ_ALARM,           BFS_IRQ_ABORT_DONE,     BFS_RESULT_DONE,       BFS_RESULT_PASS,
-      BFS_RESULT_RUNNING,      BFS_RESULT_CONFIG_ERROR, BFS_RESULT_FIRST_FAIL_MASK, BFS_FAULT_KEYSTORE,
-      BFS_FAULT_OTP,           BFS_FAULT_ENTROPY,      BFS_FAULT_FLUSH_CHECK, BFS_FAULT_QUIESCE,
-      BFS_FAULT_REPAIR};
-  for (int i = 0; i < 17; ++i) expect("register field", map.register_probe[i], register_fields[i]);
+      BFS_RESULT_RUNNING,      BFS_RESULT_CONFIG_ERROR, BFS_RESULT_FIRST_FAIL_MASK, BFS_RESULT_REFUSAL_MASK,
+      BFS_FAULT_KEYSTORE,      BFS_FAULT_OTP,          BFS_FAULT_ENTROPY,     BFS_FAULT_FLUSH_CHECK,
+      BFS_FAULT_QUIESCE,       BFS_FAULT_REPAIR};
+  for (int i = 0; i < 18; ++i) expect("register field", map.register_probe[i], register_fields[i]);
   expect("lifecycle advance code", map.lc_code_mask, BFS_LC_ADVANCE_CODE_MASK);
 
   const uint32_t words[] = {BFS_CFG_MODE,         BFS_CFG_SCAN,          BFS_CFG_TIMING,

@@ -14,7 +14,7 @@ module regs_map_tb
     output logic [ 1:0] lifecycle_code   [ 4],
     output logic [ 1:0] owner_code       [ 3],
     output logic [ 2:0] refusal_code     [ 8],
-    output logic [31:0] register_probe   [17],
+    output logic [31:0] register_probe   [18],
     output logic [ 7:0] check_vector_base,
     output logic [31:0] lc_code_mask,
     // cpu bank, written and read back to find its field positions
@@ -188,6 +188,7 @@ module regs_map_tb
     result_probe[2].running = 1'b1;
     result_probe[3].config_error = 1'b1;
     result_probe[4].first_fail = '1;
+    result_probe[5].run_refusal = refusal_e'('1);
     fault_probe = '{default: '0};
     fault_probe[0].keystore = 1'b1;
     fault_probe[1].otp = 1'b1;
@@ -199,8 +200,8 @@ module regs_map_tb
     register_probe[0] = 32'(command_probe[0]);
     register_probe[1] = 32'(command_probe[1]);
     for (int i = 0; i < 4; i++) register_probe[2+i] = 32'(irq_probe[i]);
-    for (int i = 0; i < 5; i++) register_probe[6+i] = 32'(result_probe[i]);
-    for (int i = 0; i < 6; i++) register_probe[11+i] = 32'(fault_probe[i]);
+    for (int i = 0; i < 6; i++) register_probe[6+i] = 32'(result_probe[i]);
+    for (int i = 0; i < 6; i++) register_probe[12+i] = 32'(fault_probe[i]);
   end
 
   // one field of a result source set per probe
