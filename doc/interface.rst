@@ -1415,7 +1415,11 @@ run (error interrupt) and the block returns to mission. The core is never
 reset. CPU LBIST is open in every lifecycle state and also while the TAP is
 locked. A run command while an earlier run or abort of the CPU is still in
 progress is refused with the error interrupt and changes nothing else but
-``run_refusal``.
+``run_refusal``. The earlier run is in progress up to and including the
+cycle in which its done or error interrupt is raised, so a run command whose
+access phase falls in that cycle is refused (code 6), and the done
+interrupt of the earlier run and the error interrupt of the command are
+raised together.
 
 A failure at any step ends the run with the error interrupt and leaves the
 block in mission, or with the core held after a failed flush

@@ -188,8 +188,9 @@ module bfs_scheduler
   // disable iff is not a synchronous use of the reset
   /* verilator lint_off SYNCASYNCNET */
 
+  // a run command refused as busy in the release cycle raises its error beside the done
   one_outcome_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !(done_o && error_o));
+  assert property (@(posedge clk) disable iff (!rst_n) done_o && error_o |-> run_busy);
 
   request_pulse_a :
   assert property (@(posedge clk) disable iff (!rst_n) cpu_req_valid_o |=> !cpu_req_valid_o ||

@@ -512,6 +512,40 @@ int main(int argc, char** argv) {
     return ok;
   });
 
+  suite.run("run command in the release cycle of a finishing run", [](Bench& b) {
+    auto* t = b.top();
+    b.write(BFS_IRQ_ENABLE_OFFSET, 0xF);
+    bool ok = b.run_to_open();
+    t->lbist_running = 1;
+    b.steps(5);
+    t->lbist_running = 0;
+    t->lbist_done = 1;
+    t->lbist_pass = 1;
+    ok &= b.wait_request(kExit, 4);
+    b.answer([](Vbfs_apb_tb* t) {
+      t->rsp_finished = 1;
+      t->rsp_result = kMission;
+    });
+
+    // the release lands in the access phase of the next run command
+    bool released = false;
+    b.hook = [&released](Bench& bench) {
+      auto* top = bench.top();
+      if (!released && top->psel && top->penable) {
+        top->rsp_released = 1;
+        released = true;
+      }
+    };
+    Access command = b.apb(true, BFS_COMMAND_OFFSET, BFS_COMMAND_RUN);
+    b.hook = nullptr;
+    ok &= expect(b, released && !command.error, "command written in the release cycle");
+    b.steps(2);
+    ok &= expect(b, b.irq_status() == (BFS_IRQ_DONE | BFS_IRQ_ERROR), "done of the run and error of the command");
+    ok &= expect(b, b.refusal() == BFS_REFUSE_BUSY, "command refused as busy");
+    ok &= b.no_request(20);
+    return ok;
+  });
+
   suite.run("run refused or failed gives the error interrupt", [](Bench& b) {
     auto* t = b.top();
     b.write(BFS_IRQ_ENABLE_OFFSET, BFS_IRQ_ERROR);
