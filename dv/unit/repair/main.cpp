@@ -841,6 +841,46 @@ int main(int argc, char** argv) {
     return ok;
   });
 
+  // An OTP macro can take longer to program than the block takes to leave an aborted session and
+  // run the next one, so the next start can meet responses that are still outstanding.
+  suite.run("program start while an aborted program drains", [](Bench& b) {
+    Vbfs_repair_tb& dut = b.dut();
+    const Case& c = busy_case();
+    bool ok = boot(b, c.entries, "drain");
+    b.set_slots({kSlotBlank, kSlotBlank, kSlotBlank, kSlotBlank});
+    set_dirty(b);
+    b.clear_counts();
+    dut.program_start_i = 1;
+    b.step();
+    dut.program_start_i = 0;
+    b.wait_for([&] { return b.programs() >= 1; }, "first program");
+    dut.abort_i = 1;
+    b.step();
+    dut.abort_i = 0;
+    b.step();
+    ok &= expect(b, static_cast<int>(b.accepted.size()) > b.responses, "a response still outstanding");
+
+    int dones = 0;
+    int last_status = -1;
+    b.set_slots({kSlotTorn, kSlotBlank, kSlotBlank, kSlotBlank});
+    dut.program_start_i = 1;
+    b.step();
+    dut.program_start_i = 0;
+    for (int i = 0; i < kWatchdog && dones < 2; i++) {
+      if (dut.program_done_o) {
+        dones++;
+        last_status = b.status();
+      }
+      b.step();
+    }
+    ok &= expect(b, dones == 2, "a done for the aborted program and one for the next start (got " +
+                                    std::to_string(dones) + ")");
+    ok &= expect(b, last_status == kStatusDone,
+                 "the next start programmed and sealed (status " + std::to_string(last_status) + ")");
+    ok &= slot_holds(b, 1, c, "next start");
+    return ok;
+  });
+
   std::printf("%d passed, %d failed\n", suite.passed, suite.failed);
   return suite.failed ? 1 : 0;
 }
