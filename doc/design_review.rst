@@ -317,7 +317,8 @@ Memory BIST and repair
 The memory BIST plan was reviewed once more before its RTL was written,
 against the requirements and the released design. The first five rows below
 are that review's. The others were found while the block was specified and
-its units were built and tested.
+its units were built and tested, and the last rows in a review of the
+release 1.1 RTL.
 
 .. list-table::
    :header-rows: 1
@@ -420,3 +421,18 @@ its units were built and tested.
        mask for the whole run, the engine ignores the returns of memories
        outside the loop, and the next load discards their table changes.
      - ``mbist_repair``, ``unit-mbist``
+   * - With an OTP macro that takes more than about 3,500 cycles to program
+       a word, a session aborted in its program still waits for its OTP
+       responses when the next session asks for a program. The repair
+       controller ignores that start, and the done that ends the drain
+       reaches the new session, which reports done with program status
+       aborted and leaves the record unprogrammed and the flag dirty.
+     - high
+     - The engine asks for a program only once the done of its previous
+       start has arrived, whichever session issued it. The repair
+       controller answers every start with one done, in order, and holds a
+       start that meets a drain until the drain's done.
+     - ``unit-repair`` (program start while an aborted program drains,
+       abort of a start that waits for a drain), ``unit-mbist`` (program
+       start waits for the done of a stopped session),
+       ``repair_program_after_drain``, ``formal-repair``

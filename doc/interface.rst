@@ -1916,6 +1916,20 @@ arrives after the seal's program was accepted can leave the slot sealed,
 and the status is still aborted with the dirty flag set. An abort in the
 cycle of the program start issues nothing.
 
+Every program start is answered by exactly one ``program_done``, in the
+order of the starts. An aborted session ends at once, while the done of its
+start comes only after the drain. With an OTP macro that programs a word
+more slowly than the block leaves one session and runs the next, a later
+session can therefore reach its program while the drain still runs. The
+engine issues a program start only once the done of its previous start has
+arrived, whichever session issued it, and a session whose run has ended
+waits for that done as part of its program, so every done answers the
+session that waits for it. The repair controller takes a start while it is
+idle or while an aborted program drains. It holds a start that arrives
+during a drain and serves it in the cycle after the drain's done. An abort
+before then answers the held start with status aborted, and nothing is
+issued for it.
+
 .. list-table::
    :header-rows: 1
 
@@ -1953,10 +1967,10 @@ every other time every test select is low.
 
 The pattern boundary of an MBIST session, where a challenge or a TAP exit
 ends it, is the end of the current march element, or the end of the record
-while one is programming. The run then stops as on an abort. The engine
-ends a session at once when ``run`` falls, so the transition keeps ``run``
-high while it waits for the boundary and lowers it when the engine's
-boundary pulse or done arrives. Because that pulse comes from a flop, the
+while one is programming or waits for a drain (see Programming). The run
+then stops as on an abort. The engine ends a session at once when ``run``
+falls, so the transition keeps ``run`` high while it waits for the boundary
+and lowers it when the engine's boundary pulse or done arrives. Because that pulse comes from a flop, the
 first command of the next element still leaves before the engine stops, and
 a fail of that command is logged and counted like any other. A run ended at
 an element boundary leaves ``mbist_done`` clear, while a record that
@@ -1993,6 +2007,10 @@ failed flush raises the error interrupt. An aborted run leaves
      - every collar's test select and repair register are cleared, the
        memories return to mission unrepaired until the boot chain load, and
        a slot being programmed is left torn
+   * - program of a session while an aborted session's program still
+       waits for its OTP responses
+     - the new program waits for the drain, then programs the lowest blank
+       slot
    * - repair program, lifecycle advance and attempt-log write on the OTP
        port
      - each client's requests are served in its own order, and the order
@@ -2016,8 +2034,8 @@ Unit interfaces
   cmd_o                                        // mbist_cmd_t, chain fields zero, from flops
   ret_i[NUM_MEMS]                              // mbist_ret_t from the port
   dirty_set_o                                  // pulse at a commit
-  program_start_o                              // pulse, the run asks for a program
-  program_done_i                               // pulse from the repair controller
+  program_start_o                              // pulse, only when the previous start is answered
+  program_done_i                               // pulse from the repair controller, one per start
 
 The engine starts a session when ``scan_ctrl_i`` shows mode MBIST with
 ``run`` set, and ends it at once on ``stop`` or when ``run`` falls before
@@ -2048,7 +2066,7 @@ asynchronous reset to zero: ``data_i``, ``data_o``.
   boot_valid_i, boot_entries_i[NUM_MEMS x SPARE_ROWS]  // decoded slot, a pulse
   boot_none_i                                  // boot found no slot that decodes
   boot_done_o                                  // chain loaded (or nothing to load), held until rst_n
-  program_start_i, program_done_o              // from and to the engine, one done per start
+  program_start_i, program_done_o              // from and to the engine, one done per start, in order
   abort_i                                      // stop at once
   lifecycle_i
   dirty_set_i
@@ -2067,7 +2085,8 @@ flops without a further stage, so a chain strobe on these ports in cycle
 is on ``chain_ret_i`` in cycle ``t + 2S``. ``boot_done_o`` rises when the
 update has reached the collars, ``S + 1`` cycles after the update strobe.
 ``program_done_o`` pulses in the first cycle in which ``status_o`` shows the
-outcome.
+outcome. ``program_start_i`` may be raised while the controller is idle, or
+once while an aborted program drains, as Programming states.
 
 ``bfs_rs_encoder #(CFG)``::
 

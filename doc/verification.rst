@@ -318,7 +318,8 @@ failing in one cycle, the March C- run time over 4,096 words (at most
 after a failed verify run, a retry limit reached for want of spares, a stop
 in a plain run and in a verify run, a reset in mid-run with a session
 started in the first cycle after it, the program request and its boundary,
-and a refused table. Three cases need faults that the SRAM model lacks and
+a program request that waits for the late done of a stopped session's
+request, and a refused table. Three cases need faults that the SRAM model lacks and
 run at the stand-in points only: a saturated fail count (every word
 failing, which also needs the four-memory points), a verify fail in every
 round up to ``SPARE_ROWS + 1`` rounds, and an unrepairable status raised by
@@ -1560,6 +1561,14 @@ or with the abort-done interrupt alone after an abort.
      - in the field state, ``trst_n`` after the first record word of a TAP
        session with repair and program on every memory: status aborted,
        the flag dirty, slot 0 torn and the committed repair registers kept
+   * - ``repair_program_after_drain``
+     - with a program latency of 8,000 cycles, an APB abort after the first
+       record word, then at once a session with the program bit alone,
+       whose run ends while the aborted program still waits for its OTP
+       responses: no program of the second session before the last of
+       those responses, status programmed and sealed, the flag clear,
+       slots torn, sealed, blank and blank, slot 1 equal to its reedsolo
+       record, and the boot loads slot 1
    * - ``repair_kept_across_sessions``
      - after a committed repair, a CPU LBIST run, a compressed scan session
        with an abort and an aborted MBIST run leave the repair registers
@@ -2478,6 +2487,14 @@ The repair controller's points below were read from the coverage builds of
      - ``bfs_repair_ctrl``
      - a record programmed and sealed
      - ``unit-repair`` (records of every vector)
+   * - ``cp_start_held_in_drain``
+     - ``bfs_repair_ctrl``
+     - a program start while an aborted program drains
+     - ``unit-repair`` (program start while an aborted program drains)
+   * - ``cp_held_start_aborted``
+     - ``bfs_repair_ctrl``
+     - a held start aborted before the drain ended
+     - ``unit-repair`` (abort of a start that waits for a drain)
 
 The memory BIST and repair points below were read from coverage builds of
 ``unit-mbist`` at its six points, ``unit-collar`` at both points,
@@ -2546,6 +2563,11 @@ issues), so the TAP point is hit by ``trst_n``.
      - a memory is reverted after a failed verify run with no spare or
        round left
      - ``unit-mbist`` (repair retries exhausted)
+   * - ``cp_program_waits_for_earlier_done``
+     - ``bfs_mbist``
+     - a session's program waits for the done of a stopped session's start
+     - ``unit-mbist`` (program start waits for the done of a stopped
+       session), ``repair_program_after_drain``
    * - ``cp_log_full``
      - ``bfs_mbist_log``
      - the fail log reaches its eight entries
@@ -3069,6 +3091,18 @@ fault.
      - abc pdr
      - unbounded
      - 2 (2)
+   * - ``done_answers_start_a``, ``unanswered_bound_a``,
+       ``start_not_lost_a``: no done without an unanswered start, at most
+       two unanswered, and an unanswered start is taken or answered in the
+       next cycle whenever the controller is neither programming nor giving
+       a done. Starts come after the boot load, when every earlier start is
+       answered, or once more while an aborted start is unanswered
+     - ``bfs_repair_ctrl``
+     - as above
+     - abc pdr
+     - unbounded
+     - 4 (2) with the row above, measured alone after the properties were
+       added
 
 The run times are wall-clock seconds of the proof task, with CPU seconds in
 parentheses, from one run of the four targets in turn on the shared 8-core
@@ -3083,7 +3117,10 @@ traces stay short, and reach the last address of a down element, a read of
 March SS, a programmed down element and the last background. The test select
 covers reach a write to both memories and the select of the cycle after
 ``run`` falls. The repair controller covers reach the first program and
-read-back of slots 0 and 3.
+read-back of slots 0 and 3, and a second start while an aborted start is
+unanswered. With that last cover the repair controller's cover task took 93
+seconds (79 CPU seconds) in a run of ``make formal-repair`` alone. The same
+proof fails ``start_not_lost_a`` on the controller without the held start.
 
 Mutants
 -------

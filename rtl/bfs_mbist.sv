@@ -44,6 +44,7 @@ module bfs_mbist
     ST_STEP_FIRST,
     ST_STEP_SECOND,
     ST_FINISH,
+    ST_PROGRAM_WAIT,
     ST_PROGRAM,
     ST_DONE
   } state_e;
@@ -79,12 +80,14 @@ module bfs_mbist
   logic boundary_q;
   logic dirty_q;
   logic program_start_q;
+  logic program_owed_q;
   mbist_status_t status_q;
 
   logic active;
   logic abort;
   logic start;
   logic march_start;
+  logic ask_program;
   logic drained;
   logic finished;
   logic all_passed;
@@ -121,6 +124,12 @@ module bfs_mbist
   assign drained = (state_q == ST_DRAIN) && (drain_q == '0);
   assign finished = (state_q == ST_FINISH) && (drain_q == '0);
   assign march_start = (state_q == ST_START) || (state_q == ST_STEP_SECOND && |retry_q);
+
+  // An aborted session does not wait for the done of its program start, so the next session
+  // asks for a program only once that done has come. A done is then always the answer to the
+  // session that is waiting for it.
+  assign ask_program = !abort && !program_owed_q &&
+      (state_q == ST_PROGRAM_WAIT || (finished && program_q));
 
   // collar status, sampled once the last command of a run has settled
   always_comb begin
@@ -263,7 +272,12 @@ module bfs_mbist
           end
         end
 
-        ST_FINISH: if (finished) state_q <= program_q ? ST_PROGRAM : ST_DONE;
+        ST_FINISH: begin
+          if (finished && !program_q) state_q <= ST_DONE;
+          else if (finished) state_q <= ask_program ? ST_PROGRAM : ST_PROGRAM_WAIT;
+        end
+
+        ST_PROGRAM_WAIT: if (ask_program) state_q <= ST_PROGRAM;
 
         ST_PROGRAM: if (program_done_i) state_q <= ST_DONE;
 
@@ -330,13 +344,16 @@ module bfs_mbist
       boundary_q <= 1'b0;
       dirty_q <= 1'b0;
       program_start_q <= 1'b0;
+      program_owed_q <= 1'b0;
     end else begin
       cmd_q <= cmd_d;
       ret_q <= ret_i;
       boundary_q <= !abort && ((state_q == ST_RUN && march_element_end) ||
                                (state_q == ST_PROGRAM && program_done_i));
       dirty_q <= !abort && state_q == ST_STEP_FIRST && first_step_q == STEP_COMMIT && |first_mask_q;
-      program_start_q <= !abort && finished && program_q;
+      program_start_q <= ask_program;
+      if (ask_program) program_owed_q <= 1'b1;
+      else if (program_done_i) program_owed_q <= 1'b0;
     end
   end
 
@@ -489,6 +506,10 @@ module bfs_mbist
   program_only_when_enabled_a :
   assert property (@(posedge clk) disable iff (!rst_n) program_start_q |-> program_q);
 
+  done_answers_start_a :
+  assert property (@(posedge clk) disable iff (!rst_n) program_done_i |-> program_owed_q)
+  else $error("program done without a start that waits for it");
+
   running_not_done_a :
   assert property (@(posedge clk) disable iff (!rst_n) !(status_q.running && status_q.done));
 
@@ -498,6 +519,9 @@ module bfs_mbist
   cp_repair_retry :
   cover property (@(posedge clk) disable iff (!rst_n)
       state_q == ST_STEP_SECOND && run_kind_q == RUN_VERIFY && |retry_q);
+
+  cp_program_waits_for_earlier_done :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == ST_PROGRAM_WAIT && program_done_i);
 
   cp_abort_revert :
   cover property (@(posedge clk) disable iff (!rst_n) abort && |loop_q);

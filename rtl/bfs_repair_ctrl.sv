@@ -110,6 +110,8 @@ module bfs_repair_ctrl #(
   logic                                                  accept;
   logic            [OUTSTANDING_WIDTH-1:0]               outstanding_q;
   logic                                                  read_response_q;
+  logic                                                  held_q;
+  logic                                                  held_abort_q;
 
   // chain position of each entry: collar 0 sits farthest from the return
   function automatic int unsigned entry_position(int unsigned entry);
@@ -228,9 +230,9 @@ module bfs_repair_ctrl #(
         if (issued_q == COUNT_WIDTH'(CFG.MBIST_BUS_STAGES)) state_d = STATE_IDLE;
       end
       STATE_IDLE: begin
-        if (program_start_i) begin
+        if (program_start_i || held_q) begin
           finish = 1'b1;
-          if (abort_i) finish_status = PROGRAM_ABORTED;
+          if (abort_i || held_abort_q) finish_status = PROGRAM_ABORTED;
           else if (lifecycle_i == LC_RETURNED) finish_status = PROGRAM_REFUSED;
           else if (!dirty_q) finish_status = PROGRAM_NOTHING;
           else if (!blank_found) finish_status = PROGRAM_NO_SLOT;
@@ -305,6 +307,21 @@ module bfs_repair_ctrl #(
       state_q      <= state_d;
       word_index_q <= word_index_d;
       if (begin_program) slot_q <= blank_slot;
+    end
+  end
+
+  // A start that arrives while an aborted program drains is served once the drain has given
+  // the aborted start its done. An abort in the meantime ends the held start unserved.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q       <= 1'b0;
+      held_abort_q <= 1'b0;
+    end else if (state_q == STATE_DRAIN) begin
+      if (program_start_i) held_q <= 1'b1;
+      if (abort_i && (program_start_i || held_q)) held_abort_q <= 1'b1;
+    end else begin
+      held_q       <= 1'b0;
+      held_abort_q <= 1'b0;
     end
   end
 
@@ -523,15 +540,26 @@ module bfs_repair_ctrl #(
       boot_valid_i || boot_none_i |-> state_q == STATE_BOOT_WAIT)
   else $error("boot entries after the boot load");
 
-  program_start_idle_a :
-  assert property (@(posedge clk) disable iff (!rst_n) program_start_i |-> state_q == STATE_IDLE)
-  else $error("program start before the boot load or during a program");
+  program_start_taken_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      program_start_i |-> state_q == STATE_IDLE || (state_q == STATE_DRAIN && !held_q))
+  else $error("program start before the boot load, during a program or beside a held start");
+
+  held_start_served_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_q && state_q == STATE_IDLE |-> !program_start_i && (finish || begin_program));
 
   boot_done_held_a :
   assert property (@(posedge clk) disable iff (!rst_n) boot_done_o |=> boot_done_o);
 
   cp_abort_in_chain_read :
   cover property (@(posedge clk) disable iff (!rst_n) state_q == STATE_READ && abort_i);
+
+  cp_start_held_in_drain :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == STATE_DRAIN && program_start_i);
+
+  cp_held_start_aborted :
+  cover property (@(posedge clk) disable iff (!rst_n) held_abort_q && state_q == STATE_IDLE);
 
   cp_abort_with_otp_outstanding :
   cover property (@(posedge clk) disable iff (!rst_n)

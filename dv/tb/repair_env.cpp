@@ -238,8 +238,10 @@ bool RepairEnv::apb_write(unsigned address, uint32_t data) {
 // sessions
 
 uint64_t RepairEnv::session_budget(uint64_t commands, bool program) const {
+  // a program may first wait for the drain of an aborted one, then takes up to 16 words
+  const uint64_t programs = 2 * (kRepairSlotWords + 2) * uint64_t(b.otp.program_latency);
   return commands + commands / 4 + 4 * uint64_t(b.config.flush_length()) * b.config.shift_div + 20000 +
-         (program ? 6000 : 0);
+         (program ? 6000 + programs : 0);
 }
 
 bool RepairEnv::cpu_run(const MbistSettings &settings, const std::string &where) {

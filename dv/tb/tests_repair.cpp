@@ -38,6 +38,7 @@ constexpr uint64_t seed_repair_refused_returned = 0x4E9A0011;
 constexpr uint64_t seed_repair_refused_after_advance = 0x4E9A0012;
 constexpr uint64_t seed_repair_program_time = 0x4E9A0013;
 constexpr uint64_t seed_repair_trst_in_program = 0x4E9A0014;
+constexpr uint64_t seed_repair_program_after_drain = 0x4E9A0015;
 
 // bad rows of the tests, as the vector generator places them
 constexpr unsigned kRowSingle[kMaxMems] = {5, 0, 3, 6, 1, 4, 7, 2};
@@ -47,6 +48,9 @@ constexpr unsigned kRowOldRepair = 5;
 
 // requirement of the repair record program with the 32-cycle OTP model
 constexpr uint64_t kProgramTimeLimit = 2000;
+
+// an OTP program slower than an abort, the exit flush and a whole new session
+constexpr unsigned kSlowProgramLatency = 8000;
 
 SramFault bad_row(unsigned row) { return SramFault::stuck(Cell{false, row, 0, 0}, 1); }
 SramFault bad_spare(unsigned spare) { return SramFault::stuck(Cell{true, spare, 0, 0}, 1); }
@@ -357,6 +361,49 @@ void dirty_after_abort(Bench &b) {
   env.check_live("after boot", entries);
 }
 
+// A slow OTP macro still owes the responses of an aborted program when the next session ends its
+// run. That session programs once the drain has ended, into the next blank slot.
+void program_after_drain(Bench &b) {
+  RepairEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  b.otp.program_latency = kSlowProgramLatency;
+  const std::vector<uint16_t> entries = env.vectors_entries("record_one_row_each");
+  env.inject_rows(entries);
+  env.abort_at_program = 1;
+  if (!env.cpu_run(settings(env.point.memory_mask(), true, true), "aborted program")) return;
+  env.abort_at_program = 0;
+  b.check(!b.otp.pending.empty(), "no OTP response of the aborted program outstanding after its abort");
+
+  const uint64_t second = b.cycle;
+  const size_t events = b.otp.events.size();
+  const size_t commands = b.memories.commands.size();
+  const unsigned small = 1u << by_size(env.point)[0];
+  if (!env.cpu_run(settings(small, false, true), "program after the drain")) return;
+  env.check_repair_status("after programming", kProgramDone, false);
+  env.check_slot_states("after programming", {kSlotTorn, kSlotSealed, kSlotBlank, kSlotBlank});
+  env.check_slot_words("programmed slot", 1, "record_one_row_each");
+
+  // the run ended while the drain went on, and no program left before the drain ended
+  uint64_t drained = 0, first_program = 0;
+  for (size_t i = events; i < b.otp.events.size(); i++) {
+    const OtpAgent::Event &e = b.otp.events[i];
+    if (e.response && !first_program) drained = e.cycle;
+    if (!e.response && e.write && !first_program) first_program = e.cycle;
+  }
+  uint64_t last_operation = 0;
+  for (size_t i = commands; i < b.memories.commands.size(); i++)
+    last_operation = std::max(last_operation, b.memories.commands[i].cycle);
+  std::printf("program-after-drain: run from %llu to %llu, drain ended %llu, first program %llu\n",
+              (unsigned long long)second, (unsigned long long)last_operation, (unsigned long long)drained,
+              (unsigned long long)first_program);
+  b.check(last_operation > second && drained > last_operation, "the second run did not end before the drain");
+  b.check(first_program > drained, "a program of the second session left before the drain ended");
+
+  if (!env.power_cycle(kLcManufacturing)) return;
+  env.check_boot("after boot", {kSlotTorn, kSlotSealed, kSlotBlank, kSlotBlank}, true, 1, false);
+  env.check_live("after boot", entries);
+}
+
 // a repair without the program bit stays dirty, and a later session programs it
 void dirty_without_program(Bench &b) {
   RepairEnv env(b);
@@ -537,6 +584,7 @@ void add_repair_tests(std::vector<TestCase> &tests) {
   tests.push_back({"repair_torn_points", seed_repair_torn_points, torn_points});
   tests.push_back({"repair_abort_chain_shift", seed_repair_abort_chain_shift, abort_chain_shift});
   tests.push_back({"repair_trst_in_program", seed_repair_trst_in_program, trst_in_program});
+  tests.push_back({"repair_program_after_drain", seed_repair_program_after_drain, program_after_drain});
   tests.push_back({"repair_kept_across_sessions", seed_repair_kept_across_sessions, kept_across_sessions});
   tests.push_back({"repair_refused_returned", seed_repair_refused_returned, refused_returned});
   tests.push_back({"repair_refused_after_advance", seed_repair_refused_after_advance, refused_after_advance});

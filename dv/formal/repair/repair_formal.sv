@@ -95,6 +95,49 @@ module bfs_repair_formal (
     if (!initialized) assume (!rst_n);
   end
 
+  // Starts not yet answered. Like the engine, the environment offers a start only when every
+  // earlier one is answered, or once more while an aborted program is still unanswered.
+  logic [1:0] unanswered_q;
+  logic [1:0] unanswered_d;
+  logic aborted_q;
+  logic aborted_d;
+
+  assign unanswered_d = unanswered_q + 2'(program_start_i) - 2'(program_done);
+  assign aborted_d = unanswered_d != '0 &&
+      ((aborted_q && !program_done) || (abort_i && (unanswered_q != '0 || program_start_i)));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unanswered_q <= '0;
+      aborted_q    <= 1'b0;
+    end else begin
+      unanswered_q <= unanswered_d;
+      aborted_q    <= aborted_d;
+    end
+  end
+
+  always_comb begin
+    if (program_start_i)
+      assume (boot_done && (unanswered_q == '0 || (unanswered_q == 2'd1 && aborted_q)));
+  end
+
+  // one done per start: none without a start, and an unanswered start is taken or answered
+  // whenever the controller is not programming
+  done_answers_start_a :
+  assert property (@(posedge clk) !rst_n || !program_done || unanswered_q != '0);
+
+  unanswered_bound_a :
+  assert property (@(posedge clk) !rst_n || unanswered_q <= 2'd2);
+
+  logic waiting_q;
+
+  always_ff @(posedge clk) begin
+    waiting_q <= rst_n && unanswered_q != '0 && !status.programming && !program_done;
+  end
+
+  start_not_lost_a :
+  assert property (@(posedge clk) !rst_n || !waiting_q || program_done || status.programming);
+
   logic in_area;
 
   assign in_area = otp_req.addr >= OTP_REPAIR_BASE && otp_req.addr <= OTP_REPAIR_LAST;
@@ -113,6 +156,8 @@ module bfs_repair_formal (
       cover (otp_req_valid && !otp_req.write && otp_req.addr == OTP_REPAIR_BASE + 8'd1);
       cover (otp_req_valid && otp_req.write && otp_req.addr == OTP_REPAIR_BASE + 8'h30);
       cover (otp_req_valid && !otp_req.write && otp_req.addr == OTP_REPAIR_BASE + 8'h31);
+      // a second start while an aborted program drains
+      cover (unanswered_q == 2'd2);
     end
   end
 `endif

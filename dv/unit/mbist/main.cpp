@@ -993,6 +993,39 @@ int main(int argc, char** argv) {
     return ok;
   });
 
+  suite.run("program start waits for the done of a stopped session", [&](Bench& b) {
+    b.reset();
+    Session s = plain(kMatsPlus, 0x1, every);
+    s.program = true;
+    b.program_delay_ = -1;
+    b.start(s);
+    for (uint64_t i = 0; i < run_budget(s) && !b.program_starts_; ++i) b.step();
+    bool ok = expect(b, b.program_starts_ == 1, "first session asks for a program");
+    b.steps(10);
+    b.stop();
+
+    // the second run ends while the first start is still unanswered
+    b.start(s);
+    b.steps(run_budget(s));
+    auto* t = b.top();
+    ok &= expect(b, b.program_starts_ == 0 && t->running_o && !t->done_o,
+                 "no program start while the first one is unanswered");
+    const unsigned boundaries = b.boundaries_;
+    b.program_delay_ = 40;
+    b.program_due_ = b.cycle();
+    b.steps(4);
+    ok &= expect(b, b.program_starts_ == 1 && !t->done_o && b.boundaries_ == boundaries,
+                 "the late done is taken as the first start's, then the second start leaves");
+    const uint64_t asked = b.cycle();
+    ok &= b.wait_done(200);
+    ok &= expect(b, b.cycle() >= asked + 38, "done waits for the second start's own done");
+    b.step();
+    ok &= expect(b, b.boundaries_ == boundaries + 1, "one boundary, at the end of the program");
+    ok &= expect(b, t->finished_o && t->pass_o, "second session finished and passed");
+    b.leave();
+    return ok;
+  });
+
   suite.run("config error", [&](Bench& b) {
     b.reset();
     auto* t = b.top();

@@ -881,6 +881,61 @@ int main(int argc, char** argv) {
     return ok;
   });
 
+  suite.run("abort of a start that waits for a drain", [](Bench& b) {
+    Vbfs_repair_tb& dut = b.dut();
+    const Case& c = busy_case();
+    bool ok = boot(b, c.entries, "held abort");
+    b.set_slots({kSlotBlank, kSlotBlank, kSlotBlank, kSlotBlank});
+    set_dirty(b);
+    b.clear_counts();
+    dut.program_start_i = 1;
+    b.step();
+    dut.program_start_i = 0;
+    b.wait_for([&] { return b.programs() >= 1; }, "first program");
+    dut.abort_i = 1;
+    b.step();
+    dut.abort_i = 0;
+    b.step();
+    const size_t taken = b.accepted.size();
+    ok &= expect(b, static_cast<int>(taken) > b.responses, "a response still outstanding");
+
+    // a start, then its abort, both while the drain waits
+    b.set_slots({kSlotTorn, kSlotBlank, kSlotBlank, kSlotBlank});
+    dut.program_start_i = 1;
+    b.step();
+    dut.program_start_i = 0;
+    b.step();
+    dut.abort_i = 1;
+    b.step();
+    dut.abort_i = 0;
+    int dones = 0;
+    std::vector<int> statuses;
+    for (int i = 0; i < kWatchdog && dones < 2; i++) {
+      if (dut.program_done_o) {
+        dones++;
+        statuses.push_back(b.status());
+      }
+      b.step();
+    }
+    for (int i = 0; i < 100; i++) {
+      if (dut.program_done_o) dones++;
+      b.step();
+    }
+    ok &= expect(b, dones == 2, "one done for each of the two starts (got " + std::to_string(dones) + ")");
+    ok &= expect(b, statuses.size() == 2 && statuses[0] == kStatusAborted && statuses[1] == kStatusAborted,
+                 "both starts answered as aborted");
+    ok &= expect(b, b.accepted.size() == taken, "no request for the aborted held start");
+    ok &= expect(b, b.captures == 1, "no chain capture for the aborted held start");
+    ok &= expect(b, b.dirty() && !b.programming(), "dirty kept, programming clear");
+
+    // the next start takes the next blank slot
+    b.clear_counts();
+    Outcome outcome = program(b);
+    ok &= expect(b, outcome.status == kStatusDone, "next start programmed and sealed");
+    ok &= slot_holds(b, 1, c, "after the held abort");
+    return ok;
+  });
+
   std::printf("%d passed, %d failed\n", suite.passed, suite.failed);
   return suite.failed ? 1 : 0;
 }
