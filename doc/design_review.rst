@@ -436,3 +436,14 @@ release 1.1 RTL.
        abort of a start that waits for a drain), ``unit-mbist`` (program
        start waits for the done of a stopped session),
        ``repair_program_after_drain``, ``formal-repair``
+   * - The OTP controller reports a program to the slot states only when its
+       response carries no error. A macro that sets some bits of a record
+       word before it reports the error leaves a slot that still shows
+       blank, so the next program in the same power cycle takes it again
+       and, with another record, fails its read-back with a mismatch.
+     - medium
+     - A program that returns an error is reported apart, and the key store
+       makes its slot torn whatever its data and never seals it by it. The
+       copies of the attempt log, the advance word and the lock word still
+       take only programs without an error.
+     - ``unit-syndrome``, ``repair_program_error``, ``formal-otp``

@@ -1883,7 +1883,11 @@ one-cycle ``boot_valid`` with ``boot_entries`` and ``boot_slot``, or a
 one-cycle ``boot_none``. Entries and slot then hold until ``rst_n``, with
 zero entries after ``boot_none``, and ``repair_fault`` is a level from that
 cycle on. The slot states are valid from the same cycle and then follow
-every program report of the OTP controller.
+every program report of the OTP controller. A program that returns without
+an error adds its bits. A program whose response carries an error makes its
+slot torn whatever its data, and never seals it, because the macro may have
+set some of the bits before the error. The next boot classifies such a slot
+by what it reads.
 
 Programming
 ~~~~~~~~~~~
@@ -1899,13 +1903,15 @@ followed by a read of the same word that must return the programmed value.
 The seal is programmed last and read back, and the read must show at least
 24 bits set. The status then becomes programmed and sealed, and the dirty
 flag clears. A read-back that differs ends with status mismatch, an OTP
-error with status OTP error, and an abort with status aborted; in each case
-no further program is issued, and a slot that has taken a program is left
-torn. The repair controller reads and programs only words 0x40 to 0x7F.
-The OTP controller never issues a request of that client outside these
-words. It takes such a request once none of its requests is outstanding and
-answers it with an error response, which sets neither ``otp_error`` nor a
-program report. No other client programs a word of the repair area.
+error with status OTP error, and an abort with status aborted. In each case
+no further program is issued. A slot in which a program has set a bit, or
+whose program returned an error, is no longer blank and reads as torn
+unless its seal took, so the next program takes the next blank slot. The
+repair controller reads and programs only words 0x40 to 0x7F. The OTP
+controller never issues a request of that client outside these words. It
+takes such a request once none of its requests is outstanding and answers
+it with an error response, which sets neither ``otp_error`` nor a program
+report. No other client programs a word of the repair area.
 
 The repair controller offers a word's read right after its program, so at
 most two of its requests are outstanding. An abort cannot withdraw a request
@@ -2467,7 +2473,8 @@ Authentication and key store
 
   otp_req_valid_o, otp_req_ready_i, otp_req_o  // client of bfs_otp_ctrl
   otp_rsp_valid_i, otp_rsp_i
-  program_valid_i, program_addr_i, program_wdata_i  // from bfs_otp_ctrl
+  program_valid_i, program_error_i               // program reports of bfs_otp_ctrl
+  program_addr_i, program_wdata_i
   status_o                                     // keystore_status_t
   test_key_o, scan_key_o
   log_next_slot_o, log_lifetime_fails_o, log_full_o, lock_permanent_o
@@ -2503,11 +2510,14 @@ next record accumulate while the solver and the search work on the last::
 ``bfs_otp_ctrl`` has one client port per client (``client0_`` key store,
 ``client1_`` authenticator, ``client2_`` register block, ``client3_`` repair
 controller), the OTP pins and ``otp_error_o``. It keeps at most four
-requests outstanding and routes each response back to its client. ``program_valid_o``, ``program_addr_o`` and
-``program_wdata_o`` report every program whose response returns without an
-error, one cycle after that response.
-The key store ORs them into its copy of the attempt log, the advance word
-and the lock word, so its outputs always equal what a boot would read.
+requests outstanding and routes each response back to its client.
+``program_valid_o``, ``program_addr_o`` and ``program_wdata_o`` report
+every program whose response returns without an error, one cycle after that
+response, and ``program_error_o`` with ``program_addr_o`` reports every
+program whose response carries an error in the same way. The key store ORs
+the reports without an error into its copy of the attempt log, the advance
+word and the lock word, so its outputs always equal what a boot would read,
+and its repair slot states take both kinds.
 
 Crypto
 ~~~~~~

@@ -1561,6 +1561,12 @@ or with the abort-done interrupt alone after an abort.
      - in the field state, ``trst_n`` after the first record word of a TAP
        session with repair and program on every memory: status aborted,
        the flag dirty, slot 0 torn and the committed repair registers kept
+   * - ``repair_program_error``
+     - an OTP error on the first record word of a session with repair and
+       program on every memory, with the upper 16 bits of that word set in
+       the OTP model: status OTP error, the flag dirty and slot 0 torn, then
+       a session with the program bit alone seals slot 1 without touching
+       slot 0, and the boot loads slot 1
    * - ``repair_program_after_drain``
      - with a program latency of 8,000 cycles, an APB abort after the first
        record word, then at once a session with the program bit alone,
@@ -2132,6 +2138,10 @@ test that hits it.
      - ``bfs_repair_slots``
      - a program report after boot changes a slot state
      - ``unit-syndrome``
+   * - ``cp_slot_torn_by_failed_program``
+     - ``bfs_repair_slots``
+     - a program that returned an error makes a blank slot torn
+     - ``unit-syndrome``, ``repair_program_error``
    * - ``cp_repair_request_refused``
      - ``bfs_otp_ctrl``
      - a repair request outside the repair area answered with an error
@@ -2793,10 +2803,11 @@ shared.
      - 7 s
    * - every request reaches the OTP pins once and in its client's order,
        every answer goes to the client that asked in the next cycle with its
-       data and error, a program is reported with its address when it
-       succeeds, and at most four requests are outstanding. A repair request
-       outside the repair area never reaches the pins and is answered with
-       an error in its client's order, and a program inside it comes only
+       data and error, a program is reported with its address as valid when
+       it succeeds and as failed when its response carries an error, and at
+       most four requests are outstanding. A repair request outside the
+       repair area never reaches the pins and is answered with an error in
+       its client's order, and a program inside it comes only
        from the repair controller (``client3_window_a`` and
        ``repair_area_programs_a`` in simulation)
      - ``bfs_otp_ctrl``
@@ -3271,11 +3282,12 @@ cycle after the second reset, and the boot that follows must end in one
 The test then programs a blank area through the repair port of the OTP
 controller, word by word with read-back, and checks the slot states after
 each program report. A slot is torn while its record is written, sealed by
-its seal, torn with a seal of 23 bits and sealed at 24, and stays blank
-after a program that returned an error. Reads and programs outside the
-repair area, sent among reads inside it, must be answered in request order
-with an error, must not reach the OTP pins and must leave the lock word and
-``otp_error`` as they were. A second boot must then load the highest sealed
+its seal, torn with a seal of 23 bits and sealed at 24, and torn after a
+program that returned an error, a seal program included. A lock program
+that returned an error leaves the lock copy clear. Reads and programs
+outside the repair area, sent among reads inside it, must be answered in
+request order with an error, must not reach the OTP pins and must leave the
+lock word and ``otp_error`` as they were. A second boot must then load the highest sealed
 slot.
 
 The decode time runs from the read of a record's first word to its verdict,

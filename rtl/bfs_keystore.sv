@@ -12,6 +12,7 @@ module bfs_keystore #(
     input  rsp_t                                                          otp_rsp_i,
     // programs seen on the otp pins, keep the live copy current
     input  logic                                                          program_valid_i,
+    input  logic                                                          program_error_i,
     input  logic                      [      bfs_pkg::OTP_ADDR_WIDTH-1:0] program_addr_i,
     input  logic                      [      bfs_pkg::OTP_DATA_WIDTH-1:0] program_wdata_i,
     output bfs_pkg::keystore_status_t                                     status_o,
@@ -637,6 +638,7 @@ module bfs_keystore #(
       .busy_o          (repair_busy),
       .finish_i        (settle_q[SETTLE_CYCLES-1] && !done_q),
       .program_valid_i (program_valid_i),
+      .program_error_i (program_error_i),
       .program_addr_i  (program_addr_i),
       .program_wdata_i (program_wdata_i),
       .slot_state_o    (slot_state_o),

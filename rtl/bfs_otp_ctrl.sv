@@ -38,8 +38,9 @@ module bfs_otp_ctrl #(
     input  logic [bfs_pkg::OTP_DATA_WIDTH-1:0] otp_rsp_rdata_i,
     input  logic                               otp_rsp_error_i,
     output logic                               otp_error_o,
-    // every program accepted by the otp, for the key store's live copy
+    // every program answered by the otp, for the key store's live copy
     output logic                               program_valid_o,
+    output logic                               program_error_o,
     output logic [bfs_pkg::OTP_ADDR_WIDTH-1:0] program_addr_o,
     output logic [bfs_pkg::OTP_DATA_WIDTH-1:0] program_wdata_o
 );
@@ -79,6 +80,7 @@ module bfs_otp_ctrl #(
   rsp_t                                  rsp_q;
   logic                                  otp_error_q;
   logic                                  program_valid_q;
+  logic                                  program_error_q;
   logic    [bfs_pkg::OTP_ADDR_WIDTH-1:0] program_addr_q;
   logic    [bfs_pkg::OTP_DATA_WIDTH-1:0] program_wdata_q;
 
@@ -199,15 +201,18 @@ module bfs_otp_ctrl #(
 
   assign otp_error_o = otp_error_q;
 
-  // program observation: a program is reported once its response returns
-  // without an error, so the key store's copies hold what a boot would read
+  // A program is reported as valid once its response returns without an error, so the key
+  // store's copies hold what a boot would read. A program that returns an error is reported
+  // apart, because the macro can have set some of its bits.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       program_valid_q <= 1'b0;
+      program_error_q <= 1'b0;
       program_addr_q  <= '0;
       program_wdata_q <= '0;
     end else begin
       program_valid_q <= otp_rsp_valid_i && pending_q[read_pointer_q].write && !otp_rsp_error_i;
+      program_error_q <= otp_rsp_valid_i && pending_q[read_pointer_q].write && otp_rsp_error_i;
       if (otp_rsp_valid_i && pending_q[read_pointer_q].write) begin
         program_addr_q  <= pending_q[read_pointer_q].addr;
         program_wdata_q <= pending_q[read_pointer_q].wdata;
@@ -216,6 +221,7 @@ module bfs_otp_ctrl #(
   end
 
   assign program_valid_o = program_valid_q;
+  assign program_error_o = program_error_q;
   assign program_addr_o  = program_addr_q;
   assign program_wdata_o = program_wdata_q;
 

@@ -23,6 +23,7 @@ bfs_pkg::record_bytes(CFG)/bfs_pkg::RS_CHIEN_POSITIONS+1
     // every slot read and decided
     input logic finish_i,
     input logic program_valid_i,
+    input logic program_error_i,
     input logic [bfs_pkg::OTP_ADDR_WIDTH-1:0] program_addr_i,
     input logic [bfs_pkg::OTP_DATA_WIDTH-1:0] program_wdata_i,
     output bfs_pkg::slot_state_e [bfs_pkg::REPAIR_SLOTS-1:0] slot_state_o,
@@ -100,6 +101,11 @@ bfs_pkg::record_bytes(CFG)/bfs_pkg::RS_CHIEN_POSITIONS+1
           if (|program_wdata_i) begin
             used_q[slot] <= 1'b1;
           end
+        end
+
+        // bits of a failed program are unknown, so its slot is torn and never sealed by it
+        if (program_error_i && program_addr_i[OTP_ADDR_WIDTH-1:WORD_WIDTH] == FIRST_ROW + row_t'(slot)) begin
+          used_q[slot] <= 1'b1;
         end
       end
     end
@@ -274,6 +280,14 @@ bfs_pkg::record_bytes(CFG)/bfs_pkg::RS_CHIEN_POSITIONS+1
 
   cp_boot_slot_torn :
   cover property (@(posedge clk) disable iff (!rst_n) finish_i && boot_torn_slot);
+
+  program_reports_exclusive_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(program_valid_i && program_error_i));
+
+  cp_slot_torn_by_failed_program :
+  cover property (@(posedge clk) disable iff (!rst_n) finished_q && program_error_i ##2 $changed(
+      state_q
+  ));
 
   cp_slot_state_from_program :
   cover property (@(posedge clk) disable iff (!rst_n) finished_q && program_valid_i ##2 $changed(

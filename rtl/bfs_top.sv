@@ -265,6 +265,7 @@ module bfs_top
   logic                                               log_full;
   logic                                               lock_permanent;
   logic                                               otp_program_valid;
+  logic                                               otp_program_error;
   logic             [             OTP_ADDR_WIDTH-1:0] otp_program_addr;
   logic             [             OTP_DATA_WIDTH-1:0] otp_program_wdata;
 
@@ -314,6 +315,7 @@ module bfs_top
       .otp_rsp_error_i    (otp_rsp_error),
       .otp_error_o        (otp_error),
       .program_valid_o    (otp_program_valid),
+      .program_error_o    (otp_program_error),
       .program_addr_o     (otp_program_addr),
       .program_wdata_o    (otp_program_wdata)
   );
@@ -329,6 +331,7 @@ module bfs_top
       .otp_rsp_valid_i     (ks_otp_rsp_valid),
       .otp_rsp_i           (ks_otp_rsp),
       .program_valid_i     (otp_program_valid),
+      .program_error_i     (otp_program_error),
       .program_addr_i      (otp_program_addr),
       .program_wdata_i     (otp_program_wdata),
       .status_o            (keystore_status),

@@ -98,7 +98,7 @@ void OtpAgent::sample(Bench &b) {
   if (response_driven_ && !pending.empty()) {
     Request r = pending.front();
     pending.pop_front();
-    if (r.write && !r.error) memory[r.addr] |= r.wdata;
+    if (r.write) memory[r.addr] |= r.error ? r.wdata & error_program_bits : r.wdata;
     events.push_back({b.cycle, true, r.write, r.addr, r.wdata});
   }
   if (top.otp_req_valid && top.otp_req_ready) {

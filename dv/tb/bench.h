@@ -53,8 +53,10 @@ class OtpAgent {
   unsigned read_latency = 8;
   unsigned program_latency = 32;
   double ready_probability = 0.75;
-  // index of the accepted request that gets otp_rsp_error, or -1
+  // index of the accepted request that gets otp_rsp_error, or -1, and the bits of its data
+  // that such a program still sets, as a macro that fails part way through can
   long error_request = -1;
+  uint32_t error_program_bits = 0;
   uint64_t accepted = 0;
   std::deque<Request> pending;
   std::vector<Event> events;

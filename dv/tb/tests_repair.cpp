@@ -39,6 +39,7 @@ constexpr uint64_t seed_repair_refused_after_advance = 0x4E9A0012;
 constexpr uint64_t seed_repair_program_time = 0x4E9A0013;
 constexpr uint64_t seed_repair_trst_in_program = 0x4E9A0014;
 constexpr uint64_t seed_repair_program_after_drain = 0x4E9A0015;
+constexpr uint64_t seed_repair_program_error = 0x4E9A0016;
 
 // bad rows of the tests, as the vector generator places them
 constexpr unsigned kRowSingle[kMaxMems] = {5, 0, 3, 6, 1, 4, 7, 2};
@@ -404,6 +405,35 @@ void program_after_drain(Bench &b) {
   env.check_live("after boot", entries);
 }
 
+// An OTP error on the first record word, which still sets the upper half of its bits, leaves
+// slot 0 torn, so the next session programs slot 1.
+void program_error(Bench &b) {
+  RepairEnv env(b);
+  if (!env.boot(kLcManufacturing)) return;
+  const std::vector<uint16_t> entries = env.vectors_entries("record_one_row_each");
+  env.inject_rows(entries);
+  b.otp.error_request = long(b.otp.accepted);
+  b.otp.error_program_bits = 0xFFFF0000u;
+  if (!env.cpu_run(settings(env.point.memory_mask(), true, true), "program with an OTP error")) return;
+  b.otp.error_request = -1;
+  env.check_repair_status("after the OTP error", kProgramOtpError, true);
+  env.check_slot_states("after the OTP error", {kSlotTorn, kSlotBlank, kSlotBlank, kSlotBlank});
+  b.check(env.repair_programs() == 1, "programs after the OTP error: " + std::to_string(env.repair_programs()));
+  const uint32_t torn_word = b.otp.memory[kOtpRepairBase];
+  b.check(torn_word != 0, "the failed program set no bit of slot 0");
+
+  const unsigned small = 1u << by_size(env.point)[0];
+  if (!env.cpu_run(settings(small, false, true), "program after the OTP error")) return;
+  env.check_repair_status("after programming", kProgramDone, false);
+  env.check_slot_states("after programming", {kSlotTorn, kSlotSealed, kSlotBlank, kSlotBlank});
+  env.check_slot_words("programmed slot", 1, "record_one_row_each");
+  b.check(b.otp.memory[kOtpRepairBase] == torn_word, "slot 0 programmed again");
+
+  if (!env.power_cycle(kLcManufacturing)) return;
+  env.check_boot("after boot", {kSlotTorn, kSlotSealed, kSlotBlank, kSlotBlank}, true, 1, false);
+  env.check_live("after boot", entries);
+}
+
 // a repair without the program bit stays dirty, and a later session programs it
 void dirty_without_program(Bench &b) {
   RepairEnv env(b);
@@ -585,6 +615,7 @@ void add_repair_tests(std::vector<TestCase> &tests) {
   tests.push_back({"repair_abort_chain_shift", seed_repair_abort_chain_shift, abort_chain_shift});
   tests.push_back({"repair_trst_in_program", seed_repair_trst_in_program, trst_in_program});
   tests.push_back({"repair_program_after_drain", seed_repair_program_after_drain, program_after_drain});
+  tests.push_back({"repair_program_error", seed_repair_program_error, program_error});
   tests.push_back({"repair_kept_across_sessions", seed_repair_kept_across_sessions, kept_across_sessions});
   tests.push_back({"repair_refused_returned", seed_repair_refused_returned, refused_returned});
   tests.push_back({"repair_refused_after_advance", seed_repair_refused_after_advance, refused_after_advance});

@@ -53,6 +53,7 @@ module bfs_otp_formal
   logic [OTP_DATA_WIDTH-1:0] otp_rdata;
   logic                      otp_error;
   logic                      program_valid;
+  logic                      program_error;
   logic [OTP_ADDR_WIDTH-1:0] program_addr;
   logic [OTP_DATA_WIDTH-1:0] program_wdata;
 
@@ -92,6 +93,7 @@ module bfs_otp_formal
       .otp_rsp_error_i    (otp_error),
       .otp_error_o        (),
       .program_valid_o    (program_valid),
+      .program_error_o    (program_error),
       .program_addr_o     (program_addr),
       .program_wdata_o    (program_wdata)
   );
@@ -239,9 +241,12 @@ module bfs_otp_formal
       end
       if (refused_q) assert (!answered_q && response[REPAIR].error);
 
-      // a program is reported with its own address once it succeeds
+      // a program is reported with its own address once it returns, as valid or as failed
       assert (program_valid == (answered_q && answered_q_entry.write && !answered_error_q));
-      if (program_valid) assert (program_addr == OTP_ADDR_WIDTH'(answered_q_entry.addr));
+      assert (program_error == (answered_q && answered_q_entry.write && answered_error_q));
+      if (program_valid || program_error) begin
+        assert (program_addr == OTP_ADDR_WIDTH'(answered_q_entry.addr));
+      end
 
       // at most four requests between the controller and the macro
       assert (queue_count_q <= COUNT_WIDTH'(DEPTH));
@@ -282,6 +287,7 @@ module bfs_otp_formal
       cover (u_dut.outstanding_q == COUNT_WIDTH'(DEPTH - 1) && response_valid[2]);
       cover (response_valid[0] && response_valid_last_q[1]);
       cover (program_valid);
+      cover (program_error);
       cover (refused_q && response_valid_last_q[REPAIR]);
       cover (otp_valid && otp_write && otp_address.client == REPAIR);
     end

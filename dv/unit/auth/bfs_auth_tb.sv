@@ -67,6 +67,7 @@ module bfs_auth_tb (
   logic                     auth_otp_rsp_valid;
   otp_rsp_t                 auth_otp_rsp;
   logic                     seen_valid;
+  logic                     seen_error;
   logic             [  7:0] seen_addr;
   logic             [ 31:0] seen_wdata;
   logic             [127:0] test_key;
@@ -130,6 +131,7 @@ module bfs_auth_tb (
       .otp_rsp_error_i    (otp_rsp_error_i),
       .otp_error_o        (otp_error_o),
       .program_valid_o    (seen_valid),
+      .program_error_o    (seen_error),
       .program_addr_o     (seen_addr),
       .program_wdata_o    (seen_wdata)
   );
@@ -145,6 +147,7 @@ module bfs_auth_tb (
       .otp_rsp_valid_i     (ks_rsp_valid),
       .otp_rsp_i           (ks_rsp),
       .program_valid_i     (seen_valid),
+      .program_error_i     (seen_error),
       .program_addr_i      (seen_addr),
       .program_wdata_i     (seen_wdata),
       .status_o            (keystore_status),

@@ -173,6 +173,7 @@ module bfs_repair_tb #(
       .otp_rsp_error_i    (otp_rsp_error_i),
       .otp_error_o        (),
       .program_valid_o    (),
+      .program_error_o    (),
       .program_addr_o     (),
       .program_wdata_o    ()
   );

@@ -100,6 +100,7 @@ module bfs_syndrome_tb #(
   bfs_pkg::otp_rsp_t                                   ks_rsp;
   bfs_pkg::otp_req_t                                   regs_req;
   logic                                                seen_valid;
+  logic                                                seen_error;
   logic                      [                    7:0] seen_addr;
   logic                      [                   31:0] seen_wdata;
   bfs_pkg::keystore_status_t                           status;
@@ -150,6 +151,7 @@ module bfs_syndrome_tb #(
       .otp_rsp_error_i    (otp_rsp_error_i),
       .otp_error_o        (otp_error_o),
       .program_valid_o    (seen_valid),
+      .program_error_o    (seen_error),
       .program_addr_o     (seen_addr),
       .program_wdata_o    (seen_wdata)
   );
@@ -165,6 +167,7 @@ module bfs_syndrome_tb #(
       .otp_rsp_valid_i     (ks_rsp_valid),
       .otp_rsp_i           (ks_rsp),
       .program_valid_i     (seen_valid),
+      .program_error_i     (seen_error),
       .program_addr_i      (seen_addr),
       .program_wdata_i     (seen_wdata),
       .status_o            (status),

@@ -616,13 +616,45 @@ void run_repair_programs(Bench &bench, const RepairImage &blank, const std::vect
   check(otp.mem[kLockWord] == lock_before && !dut.lock_permanent_o, "window: a refused program leaves the lock word");
   check(!dut.otp_error_o, "window: a refusal is no otp error");
 
-  // a failed program leaves its slot as it was
+  // a failed program may have set some of its bits, so its slot is torn in this power cycle
   otp.program_error[kRepairBase + 32] = true;
   answers = repair_requests(bench, {{true, kRepairBase + 32, 0x12345678u}}, outside_at_pins);
   settle();
-  check(answers.size() == 1 && answers[0].error && slot_state(dut, 2) == kSlotBlank,
-        "programs: a program with an OTP error leaves slot 2 blank");
+  check(answers.size() == 1 && answers[0].error && slot_state(dut, 2) == kSlotTorn,
+        "programs: a program with an OTP error leaves slot 2 torn");
   otp.program_error[kRepairBase + 32] = false;
+
+  // a failed seal program seals nothing
+  otp.program_error[kRepairBase + 48 + kSealWord] = true;
+  answers = repair_requests(bench, {{true, kRepairBase + 48 + kSealWord, 0xFFFFFFFFu}}, outside_at_pins);
+  settle();
+  check(answers.size() == 1 && answers[0].error && slot_state(dut, 3) == kSlotTorn,
+        "programs: a seal program with an OTP error leaves slot 3 torn");
+  otp.program_error[kRepairBase + 48 + kSealWord] = false;
+  check(slot_state(dut, 0) == kSlotSealed && slot_state(dut, 1) == kSlotSealed,
+        "programs: slots 0 and 1 stay sealed");
+
+  // a failed program of the lock word leaves the key store's copy as a boot would read it
+  otp.program_error[kLockWord] = true;
+  dut.program_valid_i = 1;
+  dut.program_addr_i = kLockWord;
+  dut.program_wdata_i = 0xFFFFFFFFu;
+  int guard = 0;
+  do {
+    bench.step();
+    guard++;
+  } while (!bench.program_accepted() && guard < 100);
+  dut.program_valid_i = 0;
+  guard = 0;
+  while (!dut.program_done_o && guard < 200) {
+    bench.step();
+    guard++;
+  }
+  settle();
+  check(guard < 200, "programs: lock program answered");
+  check(!dut.lock_permanent_o && otp.mem[kLockWord] == lock_before,
+        "programs: a lock program with an OTP error leaves the lock copy clear");
+  otp.program_error[kLockWord] = false;
 
   // the next boot loads the highest sealed slot
   RepairImage expected;
