@@ -447,3 +447,15 @@ release 1.1 RTL.
        copies of the attempt log, the advance word and the lock word still
        take only programs without an error.
      - ``unit-syndrome``, ``repair_program_error``, ``formal-otp``
+   * - With ``MBIST_BUS_STAGES`` = 0 no constraint covers the command from
+       the command register of ``bfs_top`` through the route and the
+       collar's range compare and multiplexer to the memory's setup, nor the
+       fail back to the engine: the collar's constraints assumed a command
+       from a stage beside it at 400 ps, while ``bfs_top`` gave its outputs
+       60% of the period.
+     - medium
+     - The integration rules split each bus cycle at the block ports: a
+       signal leaves its block within 600 ps, crosses at most 200 ps of
+       wire and arrives by 800 ps, so without stages every collar sits
+       beside ``bfs_top``. Both constraint files take that split.
+     - ``synth``, ``synth-collar``

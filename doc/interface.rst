@@ -1494,6 +1494,44 @@ collar's ``chain_i``, and from the last collar's ``chain_o`` back to
 replaced by spare ``k`` when entry ``k`` is valid, not retired and holds row
 ``r``.
 
+Every signal of the bus and of the repair chain leaves a flop and is taken
+by a flop in the next cycle, with the bus stages as further flops along the
+route. The constraint files of ``bfs_top`` and of the collar split that
+cycle at the block ports as follows, at the 2,222 ps clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - leaves its block by
+     - wire
+     - arrives by
+   * - ``mbist_cmd`` to ``cmd_i``
+     - 600 ps
+     - 200 ps
+     - 800 ps
+   * - ``ret_o`` to ``mbist_ret``, last ``chain_o`` to ``mbist_chain_ret``
+     - 600 ps
+     - 200 ps
+     - 800 ps
+   * - ``chain_o`` to the next collar's ``chain_i``
+     - 600 ps
+     - 1,200 ps
+     - 1,800 ps
+
+Each signal also leaves no earlier than 50 ps after the clock edge, and the
+receiving block takes it as arriving no earlier. With bus stages, the last
+command stage and the last return stage must meet the arrival times of the
+table at the collar and at ``bfs_top``, and the stages split the rest of the
+route into segments of one cycle. With ``MBIST_BUS_STAGES`` = 0 the command
+runs from the command register of ``bfs_top`` through the collar's range
+compare and multiplexer to the memory's setup in one cycle, and a fail runs
+from the collar's return flop to the engine in one cycle, so every collar
+must then be placed beside the ``mbist`` ports of ``bfs_top``, within 200 ps
+of wire. A chain input feeds only the collar's chain stage, so the wire
+between collars that follow each other on the chain may take up to 1,200 ps
+whatever the number of stages.
+
 Ports
 ~~~~~
 

@@ -3320,10 +3320,12 @@ Synthesis
 ``make synth`` synthesizes the whole design at the default configuration
 into the slow-corner RVT cells of ASAP7, with ``syn/bfs_top.sdc``: ``clk`` at
 2,222 ps (450 MHz) and ``tck`` at 20,000 ps. Every port has a minimum and a
-maximum delay. The memory test bus ports (``mbist_cmd`` out, ``mbist_ret``
-and ``mbist_chain_ret`` in) take the budget of the other system ports, 40%
-of the ``clk`` period as the maximum and 50 ps as the minimum. The target
-fails on a latch. The paths are reported to data pins and ports, and reset
+maximum delay. The memory test bus ports take the budget of the interface
+specification's integration rules: ``mbist_cmd`` must leave within 600 ps
+of the clock and no earlier than 50 ps after it, and ``mbist_ret`` and
+``mbist_chain_ret`` arrive between 50 and 800 ps. The other system ports
+take 40% of the ``clk`` period as the maximum and 50 ps as the minimum. The
+target fails on a latch. The paths are reported to data pins and ports, and reset
 recovery is left to layout.
 
 .. list-table::
@@ -3332,17 +3334,17 @@ recovery is left to layout.
    * - figure
      - measured by ``make synth``
    * - cells, of which registers
-     - 93,082, of which 21,873
+     - 93,270, of which 21,877
    * - latches
      - 0
    * - worst setup slack of ``clk``
-     - +266.4 ps, inside the key-equation solver, from its ``kappa``
-       register to its phase register (25 levels)
+     - +219.2 ps, inside the key-equation solver, from its phase register
+       to itself (18 levels)
    * - worst setup slack of ``clk`` in the memory BIST and repair units
-     - +611.9 ps, from the engine's state register into the element
-       register of the march sequencer
+     - +495.7 ps, from the repair controller's chain shift flop to
+       ``mbist_cmd``
    * - worst setup slack of ``tck``
-     - +1,967.4 ps, a crossing path bounded by one ``clk`` period
+     - +1,974.7 ps, a crossing path bounded by one ``clk`` period
    * - total negative slack
      - 0
 
@@ -3422,8 +3424,10 @@ Memory collar
 ``make synth-collar`` synthesizes ``bfs_mbist_collar`` alone at its largest
 default shape (``DEPTH`` 65,536, ``WIDTH`` 64, ``COL_MUX`` 8, ``SPARE_ROWS``
 2) into the same cells at 450 MHz, with ``syn/bfs_mbist_collar.sdc``. Its
-port delays stand for the memory macro and the bus stages beside the
-collar. The comments of the constraints give the reason for each.
+port delays stand for the memory macro, for ``bfs_top`` or a bus stage, and
+for the neighbouring collars, split as the interface specification's
+integration rules state. The comments of the constraints give the reason
+for each.
 
 .. list-table::
    :header-rows: 1
@@ -3431,8 +3435,8 @@ collar. The comments of the constraints give the reason for each.
    * - ports
      - maximum (ps)
      - minimum (ps)
-   * - ``cmd_i``, from the last command stage
-     - 400 input
+   * - ``cmd_i``, from ``bfs_top`` or the last command stage
+     - 800 input
      - 50 input
    * - ``mem_rdata_i``, the macro's read data
      - 1,000 input
@@ -3441,8 +3445,14 @@ collar. The comments of the constraints give the reason for each.
        ``repair_o``, the macro's inputs
      - 200 output
      - -50 output
-   * - ``ret_o``, ``chain_o``, ``func_rdata_o``, ``chain_i`` and the
-       functional inputs
+   * - ``ret_o``, ``chain_o``, to ``bfs_top``, a return stage or the next
+       collar
+     - 1,622 output (leave by 600)
+     - -50 output
+   * - ``chain_i``, from the previous collar or the command
+     - 1,800 input
+     - 50 input
+   * - ``func_rdata_o`` and the functional inputs
      - 889 (40%)
      - 50
 
@@ -3452,14 +3462,15 @@ collar. The comments of the constraints give the reason for each.
    * - figure
      - measured by ``make synth-collar``
    * - cells, of which registers
-     - 1,147, of which 195
+     - 1,142, of which 195
    * - latches
      - 0
    * - worst setup slack
      - +311.2 ps, the read data passed through to ``func_rdata_o``
    * - worst setup slack to a register
-     - +675.6 ps, from the read data through the compare into the bit
-       index of the return register
+     - +343.7 ps, from ``chain_i`` into the chain stage
+   * - worst setup slack from ``cmd_i`` to the macro's inputs
+     - +845.4 ps
 
 The row bit 13 of ``read_row_q``, ``fail_row_q`` and ``lookup_row_q`` is
 removed as a constant, because a row of this shape has 13 bits and the

@@ -3,11 +3,19 @@ set clk_period 2222
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# The command comes from the last command stage, which the integrator places
-# beside the collars. That flop's clock-to-output is about 110 ps at the slow
-# corner with a 6 fF load, and 290 ps are left for the wire and its repeaters.
-set_input_delay -clock clk -max 400 [get_ports cmd_i*]
+# The command comes from a flop of bfs_top or of a bus stage. It leaves
+# bfs_top within 600 ps of the clock and takes at most 200 ps of wire, so it
+# arrives by 800 ps. Without bus stages it comes straight from bfs_top's
+# command register, which is why the collars then sit beside it.
+set bus_leave 600
+set bus_arrive 800
+set_input_delay -clock clk -max $bus_arrive [get_ports cmd_i*]
 set_input_delay -clock clk -min 50 [get_ports cmd_i*]
+
+# The chain input feeds only the chain stage, so the wire from the previous
+# collar may take 1,200 ps.
+set_input_delay -clock clk -max [expr {$bus_leave + 1200}] [get_ports chain_i]
+set_input_delay -clock clk -min 50 [get_ports chain_i]
 
 # The memory's read data arrives 1,000 ps after the clock. The platform's own
 # memory models give 218 ps for 2,048 words of 39 bits, and a 65,536-word
@@ -22,13 +30,16 @@ set memory_inputs [get_ports {mem_en_o mem_write_o mem_addr_o* mem_wdata_o* repa
 set_output_delay -clock clk -max 200 $memory_inputs
 set_output_delay -clock clk -min -50 $memory_inputs
 
-# The return and the chain output leave from flops towards the first return
-# stage or the next collar, and the functional port faces the core's logic.
-# They take the budget of the block's own ports.
-set_input_delay -clock clk -max [expr {0.4 * $clk_period}] [get_ports {chain_i func_en_i func_write_i func_addr_i* func_wdata_i*}]
-set_input_delay -clock clk -min 50 [get_ports {chain_i func_en_i func_write_i func_addr_i* func_wdata_i*}]
-set_output_delay -clock clk -max [expr {0.4 * $clk_period}] [get_ports {ret_o* chain_o func_rdata_o*}]
-set_output_delay -clock clk -min 50 [get_ports {ret_o* chain_o func_rdata_o*}]
+# The return and the chain output leave from flops on the same budget, and
+# the next flop takes them 50 ps after the clock at the earliest.
+set_output_delay -clock clk -max [expr {$clk_period - $bus_leave}] [get_ports {ret_o* chain_o}]
+set_output_delay -clock clk -min -50 [get_ports {ret_o* chain_o}]
+
+# the functional port faces the core's logic, with the block's own port budget
+set_input_delay -clock clk -max [expr {0.4 * $clk_period}] [get_ports {func_en_i func_write_i func_addr_i* func_wdata_i*}]
+set_input_delay -clock clk -min 50 [get_ports {func_en_i func_write_i func_addr_i* func_wdata_i*}]
+set_output_delay -clock clk -max [expr {0.4 * $clk_period}] [get_ports func_rdata_o*]
+set_output_delay -clock clk -min 50 [get_ports func_rdata_o*]
 
 # the system reset, released by the integrator's synchronizer on clk
 set_input_delay -clock clk -max [expr {0.4 * $clk_period}] [get_ports rst_n]

@@ -12,9 +12,22 @@ foreach name {clk tck tms tdi trst_n rst_n} {
 }
 set_input_delay -clock clk -max [expr {0.4 * $clk_period}] $clk_inputs
 set_input_delay -clock clk -min 50 $clk_inputs
-set clk_outputs [get_ports {alarm_o irq_o scan_out* scan_strobe chain_in* core_* quiesce_req pready prdata* pslverr otp_req_valid otp_req_write otp_req_addr* otp_req_wdata* entropy_ready mbist_cmd*}]
+set clk_outputs [get_ports {alarm_o irq_o scan_out* scan_strobe chain_in* core_* quiesce_req pready prdata* pslverr otp_req_valid otp_req_write otp_req_addr* otp_req_wdata* entropy_ready}]
 set_output_delay -clock clk -max [expr {0.4 * $clk_period}] $clk_outputs
 set_output_delay -clock clk -min 50 $clk_outputs
+
+# The memory test bus runs between flops of this block and of a bus stage or
+# a collar in one cycle, which without bus stages also holds the collar's
+# compare and multiplexer and the memory's setup. Each signal leaves its block
+# within 600 ps of the clock and arrives at the other by 800 ps, after at most
+# 200 ps of wire, and the next flop takes it 50 ps after the clock at the
+# earliest. These replace the port budget above.
+set bus_leave 600
+set bus_arrive 800
+set_output_delay -clock clk -max [expr {$clk_period - $bus_leave}] [get_ports mbist_cmd*]
+set_output_delay -clock clk -min -50 [get_ports mbist_cmd*]
+set_input_delay -clock clk -max $bus_arrive [get_ports {mbist_ret* mbist_chain_ret}]
+set_input_delay -clock clk -min 50 [get_ports {mbist_ret* mbist_chain_ret}]
 
 # tap ports
 set_input_delay -clock tck -max [expr {0.3 * $tck_period}] [get_ports {tms tdi}]
