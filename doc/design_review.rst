@@ -459,3 +459,14 @@ release 1.1 RTL.
        wire and arrives by 800 ps, so without stages every collar sits
        beside ``bfs_top``. Both constraint files take that split.
      - ``synth``, ``synth-collar``
+   * - The specification did not say how the release of ``rst_n`` reaches
+       the collars. Their constraints assumed a release synchronized to
+       ``clk``, which ``bfs_top`` does not export, and the testbench wires
+       the raw reset.
+     - low
+     - None in the RTL: the command is zero through the release
+       synchronizer of ``bfs_top``, so a collar flop released an edge early
+       or late ends in the same state. The integration rules state the skew
+       bound that the integrator must meet instead, and the collar's
+       constraints time no recovery or removal from ``rst_n``.
+     - ``synth-collar``

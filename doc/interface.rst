@@ -1494,6 +1494,19 @@ collar's ``chain_i``, and from the last collar's ``chain_o`` back to
 replaced by spare ``k`` when entry ``k`` is valid, not retired and holds row
 ``r``.
 
+Collars and bus stages take the same ``rst_n`` as ``bfs_top``, without a
+release synchronizer of their own. ``bfs_top`` holds ``mbist_cmd`` at zero
+while ``rst_n`` is low and for at least the two ``clk`` cycles of its own
+release synchronizer. While the command is zero every collar flop loads its
+reset value, except the status fields of the return register, which are
+computed again in every cycle (``spare_free`` rises once the analysis table
+has left reset) and which the engine reads only after a run. A collar flop
+that leaves reset one edge early or late, or misses its recovery or removal
+time, therefore does no harm, and the collar's constraints time no recovery
+or removal from ``rst_n``. The integrator must instead deliver the release
+of ``rst_n`` to every collar and bus stage no later than one ``clk`` period
+(2,222 ps) after it reaches the ``rst_n`` pin of ``bfs_top``.
+
 Every signal of the bus and of the repair chain leaves a flop and is taken
 by a flop in the next cycle, with the bus stages as further flops along the
 route. The constraint files of ``bfs_top`` and of the collar split that

@@ -3455,6 +3455,9 @@ for each.
    * - ``func_rdata_o`` and the functional inputs
      - 889 (40%)
      - 50
+   * - ``rst_n``, the raw system reset
+     - none, a false path
+     - none
 
 .. list-table::
    :header-rows: 1

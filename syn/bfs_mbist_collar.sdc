@@ -41,6 +41,10 @@ set_input_delay -clock clk -min 50 [get_ports {func_en_i func_write_i func_addr_
 set_output_delay -clock clk -max [expr {0.4 * $clk_period}] [get_ports func_rdata_o*]
 set_output_delay -clock clk -min 50 [get_ports func_rdata_o*]
 
-# the system reset, released by the integrator's synchronizer on clk
-set_input_delay -clock clk -max [expr {0.4 * $clk_period}] [get_ports rst_n]
-set_input_delay -clock clk -min 50 [get_ports rst_n]
+# rst_n is the raw system reset, as bfs_top takes it. Its release needs no
+# recovery or removal margin here, because the command stays zero while
+# bfs_top's own release synchronizer runs, so every flop loads its reset
+# value on whichever edge it leaves reset, and the return register only
+# computes its status again. The integrator bounds the release skew to the
+# collars instead.
+set_false_path -from [get_ports rst_n]
