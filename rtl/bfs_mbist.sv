@@ -72,7 +72,6 @@ module bfs_mbist
   logic [MAX_MEMS-1:0] first_mask_q;
   logic [MAX_MEMS-1:0] second_mask_q;
   logic [MAX_MEMS-1:0] retry_q;
-  logic written_q;
 
   // outputs
   mbist_cmd_t cmd_q;
@@ -183,7 +182,6 @@ module bfs_mbist
       first_mask_q <= '0;
       second_mask_q <= '0;
       retry_q <= '0;
-      written_q <= 1'b0;
     end else if (abort) begin
       state_q <= ST_IDLE;
       loop_q  <= '0;
@@ -204,7 +202,6 @@ module bfs_mbist
             addr_bits_q <= mbist_addr_bits(CFG, memories);
             run_kind_q <= mbist_cfg_i.repair_enable ? RUN_ANALYSIS : RUN_PLAIN;
             round_q <= '0;
-            written_q <= 1'b0;
           end
         end
 
@@ -217,7 +214,6 @@ module bfs_mbist
         end
 
         ST_RUN: begin
-          if (march_element_end) written_q <= 1'b1;
           if (march_last) begin
             state_q <= ST_DRAIN;
             drain_q <= DRAIN_CYCLES;
@@ -474,6 +470,15 @@ module bfs_mbist
   operation_to_selected_memories_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_q.op != MBIST_NOP |-> cmd_q.select == memories_q && memories_q != '0);
+
+  // the first element of the session has ended
+  logic written_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) written_q <= 1'b0;
+    else if (start) written_q <= 1'b0;
+    else if (!abort && state_q == ST_RUN && march_element_end) written_q <= 1'b1;
+  end
 
   no_read_before_range_written_a :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_q.op == MBIST_READ |-> written_q);
