@@ -3578,10 +3578,12 @@ proof says nothing of the crossings, which are bounded by the constraints
 listed in "Clocks and resets" of the interface specification. Only an exit
 with a proof passes.
 
-The figures below are from one run of the layout and the proof of
-``make pnr`` on 4 threads, at a load average of 15 to 22 on 8 shared cores.
-The layout took 472 seconds and peaked at 1.8 GB, and the proof took 67
-seconds. The gate-level checks of the same netlist ran after it.
+The figures below are from one run of ``make pnr`` with ``PNR_CORES=2``, at
+a load average of about 10 on 8 shared cores, after the memory test bus
+constraints of the integration rules were taken in. The layout took 480
+seconds and the proof 69 seconds, and the gate-level checks of the same
+netlist ran before them and passed. The peak memory of this run was not
+measured.
 
 .. list-table::
    :header-rows: 1
@@ -3589,9 +3591,9 @@ seconds. The gate-level checks of the same netlist ran after it.
    * - figure
      - measured by ``make pnr``
    * - cells (without fill and tap cells)
-     - 107,672, of which 21,873 registers
+     - 107,391, of which 21,877 registers
    * - cell area, utilization
-     - 16,712 um^2, 49%
+     - 16,718 um^2, 49%
    * - unrouted nets
      - 0
    * - router DRC violations
@@ -3609,31 +3611,32 @@ seconds. The gate-level checks of the same netlist ran after it.
      - worst hold slack (ps)
    * - WC
      - ``clk`` (2,222 ps)
-     - +270.8
+     - +219.6
      - 0
-     - +52.2
+     - +50.1
    * - WC
      - ``tck`` (20,000 ps)
-     - +1,973.5
+     - +1,967.3
      - 0
-     - +64.9
+     - +61.7
    * - BC
      - ``clk``
-     - +852.9
+     - +385.0
      - 0
-     - +22.1
+     - +20.9
    * - BC
      - ``tck``
-     - +2,110.2
+     - +2,099.1
      - 0
-     - +29.5
+     - +27.8
 
-The worst ``clk`` setup path at both corners ends in the state register of
-the authenticator, and the worst ``clk`` hold path in the error value
-register of the Forney unit. A figure for ``tck`` is bounded by the
-crossing and reset paths that it captures, whose limit is one ``clk``
-period. Its own worst setup path (the ``tdo_oe`` output) has 3,717.1 ps at
-WC. The reset checks within these figures are listed below.
+The worst ``clk`` setup path at both corners ends at ``mbist_cmd``, whose
+command must leave the block within 600 ps of the clock, and the worst
+``clk`` hold path in the table check register of the configuration banks.
+A figure for ``tck`` is bounded by the crossing and reset paths that it
+captures, whose limit is one ``clk`` period. Its own worst setup path (the
+``tdo`` output) has 3,704.1 ps at WC. The reset checks within these figures
+are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -3642,13 +3645,13 @@ WC. The reset checks within these figures are listed below.
      - worst recovery slack (ps)
      - worst removal slack (ps)
    * - WC
-     - +1,186.3 (``rst_n`` into its synchronizer), +2,043.7 (``tck``,
+     - +1,172.0 (``rst_n`` into its synchronizer), +1,967.3 (``tck``,
        snapshot restart flag)
-     - +155.9 (``clk``, command restart flag), +139.4 (``tck``)
+     - +108.0 (``clk``, command restart flag), +97.4 (``tck``)
    * - BC
-     - +1,278.2 (``rst_n`` into its synchronizer), +2,140.7 (``tck``,
+     - +1,282.1 (``rst_n`` into its synchronizer), +2,099.1 (``tck``,
        snapshot restart flag)
-     - +73.5 (``clk``, command restart flag), +63.0 (``tck``)
+     - +50.9 (``clk``, command restart flag), +46.8 (``tck``)
 
 A first layout of the design with the memory BIST units met every timing
 and routing figure, but its proof stayed open after 13 minutes on five
@@ -3800,11 +3803,11 @@ because it builds and runs the default model once more (about 19
 CPU-minutes). It must be run again when an assertion or a top-level test is
 added.
 
-On the RTL of this revision, with the memory BIST block, 245 of the 251
-concurrent assertions are reached by the 215 tests of ``--test-all``
-(11,956,316 cycles), and the twelve names of ``SECOND_SIM_TESTS`` (thirteen
-tests, 353,993 cycles) reach all 245. No test of the default point reaches
-the other six, so they run with effect under neither simulator at the top
+On the RTL of this revision, with the memory BIST block, 247 of the 254
+concurrent assertions are reached by the 218 tests of ``--test-all``
+(12,209,606 cycles), and the twelve names of ``SECOND_SIM_TESTS`` (thirteen
+tests, 353,993 cycles) reach all 247. No test of the default point reaches
+the other seven, so they run with effect under neither simulator at the top
 level.
 
 .. list-table::
@@ -3812,7 +3815,7 @@ level.
 
    * - assertion
      - why no top-level test reaches it
-   * - ``input_stable_a`` in ``bfs_aes``
+   * - ``input_hold_a`` in ``bfs_aes``
      - the arbiter raises the engine's valid only together with its ready,
        so a block never waits at the engine. ``unit-aes`` reaches it.
    * - ``snapshot_hold_a`` in ``bfs_mode_ctrl``
@@ -3832,6 +3835,10 @@ level.
      - no top-level test aborts while a repair request waits for the OTP
        controller. ``unit-repair`` has that case (not measured by this
        target)
+   * - ``held_start_served_a`` in ``bfs_repair_ctrl``
+     - the engine never starts a program while an earlier start is
+       unanswered, so the controller never holds a start at the top level.
+       ``unit-repair`` holds one (not measured by this target)
 
 Counting makes the models slower. One top-level test
 (``compressed_manufacturing``) took 1.44 billion instructions without
