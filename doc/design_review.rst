@@ -317,7 +317,8 @@ Memory BIST and repair
 The memory BIST plan was reviewed once more before its RTL was written,
 against the requirements and the released design. The first five rows below
 are that review's. The others were found while the block was specified and
-its units were built and tested.
+its units were built and tested, and the last rows in a review of the
+release 1.1 RTL.
 
 .. list-table::
    :header-rows: 1
@@ -420,3 +421,52 @@ its units were built and tested.
        mask for the whole run, the engine ignores the returns of memories
        outside the loop, and the next load discards their table changes.
      - ``mbist_repair``, ``unit-mbist``
+   * - With an OTP macro that takes more than about 3,500 cycles to program
+       a word, a session aborted in its program still waits for its OTP
+       responses when the next session asks for a program. The repair
+       controller ignores that start, and the done that ends the drain
+       reaches the new session, which reports done with program status
+       aborted and leaves the record unprogrammed and the flag dirty.
+     - high
+     - The engine asks for a program only once the done of its previous
+       start has arrived, whichever session issued it. The repair
+       controller answers every start with one done, in order, and holds a
+       start that meets a drain until the drain's done.
+     - ``unit-repair`` (program start while an aborted program drains,
+       abort of a start that waits for a drain), ``unit-mbist`` (program
+       start waits for the done of a stopped session),
+       ``repair_program_after_drain``, ``formal-repair``
+   * - The OTP controller reports a program to the slot states only when its
+       response carries no error. A macro that sets some bits of a record
+       word before it reports the error leaves a slot that still shows
+       blank, so the next program in the same power cycle takes it again
+       and, with another record, fails its read-back with a mismatch.
+     - medium
+     - A program that returns an error is reported apart, and the key store
+       makes its slot torn whatever its data and never seals it by it. The
+       copies of the attempt log, the advance word and the lock word still
+       take only programs without an error.
+     - ``unit-syndrome``, ``repair_program_error``, ``formal-otp``
+   * - With ``MBIST_BUS_STAGES`` = 0 no constraint covers the command from
+       the command register of ``bfs_top`` through the route and the
+       collar's range compare and multiplexer to the memory's setup, nor the
+       fail back to the engine: the collar's constraints assumed a command
+       from a stage beside it at 400 ps, while ``bfs_top`` gave its outputs
+       60% of the period.
+     - medium
+     - The integration rules split each bus cycle at the block ports: a
+       signal leaves its block within 600 ps, crosses at most 200 ps of
+       wire and arrives by 800 ps, so without stages every collar sits
+       beside ``bfs_top``. Both constraint files take that split.
+     - ``synth``, ``synth-collar``
+   * - The specification did not say how the release of ``rst_n`` reaches
+       the collars. Their constraints assumed a release synchronized to
+       ``clk``, which ``bfs_top`` does not export, and the testbench wires
+       the raw reset.
+     - low
+     - None in the RTL: the command is zero through the release
+       synchronizer of ``bfs_top``, so a collar flop released an edge early
+       or late ends in the same state. The integration rules state the skew
+       bound that the integrator must meet instead, and the collar's
+       constraints time no recovery or removal from ``rst_n``.
+     - ``synth-collar``

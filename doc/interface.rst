@@ -1555,6 +1555,57 @@ collar's ``chain_i``, and from the last collar's ``chain_o`` back to
 replaced by spare ``k`` when entry ``k`` is valid, not retired and holds row
 ``r``.
 
+Collars and bus stages take the same ``rst_n`` as ``bfs_top``, without a
+release synchronizer of their own. ``bfs_top`` holds ``mbist_cmd`` at zero
+while ``rst_n`` is low and for at least the two ``clk`` cycles of its own
+release synchronizer. While the command is zero every collar flop loads its
+reset value, except the status fields of the return register, which are
+computed again in every cycle (``spare_free`` rises once the analysis table
+has left reset) and which the engine reads only after a run. A collar flop
+that leaves reset one edge early or late, or misses its recovery or removal
+time, therefore does no harm, and the collar's constraints time no recovery
+or removal from ``rst_n``. The integrator must instead deliver the release
+of ``rst_n`` to every collar and bus stage no later than one ``clk`` period
+(2,222 ps) after it reaches the ``rst_n`` pin of ``bfs_top``.
+
+Every signal of the bus and of the repair chain leaves a flop and is taken
+by a flop in the next cycle, with the bus stages as further flops along the
+route. The constraint files of ``bfs_top`` and of the collar split that
+cycle at the block ports as follows, at the 2,222 ps clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - leaves its block by
+     - wire
+     - arrives by
+   * - ``mbist_cmd`` to ``cmd_i``
+     - 600 ps
+     - 200 ps
+     - 800 ps
+   * - ``ret_o`` to ``mbist_ret``, last ``chain_o`` to ``mbist_chain_ret``
+     - 600 ps
+     - 200 ps
+     - 800 ps
+   * - ``chain_o`` to the next collar's ``chain_i``
+     - 600 ps
+     - 1,200 ps
+     - 1,800 ps
+
+Each signal also leaves no earlier than 50 ps after the clock edge, and the
+receiving block takes it as arriving no earlier. With bus stages, the last
+command stage and the last return stage must meet the arrival times of the
+table at the collar and at ``bfs_top``, and the stages split the rest of the
+route into segments of one cycle. With ``MBIST_BUS_STAGES`` = 0 the command
+runs from the command register of ``bfs_top`` through the collar's range
+compare and multiplexer to the memory's setup in one cycle, and a fail runs
+from the collar's return flop to the engine in one cycle, so every collar
+must then be placed beside the ``mbist`` ports of ``bfs_top``, within 200 ps
+of wire. A chain input feeds only the collar's chain stage, so the wire
+between collars that follow each other on the chain may take up to 1,200 ps
+whatever the number of stages.
+
 Ports
 ~~~~~
 
@@ -1944,7 +1995,11 @@ one-cycle ``boot_valid`` with ``boot_entries`` and ``boot_slot``, or a
 one-cycle ``boot_none``. Entries and slot then hold until ``rst_n``, with
 zero entries after ``boot_none``, and ``repair_fault`` is a level from that
 cycle on. The slot states are valid from the same cycle and then follow
-every program report of the OTP controller.
+every program report of the OTP controller. A program that returns without
+an error adds its bits. A program whose response carries an error makes its
+slot torn whatever its data, and never seals it, because the macro may have
+set some of the bits before the error. The next boot classifies such a slot
+by what it reads.
 
 Programming
 ~~~~~~~~~~~
@@ -1960,13 +2015,15 @@ followed by a read of the same word that must return the programmed value.
 The seal is programmed last and read back, and the read must show at least
 24 bits set. The status then becomes programmed and sealed, and the dirty
 flag clears. A read-back that differs ends with status mismatch, an OTP
-error with status OTP error, and an abort with status aborted; in each case
-no further program is issued, and a slot that has taken a program is left
-torn. The repair controller reads and programs only words 0x40 to 0x7F.
-The OTP controller never issues a request of that client outside these
-words. It takes such a request once none of its requests is outstanding and
-answers it with an error response, which sets neither ``otp_error`` nor a
-program report. No other client programs a word of the repair area.
+error with status OTP error, and an abort with status aborted. In each case
+no further program is issued. A slot in which a program has set a bit, or
+whose program returned an error, is no longer blank and reads as torn
+unless its seal took, so the next program takes the next blank slot. The
+repair controller reads and programs only words 0x40 to 0x7F. The OTP
+controller never issues a request of that client outside these words. It
+takes such a request once none of its requests is outstanding and answers
+it with an error response, which sets neither ``otp_error`` nor a program
+report. No other client programs a word of the repair area.
 
 The repair controller offers a word's read right after its program, so at
 most two of its requests are outstanding. An abort cannot withdraw a request
@@ -1976,6 +2033,20 @@ the abort only when every outstanding response has returned. An abort that
 arrives after the seal's program was accepted can leave the slot sealed,
 and the status is still aborted with the dirty flag set. An abort in the
 cycle of the program start issues nothing.
+
+Every program start is answered by exactly one ``program_done``, in the
+order of the starts. An aborted session ends at once, while the done of its
+start comes only after the drain. With an OTP macro that programs a word
+more slowly than the block leaves one session and runs the next, a later
+session can therefore reach its program while the drain still runs. The
+engine issues a program start only once the done of its previous start has
+arrived, whichever session issued it, and a session whose run has ended
+waits for that done as part of its program, so every done answers the
+session that waits for it. The repair controller takes a start while it is
+idle or while an aborted program drains. It holds a start that arrives
+during a drain and serves it in the cycle after the drain's done. An abort
+before then answers the held start with status aborted, and nothing is
+issued for it.
 
 .. list-table::
    :header-rows: 1
@@ -2014,10 +2085,10 @@ every other time every test select is low.
 
 The pattern boundary of an MBIST session, where a challenge or a TAP exit
 ends it, is the end of the current march element, or the end of the record
-while one is programming. The run then stops as on an abort. The engine
-ends a session at once when ``run`` falls, so the transition keeps ``run``
-high while it waits for the boundary and lowers it when the engine's
-boundary pulse or done arrives. Because that pulse comes from a flop, the
+while one is programming or waits for a drain (see Programming). The run
+then stops as on an abort. The engine ends a session at once when ``run``
+falls, so the transition keeps ``run`` high while it waits for the boundary
+and lowers it when the engine's boundary pulse or done arrives. Because that pulse comes from a flop, the
 first command of the next element still leaves before the engine stops, and
 a fail of that command is logged and counted like any other. A run ended at
 an element boundary leaves ``mbist_done`` clear, while a record that
@@ -2054,6 +2125,10 @@ failed flush raises the error interrupt. An aborted run leaves
      - every collar's test select and repair register are cleared, the
        memories return to mission unrepaired until the boot chain load, and
        a slot being programmed is left torn
+   * - program of a session while an aborted session's program still
+       waits for its OTP responses
+     - the new program waits for the drain, then programs the lowest blank
+       slot
    * - repair program, lifecycle advance and attempt-log write on the OTP
        port
      - each client's requests are served in its own order, and the order
@@ -2077,8 +2152,8 @@ Unit interfaces
   cmd_o                                        // mbist_cmd_t, chain fields zero, from flops
   ret_i[NUM_MEMS]                              // mbist_ret_t from the port
   dirty_set_o                                  // pulse at a commit
-  program_start_o                              // pulse, the run asks for a program
-  program_done_i                               // pulse from the repair controller
+  program_start_o                              // pulse, only when the previous start is answered
+  program_done_i                               // pulse from the repair controller, one per start
 
 The engine starts a session when ``scan_ctrl_i`` shows mode MBIST with
 ``run`` set, and ends it at once on ``stop`` or when ``run`` falls before
@@ -2113,7 +2188,7 @@ asynchronous reset to zero: ``data_i``, ``data_o``.
   boot_valid_i, boot_entries_i[NUM_MEMS x SPARE_ROWS]  // decoded slot, a pulse
   boot_none_i                                  // boot found no slot that decodes
   boot_done_o                                  // chain loaded (or nothing to load), held until rst_n
-  program_start_i, program_done_o              // from and to the engine, one done per start
+  program_start_i, program_done_o              // from and to the engine, one done per start, in order
   abort_i                                      // stop at once
   lifecycle_i
   dirty_set_i
@@ -2132,7 +2207,8 @@ flops without a further stage, so a chain strobe on these ports in cycle
 is on ``chain_ret_i`` in cycle ``t + 2S``. ``boot_done_o`` rises when the
 update has reached the collars, ``S + 1`` cycles after the update strobe.
 ``program_done_o`` pulses in the first cycle in which ``status_o`` shows the
-outcome.
+outcome. ``program_start_i`` may be raised while the controller is idle, or
+once while an aborted program drains, as Programming states.
 
 ``bfs_rs_encoder #(CFG)``::
 
@@ -2515,7 +2591,8 @@ Authentication and key store
 
   otp_req_valid_o, otp_req_ready_i, otp_req_o  // client of bfs_otp_ctrl
   otp_rsp_valid_i, otp_rsp_i
-  program_valid_i, program_addr_i, program_wdata_i  // from bfs_otp_ctrl
+  program_valid_i, program_error_i               // program reports of bfs_otp_ctrl
+  program_addr_i, program_wdata_i
   status_o                                     // keystore_status_t
   test_key_o, scan_key_o
   log_next_slot_o, log_lifetime_fails_o, log_full_o, lock_permanent_o
@@ -2551,11 +2628,14 @@ next record accumulate while the solver and the search work on the last::
 ``bfs_otp_ctrl`` has one client port per client (``client0_`` key store,
 ``client1_`` authenticator, ``client2_`` register block, ``client3_`` repair
 controller), the OTP pins and ``otp_error_o``. It keeps at most four
-requests outstanding and routes each response back to its client. ``program_valid_o``, ``program_addr_o`` and
-``program_wdata_o`` report every program whose response returns without an
-error, one cycle after that response.
-The key store ORs them into its copy of the attempt log, the advance word
-and the lock word, so its outputs always equal what a boot would read.
+requests outstanding and routes each response back to its client.
+``program_valid_o``, ``program_addr_o`` and ``program_wdata_o`` report
+every program whose response returns without an error, one cycle after that
+response, and ``program_error_o`` with ``program_addr_o`` reports every
+program whose response carries an error in the same way. The key store ORs
+the reports without an error into its copy of the attempt log, the advance
+word and the lock word, so its outputs always equal what a boot would read,
+and its repair slot states take both kinds.
 
 Crypto
 ~~~~~~

@@ -318,7 +318,8 @@ failing in one cycle, the March C- run time over 4,096 words (at most
 after a failed verify run, a retry limit reached for want of spares, a stop
 in a plain run and in a verify run, a reset in mid-run with a session
 started in the first cycle after it, the program request and its boundary,
-and a refused table. Three cases need faults that the SRAM model lacks and
+a program request that waits for the late done of a stopped session's
+request, and a refused table. Three cases need faults that the SRAM model lacks and
 run at the stand-in points only: a saturated fail count (every word
 failing, which also needs the four-memory points), a verify fail in every
 round up to ``SPARE_ROWS + 1`` rounds, and an unrepairable status raised by
@@ -1610,6 +1611,20 @@ or with the abort-done interrupt alone after an abort.
      - in the field state, ``trst_n`` after the first record word of a TAP
        session with repair and program on every memory: status aborted,
        the flag dirty, slot 0 torn and the committed repair registers kept
+   * - ``repair_program_error``
+     - an OTP error on the first record word of a session with repair and
+       program on every memory, with the upper 16 bits of that word set in
+       the OTP model: status OTP error, the flag dirty and slot 0 torn, then
+       a session with the program bit alone seals slot 1 without touching
+       slot 0, and the boot loads slot 1
+   * - ``repair_program_after_drain``
+     - with a program latency of 8,000 cycles, an APB abort after the first
+       record word, then at once a session with the program bit alone,
+       whose run ends while the aborted program still waits for its OTP
+       responses: no program of the second session before the last of
+       those responses, status programmed and sealed, the flag clear,
+       slots torn, sealed, blank and blank, slot 1 equal to its reedsolo
+       record, and the boot loads slot 1
    * - ``repair_kept_across_sessions``
      - after a committed repair, a CPU LBIST run, a compressed scan session
        with an abort and an aborted MBIST run leave the repair registers
@@ -2173,6 +2188,10 @@ test that hits it.
      - ``bfs_repair_slots``
      - a program report after boot changes a slot state
      - ``unit-syndrome``
+   * - ``cp_slot_torn_by_failed_program``
+     - ``bfs_repair_slots``
+     - a program that returned an error makes a blank slot torn
+     - ``unit-syndrome``, ``repair_program_error``
    * - ``cp_repair_request_refused``
      - ``bfs_otp_ctrl``
      - a repair request outside the repair area answered with an error
@@ -2528,6 +2547,14 @@ The repair controller's points below were read from the coverage builds of
      - ``bfs_repair_ctrl``
      - a record programmed and sealed
      - ``unit-repair`` (records of every vector)
+   * - ``cp_start_held_in_drain``
+     - ``bfs_repair_ctrl``
+     - a program start while an aborted program drains
+     - ``unit-repair`` (program start while an aborted program drains)
+   * - ``cp_held_start_aborted``
+     - ``bfs_repair_ctrl``
+     - a held start aborted before the drain ended
+     - ``unit-repair`` (abort of a start that waits for a drain)
 
 The memory BIST and repair points below were read from coverage builds of
 ``unit-mbist`` at its six points, ``unit-collar`` at both points,
@@ -2595,6 +2622,11 @@ both land there.
      - a memory is reverted after a failed verify run with no spare or
        round left
      - ``unit-mbist`` (repair retries exhausted)
+   * - ``cp_program_waits_for_earlier_done``
+     - ``bfs_mbist``
+     - a session's program waits for the done of a stopped session's start
+     - ``unit-mbist`` (program start waits for the done of a stopped
+       session), ``repair_program_after_drain``
    * - ``cp_log_full``
      - ``bfs_mbist_log``
      - the fail log reaches its eight entries
@@ -2823,10 +2855,11 @@ shared.
      - 7 s
    * - every request reaches the OTP pins once and in its client's order,
        every answer goes to the client that asked in the next cycle with its
-       data and error, a program is reported with its address when it
-       succeeds, and at most four requests are outstanding. A repair request
-       outside the repair area never reaches the pins and is answered with
-       an error in its client's order, and a program inside it comes only
+       data and error, a program is reported with its address as valid when
+       it succeeds and as failed when its response carries an error, and at
+       most four requests are outstanding. A repair request outside the
+       repair area never reaches the pins and is answered with an error in
+       its client's order, and a program inside it comes only
        from the repair controller (``client3_window_a`` and
        ``repair_area_programs_a`` in simulation)
      - ``bfs_otp_ctrl``
@@ -3137,6 +3170,18 @@ fault.
      - abc pdr
      - unbounded
      - 2 (2)
+   * - ``done_answers_start_a``, ``unanswered_bound_a``,
+       ``start_not_lost_a``: no done without an unanswered start, at most
+       two unanswered, and an unanswered start is taken or answered in the
+       next cycle whenever the controller is neither programming nor giving
+       a done. Starts come after the boot load, when every earlier start is
+       answered, or once more while an aborted start is unanswered
+     - ``bfs_repair_ctrl``
+     - as above
+     - abc pdr
+     - unbounded
+     - 4 (2) with the row above, measured alone after the properties were
+       added
 
 The run times are wall-clock seconds of the proof task, with CPU seconds in
 parentheses, from one run of the four targets in turn on the shared 8-core
@@ -3151,7 +3196,10 @@ traces stay short, and reach the last address of a down element, a read of
 March SS, a programmed down element and the last background. The test select
 covers reach a write to both memories and the select of the cycle after
 ``run`` falls. The repair controller covers reach the first program and
-read-back of slots 0 and 3.
+read-back of slots 0 and 3, and a second start while an aborted start is
+unanswered. With that last cover the repair controller's cover task took 93
+seconds (79 CPU seconds) in a run of ``make formal-repair`` alone. The same
+proof fails ``start_not_lost_a`` on the controller without the held start.
 
 Mutants
 -------
@@ -3302,11 +3350,12 @@ cycle after the second reset, and the boot that follows must end in one
 The test then programs a blank area through the repair port of the OTP
 controller, word by word with read-back, and checks the slot states after
 each program report. A slot is torn while its record is written, sealed by
-its seal, torn with a seal of 23 bits and sealed at 24, and stays blank
-after a program that returned an error. Reads and programs outside the
-repair area, sent among reads inside it, must be answered in request order
-with an error, must not reach the OTP pins and must leave the lock word and
-``otp_error`` as they were. A second boot must then load the highest sealed
+its seal, torn with a seal of 23 bits and sealed at 24, and torn after a
+program that returned an error, a seal program included. A lock program
+that returned an error leaves the lock copy clear. Reads and programs
+outside the repair area, sent among reads inside it, must be answered in
+request order with an error, must not reach the OTP pins and must leave the
+lock word and ``otp_error`` as they were. A second boot must then load the highest sealed
 slot.
 
 The decode time runs from the read of a record's first word to its verdict,
@@ -3339,10 +3388,12 @@ Synthesis
 ``make synth`` synthesizes the whole design at the default configuration
 into the slow-corner RVT cells of ASAP7, with ``syn/bfs_top.sdc``: ``clk`` at
 2,222 ps (450 MHz) and ``tck`` at 20,000 ps. Every port has a minimum and a
-maximum delay. The memory test bus ports (``mbist_cmd`` out, ``mbist_ret``
-and ``mbist_chain_ret`` in) take the budget of the other system ports, 40%
-of the ``clk`` period as the maximum and 50 ps as the minimum. The target
-fails on a latch. The paths are reported to data pins and ports, and reset
+maximum delay. The memory test bus ports take the budget of the interface
+specification's integration rules: ``mbist_cmd`` must leave within 600 ps
+of the clock and no earlier than 50 ps after it, and ``mbist_ret`` and
+``mbist_chain_ret`` arrive between 50 and 800 ps. The other system ports
+take 40% of the ``clk`` period as the maximum and 50 ps as the minimum. The
+target fails on a latch. The paths are reported to data pins and ports, and reset
 recovery is left to layout.
 
 .. list-table::
@@ -3351,17 +3402,17 @@ recovery is left to layout.
    * - figure
      - measured by ``make synth``
    * - cells, of which registers
-     - 93,082, of which 21,873
+     - 93,270, of which 21,877
    * - latches
      - 0
    * - worst setup slack of ``clk``
-     - +266.4 ps, inside the key-equation solver, from its ``kappa``
-       register to its phase register (25 levels)
+     - +219.2 ps, inside the key-equation solver, from its phase register
+       to itself (18 levels)
    * - worst setup slack of ``clk`` in the memory BIST and repair units
-     - +611.9 ps, from the engine's state register into the element
-       register of the march sequencer
+     - +495.7 ps, from the repair controller's chain shift flop to
+       ``mbist_cmd``
    * - worst setup slack of ``tck``
-     - +1,967.4 ps, a crossing path bounded by one ``clk`` period
+     - +1,974.7 ps, a crossing path bounded by one ``clk`` period
    * - total negative slack
      - 0
 
@@ -3443,8 +3494,10 @@ Memory collar
 ``make synth-collar`` synthesizes ``bfs_mbist_collar`` alone at its largest
 default shape (``DEPTH`` 65,536, ``WIDTH`` 64, ``COL_MUX`` 8, ``SPARE_ROWS``
 2) into the same cells at 450 MHz, with ``syn/bfs_mbist_collar.sdc``. Its
-port delays stand for the memory macro and the bus stages beside the
-collar. The comments of the constraints give the reason for each.
+port delays stand for the memory macro, for ``bfs_top`` or a bus stage, and
+for the neighbouring collars, split as the interface specification's
+integration rules state. The comments of the constraints give the reason
+for each.
 
 .. list-table::
    :header-rows: 1
@@ -3452,8 +3505,8 @@ collar. The comments of the constraints give the reason for each.
    * - ports
      - maximum (ps)
      - minimum (ps)
-   * - ``cmd_i``, from the last command stage
-     - 400 input
+   * - ``cmd_i``, from ``bfs_top`` or the last command stage
+     - 800 input
      - 50 input
    * - ``mem_rdata_i``, the macro's read data
      - 1,000 input
@@ -3462,10 +3515,19 @@ collar. The comments of the constraints give the reason for each.
        ``repair_o``, the macro's inputs
      - 200 output
      - -50 output
-   * - ``ret_o``, ``chain_o``, ``func_rdata_o``, ``chain_i`` and the
-       functional inputs
+   * - ``ret_o``, ``chain_o``, to ``bfs_top``, a return stage or the next
+       collar
+     - 1,622 output (leave by 600)
+     - -50 output
+   * - ``chain_i``, from the previous collar or the command
+     - 1,800 input
+     - 50 input
+   * - ``func_rdata_o`` and the functional inputs
      - 889 (40%)
      - 50
+   * - ``rst_n``, the raw system reset
+     - none, a false path
+     - none
 
 .. list-table::
    :header-rows: 1
@@ -3473,14 +3535,15 @@ collar. The comments of the constraints give the reason for each.
    * - figure
      - measured by ``make synth-collar``
    * - cells, of which registers
-     - 1,147, of which 195
+     - 1,142, of which 195
    * - latches
      - 0
    * - worst setup slack
      - +311.2 ps, the read data passed through to ``func_rdata_o``
    * - worst setup slack to a register
-     - +675.6 ps, from the read data through the compare into the bit
-       index of the return register
+     - +343.7 ps, from ``chain_i`` into the chain stage
+   * - worst setup slack from ``cmd_i`` to the macro's inputs
+     - +845.4 ps
 
 The row bit 13 of ``read_row_q``, ``fail_row_q`` and ``lookup_row_q`` is
 removed as a constant, because a row of this shape has 13 bits and the
@@ -3609,10 +3672,12 @@ proof says nothing of the crossings, which are bounded by the constraints
 listed in "Clocks and resets" of the interface specification. Only an exit
 with a proof passes.
 
-The figures below are from one run of the layout and the proof of
-``make pnr`` on 4 threads, at a load average of 15 to 22 on 8 shared cores.
-The layout took 472 seconds and peaked at 1.8 GB, and the proof took 67
-seconds. The gate-level checks of the same netlist ran after it.
+The figures below are from one run of ``make pnr`` with ``PNR_CORES=2``, at
+a load average of about 10 on 8 shared cores, after the memory test bus
+constraints of the integration rules were taken in. The layout took 480
+seconds and the proof 69 seconds, and the gate-level checks of the same
+netlist ran before them and passed. The peak memory of this run was not
+measured.
 
 .. list-table::
    :header-rows: 1
@@ -3620,9 +3685,9 @@ seconds. The gate-level checks of the same netlist ran after it.
    * - figure
      - measured by ``make pnr``
    * - cells (without fill and tap cells)
-     - 107,672, of which 21,873 registers
+     - 107,391, of which 21,877 registers
    * - cell area, utilization
-     - 16,712 um^2, 49%
+     - 16,718 um^2, 49%
    * - unrouted nets
      - 0
    * - router DRC violations
@@ -3640,31 +3705,32 @@ seconds. The gate-level checks of the same netlist ran after it.
      - worst hold slack (ps)
    * - WC
      - ``clk`` (2,222 ps)
-     - +270.8
+     - +219.6
      - 0
-     - +52.2
+     - +50.1
    * - WC
      - ``tck`` (20,000 ps)
-     - +1,973.5
+     - +1,967.3
      - 0
-     - +64.9
+     - +61.7
    * - BC
      - ``clk``
-     - +852.9
+     - +385.0
      - 0
-     - +22.1
+     - +20.9
    * - BC
      - ``tck``
-     - +2,110.2
+     - +2,099.1
      - 0
-     - +29.5
+     - +27.8
 
-The worst ``clk`` setup path at both corners ends in the state register of
-the authenticator, and the worst ``clk`` hold path in the error value
-register of the Forney unit. A figure for ``tck`` is bounded by the
-crossing and reset paths that it captures, whose limit is one ``clk``
-period. Its own worst setup path (the ``tdo_oe`` output) has 3,717.1 ps at
-WC. The reset checks within these figures are listed below.
+The worst ``clk`` setup path at both corners ends at ``mbist_cmd``, whose
+command must leave the block within 600 ps of the clock, and the worst
+``clk`` hold path in the table check register of the configuration banks.
+A figure for ``tck`` is bounded by the crossing and reset paths that it
+captures, whose limit is one ``clk`` period. Its own worst setup path (the
+``tdo`` output) has 3,704.1 ps at WC. The reset checks within these figures
+are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -3673,13 +3739,13 @@ WC. The reset checks within these figures are listed below.
      - worst recovery slack (ps)
      - worst removal slack (ps)
    * - WC
-     - +1,186.3 (``rst_n`` into its synchronizer), +2,043.7 (``tck``,
+     - +1,172.0 (``rst_n`` into its synchronizer), +1,967.3 (``tck``,
        snapshot restart flag)
-     - +155.9 (``clk``, command restart flag), +139.4 (``tck``)
+     - +108.0 (``clk``, command restart flag), +97.4 (``tck``)
    * - BC
-     - +1,278.2 (``rst_n`` into its synchronizer), +2,140.7 (``tck``,
+     - +1,282.1 (``rst_n`` into its synchronizer), +2,099.1 (``tck``,
        snapshot restart flag)
-     - +73.5 (``clk``, command restart flag), +63.0 (``tck``)
+     - +50.9 (``clk``, command restart flag), +46.8 (``tck``)
 
 A first layout of the design with the memory BIST units met every timing
 and routing figure, but its proof stayed open after 13 minutes on five
@@ -3844,22 +3910,8 @@ because it builds and runs the default model once more (about 28
 CPU-minutes on a shared machine). It must be run again when an assertion
 or a top-level test is added.
 
-On the RTL of this revision, 248 of the 251 concurrent assertions are
-reached by the 219 tests of ``--test-all`` (12,097,107 cycles), and the
-names of ``SECOND_SIM_TESTS`` (fourteen tests, 340,611 cycles) reach all
-248. ``fail_count_saturates_a`` is reached by ``mbist_fail_count_saturates``
-alone, ``snapshot_hold_a`` by ``mbist_trst_at_command`` alone and
-``no_request_after_abort_a`` by ``repair_abort_held_program`` alone. No
-test of the default point reaches the other three, so they run with effect
-under neither simulator at the top level. Two of them cannot be reached
-from the ports of ``bfs_top``, and the third costs too much time.
-
-``refusal_kept_a`` in ``bfs_scheduler`` came after that count, and
-``make assertion-reach`` has not been run since. Its antecedent is a run
-refused at its request with neither a run nor an abort in the same cycle.
-``apb_run_and_abort`` makes one (its run against a TAP session, followed by
-a read), so the second simulator's list needs no new test, and the check of
-``make assertion-reach`` is still to be repeated.
+On the RTL of this revision the counts of ``make assertion-reach`` are
+given in the paragraph below the table of the second simulator's tests.
 
 .. list-table::
    :header-rows: 1
@@ -3887,6 +3939,10 @@ a read), so the second simulator's list needs no new test, and the check of
        ``request_in_repair_area_a`` (proved unbounded by ``make
        formal-repair``) keeps every request inside them. ``unit-syndrome``
        sends such requests (not measured by this target)
+   * - ``held_start_served_a`` in ``bfs_repair_ctrl``
+     - the engine never starts a program while an earlier start is
+       unanswered, so the controller never holds a start at the top level.
+       ``unit-repair`` holds one (not measured by this target)
 
 Counting makes the models slower. One top-level test
 (``compressed_manufacturing``) took 1.44 billion instructions without
