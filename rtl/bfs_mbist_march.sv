@@ -5,9 +5,10 @@ module bfs_mbist_march
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
-    // held from start_i to the last operation
+    // one-cycle pulses
     input  logic                                   start_i,
     input  logic                                   stop_i,
+    // held from start_i to the last operation
     input  mbist_algorithm_e                       algorithm_i,
     input  element_t          [MBIST_ELEMENTS-1:0] table_i,
     input  logic              [               3:0] element_count_i,
