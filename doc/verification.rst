@@ -55,8 +55,16 @@ the inputs for the next cycle.
 
 Each test builds a new model with ``+verilator+rand+reset+2`` and
 ``--x-initial unique`` on its own named seed. Resets start high, so that
-their first fall reaches every asynchronous reset. A simulator assertion,
-an exception or the watchdog (3,000,000 cycles) fails the test.
+their first fall reaches every asynchronous reset. A reset synchronizer
+whose flops start at 0 gives the flops behind it no falling edge, so they
+would keep their start state until the first ``clk`` edge. The harness
+therefore gives one ``clk`` edge with the resets low before any agent reads
+a port. Without it, a port seen in its start state changes the agents'
+random draws (the tester draws new scan-in bits after a ``scan_strobe``),
+and with them the ``tck`` jitter and the OTP ready pattern of the rest of
+the test, so the same test could take a different number of cycles in each
+simulator or on the netlist. A simulator assertion, an exception or the
+watchdog (3,000,000 cycles) fails the test.
 
 Checkers
 --------
@@ -70,10 +78,9 @@ The checkers below run in every cycle of every test.
      - rule
    * - reset values
      - while ``rst_n`` is low: scan pins, ``chain_in``, core enables,
-       ``alarm_o``, ``irq_o``, ``pready``, ``entropy_ready`` and
-       ``otp_req_valid`` are 0 and ``quiesce_req`` is 1 (from the second
-       cycle after power-on, because the simulator applies a reset that
-       starts low only at the first edge)
+       ``alarm_o``, ``irq_o``, ``pready``, ``entropy_ready``,
+       ``otp_req_valid`` and ``mbist_cmd`` are 0 and ``quiesce_req`` is 1,
+       from the first cycle after power-on
    * - closed pins
      - no ``scan_strobe`` and a zero ``scan_out`` unless the test expects a
        session, no strobe before a verified flush, no strobe once an abort

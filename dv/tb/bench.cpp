@@ -89,7 +89,7 @@ Personality default_personality() {
 void OtpAgent::sample(Bench &b) {
   auto &top = *b.top;
   if (!top.rst_n) {
-    if (top.otp_req_valid && b.cycle >= 2) b.fail("otp_req_valid high in reset");
+    if (top.otp_req_valid) b.fail("otp_req_valid high in reset");
     // a power cut loses every access in flight
     pending.clear();
     response_driven_ = false;
@@ -138,7 +138,7 @@ void OtpAgent::drive(Bench &b) {
 void EntropyAgent::sample(Bench &b) {
   auto &top = *b.top;
   if (!top.rst_n) {
-    if (top.entropy_ready && b.cycle >= 2) b.fail("entropy_ready high in reset");
+    if (top.entropy_ready) b.fail("entropy_ready high in reset");
     return;
   }
   if (top.entropy_valid && top.entropy_ready) {
@@ -184,7 +184,7 @@ void ApbAgent::start(bool write, unsigned addr, uint32_t data, unsigned prot, un
 
 void ApbAgent::sample(Bench &b) {
   auto &top = *b.top;
-  if (!top.rst_n && top.pready && b.cycle >= 2) b.fail("pready high in reset");
+  if (!top.rst_n && top.pready) b.fail("pready high in reset");
   if (phase_ == 1) {
     start_cycle_ = b.cycle;
     phase_ = 2;
@@ -238,10 +238,9 @@ void MemoryAgent::sample(Bench &b) {
   c.command.run = unsigned(bus >> 15) & 3;
   c.step = unsigned(bus >> 12) & 7;
   c.step_mask = unsigned(bus >> 4) & 0xFF;
-  if (!top.rst_n && bus && b.cycle >= 2) b.fail("mbist_cmd not zero in reset");
+  if (!top.rst_n && bus) b.fail("mbist_cmd not zero in reset");
   select = c.command.select;
-  // flops with an asynchronous reset hold their power-up value until the first clock edge
-  if (select && top.rst_n && b.cycle >= 2) {
+  if (select && top.rst_n) {
     select_cycles++;
     const bool held = top.quiesce_req && top.core_scan_enable && (top.core_clock_enable & 0xF) == 0;
     if (!held) b.fail("test select high while the core is not held in memory BIST");
@@ -339,9 +338,7 @@ void PinChecker::sample(Bench &b) {
   const unsigned cce = top.core_clock_enable & 0xF;
   const bool quiesce = top.quiesce_req;
 
-  if (!rst && grace > 0) {
-    grace--;
-  } else if (!rst) {
+  if (!rst) {
     b.check(!strobe && !any(scan_out), "scan pins active in reset");
     b.check(!any(b.chain_in()), "chain_in non-zero in reset");
     b.check(!cse && cce == 0, "core enables active in reset");
@@ -641,6 +638,13 @@ Bench::Bench(const std::string &test_name, const BenchOptions &opts, const Perso
   top->rst_n = 0;
   top->core_rst_n = 0;
   top->trst_n = 0;
+  eval();
+  // A reset synchronizer that starts at 0 gives its flops no falling edge, so they keep their
+  // start state until the first clk edge. One edge here resets them before any agent reads a port,
+  // because a port seen in that state would change the agents' random draws.
+  top->clk = 1;
+  eval();
+  top->clk = 0;
   eval();
   config.num_chains = top->point_num_chains;
   config.num_channels = top->point_num_channels;

@@ -197,8 +197,6 @@ class PinChecker {
   bool in_capture() const { return in_capture_; }
   bool mission() const { return mission_; }
   uint64_t mission_since = 0;
-  // the simulator applies a reset that starts low only at the first clock edge
-  unsigned grace = 2;
   // false where a test checks irq_o against its own model
   bool irq_quiet = true;
 
