@@ -1781,6 +1781,14 @@ background. Its commands are compared with the model, and the result word
 must show done and pass. The collars, SRAM models and bus stages of the
 testbench stay RTL around the netlist.
 
+``make gate-level`` also runs ``make gate-compare``, which runs the same
+two tests on the RTL model of the default point and fails unless both pass
+there with the same pass lines as on the netlist, cycle counts included.
+The stimulus depends only on the test's seed and on what the design drives
+at its ports, so the two runs see the same stimulus as long as the ports
+agree, and a different count means a netlist that differs from the RTL or
+stimulus that depends on the simulator.
+
 The whole default run of the harness (``--test-all``, 150 tests at the
 default point) was also run once on the netlist, with the binary of
 ``make gate-top``, and every test passed in 263 seconds.
@@ -1838,9 +1846,13 @@ machine shared with other builds (load average 13 to 26 on 8 cores).
        load average of about 20)
      - ``gate-top``
      - 40
+   * - RTL model of the default point with its objects in the compiler
+       cache, and both tests on it
+     - ``gate-compare``
+     - 8
    * - all of the above from an empty ``build/gate``
      - ``gate-level``
-     - 111
+     - 111 (123 with ``gate-compare``, at a load average of about 10)
    * - both probes, with their own synthesis and harness build
      - ``gate-probes``
      - 82 to 141
