@@ -55,8 +55,16 @@ the inputs for the next cycle.
 
 Each test builds a new model with ``+verilator+rand+reset+2`` and
 ``--x-initial unique`` on its own named seed. Resets start high, so that
-their first fall reaches every asynchronous reset. A simulator assertion,
-an exception or the watchdog (3,000,000 cycles) fails the test.
+their first fall reaches every asynchronous reset. A reset synchronizer
+whose flops start at 0 gives the flops behind it no falling edge, so they
+would keep their start state until the first ``clk`` edge. The harness
+therefore gives one ``clk`` edge with the resets low before any agent reads
+a port. Without it, a port seen in its start state changes the agents'
+random draws (the tester draws new scan-in bits after a ``scan_strobe``),
+and with them the ``tck`` jitter and the OTP ready pattern of the rest of
+the test, so the same test could take a different number of cycles in each
+simulator or on the netlist. A simulator assertion, an exception or the
+watchdog (3,000,000 cycles) fails the test.
 
 Checkers
 --------
@@ -70,10 +78,9 @@ The checkers below run in every cycle of every test.
      - rule
    * - reset values
      - while ``rst_n`` is low: scan pins, ``chain_in``, core enables,
-       ``alarm_o``, ``irq_o``, ``pready``, ``entropy_ready`` and
-       ``otp_req_valid`` are 0 and ``quiesce_req`` is 1 (from the second
-       cycle after power-on, because the simulator applies a reset that
-       starts low only at the first edge)
+       ``alarm_o``, ``irq_o``, ``pready``, ``entropy_ready``,
+       ``otp_req_valid`` and ``mbist_cmd`` are 0 and ``quiesce_req`` is 1,
+       from the first cycle after power-on
    * - closed pins
      - no ``scan_strobe`` and a zero ``scan_out`` unless the test expects a
        session, no strobe before a verified flush, no strobe once an abort
@@ -1839,6 +1846,14 @@ background. Its commands are compared with the model, and the result word
 must show done and pass. The collars, SRAM models and bus stages of the
 testbench stay RTL around the netlist.
 
+``make gate-level`` also runs ``make gate-compare``, which runs the same
+two tests on the RTL model of the default point and fails unless both pass
+there with the same pass lines as on the netlist, cycle counts included.
+The stimulus depends only on the test's seed and on what the design drives
+at its ports, so the two runs see the same stimulus as long as the ports
+agree, and a different count means a netlist that differs from the RTL or
+stimulus that depends on the simulator.
+
 The whole default run of the harness (``--test-all``, 150 tests at the
 default point) was also run once on the netlist, with the binary of
 ``make gate-top``, and every test passed in 263 seconds.
@@ -1896,9 +1911,13 @@ machine shared with other builds (load average 13 to 26 on 8 cores).
        load average of about 20)
      - ``gate-top``
      - 40
+   * - RTL model of the default point with its objects in the compiler
+       cache, and both tests on it
+     - ``gate-compare``
+     - 8
    * - all of the above from an empty ``build/gate``
      - ``gate-level``
-     - 111
+     - 111 (123 with ``gate-compare``, at a load average of about 10)
    * - both probes, with their own synthesis and harness build
      - ``gate-probes``
      - 82 to 141
