@@ -3415,27 +3415,35 @@ take 40% of the ``clk`` period as the maximum and 50 ps as the minimum. The
 target fails on a latch. The paths are reported to data pins and ports, and reset
 recovery is left to layout.
 
+The figures below are from the synthesis step of the ``make pnr`` run
+described in "Layout", on the final RTL of release 1.1.
+
 .. list-table::
    :header-rows: 1
 
    * - figure
      - measured by ``make synth``
    * - cells, of which registers
-     - 93,270, of which 21,877
+     - 93,290, of which 21,883
+   * - cell area
+     - 15,393 um^2
    * - latches
      - 0
    * - worst setup slack of ``clk``
-     - +219.2 ps, inside the key-equation solver, from its phase register
-       to itself (18 levels)
+     - +160.0 ps, inside the key-equation solver, from its phase register
+       (``u_keystore.u_solver.phase_q``) to itself (23 levels)
    * - worst setup slack of ``clk`` in the memory BIST and repair units
      - +495.7 ps, from the repair controller's chain shift flop to
        ``mbist_cmd``
    * - worst setup slack of ``tck``
-     - +1,974.7 ps, a crossing path bounded by one ``clk`` period
+     - +1,974.0 ps, a crossing path bounded by one ``clk`` period, from the
+       mode controller's system-ready flag into its synchronizer
    * - total negative slack
      - 0
 
-No path missed the clock, so no RTL change was needed for timing. The
+The next worst path runs from the input ``otp_req_ready`` into the pending
+requests of the OTP controller, with +162.9 ps and 9 levels. No path missed
+the clock, so no RTL change was needed for timing. The
 synthesis tool's own estimate of the layout reports the ``clk`` period
 missed by 27 ps on the recovery arc from ``trst_n`` that the constraints
 cut (see the README's known issues).
@@ -3445,9 +3453,9 @@ Constant register bits
 
 Synthesis writes a record of every register bit to
 ``build/synth/registers.txt``, and ``summary.txt`` lists those it removed as
-constants. On the RTL of release 1.1 at the default configuration these
-are 1,063 bits: 583 in the memory BIST and repair units, 432 in the configuration
-banks and 48 in the first release's units. The 583 of the memory BIST and
+constants. In the run of the table above these are 1,063 bits: 583 in the
+memory BIST and repair units, 432 in the configuration banks and 48 in the
+first release's units. The 583 of the memory BIST and
 repair units are listed below. ``bfs_repair_slots`` and
 ``bfs_rs_encoder`` have none. Most of them are fields of a packed interface
 type (``mbist_cmd_t``, ``mbist_status_t``, ``mbist_log_t``, ``otp_req_t``)
@@ -3661,9 +3669,7 @@ the packed types of the package.
 ``removed.txt`` of the same run gives 911 of the 1,063 bits as constant and
 the other 152 as unread, because they are both: the 144 bits of the active
 copy, bits 7:4 of ``u_mbist.run_mask_q`` and bit 1 of the outcomes of
-memories 4 to 7 in ``u_mbist.status_q``. The worst ``clk`` setup slack after synthesis was
-+232.7 ps in that run, and the cells numbered 93,340, of which 21,873
-registers.
+memories 4 to 7 in ``u_mbist.status_q``.
 
 Layout
 ------
@@ -3691,12 +3697,15 @@ proof says nothing of the crossings, which are bounded by the constraints
 listed in "Clocks and resets" of the interface specification. Only an exit
 with a proof passes.
 
-The figures below are from one run of ``make pnr`` with ``PNR_CORES=2``, at
-a load average of about 10 on 8 shared cores, after the memory test bus
-constraints of the integration rules were taken in. The layout took 480
-seconds and the proof 69 seconds, and the gate-level checks of the same
-netlist ran before them and passed. The peak memory of this run was not
-measured.
+The figures below are from one run of ``make pnr`` on the final RTL of
+release 1.1, with ``JOBS=3`` and ``PNR_CORES=3``, at a load average of
+about 6 to 10 on 8 shared cores. The layout took 403 seconds and the proof
+49 seconds. The whole target, with synthesis and the gate-level checks,
+took 13 minutes 57 seconds of wall-clock time and 1,593 CPU seconds (1,483
+user and 110 system). The gate-level checks of the same netlist ran before
+the layout and passed. The largest single process of the run peaked at
+about 2.8 GiB of resident memory, and the total over processes running at
+the same time was not measured.
 
 .. list-table::
    :header-rows: 1
@@ -3704,9 +3713,9 @@ measured.
    * - figure
      - measured by ``make pnr``
    * - cells (without fill and tap cells)
-     - 107,391, of which 21,877 registers
+     - 107,558, of which 21,883 registers
    * - cell area, utilization
-     - 16,718 um^2, 49%
+     - 16,700 um^2, 49%
    * - unrouted nets
      - 0
    * - router DRC violations
@@ -3724,32 +3733,37 @@ measured.
      - worst hold slack (ps)
    * - WC
      - ``clk`` (2,222 ps)
-     - +219.6
+     - +221.6
      - 0
-     - +50.1
+     - +49.9
    * - WC
      - ``tck`` (20,000 ps)
-     - +1,967.3
+     - +2,040.0
      - 0
-     - +61.7
+     - +69.4
    * - BC
      - ``clk``
-     - +385.0
+     - +388.4
      - 0
-     - +20.9
+     - +21.9
    * - BC
      - ``tck``
-     - +2,099.1
+     - +2,137.3
      - 0
-     - +27.8
+     - +31.8
 
-The worst ``clk`` setup path at both corners ends at ``mbist_cmd``, whose
-command must leave the block within 600 ps of the clock, and the worst
-``clk`` hold path in the table check register of the configuration banks.
-A figure for ``tck`` is bounded by the crossing and reset paths that it
-captures, whose limit is one ``clk`` period. Its own worst setup path (the
-``tdo`` output) has 3,704.1 ps at WC. The reset checks within these figures
-are listed below.
+The worst ``clk`` setup path at both corners ends at bit 2 of
+``mbist_cmd``, whose command must leave the block within 600 ps of the
+clock. The worst ``clk`` hold path at both corners ends in the line register
+of the memory BIST fail log (``u_mbist.u_log.line_q``), at bit 353 at WC
+and bit 92 at BC. The figures for ``tck`` are those of the reset and
+crossing paths that it captures, whose limit is one ``clk`` period. The
+worst ``tck`` setup check at both corners is the recovery of the snapshot
+restart flag, and at WC the crossing into the system-ready synchronizer is
+only 0.3 ps behind it. The worst ``tck`` hold path at both corners ends in
+the source synchronizer of the command crossing. The ``tdo`` output, the
+worst path of ``tck`` alone, has a setup slack of +3,705.5 ps at WC and
++3,847.8 ps at BC. The reset checks within these figures are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -3758,13 +3772,15 @@ are listed below.
      - worst recovery slack (ps)
      - worst removal slack (ps)
    * - WC
-     - +1,172.0 (``rst_n`` into its synchronizer), +1,967.3 (``tck``,
+     - +1,199.2 (``rst_n`` into its synchronizer), +2,040.0 (``tck``,
        snapshot restart flag)
-     - +108.0 (``clk``, command restart flag), +97.4 (``tck``)
+     - +113.3 (``clk``, command restart flag), +94.5 (``tck``, snapshot
+       valid flag)
    * - BC
-     - +1,282.1 (``rst_n`` into its synchronizer), +2,099.1 (``tck``,
+     - +1,290.1 (``rst_n`` into its synchronizer), +2,137.3 (``tck``,
        snapshot restart flag)
-     - +50.9 (``clk``, command restart flag), +46.8 (``tck``)
+     - +56.0 (``clk``, command restart flag), +41.2 (``tck``, snapshot
+       valid flag)
 
 A first layout of the design with the memory BIST units met every timing
 and routing figure, but its proof stayed open after 13 minutes on five
@@ -3772,13 +3788,14 @@ points, all bits driven by the operation read of the march sequencer. That
 read could index past the end of the element's operations, which the RTL
 never does but which each synthesis run is free to build in its own way,
 so the reference and the netlist differed there. The read was then clamped
-inside the array, and the proof above passed on the layout of that RTL. The
-read now indexes a table of eight entries, one for every value of the
-operation counter, in which the entries past the last operation repeat the
-first, so elaboration no longer warns of a read past the end. This gives the
-same function as the clamp. An equivalence proof of the two versions of the
-march sequencer by eqy passed (a run by hand, which no make target repeats),
-and the layout was not run again.
+inside the array, and the proof passed on the layout of that RTL. The read
+now indexes a table of eight entries, one for every value of the operation
+counter, in which the entries past the last operation repeat the first, so
+elaboration no longer warns of a read past the end. This gives the same
+function as the clamp, and an equivalence proof of the two versions of the
+march sequencer by eqy passed (a run by hand, which no make target repeats).
+The run above was made on the RTL with the eight-entry table, and the proof
+of its routed netlist passed.
 
 Suite time
 ----------
