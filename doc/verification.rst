@@ -3932,8 +3932,9 @@ passes over a name it does not know.
    * - ``mbist_tap_abort_phases``
      - 65,920
 
-``make assertion-reach`` chose them, apart from ``mbist_tap_abort_phases``,
-and checks them. It copies the checkout,
+``make assertion-reach`` chose them, apart from ``mbist_tap_abort_phases``
+and ``apb_run_and_abort`` (which reached the scheduler's refusal assertions
+first), and checks them. It copies the checkout,
 puts a cover property beside every assertion of ``rtl/`` on the assertion's
 antecedent under its clock and disable condition, builds the default
 top-level model of the copy and runs ``--test-all``. Every test writes the
@@ -3946,8 +3947,12 @@ because it builds and runs the default model once more (about 28
 CPU-minutes on a shared machine). It must be run again when an assertion
 or a top-level test is added.
 
-On the RTL of this revision the counts of ``make assertion-reach`` are
-given in the paragraph below the table of the second simulator's tests.
+On the final RTL of release 1.1, 252 of the 257 concurrent assertions are
+reached by the 221 tests of ``--test-all`` (12,281,001 cycles), and the
+fourteen names of ``SECOND_SIM_TESTS`` reach all 252. The target's own
+greedy pick would take thirteen tests of 290,616 cycles. No test of the
+default point reaches the other five, so they run with effect under
+neither simulator at the top level.
 
 .. list-table::
    :header-rows: 1
@@ -3979,6 +3984,11 @@ given in the paragraph below the table of the second simulator's tests.
      - the engine never starts a program while an earlier start is
        unanswered, so the controller never holds a start at the top level.
        ``unit-repair`` holds one (not measured by this target)
+   * - ``one_outcome_a`` in ``bfs_scheduler``
+     - its antecedent is a done and an error raised in one cycle, which
+       takes a COMMAND run whose access phase falls exactly in the release
+       cycle of a finishing CPU run. No top-level test aims a write at that
+       cycle. ``unit-apb`` does (not measured by this target)
 
 Counting makes the models slower. One top-level test
 (``compressed_manufacturing``) took 1.44 billion instructions without
