@@ -487,6 +487,25 @@ bool program_case(Bench& b, const Case& c, const std::vector<int>& states, int s
 // a record with entries that program to non-zero words
 const Case& busy_case() { return find_case("all_valid"); }
 
+// a program of a dirty repair aborted after its first word, with a response still outstanding
+bool abort_first_program(Bench& b, const Case& c, const std::string& tag) {
+  Vbfs_repair_tb& dut = b.dut();
+  bool ok = boot(b, c.entries, tag);
+  b.set_slots({kSlotBlank, kSlotBlank, kSlotBlank, kSlotBlank});
+  set_dirty(b);
+  b.clear_counts();
+  dut.program_start_i = 1;
+  b.step();
+  dut.program_start_i = 0;
+  b.wait_for([&] { return b.programs() >= 1; }, "first program");
+  dut.abort_i = 1;
+  b.step();
+  dut.abort_i = 0;
+  b.step();
+  ok &= expect(b, static_cast<int>(b.accepted.size()) > b.responses, "a response still outstanding");
+  return ok;
+}
+
 // abort N cycles after the start, or after the k-th program accepted
 bool abort_case(Bench& b, const std::string& tag, const std::function<bool(Bench&, int64_t)>& when,
                 bool expect_requests, bool seal_taken = false, int stall_percent = 0) {
@@ -846,19 +865,7 @@ int main(int argc, char** argv) {
   suite.run("program start while an aborted program drains", [](Bench& b) {
     Vbfs_repair_tb& dut = b.dut();
     const Case& c = busy_case();
-    bool ok = boot(b, c.entries, "drain");
-    b.set_slots({kSlotBlank, kSlotBlank, kSlotBlank, kSlotBlank});
-    set_dirty(b);
-    b.clear_counts();
-    dut.program_start_i = 1;
-    b.step();
-    dut.program_start_i = 0;
-    b.wait_for([&] { return b.programs() >= 1; }, "first program");
-    dut.abort_i = 1;
-    b.step();
-    dut.abort_i = 0;
-    b.step();
-    ok &= expect(b, static_cast<int>(b.accepted.size()) > b.responses, "a response still outstanding");
+    bool ok = abort_first_program(b, c, "drain");
 
     int dones = 0;
     int last_status = -1;
@@ -884,20 +891,8 @@ int main(int argc, char** argv) {
   suite.run("abort of a start that waits for a drain", [](Bench& b) {
     Vbfs_repair_tb& dut = b.dut();
     const Case& c = busy_case();
-    bool ok = boot(b, c.entries, "held abort");
-    b.set_slots({kSlotBlank, kSlotBlank, kSlotBlank, kSlotBlank});
-    set_dirty(b);
-    b.clear_counts();
-    dut.program_start_i = 1;
-    b.step();
-    dut.program_start_i = 0;
-    b.wait_for([&] { return b.programs() >= 1; }, "first program");
-    dut.abort_i = 1;
-    b.step();
-    dut.abort_i = 0;
-    b.step();
+    bool ok = abort_first_program(b, c, "held abort");
     const size_t taken = b.accepted.size();
-    ok &= expect(b, static_cast<int>(taken) > b.responses, "a response still outstanding");
 
     // a start, then its abort, both while the drain waits
     b.set_slots({kSlotTorn, kSlotBlank, kSlotBlank, kSlotBlank});
