@@ -207,6 +207,26 @@ class Bench {
   std::vector<int64_t> decode_time_ = std::vector<int64_t>(kDecodes, -1);
 };
 
+// one program of the otp port, held until taken; false when it is not answered
+bool program_word(Bench &bench, uint8_t addr, uint32_t wdata) {
+  Vbfs_syndrome_tb &dut = bench.dut();
+  dut.program_valid_i = 1;
+  dut.program_addr_i = addr;
+  dut.program_wdata_i = wdata;
+  int guard = 0;
+  do {
+    bench.step();
+    guard++;
+  } while (!bench.program_accepted() && guard < 100);
+  dut.program_valid_i = 0;
+  guard = 0;
+  while (!dut.program_done_o && guard < 200) {
+    bench.step();
+    guard++;
+  }
+  return dut.program_done_o;
+}
+
 // syndrome unit alone: records back to back, with gaps now and then
 void run_syndromes(Bench &bench, const std::vector<std::pair<std::vector<uint8_t>, std::vector<uint8_t>>> &cases) {
   std::mt19937 rng(seed_byte_gaps);
@@ -392,21 +412,7 @@ void run_keystore(Bench &bench, const std::vector<Image> &images, int read_laten
       programs.push_back({static_cast<uint8_t>(kAdvanceWord), 1u << (rng() % 3)});
       if (rng() % 2) programs.push_back({static_cast<uint8_t>(kLockWord), 0xFFFFFFFFu});
       for (const Program &program : programs) {
-        dut.program_valid_i = 1;
-        dut.program_addr_i = program.addr;
-        dut.program_wdata_i = program.wdata;
-        int guard = 0;
-        do {
-          bench.step();
-          guard++;
-        } while (!bench.program_accepted() && guard < 100);
-        dut.program_valid_i = 0;
-        guard = 0;
-        while (!dut.program_done_o && guard < 200) {
-          bench.step();
-          guard++;
-        }
-        check(dut.program_done_o, tag + " program answered");
+        check(program_word(bench, program.addr, program.wdata), tag + " program answered");
       }
       for (int i = 0; i < 8; i++) bench.step();
       LogExpect after = summarize(otp);
@@ -636,22 +642,9 @@ void run_repair_programs(Bench &bench, const RepairImage &blank, const std::vect
 
   // a failed program of the lock word leaves the key store's copy as a boot would read it
   otp.program_error[kLockWord] = true;
-  dut.program_valid_i = 1;
-  dut.program_addr_i = kLockWord;
-  dut.program_wdata_i = 0xFFFFFFFFu;
-  int guard = 0;
-  do {
-    bench.step();
-    guard++;
-  } while (!bench.program_accepted() && guard < 100);
-  dut.program_valid_i = 0;
-  guard = 0;
-  while (!dut.program_done_o && guard < 200) {
-    bench.step();
-    guard++;
-  }
+  const bool answered = program_word(bench, kLockWord, 0xFFFFFFFFu);
   settle();
-  check(guard < 200, "programs: lock program answered");
+  check(answered, "programs: lock program answered");
   check(!dut.lock_permanent_o && otp.mem[kLockWord] == lock_before,
         "programs: a lock program with an OTP error leaves the lock copy clear");
   otp.program_error[kLockWord] = false;
