@@ -47,8 +47,20 @@ model_optimization = $(or $(MODEL_OPT_$(1)),-O1)
 # itself.
 RUNTIME_DIR = $(SHARED)/simulator_runtime
 RUNTIME_LIB = $(RUNTIME_DIR)/libverilated.a
+
+# Those models also share one precompiled header of the simulator's own headers per optimization
+# level (O0 for the start-up code), built with the runtime. The two headers that each model would
+# precompile for itself took about 15 CPU seconds, more than most unit models take to compile, and
+# a model's own headers are small beside the simulator's. The compiler quietly parses the headers
+# instead when a flag differs from the one the header was built with.
+RUNTIME_PCH = $(RUNTIME_DIR)/verilated_pch.h
+RUNTIME_PCH_LEVELS = O0 O1 O2
+RUNTIME_FILES = $(RUNTIME_LIB) $(foreach level,$(RUNTIME_PCH_LEVELS),$(RUNTIME_PCH).$(level).gch)
+pch_level = $(or $(subst -,,$(1)),O0)
 runtime_flags = $(if $(filter --trace% --timing --sc,$(1)),,VM_GLOBAL_FAST= VM_GLOBAL_SLOW= \
-  USER_LDLIBS=$(RUNTIME_LIB))
+  USER_LDLIBS=$(RUNTIME_LIB) $(if $(filter $(call pch_level,$(3)),$(RUNTIME_PCH_LEVELS)), \
+  -o V$(2)__pch.h.fast.gch -o V$(2)__pch.h.slow.gch VK_PCH_I_SLOW="-include $(RUNTIME_PCH).O0" \
+  VK_PCH_I_FAST="-include $(RUNTIME_PCH).$(call pch_level,$(3))"))
 
 # C++ compiles share the jobs of the calling make, or take JOBS when it runs alone
 model_jobs = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
@@ -56,18 +68,19 @@ model_jobs = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
 # points is compiled without optimization; in one file with the rest it took minutes at -O1.
 model_make = +$(MAKE) --no-print-directory -C $(BUILD)/$(1) -f V$(2).mk OBJCACHE=$(CCACHE) $(model_jobs) \
   OPT_FAST=$(call model_optimization,$(1)) OPT_SLOW= OPT_GLOBAL=-O2 VM_PARALLEL_BUILDS=1 \
-  $(call runtime_flags,$(3))
+  $(call runtime_flags,$(3),$(2),$(call model_optimization,$(1)))
 
 # Verilator build of a C++ harness: $(call verilate,name,top,sources,extra flags). The first
 # build to need the runtime library compiles it under the lock while the others wait.
-# The two precompiled headers of a model take about 160 MB, so they are deleted once it is linked.
+# A model with a runtime of its own precompiles its own two headers, which take about 160 MB, so
+# they are deleted once it is linked.
 define verilate
 	mkdir -p $(BUILD)/$(1) $(RUNTIME_DIR)
 	rm -rf $(BUILD)/$(1)/coverage
 	$(VERILATOR) --cc --exe $(VERILATOR_OPTIONS) -Mdir $(BUILD)/$(1) --top-module $(2) $(4) $(3) $(COVERAGE_GLUE) $(ASSERT_GLUE) \
 	  -o $(1) \
 	  > $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
-	flock $(RUNTIME_DIR)/lock $(MAKE) --no-print-directory $(RUNTIME_LIB) >> $(BUILD)/$(1)/build.log 2>&1 \
+	flock $(RUNTIME_DIR)/lock $(MAKE) --no-print-directory $(RUNTIME_FILES) >> $(BUILD)/$(1)/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
 	$(call model_make,$(1),$(2),$(4)) >> $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
 	rm -f $(BUILD)/$(1)/*.gch
@@ -92,16 +105,24 @@ $$(SHARED)/vectors/$(1).txt: $(2)
 endif
 endef
 
+# The precompiled headers come from the model of an empty module, so their flags equal a model's
 ifeq ($(SHARED),$(BUILD))
-$(RUNTIME_LIB):
+$(RUNTIME_FILES) &:
 	mkdir -p $(RUNTIME_DIR)
 	+work=$$(mktemp -d $(RUNTIME_DIR)/work.XXXXXX) && cd $$work && \
 	printf 'module bfs_runtime;\nendmodule\n' > bfs_runtime.sv && \
 	$(VERILATOR) --cc $(VERILATOR_OPTIONS) --coverage-line -Mdir . bfs_runtime.sv > build.log 2>&1 && \
 	$(MAKE) --no-print-directory -f Vbfs_runtime.mk OBJCACHE=$(CCACHE) $(model_jobs) OPT_GLOBAL=-O2 \
 	  verilated.o verilated_threads.o verilated_cov.o verilated_covergroup.o >> build.log 2>&1 && \
+	printf '#include "verilated.h"\n#include "verilated_cov.h"\n#include "verilated_covergroup.h"\n' > $(RUNTIME_PCH) && \
+	for level in $(RUNTIME_PCH_LEVELS); do \
+	  $(MAKE) --no-print-directory -f Vbfs_runtime.mk OPT_FAST=$$(test $$level = O0 || echo -$$level) \
+	    $(RUNTIME_PCH).fast.gch >> build.log 2>&1 && \
+	  mv $(RUNTIME_PCH).fast.gch $(RUNTIME_PCH).$$level.gch || { tail -40 build.log; exit 1; }; \
+	done && \
+	rm -f $(RUNTIME_PCH).fast.d && \
 	ar rcs libverilated.a verilated.o verilated_threads.o verilated_cov.o verilated_covergroup.o && \
-	mv libverilated.a $@ && \
+	mv libverilated.a $(RUNTIME_LIB) && \
 	cd .. && rm -rf $$work || { tail -40 $$work/build.log; exit 1; }
 endif
 
