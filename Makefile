@@ -94,15 +94,20 @@ build-$(1):
 	$$(call verilate,$(1),$(2),$(3),$(4))
 endef
 
-# $(call vectors,name,generator,arguments) defines $(SHARED)/vectors/<name>.txt
+# $(call vectors,name,generator,arguments,group) defines $(SHARED)/vectors/<name>.txt. The files of
+# one group (unit when none is named) are written by one process of dv/vectors.py.
 define vectors
 VECTOR_FILES += $$(SHARED)/vectors/$(1).txt
-ifeq ($$(SHARED),$$(BUILD))
-$$(SHARED)/vectors/$(1).txt: $(2)
-	mkdir -p $$(@D)
-	python3 $(2) $(3) --out $$@.tmp
-	mv $$@.tmp $$@
-endif
+VECTOR_GROUPS += $(or $(4),unit)
+vector_files_$(or $(4),unit) += $$(SHARED)/vectors/$(1).txt
+vector_generators_$(or $(4),unit) += $(2)
+vector_jobs_$(or $(4),unit) += --job '$(2) $(strip $(3)) --out $$(SHARED)/vectors/$(1).txt'
+endef
+
+define vector_group
+$$(vector_files_$(1)) &: $$(sort $$(vector_generators_$(1))) dv/vectors.py
+	mkdir -p $$(SHARED)/vectors
+	python3 dv/vectors.py $$(vector_jobs_$(1))
 endef
 
 # The precompiled headers come from the model of an empty module, so their flags equal a model's
@@ -158,6 +163,10 @@ FORMAL_TARGETS :=
 -include dv/faultsim/faultsim.mk
 -include dv/mutants/equivalence.mk
 -include dv/formal/*/formal.mk
+
+ifeq ($(SHARED),$(BUILD))
+$(foreach group,$(sort $(VECTOR_GROUPS)),$(eval $(call vector_group,$(group))))
+endif
 
 .PHONY: all lint test elab unit models mutants formal coverage clean
 all: lint test elab

@@ -96,7 +96,8 @@ top-lbist-total: top-build-small
 	$(BUILD)/top_small/top_small $(TOP_RUN) --test lbist_full_total
 
 # memory repair: slot images and records from reedsolo, checked against galois
-$(eval $(call vectors,repair,dv/tb/repair_vectors.py,--rs-t 2 --rs-t 3 --rs-t 4 --rs-t 8))
+# in a group of its own, because the longest run waits for it
+$(eval $(call vectors,repair,dv/tb/repair_vectors.py,--rs-t 2 --rs-t 3 --rs-t 4 --rs-t 8,top))
 TOP_SOURCES += dv/tb/repair_env.cpp dv/tb/tests_repair.cpp
 TOP_RUN += --repair-vectors $(SHARED)/vectors/repair.txt
 
