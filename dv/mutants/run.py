@@ -123,9 +123,12 @@ def copy_bounded(stream, log):
 
 
 def run_target(copy, target, shared, gold, timeout, log_path):
+    # One failing point of a test kills the mutant, so the points of the target run one after
+    # another and the first failure ends the run, even when the calling make keeps going.
     with open(log_path, "wb") as log:
         process = subprocess.Popen(
-            ["make", target, f"BUILD={copy}/build", f"SHARED={shared}", f"GOLD={gold}"],
+            ["make", f"--eval=.NOTPARALLEL: {target}", "--no-keep-going", target, f"BUILD={copy}/build",
+             f"SHARED={shared}", f"GOLD={gold}"],
             cwd=copy,
             stdout=subprocess.PIPE,
             stderr=subprocess.STDOUT,
