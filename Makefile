@@ -39,7 +39,8 @@ ASSERT_WRAPS = _ZNK16VerilatedContext12assertCtlGetE23VerilatedAssertCtlQueryhh 
 ASSERT_GLUE = $(ROOT)/dv/sim/assert_control.cpp $(foreach symbol,$(ASSERT_WRAPS),-LDFLAGS -Wl$(comma)--wrap=$(symbol))
 
 # Most models run for seconds, so their compile time counts most and they are compiled at -O1. A
-# model with long runs sets MODEL_OPT_<name>. Code that runs once at start-up is not optimized.
+# model with long runs sets MODEL_OPT_<name>, and so does a large model whose runs take only a few
+# seconds even without optimization (-O0). Code that runs once at start-up is not optimized.
 model_optimization = $(or $(MODEL_OPT_$(1)),-O1)
 
 # The runtime library of the simulator, coverage writer included, is compiled once and linked into

@@ -10,6 +10,8 @@ lbist_flags = -GNUM_CHAINS=$(word 1,$(1)) -GMAX_CHAIN_LEN=$(word 2,$(1)) -GSHIFT
   -CFLAGS -DTB_SHIFT_DIV=$(word 3,$(1))
 # the 2^20-pattern case at 64 chains runs long enough to pay for full optimization
 MODEL_OPT_unit_lbist_64_64_4 = -O2
+# the 256-chain case compiled in 27 CPU seconds at -O0 against 50, and its run took 3 against 1
+MODEL_OPT_unit_lbist_256_128_6 = -O0
 $(foreach config,$(LBIST_CONFIGS),$(eval $(call model,unit_lbist_$(config),bfs_lbist_tb,\
   $$(LBIST_SOURCES),$(call lbist_flags,$(subst _, ,$(config))))))
 
