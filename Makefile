@@ -191,10 +191,11 @@ test: $(TOP_TESTS) $(UNIT_TESTS)
 
 # Make starts ready jobs in the order of its walk through the goals, so a long run that becomes
 # ready in mid-walk waits for every job queued behind it. When the whole suite is asked for,
-# the other models and the vectors wait for the default top-level model, which feeds the
-# longest runs after the second simulator and leaves the harness objects in the cache.
+# the other models, the second simulator and the unit tests' vectors wait for the default
+# top-level model, which feeds the longest runs and leaves the harness objects in the cache. The
+# top-level vectors are written while that model builds, so its runs are ready when it is.
 ifneq ($(filter all test coverage mutants,$(MAKECMDGOALS)),)
-$(addprefix build-,$(filter-out top_default,$(MODELS))) $(VECTOR_FILES): | build-top_default
+$(addprefix build-,$(filter-out top_default,$(MODELS))) $(vector_files_unit) top-poppy: | build-top_default
 endif
 
 # Line and branch coverage of rtl/ and its cover points, merged over every model of the test runs
