@@ -47,6 +47,14 @@ MODEL_OPT_top_large = -O2
 $(foreach point,$(TOP_POINTS),$(eval $(call model,top_$(point),tb_top,$$(TOP_SOURCES),$$(TOP_FLAGS) $(top_define_$(point)))))
 $(foreach point,$(TOP_POINTS),$(eval top-build-$(point): build-top_$(point)))
 
+# The harness includes the model's class header, which is the same at the small, mid and idle
+# points and differs at the default and large points, where the simulator inlines the S-box. In
+# the whole suite the mid and idle points wait for the small point, so they take its harness
+# objects from the compiler cache instead of compiling them alongside it.
+ifneq ($(filter all test coverage mutants,$(MAKECMDGOALS)),)
+build-top_mid build-top_idle: | build-top_small
+endif
+
 top-records: top-build-default
 	$(BUILD)/top_default/top_default --dump-records $(BUILD)/top_default/records.txt
 	python3 dv/tb/rs_check.py $(BUILD)/top_default/records.txt
