@@ -3883,6 +3883,33 @@ again with the vectors in place and an empty cache), the record check of
 ``formal-keystream`` 56 and ``lint`` about 30. The builds of the top-level
 models and the default point's run are therefore the next largest shares.
 
+With the memory BIST block the build was changed again, each step measured
+on its own on the shared 8-core machine:
+
+* The simulator's own headers are precompiled once per optimization level
+  (O0, O1, O2) with the runtime library, and every model includes them,
+  instead of two headers precompiled by each model. Each model's pair had
+  taken about 15 CPU seconds and about 160 MB of disk, which filled the disk
+  of one CI machine, so a model that still precompiles its own (one with a
+  runtime of its own) deletes them once it is linked.
+* Every model answers the assertion-control queries of its concurrent
+  assertions from a cache (``dv/sim/assert_control.cpp``). The query is an
+  out-of-line call made on every evaluation of every assertion, and it took
+  about 29% of a top-level run at the small point. Five top-level tests of
+  the small point took 15.3 instead of 18.5 CPU seconds.
+* The unit tests' fourteen vector files are written by one process
+  (``dv/vectors.py``), so the field kernels of galois are compiled once.
+  The files are byte for byte those of separate processes.
+* The OpenOCD model, the 256- and 512-chain keystream models and the
+  256-chain LBIST model are compiled at ``-O0``, because they took longer
+  to compile at ``-O1`` than to run.
+* The mid and idle top-level points wait for the small point's build and
+  take its harness objects from the compiler cache, and the top-level
+  vectors are written while the default model builds.
+* A mutant log keeps the first and last megabyte of its test's output, and
+  the points of a row's test run one after another and stop at the first
+  failure.
+
 Second simulator
 ~~~~~~~~~~~~~~~~
 
