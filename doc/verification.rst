@@ -3228,8 +3228,10 @@ row is a deliberate test bug, one line of a unit changed on a copy of the
 committed design, and a row passes when its test fails, or when the proof
 named in its test column shows the mutated unit equivalent to the original.
 A build error or a time-out is a failure of the row. Unit tests with several
-build points build every point, except for the memory BIST and repair units,
-whose rows each run the one point named in their test column
+build points build and run their points one after another, and the first
+point that fails ends the row's run, so a later point is built only when the
+earlier ones pass. The memory BIST and repair units are the exception: their
+rows each run the one point named in their test column
 (``unit-mbist-4_2_stand`` for the engine, ``unit-collar-wide`` and
 ``unit-collar-staged`` for the collar and the bus stage,
 ``unit-repair-4_2_1_4``, ``unit-encoder-t4`` and ``unit-syndrome-t4`` for the
@@ -3803,15 +3805,25 @@ Suite time
 Each simulator model is one make target, ``build-<name>``, and every test
 of that configuration runs the same model. The runtime library of the
 simulator, with its coverage writer, is compiled once per build folder,
-every C++ compile goes through ccache with its cache in ``build/ccache``,
-and generated test vectors are written once to ``build/vectors``. Models are
+together with one precompiled header of the simulator's own headers for
+each optimization level, which every model includes. Every C++ compile goes
+through ccache with its cache in ``build/ccache``. Generated test vectors
+are written once to ``build/vectors``, those of the unit tests by one
+process, because galois compiles its field kernels once per process (about
+20 CPU seconds), and the top-level repair vectors by another. Models are
 compiled at ``-O1``, except the default and large top-level points, whose
-runs are long and which are compiled at ``-O2``. Each generated file is
-compiled on its own, and code that runs only at start-up, such as the
-insertion of the coverage points, is compiled without optimization. In one
-file with the rest, a unit model with 256 chains took minutes to compile at
-``-O1``. The mutant copies link the runtime, read the vectors and use
-the cache of the checkout's build folder, so a copy recompiles only the
+runs are long and which are compiled at ``-O2``, and four large models whose
+runs take a few seconds even without optimization (the OpenOCD model, the
+keystream models of 256 and 512 chains and the LBIST model of 256 chains),
+which are compiled at ``-O0``. The harness includes the model's class
+header, which the small, mid and idle points share, so the mid and idle
+models wait for the small one and take its harness objects from the cache.
+Each generated file is compiled on its own, and code that runs
+only at start-up, such as the insertion of the coverage points, is compiled
+without optimization. In one file with the rest, a unit model with 256
+chains took minutes to compile at ``-O1``. The mutant copies link the
+runtime, include its precompiled headers, read the vectors and use the
+cache of the checkout's build folder, so a copy recompiles only the
 generated files that its one-line change touches.
 
 CI runs ``make lint test elab coverage formal mutants`` as one make with
@@ -3819,9 +3831,13 @@ CI runs ``make lint test elab coverage formal mutants`` as one make with
 limit. Make starts
 ready jobs in the order of its walk through the goals, so a long run that
 becomes ready in mid-walk would wait for every build queued behind it. When
-the whole suite is asked for, every other model and the vectors therefore
-wait for the default top-level model, which feeds ``top-default`` and
-``top-records``.
+the whole suite is asked for, every other model, the second simulator and
+the unit tests' vectors therefore wait for the default top-level model,
+which feeds ``top-default`` and ``top-records``. The top-level repair
+vectors are written while that model builds, so that ``top-default`` is
+ready as soon as its model is. While they waited for the model as well, the
+run of ``top-default`` started about half an hour after its model was built
+in a run at ``-j4``.
 
 A new test adds one model per configuration with ``$(call model,...)`` and
 one run target per configuration that depends on ``build-<name>``, as
@@ -3909,6 +3925,58 @@ on its own on the shared 8-core machine:
 * A mutant log keeps the first and last megabyte of its test's output, and
   the points of a row's test run one after another and stop at the first
   failure.
+
+The whole test command was timed recipe by recipe, each recipe line run
+through make's shell under ``/usr/bin/time``, at ``-j4`` from an empty
+build folder on the shared 8-core machine. The release design before the
+changes above took 165.4 CPU-minutes (9,116 s user, 806 s system) and 77
+minutes at a load average of 10 to 13. With the changes, but before the
+assertion-control cache, it took 112.3 CPU-minutes and 37 minutes at a load
+average of 3 to 9. Both runs passed every target with the same coverage
+figures, and every mutant row was killed or proved equivalent in both. CPU
+time grows with the load, as the proofs show, which did not change and took
+456 and 408 CPU seconds. The shares of the two runs, in CPU seconds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - share
+     - before
+     - after
+   * - C++ compiles of the checkout's models
+     - 3,653
+     - 2,328
+   * - mutant copies
+     - 2,614
+     - 1,116
+   * - test runs
+     - 2,282
+     - 2,233
+   * - proofs
+     - 456
+     - 408
+   * - vector files
+     - 355
+     - 134
+   * - Verilator runs of the checkout's models
+     - 256
+     - 225
+   * - second simulator, build and run
+     - 150
+     - 124
+   * - runtime library and shared headers, coverage merge, record check,
+       lint and elab
+     - 142
+     - 162
+
+The models' own precompiled headers had taken 884 CPU seconds in the
+checkout's builds and 433 in the mutant copies. The copies built 112 models
+before and 54 after, because every row is killed by the first point of its
+test. On the final RTL, with every change, the test command took 115.7
+CPU-minutes (6,466 s user, 475 s system) and 60 minutes at a load average of
+7 to 18, with the coverage figures of the same command on the same RTL
+without the build changes, which ran beside it and was stopped during its
+mutant copies.
 
 Second simulator
 ~~~~~~~~~~~~~~~~
