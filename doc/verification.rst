@@ -3976,7 +3976,9 @@ test. On the final RTL, with every change, the test command took 115.7
 CPU-minutes (6,466 s user, 475 s system) and 60 minutes at a load average of
 7 to 18, with the coverage figures of the same command on the same RTL
 without the build changes, which ran beside it and was stopped during its
-mutant copies.
+mutant copies. A run of ``.ci/run`` from a clean clone of the final design
+on 8 cores then took 20.5 minutes and 109.2 CPU-minutes (6,145 s user, 406 s
+system), passed every target and left a build folder of 1.3 GB.
 
 Second simulator
 ~~~~~~~~~~~~~~~~
