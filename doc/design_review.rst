@@ -470,3 +470,37 @@ release 1.1 RTL.
        bound that the integrator must meet instead, and the collar's
        constraints time no recovery or removal from ``rst_n``.
      - ``synth-collar``
+   * - The march sequencer read the programmed element table inside
+       functions called from continuous assignments, not through an
+       argument, so an event-driven simulator could keep a stale element
+       description, and its operation read could index past the end of the
+       element's operations.
+     - medium
+     - The plans take the table as an argument, and the operation read
+       indexes a table of eight entries, one for each value of the operation
+       counter. An equivalence proof of the two versions passed.
+     - ``unit-mbist``, ``formal-march``, ``make elab`` (no warning)
+   * - No time was given for the error interrupt of a CPU run refused at its
+       request, and the tests read it 50 cycles after the COMMAND write.
+     - low
+     - The specification bounds it at 3 ``clk`` cycles after the access
+       phase of the write. The RTL already met the bound.
+     - ``unit-apb``, ``run_refusals``, ``run_meets_grant``,
+       ``apb_run_and_abort``, assertion ``refused_run_error_bound_a``
+   * - A CPU run refused at its request gave software no reason, so a run
+       refused for a waiting transition or a busy authenticator could only
+       be retried blindly.
+     - medium
+     - RESULT bits 10:8 (``run_refusal``) keep the reason of the last
+       refused run, written with the error bit and cleared when a run is
+       accepted. The register header carries the field.
+     - ``unit-apb``, ``unit-regs``, ``run_refusals``, ``run_meets_grant``,
+       ``apb_run_and_abort``, assertion ``refusal_kept_a``
+   * - A COMMAND run whose access phase falls in the release cycle of a
+       finishing CPU run raised the done and the error bit together, which
+       the scheduler's assertion ``one_outcome_a`` did not allow.
+     - low
+     - None in the RTL: the finished run reports done and the command is
+       refused as busy, as the specification now states. The assertion
+       allows both together only for such a refusal.
+     - ``unit-apb`` (run command in the release cycle of a finishing run)
