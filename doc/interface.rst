@@ -1769,8 +1769,7 @@ Both banks gain the words below (layout ``mbist_cfg_t`` and
    :header-rows: 1
 
    * - word
-     - bits
-     - field
+     - fields
      - reset
    * - 0x04 MBIST
      - 1:0 algorithm, 7:4 background mask (bit ``k`` background ``k``),
