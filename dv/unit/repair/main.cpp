@@ -487,8 +487,8 @@ bool program_case(Bench& b, const Case& c, const std::vector<int>& states, int s
 // a record with entries that program to non-zero words
 const Case& busy_case() { return find_case("all_valid"); }
 
-// a program of a dirty repair aborted after its first word, with a response still outstanding
-bool abort_first_program(Bench& b, const Case& c, const std::string& tag) {
+// a program of a dirty repair into a blank area, started after a boot
+bool start_dirty_program(Bench& b, const Case& c, const std::string& tag) {
   Vbfs_repair_tb& dut = b.dut();
   bool ok = boot(b, c.entries, tag);
   b.set_slots({kSlotBlank, kSlotBlank, kSlotBlank, kSlotBlank});
@@ -497,6 +497,13 @@ bool abort_first_program(Bench& b, const Case& c, const std::string& tag) {
   dut.program_start_i = 1;
   b.step();
   dut.program_start_i = 0;
+  return ok;
+}
+
+// the same program aborted after its first word, with a response still outstanding
+bool abort_first_program(Bench& b, const Case& c, const std::string& tag) {
+  Vbfs_repair_tb& dut = b.dut();
+  bool ok = start_dirty_program(b, c, tag);
   b.wait_for([&] { return b.programs() >= 1; }, "first program");
   dut.abort_i = 1;
   b.step();
@@ -837,13 +844,7 @@ int main(int argc, char** argv) {
   suite.run("reset in mid program, then a boot load in the first cycle", [](Bench& b) {
     Vbfs_repair_tb& dut = b.dut();
     const Case& c = busy_case();
-    bool ok = boot(b, c.entries, "before the reset");
-    b.set_slots({kSlotBlank, kSlotBlank, kSlotBlank, kSlotBlank});
-    set_dirty(b);
-    b.clear_counts();
-    dut.program_start_i = 1;
-    b.step();
-    dut.program_start_i = 0;
+    bool ok = start_dirty_program(b, c, "before the reset");
     b.wait_for([&] { return b.programs() >= 3; }, "third program");
     for (int i = 0; i < 10; i++) b.step();
     dut.rst_n = 0;
