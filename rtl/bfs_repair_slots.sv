@@ -94,18 +94,15 @@ bfs_pkg::record_bytes(CFG)/bfs_pkg::RS_CHIEN_POSITIONS+1
             used_q[slot] <= 1'b1;
           end
         end
-        if (program_valid_i && program_addr_i[OTP_ADDR_WIDTH-1:WORD_WIDTH] == FIRST_ROW + row_t'(slot)) begin
-          if (program_addr_i[WORD_WIDTH-1:0] == SEAL_WORD) begin
+        // bits of a failed program are unknown, so its slot is torn and never sealed by it
+        if ((program_valid_i || program_error_i) &&
+            program_addr_i[OTP_ADDR_WIDTH-1:WORD_WIDTH] == FIRST_ROW + row_t'(slot)) begin
+          if (program_valid_i && program_addr_i[WORD_WIDTH-1:0] == SEAL_WORD) begin
             seal_q[slot] <= seal_q[slot] | program_wdata_i;
           end
-          if (|program_wdata_i) begin
+          if (program_error_i || |program_wdata_i) begin
             used_q[slot] <= 1'b1;
           end
-        end
-
-        // bits of a failed program are unknown, so its slot is torn and never sealed by it
-        if (program_error_i && program_addr_i[OTP_ADDR_WIDTH-1:WORD_WIDTH] == FIRST_ROW + row_t'(slot)) begin
-          used_q[slot] <= 1'b1;
         end
       end
     end
