@@ -208,6 +208,7 @@ module bfs_apb_regs
         done: lbist_status_i.done
     };
     fault = '{
+        puf: status_q.puf_fault,
         repair: status_q.repair_fault,
         quiesce_timeout: status_q.quiesce_timeout,
         flush_check: status_q.check_failed_chains,

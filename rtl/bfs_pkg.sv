@@ -18,6 +18,7 @@ package bfs_pkg;
     int unsigned SPARE_ROWS;
     int unsigned MBIST_BUS_STAGES;
     logic [7:0][4:0] MEM_ADDR_BITS;
+    int unsigned PUF_REPEAT;
   } cfg_t;
 
   localparam cfg_t CFG_DEFAULT = '{
@@ -36,7 +37,8 @@ package bfs_pkg;
       NUM_MEMS: 4,
       SPARE_ROWS: 2,
       MBIST_BUS_STAGES: 1,
-      MEM_ADDR_BITS: {5'd0, 5'd0, 5'd0, 5'd0, 5'd11, 5'd8, 5'd10, 5'd12}
+      MEM_ADDR_BITS: {5'd0, 5'd0, 5'd0, 5'd0, 5'd11, 5'd8, 5'd10, 5'd12},
+      PUF_REPEAT: 11
   };
 
   // fixed widths
@@ -49,7 +51,7 @@ package bfs_pkg;
   localparam int unsigned LEVEL_WIDTH = 3;
   localparam int unsigned SERIAL_WIDTH = 8;
   localparam int unsigned ENTROPY_WIDTH = 32;
-  localparam int unsigned OTP_ADDR_WIDTH = 8;
+  localparam int unsigned OTP_ADDR_WIDTH = 9;
   localparam int unsigned OTP_DATA_WIDTH = 32;
   localparam int unsigned OTP_MAX_OUTSTANDING = 4;
   localparam int unsigned CFG_ADDR_WIDTH = 8;
@@ -78,6 +80,20 @@ package bfs_pkg;
   localparam int unsigned REPAIR_SLOT_WORDS = 16;
   localparam int unsigned REPAIR_SEAL_THRESHOLD = 24;
   localparam int unsigned REPAIR_ENTRY_WIDTH = 16;
+  localparam int unsigned PUF_ADDR_WIDTH = 7;
+  localparam int unsigned PUF_DATA_WIDTH = 32;
+  localparam int unsigned PUF_WORDS = 128;
+  localparam int unsigned PUF_MAX_OUTSTANDING = 4;
+  localparam int unsigned PUF_SLOTS = 2;
+  localparam int unsigned PUF_SLOT_WORDS = 128;
+  localparam int unsigned PUF_CHECK_WORDS = 4;
+  localparam int unsigned PUF_SEAL_THRESHOLD = 24;
+  localparam int unsigned PUF_SECRET_WIDTH = 256;
+  localparam int unsigned PUF_SECRET_WORDS = PUF_SECRET_WIDTH / ENTROPY_WIDTH;
+  localparam int unsigned PUF_REPEAT_MAX = 11;
+  localparam int unsigned PUF_VOTE_WIDTH = 4;
+  localparam int unsigned PUF_CORRECTED_WIDTH = 4;
+  localparam int unsigned PUF_SLOT_INDEX_WIDTH = 1;
 
   // configuration banks, each with its own writer
   localparam int unsigned CFG_BANKS = 2;
@@ -132,6 +148,11 @@ package bfs_pkg;
 
   function automatic int unsigned record_words(cfg_t cfg);
     return (record_bytes(cfg) + 3) / 4;
+  endfunction
+
+  // code words of a PUF record, each held R times in a PUF slot
+  function automatic int unsigned puf_helper_words(cfg_t cfg);
+    return cfg.PUF_REPEAT * record_words(cfg);
   endfunction
 
   function automatic int unsigned butterfly_stages(cfg_t cfg);
@@ -195,14 +216,16 @@ package bfs_pkg;
   localparam int unsigned CONFIG_DR_WIDTH = 42;
 
   // OTP word map
-  localparam logic [OTP_ADDR_WIDTH-1:0] OTP_TEST_KEY_BASE = 8'h00;
-  localparam logic [OTP_ADDR_WIDTH-1:0] OTP_SCAN_KEY_BASE = 8'h10;
-  localparam logic [OTP_ADDR_WIDTH-1:0] OTP_DEVICE_BASE = 8'h20;
-  localparam logic [OTP_ADDR_WIDTH-1:0] OTP_ATTEMPT_LOG_BASE = 8'h30;
-  localparam logic [OTP_ADDR_WIDTH-1:0] OTP_LC_ADVANCE = 8'h38;
-  localparam logic [OTP_ADDR_WIDTH-1:0] OTP_PERMANENT_LOCK = 8'h39;
-  localparam logic [OTP_ADDR_WIDTH-1:0] OTP_REPAIR_BASE = 8'h40;
-  localparam logic [OTP_ADDR_WIDTH-1:0] OTP_REPAIR_LAST = 8'h7F;
+  localparam logic [OTP_ADDR_WIDTH-1:0] OTP_TEST_KEY_BASE = 9'h000;
+  localparam logic [OTP_ADDR_WIDTH-1:0] OTP_SCAN_KEY_BASE = 9'h010;
+  localparam logic [OTP_ADDR_WIDTH-1:0] OTP_DEVICE_BASE = 9'h020;
+  localparam logic [OTP_ADDR_WIDTH-1:0] OTP_ATTEMPT_LOG_BASE = 9'h030;
+  localparam logic [OTP_ADDR_WIDTH-1:0] OTP_LC_ADVANCE = 9'h038;
+  localparam logic [OTP_ADDR_WIDTH-1:0] OTP_PERMANENT_LOCK = 9'h039;
+  localparam logic [OTP_ADDR_WIDTH-1:0] OTP_REPAIR_BASE = 9'h040;
+  localparam logic [OTP_ADDR_WIDTH-1:0] OTP_REPAIR_LAST = 9'h07F;
+  localparam logic [OTP_ADDR_WIDTH-1:0] OTP_PUF_BASE = 9'h100;
+  localparam logic [OTP_ADDR_WIDTH-1:0] OTP_PUF_LAST = 9'h1FF;
 
   // configuration bank word map, shared by the TAP bank and the CPU bank
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_MODE = 8'h00;
@@ -220,6 +243,7 @@ package bfs_pkg;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_MBIST_OUTCOME = 8'hC1;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_MBIST_FAIL_COUNT = 8'hC2;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_REPAIR_STATUS = 8'hC3;
+  localparam logic [CFG_ADDR_WIDTH-1:0] CFG_PUF_STATUS = 8'hC4;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_FAIL_LOG_BASE = 8'hD0;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_CHECK_VECTOR_BASE = 8'hE0;
 
@@ -233,6 +257,7 @@ package bfs_pkg;
   localparam logic [APB_ADDR_WIDTH-1:0] APB_RESULT = 12'h018;
   localparam logic [APB_ADDR_WIDTH-1:0] APB_LC_ADVANCE = 12'h01C;
   localparam logic [APB_ADDR_WIDTH-1:0] APB_FAULT = 12'h020;
+  localparam logic [APB_ADDR_WIDTH-1:0] APB_PUF_STATUS = 12'h024;
   localparam logic [APB_ADDR_WIDTH-1:0] APB_BANK_BASE = 12'h400;
 
   // configuration reset values
@@ -247,7 +272,8 @@ package bfs_pkg;
     MODE_LBIST = 3'd2,
     MODE_COMPRESSED = 3'd3,
     MODE_FULL = 3'd4,
-    MODE_MBIST = 3'd5
+    MODE_MBIST = 3'd5,
+    MODE_ENROLL = 3'd6
   } mode_e;
 
   typedef enum logic [1:0] {
@@ -293,7 +319,8 @@ package bfs_pkg;
   typedef enum logic [1:0] {
     KEY_TEST = 2'd0,
     KEY_SCAN = 2'd1,
-    KEY_SESSION = 2'd2
+    KEY_SESSION = 2'd2,
+    KEY_PUF = 2'd3
   } key_select_e;
 
   // TAP to system commands
@@ -315,7 +342,10 @@ package bfs_pkg;
 
   // status word, identical in the TAP STATUS register and over APB
   typedef struct packed {
-    logic [63:58] reserved;
+    logic [63:61] reserved;
+    logic puf_enrolling;
+    logic puf_key_loaded;
+    logic puf_fault;
     logic repair_fault;
     logic repair_programming;
     logic repair_dirty;
@@ -383,6 +413,7 @@ package bfs_pkg;
   } apb_result_t;
 
   typedef struct packed {
+    logic puf;
     logic repair;
     logic quiesce_timeout;
     logic flush_check;
@@ -467,7 +498,9 @@ package bfs_pkg;
   // CMAC requests
   typedef enum logic [1:0] {
     CMAC_MSG_RESPONSE = 2'd0,
-    CMAC_MSG_SESSION  = 2'd1
+    CMAC_MSG_SESSION  = 2'd1,
+    CMAC_MSG_DEVICE_KEY = 2'd2,
+    CMAC_MSG_KEY_CHECK = 2'd3
   } cmac_msg_e;
 
   typedef struct packed {
@@ -758,5 +791,53 @@ package bfs_pkg;
     logic reserved_low;
     program_status_e program_status;
   } repair_status_t;
+
+  // device key conditioning, K = CMAC(0, 0x01 || label || s)
+  localparam logic [7:0] PUF_DOMAIN_BYTE = 8'h01;
+  localparam logic [119:0] PUF_LABEL = "BFS PUF DEVKEY1";
+
+  // PUF macro port, read only
+  typedef struct packed {logic [PUF_ADDR_WIDTH-1:0] addr;} puf_req_t;
+
+  typedef struct packed {logic [PUF_DATA_WIDTH-1:0] data;} puf_rsp_t;
+
+  typedef enum logic [3:0] {
+    ENROLL_NONE = 4'd0,
+    ENROLL_DONE = 4'd1,
+    ENROLL_ALREADY = 4'd2,
+    ENROLL_NO_SLOT = 4'd3,
+    ENROLL_REFUSED = 4'd4,
+    ENROLL_MISMATCH = 4'd5,
+    ENROLL_OTP_ERROR = 4'd6,
+    ENROLL_ENTROPY = 4'd7,
+    ENROLL_SEAL_ISSUED = 4'd8,
+    ENROLL_UNSTABLE = 4'd9,
+    ENROLL_ABORTED = 4'd10
+  } enroll_status_e;
+
+  typedef enum logic [2:0] {
+    PUF_PENDING = 3'd0,
+    PUF_NOT_ENROLLED = 3'd1,
+    PUF_KEY_LOADED = 3'd2,
+    PUF_UNCORRECTABLE = 3'd3,
+    PUF_CHECK_MISMATCH = 3'd4,
+    PUF_TWO_SEALED = 3'd5,
+    PUF_RETURNED = 3'd6,
+    PUF_OTP_ERROR = 3'd7
+  } puf_outcome_e;
+
+  // the word PUF_STATUS
+  typedef struct packed {
+    logic [31:21] reserved_high;
+    logic key_valid;
+    logic [PUF_CORRECTED_WIDTH-1:0] corrected;
+    logic [15:14] reserved;
+    logic seal_issued;
+    logic enrolling;
+    slot_state_e [PUF_SLOTS-1:0] slots;
+    enroll_status_e enroll_status;
+    logic fault;
+    puf_outcome_e outcome;
+  } puf_status_t;
 
 endpackage

@@ -49,6 +49,15 @@ module bfs_top
     input  logic                                entropy_valid,
     output logic                                entropy_ready,
     input  logic       [     ENTROPY_WIDTH-1:0] entropy_data,
+    // puf macro
+    output logic                                puf_req_valid,
+    input  logic                                puf_req_ready,
+    output logic       [    PUF_ADDR_WIDTH-1:0] puf_req_addr,
+    input  logic                                puf_rsp_valid,
+    input  logic       [    PUF_DATA_WIDTH-1:0] puf_rsp_data,
+    // device key to the secure element's crypto engine
+    output logic       [         KEY_WIDTH-1:0] device_key_o,
+    output logic                                device_key_valid_o,
     // memory test bus
     output mbist_cmd_t                          mbist_cmd,
     input  mbist_ret_t [      CFG.NUM_MEMS-1:0] mbist_ret,
@@ -57,6 +66,12 @@ module bfs_top
 
   // resets
   logic sys_rst_n;
+
+  // puf device key, not yet connected
+  assign puf_req_valid = 1'b0;
+  assign puf_req_addr = '0;
+  assign device_key_o = '0;
+  assign device_key_valid_o = 1'b0;
 
   bfs_reset_sync u_sys_reset (
       .clk   (clk),

@@ -11,6 +11,7 @@ module tb_top
     parameter int unsigned NUM_MEMS = 1,
     parameter int unsigned SPARE_ROWS = 1,
     parameter int unsigned MBIST_BUS_STAGES = 0,
+    parameter int unsigned PUF_REPEAT = 5,
     parameter logic [7:0][4:0] MEM_ADDR_BITS = {5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd8},
     parameter logic [7:0][6:0] MEM_WIDTH = {7'd0, 7'd0, 7'd0, 7'd0, 7'd0, 7'd0, 7'd0, 7'd16},
     parameter logic [7:0][3:0] MEM_COL_MUX = {4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd4},
@@ -24,6 +25,7 @@ module tb_top
     parameter int unsigned NUM_MEMS = 2,
     parameter int unsigned SPARE_ROWS = 2,
     parameter int unsigned MBIST_BUS_STAGES = 1,
+    parameter int unsigned PUF_REPEAT = 11,
     parameter logic [7:0][4:0] MEM_ADDR_BITS = {5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd8, 5'd10},
     parameter logic [7:0][6:0] MEM_WIDTH = {7'd0, 7'd0, 7'd0, 7'd0, 7'd0, 7'd0, 7'd8, 7'd16},
     parameter logic [7:0][3:0] MEM_COL_MUX = {4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd4, 4'd8},
@@ -37,6 +39,7 @@ module tb_top
     parameter int unsigned NUM_MEMS = 8,
     parameter int unsigned SPARE_ROWS = 2,
     parameter int unsigned MBIST_BUS_STAGES = 2,
+    parameter int unsigned PUF_REPEAT = 9,
     parameter logic [7:0][4:0] MEM_ADDR_BITS = {5'd7, 5'd8, 5'd6, 5'd9, 5'd8, 5'd7, 5'd6, 5'd10},
     parameter logic [7:0][6:0] MEM_WIDTH = {7'd64, 7'd32, 7'd16, 7'd8, 7'd64, 7'd32, 7'd16, 7'd8},
     parameter logic [7:0][3:0] MEM_COL_MUX = {4'd8, 4'd4, 4'd8, 4'd4, 4'd8, 4'd4, 4'd8, 4'd4},
@@ -50,6 +53,7 @@ module tb_top
     parameter int unsigned NUM_MEMS = 3,
     parameter int unsigned SPARE_ROWS = 1,
     parameter int unsigned MBIST_BUS_STAGES = 1,
+    parameter int unsigned PUF_REPEAT = 7,
     parameter logic [7:0][4:0] MEM_ADDR_BITS = {5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd7, 5'd6, 5'd9},
     parameter logic [7:0][6:0] MEM_WIDTH = {7'd0, 7'd0, 7'd0, 7'd0, 7'd0, 7'd64, 7'd32, 7'd8},
     parameter logic [7:0][3:0] MEM_COL_MUX = {4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd4, 4'd4, 4'd8},
@@ -63,6 +67,7 @@ module tb_top
     parameter int unsigned NUM_MEMS = 4,
     parameter int unsigned SPARE_ROWS = 2,
     parameter int unsigned MBIST_BUS_STAGES = 1,
+    parameter int unsigned PUF_REPEAT = 11,
     parameter logic [7:0][4:0] MEM_ADDR_BITS = {5'd0, 5'd0, 5'd0, 5'd0, 5'd11, 5'd8, 5'd10, 5'd12},
     parameter logic [7:0][6:0] MEM_WIDTH = {7'd0, 7'd0, 7'd0, 7'd0, 7'd8, 7'd16, 7'd64, 7'd32},
     parameter logic [7:0][3:0] MEM_COL_MUX = {4'd0, 4'd0, 4'd0, 4'd0, 4'd8, 4'd4, 4'd4, 4'd8},
@@ -182,6 +187,7 @@ module tb_top
       NUM_MEMS: NUM_MEMS,
       SPARE_ROWS: SPARE_ROWS,
       MBIST_BUS_STAGES: MBIST_BUS_STAGES,
+      PUF_REPEAT: PUF_REPEAT,
       MEM_ADDR_BITS: MEM_ADDR_BITS
   };
 

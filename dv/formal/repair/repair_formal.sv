@@ -35,6 +35,7 @@ module bfs_repair_formal (
       NUM_MEMS: 1,
       SPARE_ROWS: 2,
       MBIST_BUS_STAGES: 0,
+      PUF_REPEAT: bfs_pkg::CFG_DEFAULT.PUF_REPEAT,
       MEM_ADDR_BITS: {5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd6}
   };
 

@@ -23,6 +23,7 @@ module bfs_solver_formal #(
       NUM_MEMS: bfs_pkg::CFG_DEFAULT.NUM_MEMS,
       SPARE_ROWS: bfs_pkg::CFG_DEFAULT.SPARE_ROWS,
       MBIST_BUS_STAGES: bfs_pkg::CFG_DEFAULT.MBIST_BUS_STAGES,
+      PUF_REPEAT: bfs_pkg::CFG_DEFAULT.PUF_REPEAT,
       MEM_ADDR_BITS: bfs_pkg::CFG_DEFAULT.MEM_ADDR_BITS
   };
   localparam int unsigned WIDTH = bfs_pkg::GF_WIDTH;

@@ -26,6 +26,7 @@ module bfs_encoder_tb #(
       NUM_MEMS: bfs_pkg::CFG_DEFAULT.NUM_MEMS,
       SPARE_ROWS: bfs_pkg::CFG_DEFAULT.SPARE_ROWS,
       MBIST_BUS_STAGES: bfs_pkg::CFG_DEFAULT.MBIST_BUS_STAGES,
+      PUF_REPEAT: bfs_pkg::CFG_DEFAULT.PUF_REPEAT,
       MEM_ADDR_BITS: bfs_pkg::CFG_DEFAULT.MEM_ADDR_BITS
   };
 

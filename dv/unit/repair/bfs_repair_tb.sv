@@ -67,6 +67,7 @@ module bfs_repair_tb #(
       NUM_MEMS: NUM_MEMS,
       SPARE_ROWS: SPARE_ROWS,
       MBIST_BUS_STAGES: BUS_STAGES,
+      PUF_REPEAT: bfs_pkg::CFG_DEFAULT.PUF_REPEAT,
       MEM_ADDR_BITS: {8{5'd6}}
   };
 

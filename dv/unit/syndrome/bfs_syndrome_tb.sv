@@ -75,6 +75,7 @@ module bfs_syndrome_tb #(
       NUM_MEMS: NUM_MEMS,
       SPARE_ROWS: SPARE_ROWS,
       MBIST_BUS_STAGES: bfs_pkg::CFG_DEFAULT.MBIST_BUS_STAGES,
+      PUF_REPEAT: bfs_pkg::CFG_DEFAULT.PUF_REPEAT,
       MEM_ADDR_BITS: bfs_pkg::CFG_DEFAULT.MEM_ADDR_BITS
   };
 
