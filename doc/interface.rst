@@ -338,7 +338,7 @@ Ports
      - 1 programs, 0 reads
    * - ``otp_req_addr``
      - out
-     - 8
+     - 9
      - 0
      - word address
    * - ``otp_req_wdata``
@@ -447,6 +447,8 @@ OTP word map
      - permanent lock word
    * - 0x40 to 0x7F
      - four memory repair slots of 16 words (see Memory BIST and repair)
+   * - 0x100 to 0x1FF
+     - two PUF slots of 128 words (see PUF device key)
 
 Key records
 ~~~~~~~~~~~
@@ -557,6 +559,9 @@ Modes, levels and owners
      - level 3, TAP owner, lifecycle returned
    * - 5
      - memory BIST
+     - level 1 or more, or the CPU as owner
+   * - 6
+     - PUF enrollment
      - level 1 or more, or the CPU as owner
 
 Level 1 opens LBIST, level 2 adds compressed scan and level 3 adds full
@@ -796,7 +801,11 @@ STATUS_HI.
      - ``mbist_running``, ``mbist_done``, ``mbist_pass``,
        ``mbist_config_error``, ``repair_dirty``, ``repair_programming``,
        ``repair_fault`` (see Memory BIST and repair)
-   * - 63:58
+   * - 58 to 60
+     - PUF device key
+     - ``puf_fault``, ``puf_key_loaded``, ``puf_enrolling`` (see PUF
+       device key)
+   * - 63:61
      - zero
      -
 
@@ -846,7 +855,8 @@ CONFIG
      - read-back data
 
 A write sets one word of the TAP bank. A read asks for one word of the TAP
-bank, of the memory BIST result words at 0xC0 to 0xC3 and 0xD0 to 0xDF, or
+bank, of the memory BIST result words at 0xC0 to 0xC3 and 0xD0 to 0xDF, of the
+PUF status word at 0xC4, or
 of the check vector at addresses 0xE0 onwards, and the word
 appears in a later CONFIG capture with its address and valid = 1. Abort
 ends the TAP session and the grant. Apply starts a transition to the mode
@@ -993,7 +1003,8 @@ when ``quiesce_ack`` rises or after the quiesce limit of the reset
 configuration (64 cycles), whichever comes first, so a core that does not
 acknowledge is still flushed and checked. ``sys_ready`` rises when the load
 and the flush have finished. The boot check also waits for the boot load of
-the repair chain (see Memory BIST and repair), whether the flush passed or
+the repair chain (see Memory BIST and repair) and for the PUF decision and
+its reconstruction (see PUF device key), whether the flush passed or
 failed. A failed boot flush keeps the core held.
 
 Scan patterns
@@ -1246,6 +1257,10 @@ it. STATUS shows this lock in ``cpu_bank_locked``.
      - memory BIST results, repair status and fail log
      - see Memory BIST and repair
      - 0
+   * - 0xC4 (read only)
+     - PUF status word
+     - see PUF device key
+     - 0
    * - 0xE0 + w (read only)
      - check vector of the last flush, chains ``32w`` to ``32w + 31``
      -
@@ -1286,7 +1301,7 @@ registers return zero without an error.
 
 ID holds the part name "BFS" in ASCII in bits 31:8 and the release in bits
 7:0, the major number in bits 7:4 and the minor number in bits 3:0, so
-release 1.1 reads 0x4246_5311.
+release 1.2 reads 0x4246_5312.
 
 .. list-table::
    :header-rows: 1
@@ -1298,7 +1313,7 @@ release 1.1 reads 0x4246_5311.
    * - 0x000
      - ID
      - RO
-     - 0x4246_5311
+     - 0x4246_5312
    * - 0x004
      - STATUS_LO
      - RO
@@ -1332,7 +1347,11 @@ release 1.1 reads 0x4246_5311.
      - FAULT
      - RO
      - bit 0 key store, 1 OTP, 2 entropy, 3 flush check, 4 quiesce timeout,
-       5 repair fault
+       5 repair fault, 6 PUF fault
+   * - 0x024
+     - PUF_STATUS
+     - RO
+     - PUF status word (see PUF device key)
    * - 0x400 to 0x7BC
      - CPU bank
      - RW, check vector RO
@@ -1351,8 +1370,9 @@ an attempt slot that does not read back. STATUS shows both in
 ``entropy_alarm``, ``check_failed_chains`` and ``quiesce_timeout``. In the bank window only the words of the configuration
 word map are mapped (0x00 to 0x04, 0x08 to 0x0F, the seed, count,
 signature and mask words of the configuration sizes, the memory BIST result
-words and the check vector words), and the result and check vector words are
-read only. Bit 5 of FAULT follows ``repair_fault``.
+words, the PUF status word and the check vector words), and the result,
+status and check vector words are read only. Bit 5 of FAULT follows
+``repair_fault`` and bit 6 ``puf_fault``.
 
 Interrupt
 ~~~~~~~~~
@@ -2221,6 +2241,614 @@ The key store adds ``slot_state_o[4]``, ``boot_valid_o``,
 ``boot_slot_o``, and updates the slot states from the OTP controller's
 program reports. ``bfs_otp_ctrl`` adds ``client3_`` for the repair
 controller.
+
+PUF device key
+--------------
+
+The block derives a device-unique 128-bit key from a physically unclonable
+function (PUF) and never stores it. The PUF macro's bits are noisy, so a
+code-offset fuzzy extractor keeps public helper data in OTP and rebuilds the
+same secret at every boot with the key store's RS decoder. CMAC turns the
+secret into the device key, which leaves the block only on the device key
+port to the secure element's crypto engine. Enrollment, which writes the
+helper data once in manufacturing, is mode 6 of the mode machine and is
+entered and left like memory BIST.
+
+Configuration
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - default
+     - range tested
+     - meaning
+   * - ``PUF_REPEAT``
+     - 11
+     - 5 to 11, odd
+     - R, copies of each code word in a PUF slot
+
+W denotes ``record_words`` = ceil((32 + 2 x RS_T) / 4), the words of one
+record (10 at the default). ``R x W + 4`` must be at most 127, which
+elaboration checks, so R is at most 11 up to RS_T 6 and at most 9 at
+RS_T 7 and 8.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - reset
+     - description
+   * - ``puf_req_valid``
+     - out
+     - 1
+     - 0
+     - PUF read request
+   * - ``puf_req_ready``
+     - in
+     - 1
+     -
+     -
+   * - ``puf_req_addr``
+     - out
+     - 7
+     - 0
+     - PUF word address
+   * - ``puf_rsp_valid``
+     - in
+     - 1
+     -
+     - one response per request, in order
+   * - ``puf_rsp_data``
+     - in
+     - 32
+     -
+     - the word as read
+   * - ``device_key_o``
+     - out
+     - 128
+     - 0
+     - device key K, zero while ``device_key_valid_o`` is low
+   * - ``device_key_valid_o``
+     - out
+     - 1
+     - 0
+     - K is valid (see Key port)
+
+The PUF macro holds 128 words of 32 bits and is read only. A request moves
+when ``puf_req_valid`` and ``puf_req_ready`` are both high, and each request
+gets exactly one response, in request order, as a one-cycle
+``puf_rsp_valid`` pulse that the block always accepts. The block keeps at
+most four requests outstanding. The macro evaluates its cells at every read
+(a latch or delay type, not a power-up SRAM array), so two reads of one word
+in one power cycle differ by the macro's noise. It must be reset with
+``rst_n``, like the OTP macro, because a response that crossed a reset of
+one side alone would reach the wrong request. This is an integration rule.
+While ``rst_n`` is low ``puf_req_valid`` is 0.
+
+The testbench's PUF model gives each cell a nominal value from a seed and
+flips each bit of each read independently with a probability q, with an
+optional set of unstable cells that read 0 or 1 at random. Two reads then
+differ in a bit with probability 2q(1 - q), so q of about 5.3% gives a 10%
+bit error rate between two reads. The model answers after a latency
+parameter and can withhold ``puf_req_ready``.
+
+The PUF must deliver at least ``1 - 128 / (R x W x 32)`` bits of
+min-entropy per bit (0.964 at the default), because the helper data
+discloses up to ``R x W x 32 - 256`` bits about the PUF and the key needs
+128 bits of the secret's 256 to stay unknown. The testbench model cannot
+measure this. It is a requirement on the macro.
+
+A fourth integration rule joins the three of the core and the collars: the
+consumer of the key port loads the key only while ``device_key_valid_o`` is
+high. The block's own key register, secret buffer, voter and decoder
+buffers are not on the core's scan chains.
+
+OTP word map
+~~~~~~~~~~~~
+
+The OTP holds 512 words, and ``otp_req_addr`` is 9 bits wide. Every OTP
+address compare of the block uses all nine bits, the copies of the attempt
+log, advance and lock words and the client windows included, so word 0x138
+is not word 0x38.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word of slot ``s``
+     - content
+   * - 0 to ``R x W - 1``
+     - helper words
+   * - ``R x W`` to ``R x W + 3``
+     - key check value V, bits 127:96 in the first word
+   * - ``R x W + 4`` to 126
+     - unused, zero
+   * - 127
+     - seal
+
+Slot ``s`` (0 or 1) occupies words ``0x100 + 0x80 x s`` to
+``0x17F + 0x80 x s``. A slot is sealed when at least 24 bits of its seal
+word are set, blank when all 128 words read zero, and torn otherwise. The
+block programs the seal as 0xFFFF_FFFF.
+
+Fuzzy extractor
+~~~~~~~~~~~~~~~
+
+The secret s is 32 bytes. Its codeword c is the RS(32 + 2T, 32) encoding
+of s with the code, byte order and word packing of the key records (see Key
+records): data bytes 0 to 31 are s, byte 0 the most significant byte of
+code word c[0], and the pad bytes of c[W - 1] are zero.
+
+Each code word is held R times. Copy ``r`` of code word ``w`` sits at PUF
+word and slot word ``i = r x W + w``, and the helper word is
+
+``h[i] = c[w] XOR p[i]``
+
+where ``p[i]`` is the PUF word ``i`` read at enrollment.
+
+Reconstruction reads, for each code word ``w`` in order and for ``r`` = 0
+to R - 1, PUF word ``i = r x W + w`` and helper word ``i`` of the slot. For
+each bit it counts the copies in which ``p'[i] XOR h[i]`` is one, and bit
+``b`` of the voted code word is 1 when that count is larger than R / 2. The
+bytes of the voted code words go to the decoder most significant first,
+without the pad bytes, exactly as a key record's bytes do. The decoder
+corrects up to RS_T bytes and decides as for a key record. The corrected
+data bytes are s. The number of corrected bytes is the number of error
+positions found, data and parity bytes alike.
+
+The device key and the key check value are
+
+``K = CMAC(K0, 0x01 || "BFS PUF DEVKEY1" || s)``
+
+``V = AES_K(0^128)``
+
+with the all-zero key K0, the label as its 15 ASCII bytes, and s in byte
+order 0 to 31, so the message is exactly three blocks. K is the CMAC tag in
+its usual byte order, tag byte 0 in bits 127:120 of ``device_key_o``, and V
+is stored with its byte 0 in bits 31:24 of the first V word. V is a function
+of K alone and tells nothing about s beyond what K protects.
+
+Reconstruction passes when the record is correctable and V', the key check
+value computed from the reconstructed s', equals V as read from the slot.
+The comparison takes the same number of cycles whatever the data. An
+uncorrectable record or a V mismatch (a miscorrection beyond RS_T, or
+altered helper data) fails it.
+
+After each reconstruction or enrollment, passed or not, and on an abort, the
+block clears s and s', the entropy capture, the voter's counters, the
+decoder's data buffer, the encoder's parity register, K' and V' and every
+CMAC and AES intermediate. Only the device key register keeps K.
+
+Reliability
+~~~~~~~~~~~
+
+A code bit fails when more than half of its R copies differ between the
+enrollment read and the boot read, a code byte fails when any of its 8 bits
+fails, and a reconstruction fails when more than RS_T of the 32 + 2T code
+bytes fail. With independent bits at a read-to-read bit error rate of 10%,
+the probability of a failed reconstruction per boot is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - RS_T
+     - R = 5
+     - R = 7
+     - R = 9
+     - R = 11
+   * - 2
+     - 4.3 x 10^-1
+     - 4.2 x 10^-2
+     - 2.1 x 10^-3
+     - 8.9 x 10^-5
+   * - 3
+     - 2.4 x 10^-1
+     - 9.0 x 10^-3
+     - 1.6 x 10^-4
+     - 2.2 x 10^-6
+   * - 4
+     - 1.2 x 10^-1
+     - 1.7 x 10^-3
+     - 9.7 x 10^-6
+     - 4.5 x 10^-8
+   * - 5
+     - 5.8 x 10^-2
+     - 2.7 x 10^-4
+     - 5.4 x 10^-7
+     - 8.5 x 10^-10
+   * - 6
+     - 2.5 x 10^-2
+     - 4.2 x 10^-5
+     - 2.8 x 10^-8
+     - 1.5 x 10^-11
+   * - 7
+     - 1.0 x 10^-2
+     - 6.0 x 10^-6
+     - 1.3 x 10^-9
+     - not allowed
+   * - 8
+     - 4.0 x 10^-3
+     - 8.1 x 10^-7
+     - 6.0 x 10^-11
+     - not allowed
+
+The bound is 10^-6 per boot at a 10% read-to-read rate, at R 11 and RS_T 4
+(the default). The highest read-to-read bit error rate at which each point
+still meets 10^-6 is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - RS_T
+     - R = 5
+     - R = 7
+     - R = 9
+     - R = 11
+   * - 2
+     - 1.9%
+     - 3.8%
+     - 5.8%
+     - 7.6%
+   * - 3
+     - 2.9%
+     - 5.3%
+     - 7.6%
+     - 9.7%
+   * - 4
+     - 3.9%
+     - 6.6%
+     - 9.0%
+     - 11.2%
+   * - 5
+     - 4.7%
+     - 7.6%
+     - 10.2%
+     - 12.5%
+   * - 6
+     - 5.5%
+     - 8.6%
+     - 11.2%
+     - 13.5%
+   * - 7
+     - 6.2%
+     - 9.4%
+     - 12.1%
+     - not allowed
+   * - 8
+     - 6.8%
+     - 10.1%
+     - 12.8%
+     - not allowed
+
+Enrollment seals a slot only when its own reconstruction corrected at most
+``floor(RS_T / 2)`` bytes. The check runs in the power cycle of the
+enrollment, so it measures read noise at one temperature and voltage only.
+A die that passes keeps at least ``RS_T - floor(RS_T / 2)`` bytes of
+correction (two at the default) for drift with temperature, voltage and
+ageing, which the block cannot measure. A product must characterize its
+macro's bit error rate over those conditions against the second table.
+
+Boot
+~~~~
+
+After the key records, the attempt log, the advance word, the lock word and
+the repair slots, the key store reads the seal words of PUF slot 0 (0x17F)
+and slot 1 (0x1FF). When its load ends, the PUF controller decides:
+
+.. list-table::
+   :header-rows: 1
+
+   * - seals and lifecycle
+     - action
+     - outcome
+   * - effective lifecycle returned
+     - none, the key stays invalid
+     - 6 returned
+   * - no slot sealed
+     - none
+     - 1 not enrolled
+   * - both slots sealed
+     - none, ``puf_fault`` and ``alarm``
+     - 5 two sealed
+   * - exactly one slot sealed
+     - reconstruction of that slot
+     - 2 key loaded, 3 uncorrectable, 4 check mismatch or 7 OTP error
+
+A reconstruction that fails raises ``puf_fault`` and ``alarm`` and leaves
+the key invalid. It never locks the TAP, because the test key is not
+involved. An OTP error on a helper or V read ends the reconstruction with
+outcome 7 and keeps its own rule as well (``keystore_error``, TAP locked).
+Reconstruction uses the PUF and OTP ports together, with up to four reads
+outstanding on each.
+
+The boot ends, and ``quiesce_req`` first falls and ``sys_ready`` rises, only
+when the key store's load, the repair chain load, the PUF decision with its
+reconstruction and the boot flush have all finished. At OTP read latency 8
+the default boot reconstructs within 1,000 cycles of the release of
+``rst_n``, before the boot flush of 1,088 shifts ends, so the first fall of
+``quiesce_req`` is not delayed. With a shorter flush (``MAX_CHAIN_LEN`` 64)
+or at latency 23, ``quiesce_req`` waits for the reconstruction. The
+outcome is held until ``rst_n``, except that an enrollment that passes sets
+it to 2 and an advance to returned sets it to 6.
+
+Key port
+~~~~~~~~
+
+``device_key_valid_o`` is high in a cycle exactly when all of the following
+hold in that cycle, and ``device_key_o`` then carries K, otherwise zero:
+
+* a reconstruction or an enrollment has passed since ``rst_n``
+  (``puf_key_loaded``),
+* the effective lifecycle is not returned,
+* the mode is mission or locked,
+* no transition runs (``transition_busy`` low), and
+* ``quiesce_req`` is low.
+
+The port therefore drops in the cycle in which a transition starts and
+returns on every return to mission, also one without a flush (a quiesce
+timeout, an abort before the acknowledge, a refused commit), because
+nothing was shifted or captured while it was high. It is zero throughout
+every scan, LBIST, MBIST or enrollment session, so a consumer whose key
+flops sit on the core's chains holds zero there, and the verified flush
+zeroes those flops before any pin opens. A core held quiesced after a
+failed flush never sees the key. An advance of the effective lifecycle to
+returned clears the key register in the cycle after the advance reaches the
+key store's copy, and the key stays invalid until ``rst_n``. The port is
+driven from flops through an AND gate, so it is glitch free only as far as
+its consumer samples it on ``clk``.
+
+Enrollment
+~~~~~~~~~~
+
+Enrollment is mode 6. It needs TAP level 1 or more (the TAP writes MODE 6
+and applies it under its grant, or requests it in CONFIG before RESPONSE),
+or the CPU as owner (COMMAND run with the CPU bank's MODE word at 6). The
+commit checks only owner and level, as for memory BIST. During the session
+``core_scan_enable`` is high, ``core_clock_enable`` is zero and the pins
+stay closed. The session ends when the enrollment ends, passed or not, and
+the block leaves through the exit flush. That end is the session's pattern
+boundary, so a challenge or a TAP exit waits for it. A CPU enrollment
+raises the done interrupt once back in mission, whatever its status, and
+the error interrupt as for LBIST when its commit is refused or a flush
+fails.
+
+The controller runs these steps in order, and the first that fails ends the
+enrollment with its status:
+
+#. Checks: the effective lifecycle is manufacturing (else status refused),
+   no seal program has been issued since ``rst_n`` (else seal issued), and
+   no slot is sealed (else already enrolled).
+#. Slot scan: it reads the 128 words of slot 0 and, if that slot is not
+   blank, of slot 1, and takes the lowest blank slot. A slot already known
+   torn (a program was issued to it since ``rst_n``) is not read again. No
+   blank slot ends with status no slot.
+#. Secret: it draws eight entropy words into its own capture buffer (never
+   the nonce register), the first word in bytes 0 to 3 of s, most
+   significant byte first. A word equal to the word accepted before it in
+   the same draw is discarded. Four discarded words in a row raise
+   ``entropy_alarm`` and ``alarm`` and end with status entropy failure.
+#. Encode: ``bfs_rs_encoder`` computes the parity of s.
+#. Helper words: for ``i`` = 0 to ``R x W - 1`` it reads PUF word ``i``,
+   programs ``h[i]`` into slot word ``i`` and reads that word back. A read
+   back that differs from ``h[i]`` ends with status mismatch.
+#. Key: it computes K and V through the CMAC sequencer and the AES engine,
+   then programs and reads back the four V words.
+#. Check: one reconstruction exactly as at boot, with fresh PUF reads and
+   the helper and V words read back from OTP. It fails unless V' equals V
+   and the decoder corrected at most ``floor(RS_T / 2)`` bytes. A failure
+   ends with status unstable and leaves the slot torn.
+#. Seal: the lifecycle must still be manufacturing (else status refused).
+   It programs the seal word and reads it back, which must show at least 24
+   bits set (else status mismatch). The slot is sealed, K is loaded and
+   ``puf_key_loaded`` set, and the status is done. K reaches the port once
+   the block is back in mission.
+
+An OTP error response on any request of the enrollment ends it with status
+OTP error and keeps the OTP error rule. Programs and their read-backs
+overlap, with up to four OTP and four PUF requests outstanding, and every
+read-back is compared in request order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - status
+     - name
+     - meaning
+   * - 0
+     - none
+     - no enrollment since ``rst_n``
+   * - 1
+     - done
+     - the slot is sealed and K loaded
+   * - 2
+     - already enrolled
+     - a slot was sealed at the start
+   * - 3
+     - no slot
+     - neither slot is blank
+   * - 4
+     - refused
+     - the effective lifecycle is not manufacturing
+   * - 5
+     - mismatch
+     - a read-back differs from what was programmed
+   * - 6
+     - OTP error
+     - an OTP response carried an error
+   * - 7
+     - entropy failure
+     - four repeated entropy words in a row
+   * - 8
+     - seal issued
+     - a seal program was issued since ``rst_n``
+   * - 9
+     - unstable
+     - the check reconstruction failed or corrected too many bytes
+   * - 10
+     - aborted
+     - the session was aborted
+
+Slot states follow every program that was issued, whatever its response. A
+slot to which a program was issued is torn, and one whose seal program
+returned without an error and read back with 24 bits or more is sealed.
+Once a seal program has been issued, enrollment is refused with status seal
+issued until ``rst_n``. The next enrollment after a torn slot takes the
+other slot, and a die with both slots torn cannot enroll. Enrollment takes
+at most 8,000 cycles from the commit of mode 6 to its end with the OTP
+model's 32-cycle programs and read latency 8.
+
+An abort (APB, TAP, grant expiry, TAP reset) stops the enrollment at once.
+No new request is offered after it, but a request already offered stays
+offered until it is accepted, as valid/ready requires, and an accepted
+program counts as issued. The outstanding responses drain during the exit
+flush, the slot is left torn (or sealed, if the seal program was accepted
+before the abort and its read-back passes), the status is aborted, and
+every secret buffer is cleared. The abort bound is unchanged. A reset by
+``rst_n`` alone leaves the slot as the OTP macro holds it.
+
+OTP client
+~~~~~~~~~~
+
+The PUF controller is the OTP controller's fifth client (``client4_``). The
+OTP controller accepts its requests only inside words 0x100 to 0x1FF, and
+its programs only while an enrollment session runs. It takes any other
+request of that client once none of that client's requests is outstanding
+and answers it with an error response, which sets neither ``otp_error`` nor
+a program report. No other client programs a word of the PUF area. The key
+store's boot load reads the two seal words through its own client.
+
+Status and registers
+~~~~~~~~~~~~~~~~~~~~
+
+STATUS gains bit 58 ``puf_fault`` (a boot reconstruction failed), 59
+``puf_key_loaded`` (a reconstruction or enrollment has passed and the key
+register holds K) and 60 ``puf_enrolling`` (an enrollment session runs).
+FAULT gains bit 6, PUF fault. The PUF status word is read at APB address
+0x024 (PUF_STATUS, read only) and as configuration word 0xC4 over CONFIG
+and in the APB bank window (read only, no grant needed):
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits (``puf_status_t``)
+     - field
+   * - 2:0
+     - outcome: 0 pending, 1 not enrolled, 2 key loaded, 3 uncorrectable,
+       4 check mismatch, 5 two sealed, 6 returned, 7 OTP error
+   * - 3
+     - fault, as ``puf_fault``
+   * - 7:4
+     - enrollment status
+   * - 9:8, 11:10
+     - state of slot 0 and slot 1: 0 blank or not yet scanned, 1 sealed,
+       2 torn
+   * - 12
+     - enrolling
+   * - 13
+     - a seal program was issued since ``rst_n``
+   * - 19:16
+     - bytes corrected by the last reconstruction that the decoder found
+       correctable
+   * - 20
+     - ``device_key_valid_o``
+
+At boot a slot whose seal is not set reads 0 until an enrollment's scan or
+an issued program shows it torn. No register shows K, s, V or helper data.
+
+Modes, owners and aborts
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests that meet
+     - outcome
+   * - challenge during an enrollment
+     - the enrollment runs to its end, then the block returns to mission
+       through the flush and the nonce is drawn
+   * - APB or TAP abort, grant expiry or ``trst_n`` during an enrollment
+     - the enrollment stops at once with status aborted, see Enrollment
+   * - lifecycle advance during a CPU enrollment
+     - the enrollment continues and the seal step refuses it unless the
+       lifecycle is still manufacturing
+   * - lifecycle advance during a TAP enrollment
+     - the grant ends and the enrollment is aborted
+   * - ``rst_n`` alone during a reconstruction or an enrollment
+     - everything restarts with the boot, and a slot being programmed is
+       left as the OTP macro holds it (torn, unless its seal took)
+   * - enrollment and repair record program
+     - never together, because each runs in its own session; the RS
+       encoder is shared and an assertion checks that the two never use it
+       at once
+   * - enrollment's CMAC request and an authenticator request
+     - the authenticator's is served first; they cannot meet at the top
+       level, because a challenge waits for the enrollment's end and a CPU
+       run is refused while the authenticator works
+   * - enrollment's entropy draw and a nonce draw
+     - never together for the same reason; ``entropy_ready`` is the OR of
+       the two readies and an assertion checks that they are never both
+       high
+   * - PUF client requests and other OTP clients
+     - each client's requests are served in its own order, and the order
+       between clients is free
+
+Unit interfaces
+~~~~~~~~~~~~~~~
+
+``bfs_puf_ctrl #(CFG)`` holds the boot reconstruction, the enrollment
+sequence, the PUF port master, the OTP client of the PUF area, the slot
+states, the key register and the key port. ``bfs_puf_voter #(CFG)`` holds
+the per-bit counters and the helper word XOR. Their ports towards the rest
+of the block::
+
+  puf_req_valid_o, puf_req_ready_i, puf_req_o, puf_rsp_valid_i, puf_rsp_i
+  otp_req_valid_o, otp_req_ready_i, otp_req_o, otp_rsp_valid_i, otp_rsp_i
+  keystore_done_i                    // key store load ended, seals valid
+  sealed_i[2]                        // seal word of each slot had 24 bits
+  lifecycle_i                        // effective lifecycle
+  decode_valid_o, decode_byte_o      // PUF record bytes into the decoder
+  fix_valid_i, fix_group_i, fix_i[8] // corrections of data bytes 8g to 8g+7
+  verdict_valid_i, verdict_failed_i, verdict_corrected_i
+  encode_start_o, encode_valid_o, encode_byte_o, encode_clear_o
+  encode_done_i, encode_parity_i
+  entropy_valid_i, entropy_ready_o, entropy_data_i
+  cmac_req_valid_o, cmac_req_ready_i, cmac_req_o
+  cmac_rsp_valid_i, cmac_rsp_i
+  secret_o[256]                      // s for the conditioning CMAC
+  aes_key_o[128]                     // key of the AES key select KEY_PUF
+  scan_ctrl_i                        // mode, run and stop are read
+  done_o                             // one cycle, the enrollment ended
+  key_allowed_i                      // mission or locked, no transition,
+                                     // quiesce_req low
+  device_key_o, device_key_valid_o
+  boot_done_o                        // PUF decision and reconstruction ended
+  status_o (puf_status_t), fault_o, key_loaded_o, enrolling_o
+  entropy_alarm_o
+
+The key store takes the bytes of a PUF record from ``decode_valid_o`` and
+``decode_byte_o`` only after its load has ended. A record is exactly
+``32 + 2 x RS_T`` bytes at most one per cycle, and the next record starts
+only after the verdict of the last. It returns the corrections of the data
+bytes on ``fix_`` as for a key record, then a one-cycle verdict with the
+number of corrected bytes. ``bfs_keystore`` adds ``puf_sealed_o[2]``.
+``bfs_otp_ctrl`` adds ``client4_`` and ``puf_program_enable_i``, high while
+an enrollment session runs. ``bfs_cmac`` adds a second request port
+(``puf_req_valid_i``, ``puf_req_ready_o``, ``puf_req_i``,
+``puf_rsp_valid_o``, ``puf_rsp_o``) served after the authenticator's, and
+``secret_i[256]``. Message ``CMAC_MSG_DEVICE_KEY`` is the conditioning CMAC
+under the key select ``KEY_PUF``, and ``CMAC_MSG_KEY_CHECK`` is one AES
+block of zero under ``KEY_PUF``, whose output is returned as the tag.
+``bfs_aes_arbiter`` adds ``puf_key_i`` for ``KEY_PUF``, which the PUF
+controller holds at zero for the conditioning and at K' for the check.
+``bfs_rs_encoder`` adds ``clear_i``, which zeroes its parity register.
+``bfs_top`` ORs the encoder inputs of the repair controller and the PUF
+controller, whichever is idle driving zero.
 
 Concurrent requests
 -------------------
