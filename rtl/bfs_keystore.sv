@@ -3,32 +3,45 @@ module bfs_keystore #(
     parameter type           req_t = bfs_pkg::otp_req_t,
     parameter type           rsp_t = bfs_pkg::otp_rsp_t
 ) (
-    input  logic                                                          clk,
-    input  logic                                                          rst_n,
-    output logic                                                          otp_req_valid_o,
-    input  logic                                                          otp_req_ready_i,
-    output req_t                                                          otp_req_o,
-    input  logic                                                          otp_rsp_valid_i,
-    input  rsp_t                                                          otp_rsp_i,
+    input logic clk,
+    input logic rst_n,
+    output logic otp_req_valid_o,
+    input logic otp_req_ready_i,
+    output req_t otp_req_o,
+    input logic otp_rsp_valid_i,
+    input rsp_t otp_rsp_i,
     // programs seen on the otp pins, keep the live copy current
-    input  logic                                                          program_valid_i,
-    input  logic                                                          program_error_i,
-    input  logic                      [      bfs_pkg::OTP_ADDR_WIDTH-1:0] program_addr_i,
-    input  logic                      [      bfs_pkg::OTP_DATA_WIDTH-1:0] program_wdata_i,
-    output bfs_pkg::keystore_status_t                                     status_o,
-    output logic                      [           bfs_pkg::KEY_WIDTH-1:0] test_key_o,
-    output logic                      [           bfs_pkg::KEY_WIDTH-1:0] scan_key_o,
-    output logic                      [  $clog2(CFG.ATTEMPT_SLOTS+1)-1:0] log_next_slot_o,
-    output logic                      [bfs_pkg::LIFETIME_FAILS_WIDTH-1:0] log_lifetime_fails_o,
-    output logic                                                          log_full_o,
-    output logic                                                          lock_permanent_o,
+    input logic program_valid_i,
+    input logic program_error_i,
+    input logic [bfs_pkg::OTP_ADDR_WIDTH-1:0] program_addr_i,
+    input logic [bfs_pkg::OTP_DATA_WIDTH-1:0] program_wdata_i,
+    output bfs_pkg::keystore_status_t status_o,
+    output logic [bfs_pkg::KEY_WIDTH-1:0] test_key_o,
+    output logic [bfs_pkg::KEY_WIDTH-1:0] scan_key_o,
+    output logic [$clog2(CFG.ATTEMPT_SLOTS+1)-1:0] log_next_slot_o,
+    output logic [bfs_pkg::LIFETIME_FAILS_WIDTH-1:0] log_lifetime_fails_o,
+    output logic log_full_o,
+    output logic lock_permanent_o,
     // repair slots, current from the boot read on
-    output bfs_pkg::slot_state_e      [        bfs_pkg::REPAIR_SLOTS-1:0] slot_state_o,
-    output logic                                                          boot_valid_o,
-    output bfs_pkg::repair_entry_t    [ bfs_pkg::repair_entries(CFG)-1:0] boot_entries_o,
-    output logic                                                          boot_none_o,
-    output logic                                                          repair_fault_o,
-    output logic                      [$clog2(bfs_pkg::REPAIR_SLOTS)-1:0] boot_slot_o
+    output bfs_pkg::slot_state_e [bfs_pkg::REPAIR_SLOTS-1:0] slot_state_o,
+    output logic boot_valid_o,
+    output bfs_pkg::repair_entry_t [bfs_pkg::repair_entries(CFG)-1:0] boot_entries_o,
+    output logic boot_none_o,
+    output logic repair_fault_o,
+    output logic [$clog2(bfs_pkg::REPAIR_SLOTS)-1:0] boot_slot_o,
+    // seal states of the PUF slots, from the load's end on
+    output logic [bfs_pkg::PUF_SLOTS-1:0] puf_sealed_o,
+    // PUF records through the decoder, after the load
+    input logic puf_byte_valid_i,
+    input logic [bfs_pkg::GF_WIDTH-1:0] puf_byte_i,
+    output logic puf_fix_valid_o,
+    output logic [$clog2(
+bfs_pkg::record_bytes(CFG)/bfs_pkg::RS_CHIEN_POSITIONS+1
+)-1:0] puf_fix_group_o,
+    output logic [bfs_pkg::RS_CHIEN_POSITIONS-1:0][bfs_pkg::GF_WIDTH-1:0] puf_fix_o,
+    output logic puf_verdict_valid_o,
+    output logic puf_verdict_failed_o,
+    output logic [bfs_pkg::PUF_CORRECTED_WIDTH-1:0] puf_verdict_corrected_o
 );
 
   import bfs_pkg::*;
@@ -69,6 +82,9 @@ module bfs_keystore #(
   localparam int unsigned LIFECYCLE_LSB = OTP_DATA_WIDTH - GF_WIDTH * (LIFECYCLE_BYTE % WORD_BYTES + 1);
   // records sit at OTP_TEST_KEY_BASE, OTP_SCAN_KEY_BASE and OTP_DEVICE_BASE, 16 words apart
   localparam int unsigned RECORD_STRIDE_LOG2 = 4;
+  localparam int unsigned PUF_WORD_WIDTH = unsigned'($clog2(PUF_SLOT_WORDS));
+  localparam logic [PUF_WORD_WIDTH-1:0] PUF_SEAL_WORD = PUF_WORD_WIDTH'(PUF_SLOT_WORDS - 1);
+  localparam int unsigned POPCOUNT_WIDTH = unsigned'($clog2(OTP_DATA_WIDTH + 1));
 
   typedef enum logic [2:0] {
     LOAD_RECORDS,
@@ -76,6 +92,7 @@ module bfs_keystore #(
     LOAD_ADVANCE,
     LOAD_LOCK,
     LOAD_REPAIR,
+    LOAD_PUF,
     LOAD_DONE
   } load_e;
 
@@ -129,13 +146,30 @@ module bfs_keystore #(
           next.word = SEAL_WORD;
           next.slot = cursor.slot + 1'b1;
           if (cursor.slot == REPAIR_SLOT_WIDTH'(REPAIR_SLOTS - 1)) begin
-            next.phase = LOAD_DONE;
+            next.phase = LOAD_PUF;
+            next.slot  = '0;
           end
+        end
+      end
+      // seal words of the PUF slots only
+      LOAD_PUF: begin
+        next.slot = cursor.slot + 1'b1;
+        if (cursor.slot == REPAIR_SLOT_WIDTH'(PUF_SLOTS - 1)) begin
+          next.phase = LOAD_DONE;
         end
       end
       default: next.phase = LOAD_DONE;
     endcase
     return next;
+  endfunction
+
+  function automatic logic [POPCOUNT_WIDTH-1:0] popcount(logic [OTP_DATA_WIDTH-1:0] word);
+    logic [POPCOUNT_WIDTH-1:0] count;
+    count = '0;
+    for (int unsigned b = 0; b < OTP_DATA_WIDTH; b++) begin
+      count = count + POPCOUNT_WIDTH'(word[b]);
+    end
+    return count;
   endfunction
 
   function automatic logic record_word(load_e phase, logic [WORD_INDEX_WIDTH-1:0] word);
@@ -150,54 +184,63 @@ module bfs_keystore #(
       LOAD_ADVANCE: return OTP_LC_ADVANCE;
       LOAD_LOCK: return OTP_PERMANENT_LOCK;
       LOAD_REPAIR: return OTP_REPAIR_BASE | OTP_ADDR_WIDTH'({cursor.slot, cursor.word});
+      LOAD_PUF:
+      return OTP_PUF_BASE | OTP_ADDR_WIDTH'({cursor.slot[PUF_SLOT_INDEX_WIDTH-1:0], PUF_SEAL_WORD});
       default: return OTP_PERMANENT_LOCK;
     endcase
   endfunction
 
-  cursor_t                                         issue_q;
-  cursor_t                                         pop_q;
-  logic       [     COUNT_WIDTH-1:0]               in_flight_q;
-  rsp_t                                            buffer_q          [BUFFER_DEPTH];
-  logic       [   POINTER_WIDTH-1:0]               buffer_write_q;
-  logic       [   POINTER_WIDTH-1:0]               buffer_read_q;
-  logic       [     COUNT_WIDTH-1:0]               buffer_count_q;
-  logic                                            issue;
-  logic                                            pop;
-  rsp_t                                            head;
-  logic                                            serial_valid_q;
-  logic       [  OTP_DATA_WIDTH-1:0]               serial_word_q;
-  logic       [ WORD_BYTE_WIDTH-1:0]               serial_byte_q;
-  logic       [BYTE_INDEX_WIDTH-1:0]               record_byte_q;
-  logic                                            byte_last;
-  logic                                            serial_free;
-  logic       [        GF_WIDTH-1:0]               serial_data;
-  logic       [   NUM_SYNDROMES-1:0][GF_WIDTH-1:0] syndromes;
-  logic                                            syndromes_done;
-  logic       [    RECORD_WIDTH-1:0]               syndrome_record_q;
-  logic                                            verdict_valid_q;
-  logic       [    RECORD_WIDTH-1:0]               verdict_record_q;
-  logic                                            verdict_failed_q;
-  logic       [    RECORD_WIDTH-1:0]               verdicts_q;
-  logic                                            record_error_q;
-  logic                                            otp_error_q;
-  logic       [       KEY_WIDTH-1:0]               key_q             [           2];
-  logic       [ DEVICE_ID_WIDTH-1:0]               device_id_q;
-  lifecycle_e                                      base_lifecycle_q;
-  logic       [  OTP_DATA_WIDTH-1:0]               log_q             [   LOG_WORDS];
-  logic       [    ADVANCE_BITS-1:0]               advance_q;
-  logic                                            lock_q;
-  logic       [ WORD_FAIL_WIDTH-1:0]               word_fails_q      [   LOG_WORDS];
-  logic       [       LOG_WORDS-1:0]               word_open_q;
-  logic       [SLOT_INDEX_WIDTH-1:0]               word_first_q      [   LOG_WORDS];
-  logic       [      SLOT_WIDTH-1:0]               next_slot_q;
-  logic       [      FAIL_WIDTH-1:0]               lifetime_fails_q;
-  logic                                            full_q;
-  lifecycle_e                                      lifecycle_q;
-  logic       [   SETTLE_CYCLES-1:0]               settle_q;
-  logic                                            done_q;
-  logic       [                 1:0]               repair_busy;
-  logic                                            repair_wait;
-  logic                                            pop_record;
+  cursor_t                                            issue_q;
+  cursor_t                                            pop_q;
+  logic       [        COUNT_WIDTH-1:0]               in_flight_q;
+  rsp_t                                               buffer_q            [BUFFER_DEPTH];
+  logic       [      POINTER_WIDTH-1:0]               buffer_write_q;
+  logic       [      POINTER_WIDTH-1:0]               buffer_read_q;
+  logic       [        COUNT_WIDTH-1:0]               buffer_count_q;
+  logic                                               issue;
+  logic                                               pop;
+  rsp_t                                               head;
+  logic                                               serial_valid_q;
+  logic       [     OTP_DATA_WIDTH-1:0]               serial_word_q;
+  logic       [    WORD_BYTE_WIDTH-1:0]               serial_byte_q;
+  logic       [   BYTE_INDEX_WIDTH-1:0]               record_byte_q;
+  logic                                               byte_last;
+  logic                                               serial_free;
+  logic       [           GF_WIDTH-1:0]               serial_data;
+  logic                                               record_byte_valid;
+  logic       [           GF_WIDTH-1:0]               record_byte;
+  logic       [      NUM_SYNDROMES-1:0][GF_WIDTH-1:0] syndromes;
+  logic                                               syndromes_done;
+  logic       [       RECORD_WIDTH-1:0]               syndrome_record_q;
+  logic                                               syndrome_puf_q;
+  logic                                               verdict_valid_q;
+  logic       [       RECORD_WIDTH-1:0]               verdict_record_q;
+  logic                                               verdict_failed_q;
+  logic                                               verdict_puf_q;
+  logic       [PUF_CORRECTED_WIDTH-1:0]               verdict_corrected_q;
+  logic                                               boot_verdict_valid;
+  logic       [       RECORD_WIDTH-1:0]               verdicts_q;
+  logic                                               record_error_q;
+  logic                                               otp_error_q;
+  logic       [          KEY_WIDTH-1:0]               key_q               [           2];
+  logic       [    DEVICE_ID_WIDTH-1:0]               device_id_q;
+  lifecycle_e                                         base_lifecycle_q;
+  logic       [     OTP_DATA_WIDTH-1:0]               log_q               [   LOG_WORDS];
+  logic       [       ADVANCE_BITS-1:0]               advance_q;
+  logic                                               lock_q;
+  logic       [    WORD_FAIL_WIDTH-1:0]               word_fails_q        [   LOG_WORDS];
+  logic       [          LOG_WORDS-1:0]               word_open_q;
+  logic       [   SLOT_INDEX_WIDTH-1:0]               word_first_q        [   LOG_WORDS];
+  logic       [         SLOT_WIDTH-1:0]               next_slot_q;
+  logic       [         FAIL_WIDTH-1:0]               lifetime_fails_q;
+  logic                                               full_q;
+  lifecycle_e                                         lifecycle_q;
+  logic       [      SETTLE_CYCLES-1:0]               settle_q;
+  logic                                               done_q;
+  logic       [                    1:0]               repair_busy;
+  logic                                               repair_wait;
+  logic                                               pop_record;
+  logic       [          PUF_SLOTS-1:0]               puf_sealed_q;
 
   // read issue, one buffer credit per read
   assign otp_req_valid_o = (issue_q.phase != LOAD_DONE)
@@ -293,10 +336,15 @@ module bfs_keystore #(
     end
   end
 
+  // A PUF byte goes straight into the accumulators and is never registered here, so no key
+  // store flop keeps a byte of the PUF secret once its record has ended.
+  assign record_byte_valid = serial_valid_q || puf_byte_valid_i;
+  assign record_byte = serial_valid_q ? serial_data : puf_byte_i;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       record_byte_q <= '0;
-    end else if (serial_valid_q) begin
+    end else if (record_byte_valid) begin
       record_byte_q <= byte_last ? '0 : record_byte_q + 1'b1;
     end
   end
@@ -307,8 +355,8 @@ module bfs_keystore #(
       .clk         (clk),
       .rst_n       (rst_n),
       .start_i     (record_byte_q == '0),
-      .byte_valid_i(serial_valid_q),
-      .byte_i      (serial_data),
+      .byte_valid_i(record_byte_valid),
+      .byte_i      (record_byte),
       .last_i      (byte_last),
       .syndromes_o (syndromes),
       .done_o      (syndromes_done)
@@ -322,6 +370,10 @@ module bfs_keystore #(
 
   logic [RECORD_WIDTH-1:0] solver_record_q;
   logic [RECORD_WIDTH-1:0] search_record_q;
+  logic solver_puf_q;
+  logic search_puf_q;
+  logic [DEGREE_WIDTH-1:0] search_degree_q;
+  logic boot_error_valid;
   logic solver_done;
   logic [CFG.RS_T:0][GF_WIDTH-1:0] lambda;
   logic [CFG.RS_T-1:0][GF_WIDTH-1:0] omega;
@@ -391,43 +443,68 @@ module bfs_keystore #(
       .correctable_o   (correctable)
   );
 
-  // record index through the decoder
+  // Record index and kind through the decoder. A PUF record keeps the index past the last boot
+  // record, and its kind bit keeps it away from the key and slot buffers.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      syndrome_record_q <= '0;
-      solver_record_q   <= '0;
-      search_record_q   <= '0;
-    end else begin
-      if (syndromes_done) begin
-        syndrome_record_q <= syndrome_record_q + 1'b1;
-        solver_record_q   <= syndrome_record_q;
-      end
-      if (solver_done) begin
-        search_record_q <= solver_record_q;
-      end
+      syndrome_puf_q <= 1'b0;
+    end else if (record_byte_valid) begin
+      syndrome_puf_q <= !serial_valid_q;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      verdict_valid_q  <= 1'b0;
-      verdict_record_q <= '0;
-      verdict_failed_q <= 1'b0;
+      syndrome_record_q <= '0;
+      solver_record_q   <= '0;
+      search_record_q   <= '0;
+      solver_puf_q      <= 1'b0;
+      search_puf_q      <= 1'b0;
+      search_degree_q   <= '0;
     end else begin
-      verdict_valid_q <= decision_valid;
-      if (decision_valid) begin
-        verdict_record_q <= search_record_q;
-        verdict_failed_q <= !correctable;
+      if (syndromes_done) begin
+        if (!syndrome_puf_q) begin
+          syndrome_record_q <= syndrome_record_q + 1'b1;
+        end
+        solver_record_q <= syndrome_record_q;
+        solver_puf_q    <= syndrome_puf_q;
+      end
+      if (solver_done) begin
+        search_record_q <= solver_record_q;
+        search_puf_q    <= solver_puf_q;
+        search_degree_q <= lambda_degree;
       end
     end
   end
+
+  assign boot_error_valid = error_valid && !search_puf_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verdict_valid_q     <= 1'b0;
+      verdict_record_q    <= '0;
+      verdict_failed_q    <= 1'b0;
+      verdict_puf_q       <= 1'b0;
+      verdict_corrected_q <= '0;
+    end else begin
+      verdict_valid_q <= decision_valid;
+      if (decision_valid) begin
+        verdict_record_q    <= search_record_q;
+        verdict_failed_q    <= !correctable;
+        verdict_puf_q       <= search_puf_q;
+        verdict_corrected_q <= correctable ? PUF_CORRECTED_WIDTH'(search_degree_q) : '0;
+      end
+    end
+  end
+
+  assign boot_verdict_valid = verdict_valid_q && !verdict_puf_q;
 
   // a repair record that fails is the repair slots' own fault, never a key store error
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       verdicts_q     <= '0;
       record_error_q <= 1'b0;
-    end else if (verdict_valid_q) begin
+    end else if (boot_verdict_valid) begin
       verdicts_q <= verdicts_q + 1'b1;
       if (verdict_failed_q && verdict_record_q < RECORD_WIDTH'(NUM_RECORDS)) begin
         record_error_q <= 1'b1;
@@ -464,7 +541,7 @@ module bfs_keystore #(
         end
       end
       // corrections, applied before the verdict and undone by the clear if it fails
-      if (error_valid) begin
+      if (boot_error_valid) begin
         for (int unsigned b = 0; b < KEY_BYTES; b++) begin
           if (error_group == GROUP_WIDTH'(b / RS_CHIEN_POSITIONS)) begin
             if (search_record_q == RECORD_TEST_KEY) begin
@@ -490,7 +567,7 @@ module bfs_keystore #(
               base_lifecycle_q ^ errors[LIFECYCLE_BYTE%RS_CHIEN_POSITIONS][LIFECYCLE_WIDTH-1:0]);
         end
       end
-      if (verdict_valid_q && verdict_failed_q) begin
+      if (boot_verdict_valid && verdict_failed_q) begin
         case (verdict_record_q)
           RECORD_TEST_KEY: key_q[0] <= '0;
           RECORD_SCAN_KEY: key_q[1] <= '0;
@@ -532,6 +609,19 @@ module bfs_keystore #(
       end
       if (program_valid_i && program_addr_i == OTP_PERMANENT_LOCK && |program_wdata_i) begin
         lock_q <= 1'b1;
+      end
+    end
+  end
+
+  // PUF seal words, set once by the load
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      puf_sealed_q <= '0;
+    end else if (pop && pop_q.phase == LOAD_PUF) begin
+      for (int unsigned slot = 0; slot < PUF_SLOTS; slot++) begin
+        if (pop_q.slot == REPAIR_SLOT_WIDTH'(slot)) begin
+          puf_sealed_q[slot] <= popcount(head.rdata) >= POPCOUNT_WIDTH'(PUF_SEAL_THRESHOLD);
+        end
       end
     end
   end
@@ -628,11 +718,11 @@ module bfs_keystore #(
       .word_slot_i     (pop_q.slot),
       .word_index_i    (pop_q.word),
       .word_i          (head.rdata),
-      .error_valid_i   (error_valid && search_record_q >= RECORD_WIDTH'(NUM_RECORDS)),
+      .error_valid_i   (boot_error_valid && search_record_q >= RECORD_WIDTH'(NUM_RECORDS)),
       .error_slot_i    (REPAIR_SLOT_WIDTH'(search_record_q - RECORD_WIDTH'(NUM_RECORDS))),
       .error_group_i   (error_group),
       .error_i         (errors),
-      .verdict_valid_i (verdict_valid_q && verdict_record_q >= RECORD_WIDTH'(NUM_RECORDS)),
+      .verdict_valid_i (boot_verdict_valid && verdict_record_q >= RECORD_WIDTH'(NUM_RECORDS)),
       .verdict_slot_i  (REPAIR_SLOT_WIDTH'(verdict_record_q - RECORD_WIDTH'(NUM_RECORDS))),
       .verdict_failed_i(verdict_failed_q),
       .busy_o          (repair_busy),
@@ -659,6 +749,15 @@ module bfs_keystore #(
   assign log_lifetime_fails_o = lifetime_fails_q;
   assign log_full_o = full_q;
   assign lock_permanent_o = lock_q;
+  assign puf_sealed_o = puf_sealed_q;
+
+  // PUF record results, zero outside their own cycles
+  assign puf_fix_valid_o = error_valid && search_puf_q;
+  assign puf_fix_group_o = puf_fix_valid_o ? error_group : '0;
+  assign puf_fix_o = puf_fix_valid_o ? errors : '0;
+  assign puf_verdict_valid_o = verdict_valid_q && verdict_puf_q;
+  assign puf_verdict_failed_o = puf_verdict_valid_o && verdict_failed_q;
+  assign puf_verdict_corrected_o = puf_verdict_valid_o ? verdict_corrected_q : '0;
 
 `ifndef SYNTHESIS
   // disable iff is not a synchronous use of the reset
@@ -668,6 +767,10 @@ module bfs_keystore #(
     else $fatal(1, "the attempt log must fill at most four otp words");
     assert (CFG.LIFETIME_FAIL_LIMIT < 32)
     else $fatal(1, "lifetime failures must fit five bits");
+    assert (PUF_SLOTS <= REPAIR_SLOTS && PUF_SLOT_INDEX_WIDTH <= REPAIR_SLOT_WIDTH)
+    else $fatal(1, "the load cursor counts the PUF slots in its slot field");
+    assert (DEGREE_WIDTH <= PUF_CORRECTED_WIDTH)
+    else $fatal(1, "the corrected byte count must hold RS_T");
   end
 
   buffer_limit_a :
@@ -688,11 +791,71 @@ module bfs_keystore #(
 
   verdict_count_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   verdict_valid_q |-> verdicts_q < RECORD_WIDTH'(NUM_DECODES))
+                   boot_verdict_valid |-> verdicts_q < RECORD_WIDTH'(NUM_DECODES))
   else $error("more record verdicts than records");
 
   done_sticky_a :
   assert property (@(posedge clk) disable iff (!rst_n) done_q |=> done_q);
+
+  // PUF record from its last byte to its verdict
+  logic puf_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      puf_open_q <= 1'b0;
+    end else if (puf_byte_valid_i && byte_last) begin
+      puf_open_q <= 1'b1;
+    end else if (puf_verdict_valid_o) begin
+      puf_open_q <= 1'b0;
+    end
+  end
+
+  puf_byte_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(puf_byte_valid_i));
+
+  puf_byte_value_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) puf_byte_valid_i |-> !$isunknown(
+      puf_byte_i
+  ));
+
+  puf_byte_after_load_a :
+  assert property (@(posedge clk) disable iff (!rst_n) puf_byte_valid_i |-> done_q && !serial_valid_q)
+  else $error("PUF byte before the load ended");
+
+  puf_record_after_verdict_a :
+  assert property (@(posedge clk) disable iff (!rst_n) puf_byte_valid_i |-> !puf_open_q)
+  else $error("PUF byte before the verdict of the last record");
+
+  puf_fix_in_record_a :
+  assert property (@(posedge clk) disable iff (!rst_n) puf_fix_valid_o |-> puf_open_q);
+
+  puf_verdict_in_record_a :
+  assert property (@(posedge clk) disable iff (!rst_n) puf_verdict_valid_o |-> puf_open_q);
+
+  puf_sealed_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n) done_q |=> $stable(puf_sealed_q));
+
+  // no PUF record reaches the key records or the repair slots
+  logic [2*KEY_WIDTH+DEVICE_ID_WIDTH+LIFECYCLE_WIDTH+RECORD_WIDTH:0] boot_state;
+  assign boot_state = {
+    test_key_o, scan_key_o, device_id_q, base_lifecycle_q, verdicts_q, record_error_q
+  };
+
+  boot_state_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n) done_q |=> $stable(boot_state));
+
+  for (genvar count = 0; count <= CFG.RS_T; count++) begin : g_puf_corrected
+    cp_puf_corrected :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        puf_verdict_valid_o && !puf_verdict_failed_o
+        && puf_verdict_corrected_o == PUF_CORRECTED_WIDTH'(count));
+  end
+
+  cp_puf_uncorrectable :
+  cover property (@(posedge clk) disable iff (!rst_n) puf_verdict_valid_o && puf_verdict_failed_o);
+
+  cp_puf_sealed_both :
+  cover property (@(posedge clk) disable iff (!rst_n) done_q && &puf_sealed_q);
 
   // effective lifecycle when the load completes
   logic boot_done;
