@@ -7,7 +7,7 @@
 // a program sets its bits only when it completes, so a cut before then loses it
 class OtpModel {
  public:
-  static constexpr int kWords = 256;
+  static constexpr int kWords = 512;
   static constexpr int kProgramLatency = 32;
   static constexpr int kMaxOutstanding = 4;
 
@@ -32,7 +32,7 @@ class OtpModel {
     return static_cast<int>(rng_() % 100) >= stall_percent;
   }
 
-  void accept(uint64_t cycle, bool write, uint8_t addr, uint32_t wdata) {
+  void accept(uint64_t cycle, bool write, uint16_t addr, uint32_t wdata) {
     Pending entry;
     uint64_t due = cycle + (write ? kProgramLatency : read_latency);
     if (due <= last_due_) due = last_due_ + 1;
@@ -68,7 +68,7 @@ class OtpModel {
   struct Pending {
     uint64_t due;
     bool write;
-    uint8_t addr;
+    uint16_t addr;
     uint32_t wdata;
   };
   std::deque<Pending> pending_;

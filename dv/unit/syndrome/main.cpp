@@ -121,6 +121,13 @@ class Bench {
     dut_->repair_req_write_i = 0;
     dut_->repair_req_addr_i = 0;
     dut_->repair_req_wdata_i = 0;
+    dut_->puf_req_valid_i = 0;
+    dut_->puf_req_write_i = 0;
+    dut_->puf_req_addr_i = 0;
+    dut_->puf_req_wdata_i = 0;
+    dut_->puf_program_enable_i = 0;
+    dut_->puf_byte_valid_i = 0;
+    dut_->puf_byte_i = 0;
   }
 
   void reset() {
@@ -208,7 +215,7 @@ class Bench {
 };
 
 // one program of the otp port, held until taken; false when it is not answered
-bool program_word(Bench &bench, uint8_t addr, uint32_t wdata) {
+bool program_word(Bench &bench, int addr, uint32_t wdata) {
   Vbfs_syndrome_tb &dut = bench.dut();
   dut.program_valid_i = 1;
   dut.program_addr_i = addr;
@@ -402,15 +409,15 @@ void run_keystore(Bench &bench, const std::vector<Image> &images, int read_laten
     // later programs through another client keep the live copy current
     if (index % 4 == 1) {
       struct Program {
-        uint8_t addr;
+        int addr;
         uint32_t wdata;
       };
       std::vector<Program> programs;
       if (log.next_slot < kSlots) {
-        programs.push_back({static_cast<uint8_t>(kLogBase + log.next_slot / 16), 1u << (2 * (log.next_slot % 16))});
+        programs.push_back({kLogBase + log.next_slot / 16, 1u << (2 * (log.next_slot % 16))});
       }
-      programs.push_back({static_cast<uint8_t>(kAdvanceWord), 1u << (rng() % 3)});
-      if (rng() % 2) programs.push_back({static_cast<uint8_t>(kLockWord), 0xFFFFFFFFu});
+      programs.push_back({kAdvanceWord, 1u << (rng() % 3)});
+      if (rng() % 2) programs.push_back({kLockWord, 0xFFFFFFFFu});
       for (const Program &program : programs) {
         check(program_word(bench, program.addr, program.wdata), tag + " program answered");
       }
