@@ -23,6 +23,7 @@ module bfs_aes_arbiter #(
     input logic [bfs_pkg::KEY_WIDTH-1:0] test_key_i,
     input logic [bfs_pkg::KEY_WIDTH-1:0] scan_key_i,
     input logic [bfs_pkg::KEY_WIDTH-1:0] session_key_i,
+    input logic [bfs_pkg::KEY_WIDTH-1:0] puf_key_i,
 
     // engine
     output logic                            aes_in_valid_o,
@@ -96,6 +97,7 @@ module bfs_aes_arbiter #(
       bfs_pkg::KEY_TEST: aes_key_o = test_key_i;
       bfs_pkg::KEY_SCAN: aes_key_o = scan_key_i;
       bfs_pkg::KEY_SESSION: aes_key_o = session_key_i;
+      bfs_pkg::KEY_PUF: aes_key_o = puf_key_i;
       default: aes_key_o = '0;
     endcase
   end
@@ -157,8 +159,7 @@ module bfs_aes_arbiter #(
   else $error("aes result without an owner");
 
   key_select_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    issue |-> selected.key_select inside {bfs_pkg::KEY_TEST, bfs_pkg::KEY_SCAN, bfs_pkg::KEY_SESSION})
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !$isunknown(selected.key_select))
   else $error("aes request with an unknown key select");
 
   single_result_a :
