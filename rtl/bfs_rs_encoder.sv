@@ -4,6 +4,7 @@ module bfs_rs_encoder #(
     input  logic                                                clk,
     input  logic                                                rst_n,
     input  logic                                                start_i,
+    input  logic                                                clear_i,
     input  logic                                                valid_i,
     input  logic [bfs_pkg::GF_WIDTH-1:0]                        byte_i,
     output logic                                                done_o,
@@ -104,8 +105,11 @@ module bfs_rs_encoder #(
     end
   end
 
+  // a clear wins over a byte or a start in the same cycle and ends the record
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      remainder_q <= '0;
+    end else if (clear_i) begin
       remainder_q <= '0;
     end else if (valid_i) begin
       remainder_q <= remainder_next;
@@ -123,8 +127,11 @@ module bfs_rs_encoder #(
       active_q <= 1'b0;
       done_q   <= 1'b0;
     end else begin
-      done_q <= valid_i && (start_i ? 1'b0 : last);
-      if (start_i && valid_i) begin
+      done_q <= valid_i && (start_i ? 1'b0 : last) && !clear_i;
+      if (clear_i) begin
+        count_q  <= '0;
+        active_q <= 1'b0;
+      end else if (start_i && valid_i) begin
         count_q  <= COUNT_WIDTH'(1);
         active_q <= 1'b1;
       end else if (start_i) begin
@@ -149,12 +156,21 @@ module bfs_rs_encoder #(
   // disable iff is not a synchronous use of the reset
   /* verilator lint_off SYNCASYNCNET */
   inputs_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({start_i, valid_i}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({start_i, valid_i, clear_i}));
   byte_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) valid_i |-> !$isunknown(byte_i));
   byte_in_record_a :
   assert property (@(posedge clk) disable iff (!rst_n) valid_i && !start_i |-> active_q)
   else $error("data byte outside a record");
+
+  cleared_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    clear_i |=> remainder_q == '0 && !active_q && !done_o)
+  else $error("parity left after a clear");
+
+  cp_clear_in_record :
+  cover property (@(posedge clk) disable iff (!rst_n) clear_i && active_q);
+  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule
