@@ -10,5 +10,6 @@ lint_off -rule UNUSEDPARAM -file "*bfs_pkg.sv"
 // destination accepts every transfer, and the authenticator's session key
 // valid flag. The keystream takes the key only at the entry flush of a live
 // grant, and no grant is made from a verdict that a nonce kill or a cause of
-// expiry has overtaken, so the key is valid whenever it is taken
+// expiry has overtaken, so the key is valid whenever it is taken. The CMAC's
+// PUF port is idle, with its outputs open, until the PUF controller is placed
 lint_off -rule PINCONNECTEMPTY -file "*bfs_top.sv"
