@@ -133,6 +133,7 @@ module bfs_repair_tb #(
       .clk     (clk),
       .rst_n   (rst_n),
       .start_i (encode_start),
+      .clear_i (1'b0),
       .valid_i (encode_valid),
       .byte_i  (encode_byte),
       .done_o  (encode_done),
