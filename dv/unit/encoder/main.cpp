@@ -15,6 +15,7 @@ namespace {
 
 constexpr uint32_t seed_byte_gaps = 0x6A9E4C0Du;
 constexpr uint32_t seed_reset_cut = 0x2E5E7E4Cu;
+constexpr uint32_t seed_clear_cut = 0xC1EA4C07u;
 constexpr int kDataBytes = 32;
 
 struct Case {
@@ -39,6 +40,7 @@ class Bench {
 
   void idle() {
     dut_->start_i = 0;
+    dut_->clear_i = 0;
     dut_->valid_i = 0;
     dut_->byte_i = 0;
   }
@@ -160,6 +162,67 @@ void run_reset_cut(Bench &bench, const std::vector<Case> &cases) {
   }
 }
 
+bool parity_zero(const Bench &bench) {
+  std::vector<uint8_t> parity = bench.parity();
+  return parity == std::vector<uint8_t>(parity.size(), 0);
+}
+
+// a clear after the parity was taken, in mid-record, with the last byte and with a start;
+// each is followed by a whole record in the next cycle
+void run_clear(Bench &bench, const std::vector<Case> &cases) {
+  std::mt19937 rng(seed_clear_cut);
+  Vbfs_encoder_tb &dut = bench.dut();
+  bench.reset();
+  const char *kinds[] = {"after done", "mid-record", "with the last byte", "with the start"};
+  for (int round = 0; round < 16; round++) {
+    int kind = round % 4;
+    const Case &cleared = cases[rng() % cases.size()];
+    const Case &next = cases[rng() % cases.size()];
+    std::string tag = std::string("clear ") + kinds[kind] + " " + std::to_string(round);
+    int bytes = kind == 0 || kind == 2 ? kDataBytes : kind == 1 ? 1 + static_cast<int>(rng() % (kDataBytes - 1)) : 0;
+    bool done_seen = false;
+    for (int position = 0; position < bytes; position++) {
+      dut.start_i = position == 0;
+      dut.valid_i = 1;
+      dut.byte_i = cleared.data[position];
+      dut.clear_i = kind == 2 && position == kDataBytes - 1;
+      bench.step();
+      done_seen |= dut.done_o != 0;
+    }
+    bench.idle();
+    if (kind == 0) {
+      check(dut.done_o && bench.parity() == cleared.parity, tag + " parity before the clear");
+      for (int i = 0; i < static_cast<int>(rng() % 3); i++) bench.step();
+      dut.clear_i = 1;
+      bench.step();
+      dut.clear_i = 0;
+    } else if (kind == 1) {
+      dut.clear_i = 1;
+      bench.step();
+      dut.clear_i = 0;
+    } else if (kind == 3) {
+      dut.start_i = 1;
+      dut.clear_i = 1;
+      bench.step();
+      bench.idle();
+    }
+    check(!done_seen || kind == 0, tag + " no done from a cleared record");
+    check(!dut.done_o, tag + " no done after the clear");
+    check(parity_zero(bench), tag + " parity zero after the clear");
+    bench.step();
+    check(parity_zero(bench) && !dut.done_o, tag + " parity still zero a cycle later");
+    for (int position = 0; position < kDataBytes; position++) {
+      dut.start_i = position == 0;
+      dut.valid_i = 1;
+      dut.byte_i = next.data[position];
+      bench.step();
+    }
+    bench.idle();
+    check(dut.done_o && bench.parity() == next.parity, tag + " record after the clear");
+    bench.step();
+  }
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -199,6 +262,7 @@ int main(int argc, char **argv) {
   run_stream(bench, cases, 0, "back to back");
   run_stream(bench, cases, 25, "with gaps");
   run_reset_cut(bench, cases);
+  run_clear(bench, cases);
 
   check(context->errorCount() == 0, "no assertion failed (" + std::to_string(context->errorCount()) + " failures)");
   std::printf("%d passed, %d failed\n", passed, failed);
