@@ -6,6 +6,7 @@ module bfs_cmac_tb (
     input logic [bfs_pkg::KEY_WIDTH-1:0] test_key_i,
     input logic [bfs_pkg::KEY_WIDTH-1:0] scan_key_i,
     input logic [bfs_pkg::KEY_WIDTH-1:0] session_key_i,
+    input logic [bfs_pkg::KEY_WIDTH-1:0] puf_key_i,
 
     // message requests
     input  logic                                req_valid_i,
@@ -18,6 +19,15 @@ module bfs_cmac_tb (
     output logic [                         1:0] rsp_msg_o,
     output logic [      bfs_pkg::TAG_WIDTH-1:0] rsp_tag_o,
 
+    // puf controller requests
+    input  logic                                 puf_req_valid_i,
+    output logic                                 puf_req_ready_o,
+    input  logic [                          1:0] puf_req_msg_i,
+    input  logic [bfs_pkg::PUF_SECRET_WIDTH-1:0] secret_i,
+    output logic                                 puf_rsp_valid_o,
+    output logic [                          1:0] puf_rsp_msg_o,
+    output logic [       bfs_pkg::TAG_WIDTH-1:0] puf_rsp_tag_o,
+
     // second engine client
     input  logic                            stream_req_valid_i,
     output logic                            stream_req_ready_o,
@@ -29,11 +39,16 @@ module bfs_cmac_tb (
     // observation
     output logic                            cmac_result_valid_o,
     output logic [bfs_pkg::BLOCK_WIDTH-1:0] cmac_result_block_o,
-    output logic [bfs_pkg::BLOCK_WIDTH-1:0] chain_o
+    output logic [bfs_pkg::BLOCK_WIDTH-1:0] chain_o,
+    output logic [bfs_pkg::BLOCK_WIDTH-1:0] nonce_o,
+    output logic                            busy_o,
+    output logic                            tag_out_o
 );
 
   bfs_pkg::cmac_req_t cmac_req;
   bfs_pkg::cmac_rsp_t cmac_rsp;
+  bfs_pkg::cmac_req_t puf_req;
+  bfs_pkg::cmac_rsp_t puf_rsp;
 
   logic cmac_aes_req_valid;
   logic cmac_aes_req_ready;
@@ -55,6 +70,12 @@ module bfs_cmac_tb (
   assign cmac_req.device_id = req_device_id_i;
   assign cmac_req.level = bfs_pkg::level_e'(req_level_i);
 
+  // the puf controller's request carries only the message
+  assign puf_req.msg = bfs_pkg::cmac_msg_e'(puf_req_msg_i);
+  assign puf_req.nonce = '0;
+  assign puf_req.device_id = '0;
+  assign puf_req.level = bfs_pkg::level_e'(0);
+
   bfs_cmac u_cmac (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -63,6 +84,12 @@ module bfs_cmac_tb (
       .req_i          (cmac_req),
       .rsp_valid_o    (rsp_valid_o),
       .rsp_o          (cmac_rsp),
+      .puf_req_valid_i(puf_req_valid_i),
+      .puf_req_ready_o(puf_req_ready_o),
+      .puf_req_i      (puf_req),
+      .puf_rsp_valid_o(puf_rsp_valid_o),
+      .puf_rsp_o      (puf_rsp),
+      .secret_i       (secret_i),
       .aes_req_valid_o(cmac_aes_req_valid),
       .aes_req_ready_i(cmac_aes_req_ready),
       .aes_req_o      (cmac_aes_req),
@@ -72,6 +99,8 @@ module bfs_cmac_tb (
 
   assign rsp_msg_o = cmac_rsp.msg;
   assign rsp_tag_o = cmac_rsp.tag;
+  assign puf_rsp_msg_o = puf_rsp.msg;
+  assign puf_rsp_tag_o = puf_rsp.tag;
 
   assign stream_req.key_select = bfs_pkg::key_select_e'(stream_key_select_i);
   assign stream_req.block = stream_block_i;
@@ -93,6 +122,7 @@ module bfs_cmac_tb (
       .test_key_i         (test_key_i),
       .scan_key_i         (scan_key_i),
       .session_key_i      (session_key_i),
+      .puf_key_i          (puf_key_i),
       .aes_in_valid_o     (aes_in_valid),
       .aes_in_ready_i     (aes_in_ready),
       .aes_key_o          (aes_key),
@@ -112,9 +142,12 @@ module bfs_cmac_tb (
       .out_block_o(aes_out_block)
   );
 
-  // subkey check of RFC 4493 section 4 reads the chain directly
+  // subkey check of RFC 4493 section 4 and the clearing checks read the unit's flops
   assign cmac_result_valid_o = cmac_aes_rsp_valid;
   assign cmac_result_block_o = cmac_aes_rsp.block;
   assign chain_o = u_cmac.chain_q;
+  assign nonce_o = u_cmac.nonce_q;
+  assign busy_o = u_cmac.busy_q;
+  assign tag_out_o = u_cmac.rsp_valid_q;
 
 endmodule
