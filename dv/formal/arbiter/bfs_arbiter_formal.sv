@@ -38,10 +38,20 @@ module bfs_arbiter_formal
   logic                    engine_done;
   logic [BLOCK_WIDTH-1:0]  engine_result;
 
-  // three distinct keys, told apart by their low bits
+  // four distinct keys, told apart by their low bits
   localparam logic [KEY_WIDTH-1:0] TEST_KEY = KEY_WIDTH'(1);
   localparam logic [KEY_WIDTH-1:0] SCAN_KEY = KEY_WIDTH'(2);
   localparam logic [KEY_WIDTH-1:0] SESSION_KEY = KEY_WIDTH'(3);
+  localparam logic [KEY_WIDTH-1:0] PUF_KEY = KEY_WIDTH'(4);
+
+  function automatic logic [KEY_WIDTH-1:0] key_of(key_select_e key_select);
+    case (key_select)
+      KEY_TEST: return TEST_KEY;
+      KEY_SCAN: return SCAN_KEY;
+      KEY_SESSION: return SESSION_KEY;
+      default: return PUF_KEY;
+    endcase
+  endfunction
 
   bfs_aes_arbiter #(
       .req_t(request_t),
@@ -62,6 +72,7 @@ module bfs_arbiter_formal
       .test_key_i         (TEST_KEY),
       .scan_key_i         (SCAN_KEY),
       .session_key_i      (SESSION_KEY),
+      .puf_key_i          (PUF_KEY),
       .aes_in_valid_o     (engine_valid),
       .aes_in_ready_i     (engine_ready),
       .aes_key_o          (engine_key),
@@ -93,7 +104,6 @@ module bfs_arbiter_formal
     assign request[c].block.index = sent_q[c];
 
     always_comb begin
-      assume (key_select_i[c] inside {KEY_TEST, KEY_SCAN, KEY_SESSION});
       if (waiting_q[c]) assume (request_i[c] && key_select_i[c] == waiting_key_q[c]);
     end
 
@@ -148,14 +158,8 @@ module bfs_arbiter_formal
   // the block goes out with the key its client chose, client 0 first
   always_ff @(posedge clk) begin
     if (rst_n && engine_valid && engine_ready) begin
-      if (ready[0] && request_i[0]) begin
-        assert (engine_key == (key_select_i[0] == KEY_TEST ? TEST_KEY :
-                               key_select_i[0] == KEY_SCAN ? SCAN_KEY : SESSION_KEY));
-      end
-      if (ready[1] && request_i[1]) begin
-        assert (engine_key == (key_select_i[1] == KEY_TEST ? TEST_KEY :
-                               key_select_i[1] == KEY_SCAN ? SCAN_KEY : SESSION_KEY));
-      end
+      if (ready[0] && request_i[0]) assert (engine_key == key_of(key_select_i[0]));
+      if (ready[1] && request_i[1]) assert (engine_key == key_of(key_select_i[1]));
       assert ((ready[1] && request_i[1]) != (ready[0] && request_i[0]));
       if (request_i[0]) assert (ready[0]);
     end
@@ -171,6 +175,8 @@ module bfs_arbiter_formal
   always_ff @(posedge clk) begin
     if (rst_n) begin
       cover (request_i == 2'b11 && engine_ready);
+      cover (engine_valid && engine_ready && key_select_i[0] == KEY_PUF && request_i[0]);
+      cover (engine_valid && engine_ready && key_select_i[1] == KEY_PUF && request_i[1]);
       cover (flight_count_q == 2'(ENGINE_DEPTH) && response_valid[1] && received_q[1] == 3'd2);
       cover (response_valid[0] && received_q[0] == 3'd2 && received_q[1] == 3'd2);
     end
