@@ -46,6 +46,9 @@ module bfs_transition_seq
     input  logic                            mbist_done_i,
     input  logic                            mbist_boundary_i,
     input  logic                            repair_loaded_i,
+    // PUF enrollment run and the boot reconstruction
+    input  logic                            enroll_done_i,
+    input  logic                            puf_boot_done_i,
     // keystream staging
     output logic                            key_stage_o,
     output logic                            key_commit_o,
@@ -100,6 +103,7 @@ module bfs_transition_seq
   mode_e mode_q, mode_d;
   logic any_check_q;
   logic mbist_stopped;
+  logic enroll_ended;
 
   logic accept;
   logic abort;
@@ -222,17 +226,22 @@ module bfs_transition_seq
         end
       end
 
+      // the end of an enrollment is a pulse, so a request taken with it skips the boundary wait
       ST_SESSION: begin
         if (abort) begin
           state_d = ST_STOP;
         end else if (accept) begin
-          state_d = ST_BOUNDARY;
+          state_d = enroll_ended ? ST_DEAD : ST_BOUNDARY;
           count_d = '0;
           if (!enter) target_open_d = 1'b0;
         end else if ((lbist_done_i && mode_q == MODE_LBIST) ||
                      (mbist_done_i && mode_q == MODE_MBIST)) begin
           // a finished run leaves through the exit flush of its own
           state_d = ST_BOUNDARY;
+          count_d = '0;
+          target_open_d = 1'b0;
+        end else if (enroll_ended) begin
+          state_d = ST_DEAD;
           count_d = '0;
           target_open_d = 1'b0;
         end
@@ -243,6 +252,7 @@ module bfs_transition_seq
         if (abort) begin
           state_d = ST_STOP;
         end else if (mode_q == MODE_MBIST ? mbist_stopped :
+                     mode_q == MODE_ENROLL ? enroll_ended :
                      (count_q >= BOUNDARY_SETTLE && scan_stat_i.idle)) begin
           state_d = ST_DEAD;
           count_d = '0;
@@ -282,11 +292,11 @@ module bfs_transition_seq
         end
       end
 
-      // the boot check waits at its last step for the boot load of the repair chain, so that
-      // quiesce_req falls only once the memories hold their repair
+      // the boot check waits at its last step for the boot load of the repair chain and the PUF
+      // reconstruction, so that quiesce_req falls only once the memories hold their repair
       ST_CHECK: begin
         if (count_q != CHECK_WAIT) count_d = count_q + 1'b1;
-        if (count_q == CHECK_WAIT && (!booting_q || repair_loaded_i)) begin
+        if (count_q == CHECK_WAIT && (!booting_q || (repair_loaded_i && puf_boot_done_i))) begin
           booting_d = 1'b0;
           if (booting_q) boot_done_d = 1'b1;
           check_failed_d = any_check_q;
@@ -374,6 +384,9 @@ module bfs_transition_seq
   // the boundary wait and falls after the engine's element or record boundary, or its done.
   assign mbist_stopped = mbist_boundary_i || mbist_done_i;
 
+  // an enrollment has no boundary before its end
+  assign enroll_ended  = enroll_done_i && mode_q == MODE_ENROLL;
+
   // the sequencer sees the grant level already capped by the lifecycle
   function automatic logic mode_allowed(mode_e mode, owner_e owner, level_e level);
     logic tap_level_1;
@@ -383,7 +396,8 @@ module bfs_transition_seq
         (level == LEVEL_LBIST || level == LEVEL_COMPRESSED || level == LEVEL_FULL);
     tap_level_2 = (owner == OWNER_TAP) && (level == LEVEL_COMPRESSED || level == LEVEL_FULL);
     tap_level_3 = (owner == OWNER_TAP) && (level == LEVEL_FULL);
-    if (mode == MODE_LBIST || mode == MODE_MBIST) return tap_level_1 || (owner == OWNER_CPU);
+    if (mode == MODE_LBIST || mode == MODE_MBIST || mode == MODE_ENROLL)
+      return tap_level_1 || (owner == OWNER_CPU);
     if (mode == MODE_COMPRESSED) return tap_level_2;
     if (mode == MODE_FULL) return tap_level_3;
     return 1'b0;
@@ -403,8 +417,8 @@ module bfs_transition_seq
       ST_BOUNDARY: begin
         ctrl_d.scan_enable = 1'b1;
         ctrl_d.open = scan_ctrl_o.open;
-        ctrl_d.run = (mode_d == MODE_MBIST);
-        ctrl_d.hold = (mode_d == MODE_MBIST);
+        ctrl_d.run = (mode_d inside {MODE_MBIST, MODE_ENROLL});
+        ctrl_d.hold = (mode_d inside {MODE_MBIST, MODE_ENROLL});
       end
       ST_STOP: begin
         ctrl_d.stop = 1'b1;
@@ -426,12 +440,12 @@ module bfs_transition_seq
         ctrl_d.scan_enable = 1'b1;
         ctrl_d.hold = 1'b1;
       end
-      // memory BIST keeps the core clocks off and the pins closed
+      // memory BIST and enrollment keep the core clocks off and the pins closed
       ST_SESSION: begin
         ctrl_d.scan_enable = 1'b1;
         ctrl_d.run = 1'b1;
-        ctrl_d.open = !(mode_d inside {MODE_LBIST, MODE_MBIST});
-        ctrl_d.hold = (mode_d == MODE_MBIST);
+        ctrl_d.open = !(mode_d inside {MODE_LBIST, MODE_MBIST, MODE_ENROLL});
+        ctrl_d.hold = (mode_d inside {MODE_MBIST, MODE_ENROLL});
       end
       ST_HELD: ctrl_d.hold = 1'b1;
       default: ctrl_d.hold = 1'b1;
@@ -602,12 +616,29 @@ module bfs_transition_seq
   assert property (@(posedge clk) disable iff (!rst_n)
       scan_ctrl_o.mode == MODE_MBIST && scan_ctrl_o.run |-> scan_ctrl_o.hold && scan_ctrl_o.scan_enable);
 
+  // an enrollment keeps the pins closed and the core clocks off
+  enroll_closed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_ctrl_o.mode == MODE_ENROLL |-> !scan_ctrl_o.open);
+
+  enroll_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_ctrl_o.mode == MODE_ENROLL && scan_ctrl_o.run |-> scan_ctrl_o.hold && scan_ctrl_o.scan_enable);
+
   // sys_ready and the first fall of quiesce_req wait for the repair chain
   boot_after_repair_a :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       boot_done_o
   ) |-> $past(
       repair_loaded_i
+  ));
+
+  // and for the PUF decision with its reconstruction
+  boot_after_puf_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      boot_done_o
+  ) |-> $past(
+      puf_boot_done_i
   ));
 
   held_closed_a :

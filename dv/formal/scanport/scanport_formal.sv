@@ -119,6 +119,8 @@ module bfs_scanport_formal
       .mbist_done_i     (1'b0),
       .mbist_boundary_i (1'b0),
       .repair_loaded_i  (1'b1),
+      .enroll_done_i    (1'b0),
+      .puf_boot_done_i  (1'b1),
       .key_stage_o      (key_stage),
       .key_commit_o     (key_commit),
       .key_drop_o       (key_drop)

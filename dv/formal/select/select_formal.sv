@@ -96,6 +96,8 @@ module bfs_select_formal (
       .mbist_done_i     (mbist_done),
       .mbist_boundary_i (mbist_boundary),
       .repair_loaded_i  (repair_loaded_i),
+      .enroll_done_i    (1'b0),
+      .puf_boot_done_i  (1'b1),
       .key_stage_o      (key_stage),
       .key_commit_o     (key_commit),
       .key_drop_o       (key_drop)

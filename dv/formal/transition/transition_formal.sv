@@ -13,7 +13,9 @@ module bfs_transition_formal (
     input logic                      mbist_table_ok_i,
     input logic                      mbist_done_i,
     input logic                      mbist_boundary_i,
-    input logic                      repair_loaded_i
+    input logic                      repair_loaded_i,
+    input logic                      enroll_done_i,
+    input logic                      puf_boot_done_i
 );
 
   import bfs_pkg::*;
@@ -90,6 +92,8 @@ module bfs_transition_formal (
       .mbist_done_i     (mbist_done_i),
       .mbist_boundary_i (mbist_boundary_i),
       .repair_loaded_i  (repair_loaded_i),
+      .enroll_done_i    (enroll_done_i),
+      .puf_boot_done_i  (puf_boot_done_i),
       .key_stage_o      (key_stage),
       .key_commit_o     (key_commit),
       .key_drop_o       (key_drop)

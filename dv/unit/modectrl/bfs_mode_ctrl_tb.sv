@@ -60,6 +60,9 @@ module bfs_mode_ctrl_tb
     input  logic [               3:0] mbist_flags,
     input  logic [               2:0] repair_flags,
     input  logic                      repair_boot_done,
+    // PUF controller stand-in
+    input  logic                      enroll_done,
+    input  logic                      puf_boot_done,
     // cpu bank writes
     input  logic                      cpu_write_valid,
     input  logic [CFG_ADDR_WIDTH-1:0] cpu_write_addr,
@@ -291,6 +294,8 @@ module bfs_mode_ctrl_tb
       .mbist_done_i     (mbist_done),
       .mbist_boundary_i (mbist_boundary),
       .repair_loaded_i  (repair_boot_done),
+      .enroll_done_i    (enroll_done),
+      .puf_boot_done_i  (puf_boot_done),
       .key_stage_o      (),
       .key_commit_o     (),
       .key_drop_o       ()

@@ -82,6 +82,7 @@ class Bench {
  public:
   explicit Bench(VerilatedContext* context) : top_(new Vbfs_mode_ctrl_tb{context}) {
     top_->repair_boot_done = 1;
+    top_->puf_boot_done = 1;
   }
   Vbfs_mode_ctrl_tb* top() { return top_.get(); }
   uint64_t cycle() const { return cycle_; }
@@ -191,6 +192,7 @@ class Bench {
     t->rst_n = 0;
     t->keystore_done = 1;
     t->repair_boot_done = 1;
+    t->puf_boot_done = 1;
     t->lifecycle = kManufacturing;
     steps(3);
     t->rst_n = 1;

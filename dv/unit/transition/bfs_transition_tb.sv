@@ -58,6 +58,9 @@ module bfs_transition_tb
     input  logic                      mbist_boundary,
     input  logic                      repair_boot_done,
     output logic                      mbist_table_ok,
+    // PUF enrollment end and boot reconstruction
+    input  logic                      enroll_done,
+    input  logic                      puf_boot_done,
     // keystream staging
     output logic                      key_stage,
     output logic                      key_commit,
@@ -173,6 +176,8 @@ module bfs_transition_tb
       .mbist_done_i     (mbist_done),
       .mbist_boundary_i (mbist_boundary),
       .repair_loaded_i  (repair_boot_done),
+      .enroll_done_i    (enroll_done),
+      .puf_boot_done_i  (puf_boot_done),
       .key_stage_o      (key_stage),
       .key_commit_o     (key_commit),
       .key_drop_o       (key_drop)

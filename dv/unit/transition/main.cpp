@@ -158,6 +158,8 @@ class Bench {
     t->mbist_boundary = mbist_boundary_;
     t->mbist_done = mbist_done_;
     t->repair_boot_done = repair_boot_done_;
+    t->puf_boot_done = puf_boot_done_;
+    t->enroll_done = enroll_done_;
     for (int w = 0; w < kChains / 32; w++) {
       uint32_t word = 0;
       for (int b = 0; b < 32; b++) word |= uint32_t(check_visible_[w * 32 + b]) << b;
@@ -317,6 +319,8 @@ class Bench {
   bool zero_at_release_ = false;
   // memory BIST engine stand-in and the repair chain's boot load
   bool repair_boot_done_ = true;
+  bool puf_boot_done_ = true;
+  bool enroll_done_ = false;
   bool mbist_active_ = false;
   bool mbist_done_ = false;
   bool mbist_boundary_ = false;
