@@ -48,6 +48,7 @@ module bfs_mode_ctrl
     input  logic                                  boot_done_i,
     input  logic                                  core_held_i,
     input  logic                                  check_failed_i,
+    input  logic                                  quiesce_req_i,
     input  logic             [     CFG_BANKS-1:0] bank_locked_i,
     // tap bank
     output logic                                  cfg_write_valid_o,
@@ -64,6 +65,11 @@ module bfs_mode_ctrl
     input  mbist_status_t                         mbist_status_i,
     input  repair_status_t                        repair_status_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    // PUF device key
+    input  logic                                  puf_fault_i,
+    input  logic                                  puf_key_loaded_i,
+    input  logic                                  puf_enrolling_i,
+    output logic                                  key_allowed_o,
     output logic                                  sys_ready_o,
     output logic                                  alarm_o,
     output logic                                  grant_o,
@@ -553,7 +559,7 @@ module bfs_mode_ctrl
       if (otp_error_i || auth_status_i.otp_error) otp_error_q <= 1'b1;
       if (keystore_status_i.error || otp_error_i || auth_status_i.otp_error ||
           auth_status_i.entropy_alarm || check_failed_i || auth_status_i.lock_permanent ||
-          repair_status_i.fault) begin
+          repair_status_i.fault || puf_fault_i) begin
         alarm_q <= 1'b1;
       end
     end
@@ -563,6 +569,12 @@ module bfs_mode_ctrl
   assign status_o = snapshot_current.status;
   assign tap_cmd_accept_o = sys_ready_q;
   assign alarm_o = alarm_q;
+
+  // Key port condition, an AND of flops: STATUS shows mission or locked, with transition_busy
+  // and quiesce_req low. Locked is shown only over an active mission, so the active mode alone
+  // decides the first term.
+  assign key_allowed_o = (active_mode_i == MODE_MISSION || active_mode_i == MODE_LOCKED) &&
+      !trans_busy_i && !trans_req_valid_o && !quiesce_req_i;
 
   always_comb begin
     snapshot_current = '0;
@@ -606,6 +618,9 @@ module bfs_mode_ctrl
     snapshot_current.status.repair_dirty = repair_status_i.dirty;
     snapshot_current.status.repair_programming = repair_status_i.programming;
     snapshot_current.status.repair_fault = repair_status_i.fault;
+    snapshot_current.status.puf_fault = puf_fault_i;
+    snapshot_current.status.puf_key_loaded = puf_key_loaded_i;
+    snapshot_current.status.puf_enrolling = puf_enrolling_i;
     snapshot_current.nonce = auth_status_i.nonce;
     snapshot_current.device_id = keystore_status_i.device_id;
     snapshot_current.nonce_level = auth_status_i.nonce_level;
@@ -699,6 +714,18 @@ module bfs_mode_ctrl
 
   grant_ends_at_idle_limit_a :
   assert property (@(posedge clk) disable iff (!rst_n) idle_expired |=> !grant_q);
+
+  // no key while a transition runs, quiesce_req is high or a test mode is active
+  key_closed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      status_o.transition_busy || quiesce_req_i ||
+      !(status_o.mode inside {MODE_MISSION, MODE_LOCKED}) |-> !key_allowed_o);
+
+  // and the key is allowed in every other cycle
+  key_open_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !status_o.transition_busy && !quiesce_req_i &&
+      status_o.mode inside {MODE_MISSION, MODE_LOCKED} |-> key_allowed_o);
 
   // transitions asked for, by owner, kind and level
   logic trans_accept;

@@ -23,6 +23,10 @@ module bfs_modectrl_formal
     input logic                                   boot_done_i,
     input logic                                   core_held_i,
     input logic                                   check_failed_i,
+    input logic                                   quiesce_req_i,
+    input logic                                   puf_fault_i,
+    input logic                                   puf_key_loaded_i,
+    input logic                                   puf_enrolling_i,
     input mode_e                                  active_mode_i,
     input lbist_status_t                          lbist_status_i,
     input logic                                   cpu_req_valid_i,
@@ -76,6 +80,8 @@ module bfs_modectrl_formal
   logic             [             1:0][CFG_DATA_WIDTH/8-1:0] write_strobe;
   logic             [CFG_ADDR_WIDTH-1:0]                read_addr;
   logic             [CFG_DATA_WIDTH-1:0]                read_data;
+  logic                                                 key_allowed;
+  status_t                                              status;
 
   assign keystore_status = '{
           done: keystore_done_i,
@@ -119,6 +125,7 @@ module bfs_modectrl_formal
       .boot_done_i        (boot_done_i),
       .core_held_i        (core_held_i),
       .check_failed_i     (check_failed_i),
+      .quiesce_req_i      (quiesce_req_i),
       .bank_locked_i      (locked),
       .cfg_write_valid_o  (tap_write_valid),
       .cfg_write_addr_o   (tap_write_addr),
@@ -131,10 +138,14 @@ module bfs_modectrl_formal
       .lbist_status_i     (lbist_status_i),
       .mbist_status_i     ('0),
       .repair_status_i    ('0),
+      .puf_fault_i        (puf_fault_i),
+      .puf_key_loaded_i   (puf_key_loaded_i),
+      .puf_enrolling_i    (puf_enrolling_i),
+      .key_allowed_o      (key_allowed),
       .sys_ready_o        (),
       .alarm_o            (),
       .grant_o            (grant),
-      .status_o           (),
+      .status_o           (status),
       .cpu_req_valid_i    (cpu_req_valid_i),
       .cpu_req_i          (cpu_req_i),
       .cpu_rsp_o          ()

@@ -63,6 +63,12 @@ module bfs_mode_ctrl_tb
     // PUF controller stand-in
     input  logic                      enroll_done,
     input  logic                      puf_boot_done,
+    input  logic                      puf_fault,
+    input  logic                      puf_key_loaded,
+    input  logic                      puf_enrolling,
+    output logic                      key_allowed,
+    output logic                      transition_busy,
+    output logic [               2:0] status_mode,
     // cpu bank writes
     input  logic                      cpu_write_valid,
     input  logic [CFG_ADDR_WIDTH-1:0] cpu_write_addr,
@@ -135,6 +141,7 @@ module bfs_mode_ctrl_tb
   mbist_status_t mbist_status;
   repair_status_t repair_status;
   logic mbist_table_ok;
+  status_t status_now;
 
   always_comb begin
     mbist_status = '0;
@@ -206,6 +213,7 @@ module bfs_mode_ctrl_tb
       .boot_done_i        (boot_done),
       .core_held_i        (core_held),
       .check_failed_i     (check_failed),
+      .quiesce_req_i      (quiesce_req),
       .bank_locked_i      (bank_locked),
       .cfg_write_valid_o  (tap_write_valid),
       .cfg_write_addr_o   (tap_write_addr),
@@ -218,9 +226,13 @@ module bfs_mode_ctrl_tb
       .lbist_status_i     (lbist_status_t'(lbist_status)),
       .mbist_status_i     (mbist_status),
       .repair_status_i    (repair_status),
+      .puf_fault_i        (puf_fault),
+      .puf_key_loaded_i   (puf_key_loaded),
+      .puf_enrolling_i    (puf_enrolling),
+      .key_allowed_o      (key_allowed),
       .sys_ready_o        (sys_ready),
       .alarm_o            (alarm),
-      .status_o           (),
+      .status_o           (status_now),
       .cpu_req_valid_i    (cpu_req_valid),
       .cpu_req_i          (cpu_req),
       .cpu_rsp_o          (cpu_rsp)
@@ -302,6 +314,8 @@ module bfs_mode_ctrl_tb
   );
 
   assign status = snapshot.status;
+  assign transition_busy = status_now.transition_busy;
+  assign status_mode = status_now.mode;
   assign cpu_accepted = cpu_rsp.accepted;
   assign cpu_refused = cpu_rsp.refused;
   assign cpu_refusal = cpu_rsp.refusal;
