@@ -4,7 +4,8 @@ module bfs_apb_regs
     parameter cfg_t CFG = CFG_DEFAULT,
     parameter type status_t = bfs_pkg::status_t,
     parameter type lbist_status_t = bfs_pkg::lbist_status_t,
-    parameter type otp_rsp_t = bfs_pkg::otp_rsp_t
+    parameter type otp_rsp_t = bfs_pkg::otp_rsp_t,
+    parameter type puf_status_t = bfs_pkg::puf_status_t
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
@@ -30,6 +31,7 @@ module bfs_apb_regs
     input  logic                                 otp_error_i,
     input  logic                                 alarm_i,
     input  logic          [  CFG.NUM_CHAINS-1:0] check_vector_i,
+    input  puf_status_t                          puf_status_i,
     // cpu bank, read in the decode cycle and written one cycle later
     output logic                                 bank_write_valid_o,
     output logic          [  CFG_ADDR_WIDTH-1:0] bank_write_addr_o,
@@ -71,7 +73,7 @@ module bfs_apb_regs
   // ID: the part name "BFS" in ASCII, then the release as major and minor number
   localparam logic [23:0] ID_PART = 24'h42_46_53;
   localparam logic [3:0] ID_RELEASE_MAJOR = 4'd1;
-  localparam logic [3:0] ID_RELEASE_MINOR = 4'd1;
+  localparam logic [3:0] ID_RELEASE_MINOR = 4'd2;
   localparam logic [WORD-1:0] ID_VALUE = {ID_PART, ID_RELEASE_MAJOR, ID_RELEASE_MINOR};
 
   typedef enum logic [REG_INDEX_WIDTH-1:0] {
@@ -83,7 +85,8 @@ module bfs_apb_regs
     REG_IRQ_ENABLE = REG_INDEX_WIDTH'(APB_IRQ_ENABLE >> 2),
     REG_RESULT = REG_INDEX_WIDTH'(APB_RESULT >> 2),
     REG_LC_ADVANCE = REG_INDEX_WIDTH'(APB_LC_ADVANCE >> 2),
-    REG_FAULT = REG_INDEX_WIDTH'(APB_FAULT >> 2)
+    REG_FAULT = REG_INDEX_WIDTH'(APB_FAULT >> 2),
+    REG_PUF_STATUS = REG_INDEX_WIDTH'(APB_PUF_STATUS >> 2)
   } reg_e;
 
   // transfer state
@@ -137,7 +140,7 @@ module bfs_apb_regs
   assign aligned = paddr_i[1:0] == 2'b00;
   assign reg_index = reg_e'(paddr_i[2+:REG_INDEX_WIDTH]);
   assign in_regs = paddr_i[APB_ADDR_WIDTH-1:2+REG_INDEX_WIDTH] == '0 &&
-      paddr_i[2+:REG_INDEX_WIDTH] <= REG_INDEX_WIDTH'(REG_FAULT);
+      paddr_i[2+:REG_INDEX_WIDTH] <= REG_INDEX_WIDTH'(REG_PUF_STATUS);
   assign in_bank = paddr_i[APB_ADDR_WIDTH-1:APB_ADDR_WIDTH-2] == 2'b01;
   assign bank_word = paddr_i[2+:CFG_ADDR_WIDTH];
   assign byte0 = pstrb_i[0];
@@ -153,7 +156,7 @@ module bfs_apb_regs
       bank_word, CFG_MBIST_RESULT, RESULT_WORDS
   ) || in_range(
       bank_word, CFG_FAIL_LOG_BASE, LOG_WORDS
-  );
+  ) || bank_word == CFG_PUF_STATUS;
   assign bank_hit = {
     in_range(bank_word, CFG_MODE, SCALAR_WORDS),
     in_range(bank_word, CFG_ELEMENT_BASE, MBIST_ELEMENTS),
@@ -229,6 +232,7 @@ module bfs_apb_regs
         REG_IRQ_ENABLE: rdata_d = WORD'(irq_enable_q);
         REG_RESULT: rdata_d = WORD'(result);
         REG_FAULT: rdata_d = WORD'(fault);
+        REG_PUF_STATUS: rdata_d = WORD'(puf_status_i);
         default: rdata_d = '0;
       endcase
     end else if (bank_check) begin

@@ -4,7 +4,8 @@ module bfs_cfg_regs
     parameter cfg_t CFG = CFG_DEFAULT,
     parameter type mbist_status_t = bfs_pkg::mbist_status_t,
     parameter type repair_status_t = bfs_pkg::repair_status_t,
-    parameter type log_t = bfs_pkg::mbist_log_t
+    parameter type log_t = bfs_pkg::mbist_log_t,
+    parameter type puf_status_t = bfs_pkg::puf_status_t
 ) (
     input  logic                                                         clk,
     input  logic                                                         rst_n,
@@ -41,7 +42,9 @@ module bfs_cfg_regs
     // memory BIST results, read only in both read paths
     input  mbist_status_t                                                mbist_status_i,
     input  repair_status_t                                               repair_status_i,
-    input  log_t           [MBIST_LOG_ENTRIES-1:0]                       mbist_log_i
+    input  log_t           [MBIST_LOG_ENTRIES-1:0]                       mbist_log_i,
+    // PUF status word, read only in both read paths
+    input  puf_status_t                                                  puf_status_i
 );
 
   localparam int unsigned SEEDS = CFG.LBIST_SEEDS;
@@ -404,14 +407,17 @@ module bfs_cfg_regs
     end
   end
 
-  function automatic logic [WORD-1:0] result_word(logic [CFG_ADDR_WIDTH-1:0] addr,
-                                                  logic [RESULT_WORDS-1:0][WORD-1:0] results,
-                                                  logic [LOG_WORDS-1:0][WORD-1:0] log);
+  function automatic logic [WORD-1:0] result_word(
+      logic [CFG_ADDR_WIDTH-1:0] addr, logic [RESULT_WORDS-1:0][WORD-1:0] results,
+      logic [LOG_WORDS-1:0][WORD-1:0] log, logic [WORD-1:0] puf);
     logic result_hit;
     logic log_hit;
+    logic puf_hit;
     result_hit = addr[CFG_ADDR_WIDTH-1:2] == CFG_MBIST_RESULT[CFG_ADDR_WIDTH-1:2];
     log_hit = addr[CFG_ADDR_WIDTH-1:4] == CFG_FAIL_LOG_BASE[CFG_ADDR_WIDTH-1:4];
-    return (results[addr[1:0]] & {WORD{result_hit}}) | (log[addr[3:0]] & {WORD{log_hit}});
+    puf_hit = addr == CFG_PUF_STATUS;
+    return (results[addr[1:0]] & {WORD{result_hit}}) | (log[addr[3:0]] & {WORD{log_hit}}) |
+        (puf & {WORD{puf_hit}});
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -419,14 +425,14 @@ module bfs_cfg_regs
       read_data_o <= '0;
     end else begin
       read_data_o <= read_word(bank_q[read_bank_i], read_addr_i) |
-          result_word(read_addr_i, result_words, log_words);
+          result_word(read_addr_i, result_words, log_words, WORD'(puf_status_i));
     end
   end
 
   assign cpu_read_data_o = read_word(
       bank_q[BANK_CPU], cpu_read_addr_i
   ) | result_word(
-      cpu_read_addr_i, result_words, log_words
+      cpu_read_addr_i, result_words, log_words, WORD'(puf_status_i)
   );
 
   assign locked_o = locked_q;

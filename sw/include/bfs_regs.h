@@ -13,10 +13,11 @@
 #define BFS_RESULT_OFFSET      0x018u
 #define BFS_LC_ADVANCE_OFFSET  0x01Cu
 #define BFS_FAULT_OFFSET       0x020u
+#define BFS_PUF_STATUS_OFFSET  0x024u
 #define BFS_BANK_OFFSET        0x400u
 
-/* ID, "BFS" in ASCII followed by the release number, major and minor (1.0) */
-#define BFS_ID_VALUE           0x42465311u
+/* ID, "BFS" in ASCII followed by the release number, major and minor (1.2) */
+#define BFS_ID_VALUE           0x42465312u
 
 /* COMMAND, write only */
 #define BFS_COMMAND_RUN         (1u << 0)
@@ -49,6 +50,7 @@
 #define BFS_FAULT_FLUSH_CHECK   (1u << 3)
 #define BFS_FAULT_QUIESCE       (1u << 4)
 #define BFS_FAULT_REPAIR        (1u << 5)
+#define BFS_FAULT_PUF           (1u << 6)
 
 /* status word, STATUS_HI holds bits 63:32 */
 #define BFS_STATUS_SYS_READY           0
@@ -99,6 +101,9 @@
 #define BFS_STATUS_REPAIR_DIRTY        55
 #define BFS_STATUS_REPAIR_PROGRAMMING  56
 #define BFS_STATUS_REPAIR_FAULT        57
+#define BFS_STATUS_PUF_FAULT           58
+#define BFS_STATUS_PUF_KEY_LOADED      59
+#define BFS_STATUS_PUF_ENROLLING       60
 
 /* configuration bank words, byte address BFS_BANK_OFFSET + 4 * word */
 #define BFS_CFG_MODE            0x00u
@@ -119,6 +124,9 @@
 #define BFS_CFG_MBIST_FAIL_COUNT 0xC2u
 #define BFS_CFG_REPAIR_STATUS    0xC3u
 #define BFS_CFG_FAIL_LOG(e)      (0xD0u + 2u * (e))
+
+/* PUF status word, read only, also at BFS_PUF_STATUS_OFFSET */
+#define BFS_CFG_PUF_STATUS       0xC4u
 
 /* fields of the bank words */
 #define BFS_CFG_MODE_MODE_SHIFT          0u
@@ -191,12 +199,27 @@
 #define BFS_FAIL_LOG_ROUND_WIDTH         2u
 #define BFS_FAIL_LOG_VERIFY              (1u << 14)
 
+/* fields of the PUF status word */
+#define BFS_PUF_OUTCOME_SHIFT            0u
+#define BFS_PUF_OUTCOME_WIDTH            3u
+#define BFS_PUF_FAULT                    (1u << 3)
+#define BFS_PUF_ENROLL_SHIFT             4u
+#define BFS_PUF_ENROLL_WIDTH             4u
+#define BFS_PUF_SLOT_SHIFT(s)            (8u + 2u * (s))
+#define BFS_PUF_SLOT_WIDTH               2u
+#define BFS_PUF_ENROLLING                (1u << 12)
+#define BFS_PUF_SEAL_ISSUED              (1u << 13)
+#define BFS_PUF_CORRECTED_SHIFT          16u
+#define BFS_PUF_CORRECTED_WIDTH          4u
+#define BFS_PUF_KEY_VALID                (1u << 20)
+
 #define BFS_MODE_MISSION        0u
 #define BFS_MODE_LOCKED         1u
 #define BFS_MODE_LBIST          2u
 #define BFS_MODE_COMPRESSED     3u
 #define BFS_MODE_FULL           4u
 #define BFS_MODE_MBIST          5u
+#define BFS_MODE_ENROLL         6u
 
 #define BFS_ALGO_MATS_PLUS      0u
 #define BFS_ALGO_MARCH_C_MINUS  1u
@@ -230,6 +253,29 @@
 #define BFS_SLOT_BLANK          0u
 #define BFS_SLOT_SEALED         1u
 #define BFS_SLOT_TORN           2u
+
+/* outcome of the boot reconstruction, field of the PUF status word */
+#define BFS_PUF_PENDING         0u
+#define BFS_PUF_NOT_ENROLLED    1u
+#define BFS_PUF_KEY_LOADED      2u
+#define BFS_PUF_UNCORRECTABLE   3u
+#define BFS_PUF_CHECK_MISMATCH  4u
+#define BFS_PUF_TWO_SEALED      5u
+#define BFS_PUF_RETURNED        6u
+#define BFS_PUF_OTP_ERROR       7u
+
+/* enrollment status, field of the PUF status word */
+#define BFS_ENROLL_NONE         0u
+#define BFS_ENROLL_DONE         1u
+#define BFS_ENROLL_ALREADY      2u
+#define BFS_ENROLL_NO_SLOT      3u
+#define BFS_ENROLL_REFUSED      4u
+#define BFS_ENROLL_MISMATCH     5u
+#define BFS_ENROLL_OTP_ERROR    6u
+#define BFS_ENROLL_ENTROPY      7u
+#define BFS_ENROLL_SEAL_ISSUED  8u
+#define BFS_ENROLL_UNSTABLE     9u
+#define BFS_ENROLL_ABORTED      10u
 
 #define BFS_LC_MANUFACTURING    0u
 #define BFS_LC_PERSONALIZED     1u

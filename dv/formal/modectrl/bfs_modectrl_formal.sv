@@ -183,7 +183,8 @@ module bfs_modectrl_formal
       .mbist_table_ok_o (),
       .mbist_status_i   ('0),
       .repair_status_i  ('0),
-      .mbist_log_i      ('0)
+      .mbist_log_i      ('0),
+      .puf_status_i     ('0)
   );
 
   // reset at the start

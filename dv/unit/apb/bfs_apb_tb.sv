@@ -30,6 +30,8 @@ module bfs_apb_tb
     input  logic [ 39:0] mbist_status,
     input  logic [ 31:0] repair_status,
     input  logic [511:0] mbist_log,
+    // PUF status word as the PUF controller shows it
+    input  logic [ 31:0] puf_status,
     // transition sequencer stand-in for the cpu bank lock
     input  logic         bank_lock,
     input  logic         bank_unlock,
@@ -115,6 +117,7 @@ module bfs_apb_tb
       .otp_error_i        (otp_error),
       .alarm_i            (alarm),
       .check_vector_i     (check_vector),
+      .puf_status_i       (puf_status_t'(puf_status)),
       .bank_write_valid_o (write_valid),
       .bank_write_addr_o  (write_addr),
       .bank_write_data_o  (write_data),
@@ -184,7 +187,8 @@ module bfs_apb_tb
       .mbist_table_ok_o (),
       .mbist_status_i   (mbist_status_t'(mbist_status)),
       .repair_status_i  (repair_status_t'(repair_status)),
-      .mbist_log_i      (mbist_log)
+      .mbist_log_i      (mbist_log),
+      .puf_status_i     (puf_status_t'(puf_status))
   );
 
   assign bank_locked   = locked[1];

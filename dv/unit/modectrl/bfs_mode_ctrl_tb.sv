@@ -66,6 +66,7 @@ module bfs_mode_ctrl_tb
     input  logic                      puf_fault,
     input  logic                      puf_key_loaded,
     input  logic                      puf_enrolling,
+    input  logic [CFG_DATA_WIDTH-1:0] puf_status,
     output logic                      key_allowed,
     output logic                      transition_busy,
     output logic [               2:0] status_mode,
@@ -272,7 +273,8 @@ module bfs_mode_ctrl_tb
       .mbist_table_ok_o (mbist_table_ok),
       .mbist_status_i   (mbist_status),
       .repair_status_i  (repair_status),
-      .mbist_log_i      ('0)
+      .mbist_log_i      ('0),
+      .puf_status_i     (puf_status_t'(puf_status))
   );
 
   bfs_transition_seq #(

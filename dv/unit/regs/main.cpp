@@ -32,8 +32,8 @@ int main(int argc, char** argv) {
   const uint32_t offsets[] = {BFS_ID_OFFSET,         BFS_STATUS_LO_OFFSET,  BFS_STATUS_HI_OFFSET,
                               BFS_COMMAND_OFFSET,    BFS_IRQ_STATUS_OFFSET, BFS_IRQ_ENABLE_OFFSET,
                               BFS_RESULT_OFFSET,     BFS_LC_ADVANCE_OFFSET, BFS_FAULT_OFFSET,
-                              BFS_BANK_OFFSET};
-  for (int i = 0; i < 10; ++i) expect("apb offset", map.apb_addr[i], offsets[i]);
+                              BFS_BANK_OFFSET,       BFS_PUF_STATUS_OFFSET};
+  for (int i = 0; i < 11; ++i) expect("apb offset", map.apb_addr[i], offsets[i]);
 
   const uint64_t status_fields[] = {
       uint64_t(1) << BFS_STATUS_SYS_READY,
@@ -75,28 +75,32 @@ int main(int argc, char** argv) {
       uint64_t(1) << BFS_STATUS_MBIST_CONFIG_ERROR,
       uint64_t(1) << BFS_STATUS_REPAIR_DIRTY,
       uint64_t(1) << BFS_STATUS_REPAIR_PROGRAMMING,
-      uint64_t(1) << BFS_STATUS_REPAIR_FAULT};
-  for (int i = 0; i < 40; ++i) expect("status field", map.status_probe[i], status_fields[i]);
+      uint64_t(1) << BFS_STATUS_REPAIR_FAULT,
+      uint64_t(1) << BFS_STATUS_PUF_FAULT,
+      uint64_t(1) << BFS_STATUS_PUF_KEY_LOADED,
+      uint64_t(1) << BFS_STATUS_PUF_ENROLLING};
+  for (int i = 0; i < 43; ++i) expect("status field", map.status_probe[i], status_fields[i]);
 
   const uint32_t register_fields[] = {
       BFS_COMMAND_RUN,         BFS_COMMAND_ABORT,      BFS_IRQ_DONE,          BFS_IRQ_ERROR,
       BFS_IRQ_ALARM,           BFS_IRQ_ABORT_DONE,     BFS_RESULT_DONE,       BFS_RESULT_PASS,
       BFS_RESULT_RUNNING,      BFS_RESULT_CONFIG_ERROR, BFS_RESULT_FIRST_FAIL_MASK, BFS_RESULT_REFUSAL_MASK,
       BFS_FAULT_KEYSTORE,      BFS_FAULT_OTP,          BFS_FAULT_ENTROPY,     BFS_FAULT_FLUSH_CHECK,
-      BFS_FAULT_QUIESCE,       BFS_FAULT_REPAIR};
-  for (int i = 0; i < 18; ++i) expect("register field", map.register_probe[i], register_fields[i]);
+      BFS_FAULT_QUIESCE,       BFS_FAULT_REPAIR,       BFS_FAULT_PUF};
+  for (int i = 0; i < 19; ++i) expect("register field", map.register_probe[i], register_fields[i]);
   expect("lifecycle advance code", map.lc_code_mask, BFS_LC_ADVANCE_CODE_MASK);
 
   const uint32_t words[] = {BFS_CFG_MODE,         BFS_CFG_SCAN,          BFS_CFG_TIMING,
                             BFS_CFG_LBIST,        BFS_CFG_SEED(0),       BFS_CFG_COUNT(0),
                             BFS_CFG_SIGNATURE(0), BFS_CFG_LBIST_MASK(0), BFS_CFG_MBIST,
                             BFS_CFG_ELEMENT(0),   BFS_CFG_MBIST_RESULT,  BFS_CFG_MBIST_OUTCOME,
-                            BFS_CFG_MBIST_FAIL_COUNT, BFS_CFG_REPAIR_STATUS, BFS_CFG_FAIL_LOG(0)};
-  for (int i = 0; i < 15; ++i) expect("bank word", map.cfg_addr[i], words[i]);
+                            BFS_CFG_MBIST_FAIL_COUNT, BFS_CFG_REPAIR_STATUS, BFS_CFG_FAIL_LOG(0),
+                            BFS_CFG_PUF_STATUS};
+  for (int i = 0; i < 16; ++i) expect("bank word", map.cfg_addr[i], words[i]);
 
   const uint32_t modes[] = {BFS_MODE_MISSION, BFS_MODE_LOCKED, BFS_MODE_LBIST, BFS_MODE_COMPRESSED,
-                            BFS_MODE_FULL,    BFS_MODE_MBIST};
-  for (int i = 0; i < 6; ++i) expect("mode code", map.mode_code[i], modes[i]);
+                            BFS_MODE_FULL,    BFS_MODE_MBIST,  BFS_MODE_ENROLL};
+  for (int i = 0; i < 7; ++i) expect("mode code", map.mode_code[i], modes[i]);
   const uint32_t algorithms[] = {BFS_ALGO_MATS_PLUS, BFS_ALGO_MARCH_C_MINUS, BFS_ALGO_MARCH_SS,
                                  BFS_ALGO_PROGRAMMED};
   for (int i = 0; i < 4; ++i) expect("algorithm code", map.algorithm_code[i], algorithms[i]);
@@ -122,6 +126,15 @@ int main(int argc, char** argv) {
                                BFS_REFUSE_OWNED,    BFS_REFUSE_LOG_FULL, BFS_REFUSE_NO_GRANT,
                                BFS_REFUSE_BUSY,     BFS_REFUSE_BANK_LOCKED};
   for (int i = 0; i < 8; ++i) expect("refusal code", map.refusal_code[i], refusals[i]);
+  const uint32_t puf_outcomes[] = {BFS_PUF_PENDING,        BFS_PUF_NOT_ENROLLED, BFS_PUF_KEY_LOADED,
+                                   BFS_PUF_UNCORRECTABLE,  BFS_PUF_CHECK_MISMATCH, BFS_PUF_TWO_SEALED,
+                                   BFS_PUF_RETURNED,       BFS_PUF_OTP_ERROR};
+  for (int i = 0; i < 8; ++i) expect("PUF outcome code", map.puf_outcome_code[i], puf_outcomes[i]);
+  const uint32_t enroll_statuses[] = {BFS_ENROLL_NONE,     BFS_ENROLL_DONE,        BFS_ENROLL_ALREADY,
+                                      BFS_ENROLL_NO_SLOT,  BFS_ENROLL_REFUSED,     BFS_ENROLL_MISMATCH,
+                                      BFS_ENROLL_OTP_ERROR, BFS_ENROLL_ENTROPY,    BFS_ENROLL_SEAL_ISSUED,
+                                      BFS_ENROLL_UNSTABLE, BFS_ENROLL_ABORTED};
+  for (int i = 0; i < 11; ++i) expect("enrollment status code", map.enroll_code[i], enroll_statuses[i]);
   expect("check vector word", map.check_vector_base, BFS_CFG_CHECK_VECTOR(0));
 
   // every bank word written with ones reads back the mask of its fields
@@ -239,6 +252,25 @@ int main(int argc, char** argv) {
     const uint64_t entry =
         read_word(BFS_CFG_FAIL_LOG(0)) | uint64_t(read_word(BFS_CFG_FAIL_LOG(0) + 1)) << 32;
     expect("fail log field", entry, log_fields[i]);
+  }
+
+  // each field of the PUF status word lands where the header places it in word 0xC4
+  const Probe puf_fields[] = {
+      {"PUF_STATUS outcome", BFS_CFG_PUF_STATUS, uint32_t(field_mask(BFS_PUF_OUTCOME_SHIFT, BFS_PUF_OUTCOME_WIDTH))},
+      {"PUF_STATUS fault", BFS_CFG_PUF_STATUS, BFS_PUF_FAULT},
+      {"PUF_STATUS enrollment status", BFS_CFG_PUF_STATUS,
+       uint32_t(field_mask(BFS_PUF_ENROLL_SHIFT, BFS_PUF_ENROLL_WIDTH))},
+      {"PUF_STATUS slot 0", BFS_CFG_PUF_STATUS, uint32_t(field_mask(BFS_PUF_SLOT_SHIFT(0), BFS_PUF_SLOT_WIDTH))},
+      {"PUF_STATUS slot 1", BFS_CFG_PUF_STATUS, uint32_t(field_mask(BFS_PUF_SLOT_SHIFT(1), BFS_PUF_SLOT_WIDTH))},
+      {"PUF_STATUS enrolling", BFS_CFG_PUF_STATUS, BFS_PUF_ENROLLING},
+      {"PUF_STATUS seal issued", BFS_CFG_PUF_STATUS, BFS_PUF_SEAL_ISSUED},
+      {"PUF_STATUS corrected bytes", BFS_CFG_PUF_STATUS,
+       uint32_t(field_mask(BFS_PUF_CORRECTED_SHIFT, BFS_PUF_CORRECTED_WIDTH))},
+      {"PUF_STATUS key valid", BFS_CFG_PUF_STATUS, BFS_PUF_KEY_VALID}};
+  map.probe_kind = 4;
+  for (int i = 0; i < 9; ++i) {
+    map.probe_index = i;
+    expect(puf_fields[i].name, read_word(puf_fields[i].addr), puf_fields[i].mask);
   }
 
   std::printf("%d passed, %d failed\n", passed, failed);

@@ -1,10 +1,10 @@
 module regs_map_tb
   import bfs_pkg::*;
 (
-    output logic [11:0] apb_addr         [10],
-    output logic [63:0] status_probe     [40],
-    output logic [ 7:0] cfg_addr         [15],
-    output logic [ 2:0] mode_code        [ 6],
+    output logic [11:0] apb_addr         [11],
+    output logic [63:0] status_probe     [43],
+    output logic [ 7:0] cfg_addr         [16],
+    output logic [ 2:0] mode_code        [ 7],
     output logic [ 1:0] algorithm_code   [ 4],
     output logic [ 1:0] march_code       [ 4],
     output logic [ 1:0] background_code  [ 4],
@@ -14,7 +14,9 @@ module regs_map_tb
     output logic [ 1:0] lifecycle_code   [ 4],
     output logic [ 1:0] owner_code       [ 3],
     output logic [ 2:0] refusal_code     [ 8],
-    output logic [31:0] register_probe   [18],
+    output logic [ 2:0] puf_outcome_code [ 8],
+    output logic [ 3:0] enroll_code      [11],
+    output logic [31:0] register_probe   [19],
     output logic [ 7:0] check_vector_base,
     output logic [31:0] lc_code_mask,
     // cpu bank, written and read back to find its field positions
@@ -26,12 +28,13 @@ module regs_map_tb
     input  logic [ 3:0] write_strobe,
     input  logic [ 7:0] read_addr,
     output logic [31:0] read_data,
-    // result words fed from one probe: 0 none, 1 memory BIST status, 2 repair status, 3 log entry 0
-    input  logic [ 1:0] probe_kind,
+    // result words fed from one probe: 0 none, 1 memory BIST status, 2 repair status, 3 log entry 0,
+    // 4 PUF status
+    input  logic [ 2:0] probe_kind,
     input  logic [ 3:0] probe_index
 );
 
-  status_t probe[40];
+  status_t probe[43];
 
   assign apb_addr[0] = APB_ID;
   assign apb_addr[1] = APB_STATUS_LO;
@@ -43,10 +46,11 @@ module regs_map_tb
   assign apb_addr[7] = APB_LC_ADVANCE;
   assign apb_addr[8] = APB_FAULT;
   assign apb_addr[9] = APB_BANK_BASE;
+  assign apb_addr[10] = APB_PUF_STATUS;
 
   // one field set to all ones per probe word
   always_comb begin
-    for (int i = 0; i < 40; i++) probe[i] = '0;
+    for (int i = 0; i < 43; i++) probe[i] = '0;
     probe[0].sys_ready = 1'b1;
     probe[1].boot_busy = 1'b1;
     probe[2].alarm = 1'b1;
@@ -87,7 +91,10 @@ module regs_map_tb
     probe[37].repair_dirty = 1'b1;
     probe[38].repair_programming = 1'b1;
     probe[39].repair_fault = 1'b1;
-    for (int i = 0; i < 40; i++) status_probe[i] = probe[i];
+    probe[40].puf_fault = 1'b1;
+    probe[41].puf_key_loaded = 1'b1;
+    probe[42].puf_enrolling = 1'b1;
+    for (int i = 0; i < 43; i++) status_probe[i] = probe[i];
   end
 
   assign cfg_addr[0] = CFG_MODE;
@@ -105,6 +112,7 @@ module regs_map_tb
   assign cfg_addr[12] = CFG_MBIST_FAIL_COUNT;
   assign cfg_addr[13] = CFG_REPAIR_STATUS;
   assign cfg_addr[14] = CFG_FAIL_LOG_BASE;
+  assign cfg_addr[15] = CFG_PUF_STATUS;
 
   assign mode_code[0] = MODE_MISSION;
   assign mode_code[1] = MODE_LOCKED;
@@ -112,6 +120,7 @@ module regs_map_tb
   assign mode_code[3] = MODE_COMPRESSED;
   assign mode_code[4] = MODE_FULL;
   assign mode_code[5] = MODE_MBIST;
+  assign mode_code[6] = MODE_ENROLL;
 
   assign algorithm_code[0] = ALGO_MATS_PLUS;
   assign algorithm_code[1] = ALGO_MARCH_C_MINUS;
@@ -164,6 +173,27 @@ module regs_map_tb
   assign refusal_code[6] = REFUSE_BUSY;
   assign refusal_code[7] = REFUSE_BANK_LOCKED;
 
+  assign puf_outcome_code[0] = PUF_PENDING;
+  assign puf_outcome_code[1] = PUF_NOT_ENROLLED;
+  assign puf_outcome_code[2] = PUF_KEY_LOADED;
+  assign puf_outcome_code[3] = PUF_UNCORRECTABLE;
+  assign puf_outcome_code[4] = PUF_CHECK_MISMATCH;
+  assign puf_outcome_code[5] = PUF_TWO_SEALED;
+  assign puf_outcome_code[6] = PUF_RETURNED;
+  assign puf_outcome_code[7] = PUF_OTP_ERROR;
+
+  assign enroll_code[0] = ENROLL_NONE;
+  assign enroll_code[1] = ENROLL_DONE;
+  assign enroll_code[2] = ENROLL_ALREADY;
+  assign enroll_code[3] = ENROLL_NO_SLOT;
+  assign enroll_code[4] = ENROLL_REFUSED;
+  assign enroll_code[5] = ENROLL_MISMATCH;
+  assign enroll_code[6] = ENROLL_OTP_ERROR;
+  assign enroll_code[7] = ENROLL_ENTROPY;
+  assign enroll_code[8] = ENROLL_SEAL_ISSUED;
+  assign enroll_code[9] = ENROLL_UNSTABLE;
+  assign enroll_code[10] = ENROLL_ABORTED;
+
   assign check_vector_base = CFG_CHECK_VECTOR_BASE;
   assign lc_code_mask = (32'd1 << APB_LC_CODE_WIDTH) - 1;
 
@@ -171,7 +201,7 @@ module regs_map_tb
   apb_command_t command_probe[2];
   apb_irq_t irq_probe[4];
   apb_result_t result_probe[6];
-  apb_fault_t fault_probe[6];
+  apb_fault_t fault_probe[7];
 
   always_comb begin
     command_probe = '{default: '0};
@@ -196,18 +226,21 @@ module regs_map_tb
     fault_probe[3].flush_check = 1'b1;
     fault_probe[4].quiesce_timeout = 1'b1;
     fault_probe[5].repair = 1'b1;
+    fault_probe[6].puf = 1'b1;
     register_probe = '{default: '0};
     register_probe[0] = 32'(command_probe[0]);
     register_probe[1] = 32'(command_probe[1]);
     for (int i = 0; i < 4; i++) register_probe[2+i] = 32'(irq_probe[i]);
     for (int i = 0; i < 6; i++) register_probe[6+i] = 32'(result_probe[i]);
-    for (int i = 0; i < 6; i++) register_probe[12+i] = 32'(fault_probe[i]);
+    for (int i = 0; i < 7; i++) register_probe[12+i] = 32'(fault_probe[i]);
   end
 
   // one field of a result source set per probe
   mbist_status_t mbist_probe[8];
   repair_status_t repair_probe[7];
   mbist_log_t log_probe[10];
+  puf_status_t puf_probe[9];
+  puf_status_t puf_status;
   mbist_status_t mbist_status;
   repair_status_t repair_status;
   mbist_log_t [MBIST_LOG_ENTRIES-1:0] mbist_log;
@@ -241,17 +274,29 @@ module regs_map_tb
     log_probe[7].multi = 1'b1;
     log_probe[8].round = '1;
     log_probe[9].verify = 1'b1;
+    puf_probe = '{default: '0};
+    puf_probe[0].outcome = puf_outcome_e'('1);
+    puf_probe[1].fault = 1'b1;
+    puf_probe[2].enroll_status = enroll_status_e'('1);
+    puf_probe[3].slots[0] = slot_state_e'('1);
+    puf_probe[4].slots[PUF_SLOTS-1] = slot_state_e'('1);
+    puf_probe[5].enrolling = 1'b1;
+    puf_probe[6].seal_issued = 1'b1;
+    puf_probe[7].corrected = '1;
+    puf_probe[8].key_valid = 1'b1;
 
     mbist_status = '0;
     repair_status = '0;
     mbist_log = '0;
+    puf_status = '0;
     case (probe_kind)
-      2'd1: mbist_status = mbist_probe[probe_index[2:0]];
-      2'd2: repair_status = repair_probe[probe_index[2:0]];
-      2'd3: begin
+      3'd1: mbist_status = mbist_probe[probe_index[2:0]];
+      3'd2: repair_status = repair_probe[probe_index[2:0]];
+      3'd3: begin
         mbist_status.log_count = 4'd1;
         mbist_log[0] = log_probe[probe_index];
       end
+      3'd4: puf_status = puf_probe[probe_index];
       default: ;
     endcase
   end
@@ -288,7 +333,8 @@ module regs_map_tb
       .mbist_table_ok_o (),
       .mbist_status_i   (mbist_status),
       .repair_status_i  (repair_status),
-      .mbist_log_i      (mbist_log)
+      .mbist_log_i      (mbist_log),
+      .puf_status_i     (puf_status)
   );
 
 endmodule

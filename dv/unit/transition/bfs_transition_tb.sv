@@ -61,6 +61,7 @@ module bfs_transition_tb
     // PUF enrollment end and boot reconstruction
     input  logic                      enroll_done,
     input  logic                      puf_boot_done,
+    input  logic [CFG_DATA_WIDTH-1:0] puf_status,
     // keystream staging
     output logic                      key_stage,
     output logic                      key_commit,
@@ -142,7 +143,8 @@ module bfs_transition_tb
       .mbist_table_ok_o (mbist_table_ok),
       .mbist_status_i   ('0),
       .repair_status_i  ('0),
-      .mbist_log_i      ('0)
+      .mbist_log_i      ('0),
+      .puf_status_i     (puf_status_t'(puf_status))
   );
 
   bfs_transition_seq #(
