@@ -98,8 +98,9 @@ module bfs_scheduler
         end
       end
 
-      // the run ends when the engine stops or the block leaves LBIST on its
-      // own, and the session is given back in both cases
+      // the run ends when the LBIST engine stops or the block leaves the session on
+      // its own, as memory BIST and enrollment always do, and the session is given
+      // back in both cases
       ST_RUN: begin
         if (cpu_rsp_i.finished) begin
           passed_d = (cpu_rsp_i.result == TRANS_MISSION);
