@@ -498,6 +498,7 @@ module bfs_top
       .boot_done_i        (boot_done),
       .core_held_i        (core_held),
       .check_failed_i     (check_failed),
+      .quiesce_req_i      (quiesce_req),
       .bank_locked_i      (bank_locked_shown),
       .cfg_write_valid_o  (tap_write_valid),
       .cfg_write_addr_o   (tap_write_addr),
@@ -510,6 +511,10 @@ module bfs_top
       .lbist_status_i     (lbist_status),
       .mbist_status_i     (mbist_status),
       .repair_status_i    (repair_status),
+      .puf_fault_i        (1'b0),
+      .puf_key_loaded_i   (1'b0),
+      .puf_enrolling_i    (1'b0),
+      .key_allowed_o      (),
       .sys_ready_o        (sys_ready),
       .alarm_o            (alarm_o),
       .grant_o            (grant),
@@ -570,7 +575,8 @@ module bfs_top
       .mbist_table_ok_o (mbist_table_ok),
       .mbist_status_i   (mbist_status),
       .repair_status_i  (repair_status),
-      .mbist_log_i      (mbist_log)
+      .mbist_log_i      (mbist_log),
+      .puf_status_i     ('0)
   );
 
   bfs_transition_seq #(
@@ -604,6 +610,8 @@ module bfs_top
       .mbist_done_i     (mbist_done),
       .mbist_boundary_i (mbist_boundary),
       .repair_loaded_i  (repair_loaded),
+      .enroll_done_i    (1'b0),
+      .puf_boot_done_i  (1'b1),
       .key_stage_o      (key_stage),
       .key_commit_o     (key_commit),
       .key_drop_o       (key_drop)
@@ -863,6 +871,7 @@ module bfs_top
       .otp_error_i        (otp_error | auth_status.otp_error),
       .alarm_i            (alarm_o),
       .check_vector_i     (check_vector),
+      .puf_status_i       ('0),
       .bank_write_valid_o (cpu_write_valid),
       .bank_write_addr_o  (cpu_write_addr),
       .bank_write_data_o  (cpu_write_data),
