@@ -35,6 +35,9 @@ rtl/bfs_mbist_log.sv
 rtl/bfs_mbist.sv
 rtl/bfs_rs_encoder.sv
 rtl/bfs_repair_ctrl.sv
+rtl/bfs_puf_voter.sv
+rtl/bfs_puf_reader.sv
+rtl/bfs_puf_ctrl.sv
 rtl/bfs_scan_port.sv
 rtl/bfs_apb_regs.sv
 rtl/bfs_scheduler.sv
