@@ -396,6 +396,7 @@ class Bench {
   uint64_t stop_cycle = 0;
   bool stopped = false;
   int offers_after_stop = 0;
+  uint64_t boot_cycles = 0;
 
   void idle() {
     dut_->puf_req_ready_i = 0;
@@ -687,7 +688,9 @@ bool boot(Bench& b, int lifecycle, int wait_cycles = 4) {
   b.otp_accepted.clear();
   b.puf().served.clear();
   d.keystore_done_i = 1;
+  uint64_t start = b.cycle();
   b.wait_for([&] { return d.boot_done_o != 0; }, "boot done", 4000);
+  b.boot_cycles = b.cycle() - start;
   return true;
 }
 
@@ -828,9 +831,14 @@ int main(int argc, char** argv) {
   suite.run("enrollment then boot, quiet PUF", [](Bench& b) {
     boot(b, kLifecycleManufacturing);
     Enrolled e;
+    uint64_t start = b.cycle();
     bool ok = enroll_clean(b, e, "enrollment");
+    std::printf("  enrollment at OTP read latency 8: %llu cycles from the session start to the port check\n",
+                static_cast<unsigned long long>(b.cycle() - start));
     ok &= expect(b, b.corrected() == 0, "no byte corrected with a quiet PUF");
     ok &= boot_loads(b, e, "boot");
+    std::printf("  boot reconstruction at OTP read latency 8: %llu cycles from the end of the load\n",
+                static_cast<unsigned long long>(b.boot_cycles));
     return ok;
   });
 
@@ -858,10 +866,9 @@ int main(int argc, char** argv) {
     ok &= expect(b, b.max_otp_outstanding == kMaxOutstanding && b.max_puf_outstanding == kMaxOutstanding,
                  "four outstanding reached on both ports (" + std::to_string(b.max_otp_outstanding) + ", " +
                      std::to_string(b.max_puf_outstanding) + ")");
-    uint64_t start = b.cycle();
     ok &= boot_loads(b, e, "boot");
-    std::printf("  boot reconstruction at OTP read latency 23 ends %llu cycles after the load\n",
-                static_cast<unsigned long long>(b.cycle() - start));
+    std::printf("  boot reconstruction at OTP read latency 23: %llu cycles from the end of the load\n",
+                static_cast<unsigned long long>(b.boot_cycles));
     return ok;
   });
 
@@ -1117,6 +1124,33 @@ int main(int argc, char** argv) {
       return ok;
     });
   }
+
+  suite.run("rst_n in mid-enrollment and in mid-reconstruction", [](Bench& b) {
+    Vbfs_puf_tb& d = b.dut();
+    boot(b, kLifecycleManufacturing);
+    d.mode_i = kModeEnroll;
+    d.run_i = 1;
+    b.wait_for([&] { return b.programs() >= 30; }, "helper programs", 20000);
+    // the boot decision and a session in the first cycles after the reset
+    boot(b, kLifecycleManufacturing, 0);
+    bool ok = expect(b, b.outcome() == kOutcomeNotEnrolled && b.slot_state(0) == kSlotBlank,
+                     "torn slot 0 reads 0 at boot");
+    Enrolled e;
+    ok &= enroll_clean(b, e, "enrollment after the reset", 1);
+    ok &= expect(b, b.slot_state(0) == kSlotTorn, "slot 0 found torn by the scan");
+
+    b.reference_from_draw = false;
+    b.decoder_reference = e.codeword;
+    for (int cut : {1, 60, 200}) {
+      b.reset();
+      d.lifecycle_i = kLifecycleField;
+      d.sealed_i = 2;
+      d.keystore_done_i = 1;
+      b.run(cut);
+      ok &= boot_loads(b, e, "boot after a reset " + std::to_string(cut) + " cycles into the reconstruction");
+    }
+    return ok;
+  });
 
   suite.run("an abort before the session's first cycle issues nothing", [](Bench& b) {
     Vbfs_puf_tb& d = b.dut();
