@@ -67,11 +67,53 @@ module bfs_top
   // resets
   logic sys_rst_n;
 
-  // puf device key, not yet connected
-  assign puf_req_valid = 1'b0;
-  assign puf_req_addr = '0;
-  assign device_key_o = '0;
-  assign device_key_valid_o = 1'b0;
+  // puf device key
+  localparam int unsigned FIX_GROUP_WIDTH = $clog2(record_bytes(CFG) / RS_CHIEN_POSITIONS + 1);
+
+  logic                                                puf_cmac_req_valid;
+  logic                                                puf_cmac_req_ready;
+  cmac_req_t                                           puf_cmac_req;
+  logic                                                puf_cmac_rsp_valid;
+  cmac_rsp_t                                           puf_cmac_rsp;
+  logic        [   PUF_SECRET_WIDTH-1:0]               puf_secret;
+  logic        [          KEY_WIDTH-1:0]               puf_aes_key;
+  logic                                                puf_otp_req_valid;
+  logic                                                puf_otp_req_ready;
+  otp_req_t                                            puf_otp_req;
+  logic                                                puf_otp_rsp_valid;
+  otp_rsp_t                                            puf_otp_rsp;
+  logic                                                puf_program_enable;
+  logic        [          PUF_SLOTS-1:0]               puf_sealed;
+  logic                                                puf_decode_valid;
+  logic        [           GF_WIDTH-1:0]               puf_decode_byte;
+  logic                                                puf_fix_valid;
+  logic        [    FIX_GROUP_WIDTH-1:0]               puf_fix_group;
+  logic        [ RS_CHIEN_POSITIONS-1:0][GF_WIDTH-1:0] puf_fix;
+  logic                                                puf_verdict_valid;
+  logic                                                puf_verdict_failed;
+  logic        [PUF_CORRECTED_WIDTH-1:0]               puf_verdict_corrected;
+  logic                                                puf_encode_start;
+  logic                                                puf_encode_valid;
+  logic        [           GF_WIDTH-1:0]               puf_encode_byte;
+  logic                                                puf_encode_clear;
+  logic                                                puf_entropy_ready;
+  logic                                                auth_entropy_ready;
+  logic                                                puf_done;
+  logic                                                puf_boot_done;
+  logic                                                puf_fault;
+  logic                                                puf_key_loaded;
+  logic                                                puf_enrolling;
+  logic                                                puf_entropy_alarm;
+  puf_status_t                                         puf_status;
+  logic                                                key_allowed;
+  puf_req_t                                            puf_req;
+  puf_rsp_t                                            puf_rsp;
+
+  assign puf_req_addr  = puf_req.addr;
+  assign puf_rsp.data  = puf_rsp_data;
+
+  // one draw at a time, so the readies never meet
+  assign entropy_ready = auth_entropy_ready | puf_entropy_ready;
 
   bfs_reset_sync u_sys_reset (
       .clk   (clk),
@@ -214,12 +256,12 @@ module bfs_top
       .req_i          (cmac_req),
       .rsp_valid_o    (cmac_rsp_valid),
       .rsp_o          (cmac_rsp),
-      .puf_req_valid_i(1'b0),
-      .puf_req_ready_o(),
-      .puf_req_i      ('0),
-      .puf_rsp_valid_o(),
-      .puf_rsp_o      (),
-      .secret_i       ('0),
+      .puf_req_valid_i(puf_cmac_req_valid),
+      .puf_req_ready_o(puf_cmac_req_ready),
+      .puf_req_i      (puf_cmac_req),
+      .puf_rsp_valid_o(puf_cmac_rsp_valid),
+      .puf_rsp_o      (puf_cmac_rsp),
+      .secret_i       (puf_secret),
       .aes_req_valid_o(cmac_aes_req_valid),
       .aes_req_ready_i(cmac_aes_req_ready),
       .aes_req_o      (cmac_aes_req),
@@ -234,7 +276,7 @@ module bfs_top
       .test_key_i         (test_key),
       .scan_key_i         (scan_key),
       .session_key_i      (keystream_key),
-      .puf_key_i          ('0),
+      .puf_key_i          (puf_aes_key),
       .client0_req_valid_i(cmac_aes_req_valid),
       .client0_req_ready_o(cmac_aes_req_ready),
       .client0_req_i      (cmac_aes_req),
@@ -327,12 +369,12 @@ module bfs_top
       .client3_req_i       (repair_otp_req),
       .client3_rsp_valid_o (repair_otp_rsp_valid),
       .client3_rsp_o       (repair_otp_rsp),
-      .client4_req_valid_i (1'b0),
-      .client4_req_ready_o (),
-      .client4_req_i       ('0),
-      .client4_rsp_valid_o (),
-      .client4_rsp_o       (),
-      .puf_program_enable_i(1'b0),
+      .client4_req_valid_i (puf_otp_req_valid),
+      .client4_req_ready_o (puf_otp_req_ready),
+      .client4_req_i       (puf_otp_req),
+      .client4_rsp_valid_o (puf_otp_rsp_valid),
+      .client4_rsp_o       (puf_otp_rsp),
+      .puf_program_enable_i(puf_program_enable),
       .otp_req_valid_o     (otp_req_valid),
       .otp_req_ready_i     (otp_req_ready),
       .otp_req_write_o     (otp_req_write),
@@ -375,15 +417,15 @@ module bfs_top
       .boot_none_o            (repair_boot_none),
       .repair_fault_o         (repair_fault),
       .boot_slot_o            (repair_boot_slot),
-      .puf_sealed_o           (),
-      .puf_byte_valid_i       (1'b0),
-      .puf_byte_i             ('0),
-      .puf_fix_valid_o        (),
-      .puf_fix_group_o        (),
-      .puf_fix_o              (),
-      .puf_verdict_valid_o    (),
-      .puf_verdict_failed_o   (),
-      .puf_verdict_corrected_o()
+      .puf_sealed_o           (puf_sealed),
+      .puf_byte_valid_i       (puf_decode_valid),
+      .puf_byte_i             (puf_decode_byte),
+      .puf_fix_valid_o        (puf_fix_valid),
+      .puf_fix_group_o        (puf_fix_group),
+      .puf_fix_o              (puf_fix),
+      .puf_verdict_valid_o    (puf_verdict_valid),
+      .puf_verdict_failed_o   (puf_verdict_failed),
+      .puf_verdict_corrected_o(puf_verdict_corrected)
   );
 
   // authenticator
@@ -394,6 +436,14 @@ module bfs_top
   auth_rsp_t    auth_rsp;
   auth_status_t auth_status;
   logic         grant;
+
+  // the PUF controller's draw of the secret has the nonce's repetition alarm
+  auth_status_t auth_status_shown;
+
+  always_comb begin
+    auth_status_shown = auth_status;
+    auth_status_shown.entropy_alarm = auth_status.entropy_alarm | puf_entropy_alarm;
+  end
 
   bfs_auth #(
       .CFG(CFG)
@@ -407,7 +457,7 @@ module bfs_top
       .rsp_o               (auth_rsp),
       .status_o            (auth_status),
       .entropy_valid_i     (entropy_valid),
-      .entropy_ready_o     (entropy_ready),
+      .entropy_ready_o     (auth_entropy_ready),
       .entropy_data_i      (entropy_data),
       .cmac_req_valid_o    (cmac_req_valid),
       .cmac_req_ready_i    (cmac_req_ready),
@@ -508,7 +558,7 @@ module bfs_top
       .auth_req_o         (auth_req),
       .auth_rsp_valid_i   (auth_rsp_valid),
       .auth_rsp_i         (auth_rsp),
-      .auth_status_i      (auth_status),
+      .auth_status_i      (auth_status_shown),
       .keystore_status_i  (keystore_status),
       .otp_error_i        (otp_error),
       .trans_req_valid_o  (trans_req_valid),
@@ -533,10 +583,10 @@ module bfs_top
       .lbist_status_i     (lbist_status),
       .mbist_status_i     (mbist_status),
       .repair_status_i    (repair_status),
-      .puf_fault_i        (1'b0),
-      .puf_key_loaded_i   (1'b0),
-      .puf_enrolling_i    (1'b0),
-      .key_allowed_o      (),
+      .puf_fault_i        (puf_fault),
+      .puf_key_loaded_i   (puf_key_loaded),
+      .puf_enrolling_i    (puf_enrolling),
+      .key_allowed_o      (key_allowed),
       .sys_ready_o        (sys_ready),
       .alarm_o            (alarm_o),
       .grant_o            (grant),
@@ -598,7 +648,7 @@ module bfs_top
       .mbist_status_i   (mbist_status),
       .repair_status_i  (repair_status),
       .mbist_log_i      (mbist_log),
-      .puf_status_i     ('0)
+      .puf_status_i     (puf_status)
   );
 
   bfs_transition_seq #(
@@ -632,8 +682,8 @@ module bfs_top
       .mbist_done_i     (mbist_done),
       .mbist_boundary_i (mbist_boundary),
       .repair_loaded_i  (repair_loaded),
-      .enroll_done_i    (1'b0),
-      .puf_boot_done_i  (1'b1),
+      .enroll_done_i    (puf_done),
+      .puf_boot_done_i  (puf_boot_done),
       .key_stage_o      (key_stage),
       .key_commit_o     (key_commit),
       .key_drop_o       (key_drop)
@@ -768,6 +818,9 @@ module bfs_top
   logic                                          chain_shift;
   logic                                          chain_update;
   logic                                          chain_si;
+  logic                                          repair_encode_start;
+  logic                                          repair_encode_valid;
+  logic           [  GF_WIDTH-1:0]               repair_encode_byte;
   logic                                          encode_start;
   logic                                          encode_valid;
   logic           [  GF_WIDTH-1:0]               encode_byte;
@@ -803,9 +856,9 @@ module bfs_top
       .chain_update_o (chain_update),
       .chain_si_o     (chain_si),
       .chain_ret_i    (mbist_chain_ret),
-      .encode_start_o (encode_start),
-      .encode_valid_o (encode_valid),
-      .encode_byte_o  (encode_byte),
+      .encode_start_o (repair_encode_start),
+      .encode_valid_o (repair_encode_valid),
+      .encode_byte_o  (repair_encode_byte),
       .encode_done_i  (encode_done),
       .encode_parity_i(encode_parity),
       .otp_req_valid_o(repair_otp_req_valid),
@@ -815,17 +868,80 @@ module bfs_top
       .otp_rsp_i      (repair_otp_rsp)
   );
 
+  // an enrollment and a repair program never share a session, so an idle client drives zero
+  assign encode_start = repair_encode_start | puf_encode_start;
+  assign encode_valid = repair_encode_valid | puf_encode_valid;
+  assign encode_byte  = repair_encode_byte | puf_encode_byte;
+
   bfs_rs_encoder #(
       .CFG(CFG)
   ) u_rs_encoder (
       .clk     (clk),
       .rst_n   (sys_rst_n),
       .start_i (encode_start),
-      .clear_i (1'b0),
+      .clear_i (puf_encode_clear),
       .valid_i (encode_valid),
       .byte_i  (encode_byte),
       .done_o  (encode_done),
       .parity_o(encode_parity)
+  );
+
+  // PUF controller, with its voter and its two read ports
+  assign puf_program_enable = puf_enrolling;
+
+  bfs_puf_ctrl #(
+      .CFG(CFG)
+  ) u_puf_ctrl (
+      .clk                (clk),
+      .rst_n              (sys_rst_n),
+      .puf_req_valid_o    (puf_req_valid),
+      .puf_req_ready_i    (puf_req_ready),
+      .puf_req_o          (puf_req),
+      .puf_rsp_valid_i    (puf_rsp_valid),
+      .puf_rsp_i          (puf_rsp),
+      .otp_req_valid_o    (puf_otp_req_valid),
+      .otp_req_ready_i    (puf_otp_req_ready),
+      .otp_req_o          (puf_otp_req),
+      .otp_rsp_valid_i    (puf_otp_rsp_valid),
+      .otp_rsp_i          (puf_otp_rsp),
+      .keystore_done_i    (keystore_status.done),
+      .sealed_i           (puf_sealed),
+      .lifecycle_i        (keystore_status.lifecycle),
+      .decode_valid_o     (puf_decode_valid),
+      .decode_byte_o      (puf_decode_byte),
+      .fix_valid_i        (puf_fix_valid),
+      .fix_group_i        (puf_fix_group),
+      .fix_i              (puf_fix),
+      .verdict_valid_i    (puf_verdict_valid),
+      .verdict_failed_i   (puf_verdict_failed),
+      .verdict_corrected_i(puf_verdict_corrected),
+      .encode_start_o     (puf_encode_start),
+      .encode_valid_o     (puf_encode_valid),
+      .encode_byte_o      (puf_encode_byte),
+      .encode_clear_o     (puf_encode_clear),
+      .encode_done_i      (encode_done),
+      .encode_parity_i    (encode_parity),
+      .entropy_valid_i    (entropy_valid),
+      .entropy_ready_o    (puf_entropy_ready),
+      .entropy_data_i     (entropy_data),
+      .cmac_req_valid_o   (puf_cmac_req_valid),
+      .cmac_req_ready_i   (puf_cmac_req_ready),
+      .cmac_req_o         (puf_cmac_req),
+      .cmac_rsp_valid_i   (puf_cmac_rsp_valid),
+      .cmac_rsp_i         (puf_cmac_rsp),
+      .secret_o           (puf_secret),
+      .aes_key_o          (puf_aes_key),
+      .scan_ctrl_i        (scan_ctrl),
+      .done_o             (puf_done),
+      .key_allowed_i      (key_allowed),
+      .device_key_o       (device_key_o),
+      .device_key_valid_o (device_key_valid_o),
+      .boot_done_o        (puf_boot_done),
+      .status_o           (puf_status),
+      .fault_o            (puf_fault),
+      .key_loaded_o       (puf_key_loaded),
+      .enrolling_o        (puf_enrolling),
+      .entropy_alarm_o    (puf_entropy_alarm)
   );
 
   // a slot found at boot counts as loaded once the repair controller has shifted it in
@@ -894,7 +1010,7 @@ module bfs_top
       .otp_error_i        (otp_error | auth_status.otp_error),
       .alarm_i            (alarm_o),
       .check_vector_i     (check_vector),
-      .puf_status_i       ('0),
+      .puf_status_i       (puf_status),
       .bank_write_valid_o (cpu_write_valid),
       .bank_write_addr_o  (cpu_write_addr),
       .bank_write_data_o  (cpu_write_data),
@@ -1131,6 +1247,52 @@ module bfs_top
       ##1 !cpu_abort && sys_status.owner == OWNER_TAP |=> u_apb_regs.irq_status_q.error &&
       (irq_o || !u_apb_regs.irq_enable_q.error) && u_apb_regs.status_q.owner == OWNER_TAP &&
       run_refusal == REFUSE_OWNED);
+  // the encoder serves one client from its start to its done
+  logic repair_encoding_q;
+  logic puf_encoding_q;
+
+  always_ff @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
+      repair_encoding_q <= 1'b0;
+      puf_encoding_q <= 1'b0;
+    end else begin
+      if (repair_encode_start) repair_encoding_q <= 1'b1;
+      else if (encode_done) repair_encoding_q <= 1'b0;
+      if (puf_encode_start) puf_encoding_q <= 1'b1;
+      else if (encode_done) puf_encoding_q <= 1'b0;
+    end
+  end
+
+  encoder_one_client_a :
+  assert property (@(posedge clk) disable iff (!sys_rst_n)
+      !((repair_encoding_q || repair_encode_start || repair_encode_valid) &&
+        (puf_encoding_q || puf_encode_start || puf_encode_valid)));
+
+  entropy_one_draw_a :
+  assert property (@(posedge clk) disable iff (!sys_rst_n) !(auth_entropy_ready && puf_entropy_ready));
+
+  // enrollment phases, for the abort cover points
+  logic enroll_entry_flush;
+  logic enroll_exit_flush;
+  logic enroll_running;
+
+  assign enroll_entry_flush = u_transition_seq.in_entry_flush &&
+      u_cfg_regs.bank_q[u_transition_seq.bank].scan.mode == MODE_ENROLL;
+  assign enroll_exit_flush = u_transition_seq.in_exit_flush && scan_ctrl.mode == MODE_ENROLL;
+  assign enroll_running = scan_ctrl.mode == MODE_ENROLL && scan_ctrl.run;
+
+  cp_enroll_abort_entry_flush_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && enroll_entry_flush);
+  cp_enroll_abort_entry_flush_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && enroll_entry_flush);
+  cp_enroll_abort_run_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && enroll_running);
+  cp_enroll_abort_run_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && enroll_running);
+  cp_enroll_abort_exit_flush_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && enroll_exit_flush);
+  cp_enroll_abort_exit_flush_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && enroll_exit_flush);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
