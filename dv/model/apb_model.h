@@ -21,7 +21,7 @@ constexpr unsigned kApbLcAdvance = 0x01C;
 constexpr unsigned kApbFault = 0x020;
 constexpr unsigned kApbBank = 0x400;
 constexpr unsigned kApbBankEnd = 0x7BC;
-constexpr uint32_t kApbIdValue = 0x42465311;
+constexpr uint32_t kApbIdValue = 0x42465312;
 
 constexpr uint32_t kCommandRun = 1u << 0;
 constexpr uint32_t kCommandAbort = 1u << 1;
