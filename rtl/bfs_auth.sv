@@ -710,13 +710,6 @@ module bfs_auth #(
   ))
   else $error("expected response kept after its verdict");
 
-  entropy_hold_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   entropy_valid_i && !entropy_ready_o |=> entropy_valid_i && $stable(
-      entropy_data_i
-  ))
-  else $error("entropy word changed before it was taken");
-
   otp_request_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    otp_req_valid_o && !otp_req_ready_i |=> otp_req_valid_o && $stable(

@@ -109,17 +109,11 @@ module bfs_top
   puf_req_t                                            puf_req;
   puf_rsp_t                                            puf_rsp;
 
-  assign puf_req_addr = puf_req.addr;
-  assign puf_rsp.data = puf_rsp_data;
+  assign puf_req_addr  = puf_req.addr;
+  assign puf_rsp.data  = puf_rsp_data;
 
-  // One draw at a time, so the readies never meet. Each drawer sees the source as idle while
-  // the other one takes words, because its hold check would otherwise see them change.
-  logic auth_entropy_valid;
-  logic puf_entropy_valid;
-
+  // one draw at a time, so the readies never meet
   assign entropy_ready = auth_entropy_ready | puf_entropy_ready;
-  assign auth_entropy_valid = entropy_valid & ~puf_entropy_ready;
-  assign puf_entropy_valid = entropy_valid & ~auth_entropy_ready;
 
   bfs_reset_sync u_sys_reset (
       .clk   (clk),
@@ -462,7 +456,7 @@ module bfs_top
       .rsp_valid_o         (auth_rsp_valid),
       .rsp_o               (auth_rsp),
       .status_o            (auth_status),
-      .entropy_valid_i     (auth_entropy_valid),
+      .entropy_valid_i     (entropy_valid),
       .entropy_ready_o     (auth_entropy_ready),
       .entropy_data_i      (entropy_data),
       .cmac_req_valid_o    (cmac_req_valid),
@@ -927,7 +921,7 @@ module bfs_top
       .encode_clear_o     (puf_encode_clear),
       .encode_done_i      (encode_done),
       .encode_parity_i    (encode_parity),
-      .entropy_valid_i    (puf_entropy_valid),
+      .entropy_valid_i    (entropy_valid),
       .entropy_ready_o    (puf_entropy_ready),
       .entropy_data_i     (entropy_data),
       .cmac_req_valid_o   (puf_cmac_req_valid),
@@ -1273,6 +1267,14 @@ module bfs_top
   assert property (@(posedge clk) disable iff (!sys_rst_n)
       !((repair_encoding_q || repair_encode_start || repair_encode_valid) &&
         (puf_encoding_q || puf_encode_start || puf_encode_valid)));
+
+  // the source holds a word until the block takes it, whichever drawer that is
+  entropy_port_hold_a :
+  assert property (@(posedge clk) disable iff (!sys_rst_n)
+      entropy_valid && !entropy_ready |=> entropy_valid && $stable(
+      entropy_data
+  ))
+  else $error("entropy word changed before it was taken");
 
   entropy_one_draw_a :
   assert property (@(posedge clk) disable iff (!sys_rst_n) !(auth_entropy_ready && puf_entropy_ready));
