@@ -1429,8 +1429,9 @@ LBIST runs, the block leaves through the exit flush and releases quiesce,
 ownership returns to none, and the done interrupt is raised with the result
 in RESULT. The run ends when the engine reports that it no longer runs, and
 a memory BIST run when the engine reports that it is done.
-The CPU bank's MODE word must select LBIST or MBIST (a memory BIST run then
-takes the place of LBIST), otherwise the commit refuses the
+The CPU bank's MODE word must select LBIST, MBIST or enrollment (a memory
+BIST run or an enrollment then takes the place of LBIST), otherwise the
+commit refuses the
 run (error interrupt) and the block returns to mission. The core is never
 reset. CPU LBIST is open in every lifecycle state and also while the TAP is
 locked. A run command while an earlier run or abort of the CPU is still in
@@ -2609,7 +2610,9 @@ Enrollment
 Enrollment is mode 6. It needs TAP level 1 or more (the TAP writes MODE 6
 and applies it under its grant, or requests it in CONFIG before RESPONSE),
 or the CPU as owner (COMMAND run with the CPU bank's MODE word at 6). The
-commit checks only owner and level, as for memory BIST. During the session
+commit checks only owner and level, as for memory BIST, so a CPU
+enrollment is open while the TAP is locked, like a CPU LBIST run, and the
+controller's own checks decide. During the session
 ``core_scan_enable`` is high, ``core_clock_enable`` is zero and the pins
 stay closed. The session ends when the enrollment ends, passed or not, and
 the block leaves through the exit flush. That end is the session's pattern
@@ -2707,10 +2710,15 @@ An abort (APB, TAP, grant expiry, TAP reset) stops the enrollment at once.
 No new request is offered after it, but a request already offered stays
 offered until it is accepted, as valid/ready requires, and an accepted
 program counts as issued. The outstanding responses drain during the exit
-flush, the slot is left torn (or sealed, if the seal program was accepted
-before the abort and its read-back passes), the status is aborted, and
-every secret buffer is cleared. The abort bound is unchanged. A reset by
-``rst_n`` alone leaves the slot as the OTP macro holds it.
+flush, the status is aborted, and every secret buffer is cleared. The slot
+shows torn, also when the seal program was accepted before the abort:
+its read-back is a new request and is not offered, so the macro may hold
+the slot sealed, which the next boot reads, while enrollment stays refused
+with status seal issued until ``rst_n``. An abort that reaches the block
+before the commit of mode 6 (in the quiesce wait or the entry flush) leaves
+the enrollment status as it was, because no enrollment started. The abort
+bound is unchanged. A reset by ``rst_n`` alone leaves the slot as the OTP
+macro holds it.
 
 OTP client
 ~~~~~~~~~~
@@ -2728,7 +2736,8 @@ Status and registers
 
 STATUS gains bit 58 ``puf_fault`` (a boot reconstruction failed), 59
 ``puf_key_loaded`` (a reconstruction or enrollment has passed and the key
-register holds K) and 60 ``puf_enrolling`` (an enrollment session runs).
+register holds K, cleared with the register by an advance to returned)
+and 60 ``puf_enrolling`` (an enrollment session runs).
 FAULT gains bit 6, PUF fault. The PUF status word is read at APB address
 0x024 (PUF_STATUS, read only) and as configuration word 0xC4 over CONFIG
 and in the APB bank window (read only, no grant needed):
