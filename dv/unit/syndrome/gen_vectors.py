@@ -9,6 +9,10 @@ A key-store record is expected to load as galois's shortened ReedSolomon decode
 Repair-area images hold four slots of 16 words. Their expected slot states and
 boot outcome follow the interface specification's rules for the OTP repair
 slots, with galois deciding each sealed record.
+
+PUF records carry a random secret as their data bytes. Each is expected to be
+decided as galois decides it, with galois's count of corrected bytes and the
+error values as the difference between the record and galois's codeword.
 """
 import argparse
 import random
@@ -25,6 +29,7 @@ SLOT_WORDS = 16
 SEAL_THRESHOLD = 24
 seed_vectors = 0x5EED_0A11
 seed_repair = 0x5107_BA5E
+seed_puf_records = 0x5EC2_E7ED
 
 field = galois.GF(2**8, irreducible_poly=FIELD_POLY)
 alpha = field(2)
@@ -60,6 +65,33 @@ def decode(code, record):
     if int(count) < 0:
         return 1, bytes(record)
     return 0, bytes(np.array(word).astype(np.uint8))
+
+
+def decode_count(code, record):
+    word, count = code.decode(field(list(record)), output="codeword", errors=True)
+    if int(count) < 0:
+        return 1, 0, bytes(record)
+    return 0, int(count), bytes(np.array(word).astype(np.uint8))
+
+
+def puf_lines(rng, codec, code, rs_t, copies):
+    """Records of 0 to T + 1 errors anywhere, errors in parity bytes only, and 5 to 2T errors."""
+    length = DATA_BYTES + 2 * rs_t
+    cases = [("any", errors) for errors in range(rs_t + 2) for _ in range(copies)]
+    cases += [("parity", errors) for errors in range(1, rs_t + 1)]
+    cases += [("any", errors) for errors in range(rs_t + 2, 2 * rs_t + 1)]
+    lines = []
+    for kind, errors in cases:
+        secret = bytes(rng.randrange(256) for _ in range(DATA_BYTES))
+        record = bytearray(codec.encode(secret))
+        positions = range(DATA_BYTES, length) if kind == "parity" else None
+        damaged = corrupt(rng, record, errors, positions)
+        bad, count, word = decode_count(code, damaged)
+        if errors <= rs_t and (bad or count != errors or word != bytes(record)):
+            sys.exit("galois did not correct %d errors" % errors)
+        fixes = bytes(length) if bad else bytes(a ^ b for a, b in zip(damaged, word))
+        lines.append("U %s %d %d %s" % (bytes(damaged).hex(), bad, count, fixes.hex()))
+    return lines
 
 
 def key_record(rng, codec):
@@ -224,6 +256,7 @@ def main():
     parser.add_argument("--images", type=int, default=40)
     parser.add_argument("--entries", type=int, required=True)
     parser.add_argument("--repair-images", type=int, default=30)
+    parser.add_argument("--puf-copies", type=int, default=6)
     args = parser.parse_args()
 
     nsym = 2 * args.rs_t
@@ -282,6 +315,7 @@ def main():
 
     lines += repair_lines(random.Random(seed_repair + args.rs_t), codec, code, args.entries, nsym,
                           args.repair_images)
+    lines += puf_lines(random.Random(seed_puf_records + args.rs_t), codec, code, args.rs_t, args.puf_copies)
 
     with open(args.out, "w") as handle:
         handle.write("\n".join(lines) + "\n")

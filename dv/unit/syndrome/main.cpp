@@ -20,6 +20,8 @@ namespace {
 constexpr uint32_t seed_otp_stalls = 0x0751A11Du;
 constexpr uint32_t seed_log_images = 0x10C5EED5u;
 constexpr uint32_t seed_byte_gaps = 0xB17E6A95u;
+constexpr uint32_t seed_puf_gaps = 0x9A95EC2Eu;
+constexpr uint32_t seed_seal_words = 0x5EA15EEDu;
 constexpr int kDecodeBudget = 160;
 constexpr int kBootTimeout = 4000;
 constexpr int kLogBase = 0x30;
@@ -37,6 +39,11 @@ constexpr int kSealWord = 15;
 constexpr int kSlotBlank = 0;
 constexpr int kSlotSealed = 1;
 constexpr int kSlotTorn = 2;
+constexpr int kPufBase = 0x100;
+constexpr int kPufLast = 0x1FF;
+constexpr int kPufSlotWords = 128;
+constexpr int kPufSealThreshold = 24;
+constexpr int kPufVerdictTimeout = 200;
 
 uint8_t wide_byte(const VlWide<4> &value, int index) {
   return static_cast<uint8_t>(value[index / 4] >> (8 * (index % 4)));
@@ -69,6 +76,14 @@ struct RepairImage {
 struct CleanRecord {
   std::vector<uint8_t> record;
   std::vector<uint8_t> entries;
+};
+
+// a PUF record as the voter hands it over, with galois's decision, count and error values
+struct PufRecord {
+  std::vector<uint8_t> record;
+  int bad = -1;
+  int count = -1;
+  std::vector<uint8_t> fixes;
 };
 
 std::vector<uint32_t> record_to_words(const std::vector<uint8_t> &bytes) {
@@ -130,6 +145,8 @@ class Bench {
     dut_->puf_byte_i = 0;
   }
 
+  int seal_word_at(int slot) const { return kPufBase + kPufSlotWords * slot + kPufSlotWords - 1; }
+
   void reset() {
     otp_.power_cut();
     dut_->rst_n = 0;
@@ -160,10 +177,12 @@ class Bench {
     if (live && (dut_->boot_valid_o || dut_->boot_none_o)) edge_outcomes_++;
     program_accepted_ = live && dut_->program_valid_i && dut_->program_ready_o;
     repair_accepted_ = live && dut_->repair_req_valid_i && dut_->repair_req_ready_o;
+    puf_accepted_ = live && dut_->puf_req_valid_i && dut_->puf_req_ready_o;
     pin_request_ = live && dut_->otp_req_valid_o && dut_->otp_req_ready_i;
     if (pin_request_) {
       int addr = dut_->otp_req_addr_o;
       pin_addr_ = addr;
+      pin_write_ = dut_->otp_req_write_o;
       otp_.accept(cycle_, dut_->otp_req_write_o, addr, dut_->otp_req_wdata_o);
       // a record is timed from the read of its first word
       int record = -1;
@@ -191,6 +210,8 @@ class Bench {
   const std::vector<int64_t> &decode_time() const { return decode_time_; }
   bool program_accepted() const { return program_accepted_; }
   bool repair_accepted() const { return repair_accepted_; }
+  bool puf_accepted() const { return puf_accepted_; }
+  bool pin_write() const { return pin_write_; }
   bool pin_request() const { return pin_request_; }
   int pin_addr() const { return pin_addr_; }
   int boot_outcomes() const { return boot_outcomes_; }
@@ -204,6 +225,8 @@ class Bench {
   uint64_t cycle_ = 0;
   bool program_accepted_ = false;
   bool repair_accepted_ = false;
+  bool puf_accepted_ = false;
+  bool pin_write_ = false;
   bool pin_request_ = false;
   int pin_addr_ = 0;
   uint64_t released_ = 0;
@@ -696,6 +719,382 @@ void run_repair_resets(Bench &bench, const RepairImage &blank) {
   }
 }
 
+uint32_t seal_with_bits(std::mt19937 &rng, int bits) {
+  std::vector<int> positions(32);
+  for (int i = 0; i < 32; i++) positions[i] = i;
+  std::shuffle(positions.begin(), positions.end(), rng);
+  uint32_t word = 0;
+  for (int i = 0; i < bits; i++) word |= 1u << positions[i];
+  return word;
+}
+
+bool in_puf_area(int addr) { return addr >= kPufBase && addr <= kPufLast; }
+
+// boot until done, noting every read of the PUF area; false when the load does not end
+bool boot_noting_puf_reads(Bench &bench, std::vector<int> &puf_reads) {
+  Vbfs_syndrome_tb &dut = bench.dut();
+  bench.reset();
+  int waited = 0;
+  while (!dut.done_flag_o && waited < kBootTimeout) {
+    bench.step();
+    waited++;
+    if (bench.pin_request() && in_puf_area(bench.pin_addr())) puf_reads.push_back(bench.pin_addr());
+  }
+  return dut.done_flag_o;
+}
+
+struct PufAnswers {
+  std::vector<RepairAnswer> answers;
+  bool outside_at_pins = false;
+  bool program_at_pins = false;
+  int reports = 0;
+  int failed_reports = 0;
+};
+
+// requests of the PUF port back to back; answers in the order they return
+PufAnswers puf_requests(Bench &bench, const std::vector<std::tuple<bool, int, uint32_t>> &requests) {
+  Vbfs_syndrome_tb &dut = bench.dut();
+  PufAnswers result;
+  size_t next = 0;
+  int guard = 0;
+  while ((next < requests.size() || result.answers.size() < requests.size()) && guard < 2000) {
+    if (next < requests.size()) {
+      dut.puf_req_valid_i = 1;
+      dut.puf_req_write_i = std::get<0>(requests[next]);
+      dut.puf_req_addr_i = std::get<1>(requests[next]);
+      dut.puf_req_wdata_i = std::get<2>(requests[next]);
+    } else {
+      dut.puf_req_valid_i = 0;
+    }
+    bench.step();
+    guard++;
+    if (bench.pin_request() && !in_puf_area(bench.pin_addr())) result.outside_at_pins = true;
+    if (bench.pin_request() && bench.pin_write()) result.program_at_pins = true;
+    if (bench.puf_accepted()) next++;
+    if (dut.puf_rsp_valid_o) {
+      result.answers.push_back({static_cast<bool>(dut.puf_rsp_error_o), dut.puf_rsp_rdata_o});
+    }
+    result.reports += dut.report_valid_o;
+    result.failed_reports += dut.report_error_o;
+  }
+  dut.puf_req_valid_i = 0;
+  // the report of the last program follows its answer by a cycle
+  for (int i = 0; i < 2; i++) {
+    bench.step();
+    result.reports += dut.report_valid_o;
+    result.failed_reports += dut.report_error_o;
+  }
+  return result;
+}
+
+// seal words of chosen weights: sealed from 24 bits, read once each at the end of the load
+void run_puf_seals(Bench &bench, const RepairImage &blank) {
+  std::mt19937 rng(seed_seal_words);
+  Vbfs_syndrome_tb &dut = bench.dut();
+  OtpModel &otp = bench.otp();
+  otp.read_latency = 8;
+  otp.stall_percent = 0;
+  const std::vector<std::pair<int, int>> weights = {{0, 0},   {23, 24}, {24, 23}, {32, 0},  {24, 24},
+                                                    {31, 32}, {0, 32},  {23, 23}, {1, 25}, {22, 16}};
+  for (const auto &[bits0, bits1] : weights) {
+    std::string tag = "PUF seals of " + std::to_string(bits0) + " and " + std::to_string(bits1) + " bits";
+    load_repair_image(otp, blank);
+    otp.mem[bench.seal_word_at(0)] = seal_with_bits(rng, bits0);
+    otp.mem[bench.seal_word_at(1)] = seal_with_bits(rng, bits1);
+    // helper words and key check words are the PUF controller's to read, never the load's
+    for (int w = 0; w < kPufSlotWords - 1; w++) otp.mem[kPufBase + w] = static_cast<uint32_t>(rng());
+    std::vector<int> puf_reads;
+    check(boot_noting_puf_reads(bench, puf_reads), tag + ": load finished");
+    check(puf_reads == std::vector<int>({bench.seal_word_at(0), bench.seal_word_at(1)}),
+          tag + ": the load reads the two seal words and nothing else of the PUF area");
+    int expected = (bits0 >= kPufSealThreshold ? 1 : 0) | (bits1 >= kPufSealThreshold ? 2 : 0);
+    check(dut.puf_sealed_o == expected, tag + ": sealed from 24 bits on");
+    check(!dut.error_flag_o, tag + ": no key store error");
+    check(otp.outstanding() == 0, tag + ": every read answered before done");
+  }
+
+  // seal states hold until the next load, whatever is programmed later
+  std::string tag = "PUF seals after a program";
+  load_repair_image(otp, blank);
+  otp.mem[bench.seal_word_at(0)] = 0x007FFFFFu;
+  std::vector<int> puf_reads;
+  check(boot_noting_puf_reads(bench, puf_reads) && dut.puf_sealed_o == 0, tag + ": 23 bits boot unsealed");
+  dut.puf_program_enable_i = 1;
+  PufAnswers programmed = puf_requests(bench, {{true, bench.seal_word_at(0), 0xFFFFFFFFu}});
+  dut.puf_program_enable_i = 0;
+  check(programmed.answers.size() == 1 && !programmed.answers[0].error && programmed.reports == 1,
+        tag + ": seal program answered and reported");
+  for (int i = 0; i < 4; i++) bench.step();
+  check(dut.puf_sealed_o == 0, tag + ": the load's seal state stays until the next load");
+  puf_reads.clear();
+  check(boot_noting_puf_reads(bench, puf_reads) && dut.puf_sealed_o == 1, tag + ": the next load sees the seal");
+
+  // an OTP error on a seal read keeps its rule, and the word is taken as read
+  tag = "PUF seal read error";
+  load_repair_image(otp, blank);
+  otp.mem[bench.seal_word_at(1)] = 0xFFFFFFFFu;
+  otp.read_error[bench.seal_word_at(1)] = true;
+  puf_reads.clear();
+  check(boot_noting_puf_reads(bench, puf_reads), tag + ": load finished");
+  check(dut.error_flag_o && dut.puf_sealed_o == 2, tag + ": key store error, seal taken as read");
+  otp.read_error[bench.seal_word_at(1)] = false;
+}
+
+// the PUF port: its window, its program enable, and aliases of the lower words in eight bits
+void run_puf_client(Bench &bench, const RepairImage &blank) {
+  Vbfs_syndrome_tb &dut = bench.dut();
+  OtpModel &otp = bench.otp();
+  otp.read_latency = 8;
+  otp.stall_percent = 0;
+  load_repair_image(otp, blank);
+  otp.mem[kPufBase] = 0x12345678u;
+  otp.mem[kPufLast] = 0x0000FFFFu;
+  otp.mem[0x138] = 0x0u;
+  check(boot(bench), "PUF port: load finished");
+  const int lifecycle = dut.lifecycle_o;
+  const int next_slot = dut.log_next_slot_o;
+  const int lifetime = dut.log_lifetime_fails_o;
+  const bool full = dut.log_full_o;
+  const int states = dut.slot_state_o;
+
+  // enable low: reads inside the area are served, programs and requests outside it are refused in order
+  dut.puf_program_enable_i = 0;
+  PufAnswers low = puf_requests(bench, {{false, kPufBase, 0},
+                                        {true, kPufBase, 0x1u},
+                                        {false, kPufBase - 1, 0},
+                                        {false, kAdvanceWord, 0},
+                                        {true, kAdvanceWord, 0x4u},
+                                        {false, kPufLast, 0},
+                                        {false, kRepairBase, 0},
+                                        {false, 0x000, 0},
+                                        {false, 0x138, 0}});
+  bool order = low.answers.size() == 9;
+  if (order) {
+    order = !low.answers[0].error && low.answers[0].rdata == 0x12345678u && low.answers[1].error &&
+            low.answers[2].error && low.answers[3].error && low.answers[4].error && !low.answers[5].error &&
+            low.answers[5].rdata == 0x0000FFFFu && low.answers[6].error && low.answers[7].error &&
+            !low.answers[8].error;
+  }
+  check(order, "PUF port: answers in request order, errors outside the area and for programs without the enable");
+  check(!low.outside_at_pins && !low.program_at_pins, "PUF port: nothing refused reaches the pins");
+  check(low.reports == 0 && low.failed_reports == 0 && !dut.otp_error_o,
+        "PUF port: a refusal is no program report and no OTP error");
+  check(otp.mem[kPufBase] == 0x12345678u && otp.mem[kAdvanceWord] == 0, "PUF port: refused programs change no word");
+
+  // enable high: programs of aliases of the log, advance, lock and repair words change none of the copies
+  dut.puf_program_enable_i = 1;
+  std::vector<std::tuple<bool, int, uint32_t>> aliases = {
+      {true, 0x138, 0x7u},         {true, 0x130, 0xFFFFFFFFu}, {true, 0x131, 0x55555555u},
+      {true, 0x133, 0xFFFFFFFFu},  {true, 0x139, 0xFFFFFFFFu}, {true, 0x140, 0xDEADBEEFu},
+      {true, 0x14F, 0xFFFFFFFFu},  {true, 0x15F, 0xFFFFFFFFu}, {true, 0x17F, 0xFFFFFFFFu},
+      {false, 0x138, 0}};
+  PufAnswers high = puf_requests(bench, aliases);
+  bool served = high.answers.size() == aliases.size();
+  for (size_t i = 0; served && i < aliases.size(); i++) served = !high.answers[i].error;
+  check(served && high.answers.back().rdata == 0x7u, "PUF port: programs inside the area with the enable");
+  check(high.reports == 9 && high.failed_reports == 0, "PUF port: each program reported once");
+  check(otp.mem[0x138] == 0x7u && otp.mem[kAdvanceWord] == 0 && otp.mem[kLockWord] == 0,
+        "PUF port: word 0x138 programmed, word 0x38 untouched");
+  for (int i = 0; i < 8; i++) bench.step();
+  check(dut.lifecycle_o == lifecycle, "PUF port: a program of 0x138 leaves the advance copy");
+  check(dut.log_next_slot_o == next_slot && dut.log_lifetime_fails_o == lifetime && dut.log_full_o == full,
+        "PUF port: programs of 0x130 to 0x133 leave the attempt log copy");
+  check(!dut.lock_permanent_o, "PUF port: a program of 0x139 leaves the lock copy");
+  check(dut.slot_state_o == states, "PUF port: programs of 0x140 to 0x15F leave the repair slot states");
+  check(dut.puf_sealed_o == 0, "PUF port: seal states hold after the load");
+
+  // a failed program in an alias of a repair seal is reported as failed and still tears no slot
+  otp.program_error[0x14F] = true;
+  PufAnswers failed = puf_requests(bench, {{true, 0x14F, 0xFFFFFFFFu}, {true, 0x039, 0xFFFFFFFFu}});
+  otp.program_error[0x14F] = false;
+  check(failed.answers.size() == 2 && failed.answers[0].error && failed.answers[1].error,
+        "PUF port: a failed program and a program outside the area answered with errors");
+  check(failed.failed_reports == 1 && failed.reports == 0 && !failed.outside_at_pins,
+        "PUF port: the failed program is reported once, the outside one not at all");
+  for (int i = 0; i < 4; i++) bench.step();
+  check(dut.slot_state_o == states && !dut.lock_permanent_o && otp.mem[kLockWord] == 0,
+        "PUF port: a failed program of 0x14F leaves slot 0 blank");
+  dut.puf_program_enable_i = 0;
+
+  // the next load reads the low words as they are
+  check(boot(bench), "PUF port: reboot finished");
+  check(dut.lifecycle_o == lifecycle && !dut.lock_permanent_o && dut.slot_state_o == states &&
+            dut.log_next_slot_o == next_slot && dut.puf_sealed_o == 1,
+        "PUF port: reboot sees the aliases nowhere and slot 0 sealed");
+}
+
+struct PufTiming {
+  int first_fix_min = 1 << 30;
+  int first_fix_max = 0;
+  int verdict_min = 1 << 30;
+  int verdict_max = 0;
+  int records = 0;
+};
+
+// one PUF record at up to one byte a cycle, with random gaps; checked against galois
+void drive_puf_record(Bench &bench, const PufRecord &record, std::mt19937 &rng, int gap_percent,
+                      const std::string &tag, PufTiming &timing) {
+  Vbfs_syndrome_tb &dut = bench.dut();
+  const int length = static_cast<int>(record.record.size());
+  const int groups = (length + 7) / 8;
+  std::vector<int> seen_groups;
+  std::vector<int> fix_cycles;
+  std::vector<uint8_t> fixes(length, 0);
+  int verdicts = 0;
+  int verdict_cycle = -1;
+  bool early = false;
+  bool failed = false;
+  int corrected = -1;
+  int since_last = -1;
+
+  auto collect = [&]() {
+    if (since_last < 0 && (dut.puf_fix_valid_o || dut.puf_verdict_valid_o)) early = true;
+    if (dut.puf_fix_valid_o) {
+      int group = dut.puf_fix_group_o;
+      seen_groups.push_back(group);
+      fix_cycles.push_back(since_last);
+      for (int position = 0; position < 8; position++) {
+        int b = 8 * group + position;
+        if (b < length) fixes[b] = static_cast<uint8_t>(dut.puf_fix_o >> (8 * position));
+      }
+    }
+    if (dut.puf_verdict_valid_o) {
+      verdicts++;
+      verdict_cycle = since_last;
+      failed = dut.puf_verdict_failed_o;
+      corrected = dut.puf_verdict_corrected_o;
+    }
+  };
+
+  for (int b = 0; b < length; b++) {
+    while (static_cast<int>(rng() % 100) < gap_percent) {
+      dut.puf_byte_valid_i = 0;
+      bench.step();
+      collect();
+    }
+    dut.puf_byte_valid_i = 1;
+    dut.puf_byte_i = record.record[b];
+    bench.step();
+    if (b + 1 == length) since_last = 1;
+    collect();
+  }
+  dut.puf_byte_valid_i = 0;
+  dut.puf_byte_i = 0;
+  while (verdicts == 0 && since_last < kPufVerdictTimeout) {
+    bench.step();
+    since_last++;
+    collect();
+  }
+  // the verdict is a single cycle
+  bench.step();
+  since_last++;
+  collect();
+
+  check(!early, tag + ": no correction or verdict before the last byte");
+  check(verdicts == 1, tag + ": one verdict");
+  check(failed == (record.bad == 1), tag + ": decision as galois");
+  check(corrected == (record.bad ? 0 : record.count), tag + ": corrected count " + std::to_string(corrected) +
+                                                           " against galois " + std::to_string(record.count));
+  bool in_order = static_cast<int>(seen_groups.size()) == groups;
+  for (size_t i = 0; in_order && i < seen_groups.size(); i++) {
+    in_order = seen_groups[i] == static_cast<int>(i) && fix_cycles[i] == fix_cycles[0] + static_cast<int>(i);
+  }
+  check(in_order, tag + ": one correction per group, in order, on consecutive cycles");
+  check(in_order && verdict_cycle == fix_cycles.back() + 1, tag + ": verdict in the cycle after the last group");
+  if (!record.bad) check(fixes == record.fixes, tag + ": error values as galois");
+  if (in_order && verdicts == 1) {
+    timing.first_fix_min = std::min(timing.first_fix_min, fix_cycles[0]);
+    timing.first_fix_max = std::max(timing.first_fix_max, fix_cycles[0]);
+    timing.verdict_min = std::min(timing.verdict_min, verdict_cycle);
+    timing.verdict_max = std::max(timing.verdict_max, verdict_cycle);
+    timing.records++;
+  }
+}
+
+// PUF records from the first cycle after the load, back to back and with gaps, after key and slot records
+void run_puf_records(Bench &bench, const RepairImage &image, const std::vector<PufRecord> &records, int rs_t) {
+  Vbfs_syndrome_tb &dut = bench.dut();
+  OtpModel &otp = bench.otp();
+  otp.read_latency = 8;
+  otp.stall_percent = 0;
+  std::mt19937 rng(seed_puf_gaps);
+  load_repair_image(otp, image);
+  bench.reset();
+  int waited = 0;
+  while (!dut.done_flag_o && waited < kBootTimeout) {
+    bench.step();
+    waited++;
+  }
+  check(dut.done_flag_o, "PUF records: load finished");
+
+  const VlWide<4> test_key = dut.test_key_o;
+  const VlWide<4> scan_key = dut.scan_key_o;
+  const uint64_t device = dut.device_id_o;
+  const int lifecycle = dut.lifecycle_o;
+  const bool error = dut.error_flag_o;
+  const int states = dut.slot_state_o;
+  const int slot = dut.boot_slot_o;
+  const bool fault = dut.repair_fault_o;
+
+  PufTiming timing;
+  for (int pass = 0; pass < 2; pass++) {
+    for (size_t index = 0; index < records.size(); index++) {
+      std::string tag = "PUF record " + std::to_string(index) + (pass ? " with gaps" : " back to back");
+      // the first record starts in the first cycle of done, later ones after a random pause
+      if (pass == 1) {
+        int pause = static_cast<int>(rng() % 4);
+        for (int i = 0; i < pause; i++) bench.step();
+      }
+      drive_puf_record(bench, records[index], rng, pass ? 25 : 0, tag, timing);
+    }
+  }
+  std::printf("RS_T %d PUF records: %d decoded, last byte to first correction %d to %d cycles, "
+              "to the verdict %d to %d cycles\n",
+              rs_t, timing.records, timing.first_fix_min, timing.first_fix_max, timing.verdict_min,
+              timing.verdict_max);
+
+  bool same = true;
+  for (int i = 0; i < 4; i++) same = same && dut.test_key_o[i] == test_key[i] && dut.scan_key_o[i] == scan_key[i];
+  check(same && dut.device_id_o == device && dut.lifecycle_o == lifecycle && dut.error_flag_o == error,
+        "PUF records: key records, lifecycle and error flag unchanged");
+  check(dut.slot_state_o == states && dut.boot_slot_o == slot && dut.repair_fault_o == fault &&
+            bench.edge_outcomes() == 1,
+        "PUF records: repair outcome unchanged and not repeated");
+}
+
+// rst_n in the middle of a PUF record and between its last byte and its verdict
+void run_puf_resets(Bench &bench, const RepairImage &blank, const std::vector<PufRecord> &records) {
+  Vbfs_syndrome_tb &dut = bench.dut();
+  OtpModel &otp = bench.otp();
+  otp.read_latency = 8;
+  otp.stall_percent = 0;
+  load_repair_image(otp, blank);
+  std::mt19937 rng(seed_puf_gaps + 1);
+  PufTiming timing;
+  const PufRecord &record = records[records.size() / 2];
+  const int length = static_cast<int>(record.record.size());
+  for (int cut : {1, length / 2, length - 1, length, length + 5}) {
+    std::string tag = "PUF reset after " + std::to_string(cut) + " cycles of a record";
+    check(boot(bench), tag + ": load finished");
+    for (int i = 0; i < cut; i++) {
+      dut.puf_byte_valid_i = i < length;
+      dut.puf_byte_i = i < length ? record.record[i] : 0;
+      bench.step();
+    }
+    dut.puf_byte_valid_i = 0;
+    bench.reset();
+    bool stray = false;
+    int waited = 0;
+    while (!dut.done_flag_o && waited < kBootTimeout) {
+      bench.step();
+      waited++;
+      if (dut.puf_fix_valid_o || dut.puf_verdict_valid_o) stray = true;
+    }
+    check(dut.done_flag_o && !stray, tag + ": the new load ends with no correction or verdict");
+    drive_puf_record(bench, record, rng, 0, tag, timing);
+  }
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -716,6 +1115,7 @@ int main(int argc, char **argv) {
   std::vector<Image> images;
   std::vector<RepairImage> repair_images;
   std::vector<CleanRecord> clean_records;
+  std::vector<PufRecord> puf_records;
   std::string line;
   int unparsed = 0;
   while (std::getline(input, line)) {
@@ -782,6 +1182,17 @@ int main(int argc, char **argv) {
       record.entries = from_hex(entries);
       if (record.record.size() != static_cast<size_t>(32 + 2 * rs_t) || record.entries.empty()) unparsed++;
       clean_records.push_back(record);
+    } else if (kind == "U") {
+      PufRecord record;
+      std::string text, fixes;
+      fields >> text >> record.bad >> record.count >> fixes;
+      record.record = from_hex(text);
+      record.fixes = from_hex(fixes);
+      if (fields.fail() || record.record.size() != static_cast<size_t>(32 + 2 * rs_t) ||
+          record.fixes.size() != record.record.size() || record.bad < 0 || record.count < 0) {
+        unparsed++;
+      }
+      puf_records.push_back(record);
     } else if (!line.empty()) {
       unparsed++;
     }
@@ -818,6 +1229,15 @@ int main(int argc, char **argv) {
   run_repair(bench, repair_images, 8, 30, unused_decode, unused_boot);
   if (!repair_images.empty()) run_repair_resets(bench, repair_images[0]);
   if (!repair_images.empty() && clean_records.size() == 2) run_repair_programs(bench, repair_images[0], clean_records);
+
+  check(!puf_records.empty(), "vector file has PUF records");
+  if (!repair_images.empty() && !puf_records.empty()) {
+    run_puf_seals(bench, repair_images[0]);
+    run_puf_client(bench, repair_images[0]);
+    // after a boot that decoded key records with errors and sealed repair slots
+    run_puf_records(bench, repair_images.size() > 9 ? repair_images[9] : repair_images[0], puf_records, rs_t);
+    run_puf_resets(bench, repair_images[0], puf_records);
+  }
 
   check(context->errorCount() == 0, "no assertion failed (" + std::to_string(context->errorCount()) + " failures)");
   std::printf("%d passed, %d failed\n", passed, failed);
