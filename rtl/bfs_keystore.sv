@@ -367,6 +367,7 @@ bfs_pkg::record_bytes(CFG)/bfs_pkg::RS_CHIEN_POSITIONS+1
   localparam int unsigned KEY_BYTES = KEY_WIDTH / GF_WIDTH;
   localparam int unsigned LIFECYCLE_WIDTH = $bits(lifecycle_e);
   localparam int unsigned DEVICE_BYTES = DEVICE_ID_WIDTH / GF_WIDTH;
+  localparam int unsigned DATA_GROUPS = RECORD_DATA_BYTES / RS_CHIEN_POSITIONS;
 
   logic [RECORD_WIDTH-1:0] solver_record_q;
   logic [RECORD_WIDTH-1:0] search_record_q;
@@ -751,8 +752,8 @@ bfs_pkg::record_bytes(CFG)/bfs_pkg::RS_CHIEN_POSITIONS+1
   assign lock_permanent_o = lock_q;
   assign puf_sealed_o = puf_sealed_q;
 
-  // PUF record results, zero outside their own cycles
-  assign puf_fix_valid_o = error_valid && search_puf_q;
+  // PUF record results, data groups only, zero outside their own cycles
+  assign puf_fix_valid_o = error_valid && search_puf_q && error_group < GROUP_WIDTH'(DATA_GROUPS);
   assign puf_fix_group_o = puf_fix_valid_o ? error_group : '0;
   assign puf_fix_o = puf_fix_valid_o ? errors : '0;
   assign puf_verdict_valid_o = verdict_valid_q && verdict_puf_q;
@@ -769,6 +770,8 @@ bfs_pkg::record_bytes(CFG)/bfs_pkg::RS_CHIEN_POSITIONS+1
     else $fatal(1, "lifetime failures must fit five bits");
     assert (PUF_SLOTS <= REPAIR_SLOTS && PUF_SLOT_INDEX_WIDTH <= REPAIR_SLOT_WIDTH)
     else $fatal(1, "the load cursor counts the PUF slots in its slot field");
+    assert (RECORD_DATA_BYTES % RS_CHIEN_POSITIONS == 0)
+    else $fatal(1, "the data bytes must fill whole correction groups");
     assert (DEGREE_WIDTH <= PUF_CORRECTED_WIDTH)
     else $fatal(1, "the corrected byte count must hold RS_T");
   end
