@@ -937,6 +937,7 @@ void drive_puf_record(Bench &bench, const PufRecord &record, std::mt19937 &rng, 
   Vbfs_syndrome_tb &dut = bench.dut();
   const int length = static_cast<int>(record.record.size());
   const int groups = (length + 7) / 8;
+  const int data_groups = 4;
   std::vector<int> seen_groups;
   std::vector<int> fix_cycles;
   std::vector<uint8_t> fixes(length, 0);
@@ -995,13 +996,19 @@ void drive_puf_record(Bench &bench, const PufRecord &record, std::mt19937 &rng, 
   check(failed == (record.bad == 1), tag + ": decision as galois");
   check(corrected == (record.bad ? 0 : record.count), tag + ": corrected count " + std::to_string(corrected) +
                                                            " against galois " + std::to_string(record.count));
-  bool in_order = static_cast<int>(seen_groups.size()) == groups;
+  bool in_order = static_cast<int>(seen_groups.size()) == data_groups;
   for (size_t i = 0; in_order && i < seen_groups.size(); i++) {
     in_order = seen_groups[i] == static_cast<int>(i) && fix_cycles[i] == fix_cycles[0] + static_cast<int>(i);
   }
-  check(in_order, tag + ": one correction per group, in order, on consecutive cycles");
-  check(in_order && verdict_cycle == fix_cycles.back() + 1, tag + ": verdict in the cycle after the last group");
-  if (!record.bad) check(fixes == record.fixes, tag + ": error values as galois");
+  check(in_order, tag + ": one correction per data group, in order, on consecutive cycles");
+  // the parity groups are searched without a correction on the port
+  check(in_order && verdict_cycle == fix_cycles.back() + groups - data_groups + 1,
+        tag + ": verdict in the cycle after the last group is searched");
+  if (!record.bad) {
+    bool same = true;
+    for (int b = 0; b < 32; b++) same = same && fixes[b] == record.fixes[b];
+    check(same, tag + ": error values of the data bytes as galois");
+  }
   if (in_order && verdicts == 1) {
     timing.first_fix_min = std::min(timing.first_fix_min, fix_cycles[0]);
     timing.first_fix_max = std::max(timing.first_fix_max, fix_cycles[0]);
