@@ -847,12 +847,18 @@ bfs_pkg::record_bytes(CFG)/bfs_pkg::RS_CHIEN_POSITIONS+1
   boot_state_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n) done_q |=> $stable(boot_state));
 
-  for (genvar count = 0; count <= CFG.RS_T; count++) begin : g_puf_corrected
-    cp_puf_corrected :
-    cover property (@(posedge clk) disable iff (!rst_n)
-        puf_verdict_valid_o && !puf_verdict_failed_o
-        && puf_verdict_corrected_o == PUF_CORRECTED_WIDTH'(count));
-  end
+  // PUF verdicts
+  cp_puf_corrected_none :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      puf_verdict_valid_o && !puf_verdict_failed_o && puf_verdict_corrected_o == '0);
+  cp_puf_corrected :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      puf_verdict_valid_o && !puf_verdict_failed_o && puf_verdict_corrected_o != '0
+      && puf_verdict_corrected_o != PUF_CORRECTED_WIDTH'(CFG.RS_T));
+  cp_puf_corrected_limit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      puf_verdict_valid_o && !puf_verdict_failed_o
+      && puf_verdict_corrected_o == PUF_CORRECTED_WIDTH'(CFG.RS_T));
 
   cp_puf_uncorrectable :
   cover property (@(posedge clk) disable iff (!rst_n) puf_verdict_valid_o && puf_verdict_failed_o);

@@ -809,6 +809,8 @@ void run_puf_seals(Bench &bench, const RepairImage &blank) {
           tag + ": the load reads the two seal words and nothing else of the PUF area");
     int expected = (bits0 >= kPufSealThreshold ? 1 : 0) | (bits1 >= kPufSealThreshold ? 2 : 0);
     check(dut.puf_sealed_o == expected, tag + ": sealed from 24 bits on");
+    for (int i = 0; i < 4; i++) bench.step();
+    check(dut.puf_sealed_o == expected, tag + ": seal states hold after done");
     check(!dut.error_flag_o, tag + ": no key store error");
     check(otp.outstanding() == 0, tag + ": every read answered before done");
   }
