@@ -2215,6 +2215,34 @@ test that hits it.
      - ``bfs_otp_ctrl``
      - a repair request outside the repair area answered with an error
      - ``unit-syndrome``
+   * - ``cp_puf_request_refused``
+     - ``bfs_otp_ctrl``
+     - a PUF controller request outside words 0x100 to 0x1FF taken and
+       answered with an error
+     - ``unit-syndrome``
+   * - ``cp_puf_program_refused``
+     - ``bfs_otp_ctrl``
+     - a PUF controller program inside its area refused because
+       ``puf_program_enable_i`` is low
+     - ``unit-syndrome``
+   * - ``cp_puf_program``
+     - ``bfs_otp_ctrl``
+     - a PUF controller program at the OTP pins
+     - ``unit-syndrome``
+   * - ``cp_puf_corrected_none``, ``cp_puf_corrected``,
+       ``cp_puf_corrected_limit``
+     - ``bfs_keystore``
+     - a PUF record decoded with no error, with 1 to ``RS_T`` - 1 and with
+       exactly ``RS_T`` corrected bytes
+     - ``unit-syndrome``
+   * - ``cp_puf_uncorrectable``
+     - ``bfs_keystore``
+     - a PUF record that the decoder refuses
+     - ``unit-syndrome``
+   * - ``cp_puf_sealed_both``
+     - ``bfs_keystore``
+     - both PUF seal words have 24 bits or more at the end of the load
+     - ``unit-syndrome``
    * - ``cp_request_waits_for_engine``
      - ``bfs_cmac``
      - a CMAC engine request held while the engine serves the keystream,
@@ -2880,10 +2908,17 @@ shared.
        repair area never reaches the pins and is answered with an error in
        its client's order, and a program inside it comes only
        from the repair controller (``client3_window_a`` and
-       ``repair_area_programs_a`` in simulation)
+       ``repair_area_programs_a`` in simulation). A PUF controller request
+       outside words 0x100 to 0x1FF, or a program of it taken while
+       ``puf_program_enable_i`` is low, never reaches the pins and is
+       answered in the same way, and a program inside the PUF area comes
+       only from the PUF controller (``client4_window_a``,
+       ``client4_program_enabled_a`` and ``puf_area_programs_a``)
      - ``bfs_otp_ctrl``
-     - four clients, OTP with free latency, backpressure and errors, the
-       other clients never program the repair area
+     - five clients, nine-bit addresses whose region bits are free (so
+       aliases such as 0x140 and 0x0C0 are reached), a free enable, OTP
+       with free latency, backpressure and errors, the other clients never
+       program the repair area or the PUF area
      - unbounded (k-induction, k = 8)
      - proved
      - 3 s
@@ -3382,7 +3417,10 @@ slot.
 The decode time runs from the read of a record's first word to its verdict,
 as for the key records. The boot time runs from the release of ``rst_n`` to
 the outcome pulse, which comes with the end of the key-store load. Both are
-the worst over the images without backpressure.
+the worst over the images without backpressure. The load ends after the two
+PUF seal words are read, so the boot at read latency 23 ends up to 16 cycles
+later than before they were read. The figures below are from ``make
+unit-syndrome`` with those reads.
 
 .. list-table::
    :header-rows: 1
@@ -3392,16 +3430,71 @@ the worst over the images without backpressure.
      - boot to the repair outcome, read latency 8 (23)
    * - 2
      - 66 (103) cycles
-     - 368 (679) cycles
+     - 368 (687) cycles
    * - 3
      - 73 (110) cycles
-     - 383 (691) cycles
+     - 383 (710) cycles
    * - 4
      - 80 (117) cycles
-     - 394 (694) cycles
+     - 394 (710) cycles
    * - 8
      - 109 (157) cycles
      - 450 (769) cycles
+
+``unit-syndrome`` also boots on PUF seal words of 0, 1, 16, 22, 23, 24, 25,
+31 and 32 bits. The load must read words 0x17F and 0x1FF and no other word
+of the PUF area, and ``puf_sealed_o`` must show a slot sealed from 24 bits
+on, hold after done and hold after a later program of the seal word, which
+only the next load sees. An OTP error on a seal read sets the key-store
+error and the seal is taken as read.
+
+The PUF port of the OTP controller is tested with the enable low and high.
+Reads inside words 0x100 to 0x1FF are served, and requests outside them and
+programs without the enable are answered in request order with an error,
+reach no pin and give no program report and no ``otp_error``. With the
+enable, programs of 0x130 to 0x133, 0x138, 0x139, 0x140, 0x14F and 0x15F are
+reported and must leave the key store's copies of the attempt log, advance
+and lock words and the repair slot states as they were. A program of 0x14F
+whose response carries an error is reported as failed and leaves repair
+slot 0 blank. The next boot must read the low words unchanged.
+
+PUF records are driven into the key store from the first cycle of done on,
+once back to back and once with a pause of 25% between bytes and up to three
+cycles between records. The vector generator draws a random secret for each
+record on the seed ``seed_puf_records`` and puts in six records of each
+number of errors from 0 to ``RS_T`` + 1, one of each count from 1 to
+``RS_T`` with every error in the parity bytes, and one of each count from
+``RS_T`` + 2 to ``2 x RS_T``.
+galois decides each record, gives the number of corrected bytes and, as the
+difference between the record and its codeword, the error values. The test
+requires one correction for each of the four groups of data bytes, in order
+on consecutive cycles, the error values of the data bytes as galois gives
+them, and one verdict with galois's decision and count. The key records,
+lifecycle, error flag and repair outcome must not change. A reset after 1,
+half, all but one and all bytes of a record, and five cycles after the last
+byte, must be followed by a load without a correction or verdict and a
+record that decodes. The latency is counted in cycles after the cycle in
+which the last byte is valid, to the first correction and to the verdict,
+over both runs. It varies with the number of solver steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``RS_T``
+     - last byte to first correction
+     - last byte to verdict
+   * - 2
+     - 9 to 15 cycles
+     - 14 to 20 cycles
+   * - 3
+     - 10 to 20 cycles
+     - 15 to 25 cycles
+   * - 4
+     - 11 to 25 cycles
+     - 16 to 30 cycles
+   * - 8
+     - 15 to 45 cycles
+     - 21 to 51 cycles
 
 Synthesis
 ---------
