@@ -58,7 +58,6 @@ bfs_pkg::record_bytes(CFG)/bfs_pkg::RS_CHIEN_POSITIONS+1
   localparam int unsigned WORD_BYTES = OTP_DATA_WIDTH / GF_WIDTH;
   localparam int unsigned WORD_BYTE_WIDTH = unsigned'($clog2(WORD_BYTES));
   localparam int unsigned ADVANCE_BITS = 3;
-  localparam int unsigned NUM_SYNDROMES = 2 * CFG.RS_T;
   localparam int unsigned SLOTS_PER_WORD = OTP_DATA_WIDTH / 2;
   localparam int unsigned LOG_WORDS = CFG.ATTEMPT_SLOTS / SLOTS_PER_WORD;
   localparam int unsigned KEY_WORDS = KEY_WIDTH / OTP_DATA_WIDTH;
@@ -190,57 +189,48 @@ bfs_pkg::record_bytes(CFG)/bfs_pkg::RS_CHIEN_POSITIONS+1
     endcase
   endfunction
 
-  cursor_t                                            issue_q;
-  cursor_t                                            pop_q;
-  logic       [        COUNT_WIDTH-1:0]               in_flight_q;
-  rsp_t                                               buffer_q            [BUFFER_DEPTH];
-  logic       [      POINTER_WIDTH-1:0]               buffer_write_q;
-  logic       [      POINTER_WIDTH-1:0]               buffer_read_q;
-  logic       [        COUNT_WIDTH-1:0]               buffer_count_q;
-  logic                                               issue;
-  logic                                               pop;
-  rsp_t                                               head;
-  logic                                               serial_valid_q;
-  logic       [     OTP_DATA_WIDTH-1:0]               serial_word_q;
-  logic       [    WORD_BYTE_WIDTH-1:0]               serial_byte_q;
-  logic       [   BYTE_INDEX_WIDTH-1:0]               record_byte_q;
-  logic                                               byte_last;
-  logic                                               serial_free;
-  logic       [           GF_WIDTH-1:0]               serial_data;
-  logic                                               record_byte_valid;
-  logic       [           GF_WIDTH-1:0]               record_byte;
-  logic       [      NUM_SYNDROMES-1:0][GF_WIDTH-1:0] syndromes;
-  logic                                               syndromes_done;
-  logic       [       RECORD_WIDTH-1:0]               syndrome_record_q;
-  logic                                               syndrome_puf_q;
-  logic                                               verdict_valid_q;
-  logic       [       RECORD_WIDTH-1:0]               verdict_record_q;
-  logic                                               verdict_failed_q;
-  logic                                               verdict_puf_q;
-  logic       [PUF_CORRECTED_WIDTH-1:0]               verdict_corrected_q;
-  logic                                               boot_verdict_valid;
-  logic       [       RECORD_WIDTH-1:0]               verdicts_q;
-  logic                                               record_error_q;
-  logic                                               otp_error_q;
-  logic       [          KEY_WIDTH-1:0]               key_q               [           2];
-  logic       [    DEVICE_ID_WIDTH-1:0]               device_id_q;
-  lifecycle_e                                         base_lifecycle_q;
-  logic       [     OTP_DATA_WIDTH-1:0]               log_q               [   LOG_WORDS];
-  logic       [       ADVANCE_BITS-1:0]               advance_q;
-  logic                                               lock_q;
-  logic       [    WORD_FAIL_WIDTH-1:0]               word_fails_q        [   LOG_WORDS];
-  logic       [          LOG_WORDS-1:0]               word_open_q;
-  logic       [   SLOT_INDEX_WIDTH-1:0]               word_first_q        [   LOG_WORDS];
-  logic       [         SLOT_WIDTH-1:0]               next_slot_q;
-  logic       [         FAIL_WIDTH-1:0]               lifetime_fails_q;
-  logic                                               full_q;
-  lifecycle_e                                         lifecycle_q;
-  logic       [      SETTLE_CYCLES-1:0]               settle_q;
-  logic                                               done_q;
-  logic       [                    1:0]               repair_busy;
-  logic                                               repair_wait;
-  logic                                               pop_record;
-  logic       [          PUF_SLOTS-1:0]               puf_sealed_q;
+  cursor_t                           issue_q;
+  cursor_t                           pop_q;
+  logic       [     COUNT_WIDTH-1:0] in_flight_q;
+  rsp_t                              buffer_q          [BUFFER_DEPTH];
+  logic       [   POINTER_WIDTH-1:0] buffer_write_q;
+  logic       [   POINTER_WIDTH-1:0] buffer_read_q;
+  logic       [     COUNT_WIDTH-1:0] buffer_count_q;
+  logic                              issue;
+  logic                              pop;
+  rsp_t                              head;
+  logic                              serial_valid_q;
+  logic       [  OTP_DATA_WIDTH-1:0] serial_word_q;
+  logic       [ WORD_BYTE_WIDTH-1:0] serial_byte_q;
+  logic       [BYTE_INDEX_WIDTH-1:0] record_byte_q;
+  logic                              byte_last;
+  logic                              serial_free;
+  logic       [        GF_WIDTH-1:0] serial_data;
+  logic                              record_byte_valid;
+  logic       [        GF_WIDTH-1:0] record_byte;
+  logic       [    RECORD_WIDTH-1:0] byte_record_q;
+  logic       [    RECORD_WIDTH-1:0] verdicts_q;
+  logic                              record_error_q;
+  logic                              otp_error_q;
+  logic       [       KEY_WIDTH-1:0] key_q             [           2];
+  logic       [ DEVICE_ID_WIDTH-1:0] device_id_q;
+  lifecycle_e                        base_lifecycle_q;
+  logic       [  OTP_DATA_WIDTH-1:0] log_q             [   LOG_WORDS];
+  logic       [    ADVANCE_BITS-1:0] advance_q;
+  logic                              lock_q;
+  logic       [ WORD_FAIL_WIDTH-1:0] word_fails_q      [   LOG_WORDS];
+  logic       [       LOG_WORDS-1:0] word_open_q;
+  logic       [SLOT_INDEX_WIDTH-1:0] word_first_q      [   LOG_WORDS];
+  logic       [      SLOT_WIDTH-1:0] next_slot_q;
+  logic       [      FAIL_WIDTH-1:0] lifetime_fails_q;
+  logic                              full_q;
+  lifecycle_e                        lifecycle_q;
+  logic       [   SETTLE_CYCLES-1:0] settle_q;
+  logic                              done_q;
+  logic       [                 1:0] repair_busy;
+  logic                              repair_wait;
+  logic                              pop_record;
+  logic       [       PUF_SLOTS-1:0] puf_sealed_q;
 
   // read issue, one buffer credit per read
   assign otp_req_valid_o = (issue_q.phase != LOAD_DONE)
@@ -349,18 +339,15 @@ bfs_pkg::record_bytes(CFG)/bfs_pkg::RS_CHIEN_POSITIONS+1
     end
   end
 
-  bfs_rs_syndrome #(
-      .CFG(CFG)
-  ) u_syndrome (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start_i     (record_byte_q == '0),
-      .byte_valid_i(record_byte_valid),
-      .byte_i      (record_byte),
-      .last_i      (byte_last),
-      .syndromes_o (syndromes),
-      .done_o      (syndromes_done)
-  );
+  // Records move through the decoder with their index and kind. A PUF record keeps the index
+  // past the last boot record, and its kind bit keeps it away from the key and slot buffers.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      byte_record_q <= '0;
+    end else if (serial_valid_q && byte_last) begin
+      byte_record_q <= byte_record_q + 1'b1;
+    end
+  end
 
   localparam int unsigned DEGREE_WIDTH = unsigned'($clog2(CFG.RS_T + 1));
   localparam int unsigned GROUP_WIDTH = unsigned'($clog2(RECORD_BYTES / RS_CHIEN_POSITIONS + 1));
@@ -369,136 +356,48 @@ bfs_pkg::record_bytes(CFG)/bfs_pkg::RS_CHIEN_POSITIONS+1
   localparam int unsigned DEVICE_BYTES = DEVICE_ID_WIDTH / GF_WIDTH;
   localparam int unsigned DATA_GROUPS = RECORD_DATA_BYTES / RS_CHIEN_POSITIONS;
 
-  logic [RECORD_WIDTH-1:0] solver_record_q;
-  logic [RECORD_WIDTH-1:0] search_record_q;
-  logic solver_puf_q;
-  logic search_puf_q;
-  logic [DEGREE_WIDTH-1:0] search_degree_q;
-  logic boot_error_valid;
-  logic solver_done;
-  logic [CFG.RS_T:0][GF_WIDTH-1:0] lambda;
-  logic [CFG.RS_T-1:0][GF_WIDTH-1:0] omega;
-  logic [DEGREE_WIDTH-1:0] lambda_degree;
-  logic omega_below;
-  logic search_valid;
-  logic [GROUP_WIDTH-1:0] search_group;
-  logic search_last;
-  logic [RS_CHIEN_POSITIONS-1:0] roots;
-  logic [RS_CHIEN_POSITIONS-1:0][GF_WIDTH-1:0] omega_values;
-  logic [RS_CHIEN_POSITIONS-1:0][GF_WIDTH-1:0] odd_values;
-  logic error_valid;
-  logic [GROUP_WIDTH-1:0] error_group;
-  logic [RS_CHIEN_POSITIONS-1:0][GF_WIDTH-1:0] errors;
-  logic decision_valid;
-  logic correctable;
+  typedef struct packed {
+    logic                    puf;
+    logic [RECORD_WIDTH-1:0] index;
+  } record_tag_t;
 
-  // syndromes of the next record accumulate while this one is solved and searched
-  bfs_rs_solver #(
-      .CFG(CFG)
-  ) u_solver (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .start_i        (syndromes_done),
-      .syndromes_i    (syndromes),
-      .done_o         (solver_done),
-      .lambda_o       (lambda),
-      .omega_o        (omega),
-      .lambda_degree_o(lambda_degree),
-      .omega_below_o  (omega_below)
+  record_tag_t                                        byte_tag;
+  logic                                               error_valid;
+  logic        [       GROUP_WIDTH-1:0]               error_group;
+  logic        [RS_CHIEN_POSITIONS-1:0][GF_WIDTH-1:0] errors;
+  record_tag_t                                        error_tag;
+  logic                                               verdict_valid;
+  record_tag_t                                        verdict_tag;
+  logic                                               verdict_failed;
+  logic        [      DEGREE_WIDTH-1:0]               verdict_corrected;
+  logic                                               boot_error_valid;
+  logic                                               boot_verdict_valid;
+
+  assign byte_tag = '{puf: !serial_valid_q, index: byte_record_q};
+
+  bfs_rs_decoder #(
+      .CFG  (CFG),
+      .tag_t(record_tag_t)
+  ) u_decoder (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .start_i            (record_byte_q == '0),
+      .byte_valid_i       (record_byte_valid),
+      .byte_i             (record_byte),
+      .last_i             (byte_last),
+      .tag_i              (byte_tag),
+      .error_valid_o      (error_valid),
+      .error_group_o      (error_group),
+      .error_o            (errors),
+      .error_tag_o        (error_tag),
+      .verdict_valid_o    (verdict_valid),
+      .verdict_tag_o      (verdict_tag),
+      .verdict_failed_o   (verdict_failed),
+      .verdict_corrected_o(verdict_corrected)
   );
 
-  bfs_rs_chien #(
-      .CFG(CFG)
-  ) u_chien (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start_i      (solver_done),
-      .lambda_i     (lambda),
-      .omega_i      (omega),
-      .valid_o      (search_valid),
-      .group_o      (search_group),
-      .last_o       (search_last),
-      .root_o       (roots),
-      .omega_value_o(omega_values),
-      .odd_value_o  (odd_values)
-  );
-
-  bfs_rs_forney #(
-      .CFG(CFG)
-  ) u_forney (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .start_i         (solver_done),
-      .lambda_degree_i (lambda_degree),
-      .omega_below_i   (omega_below),
-      .valid_i         (search_valid),
-      .group_i         (search_group),
-      .last_i          (search_last),
-      .root_i          (roots),
-      .omega_value_i   (omega_values),
-      .odd_value_i     (odd_values),
-      .error_valid_o   (error_valid),
-      .error_group_o   (error_group),
-      .error_o         (errors),
-      .decision_valid_o(decision_valid),
-      .correctable_o   (correctable)
-  );
-
-  // Record index and kind through the decoder. A PUF record keeps the index past the last boot
-  // record, and its kind bit keeps it away from the key and slot buffers.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      syndrome_puf_q <= 1'b0;
-    end else if (record_byte_valid) begin
-      syndrome_puf_q <= !serial_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      syndrome_record_q <= '0;
-      solver_record_q   <= '0;
-      search_record_q   <= '0;
-      solver_puf_q      <= 1'b0;
-      search_puf_q      <= 1'b0;
-      search_degree_q   <= '0;
-    end else begin
-      if (syndromes_done) begin
-        if (!syndrome_puf_q) begin
-          syndrome_record_q <= syndrome_record_q + 1'b1;
-        end
-        solver_record_q <= syndrome_record_q;
-        solver_puf_q    <= syndrome_puf_q;
-      end
-      if (solver_done) begin
-        search_record_q <= solver_record_q;
-        search_puf_q    <= solver_puf_q;
-        search_degree_q <= lambda_degree;
-      end
-    end
-  end
-
-  assign boot_error_valid = error_valid && !search_puf_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      verdict_valid_q     <= 1'b0;
-      verdict_record_q    <= '0;
-      verdict_failed_q    <= 1'b0;
-      verdict_puf_q       <= 1'b0;
-      verdict_corrected_q <= '0;
-    end else begin
-      verdict_valid_q <= decision_valid;
-      if (decision_valid) begin
-        verdict_record_q    <= search_record_q;
-        verdict_failed_q    <= !correctable;
-        verdict_puf_q       <= search_puf_q;
-        verdict_corrected_q <= correctable ? PUF_CORRECTED_WIDTH'(search_degree_q) : '0;
-      end
-    end
-  end
-
-  assign boot_verdict_valid = verdict_valid_q && !verdict_puf_q;
+  assign boot_error_valid   = error_valid && !error_tag.puf;
+  assign boot_verdict_valid = verdict_valid && !verdict_tag.puf;
 
   // a repair record that fails is the repair slots' own fault, never a key store error
   always_ff @(posedge clk or negedge rst_n) begin
@@ -507,7 +406,7 @@ bfs_pkg::record_bytes(CFG)/bfs_pkg::RS_CHIEN_POSITIONS+1
       record_error_q <= 1'b0;
     end else if (boot_verdict_valid) begin
       verdicts_q <= verdicts_q + 1'b1;
-      if (verdict_failed_q && verdict_record_q < RECORD_WIDTH'(NUM_RECORDS)) begin
+      if (verdict_failed && verdict_tag.index < RECORD_WIDTH'(NUM_RECORDS)) begin
         record_error_q <= 1'b1;
       end
     end
@@ -545,31 +444,31 @@ bfs_pkg::record_bytes(CFG)/bfs_pkg::RS_CHIEN_POSITIONS+1
       if (boot_error_valid) begin
         for (int unsigned b = 0; b < KEY_BYTES; b++) begin
           if (error_group == GROUP_WIDTH'(b / RS_CHIEN_POSITIONS)) begin
-            if (search_record_q == RECORD_TEST_KEY) begin
+            if (error_tag.index == RECORD_TEST_KEY) begin
               key_q[0][KEY_WIDTH-1-GF_WIDTH*b-:GF_WIDTH] <= key_q[0][KEY_WIDTH-1-GF_WIDTH*b-:GF_WIDTH]
                                                          ^ errors[b%RS_CHIEN_POSITIONS];
             end
-            if (search_record_q == RECORD_SCAN_KEY) begin
+            if (error_tag.index == RECORD_SCAN_KEY) begin
               key_q[1][KEY_WIDTH-1-GF_WIDTH*b-:GF_WIDTH] <= key_q[1][KEY_WIDTH-1-GF_WIDTH*b-:GF_WIDTH]
                                                          ^ errors[b%RS_CHIEN_POSITIONS];
             end
           end
         end
         for (int unsigned b = 0; b < DEVICE_BYTES; b++) begin
-          if (search_record_q == RECORD_DEVICE
+          if (error_tag.index == RECORD_DEVICE
               && error_group == GROUP_WIDTH'(b / RS_CHIEN_POSITIONS)) begin
             device_id_q[DEVICE_ID_WIDTH-1-GF_WIDTH*b-:GF_WIDTH]
                 <= device_id_q[DEVICE_ID_WIDTH-1-GF_WIDTH*b-:GF_WIDTH] ^ errors[b%RS_CHIEN_POSITIONS];
           end
         end
-        if (search_record_q == RECORD_DEVICE
+        if (error_tag.index == RECORD_DEVICE
             && error_group == GROUP_WIDTH'(LIFECYCLE_BYTE / RS_CHIEN_POSITIONS)) begin
           base_lifecycle_q <= lifecycle_e'(
               base_lifecycle_q ^ errors[LIFECYCLE_BYTE%RS_CHIEN_POSITIONS][LIFECYCLE_WIDTH-1:0]);
         end
       end
-      if (boot_verdict_valid && verdict_failed_q) begin
-        case (verdict_record_q)
+      if (boot_verdict_valid && verdict_failed) begin
+        case (verdict_tag.index)
           RECORD_TEST_KEY: key_q[0] <= '0;
           RECORD_SCAN_KEY: key_q[1] <= '0;
           RECORD_DEVICE: begin
@@ -719,13 +618,13 @@ bfs_pkg::record_bytes(CFG)/bfs_pkg::RS_CHIEN_POSITIONS+1
       .word_slot_i     (pop_q.slot),
       .word_index_i    (pop_q.word),
       .word_i          (head.rdata),
-      .error_valid_i   (boot_error_valid && search_record_q >= RECORD_WIDTH'(NUM_RECORDS)),
-      .error_slot_i    (REPAIR_SLOT_WIDTH'(search_record_q - RECORD_WIDTH'(NUM_RECORDS))),
+      .error_valid_i   (boot_error_valid && error_tag.index >= RECORD_WIDTH'(NUM_RECORDS)),
+      .error_slot_i    (REPAIR_SLOT_WIDTH'(error_tag.index - RECORD_WIDTH'(NUM_RECORDS))),
       .error_group_i   (error_group),
       .error_i         (errors),
-      .verdict_valid_i (boot_verdict_valid && verdict_record_q >= RECORD_WIDTH'(NUM_RECORDS)),
-      .verdict_slot_i  (REPAIR_SLOT_WIDTH'(verdict_record_q - RECORD_WIDTH'(NUM_RECORDS))),
-      .verdict_failed_i(verdict_failed_q),
+      .verdict_valid_i (boot_verdict_valid && verdict_tag.index >= RECORD_WIDTH'(NUM_RECORDS)),
+      .verdict_slot_i  (REPAIR_SLOT_WIDTH'(verdict_tag.index - RECORD_WIDTH'(NUM_RECORDS))),
+      .verdict_failed_i(verdict_failed),
       .busy_o          (repair_busy),
       .finish_i        (settle_q[SETTLE_CYCLES-1] && !done_q),
       .program_valid_i (program_valid_i),
@@ -753,12 +652,12 @@ bfs_pkg::record_bytes(CFG)/bfs_pkg::RS_CHIEN_POSITIONS+1
   assign puf_sealed_o = puf_sealed_q;
 
   // PUF record results, data groups only, zero outside their own cycles
-  assign puf_fix_valid_o = error_valid && search_puf_q && error_group < GROUP_WIDTH'(DATA_GROUPS);
+  assign puf_fix_valid_o = error_valid && error_tag.puf && error_group < GROUP_WIDTH'(DATA_GROUPS);
   assign puf_fix_group_o = puf_fix_valid_o ? error_group : '0;
   assign puf_fix_o = puf_fix_valid_o ? errors : '0;
-  assign puf_verdict_valid_o = verdict_valid_q && verdict_puf_q;
-  assign puf_verdict_failed_o = puf_verdict_valid_o && verdict_failed_q;
-  assign puf_verdict_corrected_o = puf_verdict_valid_o ? verdict_corrected_q : '0;
+  assign puf_verdict_valid_o = verdict_valid && verdict_tag.puf;
+  assign puf_verdict_failed_o = puf_verdict_valid_o && verdict_failed;
+  assign puf_verdict_corrected_o = puf_verdict_valid_o ? PUF_CORRECTED_WIDTH'(verdict_corrected) : '0;
 
 `ifndef SYNTHESIS
   // disable iff is not a synchronous use of the reset

@@ -15,6 +15,7 @@ rtl/bfs_rs_solver.sv
 rtl/bfs_rs_chien.sv
 rtl/bfs_rs_forney.sv
 rtl/bfs_repair_slots.sv
+rtl/bfs_rs_decoder.sv
 rtl/bfs_keystore.sv
 rtl/bfs_auth.sv
 rtl/bfs_cfg_regs.sv

@@ -232,8 +232,8 @@ module bfs_syndrome_tb #(
   assign error_flag_o       = status.error;
   assign device_id_o        = status.device_id;
   assign lifecycle_o        = status.lifecycle;
-  assign verdict_valid_o    = u_keystore.verdict_valid_q;
-  assign verdict_record_o   = u_keystore.verdict_record_q;
+  assign verdict_valid_o    = u_keystore.verdict_valid;
+  assign verdict_record_o   = u_keystore.verdict_tag.index;
   assign slot_state_o       = slot_states;
   assign boot_entries_o     = 256'(entries);
   assign repair_rsp_rdata_o = repair_rsp.rdata;

@@ -2,7 +2,7 @@ UNIT_TESTS += unit-syndrome
 
 SYNDROME_SOURCES = rtl/bfs_pkg.sv rtl/bfs_gf_mul.sv rtl/bfs_rs_syndrome.sv rtl/bfs_gf_inv.sv rtl/bfs_rs_solver.sv \
   rtl/bfs_rs_chien.sv rtl/bfs_rs_forney.sv rtl/bfs_otp_ctrl.sv rtl/bfs_repair_slots.sv \
-  rtl/bfs_keystore.sv dv/unit/syndrome/bfs_syndrome_tb.sv dv/unit/syndrome/main.cpp
+  rtl/bfs_rs_decoder.sv rtl/bfs_keystore.sv dv/unit/syndrome/bfs_syndrome_tb.sv dv/unit/syndrome/main.cpp
 SYNDROME_FLAGS = -CFLAGS -I$(ROOT)/dv/unit/syndrome
 
 # one model per RS_T, each with vectors generated at test time; the memories and spare rows
