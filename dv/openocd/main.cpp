@@ -59,7 +59,7 @@ void set_wide_bit(Wide &wide, unsigned index, bool value) {
 }
 
 struct OtpModel {
-  std::vector<uint32_t> words = std::vector<uint32_t>(256, 0);
+  std::vector<uint32_t> words = std::vector<uint32_t>(512, 0);
   struct Response {
     uint64_t due;
     uint32_t rdata;
