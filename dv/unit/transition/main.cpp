@@ -44,6 +44,9 @@ constexpr int kPatternLength = kPatternShift + kPatternCapture;
 // memory BIST engine stand-in: march elements of a fixed length
 constexpr int kElementCycles = 37;
 
+// PUF controller stand-in: cycles from the start of an enrollment to its done pulse
+constexpr int kEnrollCycles = 300;
+
 // every test ends within this many cycles, so a stuck design fails instead of hanging
 constexpr uint64_t kCycleBudget = 4 * kFlushTotal * kShiftDiv + 8000;
 
@@ -53,7 +56,7 @@ enum Kind { kEnter = 0, kExit = 1, kAbort = 2 };
 enum Owner { kOwnerNone = 0, kOwnerTap = 1, kOwnerCpu = 2 };
 enum Level { kLevelNone = 0, kLevelLbist = 1, kLevelCompressed = 2, kLevelFull = 3 };
 enum Result { kOpened = 0, kMission = 1, kRefused = 2, kCheckFailed = 3, kQuiesceTimeout = 4, kTableRefused = 5 };
-enum Mode { kModeMission = 0, kModeLocked = 1, kModeLbist = 2, kModeCompressed = 3, kModeFull = 4, kModeMbist = 5 };
+enum Mode { kModeMission = 0, kModeLocked = 1, kModeLbist = 2, kModeCompressed = 3, kModeFull = 4, kModeMbist = 5, kModeEnroll = 6 };
 enum State {
   kStBoot = 0,
   kStMission,
@@ -196,6 +199,9 @@ class Bench {
     mbist_active_ = false;
     mbist_done_ = false;
     mbist_boundary_ = false;
+    enroll_active_ = false;
+    enroll_done_ = false;
+    enroll_finished_ = false;
     t->req_valid = 0;
     t->tap_write_valid = 0;
     t->cpu_write_valid = 0;
@@ -328,6 +334,16 @@ class Bench {
   int mbist_elements_ = 0;
   int mbist_run_elements_ = 1 << 30;
   int mbist_cuts_ = 0;
+  // PUF controller stand-in
+  bool enroll_active_ = false;
+  bool enroll_finished_ = false;
+  int enroll_pos_ = 0;
+  int enroll_cycles_ = kEnrollCycles;
+  int enroll_starts_ = 0;
+  int enroll_ends_ = 0;
+  int enroll_stops_ = 0;
+  int enroll_cuts_ = 0;
+  uint64_t enroll_done_cycle_ = 0;
 
   void arm_open_measure() {
     first_strobe_ = -1;
@@ -399,8 +415,8 @@ class Bench {
         pattern_pos_ = 0;
         pattern_running_ = t->ctrl_run;
       }
-    } else if (t->ctrl_run && t->ctrl_scan_enable && t->ctrl_mode != kModeMbist) {
-      // memory BIST runs no scan pattern
+    } else if (t->ctrl_run && t->ctrl_scan_enable && t->ctrl_mode != kModeMbist && t->ctrl_mode != kModeEnroll) {
+      // memory BIST and enrollment run no scan pattern
       pattern_running_ = true;
       pattern_pos_ = 0;
     }
@@ -464,6 +480,30 @@ class Bench {
     }
     if (!t->ctrl_run) mbist_done_ = false;
 
+    // PUF controller stand-in: a stop or a fall of run ends the enrollment at once, and its end
+    // is a one-cycle done pulse from a flop
+    enroll_done_ = false;
+    if (enroll_active_ && t->ctrl_stop) {
+      enroll_active_ = false;
+      enroll_stops_++;
+    } else if (enroll_active_ && !t->ctrl_run) {
+      enroll_active_ = false;
+      enroll_cuts_++;
+    } else if (enroll_active_) {
+      if (++enroll_pos_ == enroll_cycles_) {
+        enroll_active_ = false;
+        enroll_finished_ = true;
+        enroll_done_ = true;
+        enroll_ends_++;
+        enroll_done_cycle_ = cycle_ + 1;
+      }
+    } else if (t->ctrl_run && t->ctrl_mode == kModeEnroll && !enroll_finished_) {
+      enroll_active_ = true;
+      enroll_pos_ = 0;
+      enroll_starts_++;
+    }
+    if (!t->ctrl_run) enroll_finished_ = false;
+
     // quiesce handshake of the core
     if (t->quiesce_req) {
       quiesce_high_++;
@@ -485,6 +525,10 @@ class Bench {
     if (mbist_active_ && t->ctrl_flush_shift) error("flush while the memory BIST engine runs");
     if (t->ctrl_mode == kModeMbist && t->ctrl_run && (t->ctrl_open || !t->ctrl_hold || !t->ctrl_scan_enable))
       error("memory BIST run without closed pins, held clocks and scan enable");
+    if (enroll_active_ && t->ctrl_flush_shift) error("flush while the enrollment runs");
+    if (t->ctrl_mode == kModeEnroll && t->ctrl_open) error("enrollment with open pins");
+    if (t->ctrl_mode == kModeEnroll && t->ctrl_run && (!t->ctrl_hold || !t->ctrl_scan_enable || !t->quiesce_req))
+      error("enrollment without held clocks, scan enable and quiesce_req");
 
     // flush bookkeeping from the model's own count
     if (t->ctrl_flush_clear) {
@@ -1178,6 +1222,154 @@ int main(int argc, char** argv) {
     ok &= expect(b, !b.mbist_active_, "engine stopped at once");
     ok &= expect(b, rsp.result == kMission && at_mission(b) && b.zero_at_release_, "flushed core in mission");
     ok &= expect(b, took >= 0 && took <= kAbortBound, "mission within the abort bound (took " + std::to_string(took) + ")");
+    return ok;
+  });
+
+  // each owner and level opens or refuses enrollment exactly as it does memory BIST
+  struct Access {
+    const char* name;
+    int owner, level, result;
+  };
+  const Access accesses[] = {{"TAP without a level", kOwnerTap, kLevelNone, kRefused},
+                             {"TAP level 1", kOwnerTap, kLevelLbist, kOpened},
+                             {"TAP level 2", kOwnerTap, kLevelCompressed, kOpened},
+                             {"TAP level 3", kOwnerTap, kLevelFull, kOpened},
+                             {"CPU", kOwnerCpu, kLevelNone, kOpened}};
+  for (const Access& access : accesses) {
+    suite.run(std::string("enrollment and memory BIST commit, ") + access.name, [access](Bench& b) {
+      if (!b.boot()) return false;
+      const int bank = access.owner == kOwnerCpu ? 1 : 0;
+      b.write_bank(bank, kAddrMbist, 0x0000'0111);
+      bool ok = true;
+      int results[2] = {-1, -1};
+      const int modes[2] = {kModeMbist, kModeEnroll};
+      for (int k = 0; k < 2; k++) {
+        b.write_bank(bank, kAddrMode, modes[k]);
+        ok &= b.request(kEnter, access.owner, access.level);
+        Response rsp{};
+        ok &= b.wait_response(&rsp, kFlushTotal + 200);
+        results[k] = rsp.result;
+        b.steps(3);
+        if (rsp.result == kOpened) {
+          ok &= expect(b, rsp.mode == modes[k] && b.top()->ctrl_run && !b.top()->ctrl_open && b.top()->ctrl_hold,
+                       "session runs with the pins closed and the clocks held");
+          ok &= b.request(kExit, access.owner, access.level);
+          ok &= b.wait_response(&rsp, kFlushTotal + kEnrollCycles + 2 * kElementCycles + 200);
+          b.steps(3);
+          ok &= expect(b, rsp.result == kMission && at_mission(b), "exit to mission");
+        } else {
+          ok &= expect(b, at_mission(b), "mission after refusal");
+        }
+      }
+      ok &= expect(b, results[0] == access.result, "memory BIST commit result " + std::to_string(results[0]));
+      ok &= expect(b, results[1] == results[0], "enrollment commit result " + std::to_string(results[1]));
+      return ok;
+    });
+  }
+
+  suite.run("enrollment ends at the controller's done", [](Bench& b) {
+    if (!b.boot()) return false;
+    b.fill_random();
+    b.write_bank(1, kAddrMode, kModeEnroll);
+    bool ok = b.request(kEnter, kOwnerCpu, kLevelNone);
+    Response rsp{};
+    ok &= b.wait_response(&rsp, kFlushTotal + 200);
+    ok &= expect(b, rsp.result == kOpened && rsp.mode == kModeEnroll, "CPU enrollment opened");
+    ok &= expect(b, b.top()->quiesce_req && b.top()->ctrl_scan_enable, "core quiesced in scan mode");
+    b.steps(kEnrollCycles / 2);
+    ok &= expect(b, b.enroll_active_ && b.top()->seq_state == kStSession, "session holds while the enrollment runs");
+    ok &= b.wait_response(&rsp, kFlushTotal + kEnrollCycles + 200);
+    b.steps(3);
+    ok &= expect(b, b.enroll_starts_ == 1 && b.enroll_ends_ == 1, "one enrollment ran to its end");
+    ok &= expect(b, b.enroll_stops_ == 0 && b.enroll_cuts_ == 0, "run held until the done pulse");
+    ok &= expect(b, rsp.result == kMission && at_mission(b) && b.zero_at_release_, "flushed core in mission");
+    ok &= expect(b, b.last_flush_length_ == kFlushTotal, "exit flush length");
+    ok &= expect(b, rsp.cycle > b.enroll_done_cycle_ + kFlushTotal, "mission only after the exit flush");
+    return ok;
+  });
+
+  suite.run("exit from an enrollment waits for its end", [](Bench& b) {
+    if (!b.boot()) return false;
+    b.write_bank(0, kAddrMode, kModeEnroll);
+    bool ok = b.request(kEnter, kOwnerTap, kLevelLbist);
+    Response rsp{};
+    ok &= b.wait_response(&rsp, kFlushTotal + 200);
+    ok &= expect(b, rsp.result == kOpened && rsp.mode == kModeEnroll, "TAP enrollment opened at level 1");
+    b.steps(kEnrollCycles / 3);
+    ok &= b.request(kExit, kOwnerTap, kLevelLbist, 1);
+    b.steps(kEnrollCycles / 3);
+    ok &= expect(b, b.top()->seq_state == kStBoundary && b.top()->ctrl_run && b.enroll_active_,
+                 "run held through the boundary wait");
+    ok &= b.wait_response(&rsp, kFlushTotal + kEnrollCycles + 200);
+    b.steps(3);
+    ok &= expect(b, b.enroll_ends_ == 1 && b.enroll_stops_ == 0 && b.enroll_cuts_ == 0, "enrollment ran to its end");
+    ok &= expect(b, rsp.result == kMission && at_mission(b), "mission after the exit flush");
+    ok &= expect(b, b.last_flush_length_ == kFlushTotal, "exit flush length");
+    return ok;
+  });
+
+  suite.run("exit taken in the cycle of the enrollment's done", [](Bench& b) {
+    if (!b.boot()) return false;
+    b.write_bank(0, kAddrMode, kModeEnroll);
+    bool ok = b.request(kEnter, kOwnerTap, kLevelLbist);
+    Response rsp{};
+    ok &= b.wait_response(&rsp, kFlushTotal + 200);
+    for (int i = 0; i < kEnrollCycles + 10 && !b.enroll_done_; i++) b.step();
+    ok &= expect(b, b.enroll_done_, "done pulse due in the next cycle");
+    ok &= expect(b, b.offer(kExit, kOwnerTap, kLevelLbist), "exit taken with the done pulse");
+    ok &= b.wait_response(&rsp, kFlushTotal + 200);
+    b.steps(3);
+    ok &= expect(b, b.enroll_ends_ == 1 && b.enroll_stops_ == 0 && b.enroll_cuts_ == 0, "enrollment ran to its end");
+    ok &= expect(b, rsp.result == kMission && at_mission(b), "mission after the exit flush");
+    ok &= expect(b, b.last_flush_length_ == kFlushTotal, "exit flush length");
+    return ok;
+  });
+
+  suite.run("abort stops an enrollment at once", [](Bench& b) {
+    if (!b.boot()) return false;
+    b.fill_random();
+    b.write_bank(1, kAddrMode, kModeEnroll);
+    bool ok = b.request(kEnter, kOwnerCpu, kLevelNone);
+    Response rsp{};
+    ok &= b.wait_response(&rsp, kFlushTotal + 200);
+    b.steps(kEnrollCycles / 2);
+    ok &= expect(b, b.enroll_active_, "enrollment running");
+    ok &= b.request(kAbort, kOwnerCpu, kLevelNone, 1);
+    uint64_t abort_cycle = b.accept_cycle_;
+    ok &= expect(b, b.top()->ctrl_stop, "stop in the cycle after the abort");
+    ok &= b.wait_response(&rsp, kAbortBound + 100);
+    b.steps(2);
+    int64_t took = b.mission_cycle_ - (int64_t)abort_cycle;
+    ok &= expect(b, b.enroll_stops_ == 1 && b.enroll_ends_ == 0, "enrollment stopped at once");
+    ok &= expect(b, rsp.result == kMission && at_mission(b) && b.zero_at_release_, "flushed core in mission");
+    ok &= expect(b, took >= 0 && took <= kAbortBound, "mission within the abort bound (took " + std::to_string(took) + ")");
+    return ok;
+  });
+
+  suite.run("boot waits for the PUF reconstruction", [](Bench& b) {
+    b.fill_random();
+    b.puf_boot_done_ = false;
+    b.set_ack(5, false);
+    b.reset();
+    b.steps(kFlushTotal + 300);
+    bool ok = expect(b, b.top()->quiesce_req && !b.top()->boot_done, "core kept quiesced during the reconstruction");
+    ok &= expect(b, b.last_flush_length_ == kFlushTotal, "boot flush already done");
+    ok &= expect(b, !b.offer(kEnter, kOwnerCpu, kLevelNone), "no request taken while booting");
+    b.puf_boot_done_ = true;
+    b.steps(4);
+    ok &= expect(b, b.top()->boot_done && at_mission(b) && b.zero_at_release_, "released once the reconstruction ended");
+    return ok;
+  });
+
+  suite.run("PUF status word in the configuration read", [](Bench& b) {
+    if (!b.boot()) return false;
+    const uint32_t word = 0x001A'2F5Au;
+    b.top()->puf_status = word;
+    bool ok = expect(b, b.read_bank(0, 0xC4) == word, "word 0xC4 of the TAP read path");
+    ok &= expect(b, b.read_bank(1, 0xC4) == word, "word 0xC4 of the CPU bank");
+    ok &= expect(b, b.read_bank(0, 0xC5) == 0, "word 0xC5 reads zero");
+    b.write_bank(0, 0xC4, 0xFFFF'FFFFu);
+    ok &= expect(b, b.read_bank(0, 0xC4) == word, "a write leaves it unchanged");
     return ok;
   });
 
