@@ -33,11 +33,14 @@ enum AuthOp { kAuthChallenge = 0, kAuthResponse = 1, kAuthKill = 2 };
 enum AuthResult { kFail = 0, kGrant = 1, kAdvanced = 2, kAuthRefused = 3 };
 enum Refusal { kNone = 0, kLocked = 1, kNotAllowed = 2, kOwned = 3, kLogFull = 4, kNoGrant = 5, kBusy = 6, kBankLocked = 7 };
 enum Lifecycle { kManufacturing = 0, kPersonalized = 1, kField = 2, kReturned = 3 };
-enum Mode { kMission = 0, kLocked_ = 1, kLbist = 2, kCompressed = 3, kFull = 4, kMbist = 5 };
+enum Mode { kMission = 0, kLocked_ = 1, kLbist = 2, kCompressed = 3, kFull = 4, kMbist = 5, kEnroll = 6 };
 
 // memory BIST engine stand-in: march elements of a fixed length
 constexpr int kElementCycles = 45;
 constexpr uint32_t kMbistWord = 0x0000'0111;
+
+// PUF controller stand-in: cycles from the start of an enrollment to its done pulse
+constexpr int kEnrollCycles = 250;
 
 // status word fields
 struct Status {
@@ -63,6 +66,7 @@ struct Status {
   int check_failed_chains() const { return bit(41); }
   int lbist_fields() const { return field(43, 8); }
   int mbist_fields() const { return field(51, 7); }
+  int puf_fields() const { return field(58, 3); }
 };
 
 struct CpuEvent {
@@ -101,6 +105,7 @@ class Bench {
     t->auth_req_ready = 1;
     t->mbist_boundary = mbist_boundary_;
     t->mbist_done = mbist_done_;
+    t->enroll_done = enroll_done_;
     t->clk = 0;
     t->eval();
 
@@ -167,6 +172,27 @@ class Bench {
     }
     if (!t->scan_run) mbist_done_ = false;
 
+    // PUF controller stand-in: a stop or a fall of run ends the enrollment at once, and its end
+    // is a one-cycle done pulse from a flop
+    enroll_done_ = false;
+    if (enroll_active_ && (t->scan_stop || !t->scan_run)) {
+      if (t->scan_stop) enroll_stops_++;
+      else enroll_cuts_++;
+      enroll_active_ = false;
+    } else if (enroll_active_) {
+      if (t->scan_flush_shift) enroll_overlaps_++;
+      if (++enroll_pos_ == kEnrollCycles) {
+        enroll_active_ = false;
+        enroll_finished_ = true;
+        enroll_done_ = true;
+        enroll_ends_++;
+      }
+    } else if (t->scan_run && t->scan_mode == kEnroll && !enroll_finished_) {
+      enroll_active_ = true;
+      enroll_pos_ = 0;
+    }
+    if (!t->scan_run) enroll_finished_ = false;
+
     // core stand-in
     if (t->quiesce_req) {
       if (++quiesce_high_ >= ack_delay_) ack_ = true;
@@ -178,6 +204,16 @@ class Bench {
     t->clk = 1;
     t->eval();
     cycle_++;
+
+    // key port condition: STATUS mode mission or locked, transition_busy and quiesce_req low
+    if (t->rst_n) {
+      const bool allowed = (t->status_mode == kMission || t->status_mode == kLocked_) && !t->transition_busy &&
+                           !t->quiesce_req;
+      if (t->key_allowed != allowed) error("key_allowed differs from its condition");
+      if (t->key_allowed && !key_prev_) key_rise_ = cycle_;
+      if (!t->key_allowed && key_prev_) key_fall_ = cycle_;
+      key_prev_ = t->key_allowed;
+    }
     t->cmd_valid = 0;
     t->auth_rsp_valid = 0;
     t->cpu_req_valid = 0;
@@ -332,6 +368,17 @@ class Bench {
   int mbist_stops_ = 0;
   int mbist_cuts_ = 0;
   int mbist_overlaps_ = 0;
+  bool enroll_active_ = false;
+  bool enroll_done_ = false;
+  bool enroll_finished_ = false;
+  int enroll_pos_ = 0;
+  int enroll_ends_ = 0;
+  int enroll_stops_ = 0;
+  int enroll_cuts_ = 0;
+  int enroll_overlaps_ = 0;
+  bool key_prev_ = false;
+  uint64_t key_rise_ = 0;
+  uint64_t key_fall_ = 0;
 
   void cpu_bank_write(int addr, uint32_t data) {
     top_->cpu_write_valid = 1;
@@ -429,6 +476,56 @@ bool failed_exit_holds_core(Bench& b, ExitCause cause) {
   s = b.status();
   ok &= expect(b, b.flushes_ == flushes + 1, "one flush for the apply");
   ok &= expect(b, t->scan_open && s.granted() && s.mode() == kCompressed && !s.core_held(), "session reopened");
+  return ok;
+}
+
+enum KeyCause { kKeyQuiesceTimeout, kKeyAbortBeforeAck, kKeyRefusedCommit };
+
+// a cpu run that ends in mission without a session: the key port condition drops in the cycle
+// that transition_busy rises and returns once quiesce_req falls
+bool key_returns(Bench& b, KeyCause cause) {
+  if (!b.boot()) return false;
+  auto* t = b.top();
+  b.steps(5);
+  bool ok = expect(b, t->key_allowed, "key allowed in mission after boot");
+  if (cause == kKeyRefusedCommit) {
+    b.cpu_bank_write(0x00, kCompressed);
+  } else {
+    b.ack_delay_ = 1 << 30;
+  }
+  int flushes = b.flushes_;
+  b.cpu_request(0);
+  ok &= expect(b, t->transition_busy && !t->quiesce_req && !t->key_allowed,
+               "key dropped in the first cycle of the transition, before quiesce_req");
+  b.step();
+  ok &= expect(b, t->quiesce_req && !t->key_allowed, "quiesce_req follows");
+  CpuEvent e;
+  switch (cause) {
+    case kKeyQuiesceTimeout:
+      ok &= b.wait_cpu(CpuEvent::kTransition, 64 + 20, &e);
+      ok &= expect(b, e.value == 4, "quiesce timeout (saw " + std::to_string(e.value) + ")");
+      break;
+    case kKeyAbortBeforeAck:
+      b.steps(10);
+      b.cpu_request(2);
+      ok &= b.wait_cpu(CpuEvent::kAbortDone, 20, &e);
+      break;
+    case kKeyRefusedCommit:
+      ok &= b.wait_cpu(CpuEvent::kTransition, kFlushBudget + 100, &e);
+      ok &= expect(b, e.value == 2, "commit refused (saw " + std::to_string(e.value) + ")");
+      break;
+  }
+  for (int i = 0; i < 4 && !t->key_allowed; i++) b.step();
+  ok &= expect(b, t->key_allowed && !t->quiesce_req && t->scan_mode == kMission, "key allowed again in mission");
+  ok &= expect(b, b.key_rise_ <= e.cycle + 3, "key back within three cycles of the result");
+  if (cause != kKeyRefusedCommit) ok &= expect(b, b.flushes_ == flushes, "no flush");
+  b.ack_delay_ = kCoreAckDelay;
+  if (cause != kKeyAbortBeforeAck) {
+    b.cpu_request(1);
+    ok &= b.wait_cpu(CpuEvent::kReleased, 10);
+  }
+  b.steps(5);
+  ok &= expect(b, t->key_allowed && b.status().owner() == 0, "key stays allowed with the resource released");
   return ok;
 }
 
@@ -1049,6 +1146,103 @@ int main(int argc, char** argv) {
     for (auto& r : b.auth_log_) kills_after += r.op == kAuthKill;
     ok &= expect(b, !s.granted() && s.owner() == 0, "no grant and no owner");
     ok &= expect(b, kills_after == kills + 1, "nonce killed, so the session key is dropped");
+    return ok;
+  });
+
+  suite.run("key port condition drops at a TAP grant", [](Bench& b) {
+    if (!b.boot()) return false;
+    auto* t = b.top();
+    bool ok = b.challenge_and_grant(1, kLbist);
+    ok &= expect(b, t->transition_busy && !t->key_allowed, "key dropped in the cycle of the grant");
+    b.steps(5);
+    ok &= expect(b, t->quiesce_req && !t->key_allowed, "key held off through the entry");
+    ok &= b.wait_mission(kFlushBudget + 200);
+    b.steps(2);
+    ok &= expect(b, t->key_allowed, "key back after the refused seed table");
+    return ok;
+  });
+
+  suite.run("key port condition returns after a quiesce timeout", [](Bench& b) { return key_returns(b, kKeyQuiesceTimeout); });
+  suite.run("key port condition returns after an abort before the acknowledge",
+            [](Bench& b) { return key_returns(b, kKeyAbortBeforeAck); });
+  suite.run("key port condition returns after a refused commit", [](Bench& b) { return key_returns(b, kKeyRefusedCommit); });
+
+  suite.run("enrollment under a level 1 grant, a challenge waits for its end", [](Bench& b) {
+    if (!b.boot()) return false;
+    auto* t = b.top();
+    bool ok = b.grant(1, kEnroll);
+    for (int i = 0; i < kFlushBudget + 100 && !b.enroll_active_; i++) b.step();
+    ok &= expect(b, t->scan_run && t->scan_mode == kEnroll && !t->scan_open && t->scan_hold && t->scan_enable,
+                 "enrollment runs with the pins closed and the clocks held");
+    ok &= expect(b, b.status(20).mode() == kEnroll && !t->key_allowed, "mode 6 in STATUS, key not allowed");
+    b.command(kCfgRead, 0, 0x01);
+    b.steps(kEnrollCycles / 3);
+    b.command(kChallenge, 1);
+    b.steps(kEnrollCycles / 3);
+    ok &= expect(b, b.enroll_active_ && t->scan_run, "enrollment still runs after the challenge");
+    AuthRequest seen{};
+    ok &= b.wait_auth(kAuthChallenge, kFlushBudget + kEnrollCycles + 200, &seen);
+    ok &= expect(b, seen.scan_mode == kMission, "nonce requested from mission");
+    ok &= expect(b, b.enroll_ends_ == 1 && b.enroll_stops_ == 0 && b.enroll_cuts_ == 0, "enrollment ran to its end");
+    ok &= expect(b, b.enroll_overlaps_ == 0, "no flush while the enrollment ran");
+    ok &= expect(b, !t->scan_run && b.status().owner() == 0, "owner released");
+    return ok;
+  });
+
+  suite.run("TAP abort stops an enrollment at once", [](Bench& b) {
+    if (!b.boot()) return false;
+    auto* t = b.top();
+    bool ok = b.grant(1, kEnroll);
+    for (int i = 0; i < kFlushBudget + 100 && !b.enroll_active_; i++) b.step();
+    b.steps(20);
+    b.command(kAbort);
+    b.steps(8);
+    ok &= expect(b, b.enroll_stops_ == 1 && b.enroll_ends_ == 0 && !b.enroll_active_, "enrollment stopped");
+    ok &= b.wait_mission(kAbortBound);
+    b.steps(2);
+    ok &= expect(b, t->key_allowed && b.status().owner() == 0, "mission, key allowed, owner released");
+    return ok;
+  });
+
+  suite.run("cpu enrollment while the TAP is locked", [](Bench& b) {
+    if (!b.boot()) return false;
+    auto* t = b.top();
+    t->auth_lock_power = 1;
+    b.cpu_bank_write(0x00, kEnroll);
+    b.cpu_request(0);
+    CpuEvent e;
+    bool ok = b.wait_cpu(CpuEvent::kAccepted, 2, &e);
+    ok &= b.wait_cpu(CpuEvent::kTransition, kFlushBudget + 100, &e);
+    ok &= expect(b, e.value == 0, "enrollment opened (saw " + std::to_string(e.value) + ")");
+    ok &= expect(b, b.status(20).mode() == kEnroll && b.status().owner() == 2, "mode 6 shown under the lock");
+    ok &= b.wait_cpu(CpuEvent::kTransition, kEnrollCycles + kFlushBudget + 100, &e);
+    ok &= expect(b, e.value == 1, "finished enrollment back in mission");
+    b.cpu_request(1);
+    ok &= b.wait_cpu(CpuEvent::kReleased, 10);
+    ok &= expect(b, b.enroll_ends_ == 1 && b.status().mode() == kLocked_, "locked again after the run");
+    ok &= expect(b, t->key_allowed, "key allowed in the locked mode");
+    return ok;
+  });
+
+  suite.run("PUF status bits, alarm and configuration word 0xC4", [](Bench& b) {
+    if (!b.boot()) return false;
+    auto* t = b.top();
+    bool ok = expect(b, b.status().puf_fields() == 0 && !b.status().alarm(), "no PUF bits, no alarm");
+    t->puf_key_loaded = 1;
+    ok &= expect(b, b.status().puf_fields() == 2, "bit 59 key loaded");
+    t->puf_key_loaded = 0;
+    t->puf_enrolling = 1;
+    ok &= expect(b, b.status().puf_fields() == 4, "bit 60 enrolling");
+    t->puf_enrolling = 0;
+    ok &= expect(b, !t->alarm, "no alarm before the fault");
+    t->puf_fault = 1;
+    ok &= expect(b, b.status().puf_fields() == 1 && t->alarm && b.status().alarm(), "bit 58 fault raises the alarm");
+    t->puf_fault = 0;
+    ok &= expect(b, b.status().alarm(), "alarm stays");
+    t->puf_status = 0x0013'2A5Bu;
+    b.command(kCfgRead, 0, 0xC4);
+    b.status();
+    ok &= expect(b, b.read_valid_ && b.read_addr_ == 0xC4 && b.read_data_ == 0x0013'2A5Bu, "word 0xC4 over CONFIG");
     return ok;
   });
 
