@@ -378,6 +378,32 @@ int main(int argc, char** argv) {
     return ok;
   });
 
+  suite.run("PUF status word, FAULT bit 6 and the release in ID", [](Bench& b) {
+    auto* t = b.top();
+    // release 1.2 of the part "BFS"
+    bool ok = expect(b, b.read(BFS_ID_OFFSET) == 0x4246'5312u, "ID");
+    ok &= expect(b, b.read(BFS_PUF_STATUS_OFFSET) == 0, "PUF_STATUS after reset");
+    t->puf_status = 0x0015'1A92u;
+    b.step();
+    ok &= expect(b, b.read(BFS_PUF_STATUS_OFFSET) == 0x0015'1A92u, "PUF_STATUS");
+    ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_PUF_STATUS)) == 0x0015'1A92u, "word 0xC4 in the bank window");
+    Access a = b.apb(true, BFS_PUF_STATUS_OFFSET, 0);
+    ok &= expect(b, a.error, "PUF_STATUS is read only");
+    a = b.apb(true, bfs_cfg_address(BFS_CFG_PUF_STATUS), 0);
+    ok &= expect(b, a.error, "word 0xC4 is read only");
+    ok &= expect(b, b.read(BFS_PUF_STATUS_OFFSET) == 0x0015'1A92u, "unchanged by the refused writes");
+    ok &= expect(b, b.read(BFS_FAULT_OFFSET) == 0, "no PUF fault yet");
+    t->status = (uint64_t(1) << BFS_STATUS_PUF_FAULT) | (uint64_t(1) << BFS_STATUS_SYS_READY);
+    b.step();
+    ok &= expect(b, b.read(BFS_FAULT_OFFSET) == BFS_FAULT_PUF, "FAULT PUF bit");
+    t->status = (uint64_t(1) << BFS_STATUS_PUF_KEY_LOADED) | (uint64_t(1) << BFS_STATUS_PUF_ENROLLING) |
+                (uint64_t(1) << BFS_STATUS_SYS_READY);
+    b.step();
+    ok &= expect(b, b.read(BFS_FAULT_OFFSET) == 0, "other PUF bits set no fault");
+    ok &= expect(b, b.read(BFS_STATUS_HI_OFFSET) == (3u << (BFS_STATUS_PUF_KEY_LOADED - 32)), "STATUS_HI PUF bits");
+    return ok;
+  });
+
   suite.run("memory BIST words in the bank window", [](Bench& b) {
     b.write(bfs_cfg_address(BFS_CFG_MBIST), 0xFFFF'FFFFu);
     b.write(bfs_cfg_address(BFS_CFG_ELEMENT(0)), 0xFFFF'FFFFu);
