@@ -2850,6 +2850,42 @@ controller holds at zero for the conditioning and at K' for the check.
 ``bfs_top`` ORs the encoder inputs of the repair controller and the PUF
 controller, whichever is idle driving zero.
 
+The control units gain these ports:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - port
+     - description
+   * - ``bfs_mode_ctrl``
+     - ``quiesce_req_i``
+     - ``quiesce_req`` as driven at the pin
+   * - ``bfs_mode_ctrl``
+     - ``puf_fault_i``, ``puf_key_loaded_i``, ``puf_enrolling_i``
+     - STATUS bits 58 to 60, and ``puf_fault_i`` raises ``alarm``
+   * - ``bfs_mode_ctrl``
+     - ``key_allowed_o``
+     - high in exactly the cycles in which STATUS shows mission or locked
+       with ``transition_busy`` low and ``quiesce_req_i`` is low, with no
+       register stage
+   * - ``bfs_transition_seq``
+     - ``enroll_done_i``
+     - the PUF controller's ``done_o``, the boundary and end of an
+       enrollment session
+   * - ``bfs_transition_seq``
+     - ``puf_boot_done_i``
+     - the PUF controller's ``boot_done_o``, awaited by the boot check
+   * - ``bfs_cfg_regs``, ``bfs_apb_regs``
+     - ``puf_status_i``
+     - the PUF status word for word 0xC4 and PUF_STATUS
+
+``key_allowed_o`` falls in the cycle in which the mode controller raises a
+transition request, which is the cycle in which ``transition_busy`` rises,
+and at least one cycle before ``quiesce_req`` rises. A done pulse taken by the
+sequencer in the same cycle as an exit or challenge ends the session at
+once, without a wait for a further boundary.
+
 Concurrent requests
 -------------------
 
