@@ -298,6 +298,14 @@ module bfs_modectrl_formal
     end
   end
 
+  // no key while a transition runs, quiesce_req is high or a test mode is active
+  always_comb begin
+    if (rst_n && started) begin
+      assert (!key_allowed || (!status.transition_busy && !quiesce_req_i &&
+                               status.mode inside {MODE_MISSION, MODE_LOCKED}));
+    end
+  end
+
 `ifdef REACH
   // the checks above are not vacuous
   always_ff @(posedge clk) begin
@@ -309,6 +317,8 @@ module bfs_modectrl_formal
       cover (trans_req_valid && trans_req.kind == TRANS_ENTER && trans_req.owner == OWNER_CPU);
       cover (!bank_closed_last_q[0] && !bank_same[0]);
       cover (!bank_closed_last_q[1] && !bank_same[1]);
+      cover (key_allowed && status.mode == MODE_LOCKED);
+      cover (!key_allowed && !status.transition_busy && !quiesce_req_i);
     end
   end
 `endif

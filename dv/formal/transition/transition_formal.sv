@@ -172,6 +172,14 @@ module bfs_transition_formal (
   assert property (@(posedge clk) !rst_n || scan_ctrl.mode != MODE_MBIST || !scan_ctrl.run ||
                    (scan_ctrl.hold && scan_ctrl.scan_enable));
 
+  // an enrollment keeps the pins closed and the core clocks off
+  enroll_closed_a :
+  assert property (@(posedge clk) !rst_n || scan_ctrl.mode != MODE_ENROLL || !scan_ctrl.open);
+
+  enroll_hold_a :
+  assert property (@(posedge clk) !rst_n || scan_ctrl.mode != MODE_ENROLL || !scan_ctrl.run ||
+                   (scan_ctrl.hold && scan_ctrl.scan_enable));
+
   logic unused_outputs;
   assign unused_outputs = ^{trans_rsp_valid, trans_rsp, busy, boot_done, check_failed, bank_lock,
                             bank_unlock, commit, commit_bank, key_stage, key_commit, key_drop};
