@@ -36,16 +36,16 @@ module regs_map_tb
 
   status_t probe[43];
 
-  assign apb_addr[0] = APB_ID;
-  assign apb_addr[1] = APB_STATUS_LO;
-  assign apb_addr[2] = APB_STATUS_HI;
-  assign apb_addr[3] = APB_COMMAND;
-  assign apb_addr[4] = APB_IRQ_STATUS;
-  assign apb_addr[5] = APB_IRQ_ENABLE;
-  assign apb_addr[6] = APB_RESULT;
-  assign apb_addr[7] = APB_LC_ADVANCE;
-  assign apb_addr[8] = APB_FAULT;
-  assign apb_addr[9] = APB_BANK_BASE;
+  assign apb_addr[0]  = APB_ID;
+  assign apb_addr[1]  = APB_STATUS_LO;
+  assign apb_addr[2]  = APB_STATUS_HI;
+  assign apb_addr[3]  = APB_COMMAND;
+  assign apb_addr[4]  = APB_IRQ_STATUS;
+  assign apb_addr[5]  = APB_IRQ_ENABLE;
+  assign apb_addr[6]  = APB_RESULT;
+  assign apb_addr[7]  = APB_LC_ADVANCE;
+  assign apb_addr[8]  = APB_FAULT;
+  assign apb_addr[9]  = APB_BANK_BASE;
   assign apb_addr[10] = APB_PUF_STATUS;
 
   // one field set to all ones per probe word
