@@ -14,10 +14,10 @@ elab:
 # reach. Every named test must report a pass, since the harness skips a name it does not know.
 # The runs are short, so the harness is compiled at -O1, which took 68 CPU seconds against 98.
 POPPY_TOP_DIR = $(BUILD)/top_poppy
-TOP_TESTS := top-poppy $(TOP_TESTS)
-.PHONY: top-poppy
-top-poppy: $(SHARED)/vectors/repair.txt
-	@test -n "$(SECOND_SIM_TESTS)" || { echo "top-poppy: no test named"; exit 1; }
+TOP_TESTS := top-second-sim $(TOP_TESTS)
+.PHONY: top-second-sim
+top-second-sim: $(SHARED)/vectors/repair.txt
+	@test -n "$(SECOND_SIM_TESTS)" || { echo "top-second-sim: no test named"; exit 1; }
 	mkdir -p $(POPPY_TOP_DIR)
 	cd $(POPPY_TOP_DIR) && $(POPPY) verilate --cc --exe --build -j $(JOBS) --assert -O1 \
 	  -CFLAGS "-O1 -std=c++17" -LDFLAGS "-lcrypto" -Mdir obj --top-module tb_top \
@@ -26,7 +26,7 @@ top-poppy: $(SHARED)/vectors/repair.txt
 	set -o pipefail && $(POPPY_TOP_DIR)/obj/top_poppy $(TOP_RUN) $(addprefix --test ,$(SECOND_SIM_TESTS)) \
 	  | tee $(POPPY_TOP_DIR)/run.log
 	@for test in $(SECOND_SIM_TESTS); do grep -q "^PASS $$test " $(POPPY_TOP_DIR)/run.log \
-	  || { echo "top-poppy: $$test did not pass"; exit 1; }; done
+	  || { echo "top-second-sim: $$test did not pass"; exit 1; }; done
 
 # synthesis at the slow corner: netlist and reports in $(BUILD)/synth
 FLOW_HOME ?= /opt/orfs/flow
