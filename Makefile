@@ -195,7 +195,7 @@ test: $(TOP_TESTS) $(UNIT_TESTS)
 # top-level model, which feeds the longest runs and leaves the harness objects in the cache. The
 # top-level vectors are written while that model builds, so its runs are ready when it is.
 ifneq ($(filter all test coverage mutants,$(MAKECMDGOALS)),)
-$(addprefix build-,$(filter-out top_default,$(MODELS))) $(vector_files_unit) top-poppy: | build-top_default
+$(addprefix build-,$(filter-out top_default,$(MODELS))) $(vector_files_unit) top-second-sim: | build-top_default
 endif
 
 # Line and branch coverage of rtl/ and its cover points, merged over every model of the test runs

@@ -3868,7 +3868,7 @@ with the compiler cache of a fresh build of the unit models, as in CI.
      - CPU seconds before
      - CPU seconds after
      - change
-   * - ``top-poppy``
+   * - ``top-second-sim``
      - 1,072 (183 tests, 1,358 s of wall-clock time)
      - 91 (nine tests, 106 s)
      - the tests of ``SECOND_SIM_TESTS`` on a harness compiled at ``-O1``
