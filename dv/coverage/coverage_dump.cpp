@@ -31,7 +31,12 @@ std::string data_folder() {
 extern "C" void __wrap__ZN13VerilatedSymsD2Ev(VerilatedSyms* syms) {
   VerilatedCovContext* coverage = syms->_vm_contextp__->coveragep();
   const std::string folder = data_folder();
-  const std::string name = folder + "/" + std::to_string(getpid()) + "_" + std::to_string(models_written++) + ".dat";
+  // Process IDs wrap, so a later process of the same model can get the ID of an earlier one. It
+  // takes the next free number instead of overwriting that process's files.
+  std::string name;
+  do {
+    name = folder + "/" + std::to_string(getpid()) + "_" + std::to_string(models_written++) + ".dat";
+  } while (access(name.c_str(), F_OK) == 0);
   Verilated::mkdir(folder.c_str());
   coverage->write(name);
   coverage->clear();
