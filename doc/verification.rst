@@ -3839,6 +3839,19 @@ ready as soon as its model is. While they waited for the model as well, the
 run of ``top-default`` started about half an hour after its model was built
 in a run at ``-j4``.
 
+The default point holds most of the top-level tests, and one process that
+ran them all took about 17 CPU-minutes, longer than any other job of the
+suite. ``top-default`` therefore runs them in ``TOP_DEFAULT_SHARDS``
+processes of the one model (four, ``top-default-shard-0`` to
+``top-default-shard-3``), beside ``top-default-latency``, which runs four
+tests again at OTP read latency 23. With ``--shard K/N`` the harness keeps
+the tests K, K + N, K + 2N and so on of those it would otherwise run, in the
+order of registration, so every test runs in exactly one shard. A shard
+that is given no test fails. Each process names the coverage files of its
+models by its process ID and a count, and takes the next count when a file
+of that name is already there, so processes of one model can run at once
+and a process ID that the system hands out again overwrites nothing.
+
 A new test adds one model per configuration with ``$(call model,...)`` and
 one run target per configuration that depends on ``build-<name>``, as
 ``dv/unit/transition/unit.mk`` does. Vectors from a script are added with

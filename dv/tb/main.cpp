@@ -114,6 +114,12 @@ int measure_grant_to_open(const BenchOptions &options) {
   return ok ? 0 : 1;
 }
 
+// "K/N" with K below N
+bool parse_shard(const char *text, unsigned &shard, unsigned &shards) {
+  char extra;
+  return std::sscanf(text, "%u/%u%c", &shard, &shards, &extra) == 2 && shard < shards;
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -123,6 +129,7 @@ int main(int argc, char **argv) {
   std::vector<std::string> skipped;
   bool measure = false;
   bool measure_stalls = false;
+  unsigned shard = 0, shards = 1;
   for (int i = 1; i < argc; i++) {
     if (!std::strcmp(argv[i], "--test") && i + 1 < argc) selected.push_back(argv[++i]);
     else if (!std::strcmp(argv[i], "--otp-latency") && i + 1 < argc) options.otp_read_latency = std::stoul(argv[++i]);
@@ -130,7 +137,12 @@ int main(int argc, char **argv) {
     else if (!std::strcmp(argv[i], "--skip") && i + 1 < argc) skipped.push_back(argv[++i]);
     else if (!std::strcmp(argv[i], "--measure-grant-to-open")) measure = true;
     else if (!std::strcmp(argv[i], "--measure-keystream-stalls")) measure_stalls = true;
-    else if (!std::strcmp(argv[i], "--dump-records") && i + 1 < argc) {
+    else if (!std::strcmp(argv[i], "--shard") && i + 1 < argc) {
+      if (!parse_shard(argv[++i], shard, shards)) {
+        std::printf("bad shard %s, expected K/N with K below N\n0 passed, 1 failed\n", argv[i]);
+        return 1;
+      }
+    } else if (!std::strcmp(argv[i], "--dump-records") && i + 1 < argc) {
       dump_records(argv[++i]);
       return 0;
     } else if (!std::strcmp(argv[i], "--dump-lbist") && i + 1 < argc) {
@@ -145,7 +157,8 @@ int main(int argc, char **argv) {
   if (measure) return measure_grant_to_open(options);
   if (measure_stalls) return measure_keystream_stalls(options);
 
-  unsigned passed = 0, failed = 0;
+  // shard K takes the chosen tests K, K + N, K + 2N and so on, in the order of registration
+  unsigned passed = 0, failed = 0, chosen = 0, in_shard = 0;
   for (const TestCase &test : all_tests()) {
     if (selected.empty() && !test.in_full_run) continue;
     if (!selected.empty()) {
@@ -153,6 +166,8 @@ int main(int argc, char **argv) {
       for (const auto &name : selected) match = match || test.name == name;
       if (!match) continue;
     }
+    if (chosen++ % shards != shard) continue;
+    in_shard++;
     if (std::find(skipped.begin(), skipped.end(), test.name) != skipped.end()) {
       std::printf("SKIP %s (listed in the README's known issues)\n", test.name.c_str());
       continue;
@@ -173,6 +188,10 @@ int main(int argc, char **argv) {
                 (unsigned long long)bench.pins.captures_checked);
     std::fflush(stdout);
     (ok ? passed : failed)++;
+  }
+  if (shards > 1 && in_shard == 0) {
+    std::printf("FAIL shard %u/%u holds none of the %u chosen tests\n", shard, shards, chosen);
+    failed++;
   }
   std::printf("%u passed, %u failed\n", passed, failed);
   return failed == 0 && passed > 0 ? 0 : 1;

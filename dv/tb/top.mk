@@ -59,10 +59,21 @@ top-records: top-build-default
 	$(BUILD)/top_default/top_default --dump-records $(BUILD)/top_default/records.txt
 	python3 dv/tb/rs_check.py $(BUILD)/top_default/records.txt
 
-top-default: top-build-default
-	$(BUILD)/top_default/top_default $(TOP_RUN) --test-all; status=$$?; \
+# The default point's tests run in TOP_DEFAULT_SHARDS processes, each taking every N-th test, so
+# that no single run sets the length of the suite. The processes of one model write their coverage
+# counts to files named by their own process IDs, so they can run at once.
+TOP_DEFAULT_SHARDS = 4
+top_default_shard_targets = $(addprefix top-default-shard-,$(shell seq 0 $$(($(TOP_DEFAULT_SHARDS) - 1))))
+.PHONY: $(top_default_shard_targets) top-default-latency
+
+top-default: $(top_default_shard_targets) top-default-latency
+
+$(top_default_shard_targets): top-default-shard-%: top-build-default $(SHARED)/vectors/repair.txt
+	$(BUILD)/top_default/top_default $(TOP_RUN) --test-all --shard $*/$(TOP_DEFAULT_SHARDS)
+
+top-default-latency: top-build-default $(SHARED)/vectors/repair.txt
 	$(BUILD)/top_default/top_default $(TOP_RUN) --otp-latency 23 --test compressed_manufacturing \
-	  --test attempt_log_cut --test lifetime_lock --test random_sessions_a || exit 1; exit $$status
+	  --test attempt_log_cut --test lifetime_lock --test random_sessions_a
 
 top-small: top-build-small
 	$(BUILD)/top_small/top_small $(TOP_RUN) $(TOP_SWEEP_TESTS) $(TOP_ABORT_SWEEP_TESTS) $(TOP_SMALL_TESTS)
