@@ -33,7 +33,7 @@ module bfs_mbist
   localparam int unsigned DRAIN_WIDTH = $clog2(SETTLE + 2);
   // the status of a collar is read one cycle after it settles at the port, from ret_q
   localparam logic [DRAIN_WIDTH-1:0] DRAIN_CYCLES = DRAIN_WIDTH'(SETTLE + 1);
-  localparam logic [1:0] LAST_ROUND = 2'(CFG.SPARE_ROWS);
+  localparam logic [MBIST_ROUND_WIDTH-1:0] LAST_ROUND = MBIST_ROUND_WIDTH'(CFG.SPARE_ROWS);
   localparam logic [MAX_MEMS-1:0] MEMS_PRESENT = MAX_MEMS'((1 << NUM_MEMS) - 1);
 
   typedef enum logic [3:0] {
@@ -53,16 +53,16 @@ module bfs_mbist
 
   // settings of the session
   logic [MAX_MEMS-1:0] memories_q;
-  logic [3:0] backgrounds_q;
+  logic [MBIST_BACKGROUNDS-1:0] backgrounds_q;
   mbist_algorithm_e algorithm_q;
-  logic [3:0] element_count_q;
+  logic [MBIST_ELEMENT_COUNT_WIDTH-1:0] element_count_q;
   logic repair_q;
   logic program_q;
-  logic [4:0] addr_bits_q;
+  logic [MBIST_ADDR_BITS_WIDTH-1:0] addr_bits_q;
 
   // repair loop
   mbist_run_e run_kind_q;
-  logic [1:0] round_q;
+  logic [MBIST_ROUND_WIDTH-1:0] round_q;
   logic [MAX_MEMS-1:0] loop_q;
   logic [MAX_MEMS-1:0] run_mask_q;
   logic [MAX_MEMS-1:0] failed_q;
@@ -100,7 +100,7 @@ module bfs_mbist
   logic [MAX_MEMS-1:0] bad;
   logic [MAX_MEMS-1:0] retry;
   logic [MAX_MEMS-1:0] fails;
-  logic [3:0] log_count;
+  logic [MBIST_LOG_COUNT_WIDTH-1:0] log_count;
   logic [MBIST_FAIL_COUNT_WIDTH-1:0] fail_count;
   mbist_cmd_t cmd_d;
   logic issue_read;
@@ -110,8 +110,8 @@ module bfs_mbist
   march_op_e march_op;
   logic [MEM_ADDR_WIDTH-1:0] march_addr;
   mbist_background_e march_background;
-  logic [2:0] march_element;
-  logic [2:0] march_operation;
+  logic [MBIST_ELEMENT_INDEX_WIDTH-1:0] march_element;
+  logic [MBIST_OP_INDEX_WIDTH-1:0] march_operation;
   logic march_element_end;
   logic march_last;
 

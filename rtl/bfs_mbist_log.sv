@@ -16,7 +16,7 @@ module bfs_mbist_log
     // results
     output logic       [              MAX_MEMS-1:0] fail_o,
     output mbist_log_t [     MBIST_LOG_ENTRIES-1:0] log_o,
-    output logic       [                       3:0] log_count_o,
+    output logic       [ MBIST_LOG_COUNT_WIDTH-1:0] log_count_o,
     output logic       [MBIST_FAIL_COUNT_WIDTH-1:0] fail_count_o
 );
 
@@ -24,7 +24,8 @@ module bfs_mbist_log
   // the descriptor of a command sits at LINE_LAST when its registered return arrives
   localparam int unsigned LINE_LAST = mbist_fail_latency(CFG) + 1;
   localparam int unsigned COUNT_WIDTH = $clog2(MAX_MEMS + 1);
-  localparam logic [3:0] LOG_FULL = 4'(MBIST_LOG_ENTRIES);
+  localparam int unsigned LOG_SUM_WIDTH = MBIST_LOG_COUNT_WIDTH + 1;
+  localparam logic [MBIST_LOG_COUNT_WIDTH-1:0] LOG_FULL = MBIST_LOG_COUNT_WIDTH'(MBIST_LOG_ENTRIES);
 
   typedef struct packed {
     logic read;
@@ -43,14 +44,14 @@ module bfs_mbist_log
   mbist_log_t entry_q;
 
   mbist_log_t [MBIST_LOG_ENTRIES-1:0] log_q;
-  logic [3:0] log_count_q;
+  logic [MBIST_LOG_COUNT_WIDTH-1:0] log_count_q;
   logic [MBIST_FAIL_COUNT_WIDTH-1:0] fail_count_q;
 
   logic [MAX_MEMS-1:0] ret_fail;
   logic [MAX_MEMS-1:0] fail;
   logic [MAX_MEMS-1:0][COUNT_WIDTH-1:0] rank;
   logic [COUNT_WIDTH-1:0] total;
-  logic [4:0] log_sum;
+  logic [LOG_SUM_WIDTH-1:0] log_sum;
   logic [MBIST_FAIL_COUNT_WIDTH:0] count_sum;
 
   always_comb begin
@@ -101,7 +102,7 @@ module bfs_mbist_log
   end
 
   // log and count
-  assign log_sum = 5'(log_count_q) + 5'(total_q);
+  assign log_sum = LOG_SUM_WIDTH'(log_count_q) + LOG_SUM_WIDTH'(total_q);
   assign count_sum = (MBIST_FAIL_COUNT_WIDTH + 1)'(fail_count_q) + (MBIST_FAIL_COUNT_WIDTH + 1)'(total_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -116,15 +117,15 @@ module bfs_mbist_log
     end else begin
       for (int unsigned m = 0; m < NUM_MEMS; m++) begin
         for (int unsigned e = 0; e < MBIST_LOG_ENTRIES; e++) begin
-          if (fail_q[m] && 5'(log_count_q) + 5'(rank_q[m]) == 5'(e)) begin
+          if (fail_q[m] && LOG_SUM_WIDTH'(log_count_q) + LOG_SUM_WIDTH'(rank_q[m]) == LOG_SUM_WIDTH'(e)) begin
             log_q[e] <= entry_q;
-            log_q[e].memory <= 3'(m);
+            log_q[e].memory <= MBIST_MEMORY_INDEX_WIDTH'(m);
             log_q[e].bit_index <= bit_index_q[m];
             log_q[e].multi <= multi_q[m];
           end
         end
       end
-      log_count_q <= (log_sum > 5'(LOG_FULL)) ? LOG_FULL : log_sum[3:0];
+      log_count_q <= (log_sum > LOG_SUM_WIDTH'(LOG_FULL)) ? LOG_FULL : log_sum[MBIST_LOG_COUNT_WIDTH-1:0];
       fail_count_q <= count_sum[MBIST_FAIL_COUNT_WIDTH] ? '1 : count_sum[MBIST_FAIL_COUNT_WIDTH-1:0];
     end
   end
@@ -172,7 +173,7 @@ module bfs_mbist_log
 
   cp_log_full :
   cover property (@(posedge clk) disable iff (!rst_n)
-      !clear_i && log_count_q < LOG_FULL && log_sum >= 5'(LOG_FULL));
+      !clear_i && log_count_q < LOG_FULL && log_sum >= LOG_SUM_WIDTH'(LOG_FULL));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -3,31 +3,33 @@ module bfs_mbist_march
 #(
     parameter type element_t = bfs_pkg::mbist_element_t
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
+    input  logic                                              clk,
+    input  logic                                              rst_n,
     // one-cycle pulses
-    input  logic                                   start_i,
-    input  logic                                   stop_i,
+    input  logic                                              start_i,
+    input  logic                                              stop_i,
     // held from start_i to the last operation
-    input  mbist_algorithm_e                       algorithm_i,
-    input  element_t          [MBIST_ELEMENTS-1:0] table_i,
-    input  logic              [               3:0] element_count_i,
-    input  logic              [               3:0] backgrounds_i,
-    input  logic              [               4:0] addr_bits_i,
+    input  mbist_algorithm_e                                  algorithm_i,
+    input  element_t          [           MBIST_ELEMENTS-1:0] table_i,
+    input  logic              [MBIST_ELEMENT_COUNT_WIDTH-1:0] element_count_i,
+    input  logic              [        MBIST_BACKGROUNDS-1:0] backgrounds_i,
+    input  logic              [    MBIST_ADDR_BITS_WIDTH-1:0] addr_bits_i,
     // operation of this cycle
-    output logic                                   valid_o,
-    output march_op_e                              op_o,
-    output logic              [MEM_ADDR_WIDTH-1:0] addr_o,
-    output mbist_background_e                      background_o,
-    output logic              [               2:0] element_o,
-    output logic              [               2:0] operation_o,
-    output logic                                   element_end_o,
-    output logic                                   last_o
+    output logic                                              valid_o,
+    output march_op_e                                         op_o,
+    output logic              [           MEM_ADDR_WIDTH-1:0] addr_o,
+    output mbist_background_e                                 background_o,
+    output logic              [MBIST_ELEMENT_INDEX_WIDTH-1:0] element_o,
+    output logic              [     MBIST_OP_INDEX_WIDTH-1:0] operation_o,
+    output logic                                              element_end_o,
+    output logic                                              last_o
 );
 
   localparam int unsigned INDEX_WIDTH = $clog2(MBIST_ELEMENTS);
   localparam int unsigned OP_WIDTH = $clog2(MBIST_ELEMENT_OPS);
   localparam int unsigned OP_ENTRIES = 2 ** OP_WIDTH;
+  localparam int unsigned RANGE_WIDTH = MEM_ADDR_WIDTH + 1;
+  localparam int unsigned BACKGROUND_POSITION_WIDTH = MBIST_BACKGROUND_INDEX_WIDTH + 1;
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -44,13 +46,13 @@ module bfs_mbist_march
     logic [OP_WIDTH-1:0] last_op;
   } plan_t;
 
-  function automatic plan_t make_element(logic down, logic [2:0] count, march_op_e op0,
-                                         march_op_e op1, march_op_e op2, march_op_e op3,
-                                         march_op_e op4);
+  function automatic plan_t make_element(logic down, logic [MBIST_OP_COUNT_WIDTH-1:0] count,
+                                         march_op_e op0, march_op_e op1, march_op_e op2,
+                                         march_op_e op3, march_op_e op4);
     plan_t plan;
     plan.ops = {MARCH_W0, op4, op3, op2, op1, op0};
     plan.down = down;
-    plan.last_op = count - 3'd1;
+    plan.last_op = count - MBIST_OP_COUNT_WIDTH'(1);
     return plan;
   endfunction
 
@@ -90,28 +92,29 @@ module bfs_mbist_march
 
   // counts outside 1 to 6 and 1 to 8 are refused at commit, and the start asserts it
   function automatic plan_t make_plan(march_op_e [MBIST_ELEMENT_OPS-1:0] ops, logic down,
-                                      logic [2:0] count);
+                                      logic [MBIST_OP_COUNT_WIDTH-1:0] count);
     plan_t plan;
     plan.ops = ops;
     plan.down = down;
-    plan.last_op = count - 3'd1;
+    plan.last_op = count - MBIST_OP_COUNT_WIDTH'(1);
     return plan;
   endfunction
 
-  function automatic logic [INDEX_WIDTH-1:0] last_element(mbist_algorithm_e algorithm,
-                                                          logic [3:0] count);
+  function automatic logic [INDEX_WIDTH-1:0] last_element(
+      mbist_algorithm_e algorithm, logic [MBIST_ELEMENT_COUNT_WIDTH-1:0] count);
     logic [INDEX_WIDTH-1:0] last;
     last = INDEX_WIDTH'(5);
     if (algorithm == ALGO_MATS_PLUS) last = INDEX_WIDTH'(2);
-    if (algorithm == ALGO_PROGRAMMED) last = INDEX_WIDTH'(count - 4'd1);
+    if (algorithm == ALGO_PROGRAMMED) last = INDEX_WIDTH'(count - MBIST_ELEMENT_COUNT_WIDTH'(1));
     return last;
   endfunction
 
   // lowest background of the mask at or above a position, 4 when there is none
-  function automatic logic [2:0] background_from(logic [3:0] mask, logic [2:0] from);
-    logic [3:0] above;
-    logic [2:0] position;
-    above = mask & (4'hF << from);
+  function automatic logic [BACKGROUND_POSITION_WIDTH-1:0] background_from(
+      logic [MBIST_BACKGROUNDS-1:0] mask, logic [BACKGROUND_POSITION_WIDTH-1:0] from);
+    logic [MBIST_BACKGROUNDS-1:0] above;
+    logic [BACKGROUND_POSITION_WIDTH-1:0] position;
+    above = mask & ({MBIST_BACKGROUNDS{1'b1}} << from);
     casez (above)
       4'b???1: position = 3'd0;
       4'b??10: position = 3'd1;
@@ -124,7 +127,7 @@ module bfs_mbist_march
 
   state_e state_q;
   mbist_algorithm_e algorithm_q;
-  logic [3:0] backgrounds_q;
+  logic [MBIST_BACKGROUNDS-1:0] backgrounds_q;
   logic [INDEX_WIDTH-1:0] last_element_q;
   logic [MEM_ADDR_WIDTH-1:0] range_q;
   logic [MEM_ADDR_WIDTH-1:0] penultimate_q;
@@ -134,8 +137,8 @@ module bfs_mbist_march
   logic op_last_q;
   logic [INDEX_WIDTH-1:0] element_q;
   logic element_last_q;
-  logic [1:0] background_q;
-  logic [1:0] background_next_q;
+  logic [MBIST_BACKGROUND_INDEX_WIDTH-1:0] background_q;
+  logic [MBIST_BACKGROUND_INDEX_WIDTH-1:0] background_next_q;
   logic background_last_q;
   plan_t current_q;
   plan_t next_q;
@@ -147,8 +150,8 @@ module bfs_mbist_march
   plan_t start_plan;
   plan_t next_plan;
   plan_t first_plan;
-  logic [1:0] background_first;
-  logic [2:0] background_after;
+  logic [MBIST_BACKGROUND_INDEX_WIDTH-1:0] background_first;
+  logic [BACKGROUND_POSITION_WIDTH-1:0] background_after;
 
   // The table is an argument, not a read of the port, so that an event-driven simulator
   // re-evaluates the plans when it changes.
@@ -167,8 +170,10 @@ module bfs_mbist_march
   assign first_plan = plan_at(algorithm_q, '0, table_i);
   assign running = (state_q == ST_RUN);
   assign element_end = running && op_last_q && count_last_q;
-  assign background_first = 2'(background_from(backgrounds_i, 3'd0));
-  assign background_after = background_from(backgrounds_q, 3'(background_q) + 3'd1);
+  assign background_first = MBIST_BACKGROUND_INDEX_WIDTH'(background_from(backgrounds_i, '0));
+  assign background_after = background_from(
+      backgrounds_q, BACKGROUND_POSITION_WIDTH'(background_q) + BACKGROUND_POSITION_WIDTH'(1)
+  );
 
   // Flags and descriptors for the next element and background are refreshed every cycle from
   // registered state. They lag a change by one cycle, which is harmless because an element lasts
@@ -186,8 +191,8 @@ module bfs_mbist_march
       next_q <= next_plan;
       first_q <= first_plan;
       element_last_q <= (element_q == last_element_q);
-      background_next_q <= background_after[1:0];
-      background_last_q <= background_after[2];
+      background_next_q <= background_after[MBIST_BACKGROUND_INDEX_WIDTH-1:0];
+      background_last_q <= background_after[MBIST_BACKGROUND_INDEX_WIDTH];
     end
   end
 
@@ -216,7 +221,7 @@ module bfs_mbist_march
             algorithm_q <= algorithm_i;
             backgrounds_q <= backgrounds_i;
             last_element_q <= last_element(algorithm_i, element_count_i);
-            range_q <= MEM_ADDR_WIDTH'((17'd1 << addr_bits_i) - 17'd1);
+            range_q <= MEM_ADDR_WIDTH'((RANGE_WIDTH'(1) << addr_bits_i) - RANGE_WIDTH'(1));
             count_q <= '0;
             count_last_q <= 1'b0;
             op_q <= '0;
@@ -289,21 +294,24 @@ module bfs_mbist_march
   initial begin
     assert (MBIST_ELEMENTS == 8 && MBIST_ELEMENT_OPS == 6)
     else $fatal(1, "element and operation indices are three bits");
+    assert (MBIST_BACKGROUNDS == 4)
+    else $fatal(1, "the background search covers four backgrounds");
   end
 
   // the commit refuses every table that fails this check, so no test reaches its refusal arms
   // verilator coverage_off
-  function automatic logic table_valid(element_t [MBIST_ELEMENTS-1:0] elements, logic [3:0] count);
+  function automatic logic table_valid(element_t [MBIST_ELEMENTS-1:0] elements,
+                                       logic [MBIST_ELEMENT_COUNT_WIDTH-1:0] count);
     logic valid;
-    valid = count >= 4'd1 && count <= 4'(MBIST_ELEMENTS);
+    valid = count >= MBIST_ELEMENT_COUNT_WIDTH'(1) && count <= MBIST_ELEMENT_COUNT_WIDTH'(MBIST_ELEMENTS);
     for (int unsigned e = 0; e < MBIST_ELEMENTS; e++) begin
-      if (4'(e) < count) begin
-        if (elements[e].op_count == 3'd0 || elements[e].op_count > 3'(MBIST_ELEMENT_OPS))
+      if (MBIST_ELEMENT_COUNT_WIDTH'(e) < count) begin
+        if (elements[e].op_count == '0 || elements[e].op_count > MBIST_OP_COUNT_WIDTH'(MBIST_ELEMENT_OPS))
           valid = 1'b0;
       end
     end
     for (int unsigned k = 0; k < MBIST_ELEMENT_OPS; k++) begin
-      if (3'(k) < elements[0].op_count && elements[0].ops[k] inside {MARCH_R0, MARCH_R1})
+      if (MBIST_OP_COUNT_WIDTH'(k) < elements[0].op_count && elements[0].ops[k] inside {MARCH_R0, MARCH_R1})
         valid = 1'b0;
     end
     return valid;
@@ -352,7 +360,7 @@ module bfs_mbist_march
 
   background_last_flag_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      element_end && element_last_q |-> background_last_q == background_after[2]);
+      element_end && element_last_q |-> background_last_q == background_after[MBIST_BACKGROUND_INDEX_WIDTH]);
 
   // position within the element, counted apart from the address counter
   logic [MEM_ADDR_WIDTH-1:0] position_q;

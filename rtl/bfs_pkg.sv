@@ -128,6 +128,9 @@ package bfs_pkg;
   localparam int unsigned MBIST_OP_INDEX_WIDTH = 3;
   localparam int unsigned MBIST_ROUND_WIDTH = 2;
   localparam int unsigned REPAIR_SLOT_INDEX_WIDTH = 2;
+  localparam int unsigned MBIST_BACKGROUND_INDEX_WIDTH = 2;
+  localparam int unsigned MBIST_ADDR_BITS_WIDTH = 5;
+  localparam int unsigned REPAIR_SLOT_BUFFERS = 2;
 
   // derived sizes
   function automatic int unsigned chain_len_width(cfg_t cfg);
@@ -186,8 +189,9 @@ package bfs_pkg;
   endfunction
 
   // words of the largest memory among the selected ones, as an address width
-  function automatic logic [4:0] mbist_addr_bits(cfg_t cfg, logic [MAX_MEMS-1:0] select);
-    logic [4:0] bits;
+  function automatic logic [MBIST_ADDR_BITS_WIDTH-1:0] mbist_addr_bits(cfg_t cfg,
+                                                                       logic [MAX_MEMS-1:0] select);
+    logic [MBIST_ADDR_BITS_WIDTH-1:0] bits;
     bits = '0;
     for (int unsigned m = 0; m < MAX_MEMS; m++) begin
       if (m < cfg.NUM_MEMS && select[m] && cfg.MEM_ADDR_BITS[m] > bits) bits = cfg.MEM_ADDR_BITS[m];

@@ -50,7 +50,7 @@ module bfs_repair_ctrl #(
   localparam int unsigned OUTSTANDING_WIDTH = unsigned'($clog2(MAX_OUTSTANDING + 1));
   localparam int unsigned POPCOUNT_WIDTH = unsigned'($clog2(OTP_DATA_WIDTH + 1));
   localparam logic [WORD_INDEX_WIDTH-1:0] SEAL_INDEX = WORD_INDEX_WIDTH'(REPAIR_SLOT_WORDS - 1);
-  localparam logic [OTP_DATA_WIDTH-1:0] SEAL_PATTERN = 32'hFFFF_FFFF;
+  localparam logic [OTP_DATA_WIDTH-1:0] SEAL_PATTERN = '1;
 
   typedef enum logic [3:0] {
     STATE_BOOT_WAIT     = 4'd0,
@@ -66,52 +66,52 @@ module bfs_repair_ctrl #(
     STATE_DRAIN         = 4'd10
   } state_e;
 
-  state_e                                                state_q;
-  state_e                                                state_d;
-  logic            [     CHAIN_LENGTH-1:0]               image_q;
-  logic            [     CHAIN_LENGTH-1:0]               boot_image;
-  entry_t          [          ENTRIES-1:0]               boot_entries;
-  entry_t                                                lower;
-  entry_t                                                higher;
-  logic            [      COUNT_WIDTH-1:0]               issued_q;
-  logic            [      COUNT_WIDTH-1:0]               received_q;
-  logic            [ BYTE_INDEX_WIDTH-1:0]               byte_index_q;
-  logic            [ WORD_INDEX_WIDTH-1:0]               word_index_q;
-  logic            [ WORD_INDEX_WIDTH-1:0]               word_index_d;
-  logic            [       SLOT_WIDTH-1:0]               slot_q;
-  logic            [       SLOT_WIDTH-1:0]               blank_slot;
-  logic                                                  blank_found;
-  logic            [          ENTRIES-1:0][        15:0] captured;
-  logic            [RECORD_DATA_BYTES-1:0][GF_WIDTH-1:0] data_bytes;
-  logic            [     PADDED_BYTES-1:0][GF_WIDTH-1:0] record;
-  logic            [   OTP_DATA_WIDTH-1:0]               record_word;
-  logic            [   OTP_DATA_WIDTH-1:0]               expected_q;
-  logic            [   POPCOUNT_WIDTH-1:0]               seal_ones;
-  logic                                                  sample;
-  logic                                                  begin_program;
-  logic                                                  load_program;
-  logic                                                  finish;
-  program_status_e                                       finish_status;
-  program_status_e                                       status_q;
-  program_status_e                                       fail_q;
-  logic                                                  dirty_q;
-  logic                                                  programming_q;
-  logic                                                  done_q;
-  logic                                                  boot_done_q;
-  logic                                                  capture_q;
-  logic                                                  shift_q;
-  logic                                                  update_q;
-  logic                                                  si_q;
-  logic                                                  encode_start_q;
-  logic                                                  encode_valid_q;
-  logic            [         GF_WIDTH-1:0]               encode_byte_q;
-  logic                                                  req_valid_q;
-  otp_req_t                                              req_q;
-  logic                                                  accept;
-  logic            [OUTSTANDING_WIDTH-1:0]               outstanding_q;
-  logic                                                  read_response_q;
-  logic                                                  held_q;
-  logic                                                  held_abort_q;
+  state_e                                                          state_q;
+  state_e                                                          state_d;
+  logic            [     CHAIN_LENGTH-1:0]                         image_q;
+  logic            [     CHAIN_LENGTH-1:0]                         boot_image;
+  entry_t          [          ENTRIES-1:0]                         boot_entries;
+  entry_t                                                          lower;
+  entry_t                                                          higher;
+  logic            [      COUNT_WIDTH-1:0]                         issued_q;
+  logic            [      COUNT_WIDTH-1:0]                         received_q;
+  logic            [ BYTE_INDEX_WIDTH-1:0]                         byte_index_q;
+  logic            [ WORD_INDEX_WIDTH-1:0]                         word_index_q;
+  logic            [ WORD_INDEX_WIDTH-1:0]                         word_index_d;
+  logic            [       SLOT_WIDTH-1:0]                         slot_q;
+  logic            [       SLOT_WIDTH-1:0]                         blank_slot;
+  logic                                                            blank_found;
+  logic            [          ENTRIES-1:0][REPAIR_ENTRY_WIDTH-1:0] captured;
+  logic            [RECORD_DATA_BYTES-1:0][          GF_WIDTH-1:0] data_bytes;
+  logic            [     PADDED_BYTES-1:0][          GF_WIDTH-1:0] record;
+  logic            [   OTP_DATA_WIDTH-1:0]                         record_word;
+  logic            [   OTP_DATA_WIDTH-1:0]                         expected_q;
+  logic            [   POPCOUNT_WIDTH-1:0]                         seal_ones;
+  logic                                                            sample;
+  logic                                                            begin_program;
+  logic                                                            load_program;
+  logic                                                            finish;
+  program_status_e                                                 finish_status;
+  program_status_e                                                 status_q;
+  program_status_e                                                 fail_q;
+  logic                                                            dirty_q;
+  logic                                                            programming_q;
+  logic                                                            done_q;
+  logic                                                            boot_done_q;
+  logic                                                            capture_q;
+  logic                                                            shift_q;
+  logic                                                            update_q;
+  logic                                                            si_q;
+  logic                                                            encode_start_q;
+  logic                                                            encode_valid_q;
+  logic            [         GF_WIDTH-1:0]                         encode_byte_q;
+  logic                                                            req_valid_q;
+  otp_req_t                                                        req_q;
+  logic                                                            accept;
+  logic            [OUTSTANDING_WIDTH-1:0]                         outstanding_q;
+  logic                                                            read_response_q;
+  logic                                                            held_q;
+  logic                                                            held_abort_q;
 
   // chain position of each entry: collar 0 sits farthest from the return
   function automatic int unsigned entry_position(int unsigned entry);
@@ -148,8 +148,8 @@ module bfs_repair_ctrl #(
   always_comb begin
     data_bytes = '0;
     for (int unsigned i = 0; i < ENTRIES; i++) begin
-      data_bytes[2*i]   = captured[i][15:8];
-      data_bytes[2*i+1] = captured[i][7:0];
+      data_bytes[2*i]   = captured[i][REPAIR_ENTRY_WIDTH-1-:GF_WIDTH];
+      data_bytes[2*i+1] = captured[i][GF_WIDTH-1:0];
     end
     record = '0;
     for (int unsigned i = 0; i < RECORD_DATA_BYTES; i++) begin

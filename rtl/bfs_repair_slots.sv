@@ -19,7 +19,7 @@ bfs_pkg::record_bytes(CFG)/bfs_pkg::RS_CHIEN_POSITIONS+1
     input logic [$clog2(bfs_pkg::REPAIR_SLOTS)-1:0] verdict_slot_i,
     input logic verdict_failed_i,
     // a buffer still waits for its verdict, so the next slot of its parity must wait
-    output logic [1:0] busy_o,
+    output logic [bfs_pkg::REPAIR_SLOT_BUFFERS-1:0] busy_o,
     // every slot read and decided
     input logic finish_i,
     input logic program_valid_i,
@@ -48,7 +48,7 @@ bfs_pkg::record_bytes(CFG)/bfs_pkg::RS_CHIEN_POSITIONS+1
   localparam int unsigned POPCOUNT_WIDTH = unsigned'($clog2(OTP_DATA_WIDTH + 1));
   localparam logic [WORD_WIDTH-1:0] SEAL_WORD = WORD_WIDTH'(REPAIR_SLOT_WORDS - 1);
   // two buffers, because the next slot's words arrive while this one is still corrected
-  localparam int unsigned BUFFERS = 2;
+  localparam int unsigned BUFFERS = REPAIR_SLOT_BUFFERS;
 
   typedef logic [ENTRY_BYTES-1:0][GF_WIDTH-1:0] entry_bytes_t;
   typedef logic [OTP_ADDR_WIDTH-WORD_WIDTH-1:0] row_t;
