@@ -190,7 +190,7 @@ module bfs_puf_ctrl #(
 
   // cmac requests
   logic                                                         cmac_valid_q;
-  cmac_req_t                                                    cmac_req_q;
+  cmac_msg_e                                                    cmac_msg_q;
   logic                                                         cmac_wait_q;
   logic                                                         cmac_accept;
   logic                                                         cmac_idle;
@@ -655,7 +655,7 @@ module bfs_puf_ctrl #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmac_valid_q    <= 1'b0;
-      cmac_req_q      <= '0;
+      cmac_msg_q      <= CMAC_MSG_DEVICE_KEY;
       cmac_wait_q     <= 1'b0;
       secret_enable_q <= 1'b0;
       check_enable_q  <= 1'b0;
@@ -663,12 +663,10 @@ module bfs_puf_ctrl #(
       check_q         <= '0;
     end else begin
       if (cmac_offer) begin
-        cmac_valid_q   <= 1'b1;
-        cmac_req_q     <= '0;
-        cmac_req_q.msg <= cmac_offer_msg;
+        cmac_valid_q <= 1'b1;
+        cmac_msg_q   <= cmac_offer_msg;
       end else if (cmac_accept) begin
         cmac_valid_q <= 1'b0;
-        cmac_req_q   <= '0;
       end
       if (cmac_accept) cmac_wait_q <= 1'b1;
       else if (cmac_rsp_valid_i) cmac_wait_q <= 1'b0;
@@ -686,9 +684,14 @@ module bfs_puf_ctrl #(
   end
 
   assign cmac_req_valid_o = cmac_valid_q;
-  assign cmac_req_o       = cmac_req_q;
-  assign secret_o         = secret_enable_q ? secret_q : '0;
-  assign aes_key_o        = check_enable_q ? derived_key_q : '0;
+  // the secret and the key travel on their own ports, so only the message kind is held
+  always_comb begin
+    cmac_req_o     = '0;
+    cmac_req_o.msg = cmac_msg_q;
+  end
+
+  assign secret_o  = secret_enable_q ? secret_q : '0;
+  assign aes_key_o = check_enable_q ? derived_key_q : '0;
 
   // key check value as read from the slot
   always_ff @(posedge clk or negedge rst_n) begin
