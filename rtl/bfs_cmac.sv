@@ -40,8 +40,9 @@ module bfs_cmac #(
   // an idle engine gives the tag after 65 cycles, and client 1 can take the
   // engine twice just before this unit needs it, for 19 cycles each time
   localparam int unsigned RESPONSE_LIMIT = 103;
-  // the device key waits for the engine at the subkey, the middle and the last block
-  localparam int unsigned DEVICE_KEY_LIMIT = 145;
+  // the device key takes 87 cycles on an idle engine, and client 1 can hold up its
+  // subkey, middle and last block by 19 cycles each
+  localparam int unsigned DEVICE_KEY_LIMIT = 144;
 
   typedef logic [BLOCK_WIDTH-1:0] block_t;
 
@@ -90,7 +91,7 @@ module bfs_cmac #(
     endcase
   endfunction
 
-  // last block of the message with its 10* padding, the level as one byte
+  // last block of the message, with 10* padding after a short one, the level as one byte
   function automatic block_t last_block(bfs_pkg::cmac_msg_e msg,
                                         logic [bfs_pkg::DEVICE_ID_WIDTH-1:0] device_id,
                                         bfs_pkg::level_e level, block_t secret_low);
@@ -360,7 +361,7 @@ module bfs_cmac #(
   puf_tag_latency_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     puf_accept |-> ##[1:DEVICE_KEY_LIMIT] puf_rsp_valid_o)
-  else $error("cmac puf tag later than 145 cycles after the request");
+  else $error("cmac puf tag later than 144 cycles after the request");
 
   tag_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid_q |-> ready_q && !busy_q)

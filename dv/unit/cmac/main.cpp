@@ -28,7 +28,7 @@ constexpr int both_port_request_count = 300;
 constexpr int both_port_reset_count = 150;
 // the unit's own bounds with client 1 competing, checked here as well as by its assertions
 constexpr uint64_t auth_latency_limit = 103;
-constexpr uint64_t puf_latency_limit = 145;
+constexpr uint64_t puf_latency_limit = 144;
 
 constexpr uint8_t msg_response = 0;
 constexpr uint8_t msg_session = 1;
