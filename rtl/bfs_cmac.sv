@@ -82,10 +82,13 @@ module bfs_cmac #(
     return msg inside {bfs_pkg::CMAC_MSG_DEVICE_KEY, bfs_pkg::CMAC_MSG_KEY_CHECK};
   endfunction
 
-  // first engine input after the subkey
-  function automatic block_t first_block(bfs_pkg::cmac_msg_e msg, block_t nonce);
+  // Block held for the first engine input after the subkey. The device key's first block is
+  // the constant header, so the register holds the secret's middle block instead, taken with
+  // the request, and the controller may clear its secret at once after an abort.
+  function automatic block_t first_block(bfs_pkg::cmac_msg_e msg, block_t nonce,
+                                         block_t secret_high);
     case (msg)
-      bfs_pkg::CMAC_MSG_DEVICE_KEY: return DEVICE_KEY_HEADER;
+      bfs_pkg::CMAC_MSG_DEVICE_KEY: return secret_high;
       bfs_pkg::CMAC_MSG_KEY_CHECK: return '0;
       default: return nonce;
     endcase
@@ -155,7 +158,7 @@ module bfs_cmac #(
         end
         ISSUE_FIRST: begin
           aes_req_valid_o = 1'b1;
-          aes_req_o.block = nonce_q;
+          aes_req_o.block = three_blocks ? DEVICE_KEY_HEADER : nonce_q;
         end
         ISSUE_MIDDLE: begin
           aes_req_valid_o = expect_q == EXPECT_MIDDLE;
@@ -233,14 +236,15 @@ module bfs_cmac #(
 
   // The chain starts as the padded last block, and the subkey and the cipher block before
   // the last are folded into it as they return, so the last engine input is ready once both
-  // are in. The nonce register carries the first block, then the middle one, and is cleared
-  // when the result of the block it held returns. The tag is cleared after its response cycle.
+  // are in. The nonce register carries the first block (the secret's middle block for the
+  // device key), then the middle one, and is cleared when the result of the block it held
+  // returns. The tag is cleared after its response cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nonce_q <= '0;
       chain_q <= '0;
     end else if (accept) begin
-      nonce_q <= first_block(accepted_msg, accepted.nonce);
+      nonce_q <= first_block(accepted_msg, accepted.nonce, secret_i[SECRET_WIDTH-1:BLOCK_WIDTH]);
       chain_q <= last_block(
           accepted_msg, accepted.device_id, accepted.level, secret_i[BLOCK_WIDTH-1:0]
       );
@@ -249,7 +253,7 @@ module bfs_cmac #(
         EXPECT_SUBKEY: chain_q <= chain_q ^ (three_blocks ? subkey_one : subkey_two);
         EXPECT_FIRST: begin
           if (three_blocks) begin
-            nonce_q <= aes_rsp_i.block ^ secret_i[SECRET_WIDTH-1:BLOCK_WIDTH];
+            nonce_q <= aes_rsp_i.block ^ nonce_q;
           end else begin
             nonce_q <= '0;
             chain_q <= chain_q ^ aes_rsp_i.block;
@@ -309,13 +313,6 @@ module bfs_cmac #(
   assert property (@(posedge clk) disable iff (!rst_n)
     puf_req_valid_i |-> puf_req_i.msg inside {bfs_pkg::CMAC_MSG_DEVICE_KEY, bfs_pkg::CMAC_MSG_KEY_CHECK})
   else $error("cmac puf controller asked for an authentication message");
-
-  secret_stable_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (busy_q || rsp_valid_q) && msg_q == bfs_pkg::CMAC_MSG_DEVICE_KEY |-> $stable(
-      secret_i
-  ))
-  else $error("cmac secret changed during the device key");
 
   engine_request_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
