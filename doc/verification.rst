@@ -3265,12 +3265,13 @@ named in its test column shows the mutated unit equivalent to the original.
 A build error or a time-out is a failure of the row. Unit tests with several
 build points build and run their points one after another, and the first
 point that fails ends the row's run, so a later point is built only when the
-earlier ones pass. The memory BIST and repair units are the exception: their
-rows each run the one point named in their test column
-(``unit-mbist-4_2_stand`` for the engine, ``unit-collar-wide`` and
-``unit-collar-staged`` for the collar and the bus stage,
-``unit-repair-4_2_1_4``, ``unit-encoder-t4`` and ``unit-syndrome-t4`` for the
-key store's repair slot reader).
+earlier ones pass. The memory BIST, repair and PUF units and the decoder
+chain are the exception: their rows each run the one point named in their
+test column (``unit-mbist-4_2_stand`` for the engine, ``unit-collar-wide``
+and ``unit-collar-staged`` for the collar and the bus stage,
+``unit-repair-4_2_1_4``, ``unit-encoder-t4``, ``unit-syndrome-t4`` for the
+key store's repair slot reader and the decoder chain, and ``unit-puf-4_11``
+for the PUF controller, reader and voter).
 
 The twelve rows of the memory BIST and repair units (45 to 56) were run
 with ``python3 dv/mutants/run.py --ids 45,...,56 --jobs 3`` on a shared
@@ -3302,6 +3303,15 @@ A last run of the twelve rows with that test killed all twelve.
      - 271
 
 The other rows of the table were not run again for this.
+
+Of the twelve rows drawn from the PUF units and the decoder chain (57 to
+68), row 61 did not elaborate and was removed. The other eleven were run
+with ``python3 dv/mutants/run.py --ids 57,...,68 --jobs 3``, after
+``unit-puf`` and ``unit-syndrome-t4`` had been built once in the same build
+folder, on the shared machine at a load average of about 15. All eleven
+were killed in that first run, in 28 seconds and 74 CPU seconds. The rows
+of earlier draws were applied to a copy of the release 1.2 design and
+elaborated, each on its own line, but their tests were not run again.
 
 Results
 -------
