@@ -378,6 +378,7 @@ void ApbModel::lc_programmed() {
   const unsigned lifecycle = effective_lifecycle(block.loaded().base_lifecycle, block.otp[kOtpAdvance]);
   if (lifecycle == block.lifecycle) return;
   block.lifecycle = lifecycle;
+  if (lifecycle == kLcReturned) block.puf.returned();
   block.lifecycle_changed();
 }
 

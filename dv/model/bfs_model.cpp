@@ -68,7 +68,10 @@ Status Status::decode(uint64_t word) {
   s.repair_dirty = field(word, 55, 1);
   s.repair_programming = field(word, 56, 1);
   s.repair_fault = field(word, 57, 1);
-  s.reserved = field(word, 58, 6);
+  s.puf_fault = field(word, 58, 1);
+  s.puf_key_loaded = field(word, 59, 1);
+  s.puf_enrolling = field(word, 60, 1);
+  s.reserved = field(word, 61, 3);
   return s;
 }
 
@@ -114,7 +117,10 @@ uint64_t Status::encode() const {
   put(w, 55, 1, repair_dirty);
   put(w, 56, 1, repair_programming);
   put(w, 57, 1, repair_fault);
-  put(w, 58, 6, reserved);
+  put(w, 58, 1, puf_fault);
+  put(w, 59, 1, puf_key_loaded);
+  put(w, 60, 1, puf_enrolling);
+  put(w, 61, 3, reserved);
   return w;
 }
 
@@ -132,7 +138,8 @@ std::string Status::describe() const {
       << " lbist_pass=" << lbist_pass << " lbist_first_fail=" << lbist_first_fail
       << " lbist_cfg_err=" << lbist_config_error << " mbist_run=" << mbist_running
       << " mbist_done=" << mbist_done << " mbist_pass=" << mbist_pass << " mbist_cfg_err=" << mbist_config_error
-      << " dirty=" << repair_dirty << " programming=" << repair_programming << " repair_fault=" << repair_fault;
+      << " dirty=" << repair_dirty << " programming=" << repair_programming << " repair_fault=" << repair_fault
+      << " puf_fault=" << puf_fault << " puf_key=" << puf_key_loaded << " enrolling=" << puf_enrolling;
   return out.str();
 }
 
@@ -176,6 +183,9 @@ std::string status_diff(const Status &e, const Status &s, const StatusMask &mask
   cmp("repair_dirty", e.repair_dirty, s.repair_dirty);
   cmp("repair_programming", e.repair_programming, s.repair_programming);
   cmp("repair_fault", e.repair_fault, s.repair_fault);
+  cmp("puf_fault", e.puf_fault, s.puf_fault);
+  cmp("puf_key_loaded", e.puf_key_loaded, s.puf_key_loaded);
+  cmp("puf_enrolling", e.puf_enrolling, s.puf_enrolling);
   cmp("reserved", 0, s.reserved);
   if (mask.refusal) cmp("refusal", e.refusal, s.refusal);
   if (mask.transient) {
@@ -471,6 +481,7 @@ bool tap_mode_allowed(unsigned mode, unsigned level, unsigned lifecycle) {
       return level == 3 && lifecycle == kLcReturned;
     case kModeLbist:
     case kModeMbist:
+    case kModeEnroll:
       return level >= 1 && level <= 3;
     default:
       return false;
@@ -512,7 +523,12 @@ uint32_t ConfigBank::read(unsigned a) const { return a < words.size() ? words[a]
 // block model
 
 BfsModel::BfsModel(const TopConfig &config, const Personality &personality)
-    : tap_bank(config), mbist(config.mbist), config_(config), personality_(personality), loaded_(personality) {
+    : tap_bank(config),
+      mbist(config.mbist),
+      puf(config.puf()),
+      config_(config),
+      personality_(personality),
+      loaded_(personality) {
   system_reset();
 }
 
@@ -549,6 +565,7 @@ void BfsModel::system_reset() {
   last_check_vector.assign(config_.num_chains, 0);
   tap_bank.reset();
   mbist.system_reset();
+  puf.system_reset();
   repair_slots.fill(kSlotBlank);
   boot_repair_loaded = false;
   boot_repair_slot = 0;
@@ -583,6 +600,8 @@ void BfsModel::boot(const OtpImage &image, bool otp_error) {
   lock_permanent = image[kOtpLock] != 0;
   alarm = alarm || lock_permanent;
   boot_repair(image);
+  puf.boot(image, lifecycle);
+  alarm = alarm || puf.fault;
   sys_ready = true;
   mode = (keystore_error || lock_permanent) ? kModeLocked : kModeMission;
 }
@@ -602,7 +621,7 @@ void BfsModel::end_grant() {
   granted = false;
   grant_level = 0;
   owner = kOwnerNone;
-  if (mode == kModeCompressed || mode == kModeFull || mode == kModeLbist) mode = kModeMission;
+  if (mode == kModeCompressed || mode == kModeFull || mode == kModeLbist || mode == kModeEnroll) mode = kModeMission;
   // a stopped run leaves lbist_done clear
   lbist_running = false;
   const bool locked = lock_power || lock_permanent || keystore_error;
@@ -692,6 +711,7 @@ BfsModel::Attempt BfsModel::response(const AesBlock &tag) {
       const unsigned before = lifecycle;
       lifecycle = effective_lifecycle(lifecycle, otp[kOtpAdvance]);
       if (before != lifecycle) end_grant();
+      if (lifecycle == kLcReturned) puf.returned();
     } else {
       granted = true;
       grant_level = level;
@@ -724,6 +744,8 @@ bool BfsModel::config_write(unsigned address, uint32_t data) {
 
 uint32_t BfsModel::config_read(unsigned address) const {
   if (address >= kCfgCheckBase) return check_word(address - kCfgCheckBase);
+  // the key valid bit follows the port, so a test compares it on its own
+  if (address == kCfgPufStatus) return puf.status_word(false);
   if (address >= kCfgMbistResult) return mbist_word(address);
   return tap_bank.read(address);
 }
@@ -827,6 +849,11 @@ void BfsModel::boot_repair(const OtpImage &image) {
   }
 }
 
+void BfsModel::puf_reconstructed(const std::vector<PufRead> &reads, bool otp_error) {
+  puf.reconstructed(otp, reads, otp_error);
+  alarm = alarm || puf.fault;
+}
+
 void BfsModel::mbist_finished() {
   if (mode == kModeMbist) mode = kModeMission;
 }
@@ -917,6 +944,9 @@ Status BfsModel::expected_status() const {
   s.mbist_config_error = r.config_error;
   s.repair_dirty = mbist.dirty;
   s.repair_fault = mbist.repair_fault;
+  s.puf_fault = puf.fault;
+  s.puf_key_loaded = puf.key_loaded;
+  s.puf_enrolling = puf.enrolling;
   return s;
 }
 

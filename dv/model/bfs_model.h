@@ -7,6 +7,7 @@
 #include <vector>
 
 #include "mbist_model.h"
+#include "puf_model.h"
 #include "scan_model.h"
 
 namespace bfs {
@@ -24,6 +25,7 @@ struct TopConfig {
   unsigned attempt_slots = 64;
   unsigned lifetime_fail_limit = 16;
   unsigned power_fail_limit = 3;
+  unsigned puf_repeat = 11;
   MbistConfig mbist = default_mbist_config();
 
   unsigned chains_per_channel() const { return num_chains / num_channels; }
@@ -35,6 +37,7 @@ struct TopConfig {
   uint64_t grant_idle_limit() const { return uint64_t{1} << grant_idle_log2; }
   unsigned grant_to_open_limit() const { return max_chain_len + 200; }
   unsigned abort_to_mission_limit() const { return max_chain_len + flush_verify + 32; }
+  PufGeometry puf() const { return PufGeometry{rs_t, puf_repeat}; }
 };
 
 enum Mode : unsigned {
@@ -43,7 +46,8 @@ enum Mode : unsigned {
   kModeLbist = 2,
   kModeCompressed = 3,
   kModeFull = 4,
-  kModeMbist = 5
+  kModeMbist = 5,
+  kModeEnroll = 6
 };
 enum Lifecycle : unsigned { kLcManufacturing = 0, kLcPersonalized = 1, kLcField = 2, kLcReturned = 3 };
 enum Owner : unsigned { kOwnerNone = 0, kOwnerTap = 1, kOwnerCpu = 2 };
@@ -73,7 +77,6 @@ constexpr unsigned kConfigBits = 42;
 constexpr uint32_t kIdcode = 0x1BF51001;
 
 // otp word map
-constexpr unsigned kOtpWords = 256;
 constexpr unsigned kOtpTestKey = 0x00;
 constexpr unsigned kOtpScanKey = 0x10;
 constexpr unsigned kOtpDevice = 0x20;
@@ -93,8 +96,6 @@ constexpr unsigned kCfgMaskBase = 0x60;
 constexpr unsigned kCfgCheckBase = 0xE0;
 
 enum ConfigOp : unsigned { kCfgOpRead = 0, kCfgOpWrite = 1, kCfgOpAbort = 2, kCfgOpApply = 3 };
-
-using OtpImage = std::array<uint32_t, kOtpWords>;
 
 struct Status {
   bool sys_ready = false;
@@ -137,6 +138,9 @@ struct Status {
   bool repair_dirty = false;
   bool repair_programming = false;
   bool repair_fault = false;
+  bool puf_fault = false;
+  bool puf_key_loaded = false;
+  bool puf_enrolling = false;
   unsigned reserved = 0;
 
   static Status decode(uint64_t word);
@@ -288,6 +292,13 @@ class BfsModel {
   std::array<unsigned, kRepairSlots> repair_slots{};
   bool boot_repair_loaded = false;
   unsigned boot_repair_slot = 0;
+  // the boot reconstruction with the PUF words served since rst_n
+  void puf_reconstructed(const std::vector<PufRead> &reads, bool otp_error);
+  // key port level as the rule gives it, with the transition and quiesce_req seen by the bench
+  bool puf_key_allowed(bool transition, bool quiesce_req) const {
+    return puf.key_allowed(lifecycle, mode, transition, quiesce_req);
+  }
+  uint32_t puf_status_word(bool key_valid) const { return puf.status_word(key_valid); }
 
   Status expected_status() const;
 
@@ -298,6 +309,7 @@ class BfsModel {
   OtpImage otp{};
   ConfigBank tap_bank;
   MbistModel mbist;
+  PufModel puf;
   std::vector<uint8_t> last_check_vector;
 
   // state seen at the tap

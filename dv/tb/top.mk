@@ -2,7 +2,7 @@ TOP_SOURCES = $(RTL_FILES) dv/core/bfs_sample_core.sv dv/tb/tb_top.sv \
   dv/tb/bench.cpp dv/tb/tests.cpp dv/tb/main.cpp dv/model/bfs_model.cpp dv/model/scan_model.cpp \
   dv/model/core_model.cpp dv/model/lbist_model.cpp dv/tb/lbist_checker.cpp dv/tb/tests_lbist.cpp \
   dv/tb/apb_bench.cpp dv/tb/tests_apb.cpp dv/model/apb_model.cpp dv/tb/lbist_dump.cpp \
-  dv/tb/tests_corner.cpp
+  dv/tb/tests_corner.cpp dv/model/puf_model.cpp
 # the testbench memories with their collars and bus stages sit beside the block
 TOP_SOURCES += rtl/bfs_mbist_stage.sv rtl/bfs_mbist_collar.sv dv/mem/tb_mem_pkg.sv dv/mem/bfs_sram_model.sv \
   dv/mem/tb_memories.sv dv/model/mbist_model.cpp dv/tb/tests_mbist.cpp
