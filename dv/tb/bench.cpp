@@ -12,6 +12,11 @@ constexpr uint64_t kClkHalf = 1111;
 constexpr uint64_t kTckHalf = 10000;
 constexpr uint64_t kTckJitter = 1000;
 
+// nominal cells of the PUF macro unless a test loads its own die, and the mix of the bench seed
+// into the macro's port stalls, which keeps them off the bench's own random stream
+constexpr uint64_t kPufDefaultDie = 0xD1E0000000000001ull;
+constexpr uint64_t kPufPortSeedMix = 0x9F0F0000F0F0F00Full;
+
 template <size_t N>
 Bits wide_bits(const VlWide<N> &wide, unsigned width) {
   Bits bits(width);
@@ -108,6 +113,7 @@ void OtpAgent::sample(Bench &b) {
               b.cycle + (write ? program_latency : read_latency),
               long(accepted) == error_request};
     pending.push_back(r);
+    if (r.error) error_address = long(r.addr);
     events.push_back({b.cycle, false, write, r.addr, r.wdata});
     accepted++;
   }
@@ -143,9 +149,13 @@ void EntropyAgent::sample(Bench &b) {
   }
   if (top.entropy_valid && top.entropy_ready) {
     const uint32_t word = top.entropy_data;
-    if (!b.model.nonce_pending) b.fail("entropy word taken without a pending challenge");
     taken.push_back(word);
-    if (b.model.entropy_word(word)) issued++;
+    if (b.model.puf.enrolling) {
+      // the secret of an enrollment, checked by its session
+    } else {
+      if (!b.model.nonce_pending) b.fail("entropy word taken without a pending challenge");
+      if (b.model.entropy_word(word)) issued++;
+    }
     have_word_ = false;
     holding_ = false;
   }
@@ -168,6 +178,167 @@ void EntropyAgent::drive(Bench &b) {
   top.entropy_valid = valid;
   top.entropy_data = valid ? word_ : uint32_t(b.rng());
   holding_ = valid;
+}
+
+// puf macro
+
+void PufAgent::load(uint64_t die_seed) {
+  std::mt19937_64 cells(die_seed);
+  for (auto &word : nominal) word = uint32_t(cells());
+  unstable.fill(0);
+}
+
+void PufAgent::set_rate(double read_to_read_rate) { flip_probability = puf_flip_probability(read_to_read_rate); }
+
+void PufAgent::add_unstable(unsigned count, uint64_t seed) {
+  std::mt19937_64 pick(seed);
+  unsigned added = 0;
+  while (added < count && added < kPufWords * 32) {
+    const unsigned cell = unsigned(pick() % (kPufWords * 32));
+    const uint32_t bit = uint32_t{1} << (cell % 32);
+    if (unstable[cell / 32] & bit) continue;
+    unstable[cell / 32] |= bit;
+    added++;
+  }
+}
+
+uint32_t PufAgent::evaluate(unsigned address) {
+  uint32_t value = nominal[address];
+  if (flip_probability > 0) {
+    std::bernoulli_distribution flip(flip_probability);
+    for (unsigned bit = 0; bit < 32; bit++)
+      if (flip(noise_)) value ^= uint32_t{1} << bit;
+  }
+  if (unstable[address]) value = (value & ~unstable[address]) | (uint32_t(noise_()) & unstable[address]);
+  return value;
+}
+
+std::vector<PufRead> PufAgent::since(uint64_t first_index) const {
+  std::vector<PufRead> out;
+  for (const PufRead &read : served)
+    if (read.index >= first_index) out.push_back(read);
+  return out;
+}
+
+void PufAgent::sample(Bench &b) {
+  auto &top = *b.top;
+  if (!top.rst_n) {
+    if (top.puf_req_valid) b.fail("puf_req_valid high in reset");
+    // the macro is reset with rst_n and drops every read in flight
+    pending_.clear();
+    response_driven_ = false;
+    reset_mark = reads;
+    return;
+  }
+  if (response_driven_ && !pending_.empty()) {
+    served.push_back({reads++, b.cycle, pending_.front().address, top.puf_rsp_data});
+    pending_.pop_front();
+  }
+  if (top.puf_req_valid && top.puf_req_ready) {
+    if (pending_.size() >= kPufMaxOutstanding) b.fail("more than four PUF reads outstanding");
+    pending_.push_back({unsigned(top.puf_req_addr), b.cycle + latency});
+    max_outstanding = std::max(max_outstanding, unsigned(pending_.size()));
+  }
+}
+
+void PufAgent::drive(Bench &b) {
+  auto &top = *b.top;
+  std::uniform_real_distribution<double> uniform(0, 1);
+  response_driven_ = false;
+  top.puf_rsp_valid = 0;
+  top.puf_rsp_data = uint32_t(port_());
+  if (!top.rst_n) {
+    top.puf_req_ready = uniform(port_) < 0.5;
+    return;
+  }
+  if (!pending_.empty() && pending_.front().due <= b.cycle + 1) {
+    top.puf_rsp_valid = 1;
+    top.puf_rsp_data = evaluate(pending_.front().address);
+    response_driven_ = true;
+  }
+  top.puf_req_ready = uniform(port_) < ready_probability;
+}
+
+// device key port
+
+void KeyPortChecker::restart(bool may_load) {
+  pending_.clear();
+  expect_ = may_load ? Expect::kPending : Expect::kNone;
+  key_ = AesKey{};
+}
+
+void KeyPortChecker::expect_none(Bench &b) {
+  if (!pending_.empty())
+    b.fail("device_key_valid_o was high for " + std::to_string(pending_.size()) + " cycles from cycle " +
+           std::to_string(pending_.front().first) + ", and the model loads no key");
+  pending_.clear();
+  expect_ = Expect::kNone;
+  key_ = AesKey{};
+}
+
+void KeyPortChecker::expect_pending() {
+  if (expect_ != Expect::kPending) pending_.clear();
+  expect_ = Expect::kPending;
+}
+
+void KeyPortChecker::expect_key(Bench &b, const AesKey &key) {
+  for (const auto &seen : pending_)
+    if (seen.second != key) {
+      b.fail("device_key_o " + hex(seen.second) + " at cycle " + std::to_string(seen.first) + ", model K " + hex(key));
+      break;
+    }
+  pending_.clear();
+  expect_ = Expect::kLoaded;
+  key_ = key;
+}
+
+void KeyPortChecker::sample(Bench &b) {
+  auto &top = *b.top;
+  const bool valid = top.device_key_valid_o;
+  const AesKey key = b.device_key();
+  const bool zero = key == AesKey{};
+  auto report = [&](const std::string &message) {
+    if (reported_++ < 8) b.fail(message);
+  };
+  if (!top.rst_n) {
+    if (valid || !zero) report("device key port not zero in reset");
+    history_.clear();
+    previous_valid_ = false;
+    return;
+  }
+  if (!valid && !zero) report("device_key_o " + hex(key) + " while device_key_valid_o is low");
+  if (valid) {
+    valid_cycles++;
+    if (!previous_valid_) {
+      rises++;
+      last_rise = b.cycle;
+    }
+    if (top.quiesce_req) report("device_key_valid_o high while quiesce_req is high");
+    if (top.core_scan_enable || (top.core_clock_enable & 0xF) != 0xF || top.scan_strobe)
+      report("device_key_valid_o high while the core is not in mission");
+    if (!lifecycle_settling && b.model.lifecycle == kLcReturned)
+      report("device_key_valid_o high in the returned state");
+    if (expect_ == Expect::kNone) report("device_key_valid_o high while the model holds no key");
+    if (expect_ == Expect::kLoaded && key != key_) report("device_key_o " + hex(key) + ", model K " + hex(key_));
+    // a key that the model has not decided yet: the first cycle, and every cycle with another value
+    if (expect_ == Expect::kPending && (pending_.empty() || pending_.back().second != key) && pending_.size() < 64)
+      pending_.push_back({b.cycle, key});
+  } else if (previous_valid_) {
+    last_fall = b.cycle;
+  }
+  previous_valid_ = valid;
+
+  // A transition raises quiesce_req within two cycles of its start, so a cycle with quiesce_req low
+  // in it and the three after it had no transition running. The key must then be on the port.
+  history_.push_back({bool(top.quiesce_req), valid});
+  if (history_.size() > 4) history_.pop_front();
+  if (history_.size() < 4 || !converse || expect_ != Expect::kLoaded || lifecycle_settling) return;
+  if (b.model.lifecycle == kLcReturned) return;
+  for (const auto &cycle : history_)
+    if (cycle.first) return;
+  if (!history_.front().second)
+    report("device_key_valid_o low at cycle " + std::to_string(b.cycle - 3) + " with the key loaded, quiesce_req low "
+           "and no transition");
 }
 
 // apb
@@ -622,6 +793,9 @@ Bench::Bench(const std::string &test_name, const BenchOptions &opts, const Perso
   top->otp_rsp_error = 0;
   top->entropy_valid = 0;
   top->entropy_data = 0;
+  top->puf_req_ready = 0;
+  top->puf_rsp_valid = 0;
+  top->puf_rsp_data = 0;
   top->mission_valid = 0;
   top->mission_data = 0;
   top->secret_load = 0;
@@ -654,6 +828,7 @@ Bench::Bench(const std::string &test_name, const BenchOptions &opts, const Perso
   config.rs_t = top->point_rs_t;
   config.shift_div = top->point_shift_div;
   config.grant_idle_log2 = top->point_grant_idle_log2;
+  config.puf_repeat = top->point_puf_repeat;
   core_chain_length = top->point_core_chain_length;
   config.mbist.num_mems = top->point_num_mems;
   config.mbist.spare_rows = top->point_spare_rows;
@@ -667,6 +842,8 @@ Bench::Bench(const std::string &test_name, const BenchOptions &opts, const Perso
   otp.read_latency = opts.otp_read_latency;
   otp.ready_probability = opts.otp_ready_probability;
   entropy.valid_probability = opts.entropy_valid_probability;
+  puf.load(kPufDefaultDie);
+  puf.port_seed(opts.seed ^ kPufPortSeedMix);
   set_stuck({});
 }
 
@@ -692,10 +869,12 @@ void Bench::clock_rise() {
   const bool strobed = top->scan_strobe;
   otp.sample(*this);
   entropy.sample(*this);
+  puf.sample(*this);
   apb.sample(*this);
   mission.sample(*this);
   memories.sample(*this);
   pins.sample(*this);
+  key_port.sample(*this);
   for (auto &monitor : monitors) monitor(*this);
   top->clk = 1;
   eval();
@@ -706,6 +885,7 @@ void Bench::clock_rise() {
   }
   otp.drive(*this);
   entropy.drive(*this);
+  puf.drive(*this);
   apb.drive(*this);
   mission.drive(*this);
   memories.drive(*this);
@@ -927,8 +1107,12 @@ void Bench::apb_start(bool write, unsigned addr, uint32_t data, unsigned prot, u
   eval();
 }
 
+// a sealed slot may bring a key at boot, which wait_boot decides with the model
+void Bench::expect_boot_key() { key_port.restart(puf_slot_sealed(otp.memory, 0) || puf_slot_sealed(otp.memory, 1)); }
+
 void Bench::power_on(const OtpImage &image) {
   otp.memory = image;
+  expect_boot_key();
   top->rst_n = 0;
   top->core_rst_n = 0;
   top->trst_n = 0;
@@ -952,6 +1136,7 @@ void Bench::assert_rst() {
   top->rst_n = 0;
   eval();
   model.system_reset();
+  expect_boot_key();
 }
 
 void Bench::release_rst() {
@@ -964,7 +1149,19 @@ bool Bench::wait_boot(unsigned polls) {
   for (unsigned i = 0; i < polls; i++) {
     s = read_status();
     if (s.sys_ready && !s.boot_busy) {
-      model.boot(otp.memory, otp.error_request >= 0 && otp.error_request < long(otp.accepted));
+      const bool otp_error = otp.error_request >= 0 && otp.error_request < long(otp.accepted);
+      model.boot(otp.memory, otp_error);
+      if (model.puf.reconstructing()) {
+        // an error on a helper or V read of the sealed slot ends the reconstruction
+        const unsigned base = PufGeometry::slot_base(unsigned(model.puf.boot_slot));
+        const unsigned end = base + config.puf().check_base() + kPufCheckWords;
+        const bool puf_error = otp_error && otp.error_address >= long(base) && otp.error_address < long(end);
+        model.puf_reconstructed(puf.since_reset(), puf_error);
+      }
+      if (model.puf.key_loaded)
+        key_port.expect_key(*this, model.puf.key);
+      else
+        key_port.expect_none(*this);
       return true;
     }
     run(100);
@@ -1049,6 +1246,12 @@ std::vector<RepairRegister> Bench::repair_view() const {
       view[m][k] = RepairEntry::decode(uint16_t(top->repair_view[bit / 32] >> (bit % 32)));
     }
   return view;
+}
+
+AesKey Bench::device_key() const {
+  AesKey key{};
+  for (unsigned i = 0; i < 16; i++) key[i] = uint8_t(top->device_key_o[3 - i / 4] >> (24 - 8 * (i % 4)));
+  return key;
 }
 
 void Bench::set_stuck(const std::vector<unsigned> &chains) {

@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <array>
 #include <deque>
 #include <functional>
 #include <map>
@@ -57,6 +58,8 @@ class OtpAgent {
   // that such a program still sets, as a macro that fails part way through can
   long error_request = -1;
   uint32_t error_program_bits = 0;
+  // word address of that request once it was accepted
+  long error_address = -1;
   uint64_t accepted = 0;
   std::deque<Request> pending;
   std::vector<Event> events;
@@ -83,6 +86,85 @@ class EntropyAgent {
   bool have_word_ = false;
   bool holding_ = false;
   uint32_t word_ = 0;
+};
+
+// PUF macro: nominal cells from a named seed, fresh noise at every read
+class PufAgent {
+ public:
+  // nominal value of every cell, and a noise stream of its own, from named seeds
+  void load(uint64_t die_seed);
+  void noise_seed(uint64_t seed) { noise_.seed(seed); }
+  void port_seed(uint64_t seed) { port_.seed(seed); }
+  // per-read flip probability q for a read-to-read bit error rate
+  void set_rate(double read_to_read_rate);
+  // a random set of cells that read 0 or 1 at random, count cells in all
+  void add_unstable(unsigned count, uint64_t seed);
+
+  std::array<uint32_t, kPufWords> nominal{};
+  std::array<uint32_t, kPufWords> unstable{};
+  double flip_probability = 0;
+  unsigned latency = 6;
+  double ready_probability = 0.8;
+  // every word served, with its running read index
+  std::vector<PufRead> served;
+  uint64_t reads = 0;
+  // index of the first read after the last rst_n
+  uint64_t reset_mark = 0;
+  unsigned outstanding() const { return unsigned(pending_.size()); }
+  unsigned max_outstanding = 0;
+  std::vector<PufRead> since(uint64_t first_index) const;
+  std::vector<PufRead> since_reset() const { return since(reset_mark); }
+
+  void sample(Bench &bench);
+  void drive(Bench &bench);
+
+ private:
+  struct Pending {
+    unsigned address;
+    uint64_t due;
+  };
+  uint32_t evaluate(unsigned address);
+  std::deque<Pending> pending_;
+  std::mt19937_64 noise_{0x9E3779B97F4A7C15ull};
+  std::mt19937_64 port_{1};
+  bool response_driven_ = false;
+};
+
+// device key port against the key rule, sampled in every cycle of every test
+class KeyPortChecker {
+ public:
+  enum class Expect { kNone, kPending, kLoaded };
+  // rst_n: a boot may load a key or not; cycles kept from an earlier power cycle that no
+  // test resolved are dropped unchecked
+  void restart(bool may_load);
+  // no key may reach the port
+  void expect_none(Bench &bench);
+  // the block may load a key that the model has not decided yet; cycles with the key are kept
+  void expect_pending();
+  // the model's K; every key seen while pending must equal it
+  void expect_key(Bench &bench, const AesKey &key);
+  Expect expected() const { return expect_; }
+  // valid must also be high whenever the rule allows it
+  bool converse = true;
+  // a lifecycle change in flight: neither direction is checked against the model's lifecycle
+  bool lifecycle_settling = false;
+
+  uint64_t valid_cycles = 0;
+  uint64_t rises = 0;
+  uint64_t last_rise = 0;
+  uint64_t last_fall = 0;
+  bool valid() const { return previous_valid_; }
+
+  void sample(Bench &bench);
+
+ private:
+  Expect expect_ = Expect::kNone;
+  AesKey key_{};
+  std::vector<std::pair<uint64_t, AesKey>> pending_;
+  // quiesce_req and the key port of the last cycles, to see whether a transition started
+  std::deque<std::pair<bool, bool>> history_;
+  bool previous_valid_ = false;
+  unsigned reported_ = 0;
 };
 
 class ApbAgent {
@@ -304,6 +386,7 @@ class Bench {
   void power_on(const OtpImage &image);
   void assert_rst();
   void release_rst();
+  void expect_boot_key();
   void trst();
   bool wait_boot(unsigned polls = 200);
 
@@ -353,6 +436,8 @@ class Bench {
   ApbAgent apb;
   MissionAgent mission;
   MemoryAgent memories;
+  PufAgent puf;
+  KeyPortChecker key_port;
   PinChecker pins;
   ScanTester tester;
   Challenge last_challenge;
@@ -370,6 +455,7 @@ class Bench {
   void set_scan_in(const Bits &bits);
   void set_stuck(const std::vector<unsigned> &chains);
   std::vector<RepairRegister> repair_view() const;
+  AesKey device_key() const;
   double uniform() { return std::uniform_real_distribution<double>(0, 1)(rng); }
 
  private:
