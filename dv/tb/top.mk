@@ -107,6 +107,10 @@ top-lbist-total: top-build-small
 # in a group of its own, because the longest run waits for it
 $(eval $(call vectors,repair,dv/tb/repair_vectors.py,--rs-t 2 --rs-t 3 --rs-t 4 --rs-t 8,top))
 TOP_SOURCES += dv/tb/repair_env.cpp dv/tb/tests_repair.cpp
+
+# PUF device key: enrollment, boot reconstruction and the key port
+TOP_SOURCES += dv/tb/puf_env.cpp dv/tb/tests_puf.cpp
+TOP_SWEEP_TESTS += --test puf_boot_reconstruct --test puf_enroll_cpu
 TOP_RUN += --repair-vectors $(SHARED)/vectors/repair.txt
 
 # A top-level test named in the README's known issues ("The top-level test ``name`` ...") is left
