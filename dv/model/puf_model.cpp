@@ -305,6 +305,7 @@ EnrollResult PufModel::enroll(const EnrollInputs &in) const {
   unsigned discards = 0;
   for (uint32_t word : in.entropy) {
     if (r.secret_words.size() == kPufSecretWords) break;
+    r.entropy_used++;
     if (!r.secret_words.empty() && word == r.secret_words.back()) {
       if (++discards >= 4) {
         r.entropy_alarm = true;
@@ -320,6 +321,10 @@ EnrollResult PufModel::enroll(const EnrollInputs &in) const {
     r.note = "the session took " + std::to_string(r.secret_words.size()) + " entropy words for s";
     return r;
   }
+  // a word taken beyond the draw is reported, and the enrollment is followed on
+  if (in.entropy.size() > r.entropy_used)
+    r.note = "the session took " + std::to_string(in.entropy.size()) + " entropy words, the draw needs " +
+             std::to_string(r.entropy_used);
 
   // helper words from the first read of each PUF word, then V
   const ReadsByAddress split = split_reads(in.reads);

@@ -151,8 +151,9 @@ struct EnrollResult {
   std::array<unsigned, kPufSlots> slots{};
   bool seal_issued = false;
   bool entropy_alarm = false;
-  // entropy words accepted for s, after discards
+  // entropy words accepted for s, after discards, and the words the draw took in all
   std::vector<uint32_t> secret_words;
+  size_t entropy_used = 0;
   PufEnrollment enrollment;
   PufReconstruction check;
   bool check_ran = false;

@@ -18,6 +18,35 @@ using namespace bfs;
 namespace {
 
 constexpr uint64_t seed_decode_sweep = 0xDEC0DE5;
+constexpr uint64_t seed_puf_records = 0x9F0E5EC0;
+
+// PUF records: the codeword of a secret, then the voted words of reconstructions whose copies
+// carry more noise than a boot should see, so that they reach and pass RS_T errors
+void write_puf_records(std::ostream &out, unsigned rs_t) {
+  std::mt19937_64 rng(seed_puf_records + rs_t);
+  const PufGeometry geometry{rs_t, rs_t <= 6 ? 11u : 9u};
+  std::vector<uint32_t> cells(kPufWords);
+  for (auto &cell : cells) cell = uint32_t(rng());
+  PufSecret secret{};
+  for (auto &byte : secret) byte = uint8_t(rng());
+  const PufEnrollment enrollment = puf_enroll(geometry, secret, cells);
+  const std::vector<uint8_t> codeword = rs_encode(std::vector<uint8_t>(secret.begin(), secret.end()), rs_t);
+  out << rs_t << ' ';
+  for (uint8_t byte : secret) out << std::hex << (byte >> 4) << (byte & 15);
+  out << ' ';
+  for (uint8_t byte : codeword) out << std::hex << (byte >> 4) << (byte & 15);
+  out << std::dec << '\n';
+  for (double rate : {0.10, 0.20, 0.25, 0.30})
+    for (unsigned n = 0; n < 4; n++) {
+      std::bernoulli_distribution flip(puf_flip_probability(rate));
+      std::vector<uint32_t> reads = cells;
+      for (auto &word : reads)
+        for (unsigned bit = 0; bit < 32; bit++)
+          if (flip(rng)) word ^= uint32_t{1} << bit;
+      const PufReconstruction r = puf_reconstruct(geometry, enrollment.helper, reads, enrollment.check);
+      write_decode(out, rs_t, r.voted);
+    }
+}
 
 // Random records with 0 to 2T + 2 byte errors, and words T + 1 errors away
 // from their codeword that lie within T of a neighbour. The neighbour differs
@@ -84,6 +113,7 @@ void dump_records(const char *path) {
     write_decode(out, rs_t, get_record(image, kOtpScanKey, rs_t));
     write_record_faults(out, rs_t);
     write_decode_sweep(out, rs_t, rng);
+    write_puf_records(out, rs_t);
   }
 }
 
