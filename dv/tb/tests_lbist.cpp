@@ -505,7 +505,7 @@ void lbist_refuse_access(Bench &b) {
   b.run(400);
   b.check_status("challenge for level 0", mask);
 
-  for (unsigned mode : {unsigned(kModeCompressed), 6u}) {
+  for (unsigned mode : {unsigned(kModeCompressed), 7u}) {
     write_bank(b, kCfgMode, mode);
     b.authenticate(kLevelLbist);
     b.pins.close();
