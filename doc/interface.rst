@@ -2843,21 +2843,52 @@ of the block::
 The key store takes the bytes of a PUF record from ``decode_valid_o`` and
 ``decode_byte_o`` only after its load has ended. A record is exactly
 ``32 + 2 x RS_T`` bytes at most one per cycle, and the next record starts
-only after the verdict of the last. It returns the corrections of the data
-bytes on ``fix_`` as for a key record, then a one-cycle verdict with the
-number of corrected bytes. ``bfs_keystore`` adds ``puf_sealed_o[2]``.
-``bfs_otp_ctrl`` adds ``client4_`` and ``puf_program_enable_i``, high while
-an enrollment session runs. ``bfs_cmac`` adds a second request port
-(``puf_req_valid_i``, ``puf_req_ready_o``, ``puf_req_i``,
-``puf_rsp_valid_o``, ``puf_rsp_o``) served after the authenticator's, and
-``secret_i[256]``. Message ``CMAC_MSG_DEVICE_KEY`` is the conditioning CMAC
-under the key select ``KEY_PUF``, and ``CMAC_MSG_KEY_CHECK`` is one AES
-block of zero under ``KEY_PUF``, whose output is returned as the tag.
-``bfs_aes_arbiter`` adds ``puf_key_i`` for ``KEY_PUF``, which the PUF
-controller holds at zero for the conditioning and at K' for the check.
-``bfs_rs_encoder`` adds ``clear_i``, which zeroes its parity register.
-``bfs_top`` ORs the encoder inputs of the repair controller and the PUF
-controller, whichever is idle driving zero.
+only after the verdict of the last. The bytes enter the syndrome unit
+without a register stage, so the PUF controller drives them from flops. The
+key store holds no copy of them. It returns the corrections of the four
+groups of data bytes on ``fix_``, one group a cycle in order, and the
+one-cycle verdict ``G`` cycles after the first correction, where ``G`` is
+``ceil((32 + 2 x RS_T) / 8)``. The verdict comes 14 to 51 cycles after the
+last byte, depending on RS_T and on the solver's steps. Its count is the
+number of error positions found (deg Lambda) and zero for a failed record.
+``bfs_keystore`` adds ``puf_sealed_o[2]``, set only by the boot reads and
+valid from the end of the load. The decoder chain of the key store is the
+unit ``bfs_rs_decoder``, which carries a record tag that tells a PUF record
+from the boot records, so a PUF record reaches neither the key registers
+nor the repair slots.
+
+``bfs_otp_ctrl`` adds ``client4_``, the lowest of its fixed priorities, and
+``puf_program_enable_i``, which ``bfs_top`` drives from the PUF
+controller's ``enrolling_o``. A program that is still on offer when an
+abort lowers the enable is taken and answered with an error response. It
+never reaches the macro, but the controller counts it as issued, so the
+slot shows torn.
+
+``bfs_cmac`` adds a second request port (``puf_req_valid_i``,
+``puf_req_ready_o``, ``puf_req_i``, ``puf_rsp_valid_o``, ``puf_rsp_o``),
+ready only while the authenticator's port has no request, and
+``secret_i[256]``, sampled when the request is accepted. Each port takes
+only its own messages, and a tag is given only to the port that asked.
+Message ``CMAC_MSG_DEVICE_KEY`` is the conditioning CMAC under the key
+select ``KEY_PUF``. Its tag comes 87 cycles after the request on an idle
+engine and at most 144 cycles after it while the keystream competes.
+``CMAC_MSG_KEY_CHECK`` is one AES block of zero under ``KEY_PUF``, whose
+output is returned as the tag 23 cycles after the request on an idle
+engine. ``bfs_aes_arbiter`` adds ``puf_key_i`` for ``KEY_PUF``, which the
+PUF controller holds at zero for the conditioning and at K' until the
+check's tag. ``bfs_rs_encoder`` adds ``clear_i``, which zeroes its parity
+register. A clear wins over a start or a byte in the same cycle and ends a
+running record without ``done``. ``bfs_top`` ORs the encoder inputs of the
+repair controller and the PUF controller, whichever is idle driving zero.
+
+The PUF controller shows status aborted from the cycle of the abort, while
+the drain still runs, and ``done_o`` does not pulse for an aborted
+enrollment. A new session starts only once ``run`` has been low since the
+last one. When an abort or an OTP error cuts a PUF record short, the
+controller completes it with zero bytes and discards its corrections and
+verdict. The key register is loaded with K', which equals K when V' equals
+V. A slot scan always reads all 128 words, and the repetition alarm of the
+secret's draw stays set until ``rst_n``.
 
 The control units gain these ports:
 
