@@ -504,3 +504,107 @@ release 1.1 RTL.
        refused as busy, as the specification now states. The assertion
        allows both together only for such a refusal.
      - ``unit-apb`` (run command in the release cycle of a finishing run)
+
+PUF device key
+--------------
+
+The PUF plan was reviewed before its RTL was written, against the
+requirements, the plan and the released specification's boot, OTP,
+transition and mode rules. The first five rows below are that review's, and
+the next row collects its lesser points. The others were found while the
+block was specified, integrated and tested.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - failing case
+     - severity
+     - fix or reason for none
+     - test or run
+   * - The key port was to drop at the start of a transition and return
+       only after an exit flush. A CPU run refused by a quiesce timeout, an
+       abort before the acknowledge or a refused commit returns to mission
+       without a flush, so the key stayed off until the next session or
+       ``rst_n``, and a consumer that needs the key to reach quiesce never
+       could.
+     - high
+     - ``device_key_valid_o`` is a level: key loaded, lifecycle not
+       returned, mode mission or locked, no transition and ``quiesce_req``
+       low. It drops in the first cycle of every transition and returns on
+       every return to mission.
+     - ``puf_key_sessions``, ``puf_key_no_flush``, ``puf_key_returned``,
+       ``puf_key_core_held``, the harness's per-cycle key port check,
+       ``unit-modectrl``, ``formal-modectrl``, ``formal-puf``
+   * - The budgets assumed one OTP word a cycle, while four reads
+       outstanding at latency 8 give 0.5. Reconstruction reads take about
+       230 cycles, and scanning both slots at boot would add about 500
+       more, past the default boot flush, and much more at latency 23.
+     - medium
+     - Boot reads only the two seal words and reconstructs the sealed
+       slot. Enrollment scans the slots itself. The boot bound of 1,000
+       cycles is at latency 8, and the later release of ``quiesce_req`` at
+       latency 23 and at a short flush is stated.
+     - ``puf_boot_time``, ``measure-puf-times``
+   * - An SRAM PUF latches at power-up, so a pre-seal reconstruction in the
+       same power cycle sees no noise and never fails, and a die at a 20%
+       error rate is sealed and can never enroll again.
+     - medium
+     - The PUF macro evaluates its cells at every read, and the model flips
+       each bit of each read. The pre-seal check also demands a margin of
+       at most ``floor(RS_T / 2)`` corrected bytes.
+     - ``puf_unstable``, ``unit-puf``
+   * - An abort or an OTP error lands after the seal program of slot 0 was
+       issued. The controller still thinks slot 0 torn, a retry seals slot
+       1 with a new secret, and the next boot sees two sealed slots with
+       different keys. A fallback would change the device key silently.
+     - medium
+     - Slot states follow every issued program. After a seal program is
+       issued, enrollment is refused with status seal issued until
+       ``rst_n``. Two sealed slots at boot are a failed reconstruction with
+       the alarm, never a fallback.
+     - ``puf_seal_window``, ``puf_two_sealed``, ``puf_boot_two_sealed``,
+       ``unit-puf``
+   * - A key check value V = CMAC(K0, 0x02 || label || s) under the public
+       K0 can be inverted in its last block, so it reveals up to 128 bits
+       of s, all of the margin that the entropy accounting leaves for K.
+     - medium
+     - V = AES_K(0^128), a function of K only.
+     - ``puf_key_check_value``, ``puf_check_mismatch``, ``unit-cmac``
+   * - Lesser points of the same review: the pad bytes of W words, R 11
+       fitting only up to RS_T 6, the PUF slots aliasing the attempt log,
+       advance and lock words in eight address bits, the clear list, and
+       the rule that programs are judged at acceptance.
+     - low
+     - W = ceil((32 + 2T) / 4) with the pad bytes dropped as for a key
+       record. Elaboration refuses ``R x W + 4`` above 127. Every OTP
+       address compare uses nine bits. The encoder's parity register and
+       the entropy capture join the clear list. The OTP controller judges
+       the PUF client's window and programs at acceptance.
+     - ``unit-puf`` (RS_T 3, R 5), ``puf_boot_corrections`` at the mid
+       point, ``unit-syndrome`` (programs at 0x138 and other aliases),
+       ``formal-otp``, ``unit-encoder``, assertion
+       ``secrets_zero_when_idle_a``
+   * - The authenticator checked that the entropy source holds a word until
+       the authenticator takes it. Once the PUF controller draws from the
+       same port, the words it takes change under that check.
+     - low
+     - None in the design: the check moves to the block's port, where it
+       states the source's rule for either drawer.
+     - ``puf_enroll_cpu``, ``puf_entropy``, assertion
+       ``entropy_port_hold_a``
+   * - The CMAC sequencer read the second half of the secret when the
+       first cipher block returned, while the PUF controller clears its
+       secret in the cycle of an abort, so an abort during the device key
+       broke the sequencer's hold rule.
+     - low
+     - The sequencer takes the secret's middle block with the request, in
+       the register that otherwise holds the first block, because the
+       device key's first block is a constant.
+     - ``unit-cmac``, ``puf_apb_abort_phases``
+   * - The PUF controller held a whole CMAC request of which only the
+       message kind is used, so synthesis found about 200 constant register
+       bits.
+     - low
+     - The controller holds the message kind only.
+     - ``synth``
