@@ -848,6 +848,22 @@ module bfs_puf_ctrl #(
   done_not_on_abort_a :
   assert property (@(posedge clk) disable iff (!rst_n) abort |-> !finish);
 
+  // enrollment phases, read by the top level's abort cover points
+  logic in_scan;
+  logic in_draw;
+  logic in_helper;
+  logic in_key;
+  logic in_check;
+  logic in_seal;
+
+  assign in_scan = state_q == ST_SCAN;
+  assign in_draw = state_q == ST_DRAW;
+  assign in_helper = state_q inside {ST_ENCODE, ST_HELPER};
+  assign in_key = !rebuild_q && state_q inside {ST_KEY, ST_CHECK, ST_CHECK_WRITE};
+  assign in_check = state_q inside {ST_READ, ST_COMPARE}
+                 || (rebuild_q && state_q inside {ST_KEY, ST_CHECK});
+  assign in_seal = state_q == ST_SEAL;
+
   cp_boot_key_loaded :
   cover property (@(posedge clk) disable iff (!rst_n)
       boot_finish && boot_outcome == PUF_KEY_LOADED);
@@ -863,8 +879,51 @@ module bfs_puf_ctrl #(
   cp_boot_two_sealed :
   cover property (@(posedge clk) disable iff (!rst_n) boot_finish && boot_outcome == PUF_TWO_SEALED);
 
+  cp_boot_not_enrolled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      boot_finish && boot_outcome == PUF_NOT_ENROLLED);
+
+  cp_boot_returned :
+  cover property (@(posedge clk) disable iff (!rst_n) boot_finish && boot_outcome == PUF_RETURNED);
+
+  cp_boot_otp_error :
+  cover property (@(posedge clk) disable iff (!rst_n) boot_finish && boot_outcome == PUF_OTP_ERROR);
+
+  // seals found by the boot load
+  cp_boot_seals_none :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == ST_BOOT_WAIT && keystore_done_i && sealed_i == '0);
+
+  cp_boot_seals_one :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == ST_BOOT_WAIT && keystore_done_i && $onehot(
+      sealed_i
+  ));
+
+  cp_boot_seals_two :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == ST_BOOT_WAIT && keystore_done_i && &sealed_i);
+
   cp_enroll_done :
   cover property (@(posedge clk) disable iff (!rst_n) finish && finish_status == ENROLL_DONE);
+
+  cp_enroll_already :
+  cover property (@(posedge clk) disable iff (!rst_n) finish && finish_status == ENROLL_ALREADY);
+
+  cp_enroll_no_slot :
+  cover property (@(posedge clk) disable iff (!rst_n) finish && finish_status == ENROLL_NO_SLOT);
+
+  cp_enroll_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) finish && finish_status == ENROLL_REFUSED);
+
+  cp_enroll_mismatch :
+  cover property (@(posedge clk) disable iff (!rst_n) finish && finish_status == ENROLL_MISMATCH);
+
+  cp_enroll_otp_error :
+  cover property (@(posedge clk) disable iff (!rst_n) finish && finish_status == ENROLL_OTP_ERROR);
+
+  cp_enroll_aborted :
+  cover property (@(posedge clk) disable iff (!rst_n) abort);
 
   cp_enroll_unstable :
   cover property (@(posedge clk) disable iff (!rst_n) finish && finish_status == ENROLL_UNSTABLE);

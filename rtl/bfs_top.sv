@@ -1301,6 +1301,72 @@ module bfs_top
   cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && enroll_exit_flush);
   cp_enroll_abort_exit_flush_apb :
   cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && enroll_exit_flush);
+
+  // aborts in each phase of the enrollment itself
+  logic enroll_abort_tap;
+  logic enroll_abort_apb;
+
+  assign enroll_abort_tap = abort_tap && enroll_running;
+  assign enroll_abort_apb = abort_apb && enroll_running;
+
+  cp_enroll_abort_scan_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) enroll_abort_tap && u_puf_ctrl.in_scan);
+  cp_enroll_abort_scan_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) enroll_abort_apb && u_puf_ctrl.in_scan);
+  cp_enroll_abort_draw_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) enroll_abort_tap && u_puf_ctrl.in_draw);
+  cp_enroll_abort_draw_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) enroll_abort_apb && u_puf_ctrl.in_draw);
+  cp_enroll_abort_helper_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) enroll_abort_tap && u_puf_ctrl.in_helper);
+  cp_enroll_abort_helper_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) enroll_abort_apb && u_puf_ctrl.in_helper);
+  cp_enroll_abort_key_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) enroll_abort_tap && u_puf_ctrl.in_key);
+  cp_enroll_abort_key_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) enroll_abort_apb && u_puf_ctrl.in_key);
+  cp_enroll_abort_check_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) enroll_abort_tap && u_puf_ctrl.in_check);
+  cp_enroll_abort_check_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) enroll_abort_apb && u_puf_ctrl.in_check);
+  cp_enroll_abort_seal_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) enroll_abort_tap && u_puf_ctrl.in_seal);
+  cp_enroll_abort_seal_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) enroll_abort_apb && u_puf_ctrl.in_seal);
+
+  // the key port drops for every kind of session and for an advance to returned
+  logic key_valid_q;
+  logic key_dropped_q;
+
+  always_ff @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
+      key_valid_q   <= 1'b0;
+      key_dropped_q <= 1'b0;
+    end else begin
+      key_valid_q <= device_key_valid_o;
+      if (key_valid_q && !device_key_valid_o) key_dropped_q <= 1'b1;
+      else if (device_key_valid_o) key_dropped_q <= 1'b0;
+    end
+  end
+
+  cp_key_drop_lbist :
+  cover property (@(posedge clk) disable iff (!sys_rst_n)
+      key_dropped_q && scan_ctrl.mode == MODE_LBIST && scan_ctrl.run);
+  cp_key_drop_compressed :
+  cover property (@(posedge clk) disable iff (!sys_rst_n)
+      key_dropped_q && scan_ctrl.mode == MODE_COMPRESSED && scan_ctrl.open);
+  cp_key_drop_full :
+  cover property (@(posedge clk) disable iff (!sys_rst_n)
+      key_dropped_q && scan_ctrl.mode == MODE_FULL && scan_ctrl.open);
+  cp_key_drop_mbist :
+  cover property (@(posedge clk) disable iff (!sys_rst_n)
+      key_dropped_q && scan_ctrl.mode == MODE_MBIST && scan_ctrl.run);
+  cp_key_drop_enroll :
+  cover property (@(posedge clk) disable iff (!sys_rst_n)
+      key_dropped_q && scan_ctrl.mode == MODE_ENROLL && scan_ctrl.run);
+  cp_key_drop_returned :
+  cover property (@(posedge clk) disable iff (!sys_rst_n)
+      key_valid_q && !device_key_valid_o && keystore_status.lifecycle == LC_RETURNED);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
