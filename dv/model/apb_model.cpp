@@ -51,13 +51,13 @@ ApbModel::ApbModel(BfsModel &model) : block(model), cpu_bank(model.config()) { s
 
 bool ApbModel::mapped(unsigned a) const {
   if (a & 3) return false;
-  if (a <= kApbFault) return true;
+  if (a <= kApbPufStatus) return true;
   if (!bank_word(a)) return false;
   const unsigned w = (a - kApbBank) / 4;
   const TopConfig &c = block.config();
   if (w <= kCfgMbist) return true;
   if (w >= kCfgElementBase && w < kCfgElementBase + kMbistElements) return true;
-  if (w >= kCfgMbistResult && w <= kCfgRepairStatus) return true;
+  if (w >= kCfgMbistResult && w <= kCfgPufStatus) return true;
   if (w >= kCfgFailLogBase && w < kCfgFailLogBase + 2 * kMbistLogEntries) return true;
   if (w >= kCfgSeedBase && w < kCfgSeedBase + 2 * c.lbist_seeds) return true;
   if (w >= kCfgCountBase && w < kCfgCountBase + c.lbist_seeds) return true;
@@ -67,7 +67,9 @@ bool ApbModel::mapped(unsigned a) const {
 }
 
 bool ApbModel::read_only(unsigned a) const {
-  if (a == kApbId || a == kApbStatusLo || a == kApbStatusHi || a == kApbResult || a == kApbFault) return true;
+  if (a == kApbId || a == kApbStatusLo || a == kApbStatusHi || a == kApbResult || a == kApbFault ||
+      a == kApbPufStatus)
+    return true;
   return bank_word(a) && (a - kApbBank) / 4 >= kCfgMbistResult;
 }
 
@@ -97,7 +99,8 @@ uint64_t ApbModel::status_compare_mask(bool refusal) {
 uint32_t ApbModel::fault_word() const {
   return uint32_t(load_error) << kFaultKeystore | uint32_t(otp_error) << kFaultOtp |
          uint32_t(block.entropy_alarm) << kFaultEntropy | uint32_t(block.check_failed_chains) << kFaultFlushCheck |
-         uint32_t(quiesce_timeout) << kFaultQuiesce | uint32_t(block.mbist.repair_fault) << kFaultRepair;
+         uint32_t(quiesce_timeout) << kFaultQuiesce | uint32_t(block.mbist.repair_fault) << kFaultRepair |
+         uint32_t(block.puf.fault) << kFaultPuf;
 }
 
 ApbModel::Expect ApbModel::read(unsigned a, unsigned prot) const {
@@ -131,6 +134,11 @@ ApbModel::Expect ApbModel::read(unsigned a, unsigned prot) const {
     case kApbFault:
       e.data = fault_word();
       break;
+    case kApbPufStatus:
+      // the key valid bit follows the port
+      e.data = block.puf_status_word(false);
+      e.mask = ~(uint32_t{1} << 20);
+      break;
     case kApbCommand:
     case kApbLcAdvance:
       e.data = 0;
@@ -138,8 +146,10 @@ ApbModel::Expect ApbModel::read(unsigned a, unsigned prot) const {
     default: {
       const unsigned w = (a - kApbBank) / 4;
       e.data = w >= kCfgCheckBase    ? block.check_word(w - kCfgCheckBase)
+               : w == kCfgPufStatus   ? block.puf_status_word(false)
                : w >= kCfgMbistResult ? block.mbist_word(w)
                                       : cpu_bank.read(w);
+      if (w == kCfgPufStatus) e.mask = ~(uint32_t{1} << 20);
     }
   }
   return e;
@@ -270,6 +280,12 @@ bool ApbModel::commit() {
     }
     quiesce_timeout = false;
     block.mode = kModeMbist;
+    return true;
+  }
+  // enrollment commits on owner alone, its checks come in the session
+  if (cpu_bank.mode() == kModeEnroll) {
+    quiesce_timeout = false;
+    block.mode = kModeEnroll;
     return true;
   }
   const bool mode_ok = cpu_bank.mode() == kModeLbist;

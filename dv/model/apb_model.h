@@ -19,6 +19,7 @@ constexpr unsigned kApbIrqEnable = 0x014;
 constexpr unsigned kApbResult = 0x018;
 constexpr unsigned kApbLcAdvance = 0x01C;
 constexpr unsigned kApbFault = 0x020;
+constexpr unsigned kApbPufStatus = 0x024;
 constexpr unsigned kApbBank = 0x400;
 constexpr unsigned kApbBankEnd = 0x7BC;
 constexpr uint32_t kApbIdValue = 0x42465312;
@@ -42,6 +43,7 @@ constexpr unsigned kFaultEntropy = 2;
 constexpr unsigned kFaultFlushCheck = 3;
 constexpr unsigned kFaultQuiesce = 4;
 constexpr unsigned kFaultRepair = 5;
+constexpr unsigned kFaultPuf = 6;
 
 // 64-bit misr step of the lbist unload: shift, feedback of p(x), fold
 uint64_t misr_step(uint64_t misr, uint64_t fold);

@@ -7,14 +7,13 @@
 #include <string>
 #include <vector>
 
+#include "apb_model.h"
 #include "bench.h"
 #include "puf_model.h"
 
 namespace bfs {
 
-// APB and CONFIG view of the PUF device key
-constexpr unsigned kApbPufStatus = 0x024;
-constexpr unsigned kFaultPuf = 6;
+// STATUS bits of the PUF device key
 constexpr unsigned kStatusPufFault = 58;
 constexpr unsigned kStatusPufKeyLoaded = 59;
 constexpr unsigned kStatusPufEnrolling = 60;
