@@ -423,7 +423,8 @@ Entropy port
 A 32-bit word moves when ``entropy_valid`` and ``entropy_ready`` are both
 high. The source can stall for any number of cycles, and once it raises
 ``entropy_valid`` it holds the valid and the word until the word is taken. The block raises
-``entropy_ready`` only while it is drawing a nonce.
+``entropy_ready`` only while it is drawing a nonce or the secret of an
+enrollment, and never for both at once.
 
 OTP word map
 ------------
@@ -2561,8 +2562,10 @@ and slot 1 (0x1FF). When its load ends, the PUF controller decides:
      - reconstruction of that slot
      - 2 key loaded, 3 uncorrectable, 4 check mismatch or 7 OTP error
 
-A reconstruction that fails raises ``puf_fault`` and ``alarm`` and leaves
-the key invalid. It never locks the TAP, because the test key is not
+A reconstruction that fails (outcomes 3, 4, 5 and 7) raises ``puf_fault``
+and ``alarm`` and leaves the key invalid. An OTP error on a boot read of a
+seal word keeps the key store's rule, and the word is taken as it was
+returned. It never locks the TAP, because the test key is not
 involved. An OTP error on a helper or V read ends the reconstruction with
 outcome 7 and keeps its own rule as well (``keystore_error``, TAP locked).
 Reconstruction uses the PUF and OTP ports together, with up to four reads
@@ -2616,8 +2619,9 @@ controller's own checks decide. During the session
 ``core_scan_enable`` is high, ``core_clock_enable`` is zero and the pins
 stay closed. The session ends when the enrollment ends, passed or not, and
 the block leaves through the exit flush. That end is the session's pattern
-boundary, so a challenge or a TAP exit waits for it. A CPU enrollment
-raises the done interrupt once back in mission, whatever its status, and
+boundary, so a challenge or a TAP exit waits for it. The grant of a TAP
+enrollment stays live after the session, as after a memory BIST session.
+A CPU enrollment raises the done interrupt once back in mission, whatever its status, and
 the error interrupt as for LBIST when its commit is refused or a flush
 fails.
 
@@ -2634,7 +2638,7 @@ enrollment with its status:
 #. Secret: it draws eight entropy words into its own capture buffer (never
    the nonce register), the first word in bytes 0 to 3 of s, most
    significant byte first. A word equal to the word accepted before it in
-   the same draw is discarded. Four discarded words in a row raise
+   the same draw is discarded, and words of nonce draws do not count here. Four discarded words in a row raise
    ``entropy_alarm`` and ``alarm`` and end with status entropy failure.
 #. Encode: ``bfs_rs_encoder`` computes the parity of s.
 #. Helper words: for ``i`` = 0 to ``R x W - 1`` it reads PUF word ``i``,
@@ -2763,7 +2767,7 @@ and in the APB bank window (read only, no grant needed):
      - a seal program was issued since ``rst_n``
    * - 19:16
      - bytes corrected by the last reconstruction that the decoder found
-       correctable
+       correctable, at boot or in an enrollment's check
    * - 20
      - ``device_key_valid_o``
 
