@@ -2711,14 +2711,19 @@ at most 8,000 cycles from the commit of mode 6 to its end with the OTP
 model's 32-cycle programs and read latency 8.
 
 An abort (APB, TAP, grant expiry, TAP reset) stops the enrollment at once.
-No new request is offered after it, but a request already offered stays
-offered until it is accepted, as valid/ready requires, and an accepted
-program counts as issued. The outstanding responses drain during the exit
-flush, the status is aborted, and every secret buffer is cleared. The slot
-shows torn, also when the seal program was accepted before the abort:
-its read-back is a new request and is not offered, so the macro may hold
-the slot sealed, which the next boot reads, while enrollment stays refused
-with status seal issued until ``rst_n``. An abort that reaches the block
+It reaches the PUF controller within 8 cycles of the cycle in which it
+reaches the system domain (for an APB abort, the access phase of the
+COMMAND write), and no PUF or OTP request is first offered after that
+cycle. A request already offered stays offered until it is accepted, as
+valid/ready requires, and an accepted program counts as issued. The
+outstanding responses drain during the exit flush, the status is aborted,
+and every secret buffer is cleared. The slot shows sealed only when the
+seal's read-back was offered before the abort reached the controller and
+returns with 24 bits or more set. Otherwise it shows torn, also when the
+seal program was accepted before the abort, because its read-back is then
+never offered. The macro may hold such a slot sealed, which the next boot
+reads, while enrollment stays refused with status seal issued until
+``rst_n``. An abort that reaches the block
 before the commit of mode 6 (in the quiesce wait or the entry flush) leaves
 the enrollment status as it was, because no enrollment started. The abort
 bound is unchanged. A reset by ``rst_n`` alone leaves the slot as the OTP
