@@ -2007,6 +2007,7 @@ std::vector<TestCase> all_tests() {
   add_repair_tests(t);
   for (TestCase &test : apb_tests()) t.push_back(test);
   add_mbist_tests(t);
+  add_puf_session_tests(t);
   return t;
 }
 

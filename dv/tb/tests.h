@@ -39,6 +39,8 @@ void add_corner_tests(std::vector<TestCase> &tests);
 void add_mbist_tests(std::vector<TestCase> &tests);
 // memory repair, boot slots and record programming
 void add_repair_tests(std::vector<TestCase> &tests);
+// PUF device key: key port, boot, aborts, refusals and corrections around enrollment sessions
+void add_puf_session_tests(std::vector<TestCase> &tests);
 // register block and scheduler tests
 std::vector<TestCase> apb_tests();
 
