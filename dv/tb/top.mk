@@ -76,7 +76,7 @@ top-large: top-build-large
 top-idle: top-build-idle
 	$(BUILD)/top_idle/top_idle $(TOP_RUN) --test grant_expiry_idle --test compressed_manufacturing \
 	  --test lbist_grant_expiry --test idle_expiry_rekeys --test idle_expiry_meets_apply \
-	  --test idle_expiry_meets_challenge --test mbist_idle_expiry
+	  --test idle_expiry_meets_challenge --test mbist_idle_expiry $(TOP_IDLE_TESTS)
 
 measure-grant-to-open: top-build-small top-build-mid top-build-default top-build-large
 	@printf '%-14s %-8s %-8s %-8s %s\n' MAX_CHAIN_LEN cycles limit result first-pattern-stalls
@@ -137,3 +137,27 @@ TOP_LARGE_TESTS += $(TOP_REPAIR_LARGE_TESTS)
 measure-repair-times: top-build-default $(SHARED)/vectors/repair.txt
 	@set -o pipefail; $(BUILD)/top_default/top_default $(TOP_RUN) --test repair_program_time | \
 	  grep -E '^repair-(program|boot)|passed'
+
+# PUF sessions: the default point's tests run beside its --test-all run, the small and large
+# points enroll and boot at their R and RS_T, and the idle point lets the grant expire in each phase
+TOP_SOURCES += dv/tb/tests_puf_sessions.cpp
+TOP_PUF_DEFAULT_TESTS = --test puf_key_sessions --test puf_key_no_flush --test puf_key_returned \
+  --test puf_key_core_held --test puf_boot_time --test puf_enroll_time --test puf_unstable \
+  --test puf_apb_abort_phases --test puf_tap_abort_phases --test puf_trst_phases --test puf_seal_window \
+  --test puf_two_sealed --test puf_rst_mid_reconstruction --test puf_rst_mid_enrollment \
+  --test puf_key_check_value --test puf_check_mismatch --test puf_refusals --test puf_challenge_waits \
+  --test puf_entropy --test puf_otp_errors --test puf_boot_corrections
+TOP_SMALL_TESTS += --test puf_boot_time --test puf_enroll_boot --test puf_boot_corrections
+TOP_MID_TESTS += --test puf_boot_corrections
+TOP_LARGE_TESTS += --test puf_enroll_boot --test puf_enroll_with_repair --test puf_boot_corrections
+TOP_IDLE_TESTS += --test puf_idle_expiry_phases
+
+TOP_TESTS += top-puf
+.PHONY: top-puf measure-puf-times
+top-puf: top-build-default $(SHARED)/vectors/repair.txt
+	$(BUILD)/top_default/top_default $(TOP_RUN) $(TOP_PUF_DEFAULT_TESTS)
+
+# boot and reconstruction time at OTP read latency 8 and 23, and enrollment time with 32-cycle programs
+measure-puf-times: top-build-default $(SHARED)/vectors/repair.txt
+	@set -o pipefail; $(BUILD)/top_default/top_default $(TOP_RUN) --test puf_boot_time --test puf_enroll_time | \
+	  grep -E '^puf-(boot|enroll)|passed'
