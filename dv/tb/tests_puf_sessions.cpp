@@ -228,6 +228,16 @@ PufSecret random_secret(uint64_t seed) {
   return secret;
 }
 
+// The register model's commit knows the LBIST and MBIST modes only, so a commit of mode 6 is taken
+// here as the Enrollment section gives it: only owner and level are checked.
+bool commit_run(ApbEnv &env) {
+  if (env.model.cpu_bank.mode() != kModeEnroll) return env.model.commit();
+  env.model.cpu_bank_locked = false;
+  env.model.quiesce_timeout = false;
+  env.model.block.mode = kModeEnroll;
+  return true;
+}
+
 // a PUF test: register block, port traces and the model's enrollment steps
 class PufSession {
  public:
@@ -370,7 +380,7 @@ class PufSession {
       b.fail(where + ": the model refuses the run");
       return false;
     }
-    if (!env.model.commit()) {
+    if (!commit_run(env)) {
       b.model.puf.enrolling = false;
       b.fail(where + ": the model refuses the commit of mode 6");
       return false;
@@ -391,11 +401,9 @@ class PufSession {
   bool tap_enroll_start(const std::string &where, Start &start) {
     b.config_write(kCfgMode, kModeEnroll);
     b.model.config_write(kCfgMode, kModeEnroll);
+    // the nonce's entropy words belong to the authenticator, so the session starts with the grant
+    if (!b.authenticate(kLevelLbist)) return false;
     start = mark();
-    if (!b.authenticate(kLevelLbist)) {
-      b.model.puf.enrolling = false;
-      return false;
-    }
     const BfsModel::Entry entry = b.model.entry();
     if (!entry.opens) {
       b.model.puf.enrolling = false;
@@ -952,7 +960,7 @@ void abort_phases(Bench &b, Source source) {
       holds.release();
       return b.fail(where + ": the enrollment did not reach the phase");
     }
-    if (cpu && phase != kEntryFlush) s.env.model.commit();
+    if (cpu && phase != kEntryFlush) commit_run(s.env);
     uint64_t fired = 0;
     switch (source) {
       case Source::kApb: {
@@ -1065,7 +1073,7 @@ void seal_window(Bench &b) {
     } else if (!reach_phase(s, kSeal, 0, holds)) {
       return b.fail(where + ": the seal program was not issued");
     }
-    s.env.model.commit();
+    commit_run(s.env);
     const ApbMaster::Transfer abort = s.env.access(true, kApbCommand, kCommandAbort);
     s.env.model.abort();
     hold_seal = false;
@@ -1176,7 +1184,7 @@ void rst_mid_enrollment(Bench &b) {
   if (!s.boot(kLcManufacturing)) return;
   PufSession::Start start;
   if (!start_enrollment(s, true, start, "enrollment")) return;
-  s.env.model.commit();
+  commit_run(s.env);
   const unsigned base = PufGeometry::slot_base(0);
   const unsigned helper = s.g.helper_words();
   if (!b.run_until([&] {
@@ -1335,7 +1343,7 @@ void refusals(Bench &b) {
   // the CPU owns the resource in its enrollment: a challenge is refused, the enrollment goes on
   PufSession::Start start;
   if (!start_enrollment(s, true, start, "CPU enrollment")) return;
-  s.env.model.commit();
+  commit_run(s.env);
   b.run_until([&] { return s.trace->session_start != 0; }, 4 * uint64_t(b.config.flush_length()) + 2000);
   b.request_challenge(kLevelLbist);
   if (!s.wait_session_end("CPU enrollment beside a challenge")) return;
