@@ -338,6 +338,8 @@ class PufSession {
     s.lifecycle = b.model.lifecycle;
     s.cycle = b.cycle;
     b.model.puf.enrolling = true;
+    // a key that the session loads reaches the port before the model has decided the session
+    if (!b.model.puf.key_loaded) b.key_port.expect_pending();
     return s;
   }
 
@@ -358,7 +360,10 @@ class PufSession {
     b.model.puf.enrolled(result);
     b.model.puf.enrolling = false;
     if (b.model.mode == kModeEnroll) b.model.mode = kModeMission;
-    if (b.model.puf.key_loaded) b.key_port.expect_key(b, b.model.puf.key);
+    if (b.model.puf.key_loaded)
+      b.key_port.expect_key(b, b.model.puf.key);
+    else
+      b.key_port.expect_none(b);
   }
 
   bool wait_session_end(const std::string &where) {
@@ -1018,6 +1023,7 @@ void abort_phases(Bench &b, Source source) {
       b.model.puf.enrolling = false;
     }
     if (b.model.mode == kModeEnroll) b.model.mode = kModeMission;
+    if (!b.model.puf.key_loaded) b.key_port.expect_none(b);
     b.model.flush_passed();
     if (cpu) {
       s.env.model.raise(kIrqAbortDone);
@@ -1093,6 +1099,7 @@ void seal_window(Bench &b) {
             where + ": a request other than the held seal program was accepted after the abort");
     b.model.puf.aborted({kPufSlotTorn, b.model.puf.slots[1]}, true);
     b.model.puf.enrolling = false;
+    if (!b.model.puf.key_loaded) b.key_port.expect_none(b);
     b.model.flush_passed();
     s.env.model.raise(kIrqAbortDone);
     b.run(40);
@@ -1614,6 +1621,7 @@ void enroll_with_repair(Bench &b) {
   inputs.otp = b.otp.memory;
   trace->clear_session();
   b.model.puf.enrolling = true;
+  b.key_port.expect_pending();
   env.apb_write(kApbBank + 4 * kCfgMode, kModeEnroll);
   env.apb_write(kApbIrqStatus, kIrqAll);
   env.apb_write(kApbCommand, kCommandRun);
@@ -1629,7 +1637,10 @@ void enroll_with_repair(Bench &b) {
   inputs.reads = b.puf.since(reads);
   const EnrollResult result = b.model.puf.enroll(inputs);
   b.model.puf.enrolled(result);
-  if (b.model.puf.key_loaded) b.key_port.expect_key(b, b.model.puf.key);
+  if (b.model.puf.key_loaded)
+    b.key_port.expect_key(b, b.model.puf.key);
+  else
+    b.key_port.expect_none(b);
   const PufStatus st = PufStatus::decode(env.apb_read(kApbPufStatus));
   b.check(result.status == kEnrollDone && st.enroll_status == kEnrollDone,
           "enrollment status " + std::to_string(st.enroll_status) + ", model " + std::to_string(result.status));
