@@ -60,6 +60,16 @@ module bfs_mode_ctrl_tb
     input  logic [               3:0] mbist_flags,
     input  logic [               2:0] repair_flags,
     input  logic                      repair_boot_done,
+    // PUF controller stand-in
+    input  logic                      enroll_done,
+    input  logic                      puf_boot_done,
+    input  logic                      puf_fault,
+    input  logic                      puf_key_loaded,
+    input  logic                      puf_enrolling,
+    input  logic [CFG_DATA_WIDTH-1:0] puf_status,
+    output logic                      key_allowed,
+    output logic                      transition_busy,
+    output logic [               2:0] status_mode,
     // cpu bank writes
     input  logic                      cpu_write_valid,
     input  logic [CFG_ADDR_WIDTH-1:0] cpu_write_addr,
@@ -132,6 +142,7 @@ module bfs_mode_ctrl_tb
   mbist_status_t mbist_status;
   repair_status_t repair_status;
   logic mbist_table_ok;
+  status_t status_now;
 
   always_comb begin
     mbist_status = '0;
@@ -203,6 +214,7 @@ module bfs_mode_ctrl_tb
       .boot_done_i        (boot_done),
       .core_held_i        (core_held),
       .check_failed_i     (check_failed),
+      .quiesce_req_i      (quiesce_req),
       .bank_locked_i      (bank_locked),
       .cfg_write_valid_o  (tap_write_valid),
       .cfg_write_addr_o   (tap_write_addr),
@@ -215,9 +227,13 @@ module bfs_mode_ctrl_tb
       .lbist_status_i     (lbist_status_t'(lbist_status)),
       .mbist_status_i     (mbist_status),
       .repair_status_i    (repair_status),
+      .puf_fault_i        (puf_fault),
+      .puf_key_loaded_i   (puf_key_loaded),
+      .puf_enrolling_i    (puf_enrolling),
+      .key_allowed_o      (key_allowed),
       .sys_ready_o        (sys_ready),
       .alarm_o            (alarm),
-      .status_o           (),
+      .status_o           (status_now),
       .cpu_req_valid_i    (cpu_req_valid),
       .cpu_req_i          (cpu_req),
       .cpu_rsp_o          (cpu_rsp)
@@ -257,7 +273,8 @@ module bfs_mode_ctrl_tb
       .mbist_table_ok_o (mbist_table_ok),
       .mbist_status_i   (mbist_status),
       .repair_status_i  (repair_status),
-      .mbist_log_i      ('0)
+      .mbist_log_i      ('0),
+      .puf_status_i     (puf_status_t'(puf_status))
   );
 
   bfs_transition_seq #(
@@ -291,12 +308,16 @@ module bfs_mode_ctrl_tb
       .mbist_done_i     (mbist_done),
       .mbist_boundary_i (mbist_boundary),
       .repair_loaded_i  (repair_boot_done),
+      .enroll_done_i    (enroll_done),
+      .puf_boot_done_i  (puf_boot_done),
       .key_stage_o      (),
       .key_commit_o     (),
       .key_drop_o       ()
   );
 
   assign status = snapshot.status;
+  assign transition_busy = status_now.transition_busy;
+  assign status_mode = status_now.mode;
   assign cpu_accepted = cpu_rsp.accepted;
   assign cpu_refused = cpu_rsp.refused;
   assign cpu_refusal = cpu_rsp.refusal;

@@ -58,6 +58,10 @@ module bfs_transition_tb
     input  logic                      mbist_boundary,
     input  logic                      repair_boot_done,
     output logic                      mbist_table_ok,
+    // PUF enrollment end and boot reconstruction
+    input  logic                      enroll_done,
+    input  logic                      puf_boot_done,
+    input  logic [CFG_DATA_WIDTH-1:0] puf_status,
     // keystream staging
     output logic                      key_stage,
     output logic                      key_commit,
@@ -139,7 +143,8 @@ module bfs_transition_tb
       .mbist_table_ok_o (mbist_table_ok),
       .mbist_status_i   ('0),
       .repair_status_i  ('0),
-      .mbist_log_i      ('0)
+      .mbist_log_i      ('0),
+      .puf_status_i     (puf_status_t'(puf_status))
   );
 
   bfs_transition_seq #(
@@ -173,6 +178,8 @@ module bfs_transition_tb
       .mbist_done_i     (mbist_done),
       .mbist_boundary_i (mbist_boundary),
       .repair_loaded_i  (repair_boot_done),
+      .enroll_done_i    (enroll_done),
+      .puf_boot_done_i  (puf_boot_done),
       .key_stage_o      (key_stage),
       .key_commit_o     (key_commit),
       .key_drop_o       (key_drop)
