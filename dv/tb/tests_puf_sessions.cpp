@@ -104,8 +104,12 @@ struct Trace {
     bool write = false;
     unsigned address = 0;
     uint32_t data = 0;
+    // first cycle in which the request was offered
+    uint64_t offered = 0;
   };
   std::vector<Request> otp;
+  // PUF-area requests that left the port without being taken, each with the cycle of its last offer
+  std::vector<Request> withdrawn;
   std::vector<uint64_t> otp_responses;
   std::vector<uint64_t> puf;
   std::vector<uint64_t> entropy;
@@ -121,6 +125,8 @@ struct Trace {
   bool previous_rst = false;
   bool previous_quiesce = true;
   bool in_session = false;
+  // a flush ran since quiesce_req rose, so the dead cycles ahead of the entry flush are not the session
+  bool after_flush = false;
   unsigned otp_outstanding = 0;
   std::vector<bool> outstanding_puf;
 
@@ -142,6 +148,7 @@ struct Trace {
     if (!rst) {
       previous_quiesce = true;
       in_session = false;
+      after_flush = false;
       otp_offered = false;
       otp_outstanding = 0;
       outstanding_puf.clear();
@@ -150,8 +157,14 @@ struct Trace {
     if (!t.quiesce_req && previous_quiesce && !first_quiesce_fall) first_quiesce_fall = b.cycle;
     previous_quiesce = t.quiesce_req;
 
+    // a request offered and not taken stays offered unchanged until it is taken
+    Request now{b.cycle, bool(t.otp_req_write), unsigned(t.otp_req_addr), uint32_t(t.otp_req_wdata), b.cycle};
+    const bool same = t.otp_req_valid && now.write == offer.write && now.address == offer.address &&
+                      (!now.write || now.data == offer.data);
+    if (otp_offered && !same) withdrawn.push_back(offer);
+    if (otp_offered && same) now.offered = offer.offered;
     otp_offered = t.otp_req_valid && !t.otp_req_ready && in_puf_area(t.otp_req_addr);
-    offer = {b.cycle, bool(t.otp_req_write), unsigned(t.otp_req_addr), uint32_t(t.otp_req_wdata)};
+    offer = now;
     if (t.otp_req_valid && t.otp_req_ready) {
       outstanding_puf.push_back(in_puf_area(t.otp_req_addr));
       if (in_puf_area(t.otp_req_addr)) otp.push_back(offer);
@@ -166,14 +179,16 @@ struct Trace {
     const unsigned cce = t.core_clock_enable & 0xF;
     const bool held = t.quiesce_req && t.core_scan_enable && cce == 0;
     const bool flushing = t.quiesce_req && t.core_scan_enable && cce == 0xF;
+    if (!t.quiesce_req) after_flush = false;
     if (flushing && !flush_start) flush_start = b.cycle;
-    if (held && !in_session && !session_start) {
-      session_start = b.cycle;
-      in_session = true;
-    }
     if (flushing && in_session) {
       session_end = b.cycle;
       in_session = false;
+    }
+    if (flushing) after_flush = true;
+    if (held && after_flush && !in_session && !session_start) {
+      session_start = b.cycle;
+      in_session = true;
     }
   }
 
@@ -358,6 +373,10 @@ class PufSession {
   void take(const EnrollResult &result) {
     last = result;
     b.model.puf.enrolled(result);
+    if (result.entropy_alarm) {
+      b.model.entropy_alarm = true;
+      b.model.alarm = true;
+    }
     b.model.puf.enrolling = false;
     if (b.model.mode == kModeEnroll) b.model.mode = kModeMission;
     if (b.model.puf.key_loaded)
@@ -375,8 +394,10 @@ class PufSession {
     return true;
   }
 
-  // COMMAND run with the CPU bank's MODE at 6, up to the done interrupt in mission
-  bool cpu_enroll(const std::string &where, unsigned expected_status) {
+  // COMMAND run with the CPU bank's MODE at 6, up to the done interrupt in mission; adjust
+  // changes the model's result where the model cannot see the cause (an OTP error response)
+  bool cpu_enroll(const std::string &where, unsigned expected_status,
+                  const std::function<void(EnrollResult &)> &adjust = nullptr) {
     env.bank_write(kCfgMode, kModeEnroll, where + ": mode 6");
     env.clear_irq();
     const Start start = mark();
@@ -398,7 +419,9 @@ class PufSession {
     }
     b.check(done, where + ": no done interrupt after the enrollment");
     env.model.reached_mission();
-    take(decide(start, b.model.lifecycle));
+    EnrollResult result = decide(start, b.model.lifecycle);
+    if (adjust) adjust(result);
+    take(result);
     return finish(where, expected_status);
   }
 
@@ -458,6 +481,15 @@ class PufSession {
     if (b.key_port.valid()) b.check(b.device_key() == reference, where + ": device_key_o " + hex(b.device_key()));
   }
 };
+
+// valid/ready on the OTP port: no PUF-area request left the port untaken
+void check_offers(PufSession &s, const std::string &where) {
+  std::vector<Trace::Request> &gone = s.trace->withdrawn;
+  for (size_t n = 0; n < gone.size() && n < 4; n++)
+    s.b.fail(where + ": " + (gone[n].write ? "program of " : "read of ") + std::to_string(gone[n].address) +
+             " offered in cycle " + std::to_string(gone[n].cycle) + " and withdrawn before it was taken");
+  gone.clear();
+}
 
 // the key is back on the port within a few cycles of the return to mission
 bool key_back(PufSession &s, const std::string &where) {
@@ -560,6 +592,23 @@ void key_sessions(Bench &b) {
   s.check_puf_status("end");
 }
 
+// a run that the commit refuses ends with the error interrupt
+bool refused_run_ended(PufSession &s, const std::string &where) {
+  Bench &b = s.b;
+  uint32_t irq = 0;
+  const uint64_t deadline = b.cycle + 4 * uint64_t(b.config.flush_length()) + 2000;
+  while (!(irq & (1u << kIrqError)) && b.cycle < deadline) {
+    b.run(16);
+    irq = s.env.access(false, kApbIrqStatus).rdata;
+  }
+  if (!(irq & (1u << kIrqError))) {
+    b.fail(where + ": no error interrupt");
+    return false;
+  }
+  s.env.model.irq_status = irq;
+  return true;
+}
+
 // returns to mission without a flush: quiesce timeout, abort before the acknowledge, refused commits
 void key_no_flush(Bench &b) {
   PufSession s(b);
@@ -594,9 +643,13 @@ void key_no_flush(Bench &b) {
   if (!b.run_until([&] { return bool(b.top->quiesce_req); }, 200)) return b.fail("quiesce_req did not rise");
   b.run(20);
   s.env.abort_run("abort before the acknowledge");
+  // quiesce_timeout names the last transition only, and this one was aborted, not refused; the
+  // register model keeps the flag through an abort and a refused commit
+  s.env.model.quiesce_timeout = false;
   b.top->quiesce_ack_block = 0;
   b.check(b.pins.shift_edges == shifts, "flush after an abort before the acknowledge");
   key_back(s, "after the abort before the acknowledge");
+  s.env.check_status("after the abort before the acknowledge");
   s.env.bank_write(kCfgTiming, dead | gap << 8 | 64u << 16, "quiesce limit");
 
   // the commit refuses an all-zero seed, and a mode the CPU may not run
@@ -607,11 +660,14 @@ void key_no_flush(Bench &b) {
   s.env.lbist.off();
   s.env.commit_pending = false;
   b.check(!s.env.model.commit(), "the model commits a zero seed");
+  if (!refused_run_ended(s, "refused seed table")) return;
   key_back(s, "after the refused seed table");
+  s.env.check_status("after the refused seed table");
   s.env.bank_write(kCfgMode, kModeCompressed, "compressed scan mode");
   s.env.clear_irq();
   if (!s.env.start_run()) return b.fail("run refused");
   b.check(!s.env.model.commit(), "the model commits compressed scan for the CPU");
+  if (!refused_run_ended(s, "refused mode")) return;
   key_back(s, "after the refused mode");
   b.run(200);
   s.env.check_status("end");
@@ -1008,8 +1064,16 @@ void abort_phases(Bench &b, Source source) {
     // responses drain in the exit flush and no request is offered after the abort
     b.run(200);
     const Trace &t = *s.trace;
-    const size_t after = t.count(fired + 4, [](const Trace::Request &) { return true; });
-    b.check(after <= 1, where + ": " + std::to_string(after) + " PUF-area requests accepted after the abort");
+    // a request offered before the abort may still be taken; none may be offered after it
+    const size_t after = t.count(start.cycle, [&](const Trace::Request &r) { return r.offered >= fired + 4; });
+    b.check(after == 0, where + ": " + std::to_string(after) + " PUF-area requests offered after the abort");
+    if (after)
+      for (const Trace::Request &r : t.otp)
+        if (r.cycle + 16 >= fired)
+          std::printf("  [%s] %s: %s of 0x%03x offered at cycle %llu, accepted at %llu, abort at %llu\n",
+                      b.name.c_str(), where.c_str(), r.write ? "program" : "read", r.address,
+                      (unsigned long long)r.offered, (unsigned long long)r.cycle, (unsigned long long)fired);
+    check_offers(s, where);
     const bool programmed = t.count(start.cycle, [](const Trace::Request &r) { return r.write; }) > 0;
     const bool seal = t.count(start.cycle, [](const Trace::Request &r) {
       return r.write && r.address == PufGeometry::slot_base(0) + kPufSealWord;
@@ -1032,14 +1096,11 @@ void abort_phases(Bench &b, Source source) {
     }
     const PufStatus st = s.status();
     b.check(st.seal_issued == seal, where + ": seal issued " + std::to_string(st.seal_issued));
-    if (phase == kEntryFlush) {
-      std::printf("  [%s] %s: enrollment status %u\n", b.name.c_str(), where.c_str(), st.enroll_status);
-      b.check(st.enroll_status == kEnrollNone || st.enroll_status == kEnrollAborted,
-              where + ": enrollment status " + std::to_string(st.enroll_status));
-    } else {
-      b.check(st.enroll_status == kEnrollAborted, where + ": enrollment status " + std::to_string(st.enroll_status));
-      s.check_puf_status(where);
-    }
+    // no enrollment started before the commit of mode 6, so the status stays as the boot left it
+    const unsigned expected_status = phase == kEntryFlush ? kEnrollNone : kEnrollAborted;
+    b.check(st.enroll_status == expected_status, where + ": enrollment status " + std::to_string(st.enroll_status) +
+                                                     ", expected " + std::to_string(expected_status));
+    s.check_puf_status(where);
     if (!cpu) b.read_status();
     s.env.check_status(where);
   }
@@ -1072,7 +1133,7 @@ void seal_window(Bench &b) {
     });
     if (held) {
       hold_seal = true;
-      if (!b.run_until([&] { return s.trace->otp_offered && s.trace->offer.address == seal_address; },
+      if (!b.run_until([&] { return s.trace->otp_offered && s.trace->offer.write && s.trace->offer.address == seal_address; },
                        s.session_budget()))
         return b.fail(where + ": the seal program was not offered");
       b.run(20);
@@ -1095,8 +1156,19 @@ void seal_window(Bench &b) {
       return r.write && r.address == seal_address;
     }) > 0;
     b.check(accepted, where + ": the seal program was never accepted");
-    b.check(s.trace->count(abort.end + 4, [&](const Trace::Request &r) { return r.address != seal_address; }) == 0,
-            where + ": a request other than the held seal program was accepted after the abort");
+    check_offers(s, where);
+    // only a program held at the port may still move after the abort, and the seal's read-back is never offered
+    const size_t after = s.trace->count(start.cycle, [&](const Trace::Request &r) { return r.offered >= abort.end + 4; });
+    const size_t read_back = s.trace->count(start.cycle, [&](const Trace::Request &r) {
+      return !r.write && r.address == seal_address && r.offered > abort.end;
+    });
+    b.check(after == 0, where + ": " + std::to_string(after) + " requests offered after the abort");
+    b.check(read_back == 0, where + ": the seal word's read-back was offered after the abort");
+    for (const Trace::Request &r : s.trace->otp)
+      if (r.cycle >= start.cycle && r.address == seal_address)
+        std::printf("  [%s] %s: %s of the seal word offered at cycle %llu, accepted at %llu, abort at %llu\n",
+                    b.name.c_str(), where.c_str(), r.write ? "program" : "read", (unsigned long long)r.offered,
+                    (unsigned long long)r.cycle, (unsigned long long)abort.end);
     b.model.puf.aborted({kPufSlotTorn, b.model.puf.slots[1]}, true);
     b.model.puf.enrolling = false;
     if (!b.model.puf.key_loaded) b.key_port.expect_none(b);
@@ -1109,8 +1181,8 @@ void seal_window(Bench &b) {
                 st.slots[0], hex32(b.otp.memory[seal_address]).c_str());
     b.check(st.seal_issued, where + ": seal issued not set");
     b.check(st.enroll_status == kEnrollAborted, where + ": status " + std::to_string(st.enroll_status));
-    b.check(st.slots[0] == kPufSlotTorn || st.slots[0] == kPufSlotSealed,
-            where + ": slot 0 state " + std::to_string(st.slots[0]));
+    b.check(st.slots[0] == kPufSlotTorn, where + ": slot 0 state " + std::to_string(st.slots[0]) + ", expected torn");
+    s.check_puf_status(where);
 
     const uint64_t from = b.cycle;
     s.cpu_enroll(where + ", retry", kEnrollSealIssued);
@@ -1321,6 +1393,7 @@ void refusals(Bench &b) {
 
   // the TAP owns the resource with a long LBIST run: the CPU's enrollment is refused
   if (!s.boot(kLcManufacturing)) return;
+  const uint64_t booted = b.cycle;
   b.config_write(kCfgMode, kModeLbist);
   b.model.config_write(kCfgMode, kModeLbist);
   for (const auto &[address, data] : std::vector<std::pair<unsigned, uint32_t>>{
@@ -1340,7 +1413,7 @@ void refusals(Bench &b) {
   b.check(irq & (1u << kIrqError), "no error interrupt for the refused enrollment");
   s.env.model.irq_status = irq;
   s.env.check_run_refusal("enrollment while the TAP owns");
-  b.check(s.trace->count(0, [](const Trace::Request &) { return true; }) == 0, "PUF-area OTP request");
+  b.check(s.trace->count(booted, [](const Trace::Request &) { return true; }) == 0, "PUF-area OTP request");
   b.config_op(kCfgOpAbort, 0, 0);
   b.model.abort();
   b.run(b.config.abort_to_mission_limit() + 400);
@@ -1384,6 +1457,15 @@ void refusals(Bench &b) {
   seen = b.read_status();
   b.check(seen.lock_power && seen.refusal == kRefuseLocked,
           "challenge while locked: lock " + std::to_string(seen.lock_power) + " refusal " + std::to_string(seen.refusal));
+
+  // the commit checks owner and level only, so a CPU enrollment opens while the TAP is locked and the
+  // controller refuses it, because the seal of this power cycle's enrollment was issued
+  b.model.refusal = seen.refusal;
+  const uint64_t locked = b.cycle;
+  s.cpu_enroll("CPU enrollment while the TAP is locked", kEnrollSealIssued);
+  b.check(s.trace->session_start >= locked, "no enrollment session while the TAP is locked");
+  b.check(s.trace->count(locked, [](const Trace::Request &) { return true; }) == 0,
+          "PUF-area OTP request in the enrollment refused for its issued seal");
 }
 
 // a challenge in a TAP enrollment waits for its end; the nonce is drawn after the exit flush
@@ -1445,8 +1527,10 @@ void entropy(Bench &b) {
   const uint64_t from = b.cycle;
   b.entropy.script.assign(four.begin(), four.end());
   s.cpu_enroll("four repeats", kEnrollEntropy);
+  // the TAP's STATUS shows the value captured at the scan before
+  b.read_status();
   const Status seen = b.read_status();
-  b.check(seen.entropy_alarm && b.top->alarm_o, "no entropy alarm after four repeats");
+  b.check(seen.entropy_alarm && b.top->alarm_o, "no entropy alarm after four repeats: " + seen.describe());
   b.check((s.fault() >> kFaultEntropy) & 1, "FAULT bit 2 clear after four repeats");
   b.check(s.trace->count(from, [](const Trace::Request &r) { return r.write; }) == 0, "programs after four repeats");
 }
@@ -1467,7 +1551,19 @@ void otp_errors(Bench &b) {
     }
   });
   from = b.cycle;
-  s.cpu_enroll("OTP error in helper programming", kEnrollOtpError);
+  // the model's steps know no OTP error, so the result is the one the Enrollment section gives:
+  // slot 0 torn by its helper programs, no seal, and the OTP error rule of the block
+  s.cpu_enroll("OTP error in helper programming", kEnrollOtpError, [&](EnrollResult &r) {
+    r = EnrollResult{};
+    r.status = kEnrollOtpError;
+    r.slot = 0;
+    r.slots = {kPufSlotTorn, kPufSlotBlank};
+    s.env.model.otp_error = true;
+    b.model.keystore_error = true;
+    if (!b.model.alarm) s.env.model.raise(kIrqAlarm);
+    b.model.alarm = true;
+    b.model.mode = kModeLocked;
+  });
   from = 0;
   b.monitors.pop_back();
   const PufStatus st = s.status();
@@ -1554,6 +1650,7 @@ void boot_corrections(Bench &b) {
       b.fail(c.name + ": the error pattern seed gives a miscorrection, choose another");
       continue;
     }
+    const uint64_t valid_before = b.key_port.valid_cycles;
     if (!s.boot(kLcManufacturing, s.sealed(0, secret_slot0_seed, [&](OtpImage &image) {
           for (size_t i = 0; i < c.positions.size(); i++) s.edit_byte(image, 0, c.positions[i], deltas[i], c.copies);
         })))
@@ -1568,7 +1665,7 @@ void boot_corrections(Bench &b) {
       key_back(s, c.name);
     } else {
       b.check(st.fault && b.top->alarm_o && ((s.fault() >> kFaultPuf) & 1), c.name + ": no fault, alarm or FAULT bit 6");
-      b.check(b.key_port.valid_cycles == 0, c.name + ": a key reached the port");
+      b.check(b.key_port.valid_cycles == valid_before, c.name + ": a key reached the port");
       check_tap_open(s, c.name);
     }
     s.check_puf_status(c.name);
