@@ -1017,7 +1017,23 @@ void abort_phases(Bench &b, Source source) {
       lead = kCrossing + 24;
     }
     const uint64_t expiry = b.last_update + kCrossing + b.config.grant_idle_limit();
-    if (!reach_phase(s, phase, lead, holds)) {
+    // A late seal response cannot span the wait for the idle limit within the abort bound, so the
+    // seal program is held at the port until the grant has expired.
+    const bool hold_seal = source == Source::kExpiry && phase == kSeal;
+    if (hold_seal) {
+      const unsigned seal_address = PufGeometry::slot_base(0) + kPufSealWord;
+      Bench *bench = &b;
+      b.drivers.push_back([bench, expiry, seal_address] {
+        auto &t = *bench->top;
+        if (bench->cycle < expiry + 2 && t.otp_req_valid && t.otp_req_write && t.otp_req_addr == seal_address)
+          t.otp_req_ready = 0;
+      });
+    }
+    const bool in_phase = hold_seal ? b.run_until([&] {
+      return s.trace->otp_offered && s.trace->offer.write &&
+             s.trace->offer.address == PufGeometry::slot_base(0) + kPufSealWord;
+    }, s.session_budget()) : reach_phase(s, phase, lead, holds);
+    if (!in_phase) {
       holds.release();
       return b.fail(where + ": the enrollment did not reach the phase");
     }
@@ -1058,7 +1074,12 @@ void abort_phases(Bench &b, Source source) {
     const uint64_t took = reached ? b.pins.mission_since - fired : 0;
     std::printf("  [%s] %s at cycle %llu, mission after %llu cycles (bound %llu)\n", b.name.c_str(), where.c_str(),
                 (unsigned long long)fired, (unsigned long long)took, (unsigned long long)bound);
-    if (!reached) return b.fail(where + ": no mission");
+    if (!reached) {
+      const Status status = b.read_status();
+      return b.fail(where + ": no mission, quiesce_req " + std::to_string(b.top->quiesce_req) + " core_scan_enable " +
+                    std::to_string(b.top->core_scan_enable) + ", " + status.describe() + ", PUF_STATUS " +
+                    s.status().describe());
+    }
     b.check(took <= bound, where + " took " + std::to_string(took) + " cycles, bound " + std::to_string(bound));
 
     // responses drain in the exit flush and no request is offered after the abort
@@ -1103,6 +1124,7 @@ void abort_phases(Bench &b, Source source) {
     s.check_puf_status(where);
     if (!cpu) b.read_status();
     s.env.check_status(where);
+    if (hold_seal) b.drivers.pop_back();
   }
 }
 
