@@ -2009,6 +2009,7 @@ std::vector<TestCase> all_tests() {
   for (TestCase &test : apb_tests()) t.push_back(test);
   add_mbist_tests(t);
   add_puf_tests(t);
+  add_puf_session_tests(t);
   return t;
 }
 
