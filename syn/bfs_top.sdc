@@ -12,7 +12,12 @@ foreach name {clk tck tms tdi trst_n rst_n} {
 }
 set_input_delay -clock clk -max [expr {0.4 * $clk_period}] $clk_inputs
 set_input_delay -clock clk -min 50 $clk_inputs
-set clk_outputs [get_ports {alarm_o irq_o scan_out* scan_strobe chain_in* core_* quiesce_req pready prdata* pslverr otp_req_valid otp_req_write otp_req_addr* otp_req_wdata* entropy_ready}]
+set clk_outputs [get_ports {
+  alarm_o irq_o scan_out* scan_strobe chain_in* core_* quiesce_req pready prdata* pslverr
+  otp_req_valid otp_req_write otp_req_addr* otp_req_wdata* entropy_ready
+  puf_req_valid puf_req_addr*
+  device_key_o* device_key_valid_o
+}]
 set_output_delay -clock clk -max [expr {0.4 * $clk_period}] $clk_outputs
 set_output_delay -clock clk -min 50 $clk_outputs
 
