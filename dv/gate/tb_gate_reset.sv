@@ -23,7 +23,7 @@ module tb_gate_reset;
 
   localparam logic [11:0] APB_ID_ADDRESS = 12'h000;
   localparam logic [11:0] APB_UNMAPPED_ADDRESS = 12'hffc;
-  localparam logic [31:0] APB_ID_VALUE = 32'h4246_5311;
+  localparam logic [31:0] APB_ID_VALUE = 32'h4246_5312;
   localparam logic [7:0] IR_IDCODE = 8'h01;
   localparam logic [31:0] IDCODE_VALUE = 32'h1bf5_1001;
   localparam logic [31:0] ENTROPY_WORD = 32'h5a3c_96e1;
@@ -60,7 +60,7 @@ module tb_gate_reset;
   logic                                  otp_req_valid;
   logic                                  otp_req_ready;
   logic                                  otp_req_write;
-  logic       [                     7:0] otp_req_addr;
+  logic       [      OTP_ADDR_WIDTH-1:0] otp_req_addr;
   logic       [                    31:0] otp_req_wdata;
   logic                                  otp_rsp_valid;
   logic       [                    31:0] otp_rsp_rdata;
@@ -68,6 +68,13 @@ module tb_gate_reset;
   logic                                  entropy_valid;
   logic                                  entropy_ready;
   logic       [                    31:0] entropy_data;
+  logic                                  puf_req_valid;
+  logic                                  puf_req_ready;
+  logic       [      PUF_ADDR_WIDTH-1:0] puf_req_addr;
+  logic                                  puf_rsp_valid;
+  logic       [      PUF_DATA_WIDTH-1:0] puf_rsp_data;
+  logic       [           KEY_WIDTH-1:0] device_key_o;
+  logic                                  device_key_valid_o;
 
   // no collar on the memory test bus
   mbist_cmd_t                            mbist_cmd;
@@ -78,49 +85,56 @@ module tb_gate_reset;
   assign mbist_chain_ret = 1'b0;
 
   bfs_top dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .alarm_o          (alarm_o),
-      .irq_o            (irq_o),
-      .tck              (tck),
-      .tms              (tms),
-      .tdi              (tdi),
-      .trst_n           (trst_n),
-      .tdo              (tdo),
-      .tdo_oe           (tdo_oe),
-      .scan_in          (scan_in),
-      .scan_out         (scan_out),
-      .scan_strobe      (scan_strobe),
-      .chain_in         (chain_in),
-      .chain_out        (chain_out),
-      .core_scan_enable (core_scan_enable),
-      .core_clock_enable(core_clock_enable),
-      .quiesce_req      (quiesce_req),
-      .quiesce_ack      (quiesce_ack),
-      .psel             (psel),
-      .penable          (penable),
-      .pwrite           (pwrite),
-      .paddr            (paddr),
-      .pwdata           (pwdata),
-      .pstrb            (pstrb),
-      .pprot            (pprot),
-      .pready           (pready),
-      .prdata           (prdata),
-      .pslverr          (pslverr),
-      .otp_req_valid    (otp_req_valid),
-      .otp_req_ready    (otp_req_ready),
-      .otp_req_write    (otp_req_write),
-      .otp_req_addr     (otp_req_addr),
-      .otp_req_wdata    (otp_req_wdata),
-      .otp_rsp_valid    (otp_rsp_valid),
-      .otp_rsp_rdata    (otp_rsp_rdata),
-      .otp_rsp_error    (otp_rsp_error),
-      .entropy_valid    (entropy_valid),
-      .entropy_ready    (entropy_ready),
-      .entropy_data     (entropy_data),
-      .mbist_cmd        (mbist_cmd),
-      .mbist_ret        (mbist_ret),
-      .mbist_chain_ret  (mbist_chain_ret)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .alarm_o           (alarm_o),
+      .irq_o             (irq_o),
+      .tck               (tck),
+      .tms               (tms),
+      .tdi               (tdi),
+      .trst_n            (trst_n),
+      .tdo               (tdo),
+      .tdo_oe            (tdo_oe),
+      .scan_in           (scan_in),
+      .scan_out          (scan_out),
+      .scan_strobe       (scan_strobe),
+      .chain_in          (chain_in),
+      .chain_out         (chain_out),
+      .core_scan_enable  (core_scan_enable),
+      .core_clock_enable (core_clock_enable),
+      .quiesce_req       (quiesce_req),
+      .quiesce_ack       (quiesce_ack),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .paddr             (paddr),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pprot             (pprot),
+      .pready            (pready),
+      .prdata            (prdata),
+      .pslverr           (pslverr),
+      .otp_req_valid     (otp_req_valid),
+      .otp_req_ready     (otp_req_ready),
+      .otp_req_write     (otp_req_write),
+      .otp_req_addr      (otp_req_addr),
+      .otp_req_wdata     (otp_req_wdata),
+      .otp_rsp_valid     (otp_rsp_valid),
+      .otp_rsp_rdata     (otp_rsp_rdata),
+      .otp_rsp_error     (otp_rsp_error),
+      .entropy_valid     (entropy_valid),
+      .entropy_ready     (entropy_ready),
+      .entropy_data      (entropy_data),
+      .puf_req_valid     (puf_req_valid),
+      .puf_req_ready     (puf_req_ready),
+      .puf_req_addr      (puf_req_addr),
+      .puf_rsp_valid     (puf_rsp_valid),
+      .puf_rsp_data      (puf_rsp_data),
+      .device_key_o      (device_key_o),
+      .device_key_valid_o(device_key_valid_o),
+      .mbist_cmd         (mbist_cmd),
+      .mbist_ret         (mbist_ret),
+      .mbist_chain_ret   (mbist_chain_ret)
   );
 
   // clocks
@@ -234,6 +248,27 @@ module tb_gate_reset;
     end
   end
 
+  // puf macro: erased slots start no reconstruction, but every request is still answered
+  int unsigned puf_due[$];
+
+  initial begin
+    puf_req_ready = 1'b1;
+    puf_rsp_valid = 1'b0;
+    puf_rsp_data  = '0;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n !== 1'b1) puf_due.delete();
+    puf_rsp_valid <= 1'b0;
+    if (puf_due.size() != 0 && puf_due[0] == cycle) begin
+      void'(puf_due.pop_front());
+      puf_rsp_valid <= 1'b1;
+    end
+    if (puf_req_valid === 1'b1 && puf_req_ready) begin
+      puf_due.push_back(cycle + OTP_LATENCY);
+    end
+  end
+
   // idle core and tester
   initial begin
     scan_in = '0;
@@ -332,6 +367,14 @@ module tb_gate_reset;
     else $error("entropy_ready is %b in reset", entropy_ready);
     assert (mbist_cmd === '0)
     else $error("mbist_cmd is not zero in reset");
+    assert (puf_req_valid === 1'b0)
+    else $error("puf_req_valid is %b in reset", puf_req_valid);
+    assert (puf_req_addr === '0)
+    else $error("puf_req_addr is %h in reset", puf_req_addr);
+    assert (device_key_valid_o === 1'b0)
+    else $error("device_key_valid_o is %b in reset", device_key_valid_o);
+    assert (device_key_o === '0)
+    else $error("device_key_o is not zero in reset");
     if (trst_n === 1'b0) begin
       assert (tdo_oe === 1'b0)
       else $error("tdo_oe is %b in reset", tdo_oe);
@@ -365,6 +408,9 @@ module tb_gate_reset;
   assert property (@(posedge clk) known_window |-> !$isunknown(otp_req_valid));
   assert property (@(posedge clk) known_window |-> !$isunknown(entropy_ready));
   assert property (@(posedge clk) known_window |-> !$isunknown(mbist_cmd));
+  assert property (@(posedge clk) known_window |-> !$isunknown(puf_req_valid));
+  assert property (@(posedge clk) known_window |-> !$isunknown(device_key_valid_o));
+  assert property (@(posedge clk) known_window |-> !$isunknown(device_key_o));
   assert property (@(posedge clk) known_window |-> !$isunknown(tdo_oe));
   assert property (@(posedge tck) known_window |-> !$isunknown(tdo_oe));
 
