@@ -17,6 +17,7 @@ constexpr uint64_t seed_puf_boot_reconstruct = 0x9F0E0003;
 constexpr uint64_t seed_puf_boot_not_enrolled = 0x9F0E0004;
 constexpr uint64_t seed_puf_boot_two_sealed = 0x9F0E0005;
 constexpr uint64_t seed_puf_boot_returned = 0x9F0E0006;
+constexpr uint64_t seed_gate_level_puf = 0x9F0E0007;
 
 // dies, secrets and noise streams of the tests
 constexpr uint64_t kDieEnrollCpu = 0xD1E0C0DE0001ull;
@@ -25,11 +26,17 @@ constexpr uint64_t kDieBoot = 0xD1E0C0DE0003ull;
 constexpr uint64_t kNoiseEnrollCpu = 0x0015E0000001ull;
 constexpr uint64_t kNoiseEnrollTap = 0x0015E0000002ull;
 constexpr uint64_t kNoiseRebootCpu = 0x0015E0000003ull;
+constexpr uint64_t kNoiseGateLevel = 0x0015E0000004ull;
 constexpr uint64_t kNoiseBootBase = 0x0015E0000100ull;
 constexpr uint64_t kSecretBoot = 0x5EC7E70000000001ull;
 constexpr uint64_t kSecretOther = 0x5EC7E70000000002ull;
 
 constexpr unsigned kBootsPerRate = 3;
+
+// helper bits flipped in every copy: a bit of data byte 1 and of the first byte of the last code word,
+// which is parity at every RS_T
+constexpr uint32_t kHelperDataFlip = 0x00100000;
+constexpr uint32_t kHelperParityFlip = 0x02000000;
 
 // highest read-to-read bit error rate at which each point meets 10^-6 per boot, from the
 // specification's reliability table, R = 5, 7, 9, 11 across and RS_T = 2 to 8 down
@@ -166,6 +173,34 @@ void boot_returned(Bench &b) {
   env.check_key_port("returned");
 }
 
+// A boot that rebuilds K from an enrollment made by the model, through the top's ports only, so
+// that it also runs on the synthesized netlist. One data byte and one parity byte are wrong in every
+// copy of the helper data, so the decoder corrects at least two bytes besides the read noise.
+void gate_level_puf(Bench &b) {
+  PufEnv env(b);
+  env.die(kDieBoot);
+  env.noise(enroll_rate(env.geometry), kNoiseGateLevel);
+  const PufEnrollment enrollment = env.model_enrollment(kSecretBoot);
+  OtpImage image = env.enrolled_image(kLcField, 0, enrollment);
+  const unsigned base = PufGeometry::slot_base(0);
+  const unsigned last_word = env.geometry.record_words() - 1;
+  for (unsigned copy = 0; copy < env.geometry.repeat; copy++) {
+    image[base + env.geometry.index(copy, 0)] ^= kHelperDataFlip;
+    image[base + env.geometry.index(copy, last_word)] ^= kHelperParityFlip;
+  }
+
+  if (!env.boot(image, kLcField)) return;
+  env.check_boot_reads("gate-level boot");
+  const PufReconstruction &r = b.model.puf.last_reconstruction;
+  b.check(b.model.puf.outcome == kPufKeyLoaded,
+          "gate-level boot: model outcome " + std::to_string(b.model.puf.outcome) + " from the words the block read");
+  b.check(b.model.puf.key == enrollment.key, "gate-level boot: model rebuilt another K");
+  b.check(r.corrected >= 2,
+          "gate-level boot: model corrected " + std::to_string(r.corrected) + " bytes, at least 2 expected");
+  env.check_puf_status("gate-level boot");
+  env.check_key_port("gate-level boot");
+}
+
 }  // namespace
 
 void add_puf_tests(std::vector<TestCase> &tests) {
@@ -175,6 +210,7 @@ void add_puf_tests(std::vector<TestCase> &tests) {
   tests.push_back({"puf_boot_not_enrolled", seed_puf_boot_not_enrolled, boot_not_enrolled});
   tests.push_back({"puf_boot_two_sealed", seed_puf_boot_two_sealed, boot_two_sealed});
   tests.push_back({"puf_boot_returned", seed_puf_boot_returned, boot_returned});
+  tests.push_back({"gate_level_puf", seed_gate_level_puf, gate_level_puf});
 }
 
 }  // namespace bfs
