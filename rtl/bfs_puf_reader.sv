@@ -55,6 +55,7 @@ module bfs_puf_reader #(
   localparam int unsigned INDEX_WIDTH = PUF_ADDR_WIDTH;
   localparam int unsigned COPY_WIDTH = PUF_VOTE_WIDTH;
   localparam int unsigned WORD_WIDTH = unsigned'($clog2(RECORD_WORDS));
+  localparam int unsigned CODE_ENTRIES = 2 ** WORD_WIDTH;
   localparam int unsigned CHECK_WIDTH = unsigned'($clog2(PUF_CHECK_WORDS));
   localparam int unsigned POPCOUNT_WIDTH = unsigned'($clog2(OTP_DATA_WIDTH + 1));
   localparam logic [INDEX_WIDTH-1:0] LAST_INDEX = INDEX_WIDTH'(PUF_SLOT_WORDS - 1);
@@ -94,6 +95,8 @@ module bfs_puf_reader #(
     logic [WORD_WIDTH-1:0]  word;
   } position_t;
 
+  typedef logic [CODE_ENTRIES-1:0][OTP_DATA_WIDTH-1:0] code_table_t;
+
   // copies of one code word in turn, then the next code word
   function automatic position_t step_interleaved(position_t position);
     position_t next;
@@ -123,73 +126,74 @@ module bfs_puf_reader #(
     return word == WORD_WIDTH'(RECORD_WORDS - 1) && copy == COPY_WIDTH'(REPEAT - 1);
   endfunction
 
-  job_e                                 job_q;
-  logic                                 stopping_q;
-  logic                                 stop;
-  logic                                 otp_error_q;
-  logic                                 mismatch_q;
-  logic                                 nonzero_q;
-  logic      [PUF_SLOT_INDEX_WIDTH-1:0] slot_q;
-  logic                                 start;
+  job_e                                   job_q;
+  logic                                   stopping_q;
+  logic                                   stop;
+  logic                                   otp_error_q;
+  logic                                   mismatch_q;
+  logic                                   nonzero_q;
+  logic        [PUF_SLOT_INDEX_WIDTH-1:0] slot_q;
+  logic                                   start;
 
   // otp issue
-  position_t                            otp_position_q;
-  logic                                 otp_second_q;
-  logic                                 otp_tail_q;
-  logic      [         CHECK_WIDTH-1:0] otp_check_q;
-  logic                                 otp_end_q;
-  logic      [      OTP_DATA_WIDTH-1:0] expected_q;
-  logic                                 otp_valid_q;
-  otp_req_t                             otp_req_q;
-  tag_t                                 otp_tag_q;
-  logic                                 otp_accept;
-  logic                                 otp_load;
-  logic                                 otp_next_valid;
-  logic                                 otp_next_write;
-  logic      [         INDEX_WIDTH-1:0] otp_next_index;
-  logic      [      OTP_DATA_WIDTH-1:0] otp_next_wdata;
-  kind_e                                otp_next_kind;
-  logic                                 otp_next_takes_puf;
-  logic                                 otp_next_last;
-  logic      [         COUNT_WIDTH-1:0] otp_used;
+  position_t                              otp_position_q;
+  logic                                   otp_second_q;
+  logic                                   otp_tail_q;
+  logic        [         CHECK_WIDTH-1:0] otp_check_q;
+  logic                                   otp_end_q;
+  logic        [      OTP_DATA_WIDTH-1:0] expected_q;
+  logic                                   otp_valid_q;
+  otp_req_t                               otp_req_q;
+  tag_t                                   otp_tag_q;
+  logic                                   otp_accept;
+  logic                                   otp_load;
+  logic                                   otp_next_valid;
+  logic                                   otp_next_write;
+  logic        [         INDEX_WIDTH-1:0] otp_next_index;
+  logic        [      OTP_DATA_WIDTH-1:0] otp_next_wdata;
+  kind_e                                  otp_next_kind;
+  logic                                   otp_next_takes_puf;
+  logic                                   otp_next_last;
+  logic        [         COUNT_WIDTH-1:0] otp_used;
 
   // otp responses, each beside the tag of its request
-  tag_t                                 tags_q             [DEPTH];
-  otp_rsp_t                             otp_data_q         [DEPTH];
-  logic      [       POINTER_WIDTH-1:0] tag_write_q;
-  logic      [       POINTER_WIDTH-1:0] otp_write_q;
-  logic      [       POINTER_WIDTH-1:0] otp_read_q;
-  logic      [         COUNT_WIDTH-1:0] otp_flight_q;
-  logic      [         COUNT_WIDTH-1:0] otp_held_q;
-  tag_t                                 otp_head_tag;
-  otp_rsp_t                             otp_head;
-  logic                                 otp_pop;
-  logic      [      POPCOUNT_WIDTH-1:0] head_ones;
-  logic                                 head_error;
-  logic                                 head_mismatch;
-  logic                                 seal_program_ok_q;
+  tag_t                                   tags_q             [DEPTH];
+  otp_rsp_t                               otp_data_q         [DEPTH];
+  logic        [       POINTER_WIDTH-1:0] tag_write_q;
+  logic        [       POINTER_WIDTH-1:0] otp_write_q;
+  logic        [       POINTER_WIDTH-1:0] otp_read_q;
+  logic        [         COUNT_WIDTH-1:0] otp_flight_q;
+  logic        [         COUNT_WIDTH-1:0] otp_held_q;
+  tag_t                                   otp_head_tag;
+  otp_rsp_t                               otp_head;
+  logic                                   otp_pop;
+  logic        [      POPCOUNT_WIDTH-1:0] head_ones;
+  logic                                   head_error;
+  logic                                   head_mismatch;
+  logic                                   seal_program_ok_q;
 
   // puf issue and responses
-  position_t                            puf_position_q;
-  logic                                 puf_end_q;
-  logic                                 puf_valid_q;
-  puf_req_t                             puf_req_q;
-  logic                                 puf_accept;
-  logic                                 puf_load;
-  logic      [         COUNT_WIDTH-1:0] puf_used;
-  puf_rsp_t                             puf_data_q         [DEPTH];
-  logic      [       POINTER_WIDTH-1:0] puf_write_q;
-  logic      [       POINTER_WIDTH-1:0] puf_read_q;
-  logic      [         COUNT_WIDTH-1:0] puf_flight_q;
-  logic      [         COUNT_WIDTH-1:0] puf_held_q;
-  logic                                 puf_head_valid;
-  logic      [      PUF_DATA_WIDTH-1:0] puf_head;
-  logic                                 puf_pop;
+  position_t                              puf_position_q;
+  logic                                   puf_end_q;
+  logic                                   puf_valid_q;
+  puf_req_t                               puf_req_q;
+  logic                                   puf_accept;
+  logic                                   puf_load;
+  logic        [         COUNT_WIDTH-1:0] puf_used;
+  puf_rsp_t                               puf_data_q         [DEPTH];
+  logic        [       POINTER_WIDTH-1:0] puf_write_q;
+  logic        [       POINTER_WIDTH-1:0] puf_read_q;
+  logic        [         COUNT_WIDTH-1:0] puf_flight_q;
+  logic        [         COUNT_WIDTH-1:0] puf_held_q;
+  logic                                   puf_head_valid;
+  logic        [      PUF_DATA_WIDTH-1:0] puf_head;
+  logic                                   puf_pop;
 
   // pairs to the voter and key check words
-  position_t                            vote_position_q;
-  logic      [         CHECK_WIDTH-1:0] check_pop_q;
-  logic                                 pair;
+  code_table_t                            code_table;
+  position_t                              vote_position_q;
+  logic        [         CHECK_WIDTH-1:0] check_pop_q;
+  logic                                   pair;
 
   assign start = scan_start_i || helper_start_i || check_start_i || read_start_i || seal_start_i;
   assign stop  = stopping_q || stop_i || head_error || head_mismatch;
@@ -458,7 +462,11 @@ module bfs_puf_reader #(
   assign vote_last_copy_o = vote_position_q.copy == COPY_WIDTH'(REPEAT - 1);
   assign vote_last_word_o = vote_position_q.word == WORD_WIDTH'(RECORD_WORDS - 1);
   assign vote_puf_o = puf_head;
-  assign vote_offset_o = job_q == JOB_HELPER ? code_i[otp_position_q.word] : otp_head.rdata;
+  // otp_position_q.word never passes the last code word. The read still covers every value of the
+  // field, with the first word repeated past the end, because each synthesis run builds a read past
+  // the end of code_i differently, and the equivalence proof of the routed netlist then stays open.
+  assign code_table = code_table_t'({{(CODE_ENTRIES - RECORD_WORDS) {code_i[0]}}, code_i});
+  assign vote_offset_o = job_q == JOB_HELPER ? code_table[otp_position_q.word] : otp_head.rdata;
 
   assign check_valid_o = otp_pop && !stopping_q && !otp_head.error
                       && otp_head_tag.kind == KIND_CHECK_VALUE;
