@@ -1786,12 +1786,14 @@ at a falling edge of ``clk``, and ``trst_n`` at the next falling edge of
 testbench answers every OTP request with an erased word 8 cycles later,
 holds ``entropy_valid`` high, acknowledges quiesce one cycle after
 ``quiesce_req`` and returns zeros on ``chain_out``, so the boot load and the
-boot flush run inside the window. An APB read of ID starts during the
+boot flush run inside the window. The PUF macro takes every request at once
+and answers with a zero word 8 cycles later, but no request is expected,
+because both PUF slots read blank and no reconstruction starts. An APB read of ID starts during the
 reset and must complete after it. After the release the TAP reads IDCODE
 through an IR and a DR scan, and the APB reads ID and an unmapped address.
 At cycle 2,000, in mission mode after the boot flush, ``rst_n`` alone falls
 300 ps after a rising edge of ``clk`` for 8 cycles, and the boot runs again.
-OTP responses still due when ``rst_n`` falls are dropped.
+OTP and PUF responses still due when ``rst_n`` falls are dropped.
 
 .. list-table::
    :header-rows: 1
@@ -1806,8 +1808,9 @@ OTP responses still due when ``rst_n`` falls are dropped.
      - ``alarm_o``, ``irq_o``, ``pready``, ``pslverr``, ``scan_strobe``,
        ``scan_out``, ``chain_in``, ``core_scan_enable``,
        ``core_clock_enable``, ``quiesce_req``, ``otp_req_valid``,
-       ``entropy_ready``, ``mbist_cmd`` (zero), and ``tdo_oe`` and ``tdo``
-       while ``trst_n`` is low
+       ``entropy_ready``, ``mbist_cmd``, ``puf_req_valid``,
+       ``puf_req_addr``, ``device_key_valid_o`` and ``device_key_o`` (zero),
+       and ``tdo_oe`` and ``tdo`` while ``trst_n`` is low
    * - known (neither X nor Z)
      - at every rising edge of ``clk`` from the first after the release of
        ``rst_n`` from X to 5,000 cycles later, and for ``tdo_oe`` also at every
@@ -1815,18 +1818,19 @@ OTP responses still due when ``rst_n`` falls are dropped.
      - ``alarm_o``, ``irq_o``, ``pready``, ``pslverr``, ``scan_strobe``,
        ``core_scan_enable``, ``core_clock_enable``, ``quiesce_req``,
        ``otp_req_valid``, ``entropy_ready``, every bit of ``mbist_cmd``
-       (its ``select`` and ``op`` fields among them), ``tdo_oe``
+       (its ``select`` and ``op`` fields among them), ``puf_req_valid``,
+       ``device_key_valid_o``, every bit of ``device_key_o``, ``tdo_oe``
    * - function
      - at the end of the run
-     - the read started in reset returns 0x4246_5311, as does the later
+     - the read started in reset returns 0x4246_5312, as does the later
        read of ID, both without ``pslverr``, the unmapped read returns zero
        with ``pslverr``, and the TAP reads IDCODE 0x1BF5_1001
 
 A failed assertion fails the target, and so does a log without the closing
-line of the testbench. In the run of the current netlist every check
+line of the testbench. In the run of the release 1.2 netlist every check
 passed, and ``quiesce_req`` fell 1,101 cycles after each release, at the
-end of the boot flush. The same testbench on the RTL in the same simulator
-also passes, with the same figures.
+end of the boot flush. The same testbench was run on the RTL in the same
+simulator on release 1.1 only.
 
 Top-level test on the netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1839,15 +1843,29 @@ design through the ports of ``tb_top`` only, so no other change is needed.
 The run is in two states with the random initial state of every top-level
 test, and every checker of the RTL run is active. It runs
 ``gate_level_smoke`` (authentication, two scrambled compressed patterns and
-an LBIST run of one seed) and ``gate_level_mbist``, and fails unless both
-report a pass. ``gate_level_mbist`` boots in the field state and runs MATS+
-from the CPU over the four fault-free testbench memories with the solid
-background. Its commands are compared with the model, and the result word
-must show done and pass. The collars, SRAM models and bus stages of the
-testbench stay RTL around the netlist.
+an LBIST run of one seed), ``gate_level_mbist`` and ``gate_level_puf``, and
+fails unless each reports a pass. ``gate_level_mbist`` boots in the field
+state and runs MATS+ from the CPU over the four fault-free testbench
+memories with the solid background. Its commands are compared with the
+model, and the result word must show done and pass. The collars, SRAM
+models and bus stages of the testbench stay RTL around the netlist.
+
+``gate_level_puf`` powers on in the field state with an OTP image whose slot
+0 holds an enrollment made by the model from the PUF model's nominal cells,
+and the PUF model adds read noise at the 10% read-to-read rate. In every
+copy of the helper data one bit of data byte 1 and one bit of the first
+byte of the last code word (a parity byte) are inverted, so the vote hands
+the decoder at least two bytes in error. The boot must read the PUF and
+helper words in the specified order, the model's reconstruction from the
+words the block read must load the key of the enrollment after correcting
+at least two bytes, PUF_STATUS must equal the model's, and once the block
+is in mission ``device_key_valid_o`` must be high and ``device_key_o`` must
+equal the model's K. The key port checker of the harness samples the port
+in every cycle and checks each sample against the model once the model has
+decided the boot.
 
 ``make gate-level`` also runs ``make gate-compare``, which runs the same
-two tests on the RTL model of the default point and fails unless both pass
+three tests on the RTL model of the default point and fails unless each passes
 there with the same pass lines as on the netlist, cycle counts included.
 The stimulus depends only on the test's seed and on what the design drives
 at its ports, so the two runs see the same stimulus as long as the ports
@@ -1855,8 +1873,9 @@ agree, and a different count means a netlist that differs from the RTL or
 stimulus that depends on the simulator.
 
 The whole default run of the harness (``--test-all``, 150 tests at the
-default point) was also run once on the netlist, with the binary of
-``make gate-top``, and every test passed in 263 seconds.
+default point) was also run once on the release 1.1 netlist, with the binary
+of ``make gate-top``, and every test passed in 263 seconds. It was not
+repeated on the release 1.2 netlist.
 
 Probes
 ~~~~~~
@@ -1886,7 +1905,10 @@ Run times
 ~~~~~~~~~
 
 The times below are wall-clock seconds of single runs with ``JOBS=2``, on a
-machine shared with other builds (load average 13 to 26 on 8 cores).
+machine shared with other builds (load average 13 to 26 on 8 cores), on
+release 1.1 unless the row says otherwise. On release 1.2 the whole of
+``make gate-level`` after synthesis, with the harness rebuilt around a new
+netlist and ``JOBS=4``, took 120 seconds at a load average of about 10.
 
 .. list-table::
    :header-rows: 1
@@ -1911,6 +1933,10 @@ machine shared with other builds (load average 13 to 26 on 8 cores).
        load average of about 20)
      - ``gate-top``
      - 40
+   * - ``gate_level_puf``, 2,848 cycles (release 1.2, at a load average of
+       about 10)
+     - ``gate-top``
+     - 1.9
    * - RTL model of the default point with its objects in the compiler
        cache, and both tests on it
      - ``gate-compare``
@@ -3516,12 +3542,14 @@ maximum delay. The memory test bus ports take the budget of the interface
 specification's integration rules: ``mbist_cmd`` must leave within 600 ps
 of the clock and no earlier than 50 ps after it, and ``mbist_ret`` and
 ``mbist_chain_ret`` arrive between 50 and 800 ps. The other system ports
-take 40% of the ``clk`` period as the maximum and 50 ps as the minimum. The
-target fails on a latch. The paths are reported to data pins and ports, and reset
+take 40% of the ``clk`` period as the maximum and 50 ps as the minimum,
+among them the PUF macro port, like the OTP port, and the key port
+(``device_key_o``, ``device_key_valid_o``), whose consumer is a crypto
+engine on ``clk``. The target fails on a latch. The paths are reported to data pins and ports, and reset
 recovery is left to layout.
 
 The figures below are from the synthesis step of the ``make pnr`` run
-described in "Layout", on the final RTL of release 1.1.
+described in "Layout", on the final RTL of release 1.2.
 
 .. list-table::
    :header-rows: 1
@@ -3529,39 +3557,49 @@ described in "Layout", on the final RTL of release 1.1.
    * - figure
      - measured by ``make synth``
    * - cells, of which registers
-     - 93,290, of which 21,883
+     - 101,608, of which 23,627
    * - cell area
-     - 15,393 um^2
+     - 16,723 um^2
    * - latches
      - 0
    * - worst setup slack of ``clk``
-     - +160.0 ps, inside the key-equation solver, from its phase register
-       (``u_keystore.u_solver.phase_q``) to itself (23 levels)
-   * - worst setup slack of ``clk`` in the memory BIST and repair units
-     - +495.7 ps, from the repair controller's chain shift flop to
-       ``mbist_cmd``
+     - +169.7 ps, from the input ``entropy_data`` into the PUF voter's
+       word register (``u_puf_ctrl.u_voter.word_q``, 12 levels)
+   * - worst setup slack of ``clk`` inside the PUF units
+     - +219.6 ps, from the PUF reader's OTP read pointer
+       (``u_puf_ctrl.u_reader.otp_read_q``) to its OTP request register
    * - worst setup slack of ``tck``
-     - +1,974.0 ps, a crossing path bounded by one ``clk`` period, from the
+     - +1,966.3 ps, a crossing path bounded by one ``clk`` period, from the
        mode controller's system-ready flag into its synchronizer
    * - total negative slack
      - 0
 
-The next worst path runs from the input ``otp_req_ready`` into the pending
-requests of the OTP controller, with +162.9 ps and 9 levels. No path missed
-the clock, so no RTL change was needed for timing. The
-synthesis tool's own estimate of the layout reports the ``clk`` period
-missed by 27 ps on the recovery arc from ``trst_n`` that the constraints
-cut (see the README's known issues).
+The next worst path outside the PUF units runs from the input
+``otp_req_ready`` into the pending requests of the OTP controller, with
++202.5 ps. The key-equation solver, the worst unit of release 1.1, now
+has +264.4 ps. No path missed the clock after synthesis or after layout,
+so no RTL change was made for timing. The synthesis tool's own estimate of
+the layout reports the ``clk`` period missed by 27 ps on the recovery arc
+from ``trst_n`` that the constraints cut (see the README's known issues).
+
+Synthesis draws its cells anew after any change of the RTL text, so the
+worst path moves between runs of nearly the same design. Two earlier runs
+of release 1.2, before the change of the PUF reader described in "Layout",
+gave +97.6 ps (101,581 cells, from ``otp_req_ready`` into the OTP
+controller's pending requests) without constraints on the new outputs, and
++41.5 ps (101,603 cells, from ``entropy_data`` into the PUF controller's
+secret register, 15 levels) with them. The layout of the second met every
+timing figure.
 
 Constant register bits
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Synthesis writes a record of every register bit to
 ``build/synth/registers.txt``, and ``summary.txt`` lists those it removed as
-constants. In the run of the table above these are 1,063 bits: 583 in the
-memory BIST and repair units, 432 in the configuration banks and 48 in the
-first release's units. The 583 of the memory BIST and
-repair units are listed below. ``bfs_repair_slots`` and
+constants. In the run of the table above these are 1,045 bits: 584 in the
+memory BIST and repair units, 432 in the configuration banks, 3 in the PUF
+controller and 26 in the first release's units. The 584 of the memory BIST
+and repair units are listed below, and the PUF controller's after them. ``bfs_repair_slots`` and
 ``bfs_rs_encoder`` have none. Most of them are fields of a packed interface
 type (``mbist_cmd_t``, ``mbist_status_t``, ``mbist_log_t``, ``otp_req_t``)
 whose value is fixed by its format or by the configuration. They are kept
@@ -3616,9 +3654,31 @@ check against the specification, and synthesis removes them at no cost.
    * - ``u_march.penultimate_q[0]``
      - 1
      - the last but one address of a range of ``2^A`` words is even
-   * - ``u_repair_ctrl.req_q[39]``, bit 7 of the OTP address
-     - 1
+   * - ``u_repair_ctrl.req_q[40:39]``, bits 8 and 7 of the OTP address
+     - 2
      - the controller addresses only words 0x40 to 0x7F
+
+The PUF units keep their registers in full, apart from the three bits
+below. ``bfs_puf_reader``, ``bfs_puf_voter`` and ``bfs_rs_encoder`` have
+none.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register bits (``u_puf_ctrl``)
+     - constant value
+     - count
+     - reason
+   * - ``cmac_msg_q[1]``
+     - 1
+     - 1
+     - the controller sends only the device key and key check messages
+       (codes 2 and 3) of the shared two-bit CMAC message code
+   * - ``corrected_q[3]``, ``run_corrected_q[3]``
+     - 0
+     - 2
+     - the count of corrected bytes is as wide as the largest ``RS_T`` (8)
+       needs, and at the default ``RS_T`` of 4 it is at most 4
 
 Memory collar
 ~~~~~~~~~~~~~
@@ -3688,7 +3748,8 @@ Constant register bits of the first release's units
 ``build/synth/removed.txt``: kept, or removed as constant, as unread or as
 equal to another bit. Its note on constant bits counts only the bits
 without a reset, the holding and payload registers of the snapshot crossing
-(14 on the RTL of release 1.1), but the list holds every removed bit.
+(14 on the RTL of release 1.1 and 8 on release 1.2), but the list holds
+every removed bit.
 
 On the release RTL, 158 register bits were removed as constant. Of these,
 69 were constant by design and are no longer stored: the upper half of the
@@ -3755,6 +3816,15 @@ active copy (``u_cfg_regs.active_q``), all constant 0. They stay for the
 same reason as the memory BIST fields, because each bank holds its words in
 the packed types of the package.
 
+On the RTL of release 1.2 the list holds 1,045 bits, of which 26 lie in the
+units of the table: bits 39 and 63:61 of the status word and bits 284 and
+306 to 308 of its four snapshot copies, the authenticator's three refusal
+bits, ``u_mode_ctrl.cpu_rsp_q[1]``, ``u_mode_ctrl.trans_req_o[2]`` and
+``u_transition_seq.level_q[2]``. The status word gained the PUF bits 58 to
+60, the OTP controller's nine address bits all change now that the PUF
+slots reach word 0x1FF, and ``u_cmac.msg_q`` uses all four codes of the
+message code. The configuration banks keep their 432 bits.
+
 .. list-table::
    :header-rows: 1
 
@@ -3771,8 +3841,8 @@ the packed types of the package.
      - 4
      - a write clears the mask bits at and above ``NUM_MEMS`` (4)
 
-``removed.txt`` of the same run gives 911 of the 1,063 bits as constant and
-the other 152 as unread, because they are both: the 144 bits of the active
+``removed.txt`` of the release 1.2 run gives 893 of the 1,045 bits as
+constant and the other 152 as unread, because they are both: the 144 bits of the active
 copy, bits 7:4 of ``u_mbist.run_mask_q`` and bit 1 of the outcomes of
 memories 4 to 7 in ``u_mbist.status_q``.
 
@@ -3803,14 +3873,15 @@ listed in "Clocks and resets" of the interface specification. Only an exit
 with a proof passes.
 
 The figures below are from one run of ``make pnr`` on the final RTL of
-release 1.1, with ``JOBS=3`` and ``PNR_CORES=3``, at a load average of
-about 6 to 10 on 8 shared cores. The layout took 403 seconds and the proof
-49 seconds. The whole target, with synthesis and the gate-level checks,
-took 13 minutes 57 seconds of wall-clock time and 1,593 CPU seconds (1,483
-user and 110 system). The gate-level checks of the same netlist ran before
-the layout and passed. The largest single process of the run peaked at
-about 2.8 GiB of resident memory, and the total over processes running at
-the same time was not measured.
+release 1.2, with ``JOBS=4`` and ``PNR_CORES=4``, at a load average of
+about 10 on 8 shared cores. The layout took 257 seconds and the proof 55
+seconds. The whole target, with synthesis, the gate-level checks and a
+rebuild of the RTL model for ``gate-compare``, took 7 minutes 33 seconds of
+wall-clock time and 913 CPU seconds (847 user and 66 system). The
+gate-level checks of the same netlist ran before the layout and passed. The
+largest single process of the run peaked at about 3.0 GB of resident
+memory, and the total over processes running at the same time was not
+measured.
 
 .. list-table::
    :header-rows: 1
@@ -3818,9 +3889,9 @@ the same time was not measured.
    * - figure
      - measured by ``make pnr``
    * - cells (without fill and tap cells)
-     - 107,558, of which 21,883 registers
+     - 117,948, of which 23,627 registers
    * - cell area, utilization
-     - 16,700 um^2, 49%
+     - 18,221 um^2, 49%
    * - unrouted nets
      - 0
    * - router DRC violations
@@ -3838,37 +3909,37 @@ the same time was not measured.
      - worst hold slack (ps)
    * - WC
      - ``clk`` (2,222 ps)
-     - +221.6
+     - +173.6
      - 0
-     - +49.9
+     - +53.1
    * - WC
      - ``tck`` (20,000 ps)
-     - +2,040.0
+     - +1,972.8
      - 0
-     - +69.4
+     - +68.7
    * - BC
      - ``clk``
-     - +388.4
+     - +385.5
      - 0
-     - +21.9
+     - +20.6
    * - BC
      - ``tck``
-     - +2,137.3
+     - +2,107.0
      - 0
-     - +31.8
+     - +31.9
 
-The worst ``clk`` setup path at both corners ends at bit 2 of
-``mbist_cmd``, whose command must leave the block within 600 ps of the
-clock. The worst ``clk`` hold path at both corners ends in the line register
-of the memory BIST fail log (``u_mbist.u_log.line_q``), at bit 353 at WC
-and bit 92 at BC. The figures for ``tck`` are those of the reset and
-crossing paths that it captures, whose limit is one ``clk`` period. The
-worst ``tck`` setup check at both corners is the recovery of the snapshot
-restart flag, and at WC the crossing into the system-ready synchronizer is
-only 0.3 ps behind it. The worst ``tck`` hold path at both corners ends in
-the source synchronizer of the command crossing. The ``tdo`` output, the
-worst path of ``tck`` alone, has a setup slack of +3,705.5 ps at WC and
-+3,847.8 ps at BC. The reset checks within these figures are listed below.
+The worst ``clk`` setup path at WC ends in the PUF controller's secret
+register (``u_puf_ctrl.secret_q``), and at BC at bit 19 of ``mbist_cmd``,
+whose command must leave the block within 600 ps of the clock. The worst
+``clk`` hold path at both corners ends in the memory BIST fail log, in its
+line register (``u_mbist.u_log.line_q``) at WC and its entry register at
+BC. The figures for ``tck`` are those of the reset and crossing paths that
+it captures, whose limit is one ``clk`` period. The worst ``tck`` setup
+check at both corners is the crossing into the system-ready synchronizer.
+The worst ``tck`` hold path at both corners ends in the source synchronizer
+of the command crossing. The ``tdo_oe`` output, the worst path of ``tck``
+alone, has a setup slack of +3,706.1 ps at WC and +3,850.9 ps at BC. The
+reset checks within these figures are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -3877,15 +3948,28 @@ worst path of ``tck`` alone, has a setup slack of +3,705.5 ps at WC and
      - worst recovery slack (ps)
      - worst removal slack (ps)
    * - WC
-     - +1,199.2 (``rst_n`` into its synchronizer), +2,040.0 (``tck``,
+     - +1,155.5 (``rst_n`` into its synchronizer), +1,996.8 (``tck``,
        snapshot restart flag)
-     - +113.3 (``clk``, command restart flag), +94.5 (``tck``, snapshot
-       valid flag)
+     - +109.5 (``clk``, command restart flag), +95.5 (``tck``, snapshot
+       destination synchronizer)
    * - BC
-     - +1,290.1 (``rst_n`` into its synchronizer), +2,137.3 (``tck``,
+     - +1,273.0 (``rst_n`` into its synchronizer), +2,117.5 (``tck``,
        snapshot restart flag)
-     - +56.0 (``clk``, command restart flag), +41.2 (``tck``, snapshot
-       valid flag)
+     - +52.3 (``clk``, command restart flag), +47.0 (``tck``, snapshot
+       restart hold flag)
+
+The first layout of release 1.2 (the +41.5 ps netlist of "Synthesis") met
+every timing and routing figure (+144.8 ps setup and +53.1 ps hold at WC,
++381.0 ps and +18.5 ps at BC, 118,439 cells), but its proof had found no
+verdict after about 7 minutes, against 55 seconds for the table above, and
+was stopped. Elaboration warned of one read that could pass the end of its
+array, the code word read of the PUF reader, indexed by a 4-bit field over
+10 words. The read was then widened to a table of 16 entries in which the
+entries past the last code word repeat the first, as was done for the
+march sequencer below, and the proof of the next layout passed. The open
+points of the stopped proof were not read out, so the read past the end is
+the likely cause rather than a shown one. The PUF unit test passed on the
+changed reader at all three of its points.
 
 A first layout of the design with the memory BIST units met every timing
 and routing figure, but its proof stayed open after 13 minutes on five
