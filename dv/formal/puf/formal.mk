@@ -1,0 +1,1 @@
+$(eval $(call sby_proof,puf,proof reach,300))
