@@ -1,0 +1,1 @@
+$(eval $(call sby_proof,encoder,proof reach,300))
