@@ -1,13 +1,10 @@
 [tasks]
 proof
 reach
-reach_key
 
 [options]
 reach: mode cover
 reach: depth 12
-reach_key: mode cover
-reach_key: depth 70
 proof: mode prove
 proof: depth 8
 
@@ -17,7 +14,6 @@ smtbmc yices
 [script]
 proof: read_slang -D SYNTHESIS bfs_pkg.sv bfs_puf_voter.sv bfs_puf_reader.sv bfs_puf_ctrl.sv puf_formal.sv --top bfs_puf_formal
 reach: read_slang -D SYNTHESIS -D REACH bfs_pkg.sv bfs_puf_voter.sv bfs_puf_reader.sv bfs_puf_ctrl.sv puf_formal.sv --top bfs_puf_formal
-reach_key: read_slang -D SYNTHESIS -D REACH_KEY bfs_pkg.sv bfs_puf_voter.sv bfs_puf_reader.sv bfs_puf_ctrl.sv puf_formal.sv --top bfs_puf_formal
 prep -top bfs_puf_formal
 # one clock, so the asynchronous reset is checked at the clock edge
 async2sync

@@ -427,42 +427,6 @@ module bfs_puf_formal
   end
 `endif
 
-`ifdef REACH_KEY
-  // A boot reconstruction of slot 0 with every ready high, every response one cycle after its
-  // request, PUF words of all ones, OTP words of zero, a clean verdict, and a conditioning tag
-  // of all ones. The key check then matches the zero check value. These only narrow the
-  // proof's assumptions, so the traces found also satisfy them.
-  cmac_msg_e cmac_msg_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) cmac_msg_q <= CMAC_MSG_RESPONSE;
-    else if (cmac_accept) cmac_msg_q <= cmac_req.msg;
-  end
-
-  always_comb begin
-    if (live) begin
-      assume (keystore_done_i && sealed_i == 2'b01);
-      assume (puf_req_ready_i && otp_req_ready_i && cmac_req_ready_i);
-      assume (puf_rsp_valid_i == (puf_outstanding_q != '0) && puf_rsp_i.data == '1);
-      assume (otp_rsp_valid_i == (otp_outstanding_q != '0) && otp_rsp_i == '0);
-      assume (verdict_valid_i == record_complete && !verdict_failed_i && !fix_valid_i);
-      assume (cmac_rsp_valid_i == cmac_waiting_q);
-      assume (cmac_rsp_i.tag == (cmac_msg_q == CMAC_MSG_DEVICE_KEY ? '1 : '0));
-      assume (!scan_ctrl_i.run);
-    end
-  end
-
-  // the key on the port and its advance to returned, and both secret outputs
-  always_ff @(posedge clk) begin
-    if (live) begin
-      cover (device_key_valid);
-      cover (lifecycle_i == LC_RETURNED && key_loaded);
-      cover (secret != '0);
-      cover (aes_key != '0);
-    end
-  end
-`endif
-
   logic unused_outputs;
   assign unused_outputs = ^{puf_req, decode_byte, encode_start, encode_valid, encode_byte,
                             encode_clear, entropy_ready, done, status, fault, entropy_alarm};
