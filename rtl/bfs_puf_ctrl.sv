@@ -841,6 +841,19 @@ module bfs_puf_ctrl #(
   assert property (@(posedge clk) disable iff (!rst_n) verdict_valid_i |-> decode_open_q)
   else $error("decoder verdict without a PUF record");
 
+  key_zero_while_invalid_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !device_key_valid_o |-> device_key_o == '0)
+  else $error("device key driven while not valid");
+
+  key_stays_cleared_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lifecycle_i == LC_RETURNED |=> key_q == '0 && !key_loaded_q && !device_key_valid_o);
+
+  secrets_only_with_cmac_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cmac_valid_q && !cmac_wait_q |-> secret_o == '0 && aes_key_o == '0)
+  else $error("secret or key offered without a CMAC request");
+
   no_session_before_boot_a :
   assert property (@(posedge clk) disable iff (!rst_n) session_active |-> boot_done_q)
   else $error("enrollment session before the boot decision");

@@ -1247,7 +1247,8 @@ module bfs_top
       ##1 !cpu_abort && sys_status.owner == OWNER_TAP |=> u_apb_regs.irq_status_q.error &&
       (irq_o || !u_apb_regs.irq_enable_q.error) && u_apb_regs.status_q.owner == OWNER_TAP &&
       run_refusal == REFUSE_OWNED);
-  // the encoder serves one client from its start to its done
+  // The encoder serves one client from its start to its done. A stop ends a record without a
+  // done, and the next start restarts the encoder, so a stop also ends the client's use.
   logic repair_encoding_q;
   logic puf_encoding_q;
 
@@ -1257,11 +1258,18 @@ module bfs_top
       puf_encoding_q <= 1'b0;
     end else begin
       if (repair_encode_start) repair_encoding_q <= 1'b1;
-      else if (encode_done) repair_encoding_q <= 1'b0;
+      else if (encode_done || scan_ctrl.stop) repair_encoding_q <= 1'b0;
       if (puf_encode_start) puf_encoding_q <= 1'b1;
-      else if (encode_done) puf_encoding_q <= 1'b0;
+      else if (encode_done || puf_encode_clear || scan_ctrl.stop) puf_encoding_q <= 1'b0;
     end
   end
+
+  encoder_inputs_exclusive_a :
+  assert property (@(posedge clk) disable iff (!sys_rst_n)
+      !((repair_encode_start || repair_encode_valid) && (puf_encode_start || puf_encode_valid)));
+
+  encoder_clear_not_in_repair_a :
+  assert property (@(posedge clk) disable iff (!sys_rst_n) puf_encode_clear |-> !repair_encoding_q);
 
   encoder_one_client_a :
   assert property (@(posedge clk) disable iff (!sys_rst_n)
