@@ -266,8 +266,11 @@ unsigned idle_mode(const BfsModel &block) {
 
 }  // namespace
 
+// quiesce_timeout describes the last transition, so a transition that got its acknowledge or was
+// aborted in the wait clears it, also when its commit is then refused
 bool ApbModel::commit() {
   cpu_bank_locked = false;
+  quiesce_timeout = false;
   if (cpu_bank.mode() == kModeMbist) {
     if (!BfsModel::mbist_settings(cpu_bank).valid(block.config().mbist)) {
       block.mbist.refused();
@@ -278,13 +281,11 @@ bool ApbModel::commit() {
       cpu_running = false;
       return false;
     }
-    quiesce_timeout = false;
     block.mode = kModeMbist;
     return true;
   }
   // enrollment commits on owner alone, its checks come in the session
   if (cpu_bank.mode() == kModeEnroll) {
-    quiesce_timeout = false;
     block.mode = kModeEnroll;
     return true;
   }
@@ -299,7 +300,6 @@ bool ApbModel::commit() {
     return false;
   }
   active = LbistPlan::from_bank(cpu_bank, block.config().num_chains);
-  quiesce_timeout = false;
   block.lbist_config_error = false;
   block.lbist_running = true;
   block.lbist_done = false;
@@ -331,6 +331,7 @@ void ApbModel::reached_mission() {
 }
 
 bool ApbModel::abort() {
+  if (block.owner != kOwnerNone) quiesce_timeout = false;
   if (block.owner == kOwnerCpu) {
     block.lbist_running = false;
     cpu_bank_locked = false;
@@ -356,6 +357,7 @@ void ApbModel::quiesce_timed_out() {
 }
 
 void ApbModel::flush_failed(const std::vector<uint8_t> &vector) {
+  quiesce_timeout = false;
   const bool alarm_before = block.alarm;
   block.flush_failed(vector);
   if (!alarm_before) raise(kIrqAlarm);
@@ -380,6 +382,10 @@ void ApbModel::lc_advance(unsigned code) {
 
 void ApbModel::lc_failed() {
   advance_busy = false;
+  otp_failed();
+}
+
+void ApbModel::otp_failed() {
   otp_error = true;
   block.keystore_error = true;
   if (!block.alarm) raise(kIrqAlarm);

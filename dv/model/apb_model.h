@@ -104,6 +104,8 @@ class ApbModel {
   void lc_programmed();
   // the program returned an otp error
   void lc_failed();
+  // the otp error rule of any request after boot: keystore_error, alarm and, with no session, locked
+  void otp_failed();
 
   BfsModel &block;
   ConfigBank cpu_bank;
