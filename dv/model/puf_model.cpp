@@ -286,10 +286,24 @@ EnrollResult PufModel::enroll(const EnrollInputs &in) const {
     return r;
   }
 
+  // An OTP error ends the session in the step whose requests hold the errored one. Every step issues
+  // a fixed number of PUF-area requests, so the step follows from the request's position.
+  long requests = 0;
+  auto otp_error_in = [&](unsigned count) {
+    const bool hit = in.otp_error_request >= requests && in.otp_error_request < requests + long(count);
+    requests += count;
+    if (hit) {
+      r.status = kEnrollOtpError;
+      r.otp_error = true;
+    }
+    return hit;
+  };
+
   // slot scan, a slot known torn is skipped
   for (unsigned s = 0; s < kPufSlots && r.slot < 0; s++) {
     if (r.slots[s] == kPufSlotTorn) continue;
     r.scanned.push_back(s);
+    if (otp_error_in(kPufSlotWords)) return r;
     if (puf_slot_blank(in.otp, s))
       r.slot = int(s);
     else
@@ -326,7 +340,9 @@ EnrollResult PufModel::enroll(const EnrollInputs &in) const {
     r.note = "the session took " + std::to_string(in.entropy.size()) + " entropy words, the draw needs " +
              std::to_string(r.entropy_used);
 
-  // helper words from the first read of each PUF word, then V
+  // helper words from the first read of each PUF word, then V; the first program tears the slot
+  r.slots[slot] = kPufSlotTorn;
+  if (otp_error_in(2 * g.helper_words())) return r;
   const ReadsByAddress split = split_reads(in.reads);
   for (unsigned i = 0; i < g.helper_words(); i++)
     if (!split.first_count[i]) {
@@ -336,9 +352,10 @@ EnrollResult PufModel::enroll(const EnrollInputs &in) const {
   r.enrollment = puf_enroll(g, puf_secret(r.secret_words), split.first);
   r.programs = puf_slot_programs(g, slot, r.enrollment);
   r.programs.pop_back();
-  r.slots[slot] = kPufSlotTorn;
+  if (otp_error_in(2 * kPufCheckWords)) return r;
 
-  // check reconstruction with the second read of each PUF word
+  // check reconstruction with the second read of each PUF word, and the helper and V words read back
+  if (otp_error_in(g.helper_words() + kPufCheckWords)) return r;
   for (unsigned i = 0; i < g.helper_words(); i++)
     if (!split.second_count[i]) {
       r.note = "PUF word " + std::to_string(i) + " was not read again for the check";
@@ -358,6 +375,7 @@ EnrollResult PufModel::enroll(const EnrollInputs &in) const {
   }
   r.programs.push_back({PufGeometry::slot_base(slot) + kPufSealWord, kPufSealValue});
   r.seal_issued = true;
+  if (otp_error_in(2)) return r;
   r.slots[slot] = kPufSlotSealed;
   r.status = kEnrollDone;
   return r;

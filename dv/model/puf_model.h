@@ -142,6 +142,9 @@ struct EnrollInputs {
   std::vector<PufRead> reads;
   // the slots as the OTP macro held them when the session started
   OtpImage otp{};
+  // the first PUF-area OTP request of the session whose response carried an error, counted from 0 in
+  // the order the port accepted them, or -1
+  long otp_error_request = -1;
 };
 
 struct EnrollResult {
@@ -151,6 +154,8 @@ struct EnrollResult {
   std::array<unsigned, kPufSlots> slots{};
   bool seal_issued = false;
   bool entropy_alarm = false;
+  // the session ended on an OTP error response, so the block's OTP error rule applies
+  bool otp_error = false;
   // entropy words accepted for s, after discards, and the words the draw took in all
   std::vector<uint32_t> secret_words;
   size_t entropy_used = 0;
