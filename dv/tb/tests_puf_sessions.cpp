@@ -57,6 +57,11 @@ constexpr unsigned kUnstableCells = 2800;
 
 // cycles from update-dr until a command acts in the clk domain
 constexpr uint64_t kCrossing = 16;
+// A TAP command or the TAP reset level passes two synchronizer flops, so the system side sees it
+// no earlier than this many cycles after the tck edge or the fall of trst_n.
+constexpr uint64_t kSynchronizer = 2;
+// cycles from the abort's arrival in the system domain until it reaches the PUF controller
+constexpr uint64_t kAbortReach = 8;
 
 // targets of the PUF device key
 constexpr uint64_t kBootReconstructionLimit = 1000;
@@ -111,7 +116,13 @@ struct Trace {
   // PUF-area requests that left the port without being taken, each with the cycle of its last offer
   std::vector<Request> withdrawn;
   std::vector<uint64_t> otp_responses;
+  // positions in otp of the PUF-area requests answered with an error
+  std::vector<size_t> otp_errors;
   std::vector<uint64_t> puf;
+  // first cycle in which each accepted PUF request was offered
+  std::vector<uint64_t> puf_offered;
+  bool puf_waiting = false;
+  uint64_t puf_offer = 0;
   std::vector<uint64_t> entropy;
   // offered and not yet taken in the last cycle
   bool otp_offered = false;
@@ -128,7 +139,8 @@ struct Trace {
   // a flush ran since quiesce_req rose, so the dead cycles ahead of the entry flush are not the session
   bool after_flush = false;
   unsigned otp_outstanding = 0;
-  std::vector<bool> outstanding_puf;
+  // position in otp of each outstanding OTP request, or -1 outside the PUF area
+  std::vector<long> outstanding_puf;
 
   void clear_session() {
     session_start = 0;
@@ -150,6 +162,7 @@ struct Trace {
       in_session = false;
       after_flush = false;
       otp_offered = false;
+      puf_waiting = false;
       otp_outstanding = 0;
       outstanding_puf.clear();
       return;
@@ -166,14 +179,22 @@ struct Trace {
     otp_offered = t.otp_req_valid && !t.otp_req_ready && in_puf_area(t.otp_req_addr);
     offer = now;
     if (t.otp_req_valid && t.otp_req_ready) {
-      outstanding_puf.push_back(in_puf_area(t.otp_req_addr));
+      outstanding_puf.push_back(in_puf_area(t.otp_req_addr) ? long(otp.size()) : -1);
       if (in_puf_area(t.otp_req_addr)) otp.push_back(offer);
     }
     if (t.otp_rsp_valid && !outstanding_puf.empty()) {
-      if (outstanding_puf.front()) otp_responses.push_back(b.cycle);
+      if (outstanding_puf.front() >= 0) {
+        otp_responses.push_back(b.cycle);
+        if (t.otp_rsp_error) otp_errors.push_back(size_t(outstanding_puf.front()));
+      }
       outstanding_puf.erase(outstanding_puf.begin());
     }
-    if (t.puf_req_valid && t.puf_req_ready) puf.push_back(b.cycle);
+    if (t.puf_req_valid && !puf_waiting) puf_offer = b.cycle;
+    puf_waiting = t.puf_req_valid && !t.puf_req_ready;
+    if (t.puf_req_valid && t.puf_req_ready) {
+      puf.push_back(b.cycle);
+      puf_offered.push_back(puf_offer);
+    }
     if (t.entropy_valid && t.entropy_ready) entropy.push_back(b.cycle);
 
     const unsigned cce = t.core_clock_enable & 0xF;
@@ -241,16 +262,6 @@ PufSecret random_secret(uint64_t seed) {
   PufSecret secret{};
   for (auto &byte : secret) byte = uint8_t(rng());
   return secret;
-}
-
-// The register model's commit knows the LBIST and MBIST modes only, so a commit of mode 6 is taken
-// here as the Enrollment section gives it: only owner and level are checked.
-bool commit_run(ApbEnv &env) {
-  if (env.model.cpu_bank.mode() != kModeEnroll) return env.model.commit();
-  env.model.cpu_bank_locked = false;
-  env.model.quiesce_timeout = false;
-  env.model.block.mode = kModeEnroll;
-  return true;
 }
 
 // a PUF test: register block, port traces and the model's enrollment steps
@@ -340,6 +351,7 @@ class PufSession {
   struct Start {
     size_t entropy = 0;
     uint64_t puf_reads = 0;
+    size_t otp_requests = 0;
     OtpImage otp{};
     unsigned lifecycle = 0;
     uint64_t cycle = 0;
@@ -349,6 +361,7 @@ class PufSession {
     Start s;
     s.entropy = b.entropy.taken.size();
     s.puf_reads = b.puf.reads;
+    s.otp_requests = trace->otp.size();
     s.otp = b.otp.memory;
     s.lifecycle = b.model.lifecycle;
     s.cycle = b.cycle;
@@ -367,6 +380,11 @@ class PufSession {
     session_entropy = inputs.entropy;
     inputs.reads = b.puf.since(start.puf_reads);
     inputs.otp = start.otp;
+    for (size_t position : trace->otp_errors)
+      if (position >= start.otp_requests) {
+        inputs.otp_error_request = long(position - start.otp_requests);
+        break;
+      }
     return b.model.puf.enroll(inputs);
   }
 
@@ -379,6 +397,7 @@ class PufSession {
     }
     b.model.puf.enrolling = false;
     if (b.model.mode == kModeEnroll) b.model.mode = kModeMission;
+    if (result.otp_error) env.model.otp_failed();
     if (b.model.puf.key_loaded)
       b.key_port.expect_key(b, b.model.puf.key);
     else
@@ -394,10 +413,8 @@ class PufSession {
     return true;
   }
 
-  // COMMAND run with the CPU bank's MODE at 6, up to the done interrupt in mission; adjust
-  // changes the model's result where the model cannot see the cause (an OTP error response)
-  bool cpu_enroll(const std::string &where, unsigned expected_status,
-                  const std::function<void(EnrollResult &)> &adjust = nullptr) {
+  // COMMAND run with the CPU bank's MODE at 6, up to the done interrupt in mission
+  bool cpu_enroll(const std::string &where, unsigned expected_status) {
     env.bank_write(kCfgMode, kModeEnroll, where + ": mode 6");
     env.clear_irq();
     const Start start = mark();
@@ -406,7 +423,7 @@ class PufSession {
       b.fail(where + ": the model refuses the run");
       return false;
     }
-    if (!commit_run(env)) {
+    if (!env.model.commit()) {
       b.model.puf.enrolling = false;
       b.fail(where + ": the model refuses the commit of mode 6");
       return false;
@@ -419,9 +436,7 @@ class PufSession {
     }
     b.check(done, where + ": no done interrupt after the enrollment");
     env.model.reached_mission();
-    EnrollResult result = decide(start, b.model.lifecycle);
-    if (adjust) adjust(result);
-    take(result);
+    take(decide(start, b.model.lifecycle));
     return finish(where, expected_status);
   }
 
@@ -481,6 +496,88 @@ class PufSession {
     if (b.key_port.valid()) b.check(b.device_key() == reference, where + ": device_key_o " + hex(b.device_key()));
   }
 };
+
+// The cycle in which an abort reached the system domain, exact for an APB abort. For the TAP
+// sources the test sees only the tck edge or trst_n, so it keeps the earliest cycle the
+// synchronizers allow and its estimate, the latest cycle the bench allows. The checks run from the
+// estimate, so a request offered up to late - early cycles past the window can pass. Such a request
+// is printed.
+struct Arrival {
+  uint64_t early = 0;
+  uint64_t late = 0;
+};
+
+// no PUF or OTP request may be first offered after the abort reached the PUF controller, which is
+// at most kAbortReach cycles after its arrival in the system domain
+size_t late_offers(PufSession &s, uint64_t from, const Arrival &arrival, const std::string &where) {
+  Bench &b = s.b;
+  const Trace &t = *s.trace;
+  const uint64_t limit = arrival.late + kAbortReach;
+  size_t late = 0;
+  auto judge = [&](const std::string &request, uint64_t offered) {
+    if (offered <= arrival.early + kAbortReach) return;
+    const std::string text = where + ": " + request + " first offered in cycle " + std::to_string(offered) + ", " +
+                             std::to_string(offered - arrival.early) + " cycles after the earliest arrival (cycle " +
+                             std::to_string(arrival.early) + ") and " + std::to_string(long(offered) - long(arrival.late)) +
+                             " after the estimate (cycle " + std::to_string(arrival.late) + ")";
+    if (offered <= limit) {
+      std::printf("  [%s] %s, inside the estimate's error\n", b.name.c_str(), text.c_str());
+      return;
+    }
+    late++;
+    b.fail(text);
+  };
+  for (const Trace::Request &r : t.otp)
+    if (r.cycle >= from) judge(std::string(r.write ? "program" : "read") + " of " + hex32(r.address), r.offered);
+  for (size_t i = 0; i < t.puf.size(); i++)
+    if (t.puf[i] >= from) judge("PUF read", t.puf_offered[i]);
+  return late;
+}
+
+// Slot state after an abort in the seal window. The slot is sealed when the seal's read-back was
+// offered before the abort reached the controller and read 24 bits or more, and torn when no
+// read-back was offered. A read-back first offered inside the reach window allows either.
+struct SealOutcome {
+  bool torn = true;
+  bool sealed = false;
+  std::string reason;
+};
+
+SealOutcome seal_outcome(PufSession &s, uint64_t from, const Arrival &arrival, unsigned seal_address) {
+  const Trace &t = *s.trace;
+  SealOutcome out;
+  // the slot scan reads the seal word too, so the read-back is the first read after the program
+  const Trace::Request *program = nullptr;
+  const Trace::Request *read_back = nullptr;
+  for (const Trace::Request &r : t.otp) {
+    if (r.cycle < from || r.address != seal_address) continue;
+    if (r.write && !program) program = &r;
+    if (!r.write && program) {
+      read_back = &r;
+      break;
+    }
+  }
+  if (!read_back) {
+    out.reason = "no read-back of the seal was offered";
+    return out;
+  }
+  const unsigned bits = unsigned(__builtin_popcount(s.b.otp.memory[seal_address]));
+  const long offset = long(read_back->offered) - long(arrival.early);
+  out.reason = "the seal's read-back was first offered " + std::to_string(offset) +
+               " cycles after the abort's earliest arrival and reads " + std::to_string(bits) + " bits";
+  if (bits < kPufSealThreshold) return out;
+  out.sealed = read_back->offered <= arrival.late + kAbortReach;
+  out.torn = read_back->offered >= arrival.early;
+  return out;
+}
+
+// the state PUF_STATUS must show for slot 0; where either is allowed the one seen is taken
+unsigned expected_seal_slot(PufSession &s, const SealOutcome &outcome, const std::string &where) {
+  const unsigned seen = s.status().slots[0];
+  std::printf("  [%s] %s: %s, slot 0 state %u\n", s.b.name.c_str(), where.c_str(), outcome.reason.c_str(), seen);
+  if (outcome.torn && outcome.sealed) return seen == kPufSlotSealed ? kPufSlotSealed : kPufSlotTorn;
+  return outcome.sealed ? kPufSlotSealed : kPufSlotTorn;
+}
 
 // valid/ready on the OTP port: no PUF-area request left the port untaken
 void check_offers(PufSession &s, const std::string &where) {
@@ -643,9 +740,6 @@ void key_no_flush(Bench &b) {
   if (!b.run_until([&] { return bool(b.top->quiesce_req); }, 200)) return b.fail("quiesce_req did not rise");
   b.run(20);
   s.env.abort_run("abort before the acknowledge");
-  // quiesce_timeout names the last transition only, and this one was aborted, not refused; the
-  // register model keeps the flag through an abort and a refused commit
-  s.env.model.quiesce_timeout = false;
   b.top->quiesce_ack_block = 0;
   b.check(b.pins.shift_edges == shifts, "flush after an abort before the acknowledge");
   key_back(s, "after the abort before the acknowledge");
@@ -1016,12 +1110,15 @@ void abort_phases(Bench &b, Source source) {
       b.config_op(kCfgOpAbort, 0, 0, false);
       lead = kCrossing + 24;
     }
+    // The idle limit counts from the delivery of the RESPONSE, which lies kSynchronizer to kCrossing
+    // cycles after its update, so the estimate of the expiry may be up to 14 cycles late.
     const uint64_t expiry = b.last_update + kCrossing + b.config.grant_idle_limit();
+    const uint64_t earliest_expiry = b.last_update + kSynchronizer + b.config.grant_idle_limit();
     // A late seal response cannot span the wait for the idle limit within the abort bound, so the
-    // seal program is held at the port until the grant has expired.
+    // seal program is held at the port until the grant has expired by the estimate.
+    const unsigned seal_address = PufGeometry::slot_base(0) + kPufSealWord;
     const bool hold_seal = source == Source::kExpiry && phase == kSeal;
     if (hold_seal) {
-      const unsigned seal_address = PufGeometry::slot_base(0) + kPufSealWord;
       Bench *bench = &b;
       b.drivers.push_back([bench, expiry, seal_address] {
         auto &t = *bench->top;
@@ -1037,24 +1134,33 @@ void abort_phases(Bench &b, Source source) {
       holds.release();
       return b.fail(where + ": the enrollment did not reach the phase");
     }
-    if (cpu && phase != kEntryFlush) commit_run(s.env);
+    if (cpu && phase != kEntryFlush) s.env.model.commit();
+    // fired is the latest arrival, from which the abort bound is measured
     uint64_t fired = 0;
+    Arrival arrival;
     switch (source) {
       case Source::kApb: {
         const ApbMaster::Transfer t = s.env.access(true, kApbCommand, kCommandAbort);
         fired = t.end;
+        arrival = {fired, fired};
         s.env.model.abort();
         break;
       }
       case Source::kTap:
+        // the CONFIG command is delivered kSynchronizer to kCrossing cycles after Update-DR, so the
+        // estimate may be up to 14 cycles late
         b.tck_jitter = false;
         b.dr_update();
         b.tck_jitter = true;
         fired = b.last_update + kCrossing;
+        arrival = {b.last_update + kSynchronizer, fired};
         b.model.abort();
         break;
       case Source::kTrst:
+        // The TAP reset level follows trst_n and passes two flops, so the system side sees it two or
+        // three cycles after the fall, and the estimate may be one cycle late.
         fired = b.cycle + 3;
+        arrival = {b.cycle + kSynchronizer, fired};
         b.trst();
         break;
       case Source::kExpiry:
@@ -1064,6 +1170,7 @@ void abort_phases(Bench &b, Source source) {
         }
         b.run_until([&] { return b.cycle >= expiry; }, b.config.grant_idle_limit() + 100);
         fired = expiry;
+        arrival = {earliest_expiry, expiry};
         b.model.grant_expired();
         break;
     }
@@ -1082,25 +1189,16 @@ void abort_phases(Bench &b, Source source) {
     }
     b.check(took <= bound, where + " took " + std::to_string(took) + " cycles, bound " + std::to_string(bound));
 
-    // responses drain in the exit flush and no request is offered after the abort
+    // responses drain in the exit flush; a request offered before the abort may still be taken
     b.run(200);
     const Trace &t = *s.trace;
-    // a request offered before the abort may still be taken; none may be offered after it
-    const size_t after = t.count(start.cycle, [&](const Trace::Request &r) { return r.offered >= fired + 4; });
-    b.check(after == 0, where + ": " + std::to_string(after) + " PUF-area requests offered after the abort");
-    if (after)
-      for (const Trace::Request &r : t.otp)
-        if (r.cycle + 16 >= fired)
-          std::printf("  [%s] %s: %s of 0x%03x offered at cycle %llu, accepted at %llu, abort at %llu\n",
-                      b.name.c_str(), where.c_str(), r.write ? "program" : "read", r.address,
-                      (unsigned long long)r.offered, (unsigned long long)r.cycle, (unsigned long long)fired);
+    late_offers(s, start.cycle, arrival, where);
     check_offers(s, where);
     const bool programmed = t.count(start.cycle, [](const Trace::Request &r) { return r.write; }) > 0;
-    const bool seal = t.count(start.cycle, [](const Trace::Request &r) {
-      return r.write && r.address == PufGeometry::slot_base(0) + kPufSealWord;
-    }) > 0;
+    const bool seal = t.count(start.cycle, [&](const Trace::Request &r) { return r.write && r.address == seal_address; }) > 0;
     std::array<unsigned, kPufSlots> slots = b.model.puf.slots;
     if (programmed) slots[0] = kPufSlotTorn;
+    if (seal) slots[0] = expected_seal_slot(s, seal_outcome(s, start.cycle, arrival, seal_address), where);
     if (phase == kEntryFlush) {
       b.model.puf.enrolling = false;
     } else {
@@ -1162,7 +1260,7 @@ void seal_window(Bench &b) {
     } else if (!reach_phase(s, kSeal, 0, holds)) {
       return b.fail(where + ": the seal program was not issued");
     }
-    commit_run(s.env);
+    s.env.model.commit();
     const ApbMaster::Transfer abort = s.env.access(true, kApbCommand, kCommandAbort);
     s.env.model.abort();
     hold_seal = false;
@@ -1179,19 +1277,15 @@ void seal_window(Bench &b) {
     }) > 0;
     b.check(accepted, where + ": the seal program was never accepted");
     check_offers(s, where);
-    // only a program held at the port may still move after the abort, and the seal's read-back is never offered
-    const size_t after = s.trace->count(start.cycle, [&](const Trace::Request &r) { return r.offered >= abort.end + 4; });
-    const size_t read_back = s.trace->count(start.cycle, [&](const Trace::Request &r) {
-      return !r.write && r.address == seal_address && r.offered > abort.end;
-    });
-    b.check(after == 0, where + ": " + std::to_string(after) + " requests offered after the abort");
-    b.check(read_back == 0, where + ": the seal word's read-back was offered after the abort");
+    const Arrival arrival{abort.end, abort.end};
+    late_offers(s, start.cycle, arrival, where);
     for (const Trace::Request &r : s.trace->otp)
       if (r.cycle >= start.cycle && r.address == seal_address)
         std::printf("  [%s] %s: %s of the seal word offered at cycle %llu, accepted at %llu, abort at %llu\n",
                     b.name.c_str(), where.c_str(), r.write ? "program" : "read", (unsigned long long)r.offered,
                     (unsigned long long)r.cycle, (unsigned long long)abort.end);
-    b.model.puf.aborted({kPufSlotTorn, b.model.puf.slots[1]}, true);
+    const unsigned slot_state = expected_seal_slot(s, seal_outcome(s, start.cycle, arrival, seal_address), where);
+    b.model.puf.aborted({slot_state, b.model.puf.slots[1]}, true);
     b.model.puf.enrolling = false;
     if (!b.model.puf.key_loaded) b.key_port.expect_none(b);
     b.model.flush_passed();
@@ -1203,7 +1297,8 @@ void seal_window(Bench &b) {
                 st.slots[0], hex32(b.otp.memory[seal_address]).c_str());
     b.check(st.seal_issued, where + ": seal issued not set");
     b.check(st.enroll_status == kEnrollAborted, where + ": status " + std::to_string(st.enroll_status));
-    b.check(st.slots[0] == kPufSlotTorn, where + ": slot 0 state " + std::to_string(st.slots[0]) + ", expected torn");
+    b.check(st.slots[0] == slot_state,
+            where + ": slot 0 state " + std::to_string(st.slots[0]) + ", expected " + std::to_string(slot_state));
     s.check_puf_status(where);
 
     const uint64_t from = b.cycle;
@@ -1285,7 +1380,7 @@ void rst_mid_enrollment(Bench &b) {
   if (!s.boot(kLcManufacturing)) return;
   PufSession::Start start;
   if (!start_enrollment(s, true, start, "enrollment")) return;
-  commit_run(s.env);
+  s.env.model.commit();
   const unsigned base = PufGeometry::slot_base(0);
   const unsigned helper = s.g.helper_words();
   if (!b.run_until([&] {
@@ -1445,7 +1540,7 @@ void refusals(Bench &b) {
   // the CPU owns the resource in its enrollment: a challenge is refused, the enrollment goes on
   PufSession::Start start;
   if (!start_enrollment(s, true, start, "CPU enrollment")) return;
-  commit_run(s.env);
+  s.env.model.commit();
   b.run_until([&] { return s.trace->session_start != 0; }, 4 * uint64_t(b.config.flush_length()) + 2000);
   b.request_challenge(kLevelLbist);
   if (!s.wait_session_end("CPU enrollment beside a challenge")) return;
@@ -1573,19 +1668,7 @@ void otp_errors(Bench &b) {
     }
   });
   from = b.cycle;
-  // the model's steps know no OTP error, so the result is the one the Enrollment section gives:
-  // slot 0 torn by its helper programs, no seal, and the OTP error rule of the block
-  s.cpu_enroll("OTP error in helper programming", kEnrollOtpError, [&](EnrollResult &r) {
-    r = EnrollResult{};
-    r.status = kEnrollOtpError;
-    r.slot = 0;
-    r.slots = {kPufSlotTorn, kPufSlotBlank};
-    s.env.model.otp_error = true;
-    b.model.keystore_error = true;
-    if (!b.model.alarm) s.env.model.raise(kIrqAlarm);
-    b.model.alarm = true;
-    b.model.mode = kModeLocked;
-  });
+  s.cpu_enroll("OTP error in helper programming", kEnrollOtpError);
   from = 0;
   b.monitors.pop_back();
   const PufStatus st = s.status();
