@@ -2714,7 +2714,10 @@ An abort (APB, TAP, grant expiry, TAP reset) stops the enrollment at once.
 It reaches the PUF controller within 8 cycles of the cycle in which it
 reaches the system domain (for an APB abort, the access phase of the
 COMMAND write), and no PUF or OTP request is first offered after that
-cycle. A request already offered stays offered until it is accepted, as
+cycle. At the block's OTP port a request that the controller offered in
+time can appear later, by the cycles in which the port held off an earlier
+request with ``otp_req_ready`` low, because the OTP controller keeps it
+behind that request. A request already offered stays offered until it is accepted, as
 valid/ready requires, and an accepted program counts as issued. The
 outstanding responses drain during the exit flush, the status is aborted,
 and every secret buffer is cleared. The slot shows sealed only when the

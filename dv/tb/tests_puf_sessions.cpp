@@ -124,6 +124,8 @@ struct Trace {
   bool puf_waiting = false;
   uint64_t puf_offer = 0;
   std::vector<uint64_t> entropy;
+  // cycles in which the OTP port held off a request with otp_req_ready low
+  std::vector<uint64_t> otp_stalls;
   // offered and not yet taken in the last cycle
   bool otp_offered = false;
   Request offer;
@@ -177,6 +179,7 @@ struct Trace {
     if (otp_offered && !same) withdrawn.push_back(offer);
     if (otp_offered && same) now.offered = offer.offered;
     otp_offered = t.otp_req_valid && !t.otp_req_ready && in_puf_area(t.otp_req_addr);
+    if (t.otp_req_valid && !t.otp_req_ready) otp_stalls.push_back(b.cycle);
     offer = now;
     if (t.otp_req_valid && t.otp_req_ready) {
       outstanding_puf.push_back(in_puf_area(t.otp_req_addr) ? long(otp.size()) : -1);
@@ -507,15 +510,23 @@ struct Arrival {
   uint64_t late = 0;
 };
 
-// no PUF or OTP request may be first offered after the abort reached the PUF controller, which is
-// at most kAbortReach cycles after its arrival in the system domain
+// No PUF or OTP request may be first offered after the abort reached the PUF controller, which is
+// at most kAbortReach cycles after its arrival in the system domain. The OTP controller keeps a
+// request that it took in time behind one that the OTP port holds off, so at the OTP port the
+// window grows by the cycles in which otp_req_ready held a request off since the arrival.
 size_t late_offers(PufSession &s, uint64_t from, const Arrival &arrival, const std::string &where) {
   Bench &b = s.b;
   const Trace &t = *s.trace;
-  const uint64_t limit = arrival.late + kAbortReach;
   size_t late = 0;
-  auto judge = [&](const std::string &request, uint64_t offered) {
-    if (offered <= arrival.early + kAbortReach) return;
+  auto stalls_before = [&](uint64_t offered) {
+    uint64_t count = 0;
+    for (uint64_t cycle : t.otp_stalls)
+      if (cycle >= arrival.early && cycle < offered) count++;
+    return count;
+  };
+  auto judge = [&](const std::string &request, uint64_t offered, uint64_t held) {
+    const uint64_t limit = arrival.late + kAbortReach + held;
+    if (offered <= arrival.early + kAbortReach + held) return;
     const std::string text = where + ": " + request + " first offered in cycle " + std::to_string(offered) + ", " +
                              std::to_string(offered - arrival.early) + " cycles after the earliest arrival (cycle " +
                              std::to_string(arrival.early) + ") and " + std::to_string(long(offered) - long(arrival.late)) +
@@ -528,9 +539,10 @@ size_t late_offers(PufSession &s, uint64_t from, const Arrival &arrival, const s
     b.fail(text);
   };
   for (const Trace::Request &r : t.otp)
-    if (r.cycle >= from) judge(std::string(r.write ? "program" : "read") + " of " + hex32(r.address), r.offered);
+    if (r.cycle >= from)
+      judge(std::string(r.write ? "program" : "read") + " of " + hex32(r.address), r.offered, stalls_before(r.offered));
   for (size_t i = 0; i < t.puf.size(); i++)
-    if (t.puf[i] >= from) judge("PUF read", t.puf_offered[i]);
+    if (t.puf[i] >= from) judge("PUF read", t.puf_offered[i], 0);
   return late;
 }
 
