@@ -3371,117 +3371,6 @@ the parity was not affected. The flags now also clear on a stop, and the
 PUF flag on the controller's encoder clear.
 
 The run times are wall-clock seconds of the proof task, with CPU seconds in
-parentheses, from one run of the four targets in turn on the shared 8-core
-machine. The cover tasks took 3, 14, 56 and 35 seconds for the collar, the
-march, the test select and the repair controller, and the four targets 112
-seconds and 118 CPU seconds in all. The collar's covers reach two fails of
-one row in consecutive cycles that take one spare, the retirement of a
-failing committed entry, an unrepairable fail after ``SPARE_ROWS`` spares, a
-new entry after a reload, and live register writes by an update and an
-apply. The march covers run at ranges of 4 and 8 words, so that their
-traces stay short, and reach the last address of a down element, a read of
-March SS, a programmed down element and the last background. The test select
-covers reach a write to both memories and the select of the cycle after
-``run`` falls. The repair controller covers reach the first program and
-read-back of slots 0 and 3, and a second start while an aborted start is
-unanswered. With that last cover the repair controller's cover task took 93
-seconds (79 CPU seconds) in a run of ``make formal-repair`` alone. The same
-proof fails ``start_not_lost_a`` on the controller without the held start.
-
-PUF device key proofs
-~~~~~~~~~~~~~~~~~~~~~
-
-``make formal-puf`` proves the PUF controller with its reader and voter.
-``make formal-encoder`` proves the repair controller and the PUF controller
-together with one ``bfs_rs_encoder``, their encoder inputs ORed as in
-``bfs_top`` and the encoder clear taken from the PUF controller. Both run at
-``RS_T`` 2 and ``PUF_REPEAT`` 5, and the encoder proof also at one memory
-with one spare row and no bus stage, which keeps the repair chain at 16
-bits. Each wrapper applies the reset in the first cycle, reads the RTL with
-``SYNTHESIS`` defined and leaves every input free except for these
-assumptions:
-
-* the PUF macro, the OTP controller and the CMAC sequencer answer only
-  requests that are outstanding, and the entropy source holds a word until
-  it is taken,
-* the key store's done stays high once it has risen, with the seal bits
-  fixed from then on, and its fixes and verdict come only after the 36
-  bytes of a PUF record,
-* the lifecycle only moves forward,
-* the scan control never carries ``run`` with ``stop``, keeps its mode
-  while ``run`` is high, and starts no run before the boot decision of each
-  controller,
-* in the encoder proof, program starts come from a live MBIST run as in the
-  repair proof, and an MBIST run ends without a stop only when every start
-  is answered, because the sequencer waits at the session's boundary for
-  the program's done.
-
-.. list-table::
-   :header-rows: 1
-
-   * - property
-     - unit
-     - size
-     - engine
-     - unbounded or depth
-     - run time
-   * - ``key_port_gated_a``, ``key_cleared_in_returned_a``,
-       ``otp_window_a``, ``program_in_session_a``, the three request holds,
-       ``secrets_zero_when_idle_a`` and ``cmac_one_request_a``, as stated
-       in the RTL, with ``key_zero_while_invalid_a`` (``device_key_o`` zero
-       while the port is invalid), ``key_stays_cleared_a`` (the key stays
-       cleared once returned was seen) and ``secrets_only_with_cmac_a``
-       (``secret_o`` and ``aes_key_o`` zero while no CMAC request is
-       offered or waiting)
-     - ``bfs_puf_ctrl``, ``bfs_puf_reader``
-     - ``RS_T`` 2, ``PUF_REPEAT`` 5
-     - smtbmc yices
-     - unbounded (k-induction, depth 8)
-     - 5 (9)
-   * - ``encoder_inputs_exclusive_a``, ``encode_steps_exclusive_a``,
-       ``encoder_clear_not_in_repair_a``: the two controllers never drive
-       the encoder in one cycle and are never in their encode steps
-       together, and the PUF controller's clear never reaches the encoder
-       during a repair encode step
-     - ``bfs_repair_ctrl``, ``bfs_puf_ctrl``, ``bfs_rs_encoder``
-     - 1 memory, 1 spare row, ``MBIST_BUS_STAGES`` 0, ``RS_T`` 2,
-       ``PUF_REPEAT`` 5
-     - smtbmc yices
-     - unbounded (k-induction, depth 8)
-     - 3 (4)
-
-Both proofs carry helper invariants of the wrapper that relate the
-controller states, the reader jobs and the counts of outstanding requests,
-and are proved in the same run. The properties ``key_zero_while_invalid_a``,
-``key_stays_cleared_a``, ``secrets_only_with_cmac_a``,
-``encoder_inputs_exclusive_a`` and ``encoder_clear_not_in_repair_a`` are
-also concurrent assertions of ``bfs_puf_ctrl`` and ``bfs_top``.
-``encode_steps_exclusive_a`` names the controllers' internal states and
-exists in the wrapper only. ``key_stays_cleared_a`` rests on the lifecycle assumption.
-
-``program_in_session_a`` states that a slot program is offered only while
-``enrolling_o`` is high or while it was offered and not taken in the cycle
-before. With the request hold, a program offered after an abort is
-therefore the one offered before it. The OTP controller's side, which
-refuses a PUF program taken while ``puf_program_enable_i`` is low, is proved
-by ``make formal-otp``. ``otp_window_a`` is proved as the range 0x100 to
-0x1FF, of which the RTL states the lower bound, the upper one being the top
-of the nine-bit word space.
-
-The top-level assertion ``encoder_one_client_a`` counts a client's encode
-from its start until the next encoder done, and that definition does not
-hold. A stop during a repair program's encode step ends the program without
-a done, so the repair flag stays set, and the start of the next enrollment's
-encode then fires the assertion. An enrollment stopped in its encode step
-followed by a repair program fails in the same way. A scripted simulation
-of the encoder wrapper, with its assumptions and helper invariants checked
-as assertions and the top-level definition added, failed only that
-definition, in cycle 176 for both orders. The
-start of the new record restarts the encoder, so the parity is not
-affected. The encoder proof therefore counts each client's encode by its own
-encode step.
-
-The run times are wall-clock seconds of the proof task, with CPU seconds in
 parentheses, from ``make formal-puf`` and ``make formal-encoder`` on the
 shared 8-core machine at a load average of 9 to 11. Each target runs its two
 tasks side by side. In two runs each the PUF target took 5.7 and 6.2
