@@ -1663,6 +1663,101 @@ RS_T 8) runs ``repair_hard_record_full``, ``repair_hard_tap``,
 A top-level test named in the README's known issues is left out of every
 run of the harness and reported as skipped.
 
+PUF device key
+~~~~~~~~~~~~~~
+
+The PUF tests drive the block through its ports with a PUF macro agent, the
+512-word OTP agent and the entropy agent of the harness. The PUF agent gives
+each cell a nominal value from a named die seed and flips each bit of each
+read with the test's rate, with optional unstable cells, a read latency and
+ready stalls, and it logs every word it serves. The PUF model
+(``dv/model/puf_model.h``) is written from the interface specification. It
+encodes the secret with its own RS encoder, votes the copies, decodes with a
+bounded-distance decoder that the record dump checks against reedsolo and
+galois, and computes K and V with OpenSSL from the entropy words and PUF
+words that the agents served, so expected helper words, V, K and
+PUF_STATUS never come from the design. Boot tests start from OTP images
+that the model makes from a die's nominal cells, so they need no enrollment
+run. A key port checker runs in every top-level test: ``device_key_o`` is
+zero while ``device_key_valid_o`` is low, the valid never stands with
+``quiesce_req`` high, outside mission or in returned, the key equals the
+model's K, and once the key is loaded and ``quiesce_req`` is low the valid
+must follow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and check
+   * - ``puf_enroll_cpu``, ``puf_enroll_tap``
+     - enrollment by COMMAND run with MODE 6 and by a level 1 grant: helper
+       words, V, seal, read order and PUF_STATUS equal the model's, nothing
+       outside the PUF area changes, and the key on the port after the
+       return to mission is the model's K, also after a power cycle
+   * - ``puf_boot_reconstruct``
+     - boots of a model enrollment at 0%, 5% and 10% read-to-read noise over
+       several named seeds, the same K every time
+   * - ``puf_boot_not_enrolled``, ``puf_boot_two_sealed``,
+       ``puf_boot_returned``, ``puf_two_sealed``
+     - the boot decision table: outcome, ``puf_fault``, alarm, TAP not
+       locked, key invalid
+   * - ``puf_boot_corrections``
+     - exactly RS_T wrong code bytes after voting corrected (count RS_T in
+       PUF_STATUS), RS_T + 1 a failed reconstruction, and helper words and
+       V altered within and beyond the margin, at the default, small, mid
+       and large points
+   * - ``puf_key_check_value``, ``puf_check_mismatch``
+     - V against OpenSSL's AES_K(0), and a correctable record whose V
+       differs fails with outcome 4
+   * - ``puf_key_sessions``, ``puf_key_no_flush``, ``puf_key_returned``,
+       ``puf_key_core_held``
+     - the key port drops for LBIST, MBIST, compressed scan and enrollment
+       sessions and returns after each, returns after a quiesce timeout, an
+       abort before the acknowledge and a refused commit, is never high in
+       returned, is cleared by an advance to returned, and stays low while
+       the core is held after a failed flush
+   * - ``puf_unstable``
+     - a die with unstable cells: status unstable, slot 0 torn, the next
+       enrollment takes slot 1, and with both torn status no slot
+   * - ``puf_apb_abort_phases``, ``puf_tap_abort_phases``,
+       ``puf_trst_phases``, ``puf_idle_expiry_phases``
+     - an abort in the entry flush, slot scan, entropy draw, helper
+       programming, V programming, check and seal: mission within the abort
+       bound, no request first offered later than the specification's
+       latency allows, status aborted, secrets gone, and the slot state
+       after a seal-window abort as specified
+   * - ``puf_seal_window``
+     - aborts around the seal program, then a retry refused with status seal
+       issued until ``rst_n``
+   * - ``puf_rst_mid_reconstruction``, ``puf_rst_mid_enrollment``
+     - ``rst_n`` alone in mid-reconstruction and mid-enrollment, and an APB
+       access in the first cycle after the reset
+   * - ``puf_refusals``, ``puf_challenge_waits``
+     - enrollment in personalized, field and returned, when enrolled, when
+       the other side owns the resource, without a grant and while locked
+       for the TAP, and a challenge that waits for the enrollment's end
+   * - ``puf_entropy``, ``puf_otp_errors``
+     - entropy stalls and four repeated words (status entropy failure,
+       ``entropy_alarm``), and OTP errors in enrollment (status OTP error)
+       and in the boot reconstruction (outcome 7)
+   * - ``puf_enroll_boot``, ``puf_enroll_with_repair``
+     - enrollment and boot at the small point (R 5, RS_T 2) and the large
+       point (R 9, RS_T 8), and at the large point with a repair record
+       programmed in the same power cycle
+   * - ``puf_boot_time``, ``puf_enroll_time``
+     - boot decision, reconstruction and first fall of ``quiesce_req`` at
+       read latency 8 and 23, and enrollment time, against the
+       specification's bounds; ``measure-puf-times`` prints the figures
+   * - ``gate_level_puf``
+     - a boot that rebuilds the key with two code bytes wrong in every
+       helper copy, short enough for the netlist run of ``make gate-level``
+
+``make top-puf`` runs the PUF session tests of the default point in a job
+of their own, beside the shards of the default point. The basic PUF tests
+and ``gate_level_puf`` run in those shards. ``make measure-puf-failure``
+builds the model's fuzzy extractor into a Monte Carlo of boots and prints it
+beside the binomial table of the specification.
+
 Stuck-at coverage
 ~~~~~~~~~~~~~~~~~
 
