@@ -848,7 +848,9 @@ against about 110 ticks in the keystream budget of the architecture. Below
 that the stalls fall only on the first tick of each pattern, which waits for
 its butterfly control. At 16 channels with ``SHIFT_DIV`` 6 no tick is
 withheld from L = 300 (340 ticks a pattern), and below that the stalls also
-fall on the first tick of each pattern.
+fall on the first tick of each pattern. The table is from ``make
+measure-keystream-stalls`` on the release 1.2 RTL and equals that of release
+1.1.
 
 ``make measure-grant-to-open`` gives the same figures with the scrambler as
 in the results below (147, 339, 1,107 and 4,179 cycles), with the FIFO and
@@ -1009,12 +1011,14 @@ abort and fails unless the entry flush, shift, unload, capture and exit
 flush phases and a launch without its capture for each of the four groups
 are hit.
 
-``make top-lbist-total`` passed. It simulates 12,630,681 cycles, of which
-the run itself takes 12,583,032, in 2 minutes 29 seconds on a shared 8-core
-machine, in 4 minutes 25 seconds in an earlier run on a busier one, and in 4
-minutes 32 seconds at a load average of about 10. The core
-model is not clocked in that test, and the run model predicts the table
-once.
+``make top-lbist-total`` passed on the release 1.2 RTL. It simulates
+12,630,661 cycles, of which the run itself takes 12,583,032. The run is the
+same as in release 1.1, and the test as a whole is 20 cycles shorter than
+the 12,630,681 of release 1.1. It took 8 minutes 20 seconds and 6.5
+CPU-minutes on a shared 8-core machine at a load average of 4 to 12. Earlier
+runs took 2 minutes 29 seconds, 4 minutes 25 seconds and 4 minutes 32
+seconds on the same kind of machine under other loads. The core model is not
+clocked in that test, and the run model predicts the table once.
 
 APB register block and scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3376,7 +3380,8 @@ proved equivalent as in earlier runs (see the mutant table).
      - 0
 
 ``make measure-grant-to-open`` measures the cycles from the rise of
-``quiesce_req`` to the first ``scan_strobe`` with the full-rate flush.
+``quiesce_req`` to the first ``scan_strobe`` with the full-rate flush. The
+figures below are from the release 1.2 RTL and equal those of release 1.1.
 
 .. list-table::
    :header-rows: 1
@@ -3456,7 +3461,7 @@ the outcome pulse, which comes with the end of the key-store load. Both are
 the worst over the images without backpressure. The load ends after the two
 PUF seal words are read, so the boot at read latency 23 ends up to 16 cycles
 later than before they were read. The figures below are from ``make
-unit-syndrome`` with those reads.
+unit-syndrome`` with those reads, on the release 1.2 RTL.
 
 .. list-table::
    :header-rows: 1
