@@ -3,8 +3,9 @@
 
 A copy of the checkout gets a cover property beside every assertion of rtl/, on the assertion's
 antecedent under its clock and disable condition (on every enabled cycle where it has none). The
-default top-level model of the copy runs the tests of --test-all, and each test writes the counts
-of its own model, so a cover point hit in a test shows that the test reached the assertion.
+default top-level model of the copy runs the tests of --test-all, and then the tests of the default
+point that --test-all leaves out (--named). Each test writes the counts of its own model, so a cover
+point hit in a test shows that the test reached the assertion.
 """
 
 import argparse
@@ -111,6 +112,8 @@ def main():
     parser.add_argument("--shared", required=True, help="build folder whose runtime and cache the copy uses")
     parser.add_argument("--run", default="+verilator+rand+reset+2", help="plusargs of the top-level run")
     parser.add_argument("--subset", default="", help="tests whose reach is checked, separated by spaces")
+    parser.add_argument("--named", default="",
+                        help="tests of the default point outside --test-all, separated by spaces")
     parser.add_argument("--reuse", action="store_true",
                         help="read the data of the last run, without a build; rtl/ must be as it was then")
     args = parser.parse_args()
@@ -120,7 +123,10 @@ def main():
 
     build = os.path.join(copy, "build")
     data = os.path.join(build, "top_default", "coverage")
-    run_log = os.path.join(work, "run.log")
+    # a run of --test-all and one of the named tests, each with its own log and data folder
+    runs = [("all", ["--test-all"])]
+    if args.named.split():
+        runs.append(("named", [option for test in args.named.split() for option in ("--test", test)]))
     if not args.reuse:
         shutil.rmtree(copy, ignore_errors=True)
         copy_checkout(root, copy)
@@ -146,36 +152,46 @@ def main():
             print("assertion-reach: the model did not build")
             return 1
         model = os.path.join(build, "top_default", "top_default")
-        shutil.rmtree(data, ignore_errors=True)
-        run = subprocess.run([model] + args.run.split() + ["--test-all"], cwd=copy, text=True,
-                             capture_output=True)
-        with open(run_log, "w") as file:
-            file.write(run.stdout)
-        if run.returncode != 0:
-            print(run.stdout[-3000:])
-            print("assertion-reach: a test failed")
-            return 1
-    with open(run_log) as file:
-        tests, cycles = tests_of_run(file.read())
-    files = glob.glob(os.path.join(data, "*.dat"))
-    if not tests or len(files) != len(tests):
-        print(f"assertion-reach: {len(tests)} tests ran and wrote {len(files)} data files")
-        return 1
+        for label, options in runs:
+            shutil.rmtree(data, ignore_errors=True)
+            shutil.rmtree(os.path.join(work, f"data_{label}"), ignore_errors=True)
+            run = subprocess.run([model] + args.run.split() + options, cwd=copy, text=True,
+                                 capture_output=True)
+            with open(os.path.join(work, f"run_{label}.log"), "w") as file:
+                file.write(run.stdout)
+            if run.returncode != 0:
+                print(run.stdout[-3000:])
+                print(f"assertion-reach: a test of the {label} run failed")
+                return 1
+            os.makedirs(data, exist_ok=True)
+            shutil.move(data, os.path.join(work, f"data_{label}"))
 
-    # one data file per test, numbered in the order of the run
+    tests, cycles = [], {}
     reached = defaultdict(set)
-    for path in files:
-        index = int(os.path.basename(path).split("_")[1].split(".")[0])
-        try:
-            points = read_points(path)
-        except (DataError, OSError, ValueError) as error:
-            print(f"assertion-reach: {error}")
+    for label, _ in runs:
+        with open(os.path.join(work, f"run_{label}.log")) as file:
+            run_tests, run_cycles = tests_of_run(file.read())
+        files = glob.glob(os.path.join(work, f"data_{label}", "*.dat"))
+        if not run_tests or len(files) != len(run_tests):
+            print(f"assertion-reach: the {label} run ran {len(run_tests)} tests and wrote {len(files)} data files")
             return 1
-        for fields, count in points:
-            # the simulator writes the second _ of a doubled underscore in a name as __05F
-            what = fields.get("o", "").replace("__05F", "_")
-            if fields.get("t") == "user" and what.startswith(PREFIX) and count > 0:
-                reached[what].add(tests[index])
+        tests += run_tests
+        for test, count in run_cycles.items():
+            cycles[test] = cycles.get(test, 0) + count
+
+        # one data file per test, numbered in the order of the run
+        for path in files:
+            index = int(os.path.basename(path).split("_")[1].split(".")[0])
+            try:
+                points = read_points(path)
+            except (DataError, OSError, ValueError) as error:
+                print(f"assertion-reach: {error}")
+                return 1
+            for fields, count in points:
+                # the simulator writes the second _ of a doubled underscore in a name as __05F
+                what = fields.get("o", "").replace("__05F", "_")
+                if fields.get("t") == "user" and what.startswith(PREFIX) and count > 0:
+                    reached[what].add(run_tests[index])
 
     table = []
     for name, label, line in assertions:
@@ -212,7 +228,7 @@ def main():
         unknown = chosen - set(tests)
         missed = [row for row in table if row["tests"] and not chosen & set(row["tests"])]
         for test in sorted(unknown):
-            print(f"assertion-reach: {test} is no test of --test-all")
+            print(f"assertion-reach: {test} is no test of --test-all or --named")
         for row in missed:
             print(f"assertion-reach: the subset misses {row['file']}:{row['line']} {row['label']}")
         print(f"assertion-reach: the given subset of {len(chosen)} tests reaches "
