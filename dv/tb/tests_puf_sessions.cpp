@@ -43,6 +43,8 @@ constexpr uint64_t seed_puf_otp_errors = 0x9F5E0015;
 constexpr uint64_t seed_puf_boot_corrections = 0x9F5E0016;
 constexpr uint64_t seed_puf_enroll_boot = 0x9F5E0017;
 constexpr uint64_t seed_puf_enroll_with_repair = 0x9F5E0018;
+constexpr uint64_t seed_puf_key_full_returned = 0x9F5E0019;
+constexpr uint64_t seed_puf_abort_exit_flush = 0x9F5E001A;
 
 // dies of the PUF macro model and secrets of the model-made images
 constexpr uint64_t die_stable = 0xD1E05E55;
@@ -540,11 +542,11 @@ bool cpu_mbist(PufSession &s, const std::string &where) {
   return done;
 }
 
-// a TAP compressed scan session of two patterns, ended by a CONFIG abort
-bool tap_compressed(PufSession &s, const std::string &where) {
+// a TAP scan session of two patterns, ended by a CONFIG abort
+bool tap_scan(PufSession &s, const std::string &where, unsigned mode = kModeCompressed) {
   Bench &b = s.b;
-  b.configure_scan(kModeCompressed, session_length(b));
-  if (!b.authenticate(kLevelCompressed)) return false;
+  b.configure_scan(mode, session_length(b));
+  if (!b.authenticate(scan_level(mode))) return false;
   if (!b.wait_open(b.config.grant_to_open_limit() + 4000)) {
     b.fail(where + ": pins did not open");
     return false;
@@ -581,7 +583,7 @@ void key_sessions(Bench &b) {
   cpu_mbist(s, "CPU MBIST run");
   key_back(s, "after the CPU MBIST run");
 
-  tap_compressed(s, "TAP compressed scan session");
+  tap_scan(s, "TAP compressed scan session");
   key_back(s, "after the compressed scan session");
 
   // an enrolled die refuses enrollment inside a session of its own
@@ -673,6 +675,34 @@ void key_no_flush(Bench &b) {
   s.env.check_status("end");
 }
 
+// an APB advance to returned, up to the key's fall
+bool advance_to_returned(PufSession &s) {
+  Bench &b = s.b;
+  const size_t events = b.otp.events.size();
+  b.key_port.lifecycle_settling = true;
+  s.env.write(kApbLcAdvance, 3, "advance to returned");
+  s.env.model.lc_advance(3);
+  uint64_t response = 0;
+  b.run_until([&] {
+    for (size_t i = events; i < b.otp.events.size(); i++)
+      if (b.otp.events[i].response && b.otp.events[i].write && b.otp.events[i].addr == kOtpAdvance)
+        response = b.otp.events[i].cycle;
+    return response != 0;
+  }, 400);
+  if (!response) {
+    b.fail("the advance was not programmed");
+    return false;
+  }
+  b.run_until([&] { return !b.key_port.valid(); }, 64);
+  std::printf("  [%s] key off %llu cycles after the advance program's response\n", b.name.c_str(),
+              (unsigned long long)(b.key_port.last_fall - response));
+  b.check(!b.key_port.valid(), "key still on the port after the advance to returned");
+  s.env.model.lc_programmed();
+  b.key_port.lifecycle_settling = false;
+  b.key_port.expect_none(b);
+  return true;
+}
+
 // boot in the returned state, and an APB advance to returned that clears the key
 void key_returned(Bench &b) {
   PufSession s(b);
@@ -686,25 +716,7 @@ void key_returned(Bench &b) {
 
   if (!s.boot(kLcField, s.sealed(0, secret_slot0_seed))) return;
   if (!key_back(s, "after boot in field")) return;
-  const size_t events = b.otp.events.size();
-  b.key_port.lifecycle_settling = true;
-  s.env.write(kApbLcAdvance, 3, "advance to returned");
-  s.env.model.lc_advance(3);
-  uint64_t response = 0;
-  b.run_until([&] {
-    for (size_t i = events; i < b.otp.events.size(); i++)
-      if (b.otp.events[i].response && b.otp.events[i].write && b.otp.events[i].addr == kOtpAdvance)
-        response = b.otp.events[i].cycle;
-    return response != 0;
-  }, 400);
-  if (!response) return b.fail("the advance was not programmed");
-  b.run_until([&] { return !b.key_port.valid(); }, 64);
-  std::printf("  [%s] key off %llu cycles after the advance program's response\n", b.name.c_str(),
-              (unsigned long long)(b.key_port.last_fall - response));
-  b.check(!b.key_port.valid(), "key still on the port after the advance to returned");
-  s.env.model.lc_programmed();
-  b.key_port.lifecycle_settling = false;
-  b.key_port.expect_none(b);
+  if (!advance_to_returned(s)) return;
   const uint64_t rises = b.key_port.rises;
   b.run(400);
   st = s.status();
@@ -1774,6 +1786,73 @@ void enroll_with_repair(Bench &b) {
   b.check(b.key_port.valid() && b.device_key() == result.enrollment.key, "the boot key is not the enrollment's K");
 }
 
+// full scan opens only in returned, where the key never returns after the advance
+void key_full_returned(Bench &b) {
+  PufSession s(b);
+  b.puf.load(die_stable);
+  if (!s.boot(kLcField, s.sealed(0, secret_slot0_seed))) return;
+  if (!key_back(s, "after boot in field")) return;
+  if (!advance_to_returned(s)) return;
+  const uint64_t rises = b.key_port.rises;
+  tap_scan(s, "TAP full scan session", kModeFull);
+  b.run(200);
+  b.check(b.key_port.rises == rises && !b.key_port.valid(), "key on the port after the advance to returned");
+  b.check(s.status().outcome == kPufReturned, "outcome not returned after the full scan session");
+  s.check_puf_status("after the full scan session");
+  s.env.check_status("after the full scan session");
+}
+
+// An abort in the exit flush of an enrollment session. The enrollment has ended with its own
+// status, which the abort leaves as it was.
+void abort_exit_flush(Bench &b) {
+  PufSession s(b);
+  b.puf.load(die_stable);
+  const uint64_t bound = b.config.abort_to_mission_limit();
+  for (const bool cpu : {true, false}) {
+    const std::string where = std::string(cpu ? "apb abort" : "tap abort") + " in the exit flush";
+    if (!s.boot(kLcManufacturing, s.sealed(0, secret_slot0_seed))) return;
+    if (!key_back(s, where + ": after boot")) return;
+    PufSession::Start start;
+    if (!start_enrollment(s, cpu, start, where)) return;
+    // the TAP abort is shifted in beforehand and waits in Exit1-DR for its update
+    if (!cpu) b.config_op(kCfgOpAbort, 0, 0, false);
+    if (cpu) commit_run(s.env);
+    if (!b.run_until([&] { return s.trace->session_end != 0; }, s.session_budget()))
+      return b.fail(where + ": the enrollment session did not end");
+    const uint64_t aim = s.trace->session_end + b.config.flush_length() / 2;
+    b.run_until([&] { return b.cycle >= aim; }, b.config.flush_length());
+    if (b.pins.mission()) return b.fail(where + ": the exit flush ended before the abort");
+    s.take(s.decide(start, b.model.lifecycle));
+    uint64_t fired = 0;
+    if (cpu) {
+      fired = s.env.access(true, kApbCommand, kCommandAbort).end;
+      s.env.model.abort();
+    } else {
+      b.tck_jitter = false;
+      b.dr_update();
+      b.tck_jitter = true;
+      fired = b.last_update + kCrossing;
+      b.model.abort();
+    }
+    const bool reached = b.run_until([&] { return b.pins.mission() && b.pins.mission_since > fired; }, bound + 4000);
+    if (!reached) return b.fail(where + ": no return to mission");
+    const uint64_t took = b.pins.mission_since > fired ? b.pins.mission_since - fired : 0;
+    std::printf("  [%s] %s at cycle %llu, mission after %llu cycles (bound %llu)\n", b.name.c_str(), where.c_str(),
+                (unsigned long long)fired, (unsigned long long)took, (unsigned long long)bound);
+    b.check(took <= bound, where + " took " + std::to_string(took) + " cycles, bound " + std::to_string(bound));
+    b.model.flush_passed();
+    if (cpu) {
+      s.env.model.raise(kIrqAbortDone);
+      b.run(40);
+      s.env.model.irq_status = s.env.access(false, kApbIrqStatus).rdata;
+    }
+    s.finish(where, kEnrollAlready);
+    key_back(s, where);
+    check_offers(s, where);
+    if (!cpu) b.read_status();
+  }
+}
+
 }  // namespace
 
 void add_puf_session_tests(std::vector<TestCase> &t) {
@@ -1802,6 +1881,8 @@ void add_puf_session_tests(std::vector<TestCase> &t) {
   t.push_back({"puf_boot_corrections", seed_puf_boot_corrections, boot_corrections, false});
   t.push_back({"puf_enroll_boot", seed_puf_enroll_boot, enroll_boot, false});
   t.push_back({"puf_enroll_with_repair", seed_puf_enroll_with_repair, enroll_with_repair, false});
+  t.push_back({"puf_key_full_returned", seed_puf_key_full_returned, key_full_returned, false});
+  t.push_back({"puf_abort_exit_flush", seed_puf_abort_exit_flush, abort_exit_flush, false});
 }
 
 }  // namespace bfs
