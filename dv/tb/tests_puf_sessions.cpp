@@ -45,6 +45,7 @@ constexpr uint64_t seed_puf_enroll_boot = 0x9F5E0017;
 constexpr uint64_t seed_puf_enroll_with_repair = 0x9F5E0018;
 constexpr uint64_t seed_puf_key_full_returned = 0x9F5E0019;
 constexpr uint64_t seed_puf_abort_exit_flush = 0x9F5E001A;
+constexpr uint64_t seed_puf_advance_in_enrollment = 0x9F5E001B;
 
 // dies of the PUF macro model and secrets of the model-made images
 constexpr uint64_t die_stable = 0xD1E05E55;
@@ -1853,6 +1854,53 @@ void abort_exit_flush(Bench &b) {
   }
 }
 
+// An APB advance to personalized while a CPU enrollment programs its helper words. The
+// enrollment runs on and the seal step refuses it.
+void advance_in_enrollment(Bench &b) {
+  PufSession s(b);
+  b.puf.load(die_stable);
+  if (!s.boot(kLcManufacturing)) return;
+  const std::string where = "advance in a CPU enrollment";
+  PufSession::Start start;
+  if (!start_enrollment(s, true, start, where)) return;
+  commit_run(s.env);
+  const unsigned base = PufGeometry::slot_base(0);
+  const unsigned helper = s.g.helper_words();
+  auto helper_programs = [&] {
+    return s.trace->count(start.cycle, [&](const Trace::Request &r) { return r.write && r.address - base < helper; });
+  };
+  if (!b.run_until([&] { return helper_programs() >= 8; }, s.session_budget()))
+    return b.fail(where + ": no helper programs");
+  const size_t events = b.otp.events.size();
+  s.env.write(kApbLcAdvance, kLcPersonalized, where + ": advance to personalized");
+  s.env.model.lc_advance(kLcPersonalized);
+  uint64_t response = 0;
+  b.run_until([&] {
+    for (size_t i = events; i < b.otp.events.size(); i++)
+      if (b.otp.events[i].response && b.otp.events[i].write && b.otp.events[i].addr == kOtpAdvance)
+        response = b.otp.events[i].cycle;
+    return response != 0;
+  }, 2000);
+  if (!response) return b.fail(where + ": the advance was not programmed");
+  s.env.model.lc_programmed();
+  b.check(helper_programs() < helper, where + ": the advance landed after the helper programs");
+  if (!s.wait_session_end(where)) return;
+  bool done = false;
+  for (int poll = 0; poll < 40 && !done; poll++) {
+    done = s.env.access(false, kApbIrqStatus).rdata & (1u << kIrqDone);
+    if (!done) b.run(20);
+  }
+  b.check(done, where + ": no done interrupt after the enrollment");
+  s.env.model.reached_mission();
+  s.take(s.decide(start, b.model.lifecycle));
+  s.finish(where, kEnrollRefused);
+  const PufStatus st = s.status();
+  b.check(!st.seal_issued && st.slots[0] == kPufSlotTorn, where + ": seal issued " + std::to_string(st.seal_issued) +
+                                                              ", slot 0 state " + std::to_string(st.slots[0]));
+  b.check(b.key_port.valid_cycles == 0, where + ": key on the port");
+  check_offers(s, where);
+}
+
 }  // namespace
 
 void add_puf_session_tests(std::vector<TestCase> &t) {
@@ -1883,6 +1931,7 @@ void add_puf_session_tests(std::vector<TestCase> &t) {
   t.push_back({"puf_enroll_with_repair", seed_puf_enroll_with_repair, enroll_with_repair, false});
   t.push_back({"puf_key_full_returned", seed_puf_key_full_returned, key_full_returned, false});
   t.push_back({"puf_abort_exit_flush", seed_puf_abort_exit_flush, abort_exit_flush, false});
+  t.push_back({"puf_advance_in_enrollment", seed_puf_advance_in_enrollment, advance_in_enrollment, false});
 }
 
 }  // namespace bfs

@@ -158,7 +158,7 @@ TOP_PUF_DEFAULT_TESTS = --test puf_key_sessions --test puf_key_no_flush --test p
   --test puf_two_sealed --test puf_rst_mid_reconstruction --test puf_rst_mid_enrollment \
   --test puf_key_check_value --test puf_check_mismatch --test puf_refusals --test puf_challenge_waits \
   --test puf_entropy --test puf_otp_errors --test puf_boot_corrections --test puf_key_full_returned \
-  --test puf_abort_exit_flush
+  --test puf_abort_exit_flush --test puf_advance_in_enrollment
 TOP_SMALL_TESTS += --test puf_boot_time --test puf_enroll_boot --test puf_boot_corrections
 TOP_MID_TESTS += --test puf_boot_corrections
 TOP_LARGE_TESTS += --test puf_enroll_boot --test puf_enroll_with_repair --test puf_boot_corrections
