@@ -1043,6 +1043,27 @@ int main(int argc, char** argv) {
     return ok;
   });
 
+  suite.run("helper read-back mismatch and V program error", [](Bench& b) {
+    b.otp().stuck_zero[0x100 + 5] = 0xFFFFFFFFu;
+    boot(b, kLifecycleManufacturing);
+    int status = enroll(b);
+    bool ok = expect(b, status == kEnrollMismatch && b.slot_state(0) == kSlotTorn,
+                     "helper word that does not program: mismatch, torn (got " + std::to_string(status) + ")");
+    ok &= expect(b, !b.seal_issued() && !b.dut().key_loaded_o, "no seal, no key");
+    b.run(10);
+    ok &= no_traffic_left(b, "after the helper mismatch");
+
+    b.otp().stuck_zero[0x100 + 5] = 0;
+    b.otp().program_error[0x180 + kCheckBase] = true;
+    status = enroll(b);
+    ok &= expect(b, status == kEnrollOtpError && b.slot_state(1) == kSlotTorn,
+                 "V program error: OTP error, slot 1 torn (got " + std::to_string(status) + ")");
+    ok &= expect(b, !b.seal_issued() && !b.dut().key_loaded_o, "no seal, no key");
+    b.run(10);
+    ok &= no_traffic_left(b, "after the V program error");
+    return ok;
+  });
+
   suite.run("unstable PUF fails the check reconstruction", [](Bench& b) {
     for (int i = 0; i < kPufWords; i++) b.puf().unstable[i] = 0x0000FFFFu;
     boot(b, kLifecycleManufacturing);
