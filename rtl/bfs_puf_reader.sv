@@ -317,7 +317,10 @@ module bfs_puf_reader #(
           end
         end
         JOB_SEAL: otp_second_q <= 1'b1;
+        // a load needs a job's next request, which no job raises while idle
+        // verilator coverage_off
         default:  ;
+        // verilator coverage_on
       endcase
     end
   end
