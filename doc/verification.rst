@@ -2020,6 +2020,12 @@ between them, and ``coverage_block_off`` removes the arm that holds it.
      - ``default`` of the state case
      - ``state_q`` is reset to a listed state and only loaded with listed
        states
+   * - ``bfs_puf_reader.sv``
+     - ``default`` of the job case in the update of the OTP request
+       position
+     - the update runs only when a job offers its next request, which no
+       job does while the reader is idle, and ``job_q`` is only loaded
+       with listed jobs
 
 The figures below come from ``make coverage`` in a run of ``.ci/run`` from
 a clean clone of the release design.
@@ -2234,11 +2240,12 @@ test that hits it.
      - ``bfs_keystore``
      - a PUF record decoded with no error, with 1 to ``RS_T`` - 1 and with
        exactly ``RS_T`` corrected bytes
-     - ``unit-syndrome``
+     - ``unit-syndrome``, and at the top level ``puf_boot_reconstruct``,
+       ``puf_enroll_tap`` and ``puf_boot_corrections``
    * - ``cp_puf_uncorrectable``
      - ``bfs_keystore``
      - a PUF record that the decoder refuses
-     - ``unit-syndrome``
+     - ``unit-syndrome``, ``puf_boot_corrections``, ``puf_unstable``
    * - ``cp_puf_sealed_both``
      - ``bfs_keystore``
      - both PUF seal words have 24 bits or more at the end of the load
@@ -2759,6 +2766,156 @@ both land there.
 
 The repair chain shift cut by an abort is ``cp_abort_in_chain_read`` above,
 which ``repair_abort_chain_shift`` also hits at the top level.
+
+The PUF points below were read from the coverage data of one run of ``make
+-k -j4 test coverage``. The unit points were attributed to the cases of
+``unit-puf-4_11``, whose model writes one data file per case, and the
+top-level points to tests from the per-test data of ``make
+assertion-reach``. A case named in parentheses is one that hit the point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - module
+     - what it shows
+     - test that hits it
+   * - ``cp_boot_not_enrolled``, ``cp_boot_key_loaded``,
+       ``cp_boot_returned``, ``cp_boot_two_sealed``,
+       ``cp_boot_uncorrectable``, ``cp_boot_check_mismatch``,
+       ``cp_boot_otp_error``
+     - ``bfs_puf_ctrl``
+     - the boot decision ends with outcome 1, 2, 6, 5, 3, 4 and 7
+     - ``unit-puf`` (boot outcomes), and at the top level
+       ``puf_boot_time``, ``puf_key_sessions``, ``puf_key_returned``,
+       ``puf_two_sealed``, ``puf_boot_corrections``,
+       ``puf_check_mismatch`` and ``puf_otp_errors``
+   * - ``cp_boot_seals_none``, ``cp_boot_seals_one``,
+       ``cp_boot_seals_two``
+     - ``bfs_puf_ctrl``
+     - the key store's load ends with no slot, one slot or both slots
+       sealed
+     - ``unit-puf`` (boot outcomes), ``puf_boot_time``,
+       ``puf_two_sealed``
+   * - ``cp_enroll_done``, ``cp_enroll_already``, ``cp_enroll_refused``,
+       ``cp_enroll_seal_issued``
+     - ``bfs_puf_ctrl``
+     - an enrollment ends with status 1, 2, 4 and 8
+     - ``unit-puf`` (refusals), ``puf_refusals``, and ``puf_key_sessions``
+       for status 2
+   * - ``cp_enroll_no_slot``
+     - ``bfs_puf_ctrl``
+     - an enrollment finds neither slot blank
+     - ``unit-puf`` (torn slots), ``puf_unstable``
+   * - ``cp_enroll_mismatch``, ``cp_enroll_otp_error``
+     - ``bfs_puf_ctrl``
+     - an enrollment ends with status 5 or 6
+     - ``unit-puf`` (OTP program error and read-back mismatch, helper
+       read-back mismatch and V program error), and ``puf_otp_errors``
+       for status 6
+   * - ``cp_enroll_entropy``
+     - ``bfs_puf_ctrl``
+     - four repeated entropy words end an enrollment
+     - ``unit-puf`` (entropy), ``puf_entropy``
+   * - ``cp_enroll_unstable``
+     - ``bfs_puf_ctrl``
+     - the check reconstruction fails or corrects more than
+       ``floor(RS_T / 2)`` bytes
+     - ``unit-puf`` (enrollment margin, unstable PUF), ``puf_unstable``
+   * - ``cp_enroll_aborted``
+     - ``bfs_puf_ctrl``
+     - an enrollment is aborted
+     - ``unit-puf`` (abort in each phase)
+   * - ``cp_abort_in_helper``, ``cp_abort_in_read``, ``cp_abort_in_seal``
+     - ``bfs_puf_ctrl``
+     - an abort while helper words are programmed, while the check
+       reconstruction reads, and in the seal step
+     - ``unit-puf`` (abort in the helper programs, in the check
+       reconstruction and in the seal program)
+   * - ``cp_record_padded``
+     - ``bfs_puf_ctrl``
+     - a PUF record cut short is completed with zero bytes
+     - ``unit-puf`` (abort in the check reconstruction, boot outcomes)
+   * - ``cp_sealed_in_drain``
+     - ``bfs_puf_ctrl``
+     - a seal read-back offered before an abort returns sealed in the
+       drain
+     - ``unit-puf`` (abort in the seal program)
+   * - ``cp_four_otp_outstanding``, ``cp_four_puf_outstanding``
+     - ``bfs_puf_reader``
+     - four OTP and four PUF requests outstanding
+     - ``unit-puf`` (reads overlap)
+   * - ``cp_stop_with_offer``
+     - ``bfs_puf_reader``
+     - a stop meets an OTP request on offer and not yet taken
+     - ``unit-puf`` (abort in the slot scan, the helper programs and the
+       key check program)
+   * - ``cp_seal_read_in_drain``
+     - ``bfs_puf_reader``
+     - the seal's read-back returns sealed after a stop
+     - ``unit-puf`` (abort in the seal program)
+   * - ``cp_majority_one_vote``
+     - ``bfs_puf_voter``
+     - a voted bit is decided by one vote
+     - ``unit-puf`` (noisy PUF, boot outcomes, enrollment margin),
+       ``puf_enroll_cpu``, ``puf_boot_corrections``
+   * - ``cp_majority_unanimous``
+     - ``bfs_puf_voter``
+     - a voted bit is decided by all R copies
+     - ``unit-puf`` (quiet PUF)
+   * - ``cp_cleared_mid_word``
+     - ``bfs_puf_voter``
+     - a clear arrives while the copies of a word are counted
+     - ``unit-puf`` (abort in the check reconstruction, boot outcomes)
+   * - ``cp_both_ports_request``, ``cp_puf_waits_for_message``
+     - ``bfs_cmac``
+     - both request ports ask in one cycle, and a PUF request waits while
+       the sequencer is busy
+     - ``unit-cmac``
+   * - ``cp_clear_in_record``
+     - ``bfs_rs_encoder``
+     - a clear ends a running record
+     - ``unit-encoder``
+   * - ``cp_key_drop_lbist``, ``cp_key_drop_compressed``,
+       ``cp_key_drop_mbist``, ``cp_key_drop_enroll``
+     - ``bfs_top``
+     - the key port has dropped and not returned while an LBIST,
+       compressed scan, MBIST or enrollment session runs
+     - ``puf_key_sessions``
+   * - ``cp_key_drop_full``
+     - ``bfs_top``
+     - the same in a full scan session, which opens only in the returned
+       state, so after an advance to returned
+     - ``puf_key_full_returned``
+   * - ``cp_key_drop_returned``
+     - ``bfs_top``
+     - the key port drops on an advance to returned
+     - ``puf_key_returned``, ``puf_key_full_returned``
+   * - ``cp_enroll_abort_exit_flush_tap``, ``cp_enroll_abort_exit_flush_apb``
+     - ``bfs_top``
+     - an abort from the TAP side or from APB in the exit flush of an
+       enrollment session
+     - ``puf_abort_exit_flush``
+   * - ``cp_enroll_abort_entry_flush_tap``, ``cp_enroll_abort_run_tap``,
+       ``cp_enroll_abort_scan_tap``, ``cp_enroll_abort_draw_tap``,
+       ``cp_enroll_abort_helper_tap``, ``cp_enroll_abort_key_tap``,
+       ``cp_enroll_abort_check_tap`` and ``cp_enroll_abort_seal_tap``, and
+       the same eight ending in ``_apb``
+     - ``bfs_top``
+     - an abort from the TAP side or from APB in the entry flush of an
+       enrollment session, while it runs, and in its slot scan, entropy
+       draw, helper words, key and V programs, check and seal
+     - ``puf_tap_abort_phases``, ``puf_trst_phases`` and
+       ``puf_apb_abort_phases``, which are known issues and left out of
+       the test command, so the sixteen points are not hit there and
+       ``make coverage`` fails on them
+
+The enrollment abort points sit in ``bfs_top`` and name the source as the
+other abort points do. The phase is that of the PUF controller in the cycle
+in which the sequencer takes the abort, and the entry and exit flushes are
+those of a bank whose mode is 6. The key drop points hold from the fall of
+``device_key_valid_o`` until it rises again, so they show that no key
+returned while a session of each kind was open or running.
 
 Formal proofs
 -------------
@@ -4102,8 +4259,9 @@ Second simulator
 The second simulator builds the harness of the default point and runs the
 tests named in ``SECOND_SIM_TESTS`` (``Makefile``), not all of them. These
 tests together reach every concurrent assertion of ``rtl/`` that any test of
-the default point reaches, so each such assertion is also evaluated by the
-second simulator with its antecedent true. ``mbist_tap_abort_phases`` is
+the default point reaches, the PUF session tests of ``make top-puf``
+included, so each such assertion is also evaluated by the second simulator
+with its antecedent true. ``mbist_tap_abort_phases`` is
 named as well, because its TAP abort must land on an element end under both
 simulators. An assertion counts as reached by
 a test when its antecedent held in at least one cycle outside reset, and an
@@ -4127,9 +4285,9 @@ passes over a name it does not know.
    * - ``response_overrun``
      - 8,450
    * - ``apb_protocol``
-     - 4,028
+     - 4,051
    * - ``apb_run_and_abort``
-     - 15,613
+     - 15,618
    * - ``compressed_returned_level3``
      - 16,450
    * - ``check_vector_in_flush``
@@ -4141,31 +4299,47 @@ passes over a name it does not know.
    * - ``mbist_trst_at_command``
      - 27,538
    * - ``advance_meets_level7`` (two tests of this name)
-     - 12,111 and 109,972
+     - 12,111 and 109,963
    * - ``mbist_tap_abort_phases``
      - 65,920
+   * - ``puf_enroll_time``
+     - 9,902
+   * - ``puf_otp_errors``
+     - 11,083
 
 ``make assertion-reach`` chose them, apart from ``mbist_tap_abort_phases``
 and ``apb_run_and_abort`` (which reached the scheduler's refusal assertions
-first), and checks them. It copies the checkout,
+first), and checks them. ``puf_enroll_time`` was added for the assertions of
+the PUF controller, reader and voter, of the PUF ports of the key store,
+the OTP controller and the CMAC sequencer, and of the enrollment session in
+the transition sequencer. ``puf_otp_errors`` is the only test that reaches
+the PUF reader's ``no_offer_after_stop_a``, through the stop after an OTP
+error. It copies the checkout,
 puts a cover property beside every assertion of ``rtl/`` on the assertion's
 antecedent under its clock and disable condition, builds the default
-top-level model of the copy and runs ``--test-all``. Every test writes the
-counts of its own model, so each assertion gets the list of tests that
-reach it. The target prints these lists and a covering subset, picked
+top-level model of the copy and runs ``--test-all``, then the PUF session
+tests of the default point, which ``--test-all`` leaves out and which it
+names with ``--test``. Every test writes the counts of its own model, so
+each assertion gets the list of tests that reach it. The target prints these lists and a covering subset, picked
 greedily by assertions reached per cycle, and fails when
 ``SECOND_SIM_TESTS`` misses an assertion that some test reaches or names a
-test that ``--test-all`` does not run. It is not part of the test command,
+test that neither run holds. It is not part of the test command,
 because it builds and runs the default model once more (about 28
 CPU-minutes on a shared machine). It must be run again when an assertion
 or a top-level test is added.
 
-On the final RTL of release 1.1, 252 of the 257 concurrent assertions are
-reached by the 221 tests of ``--test-all`` (12,281,001 cycles), and the
-fourteen names of ``SECOND_SIM_TESTS`` reach all 252. The target's own
-greedy pick would take thirteen tests of 290,616 cycles. No test of the
-default point reaches the other five, so they run with effect under
-neither simulator at the top level.
+On the RTL of release 1.2, 309 of the 318 concurrent assertions are
+reached by 246 tests (227 of ``--test-all`` and 19 PUF session tests,
+12,702,762 cycles). The fourteen names of release 1.1 reached 277 of them
+and missed 32 assertions of the PUF units and of the PUF ports of the key
+store, the OTP controller, the CMAC sequencer and the transition sequencer.
+With ``puf_enroll_time`` and ``puf_otp_errors`` the sixteen names reach all
+309, which the target checked on the data of the same run (``--reuse``).
+The target's own greedy pick would take fifteen tests of 305,916 cycles.
+The run left out the five tests of the known issues and
+``puf_advance_in_enrollment``, which was added after it. No test of the
+default point reaches the other nine assertions, so they run with effect
+under neither simulator at the top level.
 
 .. list-table::
    :header-rows: 1
@@ -4202,6 +4376,22 @@ neither simulator at the top level.
        takes a COMMAND run whose access phase falls exactly in the release
        cycle of a finishing CPU run. No top-level test aims a write at that
        cycle. ``unit-apb`` does (not measured by this target)
+   * - ``puf_request_hold_a`` in ``bfs_cmac`` and ``cmac_request_held_a``
+       in ``bfs_puf_ctrl``
+     - their antecedent is a PUF controller request that the CMAC
+       sequencer does not take at once. The sequencer is idle whenever the
+       PUF controller asks at the top level, because a challenge waits for
+       the end of an enrollment and a boot reconstruction ends before any
+       challenge. ``unit-cmac`` holds such a request (not measured by this
+       target)
+   * - ``done_not_on_abort_a`` in ``bfs_puf_ctrl`` and
+       ``no_puf_offer_after_stop_a`` in ``bfs_puf_reader``
+     - their antecedent is an abort of a running enrollment, with PUF reads
+       outstanding for the second. Only ``puf_apb_abort_phases``,
+       ``puf_tap_abort_phases``, ``puf_trst_phases`` and
+       ``puf_idle_expiry_phases`` abort an enrollment at the top level, and
+       they are known issues left out of every run. ``unit-puf`` aborts in
+       every phase (not measured by this target)
 
 Counting makes the models slower. One top-level test
 (``compressed_manufacturing``) took 1.44 billion instructions without
