@@ -4379,11 +4379,11 @@ under neither simulator at the top level.
    * - ``puf_request_hold_a`` in ``bfs_cmac`` and ``cmac_request_held_a``
        in ``bfs_puf_ctrl``
      - their antecedent is a PUF controller request that the CMAC
-       sequencer does not take at once. The sequencer is idle whenever the
-       PUF controller asks at the top level, because a challenge waits for
-       the end of an enrollment and a boot reconstruction ends before any
-       challenge. ``unit-cmac`` holds such a request (not measured by this
-       target)
+       sequencer does not take at once. An enrollment's request cannot meet
+       an authenticator request at the top level (interface specification,
+       "Modes, owners and aborts"), and no top-level test sends a challenge
+       during a boot reconstruction. ``unit-cmac`` holds such a request
+       (not measured by this target)
    * - ``done_not_on_abort_a`` in ``bfs_puf_ctrl`` and
        ``no_puf_offer_after_stop_a`` in ``bfs_puf_reader``
      - their antecedent is an abort of a running enrollment, with PUF reads
