@@ -4382,8 +4382,9 @@ under neither simulator at the top level.
        sequencer does not take at once. An enrollment's request cannot meet
        an authenticator request at the top level (interface specification,
        "Modes, owners and aborts"), and no top-level test sends a challenge
-       during a boot reconstruction. ``unit-cmac`` holds such a request
-       (not measured by this target)
+       during a boot reconstruction. ``unit-cmac`` holds such a request at
+       the sequencer, and ``unit-puf`` stalls the controller's request (not
+       measured by this target)
    * - ``done_not_on_abort_a`` in ``bfs_puf_ctrl`` and
        ``no_puf_offer_after_stop_a`` in ``bfs_puf_reader``
      - their antecedent is an abort of a running enrollment, with PUF reads
