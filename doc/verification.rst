@@ -2027,8 +2027,9 @@ between them, and ``coverage_block_off`` removes the arm that holds it.
        job does while the reader is idle, and ``job_q`` is only loaded
        with listed jobs
 
-The figures below come from ``make coverage`` in a run of ``.ci/run`` from
-a clean clone of the release design.
+The figures below come from ``make coverage`` in one run of ``make -k -j4
+test coverage`` on the RTL of release 1.2, with the compiler cache of an
+earlier run. The PUF units are listed on their own.
 
 .. list-table::
    :header-rows: 1
@@ -2038,15 +2039,32 @@ a clean clone of the release design.
      - measured
    * - lines of ``rtl/``
      - at least 90%
-     - 3,083 of 3,128 (98.6%)
+     - 4,903 of 4,956 (98.9%)
    * - branches of ``rtl/``
      - at least 90%
-     - 1,518 of 1,567 (96.9%)
+     - 2,388 of 2,444 (97.7%)
    * - cover points
      - every one hit
-     - 77 of 77
+     - 179 of 195, not met
+   * - lines and branches of ``bfs_puf_ctrl.sv``
+     -
+     - 351 of 351 and 198 of 198
+   * - lines and branches of ``bfs_puf_reader.sv``
+     -
+     - 225 of 225 and 117 of 117, with one exclusion
+   * - lines and branches of ``bfs_puf_voter.sv``
+     -
+     - 36 of 36 and 20 of 20
+   * - lines and branches of ``bfs_rs_decoder.sv``
+     -
+     - 26 of 26 and 14 of 14
 
-Of the missed branches, 30 are arms that end in ``return``.
+Of the 56 missed branches, 38 are arms that end in ``return``. The sixteen
+cover points that were not hit are the enrollment abort points of
+``bfs_top`` other than those of the exit flush, which only the PUF abort
+tests of the known issues hit (see Cover points). The target therefore
+fails. The per-unit figures were counted from the same data files with the
+rules of ``dv/coverage/report.py``.
 
 Cover points
 ------------
