@@ -1,5 +1,9 @@
 package bfs_pkg;
 
+  // memory BIST sizes that the configuration struct uses
+  localparam int unsigned MAX_MEMS = 8;
+  localparam int unsigned MBIST_ADDR_BITS_WIDTH = 5;
+
   // configuration
   typedef struct packed {
     int unsigned NUM_CHAINS;
@@ -17,7 +21,7 @@ package bfs_pkg;
     int unsigned NUM_MEMS;
     int unsigned SPARE_ROWS;
     int unsigned MBIST_BUS_STAGES;
-    logic [7:0][4:0] MEM_ADDR_BITS;
+    logic [MAX_MEMS-1:0][MBIST_ADDR_BITS_WIDTH-1:0] MEM_ADDR_BITS;
     int unsigned PUF_REPEAT;
   } cfg_t;
 
@@ -68,7 +72,6 @@ package bfs_pkg;
   localparam int unsigned STATUS_WIDTH = 64;
   localparam int unsigned GF_WIDTH = 8;
   localparam int unsigned RS_CHIEN_POSITIONS = 8;
-  localparam int unsigned MAX_MEMS = 8;
   localparam int unsigned MEM_ADDR_WIDTH = 16;
   localparam int unsigned MEM_ROW_WIDTH = 14;
   localparam int unsigned MEM_BIT_INDEX_WIDTH = 6;
@@ -129,7 +132,6 @@ package bfs_pkg;
   localparam int unsigned MBIST_ROUND_WIDTH = 2;
   localparam int unsigned REPAIR_SLOT_INDEX_WIDTH = 2;
   localparam int unsigned MBIST_BACKGROUND_INDEX_WIDTH = 2;
-  localparam int unsigned MBIST_ADDR_BITS_WIDTH = 5;
   localparam int unsigned REPAIR_SLOT_BUFFERS = 2;
 
   // derived sizes
@@ -502,7 +504,7 @@ package bfs_pkg;
   // CMAC requests
   typedef enum logic [1:0] {
     CMAC_MSG_RESPONSE = 2'd0,
-    CMAC_MSG_SESSION  = 2'd1,
+    CMAC_MSG_SESSION = 2'd1,
     CMAC_MSG_DEVICE_KEY = 2'd2,
     CMAC_MSG_KEY_CHECK = 2'd3
   } cmac_msg_e;
