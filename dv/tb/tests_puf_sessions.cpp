@@ -1912,7 +1912,7 @@ void abort_exit_flush(Bench &b) {
     if (!start_enrollment(s, cpu, start, where)) return;
     // the TAP abort is shifted in beforehand and waits in Exit1-DR for its update
     if (!cpu) b.config_op(kCfgOpAbort, 0, 0, false);
-    if (cpu) commit_run(s.env);
+    if (cpu) s.env.model.commit();
     if (!b.run_until([&] { return s.trace->session_end != 0; }, s.session_budget()))
       return b.fail(where + ": the enrollment session did not end");
     const uint64_t aim = s.trace->session_end + b.config.flush_length() / 2;
@@ -1958,7 +1958,7 @@ void advance_in_enrollment(Bench &b) {
   const std::string where = "advance in a CPU enrollment";
   PufSession::Start start;
   if (!start_enrollment(s, true, start, where)) return;
-  commit_run(s.env);
+  s.env.model.commit();
   const unsigned base = PufGeometry::slot_base(0);
   const unsigned helper = s.g.helper_words();
   auto helper_programs = [&] {
