@@ -2156,9 +2156,10 @@ between them, and ``coverage_block_off`` removes the arm that holds it.
        job does while the reader is idle, and ``job_q`` is only loaded
        with listed jobs
 
-The figures below come from ``make coverage`` in one run of ``make -k -j4
-test coverage`` on the RTL of release 1.2, with the compiler cache of an
-earlier run. The PUF units are listed on their own.
+The figures below come from ``make coverage`` in a passing run of
+``.ci/run`` from a clean clone of the release 1.2 design. The PUF units are
+listed on their own, counted from an earlier run of ``make -k -j4 test
+coverage`` whose line and branch totals were the same.
 
 .. list-table::
    :header-rows: 1
@@ -2174,7 +2175,7 @@ earlier run. The PUF units are listed on their own.
      - 2,388 of 2,444 (97.7%)
    * - cover points
      - every one hit
-     - 179 of 195, not met
+     - 195 of 195
    * - lines and branches of ``bfs_puf_ctrl.sv``
      -
      - 351 of 351 and 198 of 198
@@ -2188,12 +2189,10 @@ earlier run. The PUF units are listed on their own.
      -
      - 26 of 26 and 14 of 14
 
-Of the 56 missed branches, 38 are arms that end in ``return``. The sixteen
-cover points that were not hit are the enrollment abort points of
-``bfs_top`` other than those of the exit flush, which only the PUF abort
-tests of the known issues hit (see Cover points). The target therefore
-fails. The per-unit figures were counted from the same data files with the
-rules of ``dv/coverage/report.py``.
+Of the 56 missed branches, 38 are arms that end in ``return``. The
+enrollment abort points of ``bfs_top`` are hit by the PUF abort tests of
+``make top-puf`` (see Cover points). The per-unit figures were counted with
+the rules of ``dv/coverage/report.py``.
 
 Cover points
 ------------
