@@ -3052,9 +3052,7 @@ assertion-reach``. A case named in parentheses is one that hit the point.
        enrollment session, while it runs, and in its slot scan, entropy
        draw, helper words, key and V programs, check and seal
      - ``puf_tap_abort_phases``, ``puf_trst_phases`` and
-       ``puf_apb_abort_phases``, which are known issues and left out of
-       the test command, so the sixteen points are not hit there and
-       ``make coverage`` fails on them
+       ``puf_apb_abort_phases``
 
 The enrollment abort points sit in ``bfs_top`` and name the source as the
 other abort points do. The phase is that of the PUF controller in the cycle
