@@ -211,11 +211,12 @@ coverage: test
 # assertion of rtl/ that any test of the default point reaches (make assertion-reach), and
 # mbist_tap_abort_phases aims a TAP abort at an element end, which must land under both simulators.
 # puf_enroll_time reaches the PUF units' assertions, puf_otp_errors the stop of the PUF reader, and
-# puf_apb_abort_phases the PUF controller's and reader's rules for an aborted enrollment.
+# puf_apb_abort_phases and puf_tap_abort_phases the PUF controller's and reader's rules for an
+# aborted enrollment.
 SECOND_SIM_TESTS = lifecycle_advance_otp_error repair_abort_held_program entropy_repeat run_tap_locked \
   response_overrun apb_protocol compressed_returned_level3 check_vector_in_flush repair_four_slots \
   mbist_fail_count_saturates mbist_trst_at_command advance_meets_level7 mbist_tap_abort_phases \
-  apb_run_and_abort puf_enroll_time puf_otp_errors puf_apb_abort_phases
+  apb_run_and_abort puf_enroll_time puf_otp_errors puf_apb_abort_phases puf_tap_abort_phases
 
 # Which top-level tests reach each concurrent assertion of rtl/, from a copy of the checkout with a
 # cover point on each assertion's antecedent, and whether the tests of the second simulator reach
