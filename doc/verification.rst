@@ -4619,6 +4619,10 @@ passes over a name it does not know.
      - 9,902
    * - ``puf_otp_errors``
      - 11,083
+   * - ``puf_apb_abort_phases``
+     - 41,297
+   * - ``puf_tap_abort_phases``
+     - about 95,000
 
 ``make assertion-reach`` chose them, apart from ``mbist_tap_abort_phases``
 and ``apb_run_and_abort`` (which reached the scheduler's refusal assertions
@@ -4627,7 +4631,9 @@ the PUF controller, reader and voter, of the PUF ports of the key store,
 the OTP controller and the CMAC sequencer, and of the enrollment session in
 the transition sequencer. ``puf_otp_errors`` is the only test that reaches
 the PUF reader's ``no_offer_after_stop_a``, through the stop after an OTP
-error. It copies the checkout,
+error. ``puf_apb_abort_phases`` and ``puf_tap_abort_phases`` reach the
+rules of an aborted enrollment, and the second is the only test that reaches
+the reader's ``no_puf_offer_after_stop_a``. The target copies the checkout,
 puts a cover property beside every assertion of ``rtl/`` on the assertion's
 antecedent under its clock and disable condition, builds the default
 top-level model of the copy and runs ``--test-all``, then the PUF session
@@ -4641,18 +4647,15 @@ because it builds and runs the default model once more (about 28
 CPU-minutes on a shared machine). It must be run again when an assertion
 or a top-level test is added.
 
-On the RTL of release 1.2, 309 of the 318 concurrent assertions are
-reached by 246 tests (227 of ``--test-all`` and 19 PUF session tests,
-12,702,762 cycles). The fourteen names of release 1.1 reached 277 of them
-and missed 32 assertions of the PUF units and of the PUF ports of the key
-store, the OTP controller, the CMAC sequencer and the transition sequencer.
-With ``puf_enroll_time`` and ``puf_otp_errors`` the sixteen names reach all
-309, which the target checked on the data of the same run (``--reuse``).
-The target's own greedy pick would take fifteen tests of 305,916 cycles.
-The run left out the five tests of the known issues and
-``puf_advance_in_enrollment``, which was added after it. No test of the
-default point reaches the other nine assertions, so they run with effect
-under neither simulator at the top level.
+On the RTL of release 1.2, 316 of the 323 concurrent assertions are
+reached by 252 tests in 12,983,110 cycles. The fourteen names of release
+1.1 missed the assertions of the PUF units and of the PUF ports of the key
+store, the OTP controller, the CMAC sequencer and the transition
+sequencer. With the four PUF tests above the eighteen names reach all 316,
+which the target checked on the data of its run (``--reuse``). The
+target's own greedy pick would take sixteen tests of 315,509 cycles. No
+test of the default point reaches the other seven assertions, so they run
+with effect under neither simulator at the top level.
 
 .. list-table::
    :header-rows: 1
@@ -4698,14 +4701,6 @@ under neither simulator at the top level.
        during a boot reconstruction. ``unit-cmac`` holds such a request at
        the sequencer, and ``unit-puf`` stalls the controller's request (not
        measured by this target)
-   * - ``done_not_on_abort_a`` in ``bfs_puf_ctrl`` and
-       ``no_puf_offer_after_stop_a`` in ``bfs_puf_reader``
-     - their antecedent is an abort of a running enrollment, with PUF reads
-       outstanding for the second. Only ``puf_apb_abort_phases``,
-       ``puf_tap_abort_phases``, ``puf_trst_phases`` and
-       ``puf_idle_expiry_phases`` abort an enrollment at the top level, and
-       they are known issues left out of every run. ``unit-puf`` aborts in
-       every phase (not measured by this target)
 
 Counting makes the models slower. One top-level test
 (``compressed_manufacturing``) took 1.44 billion instructions without
