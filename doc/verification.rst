@@ -4622,7 +4622,7 @@ passes over a name it does not know.
    * - ``puf_apb_abort_phases``
      - 41,297
    * - ``puf_tap_abort_phases``
-     - about 95,000
+     - 101,413
 
 ``make assertion-reach`` chose them, apart from ``mbist_tap_abort_phases``
 and ``apb_run_and_abort`` (which reached the scheduler's refusal assertions
