@@ -504,6 +504,29 @@ release 1.1 RTL.
        refused as busy, as the specification now states. The assertion
        allows both together only for such a refusal.
      - ``unit-apb`` (run command in the release cycle of a finishing run)
+   * - A code review of release 1.1: the main Makefile named the second
+       simulator's tool in a target name, although everything that names a
+       team tool stands in its own folder.
+     - low
+     - The target is ``top-second-sim``, with the tool's own rule in the
+       tools make include.
+     - ``top-second-sim``
+   * - The same review: the memory BIST units carried literal widths for the
+       background mask, the element count and index, the operation index,
+       the address-bit count, the repair round and the repair chain entry.
+     - low
+     - Each width is named in the package and used by the units. An
+       equivalence proof of the engine, the repair controller and the slot
+       reader against the earlier RTL passed.
+     - ``unit-mbist``, ``unit-repair``, ``unit-syndrome``, ``make elab``
+   * - The same review: the default point's ``--test-all`` run, one process
+       of about 17 CPU-minutes, set the floor of the suite time on 8 cores,
+       and the PUF tests would lengthen it.
+     - medium
+     - The harness runs a share of its tests (``--shard K/N``), the default
+       point runs in four shards and the latency-23 run in a job of its
+       own, and the PUF session tests run in ``top-puf``.
+     - ``top-default``, the suite time in the README
 
 PUF device key
 --------------
