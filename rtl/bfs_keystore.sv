@@ -83,7 +83,6 @@ bfs_pkg::record_bytes(CFG)/bfs_pkg::RS_CHIEN_POSITIONS+1
   localparam int unsigned RECORD_STRIDE_LOG2 = 4;
   localparam int unsigned PUF_WORD_WIDTH = unsigned'($clog2(PUF_SLOT_WORDS));
   localparam logic [PUF_WORD_WIDTH-1:0] PUF_SEAL_WORD = PUF_WORD_WIDTH'(PUF_SLOT_WORDS - 1);
-  localparam int unsigned POPCOUNT_WIDTH = unsigned'($clog2(OTP_DATA_WIDTH + 1));
 
   typedef enum logic [2:0] {
     LOAD_RECORDS,
@@ -160,15 +159,6 @@ bfs_pkg::record_bytes(CFG)/bfs_pkg::RS_CHIEN_POSITIONS+1
       default: next.phase = LOAD_DONE;
     endcase
     return next;
-  endfunction
-
-  function automatic logic [POPCOUNT_WIDTH-1:0] popcount(logic [OTP_DATA_WIDTH-1:0] word);
-    logic [POPCOUNT_WIDTH-1:0] count;
-    count = '0;
-    for (int unsigned b = 0; b < OTP_DATA_WIDTH; b++) begin
-      count = count + POPCOUNT_WIDTH'(word[b]);
-    end
-    return count;
   endfunction
 
   function automatic logic record_word(load_e phase, logic [WORD_INDEX_WIDTH-1:0] word);
@@ -520,7 +510,7 @@ bfs_pkg::record_bytes(CFG)/bfs_pkg::RS_CHIEN_POSITIONS+1
     end else if (pop && pop_q.phase == LOAD_PUF) begin
       for (int unsigned slot = 0; slot < PUF_SLOTS; slot++) begin
         if (pop_q.slot == REPAIR_SLOT_WIDTH'(slot)) begin
-          puf_sealed_q[slot] <= popcount(head.rdata) >= POPCOUNT_WIDTH'(PUF_SEAL_THRESHOLD);
+          puf_sealed_q[slot] <= word_ones(head.rdata) >= WORD_ONES_WIDTH'(PUF_SEAL_THRESHOLD);
         end
       end
     end

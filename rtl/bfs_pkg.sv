@@ -151,6 +151,18 @@ package bfs_pkg;
     return RECORD_DATA_BYTES + 2 * cfg.RS_T;
   endfunction
 
+  // set bits of an OTP word, as the seal rules count them
+  localparam int unsigned WORD_ONES_WIDTH = $clog2(OTP_DATA_WIDTH + 1);
+
+  function automatic logic [WORD_ONES_WIDTH-1:0] word_ones(logic [OTP_DATA_WIDTH-1:0] word);
+    logic [WORD_ONES_WIDTH-1:0] count;
+    count = '0;
+    for (int unsigned b = 0; b < OTP_DATA_WIDTH; b++) begin
+      count = count + WORD_ONES_WIDTH'(word[b]);
+    end
+    return count;
+  endfunction
+
   function automatic int unsigned record_words(cfg_t cfg);
     return (record_bytes(cfg) + 3) / 4;
   endfunction

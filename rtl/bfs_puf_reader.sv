@@ -57,7 +57,6 @@ module bfs_puf_reader #(
   localparam int unsigned WORD_WIDTH = unsigned'($clog2(RECORD_WORDS));
   localparam int unsigned CODE_ENTRIES = 2 ** WORD_WIDTH;
   localparam int unsigned CHECK_WIDTH = unsigned'($clog2(PUF_CHECK_WORDS));
-  localparam int unsigned POPCOUNT_WIDTH = unsigned'($clog2(OTP_DATA_WIDTH + 1));
   localparam logic [INDEX_WIDTH-1:0] LAST_INDEX = INDEX_WIDTH'(PUF_SLOT_WORDS - 1);
   localparam logic [INDEX_WIDTH-1:0] SEAL_INDEX = INDEX_WIDTH'(PUF_SLOT_WORDS - 1);
   localparam logic [INDEX_WIDTH-1:0] CHECK_BASE = INDEX_WIDTH'(HELPER_WORDS);
@@ -167,7 +166,7 @@ module bfs_puf_reader #(
   tag_t                                   otp_head_tag;
   otp_rsp_t                               otp_head;
   logic                                   otp_pop;
-  logic        [      POPCOUNT_WIDTH-1:0] head_ones;
+  logic        [     WORD_ONES_WIDTH-1:0] head_ones;
   logic                                   head_error;
   logic                                   head_mismatch;
   logic                                   seal_program_ok_q;
@@ -333,12 +332,7 @@ module bfs_puf_reader #(
   assign otp_head_tag = tags_q[otp_read_q];
   assign otp_head = otp_data_q[otp_read_q];
 
-  always_comb begin
-    head_ones = '0;
-    for (int unsigned b = 0; b < OTP_DATA_WIDTH; b++) begin
-      head_ones = head_ones + POPCOUNT_WIDTH'(otp_head.rdata[b]);
-    end
-  end
+  assign head_ones = word_ones(otp_head.rdata);
 
   assign pair = job_q == JOB_READ && !stopping_q && otp_held_q != '0
              && otp_head_tag.kind == KIND_HELPER && puf_head_valid && !otp_head.error;
@@ -348,7 +342,7 @@ module bfs_puf_reader #(
   assign head_mismatch = otp_pop && !stopping_q && !otp_head.error
       && ((otp_head_tag.kind == KIND_READ_BACK && otp_head.rdata != otp_head_tag.expected)
           || (otp_head_tag.kind == KIND_SEAL_READ
-              && head_ones < POPCOUNT_WIDTH'(PUF_SEAL_THRESHOLD)));
+              && head_ones < WORD_ONES_WIDTH'(PUF_SEAL_THRESHOLD)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -518,7 +512,7 @@ module bfs_puf_reader #(
   assign seal_issued_o = otp_accept && otp_req_q.write && otp_tag_q.kind == KIND_SEAL_PROGRAM;
   // a seal read back during a drain still counts, as the OTP macro holds it
   assign sealed_o         = otp_pop && otp_head_tag.kind == KIND_SEAL_READ && !otp_head.error
-                         && seal_program_ok_q && head_ones >= POPCOUNT_WIDTH'(PUF_SEAL_THRESHOLD);
+                         && seal_program_ok_q && head_ones >= WORD_ONES_WIDTH'(PUF_SEAL_THRESHOLD);
 
 `ifndef SYNTHESIS
   // disable iff is not a synchronous use of the reset

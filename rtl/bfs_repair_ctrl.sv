@@ -48,7 +48,6 @@ module bfs_repair_ctrl #(
   localparam int unsigned SLOT_WIDTH = unsigned'($clog2(REPAIR_SLOTS));
   localparam int unsigned MAX_OUTSTANDING = 2;
   localparam int unsigned OUTSTANDING_WIDTH = unsigned'($clog2(MAX_OUTSTANDING + 1));
-  localparam int unsigned POPCOUNT_WIDTH = unsigned'($clog2(OTP_DATA_WIDTH + 1));
   localparam logic [WORD_INDEX_WIDTH-1:0] SEAL_INDEX = WORD_INDEX_WIDTH'(REPAIR_SLOT_WORDS - 1);
   localparam logic [OTP_DATA_WIDTH-1:0] SEAL_PATTERN = '1;
 
@@ -86,7 +85,7 @@ module bfs_repair_ctrl #(
   logic            [     PADDED_BYTES-1:0][          GF_WIDTH-1:0] record;
   logic            [   OTP_DATA_WIDTH-1:0]                         record_word;
   logic            [   OTP_DATA_WIDTH-1:0]                         expected_q;
-  logic            [   POPCOUNT_WIDTH-1:0]                         seal_ones;
+  logic            [  WORD_ONES_WIDTH-1:0]                         seal_ones;
   logic                                                            sample;
   logic                                                            begin_program;
   logic                                                            load_program;
@@ -183,12 +182,7 @@ module bfs_repair_ctrl #(
 
   assign accept = req_valid_q && otp_req_ready_i;
 
-  always_comb begin
-    seal_ones = '0;
-    for (int unsigned b = 0; b < OTP_DATA_WIDTH; b++) begin
-      seal_ones = seal_ones + POPCOUNT_WIDTH'(otp_rsp_i.rdata[b]);
-    end
-  end
+  assign seal_ones = word_ones(otp_rsp_i.rdata);
 
   // returned chain bits, 2S cycles behind their shift strobes
   if (RETURN_DELAY == 0) begin : g_no_return_stages
@@ -434,7 +428,7 @@ module bfs_repair_ctrl #(
         if (otp_rsp_i.error) begin
           fail_q <= PROGRAM_OTP_ERROR;
         end else if (read_response_q) begin
-          if (word_index_q == SEAL_INDEX ? seal_ones < POPCOUNT_WIDTH'(REPAIR_SEAL_THRESHOLD) :
+          if (word_index_q == SEAL_INDEX ? seal_ones < WORD_ONES_WIDTH'(REPAIR_SEAL_THRESHOLD) :
               otp_rsp_i.rdata != expected_q) begin
             fail_q <= PROGRAM_MISMATCH;
           end

@@ -45,7 +45,6 @@ bfs_pkg::record_bytes(CFG)/bfs_pkg::RS_CHIEN_POSITIONS+1
   localparam int unsigned GROUP_WIDTH = unsigned'($clog2(
       record_bytes(CFG) / RS_CHIEN_POSITIONS + 1
   ));
-  localparam int unsigned POPCOUNT_WIDTH = unsigned'($clog2(OTP_DATA_WIDTH + 1));
   localparam logic [WORD_WIDTH-1:0] SEAL_WORD = WORD_WIDTH'(REPAIR_SLOT_WORDS - 1);
   // two buffers, because the next slot's words arrive while this one is still corrected
   localparam int unsigned BUFFERS = REPAIR_SLOT_BUFFERS;
@@ -56,12 +55,7 @@ bfs_pkg::record_bytes(CFG)/bfs_pkg::RS_CHIEN_POSITIONS+1
   localparam row_t FIRST_ROW = OTP_REPAIR_BASE[OTP_ADDR_WIDTH-1:WORD_WIDTH];
 
   function automatic logic sealed(logic [OTP_DATA_WIDTH-1:0] seal);
-    logic [POPCOUNT_WIDTH-1:0] count;
-    count = '0;
-    for (int unsigned b = 0; b < OTP_DATA_WIDTH; b++) begin
-      count = count + POPCOUNT_WIDTH'(seal[b]);
-    end
-    return count >= POPCOUNT_WIDTH'(REPAIR_SEAL_THRESHOLD);
+    return word_ones(seal) >= WORD_ONES_WIDTH'(REPAIR_SEAL_THRESHOLD);
   endfunction
 
   logic         [OTP_DATA_WIDTH-1:0] seal_q       [REPAIR_SLOTS];
