@@ -2169,7 +2169,7 @@ coverage`` whose line and branch totals were the same.
      - measured
    * - lines of ``rtl/``
      - at least 90%
-     - 4,903 of 4,956 (98.9%)
+     - 4,885 of 4,938 (98.9%)
    * - branches of ``rtl/``
      - at least 90%
      - 2,388 of 2,444 (97.7%)
