@@ -71,6 +71,10 @@ Configuration
      - 3
      - 3
      - failures per power cycle that lock the TAP
+   * - ``NUM_CORES``
+     - 4
+     - 1, 2, 4, 8
+     - wrappers on the wrapper serial port (see Core wrappers)
 
 M denotes ``NUM_CHAINS / NUM_CHANNELS``, the compression ratio.
 
@@ -376,6 +380,12 @@ Ports
      - 32
      -
      -
+   * - ``wsp_wrstn``, ``wsp_select_wir``, ``wsp_shift``, ``wsp_capture``,
+       ``wsp_update``, ``wsp_si``, ``wsp_so``, ``core_wrap_flush``
+     -
+     -
+     -
+     - wrapper serial port and override (see Core wrappers)
 
 All inputs except the TAP pins are sampled on the rising edge of ``clk``.
 Every output of the ``clk`` domain comes from a flop.
@@ -806,9 +816,10 @@ STATUS_HI.
      - PUF device key
      - ``puf_fault``, ``puf_key_loaded``, ``puf_enrolling`` (see PUF
        device key)
-   * - 63:61
-     - zero
-     -
+   * - 61 to 63
+     - core wrappers
+     - ``wrapper_load_failed``, ``wrapper_check_failed``,
+       ``wrapper_config_error`` (see Core wrappers)
 
 Bits 0 and 39 are kept by the TCK side, which also shows ``refusal`` = 1
 while ``sys_ready`` is 0. The other bits come from the
@@ -857,7 +868,7 @@ CONFIG
 
 A write sets one word of the TAP bank. A read asks for one word of the TAP
 bank, of the memory BIST result words at 0xC0 to 0xC3 and 0xD0 to 0xDF, of the
-PUF status word at 0xC4, or
+PUF status word at 0xC4, of the wrapper status word at 0xC5, or
 of the check vector at addresses 0xE0 onwards, and the word
 appears in a later CONFIG capture with its address and valid = 1. Abort
 ends the TAP session and the grant. Apply starts a transition to the mode
@@ -1238,6 +1249,10 @@ it. STATUS shows this lock in ``cpu_bank_locked``.
      - memory BIST settings and programmed elements
      - see Memory BIST and repair
      - 0
+   * - 0x05 WRAPPER
+     - bits ``3k + 2`` to ``3k``, instruction code of core ``k``
+     - see Core wrappers
+     - WP_INTEST for every core
    * - 0x10 + 2i, 0x11 + 2i
      - seed ``i``, low and high word
      -
@@ -1262,6 +1277,10 @@ it. STATUS shows this lock in ``cpu_bank_locked``.
      - PUF status word
      - see PUF device key
      - 0
+   * - 0xC5 (read only)
+     - wrapper status word
+     - see Core wrappers
+     - bit 18 set
    * - 0xE0 + w (read only)
      - check vector of the last flush, chains ``32w`` to ``32w + 31``
      -
@@ -1348,11 +1367,15 @@ release 1.2 reads 0x4246_5312.
      - FAULT
      - RO
      - bit 0 key store, 1 OTP, 2 entropy, 3 flush check, 4 quiesce timeout,
-       5 repair fault, 6 PUF fault
+       5 repair fault, 6 PUF fault, 7 wrapper load or WIR check failed
    * - 0x024
      - PUF_STATUS
      - RO
      - PUF status word (see PUF device key)
+   * - 0x028
+     - WRAPPER_STATUS
+     - RO
+     - wrapper status word (see Core wrappers)
    * - 0x400 to 0x7BC
      - CPU bank
      - RW, check vector RO
@@ -2937,6 +2960,470 @@ transition request, which is the cycle in which ``transition_busy`` rises,
 and at least one cycle before ``quiesce_req`` rises. A done pulse taken by the
 sequencer in the same cycle as an exit or challenge ends the session at
 once, without a wait for a further boundary.
+
+Core wrappers
+-------------
+
+The secure element contains several cores besides the secure CPU. Each
+core can be tested alone behind an IEEE 1500-style wrapper
+(``bfs_wrapper``) that isolates its functional terminals, and the wiring
+between cores is tested through the wrappers' boundary cells. The block
+loads every wrapper's instruction through a wrapper serial port as one step
+of the transition, while all test data keeps flowing through ``chain_in``
+and ``chain_out``. The scrambler, the compactor, LBIST and the verified
+flush therefore cover the boundary cells as they cover the core's own
+flops.
+
+The wrappers are 1500-style, not compliant. Their wrapper clock is ``clk``
+and the strobes of the port are clock enables. The wrapper instruction
+register (WIR) is the only serial register. There is no WBY and no serial
+data register, because every data path of the block passes the scrambler.
+
+Configuration
+~~~~~~~~~~~~~
+
+``CFG`` gains ``NUM_CORES`` (default 4, tested at 1, 2, 4 and 8), the number
+of wrappers on the wrapper serial port. The integrator gives each wrapper
+a contiguous range of the block's chains. Every range holds a multiple of
+4 chains and starts at a chain index that is a multiple of 4, so chain
+``i`` of a wrapper is in capture group ``i mod 4``. The testbench splits
+``NUM_CHAINS`` evenly, so wrapper ``k`` takes block chains
+``k x C`` to ``k x C + C - 1`` with ``C = NUM_CHAINS / NUM_CORES``.
+
+``bfs_wrapper`` has these parameters:
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - meaning
+   * - ``CFG``
+     - the block's configuration, for the capture groups
+   * - ``NUM_CHAINS``
+     - wrapper chains C, a multiple of 4
+   * - ``NUM_INPUTS``, ``NUM_OUTPUTS``
+     - functional input and output terminals of the core, at least 1 each
+   * - ``SAFE_VALUE``
+     - ``NUM_OUTPUTS`` bits, the value of each functional output while the
+       core is isolated
+   * - ``SECRET_MASK``
+     - ``NUM_INPUTS`` bits, set for an input that may carry a secret
+
+Ports
+~~~~~
+
+The block gains these ports. Every output comes from a flop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - reset
+     - description
+   * - ``wsp_wrstn``
+     - out
+     - 0
+     - asynchronous reset of every WIR (to WS_BYPASS) and bypass flop,
+       active low
+   * - ``wsp_select_wir``
+     - out
+     - 0
+     - high from the first strobe of an operation to its last
+   * - ``wsp_shift``
+     - out
+     - 0
+     - the WIR shift stages shift one bit on this ``clk`` edge
+   * - ``wsp_capture``
+     - out
+     - 0
+     - the shift stages take the update stages
+   * - ``wsp_update``
+     - out
+     - 0
+     - the update stages take the shift stages
+   * - ``wsp_si``
+     - out
+     - 0
+     - serial data into wrapper 0
+   * - ``wsp_so``
+     - in
+     -
+     - serial data from wrapper ``NUM_CORES - 1``
+   * - ``core_wrap_flush``
+     - out
+     - 1
+     - the override: every wrapper acts as WP_INTEST and clears its bypass
+       flops
+
+A strobe acts only together with ``wsp_select_wir``. The WIRs form one
+daisy chain from ``wsp_si`` through wrapper 0 to wrapper ``NUM_CORES - 1``
+and back on ``wsp_so``. Each wrapper's serial output is bit 0 of its shift
+stage, and a shift moves ``wsp_si`` (or the serial output of the wrapper
+before) into bit 2 and bit ``b`` into bit ``b - 1``. A code therefore
+enters least significant bit first, and a chain of ``3 x NUM_CORES`` shifts
+loads the code of core ``NUM_CORES - 1`` first.
+
+``bfs_wrapper`` ports:
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - description
+   * - ``clk``
+     - in
+     - ``clk`` of the block
+   * - ``wsp_wrstn``, ``wsp_select_wir``, ``wsp_shift``, ``wsp_capture``,
+       ``wsp_update``, ``wsp_si``
+     - in
+     - from the block, or ``wsp_si`` from the wrapper before
+   * - ``wsp_so``
+     - out
+     - bit 0 of the WIR shift stage
+   * - ``core_wrap_flush``
+     - in
+     - the override
+   * - ``scan_enable_i``, ``clock_enable_i[4]``
+     - in
+     - ``core_scan_enable`` and ``core_clock_enable`` of the block
+   * - ``wpi_i[C]``, ``wpo_o[C]``
+     - in, out
+     - the wrapper's range of ``chain_in`` and ``chain_out``
+   * - ``core_scan_enable_o``, ``core_clock_enable_o[4]``
+     - out
+     - to the core
+   * - ``core_chain_in_o[C]``, ``core_chain_out_i[C]``
+     - out, in
+     - the core's own chains
+   * - ``terminal_i[NUM_INPUTS]``, ``core_in_o[NUM_INPUTS]``
+     - in, out
+     - functional inputs from outside, and as the core sees them
+   * - ``core_out_i[NUM_OUTPUTS]``, ``terminal_o[NUM_OUTPUTS]``
+     - in, out
+     - functional outputs of the core, and as the outside sees them
+
+The wrapper has no reset other than ``wsp_wrstn``. Its boundary cells are
+scan cells like the core's flops and are cleared by the flush.
+
+Instructions
+~~~~~~~~~~~~
+
+The WIR is 3 bits. Its update stage selects the instruction, except that
+the override makes every wrapper act as WP_INTEST.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - name
+     - core inputs
+     - functional outputs
+     - wrapper chain i
+     - core clock enables
+     - WBR clock enables
+   * - 0
+     - WS_BYPASS (reset)
+     - terminals
+     - core outputs
+     - none, ``wpo_o[i]`` = 0
+     - passed
+     - zero
+   * - 1
+     - WP_INTEST
+     - input cells
+     - ``SAFE_VALUE``
+     - ``wpi_i[i]``, input cells, core chain i, output cells, ``wpo_o[i]``
+     - passed
+     - passed
+   * - 2
+     - WP_EXTEST
+     - input cells
+     - output cells
+     - ``wpi_i[i]``, input cells, output cells, ``wpo_o[i]``
+     - zero
+     - passed
+   * - 3
+     - WS_SAFE
+     - input cells
+     - ``SAFE_VALUE``
+     - ``wpi_i[i]``, bypass flop, ``wpo_o[i]``
+     - zero
+     - zero
+   * - 4 to 7
+     - reserved
+     - as WS_SAFE
+     - as WS_SAFE
+     - as WS_SAFE
+     - zero
+     - zero
+
+``core_scan_enable_o`` is ``scan_enable_i`` in every instruction.
+``core_chain_in_o`` is 0 where the core chain is not part of the wrapper
+chain.
+
+Input cell ``n`` (0 to ``NUM_INPUTS - 1``) sits on wrapper chain
+``n mod C`` and output cell ``n`` on chain ``n mod C``. On chain ``i`` the
+order from ``wpi_i[i]`` is: input cells ``i``, ``i + C``, ``i + 2C`` and so
+on in rising order, then core chain ``i`` (WP_INTEST only), then output
+cells ``i``, ``i + C`` and so on in rising order, the last of them driving
+``wpo_o[i]``. A chain that has no boundary cell in WP_EXTEST is empty and
+its ``wpo_o[i]`` is 0. The longest wrapper chain, core cells and boundary
+cells together, must not exceed ``MAX_CHAIN_LEN``.
+
+Every boundary cell of chain ``i`` is in capture group ``i mod 4``. On a
+``clk`` edge with its WBR clock enable high it shifts if ``scan_enable_i``
+is high and captures otherwise. An input cell captures its terminal, or 0
+when its input is in ``SECRET_MASK``. An output cell captures its core
+output. The capture rules are the same in every instruction.
+
+The bypass flop of chain ``i`` takes ``wpi_i[i]`` on an edge with
+``scan_enable_i`` and ``clock_enable_i[i mod 4]`` high while the wrapper
+acts as WS_SAFE (a reserved code included), and holds otherwise. It is
+cleared while the override is high and by ``wsp_wrstn``. It makes a
+WS_SAFE core a one-cell chain, so full-scan stitching passes through it and
+the compactor and the MISR see known values.
+
+On a ``clk`` edge with ``wsp_select_wir`` high, ``wsp_shift`` shifts the
+shift stage, ``wsp_capture`` loads the shift stage from the update stage,
+and ``wsp_update`` loads the update stage from the shift stage. The block
+never gives two strobes in one cycle. ``wsp_wrstn`` low clears both stages
+at once, whatever the clock. The WIR, its decode and the bypass flops are
+on no chain.
+
+Integration
+~~~~~~~~~~~
+
+A fifth integration rule binds the core complex. The WIR, its decode and
+the bypass flops are on no chain and are reset only by ``wsp_wrstn``. The
+boundary cells are on the wrapper chains, and each wrapper chain is at
+most ``MAX_CHAIN_LEN`` long. The WIR daisy chain and the strobes close
+timing at the full ``clk`` rate, as the scan path does. Test-control
+terminals are not wrapped: ``quiesce_req`` and ``quiesce_ack``, the scan and
+clock enables, the override, the wrapper serial port, and a memory collar's
+command bus, fail return and repair chain, so boot repair and a committed
+repair are untouched by the wrappers. The device key port may reach a
+wrapped core only through an input in ``SECRET_MASK``. The secure CPU that
+masters the APB port and its bus lie outside every wrapper and off the
+block's chains, so in-field LBIST never resets the CPU that runs it. Every
+session flushes every core, so every core returns to mission in its reset
+state.
+
+The override
+~~~~~~~~~~~~
+
+``core_wrap_flush`` is high from reset, from the first dead cycle of every
+flush (boot, entry, exit, abort and a change inside a session) until the
+transition ends, during every instruction load, and while the core is held
+after a failed flush or a failed wrapper check. It falls in exactly three
+places:
+
+* in the cycle after the commit check of an LBIST, compressed-scan or
+  full-scan session passes, whose instructions passed their read-back;
+* in the cycle after the commit check of a memory BIST or enrollment
+  session passes, whose wrappers passed the WIR check in the entry flush and
+  run WS_BYPASS;
+* in the cycle in which ``quiesce_req`` falls on a return to mission, after
+  the flush and the WIR check passed.
+
+The fall in a session comes in the same cycle as the transition opens the
+session, at least one cycle before the first clock enable of its first
+pattern, so the whole session runs under the new instructions.
+
+Instruction load
+~~~~~~~~~~~~~~~~
+
+Each configuration bank holds the WRAPPER word (0x05): bits ``3k + 2`` to
+``3k`` hold the code of core ``k`` for ``k < NUM_CORES``. Each field resets
+to WP_INTEST, so a configuration that never writes the word tests every core
+as before. Bits of cores beyond ``NUM_CORES`` read as zero and ignore
+writes.
+
+The owner's bank is locked when the transition starts. After the flush and
+its check have passed, and before anything is loaded, the codes of the
+locked bank are checked: a session into LBIST, compressed scan or full scan
+in which a core's code is WS_BYPASS or reserved is refused with
+``wrapper_config_error``. A memory BIST or enrollment session loads no
+instruction, and its core clock enables stay at zero.
+
+Otherwise the block loads the locked bank's codes while the pins are
+closed and the chains are still. With ``N = NUM_CORES``, ``s(j)`` for
+``j = 0`` to ``3N - 1`` is bit ``j mod 3`` of the code of core
+``N - 1 - floor(j / 3)``, and cycle 0 is the first cycle of the load:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycles
+     - strobe
+     - ``wsp_si``
+   * - 0 to ``3N - 1``
+     - ``wsp_shift``
+     - ``s(j)`` in cycle ``j``
+   * - ``3N``
+     - ``wsp_update``
+     - 0
+   * - ``3N + 1``
+     - ``wsp_capture``
+     - 0
+   * - ``3N + 2`` to ``6N + 1``
+     - ``wsp_shift``
+     - ``not s(j)`` in cycle ``3N + 2 + j``
+
+``wsp_select_wir`` is high in cycles 0 to ``6N + 1``. The block samples
+``wsp_so`` at the ``clk`` edge that ends each cycle of the read-back, so
+read-back bit ``j`` is ``wsp_so`` in cycle ``3N + 2 + j``, and each must
+equal ``s(j)``. Shifting the complement in makes a chain that is short by
+a wrapper mismatch as well. The load ends in cycle ``6N + 3``, 28 cycles
+at 4 cores and 52 at 8.
+
+A mismatch fails the transition like a failed flush: ``wrapper_load_failed``
+and ``alarm`` rise, the mismatching cores are reported (bit ``k`` of
+``load_cores`` for any mismatching bit of core ``k``), the pins stay closed
+and the core is held with the override high. The bit groups localize a
+stuck update or capture stage, not a break in the shift path.
+
+After a passed load the commit checks mode, owner, level, lifecycle and the
+codes again, and copies exactly the locked bank. Only after it passes does
+the override fall, so every wrapper takes its new instruction in one cycle,
+and the pins open. A change of the instructions alone inside a session is a
+change of scan configuration: pattern boundary, flush, load, commit.
+
+WIR check
+~~~~~~~~~
+
+Every flush starts a WIR check in its first shift cycle. It runs at the
+full ``clk`` rate, also in a slow flush, and ends long before the flush
+does, so the flush length and the abort bound are unchanged:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - pins
+   * - 0
+     - ``wsp_wrstn`` = 0
+   * - 1
+     - ``wsp_capture``
+   * - 2 to ``3N + 1``
+     - ``wsp_shift`` with ``wsp_si`` = 0
+
+``wsp_select_wir`` is high in cycles 1 to ``3N + 1``. Read-back bit ``j`` is
+``wsp_so`` in cycle ``2 + j`` and each must be 0 (WS_BYPASS). The check ends
+in cycle ``3N + 3`` (``3N + 4`` cycles). A set bit fails the transition as a
+failed flush does: ``wrapper_check_failed`` and ``alarm`` rise,
+``check_cores`` reports the cores, and the core is held with the override
+high. ``wsp_wrstn`` is also low throughout ``rst_n``, and the boot flush
+runs the same check, so a broken reset net is found at every boot.
+
+A commit that is refused after the flush (the codes, the mode check, the
+seed or memory BIST table) returns to mission with the override still high:
+a WIR check as above (``wsp_wrstn`` low for one cycle, then capture and
+shift-out), then the override falls with ``quiesce_req``. A check that
+fails there holds the core.
+
+Transitions and aborts
+~~~~~~~~~~~~~~~~~~~~~~
+
+The transition of the shipped specification gains two steps. The WIR check
+runs inside every flush. After a passed flush and WIR check, an entry into
+LBIST, compressed scan or full scan checks the codes and loads them, then
+commits. Grant to open grows by the load, ``6N + 4`` cycles.
+
+An abort stops a load at once: the strobes fall in the next cycle. The
+block then runs a WIR check and returns to mission, within the abort bound.
+An abort during the WIR check of an exit or abort flush does not restart
+it. A TAP reset or ``trst_n`` during a load is a TAP abort. ``rst_n`` during
+a load resets the port: ``wsp_wrstn`` falls at once and the override rises
+at once, and the boot flush checks the WIRs again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests that meet
+     - outcome
+   * - CONFIG or APB write to the owner's bank during the load
+     - refused as a write to a locked bank (``cfg_write_refused``, or
+       ``pslverr``), so the committed codes are the loaded ones
+   * - abort at any step of the load
+     - the load stops, then a WIR check and mission within the abort bound
+   * - TAP reset or ``trst_n`` during the load of a TAP session
+     - as an abort
+   * - ``rst_n`` during the load
+     - override high and ``wsp_wrstn`` low at once, then boot with its WIR
+       check
+   * - challenge during a session with loaded instructions
+     - the session ends at its next pattern boundary, the exit flush checks
+       the WIRs for WS_BYPASS, then the nonce is drawn
+
+Status and registers
+~~~~~~~~~~~~~~~~~~~~
+
+STATUS bit 61 is ``wrapper_load_failed`` (the last load mismatched), bit 62
+``wrapper_check_failed`` (the last WIR check read a non-zero bit) and bit 63
+``wrapper_config_error`` (the last commit into LBIST, compressed or full
+scan was refused for its codes; cleared by the next session that opens).
+Bits 61 and 62 follow the result of the last load and the last WIR check.
+A refused commit answers the TAP with ``REFUSE_NOT_ALLOWED`` and ends a CPU
+run with the error interrupt; a failed load or WIR check ends a CPU run with
+the error interrupt. FAULT bit 7 is set while bit 61 or 62 is set.
+
+WRAPPER_STATUS is read-only, at configuration word 0xC5 (CONFIG reads and
+the CPU bank window at 0x714) and at APB address 0x028:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 7:0
+     - ``load_cores``: core ``k`` mismatched in the last load
+   * - 15:8
+     - ``check_cores``: core ``k`` read non-zero in the last WIR check
+   * - 16
+     - ``load_failed``, as STATUS bit 61
+   * - 17
+     - ``check_failed``, as STATUS bit 62
+   * - 18
+     - ``flush_override``, the level of ``core_wrap_flush``
+   * - 31:19
+     - zero
+
+Unit interfaces
+~~~~~~~~~~~~~~~
+
+``bfs_wsp_ctrl #(CFG)`` drives the wrapper serial port and the override.
+Its ports towards the transition sequencer::
+
+  req_valid_i, req_ready_o, req_i (wsp_req_t)  // WSP_OP_CHECK or WSP_OP_LOAD
+  abort_i                // stops a running operation, no response
+  rsp_valid_o, rsp_o (wsp_rsp_t)              // one cycle, pass and cores
+  isolate_i              // the override rises in the next cycle
+  release_i              // the override falls in the next cycle
+  scan_busy_i            // scan_ctrl open or run
+  wsp_wrstn_o, wsp_select_wir_o, wsp_shift_o, wsp_capture_o, wsp_update_o,
+  wsp_si_o, wsp_so_i, core_wrap_flush_o
+  status_o (wrapper_status_t)
+
+``req_ready_o`` is high while no operation runs. The pin cycle 0 of an
+operation is the cycle after the request is taken, and the response comes
+in the cycle after the operation's last pin cycle. ``release_i`` is honoured
+only when the last response passed and no request, abort or isolate has
+come since, and ``isolate_i`` wins over ``release_i``. ``abort_i`` wins over
+a request in the same cycle.
+
+``bfs_transition_seq`` adds ``wsp_req_valid_o``, ``wsp_req_ready_i``,
+``wsp_req_o``, ``wsp_abort_o``, ``wsp_rsp_valid_i``, ``wsp_rsp_i``,
+``wsp_isolate_o``, ``wsp_release_o``, and ``bank_mode_i`` and
+``bank_wir_codes_i`` (the mode and the WRAPPER word of each bank), read
+from the locked bank for the code check and the load. ``bfs_cfg_regs``
+adds ``bank_mode_o``, ``bank_wir_codes_o`` and ``wrapper_status_i``, and the
+active configuration carries ``wir_codes``. ``bfs_mode_ctrl`` adds
+``wrapper_status_i`` for STATUS bits 61 and 62, and takes the results
+``TRANS_WRAPPER_REFUSED`` (6) and ``TRANS_WRAPPER_FAILED`` (7).
+``bfs_apb_regs`` adds ``wrapper_status_i``.
+
 
 Concurrent requests
 -------------------

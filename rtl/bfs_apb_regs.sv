@@ -211,6 +211,7 @@ module bfs_apb_regs
         done: lbist_status_i.done
     };
     fault = '{
+        wrapper: 1'b0,
         puf: status_q.puf_fault,
         repair: status_q.repair_fault,
         quiesce_timeout: status_q.quiesce_timeout,

@@ -69,7 +69,8 @@ module bfs_cfg_regs
       dead_cycles: DEAD_CYCLES_WIDTH'(DEFAULT_DEAD_CYCLES),
       group_gap: GROUP_GAP_WIDTH'(DEFAULT_GROUP_GAP),
       quiesce_limit: QUIESCE_LIMIT_WIDTH'(DEFAULT_QUIESCE_LIMIT),
-      lbist_seeds: LBIST_SEEDS_WIDTH'(1)
+      lbist_seeds: LBIST_SEEDS_WIDTH'(1),
+      wir_codes: wir_codes_reset(CFG)
   };
 
   localparam bank_t BANK_RESET = '{scan: SCAN_RESET, mbist: '0, element: '0, default: '0};

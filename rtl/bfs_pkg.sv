@@ -4,6 +4,10 @@ package bfs_pkg;
   localparam int unsigned MAX_MEMS = 8;
   localparam int unsigned MBIST_ADDR_BITS_WIDTH = 5;
 
+  // core wrapper sizes that the configuration struct uses
+  localparam int unsigned MAX_CORES = 8;
+  localparam int unsigned WIR_WIDTH = 3;
+
   // configuration
   typedef struct packed {
     int unsigned NUM_CHAINS;
@@ -23,6 +27,7 @@ package bfs_pkg;
     int unsigned MBIST_BUS_STAGES;
     logic [MAX_MEMS-1:0][MBIST_ADDR_BITS_WIDTH-1:0] MEM_ADDR_BITS;
     int unsigned PUF_REPEAT;
+    int unsigned NUM_CORES;
   } cfg_t;
 
   localparam cfg_t CFG_DEFAULT = '{
@@ -42,7 +47,8 @@ package bfs_pkg;
       SPARE_ROWS: 2,
       MBIST_BUS_STAGES: 1,
       MEM_ADDR_BITS: {5'd0, 5'd0, 5'd0, 5'd0, 5'd11, 5'd8, 5'd10, 5'd12},
-      PUF_REPEAT: 11
+      PUF_REPEAT: 11,
+      NUM_CORES: 4
   };
 
   // fixed widths
@@ -251,6 +257,7 @@ package bfs_pkg;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_TIMING = 8'h02;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_LBIST = 8'h03;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_MBIST = 8'h04;
+  localparam logic [CFG_ADDR_WIDTH-1:0] CFG_WRAPPER = 8'h05;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_ELEMENT_BASE = 8'h08;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_SEED_BASE = 8'h10;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_COUNT_BASE = 8'h30;
@@ -262,6 +269,7 @@ package bfs_pkg;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_MBIST_FAIL_COUNT = 8'hC2;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_REPAIR_STATUS = 8'hC3;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_PUF_STATUS = 8'hC4;
+  localparam logic [CFG_ADDR_WIDTH-1:0] CFG_WRAPPER_STATUS = 8'hC5;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_FAIL_LOG_BASE = 8'hD0;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_CHECK_VECTOR_BASE = 8'hE0;
 
@@ -276,6 +284,7 @@ package bfs_pkg;
   localparam logic [APB_ADDR_WIDTH-1:0] APB_LC_ADVANCE = 12'h01C;
   localparam logic [APB_ADDR_WIDTH-1:0] APB_FAULT = 12'h020;
   localparam logic [APB_ADDR_WIDTH-1:0] APB_PUF_STATUS = 12'h024;
+  localparam logic [APB_ADDR_WIDTH-1:0] APB_WRAPPER_STATUS = 12'h028;
   localparam logic [APB_ADDR_WIDTH-1:0] APB_BANK_BASE = 12'h400;
 
   // configuration reset values
@@ -360,7 +369,9 @@ package bfs_pkg;
 
   // status word, identical in the TAP STATUS register and over APB
   typedef struct packed {
-    logic [63:61] reserved;
+    logic wrapper_config_error;
+    logic wrapper_check_failed;
+    logic wrapper_load_failed;
     logic puf_enrolling;
     logic puf_key_loaded;
     logic puf_fault;
@@ -431,6 +442,7 @@ package bfs_pkg;
   } apb_result_t;
 
   typedef struct packed {
+    logic wrapper;
     logic puf;
     logic repair;
     logic quiesce_timeout;
@@ -572,7 +584,9 @@ package bfs_pkg;
     TRANS_REFUSED = 3'd2,
     TRANS_CHECK_FAILED = 3'd3,
     TRANS_QUIESCE_TIMEOUT = 3'd4,
-    TRANS_TABLE_REFUSED = 3'd5
+    TRANS_TABLE_REFUSED = 3'd5,
+    TRANS_WRAPPER_REFUSED = 3'd6,
+    TRANS_WRAPPER_FAILED = 3'd7
   } trans_result_e;
 
   typedef struct packed {
@@ -591,6 +605,69 @@ package bfs_pkg;
     logic abort_done;
   } cpu_rsp_t;
 
+  // wrapper instructions, one WIR code per core, core 0 in the low bits
+  typedef enum logic [WIR_WIDTH-1:0] {
+    WS_BYPASS = 3'd0,
+    WP_INTEST = 3'd1,
+    WP_EXTEST = 3'd2,
+    WS_SAFE   = 3'd3
+  } wir_code_e;
+
+  typedef logic [MAX_CORES-1:0][WIR_WIDTH-1:0] wir_codes_t;
+
+  // wrapper port controller requests from the transition sequencer
+  typedef enum logic {
+    WSP_OP_CHECK = 1'b0,
+    WSP_OP_LOAD  = 1'b1
+  } wsp_op_e;
+
+  typedef struct packed {
+    wsp_op_e op;
+    wir_codes_t codes;
+  } wsp_req_t;
+
+  // cores whose read-back bits mismatched
+  typedef struct packed {
+    logic pass;
+    logic [MAX_CORES-1:0] cores;
+  } wsp_rsp_t;
+
+  // the word WRAPPER_STATUS
+  typedef struct packed {
+    logic [31:19] reserved;
+    logic flush_override;
+    logic check_failed;
+    logic load_failed;
+    logic [MAX_CORES-1:0] check_cores;
+    logic [MAX_CORES-1:0] load_cores;
+  } wrapper_status_t;
+
+  function automatic int unsigned wir_chain_length(cfg_t cfg);
+    return WIR_WIDTH * cfg.NUM_CORES;
+  endfunction
+
+  // reset value of the WRAPPER word: WP_INTEST for every core of the configuration
+  function automatic wir_codes_t wir_codes_reset(cfg_t cfg);
+    wir_codes_t codes;
+    codes = '0;
+    for (int unsigned k = 0; k < MAX_CORES; k++) begin
+      if (k < cfg.NUM_CORES) codes[k] = WP_INTEST;
+    end
+    return codes;
+  endfunction
+
+  // a session that runs patterns needs a test instruction in every core
+  function automatic logic wir_codes_ok(cfg_t cfg, mode_e mode, wir_codes_t codes);
+    logic ok;
+    ok = 1'b1;
+    if (mode inside {MODE_LBIST, MODE_COMPRESSED, MODE_FULL}) begin
+      for (int unsigned k = 0; k < MAX_CORES; k++) begin
+        if (k < cfg.NUM_CORES && !(codes[k] inside {WP_INTEST, WP_EXTEST, WS_SAFE})) ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
   // active scan settings, committed from the owner's bank
   typedef struct packed {
     mode_e mode;
@@ -601,6 +678,7 @@ package bfs_pkg;
     logic [GROUP_GAP_WIDTH-1:0] group_gap;
     logic [QUIESCE_LIMIT_WIDTH-1:0] quiesce_limit;
     logic [LBIST_SEEDS_WIDTH-1:0] lbist_seeds;
+    wir_codes_t wir_codes;
   } scan_cfg_t;
 
   // transition sequencer to scan datapath, one cycle at a time

@@ -73,6 +73,7 @@ module tb_top
     parameter logic [7:0][3:0] MEM_COL_MUX = {4'd0, 4'd0, 4'd0, 4'd0, 4'd8, 4'd4, 4'd4, 4'd8},
 `endif
     parameter int unsigned CORE_CHAIN_LENGTH = 32,
+    parameter int unsigned NUM_CORES = 4,
     parameter int unsigned CHAIN_PORT = 512,
     parameter int unsigned CHANNEL_PORT = 16
 ) (
@@ -197,6 +198,7 @@ module tb_top
       SPARE_ROWS: SPARE_ROWS,
       MBIST_BUS_STAGES: MBIST_BUS_STAGES,
       PUF_REPEAT: PUF_REPEAT,
+      NUM_CORES: NUM_CORES,
       MEM_ADDR_BITS: MEM_ADDR_BITS
   };
 

@@ -56,7 +56,8 @@ module bfs_encoder_formal
       SPARE_ROWS: 1,
       MBIST_BUS_STAGES: 0,
       MEM_ADDR_BITS: {5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd6},
-      PUF_REPEAT: 5
+      PUF_REPEAT: 5,
+      NUM_CORES: 4
   };
 
   localparam int unsigned PARITY_BYTES = 2 * CFG.RS_T;

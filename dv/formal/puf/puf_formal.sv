@@ -46,7 +46,8 @@ module bfs_puf_formal
       SPARE_ROWS: CFG_DEFAULT.SPARE_ROWS,
       MBIST_BUS_STAGES: CFG_DEFAULT.MBIST_BUS_STAGES,
       MEM_ADDR_BITS: CFG_DEFAULT.MEM_ADDR_BITS,
-      PUF_REPEAT: 5
+      PUF_REPEAT: 5,
+      NUM_CORES: 4
   };
 
   localparam int unsigned RECORD_BYTES = record_bytes(CFG);

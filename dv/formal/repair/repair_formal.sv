@@ -36,6 +36,7 @@ module bfs_repair_formal (
       SPARE_ROWS: 2,
       MBIST_BUS_STAGES: 0,
       PUF_REPEAT: bfs_pkg::CFG_DEFAULT.PUF_REPEAT,
+      NUM_CORES: 4,
       MEM_ADDR_BITS: {5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd6}
   };
 

@@ -38,6 +38,7 @@ module bfs_scanport_formal
         SPARE_ROWS: CFG_DEFAULT.SPARE_ROWS,
         MBIST_BUS_STAGES: CFG_DEFAULT.MBIST_BUS_STAGES,
         PUF_REPEAT: CFG_DEFAULT.PUF_REPEAT,
+        NUM_CORES: 4,
         MEM_ADDR_BITS: CFG_DEFAULT.MEM_ADDR_BITS
     },
     localparam int unsigned CONTROL_BITS = butterfly_bits(CFG)

@@ -79,7 +79,8 @@ module bfs_puf_tb #(
       SPARE_ROWS: bfs_pkg::CFG_DEFAULT.SPARE_ROWS,
       MBIST_BUS_STAGES: bfs_pkg::CFG_DEFAULT.MBIST_BUS_STAGES,
       MEM_ADDR_BITS: bfs_pkg::CFG_DEFAULT.MEM_ADDR_BITS,
-      PUF_REPEAT: PUF_REPEAT
+      PUF_REPEAT: PUF_REPEAT,
+      NUM_CORES: 4
   };
 
   localparam int unsigned GROUP_WIDTH = $clog2(bfs_pkg::record_bytes(CFG) / 8 + 1);

@@ -68,6 +68,7 @@ module bfs_repair_tb #(
       SPARE_ROWS: SPARE_ROWS,
       MBIST_BUS_STAGES: BUS_STAGES,
       PUF_REPEAT: bfs_pkg::CFG_DEFAULT.PUF_REPEAT,
+      NUM_CORES: 4,
       MEM_ADDR_BITS: {8{5'd6}}
   };
 

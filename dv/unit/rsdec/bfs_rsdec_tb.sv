@@ -33,6 +33,7 @@ module bfs_rsdec_tb #(
       SPARE_ROWS: bfs_pkg::CFG_DEFAULT.SPARE_ROWS,
       MBIST_BUS_STAGES: bfs_pkg::CFG_DEFAULT.MBIST_BUS_STAGES,
       PUF_REPEAT: bfs_pkg::CFG_DEFAULT.PUF_REPEAT,
+      NUM_CORES: 4,
       MEM_ADDR_BITS: bfs_pkg::CFG_DEFAULT.MEM_ADDR_BITS
   };
   localparam int unsigned GROUP_WIDTH = $clog2(bfs_pkg::record_bytes(CFG) / 8 + 1);
