@@ -1,0 +1,2 @@
+rtl/bfs_pkg.sv
+rtl/bfs_wrapper.sv
