@@ -1,0 +1,26 @@
+# ASAP7 units: picoseconds
+set clk_period 2222
+
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# The wrapper serial port, the override, the enables and the chain inputs
+# come from flops of bfs_top, and a core chain ends in a flop of the core.
+# As for the memory test bus, each leaves its flop within 600 ps of the clock
+# and takes at most 200 ps of wire, so it arrives by 800 ps. wsp_wrstn is
+# one of them, so the release of the asynchronous reset is timed like data.
+set flop_arrive 800
+set flop_inputs [get_ports {
+  wsp_wrstn wsp_select_wir wsp_shift wsp_capture wsp_update wsp_si
+  core_wrap_flush scan_enable_i clock_enable_i* wpi_i* core_chain_out_i*
+}]
+set_input_delay -clock clk -max $flop_arrive $flop_inputs
+set_input_delay -clock clk -min 50 $flop_inputs
+
+# The functional terminals face the cores' logic with the port budget of the
+# block and of the sample core. A terminal that passes the wrapper therefore
+# has 0.2 of the period for its multiplexer and the select's fan-out.
+set functional_inputs [get_ports {terminal_i* core_out_i*}]
+set_input_delay -clock clk -max [expr {0.4 * $clk_period}] $functional_inputs
+set_input_delay -clock clk -min 50 $functional_inputs
+set_output_delay -clock clk -max [expr {0.4 * $clk_period}] [all_outputs]
+set_output_delay -clock clk -min 50 [all_outputs]
