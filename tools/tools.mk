@@ -73,3 +73,16 @@ synth-collar:
 	  > $(COLLAR_DIR)/synth.log 2>&1 || (tail -40 $(COLLAR_DIR)/synth.log; exit 1)
 	@grep -E 'Warning|FLOW-0(40|42|50)' $(COLLAR_DIR)/synth.log || true
 	@cat $(COLLAR_DIR)/summary.txt
+
+# the core wrapper at the sample core's size, with its own constraints
+WRAPPER_DIR = $(BUILD)/synth_wrapper
+.PHONY: synth-wrapper
+synth-wrapper:
+	@command -v $(GATESYN) > /dev/null || (echo "synth-wrapper: $(GATESYN) not found"; exit 1)
+	@for lib in $(SYNTH_LIBS); do test -s $$lib || { echo "synth-wrapper: missing $$lib"; exit 1; }; done
+	mkdir -p $(WRAPPER_DIR)
+	rm -rf $(WRAPPER_DIR)/bfs_wrapper.v $(WRAPPER_DIR)/*.txt $(WRAPPER_DIR)/run.json
+	$(GATESYN) --run-record $(WRAPPER_DIR)/run.json tools/synth_wrapper.tcl $(WRAPPER_DIR) syn/bfs_wrapper.sdc \
+	  $(SYNTH_LIBS) > $(WRAPPER_DIR)/synth.log 2>&1 || (tail -40 $(WRAPPER_DIR)/synth.log; exit 1)
+	@grep -E 'Warning|FLOW-0(40|42|50)' $(WRAPPER_DIR)/synth.log || true
+	@cat $(WRAPPER_DIR)/summary.txt
