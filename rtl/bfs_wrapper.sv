@@ -66,7 +66,6 @@ module bfs_wrapper
   logic [NUM_INPUTS-1:0] input_capture;
   logic [NUM_OUTPUTS-1:0] output_cell_q;
   logic [NUM_OUTPUTS-1:0] output_shift;
-  logic [NUM_OUTPUTS-1:0] output_capture;
   logic [NUM_OUTPUTS-1:0] output_isolated;
 
   // wrapper chains
@@ -177,12 +176,10 @@ module bfs_wrapper
     end
   end
 
-  assign output_capture = core_out_i;
-
   always_ff @(posedge clk) begin
     for (int unsigned n = 0; n < NUM_OUTPUTS; n++) begin
       if (boundary_enable[n%NUM_CHAINS%GROUPS]) begin
-        output_cell_q[n] <= scan_enable_i ? output_shift[n] : output_capture[n];
+        output_cell_q[n] <= scan_enable_i ? output_shift[n] : core_out_i[n];
       end
     end
   end
@@ -236,11 +233,12 @@ module bfs_wrapper
   bypass_wpo_zero_a :
   assert property (@(posedge clk) !core_wrap_flush && wir_update_q == WS_BYPASS |-> wpo_o == '0);
 
-  // the override isolates the core as WP_INTEST does
+  // The override isolates the core as WP_INTEST does. The cells have no reset, so these compare
+  // with === to hold in four states before the first flush.
   flush_terminals_a :
   assert property (@(posedge clk)
-      core_wrap_flush |-> terminal_o == SAFE_VALUE && core_in_o == input_cell_q
-      && core_clock_enable_o == clock_enable_i);
+      core_wrap_flush |-> terminal_o === SAFE_VALUE && core_in_o === input_cell_q
+      && core_clock_enable_o === clock_enable_i);
 
   flush_bypass_cleared_a :
   assert property (@(posedge clk) core_wrap_flush |=> bypass_q == '0);
@@ -267,13 +265,13 @@ module bfs_wrapper
 
     flush_chain_ends_a :
     assert property (@(posedge clk)
-        core_wrap_flush |-> core_chain_in_o[i] == core_from && wpo_o[i] == wpo_from);
+        core_wrap_flush |-> core_chain_in_o[i] === core_from && wpo_o[i] === wpo_from);
 
     if (INPUT_CELLS > 0) begin : g_first_input
       flush_first_input_a :
       assert property (@(posedge clk)
           core_wrap_flush && scan_enable_i && clock_enable_i[GROUP]
-          |=> input_cell_q[i] == $past(
+          |=> input_cell_q[i] === $past(
           wpi_i[i]
       ));
     end
@@ -282,7 +280,7 @@ module bfs_wrapper
       flush_first_output_a :
       assert property (@(posedge clk)
           core_wrap_flush && scan_enable_i && clock_enable_i[GROUP]
-          |=> output_cell_q[i] == $past(
+          |=> output_cell_q[i] === $past(
           core_chain_out_i[i]
       ));
     end
