@@ -142,7 +142,7 @@ module bfs_wrapper
     end else if (INPUT_CELLS > 0) begin : g_tail_input
       assign tail[i] = junction[i];
     end else begin : g_tail_core
-      assign tail[i] = run_intest && core_chain_out_i[i];
+      assign tail[i] = run_intest && junction[i];
     end
 
     assign wpo_o[i] = boundary_enabled ? tail[i] : run_safe && bypass_q[i];
