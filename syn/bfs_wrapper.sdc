@@ -16,9 +16,10 @@ set flop_inputs [get_ports {
 set_input_delay -clock clk -max $flop_arrive $flop_inputs
 set_input_delay -clock clk -min 50 $flop_inputs
 
-# The functional terminals face the cores' logic with the port budget of the
-# block and of the sample core. A terminal that passes the wrapper therefore
-# has 0.2 of the period for its multiplexer and the select's fan-out.
+# The functional inputs and every output keep the port budget of the block
+# and of the sample core, 0.4 of the period outside the wrapper. A terminal
+# that passes the wrapper therefore has 0.2 of the period for its
+# multiplexer and the fan-out of the select.
 set functional_inputs [get_ports {terminal_i* core_out_i*}]
 set_input_delay -clock clk -max [expr {0.4 * $clk_period}] $functional_inputs
 set_input_delay -clock clk -min 50 $functional_inputs
