@@ -14,6 +14,7 @@
 #define BFS_LC_ADVANCE_OFFSET  0x01Cu
 #define BFS_FAULT_OFFSET       0x020u
 #define BFS_PUF_STATUS_OFFSET  0x024u
+#define BFS_WRAPPER_STATUS_OFFSET 0x028u
 #define BFS_BANK_OFFSET        0x400u
 
 /* ID, "BFS" in ASCII followed by the release number, major and minor (1.2) */
@@ -51,6 +52,7 @@
 #define BFS_FAULT_QUIESCE       (1u << 4)
 #define BFS_FAULT_REPAIR        (1u << 5)
 #define BFS_FAULT_PUF           (1u << 6)
+#define BFS_FAULT_WRAPPER       (1u << 7)
 
 /* status word, STATUS_HI holds bits 63:32 */
 #define BFS_STATUS_SYS_READY           0
@@ -104,6 +106,9 @@
 #define BFS_STATUS_PUF_FAULT           58
 #define BFS_STATUS_PUF_KEY_LOADED      59
 #define BFS_STATUS_PUF_ENROLLING       60
+#define BFS_STATUS_WRAPPER_LOAD_FAILED  61
+#define BFS_STATUS_WRAPPER_CHECK_FAILED 62
+#define BFS_STATUS_WRAPPER_CONFIG_ERROR 63
 
 /* configuration bank words, byte address BFS_BANK_OFFSET + 4 * word */
 #define BFS_CFG_MODE            0x00u
@@ -111,6 +116,7 @@
 #define BFS_CFG_TIMING          0x02u
 #define BFS_CFG_LBIST           0x03u
 #define BFS_CFG_MBIST           0x04u
+#define BFS_CFG_WRAPPER         0x05u
 #define BFS_CFG_ELEMENT(e)      (0x08u + (e))
 #define BFS_CFG_SEED(i)         (0x10u + 2u * (i))
 #define BFS_CFG_COUNT(i)        (0x30u + (i))
@@ -127,6 +133,9 @@
 
 /* PUF status word, read only, also at BFS_PUF_STATUS_OFFSET */
 #define BFS_CFG_PUF_STATUS       0xC4u
+
+/* wrapper status word, read only, also at BFS_WRAPPER_STATUS_OFFSET */
+#define BFS_CFG_WRAPPER_STATUS   0xC5u
 
 /* fields of the bank words */
 #define BFS_CFG_MODE_MODE_SHIFT          0u
@@ -160,6 +169,8 @@
 #define BFS_CFG_ELEMENT_DOWN             (1u << 3)
 #define BFS_CFG_ELEMENT_OP_SHIFT(k)      (4u + 2u * (k))
 #define BFS_CFG_ELEMENT_OP_WIDTH         2u
+#define BFS_CFG_WRAPPER_CODE_SHIFT(k)    (3u * (k))
+#define BFS_CFG_WRAPPER_CODE_WIDTH       3u
 
 /* fields of the memory BIST result words */
 #define BFS_MBIST_RESULT_DONE            (1u << 0)
@@ -212,6 +223,15 @@
 #define BFS_PUF_CORRECTED_SHIFT          16u
 #define BFS_PUF_CORRECTED_WIDTH          4u
 #define BFS_PUF_KEY_VALID                (1u << 20)
+
+/* fields of the wrapper status word, bit k of a core mask for core k */
+#define BFS_WRAPPER_LOAD_CORES_SHIFT     0u
+#define BFS_WRAPPER_LOAD_CORES_WIDTH     8u
+#define BFS_WRAPPER_CHECK_CORES_SHIFT    8u
+#define BFS_WRAPPER_CHECK_CORES_WIDTH    8u
+#define BFS_WRAPPER_LOAD_FAILED          (1u << 16)
+#define BFS_WRAPPER_CHECK_FAILED         (1u << 17)
+#define BFS_WRAPPER_FLUSH_OVERRIDE       (1u << 18)
 
 #define BFS_MODE_MISSION        0u
 #define BFS_MODE_LOCKED         1u
@@ -276,6 +296,12 @@
 #define BFS_ENROLL_SEAL_ISSUED  8u
 #define BFS_ENROLL_UNSTABLE     9u
 #define BFS_ENROLL_ABORTED      10u
+
+/* wrapper instruction codes of the WRAPPER word, 4 to 7 reserved */
+#define BFS_WIR_WS_BYPASS       0u
+#define BFS_WIR_WP_INTEST       1u
+#define BFS_WIR_WP_EXTEST       2u
+#define BFS_WIR_WS_SAFE         3u
 
 #define BFS_LC_MANUFACTURING    0u
 #define BFS_LC_PERSONALIZED     1u
