@@ -5,56 +5,58 @@ module bfs_apb_regs
     parameter type status_t = bfs_pkg::status_t,
     parameter type lbist_status_t = bfs_pkg::lbist_status_t,
     parameter type otp_rsp_t = bfs_pkg::otp_rsp_t,
-    parameter type puf_status_t = bfs_pkg::puf_status_t
+    parameter type puf_status_t = bfs_pkg::puf_status_t,
+    parameter type wrapper_status_t = bfs_pkg::wrapper_status_t
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
+    input  logic                                   clk,
+    input  logic                                   rst_n,
     // apb
-    input  logic                                 psel_i,
-    input  logic                                 penable_i,
-    input  logic                                 pwrite_i,
-    input  logic          [  APB_ADDR_WIDTH-1:0] paddr_i,
-    input  logic          [  APB_DATA_WIDTH-1:0] pwdata_i,
-    input  logic          [APB_DATA_WIDTH/8-1:0] pstrb_i,
+    input  logic                                   psel_i,
+    input  logic                                   penable_i,
+    input  logic                                   pwrite_i,
+    input  logic            [  APB_ADDR_WIDTH-1:0] paddr_i,
+    input  logic            [  APB_DATA_WIDTH-1:0] pwdata_i,
+    input  logic            [APB_DATA_WIDTH/8-1:0] pstrb_i,
     // only the secure bit of pprot is decoded
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic          [                 2:0] pprot_i,
+    input  logic            [                 2:0] pprot_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                 pready_o,
-    output logic          [  APB_DATA_WIDTH-1:0] prdata_o,
-    output logic                                 pslverr_o,
-    output logic                                 irq_o,
+    output logic                                   pready_o,
+    output logic            [  APB_DATA_WIDTH-1:0] prdata_o,
+    output logic                                   pslverr_o,
+    output logic                                   irq_o,
     // status sources
-    input  status_t                              status_i,
-    input  lbist_status_t                        lbist_status_i,
-    input  logic                                 keystore_error_i,
-    input  logic                                 otp_error_i,
-    input  logic                                 alarm_i,
-    input  logic          [  CFG.NUM_CHAINS-1:0] check_vector_i,
-    input  puf_status_t                          puf_status_i,
+    input  status_t                                status_i,
+    input  lbist_status_t                          lbist_status_i,
+    input  logic                                   keystore_error_i,
+    input  logic                                   otp_error_i,
+    input  logic                                   alarm_i,
+    input  logic            [  CFG.NUM_CHAINS-1:0] check_vector_i,
+    input  puf_status_t                            puf_status_i,
+    input  wrapper_status_t                        wrapper_status_i,
     // cpu bank, read in the decode cycle and written one cycle later
-    output logic                                 bank_write_valid_o,
-    output logic          [  CFG_ADDR_WIDTH-1:0] bank_write_addr_o,
-    output logic          [  CFG_DATA_WIDTH-1:0] bank_write_data_o,
-    output logic          [CFG_DATA_WIDTH/8-1:0] bank_write_strobe_o,
-    input  logic                                 bank_locked_i,
-    output logic          [  CFG_ADDR_WIDTH-1:0] bank_read_addr_o,
-    input  logic          [  CFG_DATA_WIDTH-1:0] bank_read_data_i,
+    output logic                                   bank_write_valid_o,
+    output logic            [  CFG_ADDR_WIDTH-1:0] bank_write_addr_o,
+    output logic            [  CFG_DATA_WIDTH-1:0] bank_write_data_o,
+    output logic            [CFG_DATA_WIDTH/8-1:0] bank_write_strobe_o,
+    input  logic                                   bank_locked_i,
+    output logic            [  CFG_ADDR_WIDTH-1:0] bank_read_addr_o,
+    input  logic            [  CFG_DATA_WIDTH-1:0] bank_read_data_i,
     // scheduler
-    output logic                                 run_o,
-    output logic                                 abort_o,
-    input  logic                                 run_done_i,
-    input  logic                                 run_error_i,
-    input  logic                                 abort_done_i,
-    input  refusal_e                             run_refusal_i,
+    output logic                                   run_o,
+    output logic                                   abort_o,
+    input  logic                                   run_done_i,
+    input  logic                                   run_error_i,
+    input  logic                                   abort_done_i,
+    input  refusal_e                               run_refusal_i,
     // lifecycle advance through the otp controller
-    output logic                                 otp_req_valid_o,
-    input  logic                                 otp_req_ready_i,
-    output otp_req_t                             otp_req_o,
-    input  logic                                 otp_rsp_valid_i,
+    output logic                                   otp_req_valid_o,
+    input  logic                                   otp_req_ready_i,
+    output otp_req_t                               otp_req_o,
+    input  logic                                   otp_rsp_valid_i,
     // a program returns no data
     /* verilator lint_off UNUSEDSIGNAL */
-    input  otp_rsp_t                             otp_rsp_i
+    input  otp_rsp_t                               otp_rsp_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -65,7 +67,7 @@ module bfs_apb_regs
   localparam int unsigned CHECK_INDEX_WIDTH = $clog2(CHECK_WORDS);
   localparam int unsigned REG_INDEX_WIDTH = 4;
   localparam int unsigned LC_ADVANCE_BITS = 3;
-  localparam int unsigned SCALAR_WORDS = 5;
+  localparam int unsigned SCALAR_WORDS = 6;
   localparam int unsigned BANK_RANGES = 6;
   localparam int unsigned RESULT_WORDS = 4;
   localparam int unsigned LOG_WORDS = 2 * MBIST_LOG_ENTRIES;
@@ -86,7 +88,8 @@ module bfs_apb_regs
     REG_RESULT = REG_INDEX_WIDTH'(APB_RESULT >> 2),
     REG_LC_ADVANCE = REG_INDEX_WIDTH'(APB_LC_ADVANCE >> 2),
     REG_FAULT = REG_INDEX_WIDTH'(APB_FAULT >> 2),
-    REG_PUF_STATUS = REG_INDEX_WIDTH'(APB_PUF_STATUS >> 2)
+    REG_PUF_STATUS = REG_INDEX_WIDTH'(APB_PUF_STATUS >> 2),
+    REG_WRAPPER_STATUS = REG_INDEX_WIDTH'(APB_WRAPPER_STATUS >> 2)
   } reg_e;
 
   // transfer state
@@ -105,6 +108,7 @@ module bfs_apb_regs
   logic [BANK_RANGES-1:0] bank_hit;
   logic bank_mapped;
   logic bank_check;
+  logic bank_wrapper_status;
   logic bank_read_only;
   logic byte0;
   logic [APB_LC_CODE_WIDTH-1:0] lc_code;
@@ -140,7 +144,7 @@ module bfs_apb_regs
   assign aligned = paddr_i[1:0] == 2'b00;
   assign reg_index = reg_e'(paddr_i[2+:REG_INDEX_WIDTH]);
   assign in_regs = paddr_i[APB_ADDR_WIDTH-1:2+REG_INDEX_WIDTH] == '0 &&
-      paddr_i[2+:REG_INDEX_WIDTH] <= REG_INDEX_WIDTH'(REG_PUF_STATUS);
+      paddr_i[2+:REG_INDEX_WIDTH] <= REG_INDEX_WIDTH'(REG_WRAPPER_STATUS);
   assign in_bank = paddr_i[APB_ADDR_WIDTH-1:APB_ADDR_WIDTH-2] == 2'b01;
   assign bank_word = paddr_i[2+:CFG_ADDR_WIDTH];
   assign byte0 = pstrb_i[0];
@@ -152,11 +156,12 @@ module bfs_apb_regs
   endfunction
 
   assign bank_check = in_range(bank_word, CFG_CHECK_VECTOR_BASE, CHECK_WORDS);
+  assign bank_wrapper_status = bank_word == CFG_WRAPPER_STATUS;
   assign bank_read_only = bank_check || in_range(
       bank_word, CFG_MBIST_RESULT, RESULT_WORDS
   ) || in_range(
       bank_word, CFG_FAIL_LOG_BASE, LOG_WORDS
-  ) || bank_word == CFG_PUF_STATUS;
+  ) || bank_word == CFG_PUF_STATUS || bank_wrapper_status;
   assign bank_hit = {
     in_range(bank_word, CFG_MODE, SCALAR_WORDS),
     in_range(bank_word, CFG_ELEMENT_BASE, MBIST_ELEMENTS),
@@ -211,7 +216,7 @@ module bfs_apb_regs
         done: lbist_status_i.done
     };
     fault = '{
-        wrapper: 1'b0,
+        wrapper: status_q.wrapper_load_failed || status_q.wrapper_check_failed,
         puf: status_q.puf_fault,
         repair: status_q.repair_fault,
         quiesce_timeout: status_q.quiesce_timeout,
@@ -234,10 +239,13 @@ module bfs_apb_regs
         REG_RESULT: rdata_d = WORD'(result);
         REG_FAULT: rdata_d = WORD'(fault);
         REG_PUF_STATUS: rdata_d = WORD'(puf_status_i);
+        REG_WRAPPER_STATUS: rdata_d = WORD'(wrapper_status_i);
         default: rdata_d = '0;
       endcase
     end else if (bank_check) begin
       rdata_d = check_word;
+    end else if (bank_wrapper_status) begin
+      rdata_d = WORD'(wrapper_status_i);
     end else begin
       rdata_d = bank_read_data_i;
     end

@@ -10,7 +10,8 @@ module bfs_mode_ctrl
     parameter type cpu_req_t = bfs_pkg::trans_req_t,
     parameter type lbist_status_t = bfs_pkg::lbist_status_t,
     parameter type mbist_status_t = bfs_pkg::mbist_status_t,
-    parameter type repair_status_t = bfs_pkg::repair_status_t
+    parameter type repair_status_t = bfs_pkg::repair_status_t,
+    parameter type wrapper_status_t = bfs_pkg::wrapper_status_t
 ) (
     input  logic                                  clk,
     // the assertions read this reset in disable iff only
@@ -69,6 +70,10 @@ module bfs_mode_ctrl
     input  logic                                  puf_fault_i,
     input  logic                                  puf_key_loaded_i,
     input  logic                                  puf_enrolling_i,
+    // core wrappers: the failure flags only, the core masks are read over CONFIG and APB
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wrapper_status_t                       wrapper_status_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                  key_allowed_o,
     output logic                                  sys_ready_o,
     output logic                                  alarm_o,
@@ -124,6 +129,7 @@ module bfs_mode_ctrl
   logic dropped_q;
   logic cfg_write_refused_q;
   logic quiesce_timeout_q;
+  logic wrapper_config_error_q;
   logic lc_advanced_q;
   logic check_any_q;
   logic otp_error_q;
@@ -270,6 +276,7 @@ module bfs_mode_ctrl
       lifecycle_q <= LC_MANUFACTURING;
       tap_reset_q <= 1'b0;
       quiesce_timeout_q <= 1'b0;
+      wrapper_config_error_q <= 1'b0;
       lc_advanced_q <= 1'b0;
     end else begin
       cfg_write_valid_o <= 1'b0;
@@ -482,10 +489,12 @@ module bfs_mode_ctrl
       // transition results
       if (trans_rsp_valid_i) begin
         quiesce_timeout_q <= (trans_rsp_i.result == TRANS_QUIESCE_TIMEOUT);
-        if ((trans_rsp_i.result == TRANS_REFUSED || trans_rsp_i.result == TRANS_TABLE_REFUSED) &&
+        if (trans_rsp_i.result inside {TRANS_REFUSED, TRANS_TABLE_REFUSED, TRANS_WRAPPER_REFUSED} &&
             owner_q == OWNER_TAP) begin
           refusal_q <= REFUSE_NOT_ALLOWED;
         end
+        if (trans_rsp_i.result == TRANS_WRAPPER_REFUSED) wrapper_config_error_q <= 1'b1;
+        else if (trans_rsp_i.result == TRANS_OPENED) wrapper_config_error_q <= 1'b0;
       end
     end
   end
@@ -559,7 +568,8 @@ module bfs_mode_ctrl
       if (otp_error_i || auth_status_i.otp_error) otp_error_q <= 1'b1;
       if (keystore_status_i.error || otp_error_i || auth_status_i.otp_error ||
           auth_status_i.entropy_alarm || check_failed_i || auth_status_i.lock_permanent ||
-          repair_status_i.fault || puf_fault_i) begin
+          repair_status_i.fault || puf_fault_i || wrapper_status_i.load_failed ||
+          wrapper_status_i.check_failed) begin
         alarm_q <= 1'b1;
       end
     end
@@ -621,6 +631,9 @@ module bfs_mode_ctrl
     snapshot_current.status.puf_fault = puf_fault_i;
     snapshot_current.status.puf_key_loaded = puf_key_loaded_i;
     snapshot_current.status.puf_enrolling = puf_enrolling_i;
+    snapshot_current.status.wrapper_load_failed = wrapper_status_i.load_failed;
+    snapshot_current.status.wrapper_check_failed = wrapper_status_i.check_failed;
+    snapshot_current.status.wrapper_config_error = wrapper_config_error_q;
     snapshot_current.nonce = auth_status_i.nonce;
     snapshot_current.device_id = keystore_status_i.device_id;
     snapshot_current.nonce_level = auth_status_i.nonce_level;
@@ -826,6 +839,23 @@ module bfs_mode_ctrl
   cover property (@(posedge clk) disable iff (!rst_n)
       trans_rsp_valid_i && trans_owner_q == OWNER_CPU &&
       trans_rsp_i.result inside {TRANS_REFUSED, TRANS_TABLE_REFUSED});
+
+  // wrapper codes refused at commit, and a failed load or WIR check, by owner
+  cp_wrapper_refused_for_tap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trans_rsp_valid_i && trans_owner_q == OWNER_TAP && trans_rsp_i.result == TRANS_WRAPPER_REFUSED);
+
+  cp_wrapper_refused_for_cpu :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trans_rsp_valid_i && trans_owner_q == OWNER_CPU && trans_rsp_i.result == TRANS_WRAPPER_REFUSED);
+
+  cp_wrapper_failed_for_tap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trans_rsp_valid_i && trans_owner_q == OWNER_TAP && trans_rsp_i.result == TRANS_WRAPPER_FAILED);
+
+  cp_wrapper_failed_for_cpu :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trans_rsp_valid_i && trans_owner_q == OWNER_CPU && trans_rsp_i.result == TRANS_WRAPPER_FAILED);
 
   // grant expiry, by cause
   cp_grant_end_tap_reset :

@@ -32,6 +32,8 @@ module bfs_apb_tb
     input  logic [511:0] mbist_log,
     // PUF status word as the PUF controller shows it
     input  logic [ 31:0] puf_status,
+    // wrapper status word as the wrapper port controller shows it
+    input  logic [ 31:0] wrapper_status,
     // transition sequencer stand-in for the cpu bank lock
     input  logic         bank_lock,
     input  logic         bank_unlock,
@@ -118,6 +120,7 @@ module bfs_apb_tb
       .alarm_i            (alarm),
       .check_vector_i     (check_vector),
       .puf_status_i       (puf_status_t'(puf_status)),
+      .wrapper_status_i   (wrapper_status_t'(wrapper_status)),
       .bank_write_valid_o (write_valid),
       .bank_write_addr_o  (write_addr),
       .bank_write_data_o  (write_data),

@@ -67,6 +67,8 @@ module bfs_mode_ctrl_tb
     input  logic                      puf_key_loaded,
     input  logic                      puf_enrolling,
     input  logic [CFG_DATA_WIDTH-1:0] puf_status,
+    // wrapper port controller stand-in
+    input  logic [CFG_DATA_WIDTH-1:0] wrapper_status,
     output logic                      key_allowed,
     output logic                      transition_busy,
     output logic [               2:0] status_mode,
@@ -231,6 +233,7 @@ module bfs_mode_ctrl_tb
       .puf_fault_i        (puf_fault),
       .puf_key_loaded_i   (puf_key_loaded),
       .puf_enrolling_i    (puf_enrolling),
+      .wrapper_status_i   (wrapper_status_t'(wrapper_status)),
       .key_allowed_o      (key_allowed),
       .sys_ready_o        (sys_ready),
       .alarm_o            (alarm),
