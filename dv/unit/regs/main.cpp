@@ -32,8 +32,8 @@ int main(int argc, char** argv) {
   const uint32_t offsets[] = {BFS_ID_OFFSET,         BFS_STATUS_LO_OFFSET,  BFS_STATUS_HI_OFFSET,
                               BFS_COMMAND_OFFSET,    BFS_IRQ_STATUS_OFFSET, BFS_IRQ_ENABLE_OFFSET,
                               BFS_RESULT_OFFSET,     BFS_LC_ADVANCE_OFFSET, BFS_FAULT_OFFSET,
-                              BFS_BANK_OFFSET,       BFS_PUF_STATUS_OFFSET};
-  for (int i = 0; i < 11; ++i) expect("apb offset", map.apb_addr[i], offsets[i]);
+                              BFS_BANK_OFFSET,       BFS_PUF_STATUS_OFFSET, BFS_WRAPPER_STATUS_OFFSET};
+  for (int i = 0; i < 12; ++i) expect("apb offset", map.apb_addr[i], offsets[i]);
 
   const uint64_t status_fields[] = {
       uint64_t(1) << BFS_STATUS_SYS_READY,
@@ -78,16 +78,19 @@ int main(int argc, char** argv) {
       uint64_t(1) << BFS_STATUS_REPAIR_FAULT,
       uint64_t(1) << BFS_STATUS_PUF_FAULT,
       uint64_t(1) << BFS_STATUS_PUF_KEY_LOADED,
-      uint64_t(1) << BFS_STATUS_PUF_ENROLLING};
-  for (int i = 0; i < 43; ++i) expect("status field", map.status_probe[i], status_fields[i]);
+      uint64_t(1) << BFS_STATUS_PUF_ENROLLING,
+      uint64_t(1) << BFS_STATUS_WRAPPER_LOAD_FAILED,
+      uint64_t(1) << BFS_STATUS_WRAPPER_CHECK_FAILED,
+      uint64_t(1) << BFS_STATUS_WRAPPER_CONFIG_ERROR};
+  for (int i = 0; i < 46; ++i) expect("status field", map.status_probe[i], status_fields[i]);
 
   const uint32_t register_fields[] = {
       BFS_COMMAND_RUN,         BFS_COMMAND_ABORT,      BFS_IRQ_DONE,          BFS_IRQ_ERROR,
       BFS_IRQ_ALARM,           BFS_IRQ_ABORT_DONE,     BFS_RESULT_DONE,       BFS_RESULT_PASS,
       BFS_RESULT_RUNNING,      BFS_RESULT_CONFIG_ERROR, BFS_RESULT_FIRST_FAIL_MASK, BFS_RESULT_REFUSAL_MASK,
       BFS_FAULT_KEYSTORE,      BFS_FAULT_OTP,          BFS_FAULT_ENTROPY,     BFS_FAULT_FLUSH_CHECK,
-      BFS_FAULT_QUIESCE,       BFS_FAULT_REPAIR,       BFS_FAULT_PUF};
-  for (int i = 0; i < 19; ++i) expect("register field", map.register_probe[i], register_fields[i]);
+      BFS_FAULT_QUIESCE,       BFS_FAULT_REPAIR,       BFS_FAULT_PUF,         BFS_FAULT_WRAPPER};
+  for (int i = 0; i < 20; ++i) expect("register field", map.register_probe[i], register_fields[i]);
   expect("lifecycle advance code", map.lc_code_mask, BFS_LC_ADVANCE_CODE_MASK);
 
   const uint32_t words[] = {BFS_CFG_MODE,         BFS_CFG_SCAN,          BFS_CFG_TIMING,
@@ -95,8 +98,8 @@ int main(int argc, char** argv) {
                             BFS_CFG_SIGNATURE(0), BFS_CFG_LBIST_MASK(0), BFS_CFG_MBIST,
                             BFS_CFG_ELEMENT(0),   BFS_CFG_MBIST_RESULT,  BFS_CFG_MBIST_OUTCOME,
                             BFS_CFG_MBIST_FAIL_COUNT, BFS_CFG_REPAIR_STATUS, BFS_CFG_FAIL_LOG(0),
-                            BFS_CFG_PUF_STATUS};
-  for (int i = 0; i < 16; ++i) expect("bank word", map.cfg_addr[i], words[i]);
+                            BFS_CFG_PUF_STATUS,   BFS_CFG_WRAPPER,       BFS_CFG_WRAPPER_STATUS};
+  for (int i = 0; i < 18; ++i) expect("bank word", map.cfg_addr[i], words[i]);
 
   const uint32_t modes[] = {BFS_MODE_MISSION, BFS_MODE_LOCKED, BFS_MODE_LBIST, BFS_MODE_COMPRESSED,
                             BFS_MODE_FULL,    BFS_MODE_MBIST,  BFS_MODE_ENROLL};
@@ -136,6 +139,18 @@ int main(int argc, char** argv) {
                                       BFS_ENROLL_UNSTABLE, BFS_ENROLL_ABORTED};
   for (int i = 0; i < 11; ++i) expect("enrollment status code", map.enroll_code[i], enroll_statuses[i]);
   expect("check vector word", map.check_vector_base, BFS_CFG_CHECK_VECTOR(0));
+
+  const uint32_t wir_codes[] = {BFS_WIR_WS_BYPASS, BFS_WIR_WP_INTEST, BFS_WIR_WP_EXTEST, BFS_WIR_WS_SAFE};
+  for (int i = 0; i < 4; ++i) expect("wrapper instruction code", map.wir_code[i], wir_codes[i]);
+  const uint32_t wrapper_fields[] = {
+      uint32_t(field_mask(BFS_WRAPPER_LOAD_CORES_SHIFT, BFS_WRAPPER_LOAD_CORES_WIDTH)),
+      uint32_t(field_mask(BFS_WRAPPER_CHECK_CORES_SHIFT, BFS_WRAPPER_CHECK_CORES_WIDTH)),
+      BFS_WRAPPER_LOAD_FAILED, BFS_WRAPPER_CHECK_FAILED, BFS_WRAPPER_FLUSH_OVERRIDE};
+  for (int i = 0; i < 5; ++i) expect("WRAPPER_STATUS field", map.wrapper_probe[i], wrapper_fields[i]);
+  expect("WRAPPER code of core 0", map.wir_codes_probe[0],
+         field_mask(BFS_CFG_WRAPPER_CODE_SHIFT(0), BFS_CFG_WRAPPER_CODE_WIDTH));
+  expect("WRAPPER code of core 7", map.wir_codes_probe[1],
+         field_mask(BFS_CFG_WRAPPER_CODE_SHIFT(7), BFS_CFG_WRAPPER_CODE_WIDTH));
 
   // every bank word written with ones reads back the mask of its fields
   auto tick = [&] {

@@ -1,9 +1,9 @@
 module regs_map_tb
   import bfs_pkg::*;
 (
-    output logic [11:0] apb_addr         [11],
-    output logic [63:0] status_probe     [43],
-    output logic [ 7:0] cfg_addr         [16],
+    output logic [11:0] apb_addr         [12],
+    output logic [63:0] status_probe     [46],
+    output logic [ 7:0] cfg_addr         [18],
     output logic [ 2:0] mode_code        [ 7],
     output logic [ 1:0] algorithm_code   [ 4],
     output logic [ 1:0] march_code       [ 4],
@@ -16,7 +16,10 @@ module regs_map_tb
     output logic [ 2:0] refusal_code     [ 8],
     output logic [ 2:0] puf_outcome_code [ 8],
     output logic [ 3:0] enroll_code      [11],
-    output logic [31:0] register_probe   [19],
+    output logic [31:0] register_probe   [20],
+    output logic [ 2:0] wir_code         [ 4],
+    output logic [31:0] wrapper_probe    [ 5],
+    output logic [31:0] wir_codes_probe  [ 2],
     output logic [ 7:0] check_vector_base,
     output logic [31:0] lc_code_mask,
     // cpu bank, written and read back to find its field positions
@@ -34,7 +37,7 @@ module regs_map_tb
     input  logic [ 3:0] probe_index
 );
 
-  status_t probe[43];
+  status_t probe[46];
 
   assign apb_addr[0]  = APB_ID;
   assign apb_addr[1]  = APB_STATUS_LO;
@@ -47,10 +50,11 @@ module regs_map_tb
   assign apb_addr[8]  = APB_FAULT;
   assign apb_addr[9]  = APB_BANK_BASE;
   assign apb_addr[10] = APB_PUF_STATUS;
+  assign apb_addr[11] = APB_WRAPPER_STATUS;
 
   // one field set to all ones per probe word
   always_comb begin
-    for (int i = 0; i < 43; i++) probe[i] = '0;
+    for (int i = 0; i < 46; i++) probe[i] = '0;
     probe[0].sys_ready = 1'b1;
     probe[1].boot_busy = 1'b1;
     probe[2].alarm = 1'b1;
@@ -94,7 +98,10 @@ module regs_map_tb
     probe[40].puf_fault = 1'b1;
     probe[41].puf_key_loaded = 1'b1;
     probe[42].puf_enrolling = 1'b1;
-    for (int i = 0; i < 43; i++) status_probe[i] = probe[i];
+    probe[43].wrapper_load_failed = 1'b1;
+    probe[44].wrapper_check_failed = 1'b1;
+    probe[45].wrapper_config_error = 1'b1;
+    for (int i = 0; i < 46; i++) status_probe[i] = probe[i];
   end
 
   assign cfg_addr[0] = CFG_MODE;
@@ -113,6 +120,8 @@ module regs_map_tb
   assign cfg_addr[13] = CFG_REPAIR_STATUS;
   assign cfg_addr[14] = CFG_FAIL_LOG_BASE;
   assign cfg_addr[15] = CFG_PUF_STATUS;
+  assign cfg_addr[16] = CFG_WRAPPER;
+  assign cfg_addr[17] = CFG_WRAPPER_STATUS;
 
   assign mode_code[0] = MODE_MISSION;
   assign mode_code[1] = MODE_LOCKED;
@@ -194,6 +203,11 @@ module regs_map_tb
   assign enroll_code[9] = ENROLL_UNSTABLE;
   assign enroll_code[10] = ENROLL_ABORTED;
 
+  assign wir_code[0] = WS_BYPASS;
+  assign wir_code[1] = WP_INTEST;
+  assign wir_code[2] = WP_EXTEST;
+  assign wir_code[3] = WS_SAFE;
+
   assign check_vector_base = CFG_CHECK_VECTOR_BASE;
   assign lc_code_mask = (32'd1 << APB_LC_CODE_WIDTH) - 1;
 
@@ -201,7 +215,7 @@ module regs_map_tb
   apb_command_t command_probe[2];
   apb_irq_t irq_probe[4];
   apb_result_t result_probe[6];
-  apb_fault_t fault_probe[7];
+  apb_fault_t fault_probe[8];
 
   always_comb begin
     command_probe = '{default: '0};
@@ -227,12 +241,31 @@ module regs_map_tb
     fault_probe[4].quiesce_timeout = 1'b1;
     fault_probe[5].repair = 1'b1;
     fault_probe[6].puf = 1'b1;
+    fault_probe[7].wrapper = 1'b1;
     register_probe = '{default: '0};
     register_probe[0] = 32'(command_probe[0]);
     register_probe[1] = 32'(command_probe[1]);
     for (int i = 0; i < 4; i++) register_probe[2+i] = 32'(irq_probe[i]);
     for (int i = 0; i < 6; i++) register_probe[6+i] = 32'(result_probe[i]);
-    for (int i = 0; i < 7; i++) register_probe[12+i] = 32'(fault_probe[i]);
+    for (int i = 0; i < 8; i++) register_probe[12+i] = 32'(fault_probe[i]);
+  end
+
+  // one field of the wrapper status word, and the first and last core of the WRAPPER word
+  wrapper_status_t wrapper_status_probe[5];
+  wir_codes_t wir_codes_probe_word[2];
+
+  always_comb begin
+    wrapper_status_probe = '{default: '0};
+    wrapper_status_probe[0].load_cores = '1;
+    wrapper_status_probe[1].check_cores = '1;
+    wrapper_status_probe[2].load_failed = 1'b1;
+    wrapper_status_probe[3].check_failed = 1'b1;
+    wrapper_status_probe[4].flush_override = 1'b1;
+    for (int i = 0; i < 5; i++) wrapper_probe[i] = 32'(wrapper_status_probe[i]);
+    wir_codes_probe_word = '{default: '0};
+    wir_codes_probe_word[0][0] = '1;
+    wir_codes_probe_word[1][MAX_CORES-1] = '1;
+    for (int i = 0; i < 2; i++) wir_codes_probe[i] = 32'(wir_codes_probe_word[i]);
   end
 
   // one field of a result source set per probe
