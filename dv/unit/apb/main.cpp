@@ -23,7 +23,16 @@ constexpr uint64_t kCycleBudget = 20000;
 constexpr int kOtpProgramLatency = 32;
 
 enum Kind { kEnter = 0, kExit = 1, kAbort = 2 };
-enum Result { kOpened = 0, kMission = 1, kRefused = 2, kCheckFailed = 3, kQuiesceTimeout = 4 };
+enum Result {
+  kOpened = 0,
+  kMission = 1,
+  kRefused = 2,
+  kCheckFailed = 3,
+  kQuiesceTimeout = 4,
+  kTableRefused = 5,
+  kWrapperRefused = 6,
+  kWrapperFailed = 7
+};
 
 struct Access {
   bool error = false;
@@ -407,6 +416,63 @@ int main(int argc, char** argv) {
     return ok;
   });
 
+  suite.run("wrapper status word, FAULT bit 7 and the WRAPPER word", [](Bench& b) {
+    auto* t = b.top();
+    const uint32_t word = 0x0006'A5C3u;
+    bool ok = expect(b, b.read(BFS_WRAPPER_STATUS_OFFSET) == 0, "WRAPPER_STATUS after reset");
+    t->wrapper_status = word;
+    b.step();
+    ok &= expect(b, b.read(BFS_WRAPPER_STATUS_OFFSET) == word, "WRAPPER_STATUS");
+    ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_WRAPPER_STATUS)) == word, "word 0xC5 in the bank window");
+    t->wrapper_status = 0x0001'0081u;
+    b.step();
+    ok &= expect(b, b.read(BFS_WRAPPER_STATUS_OFFSET) == 0x0001'0081u, "WRAPPER_STATUS follows its source");
+    ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_WRAPPER_STATUS)) == 0x0001'0081u, "word 0xC5 follows");
+    for (unsigned address : {BFS_WRAPPER_STATUS_OFFSET, bfs_cfg_address(BFS_CFG_WRAPPER_STATUS)}) {
+      for (unsigned strobe : {0xFu, 0x1u}) {
+        Access a = b.apb(true, address, 0xFFFF'FFFFu, strobe);
+        ok &= expect(b, a.error && a.data == 0, "write to " + std::to_string(address) + " refused");
+      }
+    }
+    ok &= expect(b, b.read(BFS_WRAPPER_STATUS_OFFSET) == 0x0001'0081u, "unchanged by the refused writes");
+
+    // FAULT bit 7 is the OR of STATUS bits 61 and 62, and bit 63 is no fault
+    const uint64_t ready = uint64_t(1) << BFS_STATUS_SYS_READY;
+    struct Case {
+      int bit;
+      uint32_t fault;
+    };
+    for (const Case c : {Case{BFS_STATUS_WRAPPER_LOAD_FAILED, BFS_FAULT_WRAPPER},
+                         Case{BFS_STATUS_WRAPPER_CHECK_FAILED, BFS_FAULT_WRAPPER},
+                         Case{BFS_STATUS_WRAPPER_CONFIG_ERROR, 0}}) {
+      t->status = ready | uint64_t(1) << c.bit;
+      b.step();
+      const std::string name = "status bit " + std::to_string(c.bit);
+      ok &= expect(b, b.read(BFS_FAULT_OFFSET) == c.fault, name + " in FAULT");
+      ok &= expect(b, b.read(BFS_STATUS_HI_OFFSET) == 1u << (c.bit - 32), name + " in STATUS_HI");
+    }
+    t->status = ready | uint64_t(1) << BFS_STATUS_WRAPPER_LOAD_FAILED | uint64_t(1) << BFS_STATUS_WRAPPER_CHECK_FAILED |
+                uint64_t(1) << BFS_STATUS_PUF_FAULT;
+    b.step();
+    ok &= expect(b, b.read(BFS_FAULT_OFFSET) == (BFS_FAULT_WRAPPER | BFS_FAULT_PUF), "both wrapper bits and the PUF bit");
+    t->status = ready;
+    b.step();
+    ok &= expect(b, b.read(BFS_FAULT_OFFSET) == 0, "FAULT clear with the status bits");
+
+    // the WRAPPER word is writable, with its strobes, until the bank locks
+    const unsigned wrapper = bfs_cfg_address(BFS_CFG_WRAPPER);
+    ok &= expect(b, !b.apb(true, wrapper, 0x0000'0ADBu).error, "WRAPPER written");
+    ok &= expect(b, !b.apb(true, wrapper, 0x0000'0249u, 0x2).error, "WRAPPER written with one strobe");
+    ok &= expect(b, !b.apb(false, wrapper).error, "WRAPPER read");
+    b.answer([](Vbfs_apb_tb* t) { t->bank_lock = 1; });
+    ok &= expect(b, b.apb(true, wrapper, 0).error, "WRAPPER write refused while the bank is locked");
+    ok &= expect(b, !b.apb(false, wrapper).error, "WRAPPER readable while locked");
+    b.answer([](Vbfs_apb_tb* t) { t->bank_unlock = 1; });
+    ok &= expect(b, !b.apb(true, wrapper, 0).error, "WRAPPER writable after the unlock");
+    t->wrapper_status = 0;
+    return ok;
+  });
+
   suite.run("memory BIST words in the bank window", [](Bench& b) {
     b.write(bfs_cfg_address(BFS_CFG_MBIST), 0xFFFF'FFFFu);
     b.write(bfs_cfg_address(BFS_CFG_ELEMENT(0)), 0xFFFF'FFFFu);
@@ -620,6 +686,66 @@ int main(int argc, char** argv) {
     b.answer([](Vbfs_apb_tb* t) { t->rsp_released = 1; });
     b.step();
     ok &= expect(b, b.irq_status() == BFS_IRQ_ERROR, "failed exit flush is an error");
+    return ok;
+  });
+
+  suite.run("wrapper results 6 and 7 end a run with the error interrupt", [](Bench& b) {
+    auto* t = b.top();
+    b.write(BFS_IRQ_ENABLE_OFFSET, BFS_IRQ_ERROR | BFS_IRQ_DONE);
+    bool ok = true;
+
+    // refused codes and a failed load or WIR check in the entry
+    for (int result : {kWrapperRefused, kWrapperFailed}) {
+      const std::string name = "entry result " + std::to_string(result);
+      b.write(BFS_COMMAND_OFFSET, BFS_COMMAND_RUN);
+      ok &= b.wait_request(kEnter, 2);
+      b.answer([](Vbfs_apb_tb* t) { t->rsp_accepted = 1; });
+      b.answer([](Vbfs_apb_tb* t) { t->bank_lock = 1; });
+      b.steps(8);
+      b.answer([](Vbfs_apb_tb* t) { t->bank_unlock = 1; });
+      b.answer([result](Vbfs_apb_tb* t) {
+        t->rsp_finished = 1;
+        t->rsp_result = result;
+      });
+      ok &= b.wait_request(kExit, 3);
+      ok &= expect(b, b.irq_status() == 0 && !t->irq, name + ": no interrupt until the release");
+      b.answer([](Vbfs_apb_tb* t) { t->rsp_released = 1; });
+      b.step();
+      ok &= expect(b, t->irq && b.irq_status() == BFS_IRQ_ERROR, name + ": error interrupt");
+      ok &= expect(b, b.refusal() == BFS_REFUSE_NONE, name + ": no refusal reason");
+      ok &= expect(b, !t->bank_hold && !b.apb(true, bfs_cfg_address(BFS_CFG_WRAPPER), 0).error,
+                   name + ": bank writable again");
+      b.clear_irq();
+    }
+
+    // a WIR check that fails in the exit flush after the engine stopped
+    ok &= b.run_to_open();
+    t->lbist_running = 1;
+    b.steps(5);
+    t->lbist_running = 0;
+    ok &= b.wait_request(kExit, 3);
+    b.answer([](Vbfs_apb_tb* t) {
+      t->rsp_finished = 1;
+      t->rsp_result = kWrapperFailed;
+    });
+    b.answer([](Vbfs_apb_tb* t) { t->rsp_released = 1; });
+    b.step();
+    ok &= expect(b, b.irq_status() == BFS_IRQ_ERROR, "failed WIR check of the exit flush is an error");
+    b.clear_irq();
+
+    // a session left by the block on its own with a failed WIR check
+    ok &= b.run_to_open();
+    b.steps(10);
+    b.answer([](Vbfs_apb_tb* t) {
+      t->rsp_finished = 1;
+      t->rsp_result = kWrapperFailed;
+    });
+    ok &= b.wait_request(kExit, 3);
+    b.answer([](Vbfs_apb_tb* t) { t->rsp_released = 1; });
+    b.step();
+    ok &= expect(b, b.irq_status() == BFS_IRQ_ERROR, "failed WIR check of a session's own exit is an error");
+    b.clear_irq();
+    ok &= b.no_request(10);
     return ok;
   });
 
