@@ -69,6 +69,12 @@ module bfs_mode_ctrl_tb
     input  logic [CFG_DATA_WIDTH-1:0] puf_status,
     // wrapper port controller stand-in
     input  logic [CFG_DATA_WIDTH-1:0] wrapper_status,
+    // the sequencer's transition results; while result_replace is high the mode controller sees
+    // result_replacement instead, so that the wrapper results reach it
+    output logic                      trans_done,
+    output logic [               2:0] trans_result,
+    input  logic                      result_replace,
+    input  logic [               2:0] result_replacement,
     output logic                      key_allowed,
     output logic                      transition_busy,
     output logic [               2:0] status_mode,
@@ -125,6 +131,7 @@ module bfs_mode_ctrl_tb
   trans_req_t trans_req;
   logic trans_rsp_valid;
   trans_rsp_t trans_rsp;
+  trans_rsp_t trans_rsp_seen;
   logic trans_busy;
   logic boot_done;
   logic check_failed;
@@ -212,7 +219,7 @@ module bfs_mode_ctrl_tb
       .trans_req_ready_i  (trans_req_ready),
       .trans_req_o        (trans_req),
       .trans_rsp_valid_i  (trans_rsp_valid),
-      .trans_rsp_i        (trans_rsp),
+      .trans_rsp_i        (trans_rsp_seen),
       .trans_busy_i       (trans_busy),
       .boot_done_i        (boot_done),
       .core_held_i        (core_held),
@@ -319,6 +326,13 @@ module bfs_mode_ctrl_tb
       .key_drop_o       ()
   );
 
+  always_comb begin
+    trans_rsp_seen = trans_rsp;
+    if (result_replace) trans_rsp_seen.result = trans_result_e'(result_replacement);
+  end
+
+  assign trans_done = trans_rsp_valid;
+  assign trans_result = trans_rsp.result;
   assign status = snapshot.status;
   assign transition_busy = status_now.transition_busy;
   assign status_mode = status_now.mode;

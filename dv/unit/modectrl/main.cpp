@@ -13,6 +13,7 @@
 #include "Vbfs_mode_ctrl_tb.h"
 #include "verilated.h"
 #include "../common/unit_suite.h"
+#include "../../../sw/include/bfs_regs.h"
 
 namespace {
 
@@ -34,6 +35,16 @@ enum AuthResult { kFail = 0, kGrant = 1, kAdvanced = 2, kAuthRefused = 3 };
 enum Refusal { kNone = 0, kLocked = 1, kNotAllowed = 2, kOwned = 3, kLogFull = 4, kNoGrant = 5, kBusy = 6, kBankLocked = 7 };
 enum Lifecycle { kManufacturing = 0, kPersonalized = 1, kField = 2, kReturned = 3 };
 enum Mode { kMission = 0, kLocked_ = 1, kLbist = 2, kCompressed = 3, kFull = 4, kMbist = 5, kEnroll = 6 };
+enum Result {
+  kOpened = 0,
+  kToMission = 1,
+  kRefused = 2,
+  kCheckFailed = 3,
+  kQuiesceTimeout = 4,
+  kTableRefused = 5,
+  kWrapperRefused = 6,
+  kWrapperFailed = 7
+};
 
 // memory BIST engine stand-in: march elements of a fixed length
 constexpr int kElementCycles = 45;
@@ -67,6 +78,17 @@ struct Status {
   int lbist_fields() const { return field(43, 8); }
   int mbist_fields() const { return field(51, 7); }
   int puf_fields() const { return field(58, 3); }
+  int wrapper_load_failed() const { return bit(BFS_STATUS_WRAPPER_LOAD_FAILED); }
+  int wrapper_check_failed() const { return bit(BFS_STATUS_WRAPPER_CHECK_FAILED); }
+  int wrapper_config_error() const { return bit(BFS_STATUS_WRAPPER_CONFIG_ERROR); }
+  int wrapper_fields() const { return field(BFS_STATUS_WRAPPER_LOAD_FAILED, 3); }
+};
+
+// a transition result, as the sequencer gave it and as the mode controller saw it
+struct TransitionResult {
+  int sequencer;
+  int seen;
+  uint64_t cycle;
 };
 
 struct CpuEvent {
@@ -106,8 +128,16 @@ class Bench {
     t->mbist_boundary = mbist_boundary_;
     t->mbist_done = mbist_done_;
     t->enroll_done = enroll_done_;
+    t->result_replace = replace_with_ >= 0;
+    t->result_replacement = replace_with_ >= 0 ? replace_with_ : 0;
     t->clk = 0;
     t->eval();
+
+    bool replaced = false;
+    if (t->trans_done) {
+      replaced = replace_with_ >= 0;
+      results_.push_back({t->trans_result, replaced ? replace_with_ : t->trans_result, cycle_});
+    }
 
     if (t->snapshot_valid && t->snapshot_ready) {
       status_.word = t->status;
@@ -204,6 +234,7 @@ class Bench {
     t->clk = 1;
     t->eval();
     cycle_++;
+    if (replaced) replace_with_ = -1;
 
     // key port condition: STATUS mode mission or locked, transition_busy and quiesce_req low
     if (t->rst_n) {
@@ -349,6 +380,10 @@ class Bench {
   std::vector<CpuEvent> cpu_log_;
   size_t cpu_seen_ = 0;
 
+  // the next transition result reaches the mode controller as this one, once
+  int replace_with_ = -1;
+  std::vector<TransitionResult> results_;
+
   std::vector<AuthRequest> auth_log_;
   size_t auth_seen_ = 0;
   int stops_ = 0;
@@ -407,8 +442,9 @@ class Bench {
 
 enum ExitCause { kCauseAbort, kCauseTapReset, kCauseChallenge };
 
-// a TAP session ends while a chain is broken, then a new grant opens with the chain repaired
-bool failed_exit_holds_core(Bench& b, ExitCause cause) {
+// a TAP session ends while a chain is broken, then a new grant opens with the chain repaired.
+// With wrapper_check the failed flush reaches the mode controller as a failed WIR check.
+bool failed_exit_holds_core(Bench& b, ExitCause cause, bool wrapper_check = false) {
   if (!b.boot()) return false;
   auto* t = b.top();
   bool ok = b.grant(2, kCompressed);
@@ -418,6 +454,8 @@ bool failed_exit_holds_core(Bench& b, ExitCause cause) {
   t->check_vector[2] = 0x40;
   int flushes = b.flushes_;
   int shifts = b.flush_shifts_;
+  const size_t results = b.results_.size();
+  if (wrapper_check) b.replace_with_ = kWrapperFailed;
   switch (cause) {
     case kCauseAbort:
       b.command(kAbort);
@@ -455,9 +493,18 @@ bool failed_exit_holds_core(Bench& b, ExitCause cause) {
   ok &= expect(b, s.owner() == 0 && !s.granted() && !s.transition_busy(),
                "owner released, nothing running (owner " + std::to_string(s.owner()) + ")");
   ok &= expect(b, s.transition_failed() && s.alarm(), "failure and alarm reported");
+  if (wrapper_check) {
+    ok &= expect(b, b.results_.size() == results + 1 && b.results_[results].sequencer == kCheckFailed &&
+                        b.results_[results].seen == kWrapperFailed,
+                 "one result, seen as a failed WIR check");
+    t->wrapper_status = BFS_WRAPPER_CHECK_FAILED | 0x0200u | BFS_WRAPPER_FLUSH_OVERRIDE;
+    s = b.status();
+    ok &= expect(b, s.wrapper_fields() == 2 && s.refusal() == kNone, "STATUS bit 62 alone, nothing refused");
+  }
 
   // the repaired chain passes the flush of a new grant
   t->check_vector[2] = 0;
+  t->wrapper_status = 0;
   flushes = b.flushes_;
   ok &= b.challenge_and_grant(2, kCompressed);
   ok &= b.wait_open(kFlushBudget + 100);
@@ -1246,12 +1293,195 @@ int main(int argc, char** argv) {
     return ok;
   });
 
+  suite.run("wrapper status bits 61 and 62 raise the alarm, word 0xC5 over CONFIG", [](Bench& b) {
+    bool ok = true;
+    for (const uint32_t flag : {BFS_WRAPPER_LOAD_FAILED, BFS_WRAPPER_CHECK_FAILED}) {
+      auto* t = b.top();
+      const std::string name = flag == BFS_WRAPPER_LOAD_FAILED ? "load failed: " : "check failed: ";
+      t->wrapper_status = 0;
+      if (!b.boot()) return false;
+      ok &= expect(b, !t->alarm && b.status().wrapper_fields() == 0, name + "no bits and no alarm after boot");
+
+      // core masks and the override alone are no failure
+      t->wrapper_status = 0x0004'FFFFu;
+      Status s = b.status();
+      ok &= expect(b, s.wrapper_fields() == 0 && !s.alarm() && !t->alarm, name + "masks and override set nothing");
+
+      t->wrapper_status = 0x0004'0101u | flag;
+      b.step();
+      ok &= expect(b, t->alarm, name + "alarm in the cycle after the flag");
+      s = b.status();
+      const int expected = flag == BFS_WRAPPER_LOAD_FAILED ? 1 : 2;
+      ok &= expect(b, s.wrapper_fields() == expected && s.alarm(), name + "STATUS bit and alarm");
+      ok &= expect(b, s.mode() == kMission && !s.core_held() && s.owner() == 0, name + "no other state changed");
+
+      // the bit follows its flag, the alarm stays
+      t->wrapper_status = 0x0004'0000u;
+      s = b.status();
+      ok &= expect(b, s.wrapper_fields() == 0 && s.alarm() && t->alarm, name + "bit clear, alarm kept");
+    }
+
+    // the read goes to the bank, whose word 0xC5 is not part of this bench
+    b.command(kCfgRead, 0, 0xC5);
+    b.status();
+    ok &= expect(b, b.read_valid_ && b.read_addr_ == 0xC5, "word 0xC5 read over CONFIG");
+    b.top()->wrapper_status = 0;
+    return ok;
+  });
+
+  suite.run("wrapper codes refused at commit for the TAP, bit 63 until a session opens", [](Bench& b) {
+    if (!b.boot()) return false;
+    auto* t = b.top();
+    b.replace_with_ = kWrapperRefused;
+    const size_t results = b.results_.size();
+    bool ok = b.grant(1, kLbist);
+    ok &= b.wait_mission(kFlushBudget + 200);
+    b.steps(20);
+    b.command(kCfgRead, 0, 0x01);
+    Status s = b.status(40);
+    ok &= expect(b, b.results_.size() == results + 1 && b.results_[results].sequencer == kTableRefused &&
+                        b.results_[results].seen == kWrapperRefused,
+                 "the refused commit seen as refused codes");
+    ok &= expect(b, s.refusal() == kNotAllowed, "refused as not allowed (" + std::to_string(s.refusal()) + ")");
+    ok &= expect(b, s.wrapper_fields() == 4, "STATUS bit 63 alone");
+    ok &= expect(b, s.granted() && s.owner() == 1 && s.mode() == kMission && !t->scan_open && !s.core_held(),
+                 "grant kept, pins closed, core free");
+    ok &= expect(b, !s.alarm() && !t->alarm, "no alarm");
+
+    // a transition that ends in mission leaves the bit
+    b.command(kAbort);
+    b.steps(20);
+    ok &= expect(b, b.status().owner() == 0, "TAP session given up");
+    b.cpu_request(0);
+    CpuEvent e;
+    ok &= b.wait_cpu(CpuEvent::kAccepted, 2, &e);
+    ok &= b.wait_cpu(CpuEvent::kTransition, kFlushBudget + 100, &e);
+    ok &= expect(b, e.value == kToMission, "cpu run to mission (saw " + std::to_string(e.value) + ")");
+    b.cpu_request(1);
+    ok &= b.wait_cpu(CpuEvent::kReleased, 10);
+    ok &= expect(b, b.status().wrapper_config_error(), "bit 63 kept through a transition to mission");
+
+    // a session that opens clears it
+    ok &= b.grant(2, kCompressed);
+    ok &= b.wait_open(kFlushBudget + 100);
+    b.command(kCfgRead, 0, 0x01);
+    s = b.status();
+    ok &= expect(b, s.mode() == kCompressed && s.owner() == 1, "session open");
+    ok &= expect(b, !s.wrapper_config_error(), "bit 63 cleared by the opened session");
+    return ok;
+  });
+
+  suite.run("wrapper codes refused at commit for a cpu run", [](Bench& b) {
+    if (!b.boot()) return false;
+    auto* t = b.top();
+    b.cpu_bank_write(0x00, kLbist);
+    b.replace_with_ = kWrapperRefused;
+    const size_t results = b.results_.size();
+    b.cpu_request(0);
+    CpuEvent e;
+    bool ok = b.wait_cpu(CpuEvent::kAccepted, 2, &e);
+    ok &= b.wait_cpu(CpuEvent::kTransition, kFlushBudget + 100, &e);
+    ok &= expect(b, e.value == kWrapperRefused, "run answered with result 6 (saw " + std::to_string(e.value) + ")");
+    ok &= expect(b, b.results_.size() == results + 1 && b.results_[results].sequencer == kTableRefused,
+                 "one refused commit");
+    Status s = b.status();
+    ok &= expect(b, s.wrapper_fields() == 4 && s.refusal() == kNone, "STATUS bit 63, no TAP refusal");
+    ok &= expect(b, s.owner() == 2 && s.mode() == kMission && !s.core_held() && !t->quiesce_req,
+                 "mission, the cpu keeps the resource until it exits");
+    b.cpu_request(1);
+    ok &= b.wait_cpu(CpuEvent::kReleased, 10);
+    ok &= expect(b, b.status().owner() == 0 && b.status().wrapper_config_error(), "released, bit 63 kept");
+
+    // an enrollment that opens clears it
+    b.cpu_bank_write(0x00, kEnroll);
+    b.cpu_request(0);
+    ok &= b.wait_cpu(CpuEvent::kAccepted, 2, &e);
+    ok &= b.wait_cpu(CpuEvent::kTransition, kFlushBudget + 100, &e);
+    ok &= expect(b, e.value == kOpened, "enrollment opened");
+    ok &= expect(b, !b.status(20).wrapper_config_error(), "bit 63 cleared by the opened session");
+    ok &= b.wait_cpu(CpuEvent::kTransition, kEnrollCycles + kFlushBudget + 100, &e);
+    b.cpu_request(1);
+    ok &= b.wait_cpu(CpuEvent::kReleased, 10);
+    return ok;
+  });
+
+  // a failed flush leaves the sequencer where a failed load leaves it, so the mode controller's
+  // answer to result 7 is compared with its answer to result 3
+  suite.run("failed wrapper load of a TAP entry holds the core as a failed flush does", [](Bench& b) {
+    bool ok = true;
+    Status held[2];
+    for (int wrapper = 0; wrapper < 2; wrapper++) {
+      auto* t = b.top();
+      const std::string name = wrapper ? "result 7: " : "result 3: ";
+      t->check_vector[4] = 0;
+      t->wrapper_status = 0;
+      if (!b.boot()) return false;
+      t->check_vector[4] = 0x2;
+      const size_t results = b.results_.size();
+      if (wrapper) b.replace_with_ = kWrapperFailed;
+      ok &= b.grant(2, kCompressed);
+      for (int i = 0; i < kFlushBudget + 200 && !t->core_held; i++) b.step();
+      if (wrapper) t->wrapper_status = BFS_WRAPPER_LOAD_FAILED | 0x04u | BFS_WRAPPER_FLUSH_OVERRIDE;
+      b.command(kCfgRead, 0, 0x01);
+      held[wrapper] = b.status();
+      ok &= expect(b, b.results_.size() == results + 1 && b.results_[results].sequencer == kCheckFailed,
+                   name + "one failed flush");
+      ok &= expect(b, held[wrapper].core_held() && held[wrapper].mode() == kMission && t->quiesce_req && !t->scan_open,
+                   name + "core held in mission, pins closed");
+      ok &= expect(b, held[wrapper].refusal() == kNone && held[wrapper].alarm(), name + "alarm, nothing refused");
+      ok &= expect(b, held[wrapper].wrapper_fields() == (wrapper ? 1 : 0), name + "STATUS bit 61");
+
+      // the TAP ends its grant, the owner returns to none and the repaired core is released
+      t->check_vector[4] = 0;
+      t->wrapper_status = 0;
+      b.command(kAbort);
+      ok &= b.wait_mission(kAbortBound + 20);
+      Status s = b.status();
+      ok &= expect(b, s.owner() == 0 && !s.granted() && !s.core_held() && !t->core_held, name + "abort releases");
+    }
+    const uint64_t compared = ~(uint64_t(7) << BFS_STATUS_WRAPPER_LOAD_FAILED);
+    ok &= expect(b, (held[0].word & compared) == (held[1].word & compared),
+                 "same status for result 3 and result 7 but for the wrapper bits");
+    return ok;
+  });
+
+  suite.run("failed WIR check of a cpu run holds the core and ends the run", [](Bench& b) {
+    if (!b.boot()) return false;
+    auto* t = b.top();
+    t->check_vector[5] = 0x10;
+    b.replace_with_ = kWrapperFailed;
+    b.cpu_request(0);
+    CpuEvent e;
+    bool ok = b.wait_cpu(CpuEvent::kAccepted, 2, &e);
+    ok &= b.wait_cpu(CpuEvent::kTransition, kFlushBudget + 100, &e);
+    ok &= expect(b, e.value == kWrapperFailed, "run answered with result 7 (saw " + std::to_string(e.value) + ")");
+    t->wrapper_status = BFS_WRAPPER_CHECK_FAILED | 0x0800u | BFS_WRAPPER_FLUSH_OVERRIDE;
+    Status s = b.status();
+    ok &= expect(b, s.core_held() && s.mode() == kMission && t->quiesce_req, "core held in mission");
+    ok &= expect(b, s.wrapper_fields() == 2 && s.alarm() && t->alarm, "STATUS bit 62 and alarm");
+    ok &= expect(b, s.refusal() == kNone && !s.granted(), "nothing refused, no grant");
+
+    // the scheduler's exit gives the resource back without a flush
+    const int rises = b.scan_enable_rises_;
+    b.cpu_request(1);
+    ok &= b.wait_cpu(CpuEvent::kReleased, 10);
+    b.steps(2 * kFlushBudget);
+    s = b.status();
+    ok &= expect(b, s.owner() == 0 && s.core_held() && !s.transition_busy(), "owner none, core still held");
+    ok &= expect(b, b.scan_enable_rises_ == rises, "no flush for the exit");
+    t->check_vector[5] = 0;
+    t->wrapper_status = 0;
+    return ok;
+  });
+
   suite.run("failed flush of a TAP abort holds the core once",
             [](Bench& b) { return failed_exit_holds_core(b, kCauseAbort); });
   suite.run("failed flush of a TAP reset exit holds the core",
             [](Bench& b) { return failed_exit_holds_core(b, kCauseTapReset); });
   suite.run("failed flush of a challenge exit holds the core",
             [](Bench& b) { return failed_exit_holds_core(b, kCauseChallenge); });
+  suite.run("failed WIR check of a TAP abort holds the core once",
+            [](Bench& b) { return failed_exit_holds_core(b, kCauseAbort, true); });
 
   std::printf("%d passed, %d failed\n", suite.passed, suite.failed);
   return suite.failed ? 1 : 0;
