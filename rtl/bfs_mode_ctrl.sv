@@ -740,6 +740,21 @@ module bfs_mode_ctrl
       !status_o.transition_busy && !quiesce_req_i &&
       status_o.mode inside {MODE_MISSION, MODE_LOCKED} |-> key_allowed_o);
 
+  // a failed wrapper load or WIR check raises the alarm
+  wrapper_alarm_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wrapper_status_i.load_failed || wrapper_status_i.check_failed |=> alarm_o);
+
+  // refused wrapper codes set the configuration error, and an opened session clears it
+  wrapper_config_error_set_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trans_rsp_valid_i && trans_rsp_i.result == TRANS_WRAPPER_REFUSED
+      |=> status_o.wrapper_config_error);
+
+  wrapper_config_error_clear_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trans_rsp_valid_i && trans_rsp_i.result == TRANS_OPENED |=> !status_o.wrapper_config_error);
+
   // transitions asked for, by owner, kind and level
   logic trans_accept;
 

@@ -227,6 +227,9 @@ module bfs_modectrl_formal
   logic [1:0] bank_closed_last_q;
   logic [1:0] bank_same;
   logic lifecycle_change;
+  logic wrapper_failed_last_q;
+  logic wrapper_refused_last_q;
+  logic session_opened_last_q;
 
   assign lifecycle_change = keystore_done_i && lifecycle_i != u_mode_ctrl.lifecycle_q;
 
@@ -238,6 +241,9 @@ module bfs_modectrl_formal
       lifecycle_change_last_q <= 1'b0;
       idle_count_q <= '0;
       bank_closed_last_q <= '0;
+      wrapper_failed_last_q <= 1'b0;
+      wrapper_refused_last_q <= 1'b0;
+      session_opened_last_q <= 1'b0;
     end else begin
       owner_last_q <= u_mode_ctrl.owner_q;
       grant_last_q <= grant;
@@ -246,6 +252,9 @@ module bfs_modectrl_formal
       if (tap_cmd_valid_i && u_mode_ctrl.sys_ready_q) idle_count_q <= '0;
       else if (idle_count_q != '1) idle_count_q <= idle_count_q + 1'b1;
       bank_closed_last_q <= locked | lock_i;
+      wrapper_failed_last_q <= wrapper_status_i.load_failed || wrapper_status_i.check_failed;
+      wrapper_refused_last_q <= trans_rsp_valid_i && trans_rsp_i.result == TRANS_WRAPPER_REFUSED;
+      session_opened_last_q <= trans_rsp_valid_i && trans_rsp_i.result == TRANS_OPENED;
     end
   end
 
@@ -298,6 +307,11 @@ module bfs_modectrl_formal
       // no write lands in a locked bank
       if (bank_closed_last_q[0]) assert (bank_same[0]);
       if (bank_closed_last_q[1]) assert (bank_same[1]);
+
+      // wrapper failures raise the alarm, refused codes set bit 63 and an opened session clears it
+      if (wrapper_failed_last_q) assert (u_mode_ctrl.alarm_q);
+      if (wrapper_refused_last_q) assert (status.wrapper_config_error);
+      if (session_opened_last_q) assert (!status.wrapper_config_error);
     end
   end
 
@@ -322,6 +336,8 @@ module bfs_modectrl_formal
       cover (!bank_closed_last_q[1] && !bank_same[1]);
       cover (key_allowed && status.mode == MODE_LOCKED);
       cover (!key_allowed && !status.transition_busy && !quiesce_req_i);
+      cover (wrapper_refused_last_q && u_mode_ctrl.refusal_q == REFUSE_NOT_ALLOWED);
+      cover (status.wrapper_config_error && grant);
     end
   end
 `endif
