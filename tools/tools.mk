@@ -5,9 +5,12 @@ POPPY ?= poppy
 
 .PHONY: elab
 
-# synthesis read-through: no latch, loop, undriven or multiply driven net
+# synthesis read-through: no latch, loop, undriven or multiply driven net, in the block and in
+# the units that the integrator places outside it
 elab:
 	$(GATESYN) lint --top bfs_top --rules chip --no-latches -f rtl/bfs_top.f
+	$(GATESYN) lint --top bfs_wrapper --rules chip --no-latches -f rtl/bfs_wrapper.f
+	$(GATESYN) lint --top bfs_mbist_collar --rules chip --no-latches -f rtl/bfs_mbist_collar.f
 
 # The top-level harness built by Poppy from the same sources and options. It runs the tests of
 # SECOND_SIM_TESTS, which together reach every concurrent assertion that the default point's tests
