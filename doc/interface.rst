@@ -1392,10 +1392,10 @@ on a load read). Bit 1 is set by any OTP error, also one after boot, and by
 an attempt slot that does not read back. STATUS shows both in
 ``keystore_error`` as well. Bits 2 to 4 follow
 ``entropy_alarm``, ``check_failed_chains`` and ``quiesce_timeout``. In the bank window only the words of the configuration
-word map are mapped (0x00 to 0x04, 0x08 to 0x0F, the seed, count,
+word map are mapped (0x00 to 0x05, 0x08 to 0x0F, the seed, count,
 signature and mask words of the configuration sizes, the memory BIST result
-words, the PUF status word and the check vector words), and the result,
-status and check vector words are read only. Bit 5 of FAULT follows
+words, the PUF status word, the wrapper status word and the check vector
+words), and the result, status and check vector words are read only. Bit 5 of FAULT follows
 ``repair_fault`` and bit 6 ``puf_fault``.
 
 Interrupt
@@ -3331,7 +3331,8 @@ runs inside every flush. After a passed flush and WIR check, an entry into
 LBIST, compressed scan or full scan checks the codes and loads them, then
 commits. Grant to open grows by the load, ``6N + 4`` cycles.
 
-An abort stops a load at once: the strobes fall in the next cycle. The
+An abort stops a load at once: its strobes fall within two cycles of the
+abort reaching the sequencer. The
 block then runs a WIR check and returns to mission, within the abort bound.
 An abort during the WIR check of an exit or abort flush does not restart
 it. A TAP reset or ``trst_n`` during a load is a TAP abort. ``rst_n`` during
