@@ -21,6 +21,7 @@ rtl/bfs_auth.sv
 rtl/bfs_cfg_regs.sv
 rtl/bfs_mode_ctrl.sv
 rtl/bfs_transition_seq.sv
+rtl/bfs_wsp_ctrl.sv
 rtl/bfs_capture_seq.sv
 rtl/bfs_phase_shifter.sv
 rtl/bfs_decompressor.sv
