@@ -5,46 +5,51 @@ module bfs_cfg_regs
     parameter type mbist_status_t = bfs_pkg::mbist_status_t,
     parameter type repair_status_t = bfs_pkg::repair_status_t,
     parameter type log_t = bfs_pkg::mbist_log_t,
-    parameter type puf_status_t = bfs_pkg::puf_status_t
+    parameter type puf_status_t = bfs_pkg::puf_status_t,
+    parameter type wrapper_status_t = bfs_pkg::wrapper_status_t
 ) (
-    input  logic                                                         clk,
-    input  logic                                                         rst_n,
+    input  logic                                                          clk,
+    input  logic                                                          rst_n,
     // bank writes, one port per bank
-    input  logic           [        CFG_BANKS-1:0]                       write_valid_i,
-    input  logic           [        CFG_BANKS-1:0][  CFG_ADDR_WIDTH-1:0] write_addr_i,
-    input  logic           [        CFG_BANKS-1:0][  CFG_DATA_WIDTH-1:0] write_data_i,
-    input  logic           [        CFG_BANKS-1:0][CFG_DATA_WIDTH/8-1:0] write_strobe_i,
-    output logic           [        CFG_BANKS-1:0]                       write_refused_o,
+    input  logic            [        CFG_BANKS-1:0]                       write_valid_i,
+    input  logic            [        CFG_BANKS-1:0][  CFG_ADDR_WIDTH-1:0] write_addr_i,
+    input  logic            [        CFG_BANKS-1:0][  CFG_DATA_WIDTH-1:0] write_data_i,
+    input  logic            [        CFG_BANKS-1:0][CFG_DATA_WIDTH/8-1:0] write_strobe_i,
+    output logic            [        CFG_BANKS-1:0]                       write_refused_o,
     // bank read, data one cycle after the address
-    input  logic                                                         read_bank_i,
-    input  logic           [   CFG_ADDR_WIDTH-1:0]                       read_addr_i,
-    output logic           [   CFG_DATA_WIDTH-1:0]                       read_data_o,
+    input  logic                                                          read_bank_i,
+    input  logic            [   CFG_ADDR_WIDTH-1:0]                       read_addr_i,
+    output logic            [   CFG_DATA_WIDTH-1:0]                       read_data_o,
     // cpu bank read, data in the same cycle
-    input  logic           [   CFG_ADDR_WIDTH-1:0]                       cpu_read_addr_i,
-    output logic           [   CFG_DATA_WIDTH-1:0]                       cpu_read_data_o,
+    input  logic            [   CFG_ADDR_WIDTH-1:0]                       cpu_read_addr_i,
+    output logic            [   CFG_DATA_WIDTH-1:0]                       cpu_read_data_o,
     // transition control
-    input  logic           [        CFG_BANKS-1:0]                       lock_i,
-    input  logic                                                         unlock_i,
-    output logic           [        CFG_BANKS-1:0]                       locked_o,
-    input  logic                                                         commit_i,
-    input  logic                                                         commit_bank_i,
+    input  logic            [        CFG_BANKS-1:0]                       lock_i,
+    input  logic                                                          unlock_i,
+    output logic            [        CFG_BANKS-1:0]                       locked_o,
+    input  logic                                                          commit_i,
+    input  logic                                                          commit_bank_i,
     // active copy
-    output scan_cfg_t                                                    active_o,
-    output logic           [        CFG_BANKS-1:0]                       bank_flush_slow_o,
-    output logic           [  CFG.LBIST_SEEDS-1:0][      PRPG_WIDTH-1:0] lbist_seed_o,
-    output logic           [  CFG.LBIST_SEEDS-1:0][SEED_COUNT_WIDTH-1:0] lbist_count_o,
-    output logic           [  CFG.LBIST_SEEDS-1:0][      MISR_WIDTH-1:0] lbist_signature_o,
-    output logic           [   CFG.NUM_CHAINS-1:0]                       lbist_mask_o,
-    output logic                                                         lbist_table_ok_o,
-    output mbist_cfg_t                                                   mbist_cfg_o,
-    output mbist_element_t [   MBIST_ELEMENTS-1:0]                       mbist_table_o,
-    output logic                                                         mbist_table_ok_o,
+    output scan_cfg_t                                                     active_o,
+    output logic            [        CFG_BANKS-1:0]                       bank_flush_slow_o,
+    // mode and instruction codes of each bank, for the code check of the locked bank
+    output mode_e           [        CFG_BANKS-1:0]                       bank_mode_o,
+    output wir_codes_t      [        CFG_BANKS-1:0]                       bank_wir_codes_o,
+    output logic            [  CFG.LBIST_SEEDS-1:0][      PRPG_WIDTH-1:0] lbist_seed_o,
+    output logic            [  CFG.LBIST_SEEDS-1:0][SEED_COUNT_WIDTH-1:0] lbist_count_o,
+    output logic            [  CFG.LBIST_SEEDS-1:0][      MISR_WIDTH-1:0] lbist_signature_o,
+    output logic            [   CFG.NUM_CHAINS-1:0]                       lbist_mask_o,
+    output logic                                                          lbist_table_ok_o,
+    output mbist_cfg_t                                                    mbist_cfg_o,
+    output mbist_element_t  [   MBIST_ELEMENTS-1:0]                       mbist_table_o,
+    output logic                                                          mbist_table_ok_o,
     // memory BIST results, read only in both read paths
-    input  mbist_status_t                                                mbist_status_i,
-    input  repair_status_t                                               repair_status_i,
-    input  log_t           [MBIST_LOG_ENTRIES-1:0]                       mbist_log_i,
-    // PUF status word, read only in both read paths
-    input  puf_status_t                                                  puf_status_i
+    input  mbist_status_t                                                 mbist_status_i,
+    input  repair_status_t                                                repair_status_i,
+    input  log_t            [MBIST_LOG_ENTRIES-1:0]                       mbist_log_i,
+    // PUF and wrapper status words, read only in both read paths
+    input  puf_status_t                                                   puf_status_i,
+    input  wrapper_status_t                                               wrapper_status_i
 );
 
   localparam int unsigned SEEDS = CFG.LBIST_SEEDS;
@@ -117,6 +122,13 @@ module bfs_cfg_regs
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // codes of cores beyond the configuration read as zero and ignore writes
+  localparam logic [WORD-1:0] WRAPPER_MASK = {WORD{1'b1}} >> (WORD - wir_chain_length(CFG));
+
+  function automatic wir_codes_t wrapper_fields(logic [WORD-1:0] word);
+    return wir_codes_t'(word & WRAPPER_MASK);
+  endfunction
+
   // memory BIST words keep their fields only, and no mask bit of a memory that is not there
   localparam logic [MAX_MEMS-1:0] MEMORY_MASK = MAX_MEMS'((1 << CFG.NUM_MEMS) - 1);
 
@@ -169,6 +181,8 @@ module bfs_cfg_regs
         next.scan.lbist_seeds = word[LBIST_SEEDS_WIDTH-1:0];
       end
       CFG_MBIST: next.mbist = mbist_fields(merge(WORD'(bank.mbist), data, strobe));
+      CFG_WRAPPER:
+      next.scan.wir_codes = wrapper_fields(merge(WORD'(bank.scan.wir_codes), data, strobe));
       default: begin
         for (int unsigned e = 0; e < MBIST_ELEMENTS; e++) begin
           if (addr == CFG_ELEMENT_BASE + CFG_ADDR_WIDTH'(e))
@@ -209,6 +223,7 @@ module bfs_cfg_regs
     data |= timing_word(bank.scan) & {WORD{addr == CFG_TIMING}};
     data |= WORD'(bank.scan.lbist_seeds) & {WORD{addr == CFG_LBIST}};
     data |= WORD'(bank.mbist) & {WORD{addr == CFG_MBIST}};
+    data |= WORD'(bank.scan.wir_codes) & {WORD{addr == CFG_WRAPPER}};
     for (int unsigned e = 0; e < MBIST_ELEMENTS; e++) begin
       data |= WORD'(bank.element[e]) & {WORD{addr == CFG_ELEMENT_BASE + CFG_ADDR_WIDTH'(e)}};
     end
@@ -410,30 +425,32 @@ module bfs_cfg_regs
 
   function automatic logic [WORD-1:0] result_word(
       logic [CFG_ADDR_WIDTH-1:0] addr, logic [RESULT_WORDS-1:0][WORD-1:0] results,
-      logic [LOG_WORDS-1:0][WORD-1:0] log, logic [WORD-1:0] puf);
+      logic [LOG_WORDS-1:0][WORD-1:0] log, logic [WORD-1:0] puf, logic [WORD-1:0] wrapper);
     logic result_hit;
     logic log_hit;
     logic puf_hit;
+    logic wrapper_hit;
     result_hit = addr[CFG_ADDR_WIDTH-1:2] == CFG_MBIST_RESULT[CFG_ADDR_WIDTH-1:2];
     log_hit = addr[CFG_ADDR_WIDTH-1:4] == CFG_FAIL_LOG_BASE[CFG_ADDR_WIDTH-1:4];
     puf_hit = addr == CFG_PUF_STATUS;
+    wrapper_hit = addr == CFG_WRAPPER_STATUS;
     return (results[addr[1:0]] & {WORD{result_hit}}) | (log[addr[3:0]] & {WORD{log_hit}}) |
-        (puf & {WORD{puf_hit}});
+        (puf & {WORD{puf_hit}}) | (wrapper & {WORD{wrapper_hit}});
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_data_o <= '0;
     end else begin
-      read_data_o <= read_word(bank_q[read_bank_i], read_addr_i) |
-          result_word(read_addr_i, result_words, log_words, WORD'(puf_status_i));
+      read_data_o <= read_word(bank_q[read_bank_i], read_addr_i) | result_word(
+          read_addr_i, result_words, log_words, WORD'(puf_status_i), WORD'(wrapper_status_i));
     end
   end
 
   assign cpu_read_data_o = read_word(
       bank_q[BANK_CPU], cpu_read_addr_i
   ) | result_word(
-      cpu_read_addr_i, result_words, log_words, WORD'(puf_status_i)
+      cpu_read_addr_i, result_words, log_words, WORD'(puf_status_i), WORD'(wrapper_status_i)
   );
 
   assign locked_o = locked_q;
@@ -442,6 +459,11 @@ module bfs_cfg_regs
   // the entry flush runs at the rate of the bank it will commit
   for (genvar b = 0; b < CFG_BANKS; b++) begin : g_flush_slow
     assign bank_flush_slow_o[b] = bank_q[b].scan.flush_slow;
+  end
+
+  for (genvar b = 0; b < CFG_BANKS; b++) begin : g_wrapper
+    assign bank_mode_o[b] = bank_q[b].scan.mode;
+    assign bank_wir_codes_o[b] = bank_q[b].scan.wir_codes;
   end
   assign lbist_seed_o = active_q.seed;
   assign lbist_count_o = active_q.count;
@@ -496,6 +518,13 @@ module bfs_cfg_regs
   table_settled_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_i |-> locked_q[commit_bank_i] && lock_age_q >= 3'(TABLE_STAGES));
+
+  // no code of a core beyond the configuration is ever stored
+  for (genvar b = 0; b < CFG_BANKS; b++) begin : g_wrapper_check
+    wrapper_fields_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (WORD'(bank_q[b].scan.wir_codes) & ~WRAPPER_MASK) == '0);
+  end
 
   commit_unlocked_a :
   assert property (@(posedge clk) disable iff (!rst_n) !(commit_i && |lock_i));
