@@ -4,55 +4,74 @@ module bfs_transition_seq
     parameter cfg_t CFG = CFG_DEFAULT,
     parameter type req_t = bfs_pkg::trans_req_t,
     parameter type active_t = bfs_pkg::scan_cfg_t,
-    parameter type stat_t = bfs_pkg::scan_stat_t
+    parameter type stat_t = bfs_pkg::scan_stat_t,
+    parameter type wrapper_rsp_t = bfs_pkg::wsp_rsp_t
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
+    input  logic                              clk,
+    input  logic                              rst_n,
     // requests from the mode controller
-    input  logic                            trans_req_valid_i,
-    output logic                            trans_req_ready_o,
-    input  req_t                            trans_req_i,
-    output logic                            trans_rsp_valid_o,
-    output trans_rsp_t                      trans_rsp_o,
-    output logic                            busy_o,
-    output logic                            boot_done_o,
-    output logic                            core_held_o,
-    output logic                            check_failed_o,
+    input  logic                              trans_req_valid_i,
+    output logic                              trans_req_ready_o,
+    input  req_t                              trans_req_i,
+    output logic                              trans_rsp_valid_o,
+    output trans_rsp_t                        trans_rsp_o,
+    output logic                              busy_o,
+    output logic                              boot_done_o,
+    output logic                              core_held_o,
+    output logic                              check_failed_o,
     // core handshake
-    output logic                            quiesce_req_o,
-    input  logic                            quiesce_ack_i,
+    output logic                              quiesce_req_o,
+    input  logic                              quiesce_ack_i,
     // configuration banks
-    output logic       [     CFG_BANKS-1:0] bank_lock_o,
-    output logic                            bank_unlock_o,
-    output logic                            commit_o,
-    output logic                            commit_bank_o,
+    output logic         [     CFG_BANKS-1:0] bank_lock_o,
+    output logic                              bank_unlock_o,
+    output logic                              commit_o,
+    output logic                              commit_bank_o,
     // only the transition fields of the active settings are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  active_t                         active_i,
+    input  active_t                           active_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       [     CFG_BANKS-1:0] bank_flush_slow_i,
+    input  logic         [     CFG_BANKS-1:0] bank_flush_slow_i,
+    input  mode_e        [     CFG_BANKS-1:0] bank_mode_i,
+    input  wir_codes_t   [     CFG_BANKS-1:0] bank_wir_codes_i,
     // scan path
-    output scan_ctrl_t                      scan_ctrl_o,
+    output scan_ctrl_t                        scan_ctrl_o,
     // idle marks the boundary, so the pulse and phase are not read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  stat_t                           scan_stat_i,
+    input  stat_t                             scan_stat_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       [CFG.NUM_CHAINS-1:0] check_vector_i,
+    input  logic         [CFG.NUM_CHAINS-1:0] check_vector_i,
     // lbist run
-    input  logic                            lbist_table_ok_i,
-    input  logic                            lbist_done_i,
+    input  logic                              lbist_table_ok_i,
+    input  logic                              lbist_done_i,
     // memory BIST run and the boot load of the repair chain
-    input  logic                            mbist_table_ok_i,
-    input  logic                            mbist_done_i,
-    input  logic                            mbist_boundary_i,
-    input  logic                            repair_loaded_i,
+    input  logic                              mbist_table_ok_i,
+    input  logic                              mbist_done_i,
+    input  logic                              mbist_boundary_i,
+    input  logic                              repair_loaded_i,
     // PUF enrollment run and the boot reconstruction
-    input  logic                            enroll_done_i,
-    input  logic                            puf_boot_done_i,
+    input  logic                              enroll_done_i,
+    input  logic                              puf_boot_done_i,
     // keystream staging
-    output logic                            key_stage_o,
-    output logic                            key_commit_o,
-    output logic                            key_drop_o
+    output logic                              key_stage_o,
+    output logic                              key_commit_o,
+    output logic                              key_drop_o,
+    // wrapper port controller
+    output logic                              wsp_req_valid_o,
+    input  logic                              wsp_req_ready_i,
+    output wsp_req_t                          wsp_req_o,
+    output logic                              wsp_abort_o,
+    input  logic                              wsp_rsp_valid_i,
+    // the mismatching cores go to the status word, not through here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wrapper_rsp_t                      wsp_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                              wsp_isolate_o,
+    output logic                              wsp_release_o,
+    // the override itself, watched only by the assertions
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                              core_wrap_flush_i
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned FLUSH_TOTAL = flush_length(CFG);
@@ -87,7 +106,9 @@ module bfs_transition_seq
     ST_COMMIT,
     ST_MODE_CHECK,
     ST_SESSION,
-    ST_HELD
+    ST_HELD,
+    ST_LOAD,
+    ST_REARM
   } state_e;
 
   state_e state_q, state_d;
@@ -102,6 +123,17 @@ module bfs_transition_seq
   level_e level_q, level_d;
   mode_e mode_q, mode_d;
   logic any_check_q;
+  logic wsp_wait_q, wsp_wait_d;
+  logic wsp_done_q, wsp_done_d;
+  logic wsp_pass_q, wsp_pass_d;
+  trans_result_e rearm_result_q, rearm_result_d;
+  logic wsp_issue;
+  wsp_op_e wsp_issue_op;
+  logic wsp_abort_d;
+  logic isolate_d;
+  logic release_d;
+  logic session_allowed;
+  logic codes_loaded;
   logic mbist_stopped;
   logic enroll_ended;
 
@@ -131,7 +163,8 @@ module bfs_transition_seq
       ST_BOOT: trans_req_ready_o = 1'b0;
       ST_MISSION: trans_req_ready_o = (trans_req_i.kind != TRANS_ENTER) || !quiesce_ack_i;
       ST_SESSION, ST_HELD: trans_req_ready_o = 1'b1;
-      ST_QUIESCE, ST_BOUNDARY, ST_STOP, ST_DEAD, ST_FLUSH, ST_CHECK, ST_COMMIT, ST_MODE_CHECK:
+      ST_QUIESCE, ST_BOUNDARY, ST_STOP, ST_DEAD, ST_FLUSH, ST_CHECK, ST_COMMIT, ST_MODE_CHECK,
+          ST_LOAD, ST_REARM:
       trans_req_ready_o = (trans_req_i.kind == TRANS_ABORT);
       default: trans_req_ready_o = 1'b0;
     endcase
@@ -139,10 +172,17 @@ module bfs_transition_seq
   end
 
   assign accept = trans_req_valid_i && trans_req_ready_o;
-  assign abort  = accept && (trans_req_i.kind == TRANS_ABORT);
-  assign enter  = accept && (trans_req_i.kind == TRANS_ENTER);
-  assign leave  = accept && (trans_req_i.kind != TRANS_ENTER);
-  assign bank   = (owner_q == OWNER_CPU);
+  assign abort = accept && (trans_req_i.kind == TRANS_ABORT);
+  assign enter = accept && (trans_req_i.kind == TRANS_ENTER);
+  assign leave = accept && (trans_req_i.kind != TRANS_ENTER);
+  assign bank = (owner_q == OWNER_CPU);
+
+  // the locked bank's codes decide the load, and the sessions that run patterns load them
+  assign codes_loaded = bank_mode_i[bank] inside {MODE_LBIST, MODE_COMPRESSED, MODE_FULL};
+  assign session_allowed = mode_allowed(
+      active_i.mode, owner_q, level_q
+  ) && (active_i.mode != MODE_LBIST || lbist_table_ok_i) &&
+      (active_i.mode != MODE_MBIST || mbist_table_ok_i);
 
   // sequence
   always_comb begin
@@ -167,6 +207,21 @@ module bfs_transition_seq
     key_drop_d = 1'b0;
     check_failed_d = check_failed_o;
     boot_done_d = boot_done_o;
+    rearm_result_d = rearm_result_q;
+    wsp_issue = 1'b0;
+    wsp_issue_op = WSP_OP_CHECK;
+    wsp_abort_d = 1'b0;
+
+    // one wrapper port operation at a time; its response is kept until the next request
+    wsp_wait_d = wsp_wait_q;
+    wsp_done_d = wsp_done_q;
+    wsp_pass_d = wsp_pass_q;
+    if (wsp_req_valid_o && wsp_req_ready_i) wsp_wait_d = 1'b1;
+    if (wsp_wait_q && wsp_rsp_valid_i) begin
+      wsp_wait_d = 1'b0;
+      wsp_done_d = 1'b1;
+      wsp_pass_d = wsp_rsp_i.pass;
+    end
 
     // a new enter takes the bank of its owner at once
     if (enter) begin
@@ -269,9 +324,10 @@ module bfs_transition_seq
         if (count_q + 1'b1 >= COUNT_WIDTH'(active_i.dead_cycles)) begin
           state_d = ST_FLUSH;
           count_d = '0;
-          rate_d  = '0;
+          rate_d = '0;
+          wsp_issue = 1'b1;
           // an entry flush runs at the rate of the bank it is about to commit
-          slow_d  = target_open_d ? bank_flush_slow_i[bank] : active_i.flush_slow;
+          slow_d = target_open_d ? bank_flush_slow_i[bank] : active_i.flush_slow;
           if (target_open_d && owner_q == OWNER_TAP) begin
             staged_d = 1'b1;
             key_stage_d = 1'b1;
@@ -292,27 +348,48 @@ module bfs_transition_seq
         end
       end
 
-      // the boot check waits at its last step for the boot load of the repair chain and the PUF
-      // reconstruction, so that quiesce_req falls only once the memories hold their repair
+      // The boot check waits at its last step for the boot load of the repair chain and the PUF
+      // reconstruction, so that quiesce_req falls only once the memories hold their repair. Every
+      // check also waits for the WIR check of its flush, which normally answers long before.
       ST_CHECK: begin
         if (count_q != CHECK_WAIT) count_d = count_q + 1'b1;
-        if (count_q == CHECK_WAIT && (!booting_q || (repair_loaded_i && puf_boot_done_i))) begin
+        if (count_q == CHECK_WAIT && wsp_done_q &&
+            (!booting_q || (repair_loaded_i && puf_boot_done_i))) begin
           booting_d = 1'b0;
           if (booting_q) boot_done_d = 1'b1;
           check_failed_d = any_check_q;
-          if (any_check_q) begin
+          if (any_check_q || !wsp_pass_q) begin
             // a held core is in no test mode, so no owner keeps retrying an exit
             state_d = ST_HELD;
             mode_d = MODE_MISSION;
             target_open_d = 1'b0;
             rsp_valid_d = !booting_q;
-            rsp_result_d = TRANS_CHECK_FAILED;
+            rsp_result_d = any_check_q ? TRANS_CHECK_FAILED : TRANS_WRAPPER_FAILED;
             if (locked_d) begin
               locked_d = 1'b0;
               unlock_d = 1'b1;
             end
             // the keystream of a grant continues across a failed flush
             staged_d = 1'b0;
+          end else if (target_open_d && !wir_codes_ok(
+                  CFG, bank_mode_i[bank], bank_wir_codes_i[bank]
+              )) begin
+            // refused before anything is loaded, and the WIRs are reset and checked again
+            state_d = ST_REARM;
+            mode_d = MODE_MISSION;
+            target_open_d = 1'b0;
+            rearm_result_d = TRANS_WRAPPER_REFUSED;
+            wsp_issue = 1'b1;
+            locked_d = 1'b0;
+            unlock_d = 1'b1;
+            if (staged_q) begin
+              staged_d   = 1'b0;
+              key_drop_d = 1'b1;
+            end
+          end else if (target_open_d && codes_loaded) begin
+            state_d = ST_LOAD;
+            wsp_issue = 1'b1;
+            wsp_issue_op = WSP_OP_LOAD;
           end else if (target_open_d) begin
             state_d = ST_COMMIT;
           end else begin
@@ -323,13 +400,37 @@ module bfs_transition_seq
         end
       end
 
+      // instruction load of the locked bank, under the override with the pins closed
+      ST_LOAD: begin
+        if (abort) begin
+          state_d = ST_REARM;
+          mode_d = MODE_MISSION;
+          rearm_result_d = TRANS_MISSION;
+          wsp_issue = 1'b1;
+          wsp_abort_d = 1'b1;
+        end else if (wsp_done_q && wsp_pass_q) begin
+          state_d = ST_COMMIT;
+        end else if (wsp_done_q) begin
+          state_d = ST_HELD;
+          mode_d = MODE_MISSION;
+          target_open_d = 1'b0;
+          rsp_valid_d = 1'b1;
+          rsp_result_d = TRANS_WRAPPER_FAILED;
+          locked_d = 1'b0;
+          unlock_d = 1'b1;
+          staged_d = 1'b0;
+        end
+      end
+
       // an abort in this cycle wins over the commit
       ST_COMMIT: begin
         count_d = '0;
         if (abort) begin
-          state_d = ST_MISSION;
+          state_d = ST_REARM;
           mode_d = MODE_MISSION;
-          rsp_valid_d = 1'b1;
+          rearm_result_d = TRANS_MISSION;
+          wsp_issue = 1'b1;
+          wsp_abort_d = 1'b1;
         end else begin
           state_d = ST_MODE_CHECK;
           commit_d = 1'b1;
@@ -340,31 +441,45 @@ module bfs_transition_seq
         end
       end
 
+      // every way back to mission checks the WIRs again, and answers once mission is reached
       ST_MODE_CHECK: begin
         count_d = count_q + 1'b1;
         if (abort) begin
-          state_d = ST_MISSION;
+          state_d = ST_REARM;
           mode_d = MODE_MISSION;
-          rsp_valid_d = 1'b1;
+          rearm_result_d = TRANS_MISSION;
+          wsp_issue = 1'b1;
+          wsp_abort_d = 1'b1;
         end else if (count_q == COMMIT_SETTLE) begin
           target_open_d = 1'b0;
-          rsp_valid_d   = 1'b1;
-          if (mode_allowed(
-                  active_i.mode, owner_q, level_q
-              ) && (active_i.mode != MODE_LBIST || lbist_table_ok_i) &&
-                  (active_i.mode != MODE_MBIST || mbist_table_ok_i)) begin
+          if (session_allowed && wir_codes_ok(CFG, active_i.mode, active_i.wir_codes)) begin
             state_d = ST_SESSION;
             mode_d = active_i.mode;
+            rsp_valid_d = 1'b1;
             rsp_result_d = TRANS_OPENED;
-          end else if (mode_allowed(active_i.mode, owner_q, level_q)) begin
-            state_d = ST_MISSION;
-            mode_d = MODE_MISSION;
-            rsp_result_d = TRANS_TABLE_REFUSED;
           end else begin
-            state_d = ST_MISSION;
+            state_d = ST_REARM;
             mode_d = MODE_MISSION;
-            rsp_result_d = (active_i.mode == MODE_MISSION) ? TRANS_MISSION : TRANS_REFUSED;
+            wsp_issue = 1'b1;
+            if (session_allowed) rearm_result_d = TRANS_WRAPPER_REFUSED;
+            else if (mode_allowed(active_i.mode, owner_q, level_q))
+              rearm_result_d = TRANS_TABLE_REFUSED;
+            else if (active_i.mode == MODE_MISSION) rearm_result_d = TRANS_MISSION;
+            else rearm_result_d = TRANS_REFUSED;
           end
+        end
+      end
+
+      // WIR reset and check before mission; an abort here restarts nothing
+      ST_REARM: begin
+        if (wsp_done_q && wsp_pass_q) begin
+          state_d = ST_MISSION;
+          rsp_valid_d = 1'b1;
+          rsp_result_d = rearm_result_q;
+        end else if (wsp_done_q) begin
+          state_d = ST_HELD;
+          rsp_valid_d = 1'b1;
+          rsp_result_d = TRANS_WRAPPER_FAILED;
         end
       end
 
@@ -378,6 +493,21 @@ module bfs_transition_seq
 
       default: state_d = ST_HELD;
     endcase
+
+    // isolate and stop the port on the way into every flush
+    isolate_d = (state_d inside {ST_STOP, ST_DEAD}) && state_d != state_q;
+    if (isolate_d) wsp_abort_d = 1'b1;
+
+    // a stopped or new operation leaves no response behind
+    if (wsp_abort_d || wsp_issue) begin
+      wsp_wait_d = 1'b0;
+      wsp_done_d = 1'b0;
+      wsp_pass_d = 1'b0;
+    end
+
+    // the override falls only into a session or into mission after a passed WIR check
+    release_d = (state_q == ST_MODE_CHECK && state_d == ST_SESSION) ||
+        (state_q inside {ST_CHECK, ST_REARM} && state_d == ST_MISSION);
   end
 
   // The memory BIST engine ends its session at once when run falls, so run stays high through
@@ -436,7 +566,7 @@ module bfs_transition_seq
         ctrl_d.flush_check = (rate_d == '0) && (count_d >= CHECK_START);
         ctrl_d.hold = (rate_d != '0);
       end
-      ST_CHECK, ST_COMMIT, ST_MODE_CHECK: begin
+      ST_CHECK, ST_COMMIT, ST_MODE_CHECK, ST_LOAD, ST_REARM: begin
         ctrl_d.scan_enable = 1'b1;
         ctrl_d.hold = 1'b1;
       end
@@ -467,6 +597,10 @@ module bfs_transition_seq
       level_q <= LEVEL_NONE;
       mode_q <= MODE_MISSION;
       any_check_q <= 1'b0;
+      wsp_wait_q <= 1'b0;
+      wsp_done_q <= 1'b0;
+      wsp_pass_q <= 1'b0;
+      rearm_result_q <= TRANS_MISSION;
     end else begin
       state_q <= state_d;
       count_q <= count_d;
@@ -480,6 +614,10 @@ module bfs_transition_seq
       level_q <= level_d;
       mode_q <= mode_d;
       any_check_q <= |check_vector_i;
+      wsp_wait_q <= wsp_wait_d;
+      wsp_done_q <= wsp_done_d;
+      wsp_pass_q <= wsp_pass_d;
+      rearm_result_q <= rearm_result_d;
     end
   end
 
@@ -501,6 +639,11 @@ module bfs_transition_seq
       key_stage_o <= 1'b0;
       key_commit_o <= 1'b0;
       key_drop_o <= 1'b0;
+      wsp_req_valid_o <= 1'b0;
+      wsp_req_o <= '{op: WSP_OP_CHECK, codes: '0};
+      wsp_abort_o <= 1'b0;
+      wsp_isolate_o <= 1'b0;
+      wsp_release_o <= 1'b0;
     end else begin
       quiesce_req_o <= quiesce_d;
       scan_ctrl_o <= ctrl_d;
@@ -517,6 +660,20 @@ module bfs_transition_seq
       key_stage_o  <= key_stage_d;
       key_commit_o <= key_commit_d;
       key_drop_o   <= key_drop_d;
+
+      // a request stays valid until taken, and a new one replaces it
+      if (wsp_issue) begin
+        wsp_req_valid_o <= 1'b1;
+        wsp_req_o <= '{
+            op: wsp_issue_op,
+            codes: wsp_issue_op == WSP_OP_LOAD ? bank_wir_codes_i[bank] : '0
+        };
+      end else if (wsp_req_ready_i || wsp_abort_d) begin
+        wsp_req_valid_o <= 1'b0;
+      end
+      wsp_abort_o   <= wsp_abort_d;
+      wsp_isolate_o <= isolate_d;
+      wsp_release_o <= release_d;
     end
   end
 
@@ -640,6 +797,67 @@ module bfs_transition_seq
   ) |-> $past(
       puf_boot_done_i
   ));
+
+  // results of the wrapper port as the assertions see them: a load that passed since the last
+  // flush, and a WIR check that passed with no request since
+  wsp_op_e taken_op_q;
+  logic load_passed_q;
+  logic check_passed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_op_q <= WSP_OP_CHECK;
+      load_passed_q <= 1'b0;
+      check_passed_q <= 1'b0;
+    end else begin
+      if (wsp_req_valid_o && wsp_req_ready_i) taken_op_q <= wsp_req_o.op;
+
+      if (scan_ctrl_o.flush_clear) load_passed_q <= 1'b0;
+      else if (wsp_wait_q && wsp_rsp_valid_i && taken_op_q == WSP_OP_LOAD)
+        load_passed_q <= wsp_rsp_i.pass;
+
+      if (wsp_req_valid_o && wsp_req_ready_i) check_passed_q <= 1'b0;
+      else if (wsp_wait_q && wsp_rsp_valid_i && taken_op_q == WSP_OP_CHECK)
+        check_passed_q <= wsp_rsp_i.pass;
+    end
+  end
+
+  // sessions that run patterns open only on instructions that were loaded and read back
+  load_before_open_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (scan_ctrl_o.open || scan_ctrl_o.run) &&
+      scan_ctrl_o.mode inside {MODE_LBIST, MODE_COMPRESSED, MODE_FULL} |-> load_passed_q);
+
+  // the override is up outside mission and sessions, from the second cycle of the dead time
+  override_high_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q inside {ST_BOOT, ST_FLUSH, ST_CHECK, ST_LOAD, ST_COMMIT, ST_MODE_CHECK, ST_REARM,
+                      ST_HELD} || (state_q == ST_DEAD && count_q != '0) |-> core_wrap_flush_i);
+
+  // it falls into a pattern session after a passed load, and otherwise after a passed WIR check
+  override_fall_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      core_wrap_flush_i
+  ) |-> (mode_q inside {MODE_LBIST, MODE_COMPRESSED, MODE_FULL} ? load_passed_q : check_passed_q));
+
+  // the port is stopped and isolated on the way into every flush
+  isolate_flush_a :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q inside {ST_STOP, ST_DEAD} && $past(
+      !(state_q inside {ST_STOP, ST_DEAD})
+  ) |-> wsp_isolate_o && wsp_abort_o);
+
+  load_abort_c :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == ST_LOAD && abort);
+
+  load_failed_c :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == ST_LOAD && state_d == ST_HELD);
+
+  codes_refused_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid_d && rsp_result_d == TRANS_WRAPPER_REFUSED);
+
+  rearm_failed_c :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == ST_REARM && state_d == ST_HELD);
 
   held_closed_a :
   assert property (@(posedge clk) disable iff (!rst_n)

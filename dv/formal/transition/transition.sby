@@ -8,7 +8,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS bfs_pkg.sv bfs_transition_seq.sv transition_formal.sv --top bfs_transition_formal
+read_slang -D SYNTHESIS bfs_pkg.sv bfs_transition_seq.sv bfs_wsp_ctrl.sv transition_formal.sv --top bfs_transition_formal
 prep -top bfs_transition_formal
 # the reset is asynchronous; async2sync samples it at the clock edge, as the proof drives it only there
 async2sync
@@ -16,4 +16,5 @@ async2sync
 [files]
 ../../../rtl/bfs_pkg.sv
 ../../../rtl/bfs_transition_seq.sv
+../../../rtl/bfs_wsp_ctrl.sv
 transition_formal.sv

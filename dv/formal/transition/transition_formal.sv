@@ -15,7 +15,10 @@ module bfs_transition_formal (
     input logic                      mbist_boundary_i,
     input logic                      repair_loaded_i,
     input logic                      enroll_done_i,
-    input logic                      puf_boot_done_i
+    input logic                      puf_boot_done_i,
+    input bfs_pkg::mode_e      [1:0] bank_mode_i,
+    input bfs_pkg::wir_codes_t [1:0] bank_wir_codes_i,
+    input logic                      wsp_so_i
 );
 
   import bfs_pkg::*;
@@ -61,6 +64,22 @@ module bfs_transition_formal (
   logic key_stage;
   logic key_commit;
   logic key_drop;
+  logic wsp_req_valid;
+  logic wsp_req_ready;
+  wsp_req_t wsp_req;
+  logic wsp_abort;
+  logic wsp_rsp_valid;
+  wsp_rsp_t wsp_rsp;
+  logic wsp_isolate;
+  logic wsp_release;
+  logic wsp_wrstn;
+  logic wsp_select_wir;
+  logic wsp_shift;
+  logic wsp_capture;
+  logic wsp_update;
+  logic wsp_si;
+  logic core_wrap_flush;
+  wrapper_status_t wrapper_status;
 
   bfs_transition_seq #(
       .CFG(CFG)
@@ -84,6 +103,8 @@ module bfs_transition_formal (
       .commit_bank_o    (commit_bank),
       .active_i         (active_i),
       .bank_flush_slow_i(bank_flush_slow_i),
+      .bank_mode_i      (bank_mode_i),
+      .bank_wir_codes_i (bank_wir_codes_i),
       .scan_ctrl_o      (scan_ctrl),
       .scan_stat_i      (scan_stat_i),
       .check_vector_i   (check_vector_i),
@@ -97,7 +118,42 @@ module bfs_transition_formal (
       .puf_boot_done_i  (puf_boot_done_i),
       .key_stage_o      (key_stage),
       .key_commit_o     (key_commit),
-      .key_drop_o       (key_drop)
+      .key_drop_o       (key_drop),
+      .wsp_req_valid_o  (wsp_req_valid),
+      .wsp_req_ready_i  (wsp_req_ready),
+      .wsp_req_o        (wsp_req),
+      .wsp_abort_o      (wsp_abort),
+      .wsp_rsp_valid_i  (wsp_rsp_valid),
+      .wsp_rsp_i        (wsp_rsp),
+      .wsp_isolate_o    (wsp_isolate),
+      .wsp_release_o    (wsp_release),
+      .core_wrap_flush_i(core_wrap_flush)
+  );
+
+  // the wrapper port controller answers the sequencer; the WIR chain's output is free
+  bfs_wsp_ctrl #(
+      .CFG(CFG)
+  ) u_wsp_ctrl (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .req_valid_i      (wsp_req_valid),
+      .req_ready_o      (wsp_req_ready),
+      .req_i            (wsp_req),
+      .abort_i          (wsp_abort),
+      .rsp_valid_o      (wsp_rsp_valid),
+      .rsp_o            (wsp_rsp),
+      .isolate_i        (wsp_isolate),
+      .release_i        (wsp_release),
+      .scan_busy_i      (scan_ctrl.open || scan_ctrl.run),
+      .wsp_wrstn_o      (wsp_wrstn),
+      .wsp_select_wir_o (wsp_select_wir),
+      .wsp_shift_o      (wsp_shift),
+      .wsp_capture_o    (wsp_capture),
+      .wsp_update_o     (wsp_update),
+      .wsp_si_o         (wsp_si),
+      .wsp_so_i         (wsp_so_i),
+      .core_wrap_flush_o(core_wrap_flush),
+      .status_o         (wrapper_status)
   );
 
   // reset in the first cycle, free afterwards
@@ -181,8 +237,44 @@ module bfs_transition_formal (
   assert property (@(posedge clk) !rst_n || scan_ctrl.mode != MODE_ENROLL || !scan_ctrl.run ||
                    (scan_ctrl.hold && scan_ctrl.scan_enable));
 
+  // the override is up outside mission and sessions, from the second cycle of the dead time;
+  // the sequencer's state codes, as its enumeration numbers them
+  localparam logic [3:0] BOOT = 4'd0;
+  localparam logic [3:0] DEAD = 4'd5;
+  localparam logic [3:0] FLUSH = 4'd6;
+  localparam logic [3:0] CHECK = 4'd7;
+  localparam logic [3:0] COMMIT = 4'd8;
+  localparam logic [3:0] MODE_CHECK = 4'd9;
+  localparam logic [3:0] HELD = 4'd11;
+  localparam logic [3:0] LOAD = 4'd12;
+  localparam logic [3:0] REARM = 4'd13;
+
+  logic [3:0] state;
+  logic isolated_state;
+
+  assign state = u_transition_seq.state_q;
+  assign isolated_state = state inside {BOOT, FLUSH, CHECK, LOAD, COMMIT, MODE_CHECK, REARM, HELD} ||
+      (state == DEAD && u_transition_seq.count_q != '0);
+
+  override_high_a :
+  assert property (@(posedge clk) !rst_n || !isolated_state || core_wrap_flush);
+
+  // wrapper strobes only under the override, with the scan path still, one at a time
+  logic strobe;
+
+  assign strobe = wsp_shift || wsp_capture || wsp_update;
+
+  strobe_isolated_a :
+  assert property (@(posedge clk) !rst_n || !strobe || (core_wrap_flush && wsp_select_wir &&
+                                                        !scan_ctrl.open && !scan_ctrl.run));
+
+  strobe_single_a :
+  assert property (@(posedge clk) !rst_n ||
+                   {wsp_shift, wsp_capture, wsp_update} inside {3'b000, 3'b001, 3'b010, 3'b100});
+
   logic unused_outputs;
   assign unused_outputs = ^{trans_rsp_valid, trans_rsp, busy, boot_done, check_failed, bank_lock,
-                            bank_unlock, commit, commit_bank, key_stage, key_commit, key_drop};
+                            bank_unlock, commit, commit_bank, key_stage, key_commit, key_drop,
+                            wsp_wrstn, wsp_si, wrapper_status};
 
 endmodule

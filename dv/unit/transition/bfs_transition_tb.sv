@@ -66,6 +66,18 @@ module bfs_transition_tb
     output logic                      key_stage,
     output logic                      key_commit,
     output logic                      key_drop,
+    // wrapper serial port and the WIR chain's faults
+    output logic                      wsp_wrstn,
+    output logic                      wsp_select_wir,
+    output logic                      wsp_shift,
+    output logic                      wsp_capture,
+    output logic                      wsp_update,
+    output logic                      core_wrap_flush,
+    output logic [CFG_DATA_WIDTH-1:0] wrapper_status,
+    output logic [              11:0] wir_codes,
+    input  logic [              11:0] wir_stuck_update,
+    input  logic [               3:0] wir_skipped,
+    input  logic [               3:0] wir_reset_broken,
     // sequencer state, used only to place aborts
     output logic [               3:0] seq_state
 );
@@ -111,6 +123,19 @@ module bfs_transition_tb
   assign write_datas = {write_data, write_data};
 
   logic [1:0] bank_flush_slow;
+  mode_e [1:0] bank_mode;
+  wir_codes_t [1:0] bank_wir_codes;
+  logic wsp_req_valid;
+  logic wsp_req_ready;
+  wsp_req_t wsp_req;
+  logic wsp_abort;
+  logic wsp_rsp_valid;
+  wsp_rsp_t wsp_rsp;
+  logic wsp_isolate;
+  logic wsp_release;
+  logic wsp_si;
+  logic wsp_so;
+  wrapper_status_t wrapper_status_word;
 
   bfs_cfg_regs #(
       .CFG(CFG)
@@ -134,6 +159,8 @@ module bfs_transition_tb
       .commit_bank_i    (commit_bank),
       .active_o         (active),
       .bank_flush_slow_o(bank_flush_slow),
+      .bank_mode_o      (bank_mode),
+      .bank_wir_codes_o (bank_wir_codes),
       .lbist_seed_o     (),
       .lbist_count_o    (),
       .lbist_signature_o(),
@@ -145,7 +172,8 @@ module bfs_transition_tb
       .mbist_status_i   ('0),
       .repair_status_i  ('0),
       .mbist_log_i      ('0),
-      .puf_status_i     (puf_status_t'(puf_status))
+      .puf_status_i     (puf_status_t'(puf_status)),
+      .wrapper_status_i (wrapper_status_word)
   );
 
   bfs_transition_seq #(
@@ -170,6 +198,8 @@ module bfs_transition_tb
       .commit_bank_o    (commit_bank),
       .active_i         (active),
       .bank_flush_slow_i(bank_flush_slow),
+      .bank_mode_i      (bank_mode),
+      .bank_wir_codes_i (bank_wir_codes),
       .scan_ctrl_o      (scan_ctrl),
       .scan_stat_i      (scan_stat),
       .check_vector_i   (check_vector),
@@ -183,8 +213,61 @@ module bfs_transition_tb
       .puf_boot_done_i  (puf_boot_done),
       .key_stage_o      (key_stage),
       .key_commit_o     (key_commit),
-      .key_drop_o       (key_drop)
+      .key_drop_o       (key_drop),
+      .wsp_req_valid_o  (wsp_req_valid),
+      .wsp_req_ready_i  (wsp_req_ready),
+      .wsp_req_o        (wsp_req),
+      .wsp_abort_o      (wsp_abort),
+      .wsp_rsp_valid_i  (wsp_rsp_valid),
+      .wsp_rsp_i        (wsp_rsp),
+      .wsp_isolate_o    (wsp_isolate),
+      .wsp_release_o    (wsp_release),
+      .core_wrap_flush_i(core_wrap_flush)
   );
+
+  bfs_wsp_ctrl #(
+      .CFG(CFG)
+  ) u_wsp_ctrl (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .req_valid_i      (wsp_req_valid),
+      .req_ready_o      (wsp_req_ready),
+      .req_i            (wsp_req),
+      .abort_i          (wsp_abort),
+      .rsp_valid_o      (wsp_rsp_valid),
+      .rsp_o            (wsp_rsp),
+      .isolate_i        (wsp_isolate),
+      .release_i        (wsp_release),
+      .scan_busy_i      (scan_ctrl.open || scan_ctrl.run),
+      .wsp_wrstn_o      (wsp_wrstn),
+      .wsp_select_wir_o (wsp_select_wir),
+      .wsp_shift_o      (wsp_shift),
+      .wsp_capture_o    (wsp_capture),
+      .wsp_update_o     (wsp_update),
+      .wsp_si_o         (wsp_si),
+      .wsp_so_i         (wsp_so),
+      .core_wrap_flush_o(core_wrap_flush),
+      .status_o         (wrapper_status_word)
+  );
+
+  bfs_wir_chain_model #(
+      .NUM_CORES(CFG.NUM_CORES)
+  ) u_wir_chain (
+      .clk           (clk),
+      .wsp_wrstn     (wsp_wrstn),
+      .wsp_select_wir(wsp_select_wir),
+      .wsp_shift     (wsp_shift),
+      .wsp_capture   (wsp_capture),
+      .wsp_update    (wsp_update),
+      .wsp_si        (wsp_si),
+      .wsp_so        (wsp_so),
+      .stuck_update  (wir_stuck_update),
+      .skipped       (wir_skipped),
+      .reset_broken  (wir_reset_broken),
+      .codes         (wir_codes)
+  );
+
+  assign wrapper_status = wrapper_status_word;
 
   assign rsp_result = trans_rsp.result;
   assign rsp_mode = trans_rsp.mode;

@@ -55,7 +55,16 @@ constexpr uint64_t seed_core_contents = 0x7a11'0c0e'5eed'0001ULL;
 enum Kind { kEnter = 0, kExit = 1, kAbort = 2 };
 enum Owner { kOwnerNone = 0, kOwnerTap = 1, kOwnerCpu = 2 };
 enum Level { kLevelNone = 0, kLevelLbist = 1, kLevelCompressed = 2, kLevelFull = 3 };
-enum Result { kOpened = 0, kMission = 1, kRefused = 2, kCheckFailed = 3, kQuiesceTimeout = 4, kTableRefused = 5 };
+enum Result {
+  kOpened = 0,
+  kMission = 1,
+  kRefused = 2,
+  kCheckFailed = 3,
+  kQuiesceTimeout = 4,
+  kTableRefused = 5,
+  kWrapperRefused = 6,
+  kWrapperFailed = 7
+};
 enum Mode { kModeMission = 0, kModeLocked = 1, kModeLbist = 2, kModeCompressed = 3, kModeFull = 4, kModeMbist = 5, kModeEnroll = 6 };
 enum State {
   kStBoot = 0,
@@ -69,24 +78,43 @@ enum State {
   kStCommit,
   kStModeCheck,
   kStSession,
-  kStHeld
+  kStHeld,
+  kStLoad,
+  kStRearm
 };
 
 const char* state_name(int s) {
-  static const char* names[] = {"boot",  "mission", "quiesce", "boundary", "stop",       "dead",
-                                "flush", "check",   "commit",  "mode check", "session", "held"};
-  return (s >= 0 && s < 12) ? names[s] : "?";
+  static const char* names[] = {"boot",  "mission", "quiesce", "boundary", "stop",       "dead",    "flush",
+                                "check", "commit",  "mode check", "session", "held", "load", "rearm"};
+  return (s >= 0 && s < 14) ? names[s] : "?";
 }
 
 constexpr uint8_t kAddrMode = 0x00;
 constexpr uint8_t kAddrTiming = 0x02;
 constexpr uint8_t kAddrLbist = 0x03;
 constexpr uint8_t kAddrMbist = 0x04;
+constexpr uint8_t kAddrWrapper = 0x05;
+constexpr uint8_t kAddrWrapperStatus = 0xC5;
 constexpr uint8_t kAddrElementBase = 0x08;
 constexpr uint8_t kAddrSeedBase = 0x10;
 constexpr uint8_t kAddrCountBase = 0x30;
 constexpr uint32_t kPatternTotalLimit = 1u << 20;
 constexpr uint32_t kCountFieldMax = (1u << 21) - 1;
+
+// wrapper serial port: four cores of 3-bit instructions
+constexpr int kCores = 4;
+constexpr int kWirLength = 3 * kCores;
+constexpr int kLoadCycles = 2 * kWirLength + 4;
+constexpr int kWirCheckCycles = kWirLength + 4;
+enum WirCode { kWsBypass = 0, kWpIntest = 1, kWpExtest = 2, kWsSafe = 3 };
+constexpr uint32_t kWrapperReset = 0x249;  // WP_INTEST in every core
+constexpr uint32_t kStatusOverride = 1u << 18;
+constexpr uint32_t kStatusCheckFailed = 1u << 17;
+constexpr uint32_t kStatusLoadFailed = 1u << 16;
+
+uint32_t wir_word(int core0, int core1, int core2, int core3) {
+  return uint32_t(core0) | uint32_t(core1) << 3 | uint32_t(core2) << 6 | uint32_t(core3) << 9;
+}
 
 struct Chain {
   std::vector<uint8_t> cells;
@@ -163,6 +191,9 @@ class Bench {
     t->repair_boot_done = repair_boot_done_;
     t->puf_boot_done = puf_boot_done_;
     t->enroll_done = enroll_done_;
+    t->wir_stuck_update = wir_stuck_;
+    t->wir_skipped = wir_skipped_;
+    t->wir_reset_broken = wir_reset_broken_;
     for (int w = 0; w < kChains / 32; w++) {
       uint32_t word = 0;
       for (int b = 0; b < 32; b++) word |= uint32_t(check_visible_[w * 32 + b]) << b;
@@ -180,6 +211,7 @@ class Bench {
     if (t->key_drop) key_drops_++;
     if (t->write_refused) refused_writes_++;
     if (t->ctrl_flush_shift) ctrl_shifts_++;
+    if (t->rst_n) count_port();
     model_edge();
 
     t->clk = 1;
@@ -194,6 +226,7 @@ class Bench {
 
   void reset(int cycles = 4) {
     auto* t = top_.get();
+    bank_codes_[0] = bank_codes_[1] = kWrapperReset;
     t->rst_n = 0;
     t->lbist_done = 0;
     mbist_active_ = false;
@@ -219,6 +252,7 @@ class Bench {
   // request held until accepted
   bool request(int kind, int owner, int level, int max_wait = 1 << 20) {
     auto* t = top_.get();
+    if (kind == kEnter) session_codes_ = bank_codes_[owner == kOwnerCpu];
     t->req_valid = 1;
     t->req_kind = kind;
     t->req_owner = owner;
@@ -273,9 +307,11 @@ class Bench {
     t->cpu_write_valid = bank == 1;
     t->write_addr = addr;
     t->write_data = data;
+    bool lands = !(((t->bank_locked | t->bank_lock) >> bank) & 1);
     step();
     t->tap_write_valid = 0;
     t->cpu_write_valid = 0;
+    if (addr == kAddrWrapper && lands) bank_codes_[bank] = data & 0xFFF;
   }
 
   uint32_t read_bank(int bank, uint8_t addr) {
@@ -344,6 +380,26 @@ class Bench {
   int enroll_stops_ = 0;
   int enroll_cuts_ = 0;
   uint64_t enroll_done_cycle_ = 0;
+
+  // wrapper serial port activity and faults
+  uint16_t wir_stuck_ = 0;
+  uint8_t wir_skipped_ = 0;
+  uint8_t wir_reset_broken_ = 0;
+  uint32_t bank_codes_[2] = {kWrapperReset, kWrapperReset};
+  uint32_t session_codes_ = kWrapperReset;
+  int wsp_shifts_ = 0;
+  int wsp_updates_ = 0;
+  int wsp_captures_ = 0;
+  int wrstn_pulses_ = 0;
+  int64_t last_strobe_ = -1;
+  int64_t override_fall_ = -1;
+  int64_t override_rise_ = -1;
+  int64_t quiesce_fall_ = -1;
+
+  void clear_port_counts() {
+    wsp_shifts_ = wsp_updates_ = wsp_captures_ = wrstn_pulses_ = 0;
+    override_fall_ = override_rise_ = quiesce_fall_ = -1;
+  }
 
   void arm_open_measure() {
     first_strobe_ = -1;
@@ -439,6 +495,9 @@ class Bench {
     // scan port boundary flops
     if (t->ctrl_flush_clear) std::fill(check_acc_.begin(), check_acc_.end(), 0);
     if (pattern_running_) {
+      if (pattern_ce && t->core_wrap_flush && (t->ctrl_mode == kModeLbist || t->ctrl_mode == kModeCompressed ||
+                                               t->ctrl_mode == kModeFull))
+        error("pattern clock under the override");
       pin_se_ = pattern_se;
       pin_ce_ = pattern_ce;
       pin_flush_ = false;
@@ -558,9 +617,40 @@ class Bench {
     if (t->quiesce_req && !prev_quiesce_ && quiesce_rise_ < 0) quiesce_rise_ = cycle_;
     if (!t->quiesce_req && prev_quiesce_) {
       mission_cycle_ = cycle_;
+      quiesce_fall_ = cycle_;
       zero_at_release_ = core_zero();
     }
     prev_quiesce_ = t->quiesce_req;
+
+    // wrappers: isolated through every flush, no test instruction in mission, and a session
+    // runs on exactly the codes of its bank
+    if (t->ctrl_flush_shift && !t->core_wrap_flush) error("flush shift without the override");
+    if (!t->core_wrap_flush && t->ctrl_mode == kModeMission && t->wir_codes != 0)
+      error("mission with a wrapper instruction in force");
+    bool pattern_mode = t->ctrl_mode == kModeLbist || t->ctrl_mode == kModeCompressed || t->ctrl_mode == kModeFull;
+    if (!t->core_wrap_flush && pattern_mode && (t->ctrl_open || t->ctrl_run) && t->wir_codes != session_codes_)
+      error("session runs on instructions other than its bank's");
+    if (!t->core_wrap_flush && prev_override_) override_fall_ = cycle_;
+    if (t->core_wrap_flush && !prev_override_) override_rise_ = cycle_;
+    prev_override_ = t->core_wrap_flush;
+  }
+
+  // port strobes seen in this cycle
+  void count_port() {
+    auto* t = top_.get();
+    bool strobe = t->wsp_shift || t->wsp_capture || t->wsp_update;
+    if (strobe && !t->wsp_select_wir) error("wrapper strobe without select");
+    if (int(t->wsp_shift) + int(t->wsp_capture) + int(t->wsp_update) > 1) error("two wrapper strobes at once");
+    if (strobe && (t->ctrl_open || t->ctrl_run)) error("wrapper strobe while the scan path runs");
+    if (strobe && !t->core_wrap_flush) error("wrapper strobe without the override");
+    if (t->wsp_select_wir) {
+      wsp_shifts_ += t->wsp_shift;
+      wsp_updates_ += t->wsp_update;
+      wsp_captures_ += t->wsp_capture;
+    }
+    if (strobe) last_strobe_ = cycle_;
+    if (!t->wsp_wrstn && prev_wrstn_) wrstn_pulses_++;
+    prev_wrstn_ = t->wsp_wrstn;
   }
 
   std::unique_ptr<Vbfs_transition_tb> top_;
@@ -586,6 +676,8 @@ class Bench {
   int pending_flush_close_ = 0;
   bool prev_open_ = false;
   bool prev_quiesce_ = true;
+  bool prev_override_ = true;
+  bool prev_wrstn_ = false;
 };
 
 
@@ -639,7 +731,7 @@ bool abort_in(Bench& b, int state, int extra, bool from_session) {
   if (state != kStSession && state != kStBoundary && state != kStModeCheck) ok &= expect(b, b.top()->bank_locked == 0, "bank unlocked");
   ok &= expect(b, took >= 0 && took <= kAbortBound, "mission within the abort bound (took " + std::to_string(took) + ")");
   ok &= expect(b, b.key_commits_ == 0 || from_session || state == kStModeCheck, "no key commit");
-  if (state_at_abort <= kStCommit && !from_session) {
+  if ((state_at_abort <= kStCommit || state_at_abort == kStLoad) && !from_session) {
     ok &= expect(b, b.commits_ == commits_before, "nothing committed");
     ok &= expect(b, b.top()->active_mode == kModeMission, "active mode unchanged");
   }
@@ -790,7 +882,8 @@ int main(int argc, char** argv) {
   const std::vector<std::pair<int, int>> entry_points = {
       {kStQuiesce, 0}, {kStDead, 0},  {kStDead, 2},   {kStFlush, 0},     {kStFlush, kMaxLen / 2},
       {kStFlush, kFlushTotal - 1}, {kStCheck, 0}, {kStCheck, 3}, {kStCheck, 4}, {kStCommit, 0},
-      {kStModeCheck, 0}, {kStModeCheck, 2}};
+      {kStModeCheck, 0}, {kStModeCheck, 2}, {kStLoad, 0}, {kStLoad, 5}, {kStLoad, kWirLength + 1},
+      {kStLoad, kLoadCycles - 3}};
   for (auto [state, extra] : entry_points) {
     suite.run(std::string("abort in ") + state_name(state) + " +" + std::to_string(extra),
               [state = state, extra = extra](Bench& b) { return abort_in(b, state, extra, false); });
@@ -944,7 +1037,7 @@ int main(int argc, char** argv) {
     ok &= expect(b, b.top()->bank_locked == 1, "TAP bank locked at acceptance");
 
     // one write to the owner's bank in every cycle up to the commit
-    std::vector<int> writes_in_state(kStHeld + 1, 0);
+    std::vector<int> writes_in_state(kStRearm + 1, 0);
     for (int i = 0; i < kFlushTotal + 200 && b.top()->seq_state != kStModeCheck; i++) {
       int state = b.top()->seq_state;
       if (b.top()->bank_locked != 1) ok &= expect(b, false, std::string("bank locked in ") + state_name(state));
@@ -1431,6 +1524,228 @@ int main(int argc, char** argv) {
     b.steps(2);
     ok &= expect(b, at_mission(b) && b.zero_at_release_, "boot flush after the reset");
     ok &= expect(b, b.last_flush_length_ == kFlushTotal, "full boot flush");
+    return ok;
+  });
+
+  // core wrappers
+
+  suite.run("WRAPPER word fields and lock", [](Bench& b) {
+    if (!b.boot()) return false;
+    bool ok = expect(b, b.read_bank(0, kAddrWrapper) == kWrapperReset, "TAP bank WP_INTEST at reset");
+    ok &= expect(b, b.read_bank(1, kAddrWrapper) == kWrapperReset, "CPU bank WP_INTEST at reset");
+    ok &= expect(b, b.read_bank(0, kAddrWrapperStatus) == 0, "status clear after a passed boot");
+    b.write_bank(0, kAddrWrapper, 0xFFFF'FFFFu);
+    ok &= expect(b, b.read_bank(0, kAddrWrapper) == 0xFFF, "codes beyond the last core read zero");
+    const uint32_t cpu_codes = wir_word(kWpExtest, kWsSafe, kWpIntest, kWsBypass);
+    b.write_bank(1, kAddrWrapper, cpu_codes);
+    ok &= expect(b, b.read_bank(1, kAddrWrapper) == cpu_codes, "CPU bank word");
+    ok &= expect(b, b.read_bank(0, kAddrWrapper) == 0xFFF, "TAP bank untouched");
+
+    const uint32_t codes = wir_word(kWpIntest, kWpExtest, kWsSafe, kWpIntest);
+    b.write_bank(0, kAddrWrapper, codes);
+    b.write_bank(0, kAddrMode, kModeCompressed);
+    ok &= b.request(kEnter, kOwnerTap, kLevelCompressed);
+    int refused = b.refused_writes_;
+    ok &= b.wait_state(kStLoad, kFlushTotal + 300);
+    b.write_bank(0, kAddrWrapper, wir_word(kWsSafe, kWsSafe, kWsSafe, kWsSafe));
+    b.step();
+    ok &= expect(b, b.refused_writes_ == refused + 1, "write during the load refused");
+    Response rsp{};
+    ok &= b.wait_response(&rsp, 200);
+    ok &= expect(b, rsp.result == kOpened, "session opened");
+    ok &= expect(b, b.top()->wir_codes == codes, "the locked codes are in force");
+    ok &= expect(b, b.read_bank(0, kAddrWrapper) == codes, "locked word unchanged");
+    return ok;
+  });
+
+  suite.run("instruction load opens the session", [](Bench& b) {
+    if (!b.boot()) return false;
+    const uint32_t codes = wir_word(kWpExtest, kWsSafe, kWpIntest, kWpExtest);
+    b.write_bank(0, kAddrWrapper, codes);
+    b.clear_port_counts();
+    bool ok = open_session(b);
+    for (int i = 0; i < 50 && b.first_strobe_ < 0; i++) b.step();
+    ok &= expect(b, b.top()->wir_codes == codes, "every wrapper holds its code");
+    ok &= expect(b, !b.top()->core_wrap_flush, "override low in the session");
+    ok &= expect(b, b.wsp_shifts_ == 3 * kWirLength && b.wsp_updates_ == 1 && b.wsp_captures_ == 2,
+                 "one WIR check and one load (" + std::to_string(b.wsp_shifts_) + " shifts)");
+    ok &= expect(b, b.wrstn_pulses_ == 1, "one WIR reset in the entry flush");
+    ok &= expect(b, b.top()->wrapper_status == 0, "status clear");
+    ok &= expect(b, b.override_fall_ >= 0 && b.override_fall_ < b.first_strobe_, "override down before the first strobe");
+
+    b.clear_port_counts();
+    ok &= b.request(kExit, kOwnerTap, kLevelCompressed);
+    Response rsp{};
+    ok &= b.wait_response(&rsp, kPatternLength + kFlushTotal + 200);
+    ok &= expect(b, b.override_fall_ > (int64_t)rsp.cycle, "override high at the response");
+    b.steps(3);
+    ok &= expect(b, rsp.result == kMission && at_mission(b), "back in mission");
+    ok &= expect(b, b.top()->wir_codes == 0 && !b.top()->core_wrap_flush, "WS_BYPASS everywhere, override low");
+    ok &= expect(b, b.override_rise_ >= 0 && b.override_fall_ == b.quiesce_fall_, "override falls with quiesce_req");
+    ok &= expect(b, b.wrstn_pulses_ == 1 && b.wsp_updates_ == 0, "exit flush resets and checks only");
+    return ok;
+  });
+
+  suite.run("memory BIST session loads nothing", [](Bench& b) {
+    if (!b.boot()) return false;
+    b.write_bank(0, kAddrWrapper, 0);
+    b.write_bank(0, kAddrMbist, 1u | 1u << 4 | 1u << 8);
+    b.write_bank(0, kAddrMode, kModeMbist);
+    b.clear_port_counts();
+    bool ok = b.request(kEnter, kOwnerTap, kLevelLbist);
+    Response rsp{};
+    ok &= b.wait_response(&rsp, kFlushTotal + 300);
+    b.steps(2);
+    ok &= expect(b, rsp.result == kOpened, "opened with WS_BYPASS codes");
+    ok &= expect(b, b.wsp_updates_ == 0 && b.wsp_shifts_ == kWirLength, "no load, only the WIR check");
+    ok &= expect(b, !b.top()->core_wrap_flush && b.top()->wir_codes == 0, "override low, wrappers in WS_BYPASS");
+    return ok;
+  });
+
+  suite.run("load mismatch holds the core", [](Bench& b) {
+    if (!b.boot()) return false;
+    b.write_bank(0, kAddrWrapper, wir_word(kWpIntest, kWpIntest, kWpIntest, kWpExtest));
+    b.write_bank(0, kAddrMode, kModeCompressed);
+    bool ok = b.request(kEnter, kOwnerTap, kLevelCompressed);
+    // bit 2 of core 2 sticks once the flush has checked the WIRs
+    ok &= b.wait_state(kStCheck, kFlushTotal + 300);
+    b.wir_stuck_ = 1u << 8;
+    Response rsp{};
+    ok &= b.wait_response(&rsp, 200);
+    ok &= expect(b, rsp.result == kWrapperFailed, "load failed");
+    ok &= expect(b, b.top()->core_held && b.top()->core_wrap_flush && !b.top()->ctrl_open, "core held under the override");
+    ok &= expect(b, b.top()->bank_locked == 0 && b.commits_ == 0, "bank unlocked, nothing committed");
+    uint32_t status = b.top()->wrapper_status;
+    ok &= expect(b, (status & kStatusLoadFailed) && (status & 0xFF) == 1u << 2, "core 2 reported by the load");
+
+    // the retry's WIR check reads the stuck bit, then passes once it is gone
+    ok &= b.request(kExit, kOwnerTap, kLevelCompressed);
+    ok &= b.wait_response(&rsp, kFlushTotal + 300);
+    status = b.top()->wrapper_status;
+    ok &= expect(b, rsp.result == kWrapperFailed && b.top()->core_held, "retry fails its WIR check");
+    ok &= expect(b, (status & kStatusCheckFailed) && ((status >> 8) & 0xFF) == 1u << 2, "core 2 reported by the check");
+    b.wir_stuck_ = 0;
+    ok &= b.request(kExit, kOwnerTap, kLevelCompressed);
+    ok &= b.wait_response(&rsp, kFlushTotal + 300);
+    b.steps(3);
+    status = b.top()->wrapper_status;
+    ok &= expect(b, rsp.result == kMission && at_mission(b), "mission after a clean retry");
+    ok &= expect(b, !(status & kStatusCheckFailed) && (status & kStatusLoadFailed), "status follows the last load and check");
+    return ok;
+  });
+
+  suite.run("short WIR chain fails the load", [](Bench& b) {
+    if (!b.boot()) return false;
+    b.wir_skipped_ = 1u << 1;
+    b.write_bank(0, kAddrMode, kModeCompressed);
+    bool ok = b.request(kEnter, kOwnerTap, kLevelCompressed);
+    Response rsp{};
+    ok &= b.wait_response(&rsp, kFlushTotal + 300);
+    ok &= expect(b, rsp.result == kWrapperFailed && b.top()->core_held, "a chain short by one wrapper fails");
+    ok &= expect(b, (b.top()->wrapper_status & 0xFF) != 0, "mismatching cores reported");
+    return ok;
+  });
+
+  for (int code : {int(kWsBypass), 5}) {
+    suite.run("code " + std::to_string(code) + " refused before the load", [code](Bench& b) {
+      if (!b.boot()) return false;
+      b.write_bank(0, kAddrWrapper, wir_word(kWpIntest, code, kWpIntest, kWpIntest));
+      b.write_bank(0, kAddrMode, kModeCompressed);
+      b.clear_port_counts();
+      int drops = b.key_drops_;
+      bool ok = b.request(kEnter, kOwnerTap, kLevelCompressed);
+      Response rsp{};
+      ok &= b.wait_response(&rsp, kFlushTotal + 300);
+      ok &= expect(b, rsp.result == kWrapperRefused && rsp.mode == kModeMission, "refused with its own result");
+      ok &= expect(b, b.override_fall_ < 0 || b.override_fall_ > (int64_t)rsp.cycle,
+                   "override never fell before the response");
+      b.steps(3);
+      ok &= expect(b, at_mission(b) && !b.top()->core_wrap_flush, "mission, override low");
+      ok &= expect(b, b.override_fall_ == b.quiesce_fall_, "override falls with quiesce_req");
+      ok &= expect(b, b.wsp_updates_ == 0 && b.wrstn_pulses_ == 2, "nothing loaded, WIRs reset and checked twice");
+      ok &= expect(b, b.commits_ == 0 && b.top()->bank_locked == 0, "nothing committed, bank unlocked");
+      ok &= expect(b, b.key_drops_ > drops, "staged key dropped");
+      return ok;
+    });
+  }
+
+  suite.run("refused mode after a load rearms the wrappers", [](Bench& b) {
+    if (!b.boot()) return false;
+    b.write_bank(0, kAddrMode, kModeFull);
+    b.clear_port_counts();
+    bool ok = b.request(kEnter, kOwnerTap, kLevelCompressed);
+    Response rsp{};
+    ok &= b.wait_response(&rsp, kFlushTotal + 300);
+    ok &= expect(b, rsp.result == kRefused, "full scan refused at level 2");
+    ok &= expect(b, b.wsp_updates_ == 1 && b.wrstn_pulses_ == 2, "loaded, then reset and checked");
+    b.steps(3);
+    ok &= expect(b, at_mission(b) && b.top()->wir_codes == 0 && !b.top()->core_wrap_flush, "mission in WS_BYPASS");
+
+    // a WIR whose reset net is broken keeps its loaded code and holds the core
+    b.wir_reset_broken_ = 1u << 3;
+    ok &= b.request(kEnter, kOwnerTap, kLevelCompressed);
+    ok &= b.wait_response(&rsp, kFlushTotal + 300);
+    ok &= expect(b, rsp.result == kWrapperFailed && b.top()->core_held, "rearm check fails");
+    ok &= expect(b, ((b.top()->wrapper_status >> 8) & 0xFF) == 1u << 3, "core 3 reported");
+    ok &= expect(b, b.top()->core_wrap_flush, "override stays high");
+    return ok;
+  });
+
+  suite.run("abort in the rearm check restarts nothing", [](Bench& b) {
+    if (!b.boot()) return false;
+    b.write_bank(0, kAddrWrapper, wir_word(kWpIntest, kWsBypass, kWpIntest, kWpIntest));
+    b.write_bank(0, kAddrMode, kModeCompressed);
+    b.clear_port_counts();
+    bool ok = b.request(kEnter, kOwnerTap, kLevelCompressed);
+    ok &= b.wait_state(kStRearm, kFlushTotal + 300);
+    b.steps(3);
+    ok &= b.request(kAbort, kOwnerTap, kLevelNone, 1);
+    Response rsp{};
+    ok &= b.wait_response(&rsp, kWirCheckCycles + 10);
+    b.steps(3);
+    ok &= expect(b, rsp.result == kWrapperRefused && at_mission(b), "the refusal completes in mission");
+    ok &= expect(b, b.wrstn_pulses_ == 2 && b.responses_.empty(), "one rearm check, one response");
+    return ok;
+  });
+
+  for (int offset : {0, 1, kWirLength - 1, kWirLength, kWirLength + 1, kWirLength + 2, kLoadCycles - 3}) {
+    suite.run("strobes stop on an abort in the load +" + std::to_string(offset), [offset](Bench& b) {
+      if (!b.boot()) return false;
+      b.fill_random();
+      b.write_bank(0, kAddrMode, kModeCompressed);
+      bool ok = b.request(kEnter, kOwnerTap, kLevelCompressed);
+      ok &= b.wait_state(kStLoad, kFlushTotal + 300);
+      b.steps(offset);
+      b.clear_port_counts();
+      ok &= b.request(kAbort, kOwnerTap, kLevelNone, 1);
+      uint64_t abort_cycle = b.accept_cycle_;
+      b.steps(3);
+      ok &= expect(b, b.last_strobe_ <= (int64_t)abort_cycle + 1, "strobes down two cycles after the abort");
+      Response rsp{};
+      ok &= b.wait_response(&rsp, kAbortBound);
+      b.steps(3);
+      ok &= expect(b, rsp.result == kMission && at_mission(b), "mission after the abort");
+      ok &= expect(b, b.wrstn_pulses_ == 1 && b.top()->wir_codes == 0 && !b.top()->core_wrap_flush,
+                   "WIRs reset and checked, override low");
+      ok &= expect(b, b.mission_cycle_ - (int64_t)abort_cycle <= kAbortBound, "within the abort bound");
+      ok &= expect(b, b.commits_ == 0 && b.top()->bank_locked == 0, "nothing committed, bank unlocked");
+      return ok;
+    });
+  }
+
+  suite.run("boot holds the core on a stuck WIR stage", [](Bench& b) {
+    b.wir_stuck_ = 1u << 0;
+    bool ok = b.boot();
+    b.steps(2);
+    ok &= expect(b, b.top()->core_held && b.top()->core_wrap_flush && b.responses_.empty(), "held, no response at boot");
+    ok &= expect(b, (b.top()->wrapper_status & kStatusCheckFailed) && ((b.top()->wrapper_status >> 8) & 0xFF) == 1,
+                 "core 0 reported");
+    b.wir_stuck_ = 0;
+    ok &= b.request(kExit, kOwnerCpu, kLevelNone);
+    Response rsp{};
+    ok &= b.wait_response(&rsp, kFlushTotal + 300);
+    b.steps(3);
+    ok &= expect(b, rsp.result == kMission && at_mission(b) && !b.top()->core_wrap_flush, "released by a retry");
     return ok;
   });
 
