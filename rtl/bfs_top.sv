@@ -25,6 +25,15 @@ module bfs_top
     output logic       [CFG.CAPTURE_GROUPS-1:0] core_clock_enable,
     output logic                                quiesce_req,
     input  logic                                quiesce_ack,
+    // wrapper serial port and the override
+    output logic                                wsp_wrstn,
+    output logic                                wsp_select_wir,
+    output logic                                wsp_shift,
+    output logic                                wsp_capture,
+    output logic                                wsp_update,
+    output logic                                wsp_si,
+    input  logic                                wsp_so,
+    output logic                                core_wrap_flush,
     // apb
     input  logic                                psel,
     input  logic                                penable,
@@ -480,65 +489,78 @@ module bfs_top
   );
 
   // cpu side of the control spine
-  status_t                                                      sys_status;
-  logic                                                         cpu_req_valid;
-  trans_req_t                                                   cpu_req;
-  cpu_rsp_t                                                     cpu_rsp;
-  logic                                                         cpu_bank_hold;
-  logic           [        CFG_BANKS-1:0]                       bank_locked_shown;
-  logic                                                         cpu_write_valid;
-  logic           [   CFG_ADDR_WIDTH-1:0]                       cpu_write_addr;
-  logic           [   CFG_DATA_WIDTH-1:0]                       cpu_write_data;
-  logic           [ CFG_DATA_WIDTH/8-1:0]                       cpu_write_strobe;
-  logic           [        CFG_BANKS-1:0][CFG_DATA_WIDTH/8-1:0] cfg_write_strobe;
-  logic           [   CFG_ADDR_WIDTH-1:0]                       cpu_read_addr;
-  logic           [   CFG_DATA_WIDTH-1:0]                       cpu_read_data;
+  status_t                                                       sys_status;
+  logic                                                          cpu_req_valid;
+  trans_req_t                                                    cpu_req;
+  cpu_rsp_t                                                      cpu_rsp;
+  logic                                                          cpu_bank_hold;
+  logic            [        CFG_BANKS-1:0]                       bank_locked_shown;
+  logic                                                          cpu_write_valid;
+  logic            [   CFG_ADDR_WIDTH-1:0]                       cpu_write_addr;
+  logic            [   CFG_DATA_WIDTH-1:0]                       cpu_write_data;
+  logic            [ CFG_DATA_WIDTH/8-1:0]                       cpu_write_strobe;
+  logic            [        CFG_BANKS-1:0][CFG_DATA_WIDTH/8-1:0] cfg_write_strobe;
+  logic            [   CFG_ADDR_WIDTH-1:0]                       cpu_read_addr;
+  logic            [   CFG_DATA_WIDTH-1:0]                       cpu_read_data;
 
   // control spine
-  logic                                                         trans_req_valid;
-  logic                                                         trans_req_ready;
-  trans_req_t                                                   trans_req;
-  logic                                                         trans_rsp_valid;
-  trans_rsp_t                                                   trans_rsp;
-  logic                                                         trans_busy;
-  logic                                                         boot_done;
-  logic                                                         core_held;
-  logic                                                         check_failed;
-  logic           [        CFG_BANKS-1:0]                       bank_lock;
-  logic                                                         bank_unlock;
-  logic                                                         commit;
-  logic                                                         commit_bank;
-  logic           [        CFG_BANKS-1:0]                       cfg_write_valid;
-  logic           [        CFG_BANKS-1:0][  CFG_ADDR_WIDTH-1:0] cfg_write_addr;
-  logic           [        CFG_BANKS-1:0][  CFG_DATA_WIDTH-1:0] cfg_write_data;
-  logic           [        CFG_BANKS-1:0]                       cfg_write_refused;
-  logic                                                         cfg_read_bank;
-  logic           [   CFG_ADDR_WIDTH-1:0]                       cfg_read_addr;
-  logic           [   CFG_DATA_WIDTH-1:0]                       cfg_read_data;
-  logic           [        CFG_BANKS-1:0]                       bank_locked;
-  scan_cfg_t                                                    active_cfg;
-  logic           [        CFG_BANKS-1:0]                       bank_flush_slow;
-  scan_ctrl_t                                                   scan_ctrl;
-  scan_stat_t                                                   scan_stat;
-  logic           [   CFG.NUM_CHAINS-1:0]                       check_vector;
-  logic                                                         tap_write_valid;
-  logic           [   CFG_ADDR_WIDTH-1:0]                       tap_write_addr;
-  logic           [   CFG_DATA_WIDTH-1:0]                       tap_write_data;
-  logic                                                         key_stage;
-  logic                                                         key_commit;
-  logic                                                         key_drop;
+  logic                                                          trans_req_valid;
+  logic                                                          trans_req_ready;
+  trans_req_t                                                    trans_req;
+  logic                                                          trans_rsp_valid;
+  trans_rsp_t                                                    trans_rsp;
+  logic                                                          trans_busy;
+  logic                                                          boot_done;
+  logic                                                          core_held;
+  logic                                                          check_failed;
+  logic            [        CFG_BANKS-1:0]                       bank_lock;
+  logic                                                          bank_unlock;
+  logic                                                          commit;
+  logic                                                          commit_bank;
+  logic            [        CFG_BANKS-1:0]                       cfg_write_valid;
+  logic            [        CFG_BANKS-1:0][  CFG_ADDR_WIDTH-1:0] cfg_write_addr;
+  logic            [        CFG_BANKS-1:0][  CFG_DATA_WIDTH-1:0] cfg_write_data;
+  logic            [        CFG_BANKS-1:0]                       cfg_write_refused;
+  logic                                                          cfg_read_bank;
+  logic            [   CFG_ADDR_WIDTH-1:0]                       cfg_read_addr;
+  logic            [   CFG_DATA_WIDTH-1:0]                       cfg_read_data;
+  logic            [        CFG_BANKS-1:0]                       bank_locked;
+  scan_cfg_t                                                     active_cfg;
+  logic            [        CFG_BANKS-1:0]                       bank_flush_slow;
+  scan_ctrl_t                                                    scan_ctrl;
+  scan_stat_t                                                    scan_stat;
+  logic            [   CFG.NUM_CHAINS-1:0]                       check_vector;
+  logic                                                          tap_write_valid;
+  logic            [   CFG_ADDR_WIDTH-1:0]                       tap_write_addr;
+  logic            [   CFG_DATA_WIDTH-1:0]                       tap_write_data;
+  logic                                                          key_stage;
+  logic                                                          key_commit;
+  logic                                                          key_drop;
 
   // memory BIST and repair
-  mbist_cfg_t                                                   mbist_cfg;
-  mbist_element_t [   MBIST_ELEMENTS-1:0]                       mbist_table;
-  logic                                                         mbist_table_ok;
-  logic                                                         mbist_table_refused;
-  logic                                                         mbist_boundary;
-  logic                                                         mbist_done;
-  mbist_status_t                                                mbist_status;
-  mbist_log_t     [MBIST_LOG_ENTRIES-1:0]                       mbist_log;
-  repair_status_t                                               repair_status;
-  logic                                                         repair_loaded;
+  mbist_cfg_t                                                    mbist_cfg;
+  mbist_element_t  [   MBIST_ELEMENTS-1:0]                       mbist_table;
+  logic                                                          mbist_table_ok;
+  logic                                                          mbist_table_refused;
+  logic                                                          mbist_boundary;
+  logic                                                          mbist_done;
+  mbist_status_t                                                 mbist_status;
+  mbist_log_t      [MBIST_LOG_ENTRIES-1:0]                       mbist_log;
+  repair_status_t                                                repair_status;
+  logic                                                          repair_loaded;
+
+  // core wrappers
+  mode_e           [        CFG_BANKS-1:0]                       bank_mode;
+  wir_codes_t      [        CFG_BANKS-1:0]                       bank_wir_codes;
+  logic                                                          wsp_req_valid;
+  logic                                                          wsp_req_ready;
+  wsp_req_t                                                      wsp_req;
+  logic                                                          wsp_abort;
+  logic                                                          wsp_rsp_valid;
+  wsp_rsp_t                                                      wsp_rsp;
+  logic                                                          wsp_isolate;
+  logic                                                          wsp_release;
+  wrapper_status_t                                               wrapper_status;
 
   bfs_mode_ctrl #(
       .CFG(CFG)
@@ -637,6 +659,8 @@ module bfs_top
       .commit_bank_i    (commit_bank),
       .active_o         (active_cfg),
       .bank_flush_slow_o(bank_flush_slow),
+      .bank_mode_o      (bank_mode),
+      .bank_wir_codes_o (bank_wir_codes),
       .lbist_seed_o     (lbist_seed),
       .lbist_count_o    (lbist_count),
       .lbist_signature_o(lbist_signature),
@@ -648,7 +672,8 @@ module bfs_top
       .mbist_status_i   (mbist_status),
       .repair_status_i  (repair_status),
       .mbist_log_i      (mbist_log),
-      .puf_status_i     (puf_status)
+      .puf_status_i     (puf_status),
+      .wrapper_status_i (wrapper_status)
   );
 
   bfs_transition_seq #(
@@ -673,6 +698,8 @@ module bfs_top
       .commit_bank_o    (commit_bank),
       .active_i         (active_cfg),
       .bank_flush_slow_i(bank_flush_slow),
+      .bank_mode_i      (bank_mode),
+      .bank_wir_codes_i (bank_wir_codes),
       .scan_ctrl_o      (scan_ctrl),
       .scan_stat_i      (scan_stat),
       .check_vector_i   (check_vector),
@@ -686,7 +713,41 @@ module bfs_top
       .puf_boot_done_i  (puf_boot_done),
       .key_stage_o      (key_stage),
       .key_commit_o     (key_commit),
-      .key_drop_o       (key_drop)
+      .key_drop_o       (key_drop),
+      .wsp_req_valid_o  (wsp_req_valid),
+      .wsp_req_ready_i  (wsp_req_ready),
+      .wsp_req_o        (wsp_req),
+      .wsp_abort_o      (wsp_abort),
+      .wsp_rsp_valid_i  (wsp_rsp_valid),
+      .wsp_rsp_i        (wsp_rsp),
+      .wsp_isolate_o    (wsp_isolate),
+      .wsp_release_o    (wsp_release),
+      .core_wrap_flush_i(core_wrap_flush)
+  );
+
+  bfs_wsp_ctrl #(
+      .CFG(CFG)
+  ) u_wsp_ctrl (
+      .clk              (clk),
+      .rst_n            (sys_rst_n),
+      .req_valid_i      (wsp_req_valid),
+      .req_ready_o      (wsp_req_ready),
+      .req_i            (wsp_req),
+      .abort_i          (wsp_abort),
+      .rsp_valid_o      (wsp_rsp_valid),
+      .rsp_o            (wsp_rsp),
+      .isolate_i        (wsp_isolate),
+      .release_i        (wsp_release),
+      .scan_busy_i      (scan_ctrl.open || scan_ctrl.run),
+      .wsp_wrstn_o      (wsp_wrstn),
+      .wsp_select_wir_o (wsp_select_wir),
+      .wsp_shift_o      (wsp_shift),
+      .wsp_capture_o    (wsp_capture),
+      .wsp_update_o     (wsp_update),
+      .wsp_si_o         (wsp_si),
+      .wsp_so_i         (wsp_so),
+      .core_wrap_flush_o(core_wrap_flush),
+      .status_o         (wrapper_status)
   );
 
   // keystream

@@ -17,6 +17,7 @@ set clk_outputs [get_ports {
   otp_req_valid otp_req_write otp_req_addr* otp_req_wdata* entropy_ready
   puf_req_valid puf_req_addr*
   device_key_o* device_key_valid_o
+  wsp_wrstn wsp_select_wir wsp_shift wsp_capture wsp_update wsp_si
 }]
 set_output_delay -clock clk -max [expr {0.4 * $clk_period}] $clk_outputs
 set_output_delay -clock clk -min 50 $clk_outputs
