@@ -3314,14 +3314,20 @@ does, so the flush length and the abort bound are unchanged:
 in cycle ``3N + 3`` (``3N + 4`` cycles). A set bit fails the transition as a
 failed flush does: ``wrapper_check_failed`` and ``alarm`` rise,
 ``check_cores`` reports the cores, and the core is held with the override
-high. ``wsp_wrstn`` is also low throughout ``rst_n``, and the boot flush
-runs the same check, so a broken reset net is found at every boot.
+high. The transition ends with ``TRANS_WRAPPER_FAILED``, or with
+``TRANS_CHECK_FAILED`` when the flush check failed as well. ``wsp_wrstn`` is
+also low throughout ``rst_n``, and the boot flush runs the same check, so a
+broken reset net is found at every boot.
 
 A commit that is refused after the flush (the codes, the mode check, the
 seed or memory BIST table) returns to mission with the override still high:
 a WIR check as above (``wsp_wrstn`` low for one cycle, then capture and
 shift-out), then the override falls with ``quiesce_req``. A check that
-fails there holds the core.
+fails there holds the core. The transition answers only when this check has
+ended, with the refusal's result on the way to mission and with
+``TRANS_WRAPPER_FAILED`` when the core is held. Every other return to mission
+after the flush has passed (an abort during the load or the commit, a
+session refused by the mode check) takes the same WIR check first.
 
 Transitions and aborts
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -3331,12 +3337,15 @@ runs inside every flush. After a passed flush and WIR check, an entry into
 LBIST, compressed scan or full scan checks the codes and loads them, then
 commits. Grant to open grows by the load, ``6N + 4`` cycles.
 
-An abort stops a load at once: the strobes fall in the next cycle. The
-block then runs a WIR check and returns to mission, within the abort bound.
-An abort during the WIR check of an exit or abort flush does not restart
-it. A TAP reset or ``trst_n`` during a load is a TAP abort. ``rst_n`` during
-a load resets the port: ``wsp_wrstn`` falls at once and the override rises
-at once, and the boot flush checks the WIRs again.
+An abort stops a load at once: the strobes fall within two cycles of the
+abort reaching the transition sequencer. The block then runs a WIR check
+and returns to mission, within the abort bound, and the transition ends
+with ``TRANS_MISSION``. An abort during the WIR check of an exit or abort
+flush, or during the WIR check before a return to mission, does not restart
+it and leaves the transition's result as it was. A TAP reset or ``trst_n``
+during a load is a TAP abort. ``rst_n`` during a load resets the port:
+``wsp_wrstn`` falls at once and the override rises at once, and the boot
+flush checks the WIRs again.
 
 .. list-table::
    :header-rows: 1
@@ -3410,14 +3419,19 @@ Its ports towards the transition sequencer::
 operation is the cycle after the request is taken, and the response comes
 in the cycle after the operation's last pin cycle. ``release_i`` is honoured
 only when the last response passed and no request, abort or isolate has
-come since, and ``isolate_i`` wins over ``release_i``. ``abort_i`` wins over
-a request in the same cycle.
+come since, and ``isolate_i`` wins over ``release_i``. A request taken also
+raises the override in the next cycle, so no operation runs without it.
+``abort_i`` wins over a request in the same cycle.
 
 ``bfs_transition_seq`` adds ``wsp_req_valid_o``, ``wsp_req_ready_i``,
 ``wsp_req_o``, ``wsp_abort_o``, ``wsp_rsp_valid_i``, ``wsp_rsp_i``,
 ``wsp_isolate_o``, ``wsp_release_o``, and ``bank_mode_i`` and
 ``bank_wir_codes_i`` (the mode and the WRAPPER word of each bank), read
-from the locked bank for the code check and the load. ``bfs_cfg_regs``
+from the locked bank for the code check and the load, and
+``core_wrap_flush_i``, the override, which only its assertions read. It
+isolates and aborts the port on the way into every flush, requests the WIR
+check in the first cycle of the flush and releases the override in the
+cycle it enters a session or mission. ``bfs_cfg_regs``
 adds ``bank_mode_o``, ``bank_wir_codes_o`` and ``wrapper_status_i``, and the
 active configuration carries ``wir_codes``. ``bfs_mode_ctrl`` adds
 ``wrapper_status_i`` for STATUS bits 61 and 62, and takes the results
