@@ -3219,17 +3219,17 @@ transition ends, during every instruction load, and while the core is held
 after a failed flush or a failed wrapper check. It falls in exactly three
 places:
 
-* in the cycle after the commit check of an LBIST, compressed-scan or
-  full-scan session passes, whose instructions passed their read-back;
-* in the cycle after the commit check of a memory BIST or enrollment
-  session passes, whose wrappers passed the WIR check in the entry flush and
-  run WS_BYPASS;
+* when the commit check of an LBIST, compressed-scan or full-scan session
+  passes, whose instructions passed their read-back;
+* when the commit check of a memory BIST or enrollment session passes,
+  whose wrappers passed the WIR check in the entry flush and run WS_BYPASS;
 * in the cycle in which ``quiesce_req`` falls on a return to mission, after
   the flush and the WIR check passed.
 
-The fall in a session comes in the same cycle as the transition opens the
-session, at least one cycle before the first clock enable of its first
-pattern, so the whole session runs under the new instructions.
+In a session the override falls two cycles after the commit check has
+passed, which is before the first cycle of the session in which
+``core_clock_enable`` is non-zero, so the whole session runs under the new
+instructions.
 
 Instruction load
 ~~~~~~~~~~~~~~~~
