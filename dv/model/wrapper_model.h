@@ -47,6 +47,12 @@ class WrapperModel {
     // functional terminals
     Bits terminal_in;  // num_inputs
     Bits core_out;     // num_outputs
+    // optional: a set bit marks the input of the same name as unknown, empty means known
+    bool si_unknown = false;
+    Bits wpi_unknown;
+    Bits core_chain_out_unknown;
+    Bits terminal_in_unknown;
+    Bits core_out_unknown;
   };
 
   struct Outputs {
@@ -60,6 +66,13 @@ class WrapperModel {
     // not ports: the decode behind them
     unsigned instruction = kWsBypass;
     unsigned wbr_clock_enable = 0;
+    // unknown flags of the outputs; an unknown instruction makes every output unknown
+    bool instruction_unknown = false;
+    bool so_unknown = false;
+    Bits wpo_unknown;
+    Bits core_chain_in_unknown;
+    Bits core_in_unknown;
+    Bits terminal_out_unknown;
   };
 
   explicit WrapperModel(const WrapperConfig &config);
@@ -104,6 +117,15 @@ class WrapperModel {
   // update stage bits held by a fault: bits in mask read as value
   void force_update(unsigned mask, unsigned value);
 
+  // Unknown tracking for power-on, where the boundary cells have no reset. A cell is
+  // unknown until a known value is shifted or captured into it.
+  void set_unknown(bool wir, bool cells);
+  bool any_unknown() const;
+  bool input_unknown(unsigned n) const { return input_x_[n]; }
+  bool output_unknown(unsigned n) const { return output_x_[n]; }
+  bool bypass_unknown(unsigned chain) const { return bypass_x_[chain]; }
+  bool instruction_unknown(bool wrstn, bool flush) const;
+
  private:
   bool input_capture(const Inputs &in, unsigned n) const;
   bool chain_core_in(const Inputs &in, unsigned chain, unsigned instruction) const;
@@ -118,6 +140,11 @@ class WrapperModel {
   Bits input_q_;
   Bits output_q_;
   Bits bypass_q_;
+  unsigned shift_x_ = 0;
+  unsigned update_x_ = 0;
+  Bits input_x_;
+  Bits output_x_;
+  Bits bypass_x_;
 };
 
 }  // namespace bfs
