@@ -60,6 +60,7 @@ CoreModel::CoreModel(unsigned num_chains, unsigned chain_length)
   cells_q_.assign(words_, 0);
   stuck_mask_.assign(words_, 0);
   stuck_value_.assign(words_, 0);
+  unknown_.assign(words_, 0);
   scratch_.assign(words_, 0);
   replica_.assign(words_ + 2, 0);
   // chain j is in group j mod 4, and cell index p x NUM_CHAINS + j keeps that residue
@@ -69,7 +70,35 @@ CoreModel::CoreModel(unsigned num_chains, unsigned chain_length)
   }
 }
 
-void CoreModel::reset() { std::fill(cells_q_.begin(), cells_q_.end(), 0); }
+void CoreModel::reset() {
+  std::fill(cells_q_.begin(), cells_q_.end(), 0);
+  std::fill(unknown_.begin(), unknown_.end(), 0);
+  any_unknown_ = false;
+}
+
+void CoreModel::set_unknown() {
+  std::fill(unknown_.begin(), unknown_.end(), ~uint64_t{0});
+  if (cells_ & 63) unknown_[words_ - 1] &= (uint64_t{1} << (cells_ & 63)) - 1;
+  any_unknown_ = true;
+}
+
+void CoreModel::update_any_unknown() {
+  any_unknown_ = false;
+  for (uint64_t word : unknown_)
+    if (word) any_unknown_ = true;
+}
+
+bool CoreModel::field_unknown(unsigned low, unsigned width) const {
+  return any_unknown_ && read_bits(unknown_, low, width) != 0;
+}
+
+Bits CoreModel::chain_out_unknown() const {
+  Bits out(num_chains_, 0);
+  if (!any_unknown_) return out;
+  const unsigned base = (chain_length_ - 1) * num_chains_;
+  for (unsigned j = 0; j < num_chains_; j++) out[j] = cell_unknown(base + j);
+  return out;
+}
 
 void CoreModel::set_stuck(const Bits &mask, const Bits &value) {
   std::fill(stuck_mask_.begin(), stuck_mask_.end(), 0);
@@ -118,6 +147,23 @@ void CoreModel::shift_next(const Bits &chain_in, Words &next) const {
     if (chain_in[j] & 1) next[j >> 6] |= uint64_t{1} << (j & 63);
   if (cells_ & 63) next[words_ - 1] &= (uint64_t{1} << (cells_ & 63)) - 1;
   for (unsigned w = 0; w < words_; w++) next[w] = (next[w] & ~stuck_mask_[w]) | (stuck_value_[w] & stuck_mask_[w]);
+}
+
+void CoreModel::shift_unknown_next(const Bits &chain_in_unknown, Words &next) const {
+  const unsigned word_shift = num_chains_ >> 6;
+  const unsigned bit_shift = num_chains_ & 63;
+  for (unsigned w = words_; w-- > 0;) {
+    uint64_t value = 0;
+    if (w >= word_shift) {
+      value = unknown_[w - word_shift] << bit_shift;
+      if (bit_shift && w > word_shift) value |= unknown_[w - word_shift - 1] >> (64 - bit_shift);
+    }
+    next[w] = value;
+  }
+  for (unsigned j = 0; j < num_chains_ && j < chain_in_unknown.size(); j++)
+    if (chain_in_unknown[j] & 1) next[j >> 6] |= uint64_t{1} << (j & 63);
+  if (cells_ & 63) next[words_ - 1] &= (uint64_t{1} << (cells_ & 63)) - 1;
+  for (unsigned w = 0; w < words_; w++) next[w] &= ~stuck_mask_[w];
 }
 
 void CoreModel::capture_next(const Inputs &in, Words &next) const {
@@ -225,26 +271,54 @@ void CoreModel::merge(const Words &next, unsigned clock_enable) {
   }
 }
 
+void CoreModel::merge_unknown(const Words &next, unsigned clock_enable) {
+  for (unsigned w = 0; w < words_; w++) {
+    uint64_t enable = 0;
+    for (unsigned g = 0; g < kGroups; g++)
+      if ((clock_enable >> g) & 1) enable |= group_mask_[g][w];
+    unknown_[w] = (next[w] & enable) | (unknown_[w] & ~enable);
+  }
+  update_any_unknown();
+}
+
 void CoreModel::clock(const Inputs &inputs) {
+  if (inputs.clock_unknown) {
+    set_unknown();
+    return;
+  }
   if ((inputs.clock_enable & 0xF) == 0) return;
-  if (inputs.scan_enable)
+  bool chain_in_unknown = false;
+  for (auto b : inputs.chain_in_unknown)
+    if (b) chain_in_unknown = true;
+  if (inputs.scan_enable) {
+    if (any_unknown_ || chain_in_unknown) {
+      shift_unknown_next(inputs.chain_in_unknown, scratch_);
+      merge_unknown(scratch_, inputs.clock_enable);
+    }
     shift_next(inputs.chain_in, scratch_);
-  else
+  } else {
+    if (any_unknown_ || (inputs.inputs_unknown && !inputs.quiesce_req)) {
+      std::fill(scratch_.begin(), scratch_.end(), ~uint64_t{0});
+      merge_unknown(scratch_, inputs.clock_enable);
+    }
     capture_next(inputs, scratch_);
+  }
   merge(scratch_, inputs.clock_enable);
 }
 
 void CoreModel::shift(const Bits &chain_in) {
-  shift_next(chain_in, scratch_);
-  merge(scratch_, 0xF);
+  Inputs inputs;
+  inputs.scan_enable = true;
+  inputs.clock_enable = 0xF;
+  inputs.chain_in = chain_in;
+  clock(inputs);
 }
 
 void CoreModel::pulse(unsigned clock_enable) {
   Inputs inputs;
   inputs.clock_enable = clock_enable;
   inputs.quiesce_req = true;
-  capture_next(inputs, scratch_);
-  merge(scratch_, clock_enable);
+  clock(inputs);
 }
 
 }  // namespace bfs

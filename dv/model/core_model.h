@@ -38,6 +38,10 @@ class CoreModel {
     uint32_t mission_data = 0;
     bool secret_load = false;
     std::array<uint32_t, 4> secret_data{};
+    // optional unknown flags: chain inputs, the mission and secret inputs, the clock enables
+    Bits chain_in_unknown;
+    bool inputs_unknown = false;
+    bool clock_unknown = false;
   };
 
   CoreModel(unsigned num_chains, unsigned chain_length);
@@ -66,6 +70,15 @@ class CoreModel {
   bool cell(unsigned chain, unsigned position) const { return cell(position * num_chains_ + chain); }
   bool any() const;
 
+  // Unknown cells, for a core fed from cells without a reset. A capture while any cell or
+  // a used input is unknown makes every cell of the pulsed groups unknown.
+  void set_unknown();
+  bool any_unknown() const { return any_unknown_; }
+  bool cell_unknown(unsigned index) const { return (unknown_[index >> 6] >> (index & 63)) & 1; }
+  bool field_unknown(unsigned low, unsigned width) const;
+  Bits chain_out_unknown() const;
+  bool mission_ready_unknown() const { return field_unknown(kState, 3) || cell_unknown(kQuiesceAck); }
+
  private:
   using Words = std::vector<uint64_t>;
 
@@ -73,6 +86,9 @@ class CoreModel {
   void shift_next(const Bits &chain_in, Words &next) const;
   void capture_next(const Inputs &inputs, Words &next) const;
   void merge(const Words &next, unsigned clock_enable);
+  void merge_unknown(const Words &next, unsigned clock_enable);
+  void shift_unknown_next(const Bits &chain_in_unknown, Words &next) const;
+  void update_any_unknown();
 
   unsigned num_chains_;
   unsigned chain_length_;
@@ -81,6 +97,8 @@ class CoreModel {
   Words cells_q_;
   Words stuck_mask_;
   Words stuck_value_;
+  Words unknown_;
+  bool any_unknown_ = false;
   std::array<Words, kGroups> group_mask_;
   mutable Words scratch_;
   mutable Words replica_;

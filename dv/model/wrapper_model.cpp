@@ -89,6 +89,10 @@ void WrapperModel::set_wir(unsigned shift, unsigned update) {
 }
 
 void WrapperModel::force_update(unsigned mask, unsigned value) {
+  // a released bit keeps the forced value until the stage is next written
+  const unsigned released = force_mask_ & ~mask & 7;
+  update_q_ = (update_q_ & ~released) | (force_value_ & released);
+  update_x_ &= ~released;
   force_mask_ = mask & 7;
   force_value_ = value & 7;
 }

@@ -114,7 +114,8 @@ class WrapperModel {
   void clear_cells();
   bool any_cell() const;
 
-  // update stage bits held by a fault: bits in mask read as value
+  // update stage bits held by a fault: bits in mask read as value; a released bit keeps
+  // that value until the stage is written, as a released force does
   void force_update(unsigned mask, unsigned value);
 
   // Unknown tracking for power-on, where the boundary cells have no reset. A cell is
