@@ -25,6 +25,9 @@ module bfs_wsp_ctrl_tb
     output logic                                wsp_update,
     output logic                                wsp_si,
     input  logic                                wsp_so,
+    // the controller reads the real wrappers' chain instead of the bench's model
+    input  logic                                real_chain,
+    output logic                                real_so,
     output logic                                core_wrap_flush,
     // WRAPPER_STATUS
     output logic [         31:0]                status
@@ -77,10 +80,48 @@ module bfs_wsp_ctrl_tb
       .wsp_capture_o    (wsp_capture),
       .wsp_update_o     (wsp_update),
       .wsp_si_o         (wsp_si),
-      .wsp_so_i         (wsp_so),
+      .wsp_so_i         (real_chain ? real_so : wsp_so),
       .core_wrap_flush_o(core_wrap_flush),
       .status_o         (wrapper_status)
   );
+
+  // a daisy chain of small wrappers, whose WIRs the bench checks against its own chain
+  logic [NUM_CORES:0] serial;
+  assign serial[0] = wsp_si;
+  assign real_so   = serial[NUM_CORES];
+
+  for (genvar k = 0; k < NUM_CORES; k++) begin : g_wrapper
+    bfs_wrapper #(
+        .CFG        (CFG),
+        .NUM_CHAINS (4),
+        .NUM_INPUTS (1),
+        .NUM_OUTPUTS(1),
+        .SAFE_VALUE (1'b0),
+        .SECRET_MASK(1'b0)
+    ) u_wrapper (
+        .clk                (clk),
+        .wsp_wrstn          (wsp_wrstn),
+        .wsp_select_wir     (wsp_select_wir),
+        .wsp_shift          (wsp_shift),
+        .wsp_capture        (wsp_capture),
+        .wsp_update         (wsp_update),
+        .wsp_si             (serial[k]),
+        .wsp_so             (serial[k+1]),
+        .core_wrap_flush    (core_wrap_flush),
+        .scan_enable_i      (1'b0),
+        .clock_enable_i     ('0),
+        .wpi_i              ('0),
+        .wpo_o              (),
+        .core_scan_enable_o (),
+        .core_clock_enable_o(),
+        .core_chain_in_o    (),
+        .core_chain_out_i   ('0),
+        .terminal_i         (1'b0),
+        .core_in_o          (),
+        .core_out_i         (1'b0),
+        .terminal_o         ()
+    );
+  end
 
   assign rsp_pass = wsp_rsp.pass;
   assign rsp_cores = wsp_rsp.cores;

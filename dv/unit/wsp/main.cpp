@@ -250,6 +250,9 @@ class Bench {
   uint64_t taken_cycle_ = 0;
   std::mt19937_64 rng_;
   bool trace_ = std::getenv("WSP_TRACE") != nullptr;
+  bool real_chain = false;
+  bool synced_ = false;
+  uint64_t cross_checked_ = 0;
 
   void step() {
     auto* t = top_.get();
@@ -262,6 +265,7 @@ class Bench {
     t->isolate = in.isolate;
     t->release_override = in.release;
     t->scan_busy = in.scan_busy;
+    t->real_chain = real_chain;
     t->clk = 0;
     settle();
 
@@ -271,7 +275,8 @@ class Bench {
     taken_ = in.rst_n && in.req_valid && t->req_ready && !in.abort;
     if (taken_) taken_cycle_ = cycle_;
     if (t->rsp_valid) responses_.push_back({bool(t->rsp_pass), uint32_t(t->rsp_cores), cycle_, ref_.op});
-    const bool so = t->wsp_so;
+    const bool so = real_chain ? t->real_so : t->wsp_so;
+    cross_check();
     if (trace_)
       std::printf("  %llu rst %d v %d rdy %d ab %d iso %d rel %d | wr %d sel %d sh %d cap %d up %d si %d so %d "
                   "ovr %d rsp %d | ref op %d pc %d elig %d ovr %d\n",
@@ -360,6 +365,15 @@ class Bench {
     if (!t->wsp_wrstn) chain_.clear();
     t->wsp_so = chain_.so(t->wsp_si);
     t->eval();
+  }
+
+  // the real wrappers' WIRs follow the same pins as the bench's chain, once both were reset
+  void cross_check() {
+    auto* t = top_.get();
+    bool clean = chain_.stuck_so < 0 && chain_.stuck_update_core < 0 && chain_.wrappers == kCores;
+    synced_ = clean && (synced_ || !t->wsp_wrstn);
+    if (synced_) cross_checked_++;
+    if (synced_ && bool(t->real_so) != chain_.so(t->wsp_si)) error("real wrapper chain differs from the bench's chain");
   }
 
   void check_outputs() {
@@ -735,6 +749,27 @@ int main(int argc, char** argv) {
       }
     }
     return ok;
+  });
+
+  suite.run("real wrappers on the port", [](Bench& b) {
+    std::mt19937_64 rng(seed_random_traffic + 1);
+    b.real_chain = true;
+    bool ok = boot(b);
+    for (int i = 0; i < 60; i++) {
+      Response r{};
+      uint32_t codes = random_codes(rng);
+      ok &= b.load(codes, &r, 4) && expect_rsp(b, r, true, 0, "load through real wrappers");
+      ok &= expect(b, b.chain_codes() == codes, "bench chain holds the codes");
+      if (i % 4 == 0) {
+        ok &= expect(b, release_now(b), "release after the load");
+        b.steps(rng() % 5);
+        b.in.isolate = true;
+        b.step();
+        b.in.isolate = false;
+      }
+      if (i % 5 == 0) ok &= b.check(&r, 3) && expect_rsp(b, r, true, 0, "check through real wrappers");
+    }
+    return ok && expect(b, b.cross_checked_ + 100 > b.cycle(), "real chain compared in nearly every cycle");
   });
 
   suite.run("random traffic", [](Bench& b) {

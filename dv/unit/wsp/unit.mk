@@ -1,5 +1,5 @@
 UNIT_TESTS += unit-wsp
-WSP_SOURCES = rtl/bfs_pkg.sv rtl/bfs_wsp_ctrl.sv dv/unit/wsp/bfs_wsp_ctrl_tb.sv dv/unit/wsp/main.cpp
+WSP_SOURCES = rtl/bfs_pkg.sv rtl/bfs_wsp_ctrl.sv rtl/bfs_wrapper.sv dv/unit/wsp/bfs_wsp_ctrl_tb.sv dv/unit/wsp/main.cpp
 WSP_CORES = 1 2 4 8
 # random initial state of the controller from a fixed seed
 WSP_RUN = +verilator+rand+reset+2 +verilator+seed+1500
