@@ -497,6 +497,13 @@ void ConfigBank::reset() {
   words[kCfgScan] = config.max_chain_len | (12u << 16);
   words[kCfgTiming] = 4u | (2u << 8) | (64u << 16);
   words[kCfgLbist] = 1;
+  for (unsigned k = 0; k < config.num_cores; k++) words[kCfgWrapper] |= 1u << (3 * k);
+}
+
+std::vector<unsigned> ConfigBank::wir_codes() const {
+  std::vector<unsigned> codes;
+  for (unsigned k = 0; k < config.num_cores; k++) codes.push_back((words[kCfgWrapper] >> (3 * k)) & 7);
+  return codes;
 }
 
 uint32_t ConfigBank::mask(unsigned a) const {
@@ -504,6 +511,7 @@ uint32_t ConfigBank::mask(unsigned a) const {
   if (a == kCfgScan) return 0x00FF1FFF;
   if (a == kCfgTiming) return 0x00FF0F0F;
   if (a == kCfgLbist) return 0x1F;
+  if (a == kCfgWrapper) return uint32_t((uint64_t{1} << (3 * config.num_cores)) - 1);
   // memory mask bits at and above NUM_MEMS read as zero
   if (a == kCfgMbist) return 0x0F0300F3 | config.mbist.memory_mask() << 8;
   if (a >= kCfgElementBase && a < kCfgElementBase + kMbistElements) return 0xFFFF;

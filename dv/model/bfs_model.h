@@ -26,6 +26,7 @@ struct TopConfig {
   unsigned lifetime_fail_limit = 16;
   unsigned power_fail_limit = 3;
   unsigned puf_repeat = 11;
+  unsigned num_cores = 4;
   MbistConfig mbist = default_mbist_config();
 
   unsigned chains_per_channel() const { return num_chains / num_channels; }
@@ -89,6 +90,7 @@ constexpr unsigned kCfgMode = 0x00;
 constexpr unsigned kCfgScan = 0x01;
 constexpr unsigned kCfgTiming = 0x02;
 constexpr unsigned kCfgLbist = 0x03;
+constexpr unsigned kCfgWrapper = 0x05;
 constexpr unsigned kCfgSeedBase = 0x10;
 constexpr unsigned kCfgCountBase = 0x30;
 constexpr unsigned kCfgSignatureBase = 0x40;
@@ -220,6 +222,8 @@ struct ConfigBank {
   unsigned dead_cycles() const { return words[kCfgTiming] & 0xF; }
   unsigned group_gap() const { return (words[kCfgTiming] >> 8) & 0xF; }
   unsigned quiesce_limit() const { return (words[kCfgTiming] >> 16) & 0xFF; }
+  // WIR code of every core, core 0 first
+  std::vector<unsigned> wir_codes() const;
 
   TopConfig config;
   std::array<uint32_t, 256> words{};
