@@ -59,7 +59,7 @@ bool seed_table_valid(const ConfigBank &bank) {
   return true;
 }
 
-LbistRun::LbistRun(const ScanConfig &scan, const CoreModel &core, const LbistPlan &plan)
+LbistRun::LbistRun(const ScanConfig &scan, const ComplexModel &core, const LbistPlan &plan)
     : scan_(scan), core_(core), plan_(plan) {
   if (plan_.length == 0) throw std::invalid_argument("LBIST run with a chain length of zero");
   if (plan_.mask.size() != scan.num_chains) plan_.mask.resize(scan.num_chains, 0);
@@ -109,7 +109,7 @@ void LbistRun::shift() {
 void LbistRun::capture() {
   if (next() != Next::kCapture) throw std::logic_error("LBIST model asked to capture out of order");
   // launch and capture pulse of each group in turn
-  for (unsigned g = 0; g < CoreModel::kGroups; g++) {
+  for (unsigned g = 0; g < ComplexModel::kGroups; g++) {
     core_.pulse(1u << g);
     core_.pulse(1u << g);
   }
@@ -127,7 +127,7 @@ void LbistRun::run_to_end() {
   }
 }
 
-LbistOutcome lbist_outcome(const ScanConfig &scan, const CoreModel &flushed, const LbistPlan &plan) {
+LbistOutcome lbist_outcome(const ScanConfig &scan, const ComplexModel &flushed, const LbistPlan &plan) {
   LbistRun run(scan, flushed, plan);
   run.run_to_end();
   LbistOutcome outcome;

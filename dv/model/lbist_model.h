@@ -6,7 +6,7 @@
 #include <vector>
 
 #include "bfs_model.h"
-#include "core_model.h"
+#include "complex_model.h"
 #include "scan_model.h"
 
 namespace bfs {
@@ -34,12 +34,12 @@ struct LbistPlan {
 // the commit check of the seed table
 bool seed_table_valid(const ConfigBank &bank);
 
-// the run order of one LBIST session, step by step, on a copy of the core
+// the run order of one LBIST session, step by step, on a copy of the core complex
 class LbistRun {
  public:
   enum class Next { kShift, kCapture, kDone };
 
-  LbistRun(const ScanConfig &scan, const CoreModel &core, const LbistPlan &plan);
+  LbistRun(const ScanConfig &scan, const ComplexModel &core, const LbistPlan &plan);
 
   Next next() const;
   unsigned seed() const { return seed_; }
@@ -55,8 +55,8 @@ class LbistRun {
   void capture();
   void run_to_end();
 
-  const CoreModel &core() const { return core_; }
-  CoreModel &core() { return core_; }
+  const ComplexModel &core() const { return core_; }
+  ComplexModel &core() { return core_; }
   const std::vector<uint64_t> &signatures() const { return signatures_; }
   uint64_t shifts() const { return shifts_; }
   uint64_t captures() const { return captures_; }
@@ -65,7 +65,7 @@ class LbistRun {
   void begin_seed(unsigned seed);
 
   ScanModel scan_;
-  CoreModel core_;
+  ComplexModel core_;
   LbistPlan plan_;
   unsigned seed_ = 0;
   uint64_t pattern_ = 0;
@@ -87,7 +87,7 @@ struct LbistOutcome {
   unsigned first_fail = 0;
 };
 
-// runs the plan from a flushed core and compares with the plan's signatures
-LbistOutcome lbist_outcome(const ScanConfig &scan, const CoreModel &flushed, const LbistPlan &plan);
+// runs the plan from a flushed core complex and compares with the plan's signatures
+LbistOutcome lbist_outcome(const ScanConfig &scan, const ComplexModel &flushed, const LbistPlan &plan);
 
 }  // namespace bfs

@@ -1,4 +1,5 @@
-PUF_MONTECARLO_SOURCES = $(addprefix $(ROOT)/dv/model/,bfs_model.cpp lbist_model.cpp core_model.cpp mbist_model.cpp \
+PUF_MONTECARLO_SOURCES = $(addprefix $(ROOT)/dv/model/,bfs_model.cpp lbist_model.cpp core_model.cpp wrapper_model.cpp \
+  complex_model.cpp mbist_model.cpp \
   scan_model.cpp puf_model.cpp) $(ROOT)/dv/puf/montecarlo.cpp
 
 # binomial failure tables against the specification, and boots of the model's fuzzy extractor
