@@ -799,6 +799,15 @@ Bench::Bench(const std::string &test_name, const BenchOptions &opts, const Perso
   top->mission_valid = 0;
   top->mission_data = 0;
   top->secret_load = 0;
+  top->wrap_reset_stuck = 0;
+  top->wsp_so_stuck = 0;
+  top->wrap_update_stuck = 0;
+  top->wrap_skip = 0;
+  top->ic_fault_kind = 0;
+  top->ic_fault_link = 0;
+  top->ic_fault_wire = 0;
+  top->ic_fault_wire2 = 0;
+  top->ic_fault_value = 0;
   top->func_mem = 0;
   top->func_en = 0;
   top->func_write = 0;
@@ -830,6 +839,7 @@ Bench::Bench(const std::string &test_name, const BenchOptions &opts, const Perso
   config.grant_idle_log2 = top->point_grant_idle_log2;
   config.puf_repeat = top->point_puf_repeat;
   core_chain_length = top->point_core_chain_length;
+  config.num_cores = top->point_num_cores;
   config.mbist.num_mems = top->point_num_mems;
   config.mbist.spare_rows = top->point_spare_rows;
   config.mbist.bus_stages = top->point_mbist_bus_stages;
@@ -1231,6 +1241,53 @@ bool Bench::authenticate(unsigned level, bool expect_pass, const AesBlock *tag) 
 // wide ports
 
 Bits Bench::chain_in() const { return wide_bits(top->chain_in, config.num_chains); }
+
+ComplexModel::Inputs Bench::complex_inputs() const {
+  ComplexModel::Inputs in;
+  in.scan_enable = top->core_scan_enable;
+  in.clock_enable = top->core_clock_enable & 0xF;
+  in.chain_in = chain_in();
+  in.quiesce_req = top->quiesce_req;
+  in.mission_valid = top->mission_valid;
+  in.mission_data = top->mission_data;
+  in.secret_load = top->secret_load;
+  for (unsigned w = 0; w < 4; w++) in.secret_data[w] = top->secret_data[w];
+  in.wrstn = top->wsp_wrstn;
+  in.select_wir = top->wsp_select_wir;
+  in.shift = top->wsp_shift;
+  in.capture = top->wsp_capture;
+  in.update = top->wsp_update;
+  in.si = top->wsp_si;
+  in.flush = top->core_wrap_flush;
+  return in;
+}
+
+ComplexFaults Bench::complex_faults() const {
+  ComplexFaults f;
+  f.reset_stuck = top->wrap_reset_stuck;
+  f.so_stuck = (top->wsp_so_stuck >> 1) & 1;
+  f.so_stuck_value = top->wsp_so_stuck & 1;
+  f.update_stuck = top->wrap_update_stuck;
+  f.skip = top->wrap_skip;
+  f.link_kind = top->ic_fault_kind;
+  f.link = top->ic_fault_link;
+  f.wire = top->ic_fault_wire;
+  f.wire2 = top->ic_fault_wire2;
+  f.value = top->ic_fault_value;
+  return f;
+}
+
+void Bench::set_complex_faults(const ComplexFaults &f) {
+  top->wrap_reset_stuck = f.reset_stuck & 0xFF;
+  top->wsp_so_stuck = (unsigned(f.so_stuck) << 1) | unsigned(f.so_stuck_value);
+  top->wrap_update_stuck = f.update_stuck & 0xFF;
+  top->wrap_skip = f.skip & 0xFF;
+  top->ic_fault_kind = f.link_kind & 3;
+  top->ic_fault_link = f.link & 7;
+  top->ic_fault_wire = f.wire & 0x3F;
+  top->ic_fault_wire2 = f.wire2 & 0x3F;
+  top->ic_fault_value = f.value;
+}
 Bits Bench::chain_out() const { return wide_bits(top->chain_out, config.num_chains); }
 
 Bits Bench::scan_out() const { return to_bits(top->scan_out, config.num_channels); }

@@ -13,6 +13,7 @@
 
 #include "Vtb_top.h"
 #include "bfs_model.h"
+#include "complex_model.h"
 #include "scan_model.h"
 #include "scan_tester.h"
 #include "verilated.h"
@@ -454,6 +455,10 @@ class Bench {
   Bits scan_in() const;
   void set_scan_in(const Bits &bits);
   void set_stuck(const std::vector<unsigned> &chains);
+  // the block's core ports and the testbench's mission inputs as the core complex takes them
+  ComplexModel::Inputs complex_inputs() const;
+  ComplexFaults complex_faults() const;
+  void set_complex_faults(const ComplexFaults &faults);
   std::vector<RepairRegister> repair_view() const;
   AesKey device_key() const;
   double uniform() { return std::uniform_real_distribution<double>(0, 1)(rng); }

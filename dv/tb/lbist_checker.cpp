@@ -27,57 +27,62 @@ std::string bits_text(const Bits &bits) {
 
 }  // namespace
 
-// core model against the sample core
+// complex model against the core complex
 
-CoreChecker::CoreChecker(const Bench &bench) : model_(bench.config.num_chains, bench.core_chain_length) {}
+CoreChecker::CoreChecker(const Bench &bench)
+    : model_(bench.config.num_chains, bench.config.num_cores, bench.core_chain_length) {
+  model_.power_on();
+}
 
 void CoreChecker::sample(Bench &b) {
   auto &top = *b.top;
   const unsigned chains = b.config.num_chains;
-  if (!top.core_rst_n) {
-    model_.reset();
-    synced_ = true;
-    return;
-  }
-  if (!synced_) return;
+  model_.set_stuck(port_bits(top.stuck_mask, chains), port_bits(top.stuck_value, chains));
+  model_.set_faults(b.complex_faults());
+  ComplexModel::Inputs in = b.complex_inputs();
+  if (!top.core_rst_n) model_.reset_cores();
 
   // outputs of the state after the previous edge
   auto mismatch = [&](const std::string &what) {
     if (reported_++ < 5) b.fail("core model: " + what);
   };
+  const ComplexModel::Outputs out = model_.outputs(in);
   const Bits chain_out = b.chain_out();
-  if (chain_out != model_.chain_out())
-    mismatch("chain_out expected " + bits_text(model_.chain_out()) + " seen " + bits_text(chain_out));
-  if (!top.quiesce_ack_block && bool(top.quiesce_ack) != model_.quiesce_ack())
-    mismatch("quiesce_ack expected " + std::to_string(model_.quiesce_ack()));
-  if (bool(top.mission_ready) != model_.mission_ready(top.quiesce_req))
-    mismatch("mission_ready expected " + std::to_string(model_.mission_ready(top.quiesce_req)));
-  if (bool(top.mission_result_valid) != model_.result_valid())
-    mismatch("result_valid expected " + std::to_string(model_.result_valid()));
-  if (model_.result_valid() && top.mission_result != model_.result())
-    mismatch("result expected " + std::to_string(model_.result()) + " seen " + std::to_string(top.mission_result));
+  Bits seen = chain_out, expected = out.chain_out;
+  for (unsigned j = 0; j < chains; j++) {
+    if (!out.chain_out_unknown[j]) {
+      chain_bits_checked++;
+      continue;
+    }
+    seen[j] = expected[j] = 0;
+  }
+  if (seen != expected) mismatch("chain_out expected " + bits_text(expected) + " seen " + bits_text(seen));
+  if (!out.wsp_so_unknown && bool(top.wsp_so) != out.wsp_so)
+    mismatch("wsp_so expected " + std::to_string(out.wsp_so));
+  if (!top.quiesce_ack_block && !out.quiesce_ack_unknown && bool(top.quiesce_ack) != out.quiesce_ack)
+    mismatch("quiesce_ack expected " + std::to_string(out.quiesce_ack));
+  if (!out.mission_ready_unknown && bool(top.mission_ready) != out.mission_ready)
+    mismatch("mission_ready expected " + std::to_string(out.mission_ready));
+  if (!out.result_valid_unknown && bool(top.mission_result_valid) != out.result_valid)
+    mismatch("result_valid expected " + std::to_string(out.result_valid));
+  if (!out.result_valid_unknown && out.result_valid && !out.result_unknown && top.mission_result != out.result)
+    mismatch("result expected " + std::to_string(out.result) + " seen " + std::to_string(top.mission_result));
 
   // the edge
-  model_.set_stuck(port_bits(top.stuck_mask, chains), port_bits(top.stuck_value, chains));
-  CoreModel::Inputs in;
-  in.scan_enable = top.core_scan_enable;
-  in.clock_enable = top.core_clock_enable & 0xF;
-  in.chain_in = b.chain_in();
-  in.quiesce_req = top.quiesce_req;
-  in.mission_valid = top.mission_valid;
-  in.mission_data = top.mission_data;
-  in.secret_load = top.secret_load;
-  for (unsigned w = 0; w < 4; w++) in.secret_data[w] = top.secret_data[w];
   model_.clock(in);
+  if (!top.core_rst_n) model_.reset_cores();
   cycles_checked++;
 }
 
 // lbist run order at the core ports
 
-void LbistChecker::arm(const Bench &b, const LbistPlan &plan, unsigned flushed) {
+void LbistChecker::arm(const Bench &b, const LbistPlan &plan, unsigned flushed, const std::vector<unsigned> &codes) {
   const unsigned chains = b.config.num_chains;
-  CoreModel core(chains, b.core_chain_length);
+  ComplexModel core(chains, b.config.num_cores, b.core_chain_length);
   core.set_stuck(port_bits(b.top->stuck_mask, chains), port_bits(b.top->stuck_value, chains));
+  core.set_faults(b.complex_faults());
+  core.set_instructions(codes.empty() ? b.model.tap_bank.wir_codes() : codes);
+  core.set_override(false);
   plan_ = plan;
   run_ = std::make_unique<LbistRun>(ScanConfig{chains, b.config.num_channels}, core, plan);
   flush_length_ = b.config.flush_length();
@@ -267,7 +272,7 @@ void LbistChecker::end_capture(Bench &b) {
   last_event_shift_ = false;
   const unsigned dead = plan_.dead, gap = plan_.gap;
   std::vector<unsigned> expected(dead, 0);
-  for (unsigned g = 0; g < CoreModel::kGroups; g++) {
+  for (unsigned g = 0; g < ComplexModel::kGroups; g++) {
     if (g) expected.insert(expected.end(), gap, 0);
     expected.push_back(1u << g);
     expected.push_back(1u << g);
@@ -281,11 +286,11 @@ void LbistChecker::end_capture(Bench &b) {
   for (size_t i = 0; ok && i < expected.size(); i++) ok = trace[i] == expected[i];
   for (size_t i = expected.size(); ok && i < trace.size(); i++) ok = trace[i] == 0;
   if (!ok && stop_expected_) {
-    unsigned pulses[CoreModel::kGroups] = {};
+    unsigned pulses[ComplexModel::kGroups] = {};
     for (unsigned v : trace)
-      for (unsigned g = 0; g < CoreModel::kGroups; g++)
+      for (unsigned g = 0; g < ComplexModel::kGroups; g++)
         if ((v >> g) & 1) pulses[g]++;
-    for (unsigned g = 0; g < CoreModel::kGroups; g++)
+    for (unsigned g = 0; g < ComplexModel::kGroups; g++)
       if (pulses[g] == 1) launch_without_capture = int(g);
     for (unsigned v : trace) cut_capture += std::to_string(v);
     stop(b, false, kPhaseCapture);
@@ -302,6 +307,13 @@ void LbistChecker::end_capture(Bench &b) {
     state_ = kExit;
     return;
   }
+  // input cells capture the testbench's terminals as they stand in the capture phase
+  const ComplexModel::Inputs terminals = b.complex_inputs();
+  ComplexModel::Inputs &session = run_->core().session();
+  session.mission_valid = terminals.mission_valid;
+  session.mission_data = terminals.mission_data;
+  session.secret_load = terminals.secret_load;
+  session.secret_data = terminals.secret_data;
   run_->capture();
   captures_checked++;
   b.pins.captures_checked++;

@@ -5,24 +5,26 @@
 #include <string>
 #include <vector>
 
-#include "core_model.h"
+#include "complex_model.h"
 #include "lbist_model.h"
 
 namespace bfs {
 
 class Bench;
 
-// the sample core model clocked with the inputs the core sees, against the core
+// the core complex model clocked with the block's core ports and the testbench's
+// mission inputs and fault knobs, against the complex; outputs the model cannot
+// know yet (boundary cells before their first flush) are not compared
 class CoreChecker {
  public:
   explicit CoreChecker(const Bench &bench);
   void sample(Bench &bench);
   uint64_t cycles_checked = 0;
-  const CoreModel &model() const { return model_; }
+  uint64_t chain_bits_checked = 0;
+  const ComplexModel &model() const { return model_; }
 
  private:
-  CoreModel model_;
-  bool synced_ = false;
+  ComplexModel model_;
   unsigned reported_ = 0;
 };
 
@@ -35,8 +37,10 @@ class LbistChecker {
   // phases for the cover points of the abort tests
   enum Phase { kPhaseNone, kPhaseEntry, kPhaseShift, kPhaseCapture, kPhaseUnload, kPhaseExit };
 
-  // flushed: zero shifts already seen when the core is quiesced from a stopped run
-  void arm(const Bench &bench, const LbistPlan &plan, unsigned flushed = 0);
+  // flushed: zero shifts already seen when the core is quiesced from a stopped run;
+  // codes: the session's WIR codes, core 0 first, those of the TAP bank when empty
+  void arm(const Bench &bench, const LbistPlan &plan, unsigned flushed = 0,
+           const std::vector<unsigned> &codes = {});
   // a stop is expected from now on; a challenge stops at a pattern boundary
   void expect_stop() {
     stop_expected_ = true;

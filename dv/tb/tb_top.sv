@@ -15,6 +15,9 @@ module tb_top
     parameter logic [7:0][4:0] MEM_ADDR_BITS = {5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd8},
     parameter logic [7:0][6:0] MEM_WIDTH = {7'd0, 7'd0, 7'd0, 7'd0, 7'd0, 7'd0, 7'd0, 7'd16},
     parameter logic [7:0][3:0] MEM_COL_MUX = {4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd4},
+    parameter int unsigned NUM_CORES = 8,
+    // eight chains a core need 38 cells a chain to hold the mission flops
+    parameter int unsigned CORE_CHAIN_LENGTH = 38,
 `elsif TB_POINT_IDLE
     parameter int unsigned NUM_CHAINS = 64,
     parameter int unsigned NUM_CHANNELS = 2,
@@ -29,6 +32,8 @@ module tb_top
     parameter logic [7:0][4:0] MEM_ADDR_BITS = {5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd8, 5'd10},
     parameter logic [7:0][6:0] MEM_WIDTH = {7'd0, 7'd0, 7'd0, 7'd0, 7'd0, 7'd0, 7'd8, 7'd16},
     parameter logic [7:0][3:0] MEM_COL_MUX = {4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd4, 4'd8},
+    parameter int unsigned NUM_CORES = 4,
+    parameter int unsigned CORE_CHAIN_LENGTH = 32,
 `elsif TB_POINT_LARGE
     parameter int unsigned NUM_CHAINS = 512,
     parameter int unsigned NUM_CHANNELS = 16,
@@ -43,6 +48,8 @@ module tb_top
     parameter logic [7:0][4:0] MEM_ADDR_BITS = {5'd7, 5'd8, 5'd6, 5'd9, 5'd8, 5'd7, 5'd6, 5'd10},
     parameter logic [7:0][6:0] MEM_WIDTH = {7'd64, 7'd32, 7'd16, 7'd8, 7'd64, 7'd32, 7'd16, 7'd8},
     parameter logic [7:0][3:0] MEM_COL_MUX = {4'd8, 4'd4, 4'd8, 4'd4, 4'd8, 4'd4, 4'd8, 4'd4},
+    parameter int unsigned NUM_CORES = 1,
+    parameter int unsigned CORE_CHAIN_LENGTH = 32,
 `elsif TB_POINT_MID
     parameter int unsigned NUM_CHAINS = 128,
     parameter int unsigned NUM_CHANNELS = 4,
@@ -57,6 +64,8 @@ module tb_top
     parameter logic [7:0][4:0] MEM_ADDR_BITS = {5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd7, 5'd6, 5'd9},
     parameter logic [7:0][6:0] MEM_WIDTH = {7'd0, 7'd0, 7'd0, 7'd0, 7'd0, 7'd64, 7'd32, 7'd8},
     parameter logic [7:0][3:0] MEM_COL_MUX = {4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd4, 4'd4, 4'd8},
+    parameter int unsigned NUM_CORES = 2,
+    parameter int unsigned CORE_CHAIN_LENGTH = 32,
 `else
     parameter int unsigned NUM_CHAINS = 256,
     parameter int unsigned NUM_CHANNELS = 8,
@@ -71,9 +80,9 @@ module tb_top
     parameter logic [7:0][4:0] MEM_ADDR_BITS = {5'd0, 5'd0, 5'd0, 5'd0, 5'd11, 5'd8, 5'd10, 5'd12},
     parameter logic [7:0][6:0] MEM_WIDTH = {7'd0, 7'd0, 7'd0, 7'd0, 7'd8, 7'd16, 7'd64, 7'd32},
     parameter logic [7:0][3:0] MEM_COL_MUX = {4'd0, 4'd0, 4'd0, 4'd0, 4'd8, 4'd4, 4'd4, 4'd8},
-`endif
-    parameter int unsigned CORE_CHAIN_LENGTH = 32,
     parameter int unsigned NUM_CORES = 4,
+    parameter int unsigned CORE_CHAIN_LENGTH = 32,
+`endif
     parameter int unsigned CHAIN_PORT = 512,
     parameter int unsigned CHANNEL_PORT = 16
 ) (
@@ -104,6 +113,15 @@ module tb_top
     output logic                    quiesce_req,
     output logic                    quiesce_ack,
     input  logic                    quiesce_ack_block,
+    // wrapper serial port and override as the block drives and sees them
+    output logic                    wsp_wrstn,
+    output logic                    wsp_select_wir,
+    output logic                    wsp_shift,
+    output logic                    wsp_capture,
+    output logic                    wsp_update,
+    output logic                    wsp_si,
+    output logic                    wsp_so,
+    output logic                    core_wrap_flush,
     // core mission side and faults
     input  logic                    mission_valid,
     output logic                    mission_ready,
@@ -116,6 +134,16 @@ module tb_top
     input  logic [  CHAIN_PORT-1:0] stuck_mask,
     input  logic [  CHAIN_PORT-1:0] stuck_value,
     /* verilator lint_on UNUSEDSIGNAL */
+    // core complex faults
+    input  logic [             7:0] wrap_reset_stuck,
+    input  logic [             1:0] wsp_so_stuck,
+    input  logic [             7:0] wrap_update_stuck,
+    input  logic [             7:0] wrap_skip,
+    input  logic [             1:0] ic_fault_kind,
+    input  logic [             2:0] ic_fault_link,
+    input  logic [             5:0] ic_fault_wire,
+    input  logic [             5:0] ic_fault_wire2,
+    input  logic                    ic_fault_value,
     // apb
     input  logic                    psel,
     input  logic                    penable,
@@ -178,7 +206,8 @@ module tb_top
     output logic [            39:0] point_mem_addr_bits,
     output logic [            63:0] point_mem_width,
     output logic [            31:0] point_mem_col_mux,
-    output logic [            31:0] point_puf_repeat
+    output logic [            31:0] point_puf_repeat,
+    output logic [            31:0] point_num_cores
 );
 
   localparam cfg_t TB_CFG = '{
@@ -235,6 +264,14 @@ module tb_top
       .core_clock_enable (core_clock_enable),
       .quiesce_req       (quiesce_req),
       .quiesce_ack       (quiesce_ack),
+      .wsp_wrstn         (wsp_wrstn),
+      .wsp_select_wir    (wsp_select_wir),
+      .wsp_shift         (wsp_shift),
+      .wsp_capture       (wsp_capture),
+      .wsp_update        (wsp_update),
+      .wsp_si            (wsp_si),
+      .wsp_so            (wsp_so),
+      .core_wrap_flush   (core_wrap_flush),
       .psel              (psel),
       .penable           (penable),
       .pwrite            (pwrite),
@@ -268,6 +305,8 @@ module tb_top
       .mbist_chain_ret   (mbist_chain_ret)
   );
 
+  // Collar 0 belongs to core 0 of the complex. Its command bus, fail return and repair chain
+  // pass no wrapper, so boot repair and a committed repair hold in every wrapper instruction.
   tb_memories #(
       .CFG        (TB_CFG),
       .MEM_WIDTH  (MEM_WIDTH),
@@ -295,29 +334,44 @@ module tb_top
 
   assign mbist_bus = 64'(mbist_cmd);
 
-  bfs_sample_core #(
-      .NUM_CHAINS     (NUM_CHAINS),
-      .CHAIN_LENGTH   (CORE_CHAIN_LENGTH),
-      .CAPTURE_GROUPS (4),
-      .FAULT_INJECTION(1'b1)
-  ) core (
-      .clk          (clk),
-      .rst_n        (core_rst_n),
-      .chain_in     (block_chain_in),
-      .chain_out    (core_chain_out),
-      .scan_enable  (core_scan_enable),
-      .clock_enable (core_clock_enable),
-      .quiesce_req  (quiesce_req),
-      .quiesce_ack  (core_quiesce_ack),
-      .mission_valid(mission_valid),
-      .mission_ready(mission_ready),
-      .mission_data (mission_data),
-      .secret_load  (secret_load),
-      .secret_data  (secret_data),
-      .result_valid (mission_result_valid),
-      .result       (mission_result),
-      .stuck_mask   (stuck_mask[NUM_CHAINS-1:0]),
-      .stuck_value  (stuck_value[NUM_CHAINS-1:0])
+  tb_core_complex #(
+      .CFG              (TB_CFG),
+      .CORE_CHAIN_LENGTH(CORE_CHAIN_LENGTH)
+  ) complex (
+      .clk              (clk),
+      .core_rst_n       (core_rst_n),
+      .chain_in         (block_chain_in),
+      .chain_out        (core_chain_out),
+      .core_scan_enable (core_scan_enable),
+      .core_clock_enable(core_clock_enable),
+      .quiesce_req      (quiesce_req),
+      .quiesce_ack      (core_quiesce_ack),
+      .wsp_wrstn        (wsp_wrstn),
+      .wsp_select_wir   (wsp_select_wir),
+      .wsp_shift        (wsp_shift),
+      .wsp_capture      (wsp_capture),
+      .wsp_update       (wsp_update),
+      .wsp_si           (wsp_si),
+      .wsp_so           (wsp_so),
+      .core_wrap_flush  (core_wrap_flush),
+      .mission_valid    (mission_valid),
+      .mission_ready    (mission_ready),
+      .mission_data     (mission_data),
+      .secret_load      (secret_load),
+      .secret_data      (secret_data),
+      .result_valid     (mission_result_valid),
+      .result           (mission_result),
+      .stuck_mask       (stuck_mask[NUM_CHAINS-1:0]),
+      .stuck_value      (stuck_value[NUM_CHAINS-1:0]),
+      .wrap_reset_stuck (wrap_reset_stuck),
+      .wsp_so_stuck     (wsp_so_stuck),
+      .wrap_update_stuck(wrap_update_stuck),
+      .wrap_skip        (wrap_skip),
+      .ic_fault_kind    (ic_fault_kind),
+      .ic_fault_link    (ic_fault_link),
+      .ic_fault_wire    (ic_fault_wire),
+      .ic_fault_wire2   (ic_fault_wire2),
+      .ic_fault_value   (ic_fault_value)
   );
 
   // the testbench can withhold the acknowledge to reach the quiesce limit
@@ -341,5 +395,6 @@ module tb_top
   assign point_mem_width = MEM_WIDTH;
   assign point_mem_col_mux = MEM_COL_MUX;
   assign point_puf_repeat = PUF_REPEAT;
+  assign point_num_cores = NUM_CORES;
 
 endmodule

@@ -114,7 +114,9 @@ bool wait_otp_program(Bench &b, unsigned addr, uint32_t bits, size_t from, uint6
 std::vector<uint64_t> model_signatures(ApbEnv &env) {
   Bench &b = env.b;
   const LbistPlan plan = LbistPlan::from_bank(env.model.cpu_bank, b.config.num_chains);
-  const CoreModel flushed(b.config.num_chains, b.core_chain_length);
+  ComplexModel flushed(b.config.num_chains, b.config.num_cores, b.core_chain_length);
+  flushed.set_instructions(env.model.cpu_bank.wir_codes());
+  flushed.set_override(false);
   return lbist_outcome(ScanConfig{b.config.num_chains, b.config.num_channels}, flushed, plan).signatures;
 }
 

@@ -67,8 +67,10 @@ LbistPlan make_plan(Bench &b, const std::vector<uint32_t> &counts, unsigned leng
 }
 
 LbistOutcome predict(Bench &b, const LbistPlan &plan, const Bits &stuck_mask = {}, const Bits &stuck_value = {}) {
-  CoreModel core(b.config.num_chains, b.core_chain_length);
+  ComplexModel core(b.config.num_chains, b.config.num_cores, b.core_chain_length);
   if (!stuck_mask.empty()) core.set_stuck(stuck_mask, stuck_value);
+  core.set_instructions(b.model.tap_bank.wir_codes());
+  core.set_override(false);
   return lbist_outcome(ScanConfig{b.config.num_chains, b.config.num_channels}, core, plan);
 }
 
@@ -857,7 +859,7 @@ void lbist_zero_length(Bench &b) {
       b.fail(where + ": no mission after the run");
       return false;
     }
-    const unsigned expected = 2 * CoreModel::kGroups * unsigned(table.total());
+    const unsigned expected = 2 * ComplexModel::kGroups * unsigned(table.total());
     std::printf("  [%s] %s: %u capture pulses, %llu shifts\n", b.name.c_str(), where.c_str(), *pulses,
                 (unsigned long long)*shifts);
     b.check(*pulses == expected, where + ": " + std::to_string(*pulses) + " capture pulses, expected " +

@@ -1,6 +1,6 @@
-TOP_SOURCES = $(RTL_FILES) dv/core/bfs_sample_core.sv dv/tb/tb_top.sv \
+TOP_SOURCES = $(RTL_FILES) rtl/bfs_wrapper.sv dv/core/bfs_sample_core.sv dv/core/tb_core_complex.sv dv/tb/tb_top.sv \
   dv/tb/bench.cpp dv/tb/tests.cpp dv/tb/main.cpp dv/model/bfs_model.cpp dv/model/scan_model.cpp \
-  dv/model/core_model.cpp dv/model/lbist_model.cpp dv/tb/lbist_checker.cpp dv/tb/tests_lbist.cpp \
+  dv/model/core_model.cpp dv/model/wrapper_model.cpp dv/model/complex_model.cpp dv/model/lbist_model.cpp dv/tb/lbist_checker.cpp dv/tb/tests_lbist.cpp \
   dv/tb/apb_bench.cpp dv/tb/tests_apb.cpp dv/model/apb_model.cpp dv/tb/lbist_dump.cpp \
   dv/tb/tests_corner.cpp dv/model/puf_model.cpp
 # the testbench memories with their collars and bus stages sit beside the block
