@@ -187,11 +187,12 @@ struct Reference {
     if (op == kCheck && pc >= 2 && pc <= 3 * kCores + 1) samples[pc - 2] = so;
     if (op == kLoad && pc >= kBits + 2 && pc <= 6 * kCores + 1) samples[pc - kBits - 2] = so;
 
-    // the override is high during every load and check, so a taken request raises it as an isolate does
+    // the override is high during every load and check, so a taken request raises it as an isolate
+    // does; an abort or a request in the release's own cycle also refuses it
     bool next_override = override;
     if (in.isolate || taken)
       next_override = true;
-    else if (in.release && eligible)
+    else if (in.release && eligible && !in.abort && !taken)
       next_override = false;
 
     if (responding()) {
@@ -634,6 +635,26 @@ int main(int argc, char** argv) {
     return ok;
   });
 
+  suite.run("abort or request in the cycle of a release", [](Bench& b) {
+    bool ok = boot(b);
+    Response r{};
+    b.steps(2);
+    b.in.abort = b.in.release = true;
+    b.step();
+    b.in.abort = b.in.release = false;
+    ok &= expect(b, b.top()->core_wrap_flush, "release refused in the cycle of an abort");
+    ok &= b.check(&r);
+    b.steps(2);
+    b.in.req_valid = b.in.release = true;
+    b.in.req_load = false;
+    b.step();
+    b.in.req_valid = b.in.release = false;
+    ok &= expect(b, b.taken_ && b.top()->core_wrap_flush, "release refused in the cycle of a taken request");
+    b.steps(kCheckEnd + 2);
+    ok &= expect(b, release_now(b), "release after that check passed");
+    return ok;
+  });
+
   suite.run("release during a load that later passes", [](Bench& b) {
     bool ok = boot(b);
     Response r{};
@@ -812,7 +833,7 @@ int main(int argc, char** argv) {
       bool response_cycle = b.ref_.responding();
       in.abort = !response_cycle && rng() % 120 == 0;
       in.isolate = !response_cycle && rng() % 150 == 0;
-      in.release = !response_cycle && !in.abort && !(in.req_valid && b.ref_.op == kIdle) && rng() % 5 == 0;
+      in.release = !response_cycle && rng() % 5 == 0;
       in.scan_busy = idle && !in.req_valid && rng() % 3 == 0;
       if (rng() % 4000 == 0) {
         b.reset(1 + rng() % 3);
