@@ -631,3 +631,76 @@ block was specified, integrated and tested.
      - low
      - The controller holds the message kind only.
      - ``synth``
+
+Core wrappers for hierarchical test
+-----------------------------------
+
+The plan of the core wrappers was reviewed before their RTL was written,
+against the requirements and the whole plan, with the wrapper section and
+its seams to the released design as the target. The rows below are its
+findings, followed by those found while the block was built and tested.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - failing case
+     - severity
+     - fix or reason for none
+     - test or run
+   * - The TAP bank holds WS_BYPASS for one core. The flush passes, the
+       codes are loaded, the override falls and that core runs
+       functionally with live secret inputs while the commit check, which
+       runs later, refuses. A bank write between the load and the commit
+       could also make the committed codes differ from the loaded ones.
+     - high
+     - The bank is locked at the start of the transition and its codes are
+       checked before the load. The load shifts the locked codes, the
+       commit copies exactly the locked bank, the override falls only after
+       the commit check passes, and a refused commit resets and checks the
+       WIRs under the override.
+     - ``wrapper_refused_bypass``, ``wrapper_refused_reserved``,
+       ``wrapper_bank_write_in_load``, ``unit-transition``
+   * - A memory collar inside a wrapped core has its command bus and repair
+       chain on boundary cells, so the boot repair never reaches the collar
+       and scan data toggles its test select in a session.
+     - high
+     - Integration rule: a collar's command bus, fail return and repair
+       chain are never wrapped, like quiesce, the enables, the override and
+       the wrapper port.
+     - ``wrapper_repair_intact``
+   * - The plan named a CPU subsystem as a wrapped core, so in-field LBIST
+       would flush the secure CPU that started it.
+     - high
+     - The secure CPU that masters APB and its bus stay outside every
+       wrapper and off the chains, and every session flushes every wrapped
+       core.
+     - ``wrapper_infield_lbist``
+   * - A failed flush inside a session released the core with the session's
+       codes in the WIRs, and a wrapper with a broken reset net stayed in a
+       test instruction after every session without a status.
+     - medium
+     - The override stays high while the core is held. Every flush starts
+       with ``wsp_wrstn`` low and checks that the WIRs read WS_BYPASS, and a
+       failed check is handled as a failed flush with the alarm. The boot
+       flush does the same.
+     - ``wrapper_failed_flush_in_session``, ``wrapper_reset_stuck``,
+       ``unit-transition``
+   * - Lesser points of the same review: the override resets high, NUM_CORES
+       is swept at 1, 2, 4 and 8 so the chains split into multiples of 4,
+       the read-back reports mismatching bit groups, and the WIR chain and
+       the strobes close timing at the full clock.
+     - low
+     - Taken as stated. The read-back groups localize a stuck update or
+       capture stage but not a break in the shift path.
+     - ``wrapper_rst_mid_load``, ``wrapper_update_stuck``,
+       ``wrapper_so_stuck``, ``wrapper_chain_short``, ``unit-wsp`` at 1, 2,
+       4 and 8 cores, ``synth-wrapper``
+   * - The wrapper port controller cleared its release permit when an
+       isolate came in the cycle before a passed response, and it honoured a
+       release that came with an abort in one cycle, against its own
+       assertion.
+     - low
+     - The permit is cleared first and then set by the response, and an
+       abort in the cycle of a release keeps the override high.
+     - ``unit-wsp``

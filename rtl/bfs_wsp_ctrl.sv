@@ -177,8 +177,8 @@ module bfs_wsp_ctrl
     end
 
     // a release needs a passed response with nothing since
-    if (rsp_valid_d) armed_d = !(|cores_d);
     if (take || abort_i || isolate_i) armed_d = 1'b0;
+    if (rsp_valid_d) armed_d = !(|cores_d);
   end
 
   assign select_d = shift_d || capture_d || update_d;
@@ -187,7 +187,7 @@ module bfs_wsp_ctrl
   always_comb begin
     override_d = core_wrap_flush_o;
     if (isolate_i || take) override_d = 1'b1;
-    else if (release_i && armed_q) override_d = 1'b0;
+    else if (release_i && armed_q && !abort_i) override_d = 1'b0;
   end
 
   // control and pins
