@@ -2847,9 +2847,11 @@ Unit interfaces
 
 ``bfs_puf_ctrl #(CFG)`` holds the boot reconstruction, the enrollment
 sequence, the PUF port master, the OTP client of the PUF area, the slot
-states, the key register and the key port. ``bfs_puf_voter #(CFG)`` holds
-the per-bit counters and the helper word XOR. Their ports towards the rest
-of the block::
+states, the key register and the key port. Its secret draw is the unit
+``bfs_entropy_draw``, which the authenticator also instances for the nonce,
+there with the repetition test running across draws.
+``bfs_puf_voter #(CFG)`` holds the per-bit counters and the helper word
+XOR. Their ports towards the rest of the block::
 
   puf_req_valid_o, puf_req_ready_i, puf_req_o, puf_rsp_valid_i, puf_rsp_i
   otp_req_valid_o, otp_req_ready_i, otp_req_o, otp_rsp_valid_i, otp_rsp_i

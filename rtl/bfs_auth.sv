@@ -42,12 +42,10 @@ module bfs_auth #(
   import bfs_pkg::*;
 
   localparam int unsigned NONCE_WORDS = NONCE_WIDTH / ENTROPY_WIDTH;
-  localparam int unsigned WORD_COUNT_WIDTH = unsigned'($clog2(NONCE_WORDS + 1));
+  localparam int unsigned WORD_INDEX_WIDTH = unsigned'($clog2(NONCE_WORDS));
   localparam int unsigned COMPARE_CYCLES = 8;
   localparam int unsigned COMPARE_CHUNK = TAG_WIDTH / COMPARE_CYCLES;
   localparam int unsigned COMPARE_INDEX_WIDTH = unsigned'($clog2(COMPARE_CYCLES));
-  localparam int unsigned REPEAT_ALARM_RUN = 4;
-  localparam int unsigned REPEAT_WIDTH = unsigned'($clog2(REPEAT_ALARM_RUN + 1));
   localparam int unsigned SLOT_WIDTH = unsigned'($clog2(CFG.ATTEMPT_SLOTS + 1));
   localparam int unsigned SLOTS_PER_WORD = OTP_DATA_WIDTH / 2;
   localparam int unsigned SLOT_BIT_WIDTH = unsigned'($clog2(SLOTS_PER_WORD));
@@ -85,17 +83,16 @@ module bfs_auth #(
   logic                                lock_missing;
 
   // nonce
-  logic                                entropy_ready_q;
-  logic      [      ENTROPY_WIDTH-1:0] last_word_q;
-  logic                                have_word_q;
-  logic      [       REPEAT_WIDTH-1:0] repeat_run_q;
-  logic                                entropy_alarm_q;
-  logic      [        NONCE_WIDTH-1:0] draw_q;
-  logic      [   WORD_COUNT_WIDTH-1:0] draw_count_q;
-  logic      [        NONCE_WORDS-1:0] same_word_q;
   logic                                entropy_take;
-  logic                                entropy_repeat;
-  logic                                entropy_keep;
+  logic      [   WORD_INDEX_WIDTH-1:0] draw_index;
+  logic                                draw_last;
+  // a nonce draw goes on after a failed repetition test, which only the alarm reports
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                entropy_failed;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                entropy_alarm;
+  logic      [        NONCE_WIDTH-1:0] draw_q;
+  logic      [        NONCE_WORDS-1:0] same_word_q;
   logic      [        NONCE_WIDTH-1:0] nonce_q;
   logic                                have_nonce_q;
   logic                                nonce_valid_q;
@@ -154,67 +151,42 @@ module bfs_auth #(
   assign locked = lock_power_q || lock_permanent_i || store_fault || lifetime_spent;
   assign lock_missing = lifetime_spent && !lock_permanent_i && !store_fault;
 
-  // entropy words
-  assign entropy_take = entropy_valid_i && entropy_ready_q;
-  assign entropy_repeat = have_word_q && (entropy_data_i == last_word_q);
-  assign entropy_keep = entropy_take && !entropy_repeat;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_word_q     <= '0;
-      have_word_q     <= 1'b0;
-      repeat_run_q    <= '0;
-      entropy_alarm_q <= 1'b0;
-    end else if (entropy_take) begin
-      if (entropy_repeat) begin
-        if (repeat_run_q != REPEAT_WIDTH'(REPEAT_ALARM_RUN)) begin
-          repeat_run_q <= repeat_run_q + 1'b1;
-        end
-        if (repeat_run_q == REPEAT_WIDTH'(REPEAT_ALARM_RUN - 1)) begin
-          entropy_alarm_q <= 1'b1;
-        end
-      end else begin
-        last_word_q  <= entropy_data_i;
-        have_word_q  <= 1'b1;
-        repeat_run_q <= '0;
-      end
-    end
-  end
+  // entropy words, repetition test across nonces
+  bfs_entropy_draw #(
+      .WORDS   (NONCE_WORDS),
+      .PER_DRAW(1'b0)
+  ) u_entropy (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .request_i      (state_q == AUTH_DRAW),
+      .draw_i         (state_q == AUTH_DRAW),
+      .cancel_i       (1'b0),
+      .entropy_valid_i(entropy_valid_i),
+      .entropy_ready_o(entropy_ready_o),
+      .entropy_data_i (entropy_data_i),
+      .take_o         (entropy_take),
+      .index_o        (draw_index),
+      .last_o         (draw_last),
+      .failed_o       (entropy_failed),
+      .alarm_o        (entropy_alarm)
+  );
 
   // draw register, compared word by word with the previous nonce
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      draw_q       <= '0;
-      draw_count_q <= '0;
-      same_word_q  <= '0;
-    end else if (state_q != AUTH_DRAW) begin
-      draw_count_q <= '0;
+      draw_q      <= '0;
+      same_word_q <= '0;
     end else if (entropy_take) begin
-      if (!entropy_repeat) begin
-        draw_count_q <= draw_count_q + 1'b1;
-      end
       // words are written by slot on every take, so the wide enables do not wait for the repeat
       // compare, and a repeated word is overwritten by the next kept word in the same slot
       for (int unsigned word = 0; word < NONCE_WORDS; word++) begin
-        if (draw_count_q == WORD_COUNT_WIDTH'(word)) begin
+        if (draw_index == WORD_INDEX_WIDTH'(word)) begin
           draw_q[NONCE_WIDTH-1-ENTROPY_WIDTH*word-:ENTROPY_WIDTH] <= entropy_data_i;
           same_word_q[word] <= entropy_data_i == nonce_q[NONCE_WIDTH-1-ENTROPY_WIDTH*word-:ENTROPY_WIDTH];
         end
       end
     end
   end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entropy_ready_q <= 1'b0;
-    end else if (state_q == AUTH_DRAW) begin
-      entropy_ready_q <= !(entropy_keep && draw_count_q == WORD_COUNT_WIDTH'(NONCE_WORDS - 1));
-    end else begin
-      entropy_ready_q <= 1'b0;
-    end
-  end
-
-  assign entropy_ready_o = entropy_ready_q;
 
   // otp requests
   assign slot_addr = OTP_ATTEMPT_LOG_BASE | OTP_ADDR_WIDTH'(slot_q[SLOT_WIDTH-2:SLOT_BIT_WIDTH]);
@@ -466,7 +438,7 @@ module bfs_auth #(
           end
         end
         AUTH_DRAW: begin
-          if (entropy_keep && draw_count_q == WORD_COUNT_WIDTH'(NONCE_WORDS - 1)) begin
+          if (draw_last) begin
             state_q <= AUTH_CHECK;
           end
         end
@@ -649,7 +621,7 @@ module bfs_auth #(
     status_o.lock_power     = lock_power_q;
     status_o.lock_permanent = lock_permanent_i;
     status_o.log_full       = log_full_i;
-    status_o.entropy_alarm  = entropy_alarm_q;
+    status_o.entropy_alarm  = entropy_alarm;
     status_o.otp_error      = otp_fault_q;
     status_o.power_fails    = power_fails_q;
     status_o.lifetime_fails = log_lifetime_fails_i;
@@ -694,10 +666,6 @@ module bfs_auth #(
                    state_q != AUTH_COMPARE ##1 state_q == AUTH_COMPARE
                    |-> state_q == AUTH_COMPARE [* COMPARE_CYCLES] ##1 state_q == AUTH_VERDICT)
   else $error("compare did not take exactly eight cycles");
-
-  entropy_in_draw_a :
-  assert property (@(posedge clk) disable iff (!rst_n) entropy_ready_o |-> state_q == AUTH_DRAW)
-  else $error("entropy drawn outside a nonce draw");
 
   session_key_cleared_a :
   assert property (@(posedge clk) disable iff (!rst_n) grant_end |=> session_key_q == '0)

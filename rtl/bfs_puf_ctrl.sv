@@ -71,9 +71,7 @@ module bfs_puf_ctrl #(
   localparam int unsigned GROUP_WIDTH = unsigned'($clog2(GROUPS));
   localparam int unsigned BYTE_COUNT_WIDTH = unsigned'($clog2(RECORD_BYTES));
   localparam int unsigned ENCODE_COUNT_WIDTH = unsigned'($clog2(RECORD_DATA_BYTES + 1));
-  localparam int unsigned DRAW_COUNT_WIDTH = unsigned'($clog2(PUF_SECRET_WORDS));
-  localparam int unsigned REPEAT_ALARM_RUN = 4;
-  localparam int unsigned REPEAT_WIDTH = unsigned'($clog2(REPEAT_ALARM_RUN));
+  localparam int unsigned DRAW_INDEX_WIDTH = unsigned'($clog2(PUF_SECRET_WORDS));
   localparam int unsigned CHECK_WIDTH = unsigned'($clog2(PUF_CHECK_WORDS));
   localparam int unsigned SLOT_WIDTH = PUF_SLOT_INDEX_WIDTH;
   localparam int unsigned MARGIN = CFG.RS_T / 2;
@@ -154,15 +152,8 @@ module bfs_puf_ctrl #(
   logic                                                         check_differs;
 
   // entropy draw
-  logic                                                         entropy_ready_q;
-  logic           [      ENTROPY_WIDTH-1:0]                     last_word_q;
-  logic                                                         have_word_q;
-  logic           [       REPEAT_WIDTH-1:0]                     repeat_run_q;
-  logic           [   DRAW_COUNT_WIDTH-1:0]                     draw_count_q;
-  logic                                                         entropy_alarm_q;
   logic                                                         entropy_take;
-  logic                                                         entropy_repeat;
-  logic                                                         entropy_keep;
+  logic           [   DRAW_INDEX_WIDTH-1:0]                     draw_index;
   logic                                                         draw_last;
   logic                                                         draw_failed;
 
@@ -229,14 +220,6 @@ module bfs_puf_ctrl #(
       code_words[w] = {code_bytes[4*w], code_bytes[4*w+1], code_bytes[4*w+2], code_bytes[4*w+3]};
     end
   end
-
-  // entropy words, the repetition test within one draw
-  assign entropy_take = entropy_valid_i && entropy_ready_q;
-  assign entropy_repeat = have_word_q && entropy_data_i == last_word_q;
-  assign entropy_keep = entropy_take && !entropy_repeat;
-  assign draw_last = entropy_keep && draw_count_q == DRAW_COUNT_WIDTH'(PUF_SECRET_WORDS - 1);
-  assign draw_failed = entropy_take && entropy_repeat
-                    && repeat_run_q == REPEAT_WIDTH'(REPEAT_ALARM_RUN - 1);
 
   assign check_differs = |(check_q ^ stored_check_q);
   assign cmac_accept = cmac_valid_q && cmac_req_ready_i;
@@ -532,35 +515,25 @@ module bfs_puf_ctrl #(
     end
   end
 
-  // entropy capture, every take written to its word so the repeat compare sets no wide enable
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entropy_ready_q <= 1'b0;
-      last_word_q     <= '0;
-      have_word_q     <= 1'b0;
-      repeat_run_q    <= '0;
-      draw_count_q    <= '0;
-      entropy_alarm_q <= 1'b0;
-    end else begin
-      entropy_ready_q <= state_d == ST_DRAW;
-      if (clear || state_q != ST_DRAW) begin
-        last_word_q  <= '0;
-        have_word_q  <= 1'b0;
-        repeat_run_q <= '0;
-        draw_count_q <= '0;
-      end else if (entropy_take) begin
-        if (entropy_repeat) begin
-          repeat_run_q <= repeat_run_q + 1'b1;
-        end else begin
-          last_word_q  <= entropy_data_i;
-          have_word_q  <= 1'b1;
-          repeat_run_q <= '0;
-          draw_count_q <= draw_count_q + 1'b1;
-        end
-      end
-      if (draw_failed && !abort) entropy_alarm_q <= 1'b1;
-    end
-  end
+  // entropy words, repetition test within one draw
+  bfs_entropy_draw #(
+      .WORDS   (PUF_SECRET_WORDS),
+      .PER_DRAW(1'b1)
+  ) u_entropy (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .request_i      (state_d == ST_DRAW),
+      .draw_i         (state_q == ST_DRAW),
+      .cancel_i       (abort),
+      .entropy_valid_i(entropy_valid_i),
+      .entropy_ready_o(entropy_ready_o),
+      .entropy_data_i (entropy_data_i),
+      .take_o         (entropy_take),
+      .index_o        (draw_index),
+      .last_o         (draw_last),
+      .failed_o       (draw_failed),
+      .alarm_o        (entropy_alarm_o)
+  );
 
   // secret: entropy words while enrolling, then the voted data bytes with their corrections
   assign decode_valid = cut_q ? decode_count_q != '0 : voted_valid;
@@ -571,8 +544,9 @@ module bfs_puf_ctrl #(
     end else if (clear || read_start) begin
       secret_q <= '0;
     end else if (state_q == ST_DRAW && entropy_take) begin
+      // every take is written to its word, so the repeat compare sets no wide enable
       for (int unsigned word = 0; word < PUF_SECRET_WORDS; word++) begin
-        if (draw_count_q == DRAW_COUNT_WIDTH'(word)) begin
+        if (draw_index == DRAW_INDEX_WIDTH'(word)) begin
           secret_q[PUF_SECRET_WIDTH-1-ENTROPY_WIDTH*word-:ENTROPY_WIDTH] <= entropy_data_i;
         end
       end
@@ -763,21 +737,19 @@ module bfs_puf_ctrl #(
     status_o.key_valid     = device_key_valid_o;
   end
 
-  assign done_o          = done_q;
-  assign boot_done_o     = boot_done_q;
-  assign fault_o         = fault_q;
-  assign key_loaded_o    = key_loaded_q;
-  assign enrolling_o     = enrolling_q;
-  assign entropy_alarm_o = entropy_alarm_q;
+  assign done_o       = done_q;
+  assign boot_done_o  = boot_done_q;
+  assign fault_o      = fault_q;
+  assign key_loaded_o = key_loaded_q;
+  assign enrolling_o  = enrolling_q;
 
   // the tag field alone answers each request, and only mode, run and stop start a session
   logic unused_inputs;
-  assign unused_inputs   = ^{scan_ctrl_i, cmac_rsp_i};
-  assign entropy_ready_o = entropy_ready_q;
-  assign encode_start_o  = encode_start_q;
-  assign encode_valid_o  = encode_valid_q;
-  assign encode_byte_o   = encode_byte_q;
-  assign encode_clear_o  = encode_clear_q;
+  assign unused_inputs  = ^{scan_ctrl_i, cmac_rsp_i};
+  assign encode_start_o = encode_start_q;
+  assign encode_valid_o = encode_valid_q;
+  assign encode_byte_o  = encode_byte_q;
+  assign encode_clear_o = encode_clear_q;
 
 `ifndef SYNTHESIS
   // disable iff is not a synchronous use of the reset
@@ -826,12 +798,8 @@ module bfs_puf_ctrl #(
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q inside {ST_IDLE, ST_BOOT_WAIT, ST_DRAIN} |->
       secret_q == '0 && parity_q == '0 && derived_key_q == '0 && check_q == '0
-      && last_word_q == '0 && secret_o == '0 && aes_key_o == '0)
+      && secret_o == '0 && aes_key_o == '0)
   else $error("secret state left behind after a reconstruction or enrollment");
-
-  entropy_only_in_draw_a :
-  assert property (@(posedge clk) disable iff (!rst_n) entropy_ready_o |-> state_q == ST_DRAW)
-  else $error("entropy drawn outside an enrollment draw");
 
   decode_after_load_a :
   assert property (@(posedge clk) disable iff (!rst_n) decode_valid_o |-> keystore_done_i)

@@ -17,6 +17,7 @@ rtl/bfs_rs_forney.sv
 rtl/bfs_repair_slots.sv
 rtl/bfs_rs_decoder.sv
 rtl/bfs_keystore.sv
+rtl/bfs_entropy_draw.sv
 rtl/bfs_auth.sv
 rtl/bfs_cfg_regs.sv
 rtl/bfs_mode_ctrl.sv

@@ -12,8 +12,8 @@ reach: depth 25
 smtbmc yices
 
 [script]
-proof: read_slang -D SYNTHESIS bfs_pkg.sv bfs_rs_encoder.sv bfs_repair_ctrl.sv bfs_puf_voter.sv bfs_puf_reader.sv bfs_puf_ctrl.sv encoder_formal.sv --top bfs_encoder_formal
-reach: read_slang -D SYNTHESIS -D REACH bfs_pkg.sv bfs_rs_encoder.sv bfs_repair_ctrl.sv bfs_puf_voter.sv bfs_puf_reader.sv bfs_puf_ctrl.sv encoder_formal.sv --top bfs_encoder_formal
+proof: read_slang -D SYNTHESIS bfs_pkg.sv bfs_rs_encoder.sv bfs_repair_ctrl.sv bfs_puf_voter.sv bfs_puf_reader.sv bfs_entropy_draw.sv bfs_puf_ctrl.sv encoder_formal.sv --top bfs_encoder_formal
+reach: read_slang -D SYNTHESIS -D REACH bfs_pkg.sv bfs_rs_encoder.sv bfs_repair_ctrl.sv bfs_puf_voter.sv bfs_puf_reader.sv bfs_entropy_draw.sv bfs_puf_ctrl.sv encoder_formal.sv --top bfs_encoder_formal
 prep -top bfs_encoder_formal
 # one clock, so the asynchronous reset is checked at the clock edge
 async2sync
@@ -24,5 +24,6 @@ async2sync
 ../../../rtl/bfs_repair_ctrl.sv
 ../../../rtl/bfs_puf_voter.sv
 ../../../rtl/bfs_puf_reader.sv
+../../../rtl/bfs_entropy_draw.sv
 ../../../rtl/bfs_puf_ctrl.sv
 encoder_formal.sv

@@ -343,7 +343,7 @@ module bfs_puf_formal
   secrets_zero_when_idle_a :
   assert property (@(posedge clk) !live || !idle_state ||
       (u_dut.secret_q == '0 && u_dut.parity_q == '0 && u_dut.derived_key_q == '0 &&
-       u_dut.check_q == '0 && u_dut.last_word_q == '0 && secret == '0 && aes_key == '0));
+       u_dut.check_q == '0 && u_dut.u_entropy.last_word_q == '0 && secret == '0 && aes_key == '0));
 
   secrets_only_with_cmac_a :
   assert property (@(posedge clk) !live || cmac_outstanding || (secret == '0 && aes_key == '0));

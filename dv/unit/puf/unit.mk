@@ -1,7 +1,7 @@
 UNIT_TESTS += unit-puf
 
 PUF_SOURCES = rtl/bfs_pkg.sv rtl/bfs_rs_encoder.sv rtl/bfs_puf_voter.sv rtl/bfs_puf_reader.sv \
-  rtl/bfs_puf_ctrl.sv dv/unit/puf/bfs_puf_tb.sv dv/unit/puf/main.cpp
+  rtl/bfs_entropy_draw.sv rtl/bfs_puf_ctrl.sv dv/unit/puf/bfs_puf_tb.sv dv/unit/puf/main.cpp
 
 # RS_T and PUF_REPEAT of each configuration: the default, the largest record at its largest R, and
 # the smallest R at an RS_T whose record ends in two pad bytes
