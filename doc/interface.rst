@@ -2608,7 +2608,8 @@ Key port
 ~~~~~~~~
 
 ``device_key_valid_o`` is high in a cycle exactly when all of the following
-hold in that cycle, and ``device_key_o`` then carries K, otherwise zero:
+held in the cycle before it, and ``device_key_o`` then carries K, otherwise
+zero:
 
 * a reconstruction or an enrollment has passed since ``rst_n``
   (``puf_key_loaded``),
@@ -2617,18 +2618,20 @@ hold in that cycle, and ``device_key_o`` then carries K, otherwise zero:
 * no transition runs (``transition_busy`` low), and
 * ``quiesce_req`` is low.
 
-The port therefore drops in the cycle in which a transition starts and
-returns on every return to mission, also one without a flush (a quiesce
-timeout, an abort before the acknowledge, a refused commit), because
-nothing was shifted or captured while it was high. It is zero throughout
-every scan, LBIST, MBIST or enrollment session, so a consumer whose key
-flops sit on the core's chains holds zero there, and the verified flush
-zeroes those flops before any pin opens. A core held quiesced after a
-failed flush never sees the key. An advance of the effective lifecycle to
-returned clears the key register in the cycle after the advance reaches the
-key store's copy, and the key stays invalid until ``rst_n``. The port is
-driven from flops through an AND gate, so it is glitch free only as far as
-its consumer samples it on ``clk``.
+Both outputs come from flops of the PUF controller, which register the AND
+of these conditions, so the port follows them one cycle later. It drops in
+the cycle after a transition starts and returns in the cycle after
+``quiesce_req`` falls on every return to mission, also one without a flush
+(a quiesce timeout, an abort before the acknowledge, a refused commit),
+because nothing was shifted or captured while it was high. A transition starts at least one cycle before
+``quiesce_req`` rises, so the port is zero by the cycle in which
+``quiesce_req`` rises. It is zero throughout every scan, LBIST, MBIST or
+enrollment session, so a consumer whose key flops sit on the core's chains
+holds zero there, and the verified flush zeroes those flops before any pin
+opens. A core held quiesced after a failed flush never sees the key. An
+advance of the effective lifecycle to returned clears the key register and
+the port in the cycle after the advance reaches the key store's copy, and
+the key stays invalid until ``rst_n``.
 
 Enrollment
 ~~~~~~~~~~

@@ -147,6 +147,9 @@ module bfs_puf_ctrl #(
   logic           [          KEY_WIDTH-1:0]                     stored_check_q;
   logic           [          KEY_WIDTH-1:0]                     key_q;
   logic                                                         key_loaded_q;
+  logic                                                         key_open;
+  logic           [          KEY_WIDTH-1:0]                     device_key_q;
+  logic                                                         device_key_valid_q;
   logic                                                         secret_enable_q;
   logic                                                         check_enable_q;
   logic                                                         check_differs;
@@ -696,8 +699,21 @@ module bfs_puf_ctrl #(
     end
   end
 
-  assign device_key_valid_o = key_loaded_q && lifecycle_i != LC_RETURNED && key_allowed_i;
-  assign device_key_o       = device_key_valid_o ? key_q : '0;
+  // key port, registered one cycle behind its conditions
+  assign key_open = key_loaded_q && lifecycle_i != LC_RETURNED && key_allowed_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      device_key_q       <= '0;
+      device_key_valid_q <= 1'b0;
+    end else begin
+      device_key_q       <= key_open ? key_q : '0;
+      device_key_valid_q <= key_open;
+    end
+  end
+
+  assign device_key_o       = device_key_q;
+  assign device_key_valid_o = device_key_valid_q;
 
   // outcome, enrollment status and the end pulse
   always_ff @(posedge clk or negedge rst_n) begin
@@ -785,9 +801,17 @@ module bfs_puf_ctrl #(
 
   key_port_gated_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(key_loaded_q && lifecycle_i != LC_RETURNED && key_allowed_i) |->
+      !(key_loaded_q && lifecycle_i != LC_RETURNED && key_allowed_i) |=>
       !device_key_valid_o && device_key_o == '0)
-  else $error("device key on the port while its conditions do not hold");
+  else $error("device key on the port in the cycle after its conditions failed");
+
+  key_port_follows_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      key_loaded_q && lifecycle_i != LC_RETURNED && key_allowed_i |=>
+      device_key_valid_o && device_key_o == $past(
+      key_q
+  ))
+  else $error("device key missing from the port in the cycle after its conditions held");
 
   key_cleared_in_returned_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -329,15 +329,15 @@ void KeyPortChecker::sample(Bench &b) {
   previous_valid_ = valid;
 
   // A transition raises quiesce_req within two cycles of its start, so a cycle with quiesce_req low
-  // in it and the three after it had no transition running. The key must then be on the port.
+  // in it and the three after it had no transition running. The key must be on the port one cycle later.
   history_.push_back({bool(top.quiesce_req), valid});
   if (history_.size() > 4) history_.pop_front();
   if (history_.size() < 4 || !converse || expect_ != Expect::kLoaded || lifecycle_settling) return;
   if (b.model.lifecycle == kLcReturned) return;
   for (const auto &cycle : history_)
     if (cycle.first) return;
-  if (!history_.front().second)
-    report("device_key_valid_o low at cycle " + std::to_string(b.cycle - 3) + " with the key loaded, quiesce_req low "
+  if (!history_[1].second)
+    report("device_key_valid_o low at cycle " + std::to_string(b.cycle - 2) + " with the key loaded, quiesce_req low "
            "and no transition");
 }
 

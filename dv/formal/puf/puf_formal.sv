@@ -273,6 +273,7 @@ module bfs_puf_formal
   cmac_req_t cmac_req_last_q;
   logic returned_last_q;
   logic returned_seen_q;
+  logic key_open_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -284,6 +285,7 @@ module bfs_puf_formal
       cmac_req_last_q <= '0;
       returned_last_q <= 1'b0;
       returned_seen_q <= 1'b0;
+      key_open_last_q <= 1'b0;
     end else begin
       otp_held_q      <= otp_req_valid && !otp_req_ready_i;
       puf_held_q      <= puf_req_valid && !puf_req_ready_i;
@@ -293,6 +295,7 @@ module bfs_puf_formal
       cmac_req_last_q <= cmac_req;
       returned_last_q <= lifecycle_i == LC_RETURNED;
       if (lifecycle_i == LC_RETURNED) returned_seen_q <= 1'b1;
+      key_open_last_q <= u_dut.key_loaded_q && lifecycle_i != LC_RETURNED && key_allowed_i;
     end
   end
 
@@ -304,10 +307,9 @@ module bfs_puf_formal
   assign idle_state = u_dut.state_q inside {STATE_IDLE, STATE_BOOT_WAIT, STATE_DRAIN};
   assign cmac_outstanding = cmac_req_valid || cmac_waiting_q;
 
-  // key port
+  // key port, one cycle behind its conditions
   key_port_gated_a :
-  assert property (@(posedge clk) !live ||
-      (u_dut.key_loaded_q && lifecycle_i != LC_RETURNED && key_allowed_i) ||
+  assert property (@(posedge clk) !live || key_open_last_q ||
       (!device_key_valid && device_key == '0));
 
   key_zero_while_invalid_a :

@@ -390,6 +390,7 @@ class Bench {
     decode_bytes_.clear();
     decode_events_.clear();
     entropy_valid_ = false;
+    key_open_before_ = false;
     dut_->rst_n = 0;
     idle();
     for (int i = 0; i < 3; i++) step();
@@ -578,9 +579,10 @@ class Bench {
       if (static_cast<int>(decode_bytes_.size()) == kRecordBytes) decode_record();
     }
 
-    bool allowed = d.key_loaded_o && d.lifecycle_i != kLifecycleReturned && d.key_allowed_i;
-    if (d.device_key_valid_o != allowed) key_port_violations++;
+    // the port follows its conditions one cycle later
+    if (d.device_key_valid_o != key_open_before_) key_port_violations++;
     if (!d.device_key_valid_o && !wide_zero(d.device_key_o)) key_port_violations++;
+    key_open_before_ = d.key_loaded_o && d.lifecycle_i != kLifecycleReturned && d.key_allowed_i;
   }
 
   // a bounded-distance decision against the codeword the bench expects
@@ -615,6 +617,7 @@ class Bench {
   std::mt19937 entropy_rng_;
   std::mt19937 cmac_rng_;
   bool entropy_valid_ = false;
+  bool key_open_before_ = false;
   uint32_t entropy_word_ = 0;
   std::deque<CmacRequest> cmac_;
   std::deque<uint8_t> decode_bytes_;
@@ -1156,7 +1159,7 @@ int main(int argc, char** argv) {
     ok &= expect(b, d.device_key_valid_o && b.key_port() == e.key, "key on the port");
     d.lifecycle_i = kLifecycleReturned;
     b.step();
-    ok &= expect(b, !d.device_key_valid_o && wide_zero(d.device_key_o), "port zero in the cycle of the advance");
+    ok &= expect(b, !d.device_key_valid_o && wide_zero(d.device_key_o), "port zero from the cycle after the advance");
     b.step();
     d.lifecycle_i = kLifecycleField;
     b.step();
@@ -1164,7 +1167,7 @@ int main(int argc, char** argv) {
                  "key register cleared, stays invalid");
     ok &= expect(b, b.outcome() == kOutcomeReturned, "outcome returned");
     d.key_allowed_i = 0;
-    ok &= expect(b, b.key_port_violations == 0, "port equal to its conditions in every cycle");
+    ok &= expect(b, b.key_port_violations == 0, "port equal to its conditions of the cycle before, in every cycle");
     return ok;
   });
 
