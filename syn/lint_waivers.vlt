@@ -1,15 +1,18 @@
 `verilator_config
 
-// the package's size functions each read a few fields of the configuration struct
+// the package's size functions each take the whole configuration struct and read a few fields
 lint_off -rule UNUSEDSIGNAL -file "*bfs_pkg.sv"
-// the package lists the whole OTP word map, instruction set and register map, also the
-// entries that the RTL reaches by default or by a stride and only testbenches name
+// The package holds the whole OTP word map, instruction set, register and configuration word
+// maps and the constants of every unit. The collar, bus stage, repair controller and encoder
+// lists read only part of it. In bfs_top some entries are reached only by default, by a stride
+// or by an address range (the bypass instruction, the key record bases, the APB bank window and
+// the result and status words of the configuration map), the bank end only bounds the map, and
+// no unit reads the core-wrapper words yet.
 lint_off -rule UNUSEDPARAM -file "*bfs_pkg.sv"
 
 // outputs left open at the top: the drop pulse of the snapshot crossing, whose
 // destination accepts every transfer, and the authenticator's session key
 // valid flag. The keystream takes the key only at the entry flush of a live
 // grant, and no grant is made from a verdict that a nonce kill or a cause of
-// expiry has overtaken, so the key is valid whenever it is taken. The CMAC's
-// PUF port is idle, with its outputs open, until the PUF controller is placed
+// expiry has overtaken, so the key is valid whenever it is taken.
 lint_off -rule PINCONNECTEMPTY -file "*bfs_top.sv"
