@@ -6,8 +6,7 @@ lint_off -rule UNUSEDSIGNAL -file "*bfs_pkg.sv"
 // maps and the constants of every unit. The collar, bus stage, repair controller and encoder
 // lists read only part of it. In bfs_top some entries are reached only by default, by a stride
 // or by an address range (the bypass instruction, the key record bases, the APB bank window and
-// the result and status words of the configuration map), the bank end only bounds the map, and
-// no unit reads the core-wrapper words yet.
+// the result and status words of the configuration map), and the bank end only bounds the map.
 lint_off -rule UNUSEDPARAM -file "*bfs_pkg.sv"
 
 // outputs left open at the top: the drop pulse of the snapshot crossing, whose
