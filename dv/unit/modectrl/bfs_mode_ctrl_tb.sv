@@ -67,8 +67,16 @@ module bfs_mode_ctrl_tb
     input  logic                      puf_key_loaded,
     input  logic                      puf_enrolling,
     input  logic [CFG_DATA_WIDTH-1:0] puf_status,
-    // wrapper port controller stand-in
+    // wrapper serial port: the bench word is ored into the port controller's status, and the
+    // WIR chain takes its faults from the bench
     input  logic [CFG_DATA_WIDTH-1:0] wrapper_status,
+    output logic [CFG_DATA_WIDTH-1:0] wrapper_status_seen,
+    output logic                      core_wrap_flush,
+    output logic                      wsp_wrstn,
+    output logic [              11:0] wir_codes,
+    input  logic [              11:0] wir_stuck_update,
+    input  logic [               3:0] wir_skipped,
+    input  logic [               3:0] wir_reset_broken,
     // the sequencer's transition results; while result_replace is high the mode controller sees
     // result_replacement instead, so that the wrapper results reach it
     output logic                      trans_done,
@@ -240,7 +248,7 @@ module bfs_mode_ctrl_tb
       .puf_fault_i        (puf_fault),
       .puf_key_loaded_i   (puf_key_loaded),
       .puf_enrolling_i    (puf_enrolling),
-      .wrapper_status_i   (wrapper_status_t'(wrapper_status)),
+      .wrapper_status_i   (wrapper_status_word),
       .key_allowed_o      (key_allowed),
       .sys_ready_o        (sys_ready),
       .alarm_o            (alarm),
@@ -251,6 +259,27 @@ module bfs_mode_ctrl_tb
   );
 
   logic [1:0] bank_flush_slow;
+  mode_e [1:0] bank_mode;
+  wir_codes_t [1:0] bank_wir_codes;
+  logic wsp_req_valid;
+  logic wsp_req_ready;
+  wsp_req_t wsp_req;
+  logic wsp_abort;
+  logic wsp_rsp_valid;
+  wsp_rsp_t wsp_rsp;
+  logic wsp_isolate;
+  logic wsp_release;
+  logic wsp_select_wir;
+  logic wsp_shift;
+  logic wsp_capture;
+  logic wsp_update;
+  logic wsp_si;
+  logic wsp_so;
+  wrapper_status_t wsp_status;
+  wrapper_status_t wrapper_status_word;
+
+  assign wrapper_status_word = wsp_status | wrapper_status_t'(wrapper_status);
+  assign wrapper_status_seen = wrapper_status_word;
 
   bfs_cfg_regs #(
       .CFG(CFG)
@@ -274,6 +303,8 @@ module bfs_mode_ctrl_tb
       .commit_bank_i    (commit_bank),
       .active_o         (active),
       .bank_flush_slow_o(bank_flush_slow),
+      .bank_mode_o      (bank_mode),
+      .bank_wir_codes_o (bank_wir_codes),
       .lbist_seed_o     (),
       .lbist_count_o    (),
       .lbist_signature_o(),
@@ -285,7 +316,8 @@ module bfs_mode_ctrl_tb
       .mbist_status_i   (mbist_status),
       .repair_status_i  (repair_status),
       .mbist_log_i      ('0),
-      .puf_status_i     (puf_status_t'(puf_status))
+      .puf_status_i     (puf_status_t'(puf_status)),
+      .wrapper_status_i (wrapper_status_word)
   );
 
   bfs_transition_seq #(
@@ -310,6 +342,8 @@ module bfs_mode_ctrl_tb
       .commit_bank_o    (commit_bank),
       .active_i         (active),
       .bank_flush_slow_i(bank_flush_slow),
+      .bank_mode_i      (bank_mode),
+      .bank_wir_codes_i (bank_wir_codes),
       .scan_ctrl_o      (scan_ctrl),
       .scan_stat_i      (scan_stat),
       .check_vector_i   (check_vector),
@@ -323,7 +357,58 @@ module bfs_mode_ctrl_tb
       .puf_boot_done_i  (puf_boot_done),
       .key_stage_o      (),
       .key_commit_o     (),
-      .key_drop_o       ()
+      .key_drop_o       (),
+      .wsp_req_valid_o  (wsp_req_valid),
+      .wsp_req_ready_i  (wsp_req_ready),
+      .wsp_req_o        (wsp_req),
+      .wsp_abort_o      (wsp_abort),
+      .wsp_rsp_valid_i  (wsp_rsp_valid),
+      .wsp_rsp_i        (wsp_rsp),
+      .wsp_isolate_o    (wsp_isolate),
+      .wsp_release_o    (wsp_release),
+      .core_wrap_flush_i(core_wrap_flush)
+  );
+
+  bfs_wsp_ctrl #(
+      .CFG(CFG)
+  ) u_wsp_ctrl (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .req_valid_i      (wsp_req_valid),
+      .req_ready_o      (wsp_req_ready),
+      .req_i            (wsp_req),
+      .abort_i          (wsp_abort),
+      .rsp_valid_o      (wsp_rsp_valid),
+      .rsp_o            (wsp_rsp),
+      .isolate_i        (wsp_isolate),
+      .release_i        (wsp_release),
+      .scan_busy_i      (scan_ctrl.open || scan_ctrl.run),
+      .wsp_wrstn_o      (wsp_wrstn),
+      .wsp_select_wir_o (wsp_select_wir),
+      .wsp_shift_o      (wsp_shift),
+      .wsp_capture_o    (wsp_capture),
+      .wsp_update_o     (wsp_update),
+      .wsp_si_o         (wsp_si),
+      .wsp_so_i         (wsp_so),
+      .core_wrap_flush_o(core_wrap_flush),
+      .status_o         (wsp_status)
+  );
+
+  bfs_wir_chain_model #(
+      .NUM_CORES(CFG.NUM_CORES)
+  ) u_wir_chain (
+      .clk           (clk),
+      .wsp_wrstn     (wsp_wrstn),
+      .wsp_select_wir(wsp_select_wir),
+      .wsp_shift     (wsp_shift),
+      .wsp_capture   (wsp_capture),
+      .wsp_update    (wsp_update),
+      .wsp_si        (wsp_si),
+      .wsp_so        (wsp_so),
+      .stuck_update  (wir_stuck_update),
+      .skipped       (wir_skipped),
+      .reset_broken  (wir_reset_broken),
+      .codes         (wir_codes)
   );
 
   always_comb begin

@@ -53,6 +53,16 @@ constexpr uint32_t kMbistWord = 0x0000'0111;
 // PUF controller stand-in: cycles from the start of an enrollment to its done pulse
 constexpr int kEnrollCycles = 250;
 
+// wrapper instructions, three bits a core, and the WRAPPER word's reset value at 4 cores
+enum Instruction { kBypass = 0, kIntest = 1, kExtest = 2, kSafe = 3 };
+constexpr int kCores = 4;
+constexpr uint32_t kWrapperReset = 0x249;
+constexpr int kWrapperLoadCycles = 6 * kCores + 4;
+
+uint32_t wrapper_word(int core0, int core1, int core2, int core3) {
+  return core0 | core1 << 3 | core2 << 6 | core3 << 9;
+}
+
 // status word fields
 struct Status {
   uint64_t word;
@@ -832,7 +842,9 @@ int main(int argc, char** argv) {
     if (!b.boot()) return false;
     bool ok = b.grant(2, kCompressed);
     ok &= b.wait_open(kFlushBudget + 100);
-    b.steps(100);
+
+    // the challenge lands inside the second pattern, well before the idle grant lapses
+    b.steps(kPatternCycles + 10);
     b.command(kChallenge, 1);
     ok &= expect(b, !b.status(20).granted(), "grant ended by the challenge");
     AuthRequest seen{};
@@ -1321,10 +1333,11 @@ int main(int argc, char** argv) {
       ok &= expect(b, s.wrapper_fields() == 0 && s.alarm() && t->alarm, name + "bit clear, alarm kept");
     }
 
-    // the read goes to the bank, whose word 0xC5 is not part of this bench
+    // the bank shows the word the mode controller sees, the port controller's own is zero here
     b.command(kCfgRead, 0, 0xC5);
     b.status();
-    ok &= expect(b, b.read_valid_ && b.read_addr_ == 0xC5, "word 0xC5 read over CONFIG");
+    ok &= expect(b, b.read_valid_ && b.read_addr_ == 0xC5 && b.read_data_ == 0x0004'0000u,
+                 "word 0xC5 read over CONFIG");
     b.top()->wrapper_status = 0;
     return ok;
   });
@@ -1471,6 +1484,109 @@ int main(int argc, char** argv) {
     ok &= expect(b, b.scan_enable_rises_ == rises, "no flush for the exit");
     t->check_vector[5] = 0;
     t->wrapper_status = 0;
+    return ok;
+  });
+
+  // the tests below take their wrapper results from the port controller and the WIR chain
+
+  suite.run("stuck WIR bit found by the boot check holds the core", [](Bench& b) {
+    auto* t = b.top();
+    t->wir_stuck_update = kExtest << 6;
+    if (!b.boot()) return false;
+    const size_t results = b.results_.size();
+    b.steps(kHeldWatch);
+    b.command(kCfgRead, 0, 0xC5);
+    Status s = b.status();
+    bool ok = expect(b, s.core_held() && t->quiesce_req && t->core_wrap_flush && !t->scan_enable,
+                     "core held under the override");
+    ok &= expect(b, s.wrapper_fields() == 2 && s.alarm() && t->alarm, "STATUS bit 62 and alarm");
+    ok &= expect(b, s.mode() == kMission && s.owner() == 0, "mission, no owner");
+    ok &= expect(b, b.results_.size() == results, "boot answers nothing");
+    const uint32_t expected = BFS_WRAPPER_CHECK_FAILED | BFS_WRAPPER_FLUSH_OVERRIDE | 1u << (8 + 2);
+    ok &= expect(b, b.read_valid_ && b.read_data_ == expected,
+                 "word 0xC5 names core 2 (read " + std::to_string(b.read_data_) + ")");
+    return ok;
+  });
+
+  suite.run("WS_BYPASS in the TAP bank refused before the load, then loaded codes", [](Bench& b) {
+    if (!b.boot()) return false;
+    auto* t = b.top();
+    b.command(kCfgRead, 0, 0x05);
+    b.status();
+    bool ok = expect(b, b.read_valid_ && b.read_data_ == kWrapperReset, "WRAPPER word resets to WP_INTEST in every core (read " +
+                                                       std::to_string(b.read_data_) + ")");
+
+    b.command(kCfgWrite, 0, 0x05, wrapper_word(kIntest, kBypass, kIntest, kIntest));
+    const size_t results = b.results_.size();
+    ok &= b.grant(2, kCompressed);
+    // the override rises with the first dead cycle and must stay high up to the answer
+    bool override_seen = false;
+    bool override_low = false;
+    bool loaded = false;
+    for (int i = 0; i < kFlushBudget + 200 && b.results_.size() == results; i++) {
+      override_low |= override_seen && !t->core_wrap_flush;
+      override_seen |= t->core_wrap_flush;
+      loaded |= t->wir_codes != 0;
+      b.step();
+    }
+    ok &= expect(b, b.results_.size() == results + 1 && b.results_[results].sequencer == kWrapperRefused,
+                 "the sequencer answers result 6");
+    ok &= expect(b, override_seen && !override_low && !loaded && !t->scan_open,
+                 "override high, nothing loaded, pins closed");
+    Status s = b.status();
+    ok &= expect(b, s.wrapper_fields() == 4 && s.refusal() == kNotAllowed, "STATUS bit 63, refused as not allowed");
+    ok &= expect(b, s.granted() && s.mode() == kMission && !s.core_held() && !t->quiesce_req && !t->core_wrap_flush,
+                 "grant kept, mission, override released");
+
+    // a valid word is loaded, read back and committed, and the override falls as the pins open
+    const uint32_t codes = wrapper_word(kIntest, kSafe, kExtest, kIntest);
+    b.command(kCfgWrite, 0, 0x05, codes);
+    b.command(kApply);
+    ok &= b.wait_open(kFlushBudget + kWrapperLoadCycles + 100);
+
+    // the scan port registers open once more, so the override falls one cycle after it here
+    b.step();
+    ok &= expect(b, !t->core_wrap_flush && t->wir_codes == codes, "override low, the bank's codes in force (saw " +
+                                                                      std::to_string(t->wir_codes) + ")");
+    b.command(kCfgRead, 0, 0x01);
+    s = b.status();
+    ok &= expect(b, s.mode() == kCompressed && s.wrapper_fields() == 0 && !s.alarm(),
+                 "session open, bit 63 cleared, no alarm");
+
+    // the exit resets the WIRs and checks them before mission
+    b.command(kAbort);
+    ok &= b.wait_mission(kAbortBound + 20);
+    ok &= expect(b, t->wir_codes == 0 && !t->core_wrap_flush, "WS_BYPASS in every core after the exit");
+    return ok;
+  });
+
+  // With all codes WP_INTEST the shift pattern repeats every 3 bits, so a chain that is short by
+  // one wrapper mismatches only in the complement bits, which belong to core 0.
+  suite.run("wrapper missing from the WIR chain fails the load of a TAP entry", [](Bench& b) {
+    if (!b.boot()) return false;
+    auto* t = b.top();
+    t->wir_skipped = 0x2;
+    const size_t results = b.results_.size();
+    bool ok = b.grant(2, kCompressed);
+    for (int i = 0; i < kFlushBudget + kWrapperLoadCycles + 100 && b.results_.size() == results; i++) b.step();
+    ok &= expect(b, b.results_.size() == results + 1 && b.results_[results].sequencer == kWrapperFailed,
+                 "the sequencer answers result 7");
+    b.command(kCfgRead, 0, 0xC5);
+    Status s = b.status();
+    ok &= expect(b, s.core_held() && t->quiesce_req && t->core_wrap_flush && !t->scan_open,
+                 "core held under the override, pins closed");
+    ok &= expect(b, s.wrapper_fields() == 1 && s.alarm() && t->alarm && s.refusal() == kNone,
+                 "STATUS bit 61 and alarm, nothing refused");
+    const uint32_t expected = BFS_WRAPPER_LOAD_FAILED | BFS_WRAPPER_FLUSH_OVERRIDE | 0x01u;
+    ok &= expect(b, b.read_data_ == expected, "word 0xC5 names core 0 (read " + std::to_string(b.read_data_) + ")");
+
+    // the mended chain passes the WIR check of the abort's flush
+    t->wir_skipped = 0;
+    b.command(kAbort);
+    ok &= b.wait_mission(kAbortBound + 20);
+    s = b.status();
+    ok &= expect(b, s.owner() == 0 && !s.core_held() && !t->core_wrap_flush, "released to mission");
+    ok &= expect(b, s.wrapper_fields() == 1, "bit 61 kept until the next load");
     return ok;
   });
 
