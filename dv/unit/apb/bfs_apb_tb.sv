@@ -180,6 +180,8 @@ module bfs_apb_tb
       .commit_bank_i    (1'b0),
       .active_o         (),
       .bank_flush_slow_o(),
+      .bank_mode_o      (),
+      .bank_wir_codes_o (),
       .lbist_seed_o     (),
       .lbist_count_o    (),
       .lbist_signature_o(),
@@ -191,7 +193,8 @@ module bfs_apb_tb
       .mbist_status_i   (mbist_status_t'(mbist_status)),
       .repair_status_i  (repair_status_t'(repair_status)),
       .mbist_log_i      (mbist_log),
-      .puf_status_i     (puf_status_t'(puf_status))
+      .puf_status_i     (puf_status_t'(puf_status)),
+      .wrapper_status_i (wrapper_status_t'(wrapper_status))
   );
 
   assign bank_locked   = locked[1];

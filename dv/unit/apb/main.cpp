@@ -44,6 +44,19 @@ struct Access {
 // cycles from the access phase of a COMMAND run refused at its request to its error bit
 constexpr uint64_t kRefusedRunErrorCycles = 3;
 
+// the WRAPPER word holds a code for each of the 4 cores of the default configuration, and
+// resets to WP_INTEST in each
+constexpr int kCores = 4;
+constexpr uint32_t kWrapperMask = (1u << (BFS_CFG_WRAPPER_CODE_WIDTH * kCores)) - 1;
+constexpr uint32_t wrapper_reset() {
+  uint32_t word = 0;
+  for (int k = 0; k < kCores; k++) word |= BFS_WIR_WP_INTEST << BFS_CFG_WRAPPER_CODE_SHIFT(k);
+  return word;
+}
+
+// WRAPPER_STATUS of the port controller after reset: the override high, nothing failed
+constexpr uint32_t kWrapperStatusReset = BFS_WRAPPER_FLUSH_OVERRIDE;
+
 class Bench {
  public:
   explicit Bench(VerilatedContext* context) : top_(new Vbfs_apb_tb{context}) {
@@ -305,13 +318,22 @@ int main(int argc, char** argv) {
         {false, bfs_cfg_address(0xE7), 0, false},  {false, bfs_cfg_address(0x67), 0, false},
         {false, bfs_cfg_address(0x5F), 0, false},  {true, BFS_IRQ_ENABLE_OFFSET, 2, true},
         {true, bfs_cfg_address(0x10), 2, true}};
+    auto reset_value = [](unsigned addr) -> uint32_t {
+      if (addr == bfs_cfg_address(BFS_CFG_WRAPPER)) return wrapper_reset();
+      if (addr == BFS_WRAPPER_STATUS_OFFSET || addr == bfs_cfg_address(BFS_CFG_WRAPPER_STATUS))
+        return kWrapperStatusReset;
+      return 0;
+    };
+    b.top()->wrapper_status = kWrapperStatusReset;
+    b.step();
     bool ok = true;
     for (const Case& c : cases) {
       Access a = b.apb(c.write, c.addr, 0xFFFFFFFF, 0xF, c.prot);
       const std::string what = std::string(c.write ? "write " : "read ") + std::to_string(c.addr) +
                                " prot " + std::to_string(c.prot);
       ok &= expect(b, a.error == c.error, what + (c.error ? " refused" : " accepted"));
-      ok &= expect(b, c.write || a.error || c.addr == BFS_ID_OFFSET || a.data == 0, what + " reads zero");
+      ok &= expect(b, c.write || a.error || c.addr == BFS_ID_OFFSET || a.data == reset_value(c.addr),
+                   what + " reads its reset value (read " + std::to_string(a.data) + ")");
       ok &= expect(b, !a.error || a.data == 0, what + " error without data");
     }
     // refused writes changed nothing
@@ -320,6 +342,8 @@ int main(int argc, char** argv) {
     ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_SCAN)) == (12u << 16 | 1024u), "SCAN reset value");
     ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_TIMING)) == (64u << 16 | 2u << 8 | 4u), "TIMING reset value");
     ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_LBIST)) == 1, "LBIST reset value");
+    ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_WRAPPER)) == 0x249u, "WRAPPER reset value at 4 cores");
+    b.top()->wrapper_status = 0;
     return ok;
   });
 
@@ -459,16 +483,25 @@ int main(int argc, char** argv) {
     b.step();
     ok &= expect(b, b.read(BFS_FAULT_OFFSET) == 0, "FAULT clear with the status bits");
 
-    // the WRAPPER word is writable, with its strobes, until the bank locks
+    // the WRAPPER word is writable, with its strobes, until the bank locks; reserved codes are
+    // kept, and the bits of cores beyond the configuration read as zero
     const unsigned wrapper = bfs_cfg_address(BFS_CFG_WRAPPER);
+    ok &= expect(b, b.read(wrapper) == wrapper_reset(), "WRAPPER reset value");
     ok &= expect(b, !b.apb(true, wrapper, 0x0000'0ADBu).error, "WRAPPER written");
+    ok &= expect(b, b.read(wrapper) == 0x0ADBu, "WRAPPER reads back its codes");
     ok &= expect(b, !b.apb(true, wrapper, 0x0000'0249u, 0x2).error, "WRAPPER written with one strobe");
-    ok &= expect(b, !b.apb(false, wrapper).error, "WRAPPER read");
+    Access a = b.apb(false, wrapper);
+    ok &= expect(b, !a.error && a.data == 0x02DBu,
+                 "WRAPPER takes the strobed byte alone (read " + std::to_string(a.data) + ")");
     b.answer([](Vbfs_apb_tb* t) { t->bank_lock = 1; });
     ok &= expect(b, b.apb(true, wrapper, 0).error, "WRAPPER write refused while the bank is locked");
-    ok &= expect(b, !b.apb(false, wrapper).error, "WRAPPER readable while locked");
+    a = b.apb(false, wrapper);
+    ok &= expect(b, !a.error && a.data == 0x02DBu, "WRAPPER readable while locked and unchanged");
     b.answer([](Vbfs_apb_tb* t) { t->bank_unlock = 1; });
     ok &= expect(b, !b.apb(true, wrapper, 0).error, "WRAPPER writable after the unlock");
+    ok &= expect(b, b.read(wrapper) == 0, "WRAPPER cleared");
+    b.write(wrapper, 0xFFFF'FFFFu);
+    ok &= expect(b, b.read(wrapper) == kWrapperMask, "WRAPPER keeps the bits of 4 cores alone");
     t->wrapper_status = 0;
     return ok;
   });
