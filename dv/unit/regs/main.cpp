@@ -165,6 +165,14 @@ int main(int argc, char** argv) {
   tick();
   map.rst_n = 1;
   tick();
+
+  // the WRAPPER word resets to WP_INTEST in each of the 4 cores of the default configuration
+  uint32_t wrapper_reset = 0;
+  for (int k = 0; k < 4; ++k) wrapper_reset |= BFS_WIR_WP_INTEST << BFS_CFG_WRAPPER_CODE_SHIFT(k);
+  map.read_addr = BFS_CFG_WRAPPER;
+  map.eval();
+  expect("WRAPPER reset value", map.read_data, wrapper_reset);
+  expect("WRAPPER reset value to the sequencer", map.cpu_wir_codes, wrapper_reset);
   struct Word {
     const char* name;
     uint32_t addr;
@@ -196,7 +204,9 @@ int main(int argc, char** argv) {
                 field_mask(BFS_CFG_MBIST_ELEMENTS_SHIFT, BFS_CFG_MBIST_ELEMENTS_WIDTH))},
       {"ELEMENT", BFS_CFG_ELEMENT(7),
        uint32_t(field_mask(BFS_CFG_ELEMENT_OP_COUNT_SHIFT, BFS_CFG_ELEMENT_OP_COUNT_WIDTH) |
-                BFS_CFG_ELEMENT_DOWN | field_mask(BFS_CFG_ELEMENT_OP_SHIFT(0), 6 * BFS_CFG_ELEMENT_OP_WIDTH))}};
+                BFS_CFG_ELEMENT_DOWN | field_mask(BFS_CFG_ELEMENT_OP_SHIFT(0), 6 * BFS_CFG_ELEMENT_OP_WIDTH))},
+      // four cores in the default configuration
+      {"WRAPPER", BFS_CFG_WRAPPER, uint32_t(field_mask(BFS_CFG_WRAPPER_CODE_SHIFT(0), 4 * BFS_CFG_WRAPPER_CODE_WIDTH))}};
   for (const Word& w : bank_words) {
     map.write_valid = 1;
     map.write_addr = w.addr;
@@ -208,6 +218,8 @@ int main(int argc, char** argv) {
     tick();
     expect((std::string("bank word ") + w.name).c_str(), map.read_data, w.mask);
   }
+  expect("WRAPPER word to the sequencer", map.cpu_wir_codes,
+         field_mask(BFS_CFG_WRAPPER_CODE_SHIFT(0), 4 * BFS_CFG_WRAPPER_CODE_WIDTH));
 
   // each field of a result source lands where the header places it in the result words
   auto read_word = [&](uint32_t addr) {
@@ -286,6 +298,13 @@ int main(int argc, char** argv) {
   for (int i = 0; i < 9; ++i) {
     map.probe_index = i;
     expect(puf_fields[i].name, read_word(puf_fields[i].addr), puf_fields[i].mask);
+  }
+
+  // each field of the wrapper status word lands where the header places it in word 0xC5
+  map.probe_kind = 5;
+  for (int i = 0; i < 5; ++i) {
+    map.probe_index = i;
+    expect("word 0xC5 field", read_word(BFS_CFG_WRAPPER_STATUS), wrapper_fields[i]);
   }
 
   std::printf("%d passed, %d failed\n", passed, failed);

@@ -31,8 +31,9 @@ module regs_map_tb
     input  logic [ 3:0] write_strobe,
     input  logic [ 7:0] read_addr,
     output logic [31:0] read_data,
+    output logic [31:0] cpu_wir_codes,
     // result words fed from one probe: 0 none, 1 memory BIST status, 2 repair status, 3 log entry 0,
-    // 4 PUF status
+    // 4 PUF status, 5 wrapper status
     input  logic [ 2:0] probe_kind,
     input  logic [ 3:0] probe_index
 );
@@ -274,6 +275,7 @@ module regs_map_tb
   mbist_log_t log_probe[10];
   puf_status_t puf_probe[9];
   puf_status_t puf_status;
+  wrapper_status_t wrapper_status;
   mbist_status_t mbist_status;
   repair_status_t repair_status;
   mbist_log_t [MBIST_LOG_ENTRIES-1:0] mbist_log;
@@ -322,6 +324,7 @@ module regs_map_tb
     repair_status = '0;
     mbist_log = '0;
     puf_status = '0;
+    wrapper_status = '0;
     case (probe_kind)
       3'd1: mbist_status = mbist_probe[probe_index[2:0]];
       3'd2: repair_status = repair_probe[probe_index[2:0]];
@@ -330,9 +333,12 @@ module regs_map_tb
         mbist_log[0] = log_probe[probe_index];
       end
       3'd4: puf_status = puf_probe[probe_index];
+      3'd5: if (probe_index < 5) wrapper_status = wrapper_status_probe[probe_index[2:0]];
       default: ;
     endcase
   end
+
+  wir_codes_t [1:0] bank_wir_codes;
 
   bfs_cfg_regs #(
       .CFG(CFG_DEFAULT)
@@ -356,6 +362,8 @@ module regs_map_tb
       .commit_bank_i    (1'b0),
       .active_o         (),
       .bank_flush_slow_o(),
+      .bank_mode_o      (),
+      .bank_wir_codes_o (bank_wir_codes),
       .lbist_seed_o     (),
       .lbist_count_o    (),
       .lbist_signature_o(),
@@ -367,7 +375,10 @@ module regs_map_tb
       .mbist_status_i   (mbist_status),
       .repair_status_i  (repair_status),
       .mbist_log_i      (mbist_log),
-      .puf_status_i     (puf_status)
+      .puf_status_i     (puf_status),
+      .wrapper_status_i (wrapper_status)
   );
+
+  assign cpu_wir_codes = 32'(bank_wir_codes[1]);
 
 endmodule
