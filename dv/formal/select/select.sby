@@ -4,7 +4,7 @@ reach
 
 [options]
 reach: mode cover
-reach: depth 38
+reach: depth 56
 proof: mode prove
 proof: depth 4
 
@@ -12,8 +12,8 @@ proof: depth 4
 smtbmc yices
 
 [script]
-proof: read_slang -D SYNTHESIS bfs_pkg.sv bfs_transition_seq.sv bfs_mbist_march.sv bfs_mbist_log.sv bfs_mbist.sv select_formal.sv --top bfs_select_formal
-reach: read_slang -D SYNTHESIS -D REACH bfs_pkg.sv bfs_transition_seq.sv bfs_mbist_march.sv bfs_mbist_log.sv bfs_mbist.sv select_formal.sv --top bfs_select_formal
+proof: read_slang -D SYNTHESIS bfs_pkg.sv bfs_transition_seq.sv bfs_wsp_ctrl.sv bfs_mbist_march.sv bfs_mbist_log.sv bfs_mbist.sv select_formal.sv --top bfs_select_formal
+reach: read_slang -D SYNTHESIS -D REACH bfs_pkg.sv bfs_transition_seq.sv bfs_wsp_ctrl.sv bfs_mbist_march.sv bfs_mbist_log.sv bfs_mbist.sv select_formal.sv --top bfs_select_formal
 prep -top bfs_select_formal
 # one clock, so the asynchronous reset is checked at the clock edge
 async2sync
@@ -21,6 +21,7 @@ async2sync
 [files]
 ../../../rtl/bfs_pkg.sv
 ../../../rtl/bfs_transition_seq.sv
+../../../rtl/bfs_wsp_ctrl.sv
 ../../../rtl/bfs_mbist_march.sv
 ../../../rtl/bfs_mbist_log.sv
 ../../../rtl/bfs_mbist.sv

@@ -1,22 +1,25 @@
 module bfs_select_formal (
-    input logic                                                    clk,
-    input logic                                                    rst_n,
-    input logic                                                    trans_req_valid_i,
-    input bfs_pkg::trans_req_t                                     trans_req_i,
-    input logic                                                    quiesce_ack_i,
-    input bfs_pkg::scan_cfg_t                                      active_i,
-    input logic                    [                          1:0] bank_flush_slow_i,
-    input bfs_pkg::scan_stat_t                                     scan_stat_i,
-    input logic                    [                          7:0] check_vector_i,
-    input logic                                                    lbist_table_ok_i,
-    input logic                                                    lbist_done_i,
-    input logic                                                    mbist_table_ok_i,
-    input logic                                                    repair_loaded_i,
-    input bfs_pkg::mbist_cfg_t                                     mbist_cfg_i,
+    input logic                                                  clk,
+    input logic                                                  rst_n,
+    input logic                                                  trans_req_valid_i,
+    input bfs_pkg::trans_req_t                                   trans_req_i,
+    input logic                                                  quiesce_ack_i,
+    input bfs_pkg::scan_cfg_t                                    active_i,
+    input logic                    [                        1:0] bank_flush_slow_i,
+    input bfs_pkg::scan_stat_t                                   scan_stat_i,
+    input logic                    [                        7:0] check_vector_i,
+    input logic                                                  lbist_table_ok_i,
+    input logic                                                  lbist_done_i,
+    input logic                                                  mbist_table_ok_i,
+    input logic                                                  repair_loaded_i,
+    input bfs_pkg::mbist_cfg_t                                   mbist_cfg_i,
     input bfs_pkg::mbist_element_t [bfs_pkg::MBIST_ELEMENTS-1:0] table_i,
-    input logic                                                    table_refused_i,
-    input bfs_pkg::mbist_ret_t     [                          1:0] ret_i,
-    input logic                                                    program_done_i
+    input logic                                                  table_refused_i,
+    input bfs_pkg::mbist_ret_t     [                        1:0] ret_i,
+    input logic                                                  program_done_i,
+    input bfs_pkg::mode_e          [                        1:0] bank_mode_i,
+    input bfs_pkg::wir_codes_t     [                        1:0] bank_wir_codes_i,
+    input logic                                                  wsp_so_i
 );
 
   import bfs_pkg::*;
@@ -65,6 +68,22 @@ module bfs_select_formal (
   mbist_cmd_t cmd;
   logic dirty_set;
   logic program_start;
+  logic wsp_req_valid;
+  logic wsp_req_ready;
+  wsp_req_t wsp_req;
+  logic wsp_abort;
+  logic wsp_rsp_valid;
+  wsp_rsp_t wsp_rsp;
+  logic wsp_isolate;
+  logic wsp_release;
+  logic wsp_wrstn;
+  logic wsp_select_wir;
+  logic wsp_shift;
+  logic wsp_capture;
+  logic wsp_update;
+  logic wsp_si;
+  logic core_wrap_flush;
+  wrapper_status_t wrapper_status;
 
   bfs_transition_seq #(
       .CFG(CFG)
@@ -88,6 +107,8 @@ module bfs_select_formal (
       .commit_bank_o    (commit_bank),
       .active_i         (active_i),
       .bank_flush_slow_i(bank_flush_slow_i),
+      .bank_mode_i      (bank_mode_i),
+      .bank_wir_codes_i (bank_wir_codes_i),
       .scan_ctrl_o      (scan_ctrl),
       .scan_stat_i      (scan_stat_i),
       .check_vector_i   (check_vector_i),
@@ -101,7 +122,42 @@ module bfs_select_formal (
       .puf_boot_done_i  (1'b1),
       .key_stage_o      (key_stage),
       .key_commit_o     (key_commit),
-      .key_drop_o       (key_drop)
+      .key_drop_o       (key_drop),
+      .wsp_req_valid_o  (wsp_req_valid),
+      .wsp_req_ready_i  (wsp_req_ready),
+      .wsp_req_o        (wsp_req),
+      .wsp_abort_o      (wsp_abort),
+      .wsp_rsp_valid_i  (wsp_rsp_valid),
+      .wsp_rsp_i        (wsp_rsp),
+      .wsp_isolate_o    (wsp_isolate),
+      .wsp_release_o    (wsp_release),
+      .core_wrap_flush_i(core_wrap_flush)
+  );
+
+  // the wrapper port controller answers the sequencer; the WIR chain's output is free
+  bfs_wsp_ctrl #(
+      .CFG(CFG)
+  ) u_wsp_ctrl (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .req_valid_i      (wsp_req_valid),
+      .req_ready_o      (wsp_req_ready),
+      .req_i            (wsp_req),
+      .abort_i          (wsp_abort),
+      .rsp_valid_o      (wsp_rsp_valid),
+      .rsp_o            (wsp_rsp),
+      .isolate_i        (wsp_isolate),
+      .release_i        (wsp_release),
+      .scan_busy_i      (scan_ctrl.open || scan_ctrl.run),
+      .wsp_wrstn_o      (wsp_wrstn),
+      .wsp_select_wir_o (wsp_select_wir),
+      .wsp_shift_o      (wsp_shift),
+      .wsp_capture_o    (wsp_capture),
+      .wsp_update_o     (wsp_update),
+      .wsp_si_o         (wsp_si),
+      .wsp_so_i         (wsp_so_i),
+      .core_wrap_flush_o(core_wrap_flush),
+      .status_o         (wrapper_status)
   );
 
   bfs_mbist #(
@@ -133,6 +189,40 @@ module bfs_select_formal (
 
   always_comb begin
     if (!initialized) assume (!rst_n);
+  end
+
+  // The banks' mode and codes change only by a write, which a locked bank refuses, and hold no
+  // code bits beyond the configured cores.
+  localparam wir_codes_t CODE_MASK = wir_codes_t'({WIR_WIDTH * CFG.NUM_CORES{1'b1}});
+
+  logic [1:0] bank_locked_q;
+  logic [1:0] bank_closed_q;
+  mode_e [1:0] bank_mode_q;
+  wir_codes_t [1:0] bank_wir_codes_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_locked_q <= '0;
+      bank_closed_q <= '0;
+    end else begin
+      bank_locked_q <= (bank_unlock ? '0 : bank_locked_q) | bank_lock;
+      bank_closed_q <= bank_locked_q | bank_lock;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    bank_mode_q <= bank_mode_i;
+    bank_wir_codes_q <= bank_wir_codes_i;
+  end
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      assume ((bank_wir_codes_i[b] & ~CODE_MASK) == '0);
+      if (rst_n && bank_closed_q[b]) begin
+        assume (bank_mode_i[b] == bank_mode_q[b]);
+        assume (bank_wir_codes_i[b] == bank_wir_codes_q[b]);
+      end
+    end
   end
 
   // the engine decides a command's select in the cycle before it leaves, from the scan
@@ -170,6 +260,8 @@ module bfs_select_formal (
   logic unused_outputs;
   assign unused_outputs = ^{trans_req_ready, trans_rsp_valid, trans_rsp, busy, boot_done, core_held,
                             check_failed, bank_lock, bank_unlock, commit, commit_bank, key_stage,
-                            key_commit, key_drop, status, log, dirty_set, program_start};
+                            key_commit, key_drop, status, log, dirty_set, program_start,
+                            wsp_wrstn, wsp_select_wir, wsp_shift, wsp_capture, wsp_update, wsp_si,
+                            wrapper_status};
 
 endmodule
