@@ -1544,7 +1544,7 @@ int main(int argc, char** argv) {
     b.command(kApply);
     ok &= b.wait_open(kFlushBudget + kWrapperLoadCycles + 100);
 
-    // the scan port registers open once more, so the override falls one cycle after it here
+    // the override falls two cycles after the commit check passes, one after the sequencer's open
     b.step();
     ok &= expect(b, !t->core_wrap_flush && t->wir_codes == codes, "override low, the bank's codes in force (saw " +
                                                                       std::to_string(t->wir_codes) + ")");
