@@ -176,6 +176,8 @@ module bfs_modectrl_formal
       .commit_bank_i    (commit_bank_i),
       .active_o         (),
       .bank_flush_slow_o(),
+      .bank_mode_o      (),
+      .bank_wir_codes_o (),
       .lbist_seed_o     (),
       .lbist_count_o    (),
       .lbist_signature_o(),
@@ -187,7 +189,8 @@ module bfs_modectrl_formal
       .mbist_status_i   ('0),
       .repair_status_i  ('0),
       .mbist_log_i      ('0),
-      .puf_status_i     ('0)
+      .puf_status_i     ('0),
+      .wrapper_status_i (wrapper_status_i)
   );
 
   // reset at the start
