@@ -252,6 +252,7 @@ module bfs_mode_ctrl_tb
       .key_allowed_o      (key_allowed),
       .sys_ready_o        (sys_ready),
       .alarm_o            (alarm),
+      .grant_o            (),
       .status_o           (status_now),
       .cpu_req_valid_i    (cpu_req_valid),
       .cpu_req_i          (cpu_req),
