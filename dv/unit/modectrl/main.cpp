@@ -53,14 +53,16 @@ constexpr uint32_t kMbistWord = 0x0000'0111;
 // PUF controller stand-in: cycles from the start of an enrollment to its done pulse
 constexpr int kEnrollCycles = 250;
 
-// wrapper instructions, three bits a core, and the WRAPPER word's reset value at 4 cores
-enum Instruction { kBypass = 0, kIntest = 1, kExtest = 2, kSafe = 3 };
+// the bench's 4 wrapped cores: the WRAPPER word from the codes of core 0 to core 3, and the
+// cycles of an instruction load
 constexpr int kCores = 4;
-constexpr uint32_t kWrapperReset = 0x249;
 constexpr int kWrapperLoadCycles = 6 * kCores + 4;
 
-uint32_t wrapper_word(int core0, int core1, int core2, int core3) {
-  return core0 | core1 << 3 | core2 << 6 | core3 << 9;
+uint32_t wrapper_word(uint32_t core0, uint32_t core1, uint32_t core2, uint32_t core3) {
+  const uint32_t codes[kCores] = {core0, core1, core2, core3};
+  uint32_t word = 0;
+  for (int k = 0; k < kCores; k++) word |= codes[k] << BFS_CFG_WRAPPER_CODE_SHIFT(k);
+  return word;
 }
 
 // status word fields
@@ -1491,7 +1493,7 @@ int main(int argc, char** argv) {
 
   suite.run("stuck WIR bit found by the boot check holds the core", [](Bench& b) {
     auto* t = b.top();
-    t->wir_stuck_update = kExtest << 6;
+    t->wir_stuck_update = BFS_WIR_WP_EXTEST << BFS_CFG_WRAPPER_CODE_SHIFT(2);
     if (!b.boot()) return false;
     const size_t results = b.results_.size();
     b.steps(kHeldWatch);
@@ -1513,12 +1515,14 @@ int main(int argc, char** argv) {
     auto* t = b.top();
     b.command(kCfgRead, 0, 0x05);
     b.status();
-    bool ok = expect(b, b.read_valid_ && b.read_data_ == kWrapperReset, "WRAPPER word resets to WP_INTEST in every core (read " +
-                                                       std::to_string(b.read_data_) + ")");
+    const uint32_t reset = wrapper_word(BFS_WIR_WP_INTEST, BFS_WIR_WP_INTEST, BFS_WIR_WP_INTEST, BFS_WIR_WP_INTEST);
+    bool ok = expect(b, b.read_valid_ && b.read_data_ == reset,
+                     "WRAPPER word resets to WP_INTEST in every core (read " + std::to_string(b.read_data_) + ")");
 
-    b.command(kCfgWrite, 0, 0x05, wrapper_word(kIntest, kBypass, kIntest, kIntest));
+    b.command(kCfgWrite, 0, 0x05, wrapper_word(BFS_WIR_WP_INTEST, BFS_WIR_WS_BYPASS, BFS_WIR_WP_INTEST, BFS_WIR_WP_INTEST));
     const size_t results = b.results_.size();
     ok &= b.grant(2, kCompressed);
+
     // the override rises with the first dead cycle and must stay high up to the answer
     bool override_seen = false;
     bool override_low = false;
@@ -1539,15 +1543,15 @@ int main(int argc, char** argv) {
                  "grant kept, mission, override released");
 
     // a valid word is loaded, read back and committed, and the override falls as the pins open
-    const uint32_t codes = wrapper_word(kIntest, kSafe, kExtest, kIntest);
+    const uint32_t codes = wrapper_word(BFS_WIR_WP_INTEST, BFS_WIR_WS_SAFE, BFS_WIR_WP_EXTEST, BFS_WIR_WP_INTEST);
     b.command(kCfgWrite, 0, 0x05, codes);
     b.command(kApply);
     ok &= b.wait_open(kFlushBudget + kWrapperLoadCycles + 100);
 
     // the override falls two cycles after the commit check passes, one after the sequencer's open
     b.step();
-    ok &= expect(b, !t->core_wrap_flush && t->wir_codes == codes, "override low, the bank's codes in force (saw " +
-                                                                      std::to_string(t->wir_codes) + ")");
+    ok &= expect(b, !t->core_wrap_flush && t->wir_codes == codes,
+                 "override low, the bank's codes in force (saw " + std::to_string(t->wir_codes) + ")");
     b.command(kCfgRead, 0, 0x01);
     s = b.status();
     ok &= expect(b, s.mode() == kCompressed && s.wrapper_fields() == 0 && !s.alarm(),
