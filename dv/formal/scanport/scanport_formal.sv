@@ -1,7 +1,8 @@
 // The flush rule is proved at the shortest flush, a shift divider of 2 and short dead, gap and
 // quiesce settings, with the decompressor and compactor outputs cut free. At a flush of six the
-// property-directed engine took minutes, and ten times that under load. The other properties
-// are proved by k-induction at the default configuration, with quiet_a as their lemma.
+// property-directed engine took minutes, and ten times that under load. It also runs with one
+// core on the wrapper serial port, because with four the run passed its time limit. The other
+// properties are proved by k-induction at the default configuration, with quiet_a as their lemma.
 `ifdef FLUSH_PROOF
 `define SCANPORT_CHAINS 8
 `define SCANPORT_CHANNELS 2
@@ -9,6 +10,7 @@
 `define SCANPORT_CHAIN_LEN 2
 `define SCANPORT_VERIFY 1
 `define SCANPORT_SHIFT_DIV 2
+`define SCANPORT_CORES 1
 `else
 `define SCANPORT_CHAINS CFG_DEFAULT.NUM_CHAINS
 `define SCANPORT_CHANNELS CFG_DEFAULT.NUM_CHANNELS
@@ -16,6 +18,7 @@
 `define SCANPORT_CHAIN_LEN CFG_DEFAULT.MAX_CHAIN_LEN
 `define SCANPORT_VERIFY CFG_DEFAULT.FLUSH_VERIFY
 `define SCANPORT_SHIFT_DIV CFG_DEFAULT.SHIFT_DIV
+`define SCANPORT_CORES CFG_DEFAULT.NUM_CORES
 `endif
 
 module bfs_scanport_formal
@@ -38,7 +41,7 @@ module bfs_scanport_formal
         SPARE_ROWS: CFG_DEFAULT.SPARE_ROWS,
         MBIST_BUS_STAGES: CFG_DEFAULT.MBIST_BUS_STAGES,
         PUF_REPEAT: CFG_DEFAULT.PUF_REPEAT,
-        NUM_CORES: 4,
+        NUM_CORES: `SCANPORT_CORES,
         MEM_ADDR_BITS: CFG_DEFAULT.MEM_ADDR_BITS
     },
     localparam int unsigned CONTROL_BITS = butterfly_bits(CFG)
@@ -60,7 +63,10 @@ module bfs_scanport_formal
     input logic        [      CONTROL_BITS-1:0] control_i,
     input logic                                 control_ready_i,
     input logic        [  CFG.NUM_CHANNELS-1:0] scan_in_i,
-    input logic        [    CFG.NUM_CHAINS-1:0] chain_out_i
+    input logic        [    CFG.NUM_CHAINS-1:0] chain_out_i,
+    input mode_e       [                   1:0] bank_mode_i,
+    input wir_codes_t  [                   1:0] bank_wir_codes_i,
+    input logic                                 wsp_so_i
 );
 
   localparam int unsigned FLUSH_TOTAL = flush_length(CFG);
@@ -87,6 +93,22 @@ module bfs_scanport_formal
   logic key_stage;
   logic key_commit;
   logic key_drop;
+  logic wsp_req_valid;
+  logic wsp_req_ready;
+  wsp_req_t wsp_req;
+  logic wsp_abort;
+  logic wsp_rsp_valid;
+  wsp_rsp_t wsp_rsp;
+  logic wsp_isolate;
+  logic wsp_release;
+  logic wsp_wrstn;
+  logic wsp_select_wir;
+  logic wsp_shift;
+  logic wsp_capture;
+  logic wsp_update;
+  logic wsp_si;
+  logic core_wrap_flush;
+  wrapper_status_t wrapper_status;
 
   bfs_transition_seq #(
       .CFG(CFG)
@@ -110,6 +132,8 @@ module bfs_scanport_formal
       .commit_bank_o    (commit_bank),
       .active_i         (active_i),
       .bank_flush_slow_i(bank_flush_slow_i),
+      .bank_mode_i      (bank_mode_i),
+      .bank_wir_codes_i (bank_wir_codes_i),
       .scan_ctrl_o      (scan_ctrl),
       .scan_stat_i      (scan_stat),
       .check_vector_i   (check_vector),
@@ -124,7 +148,42 @@ module bfs_scanport_formal
       .puf_boot_done_i  (1'b1),
       .key_stage_o      (key_stage),
       .key_commit_o     (key_commit),
-      .key_drop_o       (key_drop)
+      .key_drop_o       (key_drop),
+      .wsp_req_valid_o  (wsp_req_valid),
+      .wsp_req_ready_i  (wsp_req_ready),
+      .wsp_req_o        (wsp_req),
+      .wsp_abort_o      (wsp_abort),
+      .wsp_rsp_valid_i  (wsp_rsp_valid),
+      .wsp_rsp_i        (wsp_rsp),
+      .wsp_isolate_o    (wsp_isolate),
+      .wsp_release_o    (wsp_release),
+      .core_wrap_flush_i(core_wrap_flush)
+  );
+
+  // the wrapper port controller answers the sequencer; the WIR chain's output is free
+  bfs_wsp_ctrl #(
+      .CFG(CFG)
+  ) u_wsp_ctrl (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .req_valid_i      (wsp_req_valid),
+      .req_ready_o      (wsp_req_ready),
+      .req_i            (wsp_req),
+      .abort_i          (wsp_abort),
+      .rsp_valid_o      (wsp_rsp_valid),
+      .rsp_o            (wsp_rsp),
+      .isolate_i        (wsp_isolate),
+      .release_i        (wsp_release),
+      .scan_busy_i      (scan_ctrl.open || scan_ctrl.run),
+      .wsp_wrstn_o      (wsp_wrstn),
+      .wsp_select_wir_o (wsp_select_wir),
+      .wsp_shift_o      (wsp_shift),
+      .wsp_capture_o    (wsp_capture),
+      .wsp_update_o     (wsp_update),
+      .wsp_si_o         (wsp_si),
+      .wsp_so_i         (wsp_so_i),
+      .core_wrap_flush_o(core_wrap_flush),
+      .status_o         (wrapper_status)
   );
 
   // scan port
@@ -189,6 +248,40 @@ module bfs_scanport_formal
     end else begin
       commit_q <= commit;
       active_q <= active_i;
+    end
+  end
+
+  // The banks' mode and codes change only by a write, which a locked bank refuses, and hold no
+  // code bits beyond the configured cores.
+  localparam wir_codes_t CODE_MASK = wir_codes_t'({WIR_WIDTH * CFG.NUM_CORES{1'b1}});
+
+  logic [1:0] bank_locked_q;
+  logic [1:0] bank_closed_q;
+  mode_e [1:0] bank_mode_q;
+  wir_codes_t [1:0] bank_wir_codes_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_locked_q <= '0;
+      bank_closed_q <= '0;
+    end else begin
+      bank_locked_q <= (bank_unlock ? '0 : bank_locked_q) | bank_lock;
+      bank_closed_q <= bank_locked_q | bank_lock;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    bank_mode_q <= bank_mode_i;
+    bank_wir_codes_q <= bank_wir_codes_i;
+  end
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      assume ((bank_wir_codes_i[b] & ~CODE_MASK) == '0);
+      if (rst_n && bank_closed_q[b]) begin
+        assume (bank_mode_i[b] == bank_mode_q[b]);
+        assume (bank_wir_codes_i[b] == bank_wir_codes_q[b]);
+      end
     end
   end
 
@@ -273,6 +366,7 @@ module bfs_scanport_formal
   assign unused_outputs = ^{trans_rsp_valid, trans_rsp, busy, boot_done, core_held, check_failed,
                             quiesce_req, bank_lock, bank_unlock, commit_bank, key_stage,
                             key_commit, key_drop, lbist_tick, fold_chains, key_tick_take,
-                            control_advance};
+                            control_advance, wsp_wrstn, wsp_select_wir, wsp_shift, wsp_capture,
+                            wsp_update, wsp_si, wrapper_status};
 
 endmodule
