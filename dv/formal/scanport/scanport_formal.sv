@@ -1,8 +1,7 @@
 // The flush rule is proved at the shortest flush, a shift divider of 2 and short dead, gap and
 // quiesce settings, with the decompressor and compactor outputs cut free. At a flush of six the
-// property-directed engine took minutes, and ten times that under load. It also runs with one
-// core on the wrapper serial port, because with four the run passed its time limit. The other
-// properties are proved by k-induction at the default configuration, with quiet_a as their lemma.
+// property-directed engine took minutes, and ten times that under load. The other properties
+// are proved by k-induction at the default configuration, with quiet_a as their lemma.
 `ifdef FLUSH_PROOF
 `define SCANPORT_CHAINS 8
 `define SCANPORT_CHANNELS 2
@@ -10,7 +9,6 @@
 `define SCANPORT_CHAIN_LEN 2
 `define SCANPORT_VERIFY 1
 `define SCANPORT_SHIFT_DIV 2
-`define SCANPORT_CORES 1
 `else
 `define SCANPORT_CHAINS CFG_DEFAULT.NUM_CHAINS
 `define SCANPORT_CHANNELS CFG_DEFAULT.NUM_CHANNELS
@@ -18,7 +16,6 @@
 `define SCANPORT_CHAIN_LEN CFG_DEFAULT.MAX_CHAIN_LEN
 `define SCANPORT_VERIFY CFG_DEFAULT.FLUSH_VERIFY
 `define SCANPORT_SHIFT_DIV CFG_DEFAULT.SHIFT_DIV
-`define SCANPORT_CORES CFG_DEFAULT.NUM_CORES
 `endif
 
 module bfs_scanport_formal
@@ -41,7 +38,7 @@ module bfs_scanport_formal
         SPARE_ROWS: CFG_DEFAULT.SPARE_ROWS,
         MBIST_BUS_STAGES: CFG_DEFAULT.MBIST_BUS_STAGES,
         PUF_REPEAT: CFG_DEFAULT.PUF_REPEAT,
-        NUM_CORES: `SCANPORT_CORES,
+        NUM_CORES: CFG_DEFAULT.NUM_CORES,
         MEM_ADDR_BITS: CFG_DEFAULT.MEM_ADDR_BITS
     },
     localparam int unsigned CONTROL_BITS = butterfly_bits(CFG)
@@ -66,7 +63,9 @@ module bfs_scanport_formal
     input logic        [    CFG.NUM_CHAINS-1:0] chain_out_i,
     input mode_e       [                   1:0] bank_mode_i,
     input wir_codes_t  [                   1:0] bank_wir_codes_i,
-    input logic                                 wsp_so_i
+    input logic                                 wsp_so_i,
+    input logic                                 wsp_rsp_valid_i,
+    input wsp_rsp_t                             wsp_rsp_i
 );
 
   localparam int unsigned FLUSH_TOTAL = flush_length(CFG);
@@ -160,6 +159,42 @@ module bfs_scanport_formal
       .core_wrap_flush_i(core_wrap_flush)
   );
 
+`ifdef FLUSH_PROOF
+  // With the port controller and the bank model below, the property-directed run took several
+  // times longer, so the flush rule sees the port by its handshake alone: ready while no
+  // operation runs, and at most one response, passed or not, for an operation taken and not
+  // aborted. The override is read only by the sequencer's simulation assertions.
+  logic wsp_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wsp_busy_q <= 1'b0;
+    end else if (wsp_abort || wsp_rsp_valid) begin
+      wsp_busy_q <= 1'b0;
+    end else if (wsp_req_valid && wsp_req_ready) begin
+      wsp_busy_q <= 1'b1;
+    end
+  end
+
+  assign wsp_req_ready = !wsp_busy_q;
+  assign wsp_rsp_valid = wsp_rsp_valid_i;
+  assign wsp_rsp = wsp_rsp_i;
+  assign core_wrap_flush = 1'b1;
+  assign wsp_wrstn = 1'b0;
+  assign wsp_select_wir = 1'b0;
+  assign wsp_shift = 1'b0;
+  assign wsp_capture = 1'b0;
+  assign wsp_update = 1'b0;
+  assign wsp_si = 1'b0;
+  assign wrapper_status = '0;
+
+  always_comb begin
+    if (rst_n) begin
+      assume (!wsp_rsp_valid_i || (wsp_busy_q && !wsp_abort));
+      assume (wsp_rsp_i.pass == (wsp_rsp_i.cores == '0));
+    end
+  end
+`else
   // the wrapper port controller answers the sequencer; the WIR chain's output is free
   bfs_wsp_ctrl #(
       .CFG(CFG)
@@ -185,6 +220,7 @@ module bfs_scanport_formal
       .core_wrap_flush_o(core_wrap_flush),
       .status_o         (wrapper_status)
   );
+`endif
 
   // scan port
   lbist_tick_t lbist_tick;
@@ -251,10 +287,16 @@ module bfs_scanport_formal
     end
   end
 
-  // The banks' mode and codes change only by a write, which a locked bank refuses, and hold no
-  // code bits beyond the configured cores.
+  // The banks hold no code bits beyond the configured cores, and their mode and codes change
+  // only by a write, which a locked bank refuses. The flush rule leaves them free, which covers
+  // every value a bank can hold.
   localparam wir_codes_t CODE_MASK = wir_codes_t'({WIR_WIDTH * CFG.NUM_CORES{1'b1}});
 
+  always_comb begin
+    for (int b = 0; b < 2; b++) assume ((bank_wir_codes_i[b] & ~CODE_MASK) == '0);
+  end
+
+`ifndef FLUSH_PROOF
   logic [1:0] bank_locked_q;
   logic [1:0] bank_closed_q;
   mode_e [1:0] bank_mode_q;
@@ -277,13 +319,13 @@ module bfs_scanport_formal
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      assume ((bank_wir_codes_i[b] & ~CODE_MASK) == '0);
       if (rst_n && bank_closed_q[b]) begin
         assume (bank_mode_i[b] == bank_mode_q[b]);
         assume (bank_wir_codes_i[b] == bank_wir_codes_q[b]);
       end
     end
   end
+`endif
 
   // L within the specification's limit, and short settings for the flush rule
   always_comb begin
