@@ -51,13 +51,13 @@ ApbModel::ApbModel(BfsModel &model) : block(model), cpu_bank(model.config()) { s
 
 bool ApbModel::mapped(unsigned a) const {
   if (a & 3) return false;
-  if (a <= kApbPufStatus) return true;
+  if (a <= kApbWrapperStatus) return true;
   if (!bank_word(a)) return false;
   const unsigned w = (a - kApbBank) / 4;
   const TopConfig &c = block.config();
-  if (w <= kCfgMbist) return true;
+  if (w <= kCfgWrapper) return true;
   if (w >= kCfgElementBase && w < kCfgElementBase + kMbistElements) return true;
-  if (w >= kCfgMbistResult && w <= kCfgPufStatus) return true;
+  if (w >= kCfgMbistResult && w <= kCfgWrapperStatus) return true;
   if (w >= kCfgFailLogBase && w < kCfgFailLogBase + 2 * kMbistLogEntries) return true;
   if (w >= kCfgSeedBase && w < kCfgSeedBase + 2 * c.lbist_seeds) return true;
   if (w >= kCfgCountBase && w < kCfgCountBase + c.lbist_seeds) return true;
@@ -68,7 +68,7 @@ bool ApbModel::mapped(unsigned a) const {
 
 bool ApbModel::read_only(unsigned a) const {
   if (a == kApbId || a == kApbStatusLo || a == kApbStatusHi || a == kApbResult || a == kApbFault ||
-      a == kApbPufStatus)
+      a == kApbPufStatus || a == kApbWrapperStatus)
     return true;
   return bank_word(a) && (a - kApbBank) / 4 >= kCfgMbistResult;
 }
@@ -139,17 +139,23 @@ ApbModel::Expect ApbModel::read(unsigned a, unsigned prot) const {
       e.data = block.puf_status_word(false);
       e.mask = ~(uint32_t{1} << 20);
       break;
+    case kApbWrapperStatus:
+      e.data = block.wrapper_status_word();
+      e.mask = ~kWrapperStatusOverride;
+      break;
     case kApbCommand:
     case kApbLcAdvance:
       e.data = 0;
       break;
     default: {
       const unsigned w = (a - kApbBank) / 4;
-      e.data = w >= kCfgCheckBase    ? block.check_word(w - kCfgCheckBase)
-               : w == kCfgPufStatus   ? block.puf_status_word(false)
-               : w >= kCfgMbistResult ? block.mbist_word(w)
-                                      : cpu_bank.read(w);
+      e.data = w >= kCfgCheckBase      ? block.check_word(w - kCfgCheckBase)
+               : w == kCfgPufStatus     ? block.puf_status_word(false)
+               : w == kCfgWrapperStatus ? block.wrapper_status_word()
+               : w >= kCfgMbistResult   ? block.mbist_word(w)
+                                        : cpu_bank.read(w);
       if (w == kCfgPufStatus) e.mask = ~(uint32_t{1} << 20);
+      if (w == kCfgWrapperStatus) e.mask = ~kWrapperStatusOverride;
     }
   }
   return e;

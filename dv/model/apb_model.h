@@ -20,6 +20,7 @@ constexpr unsigned kApbResult = 0x018;
 constexpr unsigned kApbLcAdvance = 0x01C;
 constexpr unsigned kApbFault = 0x020;
 constexpr unsigned kApbPufStatus = 0x024;
+constexpr unsigned kApbWrapperStatus = 0x028;
 constexpr unsigned kApbBank = 0x400;
 constexpr unsigned kApbBankEnd = 0x7BC;
 constexpr uint32_t kApbIdValue = 0x42465312;

@@ -754,8 +754,14 @@ uint32_t BfsModel::config_read(unsigned address) const {
   if (address >= kCfgCheckBase) return check_word(address - kCfgCheckBase);
   // the key valid bit follows the port, so a test compares it on its own
   if (address == kCfgPufStatus) return puf.status_word(false);
+  if (address == kCfgWrapperStatus) return wrapper_status_word();
   if (address >= kCfgMbistResult) return mbist_word(address);
   return tap_bank.read(address);
+}
+
+uint32_t BfsModel::wrapper_status_word() const {
+  return (wrapper_load_cores & 0xFF) | (wrapper_check_cores & 0xFF) << 8 | uint32_t(wrapper_load_failed) << 16 |
+         uint32_t(wrapper_check_failed) << 17;
 }
 
 void BfsModel::abort() {

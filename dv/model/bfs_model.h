@@ -91,6 +91,9 @@ constexpr unsigned kCfgScan = 0x01;
 constexpr unsigned kCfgTiming = 0x02;
 constexpr unsigned kCfgLbist = 0x03;
 constexpr unsigned kCfgWrapper = 0x05;
+constexpr unsigned kCfgWrapperStatus = 0xC5;
+// WRAPPER_STATUS bit that follows core_wrap_flush, left to the tests that time the override
+constexpr uint32_t kWrapperStatusOverride = 1u << 18;
 constexpr unsigned kCfgSeedBase = 0x10;
 constexpr unsigned kCfgCountBase = 0x30;
 constexpr unsigned kCfgSignatureBase = 0x40;
@@ -303,6 +306,12 @@ class BfsModel {
     return puf.key_allowed(lifecycle, mode, transition, quiesce_req);
   }
   uint32_t puf_status_word(bool key_valid) const { return puf.status_word(key_valid); }
+  // WRAPPER_STATUS with the override bit clear
+  uint32_t wrapper_status_word() const;
+  unsigned wrapper_load_cores = 0;
+  unsigned wrapper_check_cores = 0;
+  bool wrapper_load_failed = false;
+  bool wrapper_check_failed = false;
 
   Status expected_status() const;
 
