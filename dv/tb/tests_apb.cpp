@@ -174,8 +174,8 @@ void apb_protocol(Bench &b) {
 
   // unmapped, including the holes of the bank window
   const unsigned masks = b.config.mask_words();
-  std::vector<unsigned> unmapped{0x028, 0x02C, 0x100, 0x3FC, 0x7C0, 0x800, 0xFFC};
-  for (unsigned word : {0x05u, 0x07u, kCfgMaskBase + masks, 0x70u, 0xBFu, 0xC5u, 0xCFu, kCfgCheckBase + masks,
+  std::vector<unsigned> unmapped{0x02C, 0x100, 0x3FC, 0x7C0, 0x800, 0xFFC};
+  for (unsigned word : {0x06u, 0x07u, kCfgMaskBase + masks, 0x70u, 0xBFu, 0xC6u, 0xCFu, kCfgCheckBase + masks,
                         0xEFu}) {
     if (word == 0xEF && kCfgCheckBase + masks > 0xEF) continue;
     unmapped.push_back(kApbBank + 4 * word);
@@ -187,9 +187,11 @@ void apb_protocol(Bench &b) {
   }
 
   // read-only registers and words
-  std::vector<unsigned> read_only{kApbId, kApbStatusLo, kApbStatusHi, kApbResult, kApbFault, kApbPufStatus};
+  std::vector<unsigned> read_only{kApbId,    kApbStatusLo,  kApbStatusHi,
+                                  kApbResult, kApbFault,    kApbPufStatus, kApbWrapperStatus};
   for (unsigned w = 0; w < masks; w++) read_only.push_back(kApbBank + 4 * (kCfgCheckBase + w));
-  for (unsigned w : {kCfgMbistResult, kCfgRepairStatus, kCfgPufStatus, kCfgFailLogBase, kCfgFailLogBase + 15})
+  for (unsigned w : {kCfgMbistResult, kCfgRepairStatus, kCfgPufStatus, kCfgWrapperStatus, kCfgFailLogBase,
+                     kCfgFailLogBase + 15})
     read_only.push_back(kApbBank + 4 * w);
   for (unsigned addr : read_only) env.write(addr, 0xFFFFFFFF, "read only");
   env.check_registers("after the refused writes");
