@@ -1187,10 +1187,10 @@ void apb_access(Bench &b) {
   };
   const Access refused[] = {{false, 0x000, 2, 0xF, true},  {true, 0x000, 0, 0xF, true},
                             {true, 0x004, 0, 0xF, true},   {true, 0x018, 0, 0xF, true},
-                            {true, 0x020, 0, 0xF, true},   {false, 0x028, 0, 0xF, true},
-                            {true, 0x024, 0, 0xF, true},
+                            {true, 0x020, 0, 0xF, true},   {false, 0x02C, 0, 0xF, true},
+                            {true, 0x024, 0, 0xF, true},   {true, 0x028, 0, 0xF, true},
                             {false, 0xFFC, 0, 0xF, true},  {false, 0x001, 0, 0xF, true},
-                            {false, 0x414, 0, 0xF, true},  {true, 0x780, 0, 0xF, true},
+                            {false, 0x418, 0, 0xF, true},  {true, 0x780, 0, 0xF, true},
                             {false, 0x7C0, 0, 0xF, true},  {true, 0x014, 2, 0xF, true},
                             {false, 0x00C, 0, 0xF, false}, {false, 0x01C, 0, 0xF, false},
                             {false, 0x780, 0, 0xF, false}, {true, 0x010, 0, 0x0, false}};
@@ -1771,7 +1771,7 @@ void overrun_back_to_back(Bench &b) {
 // CONFIG reads outside the word map and past the check vector return zero
 void config_unmapped_reads(Bench &b) {
   if (!boot(b, kLcManufacturing)) return;
-  for (unsigned address : {0x05u, 0x07u, 0x70u, 0xC5u, 0xCFu, kCfgCheckBase + b.config.mask_words(), 0xFFu}) {
+  for (unsigned address : {0x06u, 0x07u, 0x70u, 0xC6u, 0xCFu, kCfgCheckBase + b.config.mask_words(), 0xFFu}) {
     uint32_t data = 1;
     if (b.config_read(address, data))
       b.check(data == 0, "config word " + std::to_string(address) + " reads " + std::to_string(data));
