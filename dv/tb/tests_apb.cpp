@@ -1907,8 +1907,8 @@ void pslverr_causes(Bench &b) {
   };
   refused("non-secure read", false, kApbId, 0, 2);
   refused("non-secure write", true, kApbIrqEnable, 0xF, 6);
-  refused("unmapped register", false, 0x028);
-  refused("unmapped bank word", true, kApbBank + 4 * 0x05, 1);
+  refused("unmapped register", false, 0x02C);
+  refused("unmapped bank word", true, kApbBank + 4 * 0x06, 1);
   refused("unaligned address", false, kApbStatusLo + 1);
   refused("write to a read-only register", true, kApbResult, 0xFF);
   refused("write to a check vector word", true, kApbBank + 4 * kCfgCheckBase, 1);
