@@ -99,8 +99,20 @@ bool apply(Bench &b, unsigned mode, unsigned length, unsigned fill = 0) {
   const uint64_t shifts = b.pins.shift_edges;
   b.config_op(kCfgOpApply, 0, 0);
   b.pins.closing(~uint64_t(0));
-  if (!b.run_until([&] { return b.pins.patterns > patterns && b.pins.flush_count > 0 && b.pins.shift_edges > shifts; },
-                   pattern_cycles(b, std::max(running, length)) * 2)) {
+  // Flush shifts come in consecutive cycles. A pattern tick can carry all-zero chain inputs
+  // as well, and in full scan its shifts trail the strobes that count the pattern.
+  uint64_t edges = b.pins.shift_edges;
+  uint64_t last_zero_shift = 0;
+  bool flushing = false;
+  auto flush_started = [&] {
+    if (b.pins.shift_edges != edges && b.pins.flush_count > 0) {
+      flushing = flushing || (last_zero_shift && last_zero_shift + 1 == b.cycle);
+      last_zero_shift = b.cycle;
+    }
+    edges = b.pins.shift_edges;
+    return b.pins.patterns > patterns && flushing && b.pins.shift_edges > shifts;
+  };
+  if (!b.run_until(flush_started, pattern_cycles(b, std::max(running, length)) * 2)) {
     b.fail("apply did not reach the flush");
     return false;
   }
