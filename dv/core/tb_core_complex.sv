@@ -63,7 +63,7 @@ module tb_core_complex
   localparam int unsigned LINE_WIRES = OUT_MISSION_READY;
 
   localparam logic [NUM_OUTPUTS-1:0] SAFE_VALUE = '0;
-  localparam logic [NUM_INPUTS-1:0] SECRET_MASK = {SECRET_WIDTH{1'b1}} << IN_SECRET_DATA;
+  localparam logic [NUM_INPUTS-1:0] SECRET_MASK = NUM_INPUTS'({SECRET_WIDTH{1'b1}}) << IN_SECRET_DATA;
 
   typedef enum logic [1:0] {
     LINK_FAULT_NONE   = 2'd0,
