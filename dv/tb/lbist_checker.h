@@ -12,9 +12,9 @@ namespace bfs {
 
 class Bench;
 
-// the core complex model clocked with the block's core ports and the testbench's
-// mission inputs and fault knobs, against the complex; outputs the model cannot
-// know yet (boundary cells before their first flush) are not compared
+// The core complex model clocked with the block's core ports, the testbench's mission
+// inputs and the fault knobs, against the complex. Outputs that the model does not know
+// yet, such as boundary cells before their first flush, are not compared.
 class CoreChecker {
  public:
   explicit CoreChecker(const Bench &bench);
