@@ -2010,6 +2010,7 @@ std::vector<TestCase> all_tests() {
   add_mbist_tests(t);
   add_puf_tests(t);
   add_puf_session_tests(t);
+  add_wrapper_tests(t);
   return t;
 }
 

@@ -43,6 +43,8 @@ void add_repair_tests(std::vector<TestCase> &tests);
 void add_puf_tests(std::vector<TestCase> &tests);
 // PUF device key: key port, boot, aborts, refusals and corrections around enrollment sessions
 void add_puf_session_tests(std::vector<TestCase> &tests);
+// core wrappers: sessions with mixed instructions, wrapper port faults, aborts in the load
+void add_wrapper_tests(std::vector<TestCase> &tests);
 // register block and scheduler tests
 std::vector<TestCase> apb_tests();
 
