@@ -181,7 +181,7 @@ void core_stuck_cell(Bench &b) {
   const unsigned core = chosen_core(w);
   const unsigned per = b.config.num_chains / w.cores;
   const unsigned chain = core * per + per / 2 + 1;
-  Bits mask(b.config.num_chains, 0), value(b.config.num_chains, 0);
+  Bits mask(b.config.num_chains, 0);
   mask[chain] = 1;
   for (unsigned i = 0; i < 16; i++) b.top->stuck_mask[i] = b.top->stuck_value[i] = 0;
   b.top->stuck_mask[chain / 32] = 1u << (chain % 32);
@@ -191,12 +191,7 @@ void core_stuck_cell(Bench &b) {
   const LbistOutcome clean = w.predict_lbist(plan, alone, ComplexFaults{});
   for (unsigned i = 0; i < clean.signatures.size(); i++) plan.signatures[i] = clean.signatures[i];
 
-  // the model with the stuck cell
-  ComplexModel line(b.config.num_chains, w.cores, b.core_chain_length);
-  line.set_stuck(mask, value);
-  line.set_instructions(alone);
-  line.set_override(false);
-  const LbistOutcome faulty = lbist_outcome(ScanConfig{b.config.num_chains, b.config.num_channels}, line, plan);
+  const LbistOutcome faulty = w.predict_lbist(plan, alone, ComplexFaults{}, mask);
   b.check(!faulty.pass, "the model does not see the stuck cell under INTEST of its core");
   w.lbist_tap(plan, alone, faulty, "INTEST of core " + std::to_string(core) + " with the stuck cell");
   refresh_attempt_log(b);
@@ -206,12 +201,7 @@ void core_stuck_cell(Bench &b) {
   LbistPlan plan_other = w.lbist_plan({2, 3}, w.session_length(other), seed_lbist_table + 2);
   const LbistOutcome clean_other = w.predict_lbist(plan_other, other, ComplexFaults{});
   for (unsigned i = 0; i < clean_other.signatures.size(); i++) plan_other.signatures[i] = clean_other.signatures[i];
-  ComplexModel line_other(b.config.num_chains, w.cores, b.core_chain_length);
-  line_other.set_stuck(mask, value);
-  line_other.set_instructions(other);
-  line_other.set_override(false);
-  const LbistOutcome hidden =
-      lbist_outcome(ScanConfig{b.config.num_chains, b.config.num_channels}, line_other, plan_other);
+  const LbistOutcome hidden = w.predict_lbist(plan_other, other, ComplexFaults{}, mask);
   b.check(hidden.pass, "the model sees a cell of a core in WS_SAFE");
   w.lbist_tap(plan_other, other, hidden, "INTEST of another core");
   for (unsigned i = 0; i < 16; i++) b.top->stuck_mask[i] = 0;

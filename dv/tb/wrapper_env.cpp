@@ -233,17 +233,17 @@ void WspChecker::finish(Bench &b, bool complete) {
 void WspChecker::check_cycle(Bench &b, bool shift, bool capture, bool update, bool si, bool so) {
   const unsigned n = cores_;
   if (position_ == 1) {
-    if (!capture) report("WIR check cycle 1 without wsp_capture");
+    if (!capture) report(b, "WIR check cycle 1 without wsp_capture");
   } else if (position_ <= 3 * n + 1) {
-    if (!shift) report("WIR check cycle " + std::to_string(position_) + " without wsp_shift");
+    if (!shift) report(b, "WIR check cycle " + std::to_string(position_) + " without wsp_shift");
     current_.readback.push_back(so);
     current_.predicted.push_back(chain_.so());
     current_.predicted_known = current_.predicted_known && chain_.so_known();
   } else {
-    report("WIR check longer than " + std::to_string(3 * n + 1) + " pin cycles");
+    report(b, "WIR check longer than " + std::to_string(3 * n + 1) + " pin cycles");
   }
-  if (update) report("wsp_update in a WIR check");
-  if (si) report("wsp_si high in a WIR check");
+  if (update) report(b, "wsp_update in a WIR check");
+  if (si) report(b, "wsp_si high in a WIR check");
   position_++;
 }
 
@@ -252,21 +252,21 @@ void WspChecker::load_cycle(Bench &b, bool shift, bool capture, bool update, boo
   const unsigned p = position_;
   auto s = [&](unsigned j) { return bool((current_.codes[n - 1 - j / 3] >> (j % 3)) & 1); };
   if (p < 3 * n) {
-    if (!shift) report("load cycle " + std::to_string(p) + " without wsp_shift");
+    if (!shift) report(b, "load cycle " + std::to_string(p) + " without wsp_shift");
     current_.codes[n - 1 - p / 3] |= unsigned(si) << (p % 3);
   } else if (p == 3 * n) {
-    if (!update || si) report("load cycle 3N without wsp_update alone");
+    if (!update || si) report(b, "load cycle 3N without wsp_update alone");
   } else if (p == 3 * n + 1) {
-    if (!capture || si) report("load cycle 3N + 1 without wsp_capture alone");
+    if (!capture || si) report(b, "load cycle 3N + 1 without wsp_capture alone");
   } else if (p <= 6 * n + 1) {
     const unsigned j = p - 3 * n - 2;
-    if (!shift) report("read-back cycle " + std::to_string(j) + " without wsp_shift");
-    if (si != !s(j)) report("read-back cycle " + std::to_string(j) + " shifts in " + std::to_string(si) + ", not the complement of s(j)");
+    if (!shift) report(b, "read-back cycle " + std::to_string(j) + " without wsp_shift");
+    if (si != !s(j)) report(b, "read-back cycle " + std::to_string(j) + " shifts in " + std::to_string(si) + ", not the complement of s(j)");
     current_.readback.push_back(so);
     current_.predicted.push_back(chain_.so());
     current_.predicted_known = current_.predicted_known && chain_.so_known();
   } else {
-    report("load longer than 6N + 2 pin cycles");
+    report(b, "load longer than 6N + 2 pin cycles");
   }
   position_++;
 }
@@ -288,8 +288,8 @@ void WspChecker::sample(Bench &b) {
   const bool pins_out = top.scan_out != 0;
 
   if (!rst) {
-    if (wrstn || select || shift || capture || update || si) report("wrapper port not at rest in reset");
-    if (!flush) report("core_wrap_flush low in reset");
+    if (wrstn || select || shift || capture || update || si) report(b, "wrapper port not at rest in reset");
+    if (!flush) report(b, "core_wrap_flush low in reset");
     if (phase_ == kCheck || phase_ == kLoad) finish(b, false);
     chain_.reset();
     phase_ = kIdle;
@@ -305,19 +305,19 @@ void WspChecker::sample(Bench &b) {
   // wsp_wrstn clears at once, so the cycle's wsp_so already shows it
   if (!wrstn) chain_.reset();
   if (compare_so && chain_.so_known() && so != chain_.so())
-    report("wsp_so " + std::to_string(so) + " at cycle " + std::to_string(b.cycle) + ", WIR chain gives " +
+    report(b, "wsp_so " + std::to_string(so) + " at cycle " + std::to_string(b.cycle) + ", WIR chain gives " +
            std::to_string(chain_.so()));
 
   // the override
   const bool active = select || shift || capture || update || !wrstn;
-  if (!flush && active) report("wrapper port operation with the override low");
+  if (!flush && active) report(b, "wrapper port operation with the override low");
   if (!flush) override_low_cycles++;
-  if (flush && (strobe || pins_out)) report("scan pins active while the override is high");
-  if (flush && !quiesce) report("override high with quiesce_req low");
+  if (flush && (strobe || pins_out)) report(b, "scan pins active while the override is high");
+  if (flush && !quiesce) report(b, "override high with quiesce_req low");
   if (!quiesce) {
     for (unsigned k = 0; k < cores_; k++)
       if (chain_.known(k) && chain_.code(k) != kWsBypass) {
-        report("wrapper " + std::to_string(k) + " decodes code " + std::to_string(chain_.code(k)) + " in mission");
+        report(b, "wrapper " + std::to_string(k) + " decodes code " + std::to_string(chain_.code(k)) + " in mission");
         break;
       }
   }
@@ -325,27 +325,27 @@ void WspChecker::sample(Bench &b) {
     Fall fall{b.cycle, kFallSession, {}};
     const WspOperation *op = operations.empty() ? nullptr : &operations.back();
     const bool quiesce_fall = !quiesce && previous_quiesce_;
-    if (phase_ != kIdle) report("override fell during an operation");
+    if (phase_ != kIdle) report(b, "override fell during an operation");
     if (!op || !op->complete || !op->passed) {
-      report("override fell at cycle " + std::to_string(b.cycle) + " without a passed load or WIR check before it");
+      report(b, "override fell at cycle " + std::to_string(b.cycle) + " without a passed load or WIR check before it");
     } else if (!rises.empty() && op->start < rises.back()) {
-      report("override fell at cycle " + std::to_string(b.cycle) + " with no load or WIR check since it rose");
+      report(b, "override fell at cycle " + std::to_string(b.cycle) + " with no load or WIR check since it rose");
     }
     if (quiesce_fall) {
       fall.kind = kFallMission;
-      if (op && op->kind != WspOperation::kCheck) report("override fell into mission after a load, not a WIR check");
+      if (op && op->kind != WspOperation::kCheck) report(b, "override fell into mission after a load, not a WIR check");
     } else if (op && op->kind == WspOperation::kLoad) {
       fall.kind = kFallSession;
       fall.codes = op->codes;
-      if (clock_enable != 0 || strobe) report("clock enables in the cycle the override fell");
+      if (clock_enable != 0 || strobe) report(b, "clock enables in the cycle the override fell");
       for (unsigned k = 0; k < cores_; k++)
         if (chain_.known(k) && chain_.code(k) != WrapperModel::decode(op->codes[k]) &&
             chain_.code(k) != op->codes[k])
-          report("wrapper " + std::to_string(k) + " decodes " + std::to_string(chain_.code(k)) +
+          report(b, "wrapper " + std::to_string(k) + " decodes " + std::to_string(chain_.code(k)) +
                  " when the override falls, loaded " + std::to_string(op->codes[k]));
     } else {
       fall.kind = kFallBypassSession;
-      if (!all_bypass()) report("override fell into a WS_BYPASS session with a WIR not in WS_BYPASS");
+      if (!all_bypass()) report(b, "override fell into a WS_BYPASS session with a WIR not in WS_BYPASS");
     }
     falls.push_back(fall);
   }
@@ -354,7 +354,7 @@ void WspChecker::sample(Bench &b) {
     rise_pending_ = b.cycle;
   }
   if (rise_pending_ && b.cycle > rise_pending_ + kRiseToCheck) {
-    report("override rose at cycle " + std::to_string(rise_pending_) + " and no WIR check followed within " +
+    report(b, "override rose at cycle " + std::to_string(rise_pending_) + " and no WIR check followed within " +
            std::to_string(kRiseToCheck) + " cycles");
     rise_pending_ = 0;
   }
@@ -363,10 +363,10 @@ void WspChecker::sample(Bench &b) {
 
   // strobes
   const unsigned count = unsigned(shift) + unsigned(capture) + unsigned(update);
-  if (count > 1) report("two wrapper strobes in one cycle");
-  if (count && !select) report("wrapper strobe without wsp_select_wir");
-  if (select && count == 0) report("wsp_select_wir high without a strobe");
-  if (count && strobe) report("wrapper strobe in a scan_strobe cycle");
+  if (count > 1) report(b, "two wrapper strobes in one cycle");
+  if (count && !select) report(b, "wrapper strobe without wsp_select_wir");
+  if (select && count == 0) report(b, "wsp_select_wir high without a strobe");
+  if (count && strobe) report(b, "wrapper strobe in a scan_strobe cycle");
   if (count) strobes++;
 
   // operations
@@ -374,13 +374,13 @@ void WspChecker::sample(Bench &b) {
     case kIdle:
     case kResetLow:
       if (!wrstn) {
-        if (phase_ == kResetLow && !booting_) report("wsp_wrstn low for more than one cycle");
-        if (select) report("wsp_select_wir high with wsp_wrstn low");
+        if (phase_ == kResetLow && !booting_) report(b, "wsp_wrstn low for more than one cycle");
+        if (select) report(b, "wsp_select_wir high with wsp_wrstn low");
         phase_ = kResetLow;
       } else if (phase_ == kResetLow) {
         // after rst_n the pin may rise before the boot flush starts its own pulse
         if (!select) {
-          if (!booting_) report("wsp_wrstn pulse without the capture of a WIR check after it");
+          if (!booting_) report(b, "wsp_wrstn pulse without the capture of a WIR check after it");
           phase_ = kIdle;
         } else {
           start(b, WspOperation::kCheck);
@@ -388,19 +388,19 @@ void WspChecker::sample(Bench &b) {
         }
         booting_ = false;
       } else if (select) {
-        if (!shift) report("operation starts without a wsp_wrstn pulse or a shift");
+        if (!shift) report(b, "operation starts without a wsp_wrstn pulse or a shift");
         start(b, WspOperation::kLoad);
-        if (clock_enable != 0) report("chains not still in a load");
+        if (clock_enable != 0) report(b, "chains not still in a load");
         load_cycle(b, shift, capture, update, si, so);
       }
       break;
     case kCheck:
       if (!wrstn) {
-        report("wsp_wrstn low inside a WIR check");
+        report(b, "wsp_wrstn low inside a WIR check");
         finish(b, false);
         phase_ = kResetLow;
       } else if (!select) {
-        if (position_ != 3 * cores_ + 2) report("WIR check cut after " + std::to_string(position_) + " pin cycles");
+        if (position_ != 3 * cores_ + 2) report(b, "WIR check cut after " + std::to_string(position_) + " pin cycles");
         finish(b, position_ == 3 * cores_ + 2);
       } else {
         check_cycle(b, shift, capture, update, si, so);
@@ -411,7 +411,7 @@ void WspChecker::sample(Bench &b) {
         finish(b, position_ == 6 * cores_ + 2);
         if (!wrstn) phase_ = kResetLow;
       } else {
-        if (clock_enable != 0 || strobe || pins_out) report("chains or pins not still in a load");
+        if (clock_enable != 0 || strobe || pins_out) report(b, "chains or pins not still in a load");
         load_cycle(b, shift, capture, update, si, so);
       }
       break;
@@ -659,9 +659,12 @@ LbistPlan WrapperEnv::lbist_plan(const std::vector<uint32_t> &counts, unsigned l
   return plan;
 }
 
-LbistOutcome WrapperEnv::predict_lbist(const LbistPlan &plan, const Codes &codes, const ComplexFaults &with) {
+LbistOutcome WrapperEnv::predict_lbist(const LbistPlan &plan, const Codes &codes, const ComplexFaults &with,
+                                       const Bits &stuck_mask) {
   ComplexModel complex(b.config.num_chains, cores, b.core_chain_length);
   complex.set_faults(with);
+  // stuck-at-0 cells, as the testbench forces them
+  if (!stuck_mask.empty()) complex.set_stuck(stuck_mask, Bits(stuck_mask.size(), 0));
   complex.set_instructions(codes);
   complex.set_override(false);
   return lbist_outcome(ScanConfig{b.config.num_chains, b.config.num_channels}, complex, plan);

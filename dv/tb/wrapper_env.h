@@ -224,7 +224,8 @@ class WrapperEnv {
 
   // LBIST of the TAP, expected signatures from the model with the codes
   LbistPlan lbist_plan(const std::vector<uint32_t> &counts, unsigned length, uint64_t seed);
-  LbistOutcome predict_lbist(const LbistPlan &plan, const Codes &codes, const ComplexFaults &with);
+  LbistOutcome predict_lbist(const LbistPlan &plan, const Codes &codes, const ComplexFaults &with,
+                             const Bits &stuck_mask = {});
   bool lbist_tap(LbistPlan plan, const Codes &codes, const LbistOutcome &expected, const std::string &where);
 
   // mission traffic through the line of cores, against the model
