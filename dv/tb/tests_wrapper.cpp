@@ -963,30 +963,30 @@ void add_wrapper_tests(std::vector<TestCase> &tests) {
     tests.push_back({name, seed, body, false});
   };
   add("wrapper_intest_one_core", seed_wrapper_intest_one_core, [](Bench &b) {
-    const unsigned cores = b.top->point_num_cores;
+    const unsigned cores = b.config.num_cores;
     scan_session(b, kLcManufacturing, kModeCompressed, one_core(cores, cores > 2 ? 1 : cores - 1, kWpIntest, kWsSafe), false);
   });
   add("wrapper_extest_all", seed_wrapper_extest_all, [](Bench &b) {
-    scan_session(b, kLcManufacturing, kModeCompressed, uniform_codes(b.top->point_num_cores, kWpExtest), false);
+    scan_session(b, kLcManufacturing, kModeCompressed, uniform_codes(b.config.num_cores, kWpExtest), false);
   });
   add("wrapper_intest_all", seed_wrapper_intest_all, [](Bench &b) {
-    scan_session(b, kLcManufacturing, kModeCompressed, uniform_codes(b.top->point_num_cores, kWpIntest), false);
+    scan_session(b, kLcManufacturing, kModeCompressed, uniform_codes(b.config.num_cores, kWpIntest), false);
   });
   add("wrapper_full_stitch", seed_wrapper_full_stitch,
-      [](Bench &b) { scan_session(b, kLcReturned, kModeFull, alternating(b.top->point_num_cores), false); });
+      [](Bench &b) { scan_session(b, kLcReturned, kModeFull, alternating(b.config.num_cores), false); });
   add("wrapper_secret_capture", seed_wrapper_secret_capture, [](Bench &b) {
-    scan_session(b, kLcReturned, kModeFull, uniform_codes(b.top->point_num_cores, kWpExtest), true);
+    scan_session(b, kLcReturned, kModeFull, uniform_codes(b.config.num_cores, kWpExtest), true);
   });
   add("wrapper_lbist_mixed", seed_wrapper_lbist_mixed, lbist_mixed);
   add("wrapper_link_stuck", seed_wrapper_link_stuck, [](Bench &b) { link_fault(b, ComplexFaults::kLinkStuck); });
   add("wrapper_link_bridge", seed_wrapper_link_bridge, [](Bench &b) { link_fault(b, ComplexFaults::kLinkBridge); });
   add("wrapper_core_stuck_cell", seed_wrapper_core_stuck_cell, core_stuck_cell);
   add("wrapper_refused_bypass", seed_wrapper_refused_bypass, [](Bench &b) {
-    const unsigned cores = b.top->point_num_cores;
+    const unsigned cores = b.config.num_cores;
     refused_codes(b, one_core(cores, cores - 1, kWsBypass, kWpIntest));
   });
   add("wrapper_refused_reserved", seed_wrapper_refused_reserved,
-      [](Bench &b) { refused_codes(b, one_core(b.top->point_num_cores, 0, kReservedCode, kWpExtest)); });
+      [](Bench &b) { refused_codes(b, one_core(b.config.num_cores, 0, kReservedCode, kWpExtest)); });
   add("wrapper_bank_write_in_load", seed_wrapper_bank_write_in_load, bank_write_in_load);
   add("wrapper_repair_intact", seed_wrapper_repair_intact, repair_intact);
   add("wrapper_infield_lbist", seed_wrapper_infield_lbist, infield_lbist);
@@ -1000,10 +1000,10 @@ void add_wrapper_tests(std::vector<TestCase> &tests) {
           w.faults.so_stuck_value = false;
           w.apply_faults();
         },
-        false, uniform_codes(b.top->point_num_cores, kWpIntest), "wsp_so stuck at 0");
+        false, uniform_codes(b.config.num_cores, kWpIntest), "wsp_so stuck at 0");
   });
   add("wrapper_update_stuck", seed_wrapper_update_stuck, [](Bench &b) {
-    const unsigned cores = b.top->point_num_cores;
+    const unsigned cores = b.config.num_cores;
     const unsigned core = cores > 2 ? 1 : cores - 1;
     readback_mismatch(
         b,
@@ -1014,7 +1014,7 @@ void add_wrapper_tests(std::vector<TestCase> &tests) {
         true, uniform_codes(cores, kWpExtest), "update bit 0 of wrapper " + std::to_string(core) + " stuck at 1");
   });
   add("wrapper_chain_short", seed_wrapper_chain_short, [](Bench &b) {
-    const unsigned cores = b.top->point_num_cores;
+    const unsigned cores = b.config.num_cores;
     const unsigned core = cores > 2 ? 1 : cores - 1;
     readback_mismatch(
         b,

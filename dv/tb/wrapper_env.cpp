@@ -473,23 +473,17 @@ void SecretMonitor::sample(Bench &b) {
 // environment
 
 WrapperEnv::WrapperEnv(Bench &bench) : b(bench) {
-  cores = b.top->point_num_cores;
+  cores = b.config.num_cores;
   port = std::make_shared<WspChecker>(cores);
+  complex = std::make_shared<CoreChecker>(b);
   auto checker = port;
+  auto model = complex;
   b.monitors.push_back([checker](Bench &bb) { checker->sample(bb); });
+  b.monitors.push_back([model](Bench &bb) { model->sample(bb); });
 }
 
 void WrapperEnv::apply_faults() {
-  auto &top = *b.top;
-  top.wrap_reset_stuck = faults.reset_stuck;
-  top.wsp_so_stuck = (unsigned(faults.so_stuck) << 1) | unsigned(faults.so_stuck_value);
-  top.wrap_update_stuck = faults.update_stuck;
-  top.wrap_skip = faults.skip;
-  top.ic_fault_kind = faults.link_kind;
-  top.ic_fault_link = faults.link;
-  top.ic_fault_wire = faults.wire;
-  top.ic_fault_wire2 = faults.wire2;
-  top.ic_fault_value = faults.value;
+  b.set_complex_faults(faults);
   port->set_faults(faults);
 }
 

@@ -9,6 +9,7 @@
 
 #include "bench.h"
 #include "complex_model.h"
+#include "lbist_checker.h"
 #include "lbist_model.h"
 #include "wrapper_model.h"
 
@@ -18,7 +19,6 @@ constexpr unsigned kWirBits = 3;
 constexpr unsigned kWrapperCoresMax = 8;
 
 // registers of the wrappers
-constexpr unsigned kCfgWrapper = 0x05;
 constexpr unsigned kCfgWrapperStatus = 0xC5;
 constexpr unsigned kApbWrapperStatus = 0x028;
 constexpr uint32_t kFaultWrapperBit = 1u << 7;
@@ -192,6 +192,8 @@ class WrapperEnv {
   Bench &b;
   unsigned cores = 0;
   std::shared_ptr<WspChecker> port;
+  // the complex model in lockstep with the core complex: chain_out, wsp_so and mission results
+  std::shared_ptr<CoreChecker> complex;
   ComplexFaults faults;
   void apply_faults();
   void clear_faults();
