@@ -719,7 +719,8 @@ uint64_t abort_load_steps(Bench &b, AbortSource source, bool print) {
     for (const WspOperation &op : ops)
       if (op.kind == WspOperation::kLoad) {
         landed = op.step();
-        if (!op.complete) arrival = op.start + op.cycles - 1;
+        // the strobes fall within two cycles of the abort, so the tap's abort came no later than this
+        if (!op.complete && source != AbortSource::kApb) arrival = op.start + op.cycles - 2;
       }
     bool opened = false;
     for (size_t i = falls; i < w.port->falls.size(); i++) opened = opened || w.port->falls[i].kind == WspChecker::kFallSession;
@@ -817,7 +818,7 @@ void grant_expiry_load(Bench &b) {
         if (op.kind == WspOperation::kLoad) {
           landed = op.step();
           if (!op.complete) {
-            arrival = op.start + op.cycles - 1;
+            arrival = op.start + op.cycles - 2;
             lead += int64_t(arrival) - target;
           }
         }
