@@ -517,7 +517,11 @@ void reset_stuck(Bench &b) {
   status.flush_override = true;
   expect_held(w, "exit check with the stuck reset", flags, status);
 
-  // at boot: rst_n leaves the code in the wrapper, and the boot check finds it
+  // at boot: rst_n leaves the code in the wrapper, and the boot check finds it. The handshake of
+  // the last CONFIG command ends only with tck running, so a STATUS scan comes first, or the
+  // booting system side would find the request and drop it.
+  b.read_status();
+  b.run(100);
   b.assert_rst();
   b.run(8);
   b.release_rst();
@@ -649,9 +653,10 @@ uint64_t abort_load_steps(Bench &b, AbortSource source, bool print) {
   const unsigned length = w.session_length(codes);
   std::map<std::string, unsigned> hit;
   uint64_t longest = 0;
-  // cycles from the start of the entry check to the load, and from the tap action to the abort
+  // cycles from the start of the entry check to the load, and from each source's action to the
+  // cut of the load
   int64_t check_to_load = -1;
-  int64_t lead = int64_t(kCrossing) + 5;
+  int64_t leads[3] = {0, int64_t(kCrossing) + 5, int64_t(kCrossing) + 5};
   for (const Step &step : load_steps(n)) {
     refresh_attempt_log(b);
     w.set_tap_codes(codes);
@@ -677,25 +682,32 @@ uint64_t abort_load_steps(Bench &b, AbortSource source, bool print) {
     if (!b.run_until([&] { return w.port->operations.size() > mark; }, 40000)) return b.fail("no entry check"), 0;
     const uint64_t check_start = w.port->operations[mark].start;
 
-    // aim
+    // aim: the APB abort is issued in the chosen load cycle; the tap's update and trst_n come
+    // ahead of it by a lead that every cut load corrects, after a first attempt has measured the
+    // distance from the entry check to the load
+    const int64_t wanted = step.cycle >= 0 ? step.cycle : int64_t(6 * n + 2 + step.after);
+    int64_t target = 0;
+    bool aimed = true;
     if (source == AbortSource::kApb) {
       if (step.cycle >= 0) {
         if (!b.run_until([&] { return w.port->load_cycle() == step.cycle; }, 40000)) return b.fail("load not reached"), 0;
       } else {
         if (!b.run_until([&] { return w.port->operations.size() > mark + 1; }, 40000)) return b.fail("no load"), 0;
-        b.run(step.after);
+        b.run(uint64_t(step.after));
       }
+      const WspOperation *load = w.port->busy() ? nullptr : w.port->last(WspOperation::kLoad);
       b.apb_start(true, kApbCommand, 2, 0, 0xF);
       arrival = b.cycle;
+      target = int64_t(arrival);
+      if (load && load->start > check_start) target = int64_t(load->start) + wanted;
     } else {
       if (check_to_load < 0) {
-        // a first attempt learns the distance from the check to the load
         if (!b.run_until([&] { return w.port->load_cycle() >= 0; }, 40000)) return b.fail("no load"), 0;
         check_to_load = int64_t(b.cycle - check_start);
+        aimed = false;
       }
-      const int64_t cycle_in_load = step.cycle >= 0 ? step.cycle : int64_t(6 * n + 2 + step.after);
-      const uint64_t target = check_start + uint64_t(check_to_load + cycle_in_load);
-      b.run_until([&] { return int64_t(b.cycle) + lead >= int64_t(target); }, 40000);
+      target = int64_t(check_start) + check_to_load + wanted;
+      b.run_until([&] { return int64_t(b.cycle) + leads[int(source)] >= target; }, 40000);
       if (source == AbortSource::kTap) {
         b.dr_update();
       } else {
@@ -703,7 +715,7 @@ uint64_t abort_load_steps(Bench &b, AbortSource source, bool print) {
         // a TAP access in the first tck cycle after trst_n
         b.check(b.read_status().sys_ready, "STATUS right after trst_n does not show sys_ready");
       }
-      arrival = target;
+      arrival = uint64_t(target);
     }
     b.pins.closing(b.cycle + 2 * kCrossing);
     b.model.abort();
@@ -713,24 +725,33 @@ uint64_t abort_load_steps(Bench &b, AbortSource source, bool print) {
     b.pins.close();
     b.model.flush_passed();
 
-    // where the abort landed: a cut load, or a complete one without the fall into the session
+    // where the abort landed: the APB abort by the load cycle of its access, the others by the
+    // last pin cycle of the cut load, in which an update is always followed by its capture
     const std::vector<WspOperation> ops = w.port->since(mark);
-    std::string landed = "flush";
+    const WspOperation *load = nullptr;
     for (const WspOperation &op : ops)
-      if (op.kind == WspOperation::kLoad) {
-        landed = op.step();
-        // the strobes fall within two cycles of the abort, so the tap's abort came no later than this
-        if (!op.complete && source != AbortSource::kApb) arrival = op.start + op.cycles - 2;
-      }
+      if (op.kind == WspOperation::kLoad) load = &op;
     bool opened = false;
     for (size_t i = falls; i < w.port->falls.size(); i++) opened = opened || w.port->falls[i].kind == WspChecker::kFallSession;
-    if (landed == "complete") landed = opened ? "session" : "commit";
-    if (source != AbortSource::kApb && landed != "flush" && landed != "session") {
-      // learn the tap's lead from where the load was cut
-      const int64_t wanted = step.cycle >= 0 ? step.cycle : int64_t(6 * n + 2 + step.after);
-      for (const WspOperation &op : ops)
-        if (op.kind == WspOperation::kLoad && !op.complete) lead += int64_t(op.cycles - 1) - wanted;
+    const int last_pin = load && !load->complete ? int(load->cycles) - 1 : -1;
+    std::string landed = "flush";
+    if (source == AbortSource::kApb && load) {
+      const int64_t position = int64_t(arrival) - int64_t(load->start);
+      landed = position < int64_t(3 * n)       ? "shift-in"
+               : position == int64_t(3 * n)     ? "update"
+               : position == int64_t(3 * n + 1) ? "capture"
+               : position <= int64_t(6 * n + 1) ? "read-back"
+                                                 : "commit";
+      if (position + 2 < int64_t(6 * n + 2)) b.check(!load->complete, "the load went on after the APB abort in its " + landed + " step");
+    } else if (load && !load->complete) {
+      landed = last_pin < int(3 * n) ? "shift-in" : last_pin <= int(3 * n + 1) ? "update-capture" : "read-back";
+      // the strobes fall within two cycles of the abort, so the abort came no later than this
+      arrival = load->start + load->cycles - 2;
+      if (aimed) leads[int(source)] += int64_t(load->start + load->cycles - 1) - target;
+    } else if (load) {
+      landed = "commit";
     }
+    if (opened) landed = "session";
     const uint64_t took = b.pins.mission_since - arrival;
     longest = std::max(longest, took);
     hit[landed]++;
@@ -740,16 +761,18 @@ uint64_t abort_load_steps(Bench &b, AbortSource source, bool print) {
       if (op.kind == WspOperation::kLoad) load_seen = true;
       if (load_seen && op.kind == WspOperation::kCheck) checks_after++;
     }
-    std::printf("  [%s] abort aimed at %s (cycle %d), landed in %s, mission after %llu cycles\n", b.name.c_str(),
-                step.name.c_str(), step.cycle >= 0 ? step.cycle : int(6 * n + 2 + step.after), landed.c_str(),
-                (unsigned long long)took);
+    std::printf("  [%s] abort aimed at %s (cycle %lld), load cut after cycle %d, landed in %s, mission after %llu cycles\n",
+                b.name.c_str(), step.name.c_str(), (long long)wanted, last_pin, landed.c_str(), (unsigned long long)took);
     if (load_seen) b.check(checks_after == 1, "abort in the " + landed + " step ran " + std::to_string(checks_after) + " WIR checks after the load");
-    b.check(!opened || landed == "session", "the override fell into the session after an abort in the " + landed + " step");
+    b.check(!opened || step.cycle < 0, "the override fell into the session after an abort in the load");
     b.check(took <= bound + (source == AbortSource::kApb ? 0 : 2 * kCrossing),
             "abort in the " + landed + " step took " + std::to_string(took) + " cycles, bound " + std::to_string(bound));
     w.expect_mission("after the abort in the " + landed + " step");
   }
-  for (const char *name : {"shift-in", "update", "capture", "read-back", "commit"}) {
+  const std::vector<const char *> wanted_steps =
+      source == AbortSource::kApb ? std::vector<const char *>{"shift-in", "update", "capture", "read-back", "commit"}
+                                  : std::vector<const char *>{"shift-in", "update-capture", "read-back", "commit"};
+  for (const char *name : wanted_steps) {
     std::printf("  [%s] cover abort in the load's %s step: %u\n", b.name.c_str(), name, hit[name]);
     b.check(hit[name] > 0, std::string("cover point abort in the load's ") + name + " step not hit");
   }
@@ -817,6 +840,7 @@ void grant_expiry_load(Bench &b) {
       for (const WspOperation &op : ops)
         if (op.kind == WspOperation::kLoad) {
           landed = op.step();
+          if (landed == "update" || landed == "capture") landed = "update-capture";
           if (!op.complete) {
             arrival = op.start + op.cycles - 2;
             lead += int64_t(arrival) - target;
@@ -834,10 +858,10 @@ void grant_expiry_load(Bench &b) {
       longest = std::max(longest, took);
       b.check(took <= bound + 2, "expiry in the " + landed + " step took " + std::to_string(took) + " cycles, bound " +
                                      std::to_string(bound));
-      if (landed == step.name) break;
+      if (landed == step.name || (landed == "update-capture" && (step.name == "update" || step.name == "capture"))) break;
     }
   }
-  for (const char *name : {"shift-in", "update", "capture", "read-back", "commit"}) {
+  for (const char *name : {"shift-in", "update-capture", "read-back", "commit"}) {
     std::printf("  [%s] cover grant expiry in the load's %s step: %u\n", b.name.c_str(), name, hit[name]);
     b.check(hit[name] > 0, std::string("cover point grant expiry in the load's ") + name + " step not hit");
   }
@@ -1009,8 +1033,13 @@ void add_wrapper_tests(std::vector<TestCase> &tests) {
     readback_mismatch(
         b,
         [core](WrapperEnv &w) {
+          // The testbench forces the update stage, which the wrapper's own assertion on the
+          // update strobe reports, so assertions are off in the cycles the force takes hold.
+          w.b.context->assertOn(false);
           w.faults.update_stuck = 1u << core;
           w.apply_faults();
+          w.b.run(2);
+          w.b.context->assertOn(true);
         },
         true, uniform_codes(cores, kWpExtest), "update bit 0 of wrapper " + std::to_string(core) + " stuck at 1");
   });

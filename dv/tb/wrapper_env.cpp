@@ -521,6 +521,8 @@ WrapperStatus WrapperEnv::read_status_apb() {
 }
 
 bool WrapperEnv::check_status(const std::string &where, const WrapperFlags &expected, const StatusMask &mask) {
+  // tck may have been stopped, so the first capture can hold an older snapshot
+  b.read_status();
   Status seen = b.read_status();
   const WrapperFlags flags = wrapper_flags(seen);
   bool ok = true;
