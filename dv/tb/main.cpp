@@ -12,6 +12,7 @@
 #include "lbist_dump.h"
 #include "repair_env.h"
 #include "tests.h"
+#include "wrapper_env.h"
 
 using namespace bfs;
 
@@ -205,6 +206,7 @@ int main(int argc, char **argv) {
     BenchOptions run_options = options;
     run_options.seed = test.seed;
     Bench bench(test.name, run_options, default_personality());
+    wrapper_port_checker(bench);
     try {
       test.body(bench);
     } catch (const Abort &) {

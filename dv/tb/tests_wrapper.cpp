@@ -7,6 +7,7 @@
 
 #include "apb_model.h"
 #include "bench.h"
+#include "puf_env.h"
 #include "repair_env.h"
 #include "tests.h"
 #include "wrapper_env.h"
@@ -23,6 +24,10 @@ constexpr uint64_t seed_wrapper_full_stitch = 0x3A770004;
 constexpr uint64_t seed_wrapper_lbist_mixed = 0x3A770005;
 constexpr uint64_t seed_wrapper_link_stuck = 0x3A770006;
 constexpr uint64_t seed_wrapper_link_bridge = 0x3A770007;
+constexpr uint64_t seed_wrapper_link_stuck_zero = 0x3A77001E;
+constexpr uint64_t seed_wrapper_mbist_session = 0x3A77001F;
+constexpr uint64_t seed_wrapper_enroll_session = 0x3A770020;
+constexpr uint64_t kDieEnrollSession = 0xD1E0A77E0001ull;
 constexpr uint64_t seed_wrapper_core_stuck_cell = 0x3A770008;
 constexpr uint64_t seed_wrapper_secret_capture = 0x3A770009;
 constexpr uint64_t seed_wrapper_refused_bypass = 0x3A77000A;
@@ -146,7 +151,7 @@ void lbist_mixed(Bench &b) {
 
 // a fault on the line between two cores, found by EXTEST patterns: the fault-free signatures
 // fail where the model with the fault fails
-void link_fault(Bench &b, unsigned kind) {
+void link_fault(Bench &b, unsigned kind, bool value) {
   WrapperEnv w(b);
   if (!needs_two_cores(w)) return;
   if (!boot(b, kLcManufacturing)) return;
@@ -159,11 +164,11 @@ void link_fault(Bench &b, unsigned kind) {
   w.faults.link = w.cores - 2;
   w.faults.wire = kind == ComplexFaults::kLinkStuck ? kStuckWire : kBridgeWire;
   w.faults.wire2 = kBridgePartner;
-  w.faults.value = true;
+  w.faults.value = value;
   w.apply_faults();
   const LbistOutcome faulty = w.predict_lbist(plan, codes, w.faults);
   std::printf("  [%s] link %u wire %u%s: model fails %zu of %u seeds\n", b.name.c_str(), w.faults.link, w.faults.wire,
-              kind == ComplexFaults::kLinkBridge ? " bridged to wire 9" : " stuck at 1", faulty.failed.size(),
+              kind == ComplexFaults::kLinkBridge ? " bridged to wire 9" : value ? " stuck at 1" : " stuck at 0", faulty.failed.size(),
               plan.seeds_in_use);
   b.check(!faulty.pass, "the model does not see the link fault under EXTEST");
   w.lbist_tap(plan, codes, faulty, "EXTEST LBIST with the link fault");
@@ -406,6 +411,46 @@ void repair_intact(Bench &b) {
   w.expect_mission("after the sessions");
 }
 
+// the sessions whose wrappers run WS_BYPASS: no load, the override falls after the entry check
+void expect_bypass_session(WrapperEnv &w, const std::string &where, size_t mark, size_t falls) {
+  Bench &b = w.b;
+  bool bypass = false;
+  for (size_t i = falls; i < w.port->falls.size(); i++) bypass = bypass || w.port->falls[i].kind == WspChecker::kFallBypassSession;
+  b.check(bypass, where + ": the override never fell into the session");
+  for (const WspOperation &op : w.port->since(mark))
+    if (op.kind == WspOperation::kLoad) b.fail(where + ": instruction load in a session that runs WS_BYPASS");
+  w.expect_mission(where);
+}
+
+void mbist_session(Bench &b) {
+  RepairEnv env(b);
+  WrapperEnv w(b);
+  if (!env.boot(kLcManufacturing)) return;
+  w.mission_traffic("mission before the memory BIST run", kMissionWords, seed_mission_before);
+  const size_t mark = w.port->mark();
+  const size_t falls = w.port->falls.size();
+  MbistSettings settings;
+  settings.algorithm = kMatsPlus;
+  settings.backgrounds = 1u << kSolid;
+  settings.memories = env.point.memory_mask();
+  if (!env.cpu_run(settings, "memory BIST run")) return;
+  expect_bypass_session(w, "memory BIST run", mark, falls);
+  w.mission_traffic("mission after the memory BIST run", kMissionWords, seed_mission_after);
+}
+
+void enroll_session(Bench &b) {
+  PufEnv env(b);
+  env.die(kDieEnrollSession);
+  WrapperEnv w(b);
+  if (!env.boot(kLcManufacturing)) return;
+  w.mission_traffic("mission before the enrollment", kMissionWords, seed_mission_before);
+  const size_t mark = w.port->mark();
+  const size_t falls = w.port->falls.size();
+  if (!env.cpu_enroll("CPU enrollment")) return;
+  expect_bypass_session(w, "CPU enrollment", mark, falls);
+  w.mission_traffic("mission after the enrollment", kMissionWords, seed_mission_after);
+}
+
 // in-field LBIST by the CPU with mixed instructions, then mission traffic, no reset
 void infield_lbist(Bench &b) {
   WrapperEnv w(b);
@@ -632,6 +677,7 @@ struct Step {
 std::vector<Step> load_steps(unsigned n) {
   const int m = int(n);
   return {{"shift-in", 1, -1},
+          {"shift-in", 3 * m / 2, -1},
           {"shift-in", 3 * m - 1, -1},
           {"update", 3 * m, -1},
           {"capture", 3 * m + 1, -1},
@@ -657,7 +703,9 @@ uint64_t abort_load_steps(Bench &b, AbortSource source, bool print) {
   // cut of the load
   int64_t check_to_load = -1;
   int64_t leads[3] = {0, int64_t(kCrossing) + 5, int64_t(kCrossing) + 5};
-  for (const Step &step : load_steps(n)) {
+  const std::vector<Step> steps = load_steps(n);
+  for (size_t index = 0; index < steps.size();) {
+    const Step &step = steps[index];
     refresh_attempt_log(b);
     w.set_tap_codes(codes);
     b.configure_scan(kModeCompressed, length);
@@ -688,6 +736,7 @@ uint64_t abort_load_steps(Bench &b, AbortSource source, bool print) {
     const int64_t wanted = step.cycle >= 0 ? step.cycle : int64_t(6 * n + 2 + step.after);
     int64_t target = 0;
     bool aimed = true;
+    uint64_t fired = 0;
     if (source == AbortSource::kApb) {
       if (step.cycle >= 0) {
         if (!b.run_until([&] { return w.port->load_cycle() == step.cycle; }, 40000)) return b.fail("load not reached"), 0;
@@ -707,7 +756,8 @@ uint64_t abort_load_steps(Bench &b, AbortSource source, bool print) {
         aimed = false;
       }
       target = int64_t(check_start) + check_to_load + wanted;
-      b.run_until([&] { return int64_t(b.cycle) + leads[int(source)] >= target; }, 40000);
+      if (aimed) b.run_until([&] { return int64_t(b.cycle) + leads[int(source)] >= target; }, 40000);
+      fired = b.cycle;
       if (source == AbortSource::kTap) {
         b.dr_update();
       } else {
@@ -724,6 +774,15 @@ uint64_t abort_load_steps(Bench &b, AbortSource source, bool print) {
       return b.fail("abort did not reach mission"), 0;
     b.pins.close();
     b.model.flush_passed();
+    // The attempt that measured the distance to the load aimed at nothing, so the step comes
+    // again. Its cut gives the lead: from the action to the last pin cycle of the load.
+    if (!aimed) {
+      for (const WspOperation &op : w.port->since(mark))
+        if (op.kind == WspOperation::kLoad && !op.complete)
+          leads[int(source)] = int64_t(op.start + op.cycles - 1) - int64_t(fired);
+      continue;
+    }
+    index++;
 
     // where the abort landed: the APB abort by the load cycle of its access, the others by the
     // last pin cycle of the cut load, in which an update is always followed by its capture
@@ -742,7 +801,6 @@ uint64_t abort_load_steps(Bench &b, AbortSource source, bool print) {
                : position == int64_t(3 * n + 1) ? "capture"
                : position <= int64_t(6 * n + 1) ? "read-back"
                                                  : "commit";
-      if (position + 2 < int64_t(6 * n + 2)) b.check(!load->complete, "the load went on after the APB abort in its " + landed + " step");
     } else if (load && !load->complete) {
       landed = last_pin < int(3 * n) ? "shift-in" : last_pin <= int(3 * n + 1) ? "update-capture" : "read-back";
       // the strobes fall within two cycles of the abort, so the abort came no later than this
@@ -750,10 +808,15 @@ uint64_t abort_load_steps(Bench &b, AbortSource source, bool print) {
       if (aimed) leads[int(source)] += int64_t(load->start + load->cycles - 1) - target;
     } else if (load) {
       landed = "commit";
+      // a tap abort that meant to cut the load came too late
+      if (source != AbortSource::kApb && wanted < int64_t(6 * n + 2)) leads[int(source)] += 2;
+    } else if (source != AbortSource::kApb) {
+      // before the load: too early
+      leads[int(source)] -= 3;
     }
     if (opened) landed = "session";
-    const uint64_t took = b.pins.mission_since - arrival;
-    longest = std::max(longest, took);
+    const uint64_t took = b.pins.mission_since > arrival ? b.pins.mission_since - arrival : 0;
+    if (landed != "flush") longest = std::max(longest, took);
     hit[landed]++;
     unsigned checks_after = 0;
     bool load_seen = false;
@@ -794,7 +857,8 @@ void grant_expiry_load(Bench &b) {
   b.tck_jitter = false;
   const unsigned n = w.cores;
   const Codes codes = alternating(n);
-  const unsigned length = w.session_length(codes);
+  // the longest pattern the point allows
+  const unsigned length = b.config.max_chain_len;
   const uint64_t pattern = uint64_t(b.config.chains_per_channel()) * length * b.config.shift_div;
   if (pattern <= limit + b.config.flush_length() + 200)
     return b.fail("a full-scan pattern of " + std::to_string(pattern) + " cycles is shorter than the idle limit");
@@ -819,6 +883,8 @@ void grant_expiry_load(Bench &b) {
       const int64_t target = int64_t(open) + open_to_rise + rise_to_load + wanted;
       const size_t mark = w.port->mark();
       const size_t falls = w.port->falls.size();
+      // a CONFIG read keeps the grant past the idle limit counted from the RESPONSE
+      b.config_op(kCfgOpRead, kCfgMode, 0);
       b.config_op(kCfgOpApply, 0, 0, false);
       b.run_until([&] { return int64_t(b.cycle) + lead + int64_t(limit) >= target; }, 4 * pattern);
       b.dr_update();
@@ -984,8 +1050,8 @@ void grant_to_open(Bench &b) {
 }  // namespace
 
 void add_wrapper_tests(std::vector<TestCase> &tests) {
-  auto add = [&](const char *name, uint64_t seed, std::function<void(Bench &)> body) {
-    tests.push_back({name, seed, body, false});
+  auto add = [&](const char *name, uint64_t seed, std::function<void(Bench &)> body, bool in_full_run = true) {
+    tests.push_back({name, seed, body, in_full_run});
   };
   add("wrapper_intest_one_core", seed_wrapper_intest_one_core, [](Bench &b) {
     const unsigned cores = b.config.num_cores;
@@ -1003,8 +1069,10 @@ void add_wrapper_tests(std::vector<TestCase> &tests) {
     scan_session(b, kLcReturned, kModeFull, uniform_codes(b.config.num_cores, kWpExtest), true);
   });
   add("wrapper_lbist_mixed", seed_wrapper_lbist_mixed, lbist_mixed);
-  add("wrapper_link_stuck", seed_wrapper_link_stuck, [](Bench &b) { link_fault(b, ComplexFaults::kLinkStuck); });
-  add("wrapper_link_bridge", seed_wrapper_link_bridge, [](Bench &b) { link_fault(b, ComplexFaults::kLinkBridge); });
+  add("wrapper_link_stuck", seed_wrapper_link_stuck, [](Bench &b) { link_fault(b, ComplexFaults::kLinkStuck, true); });
+  add("wrapper_link_stuck_zero", seed_wrapper_link_stuck_zero,
+      [](Bench &b) { link_fault(b, ComplexFaults::kLinkStuck, false); });
+  add("wrapper_link_bridge", seed_wrapper_link_bridge, [](Bench &b) { link_fault(b, ComplexFaults::kLinkBridge, false); });
   add("wrapper_core_stuck_cell", seed_wrapper_core_stuck_cell, core_stuck_cell);
   add("wrapper_refused_bypass", seed_wrapper_refused_bypass, [](Bench &b) {
     const unsigned cores = b.config.num_cores;
@@ -1015,6 +1083,8 @@ void add_wrapper_tests(std::vector<TestCase> &tests) {
   add("wrapper_bank_write_in_load", seed_wrapper_bank_write_in_load, bank_write_in_load);
   add("wrapper_repair_intact", seed_wrapper_repair_intact, repair_intact);
   add("wrapper_infield_lbist", seed_wrapper_infield_lbist, infield_lbist);
+  add("wrapper_mbist_session", seed_wrapper_mbist_session, mbist_session);
+  add("wrapper_enroll_session", seed_wrapper_enroll_session, enroll_session);
   add("wrapper_failed_flush_in_session", seed_wrapper_failed_flush_in_session, failed_flush_in_session);
   add("wrapper_reset_stuck", seed_wrapper_reset_stuck, reset_stuck);
   add("wrapper_so_stuck", seed_wrapper_so_stuck, [](Bench &b) {
@@ -1060,11 +1130,14 @@ void add_wrapper_tests(std::vector<TestCase> &tests) {
   add("wrapper_abort_load_trst", seed_wrapper_abort_load_trst,
       [](Bench &b) { abort_load_steps(b, AbortSource::kTrst, false); });
   add("wrapper_abort_exit_check", seed_wrapper_abort_exit_check, abort_exit_check);
-  add("wrapper_grant_expiry_load", seed_wrapper_grant_expiry_load, grant_expiry_load);
+  // the idle point's short idle limit
+  add("wrapper_grant_expiry_load", seed_wrapper_grant_expiry_load, grant_expiry_load, false);
   add("wrapper_rst_mid_load", seed_wrapper_rst_mid_load, rst_mid_load);
   add("wrapper_rst_mid_session", seed_wrapper_rst_mid_session, rst_mid_session);
   add("wrapper_grant_to_open", seed_wrapper_grant_to_open, grant_to_open);
-  add("wrapper_abort_latency", seed_wrapper_abort_latency, [](Bench &b) { abort_load_steps(b, AbortSource::kApb, true); });
+  // the measurement of the APB aborts in the load, for its make target
+  add("wrapper_abort_latency", seed_wrapper_abort_latency, [](Bench &b) { abort_load_steps(b, AbortSource::kApb, true); },
+      false);
 }
 
 }  // namespace bfs

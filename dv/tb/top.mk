@@ -175,22 +175,29 @@ measure-puf-times: top-build-default $(SHARED)/vectors/repair.txt
 	  grep -E '^puf-(boot|enroll)|passed'
 
 # core wrappers: the wrapper port and override checker, sessions with mixed instructions, faults on
-# the port and between the cores, aborts in the load and resets
+# the port and between the cores, aborts in the load and resets. The default point runs them in
+# its full run, the other points in their own lists, and top-wrappers runs them alone.
 TOP_SOURCES += dv/tb/wrapper_env.cpp dv/tb/tests_wrapper.cpp
 TOP_WRAPPER_TESTS = --test wrapper_intest_one_core --test wrapper_extest_all --test wrapper_intest_all \
   --test wrapper_full_stitch --test wrapper_secret_capture --test wrapper_lbist_mixed --test wrapper_core_stuck_cell \
   --test wrapper_refused_bypass --test wrapper_refused_reserved --test wrapper_bank_write_in_load \
-  --test wrapper_repair_intact --test wrapper_infield_lbist --test wrapper_failed_flush_in_session \
-  --test wrapper_reset_stuck --test wrapper_so_stuck --test wrapper_update_stuck --test wrapper_change_in_session \
-  --test wrapper_abort_load_apb --test wrapper_abort_load_tap --test wrapper_abort_load_trst \
-  --test wrapper_abort_exit_check --test wrapper_rst_mid_load --test wrapper_rst_mid_session --test wrapper_grant_to_open
+  --test wrapper_repair_intact --test wrapper_infield_lbist --test wrapper_mbist_session --test wrapper_enroll_session \
+  --test wrapper_failed_flush_in_session --test wrapper_reset_stuck --test wrapper_so_stuck --test wrapper_update_stuck \
+  --test wrapper_change_in_session --test wrapper_abort_load_apb --test wrapper_abort_load_tap \
+  --test wrapper_abort_load_trst --test wrapper_abort_exit_check --test wrapper_rst_mid_load --test wrapper_rst_mid_session \
+  --test wrapper_grant_to_open
 # the line between cores and a short WIR chain need two cores or more
-TOP_WRAPPER_LINE_TESTS = --test wrapper_link_stuck --test wrapper_link_bridge --test wrapper_chain_short
+TOP_WRAPPER_LINE_TESTS = --test wrapper_link_stuck --test wrapper_link_stuck_zero --test wrapper_link_bridge \
+  --test wrapper_chain_short
 # one core of 4,096 cells per chain: the sessions, the refusal and a read-back mismatch
 TOP_WRAPPER_LARGE_TESTS = --test wrapper_intest_all --test wrapper_extest_all --test wrapper_lbist_mixed \
   --test wrapper_refused_bypass --test wrapper_so_stuck --test wrapper_grant_to_open
+TOP_WRAPPER_IDLE_TESTS = --test wrapper_grant_expiry_load --test wrapper_grant_to_open
+TOP_SMALL_TESTS += $(TOP_WRAPPER_TESTS) $(TOP_WRAPPER_LINE_TESTS)
+TOP_MID_TESTS += $(TOP_WRAPPER_TESTS) $(TOP_WRAPPER_LINE_TESTS)
+TOP_LARGE_TESTS += $(TOP_WRAPPER_LARGE_TESTS)
+TOP_IDLE_TESTS += $(TOP_WRAPPER_IDLE_TESTS)
 
-TOP_TESTS += top-wrappers
 .PHONY: top-wrappers top-wrappers-default top-wrappers-small top-wrappers-mid top-wrappers-large \
   top-wrappers-idle measure-wrapper-grant-to-open measure-wrapper-abort-latency
 top-wrappers: top-wrappers-default top-wrappers-small top-wrappers-mid top-wrappers-large top-wrappers-idle
@@ -208,16 +215,17 @@ top-wrappers-large: top-build-large $(SHARED)/vectors/repair.txt
 	$(BUILD)/top_large/top_large $(TOP_RUN) $(TOP_WRAPPER_LARGE_TESTS)
 
 top-wrappers-idle: top-build-idle $(SHARED)/vectors/repair.txt
-	$(BUILD)/top_idle/top_idle $(TOP_RUN) --test wrapper_grant_expiry_load --test wrapper_grant_to_open
+	$(BUILD)/top_idle/top_idle $(TOP_RUN) $(TOP_WRAPPER_IDLE_TESTS)
 
 # grant to scan open with the instruction load at every point, and the abort latency over the
 # steps of the load at the two points with the most cores
-measure-wrapper-grant-to-open: top-build-small top-build-mid top-build-default top-build-large top-build-idle
+measure-wrapper-grant-to-open: top-build-small top-build-mid top-build-default top-build-large top-build-idle \
+  $(SHARED)/vectors/repair.txt
 	@set -o pipefail; for point in small mid default large idle; do \
 	  $(BUILD)/top_$$point/top_$$point $(TOP_RUN) --test wrapper_grant_to_open | grep '^wrapper-grant-to-open' || exit 1; \
 	done
 
-measure-wrapper-abort-latency: top-build-small top-build-default
+measure-wrapper-abort-latency: top-build-small top-build-default $(SHARED)/vectors/repair.txt
 	@set -o pipefail; for point in small default; do \
 	  $(BUILD)/top_$$point/top_$$point $(TOP_RUN) --test wrapper_abort_latency | grep '^wrapper-abort-latency' || exit 1; \
 	done

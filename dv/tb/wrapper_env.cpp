@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <map>
 #include <random>
 #include <sstream>
 
@@ -295,6 +296,7 @@ void WspChecker::sample(Bench &b) {
     phase_ = kIdle;
     booting_ = true;
     in_reset_ = true;
+    bypass_session_ = false;
     override_ = true;
     previous_quiesce_ = true;
     rise_pending_ = 0;
@@ -345,11 +347,14 @@ void WspChecker::sample(Bench &b) {
                  " when the override falls, loaded " + std::to_string(op->codes[k]));
     } else {
       fall.kind = kFallBypassSession;
+      bypass_session_ = true;
       if (!all_bypass()) report(b, "override fell into a WS_BYPASS session with a WIR not in WS_BYPASS");
     }
     falls.push_back(fall);
   }
+  if (bypass_session_ && !flush && clock_enable != 0) report(b, "core clock enables in a memory BIST or enrollment session");
   if (!override_ && flush) {
+    bypass_session_ = false;
     rises.push_back(b.cycle);
     rise_pending_ = b.cycle;
   }
@@ -420,6 +425,16 @@ void WspChecker::sample(Bench &b) {
   chain_.clock(select && shift, select && capture, select && update, si);
 }
 
+std::shared_ptr<WspChecker> wrapper_port_checker(Bench &b) {
+  static std::map<const Bench *, std::weak_ptr<WspChecker>> checkers;
+  std::shared_ptr<WspChecker> checker = checkers[&b].lock();
+  if (checker) return checker;
+  checker = std::make_shared<WspChecker>(b.config.num_cores);
+  checkers[&b] = checker;
+  b.monitors.push_back([checker](Bench &bb) { checker->sample(bb); });
+  return checker;
+}
+
 // secret cells
 
 SecretMonitor::SecretMonitor(unsigned cores, unsigned chains_per_core, unsigned core_chain_length)
@@ -474,11 +489,9 @@ void SecretMonitor::sample(Bench &b) {
 
 WrapperEnv::WrapperEnv(Bench &bench) : b(bench) {
   cores = b.config.num_cores;
-  port = std::make_shared<WspChecker>(cores);
+  port = wrapper_port_checker(b);
   complex = std::make_shared<CoreChecker>(b);
-  auto checker = port;
   auto model = complex;
-  b.monitors.push_back([checker](Bench &bb) { checker->sample(bb); });
   b.monitors.push_back([model](Bench &bb) { model->sample(bb); });
 }
 

@@ -157,10 +157,14 @@ class WspChecker {
   bool previous_quiesce_ = true;
   bool booting_ = true;
   bool in_reset_ = true;
+  bool bypass_session_ = false;
   // a rise of the override waits for the WIR check of its flush
   uint64_t rise_pending_ = 0;
   unsigned reported_ = 0;
 };
+
+// the wrapper port checker of a bench, attached on first use, so that every test can run it
+std::shared_ptr<WspChecker> wrapper_port_checker(Bench &bench);
 
 // the secret input cells of every core in a test instruction, at each unload after a capture
 class SecretMonitor {
