@@ -7,6 +7,7 @@
 #include <string>
 #include <vector>
 
+#include "apb_model.h"
 #include "bench.h"
 #include "complex_model.h"
 #include "lbist_checker.h"
@@ -19,10 +20,7 @@ constexpr unsigned kWirBits = 3;
 constexpr unsigned kWrapperCoresMax = 8;
 
 // registers of the wrappers
-constexpr unsigned kCfgWrapperStatus = 0xC5;
-constexpr unsigned kApbWrapperStatus = 0x028;
 constexpr uint32_t kFaultWrapperBit = 1u << 7;
-constexpr uint32_t kWrapperStatusOverride = 1u << 18;
 
 using Codes = std::vector<unsigned>;
 
