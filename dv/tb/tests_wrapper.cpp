@@ -382,7 +382,8 @@ void bank_write_in_load(Bench &b) {
   w.expect_mission("after the CPU run");
 }
 
-// boot repair applied, and a committed repair intact after INTEST, EXTEST and LBIST sessions
+// boot repair applied under the wrappers' override, and a committed repair intact after INTEST,
+// EXTEST and LBIST sessions
 void repair_intact(Bench &b) {
   RepairEnv env(b);
   WrapperEnv w(b);
@@ -394,21 +395,40 @@ void repair_intact(Bench &b) {
   images[0] = image->words;
   if (!env.boot(kLcManufacturing, images)) return;
   env.check_live("boot repair", image->entries);
-  env.inject_rows(image->entries);
-  w.expect_mission("after boot");
+  w.expect_mission("after the boot with a sealed slot");
+  w.set_tap_codes(uniform_codes(w.cores, kWpIntest));
+  env.compressed_session("INTEST session after the boot repair");
+  env.check_live("boot repair after the INTEST session", image->entries);
+
+  // a repair committed by a run from blank slots
+  if (!env.boot(kLcManufacturing)) return;
+  const std::vector<uint16_t> entries = env.vectors_entries("record_one_row_each");
+  env.inject_rows(entries);
+  MbistSettings settings;
+  settings.algorithm = kMatsPlus;
+  settings.backgrounds = 1u << kSolid;
+  settings.memories = env.point.memory_mask();
+  settings.repair = true;
+  if (!env.cpu_run(settings, "repair run")) return;
+  env.check_live("committed repair", entries);
 
   w.set_tap_codes(uniform_codes(w.cores, kWpIntest));
   env.compressed_session("INTEST session");
-  env.check_live("after the INTEST session", image->entries);
+  env.check_live("after the INTEST session", entries);
 
   w.set_tap_codes(uniform_codes(w.cores, kWpExtest));
   env.compressed_session("EXTEST session");
-  env.check_live("after the EXTEST session", image->entries);
+  env.check_live("after the EXTEST session", entries);
 
   w.apb(true, bank_address(kCfgWrapper), codes_word(one_core(w.cores, chosen_core(w), kWpIntest, kWsSafe)));
   env.cpu_lbist("LBIST run with mixed instructions");
-  env.check_live("after the LBIST run", image->entries);
+  env.check_live("after the LBIST run", entries);
   w.expect_mission("after the sessions");
+
+  // the repair still hides the faults
+  settings.repair = false;
+  if (!env.cpu_run(settings, "run without repair")) return;
+  b.check((env.last.result & 3) == 3 && env.last.fail_count == 0, "memory BIST after the sessions did not pass");
 }
 
 // the sessions whose wrappers run WS_BYPASS: no load, the override falls after the entry check
