@@ -173,7 +173,7 @@ void link_fault(Bench &b, unsigned kind, bool value) {
   b.check(!faulty.pass, "the model does not see the link fault under EXTEST");
   w.lbist_tap(plan, codes, faulty, "EXTEST LBIST with the link fault");
 
-  // the same table under INTEST of every core passes, because the line carries safe values
+  // mission traffic once the fault is gone
   w.clear_faults();
   refresh_attempt_log(b);
   w.mission_traffic("mission after the fault is cleared", kMissionWords, seed_mission_after);

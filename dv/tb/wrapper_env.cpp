@@ -18,12 +18,6 @@ constexpr uint64_t kCrossing = 16;
 // a rise of the override is followed by the WIR check of its flush after the dead cycles
 constexpr uint64_t kRiseToCheck = 64;
 
-bool any_bit(const Bits &bits) {
-  for (auto bit : bits)
-    if (bit) return true;
-  return false;
-}
-
 std::string hex_text(uint32_t value) {
   char text[16];
   std::snprintf(text, sizeof text, "0x%08x", value);

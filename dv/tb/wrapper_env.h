@@ -17,7 +17,6 @@
 namespace bfs {
 
 constexpr unsigned kWirBits = 3;
-constexpr unsigned kWrapperCoresMax = 8;
 
 // registers of the wrappers
 constexpr uint32_t kFaultWrapperBit = 1u << 7;
