@@ -48,7 +48,6 @@ constexpr uint64_t seed_wrapper_abort_exit_check = 0x3A770018;
 constexpr uint64_t seed_wrapper_rst_mid_load = 0x3A770019;
 constexpr uint64_t seed_wrapper_rst_mid_session = 0x3A77001A;
 constexpr uint64_t seed_wrapper_grant_to_open = 0x3A77001B;
-constexpr uint64_t seed_wrapper_abort_latency = 0x3A77001C;
 constexpr uint64_t seed_wrapper_grant_expiry_load = 0x3A77001D;
 
 // stimulus of the mission batches and the seed tables of the LBIST runs
@@ -710,7 +709,7 @@ std::vector<Step> load_steps(unsigned n) {
 enum class AbortSource { kApb, kTap, kTrst };
 
 // aborts aimed at each step of the load; returns the longest latency from the abort to mission
-uint64_t abort_load_steps(Bench &b, AbortSource source, bool print) {
+uint64_t abort_load_steps(Bench &b, AbortSource source) {
   WrapperEnv w(b);
   if (!boot(b, kLcManufacturing)) return 0;
   b.tck_jitter = false;
@@ -859,10 +858,10 @@ uint64_t abort_load_steps(Bench &b, AbortSource source, bool print) {
     std::printf("  [%s] cover abort in the load's %s step: %u\n", b.name.c_str(), name, hit[name]);
     b.check(hit[name] > 0, std::string("cover point abort in the load's ") + name + " step not hit");
   }
-  if (print)
-    std::printf("wrapper-abort-latency NUM_CORES %u MAX_CHAIN_LEN %u cycles %llu limit %u %s\n", n, b.config.max_chain_len,
-                (unsigned long long)longest, b.config.abort_to_mission_limit(),
-                longest <= b.config.abort_to_mission_limit() && b.errors == 0 ? "met" : "missed");
+  static const char *names[] = {"apb", "tap", "trst"};
+  std::printf("wrapper-abort-latency source %s NUM_CORES %u MAX_CHAIN_LEN %u cycles %llu limit %u %s\n", names[int(source)], n,
+              b.config.max_chain_len, (unsigned long long)longest, b.config.abort_to_mission_limit(),
+              longest <= b.config.abort_to_mission_limit() && b.errors == 0 ? "met" : "missed");
   return longest;
 }
 
@@ -951,7 +950,9 @@ void grant_expiry_load(Bench &b) {
     std::printf("  [%s] cover grant expiry in the load's %s step: %u\n", b.name.c_str(), name, hit[name]);
     b.check(hit[name] > 0, std::string("cover point grant expiry in the load's ") + name + " step not hit");
   }
-  std::printf("  [%s] longest expiry to mission %llu cycles\n", b.name.c_str(), (unsigned long long)longest);
+  std::printf("wrapper-abort-latency source expiry NUM_CORES %u MAX_CHAIN_LEN %u cycles %llu limit %u %s\n", n,
+              b.config.max_chain_len, (unsigned long long)longest, b.config.abort_to_mission_limit(),
+              longest <= b.config.abort_to_mission_limit() && b.errors == 0 ? "met" : "missed");
 }
 
 // an APB abort during the WIR check of the exit flush: the check is not restarted
@@ -1145,19 +1146,16 @@ void add_wrapper_tests(std::vector<TestCase> &tests) {
         false, alternating(cores), "WIR chain without wrapper " + std::to_string(core));
   });
   add("wrapper_change_in_session", seed_wrapper_change_in_session, change_in_session);
-  add("wrapper_abort_load_apb", seed_wrapper_abort_load_apb, [](Bench &b) { abort_load_steps(b, AbortSource::kApb, false); });
-  add("wrapper_abort_load_tap", seed_wrapper_abort_load_tap, [](Bench &b) { abort_load_steps(b, AbortSource::kTap, false); });
+  add("wrapper_abort_load_apb", seed_wrapper_abort_load_apb, [](Bench &b) { abort_load_steps(b, AbortSource::kApb); });
+  add("wrapper_abort_load_tap", seed_wrapper_abort_load_tap, [](Bench &b) { abort_load_steps(b, AbortSource::kTap); });
   add("wrapper_abort_load_trst", seed_wrapper_abort_load_trst,
-      [](Bench &b) { abort_load_steps(b, AbortSource::kTrst, false); });
+      [](Bench &b) { abort_load_steps(b, AbortSource::kTrst); });
   add("wrapper_abort_exit_check", seed_wrapper_abort_exit_check, abort_exit_check);
   // the idle point's short idle limit
   add("wrapper_grant_expiry_load", seed_wrapper_grant_expiry_load, grant_expiry_load, false);
   add("wrapper_rst_mid_load", seed_wrapper_rst_mid_load, rst_mid_load);
   add("wrapper_rst_mid_session", seed_wrapper_rst_mid_session, rst_mid_session);
   add("wrapper_grant_to_open", seed_wrapper_grant_to_open, grant_to_open);
-  // the measurement of the APB aborts in the load, for its make target
-  add("wrapper_abort_latency", seed_wrapper_abort_latency, [](Bench &b) { abort_load_steps(b, AbortSource::kApb, true); },
-      false);
 }
 
 }  // namespace bfs

@@ -218,14 +218,17 @@ top-wrappers-idle: top-build-idle $(SHARED)/vectors/repair.txt
 	$(BUILD)/top_idle/top_idle $(TOP_RUN) $(TOP_WRAPPER_IDLE_TESTS)
 
 # grant to scan open with the instruction load at every point, and the abort latency over the
-# steps of the load at the two points with the most cores
+# steps of the load from each source at the two points with the most cores and, for the grant
+# expiry, at the idle point
 measure-wrapper-grant-to-open: top-build-small top-build-mid top-build-default top-build-large top-build-idle \
   $(SHARED)/vectors/repair.txt
 	@set -o pipefail; for point in small mid default large idle; do \
 	  $(BUILD)/top_$$point/top_$$point $(TOP_RUN) --test wrapper_grant_to_open | grep '^wrapper-grant-to-open' || exit 1; \
 	done
 
-measure-wrapper-abort-latency: top-build-small top-build-default $(SHARED)/vectors/repair.txt
+measure-wrapper-abort-latency: top-build-small top-build-default top-build-idle $(SHARED)/vectors/repair.txt
 	@set -o pipefail; for point in small default; do \
-	  $(BUILD)/top_$$point/top_$$point $(TOP_RUN) --test wrapper_abort_latency | grep '^wrapper-abort-latency' || exit 1; \
-	done
+	  $(BUILD)/top_$$point/top_$$point $(TOP_RUN) --test wrapper_abort_load_apb --test wrapper_abort_load_tap \
+	    --test wrapper_abort_load_trst | grep '^wrapper-abort-latency' || exit 1; \
+	done; \
+	$(BUILD)/top_idle/top_idle $(TOP_RUN) --test wrapper_grant_expiry_load | grep '^wrapper-abort-latency'
