@@ -27,6 +27,8 @@ constexpr uint64_t seed_wrapper_link_bridge = 0x3A770007;
 constexpr uint64_t seed_wrapper_link_stuck_zero = 0x3A77001E;
 constexpr uint64_t seed_wrapper_mbist_session = 0x3A77001F;
 constexpr uint64_t seed_wrapper_enroll_session = 0x3A770020;
+constexpr uint64_t seed_wrapper_full_intest_one_core = 0x3A770021;
+constexpr uint64_t seed_wrapper_full_intest_all = 0x3A770022;
 constexpr uint64_t kDieEnrollSession = 0xD1E0A77E0001ull;
 constexpr uint64_t seed_wrapper_core_stuck_cell = 0x3A770008;
 constexpr uint64_t seed_wrapper_secret_capture = 0x3A770009;
@@ -1086,6 +1088,13 @@ void add_wrapper_tests(std::vector<TestCase> &tests) {
   });
   add("wrapper_full_stitch", seed_wrapper_full_stitch,
       [](Bench &b) { scan_session(b, kLcReturned, kModeFull, alternating(b.config.num_cores), false); });
+  add("wrapper_full_intest_one_core", seed_wrapper_full_intest_one_core, [](Bench &b) {
+    const unsigned cores = b.config.num_cores;
+    scan_session(b, kLcReturned, kModeFull, one_core(cores, cores > 2 ? 1 : cores - 1, kWpIntest, kWsSafe), false);
+  });
+  add("wrapper_full_intest_all", seed_wrapper_full_intest_all, [](Bench &b) {
+    scan_session(b, kLcReturned, kModeFull, uniform_codes(b.config.num_cores, kWpIntest), false);
+  });
   add("wrapper_secret_capture", seed_wrapper_secret_capture, [](Bench &b) {
     scan_session(b, kLcReturned, kModeFull, uniform_codes(b.config.num_cores, kWpExtest), true);
   });

@@ -179,7 +179,7 @@ measure-puf-times: top-build-default $(SHARED)/vectors/repair.txt
 # its full run, the other points in their own lists, and top-wrappers runs them alone.
 TOP_SOURCES += dv/tb/wrapper_env.cpp dv/tb/tests_wrapper.cpp
 TOP_WRAPPER_TESTS = --test wrapper_intest_one_core --test wrapper_extest_all --test wrapper_intest_all \
-  --test wrapper_full_stitch --test wrapper_secret_capture --test wrapper_lbist_mixed --test wrapper_core_stuck_cell \
+  --test wrapper_full_stitch --test wrapper_full_intest_one_core --test wrapper_full_intest_all --test wrapper_secret_capture --test wrapper_lbist_mixed --test wrapper_core_stuck_cell \
   --test wrapper_refused_bypass --test wrapper_refused_reserved --test wrapper_bank_write_in_load \
   --test wrapper_repair_intact --test wrapper_infield_lbist --test wrapper_mbist_session --test wrapper_enroll_session \
   --test wrapper_failed_flush_in_session --test wrapper_reset_stuck --test wrapper_so_stuck --test wrapper_update_stuck \
