@@ -29,6 +29,7 @@ constexpr uint64_t seed_wrapper_mbist_session = 0x3A77001F;
 constexpr uint64_t seed_wrapper_enroll_session = 0x3A770020;
 constexpr uint64_t seed_wrapper_full_intest_one_core = 0x3A770021;
 constexpr uint64_t seed_wrapper_full_intest_all = 0x3A770022;
+constexpr uint64_t seed_wrapper_refused_cpu = 0x3A770023;
 constexpr uint64_t kDieEnrollSession = 0xD1E0A77E0001ull;
 constexpr uint64_t seed_wrapper_core_stuck_cell = 0x3A770008;
 constexpr uint64_t seed_wrapper_secret_capture = 0x3A770009;
@@ -305,6 +306,36 @@ CpuRun cpu_lbist(WrapperEnv &w, const LbistPlan &plan, const Codes &codes, int a
   }
   b.fail("CPU LBIST run did not end");
   return run;
+}
+
+// a CPU run with a core in WS_BYPASS ends with the error interrupt, no load and no session
+void refused_cpu(Bench &b) {
+  WrapperEnv w(b);
+  if (!boot(b, kLcField)) return;
+  const Codes codes = one_core(w.cores, 0, kWsBypass, kWsSafe);
+  const Codes good = uniform_codes(w.cores, kWpIntest);
+  LbistPlan plan = w.lbist_plan({1}, w.session_length(good), seed_lbist_table + 5);
+  const size_t mark = w.port->mark();
+  const size_t falls = w.port->falls.size();
+  const CpuRun run = cpu_lbist(w, plan, codes);
+  b.check(run.error && !run.done, "CPU run with " + codes_text(codes) + ": done " + std::to_string(run.done) + " error " +
+                                      std::to_string(run.error));
+  for (const WspOperation &op : w.port->since(mark))
+    if (op.kind == WspOperation::kLoad) b.fail("instruction load in the refused CPU run");
+  b.check(w.port->falls.size() == falls + 1, "the override fell " + std::to_string(w.port->falls.size() - falls) + " times");
+  w.expect_mission("after the refused CPU run");
+  b.read_status();
+  b.check(wrapper_flags(b.read_status()).config_error, "wrapper_config_error not set by the refused CPU run");
+  w.mission_traffic("mission after the refused CPU run", kMissionWords, seed_mission_after);
+
+  // the same run with good codes passes and clears the error
+  const LbistOutcome expected = w.predict_lbist(plan, good, ComplexFaults{});
+  for (unsigned i = 0; i < expected.signatures.size(); i++) plan.signatures[i] = expected.signatures[i];
+  const CpuRun passed = cpu_lbist(w, plan, good);
+  b.check(passed.done && passed.pass && !passed.error, "CPU run with " + codes_text(good) + " did not pass");
+  b.read_status();
+  b.check(!wrapper_flags(b.read_status()).config_error, "wrapper_config_error still set after a session opened");
+  w.expect_mission("after the passing CPU run");
 }
 
 // CONFIG and APB writes to the locked bank during the load are refused
@@ -1110,6 +1141,7 @@ void add_wrapper_tests(std::vector<TestCase> &tests) {
   });
   add("wrapper_refused_reserved", seed_wrapper_refused_reserved,
       [](Bench &b) { refused_codes(b, one_core(b.config.num_cores, 0, kReservedCode, kWpExtest)); });
+  add("wrapper_refused_cpu", seed_wrapper_refused_cpu, refused_cpu);
   add("wrapper_bank_write_in_load", seed_wrapper_bank_write_in_load, bank_write_in_load);
   add("wrapper_repair_intact", seed_wrapper_repair_intact, repair_intact);
   add("wrapper_infield_lbist", seed_wrapper_infield_lbist, infield_lbist);

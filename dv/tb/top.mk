@@ -180,7 +180,7 @@ measure-puf-times: top-build-default $(SHARED)/vectors/repair.txt
 TOP_SOURCES += dv/tb/wrapper_env.cpp dv/tb/tests_wrapper.cpp
 TOP_WRAPPER_TESTS = --test wrapper_intest_one_core --test wrapper_extest_all --test wrapper_intest_all \
   --test wrapper_full_stitch --test wrapper_full_intest_one_core --test wrapper_full_intest_all --test wrapper_secret_capture --test wrapper_lbist_mixed --test wrapper_core_stuck_cell \
-  --test wrapper_refused_bypass --test wrapper_refused_reserved --test wrapper_bank_write_in_load \
+  --test wrapper_refused_bypass --test wrapper_refused_reserved --test wrapper_refused_cpu --test wrapper_bank_write_in_load \
   --test wrapper_repair_intact --test wrapper_infield_lbist --test wrapper_mbist_session --test wrapper_enroll_session \
   --test wrapper_failed_flush_in_session --test wrapper_reset_stuck --test wrapper_so_stuck --test wrapper_update_stuck \
   --test wrapper_change_in_session --test wrapper_abort_load_apb --test wrapper_abort_load_tap \
