@@ -892,6 +892,9 @@ uint64_t abort_load_steps(Bench &b, AbortSource source) {
     b.check(hit[name] > 0, std::string("cover point abort in the load's ") + name + " step not hit");
   }
   static const char *names[] = {"apb", "tap", "trst"};
+  if (source != AbortSource::kApb)
+    std::printf("  [%s] %s lead from the action to the last pin cycle of the cut load: %lld cycles\n", b.name.c_str(),
+                names[int(source)], (long long)leads[int(source)]);
   std::printf("wrapper-abort-latency source %s NUM_CORES %u MAX_CHAIN_LEN %u cycles %llu limit %u %s\n", names[int(source)], n,
               b.config.max_chain_len, (unsigned long long)longest, b.config.abort_to_mission_limit(),
               longest <= b.config.abort_to_mission_limit() && b.errors == 0 ? "met" : "missed");
