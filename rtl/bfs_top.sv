@@ -1438,6 +1438,53 @@ module bfs_top
   cp_key_drop_returned :
   cover property (@(posedge clk) disable iff (!sys_rst_n)
       key_valid_q && !device_key_valid_o && keystore_status.lifecycle == LC_RETURNED);
+
+  // aborts by the load step that the wrapper port shows when the abort stops it, one cycle
+  // after the sequencer took the abort
+  logic load_cut;
+
+  assign load_cut = u_wsp_ctrl.abort_i;
+
+  cp_abort_load_shift_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n)
+      abort_tap_q && load_cut && u_wsp_ctrl.in_load_shift);
+  cp_abort_load_shift_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n)
+      abort_apb_q && load_cut && u_wsp_ctrl.in_load_shift);
+  cp_abort_load_update_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n)
+      abort_tap_q && load_cut && u_wsp_ctrl.in_load_update);
+  cp_abort_load_update_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n)
+      abort_apb_q && load_cut && u_wsp_ctrl.in_load_update);
+  cp_abort_load_capture_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n)
+      abort_tap_q && load_cut && u_wsp_ctrl.in_load_capture);
+  cp_abort_load_capture_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n)
+      abort_apb_q && load_cut && u_wsp_ctrl.in_load_capture);
+  cp_abort_load_read_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n)
+      abort_tap_q && load_cut && u_wsp_ctrl.in_load_read);
+  cp_abort_load_read_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n)
+      abort_apb_q && load_cut && u_wsp_ctrl.in_load_read);
+
+  // full-scan stitching through the bypass flop of a core coded WS_SAFE or reserved
+  logic safe_core_active;
+
+  always_comb begin
+    safe_core_active = 1'b0;
+    for (int unsigned k = 0; k < CFG.NUM_CORES; k++) begin
+      if (!(active_cfg.wir_codes[k] inside {WS_BYPASS, WP_INTEST, WP_EXTEST}))
+        safe_core_active = 1'b1;
+    end
+  end
+
+  cp_full_stitch_safe :
+  cover property (@(posedge clk) disable iff (!sys_rst_n)
+      scan_ctrl.mode == MODE_FULL && scan_ctrl.open && !core_wrap_flush && safe_core_active &&
+      core_scan_enable && core_clock_enable != '0);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -873,6 +873,37 @@ module bfs_transition_seq
   assign in_entry_flush = state_q == ST_FLUSH && target_open_q;
   assign in_verify = state_q == ST_CHECK;
   assign in_exit_flush = state_q == ST_FLUSH && !target_open_q && !booting_q;
+
+  // an abort taken since the last rest, so its flush is told from an exit flush
+  logic aborted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) aborted_q <= 1'b0;
+    else if (abort) aborted_q <= 1'b1;
+    else if (state_q inside {ST_MISSION, ST_SESSION, ST_HELD, ST_REARM}) aborted_q <= 1'b0;
+  end
+
+  cp_override_boot_flush :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == ST_FLUSH && booting_q && core_wrap_flush_i);
+  cp_override_entry_flush :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      in_entry_flush && mode_q == MODE_MISSION && core_wrap_flush_i);
+  cp_override_change_flush :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      in_entry_flush && mode_q != MODE_MISSION && core_wrap_flush_i);
+  cp_override_exit_flush :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      in_exit_flush && !aborted_q && core_wrap_flush_i);
+  cp_override_abort_flush :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      in_exit_flush && aborted_q && core_wrap_flush_i);
+
+  // the WIR reset and check after a refused commit, done with the override still up
+  cp_refused_rearm :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == ST_REARM && state_d == ST_MISSION && rearm_result_q == TRANS_WRAPPER_REFUSED &&
+      core_wrap_flush_i);
 `endif
 
 endmodule

@@ -223,6 +223,7 @@ module bfs_wrapper
   endfunction
 
   logic boundary_instruction;
+  logic [GROUPS-1:0] secret_capture;
   assign boundary_instruction = core_wrap_flush || wir_update_q inside {WP_INTEST, WP_EXTEST};
 
   wir_update_on_strobe_a :
@@ -293,7 +294,23 @@ module bfs_wrapper
     assert property (@(posedge clk)
         boundary_instruction && clock_enable_i[g] && !scan_enable_i
         |=> (input_cell_q & SECRET_CELLS) == '0);
+
+    assign secret_capture[g] = boundary_instruction && clock_enable_i[g] && !scan_enable_i &&
+        (terminal_i & SECRET_CELLS) != '0;
   end
+
+  // instructions in effect, each counted per wrapper instance
+  cp_decode_bypass :
+  cover property (@(posedge clk) run_bypass);
+  cp_decode_intest :
+  cover property (@(posedge clk) run_intest && !core_wrap_flush);
+  cp_decode_extest :
+  cover property (@(posedge clk) run_extest);
+  cp_decode_safe :
+  cover property (@(posedge clk) run_safe);
+
+  cp_secret_capture :
+  cover property (@(posedge clk) secret_capture != '0);
 `endif
 
 endmodule

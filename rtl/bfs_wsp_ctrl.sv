@@ -327,6 +327,26 @@ module bfs_wsp_ctrl
 
   cover_abort_c :
   cover property (@(posedge clk) disable iff (!rst_n) abort_i && busy_q);
+
+  // load steps by the pin cycle shown, for the abort cover points of the top level
+  logic in_load;
+  logic in_load_shift;
+  logic in_load_update;
+  logic in_load_capture;
+  logic in_load_read;
+
+  assign in_load = busy_q && op_q == WSP_OP_LOAD;
+  assign in_load_shift = in_load && step_q < LOAD_UPDATE;
+  assign in_load_update = in_load && step_q == LOAD_UPDATE;
+  assign in_load_capture = in_load && step_q == LOAD_CAPTURE;
+  assign in_load_read = in_load && step_q >= LOAD_READ_FIRST;
+
+  cp_readback_mismatch :
+  cover property (@(posedge clk) disable iff (!rst_n) mismatch && op_q == WSP_OP_LOAD);
+
+  cp_wir_check_failed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid_o && !rsp_o.pass && op_q == WSP_OP_CHECK);
 `endif
 
 endmodule
