@@ -13,11 +13,10 @@ foreach name {clk tck tms tdi trst_n rst_n} {
 set_input_delay -clock clk -max [expr {0.4 * $clk_period}] $clk_inputs
 set_input_delay -clock clk -min 50 $clk_inputs
 set clk_outputs [get_ports {
-  alarm_o irq_o scan_out* scan_strobe chain_in* core_* quiesce_req pready prdata* pslverr
+  alarm_o irq_o scan_out* scan_strobe quiesce_req pready prdata* pslverr
   otp_req_valid otp_req_write otp_req_addr* otp_req_wdata* entropy_ready
   puf_req_valid puf_req_addr*
   device_key_o* device_key_valid_o
-  wsp_wrstn wsp_select_wir wsp_shift wsp_capture wsp_update wsp_si
 }]
 set_output_delay -clock clk -max [expr {0.4 * $clk_period}] $clk_outputs
 set_output_delay -clock clk -min 50 $clk_outputs
@@ -34,6 +33,23 @@ set_output_delay -clock clk -max [expr {$clk_period - $bus_leave}] [get_ports mb
 set_output_delay -clock clk -min -50 [get_ports mbist_cmd*]
 set_input_delay -clock clk -max $bus_arrive [get_ports {mbist_ret* mbist_chain_ret}]
 set_input_delay -clock clk -min 50 [get_ports {mbist_ret* mbist_chain_ret}]
+
+# The core wrappers take the serial port, the override, the enables and the
+# chain inputs from flops of this block by 800 ps, and the serial port returns
+# from the last WIR flop of the last wrapper. These ports get the budget of
+# the memory test bus, which the wrapper's own constraints assume. chain_out
+# leaves a wrapper through its chain multiplexers within the wrapper's port
+# budget, 0.6 of the period, and takes the same 200 ps of wire.
+set wrapper_outputs [get_ports {
+  wsp_wrstn wsp_select_wir wsp_shift wsp_capture wsp_update wsp_si
+  core_wrap_flush core_scan_enable core_clock_enable* chain_in*
+}]
+set_output_delay -clock clk -max [expr {$clk_period - $bus_leave}] $wrapper_outputs
+set_output_delay -clock clk -min -50 $wrapper_outputs
+set_input_delay -clock clk -max $bus_arrive [get_ports wsp_so]
+set_input_delay -clock clk -min 50 [get_ports wsp_so]
+set_input_delay -clock clk -max [expr {0.6 * $clk_period + $bus_arrive - $bus_leave}] [get_ports chain_out*]
+set_input_delay -clock clk -min 50 [get_ports chain_out*]
 
 # tap ports
 set_input_delay -clock tck -max [expr {0.3 * $tck_period}] [get_ports {tms tdi}]

@@ -25,3 +25,11 @@ set_input_delay -clock clk -max [expr {0.4 * $clk_period}] $functional_inputs
 set_input_delay -clock clk -min 50 $functional_inputs
 set_output_delay -clock clk -max [expr {0.4 * $clk_period}] [all_outputs]
 set_output_delay -clock clk -min 50 [all_outputs]
+
+# wsp_so is the last flop of the WIR shift stage and feeds the next wrapper or
+# the block, which take it by 800 ps, so it leaves within 600 ps. It and the
+# chain outputs change no earlier than 50 ps after the clock, which the next
+# flop assumes.
+set flop_leave 600
+set_output_delay -clock clk -max [expr {$clk_period - $flop_leave}] [get_ports wsp_so]
+set_output_delay -clock clk -min -50 [get_ports {wsp_so wpo_o*}]
