@@ -47,6 +47,14 @@ module tb_gate_reset;
   logic       [      CAPTURE_GROUPS-1:0] core_clock_enable;
   logic                                  quiesce_req;
   logic                                  quiesce_ack;
+  logic                                  wsp_wrstn;
+  logic                                  wsp_select_wir;
+  logic                                  wsp_shift;
+  logic                                  wsp_capture;
+  logic                                  wsp_update;
+  logic                                  wsp_si;
+  logic                                  wsp_so;
+  logic                                  core_wrap_flush;
   logic                                  psel;
   logic                                  penable;
   logic                                  pwrite;
@@ -104,6 +112,14 @@ module tb_gate_reset;
       .core_clock_enable (core_clock_enable),
       .quiesce_req       (quiesce_req),
       .quiesce_ack       (quiesce_ack),
+      .wsp_wrstn         (wsp_wrstn),
+      .wsp_select_wir    (wsp_select_wir),
+      .wsp_shift         (wsp_shift),
+      .wsp_capture       (wsp_capture),
+      .wsp_update        (wsp_update),
+      .wsp_si            (wsp_si),
+      .wsp_so            (wsp_so),
+      .core_wrap_flush   (core_wrap_flush),
       .psel              (psel),
       .penable           (penable),
       .pwrite            (pwrite),
@@ -269,10 +285,11 @@ module tb_gate_reset;
     end
   end
 
-  // idle core and tester
+  // idle core and tester, and a wrapper chain that reads WS_BYPASS in every WIR check
   initial begin
     scan_in = '0;
     chain_out = '0;
+    wsp_so = 1'b0;
     entropy_valid = 1'b1;
     entropy_data = ENTROPY_WORD;
   end
@@ -361,6 +378,20 @@ module tb_gate_reset;
     else $error("core_clock_enable is %b in reset", core_clock_enable);
     assert (quiesce_req === 1'b1)
     else $error("quiesce_req is %b in reset", quiesce_req);
+    assert (core_wrap_flush === 1'b1)
+    else $error("core_wrap_flush is %b in reset", core_wrap_flush);
+    assert (wsp_wrstn === 1'b0)
+    else $error("wsp_wrstn is %b in reset", wsp_wrstn);
+    assert (wsp_select_wir === 1'b0)
+    else $error("wsp_select_wir is %b in reset", wsp_select_wir);
+    assert (wsp_shift === 1'b0)
+    else $error("wsp_shift is %b in reset", wsp_shift);
+    assert (wsp_capture === 1'b0)
+    else $error("wsp_capture is %b in reset", wsp_capture);
+    assert (wsp_update === 1'b0)
+    else $error("wsp_update is %b in reset", wsp_update);
+    assert (wsp_si === 1'b0)
+    else $error("wsp_si is %b in reset", wsp_si);
     assert (otp_req_valid === 1'b0)
     else $error("otp_req_valid is %b in reset", otp_req_valid);
     assert (entropy_ready === 1'b0)
@@ -405,6 +436,13 @@ module tb_gate_reset;
   assert property (@(posedge clk) known_window |-> !$isunknown(core_scan_enable));
   assert property (@(posedge clk) known_window |-> !$isunknown(core_clock_enable));
   assert property (@(posedge clk) known_window |-> !$isunknown(quiesce_req));
+  assert property (@(posedge clk) known_window |-> !$isunknown(core_wrap_flush));
+  assert property (@(posedge clk) known_window |-> !$isunknown(wsp_wrstn));
+  assert property (@(posedge clk) known_window |-> !$isunknown(wsp_select_wir));
+  assert property (@(posedge clk) known_window |-> !$isunknown(wsp_shift));
+  assert property (@(posedge clk) known_window |-> !$isunknown(wsp_capture));
+  assert property (@(posedge clk) known_window |-> !$isunknown(wsp_update));
+  assert property (@(posedge clk) known_window |-> !$isunknown(wsp_si));
   assert property (@(posedge clk) known_window |-> !$isunknown(otp_req_valid));
   assert property (@(posedge clk) known_window |-> !$isunknown(entropy_ready));
   assert property (@(posedge clk) known_window |-> !$isunknown(mbist_cmd));
@@ -413,6 +451,9 @@ module tb_gate_reset;
   assert property (@(posedge clk) known_window |-> !$isunknown(device_key_o));
   assert property (@(posedge clk) known_window |-> !$isunknown(tdo_oe));
   assert property (@(posedge tck) known_window |-> !$isunknown(tdo_oe));
+
+  // with no session the override falls and rises with quiesce_req
+  assert property (@(posedge clk) known_window |-> core_wrap_flush === quiesce_req);
 
   // the accesses and the IDCODE scan completed with the specified values
   final begin
