@@ -13,6 +13,8 @@ ROW = re.compile(r"^(\S+) \(([^)]+)\)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+) \((
 CELLS = re.compile(r"cells (\d+)")
 AREA = re.compile(r"Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.")
 UNROUTED = re.compile(r"unrouted nets (\d+)")
+PORTS = re.compile(r"ports (\d+) with min (\d+) with max (\d+)")
+MISSING = re.compile(r"missing (min|max) (\S+)")
 NO_PATHS = "No paths found."
 
 
@@ -84,6 +86,30 @@ def slacks(sections, path, title):
     return values
 
 
+def port_delays(sections, path):
+    """Ports without a minimum or a maximum delay, by kind."""
+    title = "port delays"
+    lines = section(sections, path, title)
+    if not lines:
+        raise ReportError(f"{path}: section '{title}' is empty")
+    number, line = lines[0]
+    match = PORTS.fullmatch(line)
+    if not match:
+        raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+    ports, with_min, with_max = (int(value) for value in match.groups())
+    missing = {"min": [], "max": []}
+    for number, line in lines[1:]:
+        match = MISSING.fullmatch(line)
+        if not match:
+            raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+        missing[match.group(1)].append(match.group(2))
+    if ports == 0:
+        raise ReportError(f"{path}: section '{title}' counts no port")
+    if len(missing["min"]) != ports - with_min or len(missing["max"]) != ports - with_max:
+        raise ReportError(f"{path}: section '{title}' lists other ports than it counts")
+    return ports, missing
+
+
 def drc_count(path):
     if not path.is_file():
         raise ReportError(f"{path}: missing")
@@ -106,12 +132,15 @@ def main():
         area, utilization = float(area_match.group(1)), float(area_match.group(2))
         unrouted = int(single(sections, signoff, "routing", UNROUTED).group(1))
         drc = drc_count(args.reports / "5_route_drc.rpt")
+        ports, missing = port_delays(sections, signoff)
 
         print(f"cells {cells:,}")
         print(f"area {area:,.0f} um^2")
         print(f"utilization {utilization:.0f}%")
         print(f"unrouted nets {unrouted}")
         print(f"router DRC violations {drc}")
+        for kind in ("min", "max"):
+            print(f"ports with a {kind} delay {ports - len(missing[kind]):,} of {ports:,}")
         print()
         print(f"{'corner':<7}{'clock':<7}{'setup WNS':>11}{'setup TNS':>12}{'hold WNS':>11}{'hold TNS':>11}")
         for corner in args.corners:
@@ -138,6 +167,9 @@ def main():
         failures.append(f"{unrouted} unrouted nets")
     if drc:
         failures.append(f"{drc} router DRC violations")
+    for kind, names in missing.items():
+        if names:
+            failures.append(f"{len(names)} ports without a {kind} delay, such as {', '.join(names[:4])}")
     print()
     for failure in failures:
         print(f"FAIL: {failure}")

@@ -65,5 +65,63 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# A minimum and a maximum delay on every port but the clock sources, read back
+# from the constraints as the layout holds them
+set clock_ports {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_ports [get_full_name $source]
+  }
+}
+set written [file tempfile written_sdc]
+close $written
+write_sdc -no_timestamp $written_sdc
+set written [open $written_sdc]
+set text [string map [list "\\\n" " "] [read $written]]
+close $written
+file delete $written_sdc
+array set delayed {}
+foreach line [split $text \n] {
+  if {![regexp {^set_(?:input|output)_delay .*\[get_ports \{([^\}]*)\}\]} $line -> names]} {
+    continue
+  }
+  set kinds {}
+  foreach kind {min max} {
+    if {[regexp -- "-$kind\\M" $line]} {
+      lappend kinds $kind
+    }
+  }
+  if {$kinds eq {}} {
+    set kinds {min max}
+  }
+  foreach name $names {
+    foreach kind $kinds {
+      set delayed($name,$kind) 1
+    }
+  }
+}
+set ports 0
+set missing {}
+array set with {min 0 max 0}
+foreach port [get_ports *] {
+  set name [get_full_name $port]
+  if {[lsearch -exact $clock_ports $name] >= 0} {
+    continue
+  }
+  incr ports
+  foreach kind {min max} {
+    if {[info exists delayed($name,$kind)]} {
+      incr with($kind)
+    } else {
+      lappend missing "missing $kind $name"
+    }
+  }
+}
+section $report "port delays"
+puts $report "ports $ports with min $with(min) with max $with(max)"
+foreach line $missing {
+  puts $report $line
+}
+
 section $report "end"
 close $report
