@@ -65,12 +65,17 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# A minimum and a maximum delay on every port but the clock sources, read back
-# from the constraints as the layout holds them
-set clock_ports {}
+# A minimum and a maximum delay on every port but the clock sources and the
+# supply pins, read back from the constraints as the layout holds them
+set untimed_ports {}
 foreach clock [all_clocks] {
   foreach source [get_property $clock sources] {
-    lappend clock_ports [get_full_name $source]
+    lappend untimed_ports [get_full_name $source]
+  }
+}
+foreach bterm [[ord::get_db_block] getBTerms] {
+  if {[$bterm getSigType] in {POWER GROUND}} {
+    lappend untimed_ports [$bterm getName]
   }
 }
 set written [file tempfile written_sdc]
@@ -105,7 +110,7 @@ set missing {}
 array set with {min 0 max 0}
 foreach port [get_ports *] {
   set name [get_full_name $port]
-  if {[lsearch -exact $clock_ports $name] >= 0} {
+  if {[lsearch -exact $untimed_ports $name] >= 0} {
     continue
   }
   incr ports
