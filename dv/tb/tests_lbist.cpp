@@ -19,6 +19,7 @@ constexpr uint64_t seed_core_stimulus = 0xC0DE5EED;
 constexpr uint64_t seed_lbist_random_a = 0x1B150001;
 constexpr uint64_t seed_lbist_random_b = 0x1B150002;
 constexpr uint64_t seed_gate_level_smoke = 0x6A7E5307;
+constexpr uint64_t seed_gate_level_wrapper = 0x6A7E5308;
 constexpr uint64_t seed_lbist_abort_sources = 0x1B15AB07;
 constexpr uint64_t seed_lbist_zero_length = 0x1B150000;
 constexpr uint32_t mission_secret[4] = {0x0BADF00D, 0x5EC0DE01, 0x7E57C0DE, 0x1234ABCD};
@@ -29,6 +30,11 @@ constexpr unsigned kApbStatusHigh = 0x008;
 // chain length and pattern count of the gate-level smoke test
 constexpr unsigned kSmokeChainLength = 4;
 constexpr uint32_t kSmokePatterns = 3;
+
+// codes of the gate-level wrapper session, given to the cores in turn
+constexpr unsigned kWrapperMix[] = {kWpIntest, kWpExtest, kWsSafe};
+constexpr uint32_t kWrapperStatusOverride = 1u << 18;
+constexpr uint64_t kWrapperPatterns = 2;
 
 struct Lbist {
   Bench &bench;
@@ -1174,6 +1180,139 @@ void gate_level_smoke(Bench &b) {
   finish(l, plan, expected, "one seed");
 }
 
+// The wrapper serial port as the block drives it: one entry per operation, from the first to
+// the last cycle of wsp_select_wir, with a letter per strobe (s0 and s1 are shifts of wsp_si),
+// and the cycles of wsp_wrstn low and the rises of the override.
+struct WrapperPort {
+  std::vector<std::string> operations;
+  std::string current;
+  unsigned resets = 0;
+  uint64_t override_rises = 0;
+  bool previous_override = true;
+
+  void sample(Bench &b) {
+    const auto &top = *b.top;
+    if (!top.wsp_wrstn) resets++;
+    if (top.wsp_select_wir) {
+      if (top.wsp_shift) current += top.wsp_si ? "s1" : "s0";
+      if (top.wsp_update) current += "u";
+      if (top.wsp_capture) current += "c";
+    } else if (!current.empty()) {
+      operations.push_back(current);
+      current.clear();
+    }
+    if (top.core_wrap_flush && !previous_override) override_rises++;
+    previous_override = top.core_wrap_flush;
+  }
+};
+
+// A session of mixed wrapper instructions on the ports of the top only, so that it also runs on
+// the synthesized netlist: the codes go to the TAP bank, a compressed grant loads them, two
+// patterns run under them, and an apply of mission returns through the exit flush.
+void gate_level_wrapper(Bench &b) {
+  Lbist l(b);
+  auto port = std::make_shared<WrapperPort>();
+  b.monitors.push_back([port](Bench &bb) { port->sample(bb); });
+  if (!boot(b, kLcManufacturing)) return;
+  const unsigned cores = b.config.num_cores;
+
+  std::vector<unsigned> codes;
+  uint32_t word = 0;
+  for (unsigned k = 0; k < cores; k++) {
+    codes.push_back(kWrapperMix[k % 3]);
+    word |= codes[k] << (3 * k);
+  }
+  write_bank(b, kCfgWrapper, word);
+  ComplexModel session(b.config.num_chains, cores, b.core_chain_length);
+  session.set_instructions(codes);
+  const unsigned length = std::min(b.config.max_chain_len, session.longest_chain());
+
+  // load: 3N shifts of the codes, core N - 1 first and each code from bit 0, update, capture,
+  // and 3N shifts of the complement
+  std::string shifted, complement;
+  for (unsigned j = 0; j < 3 * cores; j++) {
+    const bool bit = (codes[cores - 1 - j / 3] >> (j % 3)) & 1;
+    shifted += bit ? "s1" : "s0";
+    complement += bit ? "s0" : "s1";
+  }
+  const std::string load = shifted + "uc" + complement;
+  std::string check = "c";
+  for (unsigned j = 0; j < 3 * cores; j++) check += "s0";
+
+  const size_t before = port->operations.size();
+  const unsigned resets = port->resets;
+  b.configure_scan(kModeCompressed, length);
+  if (!b.authenticate(kLevelCompressed)) return;
+  if (!b.wait_open(b.config.grant_to_open_limit() + 4000))
+    return b.fail("pins did not open: " + b.read_status().describe());
+  const uint64_t grant_to_open = b.pins.first_strobe - b.pins.last_quiesce_rise;
+  b.check(grant_to_open <= b.config.grant_to_open_limit(), "grant to open " + std::to_string(grant_to_open));
+  b.model.opened(b.model.entry());
+  b.check(port->operations.size() == before + 2, "entry took " + std::to_string(port->operations.size() - before) +
+                                                     " wrapper port operations, not a check and a load");
+  if (port->operations.size() == before + 2) {
+    b.check(port->operations[before] == check, "entry check " + port->operations[before]);
+    b.check(port->operations[before + 1] == load, "load " + port->operations[before + 1] + " expected " + load);
+  }
+  b.check(port->resets == resets + 1, "wsp_wrstn low in " + std::to_string(port->resets - resets) +
+                                          " cycles of the entry, not one");
+  b.check(!b.top->core_wrap_flush, "override high in the open session");
+  for (unsigned k = 0; k < cores; k++)
+    b.check(l.core->model().wrapper(k).wir_update() == codes[k],
+            "wrapper " + std::to_string(k) + " runs " + std::to_string(l.core->model().wrapper(k).wir_update()));
+
+  const uint64_t open_rises = port->override_rises;
+  const uint64_t target = b.pins.patterns + kWrapperPatterns;
+  const uint64_t pattern = uint64_t(b.config.chains_per_channel() + b.config.min_fill() + length) *
+                               b.config.shift_div * 4 + 2000;
+  if (!b.run_until([&] { return b.pins.patterns >= target; }, 2 * pattern))
+    return b.fail("patterns stopped at " + std::to_string(b.pins.patterns));
+  b.check(b.pins.shifts_checked >= length && b.pins.captures_checked >= 1,
+          "too few shifts checked: " + std::to_string(b.pins.shifts_checked));
+  b.check(port->override_rises == open_rises && !b.top->core_wrap_flush, "override rose in the session");
+  b.check_status("wrapper session");
+
+  // exit at the pattern boundary, with the wrappers reset and checked in the exit flush
+  const size_t exit_before = port->operations.size();
+  const unsigned exit_resets = port->resets;
+  write_bank(b, kCfgMode, kModeMission);
+  const uint64_t start = b.cycle;
+  b.config_op(kCfgOpApply, 0, 0);
+  b.pins.closing(~uint64_t(0));
+  if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > start; },
+                   2 * pattern + b.config.abort_to_mission_limit()))
+    return b.fail("apply to mission did not reach mission: " + b.read_status().describe());
+  b.pins.close();
+  b.model.opened(b.model.entry());
+  b.run(4);
+  // one WIR check in the exit flush and one before the return to mission
+  const size_t exit_operations = port->operations.size() - exit_before;
+  b.check(exit_operations == 2, "exit took " + std::to_string(exit_operations) + " wrapper port operations");
+  for (size_t i = exit_before; i < port->operations.size(); i++)
+    b.check(port->operations[i] == check, "exit check " + port->operations[i]);
+  b.check(port->resets == exit_resets + 2, "wsp_wrstn low in " + std::to_string(port->resets - exit_resets) +
+                                               " cycles of the exit, not two");
+  b.check(port->override_rises == open_rises + 1,
+          "override rose " + std::to_string(port->override_rises - open_rises) + " times in the exit");
+  b.check(!b.top->core_wrap_flush, "override high in mission");
+  for (unsigned k = 0; k < cores; k++)
+    b.check(l.core->model().wrapper(k).wir_update() == kWsBypass,
+            "wrapper " + std::to_string(k) + " left in " + std::to_string(l.core->model().wrapper(k).wir_update()));
+  uint32_t status = 0;
+  if (b.config_read(kCfgWrapperStatus, status)) {
+    const uint32_t expected = b.model.config_read(kCfgWrapperStatus);
+    b.check((status & ~kWrapperStatusOverride) == expected,
+            "wrapper status " + std::to_string(status) + " expected " + std::to_string(expected));
+    b.check(!(status & kWrapperStatusOverride), "wrapper status shows the override in mission");
+  } else {
+    b.fail("wrapper status not read");
+  }
+  b.check_status("mission after the wrapper session");
+  std::printf("  [%s] codes 0x%03x, %u-cell chains, %llu shifts and %llu captures checked, mission after %llu cycles\n",
+              b.name.c_str(), unsigned(word), length, (unsigned long long)b.pins.shifts_checked,
+              (unsigned long long)b.pins.captures_checked, (unsigned long long)(b.pins.mission_since - start));
+}
+
 }  // namespace
 
 void add_lbist_tests(std::vector<TestCase> &t) {
@@ -1221,6 +1360,7 @@ void add_lbist_tests(std::vector<TestCase> &t) {
   t.push_back({"lbist_abort_sources", seed_lbist_abort_sources, lbist_abort_sources});
   t.push_back({"lbist_zero_length", seed_lbist_zero_length, lbist_zero_length});
   t.push_back({"gate_level_smoke", seed_gate_level_smoke, gate_level_smoke});
+  t.push_back({"gate_level_wrapper", seed_gate_level_wrapper, gate_level_wrapper});
 }
 
 }  // namespace bfs
