@@ -755,6 +755,7 @@ uint64_t abort_load_steps(Bench &b, AbortSource source) {
   // cut of the load
   int64_t check_to_load = -1;
   int64_t leads[3] = {0, int64_t(kCrossing) + 5, int64_t(kCrossing) + 5};
+  bool apb_lead_known = false;
   const std::vector<Step> steps = load_steps(n);
   for (size_t index = 0; index < steps.size();) {
     const Step &step = steps[index];
@@ -782,16 +783,18 @@ uint64_t abort_load_steps(Bench &b, AbortSource source) {
     if (!b.run_until([&] { return w.port->operations.size() > mark; }, 40000)) return b.fail("no entry check"), 0;
     const uint64_t check_start = w.port->operations[mark].start;
 
-    // aim: the APB abort is issued in the chosen load cycle; the tap's update and trst_n come
-    // ahead of it by a lead that every cut load corrects, after a first attempt has measured the
-    // distance from the entry check to the load
+    // aim: the APB access, the tap's update and trst_n come ahead of the chosen load cycle by a
+    // lead, which the APB abort's first cut measures and every cut corrects for the others, after
+    // a first attempt has measured the distance from the entry check to the load
     const int64_t wanted = step.cycle >= 0 ? step.cycle : int64_t(6 * n + 2 + step.after);
     int64_t target = 0;
     bool aimed = true;
     uint64_t fired = 0;
     if (source == AbortSource::kApb) {
       if (step.cycle >= 0) {
-        if (!b.run_until([&] { return w.port->load_cycle() == step.cycle; }, 40000)) return b.fail("load not reached"), 0;
+        const int64_t aim = std::max<int64_t>(1, step.cycle - leads[0]);
+        if (!b.run_until([&] { return w.port->load_cycle() == aim; }, 40000)) return b.fail("load not reached"), 0;
+        aimed = apb_lead_known;
       } else {
         if (!b.run_until([&] { return w.port->operations.size() > mark + 1; }, 40000)) return b.fail("no load"), 0;
         b.run(uint64_t(step.after));
@@ -799,6 +802,7 @@ uint64_t abort_load_steps(Bench &b, AbortSource source) {
       const WspOperation *load = w.port->busy() ? nullptr : w.port->last(WspOperation::kLoad);
       b.apb_start(true, kApbCommand, 2, 0, 0xF);
       arrival = b.cycle;
+      fired = b.cycle;
       target = int64_t(arrival);
       if (load && load->start > check_start) target = int64_t(load->start) + wanted;
     } else {
@@ -830,14 +834,17 @@ uint64_t abort_load_steps(Bench &b, AbortSource source) {
     // again. Its cut gives the lead: from the action to the last pin cycle of the load.
     if (!aimed) {
       for (const WspOperation &op : w.port->since(mark))
-        if (op.kind == WspOperation::kLoad && !op.complete)
+        if (op.kind == WspOperation::kLoad && !op.complete) {
           leads[int(source)] = int64_t(op.start + op.cycles - 1) - int64_t(fired);
+          if (source == AbortSource::kApb) apb_lead_known = true;
+        }
+      if (source == AbortSource::kApb && !apb_lead_known) return b.fail("the first APB abort cut no load"), 0;
       continue;
     }
     index++;
 
-    // where the abort landed: the APB abort by the load cycle of its access, the others by the
-    // last pin cycle of the cut load, in which an update is always followed by its capture
+    // where the abort landed: by the last pin cycle of the cut load, in which for the tap and
+    // trst_n an update is always followed by its capture
     const std::vector<WspOperation> ops = w.port->since(mark);
     const WspOperation *load = nullptr;
     for (const WspOperation &op : ops)
@@ -847,12 +854,11 @@ uint64_t abort_load_steps(Bench &b, AbortSource source) {
     const int last_pin = load && !load->complete ? int(load->cycles) - 1 : -1;
     std::string landed = "flush";
     if (source == AbortSource::kApb && load) {
-      const int64_t position = int64_t(arrival) - int64_t(load->start);
-      landed = position < int64_t(3 * n)       ? "shift-in"
-               : position == int64_t(3 * n)     ? "update"
-               : position == int64_t(3 * n + 1) ? "capture"
-               : position <= int64_t(6 * n + 1) ? "read-back"
-                                                 : "commit";
+      landed = load->complete                 ? "commit"
+               : last_pin < int(3 * n)        ? "shift-in"
+               : last_pin == int(3 * n)       ? "update"
+               : last_pin == int(3 * n + 1)   ? "capture"
+                                              : "read-back";
     } else if (load && !load->complete) {
       landed = last_pin < int(3 * n) ? "shift-in" : last_pin <= int(3 * n + 1) ? "update-capture" : "read-back";
       // the strobes fall within two cycles of the abort, so the abort came no later than this
