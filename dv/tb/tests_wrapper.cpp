@@ -755,7 +755,6 @@ uint64_t abort_load_steps(Bench &b, AbortSource source) {
   // cut of the load
   int64_t check_to_load = -1;
   int64_t leads[3] = {0, int64_t(kCrossing) + 5, int64_t(kCrossing) + 5};
-  bool apb_lead_known = false;
   const std::vector<Step> steps = load_steps(n);
   for (size_t index = 0; index < steps.size();) {
     const Step &step = steps[index];
@@ -784,25 +783,18 @@ uint64_t abort_load_steps(Bench &b, AbortSource source) {
     const uint64_t check_start = w.port->operations[mark].start;
 
     // aim: the APB access, the tap's update and trst_n come ahead of the chosen load cycle by a
-    // lead, which the APB abort's first cut measures and every cut corrects for the others, after
-    // a first attempt has measured the distance from the entry check to the load
+    // lead that every cut load corrects, after a first attempt has measured the distance from the
+    // entry check to the load; an APB abort after the load is issued in its chosen cycle
     const int64_t wanted = step.cycle >= 0 ? step.cycle : int64_t(6 * n + 2 + step.after);
     int64_t target = 0;
     bool aimed = true;
     uint64_t fired = 0;
-    if (source == AbortSource::kApb) {
-      if (step.cycle >= 0) {
-        const int64_t aim = std::max<int64_t>(1, step.cycle - leads[0]);
-        if (!b.run_until([&] { return w.port->load_cycle() == aim; }, 40000)) return b.fail("load not reached"), 0;
-        aimed = apb_lead_known;
-      } else {
-        if (!b.run_until([&] { return w.port->operations.size() > mark + 1; }, 40000)) return b.fail("no load"), 0;
-        b.run(uint64_t(step.after));
-      }
+    if (source == AbortSource::kApb && step.cycle < 0) {
+      if (!b.run_until([&] { return w.port->operations.size() > mark + 1; }, 40000)) return b.fail("no load"), 0;
+      b.run(uint64_t(step.after));
       const WspOperation *load = w.port->busy() ? nullptr : w.port->last(WspOperation::kLoad);
       b.apb_start(true, kApbCommand, 2, 0, 0xF);
       arrival = b.cycle;
-      fired = b.cycle;
       target = int64_t(arrival);
       if (load && load->start > check_start) target = int64_t(load->start) + wanted;
     } else {
@@ -814,14 +806,16 @@ uint64_t abort_load_steps(Bench &b, AbortSource source) {
       target = int64_t(check_start) + check_to_load + wanted;
       if (aimed) b.run_until([&] { return int64_t(b.cycle) + leads[int(source)] >= target; }, 40000);
       fired = b.cycle;
-      if (source == AbortSource::kTap) {
+      if (source == AbortSource::kApb) {
+        b.apb_start(true, kApbCommand, 2, 0, 0xF);
+      } else if (source == AbortSource::kTap) {
         b.dr_update();
       } else {
         b.trst();
         // a TAP access in the first tck cycle after trst_n
         b.check(b.read_status().sys_ready, "STATUS right after trst_n does not show sys_ready");
       }
-      arrival = uint64_t(target);
+      arrival = source == AbortSource::kApb ? b.cycle : uint64_t(target);
     }
     b.pins.closing(b.cycle + 2 * kCrossing);
     b.model.abort();
@@ -834,11 +828,8 @@ uint64_t abort_load_steps(Bench &b, AbortSource source) {
     // again. Its cut gives the lead: from the action to the last pin cycle of the load.
     if (!aimed) {
       for (const WspOperation &op : w.port->since(mark))
-        if (op.kind == WspOperation::kLoad && !op.complete) {
+        if (op.kind == WspOperation::kLoad && !op.complete)
           leads[int(source)] = int64_t(op.start + op.cycles - 1) - int64_t(fired);
-          if (source == AbortSource::kApb) apb_lead_known = true;
-        }
-      if (source == AbortSource::kApb && !apb_lead_known) return b.fail("the first APB abort cut no load"), 0;
       continue;
     }
     index++;
@@ -859,6 +850,7 @@ uint64_t abort_load_steps(Bench &b, AbortSource source) {
                : last_pin == int(3 * n)       ? "update"
                : last_pin == int(3 * n + 1)   ? "capture"
                                               : "read-back";
+      if (!load->complete && step.cycle >= 0) leads[0] += int64_t(load->start + load->cycles - 1) - target;
     } else if (load && !load->complete) {
       landed = last_pin < int(3 * n) ? "shift-in" : last_pin <= int(3 * n + 1) ? "update-capture" : "read-back";
       // the strobes fall within two cycles of the abort, so the abort came no later than this
