@@ -704,3 +704,14 @@ findings, followed by those found while the block was built and tested.
      - The permit is cleared first and then set by the response, and an
        abort in the cycle of a release keeps the override high.
      - ``unit-wsp``
+   * - With every output cell capturing its core output, a WP_EXTEST
+       launch pulse loaded the output cells with the idle core's outputs,
+       and the capture pulse then made the input cells of the next core
+       take those instead of the shifted values. An interconnect wire stuck
+       at 0 and a wired-AND bridge between two wires were never seen.
+     - medium
+     - In WP_EXTEST the output cells hold at a capture, so the shifted
+       values drive the interconnect through both pulses and the input
+       cells capture them.
+     - ``wrapper_link_stuck_zero``, ``wrapper_link_bridge``,
+       ``wrapper_link_stuck``, ``unit-wrapper``

@@ -3181,7 +3181,12 @@ Every boundary cell of chain ``i`` is in capture group ``i mod 4``. On a
 ``clk`` edge with its WBR clock enable high it shifts if ``scan_enable_i``
 is high and captures otherwise. An input cell captures its terminal, or 0
 when its input is in ``SECRET_MASK``. An output cell captures its core
-output. The capture rules are the same in every instruction.
+output, except in WP_EXTEST, where it holds at a capture. The values shifted
+into the output cells therefore drive the interconnect through both pulses
+of a launch-on-capture pair, and the input cells of the next core capture
+them. Were the output cells to capture the idle core's outputs at the
+launch pulse, the input cells would take those at the capture pulse and an
+interconnect wire stuck at 0 or a wired-AND bridge would never be seen.
 
 The bypass flop of chain ``i`` takes ``wpi_i[i]`` on an edge with
 ``scan_enable_i`` and ``clock_enable_i[i mod 4]`` high while the wrapper

@@ -176,9 +176,11 @@ module bfs_wrapper
     end
   end
 
+  // In WP_EXTEST the output cells hold through the launch and capture pulses, so the values
+  // shifted into them still drive the interconnect when the input cells capture.
   always_ff @(posedge clk) begin
     for (int unsigned n = 0; n < NUM_OUTPUTS; n++) begin
-      if (boundary_enable[n%NUM_CHAINS%GROUPS]) begin
+      if (boundary_enable[n%NUM_CHAINS%GROUPS] && (scan_enable_i || !run_extest)) begin
         output_cell_q[n] <= scan_enable_i ? output_shift[n] : core_out_i[n];
       end
     end

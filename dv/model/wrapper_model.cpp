@@ -245,9 +245,12 @@ void WrapperModel::clock(const Inputs &in) {
           input_next[n] = input_capture(in, n);
           input_x_next[n] = !config_.secret_mask[n] && bit_at(in.terminal_in_unknown, n);
         }
-        for (unsigned n : outputs) {
-          output_next[n] = bit_at(in.core_out, n);
-          output_x_next[n] = bit_at(in.core_out_unknown, n);
+        // output cells hold at a capture in WP_EXTEST
+        if (instruction != kWpExtest) {
+          for (unsigned n : outputs) {
+            output_next[n] = bit_at(in.core_out, n);
+            output_x_next[n] = bit_at(in.core_out_unknown, n);
+          }
         }
         continue;
       }
