@@ -1321,7 +1321,7 @@ registers return zero without an error.
 
 ID holds the part name "BFS" in ASCII in bits 31:8 and the release in bits
 7:0, the major number in bits 7:4 and the minor number in bits 3:0, so
-release 1.2 reads 0x4246_5312.
+release 1.3 reads 0x4246_5313.
 
 .. list-table::
    :header-rows: 1
@@ -1333,7 +1333,7 @@ release 1.2 reads 0x4246_5312.
    * - 0x000
      - ID
      - RO
-     - 0x4246_5312
+     - 0x4246_5313
    * - 0x004
      - STATUS_LO
      - RO

@@ -1925,7 +1925,7 @@ OTP and PUF responses still due when ``rst_n`` falls are dropped.
        ``device_key_valid_o``, every bit of ``device_key_o``, ``tdo_oe``
    * - function
      - at the end of the run
-     - the read started in reset returns 0x4246_5312, as does the later
+     - the read started in reset returns 0x4246_5313, as does the later
        read of ID, both without ``pslverr``, the unmapped read returns zero
        with ``pslverr``, and the TAP reads IDCODE 0x1BF5_1001
 

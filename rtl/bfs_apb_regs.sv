@@ -75,7 +75,7 @@ module bfs_apb_regs
   // ID: the part name "BFS" in ASCII, then the release as major and minor number
   localparam logic [23:0] ID_PART = 24'h42_46_53;
   localparam logic [3:0] ID_RELEASE_MAJOR = 4'd1;
-  localparam logic [3:0] ID_RELEASE_MINOR = 4'd2;
+  localparam logic [3:0] ID_RELEASE_MINOR = 4'd3;
   localparam logic [WORD-1:0] ID_VALUE = {ID_PART, ID_RELEASE_MAJOR, ID_RELEASE_MINOR};
 
   typedef enum logic [REG_INDEX_WIDTH-1:0] {

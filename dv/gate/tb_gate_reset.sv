@@ -23,7 +23,7 @@ module tb_gate_reset;
 
   localparam logic [11:0] APB_ID_ADDRESS = 12'h000;
   localparam logic [11:0] APB_UNMAPPED_ADDRESS = 12'hffc;
-  localparam logic [31:0] APB_ID_VALUE = 32'h4246_5312;
+  localparam logic [31:0] APB_ID_VALUE = 32'h4246_5313;
   localparam logic [7:0] IR_IDCODE = 8'h01;
   localparam logic [31:0] IDCODE_VALUE = 32'h1bf5_1001;
   localparam logic [31:0] ENTROPY_WORD = 32'h5a3c_96e1;

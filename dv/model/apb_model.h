@@ -23,7 +23,7 @@ constexpr unsigned kApbPufStatus = 0x024;
 constexpr unsigned kApbWrapperStatus = 0x028;
 constexpr unsigned kApbBank = 0x400;
 constexpr unsigned kApbBankEnd = 0x7BC;
-constexpr uint32_t kApbIdValue = 0x42465312;
+constexpr uint32_t kApbIdValue = 0x42465313;
 
 constexpr uint32_t kCommandRun = 1u << 0;
 constexpr uint32_t kCommandAbort = 1u << 1;

@@ -18,7 +18,7 @@
 #define BFS_BANK_OFFSET        0x400u
 
 /* ID, "BFS" in ASCII followed by the release number, major and minor (1.2) */
-#define BFS_ID_VALUE           0x42465312u
+#define BFS_ID_VALUE           0x42465313u
 
 /* COMMAND, write only */
 #define BFS_COMMAND_RUN         (1u << 0)

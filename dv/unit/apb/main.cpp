@@ -417,7 +417,7 @@ int main(int argc, char** argv) {
   suite.run("PUF status word, FAULT bit 6 and the release in ID", [](Bench& b) {
     auto* t = b.top();
     // release 1.2 of the part "BFS"
-    bool ok = expect(b, b.read(BFS_ID_OFFSET) == 0x4246'5312u, "ID");
+    bool ok = expect(b, b.read(BFS_ID_OFFSET) == 0x4246'5313u, "ID");
     ok &= expect(b, b.read(BFS_PUF_STATUS_OFFSET) == 0, "PUF_STATUS after reset");
     t->puf_status = 0x0015'1A92u;
     b.step();
