@@ -54,14 +54,15 @@ synth:
 	  || (tail -40 $(SYNTH_DIR)/synth.log; exit 1)
 	@cat $(SYNTH_DIR)/summary.txt
 
-# the sample core at its default size, read by the stuck-at measurement
-CORE_NETLIST = $(BUILD)/faultsim/bfs_sample_core.v
-$(CORE_NETLIST): dv/core/bfs_sample_core.sv syn/bfs_sample_core.sdc tools/synth_core.tcl
+# core 0 of the default core complex in its wrapper, read by the stuck-at measurement
+CORE_NETLIST = $(BUILD)/faultsim/bfs_wrapped_core.v
+$(CORE_NETLIST): rtl/bfs_pkg.sv rtl/bfs_wrapper.sv dv/core/bfs_sample_core.sv dv/faultsim/bfs_wrapped_core.sv \
+  syn/bfs_wrapped_core.sdc tools/synth_core.tcl
 	@command -v $(GATESYN) > /dev/null || (echo "synth: $(GATESYN) not found"; exit 1)
 	@for lib in $(SYNTH_LIBS); do test -s $$lib || { echo "synth: missing $$lib"; exit 1; }; done
 	mkdir -p $(@D)
 	rm -f $@
-	$(GATESYN) tools/synth_core.tcl $(@D) syn/bfs_sample_core.sdc $(SYNTH_LIBS) > $(@D)/synth.log 2>&1 \
+	$(GATESYN) tools/synth_core.tcl $(@D) syn/bfs_wrapped_core.sdc $(SYNTH_LIBS) > $(@D)/synth.log 2>&1 \
 	  || (tail -40 $(@D)/synth.log; exit 1)
 
 # the memory collar at 65,536 x 64, COL_MUX 8, with its own constraints
