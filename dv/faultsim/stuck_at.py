@@ -10,8 +10,16 @@ from kyupy import logic_sim, sim, verilog
 
 import cells
 
-SIDE_INPUTS = ('quiesce_req', 'mission_valid', 'secret_load', 'mission_data', 'secret_data')
-SIDE_WIDTHS = (1, 1, 1, 32, 128)
+SIDE_INPUTS = ('quiesce_req', 'mission_valid', 'secret_load', 'mission_data', 'secret_data', 'wsp_wrstn',
+               'wsp_select_wir', 'wsp_shift', 'wsp_capture', 'wsp_update', 'wsp_si', 'core_wrap_flush')
+SIDE_WIDTHS = (1, 1, 1, 32, 128, 1, 1, 1, 1, 1, 1, 1)
+WIR_WIDTH = 3
+# inputs that only load or override the WIR and bypass flops
+WRAPPER_CONTROL = ('clk', 'rst_n', 'wsp_wrstn', 'wsp_select_wir', 'wsp_shift', 'wsp_capture', 'wsp_update', 'wsp_si',
+                   'core_wrap_flush')
+
+# netlist flops of the tokens of a chain line in the record
+CELL_FLOPS = {'in': 'wrapper.input_cell_q', 'core': 'core.cell_q', 'out': 'wrapper.output_cell_q'}
 
 
 class FlowError(Exception):
@@ -29,17 +37,40 @@ def bits_of(text, width):
     return bits[:width].copy()
 
 
-def read_patterns(path, chains, length, expected):
-    """chain loads, capture frames and responses of every pattern of the run"""
-    shifts_in, shifts_out, shifts_side, segments = [], [], [], []
+def wir_state(words, chains):
+    """static flops of the wrapper as named in the netlist, from a W line"""
+    shift, update = int(words[0]), int(words[1])
+    if not (0 <= shift < 1 << WIR_WIDTH and 0 <= update < 1 << WIR_WIDTH):
+        raise ValueError
+    state = {}
+    for k in range(WIR_WIDTH):
+        state[f'wrapper.wir_shift_q[{k}]'] = (shift >> k) & 1
+        state[f'wrapper.wir_update_q[{k}]'] = (update >> k) & 1
+    for i, value in enumerate(bits_of(words[2], chains)):
+        state[f'wrapper.bypass_q[{i}]'] = int(value)
+    return tuple(sorted(state.items()))
+
+
+def read_patterns(path, expected):
+    """chain order, chain loads, capture frames and responses of every pattern of the run"""
+    shifts_in, shifts_out, shifts_side, shifts_wir, segments = [], [], [], [], []
     side = np.zeros(sum(SIDE_WIDTHS), dtype=np.uint8)
-    segment, configuration = [], {}
+    wir = None
+    segment, configuration, order = [], {}, {}
+    chains = None
     with open(path) as text:
         for number, line in enumerate(text, 1):
             words = line.split()
             try:
-                if words[0] == 'config':
+                if words[0] == 'config' and words[1] == 'chain':
+                    order[int(words[2])] = [(re.match(r'[a-z]+', token)[0], int(re.search(r'\d+', token)[0]))
+                                            for token in words[3:]]
+                elif words[0] == 'config':
                     configuration[words[1]] = ' '.join(words[2:])
+                    if words[1] == 'chains':
+                        chains = int(words[2])
+                elif chains is None:
+                    raise ValueError('record before the chain count')
                 elif words[0] == 'S' and len(words) == 3:
                     # edges before the first shift are the core leaving mission
                     if shifts_in and any(edge[1] for edge in segment):
@@ -48,39 +79,46 @@ def read_patterns(path, chains, length, expected):
                     shifts_in.append(bits_of(words[1], chains))
                     shifts_out.append(bits_of(words[2], chains))
                     shifts_side.append(side)
+                    shifts_wir.append(wir)
                 elif words[0] == 'E' and len(words) == 4:
                     segment.append((int(words[1]), int(words[2], 16), bits_of(words[3], chains), side))
                 elif words[0] == 'H' and len(words) == 3:
                     segment.extend([(int(words[1]), 0, None, side)] * int(words[2]))
-                elif words[0] == 'I' and len(words) == 6:
+                elif words[0] == 'I' and len(words) == 1 + len(SIDE_WIDTHS):
                     side = np.concatenate([bits_of(w, n) for w, n in zip(words[1:], SIDE_WIDTHS)])
+                elif words[0] == 'W' and len(words) == 4:
+                    wir = wir_state(words[1:], chains)
                 else:
                     raise ValueError
-            except (ValueError, IndexError, FlowError) as error:
+            except (ValueError, IndexError, TypeError, FlowError) as error:
                 raise FlowError(f'{path}:{number}: unparsed line ({error})') from None
+    if chains is None or sorted(order) != list(range(chains)):
+        raise FlowError(f'{path}: chain order missing')
     if len(segments) != expected:
         raise FlowError(f'{path}: {len(segments)} captures, expected {expected}')
 
     count = len(segments)
-    cells_total = chains * length
-    pre_state = np.zeros((count, cells_total), dtype=np.uint8)
-    load = np.zeros((count, cells_total), dtype=np.uint8)
-    response = np.zeros((count, cells_total), dtype=np.uint8)
-    schedule = None
+    cells = [(chain, depth, len(order[chain])) for chain in range(chains) for depth in range(len(order[chain]))]
+    names = [f'{CELL_FLOPS[kind]}[{index}]' for chain in range(chains) for kind, index in order[chain]]
+    longest = max(len(tokens) for tokens in order.values())
+    lasts = np.array([last for last, _ in segments])
+    following = np.append(lasts[1:], len(shifts_in) - 1)
+    previous = np.insert(lasts[:-1], 0, -1)
+    short = np.nonzero((lasts - previous < longest) | (following - lasts < longest))[0]
+    if len(short):
+        raise FlowError(f'pattern {short[0]}: fewer than {longest} shifts around its capture')
+    into, out = np.array(shifts_in), np.array(shifts_out)
+    pre_state = np.zeros((count, len(cells)), dtype=np.uint8)
+    load = np.zeros((count, len(cells)), dtype=np.uint8)
+    response = np.zeros((count, len(cells)), dtype=np.uint8)
+    for cell, (chain, depth, length) in enumerate(cells):
+        load[:, cell] = into[lasts - depth, chain]
+        pre_state[:, cell] = into[lasts - 1 - depth, chain] if depth < length - 1 else out[lasts, chain]
+        response[:, cell] = out[lasts + length - depth, chain]
+
+    schedule, static = None, None
     frame_chain_in, frame_side = [], []
     for index, (last, edges) in enumerate(segments):
-        previous = segments[index - 1][0] if index else -1
-        following = segments[index + 1][0] if index + 1 < count else len(shifts_in) - 1
-        if last - previous < length or following - last < length:
-            raise FlowError(f'pattern {index}: fewer than {length} shifts around its capture')
-        for position in range(length):
-            load[index, position * chains:(position + 1) * chains] = shifts_in[last - position]
-            response[index, (length - 1 - position) * chains:(length - position) * chains] = \
-                shifts_out[last + 1 + position]
-            if position < length - 1:
-                pre_state[index, position * chains:(position + 1) * chains] = shifts_in[last - 1 - position]
-        pre_state[index, (length - 1) * chains:] = shifts_out[last]
-
         # the last load shift, the capture edges, then the first unload shift
         frames = [(1, 0xF, shifts_in[last], shifts_side[last])]
         frames += edges
@@ -90,11 +128,22 @@ def read_patterns(path, chains, length, expected):
             schedule = kinds
         elif kinds != schedule:
             raise FlowError(f'pattern {index}: capture sequence differs from pattern 0')
+        # the wrapper's own flops must hold one state through the whole run
+        for state in (shifts_wir[last], shifts_wir[last + 1]):
+            if state is None:
+                raise FlowError(f'pattern {index}: no wrapper state recorded')
+            if static is None:
+                static = state
+            elif state != static:
+                raise FlowError(f'pattern {index}: wrapper state differs from pattern 0')
         zeros = np.zeros(chains, dtype=np.uint8)
         frame_chain_in.append([zeros if bits is None else bits for _, _, bits, _ in frames])
         frame_side.append([values for _, _, _, values in frames])
     return {
         'configuration': configuration,
+        'chains': chains,
+        'cells': names,
+        'static': dict(static),
         'pre_state': pre_state,
         'load': load,
         'response': response,
@@ -261,11 +310,12 @@ def evaluate(kind, a, b, c, d):
 
 @numba.njit(cache=True)
 def fault_detected(fault_row, fault_value, ops, c_locs, readers_start, readers, flop_of_line, ppi_index,
-                   observed, good, work, mask, compare_from, op_seen, written, found):
+                   scan_slot, observed, good, work, mask, compare_from, op_seen, written, found):
     """simulates one fault over the frames of a block; true when an observed value differs from the good machine
 
     A frame evaluates only the fan-out of the fault site and of the flops whose faulty state differs, over
-    words of 64 patterns. Values outside the fan-out are read from the good machine."""
+    words of 64 patterns. Values outside the fan-out are read from the good machine. A flop on no chain
+    carries a difference to the next frame but does not count as observed."""
     frames, _, words = good.shape
     state = np.empty((len(ppi_index), words), dtype=np.uint64)
     differing = np.empty(len(ppi_index), dtype=np.int64)
@@ -326,6 +376,7 @@ def fault_detected(fault_row, fault_value, ops, c_locs, readers_start, readers, 
 
         changed_count = 0
         detected = False
+        scan_changed = False
         for row in rows:
             kind, out = ops[row, 0], ops[row, 1]
             target = c_locs[out]
@@ -346,9 +397,10 @@ def fault_detected(fault_row, fault_value, ops, c_locs, readers_start, readers, 
                         state[slot, w] = work[target, w]
                     changed[changed_count] = slot
                     changed_count += 1
+                    scan_changed = scan_changed or scan_slot[slot]
                 elif frame >= compare_from and observed[out]:
                     detected = True
-        if detected or (frame >= compare_from and changed_count):
+        if detected or (frame >= compare_from and scan_changed):
             return True
         differing[:changed_count] = changed[:changed_count]
         differing_count = changed_count
@@ -357,12 +409,13 @@ def fault_detected(fault_row, fault_value, ops, c_locs, readers_start, readers, 
 
 @numba.njit(parallel=True, cache=True)
 def simulate_faults(fault_rows, fault_values, ops, c_locs, readers_start, readers, flop_of_line, ppi_index,
-                    observed, good, mask, compare_from, work, op_seen, written, found):
+                    scan_slot, observed, good, mask, compare_from, work, op_seen, written, found):
     detected = np.zeros(len(fault_rows), dtype=np.bool_)
     for index in numba.prange(len(fault_rows)):
         thread = numba.get_thread_id()
         detected[index] = fault_detected(fault_rows[index], fault_values[index], ops, c_locs, readers_start,
-                                         readers, flop_of_line, ppi_index, observed, good, work[thread], mask,
+                                         readers, flop_of_line, ppi_index, scan_slot, observed, good,
+                                         work[thread], mask,
                                          compare_from, op_seen[thread], written[thread], found[thread])
     return detected
 
@@ -373,8 +426,6 @@ def main():
     parser.add_argument('--liberty', nargs='+', required=True)
     parser.add_argument('--patterns', required=True)
     parser.add_argument('--count', type=int, required=True)
-    parser.add_argument('--chains', type=int, default=256)
-    parser.add_argument('--length', type=int, default=32)
     parser.add_argument('--block', type=int, default=256)
     parser.add_argument('--threads', type=int, default=2)
     parser.add_argument('--undetected', help='file for the list of undetected faults')
@@ -411,38 +462,60 @@ def main():
     c_locs = simulator.c_locs
     s_nodes = circuit.s_nodes
 
-    # ports and flops
-    chains, length = args.chains, args.length
-    cell_count = chains * length
+    # flops, on a chain or static through the run
+    run = read_patterns(args.patterns, args.count)
+    chains = run['chains']
+    cell_count = len(run['cells'])
+    cell_of_name = {name: cell for cell, name in enumerate(run['cells'])}
     cell_slot = np.full(cell_count, -1, dtype=np.int64)
+    static_slots, static_values = [], []
     for slot, node in enumerate(s_nodes):
-        if 'dff' in node.kind.lower():
-            match = re.match(r'cell_q\[(\d+)\]', node.name)
-            if not match:
-                raise FlowError(f'flop {node.name} is no scan cell')
-            cell_slot[int(match[1])] = slot
+        if 'dff' not in node.kind.lower():
+            continue
+        name = node.name.lstrip('\\').split('$')[0]
+        if name in cell_of_name:
+            cell_slot[cell_of_name[name]] = slot
+        elif name in run['static']:
+            static_slots.append(slot)
+            static_values.append(run['static'][name])
+        else:
+            raise FlowError(f'flop {node.name} is neither on a chain nor in the recorded wrapper state')
     if (cell_slot < 0).any():
         raise FlowError(f'{int((cell_slot < 0).sum())} scan cells missing from the netlist')
+    static_slots = np.array(static_slots, dtype=np.int64)
+    flop_slots = np.concatenate([cell_slot, static_slots])
+    scan_slot = np.zeros(len(s_nodes), dtype=np.bool_)
+    scan_slot[cell_slot] = True
 
     input_slot = {}
     for slot, node in enumerate(circuit.io_nodes):
         if node.kind == 'input' and c_locs[simulator.ppi_offset + slot] >= 0:
             input_slot[node.name] = slot
-    # the fault-injection ports of the core model are left unconnected at FAULT_INJECTION 0
-    known = {'clk', 'rst_n', 'scan_enable', 'stuck_mask', 'stuck_value'}
+    known = {'clk', 'rst_n', 'scan_enable', 'chain_in', 'clock_enable'}
     inputs = {}
     for name, slot in input_slot.items():
         match = re.match(r'(\w+)(?:\[(\d+)\])?$', name)
         base, bit = match[1], int(match[2] or 0)
-        if base not in known and base not in SIDE_INPUTS and base not in ('chain_in', 'clock_enable'):
+        if base not in known and base not in SIDE_INPUTS:
             raise FlowError(f'input {name} of the netlist has no value in the pattern file')
         inputs[(base, bit)] = slot
 
-    run = read_patterns(args.patterns, chains, length, args.count)
     schedule = run['schedule']
     frames = len(schedule)
     print(f'{len(circuit.cells)} nodes after cell resolution, {len(ops)} operations, '
-          f'{len(run["load"])} patterns of {frames} frames, read in {time.time() - started:.0f} s', flush=True)
+          f'{len(run["load"])} patterns of {frames} frames, {cell_count} scan cells and '
+          f'{len(static_slots)} static flops, read in {time.time() - started:.0f} s', flush=True)
+
+    # wrapper control: lines whose value follows only the WIR, the bypass flops, the wrapper serial port,
+    # the override and constants
+    controlled = np.ones(simulator.c.shape[0], dtype=np.bool_)
+    controlled[c_locs[simulator.ppi_offset + cell_slot]] = False
+    for (base, bit), slot in inputs.items():
+        if base not in WRAPPER_CONTROL:
+            controlled[c_locs[simulator.ppi_offset + slot]] = False
+    for row in ops[:, :6].tolist():
+        controlled[c_locs[row[1]]] = all(controlled[c_locs[line]] for line in row[2:6])
+    control_sites = controlled[c_locs[site_lines]]
 
     # fan-out tables
     lines_total = len(c_locs)
@@ -460,7 +533,7 @@ def main():
     op_of_line[ops[:, 1]] = np.arange(len(ops))
     flop_of_line = np.full(lines_total, -1, dtype=np.int64)
     ppi_index = np.zeros(len(s_nodes), dtype=np.int64)
-    for slot in cell_slot:
+    for slot in flop_slots:
         flop_of_line[s_nodes[slot].ins[0].index] = slot
         ppi_index[slot] = simulator.ppi_offset + slot
     observed = np.zeros(lines_total, dtype=np.bool_)
@@ -486,7 +559,7 @@ def main():
                 bits = np.full(len(patterns), se, dtype=np.uint8)
             elif base == 'rst_n':
                 bits = np.ones(len(patterns), dtype=np.uint8)
-            elif base in ('clk', 'stuck_mask', 'stuck_value'):
+            elif base == 'clk':
                 bits = np.zeros(len(patterns), dtype=np.uint8)
             else:
                 offset = sum(SIDE_WIDTHS[:SIDE_INPUTS.index(base)])
@@ -499,8 +572,8 @@ def main():
         padded[:len(bits)] = bits
         return np.packbits(padded, bitorder='little')
 
-    ppi_locs = c_locs[simulator.ppi_offset + cell_slot]
-    ppo_locs = c_locs[simulator.ppo_offset + cell_slot]
+    ppi_locs = c_locs[simulator.ppi_offset + flop_slots]
+    ppo_locs = c_locs[simulator.ppo_offset + flop_slots]
     remaining = np.ones((len(sites), 2), dtype=np.bool_)
     mismatches = 0
     for first in range(0, len(run['load']), block):
@@ -509,7 +582,9 @@ def main():
 
         # good machine, checked against the load and the response of the run
         good = np.zeros((frames,) + simulator.c.shape, dtype=np.uint8)
+        static = np.array([pack(np.full(len(patterns), value, dtype=np.uint8)) for value in static_values])
         state = np.array([pack(run['pre_state'][patterns, cell]) for cell in range(cell_count)])
+        state = np.concatenate([state, static.reshape(-1, state.shape[1])])
         for frame in range(frames):
             simulator.c[...] = 0
             for loc, bits in frame_inputs(frame, patterns):
@@ -518,12 +593,13 @@ def main():
             simulator.c_prop()
             good[frame] = simulator.c
             state = simulator.c[ppo_locs, 0].copy()
+            mismatches += int((state[cell_count:] != static).any(axis=1).sum())
             if frame == 0:
                 expected = np.array([pack(run['load'][patterns, cell]) for cell in range(cell_count)])
-                mismatches += int((state != expected).any(axis=1).sum())
+                mismatches += int((state[:cell_count] != expected).any(axis=1).sum())
             if frame == frames - 2:
                 expected = np.array([pack(run['response'][patterns, cell]) for cell in range(cell_count)])
-                mismatches += int((state != expected).any(axis=1).sum())
+                mismatches += int((state[:cell_count] != expected).any(axis=1).sum())
         if mismatches:
             raise FlowError(f'good machine differs from the run at {mismatches} cells in patterns from {first}')
 
@@ -536,7 +612,7 @@ def main():
             rows = op_of_line[site_lines[sites_left[chunk]]]
             values = np.where(models_left[chunk] == 1, ~np.uint64(0), np.uint64(0)).astype(np.uint64)
             hits = simulate_faults(rows, values, ops, c_locs, readers_start, readers, flop_of_line, ppi_index,
-                                   observed, good, mask, frames - 2, work, op_seen, written, found)
+                                   scan_slot, observed, good, mask, frames - 2, work, op_seen, written, found)
             remaining[sites_left[chunk][hits], models_left[chunk][hits]] = False
             print(f'  {min(start + 20000, len(sites_left))} of {len(sites_left)} faults, '
                   f'{time.time() - started:.0f} s', flush=True)
@@ -552,12 +628,17 @@ def main():
                 note = ' redundant' if redundant[index, model] else ''
                 out.write(f'{site_names[index]} stuck-at-{model}{note}\n')
     print(f'configuration: {run["configuration"]}')
-    print(f'patterns {len(run["load"])}, frames per capture {frames}, chains {chains} of {length} cells')
+    print(f'patterns {len(run["load"])}, frames per capture {frames}, {chains} chains of {cell_count} cells, '
+          f'{len(static_slots)} flops on no chain')
     if (redundant & ~remaining).any():
         raise FlowError('a fault proved redundant was detected')
     proved = int(redundant.sum())
     print(f'faults {total}, detected {detected}, undetected {total - detected}, '
           f'of which {proved} proved redundant at their cell')
+    control_total = 2 * int(control_sites.sum())
+    control_detected = int((~remaining[control_sites]).sum())
+    print(f'faults on wrapper control lines (WIR, decode, bypass flops) {control_total}, '
+          f'detected {control_detected}, undetected {control_total - control_detected}')
     print(f'stuck-at coverage {100.0 * detected / total:.2f} %')
     print(f'coverage without the redundant faults {100.0 * detected / (total - proved):.2f} %, '
           f'{time.time() - started:.0f} s')

@@ -4,12 +4,13 @@
 #include <exception>
 
 #include "bench.h"
+#include "complex_model.h"
 
 namespace bfs {
 
 namespace {
 
-// run of the measurement: one seed of 4,096 patterns over the whole core chain
+// run of the measurement: one seed of 4,096 patterns over the longest wrapper chain
 constexpr uint64_t kMeasureSeed = 0x5EED0F0A11C0FFEEull;
 constexpr unsigned kMeasurePatterns = 4096;
 constexpr unsigned kMeasureDead = 1;
@@ -34,9 +35,26 @@ Bits words_bits(const uint32_t *words, unsigned width) {
   return bits;
 }
 
+Bits first_chains(const Bits &bits, unsigned chains) { return Bits(bits.begin(), bits.begin() + chains); }
+
+// cells of wrapper chain i from its input: input cells, core chain, output cells
+std::string chain_cells(const WrapperModel &wrapper, unsigned chain, unsigned core_length) {
+  const unsigned chains = wrapper.num_chains();
+  std::string text;
+  for (unsigned n : wrapper.input_cells(chain)) text += " in" + std::to_string(n);
+  for (unsigned p = 0; p < core_length; p++) text += " core" + std::to_string(p * chains + chain);
+  for (unsigned n : wrapper.output_cells(chain)) text += " out" + std::to_string(n);
+  return text;
+}
+
 }  // namespace
 
-LbistDump::LbistDump(const std::string &path) : out_(path) {}
+LbistDump::LbistDump(const std::string &path, unsigned chains)
+    : out_(path), chains_(chains), wrapper_(ComplexModel::wrapper_config(chains)) {
+  // WS_BYPASS from the WIR check of the boot flush
+  wrapper_.set_wir(kWsBypass, kWsBypass);
+  wrapper_.clear_cells();
+}
 
 LbistDump::~LbistDump() { flush_hold(); }
 
@@ -49,20 +67,41 @@ void LbistDump::flush_hold() {
   hold_count_ = 0;
 }
 
-// the values the core takes at the coming rising edge, recorded while it is quiesced
+// the values core 0 and its wrapper take at the coming rising edge, recorded while the core is quiesced
 void LbistDump::sample(Bench &bench) {
   Vtb_top &top = *bench.top;
+  const Bits chain_in = first_chains(bench.chain_in(), chains_);
+  WrapperModel::Inputs port = wrapper_.idle_inputs();
+  port.wrstn = top.wsp_wrstn;
+  port.select_wir = top.wsp_select_wir;
+  port.shift = top.wsp_shift;
+  port.capture = top.wsp_capture;
+  port.update = top.wsp_update;
+  port.si = top.wsp_si;
+  port.flush = top.core_wrap_flush;
+  port.scan_enable = top.core_scan_enable;
+  port.clock_enable = top.core_clock_enable & 0xF;
+  port.wpi = chain_in;
+  Bits bypass(chains_);
+  for (unsigned i = 0; i < chains_; i++) bypass[i] = wrapper_.bypass(i);
+  const std::string wir = std::to_string(wrapper_.wir_shift()) + ' ' + std::to_string(wrapper_.wir_update()) + ' ' +
+                          hex(bypass);
+  wrapper_.clock(port);
   if (!top.quiesce_req || !top.rst_n) return;
   edges++;
 
   const uint32_t data = top.mission_data;
-  const std::string side = std::to_string(top.quiesce_req) + ' ' + std::to_string(top.mission_valid) + ' ' +
-                           std::to_string(top.secret_load) + ' ' + hex(words_bits(&data, 32)) + ' ' +
-                           hex(words_bits(top.secret_data.data(), 128));
-  if (side != side_) {
+  std::string side = std::to_string(top.quiesce_req) + ' ' + std::to_string(top.mission_valid) + ' ' +
+                     std::to_string(top.secret_load) + ' ' + hex(words_bits(&data, 32)) + ' ' +
+                     hex(words_bits(top.secret_data.data(), 128));
+  for (bool pin : {port.wrstn, port.select_wir, port.shift, port.capture, port.update, port.si, port.flush})
+    side += pin ? " 1" : " 0";
+  if (side != side_ || wir != wir_) {
     flush_hold();
-    out_ << "I " << side << '\n';
+    if (side != side_) out_ << "I " << side << '\n';
+    if (wir != wir_) out_ << "W " << wir << '\n';
     side_ = side;
+    wir_ = wir;
   }
 
   const unsigned scan_enable = top.core_scan_enable;
@@ -75,31 +114,43 @@ void LbistDump::sample(Bench &bench) {
   }
   flush_hold();
   if (scan_enable && enable == 0xF)
-    out_ << "S " << hex(bench.chain_in()) << ' ' << hex(bench.chain_out()) << '\n';
+    out_ << "S " << hex(chain_in) << ' ' << hex(first_chains(bench.chain_out(), chains_)) << '\n';
   else
-    out_ << "E " << scan_enable << ' ' << std::hex << enable << std::dec << ' ' << hex(bench.chain_in()) << '\n';
+    out_ << "E " << scan_enable << ' ' << std::hex << enable << std::dec << ' ' << hex(chain_in) << '\n';
 }
 
 int dump_lbist(const char *path) {
   BenchOptions options;
   options.watchdog_cycles = 6000000;
   Bench b("dump_lbist", options, default_personality());
-  LbistDump dump(path);
-  const unsigned length = b.core_chain_length;
+  ComplexModel reference(b.config.num_chains, b.config.num_cores, b.core_chain_length);
+  reference.set_instructions(kWpIntest);
+  reference.set_override(false);
+  const unsigned chains = reference.chains_per_core();
+  const unsigned length = reference.longest_chain();
+  LbistDump dump(path, chains);
   bool done = false;
   try {
     b.power_on(build_otp(default_personality(), b.config.rs_t));
     b.wait_boot();
-    dump.config("chains", std::to_string(b.config.num_chains));
+    uint32_t codes = 0;
+    for (unsigned k = 0; k < b.config.num_cores; k++) codes |= kWpIntest << (3 * k);
+    dump.config("core", "0");
+    dump.config("chains", std::to_string(chains));
     dump.config("chain_length", std::to_string(length));
+    dump.config("core_chain_length", std::to_string(b.core_chain_length));
+    dump.config("instructions", "WP_INTEST in each of " + std::to_string(b.config.num_cores) + " cores");
     dump.config("seed", "0x5eed0f0a11c0ffee");
     dump.config("patterns", std::to_string(kMeasurePatterns));
     dump.config("timing", "L " + std::to_string(length) + " D " + std::to_string(kMeasureDead) + " G " +
                               std::to_string(kMeasureGap));
     dump.config("lbist_mask", "empty");
+    for (unsigned i = 0; i < chains; i++)
+      dump.config("chain", std::to_string(i) + chain_cells(reference.wrapper(0), i, b.core_chain_length));
     b.config_write(kCfgScan, length | (b.config.min_fill() << 16));
     b.config_write(kCfgTiming, kMeasureDead | (kMeasureGap << 8) | (64u << 16));
     b.config_write(kCfgLbist, 1);
+    b.config_write(kCfgWrapper, codes);
     b.config_write(kCfgSeedBase, uint32_t(kMeasureSeed));
     b.config_write(kCfgSeedBase + 1, uint32_t(kMeasureSeed >> 32));
     b.config_write(kCfgCountBase, kMeasurePatterns);

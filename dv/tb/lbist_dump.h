@@ -5,15 +5,16 @@
 #include <string>
 
 #include "scan_model.h"
+#include "wrapper_model.h"
 
 namespace bfs {
 
 class Bench;
 
-// core inputs at every clock edge of an LBIST session, for the stuck-at measurement
+// core 0 of the complex at every clock edge of an LBIST session, for the stuck-at measurement
 class LbistDump {
  public:
-  explicit LbistDump(const std::string &path);
+  LbistDump(const std::string &path, unsigned chains);
   ~LbistDump();
 
   bool good() const { return out_.good(); }
@@ -25,12 +26,16 @@ class LbistDump {
   void flush_hold();
 
   std::ofstream out_;
+  unsigned chains_;
+  // WIR and bypass flops of wrapper 0, which sit on no chain
+  WrapperModel wrapper_;
   std::string side_;
+  std::string wir_;
   unsigned hold_scan_enable_ = 0;
   uint64_t hold_count_ = 0;
 };
 
-// runs one LBIST session at the top level and records it
+// runs one LBIST session at the top level and records core 0
 int dump_lbist(const char *path);
 
 }  // namespace bfs
