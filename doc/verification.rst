@@ -1765,32 +1765,46 @@ beside the binomial table of the specification.
 Stuck-at coverage
 ~~~~~~~~~~~~~~~~~
 
-``make measure-stuck-at`` measures the stuck-at coverage of the sample core
-under the patterns of one LBIST run at the top level. The target is outside
-``make test`` because of its run time (13 to 18 minutes on a shared 8-core
-machine, with the fault simulation on two threads). On the release 1.2 RTL
-it took 12 minutes 33 seconds and 14.6 CPU-minutes at a load average of 4 to
-12, with Kyupy and the core netlist already in place, and found the coverage
-of release 1.1 (99.29%, 253,706 of 255,516 faults). It prints the
-configuration of the run, the number of faults, detected and undetected, and
-the coverage, and writes the undetected faults to
-``build/faultsim/undetected.txt``.
+``make measure-stuck-at`` measures the stuck-at coverage of core 0 of the
+default core complex, the sample core together with its wrapper cells, under
+the patterns of one LBIST run at the top level. The target is outside
+``make test`` because of its run time. With the top-level harness and Kyupy
+already in place it took 5 minutes 20 seconds and 5.4 CPU-minutes on a
+shared 8-core machine at a load average of 7 to 9, with the fault
+simulation on two threads. It found 93.31% (71,062 of 76,154 faults). It
+prints the configuration of the run, the number of faults, detected and
+undetected, the faults on the wrapper control lines, and the coverage, and
+writes the undetected faults to ``build/faultsim/undetected.txt``.
 
-The sample core is synthesized at its default size (256 chains of 32 cells)
-with ``FAULT_INJECTION`` at 0, by the project's synthesis flow into the
-slow-corner ASAP7 cells of ``make synth``. The requirement names a Yosys
-netlist. The netlist of the project's own flow is used instead, because it is
-the one that goes to layout and Kyupy reads it once its cells are described.
-The cell descriptions are built from the functions in the Liberty files, and
-the gate structure of every cell is compared with its Liberty function over
-all input values before use. Kyupy 0.0.6 and its dependencies are installed
-into ``build/faultsim/venv`` from ``dv/faultsim/requirements.txt``.
+Core 0 is synthesized as one netlist (``dv/faultsim/bfs_wrapped_core.sv``):
+``bfs_wrapper`` at the sample core's size (64 chains, 162 inputs, 34
+outputs, secret inputs 34 to 161, safe values zero) around
+``bfs_sample_core`` of 64 chains of 32 cells with ``FAULT_INJECTION`` at 0,
+with the terminals connected as in the core complex. It is synthesized by
+the project's synthesis flow into the slow-corner ASAP7 cells of
+``make synth``, which gives 14,004 cells and 2,314 flops: 2,048 core cells,
+196 boundary cells, 6 WIR flops and 64 bypass flops. The requirement names
+a Yosys netlist. The netlist of the project's own flow is used instead,
+because it is the one that goes to layout and Kyupy reads it once its cells
+are described. The cell descriptions are built from the functions in the
+Liberty files, and the gate structure of every cell is compared with its
+Liberty function over all input values before use. Kyupy 0.0.6 and its
+dependencies are installed into ``build/faultsim/venv`` from
+``dv/faultsim/requirements.txt``.
 
 The patterns come from the harness option ``--dump-lbist`` of the default
-build point. It opens an LBIST session with a TAP grant at level 1 and
-records, at every clock edge while ``quiesce_req`` is high, the scan enable,
-the clock enables, ``chain_in``, ``chain_out`` and the mission inputs of the
-core. The run uses these settings.
+build point. It writes WP_INTEST for every core into the TAP bank's WRAPPER
+word, opens an LBIST session with a TAP grant at level 1 and records, at
+every clock edge while ``quiesce_req`` is high, the scan enable, the clock
+enables, ``chain_in`` and ``chain_out`` of block chains 0 to 63 (the chains
+of core 0), the mission inputs, the wrapper serial port and
+``core_wrap_flush``. It also records the state of wrapper 0's WIR and bypass
+flops, taken from the wrapper model clocked on the recorded port from
+WS_BYPASS at the start of the session. The record begins with the cells of
+every wrapper chain from ``wpi_i``, in the order that the interface
+specification gives (section "Core wrappers"): input cells ``i``, ``i + 64``
+and ``i + 128``, core chain ``i``, then output cell ``i``. The run uses
+these settings.
 
 .. list-table::
    :header-rows: 1
@@ -1803,8 +1817,11 @@ core. The run uses these settings.
      - 0x5EED0F0A11C0FFEE
    * - pattern count
      - 4,096
+   * - instructions
+     - WP_INTEST in each of the 4 cores
    * - chain length L
-     - 32, the core chain length
+     - 36, the longest wrapper chain (3 input cells, 32 core cells and 1
+       output cell on chains 0 to 33, 34 cells on chains 34 to 63)
    * - dead cycles D, group gap G
      - 1, 0
    * - static LBIST mask
@@ -1823,6 +1840,17 @@ reset pins of flops, the outputs of tie cells and cell outputs that drive no
 net (the carry output of a full adder used as a three-input XOR) are left
 out. The coverage is the detected faults over every fault of the list.
 
+The WIR, its decode and the bypass flops are on no chain and hold their
+state through the run (update stage WP_INTEST, shift stage its complement
+0b110 after the read-back, bypass flops zero). Their faults stay in the list
+and count like every other fault. The lines whose value follows only these
+flops, the wrapper serial port, the override and constants are counted
+apart as the wrapper control lines (1,140 faults, 121 of them detected). A
+fault there is detected only when its effect reaches a scan cell or
+``chain_out`` inside the frames of a pattern, as a fault that changes the
+decoded instruction does. A difference held only in a WIR or bypass flop is
+not counted as detected, because ``wsp_so`` is not observed in LBIST.
+
 With the full cell set, synthesis connects one net to two pins of the same
 input group of a complex cell (``A2`` and ``A3`` of an ``OA332`` in the hold
 multiplexer of every scan cell). A stuck-at on one of these pins leaves the
@@ -1834,32 +1862,42 @@ their number. They stay in the list and count as undetected. A redundant
 fault that the simulation detects fails the target.
 
 Each pattern is simulated from the chain contents before its last load
-shift, taken from the record. The frames are that shift, every edge of the
-capture phase as recorded (dead cycles, then a launch and a capture pulse
-for each group in turn), and the first unload shift. The clock enables are
-inputs of the hold multiplexers in the netlist, so a pulse clocks only the
-flops of its own group. The good machine runs in Kyupy's two-valued
-bit-parallel simulator. It must reproduce the recorded load after the last
-shift and the recorded unload of every cell of every pattern, otherwise the
-target fails. A faulty machine is evaluated over Kyupy's levelized operation
-table in words of 64 patterns, only over the fan-out of the fault site and of
-the flops whose faulty state differs, with fault dropping after every block
-of 256 patterns. A fault is detected when, after the capture phase or after
-the first unload shift, a scan cell or a ``chain_out`` port differs from the
+shift, taken from the record, with the WIR and bypass flops in their
+recorded state. The frames are that shift, every edge of the capture phase
+as recorded (dead cycles, then a launch and a capture pulse for each group
+in turn), and the first unload shift. The clock enables are inputs of the
+hold multiplexers in the netlist, so a pulse clocks only the flops of its
+own group. The good machine runs in Kyupy's two-valued bit-parallel
+simulator. It must reproduce the recorded load after the last shift and the
+recorded unload of every cell of every pattern, and keep the WIR and bypass
+flops in their recorded state, otherwise the target fails. A faulty machine
+is evaluated over Kyupy's levelized operation table in words of 64
+patterns, only over the fan-out of the fault site and of the flops whose
+faulty state differs, with fault dropping after every block of 256
+patterns. A fault is detected when, after the capture phase or after the
+first unload shift, a scan cell or a ``chain_out`` port differs from the
 good machine in some pattern. Every chain is unmasked, and the MISR is
 assumed not to alias.
 
 The earlier load shifts are not simulated with the fault, so a fault in the
 shift path counts only through the last load shift and the first unload
-shift. The mission outputs of the core are not observed in LBIST, and the
-mission inputs cannot act while the core is quiesced, so their faults stay
-undetected.
+shift. The input cells capture mission inputs that are zero while the core
+is quiesced, so a shift-path fault that forces an input cell to zero is seen
+only in the last load shift, and the capture then overwrites it. The
+terminal side of
+the wrapper's functional multiplexers and the core's mission outputs are
+not observed in LBIST: the core inputs come from the input cells, the
+functional outputs sit at their safe values, and core 1's input cells,
+which capture those safe values in the complex, are outside the netlist. Of
+the undetected faults, 392 are on the mission and secret input ports and
+68 on the functional output ports.
 
 The target fails when a package, the synthesis tool, a Liberty file, the
-netlist or the record is missing, when a record line does not parse, when the
-record holds another number of captures than 4,096 or a capture sequence
-that differs between patterns, and when the good machine differs from the
-recorded run.
+netlist or the record is missing, when a record line does not parse, when
+the record holds another number of captures than 4,096, a capture sequence
+or a WIR and bypass state that differs between patterns, or a flop of the
+netlist that is neither on a recorded chain nor in the recorded wrapper
+state, and when the good machine differs from the recorded run.
 
 Gate level
 ----------
