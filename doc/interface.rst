@@ -1321,7 +1321,7 @@ registers return zero without an error.
 
 ID holds the part name "BFS" in ASCII in bits 31:8 and the release in bits
 7:0, the major number in bits 7:4 and the minor number in bits 3:0, so
-release 1.2 reads 0x4246_5312.
+release 1.3 reads 0x4246_5313.
 
 .. list-table::
    :header-rows: 1
@@ -1333,7 +1333,7 @@ release 1.2 reads 0x4246_5312.
    * - 0x000
      - ID
      - RO
-     - 0x4246_5312
+     - 0x4246_5313
    * - 0x004
      - STATUS_LO
      - RO
@@ -3181,7 +3181,12 @@ Every boundary cell of chain ``i`` is in capture group ``i mod 4``. On a
 ``clk`` edge with its WBR clock enable high it shifts if ``scan_enable_i``
 is high and captures otherwise. An input cell captures its terminal, or 0
 when its input is in ``SECRET_MASK``. An output cell captures its core
-output. The capture rules are the same in every instruction.
+output, except in WP_EXTEST, where it holds at a capture. The values shifted
+into the output cells therefore drive the interconnect through both pulses
+of a launch-on-capture pair, and the input cells of the next core capture
+them. Were the output cells to capture the idle core's outputs at the
+launch pulse, the input cells would take those at the capture pulse and an
+interconnect wire stuck at 0 or a wired-AND bridge would never be seen.
 
 The bypass flop of chain ``i`` takes ``wpi_i[i]`` on an edge with
 ``scan_enable_i`` and ``clock_enable_i[i mod 4]`` high while the wrapper
