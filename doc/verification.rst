@@ -2174,19 +2174,32 @@ between them, and ``coverage_block_off`` removes the arm that holds it.
    * - ``bfs_phase_shifter.sv``, ``bfs_gf_inv.sv``, ``bfs_rs_syndrome.sv``
      - ``phase_taps``, ``inverse_table``, ``alpha_power``
      - functions that compute a localparam, run only at elaboration
+   * - ``bfs_rs_encoder.sv``
+     - ``times_alpha``, ``multiply``, ``generator_poly``,
+       ``constant_columns``
+     - functions that compute localparams, run only at elaboration
    * - ``bfs_butterfly.sv``
      - ``lower_index``
      - function of generate indices, runs only at elaboration
    * - ``bfs_keystream.sv``
      - the carry arm of each counter
      - the carry into the upper 32 bits needs 2^32 blocks under one key
-   * - ``bfs_lbist.sv``, ``bfs_rs_solver.sv``
+   * - ``bfs_lbist.sv``, ``bfs_rs_solver.sv``, ``bfs_mbist.sv``,
+       ``bfs_mbist_march.sv``
      - ``default`` of the state case
      - every encoding of the state register is a listed state
-   * - ``bfs_auth.sv``
+   * - ``bfs_auth.sv``, ``bfs_puf_ctrl.sv``, ``bfs_repair_ctrl.sv``
      - ``default`` of the state case
      - ``state_q`` is reset to a listed state and only loaded with listed
        states
+   * - ``bfs_mbist_march.sv``
+     - ``table_valid``
+     - the commit refuses every table that fails this check, so no test
+       reaches its refusal arms
+   * - ``bfs_mbist_collar.sv``
+     - ``rows_shared``, ``live_shared``
+     - helpers of the collar's assertions, whose match arms run only when
+       an assertion fails
    * - ``bfs_puf_reader.sv``
      - ``default`` of the job case in the update of the OTP request
        position
@@ -3098,6 +3111,111 @@ in which the sequencer takes the abort, and the entry and exit flushes are
 those of a bank whose mode is 6. The key drop points hold from the fall of
 ``device_key_valid_o`` until it rises again, so they show that no key
 returned while a session of each kind was open or running.
+
+The core wrapper points below were read from the coverage data of ``make
+coverage``, and the tests that hit them from a probe build of the default
+point (not part of the test command) that ran each wrapper test on its own.
+The simulator gives the repeated wrappers of a model one counter per cover
+point, summed over the instances, so the test command counts a wrapper
+point once it is hit in any wrapper. The probe was built with per-instance
+counters (``--coverage-per-instance``, with the data written per instance),
+and in it every one of the four wrappers of the default complex hit each
+point of ``bfs_wrapper``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - module
+     - what it shows
+     - test that hits it
+   * - ``cp_decode_bypass``
+     - ``bfs_wrapper``
+     - the wrapper runs WS_BYPASS
+     - every wrapper test, in mission
+   * - ``cp_decode_intest``
+     - ``bfs_wrapper``
+     - the wrapper runs WP_INTEST with the override low
+     - ``wrapper_intest_all``, ``wrapper_full_intest_all``,
+       ``wrapper_lbist_mixed``
+   * - ``cp_decode_extest``
+     - ``bfs_wrapper``
+     - the wrapper runs WP_EXTEST
+     - ``wrapper_extest_all``, ``wrapper_lbist_mixed``,
+       ``wrapper_secret_capture``
+   * - ``cp_decode_safe``
+     - ``bfs_wrapper``
+     - the wrapper runs WS_SAFE or a reserved code
+     - ``wrapper_full_stitch`` (cores 1 and 3), ``wrapper_intest_one_core``
+       and ``wrapper_full_intest_one_core`` (every core but core 1)
+   * - ``cp_secret_capture``
+     - ``bfs_wrapper``
+     - the input cells of a capture group capture, under WP_INTEST,
+       WP_EXTEST or the override, while a secret terminal of that group is
+       not zero
+     - ``wrapper_secret_capture``
+   * - ``cp_override_boot_flush``, ``cp_override_entry_flush``
+     - ``bfs_transition_seq``
+     - the override is high in the boot flush and in an entry flush from
+       mission
+     - every wrapper test
+   * - ``cp_override_change_flush``
+     - ``bfs_transition_seq``
+     - the override is high in the entry flush of a change inside a session
+     - ``wrapper_change_in_session``, ``wrapper_failed_flush_in_session``
+   * - ``cp_override_exit_flush``
+     - ``bfs_transition_seq``
+     - the override is high in an exit flush that no abort started
+     - ``wrapper_lbist_mixed``, ``wrapper_infield_lbist``,
+       ``wrapper_mbist_session``, ``wrapper_enroll_session``
+   * - ``cp_override_abort_flush``
+     - ``bfs_transition_seq``
+     - the override is high in the flush of an abort
+     - ``wrapper_intest_all``, ``wrapper_extest_all``,
+       ``wrapper_abort_exit_check``
+   * - ``cp_refused_rearm``
+     - ``bfs_transition_seq``
+     - after a refused commit the WIR reset and check end in mission with
+       the override still high
+     - ``wrapper_refused_bypass``, ``wrapper_refused_reserved``,
+       ``wrapper_refused_cpu``
+   * - ``cp_readback_mismatch``
+     - ``bfs_wsp_ctrl``
+     - a read-back bit of a load differs from the bit shifted in
+     - ``wrapper_so_stuck``, ``wrapper_update_stuck``,
+       ``wrapper_chain_short``
+   * - ``cp_wir_check_failed``
+     - ``bfs_wsp_ctrl``
+     - a WIR check fails
+     - ``wrapper_reset_stuck``
+   * - ``cp_abort_load_shift_tap``, ``cp_abort_load_update_tap``,
+       ``cp_abort_load_capture_tap``, ``cp_abort_load_read_tap``
+     - ``bfs_top``
+     - an abort from the TAP side stops a load in its shift-in, update,
+       capture or read-back step
+     - ``wrapper_abort_load_tap`` (not the update), ``wrapper_abort_load_trst``
+   * - ``cp_abort_load_shift_apb``, ``cp_abort_load_update_apb``,
+       ``cp_abort_load_capture_apb``, ``cp_abort_load_read_apb``
+     - ``bfs_top``
+     - the same for an APB abort
+     - ``wrapper_abort_load_apb``
+   * - ``cp_full_stitch_safe``
+     - ``bfs_top``
+     - a shift of an open full-scan session in which a core is coded
+       WS_SAFE
+     - ``wrapper_full_stitch``, ``wrapper_full_intest_one_core``
+
+The load step of an abort is the pin cycle that the wrapper port shows in
+the cycle the abort stops it, one cycle after the sequencer takes the
+abort. The read-back step runs from the first read-back shift to the
+response. An APB abort stops the port five cycles after its access starts
+at the default point, so ``wrapper_abort_load_apb`` issues the access that
+much ahead of the step, as the TAP tests do with their own lead, and
+places each abort by the last pin cycle of the cut load. A flush is the
+flush of an abort when an abort was taken since the sequencer last rested
+in mission, a session, the held state or the WIR check of a return. An
+abort in an entry flush therefore makes it count as an abort flush, not as
+an entry flush.
 
 Formal proofs
 -------------
