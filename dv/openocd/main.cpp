@@ -20,6 +20,8 @@ constexpr uint64_t seed_core_state = 0xC02E57A7E5EED002ull;
 constexpr unsigned num_chains = 256;
 constexpr unsigned max_chain_len = 1024;
 constexpr unsigned capture_groups = 4;
+constexpr unsigned num_cores = 4;
+constexpr unsigned wir_width = 3;
 // tck period of 12 clk cycles, about 37 MHz against 450 MHz
 constexpr unsigned clk_per_pin_change = 6;
 constexpr unsigned otp_read_latency = 8;
@@ -103,6 +105,34 @@ struct CoreModel {
   }
 };
 
+// The WIR daisy chain of the wrappers, from wsp_si through core 0 to the last core. The
+// harness has no core complex, yet every session loads and reads back the instructions.
+struct WirChain {
+  std::vector<unsigned> shift_stage = std::vector<unsigned>(num_cores, 0);
+  std::vector<unsigned> update_stage = std::vector<unsigned>(num_cores, 0);
+
+  bool so() const { return shift_stage[num_cores - 1] & 1; }
+
+  void reset() {
+    shift_stage.assign(num_cores, 0);
+    update_stage.assign(num_cores, 0);
+  }
+
+  void clock(bool select, bool shift, bool capture, bool update, bool si) {
+    if (!select) return;
+    const std::vector<unsigned> old_shift = shift_stage;
+    for (unsigned k = 0; k < num_cores; ++k) {
+      const bool in = k == 0 ? si : (old_shift[k - 1] & 1);
+      if (shift) {
+        shift_stage[k] = (old_shift[k] >> 1) | (unsigned(in) << (wir_width - 1));
+      } else if (capture) {
+        shift_stage[k] = update_stage[k];
+      }
+      if (update) update_stage[k] = old_shift[k];
+    }
+  }
+};
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -146,6 +176,7 @@ int main(int argc, char **argv) {
 
   auto top = std::make_unique<Vbfs_top>();
   CoreModel core(seed_core_state);
+  WirChain wir;
   uint64_t entropy_state = seed_entropy;
   uint32_t entropy_word = static_cast<uint32_t>(next_random(entropy_state));
   std::deque<bool> quiesce_line(quiesce_ack_delay, false);
@@ -187,6 +218,7 @@ int main(int argc, char **argv) {
     top->entropy_data = entropy_word;
     top->quiesce_ack = quiesce_line.front();
     for (unsigned j = 0; j < num_chains; ++j) set_wide_bit(top->chain_out, j, core.out(j));
+    top->wsp_so = wir.so();
     top->eval();
 
     // outputs seen at this edge, all from flops
@@ -200,6 +232,12 @@ int main(int argc, char **argv) {
     unsigned request_addr = top->otp_req_addr;
     uint32_t request_wdata = top->otp_req_wdata;
     bool quiesce_req = top->quiesce_req;
+    bool wir_reset = !top->wsp_wrstn;
+    bool wir_select = top->wsp_select_wir;
+    bool wir_shift = top->wsp_shift;
+    bool wir_capture = top->wsp_capture;
+    bool wir_update = top->wsp_update;
+    bool wir_in = top->wsp_si;
 
     top->clk = 1;
     top->eval();
@@ -233,6 +271,14 @@ int main(int argc, char **argv) {
     }
     quiesce_line.pop_front();
     quiesce_line.push_back(quiesce_req);
+
+    // wsp_wrstn resets the WIRs at once, so a fall at this edge clears them before the next
+    if (wir_reset) {
+      wir.reset();
+    } else {
+      wir.clock(wir_select, wir_shift, wir_capture, wir_update, wir_in);
+    }
+    if (!top->wsp_wrstn) wir.reset();
   };
 
   // power-on: both resets with tms high, trst_n released first
