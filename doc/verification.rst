@@ -2207,10 +2207,13 @@ between them, and ``coverage_block_off`` removes the arm that holds it.
        job does while the reader is idle, and ``job_q`` is only loaded
        with listed jobs
 
-The figures below come from ``make coverage`` in a passing run of
-``.ci/run`` from a clean clone of the release 1.2 design. The PUF units are
-listed on their own, counted from an earlier run of ``make -k -j4 test
-coverage`` whose line and branch totals were the same.
+The figures below come from ``make coverage`` on the release 1.3 design
+with the core wrappers, over the data of one run of the test command
+(``make -k -j6 coverage``). In that run only ``test-openocd`` failed,
+because its harness had no WIR chain on the wrapper serial port. It was run
+again once the harness had one and passed, and ``make -o test coverage``
+then read the data of the whole suite. The per-unit figures were counted
+from the same data with the rules of ``dv/coverage/report.py``.
 
 .. list-table::
    :header-rows: 1
@@ -2220,19 +2223,34 @@ coverage`` whose line and branch totals were the same.
      - measured
    * - lines of ``rtl/``
      - at least 90%
-     - 4,885 of 4,938 (98.9%)
+     - 5,189 of 5,247 (98.9%)
    * - branches of ``rtl/``
      - at least 90%
-     - 2,388 of 2,444 (97.7%)
+     - 2,519 of 2,577 (97.7%)
    * - cover points
      - every one hit
-     - 195 of 195
+     - 221 of 221
+   * - exclusions
+     - each with its reason
+     - 16, listed above
+   * - lines and branches of ``bfs_wrapper.sv``
+     -
+     - 53 of 57 and 44 of 45
+   * - lines and branches of ``bfs_wsp_ctrl.sv``
+     -
+     - 135 of 135 and 45 of 45
+   * - lines and branches of ``bfs_entropy_draw.sv``
+     -
+     - 32 of 32 and 16 of 16
+   * - lines and branches of ``bfs_transition_seq.sv``
+     -
+     - 413 of 419 and 159 of 165
    * - lines and branches of ``bfs_puf_ctrl.sv``
      -
-     - 351 of 351 and 198 of 198
+     - 333 of 333 and 191 of 191, with one exclusion
    * - lines and branches of ``bfs_puf_reader.sv``
      -
-     - 225 of 225 and 117 of 117, with one exclusion
+     - 221 of 221 and 117 of 117, with one exclusion
    * - lines and branches of ``bfs_puf_voter.sv``
      -
      - 36 of 36 and 20 of 20
@@ -2240,10 +2258,22 @@ coverage`` whose line and branch totals were the same.
      -
      - 26 of 26 and 14 of 14
 
-Of the 56 missed branches, 38 are arms that end in ``return``. The
-enrollment abort points of ``bfs_top`` are hit by the PUF abort tests of
-``make top-puf`` (see Cover points). The per-unit figures were counted with
-the rules of ``dv/coverage/report.py``.
+Of the 58 missed branches, 39 are arms that end in ``return``. The misses
+of the new units are these, none of them excluded:
+
+* ``bfs_wrapper.sv``: ``group_inputs`` and the zero arm of
+  ``cells_on_chain`` run only at elaboration, for localparams.
+* ``bfs_transition_seq.sv``: the refusal of the instruction codes at the
+  mode check after the commit repeats the check on the locked bank before
+  the load, and the two always agree while the bank stays locked. The
+  branches of ``mode_allowed`` end in ``return``. The ``default`` of the
+  scan control case is never taken, because the next state is always a
+  listed state. The saturation arm of the abort age counter of the
+  assertions would need an abort older than the abort bound, which
+  ``abort_bound_a`` reports first.
+
+The instruction load (``ST_LOAD``) and the WIR reset and check
+(``ST_REARM``) of the sequencer have every line and branch hit.
 
 Cover points
 ------------
