@@ -810,8 +810,8 @@ the shortest L from which no longer L stalls.
      - 40
      - 84
      - 0
-     - 18.8
-     - 18.8
+     - 13.8
+     - 13.8
    * - default
      - 48 to 200
      - 92 to 244
@@ -849,11 +849,14 @@ that the stalls fall only on the first tick of each pattern, which waits for
 its butterfly control. At 16 channels with ``SHIFT_DIV`` 6 no tick is
 withheld from L = 300 (340 ticks a pattern), and below that the stalls also
 fall on the first tick of each pattern. The table is from ``make
-measure-keystream-stalls`` on the release 1.2 RTL and equals that of release
-1.1.
+measure-keystream-stalls`` on the release 1.3 RTL. It equals that of release
+1.2 except at L = 40 of the default point, which stalled 18.8 cycles a
+pattern there. Every apply of the sweep now runs an instruction load, which
+moves the patterns against the keystream blocks, and the difference was not
+traced further.
 
 ``make measure-grant-to-open`` gives the same figures with the scrambler as
-in the results below (147, 339, 1,107 and 4,179 cycles), with the FIFO and
+in the results below (201, 357, 1,137 and 4,191 cycles), with the FIFO and
 the first butterfly control filled during the flush. The first pattern has
 no withheld tick at any point.
 
@@ -3799,27 +3802,94 @@ proved equivalent as in earlier runs (see the mutant table).
      - 0
 
 ``make measure-grant-to-open`` measures the cycles from the rise of
-``quiesce_req`` to the first ``scan_strobe`` with the full-rate flush. The
-figures below are from the release 1.2 RTL and equal those of release 1.1.
+``quiesce_req`` to the first ``scan_strobe`` with the full-rate flush, and
+``make measure-wrapper-grant-to-open`` measures the same span in
+``wrapper_grant_to_open``, with every core in WP_INTEST, and prints the
+cycles of load pins (``6 x NUM_CORES + 2``). Both give the cycles below on
+the release 1.3 RTL. Each point that release 1.2 measured now takes
+``6 x NUM_CORES + 6`` cycles more, which is the instruction load after the flush check
+(``6 x NUM_CORES + 4`` cycles) and 2 cycles more.
 
 .. list-table::
    :header-rows: 1
 
-   * - ``MAX_CHAIN_LEN``
+   * - point
+     - ``MAX_CHAIN_LEN``
+     - ``NUM_CORES``
      - cycles
+     - load pins
+     - release 1.2
      - limit
-   * - 64
+   * - small
+     - 64
+     - 8
+     - 201
+     - 50
      - 147
      - 264
-   * - 256
+   * - idle
+     - 64
+     - 4
+     - 177
+     - 26
+     - 
+     - 264
+   * - mid
+     - 256
+     - 2
+     - 357
+     - 14
      - 339
      - 456
-   * - 1,024
+   * - default
+     - 1,024
+     - 4
+     - 1,137
+     - 26
      - 1,107
      - 1,224
-   * - 4,096
+   * - large
+     - 4,096
+     - 1
+     - 4,191
+     - 8
      - 4,179
      - 4,296
+
+``make measure-wrapper-abort-latency`` runs ``wrapper_abort_load_apb``,
+``wrapper_abort_load_tap`` and ``wrapper_abort_load_trst`` at the small and
+default points and ``wrapper_grant_expiry_load`` at the idle point, and
+prints the longest span from the abort to mission over the steps of the
+load that each source reached. On the release 1.3 RTL every source reached
+the shift-in, update or capture, read-back and commit steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - APB abort
+     - TAP abort
+     - ``trst_n``
+     - grant expiry
+     - limit
+   * - small (8 cores, ``MAX_CHAIN_LEN`` 64)
+     - 37
+     - 33
+     - 33
+     - 
+     - 160
+   * - default (4 cores, ``MAX_CHAIN_LEN`` 1,024)
+     - 25
+     - 21
+     - 21
+     - 
+     - 1,120
+   * - idle (4 cores, ``MAX_CHAIN_LEN`` 64)
+     - 
+     - 
+     - 
+     - 22
+     - 160
 
 The correcting decoder is also tested by ``unit-rsdec`` and through the
 key-store load of ``unit-syndrome``. The tests with corrupted records
@@ -3880,7 +3950,8 @@ the outcome pulse, which comes with the end of the key-store load. Both are
 the worst over the images without backpressure. The load ends after the two
 PUF seal words are read, so the boot at read latency 23 ends up to 16 cycles
 later than before they were read. The figures below are from ``make
-unit-syndrome`` with those reads, on the release 1.2 RTL.
+unit-syndrome`` with those reads, on the release 1.3 RTL, and equal those
+of release 1.2.
 
 .. list-table::
    :header-rows: 1
