@@ -851,9 +851,9 @@ withheld from L = 300 (340 ticks a pattern), and below that the stalls also
 fall on the first tick of each pattern. The table is from ``make
 measure-keystream-stalls`` on the release 1.3 RTL. It equals that of release
 1.2 except at L = 40 of the default point, which stalled 18.8 cycles a
-pattern there. Every apply of the sweep now runs an instruction load, which
-moves the patterns against the keystream blocks, and the difference was not
-traced further.
+pattern there. Every apply of the sweep now runs an instruction load and so
+moves the patterns against the keystream blocks, which is the likely cause.
+It was not traced further.
 
 ``make measure-grant-to-open`` gives the same figures with the scrambler as
 in the results below (201, 357, 1,137 and 4,191 cycles), with the FIFO and
