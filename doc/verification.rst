@@ -1014,13 +1014,15 @@ abort and fails unless the entry flush, shift, unload, capture and exit
 flush phases and a launch without its capture for each of the four groups
 are hit.
 
-``make top-lbist-total`` passed on the release 1.2 RTL. It simulates
-12,630,661 cycles, of which the run itself takes 12,583,032. The run is the
-same as in release 1.1, and the test as a whole is 20 cycles shorter than
-the 12,630,681 of release 1.1. It took 8 minutes 20 seconds and 6.5
-CPU-minutes on a shared 8-core machine at a load average of 4 to 12. Earlier
-runs took 2 minutes 29 seconds, 4 minutes 25 seconds and 4 minutes 32
-seconds on the same kind of machine under other loads. The core model is not
+``make top-lbist-total`` passed on the release 1.3 RTL. It simulates
+12,630,722 cycles, of which the run itself takes 12,583,032 as in release
+1.2. The test as a whole is 61 cycles longer than the 12,630,661 of release
+1.2. The entry loads the instructions of the small point's 8 cores, which
+adds 54 cycles to grant to open at that point, and the other 7 cycles were
+not traced. The run took 28 minutes 16 seconds and 25.6 CPU-minutes on a
+shared 8-core machine at a load average of 2 to 17, where release 1.2 took
+8 minutes 20 seconds and 6.5 CPU-minutes at 4 to 12. The point now
+simulates 8 wrapped sample cores in place of one, which is the likely cause. The core model is not
 clocked in that test, and the run model predicts the table once.
 
 APB register block and scheduler
