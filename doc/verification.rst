@@ -2,11 +2,12 @@ Top-level verification
 ======================
 
 The top level is verified by a C++ testbench around a Verilator model of
-``tb_top``, which instantiates ``bfs_top`` and the sample core at one build
-point. The expected values come from a transaction-level model of the block
-(``dv/model/bfs_model.h``) and the scan path model (``dv/model/scan_model.h``),
-both written from the interface specification, and from OpenSSL for every
-CMAC. The model encodes the key records of the OTP image and decodes them
+``tb_top``, which instantiates ``bfs_top``, the core complex of wrapped
+sample cores and the testbench memories at one build point. The expected
+values come from a transaction-level model of the block
+(``dv/model/bfs_model.h``), the scan path model (``dv/model/scan_model.h``)
+and the complex model (``dv/model/complex_model.h``), all written from the
+interface specification, and from OpenSSL for every CMAC. The model encodes the key records of the OTP image and decodes them
 at boot with its own bounded-distance decoder. Both are checked against
 python reedsolo and galois in every run of the suite.
 
@@ -50,8 +51,9 @@ the inputs for the next cycle.
      - one APB access at a time, and mission words to the sample core with
        its results recorded.
    * - fault knobs
-     - ``quiesce_ack`` can be withheld, and any chain of the sample core
-       can be stuck at one in its middle cell.
+     - ``quiesce_ack`` can be withheld, the middle cell of any block chain
+       can be stuck at 0 or 1, and the core complex takes the faults of its
+       own table below.
 
 Each test builds a new model with ``+verilator+rand+reset+2`` and
 ``--x-initial unique`` on its own named seed. Resets start high, so that
@@ -128,6 +130,29 @@ The checkers below run in every cycle of every test.
        every field. ``refusal`` is compared after a refused request only,
        and the transient bits (``boot_busy``, ``transition_busy``, bank
        locks) are not compared
+   * - wrapper serial port
+     - while ``rst_n`` is low the port is at rest (``wsp_wrstn`` low, no
+       select or strobe, ``wsp_si`` low) and ``core_wrap_flush`` is 1.
+       ``wsp_so`` equals a model of the WIR daisy chain, with the test's
+       faults, in every cycle in which the model knows it. At most one of
+       ``wsp_shift``, ``wsp_capture`` and ``wsp_update`` is high, only with
+       ``wsp_select_wir`` and never in a ``scan_strobe`` cycle. A WIR check
+       is one cycle of ``wsp_wrstn`` low, a capture and ``3N`` shifts with
+       ``wsp_si`` low (N cores). A load is ``3N`` shifts of the codes, an
+       update, a capture and ``3N`` shifts of the complement of the codes,
+       ``6N + 2`` cycles in all, with the chains and pins still. The
+       checker records each operation with its read-back and the cores
+       whose bits differ
+   * - override
+     - no port operation while ``core_wrap_flush`` is low, and while it is
+       high the scan pins are closed and ``quiesce_req`` is high. A rise is
+       followed by a WIR check within 64 cycles. A fall comes only after a
+       passed load or WIR check since the rise, never during an operation:
+       into a session after a load, with every wrapper decoding its loaded
+       code and no clock enable in that cycle, into mission after a WIR
+       check, and into a memory BIST or enrollment session with every WIR
+       in WS_BYPASS, where the core clock enables then stay zero. With
+       ``quiesce_req`` low no wrapper decodes anything but WS_BYPASS
 
 Testbench memories
 ------------------
@@ -332,6 +357,62 @@ failing, which also needs the four-memory points), a verify fail in every
 round up to ``SPARE_ROWS + 1`` rounds, and an unrepairable status raised by
 the last read of a run.
 
+Core complex
+------------
+
+``tb_core_complex`` places ``NUM_CORES`` sample cores, each inside its own
+``bfs_wrapper``, in a line as an integrator would wire them. Core ``k``
+owns the block chains ``k x C`` to ``(k + 1) x C - 1`` through its
+wrapper's parallel port, where ``C`` is ``NUM_CHAINS / NUM_CORES``. Core 0
+takes the testbench's mission word and valid, core ``k + 1`` takes the
+result and result valid of core ``k`` (33 wires a link), and the last
+core's result is the mission result that the testbench records. Every core
+takes the same ``secret_load`` and 128 secret data inputs. ``quiesce_ack``
+is the AND of the cores' acknowledges and ``mission_ready`` the AND of
+their readies. Each wrapper has the sample core's 162 inputs and 34
+outputs as boundary cells, safe values of zero and the 128 secret data
+inputs as its secret inputs. The WIRs form one daisy chain from ``wsp_si``
+through wrapper 0 to wrapper ``NUM_CORES - 1`` and on to ``wsp_so``, and
+every wrapper takes the port's strobes and ``core_wrap_flush``. Memory
+collar 0 belongs to core 0, and its bus, fail return and repair chain pass
+no wrapper.
+
+The fault knobs of the complex are inputs of ``tb_top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - knob
+     - fault
+   * - ``wrap_reset_stuck[k]``
+     - the ``wsp_wrstn`` input of wrapper ``k`` held high, so its WIR keeps
+       its code through every WIR reset and through ``rst_n``
+   * - ``wrap_update_stuck[k]``
+     - bit 0 of the WIR update stage of wrapper ``k`` forced to 1, so every
+       code it decodes has that bit set
+   * - ``wrap_skip[k]``
+     - the WIR of wrapper ``k`` left out of the daisy chain, which is then
+       three bits short
+   * - ``wsp_so_stuck``
+     - ``wsp_so`` at the block forced to 0 or 1
+   * - ``ic_fault_kind``, ``ic_fault_link``, ``ic_fault_wire``,
+       ``ic_fault_wire2``, ``ic_fault_value``
+     - one fault on the link from core ``ic_fault_link`` to the next: a
+       wire stuck at ``ic_fault_value``, or two wires bridged as a wired AND
+
+The complex model (``dv/model/complex_model.h``) holds one wrapper model
+and one core model per core, wired and faulted as the complex. The wrapper
+model (``dv/model/wrapper_model.h``) is written from the interface
+specification's "Core wrappers" section and is clocked edge by edge. The
+boundary cells have no reset, so the model marks a cell unknown until a
+known value is shifted or captured into it, and an unknown instruction
+makes every output of its wrapper unknown. In every wrapper test and in the
+LBIST tests a core checker runs the model in lockstep with the complex and
+compares ``chain_out``, ``wsp_so``, ``quiesce_ack`` (unless the test
+withholds it), ``mission_ready``, the result valid and the result in every
+cycle in which the model knows the value. The LBIST signatures of the
+wrapper tests come from the same model under the session's codes.
+
 Build points
 ------------
 
@@ -388,7 +469,38 @@ Build points
      - idle expiry, one compressed session, ``idle_expiry_rekeys`` and the two
        idle-limit tests where requests meet
 
-The sample core has 32 cells per chain at every point. The sweep set is
+The core complex of each point is given below. Eight chains of a core at
+the small point need 38 cells each to hold the core's mission flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - ``NUM_CORES``
+     - chains per core
+     - cells per core chain (``CORE_CHAIN_LENGTH``)
+   * - ``top-default``
+     - 4
+     - 64
+     - 32
+   * - ``top-small``
+     - 8
+     - 8
+     - 38
+   * - ``top-mid``
+     - 2
+     - 64
+     - 32
+   * - ``top-large``
+     - 1
+     - 512
+     - 32
+   * - ``top-idle``
+     - 4
+     - 16
+     - 32
+
+The sweep set is
 ``compressed_manufacturing``, ``full_returned``, ``abort_phases``,
 ``flush_two_stuck_chains``, ``rst_mid_shift_compressed``,
 ``reauthenticate``, ``config_interleave`` and the four record tests. The
@@ -1684,9 +1796,11 @@ PUF_STATUS never come from the design. Boot tests start from OTP images
 that the model makes from a die's nominal cells, so they need no enrollment
 run. A key port checker runs in every top-level test: ``device_key_o`` is
 zero while ``device_key_valid_o`` is low, the valid never stands with
-``quiesce_req`` high, outside mission or in returned, the key equals the
-model's K, and once the key is loaded and ``quiesce_req`` is low the valid
-must follow.
+``quiesce_req`` high, outside mission or in returned, and the key equals
+the model's K. The port registers its conditions and follows them one
+cycle later, so once the key is loaded, four consecutive cycles with
+``quiesce_req`` low (no transition ran in the first of them) require the
+valid in the second.
 
 .. list-table::
    :header-rows: 1
