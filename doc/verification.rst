@@ -1876,6 +1876,247 @@ and ``gate_level_puf`` run in those shards. ``make measure-puf-failure``
 builds the model's fuzzy extractor into a Monte Carlo of boots and prints it
 beside the binomial table of the specification.
 
+Core wrappers
+~~~~~~~~~~~~~
+
+The wrapper tests (``dv/tb/tests_wrapper.cpp``) drive the block through its
+ports with the core complex at the point's ``NUM_CORES``. The wrapper port
+and override checkers of every test follow each WIR check and load, and the
+complex model runs in lockstep with the complex. Every session that a test
+opens must come from a passed load of the bank's codes, with the override
+falling into it, and must open within ``MAX_CHAIN_LEN + 200`` cycles of the
+grant. Its chain length is the longest wrapper chain under its codes, and
+its patterns are checked pin for pin by the scan checkers. Every return to
+mission must leave every WIR in WS_BYPASS with the override low. Most tests
+send 24 mission words through the line of cores before and after their
+sessions and compare the results with the complex model. Where a test
+names one core, it is core 1 at points with more than two cores and the
+last core otherwise. The alternating codes put WP_EXTEST on the even cores
+and WS_SAFE on the odd ones.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and check
+   * - ``wrapper_intest_one_core``, ``wrapper_intest_all``,
+       ``wrapper_extest_all``
+     - a compressed session in manufacturing with one core in WP_INTEST and
+       the others in WS_SAFE, every core in WP_INTEST, or every core in
+       WP_EXTEST: three patterns, the status without wrapper flags, and an
+       abort to mission within its bound
+   * - ``wrapper_full_stitch``, ``wrapper_full_intest_one_core``,
+       ``wrapper_full_intest_all``
+     - the same in full scan in the returned state, with the alternating
+       codes, one core in WP_INTEST, or every core in WP_INTEST
+   * - ``wrapper_secret_capture``
+     - full scan with every core in WP_EXTEST while the secret data inputs
+       are driven all ones and ``secret_load`` high: at every unload after
+       a capture each secret input cell reads zero and core 0's
+       ``secret_load`` cell reads one, and the test fails unless secret
+       cells were unloaded
+   * - ``wrapper_lbist_mixed``
+     - TAP LBIST runs of two seeds (two patterns and one) with one core in
+       WP_INTEST, every core in WP_EXTEST, every core in WP_INTEST and the
+       alternating codes, each passing with the model's signatures
+   * - ``wrapper_link_stuck``, ``wrapper_link_stuck_zero``,
+       ``wrapper_link_bridge``
+     - a fault on the link between the last two cores (wire 5 stuck at 1
+       or at 0, or wires 3 and 9 bridged) under WP_EXTEST in every core: an
+       LBIST run with the fault-free signatures fails in the seeds in which
+       the model with the fault fails, and mission traffic passes once the
+       fault is cleared
+   * - ``wrapper_core_stuck_cell``
+     - a middle cell stuck at 0 in a chain of one core: LBIST with that core
+       alone in WP_INTEST fails as the model predicts, and with the next
+       core in WP_INTEST and the faulty core in WS_SAFE it passes
+   * - ``wrapper_refused_bypass``, ``wrapper_refused_reserved``
+     - a grant with the last core in WS_BYPASS, or core 0 on the reserved
+       code 5: the commit is refused with ``REFUSE_NOT_ALLOWED``, no load
+       runs, the entry flush and the refusal each run a WIR check, the
+       override falls once, into mission, the pins stay closed, STATUS shows
+       ``wrapper_config_error``, the WRAPPER word is unchanged and
+       WRAPPER_STATUS reads zero. A session with every core in WP_INTEST
+       then clears the error
+   * - ``wrapper_refused_cpu``
+     - in the field, a CPU LBIST run with core 0 in WS_BYPASS ends with the
+       error interrupt and no load, and sets ``wrapper_config_error``. The
+       same run with every core in WP_INTEST passes and clears it
+   * - ``wrapper_bank_write_in_load``
+     - a CONFIG write of the WRAPPER word that reaches the locked TAP bank
+       during the load is refused with ``cfg_write_refused``, and the
+       session runs the codes loaded. An APB write of the CPU bank's WRAPPER
+       word in the load of a CPU LBIST run raises ``pslverr``, and the run
+       passes under the old codes
+   * - ``wrapper_repair_intact``
+     - a boot repair from a sealed slot holds through a WP_INTEST session,
+       and a repair committed by a CPU memory BIST run holds through
+       WP_INTEST and WP_EXTEST sessions and a CPU LBIST run with mixed
+       codes, after which memory BIST without repair passes with no fail
+   * - ``wrapper_infield_lbist``
+     - in the field, a CPU LBIST run of two seeds (three patterns and two)
+       with the alternating codes: done and pass without error, the
+       override falls into the run with those codes, and mission traffic
+       follows without a reset
+   * - ``wrapper_mbist_session``, ``wrapper_enroll_session``
+     - a CPU memory BIST run (MATS+, solid background) and a CPU
+       enrollment: no load, and the override falls into the session after
+       the entry check with every WIR in WS_BYPASS
+   * - ``wrapper_failed_flush_in_session``
+     - an apply in a WP_INTEST session with chain 3 stuck once the flush has
+       begun: the flush fails, the override stays high, the core is held
+       and WRAPPER_STATUS shows the override. With the chain repaired an
+       abort returns to mission
+   * - ``wrapper_reset_stuck``
+     - the ``wsp_wrstn`` input of one core stuck high in a WP_EXTEST
+       session: the exit WIR check fails on that core alone, STATUS shows
+       ``wrapper_check_failed``, WRAPPER_STATUS names the core, the alarm
+       rises and the core is held. ``rst_n`` leaves the code in the
+       wrapper, so the boot check fails the same way and the override never
+       falls. A boot with the reset net repaired releases the core
+   * - ``wrapper_so_stuck``, ``wrapper_update_stuck``,
+       ``wrapper_chain_short``
+     - ``wsp_so`` stuck at 0 (every core in WP_INTEST), bit 0 of one core's
+       update stage stuck at 1 from after the entry check (every core in
+       WP_EXTEST), or one core's WIR left out of the chain (the alternating
+       codes): the load's read-back fails on the cores that the WIR chain
+       model gives, STATUS shows ``wrapper_load_failed``, WRAPPER_STATUS
+       names the cores, the alarm rises and the core is held with the pins
+       closed. With the fault removed an abort returns to mission. Assertions
+       are off for the two cycles in which the update fault takes hold,
+       because the force trips the wrapper's own assertion on its update
+       stage
+   * - ``wrapper_change_in_session``
+     - an apply that changes only the WRAPPER word of a WP_INTEST session:
+       the transition waits for the pattern boundary without cutting a
+       capture phase, runs a WIR check and a load, and the session reopens
+       under the new codes
+   * - ``wrapper_abort_load_apb``, ``wrapper_abort_load_tap``,
+       ``wrapper_abort_load_trst``
+     - an APB abort, a CONFIG abort or ``trst_n`` aimed at load cycles 1,
+       ``3N / 2`` and ``3N - 1`` (shift-in), ``3N`` (update), ``3N + 1``
+       (capture), ``3N + 2`` and ``6N + 1`` (read-back) and at 0 and 1
+       cycles after the load (commit), with the alternating codes. The APB
+       abort is issued in the chosen cycle. The Update-DR and ``trst_n``
+       come ahead of it by a lead that each cut load corrects, and the test
+       prints the lead. Each abort must reach mission within the abort
+       bound, counted for the CONFIG abort and ``trst_n`` from the aimed
+       cycle with 32 cycles more for the crossing, with exactly one WIR
+       check after a load and, for the steps inside the load, no fall of
+       the override into a session. Every step must be hit (update and
+       capture count as one for the TAP sources), and the longest latency
+       is printed
+   * - ``wrapper_abort_exit_check``
+     - an APB abort three cycles into the WIR check of the exit flush that a
+       challenge starts: mission within the abort bound, and exactly one
+       WIR check, complete and passed, so the check is not restarted
+   * - ``wrapper_grant_expiry_load``
+     - in the returned state, an apply in a full-scan session of
+       ``MAX_CHAIN_LEN`` cells waits for the pattern boundary, and its
+       delivery is placed so that the idle expiry lands in each step of the
+       load that follows (up to three attempts a step). Each expiry must
+       reach mission within the abort bound plus 2 cycles, every step must
+       be hit, and the longest latency is printed
+   * - ``wrapper_rst_mid_load``, ``wrapper_rst_mid_session``
+     - ``rst_n`` alone in load cycles 1, ``3N`` and ``3N + 4``, and in a
+       pattern of a session with the alternating codes: the override is
+       high and ``wsp_wrstn`` low in reset, a CHALLENGE update and an APB
+       read of WRAPPER_STATUS come in the first cycle after the release, the
+       read completes, the boot flush runs a passed WIR check, the challenge
+       is not kept, and a later session opens
+   * - ``wrapper_grant_to_open``
+     - a compressed session with every core in WP_INTEST at L = 40 (or
+       ``MAX_CHAIN_LEN`` when shorter): grant to open within
+       ``MAX_CHAIN_LEN + 200`` cycles with the load, printed with the length
+       of the load
+
+The default point runs every wrapper test but ``wrapper_grant_expiry_load``
+in its full run. ``top-small`` and ``top-mid`` run the same tests, the four
+that need two cores or more (the three link tests and
+``wrapper_chain_short``) among them. ``top-large``, with one core of 512
+chains, runs ``wrapper_intest_all``, ``wrapper_extest_all``,
+``wrapper_lbist_mixed``, ``wrapper_refused_bypass``, ``wrapper_so_stuck``
+and ``wrapper_grant_to_open``, and ``top-idle`` runs
+``wrapper_grant_expiry_load``, which needs its short idle limit, and
+``wrapper_grant_to_open``. ``make top-wrappers`` runs these lists alone,
+point by point (``top-wrappers-default`` and so on). ``make
+measure-wrapper-grant-to-open`` prints the grant to open of
+``wrapper_grant_to_open`` at every point, and ``make
+measure-wrapper-abort-latency`` the longest abort latency of the three
+abort tests at the small and default points and of
+``wrapper_grant_expiry_load`` at the idle point.
+
+``make unit-wrapper`` runs ``bfs_wrapper`` alone at three points and
+compares every output in every cycle with the wrapper model. The directed
+cases also check their outputs against values written from the interface
+specification. The cells and the WIR start from a random state on a fixed
+seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - chains
+     - inputs
+     - outputs
+     - purpose
+   * - ``sample``
+     - 64
+     - 162
+     - 34
+     - the sample core's wrapper, with its secret inputs
+   * - ``odd``
+     - 4
+     - 5
+     - 3
+     - mixed safe values and secret inputs
+   * - ``narrow``
+     - 8
+     - 3
+     - 2
+     - chains without a boundary cell
+
+Its cases load every code through the serial port, check that WS_BYPASS
+gives a zero ``wpo`` and passes the terminals and the enables, that secret
+inputs capture zero, that reserved codes act as WS_SAFE, that the override
+acts as WP_INTEST and clears the bypass flops, and that a WP_EXTEST chain
+without boundary cells gives a zero ``wpo`` (at the narrow point, the only
+one with such a chain). They also apply ``wsp_wrstn`` in mid-operation and
+run random traffic.
+
+``make unit-wsp`` runs the wrapper port controller at ``NUM_CORES`` 1, 2, 4
+and 8 against a behavioural WIR daisy chain of that many wrappers, which
+can hold a stuck update bit, a stuck ``wsp_so`` or one wrapper fewer than
+the controller expects. Every pin, response and status bit is compared in
+every cycle with a reference of the instruction load and WIR check tables
+of the interface specification, and the controller starts from a random
+state on a fixed seed. The cases are:
+
+* reset values, with the override high through reset, and a release
+  refused while no response has passed since reset,
+* a check of a clean chain, and a check and a load taken in the first
+  cycle after reset,
+* a load of every code in every core,
+* a stuck update bit, in every bit of every core at either value, a
+  ``wsp_so`` stuck at either value, and a chain one wrapper short,
+* the release rules: a release after a passed check or load lowers the
+  override, an isolate raises it and wins over a release in the same
+  cycle, and no release is honoured after an isolate, an abort or a failed
+  check until the next passed response,
+* an abort or a taken request in the cycle of a release, which refuses it,
+  releases during a load that later passes, and an isolate during an
+  operation followed by its passed response,
+* an abort in every cycle of a check and of a load, after which the
+  strobes are low in the next cycle, no response comes and the next check
+  and load pass,
+* ``rst_n`` in every cycle of both operations, with a check taken in the
+  first cycle after it,
+* 60 loads through real ``bfs_wrapper`` instances, whose chain is compared
+  with the behavioural one in nearly every cycle,
+* 60,000 cycles of random requests, aborts, isolates, releases, scan
+  activity, resets and chain faults, with nothing meeting a response cycle,
+  where the specification leaves the order open.
+
 Stuck-at coverage
 ~~~~~~~~~~~~~~~~~
 
