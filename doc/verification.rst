@@ -2044,7 +2044,9 @@ measure-wrapper-grant-to-open`` prints the grant to open of
 ``wrapper_grant_to_open`` at every point, and ``make
 measure-wrapper-abort-latency`` the longest abort latency of the three
 abort tests at the small and default points and of
-``wrapper_grant_expiry_load`` at the idle point.
+``wrapper_grant_expiry_load`` at the idle point. ``gate_level_wrapper``,
+which also runs in the default point's full run, is described under "Top-level
+test on the netlist".
 
 ``make unit-wrapper`` runs ``bfs_wrapper`` alone at three points and
 compares every output in every cycle with the wrapper model. The directed
@@ -2284,8 +2286,9 @@ holds ``entropy_valid`` high, acknowledges quiesce one cycle after
 ``quiesce_req`` and returns zeros on ``chain_out``, so the boot load and the
 boot flush run inside the window. The PUF macro takes every request at once
 and answers with a zero word 8 cycles later, but no request is expected,
-because both PUF slots read blank and no reconstruction starts. An APB read of ID starts during the
-reset and must complete after it. After the release the TAP reads IDCODE
+because both PUF slots read blank and no reconstruction starts. ``wsp_so``
+is held at 0, so every WIR check reads WS_BYPASS. An APB read of ID starts
+during the reset and must complete after it. After the release the TAP reads IDCODE
 through an IR and a DR scan, and the APB reads ID and an unmapped address.
 At cycle 2,000, in mission mode after the boot flush, ``rst_n`` alone falls
 300 ps after a rising edge of ``clk`` for 8 cycles, and the boot runs again.
@@ -2306,7 +2309,10 @@ OTP and PUF responses still due when ``rst_n`` falls are dropped.
        ``core_clock_enable``, ``quiesce_req``, ``otp_req_valid``,
        ``entropy_ready``, ``mbist_cmd``, ``puf_req_valid``,
        ``puf_req_addr``, ``device_key_valid_o`` and ``device_key_o`` (zero),
-       and ``tdo_oe`` and ``tdo`` while ``trst_n`` is low
+       the wrapper serial port (``wsp_wrstn``, ``wsp_select_wir``,
+       ``wsp_shift``, ``wsp_capture``, ``wsp_update`` and ``wsp_si`` at 0)
+       and ``core_wrap_flush`` at 1, and ``tdo_oe`` and ``tdo`` while
+       ``trst_n`` is low
    * - known (neither X nor Z)
      - at every rising edge of ``clk`` from the first after the release of
        ``rst_n`` from X to 5,000 cycles later, and for ``tdo_oe`` also at every
@@ -2315,7 +2321,11 @@ OTP and PUF responses still due when ``rst_n`` falls are dropped.
        ``core_scan_enable``, ``core_clock_enable``, ``quiesce_req``,
        ``otp_req_valid``, ``entropy_ready``, every bit of ``mbist_cmd``
        (its ``select`` and ``op`` fields among them), ``puf_req_valid``,
-       ``device_key_valid_o``, every bit of ``device_key_o``, ``tdo_oe``
+       ``device_key_valid_o``, every bit of ``device_key_o``, the six
+       outputs of the wrapper serial port, ``core_wrap_flush``, ``tdo_oe``
+   * - override with no session
+     - at every rising edge of ``clk`` in the same window
+     - ``core_wrap_flush`` equals ``quiesce_req``
    * - function
      - at the end of the run
      - the read started in reset returns 0x4246_5313, as does the later
@@ -2325,7 +2335,8 @@ OTP and PUF responses still due when ``rst_n`` falls are dropped.
 A failed assertion fails the target, and so does a log without the closing
 line of the testbench. In the run of the release 1.2 netlist every check
 passed, and ``quiesce_req`` fell 1,101 cycles after each release, at the
-end of the boot flush. The same testbench was run on the RTL in the same
+end of the boot flush. Every check also passed on the release 1.3 netlist,
+the wrapper serial port and the override included. The same testbench was run on the RTL in the same
 simulator on release 1.1 only.
 
 Top-level test on the netlist
@@ -2337,10 +2348,11 @@ testbench's types, and ``TB_GATE_LEVEL`` drops the configuration parameter
 from the instance of ``bfs_top`` in ``tb_top``. The harness reaches the
 design through the ports of ``tb_top`` only, so no other change is needed.
 The run is in two states with the random initial state of every top-level
-test, and every checker of the RTL run is active. It runs
-``gate_level_smoke`` (authentication, two scrambled compressed patterns and
-an LBIST run of one seed), ``gate_level_mbist`` and ``gate_level_puf``, and
-fails unless each reports a pass. ``gate_level_mbist`` boots in the field
+test, and every checker of the RTL run is active, the wrapper port and
+override checkers among them. It runs ``gate_level_smoke``
+(authentication, two scrambled compressed patterns and an LBIST run of one
+seed), ``gate_level_mbist``, ``gate_level_puf`` and ``gate_level_wrapper``,
+and fails unless each reports a pass. ``gate_level_mbist`` boots in the field
 state and runs MATS+ from the CPU over the four fault-free testbench
 memories with the solid background. Its commands are compared with the
 model, and the result word must show done and pass. The collars, SRAM
@@ -2360,8 +2372,22 @@ equal the model's K. The key port checker of the harness samples the port
 in every cycle and checks each sample against the model once the model has
 decided the boot.
 
+``gate_level_wrapper`` writes WP_INTEST, WP_EXTEST, WS_SAFE and WP_INTEST
+for cores 0 to 3 into the TAP bank, and a compressed grant loads them. The
+entry must show exactly one WIR check and one load of those codes at the
+wrapper serial port (3N shifts of the codes with core N - 1 first, the
+update, the capture and 3N shifts of the complement), one cycle of
+``wsp_wrstn`` low, grant to open within ``MAX_CHAIN_LEN + 200`` cycles, every
+WIR of the complex model holding its code and the override low in the
+session. Two compressed patterns are checked bit for bit, and the
+override must not rise in the session. An apply of mission then returns
+at the pattern boundary with one WIR check in the exit flush and one
+before mission, two cycles of ``wsp_wrstn`` low and one rise of the
+override, and must end with the override low and every WIR in WS_BYPASS.
+The test reads the wrapper port at the pins of ``tb_top`` only.
+
 ``make gate-level`` also runs ``make gate-compare``, which runs the same
-three tests on the RTL model of the default point and fails unless each passes
+four tests on the RTL model of the default point and fails unless each passes
 there with the same pass lines as on the netlist, cycle counts included.
 The stimulus depends only on the test's seed and on what the design drives
 at its ports, so the two runs see the same stimulus as long as the ports
@@ -2405,6 +2431,12 @@ machine shared with other builds (load average 13 to 26 on 8 cores), on
 release 1.1 unless the row says otherwise. On release 1.2 the whole of
 ``make gate-level`` after synthesis, with the harness rebuilt around a new
 netlist and ``JOBS=4``, took 120 seconds at a load average of about 10.
+On release 1.3, with ``gate_level_wrapper``, it takes about 1.5 minutes
+after synthesis, and 2.5 more where the RTL model of the default point is
+not yet built (the README's figure). The gate-level tests of release 1.3
+take 20,396 cycles (``gate_level_smoke``), 24,984 (``gate_level_mbist``),
+2,848 (``gate_level_puf``) and 19,734 (``gate_level_wrapper``) on the
+netlist and on the RTL alike.
 
 .. list-table::
    :header-rows: 1
