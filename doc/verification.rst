@@ -4149,6 +4149,36 @@ were killed in that first run, in 28 seconds and 74 CPU seconds. The rows
 of earlier draws were applied to a copy of the release 1.2 design and
 elaborated, each on its own line, but their tests were not run again.
 
+The seventh draw took eight lines from the core wrapper and the wrapper
+port controller (rows 69 to 76). No line of the wrapper matches the control
+words, so the four control rows come from the port controller and the
+wrapper's rows from the other half. The rows run every point of their unit
+test (``unit-wsp`` at 1, 2, 4 and 8 cores, ``unit-wrapper`` at its three
+points), and all eight were killed in their first run. In that run the
+port controller's unit test also failed three of its tests on the
+unmutated controller, so the log of each of its six rows was read, and
+each had failed tests that passed on the unmutated controller as well. The
+controller was corrected after that run, and the mutant run applies these
+rows to the corrected controller.
+
+When the shared entropy draw unit took over the draws of the authenticator
+and the PUF controller, rows 16 and 25 left the table with their lines (the
+authenticator's entropy alarm and the word slot of its draw register), and
+the eighth draw took four lines from the new unit (rows 77 to 80). They
+name ``unit-auth``, whose nonce draws reach each of the four lines, and all
+four were killed in their first run: rows 77 and 78 by the unit's assertion
+that the port is ready only during a draw, and rows 79 and 80 by the
+authenticator test's checks of the repetition rule and the alarm. Rows 23
+and 32 follow their lines in the authenticator, which moved up when the
+draw left it, and row 19 follows the unlock at the commit in the transition
+sequencer, which moved down when the transition gained the instruction
+load. These three were run on the release 1.3 design with ``python3
+dv/mutants/run.py --ids 19,23,32 --jobs 2``, after their unit models had
+been built in the same build folder, on the shared machine at a load
+average of about 15. All three were killed, in 42 seconds and 94 CPU
+seconds. The table now holds 76 rows. The other rows were not run again on
+release 1.3.
+
 Results
 -------
 
