@@ -4386,60 +4386,78 @@ of the clock and no earlier than 50 ps after it, and ``mbist_ret`` and
 take 40% of the ``clk`` period as the maximum and 50 ps as the minimum,
 among them the PUF macro port, like the OTP port, and the key port
 (``device_key_o``, ``device_key_valid_o``), whose consumer is a crypto
-engine on ``clk``. The target fails on a latch. The paths are reported to data pins and ports, and reset
-recovery is left to layout.
+engine on ``clk``. The ports to the core wrappers take the memory test
+bus budget, which the wrapper's own constraints assume: the serial port,
+``core_wrap_flush``, the core enables and ``chain_in`` must leave within
+600 ps of the clock, ``wsp_so`` arrives by 800 ps, and ``chain_out``, which
+passes a wrapper's chain multiplexers, by 0.6 of the period plus 200 ps of
+wire (1,533 ps). The target fails on a latch. The paths are reported to data
+pins and ports, and reset recovery is left to layout.
 
-The figures below are from the synthesis step of the ``make pnr`` run
-described in "Layout", on the final RTL of release 1.2.
+The figures below come from two runs on the release 1.3 RTL. The first is
+the synthesis whose figures the README gives, with the layout described in
+"Layout". It was made before the ID register's minor number became 3. The
+second is a run of ``make synth`` on the final RTL of release 1.3, whose
+block differs from the first only in that constant. No layout was made of
+the second netlist.
 
 .. list-table::
    :header-rows: 1
 
    * - figure
-     - measured by ``make synth``
+     - first run (``make synth``)
+     - final RTL (``make synth``)
    * - cells, of which registers
-     - 101,608, of which 23,627
-   * - cell area
-     - 16,723 um^2
+     - 102,903, of which 23,895
+     - 102,991, of which 23,895
    * - latches
      - 0
-   * - worst setup slack of ``clk``
-     - +169.7 ps, from the input ``entropy_data`` into the PUF voter's
-       word register (``u_puf_ctrl.u_voter.word_q``, 12 levels)
-   * - worst setup slack of ``clk`` inside the PUF units
-     - +219.6 ps, from the PUF reader's OTP read pointer
-       (``u_puf_ctrl.u_reader.otp_read_q``) to its OTP request register
-   * - worst setup slack of ``tck``
-     - +1,966.3 ps, a crossing path bounded by one ``clk`` period, from the
-       mode controller's system-ready flag into its synchronizer
-   * - total negative slack
      - 0
+   * - worst setup slack of ``clk``
+     - +67.3 ps, from the input ``entropy_data`` into the PUF voter (14
+       levels)
+     - +4.8 ps, from the input ``entropy_data`` into the PUF controller's
+       secret register (``u_puf_ctrl.secret_q``, 17 levels)
+   * - register bits removed as constants
+     - 1,078
+     - 1,078
 
-The next worst path outside the PUF units runs from the input
-``otp_req_ready`` into the pending requests of the OTP controller, with
-+202.5 ps. The key-equation solver, the worst unit of release 1.1, now
-has +264.4 ps. No path missed the clock after synthesis or after layout,
-so no RTL change was made for timing. The synthesis tool's own estimate of
-the layout reports the ``clk`` period missed by 27 ps on the recovery arc
-from ``trst_n`` that the constraints cut (see the README's known issues).
+In the second run the cell area is 16,922 um^2, and the worst setup slack
+of ``tck`` is +1,965.2 ps, on the crossing path into the system-ready
+synchronizer, bounded by one ``clk`` period as in release 1.2. Outside the
+PUF controller the worst ``clk`` endpoint is the key-equation solver's
+phase register, with +95.9 ps. Both runs meet the clock, so no RTL change
+was made for timing. On release 1.2 the synthesis step of the
+layout gave +169.7 ps, from ``entropy_data`` into the PUF voter's word
+register, with 101,608 cells of which 23,627 registers. The synthesis
+tool's own estimate of the layout reports the ``clk`` period missed on the
+recovery arc from ``trst_n`` that the constraints cut, by 21 ps in the
+first run and 27 ps in the second (see the README's known issues).
 
 Synthesis draws its cells anew after any change of the RTL text, so the
-worst path moves between runs of nearly the same design. Two earlier runs
-of release 1.2, before the change of the PUF reader described in "Layout",
-gave +97.6 ps (101,581 cells, from ``otp_req_ready`` into the OTP
-controller's pending requests) without constraints on the new outputs, and
-+41.5 ps (101,603 cells, from ``entropy_data`` into the PUF controller's
-secret register, 15 levels) with them. The layout of the second met every
-timing figure.
+worst path moves between runs of nearly the same design, as the two runs
+above show. Two earlier runs of release 1.2, before the change of the PUF
+reader described in "Layout", gave +97.6 ps (101,581 cells, from
+``otp_req_ready`` into the OTP controller's pending requests) without
+constraints on the new outputs, and +41.5 ps (101,603 cells, from
+``entropy_data`` into the PUF controller's secret register, 15 levels)
+with them. The layout of the second met every timing figure.
+
+``make synth-wrapper`` synthesizes ``bfs_wrapper`` alone at the sample
+core's size (64 chains, 162 inputs and 34 outputs) into the same cells at
+450 MHz, with ``syn/bfs_wrapper.sdc``. On the release 1.3 RTL its worst
+setup slack is +87.5 ps, from ``core_wrap_flush`` to ``wpo_o``, and +471.0
+ps to a register, with 1,213 cells of which 266 registers and no latch.
 
 Constant register bits
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Synthesis writes a record of every register bit to
 ``build/synth/registers.txt``, and ``summary.txt`` lists those it removed as
-constants. In the run of the table above these are 1,045 bits: 584 in the
-memory BIST and repair units, 432 in the configuration banks, 3 in the PUF
-controller and 26 in the first release's units. The 584 of the memory BIST
+constants. On the release 1.3 RTL these are 1,078 bits in both runs of
+the table above: 584 in the memory BIST and repair units, 468 in the
+configuration banks, 3 in the PUF controller and 23 in the first release's
+units. On release 1.2 they were 1,045. The 584 of the memory BIST
 and repair units are listed below, and the PUF controller's after them. ``bfs_repair_slots`` and
 ``bfs_rs_encoder`` have none. Most of them are fields of a packed interface
 type (``mbist_cmd_t``, ``mbist_status_t``, ``mbist_log_t``, ``otp_req_t``)
@@ -4666,6 +4684,18 @@ bits, ``u_mode_ctrl.cpu_rsp_q[1]``, ``u_mode_ctrl.trans_req_o[2]`` and
 slots reach word 0x1FF, and ``u_cmac.msg_q`` uses all four codes of the
 message code. The configuration banks keep their 432 bits.
 
+On the RTL of release 1.3 the list holds 1,078 bits, of which 23 lie in the
+units of the table. Bits 61 to 63 of the status word now carry the wrapper
+flags, so of the status bits only bit 39 and bit 284 of its four snapshot
+copies stay constant. The authenticator's three refusal bits,
+``u_mode_ctrl.cpu_rsp_q[1]``, ``u_mode_ctrl.trans_req_o[2]`` and
+``u_transition_seq.level_q[2]`` stay as before. The new 12 are bits 23:12 of
+the transition sequencer's request to the wrapper port controller
+(``u_transition_seq.wsp_req_o``), the codes of cores 4 to 7, which the
+sequencer takes from the bank and which are zero at 4 cores. The
+configuration banks hold 468 bits, the 432 of release 1.2 and the 36 of the
+WRAPPER word in the table below.
+
 .. list-table::
    :header-rows: 1
 
@@ -4681,6 +4711,9 @@ message code. The configuration banks keep their 432 bits.
    * - bits 15:12 of the MBIST word, the mask bits of memories 4 to 7
      - 4
      - a write clears the mask bits at and above ``NUM_MEMS`` (4)
+   * - bits 23:12 of the WRAPPER word, the codes of cores 4 to 7
+     - 12
+     - a write clears the code bits at and above ``NUM_CORES`` (4)
 
 ``removed.txt`` of the release 1.2 run gives 893 of the 1,045 bits as
 constant and the other 152 as unread, because they are both: the 144 bits of the active
@@ -4702,8 +4735,10 @@ the area and the nets that have two or more pins and no wire.
 ``syn/layout/read_reports.py`` prints these figures with the count of the
 router's DRC report. The target fails when a report or a section is
 missing, a line does not parse, a setup, hold, recovery or removal slack is
-negative at either corner, a net is unrouted or the router reports a DRC
-violation. The tools behind each step are listed in ``tools/README.rst``.
+negative at either corner, a net is unrouted, the router reports a DRC
+violation or a signal port lacks a minimum or a maximum delay in the
+constraints as the layout holds them (the supply pins are not counted). The
+tools behind each step are listed in ``tools/README.rst``.
 
 The routed netlist is then proved equal to a reference written from the RTL.
 Both clocks are listed, registers may be merged or moved, and the netlist
@@ -4713,8 +4748,37 @@ proof says nothing of the crossings, which are bounded by the constraints
 listed in "Clocks and resets" of the interface specification. Only an exit
 with a proof passes.
 
-The figures below are from one run of ``make pnr`` on the final RTL of
-release 1.2, with ``JOBS=4`` and ``PNR_CORES=4``, at a load average of
+On the release 1.3 RTL, from the netlist of the first run in "Synthesis",
+the layout met every figure, and the proof of the routed netlist passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - measured by ``make pnr``
+   * - cells (without fill and tap cells)
+     - 119,361, of which 23,895 registers
+   * - worst setup slack of ``clk`` at WC
+     - +147.8 ps
+   * - worst hold slack at BC
+     - +18.1 ps
+   * - unrouted nets
+     - 0
+   * - router DRC violations
+     - 0
+   * - signal ports with both a minimum and a maximum delay
+     - all 1,018
+   * - equivalence of the routed netlist
+     - proved, in 36 seconds (77 at a load average of about 12)
+
+The layout and the proof took about 4 minutes, and 8.5 with synthesis and
+the gate-level checks, at a load average of about 6, and 7 and 11.5 minutes
+at about 12. The other slacks of release 1.3 (each clock at each corner,
+recovery and removal) are not given here. The tables below are those of
+release 1.2.
+
+The release 1.2 figures are from one run of ``make pnr`` on the final RTL
+of that release, with ``JOBS=4`` and ``PNR_CORES=4``, at a load average of
 about 10 on 8 shared cores. The layout took 257 seconds and the proof 55
 seconds. The whole target, with synthesis, the gate-level checks and a
 rebuild of the RTL model for ``gate-compare``, took 7 minutes 33 seconds of
