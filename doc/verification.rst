@@ -4748,8 +4748,9 @@ proof says nothing of the crossings, which are bounded by the constraints
 listed in "Clocks and resets" of the interface specification. Only an exit
 with a proof passes.
 
-On the release 1.3 RTL, from the netlist of the first run in "Synthesis",
-the layout met every figure, and the proof of the routed netlist passed.
+On the release 1.3 RTL, in the run whose figures the README gives, made
+before the ID register's change, the layout met every figure and the proof
+of the routed netlist passed.
 
 .. list-table::
    :header-rows: 1
@@ -4773,9 +4774,9 @@ the layout met every figure, and the proof of the routed netlist passed.
 
 The layout and the proof took about 4 minutes, and 8.5 with synthesis and
 the gate-level checks, at a load average of about 6, and 7 and 11.5 minutes
-at about 12. The other slacks of release 1.3 (each clock at each corner,
-recovery and removal) are not given here. The tables below are those of
-release 1.2.
+at about 12. The other slacks of that layout (each clock at each corner,
+recovery and removal) were not recorded in the project, so the tables below
+remain those of release 1.2.
 
 The release 1.2 figures are from one run of ``make pnr`` on the final RTL
 of that release, with ``JOBS=4`` and ``PNR_CORES=4``, at a load average of
