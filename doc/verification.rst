@@ -3675,9 +3675,9 @@ the first cycle and leaves it free afterwards (``async2sync`` samples it at
 the clock), and leaves every other input free unless an assumption below
 restricts it. The RTL is read with ``SYNTHESIS`` defined, and each property
 is also a concurrent assertion of the same name in the RTL, where it runs in
-every simulation: in ``bfs_transition_seq``, ``bfs_scan_port`` and
-``bfs_keystream``, and in ``bfs_top`` for the properties that span the
-sequencer and the scan port. An undecided proof, a time-out or a missing
+every simulation: in ``bfs_transition_seq``, ``bfs_wsp_ctrl``,
+``bfs_scan_port`` and ``bfs_keystream``, and in ``bfs_top`` for the
+properties that span the sequencer and the scan port. An undecided proof, a time-out or a missing
 engine fails the target.
 
 The sequencer and the scan port proof drive the sequencer with arbitrary
@@ -3692,6 +3692,20 @@ cycle in which the sequencer takes the abort until it is in mission (or
 holds the core after a failed check), so a second abort does not restart it.
 ``quiesce_req`` falls one cycle later, unless an entry is taken in that
 cycle.
+
+In the transition proof and in the closed task of the scan port proof the
+wrapper port controller answers the sequencer's WIR checks and loads, and
+the output of the WIR chain (``wsp_so``) is free, so any check or load can
+pass or fail on any core. Both run at 4 cores. The banks' mode and codes
+are free in the transition proof. In the closed task they hold no code bits
+beyond the configured cores and keep their values while their bank is
+locked, because a locked bank refuses every write. The flush task sees the
+port by its handshake alone: ready while no operation runs, at most one
+response, passed or failed, for an operation taken and not aborted, and
+the override held high. With the port controller and the bank assumptions
+its property-directed run took several times longer. The banks' mode and
+codes are left free in the flush task apart from the code bits beyond the
+configured cores, which covers every value a bank can hold.
 
 The keystream proof models the AES engine with at most two blocks in flight
 and results in order. The session key is non-zero, and neither counter
@@ -3713,11 +3727,11 @@ between grants is a property of the authenticator's nonce, not of this unit.
        ``MAX_CHAIN_LEN + FLUSH_VERIFY + 32`` cycles, or
        ``(MAX_CHAIN_LEN + FLUSH_VERIFY) x SHIFT_DIV + 32`` when the flush
        at the shift rate is selected in its window
-     - ``bfs_transition_seq``
-     - ``MAX_CHAIN_LEN`` 8, ``FLUSH_VERIFY`` 4, ``SHIFT_DIV`` 4
+     - ``bfs_transition_seq``, ``bfs_wsp_ctrl``
+     - ``MAX_CHAIN_LEN`` 8, ``FLUSH_VERIFY`` 4, ``SHIFT_DIV`` 4, 4 cores
      - unbounded (abc pdr)
      - proved
-     - 129 (87)
+     - 106 (100)
    * - ``quiesce_cover_a``, ``held_closed_a``, ``check_window_a``,
        ``stop_run_a``, ``lbist_closed_a``: scan enable and flush only while
        ``quiesce_req`` is high, a held core closed with its enables at zero
@@ -3728,12 +3742,22 @@ between grants is a property of the authenticator's nonce, not of this unit.
      - unbounded (abc pdr)
      - proved
      - in the run above
+   * - ``override_high_a``, ``strobe_isolated_a``, ``strobe_single_a``: the
+       override is high in every sequencer state outside mission and
+       sessions (the dead time from its second cycle), a wrapper strobe
+       comes only under the override with ``wsp_select_wir`` and the scan
+       path still, and at most one strobe is high
+     - ``bfs_transition_seq``, ``bfs_wsp_ctrl``
+     - as above
+     - unbounded (abc pdr)
+     - proved
+     - in the run above
    * - ``pins_closed_a``: no strobe and a zero ``scan_out`` in the cycle
        after the pins were closed
      - ``bfs_transition_seq`` and ``bfs_scan_port``
      - default configuration (256 chains, 8 channels, ``MAX_CHAIN_LEN``
-       1,024, ``FLUSH_VERIFY`` 64, 4 capture groups, ``SHIFT_DIV`` 4), L at
-       most ``MAX_CHAIN_LEN``, F free
+       1,024, ``FLUSH_VERIFY`` 64, 4 capture groups, ``SHIFT_DIV`` 4, 4
+       cores with the port controller), L at most ``MAX_CHAIN_LEN``, F free
      - unbounded (k-induction, depth 6), with the lemma ``quiet_a``
      - proved
      - 8 to 11 (7)
@@ -3750,7 +3774,8 @@ between grants is a property of the authenticator's nonce, not of this unit.
      - 8 chains, 2 channels, ``MAX_CHAIN_LEN`` 2, ``FLUSH_VERIFY`` 1, 2
        capture groups, ``SHIFT_DIV`` 2, L at most 2, F below 2, dead
        cycles, group gap and quiesce limit below 4, decompressor and
-       compactor outputs free
+       compactor outputs free, the wrapper port by its handshake at 4
+       cores
      - unbounded (abc pdr)
      - proved
      - 53 (35 to 51)
@@ -3780,7 +3805,11 @@ between grants is a property of the authenticator's nonce, not of this unit.
 
 The run times are wall-clock seconds of one ``make -j2 formal`` on a shared
 8-core machine at a load average of about 16, with the CPU seconds in
-parentheses. The whole target took 216 seconds and 255 CPU seconds. The
+parentheses, except for the transition proof, whose row is from a run of
+``make formal-transition`` on release 1.3 at a load average of about 13.
+``strobe_isolated_a`` exists only in the proof's wrapper. The RTL checks the
+same rule through ``select_isolated_a``, ``strobe_select_a`` and
+``strobe_scan_idle_a`` of the port controller. The whole target took 216 seconds and 255 CPU seconds. The
 property directed engine varies from run to run: the sequencer proof took 24
 CPU seconds in an earlier run of the same proof.
 
@@ -3857,14 +3886,17 @@ engine's own ``no_read_before_range_written_a`` checks the command stream in
 simulation.
 
 The test select proof runs the engine and the transition sequencer
-together, with every other input of both free. A command's select is
+together, with the wrapper port controller answering the sequencer at 4
+cores and every other input free, the WIR chain's output among them. The
+banks' mode and codes hold no code bits beyond the configured cores and
+keep their values while their bank is locked. A command's select is
 decided from the scan control of the cycle before it leaves the engine, so
 in the cycle after a stop or after the boundary wait ends, the last select
 is still on ``mbist_cmd`` while ``run`` is already low. The property
 therefore asks for ``run`` in the previous cycle and for MBIST mode, hold
-and ``quiesce_req`` in the current one. The same-cycle form fails at the
-first such cycle (step 34 of a bounded run), which the cover task also
-reaches. The core stays quiesced and held in that cycle, so this is not a
+and ``quiesce_req`` in the current one. The same-cycle form failed at the
+first such cycle (step 34 of a bounded run on release 1.2, before the
+entry ran WIR checks), and the cover task reaches that cycle. The core stays quiesced and held in that cycle, so this is not a
 fault.
 
 .. list-table::
@@ -3937,10 +3969,10 @@ fault.
        ``quiesce_req`` high in the current one (asserted in ``bfs_top``)
      - ``bfs_mbist``, ``bfs_transition_seq``
      - 2 memories of 64 and 128 words, 8 chains, ``MAX_CHAIN_LEN`` 4,
-       ``FLUSH_VERIFY`` 2
+       ``FLUSH_VERIFY`` 2, 4 cores
      - smtbmc yices
      - unbounded (k-induction, depth 4)
-     - 2 (3)
+     - 3 (3)
    * - ``program_in_repair_area_a``, ``request_in_repair_area_a``: every
        program and read-back of the repair controller lies in words 0x40
        to 0x7F
@@ -3965,17 +3997,21 @@ fault.
 
 The run times are wall-clock seconds of the proof task, with CPU seconds in
 parentheses, from one run of the four targets in turn on the shared 8-core
-machine. The cover tasks took 3, 14, 56 and 35 seconds for the collar, the
-march, the test select and the repair controller, and the four targets 112
-seconds and 118 CPU seconds in all. The collar's covers reach two fails of
+machine, on release 1.2 except for the test select proof. The cover tasks
+of that run took 3, 14, 56 and 35 seconds for the collar, the march, the
+test select and the repair controller, and the four targets 112 seconds and
+118 CPU seconds in all. On release 1.3 the test select target was run alone
+at a load average of about 13. Its proof took 3 seconds (3 CPU seconds)
+and its cover task 146 seconds (121), because the covers now lie past the
+WIR checks of the entry and are searched to depth 56. The collar's covers reach two fails of
 one row in consecutive cycles that take one spare, the retirement of a
 failing committed entry, an unrepairable fail after ``SPARE_ROWS`` spares, a
 new entry after a reload, and live register writes by an update and an
 apply. The march covers run at ranges of 4 and 8 words, so that their
 traces stay short, and reach the last address of a down element, a read of
 March SS, a programmed down element and the last background. The test select
-covers reach a write to both memories and the select of the cycle after
-``run`` falls. The repair controller covers reach the first program and
+covers reach the select of the cycle after ``run`` falls at step 48 and a
+write to both memories at step 50. The repair controller covers reach the first program and
 read-back of slots 0 and 3, and a second start while an aborted start is
 unanswered. With that last cover the repair controller's cover task took 93
 seconds (79 CPU seconds) in a run of ``make formal-repair`` alone. The same
@@ -3984,7 +4020,9 @@ proof fails ``start_not_lost_a`` on the controller without the held start.
 PUF device key proofs
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make formal-puf`` proves the PUF controller with its reader and voter.
+``make formal-puf`` proves the PUF controller with its reader, its voter
+and the shared entropy draw unit (``bfs_entropy_draw``), which the encoder
+proof reads as well.
 ``make formal-encoder`` proves the repair controller and the PUF controller
 together with one ``bfs_rs_encoder``, their encoder inputs ORed as in
 ``bfs_top`` and the encoder clear taken from the PUF controller. Both run at
@@ -4026,11 +4064,11 @@ assumptions:
        cleared once returned was seen) and ``secrets_only_with_cmac_a``
        (``secret_o`` and ``aes_key_o`` zero while no CMAC request is
        offered or waiting)
-     - ``bfs_puf_ctrl``, ``bfs_puf_reader``
+     - ``bfs_puf_ctrl``, ``bfs_puf_reader``, ``bfs_entropy_draw``
      - ``RS_T`` 2, ``PUF_REPEAT`` 5
      - smtbmc yices
      - unbounded (k-induction, depth 8)
-     - 5 (9)
+     - 4 (6)
    * - ``encoder_inputs_exclusive_a``, ``encode_steps_exclusive_a``,
        ``encoder_clear_not_in_repair_a``: the two controllers never drive
        the encoder in one cycle and are never in their encode steps
@@ -4041,7 +4079,11 @@ assumptions:
        ``PUF_REPEAT`` 5
      - smtbmc yices
      - unbounded (k-induction, depth 8)
-     - 3 (4)
+     - 6 (6)
+
+The key port registers its conditions, so ``key_port_gated_a`` allows a
+valid port or a non-zero key only in a cycle whose previous cycle had the
+key loaded, a lifecycle other than returned and the key allowed.
 
 Both proofs carry helper invariants of the wrapper that relate the
 controller states, the reader jobs and the counts of outstanding requests,
@@ -4071,13 +4113,15 @@ the parity was not affected. The flags now also clear on a stop, and the
 PUF flag on the controller's encoder clear.
 
 The run times are wall-clock seconds of the proof task, with CPU seconds in
-parentheses, from ``make formal-puf`` and ``make formal-encoder`` on the
-shared 8-core machine at a load average of 9 to 11. Each target runs its two
-tasks side by side. In two runs each the PUF target took 5.7 and 6.2
-seconds (9.8 and 9.7 CPU seconds), and the encoder target 14.4 and 15.2
-seconds (18.6 and 17.6 CPU seconds). The PUF controller's covers reach a
+parentheses, from ``make formal-puf`` and ``make formal-encoder`` on release
+1.3 on the shared 8-core machine at a load average of about 15. Each target
+runs its two tasks side by side. The PUF target took 4.8 seconds (7.1 CPU
+seconds) and the encoder target 19.3 seconds (21.0 CPU seconds). On release
+1.2, in two runs each at a load average of 9 to 11, the PUF target took 5.7
+and 6.2 seconds (9.8 and 9.7 CPU seconds), and the encoder target 14.4 and
+15.2 seconds (18.6 and 17.6 CPU seconds). The PUF controller's covers reach a
 read of the boot reconstruction and an abort with an OTP request offered
-and not accepted, within 12 steps. The encoder covers reach a repair record in the encoder and
+and not accepted, within 12 steps (steps 4 and 5 on release 1.3). The encoder covers reach a repair record in the encoder and
 a stop in its encode step, at steps 23 and 22. An enrollment reaches its
 encode or its first program only after a slot scan of 128 words, and the
 key reaches the port only after a boot reconstruction of about 60 cycles,
