@@ -3614,6 +3614,15 @@ shared.
      - unbounded (k-induction, k = 12)
      - proved
      -
+   * - a failed wrapper load or WIR check raises the alarm in the next
+       cycle, refused wrapper codes set ``wrapper_config_error``, and an
+       opened session clears it (``wrapper_alarm_a``,
+       ``wrapper_config_error_set_a``, ``wrapper_config_error_clear_a``)
+     - ``bfs_mode_ctrl``
+     - as above, 4 cores, the wrapper status free
+     - unbounded (k-induction, k = 12)
+     - proved
+     - 12 (21) on release 1.3, with the rows above
    * - every AES result goes to the client that asked, in its order, none
        lost or repeated, each block leaves with its client's key, the
        CMAC sequencer is served first, and a block is offered to the engine
@@ -3651,7 +3660,11 @@ shared.
 
 
 The abstract OTP of the proof echoes the address also for a program, so that
-every answer names its client. The mode controller proof leaves the
+every answer names its client. The mode controller proof was run again on
+release 1.3 with ``make formal-modectrl`` at a load average of about 15,
+and its cover task reached a refusal of wrapper codes with
+``REFUSE_NOT_ALLOWED`` and ``wrapper_config_error`` standing under a grant,
+both at step 3. The mode controller proof leaves the
 authenticator, the sequencer, the scheduler and the TAP commands free, with
 two assumptions: the lifecycle never moves back, and no commit comes in a
 cycle that locks a bank.
