@@ -3773,7 +3773,7 @@ between grants is a property of the authenticator's nonce, not of this unit.
        cores with the port controller), L at most ``MAX_CHAIN_LEN``, F free
      - unbounded (k-induction, depth 6), with the lemma ``quiet_a``
      - proved
-     - 8 to 11 (7)
+     - 5 (5)
    * - ``commit_boundary_a``: a commit only while no pattern runs, with no
        strobe and the core enables at zero
      - ``bfs_transition_seq`` and ``bfs_scan_port``
@@ -3791,7 +3791,7 @@ between grants is a property of the authenticator's nonce, not of this unit.
        cores
      - unbounded (abc pdr)
      - proved
-     - 53 (35 to 51)
+     - 71 (68)
    * - ``counter_issue_unique_a``: no counter value twice under one key, per
        stream, with the lemmas ``request_counter_a`` and
        ``counter_above_a``
@@ -3818,8 +3818,10 @@ between grants is a property of the authenticator's nonce, not of this unit.
 
 The run times are wall-clock seconds of one ``make -j2 formal`` on a shared
 8-core machine at a load average of about 16, with the CPU seconds in
-parentheses, except for the transition proof, whose row is from a run of
-``make formal-transition`` on release 1.3 at a load average of about 13.
+parentheses, except for the transition and scan port proofs, whose rows
+are from runs of ``make formal-transition`` and ``make formal-scanport`` on
+release 1.3 at a load average of about 13 to 15. The scan port target took
+72 seconds in that run.
 ``strobe_isolated_a`` exists only in the proof's wrapper. The RTL checks the
 same rule through ``select_isolated_a``, ``strobe_select_a`` and
 ``strobe_scan_idle_a`` of the port controller. The whole target took 216 seconds and 255 CPU seconds. The
@@ -3860,7 +3862,9 @@ flush task is now the longer one and sets the target's wall-clock limit of
 the full load of ``.ci/run``, where at ``MAX_CHAIN_LEN`` 4 it took 18
 minutes for 100 to 140 CPU seconds. The closed task has a limit of five
 minutes in its own options. Neither task has been run under ``.ci/run`` in
-its present form.
+its present form. On release 1.3 the flush task sees the wrapper port by
+its handshake and took 71 seconds (68 CPU seconds) in the run of the table,
+and the closed task, with the port controller, 5 seconds.
 
 Memory BIST proofs
 ~~~~~~~~~~~~~~~~~~
