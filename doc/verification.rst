@@ -3840,7 +3840,7 @@ not in the RTL. Without it the property-directed engine needed 278 CPU
 seconds on an idle machine and 526 under a load average of 12 to 16 at
 ``MAX_CHAIN_LEN`` 4, ``FLUSH_VERIFY`` 2 and two capture groups, and more
 than ten minutes of wall-clock time under the full load of ``.ci/run``. The
-times in the table are from three runs of ``make formal-scanport`` at a
+times of release 1.2 came from three runs of ``make formal-scanport`` at a
 load average of 10 to 14.
 
 The flush rule runs at a reduced size, in a task of its own
@@ -3853,7 +3853,7 @@ compactor's output cut to free values, it took 33 to 51 CPU seconds in three
 runs at a load average of 5 to 14. A free output covers every value the cut
 logic can give, so the proof also holds for the real data path. The chain
 inputs of a flush shift are forced to zero after the cut, and the scrambler,
-which closes the pins, is not cut. The time in the table is from one
+which closes the pins, is not cut. The release 1.2 time came from one
 ``make formal-scanport`` at a load average of about 7, in which the two
 tasks took 37 seconds and 55 CPU seconds together. In the three runs that
 timed the closed task it took 33 to 54 seconds (34 to 50 CPU seconds). The
