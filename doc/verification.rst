@@ -1943,11 +1943,13 @@ and WS_SAFE on the odd ones.
        error interrupt and no load, and sets ``wrapper_config_error``. The
        same run with every core in WP_INTEST passes and clears it
    * - ``wrapper_bank_write_in_load``
-     - a CONFIG write of the WRAPPER word that reaches the locked TAP bank
-       during the load is refused with ``cfg_write_refused``, and the
-       session runs the codes loaded. An APB write of the CPU bank's WRAPPER
-       word in the load of a CPU LBIST run raises ``pslverr``, and the run
-       passes under the old codes
+     - a CONFIG write of the WRAPPER word, placed from the TAP lead that
+       the test measures to reach the locked TAP bank early in the load, is
+       refused with ``cfg_write_refused``, and the session runs the codes
+       loaded. The ports do not show the cycle in which the write reaches
+       the bank. An APB write of the CPU bank's WRAPPER word in load cycle
+       ``3N / 2`` of a CPU LBIST run raises ``pslverr``, and the run passes
+       under the old codes
    * - ``wrapper_repair_intact``
      - a boot repair from a sealed slot holds through a WP_INTEST session,
        and a repair committed by a CPU memory BIST run holds through
