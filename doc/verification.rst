@@ -7,8 +7,9 @@ sample cores and the testbench memories at one build point. The expected
 values come from a transaction-level model of the block
 (``dv/model/bfs_model.h``), the scan path model (``dv/model/scan_model.h``)
 and the complex model (``dv/model/complex_model.h``), all written from the
-interface specification, and from OpenSSL for every CMAC. The model encodes the key records of the OTP image and decodes them
-at boot with its own bounded-distance decoder. Both are checked against
+interface specification, and from OpenSSL for every CMAC. The model
+encodes the key records of the OTP image and decodes them at boot with its
+own bounded-distance decoder. Both are checked against
 python reedsolo and galois in every run of the suite.
 
 Testbench
@@ -48,8 +49,8 @@ the inputs for the next cycle.
        with its own keystream and decrypts every ``scan_out`` bit. While the
        pins are closed ``scan_in`` toggles at random.
    * - APB and mission agents
-     - one APB access at a time, and mission words to the sample core with
-       its results recorded.
+     - one APB access at a time, and mission words to core 0 of the core
+       complex with the results of the last core recorded.
    * - fault knobs
      - ``quiesce_ack`` can be withheld, the middle cell of any block chain
        can be stuck at 0 or 1, and the core complex takes the faults of its
@@ -500,8 +501,7 @@ the small point need 38 cells each to hold the core's mission flops.
      - 16
      - 32
 
-The sweep set is
-``compressed_manufacturing``, ``full_returned``, ``abort_phases``,
+The sweep set is ``compressed_manufacturing``, ``full_returned``, ``abort_phases``,
 ``flush_two_stuck_chains``, ``rst_mid_shift_compressed``,
 ``reauthenticate``, ``config_interleave`` and the four record tests. The
 abort tests are ``abort_sources_compressed``, ``lbist_abort_sources`` and
@@ -1885,8 +1885,8 @@ and override checkers of every test follow each WIR check and load, and the
 complex model runs in lockstep with the complex. Every session that a test
 opens must come from a passed load of the bank's codes, with the override
 falling into it, and must open within ``MAX_CHAIN_LEN + 200`` cycles of the
-grant. Its chain length is the longest wrapper chain under its codes, and
-its patterns are checked pin for pin by the scan checkers. Every return to
+grant. Its chain length holds the longest wrapper chain under its codes,
+and its patterns are checked pin for pin by the scan checkers. Every return to
 mission must leave every WIR in WS_BYPASS with the override low. Most tests
 send 24 mission words through the line of cores before and after their
 sessions and compare the results with the complex model. Where a test
