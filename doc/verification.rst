@@ -501,8 +501,8 @@ the small point need 38 cells each to hold the core's mission flops.
      - 16
      - 32
 
-The sweep set is ``compressed_manufacturing``, ``full_returned``, ``abort_phases``,
-``flush_two_stuck_chains``, ``rst_mid_shift_compressed``,
+The sweep set is ``compressed_manufacturing``, ``full_returned``,
+``abort_phases``, ``flush_two_stuck_chains``, ``rst_mid_shift_compressed``,
 ``reauthenticate``, ``config_interleave`` and the four record tests. The
 abort tests are ``abort_sources_compressed``, ``lbist_abort_sources`` and
 ``abort_sources_cpu_run``. They are left out at the large point, where
@@ -1886,8 +1886,8 @@ complex model runs in lockstep with the complex. Every session that a test
 opens must come from a passed load of the bank's codes, with the override
 falling into it, and must open within ``MAX_CHAIN_LEN + 200`` cycles of the
 grant. Its chain length holds the longest wrapper chain under its codes,
-and its patterns are checked pin for pin by the scan checkers. Every return to
-mission must leave every WIR in WS_BYPASS with the override low. Most tests
+and its patterns are checked pin for pin by the scan checkers. Every return
+to mission must leave every WIR in WS_BYPASS with the override low. Most tests
 send 24 mission words through the line of cores before and after their
 sessions and compare the results with the complex model. Where a test
 names one core, it is core 1 at points with more than two cores and the
@@ -2047,8 +2047,8 @@ measure-wrapper-grant-to-open`` prints the grant to open of
 measure-wrapper-abort-latency`` the longest abort latency of the three
 abort tests at the small and default points and of
 ``wrapper_grant_expiry_load`` at the idle point. ``gate_level_wrapper``,
-which also runs in the default point's full run, is described under "Top-level
-test on the netlist".
+which also runs in the default point's full run, is described under
+"Top-level test on the netlist".
 
 ``make unit-wrapper`` runs ``bfs_wrapper`` alone at three points and
 compares every output in every cycle with the wrapper model. The directed
@@ -2277,24 +2277,24 @@ synthesis and layout.
 Reset from X
 ~~~~~~~~~~~~
 
-``make gate-reset`` runs ``dv/gate/tb_gate_reset.sv`` around the netlist.
-No register is initialized, so every flop starts at X. ``rst_n`` and
-``trst_n`` start at X and fall at 300 ps, before the first edge of ``clk``
-at 1,111 ps, and stay low for 16 ``clk`` cycles. ``rst_n`` is then released
-at a falling edge of ``clk``, and ``trst_n`` at the next falling edge of
-``tck`` with TMS high. Every other input is known from time zero. The
-testbench answers every OTP request with an erased word 8 cycles later,
-holds ``entropy_valid`` high, acknowledges quiesce one cycle after
-``quiesce_req`` and returns zeros on ``chain_out``, so the boot load and the
-boot flush run inside the window. The PUF macro takes every request at once
-and answers with a zero word 8 cycles later, but no request is expected,
-because both PUF slots read blank and no reconstruction starts. ``wsp_so``
-is held at 0, so every WIR check reads WS_BYPASS. An APB read of ID starts
-during the reset and must complete after it. After the release the TAP reads IDCODE
-through an IR and a DR scan, and the APB reads ID and an unmapped address.
-At cycle 2,000, in mission mode after the boot flush, ``rst_n`` alone falls
-300 ps after a rising edge of ``clk`` for 8 cycles, and the boot runs again.
-OTP and PUF responses still due when ``rst_n`` falls are dropped.
+``make gate-reset`` runs ``dv/gate/tb_gate_reset.sv`` around the netlist. No
+register is initialized, so every flop starts at X. ``rst_n`` and ``trst_n``
+start at X and fall at 300 ps, before the first edge of ``clk`` at 1,111 ps,
+and stay low for 16 ``clk`` cycles. ``rst_n`` is then released at a falling
+edge of ``clk``, and ``trst_n`` at the next falling edge of ``tck`` with TMS
+high. Every other input is known from time zero. The testbench answers every
+OTP request with an erased word 8 cycles later, holds ``entropy_valid``
+high, acknowledges quiesce one cycle after ``quiesce_req`` and returns zeros
+on ``chain_out``, so the boot load and the boot flush run inside the window.
+The PUF macro takes every request at once and answers with a zero word 8
+cycles later, but no request is expected, because both PUF slots read blank
+and no reconstruction starts. ``wsp_so`` is held at 0, so every WIR check
+reads WS_BYPASS. An APB read of ID starts during the reset and must complete
+after it. After the release the TAP reads IDCODE through an IR and a DR
+scan, and the APB reads ID and an unmapped address. At cycle 2,000, in
+mission mode after the boot flush, ``rst_n`` alone falls 300 ps after a
+rising edge of ``clk`` for 8 cycles, and the boot runs again. OTP and PUF
+responses still due when ``rst_n`` falls are dropped.
 
 .. list-table::
    :header-rows: 1
@@ -2337,9 +2337,10 @@ OTP and PUF responses still due when ``rst_n`` falls are dropped.
 A failed assertion fails the target, and so does a log without the closing
 line of the testbench. In the run of the release 1.2 netlist every check
 passed, and ``quiesce_req`` fell 1,101 cycles after each release, at the
-end of the boot flush. Every check also passed on the release 1.3 netlist,
-the wrapper serial port and the override included. The same testbench was run on the RTL in the same
-simulator on release 1.1 only.
+end of the boot flush. Every check also passed on the release 1.3 netlist
+that went to layout, the wrapper serial port and the override included.
+The same testbench was run on the RTL in the same simulator on release 1.1
+only.
 
 Top-level test on the netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2354,8 +2355,8 @@ test, and every checker of the RTL run is active, the wrapper port and
 override checkers among them. It runs ``gate_level_smoke``
 (authentication, two scrambled compressed patterns and an LBIST run of one
 seed), ``gate_level_mbist``, ``gate_level_puf`` and ``gate_level_wrapper``,
-and fails unless each reports a pass. ``gate_level_mbist`` boots in the field
-state and runs MATS+ from the CPU over the four fault-free testbench
+and fails unless each reports a pass. ``gate_level_mbist`` boots in the
+field state and runs MATS+ from the CPU over the four fault-free testbench
 memories with the solid background. Its commands are compared with the
 model, and the result word must show done and pass. The collars, SRAM
 models and bus stages of the testbench stay RTL around the netlist.
@@ -2379,8 +2380,8 @@ for cores 0 to 3 into the TAP bank, and a compressed grant loads them. The
 entry must show exactly one WIR check and one load of those codes at the
 wrapper serial port (3N shifts of the codes with core N - 1 first, the
 update, the capture and 3N shifts of the complement), one cycle of
-``wsp_wrstn`` low, grant to open within ``MAX_CHAIN_LEN + 200`` cycles, every
-WIR of the complex model holding its code and the override low in the
+``wsp_wrstn`` low, grant to open within ``MAX_CHAIN_LEN + 200`` cycles,
+every WIR of the complex model holding its code and the override low in the
 session. Two compressed patterns are checked bit for bit, and the
 override must not rise in the session. An apply of mission then returns
 at the pattern boundary with one WIR check in the exit flush and one
@@ -3663,13 +3664,13 @@ shared.
 
 The abstract OTP of the proof echoes the address also for a program, so that
 every answer names its client. The mode controller proof was run again on
-release 1.3 with ``make formal-modectrl`` at a load average of about 15,
-and its cover task reached a refusal of wrapper codes with
+release 1.3 with ``make formal-modectrl`` at a load average of about 15, and
+its cover task reached a refusal of wrapper codes with
 ``REFUSE_NOT_ALLOWED`` and ``wrapper_config_error`` standing under a grant,
-both at step 3. The mode controller proof leaves the
-authenticator, the sequencer, the scheduler and the TAP commands free, with
-two assumptions: the lifecycle never moves back, and no commit comes in a
-cycle that locks a bank.
+both at step 3. The mode controller proof leaves the authenticator, the
+sequencer, the scheduler and the TAP commands free, with two assumptions:
+the lifecycle never moves back, and no commit comes in a cycle that locks a
+bank.
 
 Both bounds are tight at ``RS_T`` 2, where the same proof fails with a trace
 for a limit of ``2 x RS_T - 1`` steps or of fewer than ``5 x RS_T - 1``
@@ -3692,8 +3693,8 @@ restricts it. The RTL is read with ``SYNTHESIS`` defined, and each property
 is also a concurrent assertion of the same name in the RTL, where it runs in
 every simulation: in ``bfs_transition_seq``, ``bfs_wsp_ctrl``,
 ``bfs_scan_port`` and ``bfs_keystream``, and in ``bfs_top`` for the
-properties that span the sequencer and the scan port. An undecided proof, a time-out or a missing
-engine fails the target.
+properties that span the sequencer and the scan port. An undecided proof, a
+time-out or a missing engine fails the target.
 
 The sequencer and the scan port proof drive the sequencer with arbitrary
 requests, acknowledges, bank bits and core outputs. The active settings change
@@ -3823,12 +3824,12 @@ The run times are wall-clock seconds of one ``make -j2 formal`` on a shared
 parentheses, except for the transition and scan port proofs, whose rows
 are from runs of ``make formal-transition`` and ``make formal-scanport`` on
 release 1.3 at a load average of about 13 to 15. The scan port target took
-72 seconds in that run.
+72 seconds in that run. The whole ``make -j2 formal`` took 216 seconds and
+255 CPU seconds. The property directed engine varies from run to run: the
+sequencer proof took 24 CPU seconds in an earlier run of the same proof.
 ``strobe_isolated_a`` exists only in the proof's wrapper. The RTL checks the
 same rule through ``select_isolated_a``, ``strobe_select_a`` and
-``strobe_scan_idle_a`` of the port controller. The whole target took 216 seconds and 255 CPU seconds. The
-property directed engine varies from run to run: the sequencer proof took 24
-CPU seconds in an earlier run of the same proof.
+``strobe_scan_idle_a`` of the port controller.
 
 The closed-pins and commit properties are proved by k-induction with the
 smtbmc engine and yices, together with the lemma ``quiet_a`` of the wrapper:
@@ -3915,8 +3916,8 @@ is still on ``mbist_cmd`` while ``run`` is already low. The property
 therefore asks for ``run`` in the previous cycle and for MBIST mode, hold
 and ``quiesce_req`` in the current one. The same-cycle form failed at the
 first such cycle (step 34 of a bounded run on release 1.2, before the
-entry ran WIR checks), and the cover task reaches that cycle. The core stays quiesced and held in that cycle, so this is not a
-fault.
+entry ran WIR checks), and the cover task reaches that cycle. The core
+stays quiesced and held in that cycle, so this is not a fault.
 
 .. list-table::
    :header-rows: 1
@@ -4016,25 +4017,26 @@ fault.
 
 The run times are wall-clock seconds of the proof task, with CPU seconds in
 parentheses, from one run of the four targets in turn on the shared 8-core
-machine, on release 1.2 except for the test select proof. The cover tasks
-of that run took 3, 14, 56 and 35 seconds for the collar, the march, the
-test select and the repair controller, and the four targets 112 seconds and
-118 CPU seconds in all. On release 1.3 the test select target was run alone
-at a load average of about 13. Its proof took 3 seconds (3 CPU seconds)
-and its cover task 146 seconds (121), because the covers now lie past the
-WIR checks of the entry and are searched to depth 56. The collar's covers reach two fails of
-one row in consecutive cycles that take one spare, the retirement of a
-failing committed entry, an unrepairable fail after ``SPARE_ROWS`` spares, a
-new entry after a reload, and live register writes by an update and an
-apply. The march covers run at ranges of 4 and 8 words, so that their
+machine, on release 1.2 except for the test select proof. The cover tasks of
+that run took 3, 14, 56 and 35 seconds for the collar, the march, the test
+select and the repair controller, and the four targets 112 seconds and 118
+CPU seconds in all. On release 1.3 the test select target was run alone at a
+load average of about 13. Its proof took 3 seconds (3 CPU seconds) and its
+cover task 146 seconds (121), because the covers now lie past the WIR checks
+of the entry and are searched to depth 56. The collar's covers reach two
+fails of one row in consecutive cycles that take one spare, the retirement
+of a failing committed entry, an unrepairable fail after ``SPARE_ROWS``
+spares, a new entry after a reload, and live register writes by an update
+and an apply. The march covers run at ranges of 4 and 8 words, so that their
 traces stay short, and reach the last address of a down element, a read of
 March SS, a programmed down element and the last background. The test select
 covers reach the select of the cycle after ``run`` falls at step 48 and a
-write to both memories at step 50. The repair controller covers reach the first program and
-read-back of slots 0 and 3, and a second start while an aborted start is
-unanswered. With that last cover the repair controller's cover task took 93
-seconds (79 CPU seconds) in a run of ``make formal-repair`` alone. The same
-proof fails ``start_not_lost_a`` on the controller without the held start.
+write to both memories at step 50. The repair controller covers reach the
+first program and read-back of slots 0 and 3, and a second start while an
+aborted start is unanswered. With that last cover the repair controller's
+cover task took 93 seconds (79 CPU seconds) in a run of ``make
+formal-repair`` alone. The same proof fails ``start_not_lost_a`` on the
+controller without the held start.
 
 PUF device key proofs
 ~~~~~~~~~~~~~~~~~~~~~
