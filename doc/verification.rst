@@ -4487,17 +4487,17 @@ the second netlist.
      - 1,078
      - 1,078
 
-In the second run the cell area is 16,922 um^2, and the worst setup slack
-of ``tck`` is +1,965.2 ps, on the crossing path into the system-ready
+In the second run the cell area is 16,922 um^2, and the worst setup slack of
+``tck`` is +1,965.2 ps, on the crossing path into the system-ready
 synchronizer, bounded by one ``clk`` period as in release 1.2. Outside the
-PUF controller the worst ``clk`` endpoint is the key-equation solver's
-phase register, with +95.9 ps. Both runs meet the clock, so no RTL change
-was made for timing. On release 1.2 the synthesis step of the
-layout gave +169.7 ps, from ``entropy_data`` into the PUF voter's word
-register, with 101,608 cells of which 23,627 registers. The synthesis
-tool's own estimate of the layout reports the ``clk`` period missed on the
-recovery arc from ``trst_n`` that the constraints cut, by 21 ps in the
-first run and 27 ps in the second (see the README's known issues).
+PUF controller the worst ``clk`` endpoint is the key-equation solver's phase
+register, with +95.9 ps. Both runs meet the clock, so no RTL change was made
+for timing. On release 1.2 the synthesis step of the layout gave +169.7 ps,
+from ``entropy_data`` into the PUF voter's word register, with 101,608 cells
+of which 23,627 registers. The synthesis tool's own estimate of the layout
+reports the ``clk`` period missed on the recovery arc from ``trst_n`` that
+the constraints cut, by 21 ps in the first run and 27 ps in the second (see
+the README's known issues).
 
 Synthesis draws its cells anew after any change of the RTL text, so the
 worst path moves between runs of nearly the same design, as the two runs
@@ -4519,16 +4519,17 @@ Constant register bits
 
 Synthesis writes a record of every register bit to
 ``build/synth/registers.txt``, and ``summary.txt`` lists those it removed as
-constants. On the release 1.3 RTL these are 1,078 bits in both runs of
-the table above: 584 in the memory BIST and repair units, 468 in the
+constants. On the release 1.3 RTL these are 1,078 bits in both runs of the
+table above: 584 in the memory BIST and repair units, 468 in the
 configuration banks, 3 in the PUF controller and 23 in the first release's
-units. On release 1.2 they were 1,045. The 584 of the memory BIST
-and repair units are listed below, and the PUF controller's after them. ``bfs_repair_slots`` and
-``bfs_rs_encoder`` have none. Most of them are fields of a packed interface
-type (``mbist_cmd_t``, ``mbist_status_t``, ``mbist_log_t``, ``otp_req_t``)
-whose value is fixed by its format or by the configuration. They are kept
-in the RTL, because a register of the whole type is simpler to read and to
-check against the specification, and synthesis removes them at no cost.
+units. On release 1.2 they were 1,045. The 584 of the memory BIST and repair
+units are listed below, and the PUF controller's after them.
+``bfs_repair_slots`` and ``bfs_rs_encoder`` have none. Most of them are
+fields of a packed interface type (``mbist_cmd_t``, ``mbist_status_t``,
+``mbist_log_t``, ``otp_req_t``) whose value is fixed by its format or by the
+configuration. They are kept in the RTL, because a register of the whole
+type is simpler to read and to check against the specification, and
+synthesis removes them at no cost.
 
 .. list-table::
    :header-rows: 1
