@@ -2338,7 +2338,10 @@ A failed assertion fails the target, and so does a log without the closing
 line of the testbench. In the run of the release 1.2 netlist every check
 passed, and ``quiesce_req`` fell 1,101 cycles after each release, at the
 end of the boot flush. Every check also passed on the release 1.3 netlist
-that went to layout, the wrapper serial port and the override included.
+that went to layout, the wrapper serial port and the override included, and
+on the netlist of the final release 1.3 RTL (the second run in
+"Synthesis"), where ``quiesce_req`` again fell 1,101 cycles after each
+release.
 The same testbench was run on the RTL in the same simulator on release 1.1
 only.
 
@@ -2439,7 +2442,10 @@ after synthesis, and 2.5 more where the RTL model of the default point is
 not yet built (the README's figure). The gate-level tests of release 1.3
 take 20,396 cycles (``gate_level_smoke``), 24,984 (``gate_level_mbist``),
 2,848 (``gate_level_puf``) and 19,734 (``gate_level_wrapper``) on the
-netlist and on the RTL alike.
+netlist and on the RTL alike. A run of ``make gate-level`` on the final
+release 1.3 RTL, with ``JOBS=2``, synthesis and a first build of the RTL
+model of the default point, passed every check with these cycle counts in
+305 seconds (594 CPU seconds) at a load average of about 15.
 
 .. list-table::
    :header-rows: 1
