@@ -135,7 +135,7 @@ The checkers below run in every cycle of every test.
      - while ``rst_n`` is low the port is at rest (``wsp_wrstn`` low, no
        select or strobe, ``wsp_si`` low) and ``core_wrap_flush`` is 1.
        ``wsp_so`` equals a model of the WIR daisy chain, with the test's
-       faults, in every cycle in which the model knows it. At most one of
+       faults, in each cycle in which the model knows it. At most one of
        ``wsp_shift``, ``wsp_capture`` and ``wsp_update`` is high, only with
        ``wsp_select_wir`` and never in a ``scan_strobe`` cycle. A WIR check
        is one cycle of ``wsp_wrstn`` low, a capture and ``3N`` shifts with
@@ -151,7 +151,7 @@ The checkers below run in every cycle of every test.
        passed load or WIR check since the rise, never during an operation:
        into a session after a load, with every wrapper decoding its loaded
        code and no clock enable in that cycle, into mission after a WIR
-       check, and into a memory BIST or enrollment session with every WIR
+       check, and into a memory BIST or enrollment session with all WIRs
        in WS_BYPASS, where the core clock enables then stay zero. With
        ``quiesce_req`` low no wrapper decodes anything but WS_BYPASS
 
@@ -374,7 +374,7 @@ their readies. Each wrapper has the sample core's 162 inputs and 34
 outputs as boundary cells, safe values of zero and the 128 secret data
 inputs as its secret inputs. The WIRs form one daisy chain from ``wsp_si``
 through wrapper 0 to wrapper ``NUM_CORES - 1`` and on to ``wsp_so``, and
-every wrapper takes the port's strobes and ``core_wrap_flush``. Memory
+each wrapper takes the port's strobes and ``core_wrap_flush``. Memory
 collar 0 belongs to core 0, and its bus, fail return and repair chain pass
 no wrapper.
 
@@ -1882,12 +1882,12 @@ Core wrappers
 The wrapper tests (``dv/tb/tests_wrapper.cpp``) drive the block through its
 ports with the core complex at the point's ``NUM_CORES``. The wrapper port
 and override checkers of every test follow each WIR check and load, and the
-complex model runs in lockstep with the complex. Every session that a test
+complex model runs in lockstep with the complex. Each session that a test
 opens must come from a passed load of the bank's codes, with the override
 falling into it, and must open within ``MAX_CHAIN_LEN + 200`` cycles of the
 grant. Its chain length holds the longest wrapper chain under its codes,
 and its patterns are checked pin for pin by the scan checkers. Every return
-to mission must leave every WIR in WS_BYPASS with the override low. Most tests
+to mission must leave all WIRs in WS_BYPASS with the override low. Most tests
 send 24 mission words through the line of cores before and after their
 sessions and compare the results with the complex model. Where a test
 names one core, it is core 1 at points with more than two cores and the
@@ -1902,22 +1902,22 @@ and WS_SAFE on the odd ones.
    * - ``wrapper_intest_one_core``, ``wrapper_intest_all``,
        ``wrapper_extest_all``
      - a compressed session in manufacturing with one core in WP_INTEST and
-       the others in WS_SAFE, every core in WP_INTEST, or every core in
+       the others in WS_SAFE, all cores in WP_INTEST, or all cores in
        WP_EXTEST: three patterns, the status without wrapper flags, and an
        abort to mission within its bound
    * - ``wrapper_full_stitch``, ``wrapper_full_intest_one_core``,
        ``wrapper_full_intest_all``
      - the same in full scan in the returned state, with the alternating
-       codes, one core in WP_INTEST, or every core in WP_INTEST
+       codes, one core in WP_INTEST, or all cores in WP_INTEST
    * - ``wrapper_secret_capture``
-     - full scan with every core in WP_EXTEST while the secret data inputs
+     - full scan with all cores in WP_EXTEST while the secret data inputs
        are driven all ones and ``secret_load`` high: at every unload after
        a capture each secret input cell reads zero and core 0's
        ``secret_load`` cell reads one, and the test fails unless secret
        cells were unloaded
    * - ``wrapper_lbist_mixed``
      - TAP LBIST runs of two seeds (two patterns and one) with one core in
-       WP_INTEST, every core in WP_EXTEST, every core in WP_INTEST and the
+       WP_INTEST, all cores in WP_EXTEST, all cores in WP_INTEST and the
        alternating codes, each passing with the model's signatures
    * - ``wrapper_link_stuck``, ``wrapper_link_stuck_zero``,
        ``wrapper_link_bridge``
@@ -1936,12 +1936,12 @@ and WS_SAFE on the odd ones.
        runs, the entry flush and the refusal each run a WIR check, the
        override falls once, into mission, the pins stay closed, STATUS shows
        ``wrapper_config_error``, the WRAPPER word is unchanged and
-       WRAPPER_STATUS reads zero. A session with every core in WP_INTEST
+       WRAPPER_STATUS reads zero. A session with all cores in WP_INTEST
        then clears the error
    * - ``wrapper_refused_cpu``
      - in the field, a CPU LBIST run with core 0 in WS_BYPASS ends with the
        error interrupt and no load, and sets ``wrapper_config_error``. The
-       same run with every core in WP_INTEST passes and clears it
+       same run with all cores in WP_INTEST passes and clears it
    * - ``wrapper_bank_write_in_load``
      - a CONFIG write of the WRAPPER word, placed from the TAP lead that
        the test measures to reach the locked TAP bank early in the load, is
@@ -1963,7 +1963,7 @@ and WS_SAFE on the odd ones.
    * - ``wrapper_mbist_session``, ``wrapper_enroll_session``
      - a CPU memory BIST run (MATS+, solid background) and a CPU
        enrollment: no load, and the override falls into the session after
-       the entry check with every WIR in WS_BYPASS
+       the entry check with all WIRs in WS_BYPASS
    * - ``wrapper_failed_flush_in_session``
      - an apply in a WP_INTEST session with chain 3 stuck once the flush has
        begun: the flush fails, the override stays high, the core is held
@@ -1978,8 +1978,8 @@ and WS_SAFE on the odd ones.
        falls. A boot with the reset net repaired releases the core
    * - ``wrapper_so_stuck``, ``wrapper_update_stuck``,
        ``wrapper_chain_short``
-     - ``wsp_so`` stuck at 0 (every core in WP_INTEST), bit 0 of one core's
-       update stage stuck at 1 from after the entry check (every core in
+     - ``wsp_so`` stuck at 0 (all cores in WP_INTEST), bit 0 of one core's
+       update stage stuck at 1 from after the entry check (all cores in
        WP_EXTEST), or one core's WIR left out of the chain (the alternating
        codes): the load's read-back fails on the cores that the WIR chain
        model gives, STATUS shows ``wrapper_load_failed``, WRAPPER_STATUS
@@ -2005,7 +2005,7 @@ and WS_SAFE on the odd ones.
        bound, counted for the CONFIG abort and ``trst_n`` from the aimed
        cycle with 32 cycles more for the crossing, with exactly one WIR
        check after a load and, for the steps inside the load, no fall of
-       the override into a session. Every step must be hit (update and
+       the override into a session. Each step must be hit (update and
        capture count as one for the TAP sources), and the longest latency
        is printed
    * - ``wrapper_abort_exit_check``
@@ -2017,7 +2017,7 @@ and WS_SAFE on the odd ones.
        ``MAX_CHAIN_LEN`` cells waits for the pattern boundary, and its
        delivery is placed so that the idle expiry lands in each step of the
        load that follows (up to three attempts a step). Each expiry must
-       reach mission within the abort bound plus 2 cycles, every step must
+       reach mission within the abort bound plus 2 cycles, each step must
        be hit, and the longest latency is printed
    * - ``wrapper_rst_mid_load``, ``wrapper_rst_mid_session``
      - ``rst_n`` alone in load cycles 1, ``3N`` and ``3N + 4``, and in a
@@ -2027,7 +2027,7 @@ and WS_SAFE on the odd ones.
        read completes, the boot flush runs a passed WIR check, the challenge
        is not kept, and a later session opens
    * - ``wrapper_grant_to_open``
-     - a compressed session with every core in WP_INTEST at L = 40 (or
+     - a compressed session with all cores in WP_INTEST at L = 40 (or
        ``MAX_CHAIN_LEN`` when shorter): grant to open within
        ``MAX_CHAIN_LEN + 200`` cycles with the load, printed with the length
        of the load
@@ -2051,7 +2051,7 @@ which also runs in the default point's full run, is described under
 "Top-level test on the netlist".
 
 ``make unit-wrapper`` runs ``bfs_wrapper`` alone at three points and
-compares every output in every cycle with the wrapper model. The directed
+compares every output in each cycle with the wrapper model. The directed
 cases also check their outputs against values written from the interface
 specification. The cells and the WIR start from a random state on a fixed
 seed.
@@ -2100,8 +2100,8 @@ state on a fixed seed. The cases are:
   refused while no response has passed since reset,
 * a check of a clean chain, and a check and a load taken in the first
   cycle after reset,
-* a load of every code in every core,
-* a stuck update bit, in every bit of every core at either value, a
+* a load of each code into each core,
+* a stuck update bit, in each bit of each core at either value, a
   ``wsp_so`` stuck at either value, and a chain one wrapper short,
 * the release rules: a release after a passed check or load lowers the
   override, an isolate raises it and wins over a release in the same
@@ -2110,10 +2110,10 @@ state on a fixed seed. The cases are:
 * an abort or a taken request in the cycle of a release, which refuses it,
   releases during a load that later passes, and an isolate during an
   operation followed by its passed response,
-* an abort in every cycle of a check and of a load, after which the
+* an abort in each cycle of a check and of a load, after which the
   strobes are low in the next cycle, no response comes and the next check
   and load pass,
-* ``rst_n`` in every cycle of both operations, with a check taken in the
+* ``rst_n`` in each cycle of both operations, with a check taken in the
   first cycle after it,
 * 60 loads through real ``bfs_wrapper`` instances, whose chain is compared
   with the behavioural one in nearly every cycle,
@@ -2389,7 +2389,7 @@ session. Two compressed patterns are checked bit for bit, and the
 override must not rise in the session. An apply of mission then returns
 at the pattern boundary with one WIR check in the exit flush and one
 before mission, two cycles of ``wsp_wrstn`` low and one rise of the
-override, and must end with the override low and every WIR in WS_BYPASS.
+override, and must end with the override low and all WIRs in WS_BYPASS.
 The test reads the wrapper port at the pins of ``tb_top`` only.
 
 ``make gate-level`` also runs ``make gate-compare``, which runs the same
@@ -4223,7 +4223,7 @@ elaborated, each on its own line, but their tests were not run again.
 The seventh draw took eight lines from the core wrapper and the wrapper
 port controller (rows 69 to 76). No line of the wrapper matches the control
 words, so the four control rows come from the port controller and the
-wrapper's rows from the other half. The rows run every point of their unit
+wrapper's rows from the other half. The rows run all points of their unit
 test (``unit-wsp`` at 1, 2, 4 and 8 cores, ``unit-wrapper`` at its three
 points), and all eight were killed in their first run. In that run the
 port controller's unit test also failed three of its tests on the
