@@ -1,0 +1,1 @@
+$(eval $(call sby_proof,wrapper,proof outputs reach,300))
