@@ -23,7 +23,7 @@ prep -top bfs_wsp_formal
 async2sync
 # the release handshake has a task of its own, so a fault there leaves the other results standing
 proof: chformal -remove */override_release_a
-release: chformal -assert -remove */strobe_* */pins_table_a */response_* */override_read_back_a */override_codes_loaded_a
+release: chformal -assert -remove */strobe_* */pins_table_a */response_* */reset_pins_a */status_a */override_read_back_a */override_codes_loaded_a
 
 [files]
 ../../../rtl/bfs_pkg.sv

@@ -214,6 +214,27 @@ module bfs_wsp_formal (
     else if (rsp_valid) response_passed_q <= rsp.pass;
   end
 
+  // status of the last load and the last check, from the read-back at the pins, shown from the
+  // cycle of the response
+  logic [MAX_CORES-1:0] load_cores_q;
+  logic [MAX_CORES-1:0] check_cores_q;
+  logic [MAX_CORES-1:0] load_cores;
+  logic [MAX_CORES-1:0] check_cores;
+
+  assign load_cores  = rsp_valid && op_q == WSP_OP_LOAD ? bad_cores_q : load_cores_q;
+  assign check_cores = rsp_valid && op_q == WSP_OP_CHECK ? bad_cores_q : check_cores_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_cores_q  <= '0;
+      check_cores_q <= '0;
+    end else if (rsp_valid && op_q == WSP_OP_LOAD) begin
+      load_cores_q <= bad_cores_q;
+    end else if (rsp_valid) begin
+      check_cores_q <= bad_cores_q;
+    end
+  end
+
   // the previous cycle
   logic past_valid_q = 1'b0;
   logic flush_q;
@@ -269,6 +290,11 @@ module bfs_wsp_formal (
       assert (!rsp_valid || finished_q && rsp.pass == (bad_cores_q == '0) && rsp.cores == bad_cores_q);
       response_cycle_a : assert (rsp_valid == (finished_q && finished_age_q == 2'd2));
     end
+    if (!rst_n) reset_pins_a : assert (flush && pins == '0 && !rsp_valid);
+    status_a :
+    assert (status.flush_override == flush && status.load_cores == load_cores &&
+            status.load_failed == (load_cores != '0) && status.check_cores == check_cores &&
+            status.check_failed == (check_cores != '0) && status.reserved == '0);
     if (rst_n && past_valid_q && flush_q && !flush) begin
       override_release_a : assert (released_q);
       override_read_back_a : assert (read_passed_before_q);
@@ -299,8 +325,5 @@ module bfs_wsp_formal (
     end
   end
 `endif
-
-  logic unused;
-  assign unused = ^status;
 
 endmodule
