@@ -1,1 +1,1 @@
-$(eval $(call sby_proof,wrapper,proof outputs reach,300))
+$(eval $(call sby_proof,wrapper,proof outputs reach reach_outputs,300))

@@ -348,8 +348,10 @@ module bfs_wrapper_formal (
   logic [1:0] secret_q;
   logic [1:0] secret_terminal_q;
   logic [1:0] secret_capture_q;
+  logic model_valid_before_q;
 
   always_ff @(posedge clk) begin
+    model_valid_before_q <= model_valid_q;
     secret_q <= {g_core[1].input_cells[1], g_core[0].input_cells[4]};
     secret_terminal_q <= {terminal_i[1][1], terminal_i[0][4]};
     secret_capture_q <= {
@@ -376,8 +378,15 @@ module bfs_wrapper_formal (
     if (past_valid_q) begin
       cover (secret_q[0] && secret_terminal_q[0] && secret_capture_q[0] && flush_q);
       cover (secret_q[1] && secret_terminal_q[1] && secret_capture_q[1] && !flush_q);
+    end
+    if (past_valid_q && model_valid_before_q) begin
       cover (select_q && update_q && wsp_wrstn && update_stage[1] != update_stage_q[1]);
       cover (!wsp_wrstn && update_stage_q == {WP_EXTEST, WS_SAFE});
+`ifdef LONG_OUTPUTS
+      cover (flush_q && scan_enable_q && clock_enable_q[0] &&
+             g_core[1].output_cells[4] != g_core[1].output_cells_q[4]);
+      cover (!core_wrap_flush && update_stage[1] == WP_EXTEST && g_core[1].wpo[2]);
+`endif
     end
   end
 `endif
