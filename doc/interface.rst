@@ -2608,7 +2608,8 @@ Key port
 ~~~~~~~~
 
 ``device_key_valid_o`` is high in a cycle exactly when all of the following
-hold in that cycle, and ``device_key_o`` then carries K, otherwise zero:
+held in the cycle before it, and ``device_key_o`` then carries K, otherwise
+zero:
 
 * a reconstruction or an enrollment has passed since ``rst_n``
   (``puf_key_loaded``),
@@ -2617,18 +2618,20 @@ hold in that cycle, and ``device_key_o`` then carries K, otherwise zero:
 * no transition runs (``transition_busy`` low), and
 * ``quiesce_req`` is low.
 
-The port therefore drops in the cycle in which a transition starts and
-returns on every return to mission, also one without a flush (a quiesce
-timeout, an abort before the acknowledge, a refused commit), because
-nothing was shifted or captured while it was high. It is zero throughout
-every scan, LBIST, MBIST or enrollment session, so a consumer whose key
-flops sit on the core's chains holds zero there, and the verified flush
-zeroes those flops before any pin opens. A core held quiesced after a
-failed flush never sees the key. An advance of the effective lifecycle to
-returned clears the key register in the cycle after the advance reaches the
-key store's copy, and the key stays invalid until ``rst_n``. The port is
-driven from flops through an AND gate, so it is glitch free only as far as
-its consumer samples it on ``clk``.
+Both outputs come from flops of the PUF controller, which register the AND
+of these conditions, so the port follows them one cycle later. It drops in
+the cycle after a transition starts and returns in the cycle after
+``quiesce_req`` falls on every return to mission, also one without a flush
+(a quiesce timeout, an abort before the acknowledge, a refused commit),
+because nothing was shifted or captured while it was high. A transition starts at least one cycle before
+``quiesce_req`` rises, so the port is zero by the cycle in which
+``quiesce_req`` rises. It is zero throughout every scan, LBIST, MBIST or
+enrollment session, so a consumer whose key flops sit on the core's chains
+holds zero there, and the verified flush zeroes those flops before any pin
+opens. A core held quiesced after a failed flush never sees the key. An
+advance of the effective lifecycle to returned clears the key register and
+the port in the cycle after the advance reaches the key store's copy, and
+the key stays invalid until ``rst_n``.
 
 Enrollment
 ~~~~~~~~~~
@@ -2847,9 +2850,11 @@ Unit interfaces
 
 ``bfs_puf_ctrl #(CFG)`` holds the boot reconstruction, the enrollment
 sequence, the PUF port master, the OTP client of the PUF area, the slot
-states, the key register and the key port. ``bfs_puf_voter #(CFG)`` holds
-the per-bit counters and the helper word XOR. Their ports towards the rest
-of the block::
+states, the key register and the key port. Its secret draw is the unit
+``bfs_entropy_draw``, which the authenticator also instances for the nonce,
+there with the repetition test running across draws.
+``bfs_puf_voter #(CFG)`` holds the per-bit counters and the helper word
+XOR. Their ports towards the rest of the block::
 
   puf_req_valid_o, puf_req_ready_i, puf_req_o, puf_rsp_valid_i, puf_rsp_i
   otp_req_valid_o, otp_req_ready_i, otp_req_o, otp_rsp_valid_i, otp_rsp_i
@@ -3219,17 +3224,17 @@ transition ends, during every instruction load, and while the core is held
 after a failed flush or a failed wrapper check. It falls in exactly three
 places:
 
-* in the cycle after the commit check of an LBIST, compressed-scan or
-  full-scan session passes, whose instructions passed their read-back;
-* in the cycle after the commit check of a memory BIST or enrollment
-  session passes, whose wrappers passed the WIR check in the entry flush and
-  run WS_BYPASS;
+* when the commit check of an LBIST, compressed-scan or full-scan session
+  passes, whose instructions passed their read-back;
+* when the commit check of a memory BIST or enrollment session passes,
+  whose wrappers passed the WIR check in the entry flush and run WS_BYPASS;
 * in the cycle in which ``quiesce_req`` falls on a return to mission, after
   the flush and the WIR check passed.
 
-The fall in a session comes in the same cycle as the transition opens the
-session, at least one cycle before the first clock enable of its first
-pattern, so the whole session runs under the new instructions.
+In a session the override falls two cycles after the commit check has
+passed, which is before the first cycle of the session in which
+``core_clock_enable`` is non-zero, so the whole session runs under the new
+instructions.
 
 Instruction load
 ~~~~~~~~~~~~~~~~
