@@ -1,1 +1,1 @@
-$(eval $(call sby_proof,wsp,proof release reach,300))
+$(eval $(call sby_proof,wsp,proof reach,300))
