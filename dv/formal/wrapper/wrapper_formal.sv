@@ -196,6 +196,7 @@ module bfs_wrapper_formal (
     logic [CHAINS-1:0] bypass_q;
     logic boundary_code_q;
     logic intest_code_q;
+    logic extest_code_q;
     logic safe_code_q;
     logic [CHAINS-1:0] wpi_q;
     logic [CHAINS-1:0] head_q;
@@ -209,6 +210,7 @@ module bfs_wrapper_formal (
       bypass_q <= bypass;
       boundary_code_q <= intest_code || extest_code;
       intest_code_q <= intest_code;
+      extest_code_q <= extest_code;
       safe_code_q <= safe_code;
       wpi_q <= wpi;
       head_q <= head;
@@ -230,7 +232,7 @@ module bfs_wrapper_formal (
       for (int unsigned n = 0; n < OUT; n++) begin
         output_next[n] = output_cells_q[n];
         if (boundary_code_q && clock_enable_q[n%CHAINS%GROUPS]) begin
-          if (!scan_enable_q) output_next[n] = core_out_q[n];
+          if (!scan_enable_q) output_next[n] = extest_code_q ? output_cells_q[n] : core_out_q[n];
           else if (n >= CHAINS) output_next[n] = output_cells_q[n-CHAINS];
           else if (intest_code_q) output_next[n] = core_chain_out_q[n];
           else output_next[n] = head_q[n];
@@ -382,6 +384,8 @@ module bfs_wrapper_formal (
     if (past_valid_q && model_valid_before_q) begin
       cover (select_q && update_q && wsp_wrstn && update_stage[1] != update_stage_q[1]);
       cover (!wsp_wrstn && update_stage_q == {WP_EXTEST, WS_SAFE});
+      cover (g_core[0].extest_code_q && clock_enable_q[0] && !scan_enable_q &&
+             g_core[0].core_out_q[0] != g_core[0].output_cells_q[0]);
 `ifdef LONG_OUTPUTS
       cover (flush_q && scan_enable_q && clock_enable_q[0] &&
              g_core[1].output_cells[4] != g_core[1].output_cells_q[4]);
