@@ -4162,6 +4162,71 @@ is not part of any make target. A cover task with the inputs held to the
 same script did not reach these covers within 63 steps in 14 minutes, and
 the difference from the simulation was not traced.
 
+Core wrapper proofs
+~~~~~~~~~~~~~~~~~~~
+
+``make formal-wrapper`` proves two ``bfs_wrapper`` instances of 4 chains,
+daisy-chained on the WIR as the block connects them, with every input free
+and no assumption. Core 0 has 5 inputs and 3 outputs, core 1 2 inputs and 1
+output (the proof task) or 6 outputs (the outputs task), so that between
+them the sizes have chains without boundary cells and chains with two
+output cells. Each core has one secret input and a non-zero safe value.
+``make formal-wsp`` proves ``bfs_wrapper``'s port controller,
+``bfs_wsp_ctrl``, at ``NUM_CORES`` 2 behind a behavioural WIR chain whose
+``wsp_so`` may be forced to any value, so that every read-back occurs. Its
+one assumption is that ``scan_busy_i`` stays low from a request until its
+response or abort, which the transition sequencer guarantees.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - unit
+     - size
+     - engine
+     - unbounded or depth
+     - run time
+   * - while the override is high, safe outputs, core inputs from the input
+       cells, the WP_INTEST chain ends, every boundary cell shifting in
+       WP_INTEST order and the bypass flops cleared; the update stage
+       changes only with select and update or through ``wsp_wrstn``;
+       ``wpo`` zero in WS_BYPASS; a capture writes 0 into a secret cell
+       whatever its terminal; the output cells hold at a capture in
+       WP_EXTEST; with the instruction table for every code and the WIR
+       chain against a shift-register model (proof only)
+     - ``bfs_wrapper``
+     - 2 wrappers of 4 chains, 5 and 2 (or 6) terminals
+     - abc pdr
+     - unbounded
+     - 1 (2) and 1 (1)
+   * - one strobe at a time and only with select; no strobe while
+       ``scan_busy_i`` is high; the override falls only on an honoured
+       release after a passed response, and only after a read-back that
+       passed at the pins; with the pins of the load and check tables cycle
+       by cycle, the responses and status word against the read-back at the
+       pins, the pins in reset, and the update stages holding the loaded
+       codes (or WS_BYPASS after a check) when the override falls (proof
+       only)
+     - ``bfs_wsp_ctrl``
+     - ``NUM_CORES`` 2
+     - abc pdr
+     - unbounded
+     - 14 (17)
+
+The properties of the first part of each row are also concurrent
+assertions of ``bfs_wrapper`` and ``bfs_wsp_ctrl`` and run in both
+simulators. The cover tasks reach every cover statement of the two
+wrappers, 18 and 20 at depth 30, and of the port controller, 8 at depth 30.
+Twelve one-line faults put into copies of ``bfs_wrapper.sv`` and nine into
+copies of ``bfs_wsp_ctrl.sv`` were each caught by the proofs, in runs that
+no make target repeats. The proof found that the port controller honoured a
+release that came with an abort in one cycle, which was corrected before
+release 1.3. Not proved: a ``wsp_wrstn`` pulse between clock edges, which
+the proof samples at the edge, two strobes in one cycle, which the block
+never gives, and the port controller at other sizes than two cores, which
+``unit-wsp`` runs at 1, 2, 4 and 8. The run times are wall-clock seconds
+with CPU seconds in parentheses at a load average of about 8.
+
 Mutants
 -------
 
