@@ -4171,7 +4171,7 @@ and no assumption. Core 0 has 5 inputs and 3 outputs, core 1 2 inputs and 1
 output (the proof task) or 6 outputs (the outputs task), so that between
 them the sizes have chains without boundary cells and chains with two
 output cells. Each core has one secret input and a non-zero safe value.
-``make formal-wsp`` proves ``bfs_wrapper``'s port controller,
+``make formal-wsp`` proves the block's wrapper port controller,
 ``bfs_wsp_ctrl``, at ``NUM_CORES`` 2 behind a behavioural WIR chain whose
 ``wsp_so`` may be forced to any value, so that every read-back occurs. Its
 one assumption is that ``scan_busy_i`` stays low from a request until its
