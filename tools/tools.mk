@@ -73,8 +73,8 @@ synth-collar:
 	@for lib in $(SYNTH_LIBS); do test -s $$lib || { echo "synth-collar: missing $$lib"; exit 1; }; done
 	mkdir -p $(COLLAR_DIR)
 	rm -rf $(COLLAR_DIR)/bfs_mbist_collar.v $(COLLAR_DIR)/*.txt
-	$(GATESYN) tools/synth_collar.tcl $(COLLAR_DIR) syn/bfs_mbist_collar.sdc $(SYNTH_LIBS) \
-	  > $(COLLAR_DIR)/synth.log 2>&1 || (tail -40 $(COLLAR_DIR)/synth.log; exit 1)
+	$(GATESYN) tools/synth_unit.tcl $(COLLAR_DIR) syn/bfs_mbist_collar.sdc bfs_mbist_collar rst_n \
+	  'DEPTH=65536 WIDTH=64 COL_MUX=8' $(SYNTH_LIBS) > $(COLLAR_DIR)/synth.log 2>&1 || (tail -40 $(COLLAR_DIR)/synth.log; exit 1)
 	@grep -E 'Warning|FLOW-0(40|42|50)' $(COLLAR_DIR)/synth.log || true
 	@cat $(COLLAR_DIR)/summary.txt
 
@@ -86,7 +86,7 @@ synth-wrapper:
 	@for lib in $(SYNTH_LIBS); do test -s $$lib || { echo "synth-wrapper: missing $$lib"; exit 1; }; done
 	mkdir -p $(WRAPPER_DIR)
 	rm -rf $(WRAPPER_DIR)/bfs_wrapper.v $(WRAPPER_DIR)/*.txt $(WRAPPER_DIR)/run.json
-	$(GATESYN) --run-record $(WRAPPER_DIR)/run.json tools/synth_wrapper.tcl $(WRAPPER_DIR) syn/bfs_wrapper.sdc \
-	  $(SYNTH_LIBS) > $(WRAPPER_DIR)/synth.log 2>&1 || (tail -40 $(WRAPPER_DIR)/synth.log; exit 1)
+	$(GATESYN) --run-record $(WRAPPER_DIR)/run.json tools/synth_unit.tcl $(WRAPPER_DIR) syn/bfs_wrapper.sdc \
+	  bfs_wrapper wsp_wrstn '' $(SYNTH_LIBS) > $(WRAPPER_DIR)/synth.log 2>&1 || (tail -40 $(WRAPPER_DIR)/synth.log; exit 1)
 	@grep -E 'Warning|FLOW-0(40|42|50)' $(WRAPPER_DIR)/synth.log || true
 	@cat $(WRAPPER_DIR)/summary.txt

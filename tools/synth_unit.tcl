@@ -1,31 +1,36 @@
-# synthesis of the memory collar at its largest default shape, slow corner
-# words: the output folder, the constraints, then the liberty files
+# synthesis of one unit that the integrator places outside the block, slow corner
+# words: the output folder, the constraints, the top, its reset, its parameters as one list of
+# NAME=VALUE, then the liberty files
 set out [lindex $argv 0]
 set sdc [lindex $argv 1]
-set libs [lrange $argv 2 end]
+set top [lindex $argv 2]
+set reset [lindex $argv 3]
+set parameters [lindex $argv 4]
+set libs [lrange $argv 5 end]
 set path_count 20
 
 foreach lib $libs {
   read_liberty $lib
 }
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-set_reset_inputs {rst_n}
+set_reset_inputs [list $reset]
 set_design_rules -same_polarity
 set_thread_count 2
 
-# the default configuration's SPARE_ROWS (2) stands
-read_rtl -top bfs_mbist_collar -define SYNTHESIS=1 \
-  -parameter DEPTH=65536 -parameter WIDTH=64 -parameter COL_MUX=8 \
-  rtl/bfs_pkg.sv rtl/bfs_mbist_collar.sv
+set overrides {}
+foreach parameter $parameters {
+  lappend overrides -parameter $parameter
+}
+read_rtl -top $top -define SYNTHESIS=1 {*}$overrides rtl/bfs_pkg.sv rtl/$top.sv
 read_sdc $sdc
 synthesize
 
-write_netlist $out/bfs_mbist_collar.v
+write_netlist $out/$top.v
 report_results > $out/results.txt
 report_cell_usage -flat > $out/cells.txt
 write_register_record -declared $out/registers.txt
 
-# setup paths to data pins and to ports apart, since the read data's feed-through to the core
+# setup paths to data pins and to ports apart, since the paths that pass through the unit
 # would fill the list
 set ends(registers) {}
 foreach pin [all_registers -clock clk -data_pins] {
