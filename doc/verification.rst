@@ -2,12 +2,14 @@ Top-level verification
 ======================
 
 The top level is verified by a C++ testbench around a Verilator model of
-``tb_top``, which instantiates ``bfs_top`` and the sample core at one build
-point. The expected values come from a transaction-level model of the block
-(``dv/model/bfs_model.h``) and the scan path model (``dv/model/scan_model.h``),
-both written from the interface specification, and from OpenSSL for every
-CMAC. The model encodes the key records of the OTP image and decodes them
-at boot with its own bounded-distance decoder. Both are checked against
+``tb_top``, which instantiates ``bfs_top``, the core complex of wrapped
+sample cores and the testbench memories at one build point. The expected
+values come from a transaction-level model of the block
+(``dv/model/bfs_model.h``), the scan path model (``dv/model/scan_model.h``)
+and the complex model (``dv/model/complex_model.h``), all written from the
+interface specification, and from OpenSSL for every CMAC. The model
+encodes the key records of the OTP image and decodes them at boot with its
+own bounded-distance decoder. Both are checked against
 python reedsolo and galois in every run of the suite.
 
 Testbench
@@ -47,11 +49,12 @@ the inputs for the next cycle.
        with its own keystream and decrypts every ``scan_out`` bit. While the
        pins are closed ``scan_in`` toggles at random.
    * - APB and mission agents
-     - one APB access at a time, and mission words to the sample core with
-       its results recorded.
+     - one APB access at a time, and mission words to core 0 of the core
+       complex with the results of the last core recorded.
    * - fault knobs
-     - ``quiesce_ack`` can be withheld, and any chain of the sample core
-       can be stuck at one in its middle cell.
+     - ``quiesce_ack`` can be withheld, the middle cell of any block chain
+       can be stuck at 0 or 1, and the core complex takes the faults of its
+       own table below.
 
 Each test builds a new model with ``+verilator+rand+reset+2`` and
 ``--x-initial unique`` on its own named seed. Resets start high, so that
@@ -128,6 +131,29 @@ The checkers below run in every cycle of every test.
        every field. ``refusal`` is compared after a refused request only,
        and the transient bits (``boot_busy``, ``transition_busy``, bank
        locks) are not compared
+   * - wrapper serial port
+     - while ``rst_n`` is low the port is at rest (``wsp_wrstn`` low, no
+       select or strobe, ``wsp_si`` low) and ``core_wrap_flush`` is 1.
+       ``wsp_so`` equals a model of the WIR daisy chain, with the test's
+       faults, in each cycle in which the model knows it. At most one of
+       ``wsp_shift``, ``wsp_capture`` and ``wsp_update`` is high, only with
+       ``wsp_select_wir`` and never in a ``scan_strobe`` cycle. A WIR check
+       is one cycle of ``wsp_wrstn`` low, a capture and ``3N`` shifts with
+       ``wsp_si`` low (N cores). A load is ``3N`` shifts of the codes, an
+       update, a capture and ``3N`` shifts of the complement of the codes,
+       ``6N + 2`` cycles in all, with the chains and pins still. The
+       checker records each operation with its read-back and the cores
+       whose bits differ
+   * - override
+     - no port operation while ``core_wrap_flush`` is low, and while it is
+       high the scan pins are closed and ``quiesce_req`` is high. A rise is
+       followed by a WIR check within 64 cycles. A fall comes only after a
+       passed load or WIR check since the rise, never during an operation:
+       into a session after a load, with every wrapper decoding its loaded
+       code and no clock enable in that cycle, into mission after a WIR
+       check, and into a memory BIST or enrollment session with all WIRs
+       in WS_BYPASS, where the core clock enables then stay zero. With
+       ``quiesce_req`` low no wrapper decodes anything but WS_BYPASS
 
 Testbench memories
 ------------------
@@ -332,6 +358,62 @@ failing, which also needs the four-memory points), a verify fail in every
 round up to ``SPARE_ROWS + 1`` rounds, and an unrepairable status raised by
 the last read of a run.
 
+Core complex
+------------
+
+``tb_core_complex`` places ``NUM_CORES`` sample cores, each inside its own
+``bfs_wrapper``, in a line as an integrator would wire them. Core ``k``
+owns the block chains ``k x C`` to ``(k + 1) x C - 1`` through its
+wrapper's parallel port, where ``C`` is ``NUM_CHAINS / NUM_CORES``. Core 0
+takes the testbench's mission word and valid, core ``k + 1`` takes the
+result and result valid of core ``k`` (33 wires a link), and the last
+core's result is the mission result that the testbench records. Every core
+takes the same ``secret_load`` and 128 secret data inputs. ``quiesce_ack``
+is the AND of the cores' acknowledges and ``mission_ready`` the AND of
+their readies. Each wrapper has the sample core's 162 inputs and 34
+outputs as boundary cells, safe values of zero and the 128 secret data
+inputs as its secret inputs. The WIRs form one daisy chain from ``wsp_si``
+through wrapper 0 to wrapper ``NUM_CORES - 1`` and on to ``wsp_so``, and
+each wrapper takes the port's strobes and ``core_wrap_flush``. Memory
+collar 0 belongs to core 0, and its bus, fail return and repair chain pass
+no wrapper.
+
+The fault knobs of the complex are inputs of ``tb_top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - knob
+     - fault
+   * - ``wrap_reset_stuck[k]``
+     - the ``wsp_wrstn`` input of wrapper ``k`` held high, so its WIR keeps
+       its code through every WIR reset and through ``rst_n``
+   * - ``wrap_update_stuck[k]``
+     - bit 0 of the WIR update stage of wrapper ``k`` forced to 1, so every
+       code it decodes has that bit set
+   * - ``wrap_skip[k]``
+     - the WIR of wrapper ``k`` left out of the daisy chain, which is then
+       three bits short
+   * - ``wsp_so_stuck``
+     - ``wsp_so`` at the block forced to 0 or 1
+   * - ``ic_fault_kind``, ``ic_fault_link``, ``ic_fault_wire``,
+       ``ic_fault_wire2``, ``ic_fault_value``
+     - one fault on the link from core ``ic_fault_link`` to the next: a
+       wire stuck at ``ic_fault_value``, or two wires bridged as a wired AND
+
+The complex model (``dv/model/complex_model.h``) holds one wrapper model
+and one core model per core, wired and faulted as the complex. The wrapper
+model (``dv/model/wrapper_model.h``) is written from the interface
+specification's "Core wrappers" section and is clocked edge by edge. The
+boundary cells have no reset, so the model marks a cell unknown until a
+known value is shifted or captured into it, and an unknown instruction
+makes every output of its wrapper unknown. In every wrapper test and in the
+LBIST tests a core checker runs the model in lockstep with the complex and
+compares ``chain_out``, ``wsp_so``, ``quiesce_ack`` (unless the test
+withholds it), ``mission_ready``, the result valid and the result in every
+cycle in which the model knows the value. The LBIST signatures of the
+wrapper tests come from the same model under the session's codes.
+
 Build points
 ------------
 
@@ -388,9 +470,39 @@ Build points
      - idle expiry, one compressed session, ``idle_expiry_rekeys`` and the two
        idle-limit tests where requests meet
 
-The sample core has 32 cells per chain at every point. The sweep set is
-``compressed_manufacturing``, ``full_returned``, ``abort_phases``,
-``flush_two_stuck_chains``, ``rst_mid_shift_compressed``,
+The core complex of each point is given below. Eight chains of a core at
+the small point need 38 cells each to hold the core's mission flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - ``NUM_CORES``
+     - chains per core
+     - cells per core chain (``CORE_CHAIN_LENGTH``)
+   * - ``top-default``
+     - 4
+     - 64
+     - 32
+   * - ``top-small``
+     - 8
+     - 8
+     - 38
+   * - ``top-mid``
+     - 2
+     - 64
+     - 32
+   * - ``top-large``
+     - 1
+     - 512
+     - 32
+   * - ``top-idle``
+     - 4
+     - 16
+     - 32
+
+The sweep set is ``compressed_manufacturing``, ``full_returned``,
+``abort_phases``, ``flush_two_stuck_chains``, ``rst_mid_shift_compressed``,
 ``reauthenticate``, ``config_interleave`` and the four record tests. The
 abort tests are ``abort_sources_compressed``, ``lbist_abort_sources`` and
 ``abort_sources_cpu_run``. They are left out at the large point, where
@@ -810,8 +922,8 @@ the shortest L from which no longer L stalls.
      - 40
      - 84
      - 0
-     - 18.8
-     - 18.8
+     - 13.8
+     - 13.8
    * - default
      - 48 to 200
      - 92 to 244
@@ -849,11 +961,14 @@ that the stalls fall only on the first tick of each pattern, which waits for
 its butterfly control. At 16 channels with ``SHIFT_DIV`` 6 no tick is
 withheld from L = 300 (340 ticks a pattern), and below that the stalls also
 fall on the first tick of each pattern. The table is from ``make
-measure-keystream-stalls`` on the release 1.2 RTL and equals that of release
-1.1.
+measure-keystream-stalls`` on the release 1.3 RTL. It equals that of release
+1.2 except at L = 40 of the default point, which stalled 18.8 cycles a
+pattern there. Every apply of the sweep now runs an instruction load and so
+moves the patterns against the keystream blocks, which is the likely cause.
+It was not traced further.
 
 ``make measure-grant-to-open`` gives the same figures with the scrambler as
-in the results below (147, 339, 1,107 and 4,179 cycles), with the FIFO and
+in the results below (201, 357, 1,137 and 4,191 cycles), with the FIFO and
 the first butterfly control filled during the flush. The first pattern has
 no withheld tick at any point.
 
@@ -1011,13 +1126,15 @@ abort and fails unless the entry flush, shift, unload, capture and exit
 flush phases and a launch without its capture for each of the four groups
 are hit.
 
-``make top-lbist-total`` passed on the release 1.2 RTL. It simulates
-12,630,661 cycles, of which the run itself takes 12,583,032. The run is the
-same as in release 1.1, and the test as a whole is 20 cycles shorter than
-the 12,630,681 of release 1.1. It took 8 minutes 20 seconds and 6.5
-CPU-minutes on a shared 8-core machine at a load average of 4 to 12. Earlier
-runs took 2 minutes 29 seconds, 4 minutes 25 seconds and 4 minutes 32
-seconds on the same kind of machine under other loads. The core model is not
+``make top-lbist-total`` passed on the release 1.3 RTL. It simulates
+12,630,722 cycles, of which the run itself takes 12,583,032 as in release
+1.2. The test as a whole is 61 cycles longer than the 12,630,661 of release
+1.2. The entry loads the instructions of the small point's 8 cores, which
+adds 54 cycles to grant to open at that point, and the other 7 cycles were
+not traced. The run took 28 minutes 16 seconds and 25.6 CPU-minutes on a
+shared 8-core machine at a load average of 2 to 17, where release 1.2 took
+8 minutes 20 seconds and 6.5 CPU-minutes at 4 to 12. The point now
+simulates 8 wrapped sample cores in place of one, which is the likely cause. The core model is not
 clocked in that test, and the run model predicts the table once.
 
 APB register block and scheduler
@@ -1684,9 +1801,11 @@ PUF_STATUS never come from the design. Boot tests start from OTP images
 that the model makes from a die's nominal cells, so they need no enrollment
 run. A key port checker runs in every top-level test: ``device_key_o`` is
 zero while ``device_key_valid_o`` is low, the valid never stands with
-``quiesce_req`` high, outside mission or in returned, the key equals the
-model's K, and once the key is loaded and ``quiesce_req`` is low the valid
-must follow.
+``quiesce_req`` high, outside mission or in returned, and the key equals
+the model's K. The port registers its conditions and follows them one
+cycle later, so once the key is loaded, four consecutive cycles with
+``quiesce_req`` low (no transition ran in the first of them) require the
+valid in the second.
 
 .. list-table::
    :header-rows: 1
@@ -1761,6 +1880,251 @@ of their own, beside the shards of the default point. The basic PUF tests
 and ``gate_level_puf`` run in those shards. ``make measure-puf-failure``
 builds the model's fuzzy extractor into a Monte Carlo of boots and prints it
 beside the binomial table of the specification.
+
+Core wrappers
+~~~~~~~~~~~~~
+
+The wrapper tests (``dv/tb/tests_wrapper.cpp``) drive the block through its
+ports with the core complex at the point's ``NUM_CORES``. The wrapper port
+and override checkers of every test follow each WIR check and load, and the
+complex model runs in lockstep with the complex. Each session that a test
+opens must come from a passed load of the bank's codes, with the override
+falling into it, and must open within ``MAX_CHAIN_LEN + 200`` cycles of the
+grant. Its chain length holds the longest wrapper chain under its codes,
+and its patterns are checked pin for pin by the scan checkers. Every return
+to mission must leave all WIRs in WS_BYPASS with the override low. Most tests
+send 24 mission words through the line of cores before and after their
+sessions and compare the results with the complex model. Where a test
+names one core, it is core 1 at points with more than two cores and the
+last core otherwise. The alternating codes put WP_EXTEST on the even cores
+and WS_SAFE on the odd ones.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and check
+   * - ``wrapper_intest_one_core``, ``wrapper_intest_all``,
+       ``wrapper_extest_all``
+     - a compressed session in manufacturing with one core in WP_INTEST and
+       the others in WS_SAFE, all cores in WP_INTEST, or all cores in
+       WP_EXTEST: three patterns, the status without wrapper flags, and an
+       abort to mission within its bound
+   * - ``wrapper_full_stitch``, ``wrapper_full_intest_one_core``,
+       ``wrapper_full_intest_all``
+     - the same in full scan in the returned state, with the alternating
+       codes, one core in WP_INTEST, or all cores in WP_INTEST
+   * - ``wrapper_secret_capture``
+     - full scan with all cores in WP_EXTEST while the secret data inputs
+       are driven all ones and ``secret_load`` high: at every unload after
+       a capture each secret input cell reads zero and core 0's
+       ``secret_load`` cell reads one, and the test fails unless secret
+       cells were unloaded
+   * - ``wrapper_lbist_mixed``
+     - TAP LBIST runs of two seeds (two patterns and one) with one core in
+       WP_INTEST, all cores in WP_EXTEST, all cores in WP_INTEST and the
+       alternating codes, each passing with the model's signatures
+   * - ``wrapper_link_stuck``, ``wrapper_link_stuck_zero``,
+       ``wrapper_link_bridge``
+     - a fault on the link between the last two cores (wire 5 stuck at 1
+       or at 0, or wires 3 and 9 bridged) under WP_EXTEST in every core: an
+       LBIST run with the fault-free signatures fails in the seeds in which
+       the model with the fault fails, and mission traffic passes once the
+       fault is cleared
+   * - ``wrapper_core_stuck_cell``
+     - a middle cell stuck at 0 in a chain of one core: LBIST with that core
+       alone in WP_INTEST fails as the model predicts, and with the next
+       core in WP_INTEST and the faulty core in WS_SAFE it passes
+   * - ``wrapper_refused_bypass``, ``wrapper_refused_reserved``
+     - a grant with the last core in WS_BYPASS, or core 0 on the reserved
+       code 5: the commit is refused with ``REFUSE_NOT_ALLOWED``, no load
+       runs, the entry flush and the refusal each run a WIR check, the
+       override falls once, into mission, the pins stay closed, STATUS shows
+       ``wrapper_config_error``, the WRAPPER word is unchanged and
+       WRAPPER_STATUS reads zero. A session with all cores in WP_INTEST
+       then clears the error
+   * - ``wrapper_refused_cpu``
+     - in the field, a CPU LBIST run with core 0 in WS_BYPASS ends with the
+       error interrupt and no load, and sets ``wrapper_config_error``. The
+       same run with all cores in WP_INTEST passes and clears it
+   * - ``wrapper_bank_write_in_load``
+     - a CONFIG write of the WRAPPER word, placed from the TAP lead that
+       the test measures to reach the locked TAP bank early in the load, is
+       refused with ``cfg_write_refused``, and the session runs the codes
+       loaded. The ports do not show the cycle in which the write reaches
+       the bank. An APB write of the CPU bank's WRAPPER word in load cycle
+       ``3N / 2`` of a CPU LBIST run raises ``pslverr``, and the run passes
+       under the old codes
+   * - ``wrapper_repair_intact``
+     - a boot repair from a sealed slot holds through a WP_INTEST session,
+       and a repair committed by a CPU memory BIST run holds through
+       WP_INTEST and WP_EXTEST sessions and a CPU LBIST run with mixed
+       codes, after which memory BIST without repair passes with no fail
+   * - ``wrapper_infield_lbist``
+     - in the field, a CPU LBIST run of two seeds (three patterns and two)
+       with the alternating codes: done and pass without error, the
+       override falls into the run with those codes, and mission traffic
+       follows without a reset
+   * - ``wrapper_mbist_session``, ``wrapper_enroll_session``
+     - a CPU memory BIST run (MATS+, solid background) and a CPU
+       enrollment: no load, and the override falls into the session after
+       the entry check with all WIRs in WS_BYPASS
+   * - ``wrapper_failed_flush_in_session``
+     - an apply in a WP_INTEST session with chain 3 stuck once the flush has
+       begun: the flush fails, the override stays high, the core is held
+       and WRAPPER_STATUS shows the override. With the chain repaired an
+       abort returns to mission
+   * - ``wrapper_reset_stuck``
+     - the ``wsp_wrstn`` input of one core stuck high in a WP_EXTEST
+       session: the exit WIR check fails on that core alone, STATUS shows
+       ``wrapper_check_failed``, WRAPPER_STATUS names the core, the alarm
+       rises and the core is held. ``rst_n`` leaves the code in the
+       wrapper, so the boot check fails the same way and the override never
+       falls. A boot with the reset net repaired releases the core
+   * - ``wrapper_so_stuck``, ``wrapper_update_stuck``,
+       ``wrapper_chain_short``
+     - ``wsp_so`` stuck at 0 (all cores in WP_INTEST), bit 0 of one core's
+       update stage stuck at 1 from after the entry check (all cores in
+       WP_EXTEST), or one core's WIR left out of the chain (the alternating
+       codes): the load's read-back fails on the cores that the WIR chain
+       model gives, STATUS shows ``wrapper_load_failed``, WRAPPER_STATUS
+       names the cores, the alarm rises and the core is held with the pins
+       closed. With the fault removed an abort returns to mission. Assertions
+       are off for the two cycles in which the update fault takes hold,
+       because the force trips the wrapper's own assertion on its update
+       stage
+   * - ``wrapper_change_in_session``
+     - an apply that changes only the WRAPPER word of a WP_INTEST session:
+       the transition waits for the pattern boundary without cutting a
+       capture phase, runs a WIR check and a load, and the session reopens
+       under the new codes
+   * - ``wrapper_abort_load_apb``, ``wrapper_abort_load_tap``,
+       ``wrapper_abort_load_trst``
+     - an APB abort, a CONFIG abort or ``trst_n`` aimed at load cycles 1,
+       ``3N / 2`` and ``3N - 1`` (shift-in), ``3N`` (update), ``3N + 1``
+       (capture), ``3N + 2`` and ``6N + 1`` (read-back) and at 0 and 1
+       cycles after the load (commit), with the alternating codes. The APB
+       abort is issued in the chosen cycle. The Update-DR and ``trst_n``
+       come ahead of it by a lead that each cut load corrects, and the test
+       prints the lead. Each abort must reach mission within the abort
+       bound, counted for the CONFIG abort and ``trst_n`` from the aimed
+       cycle with 32 cycles more for the crossing, with exactly one WIR
+       check after a load and, for the steps inside the load, no fall of
+       the override into a session. Each step must be hit (update and
+       capture count as one for the TAP sources), and the longest latency
+       is printed
+   * - ``wrapper_abort_exit_check``
+     - an APB abort three cycles into the WIR check of the exit flush that a
+       challenge starts: mission within the abort bound, and exactly one
+       WIR check, complete and passed, so the check is not restarted
+   * - ``wrapper_grant_expiry_load``
+     - in the returned state, an apply in a full-scan session of
+       ``MAX_CHAIN_LEN`` cells waits for the pattern boundary, and its
+       delivery is placed so that the idle expiry lands in each step of the
+       load that follows (up to three attempts a step). Each expiry must
+       reach mission within the abort bound plus 2 cycles, each step must
+       be hit, and the longest latency is printed
+   * - ``wrapper_rst_mid_load``, ``wrapper_rst_mid_session``
+     - ``rst_n`` alone in load cycles 1, ``3N`` and ``3N + 4``, and in a
+       pattern of a session with the alternating codes: the override is
+       high and ``wsp_wrstn`` low in reset, a CHALLENGE update and an APB
+       read of WRAPPER_STATUS come in the first cycle after the release, the
+       read completes, the boot flush runs a passed WIR check, the challenge
+       is not kept, and a later session opens
+   * - ``wrapper_grant_to_open``
+     - a compressed session with all cores in WP_INTEST at L = 40 (or
+       ``MAX_CHAIN_LEN`` when shorter): grant to open within
+       ``MAX_CHAIN_LEN + 200`` cycles with the load, printed with the length
+       of the load
+
+The default point runs every wrapper test but ``wrapper_grant_expiry_load``
+in its full run. ``top-small`` and ``top-mid`` run the same tests, the four
+that need two cores or more (the three link tests and
+``wrapper_chain_short``) among them. ``top-large``, with one core of 512
+chains, runs ``wrapper_intest_all``, ``wrapper_extest_all``,
+``wrapper_lbist_mixed``, ``wrapper_refused_bypass``, ``wrapper_so_stuck``
+and ``wrapper_grant_to_open``, and ``top-idle`` runs
+``wrapper_grant_expiry_load``, which needs its short idle limit, and
+``wrapper_grant_to_open``. ``make top-wrappers`` runs these lists alone,
+point by point (``top-wrappers-default`` and so on). ``make
+measure-wrapper-grant-to-open`` prints the grant to open of
+``wrapper_grant_to_open`` at every point, and ``make
+measure-wrapper-abort-latency`` the longest abort latency of the three
+abort tests at the small and default points and of
+``wrapper_grant_expiry_load`` at the idle point. ``gate_level_wrapper``,
+which also runs in the default point's full run, is described under
+"Top-level test on the netlist".
+
+``make unit-wrapper`` runs ``bfs_wrapper`` alone at three points and
+compares every output in each cycle with the wrapper model. The directed
+cases also check their outputs against values written from the interface
+specification. The cells and the WIR start from a random state on a fixed
+seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - chains
+     - inputs
+     - outputs
+     - purpose
+   * - ``sample``
+     - 64
+     - 162
+     - 34
+     - the sample core's wrapper, with its secret inputs
+   * - ``odd``
+     - 4
+     - 5
+     - 3
+     - mixed safe values and secret inputs
+   * - ``narrow``
+     - 8
+     - 3
+     - 2
+     - chains without a boundary cell
+
+Its cases load every code through the serial port, check that WS_BYPASS
+gives a zero ``wpo`` and passes the terminals and the enables, that secret
+inputs capture zero, that reserved codes act as WS_SAFE, that the override
+acts as WP_INTEST and clears the bypass flops, and that a WP_EXTEST chain
+without boundary cells gives a zero ``wpo`` (at the narrow point, the only
+one with such a chain). They also apply ``wsp_wrstn`` in mid-operation and
+run random traffic.
+
+``make unit-wsp`` runs the wrapper port controller at ``NUM_CORES`` 1, 2, 4
+and 8 against a behavioural WIR daisy chain of that many wrappers, which
+can hold a stuck update bit, a stuck ``wsp_so`` or one wrapper fewer than
+the controller expects. Every pin, response and status bit is compared in
+every cycle with a reference of the instruction load and WIR check tables
+of the interface specification, and the controller starts from a random
+state on a fixed seed. The cases are:
+
+* reset values, with the override high through reset, and a release
+  refused while no response has passed since reset,
+* a check of a clean chain, and a check and a load taken in the first
+  cycle after reset,
+* a load of each code into each core,
+* a stuck update bit, in each bit of each core at either value, a
+  ``wsp_so`` stuck at either value, and a chain one wrapper short,
+* the release rules: a release after a passed check or load lowers the
+  override, an isolate raises it and wins over a release in the same
+  cycle, and no release is honoured after an isolate, an abort or a failed
+  check until the next passed response,
+* an abort or a taken request in the cycle of a release, which refuses it,
+  releases during a load that later passes, and an isolate during an
+  operation followed by its passed response,
+* an abort in each cycle of a check and of a load, after which the
+  strobes are low in the next cycle, no response comes and the next check
+  and load pass,
+* ``rst_n`` in each cycle of both operations, with a check taken in the
+  first cycle after it,
+* 60 loads through real ``bfs_wrapper`` instances, whose chain is compared
+  with the behavioural one in nearly every cycle,
+* 60,000 cycles of random requests, aborts, isolates, releases, scan
+  activity, resets and chain faults, with nothing meeting a response cycle,
+  where the specification leaves the order open.
 
 Stuck-at coverage
 ~~~~~~~~~~~~~~~~~
@@ -1918,23 +2282,24 @@ synthesis and layout.
 Reset from X
 ~~~~~~~~~~~~
 
-``make gate-reset`` runs ``dv/gate/tb_gate_reset.sv`` around the netlist.
-No register is initialized, so every flop starts at X. ``rst_n`` and
-``trst_n`` start at X and fall at 300 ps, before the first edge of ``clk``
-at 1,111 ps, and stay low for 16 ``clk`` cycles. ``rst_n`` is then released
-at a falling edge of ``clk``, and ``trst_n`` at the next falling edge of
-``tck`` with TMS high. Every other input is known from time zero. The
-testbench answers every OTP request with an erased word 8 cycles later,
-holds ``entropy_valid`` high, acknowledges quiesce one cycle after
-``quiesce_req`` and returns zeros on ``chain_out``, so the boot load and the
-boot flush run inside the window. The PUF macro takes every request at once
-and answers with a zero word 8 cycles later, but no request is expected,
-because both PUF slots read blank and no reconstruction starts. An APB read of ID starts during the
-reset and must complete after it. After the release the TAP reads IDCODE
-through an IR and a DR scan, and the APB reads ID and an unmapped address.
-At cycle 2,000, in mission mode after the boot flush, ``rst_n`` alone falls
-300 ps after a rising edge of ``clk`` for 8 cycles, and the boot runs again.
-OTP and PUF responses still due when ``rst_n`` falls are dropped.
+``make gate-reset`` runs ``dv/gate/tb_gate_reset.sv`` around the netlist. No
+register is initialized, so every flop starts at X. ``rst_n`` and ``trst_n``
+start at X and fall at 300 ps, before the first edge of ``clk`` at 1,111 ps,
+and stay low for 16 ``clk`` cycles. ``rst_n`` is then released at a falling
+edge of ``clk``, and ``trst_n`` at the next falling edge of ``tck`` with TMS
+high. Every other input is known from time zero. The testbench answers every
+OTP request with an erased word 8 cycles later, holds ``entropy_valid``
+high, acknowledges quiesce one cycle after ``quiesce_req`` and returns zeros
+on ``chain_out``, so the boot load and the boot flush run inside the window.
+The PUF macro takes every request at once and answers with a zero word 8
+cycles later, but no request is expected, because both PUF slots read blank
+and no reconstruction starts. ``wsp_so`` is held at 0, so every WIR check
+reads WS_BYPASS. An APB read of ID starts during the reset and must complete
+after it. After the release the TAP reads IDCODE through an IR and a DR
+scan, and the APB reads ID and an unmapped address. At cycle 2,000, in
+mission mode after the boot flush, ``rst_n`` alone falls 300 ps after a
+rising edge of ``clk`` for 8 cycles, and the boot runs again. OTP and PUF
+responses still due when ``rst_n`` falls are dropped.
 
 .. list-table::
    :header-rows: 1
@@ -1951,7 +2316,10 @@ OTP and PUF responses still due when ``rst_n`` falls are dropped.
        ``core_clock_enable``, ``quiesce_req``, ``otp_req_valid``,
        ``entropy_ready``, ``mbist_cmd``, ``puf_req_valid``,
        ``puf_req_addr``, ``device_key_valid_o`` and ``device_key_o`` (zero),
-       and ``tdo_oe`` and ``tdo`` while ``trst_n`` is low
+       the wrapper serial port (``wsp_wrstn``, ``wsp_select_wir``,
+       ``wsp_shift``, ``wsp_capture``, ``wsp_update`` and ``wsp_si`` at 0)
+       and ``core_wrap_flush`` at 1, and ``tdo_oe`` and ``tdo`` while
+       ``trst_n`` is low
    * - known (neither X nor Z)
      - at every rising edge of ``clk`` from the first after the release of
        ``rst_n`` from X to 5,000 cycles later, and for ``tdo_oe`` also at every
@@ -1960,7 +2328,11 @@ OTP and PUF responses still due when ``rst_n`` falls are dropped.
        ``core_scan_enable``, ``core_clock_enable``, ``quiesce_req``,
        ``otp_req_valid``, ``entropy_ready``, every bit of ``mbist_cmd``
        (its ``select`` and ``op`` fields among them), ``puf_req_valid``,
-       ``device_key_valid_o``, every bit of ``device_key_o``, ``tdo_oe``
+       ``device_key_valid_o``, every bit of ``device_key_o``, the six
+       outputs of the wrapper serial port, ``core_wrap_flush``, ``tdo_oe``
+   * - override with no session
+     - at every rising edge of ``clk`` in the same window
+     - ``core_wrap_flush`` equals ``quiesce_req``
    * - function
      - at the end of the run
      - the read started in reset returns 0x4246_5313, as does the later
@@ -1970,8 +2342,13 @@ OTP and PUF responses still due when ``rst_n`` falls are dropped.
 A failed assertion fails the target, and so does a log without the closing
 line of the testbench. In the run of the release 1.2 netlist every check
 passed, and ``quiesce_req`` fell 1,101 cycles after each release, at the
-end of the boot flush. The same testbench was run on the RTL in the same
-simulator on release 1.1 only.
+end of the boot flush. Every check also passed on the release 1.3 netlist
+that went to layout, the wrapper serial port and the override included, and
+on the netlist of the final release 1.3 RTL (the second run in
+"Synthesis"), where ``quiesce_req`` again fell 1,101 cycles after each
+release.
+The same testbench was run on the RTL in the same simulator on release 1.1
+only.
 
 Top-level test on the netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1982,11 +2359,12 @@ testbench's types, and ``TB_GATE_LEVEL`` drops the configuration parameter
 from the instance of ``bfs_top`` in ``tb_top``. The harness reaches the
 design through the ports of ``tb_top`` only, so no other change is needed.
 The run is in two states with the random initial state of every top-level
-test, and every checker of the RTL run is active. It runs
-``gate_level_smoke`` (authentication, two scrambled compressed patterns and
-an LBIST run of one seed), ``gate_level_mbist`` and ``gate_level_puf``, and
-fails unless each reports a pass. ``gate_level_mbist`` boots in the field
-state and runs MATS+ from the CPU over the four fault-free testbench
+test, and every checker of the RTL run is active, the wrapper port and
+override checkers among them. It runs ``gate_level_smoke``
+(authentication, two scrambled compressed patterns and an LBIST run of one
+seed), ``gate_level_mbist``, ``gate_level_puf`` and ``gate_level_wrapper``,
+and fails unless each reports a pass. ``gate_level_mbist`` boots in the
+field state and runs MATS+ from the CPU over the four fault-free testbench
 memories with the solid background. Its commands are compared with the
 model, and the result word must show done and pass. The collars, SRAM
 models and bus stages of the testbench stay RTL around the netlist.
@@ -2005,8 +2383,22 @@ equal the model's K. The key port checker of the harness samples the port
 in every cycle and checks each sample against the model once the model has
 decided the boot.
 
+``gate_level_wrapper`` writes WP_INTEST, WP_EXTEST, WS_SAFE and WP_INTEST
+for cores 0 to 3 into the TAP bank, and a compressed grant loads them. The
+entry must show exactly one WIR check and one load of those codes at the
+wrapper serial port (3N shifts of the codes with core N - 1 first, the
+update, the capture and 3N shifts of the complement), one cycle of
+``wsp_wrstn`` low, grant to open within ``MAX_CHAIN_LEN + 200`` cycles,
+every WIR of the complex model holding its code and the override low in the
+session. Two compressed patterns are checked bit for bit, and the
+override must not rise in the session. An apply of mission then returns
+at the pattern boundary with one WIR check in the exit flush and one
+before mission, two cycles of ``wsp_wrstn`` low and one rise of the
+override, and must end with the override low and all WIRs in WS_BYPASS.
+The test reads the wrapper port at the pins of ``tb_top`` only.
+
 ``make gate-level`` also runs ``make gate-compare``, which runs the same
-three tests on the RTL model of the default point and fails unless each passes
+four tests on the RTL model of the default point and fails unless each passes
 there with the same pass lines as on the netlist, cycle counts included.
 The stimulus depends only on the test's seed and on what the design drives
 at its ports, so the two runs see the same stimulus as long as the ports
@@ -2050,6 +2442,15 @@ machine shared with other builds (load average 13 to 26 on 8 cores), on
 release 1.1 unless the row says otherwise. On release 1.2 the whole of
 ``make gate-level`` after synthesis, with the harness rebuilt around a new
 netlist and ``JOBS=4``, took 120 seconds at a load average of about 10.
+On release 1.3, with ``gate_level_wrapper``, it takes about 1.5 minutes
+after synthesis, and 2.5 more where the RTL model of the default point is
+not yet built (the README's figure). The gate-level tests of release 1.3
+take 20,396 cycles (``gate_level_smoke``), 24,984 (``gate_level_mbist``),
+2,848 (``gate_level_puf``) and 19,734 (``gate_level_wrapper``) on the
+netlist and on the RTL alike. A run of ``make gate-level`` on the final
+release 1.3 RTL, with ``JOBS=2``, synthesis and a first build of the RTL
+model of the default point, passed every check with these cycle counts in
+305 seconds (594 CPU seconds) at a load average of about 15.
 
 .. list-table::
    :header-rows: 1
@@ -3375,6 +3776,15 @@ shared.
      - unbounded (k-induction, k = 12)
      - proved
      -
+   * - a failed wrapper load or WIR check raises the alarm in the next
+       cycle, refused wrapper codes set ``wrapper_config_error``, and an
+       opened session clears it (``wrapper_alarm_a``,
+       ``wrapper_config_error_set_a``, ``wrapper_config_error_clear_a``)
+     - ``bfs_mode_ctrl``
+     - as above, 4 cores, the wrapper status free
+     - unbounded (k-induction, k = 12)
+     - proved
+     - 12 (21) on release 1.3, with the rows above
    * - every AES result goes to the client that asked, in its order, none
        lost or repeated, each block leaves with its client's key, the
        CMAC sequencer is served first, and a block is offered to the engine
@@ -3412,10 +3822,14 @@ shared.
 
 
 The abstract OTP of the proof echoes the address also for a program, so that
-every answer names its client. The mode controller proof leaves the
-authenticator, the sequencer, the scheduler and the TAP commands free, with
-two assumptions: the lifecycle never moves back, and no commit comes in a
-cycle that locks a bank.
+every answer names its client. The mode controller proof was run again on
+release 1.3 with ``make formal-modectrl`` at a load average of about 15, and
+its cover task reached a refusal of wrapper codes with
+``REFUSE_NOT_ALLOWED`` and ``wrapper_config_error`` standing under a grant,
+both at step 3. The mode controller proof leaves the authenticator, the
+sequencer, the scheduler and the TAP commands free, with two assumptions:
+the lifecycle never moves back, and no commit comes in a cycle that locks a
+bank.
 
 Both bounds are tight at ``RS_T`` 2, where the same proof fails with a trace
 for a limit of ``2 x RS_T - 1`` steps or of fewer than ``5 x RS_T - 1``
@@ -3436,10 +3850,10 @@ the first cycle and leaves it free afterwards (``async2sync`` samples it at
 the clock), and leaves every other input free unless an assumption below
 restricts it. The RTL is read with ``SYNTHESIS`` defined, and each property
 is also a concurrent assertion of the same name in the RTL, where it runs in
-every simulation: in ``bfs_transition_seq``, ``bfs_scan_port`` and
-``bfs_keystream``, and in ``bfs_top`` for the properties that span the
-sequencer and the scan port. An undecided proof, a time-out or a missing
-engine fails the target.
+every simulation: in ``bfs_transition_seq``, ``bfs_wsp_ctrl``,
+``bfs_scan_port`` and ``bfs_keystream``, and in ``bfs_top`` for the
+properties that span the sequencer and the scan port. An undecided proof, a
+time-out or a missing engine fails the target.
 
 The sequencer and the scan port proof drive the sequencer with arbitrary
 requests, acknowledges, bank bits and core outputs. The active settings change
@@ -3453,6 +3867,20 @@ cycle in which the sequencer takes the abort until it is in mission (or
 holds the core after a failed check), so a second abort does not restart it.
 ``quiesce_req`` falls one cycle later, unless an entry is taken in that
 cycle.
+
+In the transition proof and in the closed task of the scan port proof the
+wrapper port controller answers the sequencer's WIR checks and loads, and
+the output of the WIR chain (``wsp_so``) is free, so any check or load can
+pass or fail on any core. Both run at 4 cores. The banks' mode and codes
+are free in the transition proof. In the closed task they hold no code bits
+beyond the configured cores and keep their values while their bank is
+locked, because a locked bank refuses every write. The flush task sees the
+port by its handshake alone: ready while no operation runs, at most one
+response, passed or failed, for an operation taken and not aborted, and
+the override held high. With the port controller and the bank assumptions
+its property-directed run took several times longer. The banks' mode and
+codes are left free in the flush task apart from the code bits beyond the
+configured cores, which covers every value a bank can hold.
 
 The keystream proof models the AES engine with at most two blocks in flight
 and results in order. The session key is non-zero, and neither counter
@@ -3474,11 +3902,11 @@ between grants is a property of the authenticator's nonce, not of this unit.
        ``MAX_CHAIN_LEN + FLUSH_VERIFY + 32`` cycles, or
        ``(MAX_CHAIN_LEN + FLUSH_VERIFY) x SHIFT_DIV + 32`` when the flush
        at the shift rate is selected in its window
-     - ``bfs_transition_seq``
-     - ``MAX_CHAIN_LEN`` 8, ``FLUSH_VERIFY`` 4, ``SHIFT_DIV`` 4
+     - ``bfs_transition_seq``, ``bfs_wsp_ctrl``
+     - ``MAX_CHAIN_LEN`` 8, ``FLUSH_VERIFY`` 4, ``SHIFT_DIV`` 4, 4 cores
      - unbounded (abc pdr)
      - proved
-     - 129 (87)
+     - 106 (100)
    * - ``quiesce_cover_a``, ``held_closed_a``, ``check_window_a``,
        ``stop_run_a``, ``lbist_closed_a``: scan enable and flush only while
        ``quiesce_req`` is high, a held core closed with its enables at zero
@@ -3489,15 +3917,25 @@ between grants is a property of the authenticator's nonce, not of this unit.
      - unbounded (abc pdr)
      - proved
      - in the run above
+   * - ``override_high_a``, ``strobe_isolated_a``, ``strobe_single_a``: the
+       override is high in every sequencer state outside mission and
+       sessions (the dead time from its second cycle), a wrapper strobe
+       comes only under the override with ``wsp_select_wir`` and the scan
+       path still, and at most one strobe is high
+     - ``bfs_transition_seq``, ``bfs_wsp_ctrl``
+     - as above
+     - unbounded (abc pdr)
+     - proved
+     - in the run above
    * - ``pins_closed_a``: no strobe and a zero ``scan_out`` in the cycle
        after the pins were closed
      - ``bfs_transition_seq`` and ``bfs_scan_port``
      - default configuration (256 chains, 8 channels, ``MAX_CHAIN_LEN``
-       1,024, ``FLUSH_VERIFY`` 64, 4 capture groups, ``SHIFT_DIV`` 4), L at
-       most ``MAX_CHAIN_LEN``, F free
+       1,024, ``FLUSH_VERIFY`` 64, 4 capture groups, ``SHIFT_DIV`` 4, 4
+       cores with the port controller), L at most ``MAX_CHAIN_LEN``, F free
      - unbounded (k-induction, depth 6), with the lemma ``quiet_a``
      - proved
-     - 8 to 11 (7)
+     - 5 (5)
    * - ``commit_boundary_a``: a commit only while no pattern runs, with no
        strobe and the core enables at zero
      - ``bfs_transition_seq`` and ``bfs_scan_port``
@@ -3511,10 +3949,11 @@ between grants is a property of the authenticator's nonce, not of this unit.
      - 8 chains, 2 channels, ``MAX_CHAIN_LEN`` 2, ``FLUSH_VERIFY`` 1, 2
        capture groups, ``SHIFT_DIV`` 2, L at most 2, F below 2, dead
        cycles, group gap and quiesce limit below 4, decompressor and
-       compactor outputs free
+       compactor outputs free, the wrapper port by its handshake at 4
+       cores
      - unbounded (abc pdr)
      - proved
-     - 53 (35 to 51)
+     - 71 (68)
    * - ``counter_issue_unique_a``: no counter value twice under one key, per
        stream, with the lemmas ``request_counter_a`` and
        ``counter_above_a``
@@ -3541,9 +3980,15 @@ between grants is a property of the authenticator's nonce, not of this unit.
 
 The run times are wall-clock seconds of one ``make -j2 formal`` on a shared
 8-core machine at a load average of about 16, with the CPU seconds in
-parentheses. The whole target took 216 seconds and 255 CPU seconds. The
-property directed engine varies from run to run: the sequencer proof took 24
-CPU seconds in an earlier run of the same proof.
+parentheses, except for the transition and scan port proofs, whose rows
+are from runs of ``make formal-transition`` and ``make formal-scanport`` on
+release 1.3 at a load average of about 13 to 15. The scan port target took
+72 seconds in that run. The whole ``make -j2 formal`` took 216 seconds and
+255 CPU seconds. The property directed engine varies from run to run: the
+sequencer proof took 24 CPU seconds in an earlier run of the same proof.
+``strobe_isolated_a`` exists only in the proof's wrapper. The RTL checks the
+same rule through ``select_isolated_a``, ``strobe_select_a`` and
+``strobe_scan_idle_a`` of the port controller.
 
 The closed-pins and commit properties are proved by k-induction with the
 smtbmc engine and yices, together with the lemma ``quiet_a`` of the wrapper:
@@ -3557,7 +4002,7 @@ not in the RTL. Without it the property-directed engine needed 278 CPU
 seconds on an idle machine and 526 under a load average of 12 to 16 at
 ``MAX_CHAIN_LEN`` 4, ``FLUSH_VERIFY`` 2 and two capture groups, and more
 than ten minutes of wall-clock time under the full load of ``.ci/run``. The
-times in the table are from three runs of ``make formal-scanport`` at a
+times of release 1.2 came from three runs of ``make formal-scanport`` at a
 load average of 10 to 14.
 
 The flush rule runs at a reduced size, in a task of its own
@@ -3570,7 +4015,7 @@ compactor's output cut to free values, it took 33 to 51 CPU seconds in three
 runs at a load average of 5 to 14. A free output covers every value the cut
 logic can give, so the proof also holds for the real data path. The chain
 inputs of a flush shift are forced to zero after the cut, and the scrambler,
-which closes the pins, is not cut. The time in the table is from one
+which closes the pins, is not cut. The release 1.2 time came from one
 ``make formal-scanport`` at a load average of about 7, in which the two
 tasks took 37 seconds and 55 CPU seconds together. In the three runs that
 timed the closed task it took 33 to 54 seconds (34 to 50 CPU seconds). The
@@ -3579,7 +4024,9 @@ flush task is now the longer one and sets the target's wall-clock limit of
 the full load of ``.ci/run``, where at ``MAX_CHAIN_LEN`` 4 it took 18
 minutes for 100 to 140 CPU seconds. The closed task has a limit of five
 minutes in its own options. Neither task has been run under ``.ci/run`` in
-its present form.
+its present form. On release 1.3 the flush task sees the wrapper port by
+its handshake and took 71 seconds (68 CPU seconds) in the run of the table,
+and the closed task, with the port controller, 5 seconds.
 
 Memory BIST proofs
 ~~~~~~~~~~~~~~~~~~
@@ -3618,15 +4065,18 @@ engine's own ``no_read_before_range_written_a`` checks the command stream in
 simulation.
 
 The test select proof runs the engine and the transition sequencer
-together, with every other input of both free. A command's select is
+together, with the wrapper port controller answering the sequencer at 4
+cores and every other input free, the WIR chain's output among them. The
+banks' mode and codes hold no code bits beyond the configured cores and
+keep their values while their bank is locked. A command's select is
 decided from the scan control of the cycle before it leaves the engine, so
 in the cycle after a stop or after the boundary wait ends, the last select
 is still on ``mbist_cmd`` while ``run`` is already low. The property
 therefore asks for ``run`` in the previous cycle and for MBIST mode, hold
-and ``quiesce_req`` in the current one. The same-cycle form fails at the
-first such cycle (step 34 of a bounded run), which the cover task also
-reaches. The core stays quiesced and held in that cycle, so this is not a
-fault.
+and ``quiesce_req`` in the current one. The same-cycle form failed at the
+first such cycle (step 34 of a bounded run on release 1.2, before the
+entry ran WIR checks), and the cover task reaches that cycle. The core
+stays quiesced and held in that cycle, so this is not a fault.
 
 .. list-table::
    :header-rows: 1
@@ -3698,10 +4148,10 @@ fault.
        ``quiesce_req`` high in the current one (asserted in ``bfs_top``)
      - ``bfs_mbist``, ``bfs_transition_seq``
      - 2 memories of 64 and 128 words, 8 chains, ``MAX_CHAIN_LEN`` 4,
-       ``FLUSH_VERIFY`` 2
+       ``FLUSH_VERIFY`` 2, 4 cores
      - smtbmc yices
      - unbounded (k-induction, depth 4)
-     - 2 (3)
+     - 3 (3)
    * - ``program_in_repair_area_a``, ``request_in_repair_area_a``: every
        program and read-back of the repair controller lies in words 0x40
        to 0x7F
@@ -3726,26 +4176,33 @@ fault.
 
 The run times are wall-clock seconds of the proof task, with CPU seconds in
 parentheses, from one run of the four targets in turn on the shared 8-core
-machine. The cover tasks took 3, 14, 56 and 35 seconds for the collar, the
-march, the test select and the repair controller, and the four targets 112
-seconds and 118 CPU seconds in all. The collar's covers reach two fails of
-one row in consecutive cycles that take one spare, the retirement of a
-failing committed entry, an unrepairable fail after ``SPARE_ROWS`` spares, a
-new entry after a reload, and live register writes by an update and an
-apply. The march covers run at ranges of 4 and 8 words, so that their
+machine, on release 1.2 except for the test select proof. The cover tasks of
+that run took 3, 14, 56 and 35 seconds for the collar, the march, the test
+select and the repair controller, and the four targets 112 seconds and 118
+CPU seconds in all. On release 1.3 the test select target was run alone at a
+load average of about 13. Its proof took 3 seconds (3 CPU seconds) and its
+cover task 146 seconds (121), because the covers now lie past the WIR checks
+of the entry and are searched to depth 56. The collar's covers reach two
+fails of one row in consecutive cycles that take one spare, the retirement
+of a failing committed entry, an unrepairable fail after ``SPARE_ROWS``
+spares, a new entry after a reload, and live register writes by an update
+and an apply. The march covers run at ranges of 4 and 8 words, so that their
 traces stay short, and reach the last address of a down element, a read of
 March SS, a programmed down element and the last background. The test select
-covers reach a write to both memories and the select of the cycle after
-``run`` falls. The repair controller covers reach the first program and
-read-back of slots 0 and 3, and a second start while an aborted start is
-unanswered. With that last cover the repair controller's cover task took 93
-seconds (79 CPU seconds) in a run of ``make formal-repair`` alone. The same
-proof fails ``start_not_lost_a`` on the controller without the held start.
+covers reach the select of the cycle after ``run`` falls at step 48 and a
+write to both memories at step 50. The repair controller covers reach the
+first program and read-back of slots 0 and 3, and a second start while an
+aborted start is unanswered. With that last cover the repair controller's
+cover task took 93 seconds (79 CPU seconds) in a run of ``make
+formal-repair`` alone. The same proof fails ``start_not_lost_a`` on the
+controller without the held start.
 
 PUF device key proofs
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make formal-puf`` proves the PUF controller with its reader and voter.
+``make formal-puf`` proves the PUF controller with its reader, its voter
+and the shared entropy draw unit (``bfs_entropy_draw``), which the encoder
+proof reads as well.
 ``make formal-encoder`` proves the repair controller and the PUF controller
 together with one ``bfs_rs_encoder``, their encoder inputs ORed as in
 ``bfs_top`` and the encoder clear taken from the PUF controller. Both run at
@@ -3787,11 +4244,11 @@ assumptions:
        cleared once returned was seen) and ``secrets_only_with_cmac_a``
        (``secret_o`` and ``aes_key_o`` zero while no CMAC request is
        offered or waiting)
-     - ``bfs_puf_ctrl``, ``bfs_puf_reader``
+     - ``bfs_puf_ctrl``, ``bfs_puf_reader``, ``bfs_entropy_draw``
      - ``RS_T`` 2, ``PUF_REPEAT`` 5
      - smtbmc yices
      - unbounded (k-induction, depth 8)
-     - 5 (9)
+     - 4 (6)
    * - ``encoder_inputs_exclusive_a``, ``encode_steps_exclusive_a``,
        ``encoder_clear_not_in_repair_a``: the two controllers never drive
        the encoder in one cycle and are never in their encode steps
@@ -3802,7 +4259,11 @@ assumptions:
        ``PUF_REPEAT`` 5
      - smtbmc yices
      - unbounded (k-induction, depth 8)
-     - 3 (4)
+     - 6 (6)
+
+The key port registers its conditions, so ``key_port_gated_a`` allows a
+valid port or a non-zero key only in a cycle whose previous cycle had the
+key loaded, a lifecycle other than returned and the key allowed.
 
 Both proofs carry helper invariants of the wrapper that relate the
 controller states, the reader jobs and the counts of outstanding requests,
@@ -3832,13 +4293,15 @@ the parity was not affected. The flags now also clear on a stop, and the
 PUF flag on the controller's encoder clear.
 
 The run times are wall-clock seconds of the proof task, with CPU seconds in
-parentheses, from ``make formal-puf`` and ``make formal-encoder`` on the
-shared 8-core machine at a load average of 9 to 11. Each target runs its two
-tasks side by side. In two runs each the PUF target took 5.7 and 6.2
-seconds (9.8 and 9.7 CPU seconds), and the encoder target 14.4 and 15.2
-seconds (18.6 and 17.6 CPU seconds). The PUF controller's covers reach a
+parentheses, from ``make formal-puf`` and ``make formal-encoder`` on release
+1.3 on the shared 8-core machine at a load average of about 15. Each target
+runs its two tasks side by side. The PUF target took 4.8 seconds (7.1 CPU
+seconds) and the encoder target 19.3 seconds (21.0 CPU seconds). On release
+1.2, in two runs each at a load average of 9 to 11, the PUF target took 5.7
+and 6.2 seconds (9.8 and 9.7 CPU seconds), and the encoder target 14.4 and
+15.2 seconds (18.6 and 17.6 CPU seconds). The PUF controller's covers reach a
 read of the boot reconstruction and an abort with an OTP request offered
-and not accepted, within 12 steps. The encoder covers reach a repair record in the encoder and
+and not accepted, within 12 steps (steps 4 and 5 on release 1.3). The encoder covers reach a repair record in the encoder and
 a stop in its encode step, at steps 23 and 22. An enrollment reaches its
 encode or its first program only after a slot scan of 128 words, and the
 key reaches the port only after a boot reconstruction of about 60 cycles,
@@ -3851,6 +4314,71 @@ after an advance to returned, with no assertion of the wrapper failing. It
 is not part of any make target. A cover task with the inputs held to the
 same script did not reach these covers within 63 steps in 14 minutes, and
 the difference from the simulation was not traced.
+
+Core wrapper proofs
+~~~~~~~~~~~~~~~~~~~
+
+``make formal-wrapper`` proves two ``bfs_wrapper`` instances of 4 chains,
+daisy-chained on the WIR as the block connects them, with every input free
+and no assumption. Core 0 has 5 inputs and 3 outputs, core 1 2 inputs and 1
+output (the proof task) or 6 outputs (the outputs task), so that between
+them the sizes have chains without boundary cells and chains with two
+output cells. Each core has one secret input and a non-zero safe value.
+``make formal-wsp`` proves the block's wrapper port controller,
+``bfs_wsp_ctrl``, at ``NUM_CORES`` 2 behind a behavioural WIR chain whose
+``wsp_so`` may be forced to any value, so that every read-back occurs. Its
+one assumption is that ``scan_busy_i`` stays low from a request until its
+response or abort, which the transition sequencer guarantees.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - unit
+     - size
+     - engine
+     - unbounded or depth
+     - run time
+   * - while the override is high, safe outputs, core inputs from the input
+       cells, the WP_INTEST chain ends, every boundary cell shifting in
+       WP_INTEST order and the bypass flops cleared; the update stage
+       changes only with select and update or through ``wsp_wrstn``;
+       ``wpo`` zero in WS_BYPASS; a capture writes 0 into a secret cell
+       whatever its terminal; the output cells hold at a capture in
+       WP_EXTEST; with the instruction table for every code and the WIR
+       chain against a shift-register model (proof only)
+     - ``bfs_wrapper``
+     - 2 wrappers of 4 chains, 5 and 2 (or 6) terminals
+     - abc pdr
+     - unbounded
+     - 1 (2) and 1 (1)
+   * - one strobe at a time and only with select; no strobe while
+       ``scan_busy_i`` is high; the override falls only on an honoured
+       release after a passed response, and only after a read-back that
+       passed at the pins; with the pins of the load and check tables cycle
+       by cycle, the responses and status word against the read-back at the
+       pins, the pins in reset, and the update stages holding the loaded
+       codes (or WS_BYPASS after a check) when the override falls (proof
+       only)
+     - ``bfs_wsp_ctrl``
+     - ``NUM_CORES`` 2
+     - abc pdr
+     - unbounded
+     - 14 (17)
+
+The properties of the first part of each row are also concurrent
+assertions of ``bfs_wrapper`` and ``bfs_wsp_ctrl`` and run in both
+simulators. The cover tasks reach every cover statement of the two
+wrappers, 18 and 20 at depth 30, and of the port controller, 8 at depth 30.
+Twelve one-line faults put into copies of ``bfs_wrapper.sv`` and nine into
+copies of ``bfs_wsp_ctrl.sv`` were each caught by the proofs, in runs that
+no make target repeats. The proof found that the port controller honoured a
+release that came with an abort in one cycle, which was corrected before
+release 1.3. Not proved: a ``wsp_wrstn`` pulse between clock edges, which
+the proof samples at the edge, two strobes in one cycle, which the block
+never gives, and the port controller at other sizes than two cores, which
+``unit-wsp`` runs at 1, 2, 4 and 8. The run times are wall-clock seconds
+with CPU seconds in parentheses at a load average of about 8.
 
 Mutants
 -------
@@ -3910,6 +4438,36 @@ were killed in that first run, in 28 seconds and 74 CPU seconds. The rows
 of earlier draws were applied to a copy of the release 1.2 design and
 elaborated, each on its own line, but their tests were not run again.
 
+The seventh draw took eight lines from the core wrapper and the wrapper
+port controller (rows 69 to 76). No line of the wrapper matches the control
+words, so the four control rows come from the port controller and the
+wrapper's rows from the other half. The rows run all points of their unit
+test (``unit-wsp`` at 1, 2, 4 and 8 cores, ``unit-wrapper`` at its three
+points), and all eight were killed in their first run. In that run the
+port controller's unit test also failed three of its tests on the
+unmutated controller, so the log of each of its six rows was read, and
+each had failed tests that passed on the unmutated controller as well. The
+controller was corrected after that run, and the mutant run applies these
+rows to the corrected controller.
+
+When the shared entropy draw unit took over the draws of the authenticator
+and the PUF controller, rows 16 and 25 left the table with their lines (the
+authenticator's entropy alarm and the word slot of its draw register), and
+the eighth draw took four lines from the new unit (rows 77 to 80). They
+name ``unit-auth``, whose nonce draws reach each of the four lines, and all
+four were killed in their first run: rows 77 and 78 by the unit's assertion
+that the port is ready only during a draw, and rows 79 and 80 by the
+authenticator test's checks of the repetition rule and the alarm. Rows 23
+and 32 follow their lines in the authenticator, which moved up when the
+draw left it, and row 19 follows the unlock at the commit in the transition
+sequencer, which moved down when the transition gained the instruction
+load. These three were run on the release 1.3 design with ``python3
+dv/mutants/run.py --ids 19,23,32 --jobs 2``, after their unit models had
+been built in the same build folder, on the shared machine at a load
+average of about 15. All three were killed, in 42 seconds and 94 CPU
+seconds. The table now holds 76 rows. The other rows were not run again on
+release 1.3.
+
 Results
 -------
 
@@ -3947,27 +4505,94 @@ proved equivalent as in earlier runs (see the mutant table).
      - 0
 
 ``make measure-grant-to-open`` measures the cycles from the rise of
-``quiesce_req`` to the first ``scan_strobe`` with the full-rate flush. The
-figures below are from the release 1.2 RTL and equal those of release 1.1.
+``quiesce_req`` to the first ``scan_strobe`` with the full-rate flush, and
+``make measure-wrapper-grant-to-open`` measures the same span in
+``wrapper_grant_to_open``, with every core in WP_INTEST, and prints the
+cycles of load pins (``6 x NUM_CORES + 2``). Both give the cycles below on
+the release 1.3 RTL. Each point that release 1.2 measured now takes
+``6 x NUM_CORES + 6`` cycles more, which is the instruction load after the flush check
+(``6 x NUM_CORES + 4`` cycles) and 2 cycles more.
 
 .. list-table::
    :header-rows: 1
 
-   * - ``MAX_CHAIN_LEN``
+   * - point
+     - ``MAX_CHAIN_LEN``
+     - ``NUM_CORES``
      - cycles
+     - load pins
+     - release 1.2
      - limit
-   * - 64
+   * - small
+     - 64
+     - 8
+     - 201
+     - 50
      - 147
      - 264
-   * - 256
+   * - idle
+     - 64
+     - 4
+     - 177
+     - 26
+     - 
+     - 264
+   * - mid
+     - 256
+     - 2
+     - 357
+     - 14
      - 339
      - 456
-   * - 1,024
+   * - default
+     - 1,024
+     - 4
+     - 1,137
+     - 26
      - 1,107
      - 1,224
-   * - 4,096
+   * - large
+     - 4,096
+     - 1
+     - 4,191
+     - 8
      - 4,179
      - 4,296
+
+``make measure-wrapper-abort-latency`` runs ``wrapper_abort_load_apb``,
+``wrapper_abort_load_tap`` and ``wrapper_abort_load_trst`` at the small and
+default points and ``wrapper_grant_expiry_load`` at the idle point, and
+prints the longest span from the abort to mission over the steps of the
+load that each source reached. On the release 1.3 RTL every source reached
+the shift-in, update or capture, read-back and commit steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - APB abort
+     - TAP abort
+     - ``trst_n``
+     - grant expiry
+     - limit
+   * - small (8 cores, ``MAX_CHAIN_LEN`` 64)
+     - 37
+     - 33
+     - 33
+     - 
+     - 160
+   * - default (4 cores, ``MAX_CHAIN_LEN`` 1,024)
+     - 25
+     - 21
+     - 21
+     - 
+     - 1,120
+   * - idle (4 cores, ``MAX_CHAIN_LEN`` 64)
+     - 
+     - 
+     - 
+     - 22
+     - 160
 
 The correcting decoder is also tested by ``unit-rsdec`` and through the
 key-store load of ``unit-syndrome``. The tests with corrupted records
@@ -4028,7 +4653,8 @@ the outcome pulse, which comes with the end of the key-store load. Both are
 the worst over the images without backpressure. The load ends after the two
 PUF seal words are read, so the boot at read latency 23 ends up to 16 cycles
 later than before they were read. The figures below are from ``make
-unit-syndrome`` with those reads, on the release 1.2 RTL.
+unit-syndrome`` with those reads, on the release 1.3 RTL, and equal those
+of release 1.2.
 
 .. list-table::
    :header-rows: 1
@@ -4117,66 +4743,85 @@ of the clock and no earlier than 50 ps after it, and ``mbist_ret`` and
 take 40% of the ``clk`` period as the maximum and 50 ps as the minimum,
 among them the PUF macro port, like the OTP port, and the key port
 (``device_key_o``, ``device_key_valid_o``), whose consumer is a crypto
-engine on ``clk``. The target fails on a latch. The paths are reported to data pins and ports, and reset
-recovery is left to layout.
+engine on ``clk``. The ports to the core wrappers take the memory test
+bus budget, which the wrapper's own constraints assume: the serial port,
+``core_wrap_flush``, the core enables and ``chain_in`` must leave within
+600 ps of the clock, ``wsp_so`` arrives by 800 ps, and ``chain_out``, which
+passes a wrapper's chain multiplexers, by 0.6 of the period plus 200 ps of
+wire (1,533 ps). The target fails on a latch. The paths are reported to data
+pins and ports, and reset recovery is left to layout.
 
-The figures below are from the synthesis step of the ``make pnr`` run
-described in "Layout", on the final RTL of release 1.2.
+The figures below come from two runs on the release 1.3 RTL. The first is
+the synthesis whose figures the README gives, with the layout described in
+"Layout". It was made before the ID register's minor number became 3. The
+second is a run of ``make synth`` on the final RTL of release 1.3, whose
+block differs from the first only in that constant. No layout was made of
+the second netlist.
 
 .. list-table::
    :header-rows: 1
 
    * - figure
-     - measured by ``make synth``
+     - first run (``make synth``)
+     - final RTL (``make synth``)
    * - cells, of which registers
-     - 101,608, of which 23,627
-   * - cell area
-     - 16,723 um^2
+     - 102,903, of which 23,895
+     - 102,991, of which 23,895
    * - latches
      - 0
-   * - worst setup slack of ``clk``
-     - +169.7 ps, from the input ``entropy_data`` into the PUF voter's
-       word register (``u_puf_ctrl.u_voter.word_q``, 12 levels)
-   * - worst setup slack of ``clk`` inside the PUF units
-     - +219.6 ps, from the PUF reader's OTP read pointer
-       (``u_puf_ctrl.u_reader.otp_read_q``) to its OTP request register
-   * - worst setup slack of ``tck``
-     - +1,966.3 ps, a crossing path bounded by one ``clk`` period, from the
-       mode controller's system-ready flag into its synchronizer
-   * - total negative slack
      - 0
+   * - worst setup slack of ``clk``
+     - +67.3 ps, from the input ``entropy_data`` into the PUF voter (14
+       levels)
+     - +4.8 ps, from the input ``entropy_data`` into the PUF controller's
+       secret register (``u_puf_ctrl.secret_q``, 17 levels)
+   * - register bits removed as constants
+     - 1,078
+     - 1,078
 
-The next worst path outside the PUF units runs from the input
-``otp_req_ready`` into the pending requests of the OTP controller, with
-+202.5 ps. The key-equation solver, the worst unit of release 1.1, now
-has +264.4 ps. No path missed the clock after synthesis or after layout,
-so no RTL change was made for timing. The synthesis tool's own estimate of
-the layout reports the ``clk`` period missed by 27 ps on the recovery arc
-from ``trst_n`` that the constraints cut (see the README's known issues).
+In the second run the cell area is 16,922 um^2, and the worst setup slack of
+``tck`` is +1,965.2 ps, on the crossing path into the system-ready
+synchronizer, bounded by one ``clk`` period as in release 1.2. Outside the
+PUF controller the worst ``clk`` endpoint is the key-equation solver's phase
+register, with +95.9 ps. Both runs meet the clock, so no RTL change was made
+for timing. On release 1.2 the synthesis step of the layout gave +169.7 ps,
+from ``entropy_data`` into the PUF voter's word register, with 101,608 cells
+of which 23,627 registers. The synthesis tool's own estimate of the layout
+reports the ``clk`` period missed on the recovery arc from ``trst_n`` that
+the constraints cut, by 21 ps in the first run and 27 ps in the second (see
+the README's known issues).
 
 Synthesis draws its cells anew after any change of the RTL text, so the
-worst path moves between runs of nearly the same design. Two earlier runs
-of release 1.2, before the change of the PUF reader described in "Layout",
-gave +97.6 ps (101,581 cells, from ``otp_req_ready`` into the OTP
-controller's pending requests) without constraints on the new outputs, and
-+41.5 ps (101,603 cells, from ``entropy_data`` into the PUF controller's
-secret register, 15 levels) with them. The layout of the second met every
-timing figure.
+worst path moves between runs of nearly the same design, as the two runs
+above show. Two earlier runs of release 1.2, before the change of the PUF
+reader described in "Layout", gave +97.6 ps (101,581 cells, from
+``otp_req_ready`` into the OTP controller's pending requests) without
+constraints on the new outputs, and +41.5 ps (101,603 cells, from
+``entropy_data`` into the PUF controller's secret register, 15 levels)
+with them. The layout of the second met every timing figure.
+
+``make synth-wrapper`` synthesizes ``bfs_wrapper`` alone at the sample
+core's size (64 chains, 162 inputs and 34 outputs) into the same cells at
+450 MHz, with ``syn/bfs_wrapper.sdc``. On the release 1.3 RTL its worst
+setup slack is +87.5 ps, from ``core_wrap_flush`` to ``wpo_o``, and +471.0
+ps to a register, with 1,213 cells of which 266 registers and no latch.
 
 Constant register bits
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Synthesis writes a record of every register bit to
 ``build/synth/registers.txt``, and ``summary.txt`` lists those it removed as
-constants. In the run of the table above these are 1,045 bits: 584 in the
-memory BIST and repair units, 432 in the configuration banks, 3 in the PUF
-controller and 26 in the first release's units. The 584 of the memory BIST
-and repair units are listed below, and the PUF controller's after them. ``bfs_repair_slots`` and
-``bfs_rs_encoder`` have none. Most of them are fields of a packed interface
-type (``mbist_cmd_t``, ``mbist_status_t``, ``mbist_log_t``, ``otp_req_t``)
-whose value is fixed by its format or by the configuration. They are kept
-in the RTL, because a register of the whole type is simpler to read and to
-check against the specification, and synthesis removes them at no cost.
+constants. On the release 1.3 RTL these are 1,078 bits in both runs of the
+table above: 584 in the memory BIST and repair units, 468 in the
+configuration banks, 3 in the PUF controller and 23 in the first release's
+units. On release 1.2 they were 1,045. The 584 of the memory BIST and repair
+units are listed below, and the PUF controller's after them.
+``bfs_repair_slots`` and ``bfs_rs_encoder`` have none. Most of them are
+fields of a packed interface type (``mbist_cmd_t``, ``mbist_status_t``,
+``mbist_log_t``, ``otp_req_t``) whose value is fixed by its format or by the
+configuration. They are kept in the RTL, because a register of the whole
+type is simpler to read and to check against the specification, and
+synthesis removes them at no cost.
 
 .. list-table::
    :header-rows: 1
@@ -4397,6 +5042,18 @@ bits, ``u_mode_ctrl.cpu_rsp_q[1]``, ``u_mode_ctrl.trans_req_o[2]`` and
 slots reach word 0x1FF, and ``u_cmac.msg_q`` uses all four codes of the
 message code. The configuration banks keep their 432 bits.
 
+On the RTL of release 1.3 the list holds 1,078 bits, of which 23 lie in the
+units of the table. Bits 61 to 63 of the status word now carry the wrapper
+flags, so of the status bits only bit 39 and bit 284 of its four snapshot
+copies stay constant. The authenticator's three refusal bits,
+``u_mode_ctrl.cpu_rsp_q[1]``, ``u_mode_ctrl.trans_req_o[2]`` and
+``u_transition_seq.level_q[2]`` stay as before. The new 12 are bits 23:12 of
+the transition sequencer's request to the wrapper port controller
+(``u_transition_seq.wsp_req_o``), the codes of cores 4 to 7, which the
+sequencer takes from the bank and which are zero at 4 cores. The
+configuration banks hold 468 bits, the 432 of release 1.2 and the 36 of the
+WRAPPER word in the table below.
+
 .. list-table::
    :header-rows: 1
 
@@ -4412,6 +5069,9 @@ message code. The configuration banks keep their 432 bits.
    * - bits 15:12 of the MBIST word, the mask bits of memories 4 to 7
      - 4
      - a write clears the mask bits at and above ``NUM_MEMS`` (4)
+   * - bits 23:12 of the WRAPPER word, the codes of cores 4 to 7
+     - 12
+     - a write clears the code bits at and above ``NUM_CORES`` (4)
 
 ``removed.txt`` of the release 1.2 run gives 893 of the 1,045 bits as
 constant and the other 152 as unread, because they are both: the 144 bits of the active
@@ -4433,8 +5093,10 @@ the area and the nets that have two or more pins and no wire.
 ``syn/layout/read_reports.py`` prints these figures with the count of the
 router's DRC report. The target fails when a report or a section is
 missing, a line does not parse, a setup, hold, recovery or removal slack is
-negative at either corner, a net is unrouted or the router reports a DRC
-violation. The tools behind each step are listed in ``tools/README.rst``.
+negative at either corner, a net is unrouted, the router reports a DRC
+violation or a signal port lacks a minimum or a maximum delay in the
+constraints as the layout holds them (the supply pins are not counted). The
+tools behind each step are listed in ``tools/README.rst``.
 
 The routed netlist is then proved equal to a reference written from the RTL.
 Both clocks are listed, registers may be merged or moved, and the netlist
@@ -4444,8 +5106,38 @@ proof says nothing of the crossings, which are bounded by the constraints
 listed in "Clocks and resets" of the interface specification. Only an exit
 with a proof passes.
 
-The figures below are from one run of ``make pnr`` on the final RTL of
-release 1.2, with ``JOBS=4`` and ``PNR_CORES=4``, at a load average of
+On the release 1.3 RTL, in the run whose figures the README gives, made
+before the ID register's change, the layout met every figure and the proof
+of the routed netlist passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - measured by ``make pnr``
+   * - cells (without fill and tap cells)
+     - 119,361, of which 23,895 registers
+   * - worst setup slack of ``clk`` at WC
+     - +147.8 ps
+   * - worst hold slack at BC
+     - +18.1 ps
+   * - unrouted nets
+     - 0
+   * - router DRC violations
+     - 0
+   * - signal ports with both a minimum and a maximum delay
+     - all 1,018
+   * - equivalence of the routed netlist
+     - proved, in 36 seconds (77 at a load average of about 12)
+
+The layout and the proof took about 4 minutes, and 8.5 with synthesis and
+the gate-level checks, at a load average of about 6, and 7 and 11.5 minutes
+at about 12. The other slacks of that layout (each clock at each corner,
+recovery and removal) were not recorded in the project, so the tables below
+remain those of release 1.2.
+
+The release 1.2 figures are from one run of ``make pnr`` on the final RTL
+of that release, with ``JOBS=4`` and ``PNR_CORES=4``, at a load average of
 about 10 on 8 shared cores. The layout took 257 seconds and the proof 55
 seconds. The whole target, with synthesis, the gate-level checks and a
 rebuild of the RTL model for ``gate-compare``, took 7 minutes 33 seconds of
