@@ -212,11 +212,13 @@ coverage: test
 # mbist_tap_abort_phases aims a TAP abort at an element end, which must land under both simulators.
 # puf_enroll_time reaches the PUF units' assertions, puf_otp_errors the stop of the PUF reader, and
 # puf_apb_abort_phases and puf_tap_abort_phases the PUF controller's and reader's rules for an
-# aborted enrollment.
+# aborted enrollment. wrapper_refused_cpu reaches the configuration error of refused wrapper codes
+# and wrapper_chain_short the alarm of a failed instruction read-back, both in the mode controller.
 SECOND_SIM_TESTS = lifecycle_advance_otp_error repair_abort_held_program entropy_repeat run_tap_locked \
   response_overrun apb_protocol compressed_returned_level3 check_vector_in_flush repair_four_slots \
   mbist_fail_count_saturates mbist_trst_at_command advance_meets_level7 mbist_tap_abort_phases \
-  apb_run_and_abort puf_enroll_time puf_otp_errors puf_apb_abort_phases puf_tap_abort_phases
+  apb_run_and_abort puf_enroll_time puf_otp_errors puf_apb_abort_phases puf_tap_abort_phases \
+  wrapper_refused_cpu wrapper_chain_short
 
 # Which top-level tests reach each concurrent assertion of rtl/, from a copy of the checkout with a
 # cover point on each assertion's antecedent, and whether the tests of the second simulator reach
