@@ -4592,19 +4592,19 @@ passes over a name it does not know.
    * - ``repair_abort_held_program``
      - 7,399
    * - ``entropy_repeat``
-     - 13,015
+     - 13,044
    * - ``run_tap_locked``
-     - 5,590
+     - 5,620
    * - ``response_overrun``
      - 8,450
    * - ``apb_protocol``
-     - 4,051
+     - 4,063
    * - ``apb_run_and_abort``
-     - 15,618
+     - 15,638
    * - ``compressed_returned_level3``
-     - 16,450
+     - 16,473
    * - ``check_vector_in_flush``
-     - 6,061
+     - 6,091
    * - ``repair_four_slots``
      - 14,824
    * - ``mbist_fail_count_saturates``
@@ -4623,6 +4623,10 @@ passes over a name it does not know.
      - 41,297
    * - ``puf_tap_abort_phases``
      - 101,413
+   * - ``wrapper_refused_cpu``
+     - 9,711
+   * - ``wrapper_chain_short``
+     - 21,147
 
 ``make assertion-reach`` chose them, apart from ``mbist_tap_abort_phases``
 and ``apb_run_and_abort`` (which reached the scheduler's refusal assertions
@@ -4633,7 +4637,14 @@ the transition sequencer. ``puf_otp_errors`` is the only test that reaches
 the PUF reader's ``no_offer_after_stop_a``, through the stop after an OTP
 error. ``puf_apb_abort_phases`` and ``puf_tap_abort_phases`` reach the
 rules of an aborted enrollment, and the second is the only test that reaches
-the reader's ``no_puf_offer_after_stop_a``. The target copies the checkout,
+the reader's ``no_puf_offer_after_stop_a``. ``wrapper_refused_cpu`` and
+``wrapper_chain_short`` were added for two assertions of the mode
+controller that the core wrapper block brought. The first reaches
+``wrapper_config_error_set_a``, through an in-field LBIST run that is
+refused because one core's code is WS_BYPASS, and the second
+``wrapper_alarm_a``, through an instruction read-back that fails on a WIR
+chain without one wrapper. Each is the shortest of the tests that reach its
+assertion, and no test reaches both. The target copies the checkout,
 puts a cover property beside every assertion of ``rtl/`` on the assertion's
 antecedent under its clock and disable condition, builds the default
 top-level model of the copy and runs ``--test-all``, then the PUF session
@@ -4643,19 +4654,23 @@ each assertion gets the list of tests that reach it. The target prints these lis
 greedily by assertions reached per cycle, and fails when
 ``SECOND_SIM_TESTS`` misses an assertion that some test reaches or names a
 test that neither run holds. It is not part of the test command,
-because it builds and runs the default model once more (about 28
-CPU-minutes on a shared machine). It must be run again when an assertion
-or a top-level test is added.
+because it builds and runs the default model once more. On the release
+1.3 RTL it took 45 minutes of wall-clock time on the shared 8-core machine
+at a load average of 8 to 13, with the first simulator's run of
+``--test-all`` as the longest part (its CPU time was not measured). It must
+be run again when an assertion or a top-level test is added.
 
-On the RTL of release 1.2, 316 of the 323 concurrent assertions are
-reached by 252 tests in 12,983,110 cycles. The fourteen names of release
-1.1 missed the assertions of the PUF units and of the PUF ports of the key
-store, the OTP controller, the CMAC sequencer and the transition
-sequencer. With the four PUF tests above the eighteen names reach all 316,
-which the target checked on the data of its run (``--reuse``). The
-target's own greedy pick would take sixteen tests of 315,509 cycles. No
-test of the default point reaches the other seven assertions, so they run
-with effect under neither simulator at the top level.
+On the RTL of release 1.3, 340 of the 347 concurrent assertions are
+reached by 286 tests (284 names) in 14,736,274 cycles. Every assertion of
+``bfs_wrapper`` (8), ``bfs_wsp_ctrl`` (7), ``bfs_transition_seq`` (21) and
+``bfs_entropy_draw`` (2) is reached, and 16 of the 17 of ``bfs_mode_ctrl``.
+The eighteen names of release 1.2 reached 338 of the 340, and missed the two
+mode controller assertions above. The twenty names, 21 tests of 550,940
+cycles, reach all 340, which the target checked on the data of its run
+(``--reuse``). The target's own greedy pick would take eighteen tests of
+346,495 cycles. No test of the default point reaches the other seven
+assertions, so they run with effect under neither simulator at the top
+level. They are the seven of release 1.2.
 
 .. list-table::
    :header-rows: 1
@@ -4673,10 +4688,10 @@ with effect under neither simulator at the top level.
        default point. In one run by hand the default model took 166
        CPU-seconds for 2^21 idle cycles after boot, so the wait alone would
        cost about 22 CPU-minutes, longer than the whole ``--test-all`` run
-       of about 17 CPU-minutes.
+       of release 1.2 (about 17 CPU-minutes).
        The expiry tests of the idle point, which has a shorter limit
-       (``grant_expiry_idle``, ``mbist_idle_expiry``), run under the first
-       simulator only.
+       (``grant_expiry_idle``, ``mbist_idle_expiry``,
+       ``wrapper_grant_expiry_load``), run under the first simulator only.
    * - ``refusal_answered_with_error_a`` in ``bfs_otp_ctrl``
      - its antecedent is a request of client 3 outside words 0x40 to 0x7F.
        Client 3 is the repair controller, whose
@@ -4701,6 +4716,14 @@ with effect under neither simulator at the top level.
        during a boot reconstruction. ``unit-cmac`` holds such a request at
        the sequencer, and ``unit-puf`` stalls the controller's request (not
        measured by this target)
+
+On the same RTL ``make top-second-sim`` passed all 21 tests in 159 seconds
+of wall-clock time (160 CPU seconds) with its harness already built. Every
+other wrapper test of the default point and ``gate_level_wrapper`` passed
+once under the second simulator as well, named by hand with ``--test``.
+``wrapper_grant_expiry_load``, named with them, stops at once on the default
+harness, which reports that its idle limit is too long to simulate, because
+the test needs the short limit of the idle point.
 
 Counting makes the models slower. One top-level test
 (``compressed_manufacturing``) took 1.44 billion instructions without
