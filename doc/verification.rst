@@ -5309,6 +5309,16 @@ one run target per configuration that depends on ``build-<name>``, as
 ``$(call vectors,...)``. A model with long runs sets ``MODEL_OPT_<name>``. A
 recipe that loops over configurations builds them one after another.
 
+A run of ``.ci/run`` from a clean clone of the release 1.3 design, with the
+wrapped core complex, the wrapper port checker in every top-level test, the
+wrapper tests at every point, ``formal-wrapper`` and ``formal-wsp`` and 76
+mutant rows, passed in 1,097 seconds on 8 cores (114 CPU-minutes, 6,406 s
+user and 430 s system, measured with ``/usr/bin/time``), including the
+installation of its Debian packages. The last job to end was the large
+point's top-level run, which took about 11 minutes alone. Release 1.2 had
+taken 15.8 minutes and 82.4 CPU-minutes. The figures below are those of the
+first release.
+
 Two runs of ``.ci/run`` from a clean clone of the release design, with
 coverage and the proofs, took 1,426 and 1,351 seconds on 8 otherwise idle
 cores (169 and 157 CPU-minutes), so the aim of thirty minutes is met there,
