@@ -5315,7 +5315,7 @@ wrapper tests at every point, ``formal-wrapper`` and ``formal-wsp`` and 76
 mutant rows, passed in 1,097 seconds on 8 cores (114 CPU-minutes, 6,406 s
 user and 430 s system, measured with ``/usr/bin/time``), including the
 installation of its Debian packages. The last job to end was the large
-point's top-level run, which took about 11 minutes alone. Release 1.2 had
+point's top-level run, which took about 9 minutes alone. Release 1.2 had
 taken 15.8 minutes and 82.4 CPU-minutes. The figures below are those of the
 first release.
 
