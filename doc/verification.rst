@@ -3927,6 +3927,17 @@ between grants is a property of the authenticator's nonce, not of this unit.
      - unbounded (abc pdr)
      - proved
      - in the run above
+   * - ``load_before_open_a``: an LBIST, compressed-scan or full-scan
+       session opens or runs only when the wrapper port answered a load
+       with a pass since the last flush began, with the banks' mode and
+       codes held while their bank is locked and the active mode and codes
+       those of the bank committed last (assumptions of the wrapper, which
+       ``bfs_cfg_regs`` keeps)
+     - ``bfs_transition_seq``, ``bfs_wsp_ctrl``
+     - as above
+     - unbounded (abc pdr)
+     - proved
+     - 259 (259), the whole proof task with the rows above
    * - ``pins_closed_a``: no strobe and a zero ``scan_out`` in the cycle
        after the pins were closed
      - ``bfs_transition_seq`` and ``bfs_scan_port``
@@ -3986,6 +3997,11 @@ release 1.3 at a load average of about 13 to 15. The scan port target took
 72 seconds in that run. The whole ``make -j2 formal`` took 216 seconds and
 255 CPU seconds. The property directed engine varies from run to run: the
 sequencer proof took 24 CPU seconds in an earlier run of the same proof.
+The sequencer proof took 259 seconds once ``load_before_open_a`` joined it,
+against 83 before. Together with ``make formal-wsp``, where the override
+falls only after a read-back that passed at the pins, it states that no pin
+opens on instructions that were not read back. ``load_before_open_a`` is
+also a concurrent assertion of the sequencer.
 ``strobe_isolated_a`` exists only in the proof's wrapper. The RTL checks the
 same rule through ``select_isolated_a``, ``strobe_select_a`` and
 ``strobe_scan_idle_a`` of the port controller.

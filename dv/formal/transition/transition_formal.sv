@@ -272,9 +272,69 @@ module bfs_transition_formal (
   assert property (@(posedge clk) !rst_n ||
                    {wsp_shift, wsp_capture, wsp_update} inside {3'b000, 3'b001, 3'b010, 3'b100});
 
+  // The banks' mode and codes change only by a write, which a locked bank refuses, and the
+  // active mode and codes are those of the bank committed last, from the cycle after the commit.
+  logic [1:0] bank_locked_q;
+  logic [1:0] bank_closed_q;
+  mode_e [1:0] bank_mode_q;
+  wir_codes_t [1:0] bank_wir_codes_q;
+  mode_e committed_mode_q;
+  wir_codes_t committed_codes_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_locked_q <= '0;
+      bank_closed_q <= '0;
+      committed_mode_q <= MODE_MISSION;
+      committed_codes_q <= wir_codes_reset(CFG);
+    end else begin
+      bank_locked_q <= (bank_unlock ? '0 : bank_locked_q) | bank_lock;
+      bank_closed_q <= bank_locked_q | bank_lock;
+      if (commit) begin
+        committed_mode_q  <= bank_mode_i[commit_bank];
+        committed_codes_q <= bank_wir_codes_i[commit_bank];
+      end
+    end
+    bank_mode_q <= bank_mode_i;
+    bank_wir_codes_q <= bank_wir_codes_i;
+  end
+
+  always_comb begin
+    if (initialized && rst_n) begin
+      assume (active_i.mode == committed_mode_q);
+      assume (active_i.wir_codes == committed_codes_q);
+      for (int b = 0; b < 2; b++) begin
+        if (bank_closed_q[b]) begin
+          assume (bank_mode_i[b] == bank_mode_q[b]);
+          assume (bank_wir_codes_i[b] == bank_wir_codes_q[b]);
+        end
+      end
+    end
+  end
+
+  // pattern sessions open only on codes that the port loaded and read back since the last flush
+  logic load_taken_q;
+  logic load_passed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_taken_q  <= 1'b0;
+      load_passed_q <= 1'b0;
+    end else begin
+      if (wsp_req_valid && wsp_req_ready) load_taken_q <= wsp_req.op == WSP_OP_LOAD;
+      if (scan_ctrl.flush_clear) load_passed_q <= 1'b0;
+      else if (wsp_rsp_valid && load_taken_q) load_passed_q <= wsp_rsp.pass;
+    end
+  end
+
+  load_before_open_a :
+  assert property (@(posedge clk) !rst_n || !(scan_ctrl.open || scan_ctrl.run) ||
+                   !(scan_ctrl.mode inside {MODE_LBIST, MODE_COMPRESSED, MODE_FULL}) ||
+                   load_passed_q);
+
   logic unused_outputs;
-  assign unused_outputs = ^{trans_rsp_valid, trans_rsp, busy, boot_done, check_failed, bank_lock,
-                            bank_unlock, commit, commit_bank, key_stage, key_commit, key_drop,
+  assign unused_outputs = ^{trans_rsp_valid, trans_rsp, busy, boot_done, check_failed,
+                            key_stage, key_commit, key_drop,
                             wsp_wrstn, wsp_si, wrapper_status};
 
 endmodule
