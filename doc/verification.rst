@@ -3871,16 +3871,22 @@ cycle.
 In the transition proof and in the closed task of the scan port proof the
 wrapper port controller answers the sequencer's WIR checks and loads, and
 the output of the WIR chain (``wsp_so``) is free, so any check or load can
-pass or fail on any core. Both run at 4 cores. The banks' mode and codes
-are free in the transition proof. In the closed task they hold no code bits
-beyond the configured cores and keep their values while their bank is
-locked, because a locked bank refuses every write. The flush task sees the
-port by its handshake alone: ready while no operation runs, at most one
-response, passed or failed, for an operation taken and not aborted, and
-the override held high. With the port controller and the bank assumptions
-its property-directed run took several times longer. The banks' mode and
-codes are left free in the flush task apart from the code bits beyond the
-configured cores, which covers every value a bank can hold.
+pass or fail on any core. Both run at 4 cores. The transition proof has two
+tasks. The bound task proves ``abort_bound_a`` alone, with the banks' mode
+and codes free. The proof task proves every other property of the sequencer
+with the banks' mode and codes held while their bank is locked and the
+active mode and codes those of the bank committed last. With those
+assumptions the abort bound's property-directed run took several times
+longer, and it does not need them. In the closed task of the scan port
+proof the banks hold no code bits beyond the configured cores and keep
+their values while their bank is locked, because a locked bank refuses
+every write. The flush task sees the port by its handshake alone: ready
+while no operation runs, at most one response, passed or failed, for an
+operation taken and not aborted, and the override held high. With the port
+controller and the bank assumptions its property-directed run took several
+times longer. The banks' mode and codes are left free in the flush task
+apart from the code bits beyond the configured cores, which covers every
+value a bank can hold.
 
 The keystream proof models the AES engine with at most two blocks in flight
 and results in order. The session key is non-zero, and neither counter
@@ -3906,7 +3912,7 @@ between grants is a property of the authenticator's nonce, not of this unit.
      - ``MAX_CHAIN_LEN`` 8, ``FLUSH_VERIFY`` 4, ``SHIFT_DIV`` 4, 4 cores
      - unbounded (abc pdr)
      - proved
-     - 106 (100)
+     - 310 (219), the bound task
    * - ``quiesce_cover_a``, ``held_closed_a``, ``check_window_a``,
        ``stop_run_a``, ``lbist_closed_a``: scan enable and flush only while
        ``quiesce_req`` is high, a held core closed with its enables at zero
@@ -3916,7 +3922,7 @@ between grants is a property of the authenticator's nonce, not of this unit.
      - as above
      - unbounded (abc pdr)
      - proved
-     - in the run above
+     - 143 (51), the proof task with the next two rows
    * - ``override_high_a``, ``strobe_isolated_a``, ``strobe_single_a``: the
        override is high in every sequencer state outside mission and
        sessions (the dead time from its second cycle), a wrapper strobe
@@ -3937,7 +3943,7 @@ between grants is a property of the authenticator's nonce, not of this unit.
      - as above
      - unbounded (abc pdr)
      - proved
-     - 259 (259), the whole proof task with the rows above
+     - in the run above
    * - ``pins_closed_a``: no strobe and a zero ``scan_out`` in the cycle
        after the pins were closed
      - ``bfs_transition_seq`` and ``bfs_scan_port``
@@ -3991,20 +3997,22 @@ between grants is a property of the authenticator's nonce, not of this unit.
 
 The run times are wall-clock seconds of one ``make -j2 formal`` on a shared
 8-core machine at a load average of about 16, with the CPU seconds in
-parentheses, except for the transition and scan port proofs, whose rows
-are from runs of ``make formal-transition`` and ``make formal-scanport`` on
-release 1.3 at a load average of about 13 to 15. The scan port target took
-72 seconds in that run. The whole ``make -j2 formal`` took 216 seconds and
-255 CPU seconds. The property directed engine varies from run to run: the
-sequencer proof took 24 CPU seconds in an earlier run of the same proof.
-The sequencer proof took 259 seconds once ``load_before_open_a`` joined it,
-against 83 before. Together with ``make formal-wsp``, where the override
-falls only after a read-back that passed at the pins, it states that no pin
-opens on instructions that were not read back. ``load_before_open_a`` is
-also a concurrent assertion of the sequencer.
-``strobe_isolated_a`` exists only in the proof's wrapper. The RTL checks the
-same rule through ``select_isolated_a``, ``strobe_select_a`` and
-``strobe_scan_idle_a`` of the port controller.
+parentheses, except for the transition and scan port proofs, whose rows are
+from runs of ``make formal-transition`` and ``make formal-scanport`` on
+release 1.3 at a load average of about 11 to 15, the transition proof's two
+tasks side by side on two cores. The scan port target took 72 seconds in
+that run. The whole ``make -j2 formal`` took 216 seconds and 255 CPU
+seconds. The property directed engine varies from run to run: the sequencer
+proof took 24 CPU seconds in an earlier run of the same proof. The
+sequencer proof took 259 seconds once ``load_before_open_a`` joined it in
+one task, against 83 before, and on a 2-core machine that task did not end
+within the target's limit of an hour. The two tasks replace it. Together
+with ``make formal-wsp``, where the override falls only after a read-back
+that passed at the pins, it states that no pin opens on instructions that
+were not read back. ``load_before_open_a`` is also a concurrent assertion
+of the sequencer. ``strobe_isolated_a`` exists only in the proof's wrapper.
+The RTL checks the same rule through ``select_isolated_a``,
+``strobe_select_a`` and ``strobe_scan_idle_a`` of the port controller.
 
 The closed-pins and commit properties are proved by k-induction with the
 smtbmc engine and yices, together with the lemma ``quiet_a`` of the wrapper:

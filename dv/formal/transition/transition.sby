@@ -1,5 +1,6 @@
 [tasks]
 proof
+bound
 
 [options]
 mode prove
@@ -8,7 +9,8 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS bfs_pkg.sv bfs_transition_seq.sv bfs_wsp_ctrl.sv transition_formal.sv --top bfs_transition_formal
+proof: read_slang -D SYNTHESIS bfs_pkg.sv bfs_transition_seq.sv bfs_wsp_ctrl.sv transition_formal.sv --top bfs_transition_formal
+bound: read_slang -D SYNTHESIS -D ABORT_BOUND_TASK bfs_pkg.sv bfs_transition_seq.sv bfs_wsp_ctrl.sv transition_formal.sv --top bfs_transition_formal
 prep -top bfs_transition_formal
 # the reset is asynchronous; async2sync samples it at the clock edge, as the proof drives it only there
 async2sync

@@ -167,6 +167,10 @@ module bfs_transition_formal (
     if (!initialized) assume (!rst_n);
   end
 
+  // The abort bound is a task of its own, without the bank assumptions below, because they made
+  // its property-directed run several times longer and the bound does not need them.
+`ifdef ABORT_BOUND_TASK
+
   // age of the oldest abort that has not yet reached mission or the held core; quiesce_req
   // falls one cycle after mission unless an entry is taken in that cycle. A flush at the
   // shift rate in the window of the abort allows the longer bound.
@@ -201,6 +205,8 @@ module bfs_transition_formal (
   abort_bound_a :
   assert property (@(posedge clk) !rst_n || !aborting_q || reached ||
                    age_q < AGE_WIDTH'(slow_q ? SLOW_ABORT_BOUND : ABORT_BOUND));
+
+`else
 
   // scan enable, flush and a held core only while quiesced
   quiesce_cover_a :
@@ -331,6 +337,8 @@ module bfs_transition_formal (
   assert property (@(posedge clk) !rst_n || !(scan_ctrl.open || scan_ctrl.run) ||
                    !(scan_ctrl.mode inside {MODE_LBIST, MODE_COMPRESSED, MODE_FULL}) ||
                    load_passed_q);
+
+`endif
 
   logic unused_outputs;
   assign unused_outputs = ^{trans_rsp_valid, trans_rsp, busy, boot_done, check_failed,
