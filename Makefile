@@ -24,7 +24,8 @@ VERILATOR_OPTIONS = --assert --x-assign unique --x-initial unique -Wno-fatal -Wn
   -CFLAGS -std=c++17 -LDFLAGS -lcrypto $(COVERAGE_OPTIONS)
 
 # Every model counts line, branch and cover points, and each model writes its counts to
-# $(BUILD)/<name>/coverage when it is deleted. COVERAGE= builds models without them.
+# $(BUILD)/<name>/coverage when it is deleted, with the cover points once more per instance in
+# its instances/ folder. COVERAGE= builds models without them.
 COVERAGE ?= 1
 COVERAGE_OPTIONS = $(if $(COVERAGE),--coverage-line --coverage-user)
 COVERAGE_GLUE = $(if $(COVERAGE),$(ROOT)/dv/coverage/coverage.vlt $(ROOT)/dv/coverage/coverage_dump.cpp \
@@ -199,7 +200,8 @@ ifneq ($(filter all test coverage mutants,$(MAKECMDGOALS)),)
 $(addprefix build-,$(filter-out top_default,$(MODELS))) $(vector_files_unit) top-second-sim: | build-top_default
 endif
 
-# Line and branch coverage of rtl/ and its cover points, merged over every model of the test runs
+# Line and branch coverage of rtl/ and its cover points, merged over every model of the test runs,
+# and the wrapper's cover points in every position of the core complex
 COVERAGE_MIN_LINES = 90
 COVERAGE_MIN_BRANCHES = 90
 coverage: test

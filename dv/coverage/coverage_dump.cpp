@@ -39,6 +39,16 @@ extern "C" void __wrap__ZN13VerilatedSymsD2Ev(VerilatedSyms* syms) {
   } while (access(name.c_str(), F_OK) == 0);
   Verilated::mkdir(folder.c_str());
   coverage->write(name);
+
+  // The writer sums the counts of every instance of a module into one record. The cover points
+  // are written again, one record per instance, into a file of the same name in instances/, so
+  // the report can tell the wrappers of the core complex apart.
+  const std::string instances = folder + "/instances";
+  Verilated::mkdir(instances.c_str());
+  coverage->clearNonMatch("v_user/");
+  coverage->forcePerInstance(true);
+  coverage->write(instances + name.substr(folder.size()));
+  coverage->forcePerInstance(false);
   coverage->clear();
   __real__ZN13VerilatedSymsD2Ev(syms);
 }

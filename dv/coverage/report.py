@@ -13,6 +13,10 @@ BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 LINE_KINDS = BRANCH_KINDS | {"block"}
 POINT = re.compile(r"^C '((?:\x01[^\x01\x02]+\x02[^\x01\x02]*)+)' (\d+)$")
 COVER_PROPERTY = re.compile(r"\b(cp_\w+)\s*:\s*cover\s+property\b")
+# Cover points of these modules must be hit in every position of the core complex. A position is
+# the wrapper of core k, counted over every model that holds it.
+PER_POSITION = {"rtl/bfs_wrapper.sv"}
+POSITION = re.compile(r"\.g_core(?:\[|__BRA__)(\d+)(?:\]|__KET__)")
 
 
 class DataError(Exception):
@@ -86,12 +90,18 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     faults = []
 
-    files = []
+    files, instance_files = [], []
     for folder in args.folders:
         found = sorted(glob.glob(os.path.join(folder, "*.dat")))
         if not found:
             faults.append(f"no coverage data in {folder}")
         files += found
+        for path in found:
+            instance_path = os.path.join(folder, "instances", os.path.basename(path))
+            if os.path.exists(instance_path):
+                instance_files.append(instance_path)
+            else:
+                faults.append(f"{path}: no per-instance data beside it")
     if not files:
         print("coverage: no data file found")
         return 1
@@ -135,6 +145,22 @@ def main():
         if result.returncode != 0:
             faults.append(f"{command[1]} failed: {result.stderr.strip()[-400:]}")
 
+    # cover points per position, with the hits of each model
+    position_hits = defaultdict(lambda: defaultdict(int))
+    for path in instance_files:
+        model = os.path.basename(os.path.dirname(os.path.dirname(os.path.dirname(path))))
+        try:
+            points = read_points(path)
+        except (DataError, OSError, ValueError) as error:
+            faults.append(str(error))
+            continue
+        for fields, count in points:
+            name = source_path(fields.get("f", ""), root)
+            position = POSITION.search(fields.get("h", ""))
+            if fields.get("t") != "user" or name not in PER_POSITION or not position:
+                continue
+            position_hits[(name, fields.get("o", ""), int(position.group(1)))][model] += count
+
     covers, exclusions, source_faults = scan_sources(root)
     faults += source_faults
     sources = {}
@@ -143,6 +169,19 @@ def main():
         if name not in sources:
             sources[name] = open(os.path.join(root, name)).read().split("\n")
         return sources[name][number - 1].strip() if number <= len(sources[name]) else ""
+
+    positions = sorted({position for _, _, position in position_hits})
+    position_keys = [(name, label, position) for (name, label) in sorted(covers) if name in PER_POSITION
+                     for position in positions]
+    if not positions:
+        faults.append("no cover point of a core complex position in the data")
+    elif positions != list(range(positions[-1] + 1)):
+        faults.append(f"positions {sorted(set(range(positions[-1] + 1)) - set(positions))} not in the data")
+    with open(os.path.join(args.out, "positions.txt"), "w") as out:
+        for key in position_keys:
+            models = position_hits.get(key, {})
+            counts = ", ".join(f"{model} {count}" for model, count in sorted(models.items()))
+            out.write(f"{key[1]} position {key[2]}: {sum(models.values())} ({counts or 'no record'})\n")
 
     with open(os.path.join(args.out, "uncovered.txt"), "w") as out:
         for (name, number), hit in sorted(line_hits.items()):
@@ -160,6 +199,11 @@ def main():
                 state = "never hit" if (name, label) in cover_hits else "not in the data"
                 out.write(f"cover {name}:{number} {label}: {state}\n")
                 faults.append(f"cover point {label} of {name} {state}")
+        for name, label, position in position_keys:
+            if sum(position_hits.get((name, label, position), {}).values()) == 0:
+                state = "never hit" if (name, label, position) in position_hits else "not in the data"
+                out.write(f"cover {name}:{covers[(name, label)]} {label} at position {position}: {state}\n")
+                faults.append(f"cover point {label} of {name} at position {position} {state}")
     with open(os.path.join(args.out, "exclusions.txt"), "w") as out:
         out.writelines(line + "\n" for line in exclusions)
 
@@ -167,9 +211,12 @@ def main():
     line_figure = 100.0 * lines_hit / max(len(line_hits), 1)
     branch_figure = 100.0 * branches_hit / max(len(branch_hits), 1)
     covers_hit = sum(1 for key in covers if cover_hits.get(key, 0) > 0)
+    positions_hit = sum(1 for key in position_keys if sum(position_hits.get(key, {}).values()) > 0)
+    position_range = f"{positions[0]} to {positions[-1]}" if positions else "none"
     summary = (f"coverage of rtl/ from {len(files)} data files: lines {lines_hit} of {len(line_hits)} "
                f"({line_figure:.1f}%), branches {branches_hit} of {len(branch_hits)} ({branch_figure:.1f}%), "
-               f"cover points {covers_hit} of {len(covers)} hit, {len(exclusions)} exclusions")
+               f"cover points {covers_hit} of {len(covers)} hit, wrapper points {positions_hit} of "
+               f"{len(position_keys)} hit in positions {position_range}, {len(exclusions)} exclusions")
     with open(os.path.join(args.out, "summary.txt"), "w") as out:
         out.write(summary + "\n")
     print(summary)
