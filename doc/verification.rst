@@ -2502,7 +2502,11 @@ then clears them, because several harnesses build one model per test on one
 simulation context and not all of them call ``final()``. The writer is
 ``dv/coverage/coverage_dump.cpp``, which the link wraps around the
 destructor of the simulator's symbol table base (``-Wl,--wrap``), so no
-harness calls it. Building a model removes its old data.
+harness calls it. The simulator sums the counts of every instance of a
+module into one record when it writes them, so the writer then writes the
+cover points alone once more, one record per instance, to a file of the
+same name in ``coverage/instances/``. Building a model removes its old
+data.
 
 ``make coverage`` runs after ``make test`` in the same make and reads the
 data of every model of the suite. ``dv/coverage/report.py`` reads every
@@ -2517,7 +2521,11 @@ file, merges them with ``verilator_coverage`` into
    * - ``summary.txt``
      - the three figures, as printed
    * - ``uncovered.txt``
-     - every line, branch and cover point that was never hit
+     - every line, branch and cover point that was never hit, and every
+       wrapper cover point never hit in a position
+   * - ``positions.txt``
+     - the count of each wrapper cover point in each position, with the
+       count of each model
    * - ``exclusions.txt``
      - every exclusion with its lines and reason
    * - ``annotated/``
@@ -2549,12 +2557,23 @@ point but no line.
      - a ``cp_`` label of a ``cover property`` in ``rtl/``, found by reading
        the sources
      - its count over every instance and model is not zero
+   * - wrapper points
+     - a cover point of ``bfs_wrapper.sv`` in one position of the core
+       complex, the wrapper of core ``k`` (``g_core[k]``), read from the
+       per-instance files
+     - its count in that position over every model is not zero
 
 The target fails below 90% of the lines or 90% of the branches. It also
 fails when a model of the suite left no data, a data file holds a line
 that does not parse or a point of another kind, the merge fails, an
 exclusion has no reason, or a cover point was never hit or is missing from
-the data. It prints both figures and the number of cover points hit.
+the data. It also fails when a data file has no per-instance file beside
+it, no position is in the data, a position below the highest one is
+missing, or a wrapper point was never hit or has no record in one
+position. It prints both figures, the number of cover points hit and the
+number of wrapper points hit over the positions found. The wrappers of
+``unit-wrapper`` and ``unit-wsp`` sit in no core complex, so they count
+toward the cover points only.
 
 Verilator 5.052 never counts an ``if`` or case arm that leaves its function
 by ``return``, because it places the count after the jump. Such arms and
@@ -2631,6 +2650,11 @@ from the same data with the rules of ``dv/coverage/report.py``.
    * - cover points
      - every one hit
      - 221 of 221
+   * - wrapper points, five in each position of the core complex
+     - every one hit
+     - not counted in that run. The wrapper tests of ``make
+       top-wrappers-default`` and ``make top-wrappers-small`` alone hit 40
+       of 40 in positions 0 to 7, read with ``dv/coverage/report.py``
    * - exclusions
      - each with its reason
      - 16, listed above
@@ -3543,15 +3567,20 @@ those of a bank whose mode is 6. The key drop points hold from the fall of
 ``device_key_valid_o`` until it rises again, so they show that no key
 returned while a session of each kind was open or running.
 
-The core wrapper points below were read from the coverage data of ``make
-coverage``, and the tests that hit them from a probe build of the default
-point (not part of the test command) that ran each wrapper test on its own.
-The simulator gives the repeated wrappers of a model one counter per cover
-point, summed over the instances, so the test command counts a wrapper
-point once it is hit in any wrapper. The probe was built with per-instance
-counters (``--coverage-per-instance``, with the data written per instance),
-and in it every one of the four wrappers of the default complex hit each
-point of ``bfs_wrapper``.
+The core wrapper points below are counted twice by ``make coverage``. The
+sum over every instance must be hit, as for every other point, and so must
+each point in each position of the core complex. Position ``k`` is the
+wrapper of core ``k``, counted over every top-level point with more than
+``k`` cores, so positions 0 to 3 come from the default, idle and small
+points (0 and 1 also from the mid point, 0 also from the large point) and
+positions 4 to 7 from the small point alone. The tests named below were
+read from the per-instance files of one run of ``make top-wrappers-default``
+and ``make top-wrappers-small``, which write one data file per test. In
+them each of the eight positions hit all five points. At the first clock
+edge of a test, before the reset has reached the override flop and
+``wsp_wrstn``, a wrapper can count one cycle of the random code in its WIR.
+The table names only the tests whose sessions run the instruction in that
+position.
 
 .. list-table::
    :header-rows: 1
@@ -3563,28 +3592,32 @@ point of ``bfs_wrapper``.
    * - ``cp_decode_bypass``
      - ``bfs_wrapper``
      - the wrapper runs WS_BYPASS
-     - every wrapper test, in mission
+     - every wrapper test in every position, in mission
    * - ``cp_decode_intest``
      - ``bfs_wrapper``
      - the wrapper runs WP_INTEST with the override low
-     - ``wrapper_intest_all``, ``wrapper_full_intest_all``,
-       ``wrapper_lbist_mixed``
+     - ``wrapper_intest_all``, ``wrapper_full_intest_all`` and
+       ``wrapper_lbist_mixed`` in every position
    * - ``cp_decode_extest``
      - ``bfs_wrapper``
      - the wrapper runs WP_EXTEST
      - ``wrapper_extest_all``, ``wrapper_lbist_mixed``,
-       ``wrapper_secret_capture``
+       ``wrapper_secret_capture`` and the three link tests in every
+       position, ``wrapper_full_stitch`` and ``wrapper_infield_lbist`` in
+       the even positions
    * - ``cp_decode_safe``
      - ``bfs_wrapper``
      - the wrapper runs WS_SAFE or a reserved code
-     - ``wrapper_full_stitch`` (cores 1 and 3), ``wrapper_intest_one_core``
-       and ``wrapper_full_intest_one_core`` (every core but core 1)
+     - ``wrapper_lbist_mixed`` and ``wrapper_core_stuck_cell`` in every
+       position, ``wrapper_full_stitch`` and ``wrapper_infield_lbist`` in
+       the odd positions, ``wrapper_intest_one_core`` and
+       ``wrapper_full_intest_one_core`` in every position but 1
    * - ``cp_secret_capture``
      - ``bfs_wrapper``
      - the input cells of a capture group capture, under WP_INTEST,
        WP_EXTEST or the override, while a secret terminal of that group is
        not zero
-     - ``wrapper_secret_capture``
+     - ``wrapper_secret_capture`` in every position
    * - ``cp_override_boot_flush``, ``cp_override_entry_flush``
      - ``bfs_transition_seq``
      - the override is high in the boot flush and in an entry flush from
