@@ -2519,7 +2519,7 @@ file, merges them with ``verilator_coverage`` into
    * - file
      - contents
    * - ``summary.txt``
-     - the three figures, as printed
+     - the four figures, as printed
    * - ``uncovered.txt``
      - every line, branch and cover point that was never hit, and every
        wrapper cover point never hit in a position
