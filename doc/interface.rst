@@ -3343,9 +3343,31 @@ Transitions and aborts
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The transition of the shipped specification gains two steps. The WIR check
-runs inside every flush. After a passed flush and WIR check, an entry into
-LBIST, compressed scan or full scan checks the codes and loads them, then
-commits. Grant to open grows by the load, ``6N + 4`` cycles.
+runs inside every flush and adds no cycle to it. After a passed flush and
+WIR check, an entry into LBIST, compressed scan or full scan checks the
+codes and loads them, then commits. In the cycles of the load table the
+steps from the flush check to the commit are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - ``-2``
+     - the flush check, the WIR check of the flush and the code check have
+       passed, and the sequencer requests the load
+   * - ``-1``
+     - the port controller takes the request
+   * - 0 to ``6N + 3``
+     - the load, with its response in cycle ``6N + 3``
+   * - ``6N + 4``
+     - the sequencer acts on the response, which it has registered
+   * - ``6N + 5``
+     - commit
+
+Without a load the commit comes in cycle ``-1``. Grant to open therefore
+grows by ``6N + 6`` cycles (30 at 4 cores, 54 at 8), and the steps after the
+commit are unchanged.
 
 An abort stops a load at once: the strobes fall within two cycles of the
 abort reaching the transition sequencer. The block then runs a WIR check
@@ -3426,12 +3448,14 @@ Its ports towards the transition sequencer::
   status_o (wrapper_status_t)
 
 ``req_ready_o`` is high while no operation runs. The pin cycle 0 of an
-operation is the cycle after the request is taken, and the response comes
-in the cycle after the operation's last pin cycle. ``release_i`` is honoured
-only when the last response passed and no request, abort or isolate has
-come since, and ``isolate_i`` wins over ``release_i``. A request taken also
-raises the override in the next cycle, so no operation runs without it.
-``abort_i`` wins over a request in the same cycle.
+operation is the cycle after the request is taken, and the response comes in
+the operation's last cycle (``3N + 3`` of a check, ``6N + 3`` of a load),
+two cycles after its last strobe, because the last bit read back is compared
+in the cycle after its sample and the response comes from a flop.
+``release_i`` is honoured only when the last response passed and no request,
+abort or isolate has come since, and ``isolate_i`` wins over ``release_i``.
+A request taken also raises the override in the next cycle, so no operation
+runs without it. ``abort_i`` wins over a request in the same cycle.
 
 ``bfs_transition_seq`` adds ``wsp_req_valid_o``, ``wsp_req_ready_i``,
 ``wsp_req_o``, ``wsp_abort_o``, ``wsp_rsp_valid_i``, ``wsp_rsp_i``,
