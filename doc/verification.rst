@@ -1130,12 +1130,27 @@ are hit.
 12,630,722 cycles, of which the run itself takes 12,583,032 as in release
 1.2. The test as a whole is 61 cycles longer than the 12,630,661 of release
 1.2. The entry loads the instructions of the small point's 8 cores, which
-adds 54 cycles to grant to open at that point, and the other 7 cycles were
-not traced. The run took 28 minutes 16 seconds and 25.6 CPU-minutes on a
-shared 8-core machine at a load average of 2 to 17, where release 1.2 took
-8 minutes 20 seconds and 6.5 CPU-minutes at 4 to 12. The point now
-simulates 8 wrapped sample cores in place of one, which is the likely cause. The core model is not
-clocked in that test, and the run model predicts the table once.
+adds 54 cycles to grant to open at that point. The other 7 cycles lie after
+the return to mission, in the two STATUS reads over the TAP that end the
+test, and no RTL cycle is among them. The testbench draws the TCK jitter
+from the random stream that also drives the OTP, entropy and APB agents in
+every ``clk`` cycle, so the 54 cycles shift the stream and those reads draw
+other jitter. A copy of the test with a table of 1,024 or 4,096 patterns,
+built on both releases and not part of the project, gave both releases the
+same cycles up to the grant, 150 and 204 cycles from the grant to the first
+run shift, runs of equal length (12 cycles a pattern), and the same 141
+cycles from the end of the run to mission. From mission to the end of the
+test release 1.3 took 2 cycles more at both counts. Without the jitter that
+span took 1,369 cycles in both releases, and the test was exactly 54 cycles
+longer. Up to mission only the run depends on the pattern count, so the
+totals of the 2^20-pattern test leave 1,360 cycles from mission to the end
+in release 1.2 and 1,367 in release 1.3. The 2^20-pattern test was not run
+again for this account. Its release 1.3 run took 28 minutes 16 seconds and
+25.6 CPU-minutes on a shared 8-core machine at a load average of 2 to 17,
+where release 1.2 took 8 minutes 20 seconds and 6.5 CPU-minutes at 4 to 12.
+The point now simulates 8 wrapped sample cores in place of one, which is the
+likely cause. The core model is not clocked in that test, and the run model
+predicts the table once.
 
 APB register block and scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -4526,8 +4541,17 @@ proved equivalent as in earlier runs (see the mutant table).
 ``wrapper_grant_to_open``, with every core in WP_INTEST, and prints the
 cycles of load pins (``6 x NUM_CORES + 2``). Both give the cycles below on
 the release 1.3 RTL. Each point that release 1.2 measured now takes
-``6 x NUM_CORES + 6`` cycles more, which is the instruction load after the flush check
-(``6 x NUM_CORES + 4`` cycles) and 2 cycles more.
+``6 x NUM_CORES + 6`` cycles more, as the section "Transitions and aborts"
+of the interface specification's "Core wrappers" counts them: the cycle in
+which the port controller takes the load request, the load of
+``6 x NUM_CORES + 4`` cycles and the cycle in which the sequencer acts on
+the registered response. A cycle log of the transition sequencer and the
+port controller at the small point, from builds of the release 1.2 and 1.3
+RTL with display statements that are not part of the project, matched
+release 1.2 cycle for cycle up to the flush check. The release 1.3
+sequencer then stayed 54 cycles in its load step, where release 1.2
+committed in the next cycle, and took the same cycles from the commit to
+the first strobe.
 
 .. list-table::
    :header-rows: 1
