@@ -1,1 +1,1 @@
-$(eval $(call sby_proof,repair,proof reach,300))
+$(eval $(call sby_proof,repair,proof reach,900))
