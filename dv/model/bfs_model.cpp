@@ -563,6 +563,11 @@ void BfsModel::system_reset() {
   lbist_pass = false;
   lbist_first_fail = 0;
   lbist_config_error = false;
+  wrapper_load_cores = 0;
+  wrapper_check_cores = 0;
+  wrapper_load_failed = false;
+  wrapper_check_failed = false;
+  wrapper_config_error = false;
   refusal = kRefuseNone;
   nonce_live_ = false;
   previous_nonce_valid_ = false;
@@ -790,6 +795,12 @@ BfsModel::Entry BfsModel::entry() const {
     e.mode = kModeMission;
     return e;
   }
+  if (!wrapper_codes_allowed(e.mode, tap_bank.wir_codes())) {
+    e.refusal = kRefuseNotAllowed;
+    e.mode = kModeMission;
+    e.wrapper_config_error = true;
+    return e;
+  }
   if (e.mode == kModeLbist && !seed_table_valid(tap_bank)) {
     e.refusal = kRefuseNotAllowed;
     e.mode = kModeMission;
@@ -806,8 +817,17 @@ BfsModel::Entry BfsModel::entry() const {
   return e;
 }
 
+bool BfsModel::wrapper_codes_allowed(unsigned mode, const std::vector<unsigned> &codes) {
+  if (mode != kModeLbist && mode != kModeCompressed && mode != kModeFull) return true;
+  for (unsigned code : codes)
+    if (code < 1 || code > 3) return false;
+  return true;
+}
+
 void BfsModel::opened(const Entry &e) {
   bank_locked = false;
+  if (e.wrapper_config_error) wrapper_config_error = true;
+  if (e.opens) wrapper_config_error = false;
   mode = e.opens ? e.mode : kModeMission;
   if (e.refusal != kRefuseNone) refusal = e.refusal;
   if (e.lbist_config_error) lbist_config_error = true;

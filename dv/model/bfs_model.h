@@ -282,8 +282,13 @@ class BfsModel {
     unsigned refusal = kRefuseNone;
     bool lbist_config_error = false;
     bool mbist_config_error = false;
+    // refused before the load for a core in WS_BYPASS or a reserved code
+    bool wrapper_config_error = false;
   };
   Entry entry() const;
+  // the code check of an entry into LBIST, compressed or full scan: every core in WP_INTEST,
+  // WP_EXTEST or WS_SAFE
+  static bool wrapper_codes_allowed(unsigned mode, const std::vector<unsigned> &codes);
   void opened(const Entry &entry);
   void flush_failed(const std::vector<uint8_t> &vector);
   void flush_passed();
@@ -312,6 +317,8 @@ class BfsModel {
   unsigned wrapper_check_cores = 0;
   bool wrapper_load_failed = false;
   bool wrapper_check_failed = false;
+  // STATUS bit 63: set by a commit refused for its codes, cleared by the next session that opens
+  bool wrapper_config_error = false;
 
   Status expected_status() const;
 

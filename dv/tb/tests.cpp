@@ -2011,6 +2011,7 @@ std::vector<TestCase> all_tests() {
   add_puf_tests(t);
   add_puf_session_tests(t);
   add_wrapper_tests(t);
+  add_wrapper_random_tests(t);
   return t;
 }
 

@@ -45,6 +45,8 @@ void add_puf_tests(std::vector<TestCase> &tests);
 void add_puf_session_tests(std::vector<TestCase> &tests);
 // core wrappers: sessions with mixed instructions, wrapper port faults, aborts in the load
 void add_wrapper_tests(std::vector<TestCase> &tests);
+// core wrappers: random codes in both banks, sessions of both owners, exits, cuts of the load and port faults
+void add_wrapper_random_tests(std::vector<TestCase> &tests);
 // register block and scheduler tests
 std::vector<TestCase> apb_tests();
 

@@ -193,6 +193,10 @@ TOP_WRAPPER_LINE_TESTS = --test wrapper_link_stuck --test wrapper_link_stuck_zer
 TOP_WRAPPER_LARGE_TESTS = --test wrapper_intest_all --test wrapper_extest_all --test wrapper_lbist_mixed \
   --test wrapper_refused_bypass --test wrapper_so_stuck --test wrapper_grant_to_open
 TOP_WRAPPER_IDLE_TESTS = --test wrapper_grant_expiry_load --test wrapper_grant_to_open
+# random runs: codes in both banks, both owners, every exit, cuts of the load and port faults
+TOP_SOURCES += dv/tb/tests_wrapper_random.cpp
+TOP_WRAPPER_TESTS += --test wrapper_random_a --test wrapper_random_b --test wrapper_random_returned \
+  --test wrapper_random_cuts_a --test wrapper_random_cuts_b --test wrapper_random_faults
 TOP_SMALL_TESTS += $(TOP_WRAPPER_TESTS) $(TOP_WRAPPER_LINE_TESTS)
 TOP_MID_TESTS += $(TOP_WRAPPER_TESTS) $(TOP_WRAPPER_LINE_TESTS)
 TOP_LARGE_TESTS += $(TOP_WRAPPER_LARGE_TESTS)
