@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <functional>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -35,25 +36,43 @@ unsigned bank_address(unsigned word) { return kApbBank + 4 * word; }
 
 // The first shift cycle of every flush must also be cycle 0 of its WIR check. A flush is taken
 // to start at the first shift cycle after the override rose or rst_n was released.
+// A load starts only once the check vector of its flush is final, 4 cycles after the last shift.
 class FlushStartMonitor {
  public:
   void sample(Bench &b) {
     auto &top = *b.top;
+    const bool select = top.wsp_select_wir;
+    const bool wrstn = top.wsp_wrstn;
     if (!top.rst_n || !top.core_wrap_flush) {
       armed_ = true;
+      previous_select_ = previous_wrstn_ = false;
       return;
     }
     const bool shift = top.core_scan_enable && (top.core_clock_enable & 0xF) == 0xF;
+    if (shift) last_shift_ = b.cycle;
+    // a load begins with a shift strobe; a check with wsp_wrstn low the cycle before
+    if (select && !previous_select_ && previous_wrstn_ && top.wsp_shift) {
+      loads++;
+      if (b.cycle < last_shift_ + 4 && reported_++ < 4)
+        b.fail("load starts at cycle " + std::to_string(b.cycle) + ", " + std::to_string(b.cycle - last_shift_) +
+               " cycles after the last flush shift");
+    }
+    previous_select_ = select;
+    previous_wrstn_ = wrstn;
     if (!shift || !armed_) return;
     armed_ = false;
     starts++;
-    if (top.wsp_wrstn && reported_++ < 4)
+    if (wrstn && reported_++ < 4)
       b.fail("flush shift starts at cycle " + std::to_string(b.cycle) + " with wsp_wrstn high, no WIR check begins");
   }
   uint64_t starts = 0;
+  uint64_t loads = 0;
 
  private:
   bool armed_ = true;
+  bool previous_select_ = false;
+  bool previous_wrstn_ = false;
+  uint64_t last_shift_ = 0;
   unsigned reported_ = 0;
 };
 
@@ -90,6 +109,9 @@ class RandomRun {
   uint64_t cut_latency_min = ~uint64_t(0);
   uint64_t cut_latency_max = 0;
   unsigned cuts_in_load = 0;
+  // routes taken, for the cover lines
+  std::map<std::string, unsigned> hits;
+  bool slow = false;
 
   uint64_t rand() { return b.rng(); }
   unsigned pick(unsigned n) { return unsigned(b.rng() % n); }
@@ -216,29 +238,43 @@ class RandomRun {
     check_banks(where + ", banks written");
     const unsigned length = w.session_length(valid ? codes : uniform_codes(w.cores, kWpIntest));
     b.configure_scan(mode, length);
-    std::printf("  [%s] %s: TAP %s session, %s\n", b.name.c_str(), where.c_str(), mode == kModeFull ? "full" : "compressed",
-                codes_text(codes).c_str());
+    slow = chance(20);
+    if (slow) {
+      b.config_write(kCfgMode, mode | 8);
+      b.model.config_write(kCfgMode, mode | 8);
+    }
+    std::printf("  [%s] %s: TAP %s session%s, %s\n", b.name.c_str(), where.c_str(), mode == kModeFull ? "full" : "compressed",
+                slow ? " with the slow flush" : "", codes_text(codes).c_str());
     const size_t mark = w.port->mark();
     const size_t falls = w.port->falls.size();
     strobes_before_ = b.pins.strobes;
     const uint64_t start = b.cycle;
+    const uint64_t open_limit = slow ? uint64_t(b.config.flush_length()) * b.config.shift_div + 200 : b.config.grant_to_open_limit();
     if (!b.authenticate(scan_level(mode))) return false;
     if (!valid) {
       b.pins.close();
-      if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > start; }, b.config.grant_to_open_limit() + 4000)) {
+      hits["refused TAP entry"]++;
+      // an abort in the refusal's WIR check does not restart it and leaves the refusal as it was
+      if (chance(40)) return abort_refusal_check(where, mark, falls, start);
+      if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > start; }, open_limit + 4000)) {
         b.fail(where + ": refused commit did not return to mission");
         return false;
       }
       b.model.opened(b.model.entry());
       expect_refused(where, mark, falls);
-      return verify(where + ", refused", true);
+      if (!verify(where + ", refused", true)) return false;
+      return end_grant(where);
     }
-    if (!b.wait_open(b.config.grant_to_open_limit() + 4000)) {
+    if (!b.wait_open(open_limit + 4000)) {
       b.fail(where + ": pins did not open with " + codes_text(codes) + ": " + b.read_status().describe());
       return false;
     }
+    const uint64_t grant_to_open = b.pins.first_strobe - b.pins.last_quiesce_rise;
+    b.check(grant_to_open <= open_limit, where + ": grant to open " + std::to_string(grant_to_open) + " cycles, limit " +
+                                             std::to_string(open_limit));
     b.model.opened(b.model.entry());
     expect_loaded(where, codes, mark);
+    hits[std::string("TAP session") + (slow ? " with the slow flush" : "")]++;
     w.run_patterns(1 + pick(2));
     if (chance(50)) writes_in_session(where + ", in session", codes);
     if (!verify(where + ", in session")) return false;
@@ -249,13 +285,19 @@ class RandomRun {
   bool leave(const std::string &where, unsigned mode, const Codes &codes) {
     const Exit exit = Exit(pick(7));
     const std::string how = where + ", exit by " + exit_name(exit);
-    const uint64_t bound = b.config.abort_to_mission_limit();
+    hits[std::string("exit by ") + exit_name(exit)]++;
+    const uint64_t bound = abort_bound();
     const size_t mark = w.port->mark();
     uint64_t from = 0;
     uint64_t limit = bound;
     switch (exit) {
       case Exit::kTapAbort:
-        return w.abort_tap(how) && verify(how);
+        b.config_op(kCfgOpAbort, 0, 0);
+        from = b.last_update;
+        b.pins.closing(from + kCrossing);
+        b.model.abort();
+        limit = bound + kCrossing;
+        break;
       case Exit::kApbAbort:
         b.apb_start(true, kApbCommand, kCommandAbort, 0, 0xF);
         from = b.cycle;
@@ -310,6 +352,42 @@ class RandomRun {
     return irq;
   }
 
+  // the abort bound, SHIFT_DIV times the flush with the slow-flush bit
+  uint64_t abort_bound() const {
+    const TopConfig &c = b.config;
+    return slow ? uint64_t(c.flush_length()) * c.shift_div + 32 : c.abort_to_mission_limit();
+  }
+
+  // an APB abort in the WIR check that follows a refused commit
+  bool abort_refusal_check(const std::string &where, size_t mark, size_t falls, uint64_t start) {
+    const unsigned n = w.cores;
+    if (!b.run_until([&] { return w.port->since(mark).size() == 1 && w.port->busy(); }, 4 * uint64_t(b.config.flush_length()) * b.config.shift_div + 4000)) {
+      b.fail(where + ": no WIR check after the refused commit");
+      return false;
+    }
+    b.run(pick(3 * n + 2));
+    const std::string how = where + ", APB abort in the refusal's WIR check";
+    hits["APB abort in the refusal's WIR check"]++;
+    b.apb_start(true, kApbCommand, kCommandAbort, 0, 0xF);
+    const uint64_t from = b.cycle;
+    if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > start; }, abort_bound() + 4000)) {
+      b.fail(how + ": no return to mission");
+      return false;
+    }
+    const uint64_t took = b.pins.mission_since > from ? b.pins.mission_since - from : 0;
+    b.check(took <= abort_bound(), how + ": mission after " + std::to_string(took) + " cycles");
+    b.model.opened(b.model.entry());
+    b.model.abort();
+    const uint32_t irq = abort_done_irq();
+    b.check((irq & 0xB) == 0x8, how + ": IRQ_STATUS " + hex_word(irq) + ", expected abort done alone");
+    w.apb(true, kApbIrqStatus, 0xF);
+    std::printf("  [%s] %s, mission %llu cycles after the abort\n", b.name.c_str(), how.c_str(), (unsigned long long)took);
+    expect_refused(how, mark, falls);
+    const std::vector<WspOperation> ops = w.port->since(mark);
+    b.check(ops.size() == 2, how + ": " + std::to_string(ops.size()) + " wrapper port operations, the check was restarted");
+    return verify(how, true);
+  }
+
   // the way out: exactly one WIR check, passed, every WIR in WS_BYPASS, the override low
   void exit_checks(const std::string &where, size_t mark) {
     unsigned checks = 0;
@@ -356,14 +434,7 @@ class RandomRun {
       strobes_before_ = b.pins.strobes;
       expect_refused(where, mark, falls);
       if (!verify(where + ", refused", true)) return false;
-      // the grant outlives the refused commit
-      b.config_op(kCfgOpAbort, 0, 0);
-      b.model.abort();
-      b.run(4 * kCrossing);
-      b.run_until([&] { return b.pins.mission() && !w.port->override_high() && !w.port->busy(); },
-                  b.config.abort_to_mission_limit());
-      b.check(b.pins.mission() && !w.port->override_high(), where + ": not in mission after the abort of the remaining grant");
-      return verify(where + ", grant aborted");
+      return end_grant(where);
     }
     b.pins.arm(mode, b.model.tap_bank);
     if (!b.wait_open(b.config.grant_to_open_limit() + 4000)) {
@@ -374,7 +445,39 @@ class RandomRun {
     expect_loaded(where, codes, mark);
     w.run_patterns(1);
     if (!verify(where + ", after the change")) return false;
-    return w.abort_tap(where + ", abort") && verify(where + ", abort");
+    return abort_by_tap(where + ", abort");
+  }
+
+  // the grant outlives a refused commit, and a CPU run would be refused while the TAP owns the
+  // resource, so a TAP abort ends it in mission
+  bool end_grant(const std::string &where) {
+    b.config_op(kCfgOpAbort, 0, 0);
+    b.model.abort();
+    b.run(4 * kCrossing);
+    b.run_until([&] { return b.pins.mission() && !w.port->override_high() && !w.port->busy(); },
+                b.config.abort_to_mission_limit());
+    b.check(b.pins.mission() && !w.port->override_high(), where + ": not in mission after the abort of the remaining grant");
+    return verify(where + ", grant aborted");
+  }
+
+  // a TAP abort of an open session, within the bound of its flush rate
+  bool abort_by_tap(const std::string &how) {
+    const size_t mark = w.port->mark();
+    b.config_op(kCfgOpAbort, 0, 0);
+    const uint64_t from = b.last_update;
+    b.pins.closing(from + kCrossing);
+    b.model.abort();
+    const uint64_t limit = abort_bound() + kCrossing;
+    if (!b.run_until([&] { return b.pins.mission() && b.pins.mission_since > from; }, limit + 4000)) {
+      b.fail(how + ": no return to mission");
+      return false;
+    }
+    const uint64_t took = b.pins.mission_since - from;
+    b.check(took <= limit, how + ": mission after " + std::to_string(took) + " cycles, bound " + std::to_string(limit));
+    b.pins.close();
+    b.model.flush_passed();
+    exit_checks(how, mark);
+    return verify(how);
   }
 
   // CPU runs
@@ -416,12 +519,14 @@ class RandomRun {
   bool cpu_run(const std::string &where) {
     const Codes codes = random_codes(!chance(30));
     const bool valid = BfsModel::wrapper_codes_allowed(kModeLbist, codes);
+    slow = false;
     if (chance(60)) write_tap_word(noisy_word(random_codes(chance(50))));
     const LbistPlan plan = cpu_plan(codes, valid);
     write_cpu_plan(plan, codes);
     check_banks(where + ", banks written");
     std::printf("  [%s] %s: CPU LBIST run, %s, %u seeds\n", b.name.c_str(), where.c_str(), codes_text(codes).c_str(),
                 plan.seeds_in_use);
+    hits[valid ? "CPU run" : "refused CPU run"]++;
     const size_t mark = w.port->mark();
     const size_t falls = w.port->falls.size();
     strobes_before_ = b.pins.strobes;
@@ -512,6 +617,8 @@ class RandomRun {
     const std::string how = where + ", " + cut_name(cut) + " in load cycle " + std::to_string(cycle) + " of a " +
                             (cpu ? "CPU run" : "TAP session") + " with " + codes_text(codes);
     std::printf("  [%s] %s\n", b.name.c_str(), how.c_str());
+    hits[std::string(cut_name(cut)) + " in the load of a " + (cpu ? "CPU run" : "TAP session")]++;
+    slow = false;
     const size_t mark = w.port->mark();
     const size_t falls = w.port->falls.size();
     b.tck_jitter = false;
@@ -663,6 +770,8 @@ class RandomRun {
     }
     const std::string how = where + ", " + what + ", " + codes_text(codes);
     std::printf("  [%s] %s\n", b.name.c_str(), how.c_str());
+    hits[kind == 1 ? "failed WIR check" : "failed load"]++;
+    slow = false;
     w.apply_faults();
     write_tap_word(noisy_word(codes));
     b.configure_scan(kModeCompressed, w.session_length(codes));
@@ -728,7 +837,8 @@ class RandomRun {
   }
 
   void finish() {
-    b.check(flushes->starts > 0, "no flush seen");
+    b.check(flushes->starts > 0 && flushes->loads > 0, "no flush or no load seen");
+    for (const auto &[name, count] : hits) std::printf("  [%s] cover %s: %u\n", b.name.c_str(), name.c_str(), count);
     std::printf("  [%s] %u steps, %llu flush starts checked, %u cuts inside the load", b.name.c_str(), steps,
                 (unsigned long long)flushes->starts, cuts_in_load);
     if (cut_latency_max > 0)
