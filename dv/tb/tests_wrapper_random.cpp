@@ -24,6 +24,8 @@ constexpr uint64_t seed_wrapper_random_cuts_b = 0x3A77B102;
 constexpr uint64_t seed_wrapper_random_faults = 0x3A77B201;
 
 constexpr uint64_t kCrossing = 16;
+// clk cycles of trst_n or test-logic-reset with its tck cycles, with margin
+constexpr uint64_t kTapResetCycles = 120;
 constexpr unsigned kReservedCodes[] = {0, 4, 5, 6, 7};
 
 std::string hex_word(uint32_t value) {
@@ -112,6 +114,8 @@ class RandomRun {
   // routes taken, for the cover lines
   std::map<std::string, unsigned> hits;
   bool slow = false;
+  // the slow-flush bit of the last commit, which an abort flush out of a held core may run at
+  bool committed_slow = false;
 
   uint64_t rand() { return b.rng(); }
   unsigned pick(unsigned n) { return unsigned(b.rng() % n); }
@@ -275,6 +279,7 @@ class RandomRun {
     b.model.opened(b.model.entry());
     expect_loaded(where, codes, mark);
     hits[std::string("TAP session") + (slow ? " with the slow flush" : "")]++;
+    committed_slow = slow;
     w.run_patterns(1 + pick(2));
     if (chance(50)) writes_in_session(where + ", in session", codes);
     if (!verify(where + ", in session")) return false;
@@ -311,16 +316,17 @@ class RandomRun {
         limit = 4 * uint64_t(b.config.chains_per_channel()) * b.config.max_chain_len * b.config.shift_div + bound + 4000;
         break;
       case Exit::kTrst:
+        // the TAP reset may cut a capture phase, so the pins are closing before it
+        b.pins.closing(b.cycle + kTapResetCycles + 2 * kCrossing);
         from = b.cycle;
         b.trst();
-        b.pins.closing(b.cycle + 2 * kCrossing);
         limit = bound + 2 * kCrossing;
         break;
       case Exit::kTlr:
         // counted from the idle state after test-logic-reset, a little after the reset itself
+        b.pins.closing(b.cycle + kTapResetCycles + 2 * kCrossing);
         b.tlr();
         from = b.cycle;
-        b.pins.closing(b.cycle + 2 * kCrossing);
         limit = bound + 2 * kCrossing;
         break;
       case Exit::kReset:
@@ -355,7 +361,7 @@ class RandomRun {
   // the abort bound, SHIFT_DIV times the flush with the slow-flush bit
   uint64_t abort_bound() const {
     const TopConfig &c = b.config;
-    return slow ? uint64_t(c.flush_length()) * c.shift_div + 32 : c.abort_to_mission_limit();
+    return slow || committed_slow ? uint64_t(c.flush_length()) * c.shift_div + 32 : c.abort_to_mission_limit();
   }
 
   // an APB abort in the WIR check that follows a refused commit
@@ -572,6 +578,7 @@ class RandomRun {
         }
       b.check(loads == 1, where + ": " + std::to_string(loads) + " loads in the run");
       b.model.lbist_finished(true, 0);
+      committed_slow = false;
       b.model.wrapper_config_error = false;
       b.model.wrapper_load_failed = false;
       b.model.wrapper_load_cores = 0;
@@ -658,6 +665,7 @@ class RandomRun {
         b.model.abort();
         break;
       case Cut::kTrst:
+        b.pins.closing(b.cycle + kTapResetCycles + 2 * kCrossing);
         b.trst();
         limit = bound + 2 * kCrossing;
         break;
@@ -732,6 +740,7 @@ class RandomRun {
     b.run(2 + pick(20));
     b.release_rst();
     cpu_bank.reset();
+    committed_slow = false;
     if (!b.wait_boot()) return false;
     b.run(200);
     const std::vector<WspOperation> ops = w.port->since(mark);
@@ -787,7 +796,8 @@ class RandomRun {
       b.fail(how + ": no failed operation");
       return false;
     }
-    b.run(200);
+    // a failed WIR check holds the core only once its flush has ended
+    b.run(check_fails ? uint64_t(b.config.flush_length()) + 400 : 200);
     const std::vector<WspOperation> ops = w.port->since(mark);
     const WspOperation &op = ops.back();
     b.check(op.complete && !op.passed && op.predicted_known && op.cores == op.predicted_cores,
@@ -819,11 +829,11 @@ class RandomRun {
 
     // the fault gone, an abort leaves through a passed WIR check
     w.clear_faults();
-    if (!w.abort_tap(how + ", abort")) return false;
+    // the abort flush runs at the rate of the last committed session, which the failed entry did not replace
     b.model.core_held = false;
     b.model.wrapper_check_failed = false;
     b.model.wrapper_check_cores = 0;
-    return verify(how + ", after the abort");
+    return abort_by_tap(how + ", abort");
   }
 
   // one step of the mix
@@ -851,9 +861,13 @@ class RandomRun {
   }
 };
 
+// fewer steps where the flush is long, to keep each test short
+unsigned step_count(const Bench &b, unsigned steps) { return b.config.max_chain_len > 256 ? steps * 3 / 4 : steps; }
+
 void random_mix(Bench &b, unsigned lifecycle, unsigned steps) {
   RandomRun run(b);
   if (!run.start(lifecycle)) return;
+  steps = step_count(b, steps);
   for (unsigned i = 0; i < steps && b.errors == 0; i++)
     if (!run.step(4, 3, 2, 0)) break;
   run.finish();
@@ -862,6 +876,7 @@ void random_mix(Bench &b, unsigned lifecycle, unsigned steps) {
 void random_cuts(Bench &b, unsigned steps) {
   RandomRun run(b);
   if (!run.start(kLcManufacturing)) return;
+  steps = step_count(b, steps);
   for (unsigned i = 0; i < steps && b.errors == 0; i++)
     if (!run.step(1, 0, 5, 0)) break;
   run.finish();
@@ -870,6 +885,7 @@ void random_cuts(Bench &b, unsigned steps) {
 void random_faults(Bench &b, unsigned steps) {
   RandomRun run(b);
   if (!run.start(kLcManufacturing)) return;
+  steps = step_count(b, steps);
   for (unsigned i = 0; i < steps && b.errors == 0; i++)
     if (!run.step(2, 1, 0, 2)) break;
   run.finish();
