@@ -2036,6 +2036,46 @@ and WS_SAFE on the odd ones.
        ``MAX_CHAIN_LEN`` when shorter): grant to open within
        ``MAX_CHAIN_LEN + 200`` cycles with the load, printed with the length
        of the load
+   * - ``wrapper_random_a``, ``wrapper_random_b``,
+       ``wrapper_random_returned``
+     - eight random steps on a named seed (six where ``MAX_CHAIN_LEN``
+       exceeds 256), in the manufacturing or the returned state: TAP
+       compressed or full-scan sessions, CPU LBIST runs and cuts of the load.
+       Each step writes random codes to both banks, with random bits above
+       the fields of the point, and about a third of them hold a core in
+       WS_BYPASS or a reserved code. One TAP session in five has the
+       slow-flush bit. An open session takes bank writes of either bank,
+       which must be accepted and leave the WIRs alone, and ends by a CONFIG
+       abort, an APB abort, a challenge, ``trst_n``, test-logic-reset,
+       ``rst_n`` or an apply of new codes (refused ones included). Some
+       refused entries get an APB abort inside the WIR check of the refusal,
+       which must not restart it and leaves the refusal as it was
+   * - ``wrapper_random_cuts_a``, ``wrapper_random_cuts_b``
+     - mostly cuts: an APB abort, a CONFIG abort, ``trst_n`` or ``rst_n`` in a
+       random load cycle of a TAP session, or an APB abort or ``rst_n`` in the
+       load of a CPU run. A cut load must be followed by exactly one passed
+       WIR check and mission within the abort bound, with no fall of the
+       override into the session, and the cycles from an APB abort to the
+       last strobe may vary by at most 2 over the cuts of a test
+   * - ``wrapper_random_faults``
+     - sessions and runs mixed with TAP sessions under ``wsp_so`` stuck at 0
+       or 1 or one WIR left out of the chain: the failed load or entry WIR
+       check names the cores that the WIR chain model gives, the core is
+       held, and after the fault is removed a CONFIG abort leaves through a
+       passed check, with ``wrapper_load_failed`` kept until the next
+       passed load
+
+After every step of the random tests the model gives the codes that the
+load shifts (those of the bank that owns the session), the WIR chain after
+the fall of the override, STATUS bits 61 to 63 with the rest of STATUS,
+WRAPPER_STATUS over CONFIG and APB, FAULT bit 7, the override, both banks'
+WRAPPER words, the interrupts of a CPU run (``run_refusal`` 0 for an
+accepted run, abort done alone after an APB abort) and grant to open. In
+every cycle the first shift of each flush must carry the ``wsp_wrstn``
+pulse of its WIR check, and a load must start at least 4 cycles after the
+last flush shift. The block clears ``refusal`` at a later accepted
+challenge, which the model does not follow, so the random tests compare
+``refusal`` only right after a refused entry.
 
 The default point runs every wrapper test but ``wrapper_grant_expiry_load``
 in its full run. ``top-small`` and ``top-mid`` run the same tests, the four
