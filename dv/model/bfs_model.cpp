@@ -568,6 +568,8 @@ void BfsModel::system_reset() {
   wrapper_load_failed = false;
   wrapper_check_failed = false;
   wrapper_config_error = false;
+  // kept on the system side, as every status bit but 0 and 39
+  cfg_write_refused = false;
   refusal = kRefuseNone;
   nonce_live_ = false;
   previous_nonce_valid_ = false;

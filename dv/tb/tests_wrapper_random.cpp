@@ -254,7 +254,15 @@ class RandomRun {
     strobes_before_ = b.pins.strobes;
     const uint64_t start = b.cycle;
     const uint64_t open_limit = slow ? uint64_t(b.config.flush_length()) * b.config.shift_div + 200 : b.config.grant_to_open_limit();
-    if (!b.authenticate(scan_level(mode))) return false;
+    const bool write_in_entry = valid && chance(35);
+    const uint32_t staged_word = noisy_word(random_codes(chance(50)));
+    if (write_in_entry) {
+      if (!authenticate_staged(scan_level(mode), kCfgOpWrite, kCfgWrapper, staged_word)) return false;
+      b.pins.arm(mode, b.model.tap_bank);
+      if (!write_in_transition(where, staged_word)) return false;
+    } else if (!b.authenticate(scan_level(mode))) {
+      return false;
+    }
     if (!valid) {
       b.pins.close();
       hits["refused TAP entry"]++;
@@ -269,9 +277,14 @@ class RandomRun {
       if (!verify(where + ", refused", true)) return false;
       return end_grant(where);
     }
-    if (!b.wait_open(open_limit + 4000)) {
+    const bool poll = chance(40) && !b.model.wrapper_load_failed && !b.model.wrapper_check_failed;
+    if (!(poll ? poll_override(where, open_limit + 4000) : b.wait_open(open_limit + 4000))) {
       b.fail(where + ": pins did not open with " + codes_text(codes) + ": " + b.read_status().describe());
       return false;
+    }
+    if (write_in_entry) {
+      b.check(b.read_status().cfg_write_refused, where + ": CONFIG write of the locked TAP bank in the entry not refused");
+      check_banks(where + ", after the refused write");
     }
     const uint64_t grant_to_open = b.pins.first_strobe - b.pins.last_quiesce_rise;
     b.check(grant_to_open <= open_limit, where + ": grant to open " + std::to_string(grant_to_open) + " cycles, limit " +
@@ -280,7 +293,8 @@ class RandomRun {
     expect_loaded(where, codes, mark);
     hits[std::string("TAP session") + (slow ? " with the slow flush" : "")]++;
     committed_slow = slow;
-    w.run_patterns(1 + pick(2));
+    // a full-scan pattern shifts every chain of a channel in turn, so one is enough
+    w.run_patterns(mode == kModeFull ? 1 : 1 + pick(2));
     if (chance(50)) writes_in_session(where + ", in session", codes);
     if (!verify(where + ", in session")) return false;
     return leave(where, mode, codes);
@@ -598,7 +612,7 @@ class RandomRun {
   // cuts of the load
 
   // a response whose attempt is held in the OTP while an abort is staged at exit1-dr
-  bool authenticate_staged(unsigned level) {
+  bool authenticate_staged(unsigned level, unsigned op = kCfgOpAbort, unsigned address = 0, uint32_t data = 0) {
     const Challenge before = b.request_challenge(level);
     Challenge now;
     if (!b.poll_challenge(before.serial, now)) {
@@ -610,9 +624,54 @@ class RandomRun {
     b.otp.ready_probability = 0;
     b.send_response(tag);
     b.model.response(tag);
-    b.config_op(kCfgOpAbort, 0, 0, false);
+    b.config_op(op, address, data, false);
     b.otp.ready_probability = ready;
     return true;
+  }
+
+  // The staged CONFIG write is updated at a random cycle after the rise of quiesce_req, so that it
+  // reaches the locked bank in the entry flush, or at eight cores also in the first part of the
+  // load, ahead of the commit by more than the crossing.
+  bool write_in_transition(const std::string &where, uint32_t word) {
+    const uint64_t start = b.cycle;
+    if (!b.run_until([&] { return b.pins.last_quiesce_rise > start; }, 40000)) {
+      b.fail(where + ": no transition after the grant");
+      return false;
+    }
+    const uint64_t flush = slow ? uint64_t(b.config.flush_length()) * b.config.shift_div : b.config.flush_length();
+    const uint64_t into_load = 6 * w.cores > 3 * kCrossing ? 6 * w.cores - 3 * kCrossing : 0;
+    const uint64_t delay = rand() % (flush + into_load - 2 * kCrossing);
+    const uint64_t rise = b.pins.last_quiesce_rise;
+    b.run_until([&] { return b.cycle >= rise + delay; }, flush + 4000);
+    b.dr_update();
+    b.model.config_write(kCfgWrapper, word);
+    hits["CONFIG write of the locked bank in the entry"]++;
+    std::printf("  [%s] %s: CONFIG write updated %llu cycles after the rise of quiesce_req\n", b.name.c_str(), where.c_str(),
+                (unsigned long long)(b.last_update - b.pins.last_quiesce_rise));
+    return true;
+  }
+
+  // WRAPPER_STATUS read over APB back to back until the pins open: zero results, and bit 18 the
+  // level of core_wrap_flush in the setup or the access cycle of the read
+  bool poll_override(const std::string &where, uint64_t limit) {
+    const uint64_t end = b.cycle + limit;
+    unsigned reads = 0, reported = 0, high = 0;
+    while (b.cycle < end && b.pins.state() != PinChecker::kOpen) {
+      const bool at_setup = b.top->core_wrap_flush;
+      b.apb_start(false, kApbWrapperStatus, 0, 0, 0xF);
+      b.run_until([&] { return !b.apb.busy(); }, 64);
+      const bool at_access = b.top->core_wrap_flush;
+      const uint32_t word = b.apb.result.data;
+      const bool bit = word & kWrapperStatusOverride;
+      reads++;
+      high += bit;
+      if ((b.apb.result.error || (word & ~kWrapperStatusOverride) || (bit != at_setup && bit != at_access)) && reported++ < 3)
+        b.fail(where + ": WRAPPER_STATUS " + hex_word(word) + " at cycle " + std::to_string(b.cycle) + " with the override " +
+               std::to_string(at_setup) + " then " + std::to_string(at_access));
+    }
+    hits["WRAPPER_STATUS polled through an entry"]++;
+    b.check(high > 0, where + ": WRAPPER_STATUS never showed the override in " + std::to_string(reads) + " reads");
+    return b.pins.state() == PinChecker::kOpen;
   }
 
   bool cut_load(const std::string &where) {
@@ -706,7 +765,8 @@ class RandomRun {
           cut_latency_min = std::min(cut_latency_min, latency);
           cut_latency_max = std::max(cut_latency_max, latency);
         }
-      } else if (cut == Cut::kApbAbort && cycle + 4 < int(6 * n + 2)) {
+      } else if (cut == Cut::kApbAbort && cycle + 8 < int(6 * n + 1)) {
+        // the path from the APB access to the transition sequencer is not specified, so 8 cycles are allowed
         b.fail(how + ": the load ran to its end after the abort");
       }
       std::printf("  [%s] load %s after %u pin cycles, %s, mission after %llu cycles\n", b.name.c_str(),
