@@ -212,6 +212,8 @@ class RandomRun {
       }
     }
     b.check(checks >= 2, where + ": " + std::to_string(checks) + " WIR checks, expected the entry flush's and the refusal's");
+    b.model.wrapper_check_failed = false;
+    b.model.wrapper_check_cores = 0;
     b.check(w.port->falls.size() == falls + 1, where + ": the override fell " + std::to_string(w.port->falls.size() - falls) + " times");
     b.check(b.pins.strobes == strobes_before_, where + ": pins opened");
     w.expect_mission(where);
@@ -286,9 +288,11 @@ class RandomRun {
       b.check(b.read_status().cfg_write_refused, where + ": CONFIG write of the locked TAP bank in the entry not refused");
       check_banks(where + ", after the refused write");
     }
+    // from a held core quiesce_req does not rise again, and grant to open is not defined
     const uint64_t grant_to_open = b.pins.first_strobe - b.pins.last_quiesce_rise;
-    b.check(grant_to_open <= open_limit, where + ": grant to open " + std::to_string(grant_to_open) + " cycles, limit " +
-                                             std::to_string(open_limit));
+    if (b.pins.last_quiesce_rise > start)
+      b.check(grant_to_open <= open_limit, where + ": grant to open " + std::to_string(grant_to_open) + " cycles, limit " +
+                                               std::to_string(open_limit));
     b.model.opened(b.model.entry());
     expect_loaded(where, codes, mark);
     hits[std::string("TAP session") + (slow ? " with the slow flush" : "")]++;
@@ -818,9 +822,64 @@ class RandomRun {
 
   // faults on the wrapper port
 
+  // a wrapper whose wsp_wrstn is stuck inactive from inside a session keeps its code through the
+  // exit flush, whose WIR check fails on that core; a later entry rearms the wrappers
+  bool reset_stuck_session(const std::string &where) {
+    const Codes codes = random_codes(true);
+    const unsigned core = pick(w.cores);
+    const std::string how = where + ", wsp_wrstn of wrapper " + std::to_string(core) + " stuck high, " + codes_text(codes);
+    std::printf("  [%s] %s\n", b.name.c_str(), how.c_str());
+    hits["failed exit WIR check"]++;
+    slow = false;
+    committed_slow = false;
+    write_tap_word(noisy_word(codes));
+    b.configure_scan(kModeCompressed, w.session_length(codes));
+    const size_t mark = w.port->mark();
+    if (!b.authenticate(kLevelCompressed)) return false;
+    if (!b.wait_open(b.config.grant_to_open_limit() + 4000)) {
+      b.fail(how + ": pins did not open");
+      return false;
+    }
+    b.model.opened(b.model.entry());
+    expect_loaded(how, codes, mark);
+    w.run_patterns(1);
+    w.faults = ComplexFaults{};
+    w.faults.reset_stuck = 1u << core;
+    w.apply_faults();
+
+    const size_t exit_mark = w.port->mark();
+    b.config_op(kCfgOpAbort, 0, 0);
+    b.pins.closing(b.last_update + kCrossing);
+    b.model.abort();
+    b.run(abort_bound() + 400);
+    b.pins.close();
+    const WspOperation *check = w.port->last(WspOperation::kCheck);
+    b.check(w.port->since(exit_mark).size() == 1 && check && check->complete && !check->passed && check->predicted_known &&
+                check->cores == check->predicted_cores && check->cores == (1u << core),
+            how + ": exit WIR check did not fail on core " + std::to_string(core) + " alone");
+    b.check(w.port->override_high() && b.top->quiesce_req && (b.top->core_clock_enable & 0xF) == 0, how + ": core not held");
+    b.model.wrapper_check_failed = true;
+    b.model.wrapper_check_cores = check ? check->predicted_cores : 0;
+    b.model.alarm = true;
+    b.model.core_held = true;
+    const Status s = b.read_status();
+    b.model.mode = s.mode;
+    b.model.transition_failed = s.transition_failed;
+    if (!verify(how + ", held")) return false;
+
+    // the next transition's flush and WIR check release the core
+    w.clear_faults();
+    b.model.core_held = false;
+    b.model.transition_failed = false;
+    b.model.mode = kModeMission;
+    if (chance(50)) return reset_boot(how + ", rst_n", -1);
+    return tap_session(how + ", next entry");
+  }
+
   bool fault_session(const std::string &where) {
     const Codes codes = random_codes(true);
     const unsigned n = w.cores;
+    if (chance(25)) return reset_stuck_session(where);
     unsigned kind = pick(n > 1 ? 3 : 2);
     w.faults = ComplexFaults{};
     std::string what;
