@@ -2063,7 +2063,10 @@ and WS_SAFE on the odd ones.
        check names the cores that the WIR chain model gives, the core is
        held, and after the fault is removed a CONFIG abort leaves through a
        passed check, with ``wrapper_load_failed`` kept until the next
-       passed load
+       passed load. In some steps one wrapper's ``wsp_wrstn`` sticks high
+       inside a session, so the exit WIR check fails on that core alone and
+       the core is held until ``rst_n`` or the next entry, whose flush and
+       WIR check release it
 
 After every step of the random tests the model gives the codes that the
 load shifts (those of the bank that owns the session), the WIR chain after
