@@ -8,6 +8,7 @@
 
 #include "apb_model.h"
 #include "bench.h"
+#include "repair_env.h"
 #include "tests.h"
 #include "wrapper_env.h"
 
@@ -95,7 +96,8 @@ const char *cut_name(Cut cut) {
 // sessions, the codes loaded, the WIR chain and the wrapper status after every step.
 class RandomRun {
  public:
-  explicit RandomRun(Bench &bench) : b(bench), w(bench), cpu_bank(bench.config) {
+  explicit RandomRun(Bench &bench)
+      : b(bench), w(bench), cpu_bank(bench.config), memories(std::make_unique<RepairEnv>(bench)) {
     flushes = std::make_shared<FlushStartMonitor>();
     auto monitor = flushes;
     b.monitors.push_back([monitor](Bench &bb) { monitor->sample(bb); });
@@ -104,6 +106,7 @@ class RandomRun {
   Bench &b;
   WrapperEnv w;
   ConfigBank cpu_bank;
+  std::unique_ptr<RepairEnv> memories;
   std::shared_ptr<FlushStartMonitor> flushes;
   unsigned lifecycle = kLcManufacturing;
   unsigned steps = 0;
@@ -613,6 +616,40 @@ class RandomRun {
     return verify(where);
   }
 
+  // A memory BIST run of the CPU loads no instruction whatever the CPU bank holds, reserved codes
+  // included, and the override falls into it with every WIR in WS_BYPASS.
+  bool mbist_run(const std::string &where) {
+    Codes codes(w.cores);
+    for (unsigned &code : codes) code = pick(8);
+    slow = false;
+    write_cpu_word(kCfgWrapper, noisy_word(codes));
+    const std::string how = where + ": CPU memory BIST run, CPU bank " + codes_text(codes);
+    std::printf("  [%s] %s\n", b.name.c_str(), how.c_str());
+    hits["CPU memory BIST run"]++;
+    MbistSettings settings;
+    settings.algorithm = kMatsPlus;
+    settings.backgrounds = 1u << kSolid;
+    settings.memories = memories->point.memory_mask();
+    const size_t mark = w.port->mark();
+    const size_t falls = w.port->falls.size();
+    if (!memories->cpu_run(settings, how)) return false;
+    cpu_bank.write(kCfgMode, kModeMbist);
+    cpu_bank.write(kCfgMbist, settings.word());
+    for (const WspOperation &op : w.port->since(mark)) {
+      if (op.kind == WspOperation::kLoad) b.fail(how + ": load of " + codes_text(op.codes) + " in a memory BIST run");
+      if (op.kind == WspOperation::kCheck) b.check(op.complete && op.passed, how + ": a WIR check failed");
+    }
+    bool bypass = false;
+    for (size_t i = falls; i < w.port->falls.size(); i++) bypass = bypass || w.port->falls[i].kind == WspChecker::kFallBypassSession;
+    b.check(bypass, how + ": the override never fell into the run");
+    w.expect_mission(how);
+    b.model.wrapper_config_error = false;
+    b.model.wrapper_check_failed = false;
+    b.model.wrapper_check_cores = 0;
+    check_banks(how);
+    return verify(how);
+  }
+
   // cuts of the load
 
   // a response whose attempt is held in the OTP while an abort is staged at exit1-dr
@@ -960,7 +997,7 @@ class RandomRun {
     const std::string where = "step " + std::to_string(steps++);
     const unsigned draw = pick(tap_weight + cpu_weight + cut_weight + fault_weight);
     if (draw < tap_weight) return tap_session(where);
-    if (draw < tap_weight + cpu_weight) return cpu_run(where);
+    if (draw < tap_weight + cpu_weight) return chance(20) ? mbist_run(where) : cpu_run(where);
     if (draw < tap_weight + cpu_weight + cut_weight) return cut_load(where);
     return fault_session(where);
   }
