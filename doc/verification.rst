@@ -2049,7 +2049,9 @@ and WS_SAFE on the odd ones.
        abort, an APB abort, a challenge, ``trst_n``, test-logic-reset,
        ``rst_n`` or an apply of new codes (refused ones included). Some
        refused entries get an APB abort inside the WIR check of the refusal,
-       which must not restart it and leaves the refusal as it was
+       which must not restart it and leaves the refusal as it was. A CPU
+       memory BIST run with any codes in the CPU bank, reserved ones
+       included, must load nothing and clears ``wrapper_config_error``
    * - ``wrapper_random_cuts_a``, ``wrapper_random_cuts_b``
      - mostly cuts: an APB abort, a CONFIG abort, ``trst_n`` or ``rst_n`` in a
        random load cycle of a TAP session, or an APB abort or ``rst_n`` in the
