@@ -259,7 +259,8 @@ class RandomRun {
     strobes_before_ = b.pins.strobes;
     const uint64_t start = b.cycle;
     const uint64_t open_limit = slow ? uint64_t(b.config.flush_length()) * b.config.shift_div + 200 : b.config.grant_to_open_limit();
-    const bool write_in_entry = valid && chance(35);
+    // the write is aimed from the rise of quiesce_req, which a held core does not give
+    const bool write_in_entry = valid && chance(35) && !b.top->quiesce_req;
     const uint32_t staged_word = noisy_word(random_codes(chance(50)));
     if (write_in_entry) {
       if (!authenticate_staged(scan_level(mode), kCfgOpWrite, kCfgWrapper, staged_word)) return false;
@@ -633,6 +634,7 @@ class RandomRun {
     const size_t mark = w.port->mark();
     const size_t falls = w.port->falls.size();
     if (!memories->cpu_run(settings, how)) return false;
+    w.apb(true, kApbIrqStatus, 0xF);
     cpu_bank.write(kCfgMode, kModeMbist);
     cpu_bank.write(kCfgMbist, settings.word());
     for (const WspOperation &op : w.port->since(mark)) {
