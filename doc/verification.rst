@@ -2048,6 +2048,12 @@ and WS_SAFE on the odd ones.
        which must be accepted and leave the WIRs alone, and ends by a CONFIG
        abort, an APB abort, a challenge, ``trst_n``, test-logic-reset,
        ``rst_n`` or an apply of new codes (refused ones included). Some
+       entries from mission carry a CONFIG write of the WRAPPER word that is
+       updated at a random cycle of the entry flush, which must be refused
+       with ``cfg_write_refused`` while the old codes load, and some read
+       WRAPPER_STATUS over APB back to back until the pins open, where every
+       read must show zero results and bit 18 at the level of
+       ``core_wrap_flush`` in its setup or access cycle. Some
        refused entries get an APB abort inside the WIR check of the refusal,
        which must not restart it and leaves the refusal as it was. A CPU
        memory BIST run with any codes in the CPU bank, reserved ones
@@ -2075,7 +2081,8 @@ load shifts (those of the bank that owns the session), the WIR chain after
 the fall of the override, STATUS bits 61 to 63 with the rest of STATUS,
 WRAPPER_STATUS over CONFIG and APB, FAULT bit 7, the override, both banks'
 WRAPPER words, the interrupts of a CPU run (``run_refusal`` 0 for an
-accepted run, abort done alone after an APB abort) and grant to open. In
+accepted run, abort done alone after an APB abort) and, for an entry from
+mission, grant to open. In
 every cycle the first shift of each flush must carry the ``wsp_wrstn``
 pulse of its WIR check, and a load must start at least 4 cycles after the
 last flush shift. The block clears ``refusal`` at a later accepted
