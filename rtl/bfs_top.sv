@@ -1485,6 +1485,117 @@ module bfs_top
   cover property (@(posedge clk) disable iff (!sys_rst_n)
       scan_ctrl.mode == MODE_FULL && scan_ctrl.open && !core_wrap_flush && safe_core_active &&
       core_scan_enable && core_clock_enable != '0);
+
+  // WIRs as the pins load them, wrapper 0 in the upper bits, and the read-back of the last
+  // capture: each bit on wsp_so in the shift cycles after it must equal the captured bit
+  localparam int unsigned WIR_CHAIN = wir_chain_length(CFG);
+  localparam int unsigned READ_WIDTH = $clog2(WIR_CHAIN + 1);
+  localparam logic [READ_WIDTH-1:0] READ_ALL = READ_WIDTH'(WIR_CHAIN);
+
+  function automatic logic [WIR_CHAIN-1:0] update_image(wir_codes_t codes);
+    logic [WIR_CHAIN-1:0] image;
+    for (int unsigned k = 0; k < CFG.NUM_CORES; k++) begin
+      image[(CFG.NUM_CORES-1-k)*WIR_WIDTH+:WIR_WIDTH] = codes[k];
+    end
+    return image;
+  endfunction
+
+  logic [WIR_CHAIN-1:0] wir_shifted_q;
+  logic [WIR_CHAIN-1:0] wir_updated_q;
+  logic [WIR_CHAIN-1:0] wir_captured_q;
+  logic [READ_WIDTH-1:0] wir_read_count_q;
+  logic wir_read_ok_q;
+  wir_codes_t committed_codes_q;
+
+  always_ff @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
+      wir_shifted_q <= '0;
+      wir_updated_q <= '0;
+      wir_captured_q <= '0;
+      wir_read_count_q <= '0;
+      wir_read_ok_q <= 1'b0;
+    end else if (!wsp_wrstn) begin
+      wir_shifted_q <= '0;
+      wir_updated_q <= '0;
+      wir_captured_q <= '0;
+      wir_read_count_q <= '0;
+      wir_read_ok_q <= 1'b0;
+    end else if (wsp_select_wir) begin
+      if (wsp_shift) wir_shifted_q <= {wsp_si, wir_shifted_q[WIR_CHAIN-1:1]};
+      else if (wsp_capture) wir_shifted_q <= wir_updated_q;
+      if (wsp_update) wir_updated_q <= wir_shifted_q;
+      if (wsp_capture) begin
+        wir_captured_q <= wir_updated_q;
+        wir_read_count_q <= '0;
+        wir_read_ok_q <= 1'b1;
+      end else if (wsp_shift && wir_read_count_q != READ_ALL) begin
+        wir_read_count_q <= wir_read_count_q + 1'b1;
+        if (wsp_so != wir_captured_q[wir_read_count_q]) wir_read_ok_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) committed_codes_q <= wir_codes_reset(CFG);
+    else if (commit) committed_codes_q <= bank_wir_codes[commit_bank];
+  end
+
+  // the override fell since the flush began, after a passed read-back of the committed codes
+  logic [WIR_CHAIN-1:0] committed_image;
+  logic wir_read_passed;
+  logic override_q;
+  logic override_fell;
+  logic override_released;
+  logic override_released_q;
+
+  assign committed_image = update_image(committed_codes_q);
+  assign wir_read_passed = wir_read_count_q == READ_ALL && wir_read_ok_q &&
+      wir_captured_q == wir_updated_q;
+  assign override_fell = override_q && !core_wrap_flush;
+  assign override_released = override_released_q ||
+      (override_fell && wir_read_passed && wir_updated_q == committed_image);
+
+  always_ff @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
+      override_q <= 1'b1;
+      override_released_q <= 1'b0;
+    end else begin
+      override_q <= core_wrap_flush;
+      override_released_q <= !scan_ctrl.flush_clear && override_released;
+    end
+  end
+
+  // pattern activity: a strobe or scan-out bit, the scan port open or running toward a pattern
+  // session from the cycle after its control, or a core clock enable of a pattern
+  logic pattern_mode;
+  logic pattern_session_q;
+  logic pattern_clock_q;
+
+  assign pattern_mode = scan_ctrl.mode inside {MODE_LBIST, MODE_COMPRESSED, MODE_FULL};
+
+  always_ff @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
+      pattern_session_q <= 1'b0;
+      pattern_clock_q   <= 1'b0;
+    end else begin
+      pattern_session_q <= (scan_ctrl.open || scan_ctrl.run) && pattern_mode;
+      pattern_clock_q   <= pattern_mode && !scan_ctrl.flush_shift;
+    end
+  end
+
+  // no strobe and no open pin of a pattern session unless the override fell in it after the
+  // committed codes passed their read-back at the pins
+  open_after_release_a :
+  assert property (@(posedge clk) disable iff (!sys_rst_n)
+      scan_strobe || scan_out != '0 || pattern_session_q ||
+      (pattern_clock_q && core_clock_enable != '0) |-> !core_wrap_flush && override_released);
+
+  override_read_back_a :
+  assert property (@(posedge clk) disable iff (!sys_rst_n) override_fell |-> wir_read_passed);
+
+  override_codes_a :
+  assert property (@(posedge clk) disable iff (!sys_rst_n)
+      override_fell |-> wir_updated_q == (pattern_mode ? committed_image : '0));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
