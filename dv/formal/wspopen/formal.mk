@@ -1,0 +1,1 @@
+$(eval $(call sby_proof,wspopen,proof reach,2400))
