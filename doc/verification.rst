@@ -4359,21 +4359,21 @@ the decompressor and compactor outputs and ``wsp_so`` free. The banks hold
 their mode and codes while their bank is locked, and the active mode and
 codes are those of the bank committed last, as in the transition proof.
 Memory BIST is always refused (its table check is tied low) and an
-enrollment is never done, so these two sessions are not proved in full. The read-back is judged at the
-pins, not by the port controller's compare: a model of sound WIRs in the
-wrapper shifts ``wsp_si`` in on every shift strobe, copies the shift stages
-into the update stages on every update strobe and clears both while
-``wsp_wrstn`` is low. A read-back has passed when, after the last capture,
-``wsp_so`` equalled the captured bit in each of the next 3 x ``NUM_CORES``
-shift cycles and the update stages still hold what was captured. A pattern activity is a scan strobe, a
-non-zero ``scan_out``, the scan control open or running in LBIST,
-compressed or full scan one cycle earlier (the scan port registers every
-pin, so the pins can carry a bit from that cycle), or a core clock enable
-that follows a scan control in one of those modes outside a flush shift.
-The reach task shows an LBIST and a compressed-scan session open and a
-strobe given, at steps 55 to 58, under a script that holds the
-requests, the settings and the banks to one entry with sound WIRs and no
-stall.
+enrollment is never done, so these two sessions are not proved in full. The
+read-back is judged at the pins, not by the port controller's compare: a
+model of sound WIRs in the wrapper shifts ``wsp_si`` in on every shift
+strobe, copies the shift stages into the update stages on every update
+strobe and clears both while ``wsp_wrstn`` is low. A read-back has passed
+when, after the last capture, ``wsp_so`` equalled the captured bit in each
+of the next 3 x ``NUM_CORES`` shift cycles and the update stages still hold
+what was captured. A pattern activity is a scan strobe, a non-zero
+``scan_out``, the scan control open or running in LBIST, compressed or full
+scan one cycle earlier (the scan port registers every pin, so the pins can
+carry a bit from that cycle), or a core clock enable that follows a scan
+control in one of those modes outside a flush shift. The reach task shows an
+LBIST and a compressed-scan session open and a strobe given, at steps 55 to
+58, under a script that holds the requests, the settings and the banks to
+one entry with sound WIRs and no stall.
 
 .. list-table::
    :header-rows: 1
@@ -4426,8 +4426,9 @@ stall.
 The properties of the first part of each row are also concurrent
 assertions of ``bfs_wrapper``, ``bfs_wsp_ctrl`` and ``bfs_top`` (the
 three of the last row, with the same model of the WIRs on the block's
-pins) and run in both simulators. The cover tasks reach every cover statement of the two
-wrappers, 18 and 20 at depth 30, and of the port controller, 8 at depth 30.
+pins) and run in both simulators. The cover tasks reach every cover
+statement of the two wrappers, 18 and 20 at depth 30, and of the port
+controller, 8 at depth 30.
 Twelve one-line faults put into copies of ``bfs_wrapper.sv`` and nine into
 copies of ``bfs_wsp_ctrl.sv`` were each caught by the proofs, in runs that
 no make target repeats. The proof found that the port controller honoured a
@@ -4438,21 +4439,21 @@ never gives, and the port controller at other sizes than two cores, which
 ``unit-wsp`` runs at 1, 2, 4 and 8. The run times are wall-clock seconds
 with CPU seconds in parentheses at a load average of about 8.
 
-The times of ``make formal-wspopen`` are those of its proof task, pinned
-to one core (``taskset``) of the shared 8-core machine at a load average of
-11 to 16, in two runs of the target and one of the task alone (163, 362 and
-432 CPU seconds). The spread comes from the order in which the
-property-directed engine works, which changes with the netlist's order.
-The reach task took 83 to 85 CPU seconds. The whole target took 935
-seconds of wall-clock time (516 CPU seconds) in its longer run, so its
-wall-clock limit is 50 minutes. The proof takes more than the five minutes
-that a proof is meant to take. Lemmas tried on the port controller's compare
-and on the codes (eleven properties in all) did not make it shorter (199
-and more than 380 CPU seconds), so the wrapper states none. Two one-line
-faults put into copies of the RTL were caught, in runs that no make target
-repeats: a port controller that counts only a 1 read against an expected 0
-as a mismatch (``override_read_back_a``, at step 83) and a sequencer that
-loads no codes before an LBIST session (``override_codes_a``, at step 37).
+The times of ``make formal-wspopen`` are those of its proof task, pinned to
+one core (``taskset``) of the shared 8-core machine at a load average of 11
+to 16, in two runs of the target and one of the task alone (163, 362 and 432
+CPU seconds). The three runs proved the same logic from slightly different
+source text, and the spread was not traced further. The reach task took 83
+to 85 CPU seconds. The whole target took 935 seconds of wall-clock time (516
+CPU seconds) in its longer run, so its wall-clock limit is 50 minutes. Two
+of the three runs took more than the five minutes that a proof is meant to
+take. Lemmas tried on the port controller's compare and on the codes (eleven
+properties in all) did not make it shorter (199 and more than 380 CPU
+seconds), so the wrapper has none. Two one-line faults put into copies of
+the RTL were caught, in runs that no make target repeats: a port controller
+that counts only a 1 read against an expected 0 as a mismatch
+(``override_read_back_a``, at step 83) and a sequencer that loads no codes
+before an LBIST session (``override_codes_a``, at step 37).
 
 Mutants
 -------
