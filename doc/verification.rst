@@ -5633,7 +5633,11 @@ cycles, reach all 340, which the target checked on the data of its run
 (``--reuse``). The target's own greedy pick would take eighteen tests of
 346,495 cycles. No test of the default point reaches the other seven
 assertions, so they run with effect under neither simulator at the top
-level. They are the seven of release 1.2.
+level. They are the seven of release 1.2. With the three assertions of the
+combined wrapper port proof in ``bfs_top`` a new run of the target counted
+343 of 350 reached by the same 286 tests in 14,746,098 cycles, the twenty
+names among them (``open_after_release_a`` in 168 tests, the other two in
+284), and the same seven missed.
 
 .. list-table::
    :header-rows: 1
