@@ -4109,7 +4109,9 @@ one task, against 83 before, and on a 2-core machine that task did not end
 within the target's limit of an hour. The two tasks replace it. Together
 with ``make formal-wsp``, where the override falls only after a read-back
 that passed at the pins, it states that no pin opens on instructions that
-were not read back. ``load_before_open_a`` is also a concurrent assertion
+were not read back, and ``make formal-wspopen`` (core wrapper proofs)
+proves the same with the scan port and the port controller in one proof.
+``load_before_open_a`` is also a concurrent assertion
 of the sequencer. ``strobe_isolated_a`` exists only in the proof's wrapper.
 The RTL checks the same rule through ``select_isolated_a``,
 ``strobe_select_a`` and ``strobe_scan_idle_a`` of the port controller.
@@ -4454,6 +4456,33 @@ output cells. Each core has one secret input and a non-zero safe value.
 one assumption is that ``scan_busy_i`` stays low from a request until its
 response or abort, which the transition sequencer guarantees.
 
+``make formal-wspopen`` proves the transition sequencer, the port controller
+and the scan port together, so that no scan strobe is given and no pin of a
+pattern session opens unless the override fell in that session after the
+committed codes passed their read-back. It runs at ``NUM_CORES`` 2 and at
+the size of the scan port's flush task (8 chains, 2 channels, 2 capture
+groups, ``MAX_CHAIN_LEN`` 2, ``FLUSH_VERIFY`` 1, ``SHIFT_DIV`` 2, L at most
+2, F below 2, and dead cycles, group gap and quiesce limit below 4), with
+the decompressor and compactor outputs and ``wsp_so`` free. The banks hold
+their mode and codes while their bank is locked, and the active mode and
+codes are those of the bank committed last, as in the transition proof.
+Memory BIST is always refused (its table check is tied low) and an
+enrollment is never done, so these two sessions are not proved in full. The
+read-back is judged at the pins, not by the port controller's compare: a
+model of sound WIRs in the wrapper shifts ``wsp_si`` in on every shift
+strobe, copies the shift stages into the update stages on every update
+strobe and clears both while ``wsp_wrstn`` is low. A read-back has passed
+when, after the last capture, ``wsp_so`` equalled the captured bit in each
+of the next 3 x ``NUM_CORES`` shift cycles and the update stages still hold
+what was captured. A pattern activity is a scan strobe, a non-zero
+``scan_out``, the scan control open or running in LBIST, compressed or full
+scan one cycle earlier (the scan port registers every pin, so the pins can
+carry a bit from that cycle), or a core clock enable that follows a scan
+control in one of those modes outside a flush shift. The reach task shows an
+LBIST and a compressed-scan session open and a strobe given, at steps 55 to
+58, under a script that holds the requests, the settings and the banks to
+one entry with sound WIRs and no stall.
+
 .. list-table::
    :header-rows: 1
 
@@ -4489,11 +4518,25 @@ response or abort, which the transition sequencer guarantees.
      - abc pdr
      - unbounded
      - 14 (17)
+   * - ``open_after_release_a``: no pattern activity while the override is
+       high, and none unless the override fell since the flush began, after
+       a passed read-back at the pins whose update stages hold the
+       committed bank's codes; ``override_read_back_a``: the override falls
+       only after a passed read-back; ``override_codes_a``: when it falls,
+       the update stages hold the committed bank's codes in LBIST,
+       compressed or full scan and WS_BYPASS otherwise
+     - ``bfs_transition_seq``, ``bfs_wsp_ctrl`` and ``bfs_scan_port``
+     - ``NUM_CORES`` 2 at the flush task's size, data path cut free
+     - abc pdr
+     - unbounded
+     - 327 (163) to 681 (432)
 
 The properties of the first part of each row are also concurrent
-assertions of ``bfs_wrapper`` and ``bfs_wsp_ctrl`` and run in both
-simulators. The cover tasks reach every cover statement of the two
-wrappers, 18 and 20 at depth 30, and of the port controller, 8 at depth 30.
+assertions of ``bfs_wrapper``, ``bfs_wsp_ctrl`` and ``bfs_top`` (the
+three of the last row, with the same model of the WIRs on the block's
+pins) and run in both simulators. The cover tasks reach every cover
+statement of the two wrappers, 18 and 20 at depth 30, and of the port
+controller, 8 at depth 30.
 Twelve one-line faults put into copies of ``bfs_wrapper.sv`` and nine into
 copies of ``bfs_wsp_ctrl.sv`` were each caught by the proofs, in runs that
 no make target repeats. The proof found that the port controller honoured a
@@ -4503,6 +4546,22 @@ the proof samples at the edge, two strobes in one cycle, which the block
 never gives, and the port controller at other sizes than two cores, which
 ``unit-wsp`` runs at 1, 2, 4 and 8. The run times are wall-clock seconds
 with CPU seconds in parentheses at a load average of about 8.
+
+The times of ``make formal-wspopen`` are those of its proof task, pinned to
+one core (``taskset``) of the shared 8-core machine at a load average of 11
+to 16, in two runs of the target and one of the task alone (163, 362 and 432
+CPU seconds). The three runs proved the same logic from slightly different
+source text, and the spread was not traced further. The reach task took 83
+to 85 CPU seconds. The whole target took 935 seconds of wall-clock time (516
+CPU seconds) in its longer run, so its wall-clock limit is 50 minutes. Two
+of the three runs took more than the five minutes that a proof is meant to
+take. Lemmas tried on the port controller's compare and on the codes (eleven
+properties in all) did not make it shorter (199 and more than 380 CPU
+seconds), so the wrapper has none. Two one-line faults put into copies of
+the RTL were caught, in runs that no make target repeats: a port controller
+that counts only a 1 read against an expected 0 as a mismatch
+(``override_read_back_a``, at step 83) and a sequencer that loads no codes
+before an LBIST session (``override_codes_a``, at step 37).
 
 Mutants
 -------
@@ -5691,7 +5750,11 @@ cycles, reach all 340, which the target checked on the data of its run
 (``--reuse``). The target's own greedy pick would take eighteen tests of
 346,495 cycles. No test of the default point reaches the other seven
 assertions, so they run with effect under neither simulator at the top
-level. They are the seven of release 1.2.
+level. They are the seven of release 1.2. With the three assertions of the
+combined wrapper port proof in ``bfs_top`` a new run of the target counted
+343 of 350 reached by the same 286 tests in 14,746,098 cycles, the twenty
+names among them (``open_after_release_a`` in 168 tests, the other two in
+284), and the same seven missed.
 
 .. list-table::
    :header-rows: 1
