@@ -125,16 +125,6 @@ module bfs_transition_tb
   logic [1:0] bank_flush_slow;
   mode_e [1:0] bank_mode;
   wir_codes_t [1:0] bank_wir_codes;
-  logic wsp_req_valid;
-  logic wsp_req_ready;
-  wsp_req_t wsp_req;
-  logic wsp_abort;
-  logic wsp_rsp_valid;
-  wsp_rsp_t wsp_rsp;
-  logic wsp_isolate;
-  logic wsp_release;
-  logic wsp_si;
-  logic wsp_so;
   wrapper_status_t wrapper_status_word;
 
   bfs_cfg_regs #(
@@ -176,95 +166,63 @@ module bfs_transition_tb
       .wrapper_status_i (wrapper_status_word)
   );
 
-  bfs_transition_seq #(
-      .CFG(CFG)
-  ) u_seq (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .trans_req_valid_i(req_valid),
-      .trans_req_ready_o(req_ready),
-      .trans_req_i      (trans_req),
-      .trans_rsp_valid_o(rsp_valid),
-      .trans_rsp_o      (trans_rsp),
-      .busy_o           (busy),
-      .boot_done_o      (boot_done),
-      .core_held_o      (core_held),
-      .check_failed_o   (check_failed),
-      .quiesce_req_o    (quiesce_req),
-      .quiesce_ack_i    (quiesce_ack),
-      .bank_lock_o      (bank_lock),
-      .bank_unlock_o    (bank_unlock),
-      .commit_o         (commit),
-      .commit_bank_o    (commit_bank),
-      .active_i         (active),
-      .bank_flush_slow_i(bank_flush_slow),
-      .bank_mode_i      (bank_mode),
-      .bank_wir_codes_i (bank_wir_codes),
-      .scan_ctrl_o      (scan_ctrl),
-      .scan_stat_i      (scan_stat),
-      .check_vector_i   (check_vector),
-      .lbist_table_ok_i (lbist_table_ok),
-      .lbist_done_i     (lbist_done),
-      .mbist_table_ok_i (mbist_table_ok),
-      .mbist_done_i     (mbist_done),
-      .mbist_boundary_i (mbist_boundary),
-      .repair_loaded_i  (repair_boot_done),
-      .enroll_done_i    (enroll_done),
-      .puf_boot_done_i  (puf_boot_done),
-      .key_stage_o      (key_stage),
-      .key_commit_o     (key_commit),
-      .key_drop_o       (key_drop),
-      .wsp_req_valid_o  (wsp_req_valid),
-      .wsp_req_ready_i  (wsp_req_ready),
-      .wsp_req_o        (wsp_req),
-      .wsp_abort_o      (wsp_abort),
-      .wsp_rsp_valid_i  (wsp_rsp_valid),
-      .wsp_rsp_i        (wsp_rsp),
-      .wsp_isolate_o    (wsp_isolate),
-      .wsp_release_o    (wsp_release),
-      .core_wrap_flush_i(core_wrap_flush)
-  );
-
-  bfs_wsp_ctrl #(
-      .CFG(CFG)
-  ) u_wsp_ctrl (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .req_valid_i      (wsp_req_valid),
-      .req_ready_o      (wsp_req_ready),
-      .req_i            (wsp_req),
-      .abort_i          (wsp_abort),
-      .rsp_valid_o      (wsp_rsp_valid),
-      .rsp_o            (wsp_rsp),
-      .isolate_i        (wsp_isolate),
-      .release_i        (wsp_release),
-      .scan_busy_i      (scan_ctrl.open || scan_ctrl.run),
-      .wsp_wrstn_o      (wsp_wrstn),
-      .wsp_select_wir_o (wsp_select_wir),
-      .wsp_shift_o      (wsp_shift),
-      .wsp_capture_o    (wsp_capture),
-      .wsp_update_o     (wsp_update),
-      .wsp_si_o         (wsp_si),
-      .wsp_so_i         (wsp_so),
-      .core_wrap_flush_o(core_wrap_flush),
-      .status_o         (wrapper_status_word)
-  );
-
-  bfs_wir_chain_model #(
-      .NUM_CORES(CFG.NUM_CORES)
-  ) u_wir_chain (
-      .clk           (clk),
-      .wsp_wrstn     (wsp_wrstn),
-      .wsp_select_wir(wsp_select_wir),
-      .wsp_shift     (wsp_shift),
-      .wsp_capture   (wsp_capture),
-      .wsp_update    (wsp_update),
-      .wsp_si        (wsp_si),
-      .wsp_so        (wsp_so),
-      .stuck_update  (wir_stuck_update),
-      .skipped       (wir_skipped),
-      .reset_broken  (wir_reset_broken),
-      .codes         (wir_codes)
+  bfs_transition_harness #(
+      .CFG      (CFG),
+      .WIR_CHAIN(1'b1)
+  ) u_transition (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .trans_req_valid_i (req_valid),
+      .trans_req_ready_o (req_ready),
+      .trans_req_i       (trans_req),
+      .trans_rsp_valid_o (rsp_valid),
+      .trans_rsp_o       (trans_rsp),
+      .busy_o            (busy),
+      .boot_done_o       (boot_done),
+      .core_held_o       (core_held),
+      .check_failed_o    (check_failed),
+      .quiesce_req_o     (quiesce_req),
+      .quiesce_ack_i     (quiesce_ack),
+      .bank_lock_o       (bank_lock),
+      .bank_unlock_o     (bank_unlock),
+      .commit_o          (commit),
+      .commit_bank_o     (commit_bank),
+      .active_i          (active),
+      .bank_flush_slow_i (bank_flush_slow),
+      .bank_mode_i       (bank_mode),
+      .bank_wir_codes_i  (bank_wir_codes),
+      .scan_ctrl_o       (scan_ctrl),
+      .scan_stat_i       (scan_stat),
+      .check_vector_i    (check_vector),
+      .lbist_table_ok_i  (lbist_table_ok),
+      .lbist_done_i      (lbist_done),
+      .mbist_table_ok_i  (mbist_table_ok),
+      .mbist_done_i      (mbist_done),
+      .mbist_boundary_i  (mbist_boundary),
+      .repair_loaded_i   (repair_boot_done),
+      .enroll_done_i     (enroll_done),
+      .puf_boot_done_i   (puf_boot_done),
+      .key_stage_o       (key_stage),
+      .key_commit_o      (key_commit),
+      .key_drop_o        (key_drop),
+      .wsp_req_valid_o   (),
+      .wsp_req_ready_o   (),
+      .wsp_req_o         (),
+      .wsp_abort_o       (),
+      .wsp_rsp_valid_o   (),
+      .wsp_rsp_o         (),
+      .wsp_wrstn_o       (wsp_wrstn),
+      .wsp_select_wir_o  (wsp_select_wir),
+      .wsp_shift_o       (wsp_shift),
+      .wsp_capture_o     (wsp_capture),
+      .wsp_update_o      (wsp_update),
+      .wsp_si_o          (),
+      .core_wrap_flush_o (core_wrap_flush),
+      .wrapper_status_o  (wrapper_status_word),
+      .wir_stuck_update_i(wir_stuck_update),
+      .wir_skipped_i     (wir_skipped),
+      .wir_reset_broken_i(wir_reset_broken),
+      .wir_codes_o       (wir_codes)
   );
 
   assign wrapper_status = wrapper_status_word;
@@ -282,6 +240,6 @@ module bfs_transition_tb
   assign ctrl_flush_check = scan_ctrl.flush_check;
   assign ctrl_flush_clear = scan_ctrl.flush_clear;
   assign ctrl_hold = scan_ctrl.hold;
-  assign seq_state = u_seq.state_q;
+  assign seq_state = u_transition.u_transition_seq.state_q;
 
 endmodule
