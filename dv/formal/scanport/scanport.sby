@@ -13,8 +13,8 @@ closed: smtbmc yices
 flush: abc pdr
 
 [script]
-closed: read_slang -D SYNTHESIS bfs_pkg.sv bfs_transition_seq.sv bfs_wsp_ctrl.sv bfs_phase_shifter.sv bfs_decompressor.sv bfs_compactor.sv bfs_capture_seq.sv bfs_butterfly.sv bfs_scrambler.sv bfs_scan_port.sv scanport_formal.sv --top bfs_scanport_formal
-flush: read_slang -D SYNTHESIS -D FLUSH_PROOF bfs_pkg.sv bfs_transition_seq.sv bfs_wsp_ctrl.sv bfs_phase_shifter.sv bfs_decompressor.sv bfs_compactor.sv bfs_capture_seq.sv bfs_butterfly.sv bfs_scrambler.sv bfs_scan_port.sv scanport_formal.sv --top bfs_scanport_formal
+closed: read_slang -D SYNTHESIS bfs_pkg.sv bfs_transition_seq.sv bfs_wsp_ctrl.sv bfs_phase_shifter.sv bfs_decompressor.sv bfs_compactor.sv bfs_capture_seq.sv bfs_butterfly.sv bfs_scrambler.sv bfs_scan_port.sv bfs_transition_harness.sv scanport_formal.sv --top bfs_scanport_formal
+flush: read_slang -D SYNTHESIS -D FLUSH_PROOF bfs_pkg.sv bfs_transition_seq.sv bfs_wsp_ctrl.sv bfs_phase_shifter.sv bfs_decompressor.sv bfs_compactor.sv bfs_capture_seq.sv bfs_butterfly.sv bfs_scrambler.sv bfs_scan_port.sv bfs_transition_harness.sv scanport_formal.sv --top bfs_scanport_formal
 prep -top bfs_scanport_formal
 # the reset is asynchronous; async2sync samples it at the clock edge, as the proof drives it only there
 async2sync
@@ -34,4 +34,5 @@ flush: cutpoint w:u_scan_port.permuted w:u_scan_port.plain_out
 ../../../rtl/bfs_butterfly.sv
 ../../../rtl/bfs_scrambler.sv
 ../../../rtl/bfs_scan_port.sv
+../../unit/common/bfs_transition_harness.sv
 scanport_formal.sv

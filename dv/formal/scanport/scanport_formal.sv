@@ -73,97 +73,94 @@ module bfs_scanport_formal
   localparam logic [RUN_WIDTH-1:0] FLUSH_RUN = RUN_WIDTH'(FLUSH_TOTAL);
   localparam logic [RUN_WIDTH-1:0] VERIFY_RUN = RUN_WIDTH'(CFG.FLUSH_VERIFY);
 
+`ifdef FLUSH_PROOF
+  localparam bit PORT_CONTROLLER = 1'b0;
+`else
+  localparam bit PORT_CONTROLLER = 1'b1;
+`endif
+
   // sequencer
-  logic trans_req_ready;
-  logic trans_rsp_valid;
-  trans_rsp_t trans_rsp;
-  logic busy;
-  logic boot_done;
-  logic core_held;
-  logic check_failed;
-  logic quiesce_req;
   logic [1:0] bank_lock;
   logic bank_unlock;
   logic commit;
-  logic commit_bank;
   scan_ctrl_t scan_ctrl;
   scan_stat_t scan_stat;
   logic [CFG.NUM_CHAINS-1:0] check_vector;
-  logic key_stage;
-  logic key_commit;
-  logic key_drop;
   logic wsp_req_valid;
   logic wsp_req_ready;
-  wsp_req_t wsp_req;
   logic wsp_abort;
   logic wsp_rsp_valid;
-  wsp_rsp_t wsp_rsp;
-  logic wsp_isolate;
-  logic wsp_release;
-  logic wsp_wrstn;
-  logic wsp_select_wir;
-  logic wsp_shift;
-  logic wsp_capture;
-  logic wsp_update;
-  logic wsp_si;
-  logic core_wrap_flush;
-  wrapper_status_t wrapper_status;
+  logic stand_in_ready;
 
-  bfs_transition_seq #(
-      .CFG(CFG)
-  ) u_transition_seq (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .trans_req_valid_i(trans_req_valid_i),
-      .trans_req_ready_o(trans_req_ready),
-      .trans_req_i      (trans_req_i),
-      .trans_rsp_valid_o(trans_rsp_valid),
-      .trans_rsp_o      (trans_rsp),
-      .busy_o           (busy),
-      .boot_done_o      (boot_done),
-      .core_held_o      (core_held),
-      .check_failed_o   (check_failed),
-      .quiesce_req_o    (quiesce_req),
-      .quiesce_ack_i    (quiesce_ack_i),
-      .bank_lock_o      (bank_lock),
-      .bank_unlock_o    (bank_unlock),
-      .commit_o         (commit),
-      .commit_bank_o    (commit_bank),
-      .active_i         (active_i),
-      .bank_flush_slow_i(bank_flush_slow_i),
-      .bank_mode_i      (bank_mode_i),
-      .bank_wir_codes_i (bank_wir_codes_i),
-      .scan_ctrl_o      (scan_ctrl),
-      .scan_stat_i      (scan_stat),
-      .check_vector_i   (check_vector),
-      .lbist_table_ok_i (lbist_table_ok_i),
-      .lbist_done_i     (lbist_done_i),
+  // the wrapper port controller, or for the flush rule its stand-in, answers the sequencer; the
+  // WIR chain's output is free
+  bfs_transition_harness #(
+      .CFG            (CFG),
+      .PORT_CONTROLLER(PORT_CONTROLLER)
+  ) u_transition (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .trans_req_valid_i   (trans_req_valid_i),
+      .trans_req_ready_o   (),
+      .trans_req_i         (trans_req_i),
+      .trans_rsp_valid_o   (),
+      .trans_rsp_o         (),
+      .busy_o              (),
+      .boot_done_o         (),
+      .core_held_o         (),
+      .check_failed_o      (),
+      .quiesce_req_o       (),
+      .quiesce_ack_i       (quiesce_ack_i),
+      .bank_lock_o         (bank_lock),
+      .bank_unlock_o       (bank_unlock),
+      .commit_o            (commit),
+      .commit_bank_o       (),
+      .active_i            (active_i),
+      .bank_flush_slow_i   (bank_flush_slow_i),
+      .bank_mode_i         (bank_mode_i),
+      .bank_wir_codes_i    (bank_wir_codes_i),
+      .scan_ctrl_o         (scan_ctrl),
+      .scan_stat_i         (scan_stat),
+      .check_vector_i      (check_vector),
+      .lbist_table_ok_i    (lbist_table_ok_i),
+      .lbist_done_i        (lbist_done_i),
       // memory BIST is never committed here, and the repair chain is loaded at once
-      .mbist_table_ok_i (1'b0),
-      .mbist_done_i     (1'b0),
-      .mbist_boundary_i (1'b0),
-      .repair_loaded_i  (1'b1),
-      .enroll_done_i    (1'b0),
-      .puf_boot_done_i  (1'b1),
-      .key_stage_o      (key_stage),
-      .key_commit_o     (key_commit),
-      .key_drop_o       (key_drop),
-      .wsp_req_valid_o  (wsp_req_valid),
-      .wsp_req_ready_i  (wsp_req_ready),
-      .wsp_req_o        (wsp_req),
-      .wsp_abort_o      (wsp_abort),
-      .wsp_rsp_valid_i  (wsp_rsp_valid),
-      .wsp_rsp_i        (wsp_rsp),
-      .wsp_isolate_o    (wsp_isolate),
-      .wsp_release_o    (wsp_release),
-      .core_wrap_flush_i(core_wrap_flush)
+      .mbist_table_ok_i    (1'b0),
+      .mbist_done_i        (1'b0),
+      .mbist_boundary_i    (1'b0),
+      .repair_loaded_i     (1'b1),
+      .enroll_done_i       (1'b0),
+      .puf_boot_done_i     (1'b1),
+      .key_stage_o         (),
+      .key_commit_o        (),
+      .key_drop_o          (),
+      .wsp_req_valid_o     (wsp_req_valid),
+      .wsp_req_ready_o     (wsp_req_ready),
+      .wsp_req_o           (),
+      .wsp_abort_o         (wsp_abort),
+      .wsp_rsp_valid_o     (wsp_rsp_valid),
+      .wsp_rsp_o           (),
+      .stand_in_req_ready_i(stand_in_ready),
+      .stand_in_rsp_valid_i(wsp_rsp_valid_i),
+      .stand_in_rsp_i      (wsp_rsp_i),
+      .wsp_wrstn_o         (),
+      .wsp_select_wir_o    (),
+      .wsp_shift_o         (),
+      .wsp_capture_o       (),
+      .wsp_update_o        (),
+      .wsp_si_o            (),
+      .wsp_so_i            (wsp_so_i),
+      .core_wrap_flush_o   (),
+      .wrapper_status_o    (),
+      .wir_codes_o         ()
   );
 
 `ifdef FLUSH_PROOF
   // With the port controller and the bank model below, the property-directed run took several
   // times longer, so the flush rule sees the port by its handshake alone: ready while no
   // operation runs, and at most one response, passed or not, for an operation taken and not
-  // aborted. The override is read only by the sequencer's simulation assertions.
+  // aborted. The stand-in holds the override high, which only the sequencer's simulation
+  // assertions read.
   logic wsp_busy_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -176,17 +173,7 @@ module bfs_scanport_formal
     end
   end
 
-  assign wsp_req_ready = !wsp_busy_q;
-  assign wsp_rsp_valid = wsp_rsp_valid_i;
-  assign wsp_rsp = wsp_rsp_i;
-  assign core_wrap_flush = 1'b1;
-  assign wsp_wrstn = 1'b0;
-  assign wsp_select_wir = 1'b0;
-  assign wsp_shift = 1'b0;
-  assign wsp_capture = 1'b0;
-  assign wsp_update = 1'b0;
-  assign wsp_si = 1'b0;
-  assign wrapper_status = '0;
+  assign stand_in_ready = !wsp_busy_q;
 
   always_comb begin
     if (rst_n) begin
@@ -195,31 +182,7 @@ module bfs_scanport_formal
     end
   end
 `else
-  // the wrapper port controller answers the sequencer; the WIR chain's output is free
-  bfs_wsp_ctrl #(
-      .CFG(CFG)
-  ) u_wsp_ctrl (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .req_valid_i      (wsp_req_valid),
-      .req_ready_o      (wsp_req_ready),
-      .req_i            (wsp_req),
-      .abort_i          (wsp_abort),
-      .rsp_valid_o      (wsp_rsp_valid),
-      .rsp_o            (wsp_rsp),
-      .isolate_i        (wsp_isolate),
-      .release_i        (wsp_release),
-      .scan_busy_i      (scan_ctrl.open || scan_ctrl.run),
-      .wsp_wrstn_o      (wsp_wrstn),
-      .wsp_select_wir_o (wsp_select_wir),
-      .wsp_shift_o      (wsp_shift),
-      .wsp_capture_o    (wsp_capture),
-      .wsp_update_o     (wsp_update),
-      .wsp_si_o         (wsp_si),
-      .wsp_so_i         (wsp_so_i),
-      .core_wrap_flush_o(core_wrap_flush),
-      .status_o         (wrapper_status)
-  );
+  assign stand_in_ready = 1'b0;
 `endif
 
   // scan port
@@ -405,10 +368,6 @@ module bfs_scanport_formal
                    (scan_stat.idle && !scan_strobe && core_clock_enable == '0));
 
   logic unused_outputs;
-  assign unused_outputs = ^{trans_rsp_valid, trans_rsp, busy, boot_done, core_held, check_failed,
-                            quiesce_req, bank_lock, bank_unlock, commit_bank, key_stage,
-                            key_commit, key_drop, lbist_tick, fold_chains, key_tick_take,
-                            control_advance, wsp_wrstn, wsp_select_wir, wsp_shift, wsp_capture,
-                            wsp_update, wsp_si, wrapper_status};
+  assign unused_outputs = ^{lbist_tick, fold_chains, key_tick_take, control_advance};
 
 endmodule

@@ -12,8 +12,8 @@ proof: depth 4
 smtbmc yices
 
 [script]
-proof: read_slang -D SYNTHESIS bfs_pkg.sv bfs_transition_seq.sv bfs_wsp_ctrl.sv bfs_mbist_march.sv bfs_mbist_log.sv bfs_mbist.sv select_formal.sv --top bfs_select_formal
-reach: read_slang -D SYNTHESIS -D REACH bfs_pkg.sv bfs_transition_seq.sv bfs_wsp_ctrl.sv bfs_mbist_march.sv bfs_mbist_log.sv bfs_mbist.sv select_formal.sv --top bfs_select_formal
+proof: read_slang -D SYNTHESIS bfs_pkg.sv bfs_transition_seq.sv bfs_wsp_ctrl.sv bfs_mbist_march.sv bfs_mbist_log.sv bfs_mbist.sv bfs_transition_harness.sv select_formal.sv --top bfs_select_formal
+reach: read_slang -D SYNTHESIS -D REACH bfs_pkg.sv bfs_transition_seq.sv bfs_wsp_ctrl.sv bfs_mbist_march.sv bfs_mbist_log.sv bfs_mbist.sv bfs_transition_harness.sv select_formal.sv --top bfs_select_formal
 prep -top bfs_select_formal
 # one clock, so the asynchronous reset is checked at the clock edge
 async2sync
@@ -25,4 +25,5 @@ async2sync
 ../../../rtl/bfs_mbist_march.sv
 ../../../rtl/bfs_mbist_log.sv
 ../../../rtl/bfs_mbist.sv
+../../unit/common/bfs_transition_harness.sv
 select_formal.sv

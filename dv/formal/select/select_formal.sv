@@ -45,22 +45,10 @@ module bfs_select_formal (
       MEM_ADDR_BITS: {5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd7, 5'd6}
   };
 
-  logic trans_req_ready;
-  logic trans_rsp_valid;
-  trans_rsp_t trans_rsp;
-  logic busy;
-  logic boot_done;
-  logic core_held;
-  logic check_failed;
   logic quiesce_req;
   logic [1:0] bank_lock;
   logic bank_unlock;
-  logic commit;
-  logic commit_bank;
   scan_ctrl_t scan_ctrl;
-  logic key_stage;
-  logic key_commit;
-  logic key_drop;
   logic mbist_done;
   logic mbist_boundary;
   mbist_status_t status;
@@ -68,43 +56,28 @@ module bfs_select_formal (
   mbist_cmd_t cmd;
   logic dirty_set;
   logic program_start;
-  logic wsp_req_valid;
-  logic wsp_req_ready;
-  wsp_req_t wsp_req;
-  logic wsp_abort;
-  logic wsp_rsp_valid;
-  wsp_rsp_t wsp_rsp;
-  logic wsp_isolate;
-  logic wsp_release;
-  logic wsp_wrstn;
-  logic wsp_select_wir;
-  logic wsp_shift;
-  logic wsp_capture;
-  logic wsp_update;
-  logic wsp_si;
-  logic core_wrap_flush;
-  wrapper_status_t wrapper_status;
 
-  bfs_transition_seq #(
+  // the wrapper port controller answers the sequencer; the WIR chain's output is free
+  bfs_transition_harness #(
       .CFG(CFG)
-  ) u_transition_seq (
+  ) u_transition (
       .clk              (clk),
       .rst_n            (rst_n),
       .trans_req_valid_i(trans_req_valid_i),
-      .trans_req_ready_o(trans_req_ready),
+      .trans_req_ready_o(),
       .trans_req_i      (trans_req_i),
-      .trans_rsp_valid_o(trans_rsp_valid),
-      .trans_rsp_o      (trans_rsp),
-      .busy_o           (busy),
-      .boot_done_o      (boot_done),
-      .core_held_o      (core_held),
-      .check_failed_o   (check_failed),
+      .trans_rsp_valid_o(),
+      .trans_rsp_o      (),
+      .busy_o           (),
+      .boot_done_o      (),
+      .core_held_o      (),
+      .check_failed_o   (),
       .quiesce_req_o    (quiesce_req),
       .quiesce_ack_i    (quiesce_ack_i),
       .bank_lock_o      (bank_lock),
       .bank_unlock_o    (bank_unlock),
-      .commit_o         (commit),
-      .commit_bank_o    (commit_bank),
+      .commit_o         (),
+      .commit_bank_o    (),
       .active_i         (active_i),
       .bank_flush_slow_i(bank_flush_slow_i),
       .bank_mode_i      (bank_mode_i),
@@ -120,44 +93,25 @@ module bfs_select_formal (
       .repair_loaded_i  (repair_loaded_i),
       .enroll_done_i    (1'b0),
       .puf_boot_done_i  (1'b1),
-      .key_stage_o      (key_stage),
-      .key_commit_o     (key_commit),
-      .key_drop_o       (key_drop),
-      .wsp_req_valid_o  (wsp_req_valid),
-      .wsp_req_ready_i  (wsp_req_ready),
-      .wsp_req_o        (wsp_req),
-      .wsp_abort_o      (wsp_abort),
-      .wsp_rsp_valid_i  (wsp_rsp_valid),
-      .wsp_rsp_i        (wsp_rsp),
-      .wsp_isolate_o    (wsp_isolate),
-      .wsp_release_o    (wsp_release),
-      .core_wrap_flush_i(core_wrap_flush)
-  );
-
-  // the wrapper port controller answers the sequencer; the WIR chain's output is free
-  bfs_wsp_ctrl #(
-      .CFG(CFG)
-  ) u_wsp_ctrl (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .req_valid_i      (wsp_req_valid),
-      .req_ready_o      (wsp_req_ready),
-      .req_i            (wsp_req),
-      .abort_i          (wsp_abort),
-      .rsp_valid_o      (wsp_rsp_valid),
-      .rsp_o            (wsp_rsp),
-      .isolate_i        (wsp_isolate),
-      .release_i        (wsp_release),
-      .scan_busy_i      (scan_ctrl.open || scan_ctrl.run),
-      .wsp_wrstn_o      (wsp_wrstn),
-      .wsp_select_wir_o (wsp_select_wir),
-      .wsp_shift_o      (wsp_shift),
-      .wsp_capture_o    (wsp_capture),
-      .wsp_update_o     (wsp_update),
-      .wsp_si_o         (wsp_si),
+      .key_stage_o      (),
+      .key_commit_o     (),
+      .key_drop_o       (),
+      .wsp_req_valid_o  (),
+      .wsp_req_ready_o  (),
+      .wsp_req_o        (),
+      .wsp_abort_o      (),
+      .wsp_rsp_valid_o  (),
+      .wsp_rsp_o        (),
+      .wsp_wrstn_o      (),
+      .wsp_select_wir_o (),
+      .wsp_shift_o      (),
+      .wsp_capture_o    (),
+      .wsp_update_o     (),
+      .wsp_si_o         (),
       .wsp_so_i         (wsp_so_i),
-      .core_wrap_flush_o(core_wrap_flush),
-      .status_o         (wrapper_status)
+      .core_wrap_flush_o(),
+      .wrapper_status_o (),
+      .wir_codes_o      ()
   );
 
   bfs_mbist #(
@@ -258,10 +212,6 @@ module bfs_select_formal (
 `endif
 
   logic unused_outputs;
-  assign unused_outputs = ^{trans_req_ready, trans_rsp_valid, trans_rsp, busy, boot_done, core_held,
-                            check_failed, bank_lock, bank_unlock, commit, commit_bank, key_stage,
-                            key_commit, key_drop, status, log, dirty_set, program_start,
-                            wsp_wrstn, wsp_select_wir, wsp_shift, wsp_capture, wsp_update, wsp_si,
-                            wrapper_status};
+  assign unused_outputs = ^{status, log, dirty_set, program_start};
 
 endmodule
