@@ -128,7 +128,10 @@ module bfs_transition_harness
       .core_wrap_flush_i(core_wrap_flush_o)
   );
 
-  if (PORT_CONTROLLER) begin : g_port
+  // The block's name sorts after the sequencer's, so a proof's state bits come in the order they
+  // have with the two units instanced side by side, to which the property-directed engine is
+  // sensitive.
+  if (PORT_CONTROLLER) begin : wrapper_port
     bfs_wsp_ctrl #(
         .CFG(CFG)
     ) u_wsp_ctrl (
@@ -153,7 +156,7 @@ module bfs_transition_harness
         .core_wrap_flush_o(core_wrap_flush_o),
         .status_o         (wrapper_status_o)
     );
-  end else begin : g_stand_in
+  end else begin : stand_in
     // the override stays up and the port stays still
     assign wsp_req_ready_o = stand_in_req_ready_i;
     assign wsp_rsp_valid_o = stand_in_rsp_valid_i;
