@@ -27,8 +27,7 @@ VERILATOR_OPTIONS = --assert --x-assign unique --x-initial unique -Wno-fatal -Wn
 # $(BUILD)/<name>/coverage when it is deleted. COVERAGE= builds models without them.
 COVERAGE ?= 1
 COVERAGE_OPTIONS = $(if $(COVERAGE),--coverage-line --coverage-user)
-COVERAGE_GLUE = $(if $(COVERAGE),$(ROOT)/dv/coverage/coverage.vlt $(ROOT)/dv/coverage/coverage_dump.cpp \
-  -LDFLAGS -Wl$(comma)--wrap=_ZN13VerilatedSymsD2Ev)
+COVERAGE_GLUE = $(if $(COVERAGE),$(ROOT)/dv/coverage/coverage.vlt -LDFLAGS -Wl$(comma)--wrap=_ZN13VerilatedSymsD2Ev)
 comma := ,
 
 # Every model answers the assertion-control queries of its assertions from a cache, and drops
@@ -36,7 +35,10 @@ comma := ,
 ASSERT_WRAPS = _ZNK16VerilatedContext12assertCtlGetE23VerilatedAssertCtlQueryhh _ZN16VerilatedContext8assertOnEb \
   _ZN16VerilatedContext11assertOnSetEhh _ZN16VerilatedContext13assertOnClearEhh _ZN16VerilatedContext9assertCtlEjhh \
   _ZN16VerilatedContext16assertCtlsLockedEb
-ASSERT_GLUE = $(ROOT)/dv/sim/assert_control.cpp $(foreach symbol,$(ASSERT_WRAPS),-LDFLAGS -Wl$(comma)--wrap=$(symbol))
+ASSERT_GLUE = $(foreach symbol,$(ASSERT_WRAPS),-LDFLAGS -Wl$(comma)--wrap=$(symbol))
+
+# the coverage writer and the assertion cache, built with the shared runtime below
+GLUE_SOURCES = $(if $(COVERAGE),$(ROOT)/dv/coverage/coverage_dump.cpp) $(ROOT)/dv/sim/assert_control.cpp
 
 # Most models run for seconds, so their compile time counts most and they are compiled at -O1. A
 # model with long runs sets MODEL_OPT_<name>, and so does a large model whose runs take only a few
@@ -44,10 +46,12 @@ ASSERT_GLUE = $(ROOT)/dv/sim/assert_control.cpp $(foreach symbol,$(ASSERT_WRAPS)
 model_optimization = $(or $(MODEL_OPT_$(1)),-O1)
 
 # The runtime library of the simulator, coverage writer included, is compiled once and linked into
-# every model. A model with tracing, timing or SystemC needs a runtime of its own and compiles it
-# itself.
+# every model, and so are the two objects of the link wraps, which depend on no model. A model with
+# tracing, timing or SystemC needs a runtime of its own and compiles them all itself.
 RUNTIME_DIR = $(SHARED)/simulator_runtime
 RUNTIME_LIB = $(RUNTIME_DIR)/libverilated.a
+RUNTIME_GLUE = $(RUNTIME_DIR)/coverage_dump.o $(RUNTIME_DIR)/assert_control.o
+own_runtime = $(filter --trace% --timing --sc,$(1))
 
 # Those models also share one precompiled header of the simulator's own headers per optimization
 # level (O0 for the start-up code), built with the runtime. The two headers that each model would
@@ -56,10 +60,11 @@ RUNTIME_LIB = $(RUNTIME_DIR)/libverilated.a
 # instead when a flag differs from the one the header was built with.
 RUNTIME_PCH = $(RUNTIME_DIR)/verilated_pch.h
 RUNTIME_PCH_LEVELS = O0 O1 O2
-RUNTIME_FILES = $(RUNTIME_LIB) $(foreach level,$(RUNTIME_PCH_LEVELS),$(RUNTIME_PCH).$(level).gch)
+RUNTIME_FILES = $(RUNTIME_LIB) $(RUNTIME_GLUE) $(foreach level,$(RUNTIME_PCH_LEVELS),$(RUNTIME_PCH).$(level).gch)
 pch_level = $(or $(subst -,,$(1)),O0)
-runtime_flags = $(if $(filter --trace% --timing --sc,$(1)),,VM_GLOBAL_FAST= VM_GLOBAL_SLOW= \
-  USER_LDLIBS=$(RUNTIME_LIB) $(if $(filter $(call pch_level,$(3)),$(RUNTIME_PCH_LEVELS)), \
+runtime_flags = $(if $(call own_runtime,$(1)),,VM_GLOBAL_FAST= VM_GLOBAL_SLOW= \
+  USER_LDLIBS="$(addprefix $(RUNTIME_DIR)/,$(notdir $(GLUE_SOURCES:.cpp=.o))) $(RUNTIME_LIB)" \
+  $(if $(filter $(call pch_level,$(3)),$(RUNTIME_PCH_LEVELS)), \
   -o V$(2)__pch.h.fast.gch -o V$(2)__pch.h.slow.gch VK_PCH_I_SLOW="-include $(RUNTIME_PCH).O0" \
   VK_PCH_I_FAST="-include $(RUNTIME_PCH).$(call pch_level,$(3))"))
 
@@ -79,7 +84,7 @@ define verilate
 	mkdir -p $(BUILD)/$(1) $(RUNTIME_DIR)
 	rm -rf $(BUILD)/$(1)/coverage
 	$(VERILATOR) --cc --exe $(VERILATOR_OPTIONS) -Mdir $(BUILD)/$(1) --top-module $(2) $(4) $(3) $(COVERAGE_GLUE) $(ASSERT_GLUE) \
-	  -o $(1) \
+	  $(if $(call own_runtime,$(4)),$(GLUE_SOURCES)) -o $(1) \
 	  > $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
 	flock $(RUNTIME_DIR)/lock $(MAKE) --no-print-directory $(RUNTIME_FILES) >> $(BUILD)/$(1)/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
@@ -113,13 +118,15 @@ endef
 
 # The precompiled headers come from the model of an empty module, so their flags equal a model's
 ifeq ($(SHARED),$(BUILD))
-$(RUNTIME_FILES) &:
+$(RUNTIME_FILES) &: dv/coverage/coverage_dump.cpp dv/sim/assert_control.cpp
 	mkdir -p $(RUNTIME_DIR)
 	+work=$$(mktemp -d $(RUNTIME_DIR)/work.XXXXXX) && cd $$work && \
 	printf 'module bfs_runtime;\nendmodule\n' > bfs_runtime.sv && \
-	$(VERILATOR) --cc $(VERILATOR_OPTIONS) --coverage-line -Mdir . bfs_runtime.sv > build.log 2>&1 && \
-	$(MAKE) --no-print-directory -f Vbfs_runtime.mk OBJCACHE=$(CCACHE) $(model_jobs) OPT_GLOBAL=-O2 \
-	  verilated.o verilated_threads.o verilated_cov.o verilated_covergroup.o >> build.log 2>&1 && \
+	$(VERILATOR) --cc $(VERILATOR_OPTIONS) --coverage-line -Mdir . bfs_runtime.sv \
+	  $(ROOT)/dv/coverage/coverage_dump.cpp $(ROOT)/dv/sim/assert_control.cpp > build.log 2>&1 && \
+	$(MAKE) --no-print-directory -f Vbfs_runtime.mk OBJCACHE=$(CCACHE) $(model_jobs) OPT_GLOBAL=-O2 OPT_FAST=-O2 \
+	  verilated.o verilated_threads.o verilated_cov.o verilated_covergroup.o coverage_dump.o assert_control.o \
+	  >> build.log 2>&1 && \
 	printf '#include "verilated.h"\n#include "verilated_cov.h"\n#include "verilated_covergroup.h"\n' > $(RUNTIME_PCH) && \
 	for level in $(RUNTIME_PCH_LEVELS); do \
 	  $(MAKE) --no-print-directory -f Vbfs_runtime.mk OPT_FAST=$$(test $$level = O0 || echo -$$level) \
@@ -128,6 +135,7 @@ $(RUNTIME_FILES) &:
 	done && \
 	rm -f $(RUNTIME_PCH).fast.d && \
 	ar rcs libverilated.a verilated.o verilated_threads.o verilated_cov.o verilated_covergroup.o && \
+	mv coverage_dump.o assert_control.o $(RUNTIME_DIR) && \
 	mv libverilated.a $(RUNTIME_LIB) && \
 	cd .. && rm -rf $$work || { tail -40 $$work/build.log; exit 1; }
 endif
