@@ -5273,7 +5273,13 @@ Each simulator model is one make target, ``build-<name>``, and every test
 of that configuration runs the same model. The runtime library of the
 simulator, with its coverage writer, is compiled once per build folder,
 together with one precompiled header of the simulator's own headers for
-each optimization level, which every model includes. Every C++ compile goes
+each optimization level, which every model includes. The objects of the
+two link wraps, the writer of each model's counts
+(``dv/coverage/coverage_dump.cpp``) and the assertion-control cache
+(``dv/sim/assert_control.cpp``), use no model's headers, so they are
+compiled with the runtime at ``-O2`` and linked into every model. Compiled
+in each model, they took about 4 CPU seconds in every model whose compiler
+flags differ from all others. Every C++ compile goes
 through ccache with its cache in ``build/ccache``. Generated test vectors
 are written once to ``build/vectors``, those of the unit tests by one
 process, because galois compiles its field kernels once per process (about
@@ -5304,7 +5310,11 @@ which feeds ``top-default`` and ``top-records``. The top-level repair
 vectors are written while that model builds, so that ``top-default`` is
 ready as soon as its model is. While they waited for the model as well, the
 run of ``top-default`` started about half an hour after its model was built
-in a run at ``-j4``.
+in a run at ``-j4``. The proofs need no model, so at ``-j2`` they take the
+second core while the default model builds on the first. ``formal`` names
+the five longest proofs first (``formal-transition``, ``formal-select``,
+``formal-solver``, ``formal-repair`` and ``formal-scanport``), so that none
+of them starts late and runs alone at the end.
 
 The default point holds most of the top-level tests, and one process that
 ran them all took about 17 CPU-minutes, longer than any other job of the
