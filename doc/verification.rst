@@ -5285,10 +5285,14 @@ are written once to ``build/vectors``, those of the unit tests by one
 process, because galois compiles its field kernels once per process (about
 20 CPU seconds), and the top-level repair vectors by another. Models are
 compiled at ``-O1``, except the default and large top-level points, whose
-runs are long and which are compiled at ``-O2``, and four large models whose
+runs are long and which are compiled at ``-O2``, and eight models whose
 runs take a few seconds even without optimization (the OpenOCD model, the
-keystream models of 256 and 512 chains and the LBIST model of 256 chains),
-which are compiled at ``-O0``. The harness includes the model's class
+keystream models of 128, 256 and 512 chains, the LBIST model of 256 chains,
+the scan path models of 256 and 512 chains and the model of the testbench
+memories), which are compiled at ``-O0``. The last four moved to ``-O0``
+with the 2-core timing of the test command, in which their builds at
+``-O1`` took 28 to 54 CPU seconds and their runs under 1.5. Each gave the
+same output at both levels. The harness includes the model's class
 header, which the small, mid and idle points share, so the mid and idle
 models wait for the small one and take its harness objects from the cache.
 Each generated file is compiled on its own, and code that runs

@@ -9,6 +9,8 @@ KEYSTREAM_RUN = +verilator+rand+reset+2 +verilator+seed+5151
 # 256-chain model took 35 and 6 against 53 and 3
 MODEL_OPT_unit_keystream_512_16 = -O0
 MODEL_OPT_unit_keystream_256_8 = -O0
+# the 128-chain model took 17 and 4 against 28 and 2
+MODEL_OPT_unit_keystream_128_4 = -O0
 $(foreach config,$(KEYSTREAM_CONFIGS),$(eval $(call model,unit_keystream_$(config),bfs_keystream_tb,\
   $$(KEYSTREAM_SOURCES),-GNUM_CHAINS=$(word 1,$(subst _, ,$(config))) \
   -GNUM_CHANNELS=$(word 2,$(subst _, ,$(config))))))

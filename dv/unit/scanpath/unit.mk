@@ -5,6 +5,10 @@ SCANPATH_SOURCES = rtl/bfs_pkg.sv rtl/bfs_phase_shifter.sv rtl/bfs_decompressor.
   dv/unit/scanpath/main.cpp dv/model/scan_model.cpp
 # chains, channels, longest chain and shift divider of each configuration
 SCANPATH_CONFIGS = 256_8_1024_4 512_16_128_6 64_2_64_4
+# At -O0 the 512-chain model compiled in 39 CPU seconds against 54, and its run took 2 against 0.4.
+# The 256-chain model took 17 and 2 against 24 and 0.4.
+MODEL_OPT_unit_scanpath_512_16_128_6 = -O0
+MODEL_OPT_unit_scanpath_256_8_1024_4 = -O0
 # random initial state, fixed seed
 SCANPATH_RUN = +verilator+rand+reset+2 +verilator+seed+4242
 scanpath_flags = -GNUM_CHAINS=$(word 1,$(1)) -GNUM_CHANNELS=$(word 2,$(1)) \
