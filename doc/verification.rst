@@ -5291,7 +5291,7 @@ keystream models of 128, 256 and 512 chains, the LBIST model of 256 chains,
 the scan path models of 256 and 512 chains and the model of the testbench
 memories), which are compiled at ``-O0``. The last four moved to ``-O0``
 with the 2-core timing of the test command, in which their builds at
-``-O1`` took 28 to 54 CPU seconds and their runs under 1.5. Each gave the
+``-O1`` took 23 to 54 CPU seconds and their runs under 1.5. Each gave the
 same output at both levels. The harness includes the model's class
 header, which the small, mid and idle points share, so the mid and idle
 models wait for the small one and take its harness objects from the cache.
