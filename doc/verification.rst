@@ -5278,8 +5278,8 @@ two link wraps, the writer of each model's counts
 (``dv/coverage/coverage_dump.cpp``) and the assertion-control cache
 (``dv/sim/assert_control.cpp``), use no model's headers, so they are
 compiled with the runtime at ``-O2`` and linked into every model. Compiled
-in each model, they took about 4 CPU seconds in every model whose compiler
-flags differ from all others. Every C++ compile goes
+in each model, their 142 compiles took 33 CPU seconds in the 2-core run of
+the test command, most of them cache hits. Every C++ compile goes
 through ccache with its cache in ``build/ccache``. Generated test vectors
 are written once to ``build/vectors``, those of the unit tests by one
 process, because galois compiles its field kernels once per process (about
