@@ -5449,16 +5449,26 @@ Each simulator model is one make target, ``build-<name>``, and every test
 of that configuration runs the same model. The runtime library of the
 simulator, with its coverage writer, is compiled once per build folder,
 together with one precompiled header of the simulator's own headers for
-each optimization level, which every model includes. Every C++ compile goes
+each optimization level, which every model includes. The objects of the
+two link wraps, the writer of each model's counts
+(``dv/coverage/coverage_dump.cpp``) and the assertion-control cache
+(``dv/sim/assert_control.cpp``), use no model's headers, so they are
+compiled with the runtime at ``-O2`` and linked into every model. Compiled
+in each model, their 142 compiles took 33 CPU seconds in the 2-core run of
+the test command, most of them cache hits. Every C++ compile goes
 through ccache with its cache in ``build/ccache``. Generated test vectors
 are written once to ``build/vectors``, those of the unit tests by one
 process, because galois compiles its field kernels once per process (about
 20 CPU seconds), and the top-level repair vectors by another. Models are
 compiled at ``-O1``, except the default and large top-level points, whose
-runs are long and which are compiled at ``-O2``, and four large models whose
+runs are long and which are compiled at ``-O2``, and eight models whose
 runs take a few seconds even without optimization (the OpenOCD model, the
-keystream models of 256 and 512 chains and the LBIST model of 256 chains),
-which are compiled at ``-O0``. The harness includes the model's class
+keystream models of 128, 256 and 512 chains, the LBIST model of 256 chains,
+the scan path models of 256 and 512 chains and the model of the testbench
+memories), which are compiled at ``-O0``. The last four moved to ``-O0``
+with the 2-core timing of the test command, in which their builds at
+``-O1`` took 23 to 54 CPU seconds and their runs under 1.5. Each gave the
+same output at both levels. The harness includes the model's class
 header, which the small, mid and idle points share, so the mid and idle
 models wait for the small one and take its harness objects from the cache.
 Each generated file is compiled on its own, and code that runs
@@ -5480,7 +5490,11 @@ which feeds ``top-default`` and ``top-records``. The top-level repair
 vectors are written while that model builds, so that ``top-default`` is
 ready as soon as its model is. While they waited for the model as well, the
 run of ``top-default`` started about half an hour after its model was built
-in a run at ``-j4``.
+in a run at ``-j4``. The proofs need no model, so at ``-j2`` they take the
+second core while the default model builds on the first. ``formal`` names
+the five longest proofs first (``formal-transition``, ``formal-select``,
+``formal-solver``, ``formal-repair`` and ``formal-scanport``), so that none
+of them starts late and runs alone at the end.
 
 The default point holds most of the top-level tests, and one process that
 ran them all took about 17 CPU-minutes, longer than any other job of the
