@@ -2694,13 +2694,14 @@ between them, and ``coverage_block_off`` removes the arm that holds it.
        job does while the reader is idle, and ``job_q`` is only loaded
        with listed jobs
 
-The figures below come from ``make coverage`` on the release 1.3 design
-with the core wrappers, over the data of one run of the test command
-(``make -k -j6 coverage``). In that run only ``test-openocd`` failed,
-because its harness had no WIR chain on the wrapper serial port. It was run
-again once the harness had one and passed, and ``make -o test coverage``
-then read the data of the whole suite. The per-unit figures were counted
-from the same data with the rules of ``dv/coverage/report.py``.
+The figures below for all of ``rtl/`` come from ``make coverage`` in a
+passing run of ``.ci/run`` from a clean clone of the release 1.3 design on
+6 cores. The per-unit figures were counted with the rules of
+``dv/coverage/report.py`` from the data of an earlier run of the test
+command on the same units, before the assertions of the wrapper port and
+the scan port were added to ``bfs_top`` and the random wrapper tests to
+the suite. The added lines and branches of ``bfs_top`` were all hit, and
+the misses of ``rtl/`` are the same 58 lines and 58 branches.
 
 .. list-table::
    :header-rows: 1
@@ -2710,18 +2711,16 @@ from the same data with the rules of ``dv/coverage/report.py``.
      - measured
    * - lines of ``rtl/``
      - at least 90%
-     - 5,189 of 5,247 (98.9%)
+     - 5,235 of 5,293 (98.9%)
    * - branches of ``rtl/``
      - at least 90%
-     - 2,519 of 2,577 (97.7%)
+     - 2,540 of 2,598 (97.8%)
    * - cover points
      - every one hit
      - 221 of 221
    * - wrapper points, five in each position of the core complex
      - every one hit
-     - not counted in that run. The wrapper tests of ``make
-       top-wrappers-default`` and ``make top-wrappers-small`` alone hit 40
-       of 40 in positions 0 to 7, read with ``dv/coverage/report.py``
+     - 40 of 40 in positions 0 to 7
    * - exclusions
      - each with its reason
      - 16, listed above
