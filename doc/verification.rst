@@ -5521,8 +5521,12 @@ mutant rows, passed in 1,097 seconds on 8 cores (114 CPU-minutes, 6,406 s
 user and 430 s system, measured with ``/usr/bin/time``), including the
 installation of its Debian packages. The last job to end was the large
 point's top-level run, which took about 9 minutes alone. Release 1.2 had
-taken 15.8 minutes and 82.4 CPU-minutes. The figures below are those of the
-first release.
+taken 15.8 minutes and 82.4 CPU-minutes. With the random wrapper tests, the
+composed wrapper port proof and the transition proof in two tasks, a run
+from a clean clone passed in 24.4 minutes on 6 cores (127.5 CPU-minutes),
+and one pinned to 2 cores of the same machine passed in 70.1 minutes
+(118.6 CPU-minutes), the two side by side for their first 24 minutes. The
+figures below are those of the first release.
 
 Two runs of ``.ci/run`` from a clean clone of the release design, with
 coverage and the proofs, took 1,426 and 1,351 seconds on 8 otherwise idle
