@@ -1022,42 +1022,39 @@ class RandomRun {
 // fewer steps where the flush is long, to keep each test short
 unsigned step_count(const Bench &b, unsigned steps) { return b.config.max_chain_len > 256 ? steps * 3 / 4 : steps; }
 
-void random_mix(Bench &b, unsigned lifecycle, unsigned steps) {
+// step weights: TAP sessions, CPU runs, cuts of the load, port faults
+struct StepWeights {
+  unsigned tap, cpu, cut, fault;
+};
+
+constexpr StepWeights kMixWeights{4, 3, 2, 0};
+constexpr StepWeights kCutWeights{1, 0, 5, 0};
+constexpr StepWeights kFaultWeights{2, 1, 0, 2};
+
+void random_run(Bench &b, unsigned lifecycle, const StepWeights &weights, unsigned steps) {
   RandomRun run(b);
   if (!run.start(lifecycle)) return;
   steps = step_count(b, steps);
   for (unsigned i = 0; i < steps && b.errors == 0; i++)
-    if (!run.step(4, 3, 2, 0)) break;
-  run.finish();
-}
-
-void random_cuts(Bench &b, unsigned steps) {
-  RandomRun run(b);
-  if (!run.start(kLcManufacturing)) return;
-  steps = step_count(b, steps);
-  for (unsigned i = 0; i < steps && b.errors == 0; i++)
-    if (!run.step(1, 0, 5, 0)) break;
-  run.finish();
-}
-
-void random_faults(Bench &b, unsigned steps) {
-  RandomRun run(b);
-  if (!run.start(kLcManufacturing)) return;
-  steps = step_count(b, steps);
-  for (unsigned i = 0; i < steps && b.errors == 0; i++)
-    if (!run.step(2, 1, 0, 2)) break;
+    if (!run.step(weights.tap, weights.cpu, weights.cut, weights.fault)) break;
   run.finish();
 }
 
 }  // namespace
 
 void add_wrapper_random_tests(std::vector<TestCase> &tests) {
-  tests.push_back({"wrapper_random_a", seed_wrapper_random_a, [](Bench &b) { random_mix(b, kLcManufacturing, 8); }});
-  tests.push_back({"wrapper_random_b", seed_wrapper_random_b, [](Bench &b) { random_mix(b, kLcManufacturing, 8); }});
-  tests.push_back({"wrapper_random_returned", seed_wrapper_random_returned, [](Bench &b) { random_mix(b, kLcReturned, 8); }});
-  tests.push_back({"wrapper_random_cuts_a", seed_wrapper_random_cuts_a, [](Bench &b) { random_cuts(b, 8); }});
-  tests.push_back({"wrapper_random_cuts_b", seed_wrapper_random_cuts_b, [](Bench &b) { random_cuts(b, 8); }});
-  tests.push_back({"wrapper_random_faults", seed_wrapper_random_faults, [](Bench &b) { random_faults(b, 8); }});
+  tests.push_back({"wrapper_random_a", seed_wrapper_random_a,
+                   [](Bench &b) { random_run(b, kLcManufacturing, kMixWeights, 8); }});
+  tests.push_back({"wrapper_random_b", seed_wrapper_random_b,
+                   [](Bench &b) { random_run(b, kLcManufacturing, kMixWeights, 8); }});
+  tests.push_back({"wrapper_random_returned", seed_wrapper_random_returned,
+                   [](Bench &b) { random_run(b, kLcReturned, kMixWeights, 8); }});
+  tests.push_back({"wrapper_random_cuts_a", seed_wrapper_random_cuts_a,
+                   [](Bench &b) { random_run(b, kLcManufacturing, kCutWeights, 8); }});
+  tests.push_back({"wrapper_random_cuts_b", seed_wrapper_random_cuts_b,
+                   [](Bench &b) { random_run(b, kLcManufacturing, kCutWeights, 8); }});
+  tests.push_back({"wrapper_random_faults", seed_wrapper_random_faults,
+                   [](Bench &b) { random_run(b, kLcManufacturing, kFaultWeights, 8); }});
 }
 
 }  // namespace bfs
