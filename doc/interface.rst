@@ -277,9 +277,10 @@ Ports
      - core flops shift when high, capture when low
    * - ``core_clock_enable``
      - out
-     - ``CAPTURE_GROUPS``
+     - ``4 x NUM_CORES``
      - 0
-     - clock enable of each capture group, all ones in mission mode
+     - clock enable of capture group ``g`` of core ``k`` at bit ``4k + g``,
+       all ones in mission mode (see Power-aware LBIST)
    * - ``quiesce_req``
      - out
      - 1
@@ -394,9 +395,10 @@ Core integration
 ~~~~~~~~~~~~~~~~
 
 Cell 0 of chain ``j`` takes ``chain_in[j]``, and its last cell drives
-``chain_out[j]``. On a rising ``clk`` edge with ``core_clock_enable[g]``
-high, the flops of group ``g`` shift one cell if ``core_scan_enable`` is
-high and capture their functional value if it is low. In mission mode
+``chain_out[j]``. On a rising ``clk`` edge with ``core_clock_enable[4k + g]``
+high, the flops of group ``g`` of core ``k`` shift one cell if
+``core_scan_enable`` is high and capture their functional value if it is
+low. In mission mode
 ``core_scan_enable`` is 0 and ``core_clock_enable`` is all ones.
 
 Two rules bind the core. The all-zero scan state is the core's reset state,
@@ -868,7 +870,8 @@ CONFIG
 
 A write sets one word of the TAP bank. A read asks for one word of the TAP
 bank, of the memory BIST result words at 0xC0 to 0xC3 and 0xD0 to 0xDF, of the
-PUF status word at 0xC4, of the wrapper status word at 0xC5, or
+PUF status word at 0xC4, of the wrapper status word at 0xC5, of the LBIST
+cores word at 0xC6, or
 of the check vector at addresses 0xE0 onwards, and the word
 appears in a later CONFIG capture with its address and valid = 1. Abort
 ends the TAP session and the grant. Apply starts a transition to the mode
@@ -997,7 +1000,9 @@ cycles. The abort bound is counted from the cycle in which the abort reaches the
 system domain (for a TAP abort, the delivery of the CONFIG command). With
 the slow-flush bit the flush takes ``SHIFT_DIV`` times as long, grant to
 open exceeds its budget, and the abort bound becomes
-``(MAX_CHAIN_LEN + FLUSH_VERIFY) x SHIFT_DIV + 32`` cycles. An abort before the acknowledge drops the request and needs no
+``(MAX_CHAIN_LEN + FLUSH_VERIFY) x SHIFT_DIV + 32`` cycles, and a staggered
+flush (see Power-aware LBIST) adds at most ``SHIFT_DIV - 1`` cycles to
+it. An abort before the acknowledge drops the request and needs no
 flush. A transition that starts with the core already quiesced (held after a
 failed flush, or in a session) does not wait for the acknowledge, because a
 flushed core is in its reset state and its acknowledge flop reads zero
@@ -1193,7 +1198,8 @@ For each seed ``i`` from 0 to S - 1, in order:
    failed.
 
 A fold takes the bits present on ``chain_out`` before the shift, masked by
-the static LBIST mask (a set bit removes its chain). MISR bit ``m`` takes the
+the static LBIST mask (a set bit removes its chain) and by the chains of the
+cores left out of the seed (see Power-aware LBIST). MISR bit ``m`` takes the
 XOR of every unmasked chain ``j`` with ``j mod 64 = m``, added to one step
 of p(x) without injection:
 ``misr' = (misr << 1) ^ (p & {64{misr[63]}}) ^ fold``. Because every seed
@@ -1230,7 +1236,7 @@ it. STATUS shows this lock in ``cpu_bank_locked``.
      - field
      - reset
    * - 0x00 MODE
-     - 2:0 mode, 3 slow flush
+     - 2:0 mode, 3 slow flush, 4 stagger
      - requested mode for TAP grants and apply
      - 0
    * - 0x01 SCAN
@@ -1253,13 +1259,17 @@ it. STATUS shows this lock in ``cpu_bank_locked``.
      - bits ``3k + 2`` to ``3k``, instruction code of core ``k``
      - see Core wrappers
      - WP_INTEST for every core
+   * - 0x06 WEIGHT0, 0x07 WEIGHT1
+     - 8-bit weight of each core
+     - see Power-aware LBIST
+     - 0
    * - 0x10 + 2i, 0x11 + 2i
      - seed ``i``, low and high word
      -
      - 0
    * - 0x30 + i
-     - 20:0 pattern count of seed ``i``
-     -
+     - 20:0 pattern count of seed ``i``, 31:24 skip mask
+     - skip mask: see Power-aware LBIST
      - 0
    * - 0x40 + 2i, 0x41 + 2i
      - expected signature ``i``, low and high word
@@ -1269,6 +1279,10 @@ it. STATUS shows this lock in ``cpu_bank_locked``.
      - static LBIST mask, chains ``32w`` to ``32w + 31``
      -
      - 0
+   * - 0x70 SLOTS, 0x71 BUDGET
+     - edge slot of each core, budget
+     - see Power-aware LBIST
+     - ``k mod SHIFT_DIV``, 0x7FF
    * - 0xC0 to 0xC3, 0xD0 to 0xDF (read only)
      - memory BIST results, repair status and fail log
      - see Memory BIST and repair
@@ -1281,6 +1295,10 @@ it. STATUS shows this lock in ``cpu_bank_locked``.
      - wrapper status word
      - see Core wrappers
      - bit 18 set
+   * - 0xC6 (read only)
+     - LBIST cores word
+     - see Power-aware LBIST
+     - 0
    * - 0xE0 + w (read only)
      - check vector of the last flush, chains ``32w`` to ``32w + 31``
      -
@@ -1321,7 +1339,7 @@ registers return zero without an error.
 
 ID holds the part name "BFS" in ASCII in bits 31:8 and the release in bits
 7:0, the major number in bits 7:4 and the minor number in bits 3:0, so
-release 1.3 reads 0x4246_5313.
+release 1.4 reads 0x4246_5314.
 
 .. list-table::
    :header-rows: 1
@@ -1333,7 +1351,7 @@ release 1.3 reads 0x4246_5313.
    * - 0x000
      - ID
      - RO
-     - 0x4246_5313
+     - 0x4246_5314
    * - 0x004
      - STATUS_LO
      - RO
@@ -1358,7 +1376,8 @@ release 1.3 reads 0x4246_5313.
      - RESULT
      - RO
      - bit 0 done, bit 1 pass, bit 2 running, bit 3 config error, 7:4 first
-       failing seed, 10:8 ``run_refusal``
+       failing seed, 10:8 ``run_refusal``, 11 ``lbist_budget_error``, 23:16
+       ``lbist_fail_cores``
    * - 0x01C
      - LC_ADVANCE
      - WO
@@ -1392,10 +1411,10 @@ on a load read). Bit 1 is set by any OTP error, also one after boot, and by
 an attempt slot that does not read back. STATUS shows both in
 ``keystore_error`` as well. Bits 2 to 4 follow
 ``entropy_alarm``, ``check_failed_chains`` and ``quiesce_timeout``. In the bank window only the words of the configuration
-word map are mapped (0x00 to 0x05, 0x08 to 0x0F, the seed, count,
-signature and mask words of the configuration sizes, the memory BIST result
-words, the PUF status word, the wrapper status word and the check vector
-words), and the result, status and check vector words are read only. Bit 5 of FAULT follows
+word map are mapped (0x00 to 0x07, 0x08 to 0x0F, the seed, count,
+signature and mask words of the configuration sizes, SLOTS and BUDGET, the
+memory BIST result words, the PUF status word, the wrapper status word, the
+LBIST cores word and the check vector words), and the result, status and check vector words are read only. Bit 5 of FAULT follows
 ``repair_fault`` and bit 6 ``puf_fault``.
 
 Interrupt
@@ -3179,8 +3198,12 @@ cells together, must not exceed ``MAX_CHAIN_LEN``.
 
 Every boundary cell of chain ``i`` is in capture group ``i mod 4``. On a
 ``clk`` edge with its WBR clock enable high it shifts if ``scan_enable_i``
-is high and captures otherwise. An input cell captures its terminal, or 0
-when its input is in ``SECRET_MASK``. An output cell captures its core
+is high and captures otherwise. In WP_EXTEST an input cell captures its
+terminal, or 0 when its input is in ``SECRET_MASK``. In WP_INTEST and under
+the override it holds at a capture, so a core under test never records a
+terminal driven from outside it, and an LBIST signature depends on the
+seed, the count and the core's own logic only, whatever the logic around
+core 0 drives during an in-field run. An output cell captures its core
 output, except in WP_EXTEST, where it holds at a capture. The values shifted
 into the output cells therefore drive the interconnect through both pulses
 of a launch-on-capture pair, and the input cells of the next core capture
@@ -3473,6 +3496,255 @@ active configuration carries ``wir_codes``. ``bfs_mode_ctrl`` adds
 ``bfs_apb_regs`` adds ``wrapper_status_i``.
 
 
+Power-aware LBIST
+-----------------
+
+An LBIST run clocks every scan cell of every core at the shift rate, and its
+launch and capture pulses clock a quarter of the cells at once. To keep the
+switching of one ``clk`` edge under a budget, each seed runs on a chosen set
+of cores, the cores of a seed can shift on different edges of the shift tick
+and capture one after another, and the commit into LBIST refuses a schedule
+whose peak load exceeds the budget. Stagger moves edges in time only, and
+the wrappers isolate each core, so a seed's signature is the same with
+stagger on and off.
+
+Cores and clock enables
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``core_clock_enable`` has ``4 x NUM_CORES`` bits. Bit ``4k + g`` is the
+enable of capture group ``g`` of core ``k``, and each wrapper takes its own
+four bits. Core ``k`` owns chains ``k x NUM_CHAINS / NUM_CORES`` to
+``(k + 1) x NUM_CHAINS / NUM_CORES - 1``. This is an integration rule; a
+smaller core leaves chains of its range empty. Every rule of this document
+that names ``core_clock_enable`` all ones or zero holds for every core: all
+ones in mission and locked, zero in reset, while the core is held, in memory
+BIST and enrollment sessions, and in the cycles of a transition that hold
+the chains. In compressed and full scan, in a flush that is not staggered
+and in LBIST without stagger, core ``k``'s four bits equal the four group
+enables of release 1.3, except that a core left out of the running seed has
+its bits at zero.
+
+Configuration
+~~~~~~~~~~~~~
+
+Both banks hold these fields. They are written, read, locked and committed
+like every other bank field. Their reset values make the block run as
+release 1.3 did.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+     - reset
+   * - 0x00 MODE
+     - 4
+     - stagger bit
+     - 0
+   * - 0x06 WEIGHT0
+     - ``8k + 7`` to ``8k``
+     - weight of core ``k``, ``k`` = 0 to 3
+     - 0
+   * - 0x07 WEIGHT1
+     - ``8k + 7`` to ``8k``
+     - weight of core ``4 + k``, ``k`` = 0 to 3
+     - 0
+   * - 0x30 + i
+     - 31:24
+     - skip mask of seed ``i``, bit ``24 + k`` leaves core ``k`` out
+     - 0
+   * - 0x70 SLOTS
+     - ``3k + 2`` to ``3k``
+     - edge slot of core ``k``
+     - ``k mod SHIFT_DIV``
+   * - 0x71 BUDGET
+     - 10:0
+     - budget, the highest load allowed on one edge
+     - 0x7FF
+   * - 0xC6 LBIST_CORES (read only)
+     - 7:0 ``lbist_fail_cores``, 8 ``lbist_budget_error``
+     - results of the last LBIST run or refusal
+     - 0
+
+Fields of cores at or above ``NUM_CORES`` read as zero and ignore writes,
+in the weight, skip and slot words alike. The edge of core ``k`` is
+``e(k) = min(slot(k), SHIFT_DIV - 1)``. The load of an edge is the sum of
+the weights of the cores whose scan cells it clocks, that is, of every core
+``k`` with any of its four enable bits high in that cycle. The total weight
+is the sum of the weights of all ``NUM_CORES`` cores.
+
+Seeds and skip masks
+~~~~~~~~~~~~~~~~~~~~
+
+Core ``k`` runs in seed ``i`` when skip bit ``k`` of seed ``i`` is clear. A
+core left out of seed ``i`` has its four enable bits at zero through every
+pattern of the seed and its unload, and its chains are removed from the
+seed's fold as the static LBIST mask removes a chain. Because every seed
+ends with an unload of zeros, each seed's signature depends only on its
+seed, its count, its skip mask and the static mask. The seed and pattern
+order, the compare and ``lbist_first_fail`` are as before.
+
+``lbist_fail_cores`` is the OR, over the seeds whose signature mismatched,
+of the cores that ran in them (bit ``k`` for core ``k``). It is written at
+each failing seed's compare, so it is final when ``lbist_done`` rises.
+``lbist_budget_error`` is set, with ``lbist_config_error``, when the budget
+check below refuses a commit. Both clear when a run starts, like the other
+LBIST results, and at ``rst_n``. They are read at configuration word 0xC6
+(CONFIG reads and the CPU bank window at 0x718) and in RESULT (bits 23:16
+and 11). STATUS has no free bit and does not show them.
+
+Stagger
+~~~~~~~
+
+The stagger bit of the active configuration staggers the LBIST patterns of
+a session. A shift tick takes ``SHIFT_DIV`` cycles. Let ``c`` be the cycle
+in which, without stagger, every core's enables are high for the tick
+(the tick's first edge). With stagger, core ``k``'s four enables are high in
+cycle ``c + e(k)`` instead, so each core shifts once per tick on its own
+edge, and with the reset slots at most ``ceil(NUM_CORES / SHIFT_DIV)`` cores
+shift on one edge.
+
+* ``chain_in`` holds the bits of the tick from cycle ``c`` through cycle
+  ``c + SHIFT_DIV - 1``, so every core takes the bits it would take without
+  stagger. Without stagger ``chain_in`` carries the tick's bits in cycle
+  ``c`` only, as before.
+* The PRPG steps once per tick, after cycle ``c``'s bits were taken.
+* The fold of a tick takes the bits present on ``chain_out`` in cycle ``c``,
+  before any core's shift of that tick. With and without stagger these are
+  the bits before the shift.
+
+The capture phase with stagger runs the cores of the seed one at a time in
+rising order: D dead cycles, then for each core of the seed its four groups
+in order, each a launch and a capture pulse on consecutive cycles with G
+idle cycles between groups and between cores, then D dead cycles. With
+``n`` cores in the seed it takes ``2D + n x (8 + 3G) + (n - 1) x G`` cycles.
+Without stagger group ``g`` of every core of the seed pulses together, and
+the capture phase takes ``2D + 8 + 3G`` cycles as before.
+
+Compressed and full scan patterns ignore the stagger bit and the skip
+masks.
+
+Staggered flush
+~~~~~~~~~~~~~~~
+
+A flush is staggered when the configuration that decides it has the stagger
+bit set or a budget below the total weight. The locked bank decides the
+entry flush of a transition toward a session, and the active configuration
+every other flush. A flush keeps the decision and the edge slots it started
+with, and the block keeps them until it reaches mission or the held core. An
+abort flush is staggered, with the kept slots, when the last flush that
+started before the abort was staggered, and otherwise when the active
+configuration asks for it, with the active slots. So the first staggered run
+after ``rst_n``, aborted in its entry flush or at its commit while the
+active configuration still holds reset values, is flushed staggered. The
+boot flush is never staggered: it runs before any bank can be written, at
+the full rate on every core, and lies outside the budget.
+
+A staggered flush runs at the slow rate: ``MAX_CHAIN_LEN + FLUSH_VERIFY``
+shifts, one every ``SHIFT_DIV`` cycles, where core ``k`` shifts in cycle
+``f + e(k)`` of each shift ``f`` of the slow flush. Every core is flushed,
+whatever the skip masks. Bit ``j`` of the check vector is the OR of
+``chain_out[j]`` over the last ``FLUSH_VERIFY`` shifts of its core, each
+taken in the cycle of that core's shift. The vector is final 4 cycles after
+the last core's last shift. The flush therefore takes
+``(MAX_CHAIN_LEN + FLUSH_VERIFY) x SHIFT_DIV`` cycles plus at most
+``SHIFT_DIV - 1``, and the abort bound with a staggered flush is that flush
+plus 32 cycles. A staggered flush takes the slow-flush bit's exception to
+grant to open. The slow-flush bit alone still gives the slow flush of
+release 1.3, with every core on the same edge. The WIR reset and check run
+inside a staggered flush as inside any other.
+
+Budget check
+~~~~~~~~~~~~
+
+At a commit into LBIST the block checks the locked bank together with its
+seed table. For each seed ``i < S`` the peak is the largest load of one
+shift edge over the cores that run in seed ``i``: with the stagger bit set,
+the largest over ``e`` of the sum of the weights of the seed's cores with
+``e(k) = e``; with the stagger bit clear, the sum over all its cores. The
+flush's peak is the same over every core with the bank's flush decision:
+the largest edge sum when the bank's flush is staggered, otherwise the
+total weight. The commit is refused when
+
+* the peak of a seed ``i < S`` exceeds the budget,
+* the flush's peak exceeds the budget, or
+* a seed ``i < S`` leaves every one of the ``NUM_CORES`` cores out.
+
+A peak equal to the budget passes. A refusal is handled as a refused seed
+table: the transition returns to mission through the WIR check,
+``lbist_config_error`` and ``lbist_budget_error`` are set, the TAP sees
+``REFUSE_NOT_ALLOWED`` and a CPU run ends with the error interrupt. The
+check starts when the bank is locked and its result is final within
+``S + 4`` cycles, long before the commit, so it adds no cycle to grant to
+open. Capture pulses never load an edge more than the peak of their seed,
+so an accepted LBIST session never clocks more than the budget on one edge,
+through its patterns, its exit flush and its abort flush.
+
+A core whose code is WP_EXTEST is refused in an LBIST session, because its
+input cells would capture terminals driven from outside every wrapper. This
+refusal is one of the code checks of the locked bank (see Core wrappers):
+the transition returns to mission through the WIR check before any load,
+``wrapper_config_error`` is set, the TAP sees ``REFUSE_NOT_ALLOWED`` and a
+CPU run ends with the error interrupt. WP_EXTEST stays allowed in
+compressed and full scan.
+
+Timing and bounds
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - bound
+   * - LBIST pattern with stagger
+     - L ticks of ``SHIFT_DIV`` cycles, then the capture phase of
+       ``2D + n x (8 + 3G) + (n - 1) x G`` cycles
+   * - staggered flush
+     - ``(MAX_CHAIN_LEN + FLUSH_VERIFY) x SHIFT_DIV`` plus at most
+       ``SHIFT_DIV - 1`` cycles
+   * - abort with a staggered flush
+     - that flush plus 32 cycles from the abort
+   * - grant to open at the banks' reset values
+     - unchanged, ``MAX_CHAIN_LEN + 200``
+   * - budget check
+     - final within ``S + 4`` cycles of the lock
+
+Resets
+~~~~~~
+
+``rst_n`` returns both banks and the active configuration to their reset
+values and every enable bit to zero, and the boot flush that follows is not
+staggered. ``trst_n`` alone ends a TAP session as before, through an abort
+flush that is staggered by the rule above. No reset changes a flush that is
+already running other than by ending it.
+
+Unit interfaces
+~~~~~~~~~~~~~~~
+
+``bfs_pkg`` adds ``STAGGER_BIT`` (4), ``EDGE_SLOT_WIDTH`` (3), ``WEIGHT_WIDTH``
+(8), ``BUDGET_WIDTH`` (11), ``SKIP_LSB`` (24), the words ``CFG_WEIGHT_BASE``
+(0x06), ``CFG_SLOTS`` (0x70), ``CFG_BUDGET`` (0x71) and
+``CFG_LBIST_CORES`` (0xC6), and the function ``core_edge(cfg, slot)``.
+``scan_cfg_t`` carries ``stagger``, ``flush_stagger`` (the decision of a
+flush from this configuration, registered in the bank), ``slots``,
+``weights`` and ``budget``. ``scan_ctrl_t`` carries ``stagger`` and
+``slots`` of the running flush, valid while ``flush_shift`` can be high.
+``lbist_ctrl_t`` carries ``cores``, the cores that run in the current
+seed, valid from the seed's first pattern through its unload.
+``lbist_status_t`` carries ``budget_error`` and ``fail_cores``.
+
+``bfs_cfg_regs`` adds ``bank_flush_stagger_o`` and ``bank_slots_o`` (per
+bank, for the entry flush), ``lbist_skip_o`` (the active skip masks),
+``lbist_budget_ok_o`` (the budget check's result, copied at the commit like
+the table check's) and ``lbist_cores_i`` for word 0xC6, and holds
+``bfs_budget_check``. ``lbist_table_ok_o`` is low when either check
+refused. ``bfs_transition_seq`` adds ``bank_flush_stagger_i`` and
+``bank_slots_i``. ``bfs_lbist`` adds ``skip_i`` and
+``budget_refused_i``. ``bfs_scan_port`` drives
+``core_clock_enable_o[4 x NUM_CORES]``.
+
+
 Concurrent requests
 -------------------
 
@@ -3736,7 +4008,7 @@ sequencer::
   tick_allow_i                                 // 0 withholds every tick, tied to 1 at the top
   scan_in_i, scan_out_o, scan_strobe_o         // the pins
   chain_in_o, chain_out_i                      // the core chains
-  core_scan_enable_o, core_clock_enable_o
+  core_scan_enable_o, core_clock_enable_o[4 x NUM_CORES]
 
 For LBIST the scan port adds these ports::
 

@@ -208,6 +208,10 @@ module bfs_apb_regs
 
   always_comb begin
     result = '{
+        reserved_high: '0,
+        fail_cores: lbist_status_i.fail_cores,
+        reserved: '0,
+        budget_error: lbist_status_i.budget_error,
         run_refusal: run_refusal_i,
         first_fail: lbist_status_i.first_fail,
         config_error: lbist_status_i.config_error,

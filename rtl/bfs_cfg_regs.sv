@@ -69,6 +69,11 @@ module bfs_cfg_regs
   localparam scan_cfg_t SCAN_RESET = '{
       mode: MODE_MISSION,
       flush_slow: 1'b0,
+      stagger: 1'b0,
+      flush_stagger: 1'b0,
+      slots: core_slots_reset(CFG),
+      weights: '0,
+      budget: '1,
       chain_length: CHAIN_LENGTH_WIDTH'(CFG.MAX_CHAIN_LEN),
       fill: FILL_WIDTH'(DEFAULT_FILL),
       dead_cycles: DEAD_CYCLES_WIDTH'(DEFAULT_DEAD_CYCLES),

@@ -194,6 +194,7 @@ module bfs_lbist
   assign chains_o = chains_q;
   assign pattern_o.go = (state_q == ST_RUN);
   assign pattern_o.unload = unload_next_q;
+  assign pattern_o.cores = '1;
   assign done_o = (state_q == ST_DONE);
   assign status_o = status_q;
 

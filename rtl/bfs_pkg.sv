@@ -111,6 +111,7 @@ package bfs_pkg;
 
   // fields of the MODE, SCAN and TIMING words
   localparam int unsigned FLUSH_SLOW_BIT = 3;
+  localparam int unsigned STAGGER_BIT = 4;
   localparam int unsigned CHAIN_LENGTH_LSB = 0;
   localparam int unsigned CHAIN_LENGTH_WIDTH = 13;
   localparam int unsigned FILL_LSB = 16;
@@ -121,6 +122,13 @@ package bfs_pkg;
   localparam int unsigned GROUP_GAP_WIDTH = 4;
   localparam int unsigned QUIESCE_LIMIT_LSB = 16;
   localparam int unsigned QUIESCE_LIMIT_WIDTH = 8;
+
+  // fields of the power words and the skip masks in the count words
+  localparam int unsigned EDGE_SLOT_WIDTH = 3;
+  localparam int unsigned WEIGHT_WIDTH = 8;
+  localparam int unsigned BUDGET_WIDTH = 11;
+  localparam int unsigned SKIP_LSB = 24;
+  localparam int unsigned WEIGHTS_PER_WORD = 4;
 
   // fields of the status and result words
   localparam int unsigned POWER_FAILS_WIDTH = 4;
@@ -258,18 +266,22 @@ package bfs_pkg;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_LBIST = 8'h03;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_MBIST = 8'h04;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_WRAPPER = 8'h05;
+  localparam logic [CFG_ADDR_WIDTH-1:0] CFG_WEIGHT_BASE = 8'h06;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_ELEMENT_BASE = 8'h08;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_SEED_BASE = 8'h10;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_COUNT_BASE = 8'h30;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_SIGNATURE_BASE = 8'h40;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_LBIST_MASK_BASE = 8'h60;
-  localparam logic [CFG_ADDR_WIDTH-1:0] CFG_BANK_END = 8'h70;
+  localparam logic [CFG_ADDR_WIDTH-1:0] CFG_SLOTS = 8'h70;
+  localparam logic [CFG_ADDR_WIDTH-1:0] CFG_BUDGET = 8'h71;
+  localparam logic [CFG_ADDR_WIDTH-1:0] CFG_BANK_END = 8'h72;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_MBIST_RESULT = 8'hC0;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_MBIST_OUTCOME = 8'hC1;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_MBIST_FAIL_COUNT = 8'hC2;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_REPAIR_STATUS = 8'hC3;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_PUF_STATUS = 8'hC4;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_WRAPPER_STATUS = 8'hC5;
+  localparam logic [CFG_ADDR_WIDTH-1:0] CFG_LBIST_CORES = 8'hC6;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_FAIL_LOG_BASE = 8'hD0;
   localparam logic [CFG_ADDR_WIDTH-1:0] CFG_CHECK_VECTOR_BASE = 8'hE0;
 
@@ -433,6 +445,10 @@ package bfs_pkg;
   } apb_irq_t;
 
   typedef struct packed {
+    logic [31:24] reserved_high;
+    logic [MAX_CORES-1:0] fail_cores;
+    logic [15:12] reserved;
+    logic budget_error;
     refusal_e run_refusal;
     logic [FIRST_FAIL_WIDTH-1:0] first_fail;
     logic config_error;
@@ -459,7 +475,16 @@ package bfs_pkg;
     logic pass;
     logic [FIRST_FAIL_WIDTH-1:0] first_fail;
     logic config_error;
+    logic budget_error;
+    logic [MAX_CORES-1:0] fail_cores;
   } lbist_status_t;
+
+  // the word LBIST_CORES
+  typedef struct packed {
+    logic [31:9] reserved;
+    logic budget_error;
+    logic [MAX_CORES-1:0] fail_cores;
+  } lbist_cores_t;
 
   // system to TAP snapshot
   typedef struct packed {
@@ -656,22 +681,47 @@ package bfs_pkg;
     return codes;
   endfunction
 
-  // a session that runs patterns needs a test instruction in every core
+  // a session that runs patterns needs a test instruction in every core, and LBIST no WP_EXTEST
   function automatic logic wir_codes_ok(cfg_t cfg, mode_e mode, wir_codes_t codes);
     logic ok;
     ok = 1'b1;
     if (mode inside {MODE_LBIST, MODE_COMPRESSED, MODE_FULL}) begin
       for (int unsigned k = 0; k < MAX_CORES; k++) begin
         if (k < cfg.NUM_CORES && !(codes[k] inside {WP_INTEST, WP_EXTEST, WS_SAFE})) ok = 1'b0;
+        // input cells in WP_EXTEST would capture terminals driven from outside every wrapper
+        if (k < cfg.NUM_CORES && mode == MODE_LBIST && codes[k] == WP_EXTEST) ok = 1'b0;
       end
     end
     return ok;
+  endfunction
+
+  typedef logic [MAX_CORES-1:0][EDGE_SLOT_WIDTH-1:0] core_slots_t;
+  typedef logic [MAX_CORES-1:0][WEIGHT_WIDTH-1:0] core_weights_t;
+
+  // the shift edge of a core under stagger, counted from the tick's first edge
+  function automatic logic [EDGE_SLOT_WIDTH-1:0] core_edge(cfg_t cfg, logic [EDGE_SLOT_WIDTH-1:0] slot);
+    return slot >= EDGE_SLOT_WIDTH'(cfg.SHIFT_DIV - 1) ? EDGE_SLOT_WIDTH'(cfg.SHIFT_DIV - 1) : slot;
+  endfunction
+
+  // reset value of the SLOTS word: core k on edge k mod SHIFT_DIV
+  function automatic core_slots_t core_slots_reset(cfg_t cfg);
+    core_slots_t slots;
+    slots = '0;
+    for (int unsigned k = 0; k < MAX_CORES; k++) begin
+      if (k < cfg.NUM_CORES) slots[k] = EDGE_SLOT_WIDTH'(k % cfg.SHIFT_DIV);
+    end
+    return slots;
   endfunction
 
   // active scan settings, committed from the owner's bank
   typedef struct packed {
     mode_e mode;
     logic flush_slow;
+    logic stagger;
+    logic flush_stagger;
+    core_slots_t slots;
+    core_weights_t weights;
+    logic [BUDGET_WIDTH-1:0] budget;
     logic [CHAIN_LENGTH_WIDTH-1:0] chain_length;
     logic [FILL_WIDTH-1:0] fill;
     logic [DEAD_CYCLES_WIDTH-1:0] dead_cycles;
@@ -692,6 +742,8 @@ package bfs_pkg;
     logic  flush_check;
     logic  flush_clear;
     logic  hold;
+    logic  stagger;
+    core_slots_t slots;
   } scan_ctrl_t;
 
   typedef struct packed {
@@ -704,6 +756,7 @@ package bfs_pkg;
   typedef struct packed {
     logic go;
     logic unload;
+    logic [MAX_CORES-1:0] cores;
   } lbist_ctrl_t;
 
   // scan path to lbist controller: start at sequencer time, the rest at the
