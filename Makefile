@@ -167,6 +167,7 @@ FORMAL_TARGETS :=
 
 -include dv/unit/*/unit.mk
 -include dv/tb/top.mk
+-include dv/tb/power.mk
 -include dv/encode/encode.mk
 -include dv/puf/puf.mk
 -include dv/openocd/openocd.mk
