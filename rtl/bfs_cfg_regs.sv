@@ -6,7 +6,8 @@ module bfs_cfg_regs
     parameter type repair_status_t = bfs_pkg::repair_status_t,
     parameter type log_t = bfs_pkg::mbist_log_t,
     parameter type puf_status_t = bfs_pkg::puf_status_t,
-    parameter type wrapper_status_t = bfs_pkg::wrapper_status_t
+    parameter type wrapper_status_t = bfs_pkg::wrapper_status_t,
+    parameter type lbist_cores_t = bfs_pkg::lbist_cores_t
 ) (
     input  logic                                                          clk,
     input  logic                                                          rst_n,
@@ -32,6 +33,9 @@ module bfs_cfg_regs
     // active copy
     output scan_cfg_t                                                     active_o,
     output logic            [        CFG_BANKS-1:0]                       bank_flush_slow_o,
+    // flush decision and edge slots of each bank, for the entry flush
+    output logic            [        CFG_BANKS-1:0]                       bank_flush_stagger_o,
+    output core_slots_t     [        CFG_BANKS-1:0]                       bank_slots_o,
     // mode and instruction codes of each bank, for the code check of the locked bank
     output mode_e           [        CFG_BANKS-1:0]                       bank_mode_o,
     output wir_codes_t      [        CFG_BANKS-1:0]                       bank_wir_codes_o,
@@ -39,7 +43,10 @@ module bfs_cfg_regs
     output logic            [  CFG.LBIST_SEEDS-1:0][SEED_COUNT_WIDTH-1:0] lbist_count_o,
     output logic            [  CFG.LBIST_SEEDS-1:0][      MISR_WIDTH-1:0] lbist_signature_o,
     output logic            [   CFG.NUM_CHAINS-1:0]                       lbist_mask_o,
+    output logic            [  CFG.LBIST_SEEDS-1:0][       MAX_CORES-1:0] lbist_skip_o,
+    // seed-table and budget checks of the active copy, lbist_table_ok_o covering both
     output logic                                                          lbist_table_ok_o,
+    output logic                                                          lbist_budget_ok_o,
     output mbist_cfg_t                                                    mbist_cfg_o,
     output mbist_element_t  [   MBIST_ELEMENTS-1:0]                       mbist_table_o,
     output logic                                                          mbist_table_ok_o,
@@ -49,7 +56,11 @@ module bfs_cfg_regs
     input  log_t            [MBIST_LOG_ENTRIES-1:0]                       mbist_log_i,
     // PUF and wrapper status words, read only in both read paths
     input  puf_status_t                                                   puf_status_i,
-    input  wrapper_status_t                                               wrapper_status_i
+    input  wrapper_status_t                                               wrapper_status_i,
+    // LBIST cores word, read only in both read paths; its reserved bits read as zero
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lbist_cores_t                                                  lbist_cores_i
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned SEEDS = CFG.LBIST_SEEDS;
@@ -62,6 +73,7 @@ module bfs_cfg_regs
     mbist_element_t [MBIST_ELEMENTS-1:0] element;
     logic [SEEDS-1:0][PRPG_WIDTH-1:0] seed;
     logic [SEEDS-1:0][SEED_COUNT_WIDTH-1:0] count;
+    logic [SEEDS-1:0][MAX_CORES-1:0] skip;
     logic [SEEDS-1:0][MISR_WIDTH-1:0] signature;
     logic [CFG.NUM_CHAINS-1:0] mask;
   } bank_t;
@@ -106,6 +118,7 @@ module bfs_cfg_regs
     logic [WORD-1:0] word;
     word = WORD'(scan.mode);
     word[FLUSH_SLOW_BIT] = scan.flush_slow;
+    word[STAGGER_BIT] = scan.stagger;
     return word;
   endfunction
 
@@ -127,11 +140,37 @@ module bfs_cfg_regs
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // codes of cores beyond the configuration read as zero and ignore writes
+  // codes, weights, slots and skip bits of cores beyond the configuration read as zero and
+  // ignore writes
   localparam logic [WORD-1:0] WRAPPER_MASK = {WORD{1'b1}} >> (WORD - wir_chain_length(CFG));
+  localparam logic [MAX_CORES-1:0] CORE_MASK = MAX_CORES'((1 << CFG.NUM_CORES) - 1);
+  localparam int unsigned WEIGHT_WORDS = MAX_CORES / WEIGHTS_PER_WORD;
+  localparam int unsigned SLOTS_WIDTH = $bits(core_slots_t);
 
   function automatic wir_codes_t wrapper_fields(logic [WORD-1:0] word);
     return wir_codes_t'(word & WRAPPER_MASK);
+  endfunction
+
+  function automatic core_weights_t weight_fields(core_weights_t weights);
+    core_weights_t fields;
+    for (int unsigned k = 0; k < MAX_CORES; k++) fields[k] = CORE_MASK[k] ? weights[k] : '0;
+    return fields;
+  endfunction
+
+  function automatic core_slots_t slot_fields(logic [SLOTS_WIDTH-1:0] bits);
+    core_slots_t fields;
+    fields = core_slots_t'(bits);
+    for (int unsigned k = 0; k < MAX_CORES; k++) if (!CORE_MASK[k]) fields[k] = '0;
+    return fields;
+  endfunction
+
+  // a count word holds the pattern count and the skip mask of its seed
+  function automatic logic [WORD-1:0] count_word(logic [SEED_COUNT_WIDTH-1:0] count,
+                                                 logic [MAX_CORES-1:0] skip);
+    logic [WORD-1:0] word;
+    word = WORD'(count);
+    word[SKIP_LSB+:MAX_CORES] = skip;
+    return word;
   endfunction
 
   // memory BIST words keep their fields only, and no mask bit of a memory that is not there
@@ -169,6 +208,7 @@ module bfs_cfg_regs
         word = merge(mode_word(bank.scan), data, strobe);
         next.scan.mode = mode_e'(word[$bits(mode_e)-1:0]);
         next.scan.flush_slow = word[FLUSH_SLOW_BIT];
+        next.scan.stagger = word[STAGGER_BIT];
       end
       CFG_SCAN: begin
         word = merge(scan_word(bank.scan), data, strobe);
@@ -188,7 +228,22 @@ module bfs_cfg_regs
       CFG_MBIST: next.mbist = mbist_fields(merge(WORD'(bank.mbist), data, strobe));
       CFG_WRAPPER:
       next.scan.wir_codes = wrapper_fields(merge(WORD'(bank.scan.wir_codes), data, strobe));
+      CFG_SLOTS: begin
+        word = merge(WORD'(bank.scan.slots), data, strobe);
+        next.scan.slots = slot_fields(word[SLOTS_WIDTH-1:0]);
+      end
+      CFG_BUDGET: begin
+        word = merge(WORD'(bank.scan.budget), data, strobe);
+        next.scan.budget = word[BUDGET_WIDTH-1:0];
+      end
       default: begin
+        for (int unsigned w = 0; w < WEIGHT_WORDS; w++) begin
+          if (addr == CFG_WEIGHT_BASE + CFG_ADDR_WIDTH'(w)) begin
+            next.scan.weights[w*WEIGHTS_PER_WORD+:WEIGHTS_PER_WORD] =
+                merge(bank.scan.weights[w*WEIGHTS_PER_WORD+:WEIGHTS_PER_WORD], data, strobe);
+            next.scan.weights = weight_fields(next.scan.weights);
+          end
+        end
         for (int unsigned e = 0; e < MBIST_ELEMENTS; e++) begin
           if (addr == CFG_ELEMENT_BASE + CFG_ADDR_WIDTH'(e))
             next.element[e] = element_fields(merge(WORD'(bank.element[e]), data, strobe));
@@ -199,8 +254,9 @@ module bfs_cfg_regs
           if (addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i + 1))
             next.seed[i][2*WORD-1:WORD] = merge(bank.seed[i][2*WORD-1:WORD], data, strobe);
           if (addr == CFG_COUNT_BASE + CFG_ADDR_WIDTH'(i)) begin
-            word = merge(WORD'(bank.count[i]), data, strobe);
+            word = merge(count_word(bank.count[i], bank.skip[i]), data, strobe);
             next.count[i] = word[SEED_COUNT_WIDTH-1:0];
+            next.skip[i] = word[SKIP_LSB+:MAX_CORES] & CORE_MASK;
           end
           if (addr == CFG_SIGNATURE_BASE + CFG_ADDR_WIDTH'(2 * i))
             next.signature[i][WORD-1:0] = merge(bank.signature[i][WORD-1:0], data, strobe);
@@ -229,6 +285,12 @@ module bfs_cfg_regs
     data |= WORD'(bank.scan.lbist_seeds) & {WORD{addr == CFG_LBIST}};
     data |= WORD'(bank.mbist) & {WORD{addr == CFG_MBIST}};
     data |= WORD'(bank.scan.wir_codes) & {WORD{addr == CFG_WRAPPER}};
+    for (int unsigned w = 0; w < WEIGHT_WORDS; w++) begin
+      data |= WORD'(bank.scan.weights[w*WEIGHTS_PER_WORD+:WEIGHTS_PER_WORD]) &
+          {WORD{addr == CFG_WEIGHT_BASE + CFG_ADDR_WIDTH'(w)}};
+    end
+    data |= WORD'(bank.scan.slots) & {WORD{addr == CFG_SLOTS}};
+    data |= WORD'(bank.scan.budget) & {WORD{addr == CFG_BUDGET}};
     for (int unsigned e = 0; e < MBIST_ELEMENTS; e++) begin
       data |= WORD'(bank.element[e]) & {WORD{addr == CFG_ELEMENT_BASE + CFG_ADDR_WIDTH'(e)}};
     end
@@ -236,7 +298,9 @@ module bfs_cfg_regs
       data |= bank.seed[i][WORD-1:0] & {WORD{addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i)}};
       data |= bank.seed[i][2*WORD-1:WORD] &
           {WORD{addr == CFG_SEED_BASE + CFG_ADDR_WIDTH'(2 * i + 1)}};
-      data |= WORD'(bank.count[i]) & {WORD{addr == CFG_COUNT_BASE + CFG_ADDR_WIDTH'(i)}};
+      data |= count_word(
+          bank.count[i], bank.skip[i]
+      ) & {WORD{addr == CFG_COUNT_BASE + CFG_ADDR_WIDTH'(i)}};
       data |= bank.signature[i][WORD-1:0] &
           {WORD{addr == CFG_SIGNATURE_BASE + CFG_ADDR_WIDTH'(2 * i)}};
       data |= bank.signature[i][2*WORD-1:WORD] &
@@ -332,6 +396,61 @@ module bfs_cfg_regs
     end
   end
 
+  // flush decision of each bank, in two stages. It is final two cycles after a lock pulse, one
+  // cycle before the transition sequencer reads it for the entry flush.
+  localparam int unsigned WEIGHT_PAIR_WIDTH = WEIGHT_WIDTH + 1;
+  localparam int unsigned WEIGHT_TOTAL_WIDTH = WEIGHT_WIDTH + 3;
+
+  logic [CFG_BANKS-1:0][MAX_CORES/2-1:0][WEIGHT_PAIR_WIDTH-1:0] weight_pair_q;
+  logic [CFG_BANKS-1:0][WEIGHT_TOTAL_WIDTH-1:0] weight_total;
+  logic [CFG_BANKS-1:0] flush_stagger_q;
+  bank_t [CFG_BANKS-1:0] bank_image;
+
+  always_comb begin
+    for (int unsigned b = 0; b < CFG_BANKS; b++) begin
+      weight_total[b] = (WEIGHT_TOTAL_WIDTH'(weight_pair_q[b][0]) +
+                         WEIGHT_TOTAL_WIDTH'(weight_pair_q[b][1])) +
+          (WEIGHT_TOTAL_WIDTH'(weight_pair_q[b][2]) + WEIGHT_TOTAL_WIDTH'(weight_pair_q[b][3]));
+      bank_image[b] = bank_q[b];
+      bank_image[b].scan.flush_stagger = flush_stagger_q[b];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weight_pair_q   <= '0;
+      flush_stagger_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < CFG_BANKS; b++) begin
+        for (int unsigned p = 0; p < MAX_CORES / 2; p++) begin
+          weight_pair_q[b][p] <= WEIGHT_PAIR_WIDTH'(bank_q[b].scan.weights[2*p]) +
+              WEIGHT_PAIR_WIDTH'(bank_q[b].scan.weights[2*p+1]);
+        end
+        flush_stagger_q[b] <= bank_q[b].scan.stagger || bank_q[b].scan.budget < weight_total[b];
+      end
+    end
+  end
+
+  // budget check of the locked bank, started by the lock
+  logic budget_done;
+  logic budget_ok;
+
+  bfs_budget_check #(
+      .CFG(CFG)
+  ) u_budget_check (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start_i  (|lock_i),
+      .seeds_i  (bank_q[table_bank].scan.lbist_seeds),
+      .skip_i   (bank_q[table_bank].skip),
+      .stagger_i(bank_q[table_bank].scan.stagger),
+      .slots_i  (bank_q[table_bank].scan.slots),
+      .weights_i(bank_q[table_bank].scan.weights),
+      .budget_i (bank_q[table_bank].scan.budget),
+      .done_o   (budget_done),
+      .ok_o     (budget_ok)
+  );
+
   // memory BIST word check of the locked bank, in two stages
   localparam logic [MBIST_ELEMENT_COUNT_WIDTH-1:0] ELEMENT_COUNT_MAX =
       MBIST_ELEMENT_COUNT_WIDTH'(MBIST_ELEMENTS);
@@ -389,14 +508,18 @@ module bfs_cfg_regs
   end
 
   // active copy, loaded only at a commit
+  logic active_budget_ok_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= BANK_RESET;
       active_table_ok_q <= 1'b0;
+      active_budget_ok_q <= 1'b0;
       active_mbist_ok_q <= 1'b0;
     end else if (commit_i) begin
-      active_q <= bank_q[commit_bank_i];
+      active_q <= bank_image[commit_bank_i];
       active_table_ok_q <= table_ok_q;
+      active_budget_ok_q <= budget_ok;
       active_mbist_ok_q <= mbist_table_ok_q;
     end
   end
@@ -428,42 +551,61 @@ module bfs_cfg_regs
     end
   end
 
+  // the status words of the PUF, the wrappers and the LBIST cores
+  logic [WORD-1:0] lbist_cores_word;
+  logic [2:0][WORD-1:0] status_words;
+
+  always_comb begin
+    lbist_cores_t cores;
+    cores = '0;
+    cores.budget_error = lbist_cores_i.budget_error;
+    cores.fail_cores = lbist_cores_i.fail_cores & CORE_MASK;
+    lbist_cores_word = WORD'(cores);
+  end
+
+  assign status_words = {lbist_cores_word, WORD'(wrapper_status_i), WORD'(puf_status_i)};
+
   function automatic logic [WORD-1:0] result_word(
       logic [CFG_ADDR_WIDTH-1:0] addr, logic [RESULT_WORDS-1:0][WORD-1:0] results,
-      logic [LOG_WORDS-1:0][WORD-1:0] log, logic [WORD-1:0] puf, logic [WORD-1:0] wrapper);
+      logic [LOG_WORDS-1:0][WORD-1:0] log, logic [2:0][WORD-1:0] status);
     logic result_hit;
     logic log_hit;
     logic puf_hit;
     logic wrapper_hit;
+    logic lbist_cores_hit;
     result_hit = addr[CFG_ADDR_WIDTH-1:2] == CFG_MBIST_RESULT[CFG_ADDR_WIDTH-1:2];
     log_hit = addr[CFG_ADDR_WIDTH-1:4] == CFG_FAIL_LOG_BASE[CFG_ADDR_WIDTH-1:4];
     puf_hit = addr == CFG_PUF_STATUS;
     wrapper_hit = addr == CFG_WRAPPER_STATUS;
+    lbist_cores_hit = addr == CFG_LBIST_CORES;
     return (results[addr[1:0]] & {WORD{result_hit}}) | (log[addr[3:0]] & {WORD{log_hit}}) |
-        (puf & {WORD{puf_hit}}) | (wrapper & {WORD{wrapper_hit}});
+        (status[0] & {WORD{puf_hit}}) | (status[1] & {WORD{wrapper_hit}}) |
+        (status[2] & {WORD{lbist_cores_hit}});
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_data_o <= '0;
     end else begin
-      read_data_o <= read_word(bank_q[read_bank_i], read_addr_i) | result_word(
-          read_addr_i, result_words, log_words, WORD'(puf_status_i), WORD'(wrapper_status_i));
+      read_data_o <= read_word(bank_q[read_bank_i], read_addr_i) |
+          result_word(read_addr_i, result_words, log_words, status_words);
     end
   end
 
   assign cpu_read_data_o = read_word(
       bank_q[BANK_CPU], cpu_read_addr_i
   ) | result_word(
-      cpu_read_addr_i, result_words, log_words, WORD'(puf_status_i), WORD'(wrapper_status_i)
+      cpu_read_addr_i, result_words, log_words, status_words
   );
 
   assign locked_o = locked_q;
   assign active_o = active_q.scan;
 
-  // the entry flush runs at the rate of the bank it will commit
+  // the entry flush runs at the rate and with the slots of the bank it will commit
   for (genvar b = 0; b < CFG_BANKS; b++) begin : g_flush_slow
     assign bank_flush_slow_o[b] = bank_q[b].scan.flush_slow;
+    assign bank_flush_stagger_o[b] = flush_stagger_q[b];
+    assign bank_slots_o[b] = bank_q[b].scan.slots;
   end
 
   for (genvar b = 0; b < CFG_BANKS; b++) begin : g_wrapper
@@ -474,7 +616,9 @@ module bfs_cfg_regs
   assign lbist_count_o = active_q.count;
   assign lbist_signature_o = active_q.signature;
   assign lbist_mask_o = active_q.mask;
-  assign lbist_table_ok_o = active_table_ok_q;
+  assign lbist_skip_o = active_q.skip;
+  assign lbist_table_ok_o = active_table_ok_q && active_budget_ok_q;
+  assign lbist_budget_ok_o = active_budget_ok_q;
   assign mbist_cfg_o = active_q.mbist;
   assign mbist_table_o = active_q.element;
   assign mbist_table_ok_o = active_mbist_ok_q;
@@ -489,8 +633,14 @@ module bfs_cfg_regs
 
   active_source_a :
   assert property (@(posedge clk) disable iff (!rst_n) commit_i |=> active_q == $past(
-      commit_bank_i ? bank_q[BANK_CPU] : bank_q[BANK_TAP]
+      commit_bank_i ? bank_image[BANK_CPU] : bank_image[BANK_TAP]
   ));
+
+  // a bank image holds no flush decision of its own
+  for (genvar b = 0; b < CFG_BANKS; b++) begin : g_flush_field
+    bank_flush_field_a :
+    assert property (@(posedge clk) disable iff (!rst_n) !bank_q[b].scan.flush_stagger);
+  end
 
   // no write lands in a locked bank, also in the cycle of the lock
   for (genvar b = 0; b < CFG_BANKS; b++) begin : g_lock_check
@@ -524,11 +674,43 @@ module bfs_cfg_regs
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_i |-> locked_q[commit_bank_i] && lock_age_q >= 3'(TABLE_STAGES));
 
+  budget_settled_a :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_i |-> budget_done);
+
+  // the flush decision of a locked bank has settled from the second cycle of the lock on
+  function automatic logic flush_stagger_reference(logic stagger, core_weights_t weights,
+                                                   logic [BUDGET_WIDTH-1:0] budget);
+    logic [WEIGHT_TOTAL_WIDTH-1:0] total;
+    total = '0;
+    for (int unsigned k = 0; k < MAX_CORES; k++) total = total + WEIGHT_TOTAL_WIDTH'(weights[k]);
+    return stagger || budget < total;
+  endfunction
+
+  for (genvar b = 0; b < CFG_BANKS; b++) begin : g_flush_settled
+    flush_stagger_settled_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        locked_q[b] && lock_age_q >= 3'd1 |-> flush_stagger_q[b] == flush_stagger_reference(
+        bank_q[b].scan.stagger, bank_q[b].scan.weights, bank_q[b].scan.budget
+    ));
+  end
+
   // no code of a core beyond the configuration is ever stored
   for (genvar b = 0; b < CFG_BANKS; b++) begin : g_wrapper_check
     wrapper_fields_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         (WORD'(bank_q[b].scan.wir_codes) & ~WRAPPER_MASK) == '0);
+  end
+
+  // nor a weight, slot or skip bit of such a core
+  for (genvar b = 0; b < CFG_BANKS; b++) begin : g_core_check
+    for (genvar k = CFG.NUM_CORES; k < MAX_CORES; k++) begin : g_absent
+      core_fields_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          bank_q[b].scan.weights[k] == '0 && bank_q[b].scan.slots[k] == '0);
+    end
+    core_skip_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (bank_q[b].skip & {SEEDS{~CORE_MASK}}) == '0);
   end
 
   commit_unlocked_a :

@@ -19,6 +19,7 @@ rtl/bfs_rs_decoder.sv
 rtl/bfs_keystore.sv
 rtl/bfs_entropy_draw.sv
 rtl/bfs_auth.sv
+rtl/bfs_budget_check.sv
 rtl/bfs_cfg_regs.sv
 rtl/bfs_mode_ctrl.sv
 rtl/bfs_transition_seq.sv
