@@ -67,15 +67,16 @@ module bfs_apb_regs
   localparam int unsigned CHECK_INDEX_WIDTH = $clog2(CHECK_WORDS);
   localparam int unsigned REG_INDEX_WIDTH = 4;
   localparam int unsigned LC_ADVANCE_BITS = 3;
-  localparam int unsigned SCALAR_WORDS = 6;
-  localparam int unsigned BANK_RANGES = 6;
+  localparam int unsigned SCALAR_WORDS = 8;
+  localparam int unsigned POWER_WORDS = 2;
+  localparam int unsigned BANK_RANGES = 7;
   localparam int unsigned RESULT_WORDS = 4;
   localparam int unsigned LOG_WORDS = 2 * MBIST_LOG_ENTRIES;
 
   // ID: the part name "BFS" in ASCII, then the release as major and minor number
   localparam logic [23:0] ID_PART = 24'h42_46_53;
   localparam logic [3:0] ID_RELEASE_MAJOR = 4'd1;
-  localparam logic [3:0] ID_RELEASE_MINOR = 4'd3;
+  localparam logic [3:0] ID_RELEASE_MINOR = 4'd4;
   localparam logic [WORD-1:0] ID_VALUE = {ID_PART, ID_RELEASE_MAJOR, ID_RELEASE_MINOR};
 
   typedef enum logic [REG_INDEX_WIDTH-1:0] {
@@ -161,14 +162,15 @@ module bfs_apb_regs
       bank_word, CFG_MBIST_RESULT, RESULT_WORDS
   ) || in_range(
       bank_word, CFG_FAIL_LOG_BASE, LOG_WORDS
-  ) || bank_word == CFG_PUF_STATUS || bank_wrapper_status;
+  ) || bank_word == CFG_PUF_STATUS || bank_wrapper_status || bank_word == CFG_LBIST_CORES;
   assign bank_hit = {
     in_range(bank_word, CFG_MODE, SCALAR_WORDS),
     in_range(bank_word, CFG_ELEMENT_BASE, MBIST_ELEMENTS),
     in_range(bank_word, CFG_SEED_BASE, 2 * SEEDS),
     in_range(bank_word, CFG_COUNT_BASE, SEEDS),
     in_range(bank_word, CFG_SIGNATURE_BASE, 2 * SEEDS),
-    in_range(bank_word, CFG_LBIST_MASK_BASE, MASK_WORDS)
+    in_range(bank_word, CFG_LBIST_MASK_BASE, MASK_WORDS),
+    in_range(bank_word, CFG_SLOTS, POWER_WORDS)
   };
   assign bank_mapped = |bank_hit || bank_read_only;
 

@@ -17,8 +17,8 @@
 #define BFS_WRAPPER_STATUS_OFFSET 0x028u
 #define BFS_BANK_OFFSET        0x400u
 
-/* ID, "BFS" in ASCII followed by the release number, major and minor (1.2) */
-#define BFS_ID_VALUE           0x42465313u
+/* ID, "BFS" in ASCII followed by the release number, major and minor (1.4) */
+#define BFS_ID_VALUE           0x42465314u
 
 /* COMMAND, write only */
 #define BFS_COMMAND_RUN         (1u << 0)
@@ -40,6 +40,10 @@
 /* reason of the last refused CPU run, a BFS_REFUSE_ code */
 #define BFS_RESULT_REFUSAL_SHIFT    8u
 #define BFS_RESULT_REFUSAL_MASK     (0x7u << BFS_RESULT_REFUSAL_SHIFT)
+#define BFS_RESULT_BUDGET_ERROR     (1u << 11)
+/* cores that ran in a failed seed, bit k for core k */
+#define BFS_RESULT_FAIL_CORES_SHIFT 16u
+#define BFS_RESULT_FAIL_CORES_MASK  (0xFFu << BFS_RESULT_FAIL_CORES_SHIFT)
 
 /* LC_ADVANCE, write only: the lifecycle code to advance to */
 #define BFS_LC_ADVANCE_CODE_MASK 0x3u
@@ -117,11 +121,14 @@
 #define BFS_CFG_LBIST           0x03u
 #define BFS_CFG_MBIST           0x04u
 #define BFS_CFG_WRAPPER         0x05u
+#define BFS_CFG_WEIGHT(k)       (0x06u + (k) / 4u)
 #define BFS_CFG_ELEMENT(e)      (0x08u + (e))
 #define BFS_CFG_SEED(i)         (0x10u + 2u * (i))
 #define BFS_CFG_COUNT(i)        (0x30u + (i))
 #define BFS_CFG_SIGNATURE(i)    (0x40u + 2u * (i))
 #define BFS_CFG_LBIST_MASK(w)   (0x60u + (w))
+#define BFS_CFG_SLOTS           0x70u
+#define BFS_CFG_BUDGET          0x71u
 #define BFS_CFG_CHECK_VECTOR(w) (0xE0u + (w))
 
 /* memory BIST results, read only; entry e of the fail log is two words, address word first */
@@ -137,10 +144,14 @@
 /* wrapper status word, read only, also at BFS_WRAPPER_STATUS_OFFSET */
 #define BFS_CFG_WRAPPER_STATUS   0xC5u
 
+/* LBIST cores word, read only, results of the last LBIST run or refusal */
+#define BFS_CFG_LBIST_CORES      0xC6u
+
 /* fields of the bank words */
 #define BFS_CFG_MODE_MODE_SHIFT          0u
 #define BFS_CFG_MODE_MODE_WIDTH          3u
 #define BFS_CFG_MODE_SLOW_FLUSH          (1u << 3)
+#define BFS_CFG_MODE_STAGGER             (1u << 4)
 #define BFS_CFG_SCAN_LENGTH_SHIFT        0u
 #define BFS_CFG_SCAN_LENGTH_WIDTH        13u
 #define BFS_CFG_SCAN_FILL_SHIFT          16u
@@ -154,6 +165,13 @@
 #define BFS_CFG_LBIST_SEEDS_SHIFT        0u
 #define BFS_CFG_LBIST_SEEDS_WIDTH        5u
 #define BFS_CFG_COUNT_WIDTH              21u
+#define BFS_CFG_COUNT_SKIP_SHIFT         24u
+#define BFS_CFG_COUNT_SKIP_WIDTH         8u
+#define BFS_CFG_WEIGHT_SHIFT(k)          (8u * ((k) % 4u))
+#define BFS_CFG_WEIGHT_WIDTH             8u
+#define BFS_CFG_SLOT_SHIFT(k)            (3u * (k))
+#define BFS_CFG_SLOT_WIDTH               3u
+#define BFS_CFG_BUDGET_WIDTH             11u
 #define BFS_CFG_MBIST_ALGORITHM_SHIFT    0u
 #define BFS_CFG_MBIST_ALGORITHM_WIDTH    2u
 #define BFS_CFG_MBIST_BACKGROUNDS_SHIFT  4u
@@ -232,6 +250,11 @@
 #define BFS_WRAPPER_LOAD_FAILED          (1u << 16)
 #define BFS_WRAPPER_CHECK_FAILED         (1u << 17)
 #define BFS_WRAPPER_FLUSH_OVERRIDE       (1u << 18)
+
+/* fields of the LBIST cores word, bit k of the core mask for core k */
+#define BFS_LBIST_CORES_FAIL_SHIFT       0u
+#define BFS_LBIST_CORES_FAIL_WIDTH       8u
+#define BFS_LBIST_CORES_BUDGET_ERROR     (1u << 8)
 
 #define BFS_MODE_MISSION        0u
 #define BFS_MODE_LOCKED         1u
