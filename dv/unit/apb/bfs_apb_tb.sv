@@ -22,6 +22,8 @@ module bfs_apb_tb
     input  logic         lbist_pass,
     input  logic [  3:0] lbist_first_fail,
     input  logic         lbist_config_error,
+    input  logic         lbist_budget_error,
+    input  logic [  7:0] lbist_fail_cores,
     input  logic         keystore_error,
     input  logic         otp_error,
     input  logic         alarm,
@@ -78,13 +80,23 @@ module bfs_apb_tb
   logic run_error;
   logic abort_done;
   refusal_e run_refusal;
+  lbist_cores_t lbist_cores;
+
+  // the word 0xC6 as the top builds it from the LBIST results
+  always_comb begin
+    lbist_cores = '0;
+    lbist_cores.budget_error = lbist_status.budget_error;
+    lbist_cores.fail_cores = lbist_status.fail_cores;
+  end
 
   assign lbist_status = '{
           running: lbist_running,
           done: lbist_done,
           pass: lbist_pass,
           first_fail: lbist_first_fail,
-          config_error: lbist_config_error
+          config_error: lbist_config_error,
+          budget_error: lbist_budget_error,
+          fail_cores: lbist_fail_cores
       };
   assign cpu_rsp = '{
           accepted: rsp_accepted,
@@ -161,40 +173,45 @@ module bfs_apb_tb
   bfs_cfg_regs #(
       .CFG(CFG_DEFAULT)
   ) u_cfg_regs (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .write_valid_i    ({write_valid, 1'b0}),
-      .write_addr_i     ({write_addr, 8'h00}),
-      .write_data_i     ({write_data, 32'h0}),
-      .write_strobe_i   ({write_strobe, 4'h0}),
-      .write_refused_o  (write_refused),
-      .read_bank_i      (1'b0),
-      .read_addr_i      ('0),
-      .read_data_o      (),
-      .cpu_read_addr_i  (read_addr),
-      .cpu_read_data_o  (read_data),
-      .lock_i           ({bank_lock, 1'b0}),
-      .unlock_i         (bank_unlock),
-      .locked_o         (locked),
-      .commit_i         (1'b0),
-      .commit_bank_i    (1'b0),
-      .active_o         (),
-      .bank_flush_slow_o(),
-      .bank_mode_o      (),
-      .bank_wir_codes_o (),
-      .lbist_seed_o     (),
-      .lbist_count_o    (),
-      .lbist_signature_o(),
-      .lbist_mask_o     (),
-      .lbist_table_ok_o (),
-      .mbist_cfg_o      (),
-      .mbist_table_o    (),
-      .mbist_table_ok_o (),
-      .mbist_status_i   (mbist_status_t'(mbist_status)),
-      .repair_status_i  (repair_status_t'(repair_status)),
-      .mbist_log_i      (mbist_log),
-      .puf_status_i     (puf_status_t'(puf_status)),
-      .wrapper_status_i (wrapper_status_t'(wrapper_status))
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .write_valid_i       ({write_valid, 1'b0}),
+      .write_addr_i        ({write_addr, 8'h00}),
+      .write_data_i        ({write_data, 32'h0}),
+      .write_strobe_i      ({write_strobe, 4'h0}),
+      .write_refused_o     (write_refused),
+      .read_bank_i         (1'b0),
+      .read_addr_i         ('0),
+      .read_data_o         (),
+      .cpu_read_addr_i     (read_addr),
+      .cpu_read_data_o     (read_data),
+      .lock_i              ({bank_lock, 1'b0}),
+      .unlock_i            (bank_unlock),
+      .locked_o            (locked),
+      .commit_i            (1'b0),
+      .commit_bank_i       (1'b0),
+      .active_o            (),
+      .bank_flush_slow_o   (),
+      .bank_flush_stagger_o(),
+      .bank_slots_o        (),
+      .bank_mode_o         (),
+      .bank_wir_codes_o    (),
+      .lbist_seed_o        (),
+      .lbist_count_o       (),
+      .lbist_signature_o   (),
+      .lbist_mask_o        (),
+      .lbist_skip_o        (),
+      .lbist_table_ok_o    (),
+      .lbist_budget_ok_o   (),
+      .mbist_cfg_o         (),
+      .mbist_table_o       (),
+      .mbist_table_ok_o    (),
+      .mbist_status_i      (mbist_status_t'(mbist_status)),
+      .repair_status_i     (repair_status_t'(repair_status)),
+      .mbist_log_i         (mbist_log),
+      .puf_status_i        (puf_status_t'(puf_status)),
+      .wrapper_status_i    (wrapper_status_t'(wrapper_status)),
+      .lbist_cores_i       (lbist_cores)
   );
 
   assign bank_locked   = locked[1];

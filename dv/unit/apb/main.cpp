@@ -54,6 +54,13 @@ constexpr uint32_t wrapper_reset() {
   return word;
 }
 
+// SLOTS resets to edge k mod SHIFT_DIV for core k, at SHIFT_DIV 4
+constexpr uint32_t slots_reset() {
+  uint32_t word = 0;
+  for (int k = 0; k < kCores; k++) word |= uint32_t(k % 4) << BFS_CFG_SLOT_SHIFT(k);
+  return word;
+}
+
 // WRAPPER_STATUS of the port controller after reset: the override high, nothing failed
 constexpr uint32_t kWrapperStatusReset = BFS_WRAPPER_FLUSH_OVERRIDE;
 
@@ -303,23 +310,27 @@ int main(int argc, char** argv) {
         {false, 0x002, 0, true},                   {true, BFS_IRQ_ENABLE_OFFSET + 1, 0, true},
         {false, 0x7C0, 0, true},                   {false, 0x800, 0, true},
         {false, 0xFFC, 0, true},                   {false, bfs_cfg_address(BFS_CFG_WRAPPER), 0, false},
-        {false, bfs_cfg_address(0x06), 0, true},   {false, bfs_cfg_address(0x07), 0, true},   {false, bfs_cfg_address(0x04), 0, false},
+        {false, bfs_cfg_address(0x06), 0, false},  {false, bfs_cfg_address(0x07), 0, false},  {false, bfs_cfg_address(0x04), 0, false},
         {false, bfs_cfg_address(0x0F), 0, false},  {false, bfs_cfg_address(0xBF), 0, true},
         {false, bfs_cfg_address(0xC0), 0, false},  {false, bfs_cfg_address(0xC3), 0, false},
         {false, bfs_cfg_address(0xC4), 0, false},  {true, bfs_cfg_address(0xC4), 0, true},
         {false, bfs_cfg_address(BFS_CFG_WRAPPER_STATUS), 0, false},
         {true, bfs_cfg_address(BFS_CFG_WRAPPER_STATUS), 0, true},
-        {false, bfs_cfg_address(0xC6), 0, true},   {false, bfs_cfg_address(0xCF), 0, true},
+        {false, bfs_cfg_address(0xC6), 0, false},  {true, bfs_cfg_address(0xC6), 0, true},
+        {false, bfs_cfg_address(0xC7), 0, true},   {false, bfs_cfg_address(0xCF), 0, true},
         {false, bfs_cfg_address(0xD0), 0, false},  {false, bfs_cfg_address(0xDF), 0, false},
         {true, bfs_cfg_address(0xC0), 0, true},    {true, bfs_cfg_address(0xC3), 0, true},
         {true, bfs_cfg_address(0xD0), 0, true},    {true, bfs_cfg_address(0xDF), 0, true},
-        {false, bfs_cfg_address(0x70), 0, true},   {false, bfs_cfg_address(0xE8), 0, true},
+        {false, bfs_cfg_address(0x70), 0, false},  {false, bfs_cfg_address(0x71), 0, false},
+        {false, bfs_cfg_address(0x72), 0, true},   {false, bfs_cfg_address(0xE8), 0, true},
         {true, bfs_cfg_address(0xE0), 0, true},    {true, bfs_cfg_address(0xE7), 0, true},
         {false, bfs_cfg_address(0xE7), 0, false},  {false, bfs_cfg_address(0x67), 0, false},
         {false, bfs_cfg_address(0x5F), 0, false},  {true, BFS_IRQ_ENABLE_OFFSET, 2, true},
         {true, bfs_cfg_address(0x10), 2, true}};
     auto reset_value = [](unsigned addr) -> uint32_t {
       if (addr == bfs_cfg_address(BFS_CFG_WRAPPER)) return wrapper_reset();
+      if (addr == bfs_cfg_address(BFS_CFG_SLOTS)) return slots_reset();
+      if (addr == bfs_cfg_address(BFS_CFG_BUDGET)) return 0x7FFu;
       if (addr == BFS_WRAPPER_STATUS_OFFSET || addr == bfs_cfg_address(BFS_CFG_WRAPPER_STATUS))
         return kWrapperStatusReset;
       return 0;
@@ -378,6 +389,79 @@ int main(int argc, char** argv) {
     ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_CHECK_VECTOR(3))) == 0xDEADBEEFu, "check word 3");
     ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_CHECK_VECTOR(7))) == 0x80000001u, "check word 7");
     ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_CHECK_VECTOR(0))) == 0, "check word 0");
+
+    // the budget error and the failing cores in RESULT and in word 0xC6
+    t->lbist_budget_error = 1;
+    t->lbist_fail_cores = 0x0A;
+    b.step();
+    result = b.read(BFS_RESULT_OFFSET);
+    ok &= expect(b, result == (BFS_RESULT_RUNNING | BFS_RESULT_PASS | BFS_RESULT_CONFIG_ERROR |
+                               (0xAu << BFS_RESULT_FIRST_FAIL_SHIFT) | BFS_RESULT_BUDGET_ERROR |
+                               (0x0Au << BFS_RESULT_FAIL_CORES_SHIFT)),
+                 "RESULT with budget error and cores " + std::to_string(result));
+    ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_LBIST_CORES)) == (0x0Au | BFS_LBIST_CORES_BUDGET_ERROR),
+                 "word 0xC6");
+    t->lbist_budget_error = 0;
+    t->lbist_fail_cores = 0x05;
+    b.step();
+    result = b.read(BFS_RESULT_OFFSET);
+    ok &= expect(b, (result & (BFS_RESULT_BUDGET_ERROR | BFS_RESULT_FAIL_CORES_MASK)) ==
+                        (0x05u << BFS_RESULT_FAIL_CORES_SHIFT),
+                 "RESULT follows " + std::to_string(result));
+    ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_LBIST_CORES)) == 0x05u, "word 0xC6 follows");
+    for (unsigned strobe : {0xFu, 0x1u}) {
+      Access a = b.apb(true, bfs_cfg_address(BFS_CFG_LBIST_CORES), 0xFFFF'FFFFu, strobe);
+      ok &= expect(b, a.error && a.data == 0, "write to word 0xC6 refused");
+    }
+    t->lbist_fail_cores = 0;
+    return ok;
+  });
+
+  suite.run("power-aware words in the bank window", [](Bench& b) {
+    const unsigned mode = bfs_cfg_address(BFS_CFG_MODE);
+    const unsigned weight0 = bfs_cfg_address(BFS_CFG_WEIGHT(0));
+    const unsigned weight1 = bfs_cfg_address(BFS_CFG_WEIGHT(4));
+    const unsigned slots = bfs_cfg_address(BFS_CFG_SLOTS);
+    const unsigned budget = bfs_cfg_address(BFS_CFG_BUDGET);
+    const unsigned count = bfs_cfg_address(BFS_CFG_COUNT(5));
+    bool ok = expect(b, b.read(weight0) == 0 && b.read(weight1) == 0, "weights reset to zero");
+    ok &= expect(b, b.read(slots) == slots_reset(), "SLOTS reset value");
+    ok &= expect(b, b.read(budget) == 0x7FFu, "BUDGET reset value");
+
+    // four cores: every weight byte of WEIGHT0, none of WEIGHT1, 12 slot bits, 4 skip bits
+    b.write(weight0, 0xFFFF'FFFFu);
+    b.write(weight1, 0xFFFF'FFFFu);
+    b.write(slots, 0xFFFF'FFFFu);
+    b.write(budget, 0xFFFF'FFFFu);
+    b.write(count, 0xFFFF'FFFFu);
+    ok &= expect(b, b.read(weight0) == 0xFFFF'FFFFu, "WEIGHT0 holds four cores");
+    ok &= expect(b, b.read(weight1) == 0, "WEIGHT1 holds no core");
+    ok &= expect(b, b.read(slots) == 0xFFFu, "SLOTS holds four cores");
+    ok &= expect(b, b.read(budget) == 0x7FFu, "BUDGET holds 11 bits");
+    ok &= expect(b, b.read(count) == 0x0F1F'FFFFu, "count word keeps four skip bits");
+
+    // byte strobes
+    b.write(weight0, 0x1122'3344u, 0x5);
+    ok &= expect(b, b.read(weight0) == 0xFF22'FF44u, "WEIGHT0 bytes 0 and 2");
+    b.write(budget, 0x0000'0012u, 0x1);
+    ok &= expect(b, b.read(budget) == 0x712u, "BUDGET byte 0");
+    b.write(count, 0x0500'0000u, 0x8);
+    ok &= expect(b, b.read(count) == 0x051F'FFFFu, "skip byte alone");
+    b.write(slots, 0u, 0x2);
+    ok &= expect(b, b.read(slots) == 0x0FFu, "SLOTS byte 1");
+    b.write(mode, BFS_CFG_MODE_STAGGER | BFS_MODE_LBIST);
+    ok &= expect(b, b.read(mode) == (BFS_CFG_MODE_STAGGER | BFS_MODE_LBIST), "stagger bit");
+
+    // locked: refused and unchanged, then writable again
+    b.answer([](Vbfs_apb_tb* t) { t->bank_lock = 1; });
+    for (unsigned address : {weight0, weight1, slots, budget, count, mode}) {
+      ok &= expect(b, b.apb(true, address, 0).error, "write refused while locked");
+    }
+    ok &= expect(b, b.read(weight0) == 0xFF22'FF44u && b.read(budget) == 0x712u && b.read(slots) == 0x0FFu,
+                 "locked words unchanged and readable");
+    b.answer([](Vbfs_apb_tb* t) { t->bank_unlock = 1; });
+    b.write(budget, 0);
+    ok &= expect(b, b.read(budget) == 0, "BUDGET writable after the unlock");
     return ok;
   });
 
@@ -416,8 +500,8 @@ int main(int argc, char** argv) {
 
   suite.run("PUF status word, FAULT bit 6 and the release in ID", [](Bench& b) {
     auto* t = b.top();
-    // release 1.2 of the part "BFS"
-    bool ok = expect(b, b.read(BFS_ID_OFFSET) == 0x4246'5313u, "ID");
+    // release 1.4 of the part "BFS"
+    bool ok = expect(b, b.read(BFS_ID_OFFSET) == 0x4246'5314u, "ID");
     ok &= expect(b, b.read(BFS_PUF_STATUS_OFFSET) == 0, "PUF_STATUS after reset");
     t->puf_status = 0x0015'1A92u;
     b.step();
@@ -561,9 +645,10 @@ int main(int argc, char** argv) {
     b.write(seed, 0xFFFFFFFF, 0x0);
     ok &= expect(b, b.read(seed) == 0x11BB33DDu, "no strobes, no change");
     b.write(bfs_cfg_address(BFS_CFG_MODE), 0xFFFFFFFF, 0x1);
-    ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_MODE)) == 0xF, "MODE fields");
+    ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_MODE)) == 0x1F, "MODE fields");
     b.write(bfs_cfg_address(BFS_CFG_COUNT(15)), 0xFFFFFFFF, 0xC);
-    ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_COUNT(15))) == 0x1F0000u, "count byte 2 only");
+    // byte 3 holds the skip bits of the four cores
+    ok &= expect(b, b.read(bfs_cfg_address(BFS_CFG_COUNT(15))) == 0x0F1F'0000u, "count bytes 2 and 3 only");
 
     // a lock pulse in the decode cycle refuses the write, as does the held lock
     b.hook = [](Bench& bench) {

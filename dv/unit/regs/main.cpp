@@ -1,5 +1,7 @@
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
+#include <random>
 #include <string>
 
 #include "Vregs_map_tb.h"
@@ -89,8 +91,9 @@ int main(int argc, char** argv) {
       BFS_IRQ_ALARM,           BFS_IRQ_ABORT_DONE,     BFS_RESULT_DONE,       BFS_RESULT_PASS,
       BFS_RESULT_RUNNING,      BFS_RESULT_CONFIG_ERROR, BFS_RESULT_FIRST_FAIL_MASK, BFS_RESULT_REFUSAL_MASK,
       BFS_FAULT_KEYSTORE,      BFS_FAULT_OTP,          BFS_FAULT_ENTROPY,     BFS_FAULT_FLUSH_CHECK,
-      BFS_FAULT_QUIESCE,       BFS_FAULT_REPAIR,       BFS_FAULT_PUF,         BFS_FAULT_WRAPPER};
-  for (int i = 0; i < 20; ++i) expect("register field", map.register_probe[i], register_fields[i]);
+      BFS_FAULT_QUIESCE,       BFS_FAULT_REPAIR,       BFS_FAULT_PUF,         BFS_FAULT_WRAPPER,
+      BFS_RESULT_BUDGET_ERROR, BFS_RESULT_FAIL_CORES_MASK};
+  for (int i = 0; i < 22; ++i) expect("register field", map.register_probe[i], register_fields[i]);
   expect("lifecycle advance code", map.lc_code_mask, BFS_LC_ADVANCE_CODE_MASK);
 
   const uint32_t words[] = {BFS_CFG_MODE,         BFS_CFG_SCAN,          BFS_CFG_TIMING,
@@ -98,8 +101,10 @@ int main(int argc, char** argv) {
                             BFS_CFG_SIGNATURE(0), BFS_CFG_LBIST_MASK(0), BFS_CFG_MBIST,
                             BFS_CFG_ELEMENT(0),   BFS_CFG_MBIST_RESULT,  BFS_CFG_MBIST_OUTCOME,
                             BFS_CFG_MBIST_FAIL_COUNT, BFS_CFG_REPAIR_STATUS, BFS_CFG_FAIL_LOG(0),
-                            BFS_CFG_PUF_STATUS,   BFS_CFG_WRAPPER,       BFS_CFG_WRAPPER_STATUS};
-  for (int i = 0; i < 18; ++i) expect("bank word", map.cfg_addr[i], words[i]);
+                            BFS_CFG_PUF_STATUS,   BFS_CFG_WRAPPER,       BFS_CFG_WRAPPER_STATUS,
+                            BFS_CFG_WEIGHT(0),    BFS_CFG_WEIGHT(4),     BFS_CFG_SLOTS,
+                            BFS_CFG_BUDGET,       BFS_CFG_LBIST_CORES};
+  for (int i = 0; i < 23; ++i) expect("bank word", map.cfg_addr[i], words[i]);
 
   const uint32_t modes[] = {BFS_MODE_MISSION, BFS_MODE_LOCKED, BFS_MODE_LBIST, BFS_MODE_COMPRESSED,
                             BFS_MODE_FULL,    BFS_MODE_MBIST,  BFS_MODE_ENROLL};
@@ -151,6 +156,15 @@ int main(int argc, char** argv) {
          field_mask(BFS_CFG_WRAPPER_CODE_SHIFT(0), BFS_CFG_WRAPPER_CODE_WIDTH));
   expect("WRAPPER code of core 7", map.wir_codes_probe[1],
          field_mask(BFS_CFG_WRAPPER_CODE_SHIFT(7), BFS_CFG_WRAPPER_CODE_WIDTH));
+  expect("LBIST_CORES failing cores", map.lbist_cores_probe[0],
+         field_mask(BFS_LBIST_CORES_FAIL_SHIFT, BFS_LBIST_CORES_FAIL_WIDTH));
+  expect("LBIST_CORES budget error", map.lbist_cores_probe[1], BFS_LBIST_CORES_BUDGET_ERROR);
+
+  // fields of cores at or above the configuration's core count read as zero
+  const unsigned cores = map.cores;
+  const unsigned shift_div = map.shift_div;
+  const uint32_t core_mask = (1u << cores) - 1;
+  std::printf("%u cores, SHIFT_DIV %u\n", cores, shift_div);
 
   // every bank word written with ones reads back the mask of its fields
   auto tick = [&] {
@@ -166,9 +180,9 @@ int main(int argc, char** argv) {
   map.rst_n = 1;
   tick();
 
-  // the WRAPPER word resets to WP_INTEST in each of the 4 cores of the default configuration
+  // the WRAPPER word resets to WP_INTEST in each core of the configuration
   uint32_t wrapper_reset = 0;
-  for (int k = 0; k < 4; ++k) wrapper_reset |= BFS_WIR_WP_INTEST << BFS_CFG_WRAPPER_CODE_SHIFT(k);
+  for (unsigned k = 0; k < cores; ++k) wrapper_reset |= BFS_WIR_WP_INTEST << BFS_CFG_WRAPPER_CODE_SHIFT(k);
   map.read_addr = BFS_CFG_WRAPPER;
   map.eval();
   expect("WRAPPER reset value", map.read_data, wrapper_reset);
@@ -180,7 +194,8 @@ int main(int argc, char** argv) {
   };
   const Word bank_words[] = {
       {"MODE", BFS_CFG_MODE,
-       uint32_t(field_mask(BFS_CFG_MODE_MODE_SHIFT, BFS_CFG_MODE_MODE_WIDTH)) | BFS_CFG_MODE_SLOW_FLUSH},
+       uint32_t(field_mask(BFS_CFG_MODE_MODE_SHIFT, BFS_CFG_MODE_MODE_WIDTH)) | BFS_CFG_MODE_SLOW_FLUSH |
+           BFS_CFG_MODE_STAGGER},
       {"SCAN", BFS_CFG_SCAN,
        uint32_t(field_mask(BFS_CFG_SCAN_LENGTH_SHIFT, BFS_CFG_SCAN_LENGTH_WIDTH) |
                 field_mask(BFS_CFG_SCAN_FILL_SHIFT, BFS_CFG_SCAN_FILL_WIDTH))},
@@ -191,7 +206,13 @@ int main(int argc, char** argv) {
       {"LBIST", BFS_CFG_LBIST, uint32_t(field_mask(BFS_CFG_LBIST_SEEDS_SHIFT, BFS_CFG_LBIST_SEEDS_WIDTH))},
       {"SEED low", BFS_CFG_SEED(15), 0xFFFFFFFFu},
       {"SEED high", BFS_CFG_SEED(15) + 1, 0xFFFFFFFFu},
-      {"COUNT", BFS_CFG_COUNT(15), uint32_t(field_mask(0, BFS_CFG_COUNT_WIDTH))},
+      {"COUNT", BFS_CFG_COUNT(15),
+       uint32_t(field_mask(0, BFS_CFG_COUNT_WIDTH) | field_mask(BFS_CFG_COUNT_SKIP_SHIFT, cores))},
+      {"WEIGHT0", BFS_CFG_WEIGHT(0), uint32_t(field_mask(0, BFS_CFG_WEIGHT_WIDTH * std::min(cores, 4u)))},
+      {"WEIGHT1", BFS_CFG_WEIGHT(4),
+       uint32_t(field_mask(0, BFS_CFG_WEIGHT_WIDTH * (cores > 4 ? cores - 4 : 0)))},
+      {"SLOTS", BFS_CFG_SLOTS, uint32_t(field_mask(BFS_CFG_SLOT_SHIFT(0), BFS_CFG_SLOT_WIDTH * cores))},
+      {"BUDGET", BFS_CFG_BUDGET, uint32_t(field_mask(0, BFS_CFG_BUDGET_WIDTH))},
       {"SIGNATURE low", BFS_CFG_SIGNATURE(15), 0xFFFFFFFFu},
       {"SIGNATURE high", BFS_CFG_SIGNATURE(15) + 1, 0xFFFFFFFFu},
       {"LBIST_MASK", BFS_CFG_LBIST_MASK(7), 0xFFFFFFFFu},
@@ -205,8 +226,8 @@ int main(int argc, char** argv) {
       {"ELEMENT", BFS_CFG_ELEMENT(7),
        uint32_t(field_mask(BFS_CFG_ELEMENT_OP_COUNT_SHIFT, BFS_CFG_ELEMENT_OP_COUNT_WIDTH) |
                 BFS_CFG_ELEMENT_DOWN | field_mask(BFS_CFG_ELEMENT_OP_SHIFT(0), 6 * BFS_CFG_ELEMENT_OP_WIDTH))},
-      // four cores in the default configuration
-      {"WRAPPER", BFS_CFG_WRAPPER, uint32_t(field_mask(BFS_CFG_WRAPPER_CODE_SHIFT(0), 4 * BFS_CFG_WRAPPER_CODE_WIDTH))}};
+      {"WRAPPER", BFS_CFG_WRAPPER,
+       uint32_t(field_mask(BFS_CFG_WRAPPER_CODE_SHIFT(0), cores * BFS_CFG_WRAPPER_CODE_WIDTH))}};
   for (const Word& w : bank_words) {
     map.write_valid = 1;
     map.write_addr = w.addr;
@@ -219,7 +240,7 @@ int main(int argc, char** argv) {
     expect((std::string("bank word ") + w.name).c_str(), map.read_data, w.mask);
   }
   expect("WRAPPER word to the sequencer", map.cpu_wir_codes,
-         field_mask(BFS_CFG_WRAPPER_CODE_SHIFT(0), 4 * BFS_CFG_WRAPPER_CODE_WIDTH));
+         field_mask(BFS_CFG_WRAPPER_CODE_SHIFT(0), cores * BFS_CFG_WRAPPER_CODE_WIDTH));
 
   // each field of a result source lands where the header places it in the result words
   auto read_word = [&](uint32_t addr) {
@@ -305,6 +326,325 @@ int main(int argc, char** argv) {
   for (int i = 0; i < 5; ++i) {
     map.probe_index = i;
     expect("word 0xC5 field", read_word(BFS_CFG_WRAPPER_STATUS), wrapper_fields[i]);
+  }
+
+  // LBIST cores word in both read paths, with the bits of absent cores and reserved bits cleared
+  map.probe_kind = 0;
+  map.lbist_cores = 0xFFFF'FF5Au;
+  const uint32_t cores_word = (0x5Au & core_mask) | BFS_LBIST_CORES_BUDGET_ERROR;
+  expect("word 0xC6 over the CPU path", read_word(BFS_CFG_LBIST_CORES), cores_word);
+  map.read_bank = 0;
+  map.tap_read_addr = BFS_CFG_LBIST_CORES;
+  tick();
+  expect("word 0xC6 over the TAP path", map.tap_read_data, cores_word);
+  map.lbist_cores = 0;
+
+  // power-aware fields: reference of the flush decision and the budget check
+  struct PowerBank {
+    bool stagger = false;
+    unsigned weight[8] = {};
+    unsigned slot[8] = {};
+    unsigned budget = 0x7FF;
+    unsigned seeds = 1;
+    unsigned skip[16] = {};
+  };
+  auto edge_of = [&](unsigned slot) { return std::min(slot, shift_div - 1); };
+  auto peak = [&](const PowerBank& bank, unsigned run, bool staggered) {
+    unsigned edge_sum[8] = {};
+    unsigned total = 0;
+    for (unsigned k = 0; k < cores; ++k) {
+      if (!(run >> k & 1)) continue;
+      edge_sum[edge_of(bank.slot[k])] += bank.weight[k];
+      total += bank.weight[k];
+    }
+    return staggered ? *std::max_element(edge_sum, edge_sum + 8) : total;
+  };
+  auto flush_staggered = [&](const PowerBank& bank) {
+    return bank.stagger || bank.budget < peak(bank, core_mask, false);
+  };
+  auto budget_ok = [&](const PowerBank& bank) {
+    for (unsigned i = 0; i < std::min(bank.seeds, 16u); ++i) {
+      const unsigned run = ~bank.skip[i] & core_mask;
+      if (run == 0 || peak(bank, run, bank.stagger) > bank.budget) return false;
+    }
+    return peak(bank, core_mask, flush_staggered(bank)) <= bank.budget;
+  };
+  // every seed of the bench is non-zero and counts one pattern
+  auto table_ok = [](const PowerBank& bank) { return bank.seeds >= 1 && bank.seeds <= 16; };
+
+  auto bank_write = [&](bool tap, uint32_t addr, uint32_t data, unsigned strobe = 0xF) {
+    map.write_tap = tap;
+    map.write_valid = 1;
+    map.write_addr = addr;
+    map.write_data = data;
+    map.write_strobe = strobe;
+    tick();
+    map.write_valid = 0;
+    map.write_tap = 0;
+  };
+  auto tap_read = [&](bool cpu_bank, uint32_t addr) {
+    map.read_bank = cpu_bank;
+    map.tap_read_addr = addr;
+    tick();
+    return uint32_t(map.tap_read_data);
+  };
+
+  // the words of a bank as software writes them; bits of absent cores carry ones to be dropped
+  auto load_bank = [&](bool tap, const PowerBank& bank) {
+    bank_write(tap, BFS_CFG_MODE, (bank.stagger ? BFS_CFG_MODE_STAGGER : 0) | BFS_MODE_LBIST);
+    bank_write(tap, BFS_CFG_LBIST, bank.seeds);
+    for (unsigned i = 0; i < 16; ++i) {
+      bank_write(tap, BFS_CFG_SEED(i), i + 1);
+      bank_write(tap, BFS_CFG_COUNT(i), 1u | (bank.skip[i] | ~core_mask) << BFS_CFG_COUNT_SKIP_SHIFT);
+    }
+    uint32_t slots = 0xFFFF'FFFFu << (BFS_CFG_SLOT_WIDTH * cores);
+    for (unsigned k = 0; k < cores; ++k) slots |= bank.slot[k] << BFS_CFG_SLOT_SHIFT(k);
+    bank_write(tap, BFS_CFG_SLOTS, slots);
+    bank_write(tap, BFS_CFG_BUDGET, bank.budget | 0xFFFF'F800u);
+    for (unsigned w = 0; w < 2; ++w) {
+      uint32_t word = 0;
+      for (unsigned k = 4 * w; k < 4 * w + 4; ++k) {
+        word |= (k < cores ? bank.weight[k] : 0xFFu) << BFS_CFG_WEIGHT_SHIFT(k);
+      }
+      bank_write(tap, BFS_CFG_WEIGHT(4 * w), word);
+    }
+  };
+
+  PowerBank reset_bank;
+  for (unsigned k = 0; k < cores; ++k) reset_bank.slot[k] = k % shift_div;
+  PowerBank banks[2] = {reset_bank, reset_bank};  // TAP, CPU
+
+  // one case: load a bank, check its flag two cycles after the last write, lock it, time the
+  // check, commit and compare the active copy
+  auto run_case = [&](const std::string& name, bool tap, const PowerBank& bank) {
+    const int index = tap ? 0 : 1;
+    banks[index] = bank;
+    load_bank(tap, bank);
+    tick();
+    tick();
+    bool ok = true;
+    for (int b = 0; b < 2; ++b) {
+      ok &= (map.bank_flush_stagger >> b & 1) == unsigned(flush_staggered(banks[b]));
+    }
+    expect((name + ": flush decision of both banks two cycles after the last write").c_str(), ok, true);
+
+    map.lock = tap ? 1 : 2;
+    tick();
+    map.lock = 0;
+    const unsigned bound = bank.seeds + 4;
+    unsigned cycles = 1;
+    while (!map.budget_done && cycles < 64) {
+      tick();
+      ++cycles;
+    }
+    expect((name + ": budget check done within S + 4 cycles of the lock (took " +
+            std::to_string(cycles) + ")").c_str(),
+           map.budget_done && cycles <= bound, true);
+    while (cycles < 8) {
+      tick();
+      ++cycles;
+    }
+    map.commit = 1;
+    map.commit_bank = !tap;
+    tick();
+    map.commit = 0;
+    const bool expected_ok = budget_ok(bank);
+    expect((name + ": budget check").c_str(), map.lbist_budget_ok, expected_ok);
+    expect((name + ": table ok covers both checks").c_str(), map.lbist_table_ok,
+           expected_ok && table_ok(bank));
+    expect((name + ": active flush decision").c_str(), map.active_flush_stagger, flush_staggered(bank));
+    expect((name + ": active stagger bit").c_str(), map.active_stagger, bank.stagger);
+    expect((name + ": active budget").c_str(), map.active_budget, bank.budget);
+    uint64_t weights = 0;
+    uint32_t slots = 0;
+    for (unsigned k = 0; k < cores; ++k) {
+      weights |= uint64_t(bank.weight[k]) << (8 * k);
+      slots |= bank.slot[k] << BFS_CFG_SLOT_SHIFT(k);
+    }
+    expect((name + ": active weights").c_str(), map.active_weights, weights);
+    expect((name + ": active slots").c_str(), map.active_slots, slots);
+    expect((name + ": slots to the sequencer").c_str(), map.bank_slots[index], slots);
+    ok = true;
+    for (unsigned i = 0; i < 16; ++i) ok &= map.active_skip[i] == (bank.skip[i] & core_mask);
+    expect((name + ": active skip masks").c_str(), ok, true);
+    map.unlock = 1;
+    tick();
+    map.unlock = 0;
+  };
+
+  // the lowest budget the reference accepts, or none
+  auto lowest_budget = [&](PowerBank bank) -> int {
+    for (unsigned budget = 0; budget < 0x800; ++budget) {
+      bank.budget = budget;
+      if (budget_ok(bank)) return int(budget);
+    }
+    return -1;
+  };
+
+  // reset values: stagger clear, weights zero, budget 0x7FF, slots k mod SHIFT_DIV
+  map.rst_n = 0;
+  tick();
+  map.rst_n = 1;
+  tick();
+  {
+    uint32_t slots = 0;
+    for (unsigned k = 0; k < cores; ++k) slots |= (k % shift_div) << BFS_CFG_SLOT_SHIFT(k);
+    expect("SLOTS reset value", read_word(BFS_CFG_SLOTS), slots);
+    expect("SLOTS reset value over the TAP path", tap_read(false, BFS_CFG_SLOTS), slots);
+    expect("BUDGET reset value", read_word(BFS_CFG_BUDGET), 0x7FFu);
+    expect("WEIGHT0 reset value", read_word(BFS_CFG_WEIGHT(0)), 0u);
+    expect("WEIGHT1 reset value", read_word(BFS_CFG_WEIGHT(4)), 0u);
+    expect("MODE reset value", read_word(BFS_CFG_MODE), 0u);
+    expect("flush decisions at reset", map.bank_flush_stagger, 0u);
+    expect("slots to the sequencer at reset", map.bank_slots[0] == slots && map.bank_slots[1] == slots, true);
+  }
+
+  // byte strobes of the new words and the skip byte of a count word
+  {
+    bank_write(false, BFS_CFG_WEIGHT(0), 0x0403'0201u);
+    bank_write(false, BFS_CFG_WEIGHT(0), 0xFFFF'FFFFu, 0x2);
+    const uint32_t weight_mask = uint32_t(field_mask(0, 8 * std::min(cores, 4u)));
+    expect("WEIGHT0 byte 1 alone", read_word(BFS_CFG_WEIGHT(0)), 0x0403'FF01u & weight_mask);
+    bank_write(false, BFS_CFG_BUDGET, 0x0000'0123u);
+    bank_write(false, BFS_CFG_BUDGET, 0x0000'0F00u, 0x2);
+    expect("BUDGET byte 1 alone", read_word(BFS_CFG_BUDGET), 0x723u);
+    bank_write(false, BFS_CFG_COUNT(2), 0x0012'3456u);
+    bank_write(false, BFS_CFG_COUNT(2), 0xA5FF'FFFFu, 0x8);
+    expect("COUNT skip byte alone", read_word(BFS_CFG_COUNT(2)), 0x0012'3456u | (0xA5u & core_mask) << 24);
+    bank_write(false, BFS_CFG_SLOTS, 0x00FF'FFFFu, 0x4);
+    uint32_t slots = 0;
+    for (unsigned k = 0; k < cores; ++k) slots |= (k % shift_div) << BFS_CFG_SLOT_SHIFT(k);
+    const uint32_t slot_mask = uint32_t(field_mask(0, 3 * cores));
+    expect("SLOTS byte 2 alone", read_word(BFS_CFG_SLOTS), (slots | 0x00FF'0000u) & slot_mask);
+    bank_write(false, BFS_CFG_MODE, BFS_CFG_MODE_STAGGER, 0x0);
+    expect("no strobe, no stagger bit", read_word(BFS_CFG_MODE), 0u);
+    bank_write(false, BFS_CFG_MODE, BFS_CFG_MODE_STAGGER | BFS_MODE_LBIST);
+    expect("stagger bit", read_word(BFS_CFG_MODE), BFS_CFG_MODE_STAGGER | BFS_MODE_LBIST);
+    tick();
+    expect("stagger bit sets the flush decision of its bank alone", map.bank_flush_stagger, 2u);
+    expect("TAP bank untouched", tap_read(false, BFS_CFG_MODE), 0u);
+    expect("CPU bank over the TAP path", tap_read(true, BFS_CFG_WEIGHT(0)),
+           0x0403'FF01u & weight_mask);
+  }
+
+  // a locked bank takes no write to the new words
+  {
+    map.lock = 2;
+    tick();
+    map.lock = 0;
+    bank_write(false, BFS_CFG_BUDGET, 0x11u);
+    bank_write(false, BFS_CFG_WEIGHT(0), 0u);
+    expect("BUDGET unchanged while locked", read_word(BFS_CFG_BUDGET), 0x723u);
+    expect("WEIGHT0 unchanged while locked", read_word(BFS_CFG_WEIGHT(0)) != 0, true);
+    map.unlock = 1;
+    tick();
+    map.unlock = 0;
+  }
+
+  // flush decision latency: a weight write that lifts the total above the budget
+  {
+    bank_write(true, BFS_CFG_MODE, 0);
+    bank_write(true, BFS_CFG_BUDGET, 100);
+    bank_write(true, BFS_CFG_WEIGHT(0), 100);
+    bank_write(true, BFS_CFG_WEIGHT(4), 0);
+    tick();
+    tick();
+    expect("total equal to the budget does not stagger", map.bank_flush_stagger & 1, 0u);
+    bank_write(true, BFS_CFG_WEIGHT(0), 101);
+    tick();
+    tick();
+    expect("total one above the budget staggers two cycles after the write", map.bank_flush_stagger & 1, 1u);
+    bank_write(true, BFS_CFG_BUDGET, 101);
+    tick();
+    expect("budget raised to the total clears it", map.bank_flush_stagger & 1, 0u);
+  }
+
+  // directed budget cases
+  auto equal_weights = [&](unsigned weight) {
+    PowerBank bank = reset_bank;
+    for (unsigned k = 0; k < cores; ++k) bank.weight[k] = weight;
+    return bank;
+  };
+  for (const bool tap : {false, true}) {
+    const std::string side = tap ? "TAP bank" : "CPU bank";
+    for (const bool stagger : {false, true}) {
+      const std::string name = side + (stagger ? ", stagger" : ", no stagger");
+      PowerBank bank = equal_weights(50);
+      bank.stagger = stagger;
+      bank.seeds = 3;
+      bank.skip[1] = cores > 1 ? 1 : 0;
+      const int lowest = lowest_budget(bank);
+      bank.budget = unsigned(lowest);
+      run_case(name + ", budget equal to the peak", tap, bank);
+      expect((name + ": reference accepts the peak").c_str(), budget_ok(bank), true);
+      bank.budget = unsigned(lowest) - 1;
+      run_case(name + ", budget one below the peak", tap, bank);
+      expect((name + ": reference refuses one below").c_str(), budget_ok(bank), false);
+    }
+  }
+
+  // one core per seed with the stagger bit clear: the seeds pass and the flush is staggered
+  {
+    PowerBank bank = equal_weights(50);
+    bank.budget = 60;
+    bank.seeds = cores;
+    for (unsigned i = 0; i < cores; ++i) bank.skip[i] = core_mask & ~(1u << i);
+    run_case("one core per seed, budget below the total", false, bank);
+  }
+
+  // a seed in use that leaves every core out is refused at any budget; beyond S it is ignored
+  {
+    PowerBank bank = reset_bank;
+    bank.seeds = 5;
+    bank.skip[3] = 0xFF;
+    run_case("seed 3 of 5 leaves every core out", false, bank);
+    bank.seeds = 3;
+    run_case("seed 3 beyond S leaves every core out", true, bank);
+  }
+
+  // S at its limits and outside them, where the check must still end
+  for (const unsigned seeds : {1u, 16u, 0u, 17u, 31u}) {
+    PowerBank bank = equal_weights(20);
+    bank.stagger = seeds % 2;
+    bank.seeds = seeds;
+    bank.budget = 20u * cores - 1;
+    run_case("S = " + std::to_string(seeds), seeds % 2, bank);
+  }
+
+  // random banks on a fixed seed, each at its lowest accepted budget, one below and at random
+  {
+    constexpr unsigned kRandomSeed = 0x5EED'B0D6u;
+    std::mt19937 random(kRandomSeed);
+    for (int n = 0; n < 120; ++n) {
+      PowerBank bank;
+      bank.stagger = random() & 1;
+      bank.seeds = 1 + random() % 16;
+      for (unsigned k = 0; k < cores; ++k) {
+        bank.weight[k] = random() % 4 == 0 ? 255 : random() % 256;
+        bank.slot[k] = random() % 8;
+      }
+      for (unsigned i = 0; i < 16; ++i) {
+        bank.skip[i] = 0;
+        for (unsigned k = 0; k < cores; ++k) bank.skip[i] |= unsigned(random() % 3 == 0) << k;
+      }
+      if (random() % 8 == 0) bank.skip[random() % bank.seeds] = core_mask;
+      const bool tap = random() & 1;
+      const int lowest = lowest_budget(bank);
+      const std::string name = "random bank " + std::to_string(n);
+      if (lowest < 0) {
+        bank.budget = 0x7FF;
+        run_case(name + ", refused at any budget", tap, bank);
+        continue;
+      }
+      bank.budget = unsigned(lowest);
+      run_case(name + ", lowest budget", tap, bank);
+      if (lowest > 0) {
+        bank.budget = unsigned(lowest) - 1;
+        run_case(name + ", one below", tap, bank);
+      }
+      bank.budget = random() % 0x800;
+      run_case(name + ", random budget", tap, bank);
+    }
   }
 
   std::printf("%d passed, %d failed\n", passed, failed);

@@ -1,30 +1,37 @@
 module regs_map_tb
   import bfs_pkg::*;
-(
-    output logic [11:0] apb_addr         [12],
-    output logic [63:0] status_probe     [46],
-    output logic [ 7:0] cfg_addr         [18],
-    output logic [ 2:0] mode_code        [ 7],
-    output logic [ 1:0] algorithm_code   [ 4],
-    output logic [ 1:0] march_code       [ 4],
-    output logic [ 1:0] background_code  [ 4],
-    output logic [ 1:0] outcome_code     [ 4],
-    output logic [ 2:0] program_code     [ 8],
-    output logic [ 1:0] slot_code        [ 3],
-    output logic [ 1:0] lifecycle_code   [ 4],
-    output logic [ 1:0] owner_code       [ 3],
-    output logic [ 2:0] refusal_code     [ 8],
-    output logic [ 2:0] puf_outcome_code [ 8],
-    output logic [ 3:0] enroll_code      [11],
-    output logic [31:0] register_probe   [20],
-    output logic [ 2:0] wir_code         [ 4],
-    output logic [31:0] wrapper_probe    [ 5],
-    output logic [31:0] wir_codes_probe  [ 2],
+#(
+    parameter int unsigned CORES = 4,
+    parameter int unsigned SHIFT_DIV = 4
+) (
+    output logic [11:0] apb_addr            [12],
+    output logic [63:0] status_probe        [46],
+    output logic [ 7:0] cfg_addr            [23],
+    output logic [ 2:0] mode_code           [ 7],
+    output logic [ 1:0] algorithm_code      [ 4],
+    output logic [ 1:0] march_code          [ 4],
+    output logic [ 1:0] background_code     [ 4],
+    output logic [ 1:0] outcome_code        [ 4],
+    output logic [ 2:0] program_code        [ 8],
+    output logic [ 1:0] slot_code           [ 3],
+    output logic [ 1:0] lifecycle_code      [ 4],
+    output logic [ 1:0] owner_code          [ 3],
+    output logic [ 2:0] refusal_code        [ 8],
+    output logic [ 2:0] puf_outcome_code    [ 8],
+    output logic [ 3:0] enroll_code         [11],
+    output logic [31:0] register_probe      [22],
+    output logic [ 2:0] wir_code            [ 4],
+    output logic [31:0] wrapper_probe       [ 5],
+    output logic [31:0] wir_codes_probe     [ 2],
+    output logic [31:0] lbist_cores_probe   [ 2],
+    output logic [ 3:0] cores,
+    output logic [ 3:0] shift_div,
     output logic [ 7:0] check_vector_base,
     output logic [31:0] lc_code_mask,
-    // cpu bank, written and read back to find its field positions
+    // cpu bank, written and read back to find its field positions; write_tap writes the TAP bank
     input  logic        clk,
     input  logic        rst_n,
+    input  logic        write_tap,
     input  logic        write_valid,
     input  logic [ 7:0] write_addr,
     input  logic [31:0] write_data,
@@ -32,11 +39,46 @@ module regs_map_tb
     input  logic [ 7:0] read_addr,
     output logic [31:0] read_data,
     output logic [31:0] cpu_wir_codes,
+    // TAP read path, data one cycle after the address
+    input  logic        read_bank,
+    input  logic [ 7:0] tap_read_addr,
+    output logic [31:0] tap_read_data,
+    // transition control and what the active copy and the checks show
+    input  logic [ 1:0] lock,
+    input  logic        unlock,
+    input  logic        commit,
+    input  logic        commit_bank,
+    output logic [ 1:0] locked,
+    output logic [ 1:0] bank_flush_stagger,
+    output logic [23:0] bank_slots          [ 2],
+    output logic        budget_done,
+    output logic        lbist_table_ok,
+    output logic        lbist_budget_ok,
+    output logic [ 7:0] active_skip         [16],
+    output logic        active_stagger,
+    output logic        active_flush_stagger,
+    output logic [23:0] active_slots,
+    output logic [63:0] active_weights,
+    output logic [10:0] active_budget,
+    input  logic [31:0] lbist_cores,
     // result words fed from one probe: 0 none, 1 memory BIST status, 2 repair status, 3 log entry 0,
     // 4 PUF status, 5 wrapper status
     input  logic [ 2:0] probe_kind,
     input  logic [ 3:0] probe_index
 );
+
+  function automatic cfg_t regs_cfg();
+    cfg_t cfg;
+    cfg = CFG_DEFAULT;
+    cfg.NUM_CORES = CORES;
+    cfg.SHIFT_DIV = SHIFT_DIV;
+    return cfg;
+  endfunction
+
+  localparam cfg_t CFG = regs_cfg();
+
+  assign cores = 4'(CORES);
+  assign shift_div = 4'(SHIFT_DIV);
 
   status_t probe[46];
 
@@ -123,6 +165,11 @@ module regs_map_tb
   assign cfg_addr[15] = CFG_PUF_STATUS;
   assign cfg_addr[16] = CFG_WRAPPER;
   assign cfg_addr[17] = CFG_WRAPPER_STATUS;
+  assign cfg_addr[18] = CFG_WEIGHT_BASE;
+  assign cfg_addr[19] = CFG_WEIGHT_BASE + 8'd1;
+  assign cfg_addr[20] = CFG_SLOTS;
+  assign cfg_addr[21] = CFG_BUDGET;
+  assign cfg_addr[22] = CFG_LBIST_CORES;
 
   assign mode_code[0] = MODE_MISSION;
   assign mode_code[1] = MODE_LOCKED;
@@ -215,7 +262,7 @@ module regs_map_tb
   // one field of an apb register set per probe word
   apb_command_t command_probe[2];
   apb_irq_t irq_probe[4];
-  apb_result_t result_probe[6];
+  apb_result_t result_probe[8];
   apb_fault_t fault_probe[8];
 
   always_comb begin
@@ -234,6 +281,8 @@ module regs_map_tb
     result_probe[3].config_error = 1'b1;
     result_probe[4].first_fail = '1;
     result_probe[5].run_refusal = refusal_e'('1);
+    result_probe[6].budget_error = 1'b1;
+    result_probe[7].fail_cores = '1;
     fault_probe = '{default: '0};
     fault_probe[0].keystore = 1'b1;
     fault_probe[1].otp = 1'b1;
@@ -249,6 +298,8 @@ module regs_map_tb
     for (int i = 0; i < 4; i++) register_probe[2+i] = 32'(irq_probe[i]);
     for (int i = 0; i < 6; i++) register_probe[6+i] = 32'(result_probe[i]);
     for (int i = 0; i < 8; i++) register_probe[12+i] = 32'(fault_probe[i]);
+    register_probe[20] = 32'(result_probe[6]);
+    register_probe[21] = 32'(result_probe[7]);
   end
 
   // one field of the wrapper status word, and the first and last core of the WRAPPER word
@@ -267,6 +318,16 @@ module regs_map_tb
     wir_codes_probe_word[0][0] = '1;
     wir_codes_probe_word[1][MAX_CORES-1] = '1;
     for (int i = 0; i < 2; i++) wir_codes_probe[i] = 32'(wir_codes_probe_word[i]);
+  end
+
+  // one field of the LBIST cores word per probe
+  lbist_cores_t lbist_cores_fields[2];
+
+  always_comb begin
+    lbist_cores_fields = '{default: '0};
+    lbist_cores_fields[0].fail_cores = '1;
+    lbist_cores_fields[1].budget_error = 1'b1;
+    for (int i = 0; i < 2; i++) lbist_cores_probe[i] = 32'(lbist_cores_fields[i]);
   end
 
   // one field of a result source set per probe
@@ -339,46 +400,65 @@ module regs_map_tb
   end
 
   wir_codes_t [1:0] bank_wir_codes;
+  core_slots_t [1:0] slots;
+  logic [CFG.LBIST_SEEDS-1:0][MAX_CORES-1:0] skip;
+  scan_cfg_t active;
 
   bfs_cfg_regs #(
-      .CFG(CFG_DEFAULT)
+      .CFG(CFG)
   ) u_cfg_regs (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .write_valid_i    ({write_valid, 1'b0}),
-      .write_addr_i     ({write_addr, 8'h00}),
-      .write_data_i     ({write_data, 32'h0}),
-      .write_strobe_i   ({write_strobe, 4'h0}),
-      .write_refused_o  (),
-      .read_bank_i      (1'b0),
-      .read_addr_i      ('0),
-      .read_data_o      (),
-      .cpu_read_addr_i  (read_addr),
-      .cpu_read_data_o  (read_data),
-      .lock_i           ('0),
-      .unlock_i         (1'b0),
-      .locked_o         (),
-      .commit_i         (1'b0),
-      .commit_bank_i    (1'b0),
-      .active_o         (),
-      .bank_flush_slow_o(),
-      .bank_mode_o      (),
-      .bank_wir_codes_o (bank_wir_codes),
-      .lbist_seed_o     (),
-      .lbist_count_o    (),
-      .lbist_signature_o(),
-      .lbist_mask_o     (),
-      .lbist_table_ok_o (),
-      .mbist_cfg_o      (),
-      .mbist_table_o    (),
-      .mbist_table_ok_o (),
-      .mbist_status_i   (mbist_status),
-      .repair_status_i  (repair_status),
-      .mbist_log_i      (mbist_log),
-      .puf_status_i     (puf_status),
-      .wrapper_status_i (wrapper_status)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .write_valid_i       ({write_valid && !write_tap, write_valid && write_tap}),
+      .write_addr_i        ({write_addr, write_addr}),
+      .write_data_i        ({write_data, write_data}),
+      .write_strobe_i      ({write_strobe, write_strobe}),
+      .write_refused_o     (),
+      .read_bank_i         (read_bank),
+      .read_addr_i         (tap_read_addr),
+      .read_data_o         (tap_read_data),
+      .cpu_read_addr_i     (read_addr),
+      .cpu_read_data_o     (read_data),
+      .lock_i              (lock),
+      .unlock_i            (unlock),
+      .locked_o            (locked),
+      .commit_i            (commit),
+      .commit_bank_i       (commit_bank),
+      .active_o            (active),
+      .bank_flush_slow_o   (),
+      .bank_flush_stagger_o(bank_flush_stagger),
+      .bank_slots_o        (slots),
+      .bank_mode_o         (),
+      .bank_wir_codes_o    (bank_wir_codes),
+      .lbist_seed_o        (),
+      .lbist_count_o       (),
+      .lbist_signature_o   (),
+      .lbist_mask_o        (),
+      .lbist_skip_o        (skip),
+      .lbist_table_ok_o    (lbist_table_ok),
+      .lbist_budget_ok_o   (lbist_budget_ok),
+      .mbist_cfg_o         (),
+      .mbist_table_o       (),
+      .mbist_table_ok_o    (),
+      .mbist_status_i      (mbist_status),
+      .repair_status_i     (repair_status),
+      .mbist_log_i         (mbist_log),
+      .puf_status_i        (puf_status),
+      .wrapper_status_i    (wrapper_status),
+      .lbist_cores_i       (lbist_cores_t'(lbist_cores))
   );
 
   assign cpu_wir_codes = 32'(bank_wir_codes[1]);
+  assign budget_done = u_cfg_regs.budget_done;
+  assign active_stagger = active.stagger;
+  assign active_flush_stagger = active.flush_stagger;
+  assign active_slots = 24'(active.slots);
+  assign active_weights = 64'(active.weights);
+  assign active_budget = active.budget;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) bank_slots[b] = 24'(slots[b]);
+    for (int i = 0; i < 16; i++) active_skip[i] = skip[i];
+  end
 
 endmodule
