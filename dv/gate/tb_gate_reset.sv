@@ -7,7 +7,7 @@ module tb_gate_reset;
   // the netlist is synthesized at the default point
   localparam int unsigned NUM_CHAINS = CFG_DEFAULT.NUM_CHAINS;
   localparam int unsigned NUM_CHANNELS = CFG_DEFAULT.NUM_CHANNELS;
-  localparam int unsigned CAPTURE_GROUPS = CFG_DEFAULT.CAPTURE_GROUPS;
+  localparam int unsigned CLOCK_ENABLES = CFG_DEFAULT.CAPTURE_GROUPS * CFG_DEFAULT.NUM_CORES;
 
   localparam int unsigned CLK_HALF_PERIOD = 1111;
   localparam int unsigned TCK_HALF_PERIOD = 10000;
@@ -23,7 +23,7 @@ module tb_gate_reset;
 
   localparam logic [11:0] APB_ID_ADDRESS = 12'h000;
   localparam logic [11:0] APB_UNMAPPED_ADDRESS = 12'hffc;
-  localparam logic [31:0] APB_ID_VALUE = 32'h4246_5313;
+  localparam logic [31:0] APB_ID_VALUE = 32'h4246_5314;
   localparam logic [7:0] IR_IDCODE = 8'h01;
   localparam logic [31:0] IDCODE_VALUE = 32'h1bf5_1001;
   localparam logic [31:0] ENTROPY_WORD = 32'h5a3c_96e1;
@@ -44,7 +44,7 @@ module tb_gate_reset;
   logic       [          NUM_CHAINS-1:0] chain_in;
   logic       [          NUM_CHAINS-1:0] chain_out;
   logic                                  core_scan_enable;
-  logic       [      CAPTURE_GROUPS-1:0] core_clock_enable;
+  logic       [       CLOCK_ENABLES-1:0] core_clock_enable;
   logic                                  quiesce_req;
   logic                                  quiesce_ack;
   logic                                  wsp_wrstn;

@@ -18,6 +18,22 @@ module tb_top
     parameter int unsigned NUM_CORES = 8,
     // eight chains a core need 38 cells a chain to hold the mission flops
     parameter int unsigned CORE_CHAIN_LENGTH = 38,
+`elsif TB_POINT_STAGGER
+    parameter int unsigned NUM_CHAINS = 64,
+    parameter int unsigned NUM_CHANNELS = 2,
+    parameter int unsigned MAX_CHAIN_LEN = 64,
+    parameter int unsigned RS_T = 2,
+    parameter int unsigned SHIFT_DIV = 6,
+    parameter int unsigned GRANT_IDLE_LOG2 = 24,
+    parameter int unsigned NUM_MEMS = 1,
+    parameter int unsigned SPARE_ROWS = 1,
+    parameter int unsigned MBIST_BUS_STAGES = 0,
+    parameter int unsigned PUF_REPEAT = 5,
+    parameter logic [7:0][4:0] MEM_ADDR_BITS = {5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd0, 5'd8},
+    parameter logic [7:0][6:0] MEM_WIDTH = {7'd0, 7'd0, 7'd0, 7'd0, 7'd0, 7'd0, 7'd0, 7'd16},
+    parameter logic [7:0][3:0] MEM_COL_MUX = {4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd4},
+    parameter int unsigned NUM_CORES = 8,
+    parameter int unsigned CORE_CHAIN_LENGTH = 38,
 `elsif TB_POINT_IDLE
     parameter int unsigned NUM_CHAINS = 64,
     parameter int unsigned NUM_CHANNELS = 2,
@@ -84,7 +100,8 @@ module tb_top
     parameter int unsigned CORE_CHAIN_LENGTH = 32,
 `endif
     parameter int unsigned CHAIN_PORT = 512,
-    parameter int unsigned CHANNEL_PORT = 16
+    parameter int unsigned CHANNEL_PORT = 16,
+    parameter int unsigned ENABLE_PORT = 4 * MAX_CORES
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
@@ -109,7 +126,7 @@ module tb_top
     output logic [  CHAIN_PORT-1:0] chain_in,
     output logic [  CHAIN_PORT-1:0] chain_out,
     output logic                    core_scan_enable,
-    output logic [             3:0] core_clock_enable,
+    output logic [ ENABLE_PORT-1:0] core_clock_enable,
     output logic                    quiesce_req,
     output logic                    quiesce_ack,
     input  logic                    quiesce_ack_block,
@@ -234,6 +251,7 @@ module tb_top
   logic [  NUM_CHAINS-1:0] block_chain_in;
   logic [  NUM_CHAINS-1:0] core_chain_out;
   logic [NUM_CHANNELS-1:0] block_scan_out;
+  logic [ 4*NUM_CORES-1:0] block_clock_enable;
   logic                    core_quiesce_ack;
   mbist_cmd_t              mbist_cmd;
   mbist_ret_t [NUM_MEMS-1:0] mbist_ret;
@@ -261,7 +279,7 @@ module tb_top
       .chain_in          (block_chain_in),
       .chain_out         (core_chain_out),
       .core_scan_enable  (core_scan_enable),
-      .core_clock_enable (core_clock_enable),
+      .core_clock_enable (block_clock_enable),
       .quiesce_req       (quiesce_req),
       .quiesce_ack       (quiesce_ack),
       .wsp_wrstn         (wsp_wrstn),
@@ -343,7 +361,7 @@ module tb_top
       .chain_in         (block_chain_in),
       .chain_out        (core_chain_out),
       .core_scan_enable (core_scan_enable),
-      .core_clock_enable(core_clock_enable),
+      .core_clock_enable(block_clock_enable),
       .quiesce_req      (quiesce_req),
       .quiesce_ack      (core_quiesce_ack),
       .wsp_wrstn        (wsp_wrstn),
@@ -380,6 +398,7 @@ module tb_top
   assign chain_in = CHAIN_PORT'(block_chain_in);
   assign chain_out = CHAIN_PORT'(core_chain_out);
   assign scan_out = CHANNEL_PORT'(block_scan_out);
+  assign core_clock_enable = ENABLE_PORT'(block_clock_enable);
 
   assign point_num_chains = NUM_CHAINS;
   assign point_num_channels = NUM_CHANNELS;
