@@ -159,9 +159,11 @@ module bfs_wrapper
 
   assign input_capture = terminal_i & ~SECRET_MASK;
 
+  // Input cells capture only in WP_EXTEST and hold at a capture in WP_INTEST and under the
+  // override, so a core under test never records a terminal driven from outside its wrapper.
   always_ff @(posedge clk) begin
     for (int unsigned n = 0; n < NUM_INPUTS; n++) begin
-      if (boundary_enable[n%NUM_CHAINS%GROUPS]) begin
+      if (boundary_enable[n%NUM_CHAINS%GROUPS] && (scan_enable_i || run_extest)) begin
         input_cell_q[n] <= scan_enable_i ? input_shift[n] : input_capture[n];
       end
     end
@@ -290,14 +292,22 @@ module bfs_wrapper
   end
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_secret_check
-    localparam logic [NUM_INPUTS-1:0] SECRET_CELLS = SECRET_MASK & group_inputs(g);
+    localparam logic [NUM_INPUTS-1:0] GROUP_CELLS = group_inputs(g);
+    localparam logic [NUM_INPUTS-1:0] SECRET_CELLS = SECRET_MASK & GROUP_CELLS;
 
     secret_never_captured_a :
     assert property (@(posedge clk)
-        boundary_instruction && clock_enable_i[g] && !scan_enable_i
-        |=> (input_cell_q & SECRET_CELLS) == '0);
+        run_extest && clock_enable_i[g] && !scan_enable_i |=> (input_cell_q & SECRET_CELLS) == '0);
 
-    assign secret_capture[g] = boundary_instruction && clock_enable_i[g] && !scan_enable_i &&
+    // a capture pulse in WP_INTEST or under the override leaves the input cells as shifted
+    intest_inputs_hold_a :
+    assert property (@(posedge clk)
+        boundary_instruction && !run_extest && clock_enable_i[g] && !scan_enable_i
+        |=> (input_cell_q & GROUP_CELLS) === ($past(
+        input_cell_q
+    ) & GROUP_CELLS));
+
+    assign secret_capture[g] = run_extest && clock_enable_i[g] && !scan_enable_i &&
         (terminal_i & SECRET_CELLS) != '0;
   end
 

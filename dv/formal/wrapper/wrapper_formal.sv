@@ -223,7 +223,8 @@ module bfs_wrapper_formal (
       for (int unsigned n = 0; n < IN; n++) begin
         input_next[n] = input_cells_q[n];
         if (boundary_code_q && clock_enable_q[n%CHAINS%GROUPS]) begin
-          if (!scan_enable_q) input_next[n] = !SECRET[n] && terminal_q[n];
+          if (!scan_enable_q)
+            input_next[n] = extest_code_q ? !SECRET[n] && terminal_q[n] : input_cells_q[n];
           else if (n < CHAINS) input_next[n] = wpi_q[n];
           else input_next[n] = input_cells_q[n-CHAINS];
         end
@@ -277,14 +278,14 @@ module bfs_wrapper_formal (
       if (!core_wrap_flush && update_stage[k] == WS_BYPASS) bypass_wpo_zero_a : assert (wpo == '0);
     end
 
-    // A capture writes 0 into a secret cell whatever its terminal. Any other edge leaves the cell
-    // as it was or shifts its chain neighbour in, so its terminal never reaches it.
+    // A capture in WP_EXTEST writes 0 into a secret cell whatever its terminal. Any other edge
+    // leaves the cell as it was or shifts its chain neighbour in, so its terminal never reaches it.
     for (genvar n = 0; n < IN; n++) begin : g_secret
       if (SECRET[n]) begin : g_cell
         localparam int unsigned GROUP = n % CHAINS % GROUPS;
 
         always_ff @(posedge clk) begin
-          if (past_valid_q && boundary_code_q && clock_enable_q[GROUP] && !scan_enable_q) begin
+          if (past_valid_q && extest_code_q && clock_enable_q[GROUP] && !scan_enable_q) begin
             secret_never_captured_a : assert (!input_cells[n]);
           end
           if (past_valid_q) begin
@@ -350,6 +351,7 @@ module bfs_wrapper_formal (
   logic [1:0] secret_q;
   logic [1:0] secret_terminal_q;
   logic [1:0] secret_capture_q;
+  logic hold_capture_q;
   logic model_valid_before_q;
 
   always_ff @(posedge clk) begin
@@ -357,9 +359,11 @@ module bfs_wrapper_formal (
     secret_q <= {g_core[1].input_cells[1], g_core[0].input_cells[4]};
     secret_terminal_q <= {terminal_i[1][1], terminal_i[0][4]};
     secret_capture_q <= {
-      (g_core[1].intest_code || g_core[1].extest_code) && clock_enable_i[1] && !scan_enable_i,
-      (g_core[0].intest_code || g_core[0].extest_code) && clock_enable_i[0] && !scan_enable_i
+      g_core[1].extest_code && clock_enable_i[1] && !scan_enable_i,
+      g_core[0].extest_code && clock_enable_i[0] && !scan_enable_i
     };
+    hold_capture_q <= g_core[0].intest_code && clock_enable_i[0] && !scan_enable_i &&
+        terminal_i[0][0] != g_core[0].input_cells[0];
   end
 
   always_ff @(posedge clk) begin
@@ -378,8 +382,10 @@ module bfs_wrapper_formal (
       cover (update_stage[0] == WS_SAFE && g_core[0].wpo[0] && g_core[0].core_chain_in[0]);
     end
     if (past_valid_q) begin
-      cover (secret_q[0] && secret_terminal_q[0] && secret_capture_q[0] && flush_q);
-      cover (secret_q[1] && secret_terminal_q[1] && secret_capture_q[1] && !flush_q);
+      cover (secret_q[0] && secret_terminal_q[0] && secret_capture_q[0]);
+      cover (secret_q[1] && secret_terminal_q[1] && secret_capture_q[1]);
+      cover (hold_capture_q && flush_q);
+      cover (hold_capture_q && !flush_q);
     end
     if (past_valid_q && model_valid_before_q) begin
       cover (select_q && update_q && wsp_wrstn && update_stage[1] != update_stage_q[1]);

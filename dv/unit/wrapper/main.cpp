@@ -322,30 +322,59 @@ int main(int argc, char** argv) {
     return ok;
   });
 
-  suite.run("secret inputs capture zero", [](Bench& b) {
+  suite.run("secret inputs capture zero in WP_EXTEST", [](Bench& b) {
     bool ok = true;
-    for (unsigned code : {kIntest, kExtest, kBypass}) {
+    start(b, kExtest);
+    flush_cells(b);
+    b.in.flush = false;
+    std::fill(b.in.terminal_in.begin(), b.in.terminal_in.end(), 1);
+    b.in.scan_enable = false;
+    b.in.clock_enable = 0xF;
+    b.step();
+    b.in.clock_enable = 0;
+    b.step();
+    for (unsigned n = 0; n < kInputs; n++) {
+      ok &= expect(b, b.model().input_cell(n) == !secret(n), "model input cell after the capture");
+      if (b.core_in(n) != !secret(n)) {
+        ok &= expect(b, false, "input cell " + std::to_string(n) + (secret(n) ? " (secret) reads 0" : " reads 1"));
+        break;
+      }
+    }
+    // the cells also shift out zero for a secret input
+    b.in.scan_enable = true;
+    b.in.clock_enable = 0xF;
+    b.steps(kInputs / kChains + 2);
+    return ok;
+  });
+
+  suite.run("input cells hold at a capture in WP_INTEST and under the override", [](Bench& b) {
+    bool ok = true;
+    for (unsigned code : {kIntest, kBypass}) {
       start(b, code);
       flush_cells(b);
-      // the override makes a WS_BYPASS wrapper capture as WP_INTEST
+      // the override makes a WS_BYPASS wrapper act as WP_INTEST
       b.in.flush = code == kBypass;
-      std::fill(b.in.terminal_in.begin(), b.in.terminal_in.end(), 1);
-      b.in.scan_enable = false;
+
+      // ones shifted into every input cell
+      std::fill(b.in.wpi.begin(), b.in.wpi.end(), 1);
+      b.in.scan_enable = true;
       b.in.clock_enable = 0xF;
-      b.step();
+      b.steps(kInputs / kChains + 1);
+
+      // a launch and a capture pulse with every terminal at zero
+      std::fill(b.in.wpi.begin(), b.in.wpi.end(), 0);
+      std::fill(b.in.terminal_in.begin(), b.in.terminal_in.end(), 0);
+      b.in.scan_enable = false;
+      b.steps(2);
       b.in.clock_enable = 0;
       b.step();
       for (unsigned n = 0; n < kInputs; n++) {
-        ok &= expect(b, b.model().input_cell(n) == !secret(n), "model input cell after the capture");
-        if (b.core_in(n) != !secret(n)) {
-          ok &= expect(b, false, "input cell " + std::to_string(n) + (secret(n) ? " (secret) reads 0" : " reads 1"));
+        ok &= expect(b, b.model().input_cell(n), "model input cell holds at the capture");
+        if (!b.core_in(n)) {
+          ok &= expect(b, false, "input cell " + std::to_string(n) + " holds its shifted one");
           break;
         }
       }
-      // the cells also shift out zero for a secret input
-      b.in.scan_enable = true;
-      b.in.clock_enable = 0xF;
-      b.steps(kInputs / kChains + 2);
     }
     return ok;
   });
