@@ -32,6 +32,8 @@ module bfs_transition_seq
     input  active_t                           active_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [     CFG_BANKS-1:0] bank_flush_slow_i,
+    input  logic         [     CFG_BANKS-1:0] bank_flush_stagger_i,
+    input  core_slots_t  [     CFG_BANKS-1:0] bank_slots_i,
     input  mode_e        [     CFG_BANKS-1:0] bank_mode_i,
     input  wir_codes_t   [     CFG_BANKS-1:0] bank_wir_codes_i,
     // scan path
@@ -87,6 +89,14 @@ module bfs_transition_seq
   // the check vector is final 4 cycles after the last shift, and its OR one cycle later
   localparam logic [COUNT_WIDTH-1:0] CHECK_WAIT = COUNT_WIDTH'(4);
 
+  // in a staggered flush the last core shifts up to SHIFT_DIV - 1 cycles after the pulse
+  localparam logic [COUNT_WIDTH-1:0] STAGGER_CHECK_WAIT = COUNT_WIDTH'(4 + CFG.SHIFT_DIV - 1);
+
+  // The bank's flush decision is registered from its fields, so an entry flush reads it no
+  // sooner than this many cycles after the lock pulse.
+  localparam int unsigned LOCK_AGE_WIDTH = 2;
+  localparam logic [LOCK_AGE_WIDTH-1:0] LOCK_SETTLE = LOCK_AGE_WIDTH'(3);
+
   // run falls, then the capture sequencer needs two cycles to show it
   localparam logic [COUNT_WIDTH-1:0] BOUNDARY_SETTLE = COUNT_WIDTH'(2);
 
@@ -115,6 +125,11 @@ module bfs_transition_seq
   logic [COUNT_WIDTH-1:0] count_q, count_d;
   logic [RATE_WIDTH-1:0] rate_q, rate_d;
   logic slow_q, slow_d;
+  logic stagger_q, stagger_d;
+  core_slots_t slots_q, slots_d;
+  logic abort_pending_q, abort_pending_d;
+  logic [LOCK_AGE_WIDTH-1:0] lock_age_q;
+  logic [COUNT_WIDTH-1:0] check_wait;
   logic target_open_q, target_open_d;
   logic booting_q, booting_d;
   logic locked_q, locked_d;
@@ -190,6 +205,9 @@ module bfs_transition_seq
     count_d = count_q;
     rate_d = rate_q;
     slow_d = slow_q;
+    stagger_d = stagger_q;
+    slots_d = slots_q;
+    abort_pending_d = abort_pending_q || abort;
     target_open_d = target_open_q;
     booting_d = booting_q;
     locked_d = locked_q;
@@ -321,13 +339,28 @@ module bfs_transition_seq
 
       ST_DEAD: begin
         count_d = count_q + 1'b1;
-        if (count_q + 1'b1 >= COUNT_WIDTH'(active_i.dead_cycles)) begin
+        if (count_q + 1'b1 >= COUNT_WIDTH'(active_i.dead_cycles) &&
+            (!target_open_d || lock_age_q == LOCK_SETTLE)) begin
           state_d = ST_FLUSH;
           count_d = '0;
           rate_d = '0;
           wsp_issue = 1'b1;
+          abort_pending_d = 1'b0;
+
+          // Stagger: never at boot, from the locked bank for an entry, and otherwise from the
+          // active copy, except that an abort after a staggered flush keeps its slots.
+          if (booting_q) begin
+            stagger_d = 1'b0;
+          end else if (target_open_d) begin
+            stagger_d = bank_flush_stagger_i[bank];
+            slots_d   = bank_slots_i[bank];
+          end else if (!(abort_pending_q || abort) || !stagger_q) begin
+            stagger_d = active_i.flush_stagger;
+            slots_d   = active_i.slots;
+          end
+
           // an entry flush runs at the rate of the bank it is about to commit
-          slow_d = target_open_d ? bank_flush_slow_i[bank] : active_i.flush_slow;
+          slow_d = stagger_d || (target_open_d ? bank_flush_slow_i[bank] : active_i.flush_slow);
           if (target_open_d && owner_q == OWNER_TAP) begin
             staged_d = 1'b1;
             key_stage_d = 1'b1;
@@ -352,8 +385,8 @@ module bfs_transition_seq
       // reconstruction, so that quiesce_req falls only once the memories hold their repair. Every
       // check also waits for the WIR check of its flush, which normally answers long before.
       ST_CHECK: begin
-        if (count_q != CHECK_WAIT) count_d = count_q + 1'b1;
-        if (count_q == CHECK_WAIT && wsp_done_q &&
+        if (count_q != check_wait) count_d = count_q + 1'b1;
+        if (count_q == check_wait && wsp_done_q &&
             (!booting_q || (repair_loaded_i && puf_boot_done_i))) begin
           booting_d = 1'b0;
           if (booting_q) boot_done_d = 1'b1;
@@ -494,6 +527,12 @@ module bfs_transition_seq
       default: state_d = ST_HELD;
     endcase
 
+    // the flush decision is kept until mission or the held core
+    if (state_d inside {ST_MISSION, ST_HELD}) begin
+      stagger_d = 1'b0;
+      abort_pending_d = 1'b0;
+    end
+
     // isolate and stop the port on the way into every flush
     isolate_d = (state_d inside {ST_STOP, ST_DEAD}) && state_d != state_q;
     if (isolate_d) wsp_abort_d = 1'b1;
@@ -515,7 +554,9 @@ module bfs_transition_seq
   assign mbist_stopped = mbist_boundary_i || mbist_done_i;
 
   // an enrollment has no boundary before its end
-  assign enroll_ended  = enroll_done_i && mode_q == MODE_ENROLL;
+  assign enroll_ended = enroll_done_i && mode_q == MODE_ENROLL;
+
+  assign check_wait = stagger_q ? STAGGER_CHECK_WAIT : CHECK_WAIT;
 
   // the sequencer sees the grant level already capped by the lifecycle
   function automatic logic mode_allowed(mode_e mode, owner_e owner, level_e level);
@@ -565,8 +606,17 @@ module bfs_transition_seq
         ctrl_d.flush_shift = (rate_d == '0);
         ctrl_d.flush_check = (rate_d == '0) && (count_d >= CHECK_START);
         ctrl_d.hold = (rate_d != '0);
+        ctrl_d.stagger = stagger_d;
+        ctrl_d.slots = slots_d;
       end
-      ST_CHECK, ST_COMMIT, ST_MODE_CHECK, ST_LOAD, ST_REARM: begin
+      // the last shifts of a staggered flush land in the first cycles of the check
+      ST_CHECK: begin
+        ctrl_d.scan_enable = 1'b1;
+        ctrl_d.hold = 1'b1;
+        ctrl_d.stagger = stagger_d;
+        ctrl_d.slots = slots_d;
+      end
+      ST_COMMIT, ST_MODE_CHECK, ST_LOAD, ST_REARM: begin
         ctrl_d.scan_enable = 1'b1;
         ctrl_d.hold = 1'b1;
       end
@@ -589,6 +639,10 @@ module bfs_transition_seq
       count_q <= '0;
       rate_q <= '0;
       slow_q <= 1'b0;
+      stagger_q <= 1'b0;
+      slots_q <= '0;
+      abort_pending_q <= 1'b0;
+      lock_age_q <= '0;
       target_open_q <= 1'b0;
       booting_q <= 1'b1;
       locked_q <= 1'b0;
@@ -606,6 +660,11 @@ module bfs_transition_seq
       count_q <= count_d;
       rate_q <= rate_d;
       slow_q <= slow_d;
+      stagger_q <= stagger_d;
+      slots_q <= slots_d;
+      abort_pending_q <= abort_pending_d;
+      if (lock_d) lock_age_q <= '0;
+      else if (lock_age_q != LOCK_SETTLE) lock_age_q <= lock_age_q + 1'b1;
       target_open_q <= target_open_d;
       booting_q <= booting_d;
       locked_q <= locked_d;
@@ -682,13 +741,16 @@ module bfs_transition_seq
   /* verilator lint_off SYNCASYNCNET */
   localparam int unsigned ABORT_BOUND = FLUSH_TOTAL + 32;
   localparam int unsigned SLOW_ABORT_BOUND = FLUSH_TOTAL * CFG.SHIFT_DIV + 32;
-  localparam int unsigned AGE_WIDTH = $clog2(SLOW_ABORT_BOUND + 1) + 1;
+  localparam int unsigned STAGGER_ABORT_BOUND = SLOW_ABORT_BOUND + CFG.SHIFT_DIV - 1;
+  localparam int unsigned AGE_WIDTH = $clog2(STAGGER_ABORT_BOUND + 1) + 1;
 
   logic [COUNT_WIDTH:0] shifts_seen_q;
   logic verified_q;
   logic [AGE_WIDTH-1:0] abort_age_q;
   logic abort_running_q;
   logic abort_slow_q;
+  logic abort_stagger_q;
+  logic [AGE_WIDTH-1:0] abort_limit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -697,26 +759,30 @@ module bfs_transition_seq
       abort_age_q <= '0;
       abort_running_q <= 1'b0;
       abort_slow_q <= 1'b0;
+      abort_stagger_q <= 1'b0;
     end else begin
       if (scan_ctrl_o.flush_clear) shifts_seen_q <= '0;
       else if (scan_ctrl_o.flush_shift) shifts_seen_q <= shifts_seen_q + 1'b1;
 
       if (scan_ctrl_o.flush_clear) verified_q <= 1'b0;
-      else if (state_q == ST_CHECK && count_q == CHECK_WAIT && !any_check_q) verified_q <= 1'b1;
+      else if (state_q == ST_CHECK && count_q == check_wait && !any_check_q) verified_q <= 1'b1;
 
       // the age runs from the first abort, and a flush at the shift rate in its
       // window allows the longer bound
       if (abort_running_q && !(state_q inside {ST_MISSION, ST_HELD})) begin
         if (abort_age_q != '1) abort_age_q <= abort_age_q + 1'b1;
         abort_slow_q <= abort_slow_q || slow_q;
+        abort_stagger_q <= abort_stagger_q || stagger_q;
       end else if (abort) begin
         abort_running_q <= 1'b1;
         abort_age_q <= AGE_WIDTH'(1);
         abort_slow_q <= slow_q;
+        abort_stagger_q <= stagger_q;
       end else begin
         abort_running_q <= 1'b0;
         abort_age_q <= '0;
         abort_slow_q <= 1'b0;
+        abort_stagger_q <= 1'b0;
       end
     end
   end
@@ -724,17 +790,33 @@ module bfs_transition_seq
   // flush length
   flush_length_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (state_q == ST_CHECK && count_q == CHECK_WAIT) |-> shifts_seen_q == (COUNT_WIDTH + 1)'(FLUSH_TOTAL));
+      (state_q == ST_CHECK && count_q == check_wait) |-> shifts_seen_q == (COUNT_WIDTH + 1)'(FLUSH_TOTAL));
+
+  // a staggered flush is a slow one, and the boot flush is never staggered
+  stagger_slow_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q inside {ST_FLUSH, ST_CHECK} && stagger_q |-> slow_q && !booting_q);
+
+  stagger_shown_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_ctrl_o.flush_shift |-> scan_ctrl_o.stagger == stagger_q && scan_ctrl_o.slots == slots_q);
+
+  // an entry flush reads the locked bank's decision only once it has settled
+  stagger_settled_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == ST_DEAD && state_d == ST_FLUSH && target_open_d |-> lock_age_q >= LOCK_SETTLE);
 
   // open only after a passing check
   open_after_check_a :
   assert property (@(posedge clk) disable iff (!rst_n) scan_ctrl_o.open |-> verified_q);
 
   // abort bound, mission or the held core
+  assign abort_limit = abort_stagger_q ? AGE_WIDTH'(STAGGER_ABORT_BOUND) :
+      abort_slow_q ? AGE_WIDTH'(SLOW_ABORT_BOUND) : AGE_WIDTH'(ABORT_BOUND);
+
   abort_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      abort_running_q && !(state_q inside {ST_MISSION, ST_HELD}) |->
-      abort_age_q < AGE_WIDTH'(abort_slow_q ? SLOW_ABORT_BOUND : ABORT_BOUND));
+      abort_running_q && !(state_q inside {ST_MISSION, ST_HELD}) |-> abort_age_q < abort_limit);
 
   // patterns run only after a passing check
   run_after_check_a :
@@ -898,6 +980,14 @@ module bfs_transition_seq
   cp_override_abort_flush :
   cover property (@(posedge clk) disable iff (!rst_n)
       in_exit_flush && aborted_q && core_wrap_flush_i);
+
+  // staggered flushes of each kind
+  cp_stagger_entry_flush :
+  cover property (@(posedge clk) disable iff (!rst_n) in_entry_flush && stagger_q);
+  cp_stagger_exit_flush :
+  cover property (@(posedge clk) disable iff (!rst_n) in_exit_flush && !aborted_q && stagger_q);
+  cp_stagger_abort_flush :
+  cover property (@(posedge clk) disable iff (!rst_n) in_exit_flush && aborted_q && stagger_q);
 
   // the WIR reset and check after a refused commit, done with the override still up
   cp_refused_rearm :

@@ -190,7 +190,8 @@ module bfs_modectrl_formal
       .repair_status_i  ('0),
       .mbist_log_i      ('0),
       .puf_status_i     ('0),
-      .wrapper_status_i (wrapper_status_i)
+      .wrapper_status_i (wrapper_status_i),
+      .lbist_cores_i    ('0)
   );
 
   // reset at the start
