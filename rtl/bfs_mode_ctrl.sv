@@ -60,7 +60,10 @@ module bfs_mode_ctrl
     input  logic             [CFG_DATA_WIDTH-1:0] cfg_read_data_i,
     input  logic             [CFG.NUM_CHAINS-1:0] check_vector_i,
     input  mode_e                                 active_mode_i,
+    // STATUS has no bit for the budget error and the failing cores
+    /* verilator lint_off UNUSEDSIGNAL */
     input  lbist_status_t                         lbist_status_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // memory BIST flags of the status word; outcome, count and the slot fields are read elsewhere
     /* verilator lint_off UNUSEDSIGNAL */
     input  mbist_status_t                         mbist_status_i,

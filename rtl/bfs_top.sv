@@ -1,76 +1,77 @@
 module bfs_top
   import bfs_pkg::*;
 #(
-    parameter cfg_t CFG = CFG_DEFAULT
+    parameter cfg_t CFG = CFG_DEFAULT,
+    localparam int unsigned CLOCK_ENABLES = CFG.CAPTURE_GROUPS * CFG.NUM_CORES
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    output logic                                alarm_o,
-    output logic                                irq_o,
+    input  logic                              clk,
+    input  logic                              rst_n,
+    output logic                              alarm_o,
+    output logic                              irq_o,
     // tap
-    input  logic                                tck,
-    input  logic                                tms,
-    input  logic                                tdi,
-    input  logic                                trst_n,
-    output logic                                tdo,
-    output logic                                tdo_oe,
+    input  logic                              tck,
+    input  logic                              tms,
+    input  logic                              tdi,
+    input  logic                              trst_n,
+    output logic                              tdo,
+    output logic                              tdo_oe,
     // scan pins
-    input  logic       [  CFG.NUM_CHANNELS-1:0] scan_in,
-    output logic       [  CFG.NUM_CHANNELS-1:0] scan_out,
-    output logic                                scan_strobe,
+    input  logic       [CFG.NUM_CHANNELS-1:0] scan_in,
+    output logic       [CFG.NUM_CHANNELS-1:0] scan_out,
+    output logic                              scan_strobe,
     // core
-    output logic       [    CFG.NUM_CHAINS-1:0] chain_in,
-    input  logic       [    CFG.NUM_CHAINS-1:0] chain_out,
-    output logic                                core_scan_enable,
-    output logic       [CFG.CAPTURE_GROUPS-1:0] core_clock_enable,
-    output logic                                quiesce_req,
-    input  logic                                quiesce_ack,
+    output logic       [  CFG.NUM_CHAINS-1:0] chain_in,
+    input  logic       [  CFG.NUM_CHAINS-1:0] chain_out,
+    output logic                              core_scan_enable,
+    output logic       [   CLOCK_ENABLES-1:0] core_clock_enable,
+    output logic                              quiesce_req,
+    input  logic                              quiesce_ack,
     // wrapper serial port and the override
-    output logic                                wsp_wrstn,
-    output logic                                wsp_select_wir,
-    output logic                                wsp_shift,
-    output logic                                wsp_capture,
-    output logic                                wsp_update,
-    output logic                                wsp_si,
-    input  logic                                wsp_so,
-    output logic                                core_wrap_flush,
+    output logic                              wsp_wrstn,
+    output logic                              wsp_select_wir,
+    output logic                              wsp_shift,
+    output logic                              wsp_capture,
+    output logic                              wsp_update,
+    output logic                              wsp_si,
+    input  logic                              wsp_so,
+    output logic                              core_wrap_flush,
     // apb
-    input  logic                                psel,
-    input  logic                                penable,
-    input  logic                                pwrite,
-    input  logic       [    APB_ADDR_WIDTH-1:0] paddr,
-    input  logic       [    APB_DATA_WIDTH-1:0] pwdata,
-    input  logic       [  APB_DATA_WIDTH/8-1:0] pstrb,
-    input  logic       [                   2:0] pprot,
-    output logic                                pready,
-    output logic       [    APB_DATA_WIDTH-1:0] prdata,
-    output logic                                pslverr,
+    input  logic                              psel,
+    input  logic                              penable,
+    input  logic                              pwrite,
+    input  logic       [  APB_ADDR_WIDTH-1:0] paddr,
+    input  logic       [  APB_DATA_WIDTH-1:0] pwdata,
+    input  logic       [APB_DATA_WIDTH/8-1:0] pstrb,
+    input  logic       [                 2:0] pprot,
+    output logic                              pready,
+    output logic       [  APB_DATA_WIDTH-1:0] prdata,
+    output logic                              pslverr,
     // otp
-    output logic                                otp_req_valid,
-    input  logic                                otp_req_ready,
-    output logic                                otp_req_write,
-    output logic       [    OTP_ADDR_WIDTH-1:0] otp_req_addr,
-    output logic       [    OTP_DATA_WIDTH-1:0] otp_req_wdata,
-    input  logic                                otp_rsp_valid,
-    input  logic       [    OTP_DATA_WIDTH-1:0] otp_rsp_rdata,
-    input  logic                                otp_rsp_error,
+    output logic                              otp_req_valid,
+    input  logic                              otp_req_ready,
+    output logic                              otp_req_write,
+    output logic       [  OTP_ADDR_WIDTH-1:0] otp_req_addr,
+    output logic       [  OTP_DATA_WIDTH-1:0] otp_req_wdata,
+    input  logic                              otp_rsp_valid,
+    input  logic       [  OTP_DATA_WIDTH-1:0] otp_rsp_rdata,
+    input  logic                              otp_rsp_error,
     // entropy
-    input  logic                                entropy_valid,
-    output logic                                entropy_ready,
-    input  logic       [     ENTROPY_WIDTH-1:0] entropy_data,
+    input  logic                              entropy_valid,
+    output logic                              entropy_ready,
+    input  logic       [   ENTROPY_WIDTH-1:0] entropy_data,
     // puf macro
-    output logic                                puf_req_valid,
-    input  logic                                puf_req_ready,
-    output logic       [    PUF_ADDR_WIDTH-1:0] puf_req_addr,
-    input  logic                                puf_rsp_valid,
-    input  logic       [    PUF_DATA_WIDTH-1:0] puf_rsp_data,
+    output logic                              puf_req_valid,
+    input  logic                              puf_req_ready,
+    output logic       [  PUF_ADDR_WIDTH-1:0] puf_req_addr,
+    input  logic                              puf_rsp_valid,
+    input  logic       [  PUF_DATA_WIDTH-1:0] puf_rsp_data,
     // device key to the secure element's crypto engine
-    output logic       [         KEY_WIDTH-1:0] device_key_o,
-    output logic                                device_key_valid_o,
+    output logic       [       KEY_WIDTH-1:0] device_key_o,
+    output logic                              device_key_valid_o,
     // memory test bus
-    output mbist_cmd_t                          mbist_cmd,
-    input  mbist_ret_t [      CFG.NUM_MEMS-1:0] mbist_ret,
-    input  logic                                mbist_chain_ret
+    output mbist_cmd_t                        mbist_cmd,
+    input  mbist_ret_t [    CFG.NUM_MEMS-1:0] mbist_ret,
+    input  logic                              mbist_chain_ret
 );
 
   // resets
@@ -135,7 +136,10 @@ module bfs_top
   logic          [CFG.LBIST_SEEDS-1:0][SEED_COUNT_WIDTH-1:0] lbist_count;
   logic          [CFG.LBIST_SEEDS-1:0][      MISR_WIDTH-1:0] lbist_signature;
   logic          [ CFG.NUM_CHAINS-1:0]                       lbist_mask;
+  logic          [CFG.LBIST_SEEDS-1:0][       MAX_CORES-1:0] lbist_skip;
   logic                                                      lbist_table_ok;
+  logic                                                      lbist_budget_ok;
+  lbist_cores_t                                              lbist_cores;
   logic                                                      lbist_done;
   lbist_status_t                                             lbist_status;
 
@@ -527,6 +531,8 @@ module bfs_top
   logic            [        CFG_BANKS-1:0]                       bank_locked;
   scan_cfg_t                                                     active_cfg;
   logic            [        CFG_BANKS-1:0]                       bank_flush_slow;
+  logic            [        CFG_BANKS-1:0]                       bank_flush_stagger;
+  core_slots_t     [        CFG_BANKS-1:0]                       bank_slots;
   scan_ctrl_t                                                    scan_ctrl;
   scan_stat_t                                                    scan_stat;
   logic            [   CFG.NUM_CHAINS-1:0]                       check_vector;
@@ -641,89 +647,102 @@ module bfs_top
   bfs_cfg_regs #(
       .CFG(CFG)
   ) u_cfg_regs (
-      .clk              (clk),
-      .rst_n            (sys_rst_n),
-      .write_valid_i    (cfg_write_valid),
-      .write_addr_i     (cfg_write_addr),
-      .write_data_i     (cfg_write_data),
-      .write_strobe_i   (cfg_write_strobe),
-      .write_refused_o  (cfg_write_refused),
-      .read_bank_i      (cfg_read_bank),
-      .read_addr_i      (cfg_read_addr),
-      .read_data_o      (cfg_read_data),
-      .cpu_read_addr_i  (cpu_read_addr),
-      .cpu_read_data_o  (cpu_read_data),
-      .lock_i           (bank_lock),
-      .unlock_i         (bank_unlock),
-      .locked_o         (bank_locked),
-      .commit_i         (commit),
-      .commit_bank_i    (commit_bank),
-      .active_o         (active_cfg),
-      .bank_flush_slow_o(bank_flush_slow),
-      .bank_mode_o      (bank_mode),
-      .bank_wir_codes_o (bank_wir_codes),
-      .lbist_seed_o     (lbist_seed),
-      .lbist_count_o    (lbist_count),
-      .lbist_signature_o(lbist_signature),
-      .lbist_mask_o     (lbist_mask),
-      .lbist_table_ok_o (lbist_table_ok),
-      .mbist_cfg_o      (mbist_cfg),
-      .mbist_table_o    (mbist_table),
-      .mbist_table_ok_o (mbist_table_ok),
-      .mbist_status_i   (mbist_status),
-      .repair_status_i  (repair_status),
-      .mbist_log_i      (mbist_log),
-      .puf_status_i     (puf_status),
-      .wrapper_status_i (wrapper_status)
+      .clk                 (clk),
+      .rst_n               (sys_rst_n),
+      .write_valid_i       (cfg_write_valid),
+      .write_addr_i        (cfg_write_addr),
+      .write_data_i        (cfg_write_data),
+      .write_strobe_i      (cfg_write_strobe),
+      .write_refused_o     (cfg_write_refused),
+      .read_bank_i         (cfg_read_bank),
+      .read_addr_i         (cfg_read_addr),
+      .read_data_o         (cfg_read_data),
+      .cpu_read_addr_i     (cpu_read_addr),
+      .cpu_read_data_o     (cpu_read_data),
+      .lock_i              (bank_lock),
+      .unlock_i            (bank_unlock),
+      .locked_o            (bank_locked),
+      .commit_i            (commit),
+      .commit_bank_i       (commit_bank),
+      .active_o            (active_cfg),
+      .bank_flush_slow_o   (bank_flush_slow),
+      .bank_flush_stagger_o(bank_flush_stagger),
+      .bank_slots_o        (bank_slots),
+      .bank_mode_o         (bank_mode),
+      .bank_wir_codes_o    (bank_wir_codes),
+      .lbist_seed_o        (lbist_seed),
+      .lbist_count_o       (lbist_count),
+      .lbist_signature_o   (lbist_signature),
+      .lbist_mask_o        (lbist_mask),
+      .lbist_skip_o        (lbist_skip),
+      .lbist_table_ok_o    (lbist_table_ok),
+      .lbist_budget_ok_o   (lbist_budget_ok),
+      .mbist_cfg_o         (mbist_cfg),
+      .mbist_table_o       (mbist_table),
+      .mbist_table_ok_o    (mbist_table_ok),
+      .mbist_status_i      (mbist_status),
+      .repair_status_i     (repair_status),
+      .mbist_log_i         (mbist_log),
+      .puf_status_i        (puf_status),
+      .wrapper_status_i    (wrapper_status),
+      .lbist_cores_i       (lbist_cores)
   );
+
+  always_comb begin
+    lbist_cores = '0;
+    lbist_cores.budget_error = lbist_status.budget_error;
+    lbist_cores.fail_cores = lbist_status.fail_cores;
+  end
 
   bfs_transition_seq #(
       .CFG(CFG)
   ) u_transition_seq (
-      .clk              (clk),
-      .rst_n            (sys_rst_n),
-      .trans_req_valid_i(trans_req_valid),
-      .trans_req_ready_o(trans_req_ready),
-      .trans_req_i      (trans_req),
-      .trans_rsp_valid_o(trans_rsp_valid),
-      .trans_rsp_o      (trans_rsp),
-      .busy_o           (trans_busy),
-      .boot_done_o      (boot_done),
-      .core_held_o      (core_held),
-      .check_failed_o   (check_failed),
-      .quiesce_req_o    (quiesce_req),
-      .quiesce_ack_i    (quiesce_ack),
-      .bank_lock_o      (bank_lock),
-      .bank_unlock_o    (bank_unlock),
-      .commit_o         (commit),
-      .commit_bank_o    (commit_bank),
-      .active_i         (active_cfg),
-      .bank_flush_slow_i(bank_flush_slow),
-      .bank_mode_i      (bank_mode),
-      .bank_wir_codes_i (bank_wir_codes),
-      .scan_ctrl_o      (scan_ctrl),
-      .scan_stat_i      (scan_stat),
-      .check_vector_i   (check_vector),
-      .lbist_table_ok_i (lbist_table_ok),
-      .lbist_done_i     (lbist_done),
-      .mbist_table_ok_i (mbist_table_ok),
-      .mbist_done_i     (mbist_done),
-      .mbist_boundary_i (mbist_boundary),
-      .repair_loaded_i  (repair_loaded),
-      .enroll_done_i    (puf_done),
-      .puf_boot_done_i  (puf_boot_done),
-      .key_stage_o      (key_stage),
-      .key_commit_o     (key_commit),
-      .key_drop_o       (key_drop),
-      .wsp_req_valid_o  (wsp_req_valid),
-      .wsp_req_ready_i  (wsp_req_ready),
-      .wsp_req_o        (wsp_req),
-      .wsp_abort_o      (wsp_abort),
-      .wsp_rsp_valid_i  (wsp_rsp_valid),
-      .wsp_rsp_i        (wsp_rsp),
-      .wsp_isolate_o    (wsp_isolate),
-      .wsp_release_o    (wsp_release),
-      .core_wrap_flush_i(core_wrap_flush)
+      .clk                 (clk),
+      .rst_n               (sys_rst_n),
+      .trans_req_valid_i   (trans_req_valid),
+      .trans_req_ready_o   (trans_req_ready),
+      .trans_req_i         (trans_req),
+      .trans_rsp_valid_o   (trans_rsp_valid),
+      .trans_rsp_o         (trans_rsp),
+      .busy_o              (trans_busy),
+      .boot_done_o         (boot_done),
+      .core_held_o         (core_held),
+      .check_failed_o      (check_failed),
+      .quiesce_req_o       (quiesce_req),
+      .quiesce_ack_i       (quiesce_ack),
+      .bank_lock_o         (bank_lock),
+      .bank_unlock_o       (bank_unlock),
+      .commit_o            (commit),
+      .commit_bank_o       (commit_bank),
+      .active_i            (active_cfg),
+      .bank_flush_slow_i   (bank_flush_slow),
+      .bank_flush_stagger_i(bank_flush_stagger),
+      .bank_slots_i        (bank_slots),
+      .bank_mode_i         (bank_mode),
+      .bank_wir_codes_i    (bank_wir_codes),
+      .scan_ctrl_o         (scan_ctrl),
+      .scan_stat_i         (scan_stat),
+      .check_vector_i      (check_vector),
+      .lbist_table_ok_i    (lbist_table_ok),
+      .lbist_done_i        (lbist_done),
+      .mbist_table_ok_i    (mbist_table_ok),
+      .mbist_done_i        (mbist_done),
+      .mbist_boundary_i    (mbist_boundary),
+      .repair_loaded_i     (repair_loaded),
+      .enroll_done_i       (puf_done),
+      .puf_boot_done_i     (puf_boot_done),
+      .key_stage_o         (key_stage),
+      .key_commit_o        (key_commit),
+      .key_drop_o          (key_drop),
+      .wsp_req_valid_o     (wsp_req_valid),
+      .wsp_req_ready_i     (wsp_req_ready),
+      .wsp_req_o           (wsp_req),
+      .wsp_abort_o         (wsp_abort),
+      .wsp_rsp_valid_i     (wsp_rsp_valid),
+      .wsp_rsp_i           (wsp_rsp),
+      .wsp_isolate_o       (wsp_isolate),
+      .wsp_release_o       (wsp_release),
+      .core_wrap_flush_i   (core_wrap_flush)
   );
 
   bfs_wsp_ctrl #(
@@ -825,25 +844,32 @@ module bfs_top
   assign lbist_table_refused = trans_rsp_valid && trans_rsp.result == TRANS_TABLE_REFUSED &&
       active_cfg.mode == MODE_LBIST;
 
+  // of the refusals, those of the budget check
+  logic lbist_budget_refused;
+
+  assign lbist_budget_refused = lbist_table_refused && !lbist_budget_ok;
+
   // lbist engine
   bfs_lbist #(
       .CFG(CFG)
   ) u_lbist (
-      .clk            (clk),
-      .rst_n          (sys_rst_n),
-      .scan_ctrl_i    (scan_ctrl),
-      .seeds_i        (active_cfg.lbist_seeds),
-      .seed_i         (lbist_seed),
-      .count_i        (lbist_count),
-      .signature_i    (lbist_signature),
-      .mask_i         (lbist_mask),
-      .pattern_o      (lbist_ctrl),
-      .tick_i         (lbist_tick),
-      .chains_o       (lbist_chains),
-      .fold_i         (fold_chains),
-      .table_refused_i(lbist_table_refused),
-      .done_o         (lbist_done),
-      .status_o       (lbist_status)
+      .clk             (clk),
+      .rst_n           (sys_rst_n),
+      .scan_ctrl_i     (scan_ctrl),
+      .seeds_i         (active_cfg.lbist_seeds),
+      .seed_i          (lbist_seed),
+      .count_i         (lbist_count),
+      .signature_i     (lbist_signature),
+      .mask_i          (lbist_mask),
+      .pattern_o       (lbist_ctrl),
+      .tick_i          (lbist_tick),
+      .chains_o        (lbist_chains),
+      .fold_i          (fold_chains),
+      .table_refused_i (lbist_table_refused),
+      .skip_i          (lbist_skip),
+      .budget_refused_i(lbist_budget_refused),
+      .done_o          (lbist_done),
+      .status_o        (lbist_status)
   );
 
   // memory BIST engine
@@ -1119,38 +1145,49 @@ module bfs_top
   cpu_write_never_refused_a :
   assert property (@(posedge clk) disable iff (!sys_rst_n) !cfg_write_refused[BANK_CPU]);
 
-  // flush as seen at the core: a shift with every enable and zero chain inputs, the
-  // last FLUSH_VERIFY of them with zero chain outputs; any other clock of the core ends it
+  // Flush as seen at each core: a shift with its four enables and zero chain inputs, the last
+  // FLUSH_VERIFY of them with zero chain outputs; any other clock of that core ends it. The
+  // cores of a staggered flush shift on their own edges, so each core is followed alone.
   localparam int unsigned FLUSH_TOTAL = flush_length(CFG);
   localparam int unsigned RUN_WIDTH = $clog2(FLUSH_TOTAL + 1);
   localparam logic [RUN_WIDTH-1:0] FLUSH_RUN = RUN_WIDTH'(FLUSH_TOTAL);
   localparam logic [RUN_WIDTH-1:0] VERIFY_RUN = RUN_WIDTH'(CFG.FLUSH_VERIFY);
+  localparam int unsigned GROUPS = CFG.CAPTURE_GROUPS;
+  localparam int unsigned CORE_CHAINS = CFG.NUM_CHAINS / CFG.NUM_CORES;
 
-  logic core_shift;
-  logic [RUN_WIDTH-1:0] zero_in_q;
-  logic [RUN_WIDTH-1:0] zero_out_q;
+  logic [CFG.NUM_CORES-1:0] core_clocked;
+  logic [CFG.NUM_CORES-1:0] core_shift;
+  logic [CFG.NUM_CORES-1:0] core_flushed;
   logic flushed_q;
 
-  assign core_shift = core_scan_enable && core_clock_enable == '1 && chain_in == '0;
+  for (genvar k = 0; k < CFG.NUM_CORES; k++) begin : g_core_flush
+    logic [RUN_WIDTH-1:0] zero_in_q;
+    logic [RUN_WIDTH-1:0] zero_out_q;
 
-  always_ff @(posedge clk or negedge sys_rst_n) begin
-    if (!sys_rst_n) begin
-      zero_in_q  <= '0;
-      zero_out_q <= '0;
-      flushed_q  <= 1'b0;
-    end else begin
-      if (core_clock_enable != '0 && !core_shift) begin
+    assign core_clocked[k] = core_clock_enable[k*GROUPS+:GROUPS] != '0;
+    assign core_shift[k] = core_scan_enable && core_clock_enable[k*GROUPS+:GROUPS] == '1 &&
+        chain_in[k*CORE_CHAINS+:CORE_CHAINS] == '0;
+    assign core_flushed[k] = zero_in_q == FLUSH_RUN && zero_out_q == VERIFY_RUN;
+
+    always_ff @(posedge clk or negedge sys_rst_n) begin
+      if (!sys_rst_n) begin
         zero_in_q  <= '0;
         zero_out_q <= '0;
-      end else if (core_shift) begin
+      end else if (core_clocked[k] && !core_shift[k]) begin
+        zero_in_q  <= '0;
+        zero_out_q <= '0;
+      end else if (core_shift[k]) begin
         if (zero_in_q != FLUSH_RUN) zero_in_q <= zero_in_q + 1'b1;
-        if (chain_out != '0) zero_out_q <= '0;
+        if (chain_out[k*CORE_CHAINS+:CORE_CHAINS] != '0) zero_out_q <= '0;
         else if (zero_out_q != VERIFY_RUN) zero_out_q <= zero_out_q + 1'b1;
       end
-
-      if (scan_ctrl.flush_clear) flushed_q <= 1'b0;
-      else if (zero_in_q == FLUSH_RUN && zero_out_q == VERIFY_RUN) flushed_q <= 1'b1;
     end
+  end
+
+  always_ff @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) flushed_q <= 1'b0;
+    else if (scan_ctrl.flush_clear) flushed_q <= 1'b0;
+    else if (core_flushed == '1) flushed_q <= 1'b1;
   end
 
   // no pin bit, pattern or commit before the core is seen flushed
@@ -1185,7 +1222,7 @@ module bfs_top
   logic abort_apb;
   logic abort_tap_q;
   logic abort_apb_q;
-  logic [CFG.CAPTURE_GROUPS-1:0] clock_enable_q;
+  logic [CLOCK_ENABLES-1:0] clock_enable_q;
   logic launch_at_pins;
 
   assign abort_taken = trans_req_valid && trans_req_ready && trans_req.kind == TRANS_ABORT;
@@ -1222,10 +1259,20 @@ module bfs_top
   assign in_unload = u_scan_port.u_capture_seq.phase_q == PHASE_SHIFT &&
       u_scan_port.u_capture_seq.unload_q;
 
-  // the stop of an abort taken in the cycle before a launch pulse at the pins
-  // blocks the capture pulse that would follow it
+  // The stop of an abort taken in the cycle before a launch pulse at the pins blocks the
+  // capture pulse that would follow it. A launch raises one group, of one core under stagger
+  // or of every core of the seed without it.
+  logic [GROUPS-1:0] group_pulse;
+
+  always_comb begin
+    group_pulse = '0;
+    for (int unsigned k = 0; k < CFG.NUM_CORES; k++) begin
+      group_pulse = group_pulse | core_clock_enable[k*GROUPS+:GROUPS];
+    end
+  end
+
   assign launch_at_pins = !core_scan_enable && $onehot(
-      core_clock_enable
+      group_pulse
   ) && (core_clock_enable & clock_enable_q) == '0;
 
   cp_abort_ack_wait_tap :
@@ -1272,6 +1319,16 @@ module bfs_top
   cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && u_transition_seq.in_exit_flush);
   cp_abort_exit_flush_apb :
   cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && u_transition_seq.in_exit_flush);
+
+  // an abort between the pulses of the cores of a staggered capture
+  logic stagger_capture;
+
+  assign stagger_capture = in_capture && scan_ctrl.mode == MODE_LBIST && active_cfg.stagger;
+
+  cp_abort_stagger_capture_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_tap && stagger_capture);
+  cp_abort_stagger_capture_apb :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && stagger_capture);
 
   // memory BIST phases; an entry flush reads the mode from the bank of the entering owner
   logic mbist_entry_flush;
@@ -1573,13 +1630,14 @@ module bfs_top
 
   assign pattern_mode = scan_ctrl.mode inside {MODE_LBIST, MODE_COMPRESSED, MODE_FULL};
 
+  // the cores of a staggered flush shift up to SHIFT_DIV - 1 cycles after its pulse
   always_ff @(posedge clk or negedge sys_rst_n) begin
     if (!sys_rst_n) begin
       pattern_session_q <= 1'b0;
       pattern_clock_q   <= 1'b0;
     end else begin
       pattern_session_q <= (scan_ctrl.open || scan_ctrl.run) && pattern_mode;
-      pattern_clock_q   <= pattern_mode && !scan_ctrl.flush_shift;
+      pattern_clock_q   <= pattern_mode && !scan_ctrl.flush_shift && !scan_ctrl.stagger;
     end
   end
 
@@ -1596,6 +1654,58 @@ module bfs_top
   override_codes_a :
   assert property (@(posedge clk) disable iff (!sys_rst_n)
       override_fell |-> wir_updated_q == (pattern_mode ? committed_image : '0));
+
+  // Budget of an accepted LBIST session, from its opening through its patterns and its exit or
+  // abort flush until mission or the held core. A new entry ends it, because the flush toward
+  // the next session is decided by that session's own bank. The enables of mission rise in the
+  // cycle in which quiesce_req falls, so that cycle is left out.
+  localparam int unsigned LOAD_WIDTH = BUDGET_WIDTH + 1;
+
+  logic budget_window_q;
+  logic [LOAD_WIDTH-1:0] edge_load;
+
+  always_comb begin
+    edge_load = '0;
+    for (int unsigned k = 0; k < CFG.NUM_CORES; k++) begin
+      if (core_clock_enable[k*GROUPS+:GROUPS] != '0)
+        edge_load = edge_load + LOAD_WIDTH'(active_cfg.weights[k]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) budget_window_q <= 1'b0;
+    else if (trans_rsp_valid && trans_rsp.result == TRANS_OPENED && trans_rsp.mode == MODE_LBIST)
+      budget_window_q <= 1'b1;
+    else if (!quiesce_req || core_held || u_transition_seq.enter) budget_window_q <= 1'b0;
+  end
+
+  lbist_edge_budget_a :
+  assert property (@(posedge clk) disable iff (!sys_rst_n)
+      budget_window_q && quiesce_req |-> edge_load <= LOAD_WIDTH'(active_cfg.budget));
+
+  // budget refusals by owner, and the cores named by a failing run
+  cp_budget_refused_tap :
+  cover property (@(posedge clk) disable iff (!sys_rst_n)
+      lbist_budget_refused && u_transition_seq.owner_q == OWNER_TAP);
+  cp_budget_refused_cpu :
+  cover property (@(posedge clk) disable iff (!sys_rst_n)
+      lbist_budget_refused && u_transition_seq.owner_q == OWNER_CPU);
+  cp_fail_cores_one :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) lbist_done && $onehot(
+      lbist_status.fail_cores
+  ));
+  cp_fail_cores_several :
+  cover property (@(posedge clk) disable iff (!sys_rst_n) lbist_done && $countones(
+      lbist_status.fail_cores
+  ) > 1);
+
+  // a core left out of a seed while the seed runs
+  localparam logic [MAX_CORES-1:0] CORE_MASK = MAX_CORES'((1 << CFG.NUM_CORES) - 1);
+
+  cp_core_left_out :
+  cover property (@(posedge clk) disable iff (!sys_rst_n)
+      scan_ctrl.mode == MODE_LBIST && scan_ctrl.run && lbist_ctrl.go &&
+      (lbist_ctrl.cores & CORE_MASK) != CORE_MASK);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
