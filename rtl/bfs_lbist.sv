@@ -14,6 +14,7 @@ module bfs_lbist
     input  logic          [  CFG.LBIST_SEEDS-1:0][SEED_COUNT_WIDTH-1:0] count_i,
     input  logic          [  CFG.LBIST_SEEDS-1:0][      MISR_WIDTH-1:0] signature_i,
     input  logic          [   CFG.NUM_CHAINS-1:0]                       mask_i,
+    input  logic          [  CFG.LBIST_SEEDS-1:0][       MAX_CORES-1:0] skip_i,
     // scan path
     output lbist_ctrl_t                                                 pattern_o,
     input  tick_t                                                       tick_i,
@@ -21,16 +22,29 @@ module bfs_lbist
     input  logic          [   CFG.NUM_CHAINS-1:0]                       fold_i,
     // results
     input  logic                                                        table_refused_i,
+    input  logic                                                        budget_refused_i,
     output logic                                                        done_o,
     output lbist_status_t                                               status_o
 );
 
   localparam int unsigned NUM_CHAINS = CFG.NUM_CHAINS;
+  localparam int unsigned CORES = CFG.NUM_CORES;
   localparam int unsigned SEEDS = CFG.LBIST_SEEDS;
+  localparam logic [MAX_CORES-1:0] CONFIGURED_CORES = MAX_CORES'((1 << CORES) - 1);
   localparam int unsigned INDEX_WIDTH = $bits(status_o.first_fail);
   localparam int unsigned COMPARE_SLICES = 8;
   localparam int unsigned SLICE_WIDTH = MISR_WIDTH / COMPARE_SLICES;
   localparam logic [INDEX_WIDTH-1:0] LAST_INDEX = INDEX_WIDTH'(SEEDS - 1);
+
+  // core k owns chains k x NUM_CHAINS / NUM_CORES upward
+  function automatic int unsigned chain_owner(int unsigned chain);
+    int unsigned owner;
+    owner = 0;
+    for (int unsigned k = 1; k < CORES; k++) begin
+      if (k * NUM_CHAINS / CORES <= chain) owner = k;
+    end
+    return owner;
+  endfunction
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -47,6 +61,7 @@ module bfs_lbist
   logic [INDEX_WIDTH-1:0] index_q;
   logic last_q;
   logic [PRPG_WIDTH-1:0] seed_q;
+  logic [MAX_CORES-1:0] cores_q;
   logic [SEED_COUNT_WIDTH-1:0] remaining_q;
   logic unload_next_q;
   logic [MISR_WIDTH-1:0] expected_q;
@@ -60,6 +75,7 @@ module bfs_lbist
   logic mismatch;
   logic [MISR_WIDTH-1:0] signature;
   logic [NUM_CHAINS-1:0] prpg_chains;
+  logic [NUM_CHAINS-1:0] core_chains;
 
   // a run lives while the session runs patterns in LBIST
   assign active   = scan_ctrl_i.run && !scan_ctrl_i.stop && (scan_ctrl_i.mode == MODE_LBIST);
@@ -92,6 +108,7 @@ module bfs_lbist
       index_q <= '0;
       last_q <= 1'b0;
       seed_q <= '0;
+      cores_q <= '0;
       expected_q <= '0;
       remaining_q <= '0;
       unload_next_q <= 1'b0;
@@ -109,6 +126,7 @@ module bfs_lbist
       // one seed's entries, registered ahead of its load
       if (state_q == ST_SELECT) begin
         seed_q <= seed_i[index_q];
+        cores_q <= ~skip_i[index_q] & CONFIGURED_CORES;
         expected_q <= signature_i[index_q];
         remaining_q <= count_i[index_q];
         last_q <= (index_q == LAST_INDEX) || (LBIST_SEEDS_WIDTH'(index_q) + 1'b1 >= seeds_i);
@@ -145,6 +163,13 @@ module bfs_lbist
       status_q <= '0;
     end else begin
       if (table_refused_i) status_q.config_error <= 1'b1;
+      if (budget_refused_i) begin
+        status_q.config_error <= 1'b1;
+        status_q.budget_error <= 1'b1;
+      end
+
+      // the cores of every failing seed, final at done
+      if (state_q == ST_CHECK && mismatch) status_q.fail_cores <= status_q.fail_cores | cores_q;
 
       if (state_q == ST_IDLE && active) begin
         status_q <= '{running: 1'b1, default: '0};
@@ -178,7 +203,7 @@ module bfs_lbist
       .rst_n      (rst_n),
       .clear_i    (state_q == ST_LOAD),
       .step_i     (tick_i.shift),
-      .chains_i   (fold_i & ~mask_i),
+      .chains_i   (fold_i & ~mask_i & core_chains),
       .signature_o(signature)
   );
 
@@ -191,10 +216,15 @@ module bfs_lbist
     end
   end
 
+  // the chains of the cores left out of the seed leave the fold
+  for (genvar j = 0; j < NUM_CHAINS; j++) begin : g_core_chain
+    assign core_chains[j] = cores_q[chain_owner(j)];
+  end
+
   assign chains_o = chains_q;
   assign pattern_o.go = (state_q == ST_RUN);
   assign pattern_o.unload = unload_next_q;
-  assign pattern_o.cores = '1;
+  assign pattern_o.cores = cores_q;
   assign done_o = (state_q == ST_DONE);
   assign status_o = status_q;
 
@@ -232,6 +262,17 @@ module bfs_lbist
 
   running_not_done_a :
   assert property (@(posedge clk) disable iff (!rst_n) !(status_q.running && status_q.done));
+
+  // the cores of a seed hold from its first pattern through its unload, within the configuration
+  seed_cores_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q inside {ST_RUN, ST_UNLOAD} |-> $stable(
+      cores_q
+  ) && (cores_q & ~CONFIGURED_CORES) == '0);
+
+  fail_cores_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (status_q.fail_cores & ~CONFIGURED_CORES) == '0 && (status_q.pass -> status_q.fail_cores == '0));
 
   // named for the abort cover points of the top level
   logic in_seed_compare;

@@ -3,7 +3,8 @@ module bfs_scan_port #(
     parameter type ctrl_t = bfs_pkg::scan_ctrl_t,
     parameter type active_t = bfs_pkg::scan_cfg_t,
     parameter type lbist_t = bfs_pkg::lbist_ctrl_t,
-    localparam int unsigned CONTROL_BITS = bfs_pkg::butterfly_bits(CFG)
+    localparam int unsigned CONTROL_BITS = bfs_pkg::butterfly_bits(CFG),
+    localparam int unsigned ENABLES = CFG.CAPTURE_GROUPS * CFG.NUM_CORES
 ) (
     input  logic                                          clk,
     input  logic                                          rst_n,
@@ -31,7 +32,7 @@ module bfs_scan_port #(
     output logic                 [    CFG.NUM_CHAINS-1:0] chain_in_o,
     input  logic                 [    CFG.NUM_CHAINS-1:0] chain_out_i,
     output logic                                          core_scan_enable_o,
-    output logic                 [CFG.CAPTURE_GROUPS-1:0] core_clock_enable_o
+    output logic                 [           ENABLES-1:0] core_clock_enable_o
 );
 
   import bfs_pkg::*;
@@ -39,7 +40,19 @@ module bfs_scan_port #(
   localparam int unsigned NUM_CHAINS = CFG.NUM_CHAINS;
   localparam int unsigned NUM_CHANNELS = CFG.NUM_CHANNELS;
   localparam int unsigned GROUPS = CFG.CAPTURE_GROUPS;
+  localparam int unsigned CORES = CFG.NUM_CORES;
+  localparam int unsigned EDGES = CFG.SHIFT_DIV;
   localparam int unsigned LAST_RANK = NUM_CHAINS - NUM_CHANNELS;
+
+  // core k owns chains k x NUM_CHAINS / NUM_CORES upward
+  function automatic int unsigned chain_owner(int unsigned chain);
+    int unsigned owner;
+    owner = 0;
+    for (int unsigned k = 1; k < CORES; k++) begin
+      if (k * NUM_CHAINS / CORES <= chain) owner = k;
+    end
+    return owner;
+  endfunction
 
   // one tick as it moves from the sequencer towards the pins
   typedef struct packed {
@@ -55,7 +68,8 @@ module bfs_scan_port #(
     logic seed_end;
     logic boundary;
     logic scan_enable;
-    logic [GROUPS-1:0] clock_enable;
+    logic spread;
+    logic [ENABLES-1:0] clock_enable;
     phase_e phase;
   } stage_t;
 
@@ -65,7 +79,8 @@ module bfs_scan_port #(
   mode_e seq_mode;
   logic seq_running;
   logic seq_scan_enable;
-  logic [GROUPS-1:0] seq_clock_enable;
+  logic [ENABLES-1:0] seq_clock_enable;
+  logic seq_spread;
   logic seq_boundary;
   logic seq_unload;
   logic seq_lbist_start;
@@ -89,6 +104,7 @@ module bfs_scan_port #(
       .running_o     (seq_running),
       .scan_enable_o (seq_scan_enable),
       .clock_enable_o(seq_clock_enable),
+      .spread_o      (seq_spread),
       .boundary_o    (seq_boundary),
       .unload_o      (seq_unload),
       .lbist_start_o (seq_lbist_start),
@@ -140,6 +156,7 @@ module bfs_scan_port #(
     stage0.seed_end = seq_seed_end;
     stage0.boundary = seq_boundary;
     stage0.scan_enable = seq_scan_enable;
+    stage0.spread = seq_spread;
     stage0.clock_enable = seq_clock_enable;
     stage0.phase = seq_running ? seq_phase : PHASE_IDLE;
   end
@@ -232,7 +249,7 @@ module bfs_scan_port #(
   assign stitch_in  = {chain_out_q[LAST_RANK-1:0], scan_in_q};
   assign stitch_out = chain_out_q[NUM_CHAINS-1:LAST_RANK];
 
-  // chain inputs
+  // chain inputs, held through a staggered tick for the cores on its later edges
   logic [NUM_CHAINS-1:0] chain_in_d;
 
   always_comb begin
@@ -241,6 +258,8 @@ module bfs_scan_port #(
       if (stage2_q.compressed) chain_in_d = permuted;
       else if (stage2_q.full) chain_in_d = stitch_in;
       else if (stage2_q.lbist && !stage2_q.unload) chain_in_d = lbist_chains_i;
+    end else if (stage2_q.spread && !scan_ctrl_i.flush_shift) begin
+      chain_in_d = chain_in_o;
     end
   end
 
@@ -287,10 +306,59 @@ module bfs_scan_port #(
     end
   end
 
+  // In a staggered flush core k shifts e(k) cycles after the pulse. The edge
+  // of every core is decoded into flops at the pulse, and the later edges fire
+  // while the sequencer holds the chains between pulses.
+  logic             flush_staggered;
+  logic [EDGES-1:1] flush_line_q;
+  logic [EDGES-1:1] flush_edge_q     [CORES];
+  logic             flush_check_q;
+  logic             flush_pending;
+  logic [CORES-1:0] flush_late;
+  logic [CORES-1:0] flush_fire;
+  logic [CORES-1:0] flush_fire_check;
+
+  assign flush_staggered = scan_ctrl_i.flush_shift && scan_ctrl_i.stagger;
+  assign flush_pending   = (flush_line_q != '0) && !scan_ctrl_i.stop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_line_q  <= '0;
+      flush_check_q <= 1'b0;
+      for (int unsigned k = 0; k < CORES; k++) flush_edge_q[k] <= '0;
+    end else begin
+      if (scan_ctrl_i.stop) begin
+        flush_line_q <= '0;
+      end else begin
+        for (int unsigned e = EDGES - 1; e > 1; e--) flush_line_q[e] <= flush_line_q[e-1];
+        flush_line_q[1] <= flush_staggered;
+      end
+      if (flush_staggered) begin
+        flush_check_q <= scan_ctrl_i.flush_check;
+        for (int unsigned k = 0; k < CORES; k++) begin
+          for (int unsigned e = 1; e < EDGES; e++) begin
+            flush_edge_q[k][e] <= (e < (1 << EDGE_SLOT_WIDTH)) &&
+                (core_edge(CFG, scan_ctrl_i.slots[k]) == EDGE_SLOT_WIDTH'(e));
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < CORES; k++) begin
+      flush_late[k] = flush_pending && ((flush_edge_q[k] & flush_line_q) != '0);
+      flush_fire[k] = flush_late[k] ||
+          (flush_staggered && core_edge(CFG, scan_ctrl_i.slots[k]) == '0);
+      flush_fire_check[k] = (flush_late[k] && flush_check_q) || (
+          flush_staggered && core_edge(CFG, scan_ctrl_i.slots[k]) == '0 && scan_ctrl_i.flush_check);
+    end
+  end
+
   // core enables
-  logic              mission;
-  logic [GROUPS-1:0] clock_enable_d;
-  logic              scan_enable_d;
+  logic               mission;
+  logic [ENABLES-1:0] clock_enable_d;
+  logic               scan_enable_d;
 
   assign mission = (scan_ctrl_i.mode == MODE_MISSION || scan_ctrl_i.mode == MODE_LOCKED) &&
                    !scan_ctrl_i.scan_enable && !scan_ctrl_i.hold;
@@ -300,8 +368,12 @@ module bfs_scan_port #(
     scan_enable_d  = scan_ctrl_i.scan_enable;
     if (stage2_q.running && !scan_ctrl_i.stop) scan_enable_d = stage2_q.scan_enable;
 
-    if (scan_ctrl_i.flush_shift) begin
+    if (scan_ctrl_i.flush_shift && !scan_ctrl_i.stagger) begin
       clock_enable_d = '1;
+    end else if (flush_staggered || flush_pending) begin
+      for (int unsigned k = 0; k < CORES; k++) begin
+        clock_enable_d[k*GROUPS+:GROUPS] = {GROUPS{flush_fire[k]}};
+      end
     end else if (scan_ctrl_i.stop || scan_ctrl_i.hold) begin
       clock_enable_d = '0;
     end else if (stage2_q.running) begin
@@ -321,34 +393,43 @@ module bfs_scan_port #(
     end
   end
 
-  // flush check, aligned with the chain output of each flush shift as it
-  // leaves the chain_out register
-  logic                  check_delay_q[2];
+  // flush check, aligned with the chain output of each core's flush shift as
+  // it leaves the chain_out register
+  logic [     CORES-1:0] check_pin_q;
+  logic [     CORES-1:0] check_fold_q;
+  logic [NUM_CHAINS-1:0] check_chains;
   logic [NUM_CHAINS-1:0] check_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_delay_q[0] <= 1'b0;
-      check_delay_q[1] <= 1'b0;
-      check_q          <= '0;
+      check_pin_q  <= '0;
+      check_fold_q <= '0;
+      check_q      <= '0;
     end else begin
-      check_delay_q[0] <= scan_ctrl_i.flush_shift && scan_ctrl_i.flush_check;
-      check_delay_q[1] <= check_delay_q[0];
+      check_pin_q <= flush_fire_check |
+          {CORES{scan_ctrl_i.flush_shift && !scan_ctrl_i.stagger && scan_ctrl_i.flush_check}};
+      check_fold_q <= check_pin_q;
       if (scan_ctrl_i.flush_clear) begin
         check_q <= '0;
-      end else if (check_delay_q[1]) begin
-        check_q <= check_q | chain_out_q;
+      end else begin
+        check_q <= check_q | (chain_out_q & check_chains);
       end
     end
   end
 
+  for (genvar j = 0; j < NUM_CHAINS; j++) begin : g_check_chain
+    assign check_chains[j] = check_fold_q[chain_owner(j)];
+  end
+
   assign check_vector_o = check_q;
 
-  // lbist fold at the alignment of the flush check
+  // The lbist fold takes chain_out of the tick's pin cycle, one cycle after it,
+  // because with stagger a core on a late edge of the previous tick shifts
+  // up to the cycle before.
   assign lbist_tick_o.start = seq_lbist_start;
-  assign lbist_tick_o.shift = stage2_q.shift && stage2_q.lbist;
-  assign lbist_tick_o.unload = stage2_q.unload;
-  assign lbist_tick_o.seed_end = stage2_q.seed_end;
+  assign lbist_tick_o.shift = stage4_q.shift && stage4_q.lbist;
+  assign lbist_tick_o.unload = stage4_q.unload;
+  assign lbist_tick_o.seed_end = stage4_q.seed_end;
   assign fold_chains_o = chain_out_q;
 
   // status at pin time
@@ -360,10 +441,9 @@ module bfs_scan_port #(
   logic unused_stage;
   assign unused_stage = ^{stage3_q, stage4_q.running, stage4_q.tick, stage4_q.boundary,
                           stage4_q.full, stage4_q.scan_enable, stage4_q.clock_enable,
-                          stage4_q.phase, stage1_q.mask, stage2_q.mask, stage2_q.fill,
-                          stage2_q.boundary, stage2_q.phase, stage1_q.lbist, stage1_q.unload,
-                          stage1_q.seed_end, stage3_q.lbist, stage4_q.lbist, stage4_q.unload,
-                          stage4_q.seed_end};
+                          stage4_q.phase, stage4_q.spread, stage1_q.mask, stage2_q.mask,
+                          stage2_q.fill, stage2_q.boundary, stage2_q.phase, stage2_q.seed_end,
+                          stage1_q.lbist, stage1_q.unload, stage1_q.seed_end, stage3_q.lbist};
 
 `ifndef SYNTHESIS
   // disable iff is not a synchronous use of the reset
@@ -373,8 +453,33 @@ module bfs_scan_port #(
   localparam logic [PULSE_WIDTH-1:0] PULSE_PAIR = 2'd2;
 
   logic [SPACING_WIDTH-1:0] since_strobe_q;
-  logic [PULSE_WIDTH-1:0] pulses_q[GROUPS];
+  logic [PULSE_WIDTH-1:0] pulses_q[ENABLES];
   logic capture_pins;
+
+  // the sequencer's pattern settings, in pin time
+  logic [CORES-1:0] pattern_cores_q[3];
+  logic pattern_stagger_q[3];
+  logic [CORES-1:0] pins_cores;
+  logic pins_stagger;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < 3; i++) begin
+        pattern_cores_q[i]   <= '0;
+        pattern_stagger_q[i] <= 1'b0;
+      end
+    end else begin
+      pattern_cores_q[0]   <= u_capture_seq.cores_q;
+      pattern_stagger_q[0] <= u_capture_seq.stagger_q;
+      for (int unsigned i = 1; i < 3; i++) begin
+        pattern_cores_q[i]   <= pattern_cores_q[i-1];
+        pattern_stagger_q[i] <= pattern_stagger_q[i-1];
+      end
+    end
+  end
+
+  assign pins_cores   = pattern_cores_q[2];
+  assign pins_stagger = pattern_stagger_q[2];
 
   assign capture_pins = stage3_q.running && (stage3_q.phase == PHASE_CAPTURE);
 
@@ -388,27 +493,31 @@ module bfs_scan_port #(
     end
   end
 
-  logic [GROUPS-1:0] pair_missed;
-  logic [GROUPS-1:0] launch_now;
+  logic [ENABLES-1:0] pair_missed;
+  logic [ENABLES-1:0] launch_now;
 
-  for (genvar group = 0; group < GROUPS; group++) begin : g_pulse_count
+  for (genvar bit_index = 0; bit_index < ENABLES; bit_index++) begin : g_pulse_count
+    localparam int unsigned CORE = bit_index / GROUPS;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        pulses_q[group] <= '0;
+        pulses_q[bit_index] <= '0;
       end else if (!capture_pins || scan_stat_o.at_boundary) begin
-        pulses_q[group] <= '0;
-      end else if (core_clock_enable_o[group] && pulses_q[group] != '1) begin
-        pulses_q[group] <= pulses_q[group] + 1'b1;
+        pulses_q[bit_index] <= '0;
+      end else if (core_clock_enable_o[bit_index] && pulses_q[bit_index] != '1) begin
+        pulses_q[bit_index] <= pulses_q[bit_index] + 1'b1;
       end
     end
 
-    assign pair_missed[group] = capture_pins && scan_stat_o.at_boundary &&
-        (pulses_q[group] + PULSE_WIDTH'(core_clock_enable_o[group])) != PULSE_PAIR;
-    assign launch_now[group] = capture_pins && core_clock_enable_o[group] &&
-        pulses_q[group] == '0 && !scan_ctrl_i.stop;
+    assign pair_missed[bit_index] = capture_pins && scan_stat_o.at_boundary &&
+        (pulses_q[bit_index] + PULSE_WIDTH'(core_clock_enable_o[bit_index])) !=
+        (pins_cores[CORE] ? PULSE_PAIR : '0);
+    assign launch_now[bit_index] = capture_pins && core_clock_enable_o[bit_index] &&
+        pulses_q[bit_index] == '0 && !scan_ctrl_i.stop;
   end
 
-  // exactly one launch and one capture per group, on consecutive cycles
+  // exactly one launch and one capture per group of every core of the pattern,
+  // on consecutive cycles
   pulse_pair_a :
   assert property (@(posedge clk) disable iff (!rst_n) pair_missed == '0);
 
@@ -441,7 +550,168 @@ module bfs_scan_port #(
 
   flush_zero_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      scan_ctrl_i.flush_shift |=> chain_in_o == '0 && core_clock_enable_o == '1);
+      scan_ctrl_i.flush_shift && !scan_ctrl_i.stagger |=>
+      chain_in_o == '0 && core_clock_enable_o == '1);
+
+  staggered_flush_zero_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_staggered || flush_pending |=> chain_in_o == '0);
+
+  // the transition sequencer spaces staggered pulses by SHIFT_DIV
+  logic [EDGES:1] flush_pulses_q;
+  core_slots_t flush_slots_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_pulses_q <= '0;
+      flush_slots_q  <= '0;
+    end else begin
+      flush_pulses_q <= {flush_pulses_q[EDGES-1:1], flush_staggered};
+      if (flush_staggered) flush_slots_q <= scan_ctrl_i.slots;
+    end
+  end
+
+  staggered_flush_spacing_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_staggered |-> flush_pulses_q[EDGES-1:1] == '0);
+
+  // per-core rules at the pins: the edges of a staggered tick and flush, chain_in
+  // held through a staggered tick, no clock for a core left out of the pattern, and
+  // no edge loaded above the peak that the budget check computes
+  localparam int unsigned SLOT_EDGES = 1 << EDGE_SLOT_WIDTH;
+
+  logic [EDGES-1:0] pin_ticks;
+  logic [EDGES-1:1] pin_ticks_q;
+  logic [SLOT_EDGES-1:0] pin_tick_edges;
+  logic [SLOT_EDGES-1:0] flush_pulse_edges;
+  logic [CORES-1:0] pins_core_enabled;
+  logic [BUDGET_WIDTH-1:0] pins_load;
+  logic [BUDGET_WIDTH-1:0] pattern_peak;
+  logic [BUDGET_WIDTH-1:0] flush_peak;
+  logic [BUDGET_WIDTH-1:0] pattern_edge_load[SLOT_EDGES];
+  logic [BUDGET_WIDTH-1:0] flush_edge_load[SLOT_EDGES];
+  logic [BUDGET_WIDTH-1:0] pattern_total;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pin_ticks_q <= '0;
+    end else if (scan_ctrl_i.stop) begin
+      pin_ticks_q <= '0;
+    end else begin
+      for (int unsigned e = EDGES - 1; e > 1; e--) pin_ticks_q[e] <= pin_ticks_q[e-1];
+      pin_ticks_q[1] <= pin_ticks[0];
+    end
+  end
+
+  assign pin_ticks = {pin_ticks_q, stage3_q.shift && stage3_q.lbist};
+
+  // the tick and the flush pulse of each edge, counted back from this cycle
+  always_comb begin
+    pin_tick_edges = '0;
+    flush_pulse_edges = '0;
+    for (int unsigned e = 0; e < EDGES && e < SLOT_EDGES; e++) begin
+      pin_tick_edges[e] = pin_ticks[e];
+      flush_pulse_edges[e] = flush_pulses_q[e+1];
+    end
+  end
+
+  always_comb begin
+    pins_load = '0;
+    pattern_total = '0;
+    for (int unsigned e = 0; e < SLOT_EDGES; e++) begin
+      pattern_edge_load[e] = '0;
+      flush_edge_load[e]   = '0;
+    end
+    for (int unsigned k = 0; k < CORES; k++) begin
+      pins_core_enabled[k] = |core_clock_enable_o[k*GROUPS+:GROUPS];
+      if (pins_core_enabled[k]) pins_load = pins_load + BUDGET_WIDTH'(active_i.weights[k]);
+      if (pins_cores[k]) begin
+        pattern_total = pattern_total + BUDGET_WIDTH'(active_i.weights[k]);
+        pattern_edge_load[core_edge(CFG, active_i.slots[k])] = pattern_edge_load[
+            core_edge(CFG, active_i.slots[k])] + BUDGET_WIDTH'(active_i.weights[k]);
+      end
+      flush_edge_load[core_edge(CFG, flush_slots_q[k])] =
+          flush_edge_load[core_edge(CFG, flush_slots_q[k])] + BUDGET_WIDTH'(active_i.weights[k]);
+    end
+    pattern_peak = pattern_total;
+    flush_peak   = '0;
+    if (pins_stagger) begin
+      pattern_peak = '0;
+      for (int unsigned e = 0; e < SLOT_EDGES; e++) begin
+        if (pattern_edge_load[e] > pattern_peak) pattern_peak = pattern_edge_load[e];
+      end
+    end
+    for (int unsigned e = 0; e < SLOT_EDGES; e++) begin
+      if (flush_edge_load[e] > flush_peak) flush_peak = flush_edge_load[e];
+    end
+  end
+
+  for (genvar k = 0; k < CORES; k++) begin : g_core_rules
+    stagger_shift_edge_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pins_stagger && core_scan_enable_o && pins_core_enabled[k] && stage3_q.running |->
+        pin_tick_edges[core_edge(
+        CFG, active_i.slots[k]
+    )]);
+
+    staggered_flush_edge_a :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        flush_staggered || flush_pending
+    ) && pins_core_enabled[k] |-> flush_pulse_edges[core_edge(
+        CFG, flush_slots_q[k]
+    )]);
+  end
+
+  stagger_chain_in_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pins_stagger && pin_ticks[EDGES-1:1] != '0 |-> $stable(
+      chain_in_o
+  ));
+
+  logic [CORES-1:0] pins_other_edges;
+
+  always_comb begin
+    pins_other_edges = '0;
+    for (int unsigned k = 0; k < CORES; k++) begin
+      for (int unsigned m = 0; m < CORES; m++) begin
+        if (pins_core_enabled[k] && pins_core_enabled[m] && core_edge(
+                CFG, active_i.slots[k]
+            ) != core_edge(
+                CFG, active_i.slots[m]
+            )) begin
+          pins_other_edges[k] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // with stagger the cores clocked together share an edge, and capture one at a time
+  one_edge_pins_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pins_stagger && stage3_q.running && stage3_q.lbist |-> pins_other_edges == '0 &&
+      (core_scan_enable_o || $onehot0(
+      pins_core_enabled
+  )));
+
+  skipped_core_pins_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage3_q.running && stage3_q.lbist |-> (pins_core_enabled & ~pins_cores) == '0);
+
+  load_within_peak_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage3_q.running && stage3_q.lbist |-> pins_load <= pattern_peak);
+
+  flush_load_within_peak_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      flush_staggered || flush_pending
+  ) |-> pins_load <= flush_peak);
+
+  cp_staggered_flush :
+  cover property (@(posedge clk) disable iff (!rst_n) flush_staggered && scan_ctrl_i.flush_check);
+
+  cp_staggered_flush_late_edge :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      flush_late != '0 && scan_ctrl_i.hold && flush_check_q);
 
   // every pin bit carries its keystream bit
   logic [2*NUM_CHANNELS-1:0] tick_key_q;
