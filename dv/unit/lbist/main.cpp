@@ -25,13 +25,20 @@
 #ifndef TB_SHIFT_DIV
 #error "TB_SHIFT_DIV must be defined"
 #endif
+#ifndef TB_CORES
+#error "TB_CORES must be defined"
+#endif
 
 namespace {
 
 constexpr unsigned kChains = TB_CHAINS;
 constexpr unsigned kMaxLen = TB_MAX_CHAIN_LEN;
 constexpr unsigned kShiftDiv = TB_SHIFT_DIV;
+constexpr unsigned kCores = TB_CORES;
 constexpr unsigned kGroups = 4;
+constexpr unsigned kAllGroups = (1u << kGroups) - 1;
+constexpr unsigned kEveryCore = (1u << kCores) - 1;
+constexpr unsigned kMaxCores = 8;
 constexpr unsigned kSeeds = 16;
 constexpr unsigned kRing = 64;
 constexpr unsigned kModeLbist = 2;
@@ -43,6 +50,7 @@ constexpr uint64_t kPolyLow = 0x1B;
 constexpr uint64_t seed_table_values = 0x1b15'7000'5eed'0001ULL;
 constexpr uint64_t seed_x_values = 0x1b15'7000'5eed'0002ULL;
 constexpr uint64_t seed_stuck_flip = 0x1b15'7000'5eed'0003ULL;
+constexpr uint64_t seed_skip_masks = 0x1b15'7000'5eed'0004ULL;
 
 enum State { kStIdle = 0, kStSelect, kStLoad, kStRun, kStUnload, kStCompare, kStCheck, kStDone };
 
@@ -80,6 +88,19 @@ const std::vector<std::array<unsigned, 3>>& tap_table() {
 
 uint64_t ring_step(uint64_t r) { return (r << 1) ^ ((r >> 63) ? kPolyLow : 0); }
 
+// core k owns chains k x kChains / kCores upward
+unsigned chain_core(unsigned j) {
+  unsigned owner = 0;
+  for (unsigned k = 1; k < kCores; ++k) {
+    if (k * kChains / kCores <= j) owner = k;
+  }
+  return owner;
+}
+unsigned core_first(unsigned k) { return k * kChains / kCores; }
+unsigned core_end(unsigned k) { return (k + 1) * kChains / kCores; }
+
+unsigned core_edge(unsigned slot) { return std::min(slot, kShiftDiv - 1); }
+
 uint8_t phase_bit(uint64_t r, unsigned j) {
   const auto& tap = tap_table()[j];
   return ((r >> tap[0]) ^ (r >> tap[1]) ^ (r >> tap[2])) & 1;
@@ -111,34 +132,53 @@ struct Core {
     chain[0] = in;
   }
 
-  // functional capture of one cell, reading cells of neighbouring chains in other groups
+  // Functional capture of one cell, reading cells of neighbouring chains in other groups of
+  // the same core. A core reads no other core, as its wrapper isolates it, so the capture
+  // order of the cores does not change a signature.
   uint8_t next_cell(unsigned j, unsigned k) const {
-    const unsigned up = (j + 1) % kChains;
-    const unsigned up2 = (j + 2) % kChains;
-    const unsigned down = (j + kChains - 1) % kChains;
+    const unsigned core = chain_core(j);
+    const unsigned first = core_first(core);
+    const unsigned count = core_end(core) - first;
+    const unsigned up = first + (j - first + 1) % count;
+    const unsigned up2 = first + (j - first + 2) % count;
+    const unsigned down = first + (j - first + count - 1) % count;
     const uint8_t a = cell(up, k % length(up));
     const uint8_t b = cell(up2, (k + 1) % length(up2));
     const uint8_t c = cell(down, length(down) - 1 - (k % length(down)));
     return cell(j, k) ^ (a & b) ^ c ^ uint8_t((k + j) % 3 == 0);
   }
 
-  // every enabled group captures at once from the state before the edge
-  void capture(unsigned group_mask) {
+  // every enabled group of every core captures at once from the state before the edge;
+  // bit 4k + g enables group g of core k
+  static bool enabled(unsigned enables, unsigned j) { return (enables >> (kGroups * chain_core(j) + j % kGroups)) & 1; }
+  void capture(unsigned enables) {
     for (unsigned j = 0; j < kChains; ++j) {
-      if (!((group_mask >> (j % kGroups)) & 1)) continue;
+      if (!enabled(enables, j)) continue;
       for (unsigned k = 0; k < length(j); ++k) scratch[j * stride + k] = next_cell(j, k);
     }
     for (unsigned j = 0; j < kChains; ++j) {
-      if (!((group_mask >> (j % kGroups)) & 1)) continue;
+      if (!enabled(enables, j)) continue;
       for (unsigned k = 0; k < length(j); ++k) cells[j * stride + k] = scratch[j * stride + k];
     }
   }
 };
 
+unsigned every_group(unsigned core_mask) {
+  unsigned enables = 0;
+  for (unsigned k = 0; k < kCores; ++k) {
+    if ((core_mask >> k) & 1) enables |= kAllGroups << (kGroups * k);
+  }
+  return enables;
+}
+
 struct Table {
   unsigned seeds_in_use = 1;
   std::vector<uint64_t> seed;
   std::vector<uint32_t> count;
+  // skip mask of each seed, bit k leaves core k out; none when empty
+  std::vector<unsigned> skip = {};
+
+  unsigned cores(unsigned i) const { return kEveryCore & ~(i < skip.size() ? skip[i] : 0u); }
 };
 
 struct Settings {
@@ -147,13 +187,23 @@ struct Settings {
   unsigned gap = 1;
   unsigned core_length = 8;
   std::vector<uint8_t> mask = std::vector<uint8_t>(kChains, 0);
+  bool stagger = false;
+  std::vector<unsigned> slots = reset_slots();
+
+  static std::vector<unsigned> reset_slots() {
+    std::vector<unsigned> slots;
+    for (unsigned k = 0; k < kCores; ++k) slots.push_back(k % kShiftDiv);
+    return slots;
+  }
 };
 
+// shifts, capture pulses and the chain_in stream of each core
 struct Expect {
   std::vector<uint64_t> signature;
-  uint64_t shifts = 0;
-  uint64_t pulses = 0;
-  uint64_t digest = 0;
+  std::array<uint64_t, kMaxCores> shifts{};
+  std::array<uint64_t, kMaxCores> pulses{};
+  std::array<uint64_t, kMaxCores> digest{};
+  unsigned fail_cores = 0;
 };
 
 uint64_t digest_add(uint64_t digest, const std::vector<uint8_t>& in) {
@@ -161,43 +211,58 @@ uint64_t digest_add(uint64_t digest, const std::vector<uint8_t>& in) {
   return digest * 0x9e3779b97f4a7c15ULL + 1;
 }
 
-uint64_t misr_step(uint64_t misr, const Core& core, const std::vector<uint8_t>& mask) {
+// the fold leaves out the masked chains and the chains of the cores left out of the seed
+uint64_t misr_step(uint64_t misr, const Core& core, const std::vector<uint8_t>& mask, unsigned cores) {
   uint64_t fold = 0;
   for (unsigned j = 0; j < kChains; ++j)
-    if (!mask[j]) fold ^= uint64_t(core.out(j)) << (j % 64);
+    if (!mask[j] && ((cores >> chain_core(j)) & 1)) fold ^= uint64_t(core.out(j)) << (j % 64);
   return (misr << 1) ^ ((misr >> 63) ? kPolyLow : 0) ^ fold;
 }
 
-// run order of the specification, from flushed chains
+std::vector<uint8_t> core_bits(const std::vector<uint8_t>& in, unsigned k) {
+  return std::vector<uint8_t>(in.begin() + core_first(k), in.begin() + core_end(k));
+}
+
+// Run order of the specification, from flushed chains. Only the cores of a seed shift and
+// capture; stagger moves their edges in time only, so it does not enter here.
 Expect reference(const Settings& settings, const Table& table) {
   Expect e;
   Core core(settings.core_length);
   std::vector<uint8_t> in(kChains);
   std::vector<uint8_t> zero(kChains, 0);
+  auto shift = [&](const std::vector<uint8_t>& bits, unsigned cores) {
+    for (unsigned j = 0; j < kChains; ++j) {
+      if ((cores >> chain_core(j)) & 1) core.shift(j, bits[j]);
+    }
+    for (unsigned k = 0; k < kCores; ++k) {
+      if (!((cores >> k) & 1)) continue;
+      e.digest[k] = digest_add(e.digest[k], core_bits(bits, k));
+      e.shifts[k]++;
+    }
+  };
   for (unsigned i = 0; i < table.seeds_in_use; ++i) {
+    const unsigned cores = table.cores(i);
     uint64_t prpg = table.seed[i];
     uint64_t misr = 0;
     for (uint32_t p = 0; p < table.count[i]; ++p) {
       for (unsigned t = 0; t < settings.length; ++t) {
         for (unsigned j = 0; j < kChains; ++j) in[j] = phase_bit(prpg, j);
-        misr = misr_step(misr, core, settings.mask);
-        for (unsigned j = 0; j < kChains; ++j) core.shift(j, in[j]);
-        e.digest = digest_add(e.digest, in);
-        e.shifts++;
+        misr = misr_step(misr, core, settings.mask, cores);
+        shift(in, cores);
         prpg = ring_step(prpg);
       }
       // launch and capture pulse per group, groups in turn
       for (unsigned g = 0; g < kGroups; ++g) {
-        core.capture(1u << g);
-        core.capture(1u << g);
-        e.pulses += 2;
+        core.capture(every_group(cores) & (0x11111111u << g));
+        core.capture(every_group(cores) & (0x11111111u << g));
+      }
+      for (unsigned k = 0; k < kCores; ++k) {
+        if ((cores >> k) & 1) e.pulses[k] += 2 * kGroups;
       }
     }
     for (unsigned t = 0; t < settings.length; ++t) {
-      misr = misr_step(misr, core, settings.mask);
-      for (unsigned j = 0; j < kChains; ++j) core.shift(j, 0);
-      e.digest = digest_add(e.digest, zero);
-      e.shifts++;
+      misr = misr_step(misr, core, settings.mask, cores);
+      shift(zero, cores);
     }
     e.signature.push_back(misr);
   }
@@ -256,7 +321,7 @@ class Bench {
     for (unsigned j = 0; j < kChains; ++j) {
       uint8_t out = core_.out(j);
       if (x_chain_[j]) out = x_rng_() & 1;
-      if (j == flip_chain_ && shifts_ == flip_at_shift_) out ^= 1;
+      if (j == flip_chain_ && shift_cycles_ == flip_at_shift_) out ^= 1;
       put_bit(t->chain_out_i, j, out);
     }
     t->clk = 0;
@@ -266,17 +331,30 @@ class Bench {
     const unsigned ce = t->core_clock_enable_o;
     const bool se = t->core_scan_enable_o;
     if (ce && !t->rst_n) error("core enables in reset");
+    unsigned cores_on = 0;
+    for (unsigned k = 0; k < kCores; ++k) {
+      const unsigned groups = (ce >> (kGroups * k)) & kAllGroups;
+      if (groups) cores_on |= 1u << k;
+      if (se && groups && groups != kAllGroups) error("shift without every group of a core enabled");
+      if (!se && (groups & (groups - 1))) error("two capture groups of a core in one cycle");
+    }
     if (ce && se) {
-      if (ce != (1u << kGroups) - 1) error("shift without every group enabled");
       for (unsigned j = 0; j < kChains; ++j) in_[j] = get_bit(t->chain_in_o, j);
-      for (unsigned j = 0; j < kChains; ++j) core_.shift(j, in_[j]);
-      digest_ = digest_add(digest_, in_);
-      shifts_++;
+      for (unsigned j = 0; j < kChains; ++j) {
+        if ((cores_on >> chain_core(j)) & 1) core_.shift(j, in_[j]);
+      }
+      for (unsigned k = 0; k < kCores; ++k) {
+        if (!((cores_on >> k) & 1)) continue;
+        digest_[k] = digest_add(digest_[k], core_bits(in_, k));
+        shifts_[k]++;
+      }
+      shift_cycles_++;
       last_shift_cycle_ = cycle_;
     } else if (ce) {
-      if (ce & (ce - 1)) error("two capture groups in one cycle");
+      if (stagger_ && (cores_on & (cores_on - 1))) error("two cores capture in one cycle under stagger");
       core_.capture(ce);
-      pulses_++;
+      for (unsigned k = 0; k < kCores; ++k) pulses_[k] += (cores_on >> k) & 1;
+      pulse_cycles_++;
     }
     if (ce && stopped_) error("core enable after the stop");
 
@@ -303,6 +381,7 @@ class Bench {
     t->scan_enable_i = 1;
     t->hold_i = 0;
     t->table_refused_i = 0;
+    t->budget_refused_i = 0;
     steps(3);
     t->rst_n = 1;
     steps(2);
@@ -320,14 +399,24 @@ class Bench {
       put_field(t->signature_i, 64 * i, 64, i < signature.size() ? signature[i] : 0);
     }
     for (unsigned j = 0; j < kChains; ++j) put_bit(t->mask_i, j, settings.mask[j]);
+    t->stagger_i = settings.stagger;
+    uint32_t slots = 0;
+    for (unsigned k = 0; k < kCores; ++k) slots |= uint32_t(settings.slots[k] & 7) << (3 * k);
+    t->slots_i = slots;
+    stagger_ = settings.stagger;
+    for (unsigned i = 0; i < kSeeds; ++i) {
+      put_field(t->skip_i, kMaxCores * i, kMaxCores, i < table.skip.size() ? table.skip[i] : 0);
+    }
   }
 
   // chains flushed as the transition would before the session opens
   void flush_core(unsigned core_length) {
     core_ = Core(core_length);
-    shifts_ = 0;
-    pulses_ = 0;
-    digest_ = 0;
+    shifts_ = {};
+    pulses_ = {};
+    digest_ = {};
+    shift_cycles_ = 0;
+    pulse_cycles_ = 0;
     stopped_ = false;
   }
 
@@ -364,9 +453,12 @@ class Bench {
   std::mt19937_64 x_rng_{seed_x_values};
   unsigned flip_chain_ = ~0u;
   uint64_t flip_at_shift_ = 0;
-  uint64_t shifts_ = 0;
-  uint64_t pulses_ = 0;
-  uint64_t digest_ = 0;
+  std::array<uint64_t, kMaxCores> shifts_{};
+  std::array<uint64_t, kMaxCores> pulses_{};
+  std::array<uint64_t, kMaxCores> digest_{};
+  uint64_t shift_cycles_ = 0;
+  uint64_t pulse_cycles_ = 0;
+  bool stagger_ = false;
   uint64_t last_shift_cycle_ = 0;
   bool stopped_ = false;
 
@@ -380,7 +472,8 @@ class Bench {
 uint64_t run_budget(const Settings& s, const Table& table) {
   uint64_t patterns = 0;
   for (unsigned i = 0; i < table.seeds_in_use; ++i) patterns += table.count[i] + 1;
-  const uint64_t pattern = uint64_t(s.length + 2) * kShiftDiv + 2 * s.dead + kGroups * (2 + s.gap) + 16;
+  const uint64_t pattern =
+      uint64_t(s.length + 2) * kShiftDiv + 2 * s.dead + kCores * (kGroups * (2 + s.gap) + s.gap) + 16;
   return patterns * pattern + 64 * table.seeds_in_use + 1000;
 }
 
@@ -405,11 +498,20 @@ bool run_and_check(Bench& b, const Settings& s, const Table& table, const std::v
   ok &= expect(b, st.pass() == (expect_first_fail < 0), what + ": pass flag");
   ok &= expect(b, int(st.first_fail()) == std::max(expect_first_fail, 0),
                what + ": first failing seed " + std::to_string(st.first_fail()));
-  ok &= expect(b, b.shifts_ == e.shifts,
-               what + ": shifts " + std::to_string(b.shifts_) + " expected " + std::to_string(e.shifts));
-  ok &= expect(b, b.pulses_ == e.pulses,
-               what + ": capture pulses " + std::to_string(b.pulses_) + " expected " + std::to_string(e.pulses));
-  ok &= expect(b, b.digest_ == e.digest, what + ": chain_in stream");
+  for (unsigned k = 0; k < kCores; ++k) {
+    const std::string core = what + ": core " + std::to_string(k);
+    ok &= expect(b, b.shifts_[k] == e.shifts[k],
+                 core + " shifts " + std::to_string(b.shifts_[k]) + " expected " + std::to_string(e.shifts[k]));
+    ok &= expect(b, b.pulses_[k] == e.pulses[k],
+                 core + " capture pulses " + std::to_string(b.pulses_[k]) + " expected " + std::to_string(e.pulses[k]));
+    ok &= expect(b, b.digest_[k] == e.digest[k], core + " chain_in stream");
+  }
+  // a seed fails when its signature is corrupted, or from the flip the caller placed in it
+  unsigned fail_cores = expect_first_fail >= 0 ? table.cores(unsigned(expect_first_fail)) : 0;
+  for (unsigned i : corrupt) fail_cores |= table.cores(i);
+  ok &= expect(b, t->fail_cores_o == fail_cores,
+               what + ": failing cores " + std::to_string(t->fail_cores_o) + " expected " + std::to_string(fail_cores));
+  ok &= expect(b, !t->budget_error_o, what + ": no budget error");
   ok &= expect(b, t->idle_o && b.state() == kStIdle, what + ": idle after the run");
   return ok;
 }
@@ -453,9 +555,9 @@ bool abort_in(Bench& b, int at_state, bool at_launch) {
       b.step();
     }
     ok &= expect(b, b.top()->core_clock_enable_o && !b.top()->core_scan_enable_o, "launch pulse seen");
-    const uint64_t pulses = b.pulses_;
+    const uint64_t pulses = b.pulse_cycles_;
     b.stop();
-    ok &= expect(b, b.pulses_ == pulses + 1, "launch taken, capture cut");
+    ok &= expect(b, b.pulse_cycles_ == pulses + 1, "launch taken, capture cut");
   } else {
     ok &= b.wait_state(at_state, 20000);
     if (at_state == kStRun || at_state == kStUnload) b.steps(3 * kShiftDiv);
@@ -611,12 +713,12 @@ int main(int argc, char** argv) {
     t->run_i = 1;
     bool ok = b.wait_state(kStRun, 100);
     b.steps(uint64_t(3 * s.length + s.length / 2) * kShiftDiv);
-    const uint64_t pulses = b.pulses_;
+    const uint64_t pulses = b.pulse_cycles_;
     t->run_i = 0;
     for (int i = 0; i < 4000 && !t->idle_o; ++i) b.step();
     b.steps(200);
-    ok &= expect(b, t->idle_o && b.pulses_ == pulses + 2 * kGroups, "pattern finished with its capture");
-    ok &= expect(b, b.shifts_ % s.length == 0, "whole pattern shifted");
+    ok &= expect(b, t->idle_o && b.pulse_cycles_ == pulses + 2 * kGroups, "pattern finished with its capture");
+    ok &= expect(b, b.shift_cycles_ % s.length == 0, "whole pattern shifted");
     const Status st = b.status();
     ok &= expect(b, !st.running() && !st.done(), "run ended without done");
     return ok;
@@ -634,6 +736,111 @@ int main(int argc, char** argv) {
     Table table{1, {42}, {1}};
     ok &= run_and_check(b, s, table, {}, -1, "run after a refusal");
     ok &= expect(b, !b.status().config_error(), "config error cleared by the next run");
+    return ok;
+  });
+
+  suite.run("signatures equal with stagger on and off", [](Bench& b) {
+    b.reset();
+    std::mt19937_64 rng(seed_table_values + 5);
+    Settings s = default_settings();
+    Table table = random_table(rng, 4, 3);
+    bool ok = run_and_check(b, s, table, {}, -1, "stagger off");
+    s.stagger = true;
+    ok &= run_and_check(b, s, table, {}, -1, "stagger at the reset slots");
+    // slots at or above SHIFT_DIV take the last edge, and cores share edges
+    for (unsigned k = 0; k < kCores; ++k) s.slots[k] = k % 2 ? 7 : (k / 2) % kShiftDiv;
+    s.dead = 0;
+    s.gap = 0;
+    ok &= run_and_check(b, s, table, {2}, 2, "shared and clamped slots, no dead cycles or gap");
+    return ok;
+  });
+
+  suite.run("skip masks leave cores and their chains out", [](Bench& b) {
+    b.reset();
+    std::mt19937_64 rng(seed_skip_masks);
+    Settings s = default_settings();
+    Table table = random_table(rng, 6, 3);
+    // core 1 runs in no seed, and its chains give unknown values
+    const unsigned absent = kCores > 1 ? 1 : 0;
+    for (unsigned i = 0; i < table.seeds_in_use; ++i) {
+      unsigned skip = unsigned(rng()) & kEveryCore;
+      if (kCores > 1) skip |= 1u << absent;
+      if ((skip & kEveryCore) == kEveryCore) skip &= ~1u;
+      table.skip.push_back(skip);
+    }
+    if (kCores > 1) {
+      for (unsigned j = core_first(absent); j < core_end(absent); ++j) b.x_chain_[j] = 1;
+    }
+    bool ok = run_and_check(b, s, table, {}, -1, "skip masks");
+    s.stagger = true;
+    ok &= run_and_check(b, s, table, {}, -1, "skip masks with stagger");
+    return ok;
+  });
+
+  suite.run("failing cores collect the cores of the failing seeds", [](Bench& b) {
+    b.reset();
+    std::mt19937_64 rng(seed_skip_masks + 1);
+    Settings s = default_settings();
+    Table table = random_table(rng, kCores + 1, 2);
+    // one core per seed, then every core
+    for (unsigned i = 0; i < kCores; ++i) table.skip.push_back(kEveryCore & ~(1u << i));
+    table.skip.push_back(0);
+    bool ok = run_and_check(b, s, table, {1 % kCores}, int(1 % kCores), "one failing seed of one core");
+    ok &= run_and_check(b, s, table, {0, kCores - 1}, 0, "two failing seeds");
+    s.stagger = true;
+    ok &= run_and_check(b, s, table, {kCores}, int(kCores), "failing seed of every core, stagger");
+    ok &= run_and_check(b, s, table, {}, -1, "failing cores cleared by the next run");
+    return ok;
+  });
+
+  suite.run("a stuck output fails only its seed and core", [](Bench& b) {
+    b.reset();
+    std::mt19937_64 rng(seed_stuck_flip + 1);
+    Settings s = default_settings();
+    s.stagger = true;
+    Table table = random_table(rng, kCores, 1);
+    for (unsigned i = 0; i < kCores; ++i) {
+      table.count[i] = 1;
+      table.skip.push_back(kEveryCore & ~(1u << (kCores - 1 - i)));
+    }
+    // every seed runs one pattern and its unload, so seed i shifts from cycle 2L i on
+    const unsigned seed = kCores > 1 ? 1 : 0;
+    const unsigned core = kCores - 1 - seed;
+    b.flip_chain_ = core_first(core);
+    b.flip_at_shift_ = uint64_t(s.length) * 2 * seed + 1;
+    b.step();
+    const Expect e = reference(s, table);
+    b.program(s, table, e.signature);
+    b.flush_core(s.core_length);
+    b.top()->run_i = 1;
+    bool ok = b.wait_done(run_budget(s, table));
+    b.top()->run_i = 0;
+    b.steps(4);
+    ok &= expect(b, b.status().first_fail() == seed && !b.status().pass(), "first failing seed");
+    ok &= expect(b, b.top()->fail_cores_o == (1u << core), "failing core " + std::to_string(b.top()->fail_cores_o));
+    return ok;
+  });
+
+  suite.run("budget refusal flags", [](Bench& b) {
+    b.reset();
+    auto* t = b.top();
+    t->table_refused_i = 1;
+    t->budget_refused_i = 1;
+    b.step();
+    t->table_refused_i = 0;
+    t->budget_refused_i = 0;
+    b.step();
+    bool ok = expect(b, b.status().config_error() && t->budget_error_o && !b.status().running(),
+                     "configuration and budget error set");
+    t->table_refused_i = 1;
+    b.step();
+    t->table_refused_i = 0;
+    b.step();
+    ok &= expect(b, b.status().config_error() && t->budget_error_o, "a table refusal keeps the budget error");
+    Settings s = default_settings();
+    Table table{1, {42}, {1}};
+    ok &= run_and_check(b, s, table, {}, -1, "run after a budget refusal");
+    ok &= expect(b, !b.status().config_error() && !t->budget_error_o, "both errors cleared by the next run");
     return ok;
   });
 

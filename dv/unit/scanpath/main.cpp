@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <cstring>
 #include <functional>
+#include <map>
 #include <memory>
 #include <random>
 #include <string>
@@ -18,6 +19,7 @@ namespace {
 
 constexpr unsigned kGroups = 4;
 constexpr unsigned kAllGroups = (1u << kGroups) - 1;
+constexpr unsigned kSlotWidth = 3;
 
 constexpr unsigned kPhaseMask = 1;
 constexpr unsigned kPhaseFill = 2;
@@ -26,6 +28,7 @@ constexpr unsigned kPhaseCapture = 4;
 
 constexpr unsigned kModeMission = 0;
 constexpr unsigned kModeLocked = 1;
+constexpr unsigned kModeLbist = 2;
 constexpr unsigned kModeCompressed = 3;
 constexpr unsigned kModeFull = 4;
 
@@ -42,6 +45,8 @@ constexpr uint64_t seed_tick_stream = 0x5ca9'7e57'0002ull;
 constexpr uint64_t seed_stall_pattern = 0x5ca9'57a1'0003ull;
 constexpr uint64_t seed_closed_noise = 0x5ca9'c105'0004ull;
 constexpr uint64_t seed_chain_lengths = 0x5ca9'1e67'0005ull;
+constexpr uint64_t seed_lbist_source = 0x5ca9'1b57'0006ull;
+constexpr uint64_t seed_core_weights = 0x5ca9'3e16'0007ull;
 
 template <std::size_t W>
 bool get_bit(const VlWide<W> &value, unsigned index) {
@@ -99,6 +104,21 @@ struct Core {
     for (size_t j = 0; j < chains.size(); ++j) shift_chain(chains[j], in[j]);
     apply_stuck();
   }
+  // shift and capture only the chains whose core is in the mask
+  void shift_cores(const Bits &in, const std::vector<unsigned> &owner, unsigned cores) {
+    for (size_t j = 0; j < chains.size(); ++j) {
+      if ((cores >> owner[j]) & 1) shift_chain(chains[j], in[j]);
+    }
+    apply_stuck();
+  }
+  void capture_cores(const std::vector<unsigned> &owner, unsigned cores) {
+    for (size_t j = 0; j < chains.size(); ++j) {
+      if (!((cores >> owner[j]) & 1)) continue;
+      capture_chain(chains[j], unsigned(j));
+      capture_chain(chains[j], unsigned(j));
+    }
+    apply_stuck();
+  }
   void capture_all() {
     for (unsigned group = 0; group < kGroups; ++group) {
       for (int pulse = 0; pulse < 2; ++pulse) {
@@ -116,6 +136,12 @@ struct Settings {
   unsigned gap;
 };
 
+// per-core settings of an LBIST run and of a flush
+struct Stagger {
+  bool on = false;
+  std::vector<unsigned> slots;
+};
+
 struct Sample {
   bool strobe = false;
   Bits scan_out;
@@ -124,6 +150,10 @@ struct Sample {
   bool boundary = false;
   bool idle = false;
   unsigned phase = 0;
+  bool lbist_start = false;
+  bool lbist_shift = false;
+  bool lbist_unload = false;
+  bool lbist_seed_end = false;
 };
 
 struct Expect {
@@ -176,7 +206,15 @@ class Bench {
     max_length = top_->max_chain_len_o;
     shift_div = top_->shift_div_o;
     verify = top_->flush_verify_o;
+    cores = top_->num_cores_o;
     ratio = chains / channels;
+    all_enables = unsigned((uint64_t{1} << (kGroups * cores)) - 1);
+    owner.assign(chains, 0);
+    for (unsigned j = 0; j < chains; ++j) {
+      for (unsigned k = 1; k < cores; ++k) {
+        if (k * chains / cores <= j) owner[j] = k;
+      }
+    }
     idle_controls();
   }
   ~Bench() { top_->final(); }
@@ -189,6 +227,21 @@ class Bench {
   unsigned shift_div;
   unsigned verify;
   unsigned ratio;
+  unsigned cores;
+  unsigned all_enables;
+  // the core of each chain: core k owns chains k x chains / cores upward
+  std::vector<unsigned> owner;
+
+  // the same four group bits on every core of a mask
+  unsigned every_core(unsigned groups, unsigned core_mask) const {
+    unsigned enables = 0;
+    for (unsigned k = 0; k < cores; ++k) {
+      if ((core_mask >> k) & 1) enables |= (groups & kAllGroups) << (kGroups * k);
+    }
+    return enables;
+  }
+  unsigned every_core(unsigned groups) const { return every_core(groups, (1u << cores) - 1); }
+  unsigned core_bits(unsigned enables, unsigned core) const { return (enables >> (kGroups * core)) & kAllGroups; }
 
   Core core;
   std::vector<Bits> stream;
@@ -213,6 +266,22 @@ class Bench {
     top_->tick_allow_i = 1;
     top_->key_valid_i = 1;
     top_->control_ready_i = 1;
+    top_->flush_stagger_i = 0;
+    top_->lbist_go_i = 0;
+    top_->lbist_unload_i = 0;
+    top_->lbist_cores_i = 0;
+  }
+
+  // the edge slots of the active configuration and of the running flush
+  void slots(const Stagger &active, const Stagger &flush) {
+    top_->stagger_i = active.on;
+    top_->slots_i = pack_slots(active.slots);
+    top_->flush_slots_i = pack_slots(flush.slots);
+  }
+  static uint32_t pack_slots(const std::vector<unsigned> &slots) {
+    uint32_t packed = 0;
+    for (size_t k = 0; k < slots.size(); ++k) packed |= uint32_t(slots[k] & 7) << (kSlotWidth * k);
+    return packed;
   }
 
   void settings(const Settings &s) {
@@ -256,6 +325,10 @@ class Bench {
     now.boundary = top_->at_boundary_o;
     now.idle = top_->idle_o;
     now.phase = top_->phase_o;
+    now.lbist_start = top_->lbist_start_o;
+    now.lbist_shift = top_->lbist_shift_o;
+    now.lbist_unload = top_->lbist_unload_o;
+    now.lbist_seed_end = top_->lbist_seed_end_o;
     trace.push_back(now);
     if (now.strobe) {
       unloads.push_back(now.scan_out);
@@ -278,7 +351,7 @@ class Bench {
     top_->eval();
 
     for (unsigned j = 0; j < chains; ++j) {
-      if (!((clock_enable >> (j % kGroups)) & 1)) continue;
+      if (!((clock_enable >> (kGroups * owner[j] + j % kGroups)) & 1)) continue;
       if (scan_enable) {
         shift_chain(core.chains[j], chain_in[j]);
       } else {
@@ -360,7 +433,7 @@ std::vector<unsigned> pattern_phases(unsigned mode, unsigned ratio, const Settin
 }
 
 // pin activity of back-to-back patterns without stalls, from the first strobe
-std::vector<Expect> timing_model(unsigned mode, unsigned ratio, const Settings &s,
+std::vector<Expect> timing_model(const Bench &bench, unsigned mode, unsigned ratio, const Settings &s,
                                  unsigned shift_div, unsigned patterns) {
   std::vector<Expect> out;
   std::vector<unsigned> phases = pattern_phases(mode, ratio, s);
@@ -373,7 +446,7 @@ std::vector<Expect> timing_model(unsigned mode, unsigned ratio, const Settings &
     }
     for (size_t t = 0; t < phases.size(); ++t) {
       bool shift = phases[t] == kPhaseShift;
-      out.push_back({true, true, shift ? kAllGroups : 0, false, phases[t]});
+      out.push_back({true, true, shift ? bench.all_enables : 0, false, phases[t]});
       if (t + 1 < phases.size()) {
         for (unsigned i = 1; i < shift_div; ++i) out.push_back({false, true, 0, false, phases[t + 1]});
       }
@@ -386,7 +459,70 @@ std::vector<Expect> timing_model(unsigned mode, unsigned ratio, const Settings &
         if (c == launch || c == launch + 1) enables |= 1u << g;
       }
       if (enables) last_capture_pulse = out.size();
-      out.push_back({false, false, enables, c + 1 == length, kPhaseCapture});
+      out.push_back({false, false, bench.every_core(enables), c + 1 == length, kPhaseCapture});
+    }
+  }
+  return out;
+}
+
+unsigned core_edge(unsigned slot, unsigned shift_div) { return std::min(slot, shift_div - 1); }
+
+// The pins of an LBIST run from the pin cycle of its first tick: patterns with their capture
+// phases, then the unload. With stagger core k shifts e(k) cycles after each tick's first edge,
+// the last tick of a pattern keeps all its edges, and the cores of the seed capture one after
+// the other.
+std::vector<Expect> lbist_timing_model(const Bench &bench, const Settings &s, unsigned core_mask,
+                                       const Stagger &stagger, unsigned patterns, std::vector<uint64_t> &ticks) {
+  const unsigned shift_div = bench.shift_div;
+  std::vector<Expect> out;
+  uint64_t last_capture_pulse = 0;
+  auto idle = [&]() { out.push_back({false, true, 0, false, kPhaseShift}); };
+  for (unsigned p = 0; p <= patterns; ++p) {
+    if (p > 0) {
+      while (out.size() < last_capture_pulse + kCaptureSettle) idle();
+    }
+    for (unsigned t = 0; t < s.length; ++t) {
+      ticks.push_back(out.size());
+      if (stagger.on) {
+        for (unsigned o = 0; o < shift_div; ++o) {
+          unsigned enables = 0;
+          for (unsigned k = 0; k < bench.cores; ++k) {
+            if (((core_mask >> k) & 1) && core_edge(stagger.slots[k], shift_div) == o) {
+              enables |= bench.every_core(kAllGroups, 1u << k);
+            }
+          }
+          out.push_back({false, true, enables, false, kPhaseShift});
+        }
+      } else {
+        out.push_back({false, true, bench.every_core(kAllGroups, core_mask), false, kPhaseShift});
+        if (t + 1 < s.length) {
+          for (unsigned i = 1; i < shift_div; ++i) idle();
+        }
+      }
+    }
+    if (p == patterns) break;
+
+    // capture phase
+    std::vector<unsigned> order;
+    if (stagger.on) {
+      for (unsigned k = 0; k < bench.cores; ++k) {
+        if ((core_mask >> k) & 1) order.push_back(1u << k);
+      }
+    } else {
+      order.push_back(core_mask);
+    }
+    std::vector<unsigned> capture(s.dead, 0);
+    for (size_t c = 0; c < order.size(); ++c) {
+      for (unsigned g = 0; g < kGroups; ++g) {
+        capture.push_back(bench.every_core(1u << g, order[c]));
+        capture.push_back(bench.every_core(1u << g, order[c]));
+        if (g + 1 < kGroups || c + 1 < order.size()) capture.insert(capture.end(), s.gap, 0);
+      }
+    }
+    capture.insert(capture.end(), s.dead, 0);
+    for (size_t c = 0; c < capture.size(); ++c) {
+      if (capture[c]) last_capture_pulse = out.size();
+      out.push_back({false, false, capture[c], c + 1 == capture.size(), kPhaseCapture});
     }
   }
   return out;
@@ -435,9 +571,11 @@ std::string bits_text(const Bits &bits) {
   return text;
 }
 
-// a full flush: clear, then every chain shifts zeros; check marks the shifts
-// whose output is ORed into the vector
-void run_flush(Bench &bench, bool slow, const std::function<bool(unsigned)> &check,
+// A full flush: clear, then every chain shifts zeros; check marks the shifts whose output is
+// ORed into the vector. A staggered flush gives a pulse every SHIFT_DIV cycles, with hold high
+// in between, and core k shifts e(k) cycles after the pin cycle of each pulse. last_shift_cycle
+// is the pulse of the last core's last shift, counted as its own pulse cycle plus its edge.
+void run_flush(Bench &bench, bool slow, const Stagger &stagger, const std::function<bool(unsigned)> &check,
                Results &results, uint64_t &last_shift_cycle) {
   auto &top = bench.top();
   top.mode_i = kModeCompressed;
@@ -445,39 +583,65 @@ void run_flush(Bench &bench, bool slow, const std::function<bool(unsigned)> &che
   top.run_i = 0;
   top.scan_enable_i = 1;
   top.hold_i = 1;
+  top.flush_stagger_i = stagger.on;
+  if (stagger.on) top.flush_slots_i = Bench::pack_slots(stagger.slots);
   top.flush_clear_i = 1;
   bench.step();
   top.flush_clear_i = 0;
-  unsigned total = bench.max_length + bench.verify;
+  const unsigned total = bench.max_length + bench.verify;
+  std::vector<unsigned> edges(bench.cores, 0);
+  unsigned last_edge = 0;
+  if (stagger.on) {
+    for (unsigned k = 0; k < bench.cores; ++k) {
+      edges[k] = core_edge(stagger.slots[k], bench.shift_div);
+      last_edge = std::max(last_edge, edges[k]);
+    }
+  }
+  std::map<uint64_t, unsigned> expected;
   unsigned shifts = 0;
   unsigned waited = 0;
-  bool previous_shift = false;
-  while (shifts < total || previous_shift) {
-    bool shift = shifts < total && (!slow || waited + 1 >= bench.shift_div);
+  unsigned wrong_enables = 0;
+  unsigned wrong_inputs = 0;
+  auto check_pins = [&]() {
+    bool zero_in = true;
+    for (unsigned j = 0; j < bench.chains; ++j) zero_in = zero_in && !get_bit(top.chain_in_o, j);
+    unsigned want = expected.count(bench.cycle) ? expected[bench.cycle] : 0;
+    if (bench.now.clock_enable != want && wrong_enables++ == 0) {
+      results.check(false, "flush cycle " + std::to_string(bench.cycle) + " enables " +
+                               std::to_string(bench.now.clock_enable) + " expected " + std::to_string(want));
+    }
+    if (!zero_in && wrong_inputs++ == 0) results.check(false, "non-zero chain_in in the flush");
+  };
+  while (shifts < total) {
+    bool shift = !(slow || stagger.on) || waited + 1 >= bench.shift_div;
     top.flush_shift_i = shift;
     top.flush_check_i = shift && check(shifts);
     top.hold_i = !shift;
     bench.sample();
-    if (previous_shift) {
-      bool zero_in = true;
-      for (unsigned j = 0; j < bench.chains; ++j) zero_in = zero_in && !get_bit(top.chain_in_o, j);
-      results.check(bench.now.clock_enable == kAllGroups && zero_in,
-                    "flush shift without all clock enables or with a non-zero chain_in");
-    }
+    check_pins();
     if (shift) {
-      last_shift_cycle = bench.cycle;
+      for (unsigned k = 0; k < bench.cores; ++k) {
+        expected[bench.cycle + 1 + edges[k]] |= bench.every_core(kAllGroups, 1u << k);
+      }
+      last_shift_cycle = bench.cycle + last_edge;
       ++shifts;
       waited = 0;
     } else {
       ++waited;
     }
-    previous_shift = shift;
     bench.edge();
   }
   top.flush_shift_i = 0;
   top.flush_check_i = 0;
   top.hold_i = 1;
-  while (bench.cycle < last_shift_cycle + kCheckLatency) bench.step();
+  while (bench.cycle < last_shift_cycle + kCheckLatency) {
+    bench.sample();
+    check_pins();
+    bench.edge();
+  }
+  results.check(wrong_enables == 0 && wrong_inputs == 0,
+                std::to_string(wrong_enables) + " flush cycles with wrong enables, " +
+                    std::to_string(wrong_inputs) + " with a non-zero chain_in");
 }
 
 Bits reference_flush(const Core &initial, unsigned total, const std::function<bool(unsigned)> &check) {
@@ -533,8 +697,8 @@ void test_mission(Bench &bench, Results &results) {
     bool scan_enable_out;
   };
   const Case cases[] = {
-      {kModeMission, false, false, kAllGroups, false}, {kModeMission, false, true, 0, false},
-      {kModeLocked, false, false, kAllGroups, false},  {kModeMission, true, false, 0, true},
+      {kModeMission, false, false, bench.all_enables, false}, {kModeMission, false, true, 0, false},
+      {kModeLocked, false, false, bench.all_enables, false},  {kModeMission, true, false, 0, true},
       {kModeCompressed, true, false, 0, true},         {kModeFull, false, false, 0, false},
       {kModeCompressed, true, true, 0, true},
   };
@@ -557,7 +721,7 @@ void test_mission(Bench &bench, Results &results) {
 
 void test_flush(Bench &bench, Results &results, const std::string &name, bool slow,
                 const std::vector<std::pair<unsigned, int>> &stuck, const std::function<bool(unsigned)> &check,
-                const std::function<void(Core &)> &prepare) {
+                const std::function<void(Core &)> &prepare, const Stagger &stagger = Stagger{}) {
   results.begin(name);
   std::vector<unsigned> lengths =
       chain_lengths(bench.chains, bench.max_length, bench.max_length / 4, seed_chain_lengths);
@@ -572,7 +736,7 @@ void test_flush(Bench &bench, Results &results, const std::string &name, bool sl
   Bits expected = reference_flush(bench.core, bench.max_length + bench.verify, check);
 
   uint64_t last_shift = 0;
-  run_flush(bench, slow, check, results, last_shift);
+  run_flush(bench, slow, stagger, check, results, last_shift);
   Bits seen = bench.check_vector();
   results.check(seen == expected, "check vector " + bits_text(seen) + " expected " + bits_text(expected));
   for (unsigned i = 0; i < 3; ++i) bench.step();
@@ -620,7 +784,7 @@ void test_patterns(Bench &bench, Results &results, const std::string &name, cons
   bench.core.resize(lengths);
   randomize_core(bench.core, seed_core_content ^ run.seed);
   uint64_t last_shift = 0;
-  run_flush(bench, false, [](unsigned) { return false; }, results, last_shift);
+  run_flush(bench, false, Stagger{}, [](unsigned) { return false; }, results, last_shift);
 
   std::vector<unsigned> phases = pattern_phases(run.mode, bench.ratio, s);
   size_t ticks = phases.size() * run.patterns;
@@ -665,7 +829,7 @@ void test_patterns(Bench &bench, Results &results, const std::string &name, cons
     bench.sample();
     const Sample &now = bench.now;
     if (now.boundary) ++boundaries;
-    if (now.scan_enable && now.clock_enable == kAllGroups) ++shift_cycles;
+    if (now.scan_enable && now.clock_enable == bench.all_enables) ++shift_cycles;
     if (now.boundary) last_boundary = bench.cycle;
     if (!run_dropped && boundaries == run.patterns - 1 &&
         bench.cycle >= last_boundary + phases.size() * bench.shift_div / 2) {
@@ -743,7 +907,7 @@ void test_patterns(Bench &bench, Results &results, const std::string &name, cons
       results.check(bench.trace[c].clock_enable == 0 && bench.trace[c].scan_enable,
                     "enables before the first strobe");
     }
-    std::vector<Expect> expected = timing_model(run.mode, bench.ratio, s, bench.shift_div, run.patterns);
+    std::vector<Expect> expected = timing_model(bench, run.mode, bench.ratio, s, bench.shift_div, run.patterns);
     results.check(first + expected.size() <= bench.trace.size(), "trace shorter than the timing model");
     for (size_t i = 0; i < expected.size() && first + i < bench.trace.size(); ++i) {
       const Sample &seen = bench.trace[first + i];
@@ -776,7 +940,7 @@ void test_stop(Bench &bench, Results &results, const std::string &name, unsigned
   bench.core.resize(lengths);
   randomize_core(bench.core, seed_core_content);
   uint64_t last_shift = 0;
-  run_flush(bench, false, [](unsigned) { return false; }, results, last_shift);
+  run_flush(bench, false, Stagger{}, [](unsigned) { return false; }, results, last_shift);
 
   std::vector<unsigned> phases = pattern_phases(mode, bench.ratio, s);
   bench.clear_records();
@@ -795,8 +959,9 @@ void test_stop(Bench &bench, Results &results, const std::string &name, unsigned
   while (bench.cycle < limit && !stopped) {
     bench.sample();
     const Sample &now = bench.now;
-    bool launch = now.phase == kPhaseCapture && !now.scan_enable && now.clock_enable == (1u << stop_group);
-    bool shift = now.scan_enable && now.clock_enable == kAllGroups;
+    bool launch = now.phase == kPhaseCapture && !now.scan_enable &&
+                  now.clock_enable == bench.every_core(1u << stop_group);
+    bool shift = now.scan_enable && now.clock_enable == bench.all_enables;
     if (shift) ++shifts_seen;
     if ((in_shift && shift && shifts_seen == 3) || (!in_shift && launch)) {
       top.stop_i = 1;
@@ -866,6 +1031,197 @@ void test_reset_in_pattern(Bench &bench, Results &results, const Settings &s) {
   results.end();
 }
 
+// An LBIST seed as the scan port sees it: the bench stands in for the controller (go, unload
+// and the cores of the seed) and offers new PRPG bits every cycle, so every core must take the
+// bits of its tick's pin cycle. Expected pins, folds and core contents come from the timing
+// model above and a reference core that shifts and captures in the order of the specification.
+struct LbistRun {
+  Settings settings;
+  unsigned patterns;
+  unsigned core_mask;
+  Stagger stagger;
+  uint64_t seed;
+  // stop in the cycle after the pin cycle of this tick, or never
+  int stop_tick = -1;
+};
+
+void test_lbist(Bench &bench, Results &results, const std::string &name, const LbistRun &run) {
+  results.begin(name);
+  auto &top = bench.top();
+  const Settings &s = run.settings;
+  const unsigned shift_div = bench.shift_div;
+
+  std::vector<unsigned> lengths = chain_lengths(bench.chains, s.length, 3, seed_chain_lengths ^ run.seed);
+  bench.core.resize(lengths);
+  randomize_core(bench.core, seed_core_content ^ run.seed);
+
+  std::mt19937_64 weight_random(seed_core_weights ^ run.seed);
+  uint64_t weights = 0;
+  for (unsigned k = 0; k < bench.cores; ++k) weights |= (weight_random() & 0xFF) << (8 * k);
+
+  bench.clear_records();
+  bench.idle_controls();
+  top.mode_i = kModeLbist;
+  top.scan_enable_i = 1;
+  top.hold_i = 0;
+  top.open_i = 0;
+  bench.settings(s);
+  bench.slots(run.stagger, Stagger{false, run.stagger.slots});
+  top.weights_i = weights;
+  top.lbist_cores_i = run.core_mask;
+  bench.step();
+  bench.step();
+  // the core as the first tick finds it, after the enables of the previous mode have fallen
+  Core start_state = bench.core;
+
+  // new source bits every cycle, kept by cycle
+  std::mt19937_64 source_random(seed_lbist_source ^ run.seed);
+  std::vector<Bits> source;
+  std::map<uint64_t, Bits> fold_seen;
+  std::vector<Bits> chain_in_seen;
+  const uint64_t run_rise = bench.cycle;
+  top.run_i = 1;
+  top.lbist_go_i = 1;
+  unsigned starts = 0;
+  bool stopped = false;
+  uint64_t stop_cycle = 0;
+  unsigned shift_ticks = 0;
+  const uint64_t limit = bench.cycle + uint64_t(run.patterns + 1) *
+      (uint64_t(s.length + 2) * shift_div + 2 * s.dead + bench.cores * (8 + 4 * s.gap) + 16) + 200;
+  uint64_t idle_cycle = 0;
+  while (bench.cycle < limit) {
+    while (source.size() <= bench.cycle) {
+      Bits bits(bench.chains);
+      for (auto &bit : bits) bit = source_random() & 1;
+      source.push_back(bits);
+    }
+    for (unsigned j = 0; j < bench.chains; ++j) set_bit(top.lbist_chains_i, j, source[bench.cycle][j]);
+    // the controller leaves go after the start of the unload
+    top.lbist_unload_i = starts >= run.patterns;
+    top.lbist_go_i = !stopped && starts <= run.patterns;
+    bench.sample();
+    if (bench.now.lbist_shift) {
+      Bits fold(bench.chains);
+      for (unsigned j = 0; j < bench.chains; ++j) fold[j] = get_bit(top.fold_chains_o, j);
+      fold_seen[bench.cycle] = fold;
+    }
+    chain_in_seen.resize(bench.cycle + 1);
+    chain_in_seen[bench.cycle].resize(bench.chains);
+    for (unsigned j = 0; j < bench.chains; ++j) chain_in_seen[bench.cycle][j] = get_bit(top.chain_in_o, j);
+    if (bench.now.lbist_start) ++starts;
+    if (bench.now.lbist_shift) ++shift_ticks;
+    if (run.stop_tick >= 0 && !stopped && bench.now.lbist_shift && shift_ticks == unsigned(run.stop_tick) + 1) {
+      top.stop_i = 1;
+      top.run_i = 0;
+      top.lbist_go_i = 0;
+      stopped = true;
+      stop_cycle = bench.cycle;
+    } else {
+      top.stop_i = 0;
+    }
+    if (starts > run.patterns && bench.now.idle && !stopped) {
+      idle_cycle = bench.cycle;
+      bench.edge();
+      break;
+    }
+    if (stopped && bench.cycle >= stop_cycle + 40) {
+      bench.edge();
+      break;
+    }
+    bench.edge();
+  }
+  top.stop_i = 0;
+  top.run_i = 0;
+  top.lbist_go_i = 0;
+
+  if (stopped) {
+    // a stop clears the later edges of the tick in flight
+    for (uint64_t c = stop_cycle + 1; c < bench.trace.size(); ++c) {
+      results.check(bench.trace[c].clock_enable == 0,
+                    "enables " + std::to_string(bench.trace[c].clock_enable) + " " +
+                        std::to_string(c - stop_cycle) + " cycles after the stop");
+      results.check(c < stop_cycle + 2 || bench.trace[c].idle, "not idle after the stop");
+    }
+    bench.idle_controls();
+    for (unsigned i = 0; i < 8; ++i) bench.step();
+    results.end();
+    return;
+  }
+  results.check(idle_cycle != 0, "the run never went idle");
+
+  // pins against the timing model from the first tick's pin cycle
+  const uint64_t first = run_rise + kRunToStrobe;
+  std::vector<uint64_t> tick_cycles;
+  std::vector<Expect> expected =
+      lbist_timing_model(bench, s, run.core_mask, run.stagger, run.patterns, tick_cycles);
+  for (auto &tick : tick_cycles) tick += first;
+  for (uint64_t c = run_rise; c < first; ++c) {
+    results.check(bench.trace[c].clock_enable == 0 && bench.trace[c].scan_enable, "enables before the first tick");
+  }
+  results.check(first + expected.size() <= bench.trace.size(), "trace shorter than the timing model");
+  for (size_t i = 0; i < expected.size() && first + i < bench.trace.size(); ++i) {
+    const Sample &seen = bench.trace[first + i];
+    const Expect &want = expected[i];
+    bool ok = seen.scan_enable == want.scan_enable && seen.clock_enable == want.clock_enable &&
+              seen.boundary == want.boundary && seen.phase == want.phase && !seen.strobe;
+    results.check(ok, "cycle " + std::to_string(i) + " after the first tick: se " + std::to_string(seen.scan_enable) +
+                          "/" + std::to_string(want.scan_enable) + " ce " + std::to_string(seen.clock_enable) + "/" +
+                          std::to_string(want.clock_enable) + " boundary " + std::to_string(seen.boundary) + "/" +
+                          std::to_string(want.boundary) + " phase " + std::to_string(seen.phase) + "/" +
+                          std::to_string(want.phase));
+  }
+  for (uint64_t c = first + expected.size(); c < bench.trace.size(); ++c) {
+    results.check(bench.trace[c].clock_enable == 0, "enables after the unload");
+  }
+
+  // folds, tick flags and chain inputs, against the reference core
+  Core reference = start_state;
+  const unsigned pattern_ticks = run.patterns * s.length;
+  std::vector<uint64_t> folds;
+  for (uint64_t c = 0; c < bench.trace.size(); ++c) {
+    if (bench.trace[c].lbist_shift) folds.push_back(c);
+  }
+  results.check(folds.size() == tick_cycles.size(),
+                "fold ticks " + std::to_string(folds.size()) + " expected " + std::to_string(tick_cycles.size()));
+  Bits zeros(bench.chains, 0);
+  size_t fold_mismatches = 0;
+  size_t input_mismatches = 0;
+  for (size_t i = 0; i < tick_cycles.size(); ++i) {
+    const uint64_t c = tick_cycles[i];
+    const bool unload = i >= pattern_ticks;
+    const Bits &bits = unload ? zeros : source[c - 1];
+    if (i < folds.size()) {
+      results.check(folds[i] == c + 1, "tick " + std::to_string(i) + " folded " + std::to_string(folds[i]) +
+                                           " expected " + std::to_string(c + 1));
+      const Sample &fold = bench.trace[folds[i]];
+      results.check(fold.lbist_unload == unload, "tick " + std::to_string(i) + " unload flag");
+      results.check(fold.lbist_seed_end == (i + 1 == tick_cycles.size()), "tick " + std::to_string(i) + " seed end");
+      // the fold holds the chain outputs of the tick's pin cycle, before any core shifted
+      if (fold_seen[folds[i]] != reference.outputs() && fold_mismatches++ == 0) {
+        results.check(false, "fold of tick " + std::to_string(i) + " differs from the reference chain outputs");
+      }
+    }
+    const unsigned held = run.stagger.on ? shift_div : 1;
+    for (unsigned o = 0; o < held && c + o < chain_in_seen.size(); ++o) {
+      if (chain_in_seen[c + o] != bits && input_mismatches++ == 0) {
+        results.check(false, "chain_in " + std::to_string(o) + " cycles into tick " + std::to_string(i));
+      }
+    }
+    reference.shift_cores(bits, bench.owner, run.core_mask);
+    if (!unload && (i + 1) % s.length == 0) reference.capture_cores(bench.owner, run.core_mask);
+  }
+  results.check(fold_mismatches == 0 && input_mismatches == 0,
+                std::to_string(fold_mismatches) + " fold and " + std::to_string(input_mismatches) +
+                    " chain_in mismatches");
+
+  bool same = true;
+  for (unsigned j = 0; j < bench.chains; ++j) same = same && bench.core.chains[j] == reference.chains[j];
+  results.check(same, "core state after the seed differs from the reference");
+  bench.idle_controls();
+  bench.step();
+  results.end();
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -930,6 +1286,54 @@ int main(int argc, char **argv) {
   test_stop(bench, results, "stop between launch and capture of group 1", kModeCompressed, compressed_a, 1, false);
   test_stop(bench, results, "stop between launch and capture of group 3", kModeFull, full_a, 3, false);
   test_stop(bench, results, "stop in the middle of a shift phase", kModeFull, full_a, 0, true);
+
+  // power-aware LBIST: per-core enables, stagger, staggered capture and flush, skip masks
+  const unsigned every = (1u << bench.cores) - 1;
+  Stagger reset_slots{true, {}};
+  Stagger shared_slots{true, {}};
+  unsigned late_core = 0;
+  for (unsigned k = 0; k < bench.cores; ++k) {
+    reset_slots.slots.push_back(k % bench.shift_div);
+    // slots at or above SHIFT_DIV take the last edge, and some cores share an edge
+    shared_slots.slots.push_back(k % 2 ? 7 : (k / 2) % bench.shift_div);
+    if (core_edge(reset_slots.slots[k], bench.shift_div) >= core_edge(reset_slots.slots[late_core], bench.shift_div)) {
+      late_core = k;
+    }
+  }
+  const Stagger no_stagger{false, reset_slots.slots};
+  const Settings lbist_a{5, 0, 2, 1};
+  const Settings lbist_b{3, 0, 0, 0};
+  const Settings lbist_c{4, 0, 1, 3};
+  const unsigned left_out = bench.cores > 1 ? every & ~2u : every;
+
+  test_lbist(bench, results, "lbist seed, every core, no stagger", {lbist_a, 2, every, no_stagger, 0x21});
+  test_lbist(bench, results, "lbist seed, every core, stagger at the reset slots", {lbist_a, 2, every, reset_slots, 0x22});
+  test_lbist(bench, results, "lbist seed, stagger with shared and clamped slots", {lbist_c, 2, every, shared_slots, 0x23});
+  test_lbist(bench, results, "lbist seed, a core left out, no stagger", {lbist_a, 2, left_out, no_stagger, 0x24});
+  test_lbist(bench, results, "lbist seed, a core left out, stagger", {lbist_a, 2, left_out, reset_slots, 0x25});
+  test_lbist(bench, results, "lbist seed, stagger without dead cycles or group gap", {lbist_b, 3, every, reset_slots, 0x26});
+  test_lbist(bench, results, "lbist seed, last core alone, stagger",
+             {lbist_c, 1, 1u << (bench.cores - 1), shared_slots, 0x27});
+  test_lbist(bench, results, "stop after the first edge of a staggered tick",
+             {lbist_a, 2, every, reset_slots, 0x28, int(lbist_a.length + 2)});
+
+  test_flush(bench, results, "staggered flush with stuck chains in the first and last core", true,
+             {{0, 1}, {bench.chains - 1, 1}}, last_window, no_prepare, reset_slots);
+  test_flush(bench, results, "staggered flush with shared and clamped slots", true, {{bench.chains / 2, 1}}, last_window,
+             no_prepare, shared_slots);
+  // a single 1 in the first chain of the core on the last edge
+  const unsigned late_chain = late_core * bench.chains / bench.cores;
+  auto late_one = [&](Core &core) {
+    for (auto &chain : core.chains) std::fill(chain.begin(), chain.end(), 0);
+    Bits &chain = core.chains[late_chain];
+    chain[chain.size() - 1 - kSingleShift] = 1;
+  };
+  test_flush(bench, results, "staggered check window covers exactly the marked shift of the last edge", true, {},
+             [](unsigned s) { return s == kSingleShift; }, late_one, reset_slots);
+  test_flush(bench, results, "staggered check window excludes the shifts next to the marked ones", true, {},
+             [](unsigned s) { return s == kSingleShift - 1 || s == kSingleShift + 1; }, late_one, reset_slots);
+  test_flush(bench, results, "slow flush after a staggered one keeps every core on one edge", true,
+             {{1, 1}}, last_window, no_prepare);
 
   unsigned failed = results.failed();
   if (context.gotError()) {
