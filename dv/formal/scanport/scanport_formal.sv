@@ -50,6 +50,8 @@ module bfs_scanport_formal
     input logic                                 quiesce_ack_i,
     input scan_cfg_t                            active_i,
     input logic        [                   1:0] bank_flush_slow_i,
+    input logic        [                   1:0] bank_flush_stagger_i,
+    input core_slots_t [                   1:0] bank_slots_i,
     input logic                                 lbist_table_ok_i,
     input logic                                 lbist_done_i,
     input lbist_ctrl_t                          lbist_ctrl_i,
@@ -117,6 +119,8 @@ module bfs_scanport_formal
       .commit_bank_o       (),
       .active_i            (active_i),
       .bank_flush_slow_i   (bank_flush_slow_i),
+      .bank_flush_stagger_i(bank_flush_stagger_i),
+      .bank_slots_i        (bank_slots_i),
       .bank_mode_i         (bank_mode_i),
       .bank_wir_codes_i    (bank_wir_codes_i),
       .scan_ctrl_o         (scan_ctrl),
@@ -194,7 +198,7 @@ module bfs_scanport_formal
   logic scan_strobe;
   logic [CFG.NUM_CHAINS-1:0] chain_in;
   logic core_scan_enable;
-  logic [CFG.CAPTURE_GROUPS-1:0] core_clock_enable;
+  logic [CFG.CAPTURE_GROUPS*CFG.NUM_CORES-1:0] core_clock_enable;
 
   bfs_scan_port #(
       .CFG(CFG)
@@ -304,40 +308,52 @@ module bfs_scanport_formal
     end
   end
 
-  // the chains as the core sees them: a shift moves every chain with all enables, zero in
-  // and the bit on chain_out leaves; any other clock of the core ends the zero runs
-  logic core_shift;
-  logic core_clocked;
-  logic [RUN_WIDTH-1:0] zero_in_q;
-  logic [RUN_WIDTH-1:0] zero_out_q;
+  // The chains as each core sees them: a shift moves the core's chains with all four of its
+  // enables, zero in on its chains, and the bits on their chain_out leave; any other clock of
+  // the core ends its zero runs. A staggered flush shifts the cores on different cycles.
+  localparam int unsigned CORES = CFG.NUM_CORES;
+  localparam int unsigned GROUPS = CFG.CAPTURE_GROUPS;
+
+  logic [CORES-1:0] core_shift;
+  logic [CORES-1:0] core_clocked;
+  logic [CORES-1:0] core_flushed;
+  logic [RUN_WIDTH-1:0] zero_in_q[CORES];
+  logic [RUN_WIDTH-1:0] zero_out_q[CORES];
   logic verified_q;
   logic open_q;
 
-  assign core_clocked = core_clock_enable != '0;
-  assign core_shift   = core_scan_enable && core_clock_enable == '1 && chain_in == '0;
+  for (genvar k = 0; k < CORES; k++) begin : g_core
+    localparam int unsigned FIRST = k * CFG.NUM_CHAINS / CORES;
+    localparam int unsigned LAST = (k + 1) * CFG.NUM_CHAINS / CORES - 1;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      zero_in_q  <= '0;
-      zero_out_q <= '0;
-    end else if (core_clocked && !core_shift) begin
-      zero_in_q  <= '0;
-      zero_out_q <= '0;
-    end else if (core_shift) begin
-      if (zero_in_q != FLUSH_RUN) zero_in_q <= zero_in_q + 1'b1;
-      if (chain_out_i != '0) zero_out_q <= '0;
-      else if (zero_out_q != VERIFY_RUN) zero_out_q <= zero_out_q + 1'b1;
+    assign core_clocked[k] = core_clock_enable[k*GROUPS+:GROUPS] != '0;
+    assign core_shift[k] = core_scan_enable && core_clock_enable[k*GROUPS+:GROUPS] == '1 &&
+        chain_in[LAST:FIRST] == '0;
+    assign core_flushed[k] = zero_in_q[k] == FLUSH_RUN && zero_out_q[k] == VERIFY_RUN;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        zero_in_q[k]  <= '0;
+        zero_out_q[k] <= '0;
+      end else if (core_clocked[k] && !core_shift[k]) begin
+        zero_in_q[k]  <= '0;
+        zero_out_q[k] <= '0;
+      end else if (core_shift[k]) begin
+        if (zero_in_q[k] != FLUSH_RUN) zero_in_q[k] <= zero_in_q[k] + 1'b1;
+        if (chain_out_i[LAST:FIRST] != '0) zero_out_q[k] <= '0;
+        else if (zero_out_q[k] != VERIFY_RUN) zero_out_q[k] <= zero_out_q[k] + 1'b1;
+      end
     end
   end
 
-  // a flush seen at the core ports since the sequencer last started one
+  // a flush of every core seen at the core ports since the sequencer last started one
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       verified_q <= 1'b0;
       open_q <= 1'b0;
     end else begin
       if (scan_ctrl.flush_clear) verified_q <= 1'b0;
-      else if (zero_in_q == FLUSH_RUN && zero_out_q == VERIFY_RUN) verified_q <= 1'b1;
+      else if (core_flushed == '1) verified_q <= 1'b1;
       open_q <= scan_ctrl.open;
     end
   end

@@ -1,0 +1,4 @@
+# Unbounded: the structural LBIST properties by property-directed reachability, the budget from
+# them in the same cycle, and the flush by k-induction at depth 8; the covers show each case is
+# reached. The target took about 4 minutes on 8 busy cores, so the limit allows for 2 cores.
+$(eval $(call sby_proof,stagger,lbist budget flush reach_lbist reach_flush,1800))
