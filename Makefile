@@ -49,7 +49,7 @@ model_optimization = $(or $(MODEL_OPT_$(1)),-O1)
 # The runtime library of the simulator, coverage writer included, is compiled once and linked into
 # every model, and so are the two objects of the link wraps, which depend on no model. A model with
 # tracing, timing or SystemC needs a runtime of its own and compiles them all itself.
-RUNTIME_DIR = $(SHARED)/simulator_runtime
+RUNTIME_DIR = $(SHARED)/simulator_runtime$(if $(COVERAGE),,_no_coverage)
 RUNTIME_LIB = $(RUNTIME_DIR)/libverilated.a
 RUNTIME_GLUE = $(RUNTIME_DIR)/coverage_dump.o $(RUNTIME_DIR)/assert_control.o
 own_runtime = $(filter --trace% --timing --sc,$(1))
@@ -57,8 +57,9 @@ own_runtime = $(filter --trace% --timing --sc,$(1))
 # Those models also share one precompiled header of the simulator's own headers per optimization
 # level (O0 for the start-up code), built with the runtime. The two headers that each model would
 # precompile for itself took about 15 CPU seconds, more than most unit models take to compile, and
-# a model's own headers are small beside the simulator's. The compiler quietly parses the headers
-# instead when a flag differs from the one the header was built with.
+# a model's own headers are small beside the simulator's. A model whose flags differ from the
+# header's does not compile, because there is no plain header to fall back on, so models built
+# without coverage take a runtime folder of their own.
 RUNTIME_PCH = $(RUNTIME_DIR)/verilated_pch.h
 RUNTIME_PCH_LEVELS = O0 O1 O2
 RUNTIME_FILES = $(RUNTIME_LIB) $(RUNTIME_GLUE) $(foreach level,$(RUNTIME_PCH_LEVELS),$(RUNTIME_PCH).$(level).gch)
@@ -123,7 +124,7 @@ $(RUNTIME_FILES) &: dv/coverage/coverage_dump.cpp dv/sim/assert_control.cpp
 	mkdir -p $(RUNTIME_DIR)
 	+work=$$(mktemp -d $(RUNTIME_DIR)/work.XXXXXX) && cd $$work && \
 	printf 'module bfs_runtime;\nendmodule\n' > bfs_runtime.sv && \
-	$(VERILATOR) --cc $(VERILATOR_OPTIONS) --coverage-line -Mdir . bfs_runtime.sv \
+	$(VERILATOR) --cc $(VERILATOR_OPTIONS) $(if $(COVERAGE),--coverage-line) -Mdir . bfs_runtime.sv \
 	  $(ROOT)/dv/coverage/coverage_dump.cpp $(ROOT)/dv/sim/assert_control.cpp > build.log 2>&1 && \
 	$(MAKE) --no-print-directory -f Vbfs_runtime.mk OBJCACHE=$(CCACHE) $(model_jobs) OPT_GLOBAL=-O2 OPT_FAST=-O2 \
 	  verilated.o verilated_threads.o verilated_cov.o verilated_covergroup.o coverage_dump.o assert_control.o \
@@ -196,7 +197,7 @@ models: $(addprefix build-,$(MODELS))
 # Every proof of dv/formal, and an undecided proof, a time-out or a missing engine fails its target.
 # The longest proofs are named first, because make starts ready jobs in that order. On two cores the
 # proofs run beside the default top-level build, so these start at once instead of after the rest.
-FORMAL_FIRST = formal-transition formal-select formal-solver formal-repair formal-scanport
+FORMAL_FIRST = formal-transition formal-select formal-solver formal-repair formal-scanport formal-stagger
 formal: $(foreach target,$(FORMAL_FIRST),$(filter $(target),$(FORMAL_TARGETS))) \
   $(filter-out $(FORMAL_FIRST),$(FORMAL_TARGETS))
 	@test -n "$(FORMAL_TARGETS)" || { echo "formal: no proof found"; exit 1; }
