@@ -1,2 +1,3 @@
-# unbounded; the property-directed run time grows with the load, and the two tasks run side by side
-$(eval $(call sby_proof,transition,proof bound,3600))
+# unbounded, the two tasks side by side. The limit is about five times the longest bound task
+# seen (219 CPU seconds), because a loaded CI machine took two to four times the idle time.
+$(eval $(call sby_proof,transition,proof bound,1200))

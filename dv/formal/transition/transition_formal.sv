@@ -49,52 +49,40 @@ module bfs_transition_formal (
   localparam int unsigned AGE_WIDTH = 8;
 
   logic trans_req_ready;
-  logic trans_rsp_valid;
-  trans_rsp_t trans_rsp;
   logic busy;
-  logic boot_done;
   logic core_held;
-  logic check_failed;
   logic quiesce_req;
   logic [1:0] bank_lock;
   logic bank_unlock;
   logic commit;
   logic commit_bank;
   scan_ctrl_t scan_ctrl;
-  logic key_stage;
-  logic key_commit;
-  logic key_drop;
   logic wsp_req_valid;
   logic wsp_req_ready;
   wsp_req_t wsp_req;
-  logic wsp_abort;
   logic wsp_rsp_valid;
   wsp_rsp_t wsp_rsp;
-  logic wsp_isolate;
-  logic wsp_release;
-  logic wsp_wrstn;
   logic wsp_select_wir;
   logic wsp_shift;
   logic wsp_capture;
   logic wsp_update;
-  logic wsp_si;
   logic core_wrap_flush;
-  wrapper_status_t wrapper_status;
 
-  bfs_transition_seq #(
+  // the wrapper port controller answers the sequencer; the WIR chain's output is free
+  bfs_transition_harness #(
       .CFG(CFG)
-  ) u_transition_seq (
+  ) u_transition (
       .clk              (clk),
       .rst_n            (rst_n),
       .trans_req_valid_i(trans_req_valid_i),
       .trans_req_ready_o(trans_req_ready),
       .trans_req_i      (trans_req_i),
-      .trans_rsp_valid_o(trans_rsp_valid),
-      .trans_rsp_o      (trans_rsp),
+      .trans_rsp_valid_o(),
+      .trans_rsp_o      (),
       .busy_o           (busy),
-      .boot_done_o      (boot_done),
+      .boot_done_o      (),
       .core_held_o      (core_held),
-      .check_failed_o   (check_failed),
+      .check_failed_o   (),
       .quiesce_req_o    (quiesce_req),
       .quiesce_ack_i    (quiesce_ack_i),
       .bank_lock_o      (bank_lock),
@@ -116,44 +104,25 @@ module bfs_transition_formal (
       .repair_loaded_i  (repair_loaded_i),
       .enroll_done_i    (enroll_done_i),
       .puf_boot_done_i  (puf_boot_done_i),
-      .key_stage_o      (key_stage),
-      .key_commit_o     (key_commit),
-      .key_drop_o       (key_drop),
+      .key_stage_o      (),
+      .key_commit_o     (),
+      .key_drop_o       (),
       .wsp_req_valid_o  (wsp_req_valid),
-      .wsp_req_ready_i  (wsp_req_ready),
+      .wsp_req_ready_o  (wsp_req_ready),
       .wsp_req_o        (wsp_req),
-      .wsp_abort_o      (wsp_abort),
-      .wsp_rsp_valid_i  (wsp_rsp_valid),
-      .wsp_rsp_i        (wsp_rsp),
-      .wsp_isolate_o    (wsp_isolate),
-      .wsp_release_o    (wsp_release),
-      .core_wrap_flush_i(core_wrap_flush)
-  );
-
-  // the wrapper port controller answers the sequencer; the WIR chain's output is free
-  bfs_wsp_ctrl #(
-      .CFG(CFG)
-  ) u_wsp_ctrl (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .req_valid_i      (wsp_req_valid),
-      .req_ready_o      (wsp_req_ready),
-      .req_i            (wsp_req),
-      .abort_i          (wsp_abort),
-      .rsp_valid_o      (wsp_rsp_valid),
-      .rsp_o            (wsp_rsp),
-      .isolate_i        (wsp_isolate),
-      .release_i        (wsp_release),
-      .scan_busy_i      (scan_ctrl.open || scan_ctrl.run),
-      .wsp_wrstn_o      (wsp_wrstn),
+      .wsp_abort_o      (),
+      .wsp_rsp_valid_o  (wsp_rsp_valid),
+      .wsp_rsp_o        (wsp_rsp),
+      .wsp_wrstn_o      (),
       .wsp_select_wir_o (wsp_select_wir),
       .wsp_shift_o      (wsp_shift),
       .wsp_capture_o    (wsp_capture),
       .wsp_update_o     (wsp_update),
-      .wsp_si_o         (wsp_si),
+      .wsp_si_o         (),
       .wsp_so_i         (wsp_so_i),
       .core_wrap_flush_o(core_wrap_flush),
-      .status_o         (wrapper_status)
+      .wrapper_status_o (),
+      .wir_codes_o      ()
   );
 
   // reset in the first cycle, free afterwards
@@ -190,10 +159,10 @@ module bfs_transition_formal (
       age_q <= '0;
     end else if (aborting_q && !reached) begin
       if (age_q != '1) age_q <= age_q + 1'b1;
-      slow_q <= slow_q || u_transition_seq.slow_q;
+      slow_q <= slow_q || u_transition.u_transition_seq.slow_q;
     end else if (abort_taken) begin
       aborting_q <= 1'b1;
-      slow_q <= u_transition_seq.slow_q;
+      slow_q <= u_transition.u_transition_seq.slow_q;
       age_q <= AGE_WIDTH'(1);
     end else begin
       aborting_q <= 1'b0;
@@ -258,9 +227,9 @@ module bfs_transition_formal (
   logic [3:0] state;
   logic isolated_state;
 
-  assign state = u_transition_seq.state_q;
+  assign state = u_transition.u_transition_seq.state_q;
   assign isolated_state = state inside {BOOT, FLUSH, CHECK, LOAD, COMMIT, MODE_CHECK, REARM, HELD} ||
-      (state == DEAD && u_transition_seq.count_q != '0);
+      (state == DEAD && u_transition.u_transition_seq.count_q != '0);
 
   override_high_a :
   assert property (@(posedge clk) !rst_n || !isolated_state || core_wrap_flush);
@@ -339,10 +308,5 @@ module bfs_transition_formal (
                    load_passed_q);
 
 `endif
-
-  logic unused_outputs;
-  assign unused_outputs = ^{trans_rsp_valid, trans_rsp, busy, boot_done, check_failed,
-                            key_stage, key_commit, key_drop,
-                            wsp_wrstn, wsp_si, wrapper_status};
 
 endmodule

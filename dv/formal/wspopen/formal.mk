@@ -1,2 +1,3 @@
-# unbounded; the property-directed run takes 3 to 7 CPU-minutes, depending on its order of work
-$(eval $(call sby_proof,wspopen,proof reach,3000))
+# unbounded. The property-directed proof took 110 to 663 CPU seconds on one and the same input,
+# and a loaded CI machine takes two to four times the idle time, so the limit is an hour.
+$(eval $(call sby_proof,wspopen,proof reach,3600))

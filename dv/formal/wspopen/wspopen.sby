@@ -14,8 +14,8 @@ proof: abc pdr
 reach: smtbmc yices
 
 [script]
-proof: read_slang -D SYNTHESIS bfs_pkg.sv bfs_transition_seq.sv bfs_wsp_ctrl.sv bfs_phase_shifter.sv bfs_decompressor.sv bfs_compactor.sv bfs_capture_seq.sv bfs_butterfly.sv bfs_scrambler.sv bfs_scan_port.sv wspopen_formal.sv --top bfs_wspopen_formal
-reach: read_slang -D SYNTHESIS -D REACH bfs_pkg.sv bfs_transition_seq.sv bfs_wsp_ctrl.sv bfs_phase_shifter.sv bfs_decompressor.sv bfs_compactor.sv bfs_capture_seq.sv bfs_butterfly.sv bfs_scrambler.sv bfs_scan_port.sv wspopen_formal.sv --top bfs_wspopen_formal
+proof: read_slang -D SYNTHESIS bfs_pkg.sv bfs_transition_seq.sv bfs_wsp_ctrl.sv bfs_phase_shifter.sv bfs_decompressor.sv bfs_compactor.sv bfs_capture_seq.sv bfs_butterfly.sv bfs_scrambler.sv bfs_scan_port.sv bfs_transition_harness.sv wspopen_formal.sv --top bfs_wspopen_formal
+reach: read_slang -D SYNTHESIS -D REACH bfs_pkg.sv bfs_transition_seq.sv bfs_wsp_ctrl.sv bfs_phase_shifter.sv bfs_decompressor.sv bfs_compactor.sv bfs_capture_seq.sv bfs_butterfly.sv bfs_scrambler.sv bfs_scan_port.sv bfs_transition_harness.sv wspopen_formal.sv --top bfs_wspopen_formal
 prep -top bfs_wspopen_formal
 # the reset is asynchronous; async2sync samples it at the clock edge, as the proof drives it only there
 async2sync
@@ -33,4 +33,5 @@ cutpoint w:u_scan_port.permuted w:u_scan_port.plain_out
 ../../../rtl/bfs_butterfly.sv
 ../../../rtl/bfs_scrambler.sv
 ../../../rtl/bfs_scan_port.sv
+../../unit/common/bfs_transition_harness.sv
 wspopen_formal.sv

@@ -53,14 +53,7 @@ module bfs_wspopen_formal
   localparam int unsigned READ_WIDTH = $clog2(CHAIN + 1);
   localparam logic [READ_WIDTH-1:0] READ_ALL = READ_WIDTH'(CHAIN);
 
-  // sequencer
-  logic trans_req_ready;
-  logic trans_rsp_valid;
-  trans_rsp_t trans_rsp;
-  logic busy;
-  logic boot_done;
-  logic core_held;
-  logic check_failed;
+  // sequencer and wrapper port controller
   logic quiesce_req;
   logic [1:0] bank_lock;
   logic bank_unlock;
@@ -69,17 +62,6 @@ module bfs_wspopen_formal
   scan_ctrl_t scan_ctrl;
   scan_stat_t scan_stat;
   logic [CFG.NUM_CHAINS-1:0] check_vector;
-  logic key_stage;
-  logic key_commit;
-  logic key_drop;
-  logic wsp_req_valid;
-  logic wsp_req_ready;
-  wsp_req_t wsp_req;
-  logic wsp_abort;
-  logic wsp_rsp_valid;
-  wsp_rsp_t wsp_rsp;
-  logic wsp_isolate;
-  logic wsp_release;
   logic wsp_wrstn;
   logic wsp_select_wir;
   logic wsp_shift;
@@ -87,22 +69,21 @@ module bfs_wspopen_formal
   logic wsp_update;
   logic wsp_si;
   logic core_wrap_flush;
-  wrapper_status_t wrapper_status;
 
-  bfs_transition_seq #(
+  bfs_transition_harness #(
       .CFG(CFG)
-  ) u_transition_seq (
+  ) u_transition (
       .clk              (clk),
       .rst_n            (rst_n),
       .trans_req_valid_i(trans_req_valid_i),
-      .trans_req_ready_o(trans_req_ready),
+      .trans_req_ready_o(),
       .trans_req_i      (trans_req_i),
-      .trans_rsp_valid_o(trans_rsp_valid),
-      .trans_rsp_o      (trans_rsp),
-      .busy_o           (busy),
-      .boot_done_o      (boot_done),
-      .core_held_o      (core_held),
-      .check_failed_o   (check_failed),
+      .trans_rsp_valid_o(),
+      .trans_rsp_o      (),
+      .busy_o           (),
+      .boot_done_o      (),
+      .core_held_o      (),
+      .check_failed_o   (),
       .quiesce_req_o    (quiesce_req),
       .quiesce_ack_i    (quiesce_ack_i),
       .bank_lock_o      (bank_lock),
@@ -125,34 +106,15 @@ module bfs_wspopen_formal
       .repair_loaded_i  (1'b1),
       .enroll_done_i    (1'b0),
       .puf_boot_done_i  (1'b1),
-      .key_stage_o      (key_stage),
-      .key_commit_o     (key_commit),
-      .key_drop_o       (key_drop),
-      .wsp_req_valid_o  (wsp_req_valid),
-      .wsp_req_ready_i  (wsp_req_ready),
-      .wsp_req_o        (wsp_req),
-      .wsp_abort_o      (wsp_abort),
-      .wsp_rsp_valid_i  (wsp_rsp_valid),
-      .wsp_rsp_i        (wsp_rsp),
-      .wsp_isolate_o    (wsp_isolate),
-      .wsp_release_o    (wsp_release),
-      .core_wrap_flush_i(core_wrap_flush)
-  );
-
-  bfs_wsp_ctrl #(
-      .CFG(CFG)
-  ) u_wsp_ctrl (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .req_valid_i      (wsp_req_valid),
-      .req_ready_o      (wsp_req_ready),
-      .req_i            (wsp_req),
-      .abort_i          (wsp_abort),
-      .rsp_valid_o      (wsp_rsp_valid),
-      .rsp_o            (wsp_rsp),
-      .isolate_i        (wsp_isolate),
-      .release_i        (wsp_release),
-      .scan_busy_i      (scan_ctrl.open || scan_ctrl.run),
+      .key_stage_o      (),
+      .key_commit_o     (),
+      .key_drop_o       (),
+      .wsp_req_valid_o  (),
+      .wsp_req_ready_o  (),
+      .wsp_req_o        (),
+      .wsp_abort_o      (),
+      .wsp_rsp_valid_o  (),
+      .wsp_rsp_o        (),
       .wsp_wrstn_o      (wsp_wrstn),
       .wsp_select_wir_o (wsp_select_wir),
       .wsp_shift_o      (wsp_shift),
@@ -161,7 +123,8 @@ module bfs_wspopen_formal
       .wsp_si_o         (wsp_si),
       .wsp_so_i         (wsp_so_i),
       .core_wrap_flush_o(core_wrap_flush),
-      .status_o         (wrapper_status)
+      .wrapper_status_o (),
+      .wir_codes_o      ()
   );
 
   // scan port
@@ -173,7 +136,7 @@ module bfs_wspopen_formal
   logic scan_strobe;
   logic [CFG.NUM_CHAINS-1:0] chain_in;
   logic core_scan_enable;
-  logic [CFG.CAPTURE_GROUPS-1:0] core_clock_enable;
+  logic [CFG.CAPTURE_GROUPS*CFG.NUM_CORES-1:0] core_clock_enable;
 
   bfs_scan_port #(
       .CFG(CFG)
@@ -350,7 +313,8 @@ module bfs_wspopen_formal
       pattern_clock_q <= 1'b0;
     end else begin
       session_q <= (scan_ctrl.open || scan_ctrl.run) && pattern_mode;
-      pattern_clock_q <= pattern_mode && !scan_ctrl.flush_shift;
+      // the cores of a staggered flush shift up to SHIFT_DIV - 1 cycles after its pulse
+      pattern_clock_q <= pattern_mode && !scan_ctrl.flush_shift && !scan_ctrl.stagger;
     end
   end
 
@@ -401,9 +365,7 @@ module bfs_wspopen_formal
 `endif
 
   logic unused_outputs;
-  assign unused_outputs = ^{trans_req_ready, trans_rsp_valid, trans_rsp, busy, boot_done,
-                            core_held, check_failed, quiesce_req, key_stage, key_commit,
-                            key_drop, lbist_tick, fold_chains, key_tick_take, control_advance,
-                            chain_in, core_scan_enable, wsp_req_ready, wrapper_status};
+  assign unused_outputs = ^{quiesce_req, lbist_tick, fold_chains, key_tick_take, control_advance,
+                            chain_in, core_scan_enable};
 
 endmodule
