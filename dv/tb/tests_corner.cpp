@@ -34,7 +34,10 @@ constexpr uint64_t seed_abort_meets_advance = 0xC0A2E013;
 constexpr uint64_t seed_idle_expiry_meets_challenge = 0xC0A2E014;
 constexpr uint64_t seed_entropy_repeat_ends_session = 0xC0A2E015;
 constexpr uint64_t seed_bank_unlocked_after_stops = 0xC0A2E017;
+constexpr uint64_t seed_refusal_until_challenge = 0xC0A2E018;
 constexpr uint64_t lbist_seed_value = 0x0123456789ABCDEFull;
+constexpr uint32_t refusal_probe_word = 0x5EED0A11;
+constexpr uint8_t stray_tag_byte = 0xA5;
 
 // cycles from update-dr until a tap command acts in the clk domain
 constexpr uint64_t kCrossing = 16;
@@ -1285,6 +1288,72 @@ void bank_unlocked_after_stops(Bench &b) {
   session_works(b, "after the stops");
 }
 
+// STATUS refusal keeps the reason of the last refused TAP request through the
+// other requests, both TAP resets, a grant and a whole session, and the next
+// accepted challenge clears it
+void refusal_until_challenge(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  StatusMask mask;
+  mask.refusal = true;
+  const auto refusal_is = [&](unsigned code, const std::string &where) {
+    b.run(600);
+    const Status s = b.read_status();
+    std::printf("  [%s] %s: refusal %u\n", b.name.c_str(), where.c_str(), s.refusal);
+    b.check(b.model.refusal == code, where + ": model refusal " + std::to_string(b.model.refusal));
+    b.check_status(where, mask);
+  };
+
+  // full scan is not allowed in manufacturing
+  b.request_challenge(kLevelFull);
+  refusal_is(kRefuseNotAllowed, "refused challenge");
+
+  b.configure_scan(kModeCompressed, session_length(b));
+  write_bank(b, kCfgSeedBase, refusal_probe_word);
+  refusal_is(kRefuseNotAllowed, "CONFIG writes");
+  uint32_t seen = 0;
+  if (!b.config_read(kCfgSeedBase, seen)) return;
+  b.check(seen == refusal_probe_word, "seed word reads " + std::to_string(seen));
+  refusal_is(kRefuseNotAllowed, "CONFIG reads");
+
+  AesBlock stray{};
+  stray.fill(stray_tag_byte);
+  b.send_response(stray);
+  if (b.model.response(stray).pass) return b.fail("model passes a response without a nonce");
+  refusal_is(kRefuseNotAllowed, "failed response");
+  b.tlr();
+  refusal_is(kRefuseNotAllowed, "Test-Logic-Reset");
+  b.trst();
+  refusal_is(kRefuseNotAllowed, "trst_n");
+
+  const Challenge before = b.request_challenge(kLevelCompressed);
+  Challenge nonce;
+  if (!b.poll_challenge(before.serial, nonce)) return b.fail("no nonce: " + b.read_status().describe());
+  refusal_is(kRefuseNone, "accepted challenge");
+
+  // a new refusal, then a grant and a session that leave it
+  b.config_op(kCfgOpApply, 0, 0);
+  b.model.opened(b.model.entry());
+  refusal_is(kRefuseNoGrant, "apply before the response");
+
+  const AesBlock tag = tag_for(b, nonce, kLevelCompressed);
+  b.send_response(tag);
+  if (!b.model.response(tag).pass) return b.fail("model rejects the response");
+  const BfsModel::Entry entry = b.model.entry();
+  if (!entry.opens) return b.fail("the TAP bank opens no session");
+  b.pins.arm(entry.mode, b.model.tap_bank);
+  if (!b.wait_open(b.config.grant_to_open_limit() + 4000)) return b.fail("no session: " + b.read_status().describe());
+  b.model.opened(entry);
+  refusal_is(kRefuseNoGrant, "open session");
+  run_patterns(b, 1);
+  if (!abort_session(b)) return;
+  refusal_is(kRefuseNoGrant, "ended session");
+
+  const Challenge last = b.request_challenge(kLevelCompressed);
+  Challenge again;
+  if (!b.poll_challenge(last.serial, again)) return b.fail("no second nonce: " + b.read_status().describe());
+  refusal_is(kRefuseNone, "second accepted challenge");
+}
+
 }  // namespace
 
 void add_corner_tests(std::vector<TestCase> &t) {
@@ -1304,6 +1373,7 @@ void add_corner_tests(std::vector<TestCase> &t) {
   t.push_back({"run_meets_challenge", seed_run_meets_challenge, run_meets_challenge});
   t.push_back({"trst_in_cpu_run", seed_trst_in_cpu_run, trst_in_cpu_run});
   t.push_back({"bank_unlocked_after_stops", seed_bank_unlocked_after_stops, bank_unlocked_after_stops});
+  t.push_back({"refusal_until_challenge", seed_refusal_until_challenge, refusal_until_challenge});
   t.push_back({"entropy_repeat_ends_session", seed_entropy_repeat_ends_session, entropy_repeat_ends_session});
   t.push_back({"abort_meets_advance", seed_abort_meets_advance, abort_meets_advance});
   t.push_back({"advance_meets_level7", seed_advance_meets_level7, advance_meets_level7});
