@@ -55,9 +55,10 @@ bool ApbModel::mapped(unsigned a) const {
   if (!bank_word(a)) return false;
   const unsigned w = (a - kApbBank) / 4;
   const TopConfig &c = block.config();
-  if (w <= kCfgWrapper) return true;
+  if (w <= kCfgWeightBase + 1) return true;
+  if (w == kCfgSlots || w == kCfgBudget) return true;
   if (w >= kCfgElementBase && w < kCfgElementBase + kMbistElements) return true;
-  if (w >= kCfgMbistResult && w <= kCfgWrapperStatus) return true;
+  if (w >= kCfgMbistResult && w <= kCfgLbistCores) return true;
   if (w >= kCfgFailLogBase && w < kCfgFailLogBase + 2 * kMbistLogEntries) return true;
   if (w >= kCfgSeedBase && w < kCfgSeedBase + 2 * c.lbist_seeds) return true;
   if (w >= kCfgCountBase && w < kCfgCountBase + c.lbist_seeds) return true;
@@ -85,7 +86,8 @@ uint64_t ApbModel::status_word() const {
 uint32_t ApbModel::result_word() const {
   return uint32_t(block.lbist_done) | uint32_t(block.lbist_pass) << 1 | uint32_t(block.lbist_running) << 2 |
          uint32_t(block.lbist_config_error) << 3 | (block.lbist_first_fail & 0xF) << 4 |
-         run_refusal_code << kResultRefusalShift;
+         run_refusal_code << kResultRefusalShift | (block.lbist_budget_error ? kResultBudgetError : 0) |
+         (block.lbist_fail_cores & 0xFF) << kResultFailCoresShift;
 }
 
 uint64_t ApbModel::status_compare_mask(bool refusal) {
@@ -152,6 +154,7 @@ ApbModel::Expect ApbModel::read(unsigned a, unsigned prot) const {
       e.data = w >= kCfgCheckBase      ? block.check_word(w - kCfgCheckBase)
                : w == kCfgPufStatus     ? block.puf_status_word(false)
                : w == kCfgWrapperStatus ? block.wrapper_status_word()
+               : w == kCfgLbistCores    ? block.lbist_cores_word()
                : w >= kCfgMbistResult   ? block.mbist_word(w)
                                         : cpu_bank.read(w);
       if (w == kCfgPufStatus) e.mask = ~(uint32_t{1} << 20);
@@ -296,8 +299,9 @@ bool ApbModel::commit() {
     return true;
   }
   const bool mode_ok = cpu_bank.mode() == kModeLbist;
-  if (!mode_ok || !seed_table_valid(cpu_bank)) {
+  if (!mode_ok || !seed_table_valid(cpu_bank) || !cpu_bank.budget_ok()) {
     if (mode_ok) block.lbist_config_error = true;
+    if (mode_ok && !cpu_bank.budget_ok()) block.lbist_budget_error = true;
     run_refusal_code = kRefuseNone;
     raise(kIrqError);
     block.owner = kOwnerNone;
@@ -307,6 +311,8 @@ bool ApbModel::commit() {
   }
   active = LbistPlan::from_bank(cpu_bank, block.config().num_chains);
   block.lbist_config_error = false;
+  block.lbist_budget_error = false;
+  block.lbist_fail_cores = 0;
   block.lbist_running = true;
   block.lbist_done = false;
   block.lbist_pass = false;
@@ -318,14 +324,16 @@ bool ApbModel::commit() {
 void ApbModel::finished(const std::vector<uint64_t> &signatures) {
   bool pass = true;
   unsigned first_fail = 0;
+  unsigned fail_cores = 0;
   for (unsigned i = 0; i < active.seeds_in_use; i++) {
     const bool match = i < signatures.size() && signatures[i] == active.signatures[i];
+    if (!match) fail_cores |= active.cores(i, block.config().num_cores);
     if (!match && pass) {
       pass = false;
       first_fail = i;
     }
   }
-  block.lbist_finished(pass, first_fail);
+  block.lbist_finished(pass, first_fail, fail_cores);
 }
 
 void ApbModel::reached_mission() {

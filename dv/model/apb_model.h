@@ -23,7 +23,7 @@ constexpr unsigned kApbPufStatus = 0x024;
 constexpr unsigned kApbWrapperStatus = 0x028;
 constexpr unsigned kApbBank = 0x400;
 constexpr unsigned kApbBankEnd = 0x7BC;
-constexpr uint32_t kApbIdValue = 0x42465313;
+constexpr uint32_t kApbIdValue = 0x42465314;
 
 constexpr uint32_t kCommandRun = 1u << 0;
 constexpr uint32_t kCommandAbort = 1u << 1;
@@ -34,9 +34,12 @@ constexpr uint32_t kIrqAll = 0xF;
 // access phase of its COMMAND write
 constexpr uint64_t kRefusedRunErrorCycles = 3;
 
-// RESULT: lbist fields in bits 7:0, the refusal code of the last refused run in 10:8
+// RESULT: lbist fields in bits 7:0, the refusal code of the last refused run in 10:8,
+// lbist_budget_error in 11 and lbist_fail_cores in 23:16
 constexpr unsigned kResultRefusalShift = 8;
 constexpr uint32_t kResultRefusalMask = 7u << kResultRefusalShift;
+constexpr uint32_t kResultBudgetError = 1u << 11;
+constexpr unsigned kResultFailCoresShift = 16;
 
 constexpr unsigned kFaultKeystore = 0;
 constexpr unsigned kFaultOtp = 1;

@@ -498,6 +498,35 @@ void ConfigBank::reset() {
   words[kCfgTiming] = 4u | (2u << 8) | (64u << 16);
   words[kCfgLbist] = 1;
   for (unsigned k = 0; k < config.num_cores; k++) words[kCfgWrapper] |= 1u << (3 * k);
+  for (unsigned k = 0; k < config.num_cores; k++) words[kCfgSlots] |= (k % config.shift_div) << (kSlotBits * k);
+  words[kCfgBudget] = kCfgBudgetMask;
+}
+
+unsigned ConfigBank::weight(unsigned core) const {
+  if (core >= config.num_cores) return 0;
+  return (read(kCfgWeightBase + core / 4) >> (kWeightBits * (core % 4))) & 0xFF;
+}
+
+unsigned ConfigBank::total_weight() const { return peak(all_cores(), false); }
+
+unsigned ConfigBank::peak(unsigned cores, bool staggered) const {
+  std::array<unsigned, 8> edges{};
+  unsigned sum = 0;
+  for (unsigned k = 0; k < config.num_cores; k++) {
+    if (!((cores >> k) & 1)) continue;
+    sum += weight(k);
+    edges[edge(k)] += weight(k);
+  }
+  return staggered ? *std::max_element(edges.begin(), edges.end()) : sum;
+}
+
+bool ConfigBank::budget_ok() const {
+  const unsigned seeds = std::min(read(kCfgLbist), config.lbist_seeds);
+  for (unsigned i = 0; i < seeds; i++) {
+    const unsigned cores = all_cores() & ~skip(i);
+    if (cores == 0 || peak(cores, stagger()) > budget()) return false;
+  }
+  return flush_peak() <= budget();
 }
 
 std::vector<unsigned> ConfigBank::wir_codes() const {
@@ -507,16 +536,23 @@ std::vector<unsigned> ConfigBank::wir_codes() const {
 }
 
 uint32_t ConfigBank::mask(unsigned a) const {
-  if (a == kCfgMode) return 0xF;
+  if (a == kCfgMode) return 0x1F;
   if (a == kCfgScan) return 0x00FF1FFF;
   if (a == kCfgTiming) return 0x00FF0F0F;
   if (a == kCfgLbist) return 0x1F;
   if (a == kCfgWrapper) return uint32_t((uint64_t{1} << (3 * config.num_cores)) - 1);
+  if (a == kCfgWeightBase || a == kCfgWeightBase + 1) {
+    const unsigned first = 4 * (a - kCfgWeightBase);
+    const unsigned cores = config.num_cores > first ? std::min(config.num_cores - first, 4u) : 0;
+    return uint32_t((uint64_t{1} << (kWeightBits * cores)) - 1);
+  }
+  if (a == kCfgSlots) return uint32_t((uint64_t{1} << (kSlotBits * config.num_cores)) - 1);
+  if (a == kCfgBudget) return kCfgBudgetMask;
   // memory mask bits at and above NUM_MEMS read as zero
   if (a == kCfgMbist) return 0x0F0300F3 | config.mbist.memory_mask() << 8;
   if (a >= kCfgElementBase && a < kCfgElementBase + kMbistElements) return 0xFFFF;
   if (a >= kCfgSeedBase && a < kCfgSeedBase + 2 * config.lbist_seeds) return 0xFFFFFFFF;
-  if (a >= kCfgCountBase && a < kCfgCountBase + config.lbist_seeds) return 0x1FFFFF;
+  if (a >= kCfgCountBase && a < kCfgCountBase + config.lbist_seeds) return kCountMask | all_cores() << kSkipShift;
   if (a >= kCfgSignatureBase && a < kCfgSignatureBase + 2 * config.lbist_seeds) return 0xFFFFFFFF;
   if (a >= kCfgMaskBase && a < kCfgMaskBase + config.mask_words()) return 0xFFFFFFFF;
   return 0;
@@ -563,6 +599,8 @@ void BfsModel::system_reset() {
   lbist_pass = false;
   lbist_first_fail = 0;
   lbist_config_error = false;
+  lbist_fail_cores = 0;
+  lbist_budget_error = false;
   wrapper_load_cores = 0;
   wrapper_check_cores = 0;
   wrapper_load_failed = false;
@@ -657,6 +695,7 @@ unsigned BfsModel::challenge(unsigned level) {
     refusal = code;
     return code;
   }
+  refusal = kRefuseNone;
   kill_nonce();
   // an entry that has not opened is aborted, which unlocks the bank
   end_grant();
@@ -762,6 +801,7 @@ uint32_t BfsModel::config_read(unsigned address) const {
   // the key valid bit follows the port, so a test compares it on its own
   if (address == kCfgPufStatus) return puf.status_word(false);
   if (address == kCfgWrapperStatus) return wrapper_status_word();
+  if (address == kCfgLbistCores) return lbist_cores_word();
   if (address >= kCfgMbistResult) return mbist_word(address);
   return tap_bank.read(address);
 }
@@ -803,10 +843,11 @@ BfsModel::Entry BfsModel::entry() const {
     e.wrapper_config_error = true;
     return e;
   }
-  if (e.mode == kModeLbist && !seed_table_valid(tap_bank)) {
+  if (e.mode == kModeLbist && (!seed_table_valid(tap_bank) || !tap_bank.budget_ok())) {
     e.refusal = kRefuseNotAllowed;
     e.mode = kModeMission;
     e.lbist_config_error = true;
+    e.lbist_budget_error = !tap_bank.budget_ok();
     return e;
   }
   if (e.mode == kModeMbist && !mbist_settings(tap_bank).valid(config_.mbist)) {
@@ -821,8 +862,10 @@ BfsModel::Entry BfsModel::entry() const {
 
 bool BfsModel::wrapper_codes_allowed(unsigned mode, const std::vector<unsigned> &codes) {
   if (mode != kModeLbist && mode != kModeCompressed && mode != kModeFull) return true;
-  for (unsigned code : codes)
+  for (unsigned code : codes) {
     if (code < 1 || code > 3) return false;
+    if (mode == kModeLbist && code == kWpExtest) return false;
+  }
   return true;
 }
 
@@ -833,9 +876,12 @@ void BfsModel::opened(const Entry &e) {
   mode = e.opens ? e.mode : kModeMission;
   if (e.refusal != kRefuseNone) refusal = e.refusal;
   if (e.lbist_config_error) lbist_config_error = true;
+  if (e.lbist_budget_error) lbist_budget_error = true;
   if (e.mbist_config_error) mbist.refused();
   if (e.opens && e.mode == kModeLbist) {
     lbist_config_error = false;
+    lbist_budget_error = false;
+    lbist_fail_cores = 0;
     lbist_running = true;
     lbist_done = false;
     lbist_pass = false;
@@ -843,7 +889,8 @@ void BfsModel::opened(const Entry &e) {
   }
 }
 
-void BfsModel::lbist_finished(bool pass, unsigned first_fail) {
+void BfsModel::lbist_finished(bool pass, unsigned first_fail, unsigned fail_cores) {
+  lbist_fail_cores = pass ? 0 : fail_cores;
   lbist_running = false;
   lbist_done = true;
   lbist_pass = pass;

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <string>
@@ -91,6 +92,10 @@ constexpr unsigned kCfgScan = 0x01;
 constexpr unsigned kCfgTiming = 0x02;
 constexpr unsigned kCfgLbist = 0x03;
 constexpr unsigned kCfgWrapper = 0x05;
+constexpr unsigned kCfgWeightBase = 0x06;
+constexpr unsigned kCfgSlots = 0x70;
+constexpr unsigned kCfgBudget = 0x71;
+constexpr unsigned kCfgLbistCores = 0xC6;
 constexpr unsigned kCfgWrapperStatus = 0xC5;
 // WRAPPER_STATUS bit that follows core_wrap_flush, left to the tests that time the override
 constexpr uint32_t kWrapperStatusOverride = 1u << 18;
@@ -99,6 +104,16 @@ constexpr unsigned kCfgCountBase = 0x30;
 constexpr unsigned kCfgSignatureBase = 0x40;
 constexpr unsigned kCfgMaskBase = 0x60;
 constexpr unsigned kCfgCheckBase = 0xE0;
+
+// power-aware LBIST fields
+constexpr uint32_t kModeStaggerBit = 1u << 4;
+constexpr unsigned kSkipShift = 24;
+constexpr uint32_t kCountMask = 0x1FFFFF;
+constexpr unsigned kSlotBits = 3;
+constexpr unsigned kWeightBits = 8;
+constexpr uint32_t kCfgBudgetMask = 0x7FF;
+// LBIST_CORES: lbist_fail_cores in 7:0, lbist_budget_error in bit 8
+constexpr uint32_t kLbistCoresBudgetError = 1u << 8;
 
 enum ConfigOp : unsigned { kCfgOpRead = 0, kCfgOpWrite = 1, kCfgOpAbort = 2, kCfgOpApply = 3 };
 
@@ -225,6 +240,23 @@ struct ConfigBank {
   unsigned dead_cycles() const { return words[kCfgTiming] & 0xF; }
   unsigned group_gap() const { return (words[kCfgTiming] >> 8) & 0xF; }
   unsigned quiesce_limit() const { return (words[kCfgTiming] >> 16) & 0xFF; }
+  bool stagger() const { return words[kCfgMode] & kModeStaggerBit; }
+  unsigned weight(unsigned core) const;
+  unsigned slot(unsigned core) const { return (read(kCfgSlots) >> (kSlotBits * core)) & 7; }
+  // shift edge of a core under stagger, counted from the tick's first edge
+  unsigned edge(unsigned core) const { return std::min(slot(core), config.shift_div - 1); }
+  unsigned budget() const { return read(kCfgBudget); }
+  // cores left out of seed i, bit k for core k
+  unsigned skip(unsigned seed) const { return read(kCfgCountBase + seed) >> kSkipShift; }
+  unsigned all_cores() const { return (1u << config.num_cores) - 1; }
+  unsigned total_weight() const;
+  // peak load of one shift edge over a set of cores, with or without stagger
+  unsigned peak(unsigned cores, bool staggered) const;
+  // the flush decision registered in the bank: stagger bit, or a budget below the total weight
+  bool flush_staggered() const { return stagger() || budget() < total_weight(); }
+  unsigned flush_peak() const { return peak(all_cores(), flush_staggered()); }
+  // the budget check of a commit into LBIST
+  bool budget_ok() const;
   // WIR code of every core, core 0 first
   std::vector<unsigned> wir_codes() const;
 
@@ -281,19 +313,25 @@ class BfsModel {
     unsigned mode = kModeMission;
     unsigned refusal = kRefuseNone;
     bool lbist_config_error = false;
+    // the budget check refused the commit, with lbist_config_error
+    bool lbist_budget_error = false;
     bool mbist_config_error = false;
     // refused before the load for a core in WS_BYPASS or a reserved code
     bool wrapper_config_error = false;
   };
   Entry entry() const;
   // the code check of an entry into LBIST, compressed or full scan: every core in WP_INTEST,
-  // WP_EXTEST or WS_SAFE
+  // WP_EXTEST or WS_SAFE, and no WP_EXTEST in LBIST
   static bool wrapper_codes_allowed(unsigned mode, const std::vector<unsigned> &codes);
   void opened(const Entry &entry);
   void flush_failed(const std::vector<uint8_t> &vector);
   void flush_passed();
   // an LBIST run that finished every seed and left through the exit flush
-  void lbist_finished(bool pass, unsigned first_fail);
+  void lbist_finished(bool pass, unsigned first_fail, unsigned fail_cores = 0);
+  // LBIST_CORES at word 0xC6
+  uint32_t lbist_cores_word() const {
+    return (lbist_fail_cores & 0xFF) | (lbist_budget_error ? kLbistCoresBudgetError : 0);
+  }
   // settings of the MBIST words of a bank
   static MbistSettings mbist_settings(const ConfigBank &bank);
   // a memory BIST run that finished and left through the exit flush
@@ -357,6 +395,8 @@ class BfsModel {
   bool lbist_pass = false;
   unsigned lbist_first_fail = 0;
   bool lbist_config_error = false;
+  unsigned lbist_fail_cores = 0;
+  bool lbist_budget_error = false;
   bool dropped = false;
   bool overrun = false;
   bool cfg_write_refused = false;

@@ -119,7 +119,7 @@ void ComplexModel::evaluate(const Inputs &in) const {
     w.si_unknown = si_unknown;
     w.flush = in.flush;
     w.scan_enable = in.scan_enable;
-    w.clock_enable = in.clock_enable & 0xF;
+    w.clock_enable = core_enables(in, k);
     w.wpi.resize(c);
     for (unsigned i = 0; i < c; i++) w.wpi[i] = k * c + i < in.chain_in.size() ? in.chain_in[k * c + i] & 1 : 0;
     w.core_chain_out = core.chain_out();
@@ -165,7 +165,7 @@ void ComplexModel::evaluate(const Inputs &in) const {
     CoreModel::Inputs &ci = core_in_[k];
     ci.scan_enable = o.core_scan_enable;
     ci.clock_enable = o.core_clock_enable;
-    ci.clock_unknown = o.instruction_unknown && (in.clock_enable & 0xF) != 0;
+    ci.clock_unknown = o.instruction_unknown && w.clock_enable != 0;
     ci.chain_in = o.core_chain_in;
     ci.chain_in_unknown = o.core_chain_in_unknown;
     ci.quiesce_req = in.quiesce_req;
@@ -245,18 +245,29 @@ void ComplexModel::clock(const Inputs &in) {
   }
 }
 
-void ComplexModel::shift(const Bits &chain_in) {
+uint32_t ComplexModel::spread(unsigned groups, unsigned cores, unsigned num_cores) {
+  uint32_t word = 0;
+  for (unsigned k = 0; k < num_cores; k++)
+    if ((cores >> k) & 1) word |= uint32_t(groups & 0xF) << (4 * k);
+  return word;
+}
+
+void ComplexModel::shift(const Bits &chain_in, unsigned cores) {
   Inputs in = session_;
   in.scan_enable = true;
   in.clock_enable = 0xF;
+  in.per_core = true;
+  in.core_clock_enable = spread(0xF, cores, num_cores_);
   in.chain_in = chain_in;
   clock(in);
 }
 
-void ComplexModel::pulse(unsigned clock_enable) {
+void ComplexModel::pulse(unsigned clock_enable, unsigned cores) {
   Inputs in = session_;
   in.scan_enable = false;
   in.clock_enable = clock_enable;
+  in.per_core = true;
+  in.core_clock_enable = spread(clock_enable, cores, num_cores_);
   in.quiesce_req = true;
   in.chain_in.assign(num_chains_, 0);
   clock(in);

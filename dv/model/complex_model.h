@@ -53,7 +53,10 @@ class ComplexModel {
   // the block's outputs towards the complex and the testbench's core inputs
   struct Inputs {
     bool scan_enable = false;
+    // group enables of every core, or with per_core set core k's own at bits 4k + 3 to 4k
     unsigned clock_enable = 0;
+    bool per_core = false;
+    uint32_t core_clock_enable = 0;
     Bits chain_in;
     bool quiesce_req = true;
     bool mission_valid = false;
@@ -127,8 +130,14 @@ class ComplexModel {
 
   // session steps: every group shifts, or the enabled groups pulse with scan enable low
   // and quiesce_req high
-  void shift(const Bits &chain_in);
-  void pulse(unsigned clock_enable);
+  void shift(const Bits &chain_in, unsigned cores = ~0u);
+  void pulse(unsigned clock_enable, unsigned cores = ~0u);
+  // the four enables that core k takes in a cycle
+  static unsigned core_enables(const Inputs &in, unsigned core) {
+    return in.per_core ? (in.core_clock_enable >> (4 * core)) & 0xF : in.clock_enable & 0xF;
+  }
+  // enable word of the given cores, each with the same group enables
+  static uint32_t spread(unsigned groups, unsigned cores, unsigned num_cores);
   Bits chain_out() const;
 
   // block chain j: the wrapper chain's cells in the current session instructions

@@ -9,7 +9,8 @@ LbistPlan LbistPlan::from_bank(const ConfigBank &bank, unsigned num_chains) {
   plan.seeds_in_use = bank.read(kCfgLbist) & 0x1F;
   for (unsigned i = 0; i < kLbistSeeds; i++) {
     plan.seeds[i] = uint64_t(bank.read(kCfgSeedBase + 2 * i + 1)) << 32 | bank.read(kCfgSeedBase + 2 * i);
-    plan.counts[i] = bank.read(kCfgCountBase + i);
+    plan.counts[i] = bank.read(kCfgCountBase + i) & kCountMask;
+    plan.skip[i] = bank.skip(i);
     plan.signatures[i] =
         uint64_t(bank.read(kCfgSignatureBase + 2 * i + 1)) << 32 | bank.read(kCfgSignatureBase + 2 * i);
   }
@@ -18,6 +19,8 @@ LbistPlan LbistPlan::from_bank(const ConfigBank &bank, unsigned num_chains) {
   plan.length = bank.chain_length();
   plan.dead = bank.dead_cycles();
   plan.gap = bank.group_gap();
+  plan.stagger = bank.stagger();
+  for (unsigned k = 0; k < bank.config.num_cores; k++) plan.edges.push_back(bank.edge(k));
   return plan;
 }
 
@@ -31,10 +34,10 @@ std::vector<std::pair<unsigned, uint32_t>> LbistPlan::table_words(unsigned num_c
   std::vector<std::pair<unsigned, uint32_t>> words;
   words.push_back({kCfgLbist, seeds_in_use});
   for (unsigned i = 0; i < kLbistSeeds; i++) {
-    if (i >= seeds_in_use && !seeds[i] && !counts[i] && !signatures[i]) continue;
+    if (i >= seeds_in_use && !seeds[i] && !counts[i] && !skip[i] && !signatures[i]) continue;
     words.push_back({kCfgSeedBase + 2 * i, uint32_t(seeds[i])});
     words.push_back({kCfgSeedBase + 2 * i + 1, uint32_t(seeds[i] >> 32)});
-    words.push_back({kCfgCountBase + i, counts[i]});
+    words.push_back({kCfgCountBase + i, (counts[i] & kCountMask) | skip[i] << kSkipShift});
     words.push_back({kCfgSignatureBase + 2 * i, uint32_t(signatures[i])});
     words.push_back({kCfgSignatureBase + 2 * i + 1, uint32_t(signatures[i] >> 32)});
   }
@@ -85,6 +88,10 @@ LbistRun::Next LbistRun::next() const {
   return in_capture_ ? Next::kCapture : Next::kShift;
 }
 
+unsigned LbistRun::cores() const {
+  return done_ ? 0 : plan_.cores(seed_, core_.num_cores());
+}
+
 Bits LbistRun::expected_chain_in() const {
   if (unloading_) return Bits(scan_.num_chains(), 0);
   return scan_.phase_shift(prpg_);
@@ -92,8 +99,13 @@ Bits LbistRun::expected_chain_in() const {
 
 void LbistRun::shift() {
   if (next() != Next::kShift) throw std::logic_error("LBIST model asked to shift out of order");
-  misr_ = ScanModel::misr_fold(misr_, core_.chain_out(), plan_.mask);
-  core_.shift(expected_chain_in());
+  // chains of the cores left out of the seed leave the fold as masked chains
+  const unsigned running = cores();
+  Bits mask = plan_.mask;
+  for (unsigned j = 0; j < mask.size(); j++)
+    if (!((running >> (j / core_.chains_per_core())) & 1)) mask[j] = 1;
+  misr_ = ScanModel::misr_fold(misr_, core_.chain_out(), mask);
+  core_.shift(expected_chain_in(), running);
   if (!unloading_) prpg_ = ScanModel::prpg_step(prpg_);
   shifts_++;
   if (++shift_ < plan_.length) return;
@@ -108,10 +120,21 @@ void LbistRun::shift() {
 
 void LbistRun::capture() {
   if (next() != Next::kCapture) throw std::logic_error("LBIST model asked to capture out of order");
-  // launch and capture pulse of each group in turn
-  for (unsigned g = 0; g < ComplexModel::kGroups; g++) {
-    core_.pulse(1u << g);
-    core_.pulse(1u << g);
+  // launch and capture pulse of each group in turn, core by core under stagger
+  const unsigned running = cores();
+  if (plan_.stagger) {
+    for (unsigned k = 0; k < core_.num_cores(); k++) {
+      if (!((running >> k) & 1)) continue;
+      for (unsigned g = 0; g < ComplexModel::kGroups; g++) {
+        core_.pulse(1u << g, 1u << k);
+        core_.pulse(1u << g, 1u << k);
+      }
+    }
+  } else {
+    for (unsigned g = 0; g < ComplexModel::kGroups; g++) {
+      core_.pulse(1u << g, running);
+      core_.pulse(1u << g, running);
+    }
   }
   captures_++;
   in_capture_ = false;
@@ -136,6 +159,7 @@ LbistOutcome lbist_outcome(const ScanConfig &scan, const ComplexModel &flushed, 
     if (outcome.signatures[i] == plan.signatures[i]) continue;
     if (outcome.failed.empty()) outcome.first_fail = i;
     outcome.failed.push_back(i);
+    outcome.fail_cores |= plan.cores(i, flushed.num_cores());
   }
   outcome.pass = outcome.failed.empty();
   return outcome;

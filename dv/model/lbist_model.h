@@ -19,14 +19,25 @@ struct LbistPlan {
   unsigned seeds_in_use = 1;
   std::array<uint64_t, kLbistSeeds> seeds{};
   std::array<uint32_t, kLbistSeeds> counts{};
+  // cores left out of each seed, bit k for core k
+  std::array<unsigned, kLbistSeeds> skip{};
   std::array<uint64_t, kLbistSeeds> signatures{};
   Bits mask;  // a set bit removes its chain from the fold
   unsigned length = 32;
   unsigned dead = 4;
   unsigned gap = 2;
+  // stagger bit and the shift edge of each core; no edges means the reset slots
+  bool stagger = false;
+  std::vector<unsigned> edges;
 
   static LbistPlan from_bank(const ConfigBank &bank, unsigned num_chains);
   uint64_t total() const;
+  unsigned edge(unsigned core, unsigned shift_div) const {
+    const unsigned slot = core < edges.size() ? edges[core] : core % shift_div;
+    return slot < shift_div ? slot : shift_div - 1;
+  }
+  // cores that run in seed i
+  unsigned cores(unsigned seed, unsigned num_cores) const { return ((1u << num_cores) - 1) & ~skip[seed]; }
   // bank words of the seed table, signatures and mask
   std::vector<std::pair<unsigned, uint32_t>> table_words(unsigned num_chains) const;
 };
@@ -50,6 +61,9 @@ class LbistRun {
   Bits expected_chain_in() const;
   // chain_out the core shows before the next shift
   Bits expected_chain_out() const { return core_.chain_out(); }
+  // cores of the current seed, bit k for core k
+  unsigned cores() const;
+  const LbistPlan &plan() const { return plan_; }
 
   void shift();
   void capture();
@@ -85,6 +99,8 @@ struct LbistOutcome {
   std::vector<unsigned> failed;
   bool pass = true;
   unsigned first_fail = 0;
+  // lbist_fail_cores: the cores that ran in a failed seed
+  unsigned fail_cores = 0;
 };
 
 // runs the plan from a flushed core complex and compares with the plan's signatures

@@ -241,9 +241,12 @@ void WrapperModel::clock(const Inputs &in) {
         continue;
       }
       if (!in.scan_enable) {
-        for (unsigned n : inputs) {
-          input_next[n] = input_capture(in, n);
-          input_x_next[n] = !config_.secret_mask[n] && bit_at(in.terminal_in_unknown, n);
+        // input cells hold at a capture in WP_INTEST and under the override
+        if (instruction == kWpExtest) {
+          for (unsigned n : inputs) {
+            input_next[n] = input_capture(in, n);
+            input_x_next[n] = !config_.secret_mask[n] && bit_at(in.terminal_in_unknown, n);
+          }
         }
         // output cells hold at a capture in WP_EXTEST
         if (instruction != kWpExtest) {
