@@ -1,5 +1,8 @@
 #include "lbist_checker.h"
 
+#include <algorithm>
+#include <cstdio>
+
 #include "bench.h"
 
 namespace bfs {
@@ -87,9 +90,15 @@ void LbistChecker::arm(const Bench &b, const LbistPlan &plan, unsigned flushed, 
   run_ = std::make_unique<LbistRun>(ScanConfig{chains, b.config.num_channels}, core, plan);
   flush_length_ = b.config.flush_length();
   shift_div_ = b.config.shift_div;
+  num_cores_ = b.config.num_cores;
+  chains_per_core_ = chains / num_cores_;
+  all_enables_ = uint32_t((uint64_t{1} << (4 * num_cores_)) - 1);
   state_ = kEntry;
   entry_shifts_ = flushed;
+  entry_core_shifts_.assign(num_cores_, flushed);
   quiesced_ = flushed > 0;
+  tick_open_ = false;
+  tick_pending_ = 0;
   capture_start = capture_period = 0;
   stop_expected_ = false;
   in_capture_ = false;
@@ -140,7 +149,14 @@ void LbistChecker::stop(Bench &b, bool at_boundary, Phase phase) {
   stopped_at_boundary = at_boundary;
   stopped_in = phase;
   run_end = b.cycle;
+  tick_open_ = false;
   state_ = kExit;
+}
+
+bool LbistChecker::core_bits_differ(const Bits &seen, const Bits &expected, unsigned core) const {
+  for (unsigned j = core * chains_per_core_; j < (core + 1) * chains_per_core_; j++)
+    if (seen[j] != expected[j]) return true;
+  return false;
 }
 
 void LbistChecker::sample(Bench &b) {
@@ -152,10 +168,17 @@ void LbistChecker::sample(Bench &b) {
     return;
   }
   const bool cse = top.core_scan_enable;
-  const unsigned cce = top.core_clock_enable & 0xF;
+  const uint32_t cce = uint32_t(top.core_clock_enable) & all_enables_;
   const bool quiesce = top.quiesce_req;
-  const bool shift = cse && cce == 0xF;
-  const bool pulse = !cse && cce != 0 && cce != 0xF;
+  unsigned shifting = 0, partial = 0;
+  for (unsigned k = 0; k < num_cores_; k++) {
+    const unsigned enables = (cce >> (4 * k)) & 0xF;
+    if (enables == 0xF) shifting |= 1u << k;
+    if (enables != 0 && enables != 0xF) partial |= 1u << k;
+  }
+  const bool shift = cse && shifting != 0;
+  const bool pulse = !cse && cce != 0 && cce != all_enables_;
+  if (cse && partial && state_ != kIdle) report(b, "partial clock enables while shifting");
 
   if (state_ == kEntry) {
     // the grant or apply has not yet reached the transition
@@ -170,9 +193,20 @@ void LbistChecker::sample(Bench &b) {
     }
     if (pulse) report(b, "capture pulse in the entry flush");
     if (!shift) return;
-    if (entry_shifts_ < flush_length_) {
-      if (any(b.chain_in())) report(b, "chain_in non-zero in the entry flush");
-      entry_shifts_++;
+    // every core is flushed, on its own edge in a staggered flush
+    unsigned flushing = 0;
+    for (unsigned k = 0; k < num_cores_; k++)
+      if (((shifting >> k) & 1) && entry_core_shifts_[k] < flush_length_) {
+        flushing |= 1u << k;
+        entry_core_shifts_[k]++;
+      }
+    const Bits chain_in = b.chain_in();
+    for (unsigned k = 0; k < num_cores_; k++)
+      if (((flushing >> k) & 1) && core_bits_differ(chain_in, Bits(chain_in.size(), 0), k))
+        report(b, "chain_in non-zero in the entry flush");
+    entry_shifts_ = *std::min_element(entry_core_shifts_.begin(), entry_core_shifts_.end());
+    if (flushing) {
+      if (shifting & ~flushing) report(b, "a core left its flush before every core finished it");
       return;
     }
     state_ = kRun;
@@ -189,20 +223,45 @@ void LbistChecker::sample(Bench &b) {
       else
         capture_trace_.push_back(cce);
     } else if (!cse) {
+      if (tick_open_) report(b, "capture phase before every core of the seed shifted in the tick");
+      tick_open_ = false;
       in_capture_ = true;
       capture_trace_.assign(1, cce);
       capture_period = capture_start ? b.cycle - capture_start : 0;
       capture_start = b.cycle;
     }
-    if (state_ == kRun && shift) on_shift(b, b.chain_in(), b.chain_out());
+    if (state_ == kRun && cse) {
+      const unsigned running = run_->cores();
+      for (unsigned k = 0; k < num_cores_; k++)
+        if (!((running >> k) & 1) && ((cce >> (4 * k)) & 0xF))
+          report(b, "core " + std::to_string(k) + " left out of seed " + std::to_string(run_->seed()) + " clocked");
+      // a core of the tick that missed its edge
+      if (tick_open_) {
+        unsigned late = 0;
+        for (unsigned k = 0; k < num_cores_; k++)
+          if (((tick_pending_ >> k) & 1) && b.cycle > tick_start_ + edge(k) && !((shifting >> k) & 1)) late |= 1u << k;
+        if (late) {
+          if (stop_expected_) return stop(b, false, phase());
+          report(b, "cores " + std::to_string(late) + " missed their edge of the tick at cycle " +
+                        std::to_string(tick_start_));
+          tick_pending_ &= ~late;
+          if (!tick_pending_) close_tick(b);
+        }
+      }
+    }
+    if (state_ == kRun && shift) on_shift(b, shifting);
     // a shift that ended the run is counted there
     return;
   }
 
   if (state_ == kExit) {
     if (shift) {
-      if (any(b.chain_in())) report(b, "chain_in non-zero in the exit flush");
-      exit_shifts++;
+      const Bits chain_in = b.chain_in();
+      for (unsigned k = 0; k < num_cores_; k++)
+        if (((shifting >> k) & 1) && core_bits_differ(chain_in, Bits(chain_in.size(), 0), k))
+          report(b, "chain_in non-zero in the exit flush");
+      // every core is flushed, so core 0 counts the shifts
+      if (shifting & 1) exit_shifts++;
     }
     if (pulse && !in_capture_) report(b, "capture pulse in the exit flush");
     if (!quiesce) {
@@ -215,47 +274,78 @@ void LbistChecker::sample(Bench &b) {
   }
 }
 
-void LbistChecker::on_shift(Bench &b, const Bits &chain_in, const Bits &chain_out) {
-  const uint64_t gap = b.cycle - last_shift_cycle_;
-  if (stop_expected_) {
-    // flush shifts come in consecutive cycles, ticks SHIFT_DIV apart
-    if (last_event_shift_ && gap == 1) {
-      stop(b, boundary_before_last_shift_, last_phase_);
-      exit_shifts = 2;
-      return;
+void LbistChecker::on_shift(Bench &b, unsigned shifting) {
+  const Bits chain_in = b.chain_in();
+  const Bits chain_out = b.chain_out();
+  if (!tick_open_) {
+    unsigned first_edge = shift_div_;
+    for (unsigned k = 0; k < num_cores_; k++)
+      if ((shifting >> k) & 1) first_edge = std::min(first_edge, edge(k));
+    const uint64_t start = b.cycle - first_edge;
+    const uint64_t gap = start - last_shift_cycle_;
+    const Bits expected_in = run_->expected_chain_in();
+    bool in_differs = false;
+    for (unsigned k = 0; k < num_cores_; k++)
+      if ((shifting >> k) & 1) in_differs = in_differs || core_bits_differ(chain_in, expected_in, k);
+    if (stop_expected_) {
+      // flush shifts come in consecutive cycles, ticks SHIFT_DIV apart
+      if (last_event_shift_ && gap == 1) {
+        stop(b, boundary_before_last_shift_, last_phase_);
+        exit_shifts = 2;
+        return;
+      }
+      if (in_differs) {
+        stop(b, boundary_, phase());
+        exit_shifts = 1;
+        return;
+      }
+      // a zero shift off the tick grid of a pattern or unload is the flush
+      if (last_event_shift_ && run_->shift_in_pattern() != 0 && gap != shift_div_) {
+        stop(b, false, phase());
+        exit_shifts = 1;
+        return;
+      }
     }
-    if (chain_in != run_->expected_chain_in()) {
-      stop(b, boundary_, phase());
-      exit_shifts = 1;
-      return;
-    }
-    // a zero shift off the tick grid of a pattern or unload is the flush
-    if (last_event_shift_ && run_->shift_in_pattern() != 0 && gap != shift_div_) {
-      stop(b, false, phase());
-      exit_shifts = 1;
-      return;
-    }
+    if (last_event_shift_ && run_->shift_in_pattern() != 0 && gap != shift_div_)
+      report(b, "shift ticks " + std::to_string(gap) + " cycles apart");
+    tick_open_ = true;
+    tick_start_ = start;
+    tick_pending_ = run_->cores();
+    tick_in_ = expected_in;
+    tick_out_ = run_->expected_chain_out();
   }
-  const Bits expected_in = run_->expected_chain_in();
-  if (chain_in != expected_in)
-    report(b, "chain_in at seed " + std::to_string(run_->seed()) + " pattern " + std::to_string(run_->pattern()) +
-                  " shift " + std::to_string(run_->shift_in_pattern()) + " expected " + bits_text(expected_in) +
-                  " seen " + bits_text(chain_in));
-  const Bits expected_out = run_->expected_chain_out();
-  if (chain_out != expected_out)
-    report(b, "chain_out at seed " + std::to_string(run_->seed()) + " pattern " + std::to_string(run_->pattern()) +
-                  " shift " + std::to_string(run_->shift_in_pattern()) + " expected " + bits_text(expected_out) +
-                  " seen " + bits_text(chain_out));
-  if (last_event_shift_ && run_->shift_in_pattern() != 0 && gap != shift_div_)
-    report(b, "shift ticks " + std::to_string(gap) + " cycles apart");
 
+  const std::string where = "seed " + std::to_string(run_->seed()) + " pattern " + std::to_string(run_->pattern()) +
+                            " shift " + std::to_string(run_->shift_in_pattern());
+  for (unsigned k = 0; k < num_cores_; k++) {
+    if (!((shifting >> k) & 1)) continue;
+    if (!((tick_pending_ >> k) & 1)) {
+      report(b, "core " + std::to_string(k) + " shifted again in the tick at " + where);
+      continue;
+    }
+    tick_pending_ &= ~(1u << k);
+    if (b.cycle != tick_start_ + edge(k))
+      report(b, "core " + std::to_string(k) + " shifted " + std::to_string(b.cycle - tick_start_) +
+                    " cycles into the tick, its edge is " + std::to_string(edge(k)) + ", at " + where);
+    if (core_bits_differ(chain_in, tick_in_, k))
+      report(b, "chain_in of core " + std::to_string(k) + " at " + where + " expected " + bits_text(tick_in_) +
+                    " seen " + bits_text(chain_in));
+    if (core_bits_differ(chain_out, tick_out_, k))
+      report(b, "chain_out of core " + std::to_string(k) + " at " + where + " expected " + bits_text(tick_out_) +
+                    " seen " + bits_text(chain_out));
+  }
+  if (!tick_pending_) close_tick(b);
+}
+
+void LbistChecker::close_tick(Bench &b) {
+  tick_open_ = false;
   boundary_before_last_shift_ = boundary_;
   last_phase_ = phase();
   const unsigned seed = run_->seed();
   run_->shift();
   shifts_checked++;
   b.pins.shifts_checked++;
-  last_shift_cycle_ = b.cycle;
+  last_shift_cycle_ = tick_start_;
   last_event_shift_ = true;
   // the end of an unload is a boundary between seeds
   boundary_ = run_->seed() != seed || run_->next() == LbistRun::Next::kDone;
@@ -271,49 +361,68 @@ void LbistChecker::end_capture(Bench &b) {
   in_capture_ = false;
   last_event_shift_ = false;
   const unsigned dead = plan_.dead, gap = plan_.gap;
-  std::vector<unsigned> expected(dead, 0);
-  for (unsigned g = 0; g < ComplexModel::kGroups; g++) {
-    if (g) expected.insert(expected.end(), gap, 0);
-    expected.push_back(1u << g);
-    expected.push_back(1u << g);
+  const unsigned running = run_->cores();
+  std::vector<uint32_t> expected(dead, 0);
+  auto pairs = [&](unsigned cores) {
+    for (unsigned g = 0; g < ComplexModel::kGroups; g++) {
+      if (g) expected.insert(expected.end(), gap, 0);
+      expected.push_back(ComplexModel::spread(1u << g, cores, num_cores_));
+      expected.push_back(ComplexModel::spread(1u << g, cores, num_cores_));
+    }
+  };
+  // with stagger the cores of the seed capture one after another in rising order
+  if (plan_.stagger) {
+    bool first = true;
+    for (unsigned k = 0; k < num_cores_; k++) {
+      if (!((running >> k) & 1)) continue;
+      if (!first) expected.insert(expected.end(), gap, 0);
+      first = false;
+      pairs(1u << k);
+    }
+  } else {
+    pairs(running);
   }
-  const std::vector<unsigned> &trace = capture_trace_;
+  const std::vector<uint32_t> &trace = capture_trace_;
   // scan enable low without a pulse captures nothing
   bool pulsed = false;
-  for (unsigned v : trace) pulsed = pulsed || v != 0;
+  for (uint32_t v : trace) pulsed = pulsed || v != 0;
   if (!pulsed) return;
   bool ok = trace.size() == expected.size() + dead;
   for (size_t i = 0; ok && i < expected.size(); i++) ok = trace[i] == expected[i];
   for (size_t i = expected.size(); ok && i < trace.size(); i++) ok = trace[i] == 0;
+  auto trace_text = [&] {
+    std::string text;
+    char word[16];
+    for (uint32_t v : trace) {
+      std::snprintf(word, sizeof word, "%x ", v);
+      text += word;
+    }
+    return text;
+  };
   if (!ok && stop_expected_) {
-    unsigned pulses[ComplexModel::kGroups] = {};
-    for (unsigned v : trace)
-      for (unsigned g = 0; g < ComplexModel::kGroups; g++)
-        if ((v >> g) & 1) pulses[g]++;
-    for (unsigned g = 0; g < ComplexModel::kGroups; g++)
-      if (pulses[g] == 1) launch_without_capture = int(g);
-    for (unsigned v : trace) cut_capture += std::to_string(v);
+    std::vector<unsigned> pulses(4 * num_cores_, 0);
+    for (uint32_t v : trace)
+      for (unsigned bit = 0; bit < 4 * num_cores_; bit++)
+        if ((v >> bit) & 1) pulses[bit]++;
+    for (unsigned bit = 0; bit < 4 * num_cores_; bit++)
+      if (pulses[bit] == 1) launch_without_capture = int(bit % ComplexModel::kGroups);
+    // one digit a cycle: the groups pulsed in it, over every core
+    for (uint32_t v : trace) {
+      unsigned groups = 0;
+      for (unsigned k = 0; k < num_cores_; k++) groups |= (v >> (4 * k)) & 0xF;
+      cut_capture += "0123456789abcdef"[groups];
+    }
     stop(b, false, kPhaseCapture);
     return;
   }
-  if (!ok) {
-    std::string text;
-    for (unsigned v : trace) text += std::to_string(v) + " ";
-    report(b, "capture enables " + text);
-  }
+  if (!ok) report(b, "capture enables " + trace_text());
   if (run_->next() != LbistRun::Next::kCapture) {
     if (stop_expected_) return stop(b, boundary_, kPhaseCapture);
     report(b, "capture phase at seed " + std::to_string(run_->seed()) + " where the model expects a shift");
     state_ = kExit;
     return;
   }
-  // input cells capture the testbench's terminals as they stand in the capture phase
-  const ComplexModel::Inputs terminals = b.complex_inputs();
-  ComplexModel::Inputs &session = run_->core().session();
-  session.mission_valid = terminals.mission_valid;
-  session.mission_data = terminals.mission_data;
-  session.secret_load = terminals.secret_load;
-  session.secret_data = terminals.secret_data;
+  // input cells hold at a capture, so the terminals take no part in the prediction
   run_->capture();
   captures_checked++;
   b.pins.captures_checked++;

@@ -30,7 +30,8 @@ class CoreChecker {
 
 // the core ports of one LBIST session against the run order of the model:
 // entry flush, chain_in and chain_out of every shift, the capture phases, the
-// unload, and the exit flush into mission
+// unload, and the exit flush into mission. Each core is checked on its own edge
+// of the tick, and the cores left out of a seed must stay still.
 class LbistChecker {
  public:
   enum State { kIdle, kEntry, kRun, kExit, kFinished };
@@ -75,8 +76,11 @@ class LbistChecker {
   uint64_t captures_checked = 0;
 
  private:
-  void on_shift(Bench &bench, const Bits &chain_in, const Bits &chain_out);
+  void on_shift(Bench &bench, unsigned shifting);
+  void close_tick(Bench &bench);
   void end_capture(Bench &bench);
+  unsigned edge(unsigned core) const { return plan_.stagger ? plan_.edge(core, shift_div_) : 0; }
+  bool core_bits_differ(const Bits &seen, const Bits &expected, unsigned core) const;
   void stop(Bench &bench, bool at_boundary, Phase phase);
   void report(Bench &bench, const std::string &message);
 
@@ -85,11 +89,21 @@ class LbistChecker {
   LbistPlan plan_;
   unsigned flush_length_ = 0;
   unsigned shift_div_ = 4;
+  unsigned num_cores_ = 1;
+  unsigned chains_per_core_ = 4;
+  uint32_t all_enables_ = 0xF;
   unsigned entry_shifts_ = 0;
+  std::vector<unsigned> entry_core_shifts_;
+  // the tick in progress: its first edge, the cores still to shift and the bits they must see
+  bool tick_open_ = false;
+  uint64_t tick_start_ = 0;
+  unsigned tick_pending_ = 0;
+  Bits tick_in_;
+  Bits tick_out_;
   bool quiesced_ = false;
   bool stop_expected_ = false;
   bool in_capture_ = false;
-  std::vector<unsigned> capture_trace_;
+  std::vector<uint32_t> capture_trace_;
   uint64_t last_shift_cycle_ = 0;
   bool last_event_shift_ = false;
   bool boundary_before_last_shift_ = false;
