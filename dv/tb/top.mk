@@ -236,3 +236,29 @@ measure-wrapper-abort-latency: top-build-small top-build-default top-build-idle 
 	    --test wrapper_abort_load_trst | grep '^wrapper-abort-latency' || exit 1; \
 	done; \
 	$(BUILD)/top_idle/top_idle $(TOP_RUN) --test wrapper_grant_expiry_load | grep '^wrapper-abort-latency'
+
+# Power-aware LBIST: stagger on and off, diagnosis by core, the budget check and its refusals. The
+# default point runs them in its full run. The stagger point has eight cores at SHIFT_DIV 6, which
+# no other point has, and otherwise the small point's settings.
+TOP_SOURCES += dv/tb/tests_stagger.cpp
+TOP_STAGGER_TESTS = --test stagger_signatures --test stagger_diagnosis --test stagger_budget_tap_one_seed \
+  --test stagger_budget_tap_sixteen_seeds --test stagger_budget_cpu_one_seed --test stagger_budget_cpu_sixteen_seeds \
+  --test stagger_budget_all_left_out --test stagger_infield_live_terminals
+TOP_SMALL_TESTS += $(TOP_STAGGER_TESTS) --test stagger_extest_refused --test stagger_register_words
+TOP_MID_TESTS += $(TOP_STAGGER_TESTS) --test stagger_extest_refused
+# one core of 4,096 cells a chain at SHIFT_DIV 6, where a staggered flush takes 25,000 cycles
+TOP_LARGE_TESTS += --test stagger_signatures --test stagger_diagnosis --test stagger_budget_tap_one_seed \
+  --test stagger_register_words
+
+TOP_TESTS += top-stagger
+.PHONY: top-stagger top-build-stagger
+top_define_stagger = +define+TB_POINT_STAGGER
+$(eval $(call model,top_stagger,tb_top,$$(TOP_SOURCES),$$(TOP_FLAGS) $(top_define_stagger)))
+top-build-stagger: build-top_stagger
+ifneq ($(filter all test coverage mutants,$(MAKECMDGOALS)),)
+build-top_stagger: | build-top_small
+endif
+
+top-stagger: top-build-stagger $(SHARED)/vectors/repair.txt
+	$(BUILD)/top_stagger/top_stagger $(TOP_RUN) $(TOP_STAGGER_TESTS) --test stagger_register_words \
+	  $(TOP_LBIST_SWEEP_TESTS)
