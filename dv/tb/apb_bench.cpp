@@ -479,7 +479,7 @@ bool ApbEnv::start_run(bool transition_running, const std::vector<ApbMaster::Tra
     run_access = master.finished[before].end;
   refusal_before_run = model.run_refusal_code;
   const bool accepted = model.run(transition_running);
-  if (accepted && seed_table_valid(model.cpu_bank) && model.cpu_bank.mode() == kModeLbist) {
+  if (accepted && seed_table_valid(model.cpu_bank) && model.cpu_bank.budget_ok() && model.cpu_bank.mode() == kModeLbist) {
     lbist.arm(plan, b.config);
     commit_pending = true;
   }
@@ -582,6 +582,11 @@ bool ApbEnv::abort_run(const std::string &where) {
   if (t.error) b.fail(where + ": COMMAND abort raised pslverr");
   const uint64_t start = t.end;
   abort_end = t.end;
+  // the compare of a failing seed before the abort has already named its cores
+  if (lbist.phase() != LbistMonitor::kExitFlush && lbist.phase() != LbistMonitor::kDone)
+    for (unsigned i = 0; i < lbist.signatures.size() && i < kLbistSeeds; i++)
+      if (lbist.signatures[i] != model.active.signatures[i])
+        model.block.lbist_fail_cores |= model.active.cores(i, b.config.num_cores);
   lbist.aborted();
   commit_pending = false;
   const bool had = model.abort();

@@ -175,9 +175,10 @@ void apb_protocol(Bench &b) {
   // unmapped, including the holes of the bank window
   const unsigned masks = b.config.mask_words();
   std::vector<unsigned> unmapped{0x02C, 0x100, 0x3FC, 0x7C0, 0x800, 0xFFC};
-  for (unsigned word : {0x06u, 0x07u, kCfgMaskBase + masks, 0x70u, 0xBFu, 0xC6u, 0xCFu, kCfgCheckBase + masks,
-                        0xEFu}) {
+  for (unsigned word : {kCfgMaskBase + masks, 0x72u, 0xBFu, 0xC7u, 0xCFu, kCfgCheckBase + masks, 0xEFu}) {
     if (word == 0xEF && kCfgCheckBase + masks > 0xEF) continue;
+    // at 512 chains the mask words run up to SLOTS
+    if (word == kCfgSlots) continue;
     unmapped.push_back(kApbBank + 4 * word);
   }
   for (unsigned addr : unmapped) {
@@ -462,8 +463,12 @@ void scheduler_abort_phases(Bench &b) {
     const std::string landed = launch ? "launch-capture" : LbistMonitor::phase_name(phase);
     hit[landed]++;
     const uint64_t start = t.end;
-    // an exit flush follows a run that finished every seed
+    // an exit flush follows a run that finished every seed; before it, the compare of a failing
+    // seed has already named its cores
     if (phase == LbistMonitor::kExitFlush) env.model.finished(env.lbist.signatures);
+    for (unsigned i = 0; phase != LbistMonitor::kExitFlush && i < env.lbist.signatures.size(); i++)
+      if (env.lbist.signatures[i] != env.model.active.signatures[i])
+        env.model.block.lbist_fail_cores |= env.model.active.cores(i, b.config.num_cores);
     env.lbist.aborted();
     env.commit_pending = false;
     env.model.abort();
@@ -1362,7 +1367,8 @@ void result_of_tap_run(Bench &b) {
   b.pins.close();
   b.model.opened(b.model.entry());
   const LbistPlan plan = LbistPlan::from_bank(b.model.tap_bank, b.config.num_chains);
-  b.model.lbist_finished(env.lbist.signatures.size() == 1 && env.lbist.signatures[0] == plan.signatures[0], 0);
+  b.model.lbist_finished(env.lbist.signatures.size() == 1 && env.lbist.signatures[0] == plan.signatures[0], 0,
+                         plan.cores(0, b.config.num_cores));
   b.model.flush_passed();
   env.check_registers("after the tap run");
   env.check_irq("after the tap run");
@@ -1908,7 +1914,7 @@ void pslverr_causes(Bench &b) {
   refused("non-secure read", false, kApbId, 0, 2);
   refused("non-secure write", true, kApbIrqEnable, 0xF, 6);
   refused("unmapped register", false, 0x02C);
-  refused("unmapped bank word", true, kApbBank + 4 * 0x06, 1);
+  refused("unmapped bank word", true, kApbBank + 4 * 0x72, 1);
   refused("unaligned address", false, kApbStatusLo + 1);
   refused("write to a read-only register", true, kApbResult, 0xFF);
   refused("write to a check vector word", true, kApbBank + 4 * kCfgCheckBase, 1);

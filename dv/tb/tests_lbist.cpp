@@ -142,7 +142,7 @@ bool finish(Lbist &l, const LbistPlan &plan, const LbistOutcome &expected, const
   }
   b.check(l.checker->completed, where + ": run stopped before its last seed");
   b.check(b.pins.mission(), where + ": core not in mission after the run");
-  b.model.lbist_finished(expected.pass, expected.first_fail);
+  b.model.lbist_finished(expected.pass, expected.first_fail, expected.fail_cores);
   b.model.flush_passed();
   // tck was stopped during the run, so the first capture may hold an older snapshot
   b.read_status();
@@ -774,7 +774,8 @@ void lbist_result_register(Bench &b) {
     const BfsModel &m = b.model;
     const uint32_t expected = uint32_t(m.lbist_done) | uint32_t(m.lbist_pass) << 1 |
                               uint32_t(m.lbist_running) << 2 | uint32_t(m.lbist_config_error) << 3 |
-                              m.lbist_first_fail << 4;
+                              m.lbist_first_fail << 4 | (m.lbist_budget_error ? kResultBudgetError : 0) |
+                              m.lbist_fail_cores << kResultFailCoresShift;
     const uint32_t result = apb_read(kApbResult);
     b.check(result == expected, where + ": RESULT " + std::to_string(result) + " expected " + std::to_string(expected));
     const uint32_t high = apb_read(kApbStatusHigh);
@@ -957,7 +958,7 @@ void lbist_abort_sources(Bench &b) {
   // the model follows what the run reached before the abort
   auto model_reached = [&](const BfsModel::Entry &entry) {
     if (l.checker->run_start) b.model.opened(entry);
-    if (l.checker->completed) b.model.lbist_finished(expected.pass, expected.first_fail);
+    if (l.checker->completed) b.model.lbist_finished(expected.pass, expected.first_fail, expected.fail_cores);
   };
   auto after_abort = [&](const std::string &where, const std::string &landed) {
     b.check(l.checker->state() == LbistChecker::kFinished, where + ": checker not finished");

@@ -73,7 +73,7 @@ constexpr uint64_t kEnrollmentLimit = 8000;
 // status word bits above 31 and register fields
 constexpr unsigned kFaultPuf = 6;
 constexpr unsigned kApbPufStatus = 0x024;
-constexpr uint32_t kApbIdRelease13 = 0x42465313;
+constexpr uint32_t kApbIdRelease14 = 0x42465314;
 
 // OTP words that slot 0 aliases in eight address bits
 constexpr unsigned kAliasAdvance = kOtpPufBase + kOtpAdvance;
@@ -1386,7 +1386,7 @@ void rst_mid_reconstruction(Bench &b) {
   if (s.env.master.finished.size() < finished + 2) return b.fail("APB accesses after rst_n did not complete");
   const ApbMaster::Transfer &seen_id = s.env.master.finished[finished];
   const ApbMaster::Transfer &seen_status = s.env.master.finished[finished + 1];
-  b.check(!seen_id.error && seen_id.rdata == kApbIdRelease13, "ID in the first cycle after rst_n " + hex32(seen_id.rdata));
+  b.check(!seen_id.error && seen_id.rdata == kApbIdRelease14, "ID in the first cycle after rst_n " + hex32(seen_id.rdata));
   b.check(!seen_status.error && (seen_status.rdata & 7) == kPufPending,
           "PUF_STATUS in the first cycles after rst_n " + hex32(seen_status.rdata));
   if (!b.wait_boot()) return;

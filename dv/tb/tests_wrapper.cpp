@@ -67,6 +67,8 @@ constexpr unsigned kBridgeWire = 3;
 constexpr unsigned kBridgePartner = 9;
 constexpr unsigned kReservedCode = 5;
 constexpr uint64_t kCrossing = 16;
+// compressed patterns of the interconnect tests
+constexpr uint64_t kLinkPatterns = 8;
 
 // the last core, or core 1 where there are more than two
 unsigned chosen_core(const WrapperEnv &w) { return w.cores > 2 ? 1 : w.cores - 1; }
@@ -77,6 +79,37 @@ Codes alternating(unsigned cores) {
   for (unsigned k = 0; k < cores; k++) codes[k] = k % 2 ? kWsSafe : kWpExtest;
   return codes;
 }
+
+// alternating WP_INTEST and WS_SAFE, the mix that an LBIST session accepts
+Codes lbist_alternating(unsigned cores) {
+  Codes codes(cores);
+  for (unsigned k = 0; k < cores; k++) codes[k] = k % 2 ? kWsSafe : kWpIntest;
+  return codes;
+}
+
+// The complex without the test's faults, clocked with the block's core ports from the state of
+// the lockstep model, counting the chain_out bits in which the complex differs from it.
+class FaultFreeShadow {
+ public:
+  explicit FaultFreeShadow(const ComplexModel &from) : model_(from) {
+    model_.set_faults(ComplexFaults{});
+    model_.set_stuck(Bits(model_.num_chains(), 0), Bits(model_.num_chains(), 0));
+  }
+  uint64_t differing_bits = 0;
+
+  void sample(Bench &b) {
+    const ComplexModel::Inputs in = b.complex_inputs();
+    const ComplexModel::Outputs out = model_.outputs(in);
+    const Bits seen = b.chain_out();
+    for (unsigned j = 0; j < seen.size(); j++)
+      if (!out.chain_out_unknown[j] && seen[j] != out.chain_out[j]) differing_bits++;
+    model_.clock(in);
+    if (!b.top->core_rst_n) model_.reset_cores();
+  }
+
+ private:
+  ComplexModel model_;
+};
 
 bool needs_two_cores(WrapperEnv &w) {
   if (w.cores >= 2) return true;
@@ -137,8 +170,9 @@ void lbist_mixed(Bench &b) {
   WrapperEnv w(b);
   if (!boot(b, kLcManufacturing)) return;
   w.mission_traffic("mission before LBIST", kMissionWords, seed_mission_before);
-  const std::vector<Codes> sets = {one_core(w.cores, chosen_core(w), kWpIntest, kWsSafe), uniform_codes(w.cores, kWpExtest),
-                                   uniform_codes(w.cores, kWpIntest), alternating(w.cores)};
+  // WP_EXTEST is refused in LBIST, so the interconnect is tested in compressed scan below
+  const std::vector<Codes> sets = {one_core(w.cores, chosen_core(w), kWpIntest, kWsSafe),
+                                   uniform_codes(w.cores, kWpIntest), lbist_alternating(w.cores)};
   for (const Codes &codes : sets) {
     LbistPlan plan = w.lbist_plan({2, 1}, w.session_length(codes), seed_lbist_table);
     const LbistOutcome clean = w.predict_lbist(plan, codes, ComplexFaults{});
@@ -151,16 +185,16 @@ void lbist_mixed(Bench &b) {
   }
 }
 
-// a fault on the line between two cores, found by EXTEST patterns: the fault-free signatures
-// fail where the model with the fault fails
+// A fault on the line between two cores, found by a compressed session in WP_EXTEST: the chain
+// outputs differ from those of the complex without the fault, which the lockstep model with the
+// fault follows bit for bit.
 void link_fault(Bench &b, unsigned kind, bool value) {
   WrapperEnv w(b);
   if (!needs_two_cores(w)) return;
   if (!boot(b, kLcManufacturing)) return;
   const Codes codes = uniform_codes(w.cores, kWpExtest);
-  LbistPlan plan = w.lbist_plan({3, 2}, w.session_length(codes), seed_lbist_table ^ kind);
-  const LbistOutcome clean = w.predict_lbist(plan, codes, ComplexFaults{});
-  for (unsigned i = 0; i < clean.signatures.size(); i++) plan.signatures[i] = clean.signatures[i];
+  auto shadow = std::make_shared<FaultFreeShadow>(w.complex->model());
+  b.monitors.push_back([shadow](Bench &bb) { shadow->sample(bb); });
 
   w.faults.link_kind = kind;
   w.faults.link = w.cores - 2;
@@ -168,12 +202,14 @@ void link_fault(Bench &b, unsigned kind, bool value) {
   w.faults.wire2 = kBridgePartner;
   w.faults.value = value;
   w.apply_faults();
-  const LbistOutcome faulty = w.predict_lbist(plan, codes, w.faults);
-  std::printf("  [%s] link %u wire %u%s: model fails %zu of %u seeds\n", b.name.c_str(), w.faults.link, w.faults.wire,
-              kind == ComplexFaults::kLinkBridge ? " bridged to wire 9" : value ? " stuck at 1" : " stuck at 0", faulty.failed.size(),
-              plan.seeds_in_use);
-  b.check(!faulty.pass, "the model does not see the link fault under EXTEST");
-  w.lbist_tap(plan, codes, faulty, "EXTEST LBIST with the link fault");
+  if (!w.open_scan(kModeCompressed, codes)) return;
+  w.run_patterns(kLinkPatterns);
+  w.abort_tap("EXTEST session with the link fault");
+  std::printf("  [%s] link %u wire %u%s: %llu chain_out bits differ from the fault-free complex\n", b.name.c_str(),
+              w.faults.link, w.faults.wire,
+              kind == ComplexFaults::kLinkBridge ? " bridged to wire 9" : value ? " stuck at 1" : " stuck at 0",
+              (unsigned long long)shadow->differing_bits);
+  b.check(shadow->differing_bits > 0, "the link fault changed no chain_out bit under EXTEST");
 
   // mission traffic once the fault is gone
   w.clear_faults();
@@ -395,7 +431,7 @@ void bank_write_in_load(Bench &b) {
           "WRAPPER word " + std::to_string(w.read_tap_word(kCfgWrapper)) + " after the refused write");
 
   // CPU: an APB write to the CPU bank in the load of a run
-  const Codes cpu_codes = alternating(n);
+  const Codes cpu_codes = lbist_alternating(n);
   LbistPlan plan = w.lbist_plan({2}, w.session_length(cpu_codes), seed_lbist_table + 3);
   const LbistOutcome expected = w.predict_lbist(plan, cpu_codes, ComplexFaults{});
   for (unsigned i = 0; i < expected.signatures.size(); i++) plan.signatures[i] = expected.signatures[i];
@@ -508,7 +544,7 @@ void infield_lbist(Bench &b) {
   WrapperEnv w(b);
   if (!boot(b, kLcField)) return;
   w.mission_traffic("mission before the run", kMissionWords, seed_mission_before);
-  const Codes codes = alternating(w.cores);
+  const Codes codes = lbist_alternating(w.cores);
   LbistPlan plan = w.lbist_plan({3, 2}, w.session_length(codes), seed_lbist_table + 4);
   const LbistOutcome expected = w.predict_lbist(plan, codes, ComplexFaults{});
   for (unsigned i = 0; i < expected.signatures.size(); i++) plan.signatures[i] = expected.signatures[i];

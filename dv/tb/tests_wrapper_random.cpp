@@ -719,7 +719,9 @@ class RandomRun {
 
   bool cut_load(const std::string &where) {
     const bool cpu = chance(40);
-    const Codes codes = random_codes(true);
+    Codes codes = random_codes(true);
+    // a CPU run is LBIST, which refuses WP_EXTEST before any load
+    if (cpu) std::replace(codes.begin(), codes.end(), unsigned(kWpExtest), unsigned(kWpIntest));
     Cut cut = cpu ? (chance(70) ? Cut::kApbAbort : Cut::kReset) : Cut(pick(4));
     const unsigned n = w.cores;
     const int cycle = 1 + int(pick(6 * n + 1));

@@ -459,7 +459,8 @@ void SecretMonitor::sample(Bench &b) {
   const Bits out = b.chain_out();
   for (unsigned k = 0; k < cores_ && k < codes_.size(); k++) {
     const unsigned code = codes_[k];
-    if (code != kWpIntest && code != kWpExtest) continue;
+    // input cells hold at a capture in WP_INTEST, so only WP_EXTEST unloads captured terminals
+    if (code != kWpExtest) continue;
     for (unsigned i = 0; i < chains_; i++) {
       const unsigned len = length(code, i);
       const unsigned inputs = i < ComplexModel::kInputs ? (ComplexModel::kInputs - 1 - i) / chains_ + 1 : 0;
@@ -706,7 +707,7 @@ bool WrapperEnv::lbist_tap(LbistPlan plan, const Codes &codes, const LbistOutcom
     b.fail(where + ": run did not reach mission, " + b.read_status().describe());
     return false;
   }
-  b.model.lbist_finished(expected.pass, expected.first_fail);
+  b.model.lbist_finished(expected.pass, expected.first_fail, expected.fail_cores);
   b.model.flush_passed();
   expect_mission(where);
   b.read_status();
