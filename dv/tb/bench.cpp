@@ -840,6 +840,7 @@ Bench::Bench(const std::string &test_name, const BenchOptions &opts, const Perso
   config.puf_repeat = top->point_puf_repeat;
   core_chain_length = top->point_core_chain_length;
   config.num_cores = top->point_num_cores;
+  power.configure(config.num_cores, config.shift_div, config.flush_length());
   config.mbist.num_mems = top->point_num_mems;
   config.mbist.spare_rows = top->point_spare_rows;
   config.mbist.bus_stages = top->point_mbist_bus_stages;
@@ -884,6 +885,7 @@ void Bench::clock_rise() {
   mission.sample(*this);
   memories.sample(*this);
   pins.sample(*this);
+  power.sample(*this);
   key_port.sample(*this);
   for (auto &monitor : monitors) monitor(*this);
   top->clk = 1;
@@ -1071,6 +1073,7 @@ ConfigCapture Bench::config_op(unsigned op, unsigned addr, uint32_t data, bool u
   for (unsigned i = 0; i < 8; i++) in[2 + i] = (addr >> i) & 1;
   for (unsigned i = 0; i < 32; i++) in[10 + i] = (data >> i) & 1;
   const Bits out = dr_scan(in, update);
+  if (op == kCfgOpWrite && update) power.tap_write(addr, data);
   ConfigCapture c;
   c.valid = out[0];
   if (out[1]) fail("config capture bit 1 set");
@@ -1246,6 +1249,8 @@ ComplexModel::Inputs Bench::complex_inputs() const {
   ComplexModel::Inputs in;
   in.scan_enable = top->core_scan_enable;
   in.clock_enable = top->core_clock_enable & 0xF;
+  in.per_core = true;
+  in.core_clock_enable = uint32_t(top->core_clock_enable);
   in.chain_in = chain_in();
   in.quiesce_req = top->quiesce_req;
   in.mission_valid = top->mission_valid;

@@ -14,6 +14,7 @@
 #include "Vtb_top.h"
 #include "bfs_model.h"
 #include "complex_model.h"
+#include "power_monitor.h"
 #include "scan_model.h"
 #include "scan_tester.h"
 #include "verilated.h"
@@ -440,6 +441,8 @@ class Bench {
   PufAgent puf;
   KeyPortChecker key_port;
   PinChecker pins;
+  // load of every edge against the budget of the watched transition
+  PowerMonitor power;
   ScanTester tester;
   Challenge last_challenge;
   // agents of a test, driven after the built-in ones
