@@ -1190,7 +1190,7 @@ void apb_access(Bench &b) {
                             {true, 0x020, 0, 0xF, true},   {false, 0x02C, 0, 0xF, true},
                             {true, 0x024, 0, 0xF, true},   {true, 0x028, 0, 0xF, true},
                             {false, 0xFFC, 0, 0xF, true},  {false, 0x001, 0, 0xF, true},
-                            {false, 0x418, 0, 0xF, true},  {true, 0x780, 0, 0xF, true},
+                            {false, 0x5C8, 0, 0xF, true},  {true, 0x780, 0, 0xF, true},
                             {false, 0x7C0, 0, 0xF, true},  {true, 0x014, 2, 0xF, true},
                             {false, 0x00C, 0, 0xF, false}, {false, 0x01C, 0, 0xF, false},
                             {false, 0x780, 0, 0xF, false}, {true, 0x010, 0, 0x0, false}};
@@ -1771,7 +1771,7 @@ void overrun_back_to_back(Bench &b) {
 // CONFIG reads outside the word map and past the check vector return zero
 void config_unmapped_reads(Bench &b) {
   if (!boot(b, kLcManufacturing)) return;
-  for (unsigned address : {0x06u, 0x07u, 0x70u, 0xC6u, 0xCFu, kCfgCheckBase + b.config.mask_words(), 0xFFu}) {
+  for (unsigned address : {0x72u, 0x7Fu, 0xC7u, 0xCFu, kCfgCheckBase + b.config.mask_words(), 0xFFu}) {
     uint32_t data = 1;
     if (b.config_read(address, data))
       b.check(data == 0, "config word " + std::to_string(address) + " reads " + std::to_string(data));
@@ -2012,6 +2012,9 @@ std::vector<TestCase> all_tests() {
   add_puf_session_tests(t);
   add_wrapper_tests(t);
   add_wrapper_random_tests(t);
+  add_power_tests(t);
+  add_stagger_tests(t);
+  add_gate_stagger_tests(t);
   return t;
 }
 

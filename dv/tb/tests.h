@@ -47,6 +47,12 @@ void add_puf_session_tests(std::vector<TestCase> &tests);
 void add_wrapper_tests(std::vector<TestCase> &tests);
 // core wrappers: random codes in both banks, sessions of both owners, exits, cuts of the load and port faults
 void add_wrapper_random_tests(std::vector<TestCase> &tests);
+// power-aware LBIST: budget refusal, aborts and resets in staggered sessions, peaks and times
+void add_power_tests(std::vector<TestCase> &tests);
+// power-aware LBIST: stagger, skip masks, diagnosis by core, budget check and its refusals
+void add_stagger_tests(std::vector<TestCase> &tests);
+// a staggered LBIST session of one core per seed that also runs on the synthesized netlist
+void add_gate_stagger_tests(std::vector<TestCase> &tests);
 // register block and scheduler tests
 std::vector<TestCase> apb_tests();
 
