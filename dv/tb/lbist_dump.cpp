@@ -1,10 +1,12 @@
 #include "lbist_dump.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <exception>
 
 #include "bench.h"
 #include "complex_model.h"
+#include "lbist_model.h"
 
 namespace bfs {
 
@@ -15,6 +17,9 @@ constexpr uint64_t kMeasureSeed = 0x5EED0F0A11C0FFEEull;
 constexpr unsigned kMeasurePatterns = 4096;
 constexpr unsigned kMeasureDead = 1;
 constexpr unsigned kMeasureGap = 0;
+// one core per seed: the seeds of cores 1 and up run a few patterns each
+constexpr uint64_t kOtherCoreSeedBase = 0x5EED0F0A11C00000ull;
+constexpr unsigned kOtherCorePatterns = 64;
 
 std::string hex(const Bits &bits) {
   std::string text;
@@ -105,7 +110,7 @@ void LbistDump::sample(Bench &bench) {
   }
 
   const unsigned scan_enable = top.core_scan_enable;
-  const unsigned enable = top.core_clock_enable;
+  const unsigned enable = top.core_clock_enable & 0xF;
   if (enable == 0) {
     if (hold_count_ && hold_scan_enable_ != scan_enable) flush_hold();
     hold_scan_enable_ = scan_enable;
@@ -119,7 +124,7 @@ void LbistDump::sample(Bench &bench) {
     out_ << "E " << scan_enable << ' ' << std::hex << enable << std::dec << ' ' << hex(chain_in) << '\n';
 }
 
-int dump_lbist(const char *path) {
+int dump_lbist(const char *path, bool one_core_per_seed) {
   BenchOptions options;
   options.watchdog_cycles = 6000000;
   Bench b("dump_lbist", options, default_personality());
@@ -142,6 +147,10 @@ int dump_lbist(const char *path) {
     dump.config("instructions", "WP_INTEST in each of " + std::to_string(b.config.num_cores) + " cores");
     dump.config("seed", "0x5eed0f0a11c0ffee");
     dump.config("patterns", std::to_string(kMeasurePatterns));
+    const unsigned seeds = one_core_per_seed ? std::min(b.config.num_cores, kLbistSeeds) : 1;
+    if (one_core_per_seed)
+      dump.config("schedule", "one core per seed with stagger, seed i runs core i, " +
+                                  std::to_string(kOtherCorePatterns) + " patterns in each seed after the first");
     dump.config("timing", "L " + std::to_string(length) + " D " + std::to_string(kMeasureDead) + " G " +
                               std::to_string(kMeasureGap));
     dump.config("lbist_mask", "empty");
@@ -149,16 +158,23 @@ int dump_lbist(const char *path) {
       dump.config("chain", std::to_string(i) + chain_cells(reference.wrapper(0), i, b.core_chain_length));
     b.config_write(kCfgScan, length | (b.config.min_fill() << 16));
     b.config_write(kCfgTiming, kMeasureDead | (kMeasureGap << 8) | (64u << 16));
-    b.config_write(kCfgLbist, 1);
+    b.config_write(kCfgLbist, seeds);
     b.config_write(kCfgWrapper, codes);
-    b.config_write(kCfgSeedBase, uint32_t(kMeasureSeed));
-    b.config_write(kCfgSeedBase + 1, uint32_t(kMeasureSeed >> 32));
-    b.config_write(kCfgCountBase, kMeasurePatterns);
-    b.config_write(kCfgMode, kModeLbist);
+    uint64_t total = 0;
+    for (unsigned i = 0; i < seeds; i++) {
+      const uint64_t seed = i == 0 ? kMeasureSeed : kOtherCoreSeedBase + i;
+      const uint32_t count = i == 0 ? kMeasurePatterns : kOtherCorePatterns;
+      const uint32_t skip = one_core_per_seed ? ((1u << b.config.num_cores) - 1) & ~(1u << i) : 0;
+      b.config_write(kCfgSeedBase + 2 * i, uint32_t(seed));
+      b.config_write(kCfgSeedBase + 2 * i + 1, uint32_t(seed >> 32));
+      b.config_write(kCfgCountBase + i, count | skip << kSkipShift);
+      total += count;
+    }
+    b.config_write(kCfgMode, kModeLbist | (one_core_per_seed ? kModeStaggerBit : 0));
     b.monitors.push_back([&dump](Bench &bench) { dump.sample(bench); });
     b.authenticate(kLevelLbist);
     done = b.run_until([&] { return dump.edges > 0 && !b.top->quiesce_req; },
-                       uint64_t(kMeasurePatterns) * (8 * length + 64) + 200000);
+                       total * (8 * length + 64) + uint64_t(seeds) * 8 * length + 200000);
     b.monitors.clear();
   } catch (const std::exception &e) {
     b.fail(e.what());

@@ -35,7 +35,8 @@ class LbistDump {
   uint64_t hold_count_ = 0;
 };
 
-// runs one LBIST session at the top level and records core 0
-int dump_lbist(const char *path);
+// runs one LBIST session at the top level and records core 0. With one core per seed, seed i
+// runs core i alone with the stagger bit set, and seed 0 holds the measured patterns.
+int dump_lbist(const char *path, bool one_core_per_seed = false);
 
 }  // namespace bfs

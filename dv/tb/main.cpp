@@ -178,6 +178,8 @@ int main(int argc, char **argv) {
       return 0;
     } else if (!std::strcmp(argv[i], "--dump-lbist") && i + 1 < argc) {
       return dump_lbist(argv[++i]);
+    } else if (!std::strcmp(argv[i], "--dump-lbist-one-core") && i + 1 < argc) {
+      return dump_lbist(argv[++i], true);
     } else if (!std::strcmp(argv[i], "--test-all")) {
       selected.clear();
     } else if (argv[i][0] != '+') {
