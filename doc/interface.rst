@@ -824,8 +824,17 @@ STATUS_HI.
        ``wrapper_config_error`` (see Core wrappers)
 
 Bits 0 and 39 are kept by the TCK side, which also shows ``refusal`` = 1
-while ``sys_ready`` is 0. The other bits come from the
+while ``sys_ready`` is 0, and after a command that it dropped for that
+reason until the next command issued while ``sys_ready`` is 1 or a TAP
+reset. The other bits come from the
 last snapshot and may trail the system state by one crossing.
+
+The system side writes ``refusal`` each time it refuses a TAP request, and
+clears it to 0 when it accepts a challenge (a CHALLENGE request that none of
+the checks under CHALLENGE refuses) and at ``rst_n``. Nothing else changes
+it. A granted or failed RESPONSE, an accepted CONFIG write, read, abort or
+apply, a session that opens or ends, a CPU run and a TAP reset leave the
+reason of the last refusal in place.
 
 .. list-table::
    :header-rows: 1
@@ -3622,6 +3631,13 @@ idle cycles between groups and between cores, then D dead cycles. With
 Without stagger group ``g`` of every core of the seed pulses together, and
 the capture phase takes ``2D + 8 + 3G`` cycles as before.
 
+With stagger the last tick of a pattern keeps all its ``SHIFT_DIV`` cycles,
+so that every core has shifted before ``core_scan_enable`` falls, and the
+capture phase starts in cycle ``c + SHIFT_DIV`` of that tick. An unload
+likewise ends ``SHIFT_DIV`` cycles after its last tick's first edge. Without
+stagger the capture phase starts in cycle ``c + 1`` as before. A stop ends
+the tick at once, and the cores whose edges had not come do not shift.
+
 Compressed and full scan patterns ignore the stagger bit and the skip
 masks.
 
@@ -3672,7 +3688,8 @@ total weight. The commit is refused when
 * a seed ``i < S`` leaves every one of the ``NUM_CORES`` cores out.
 
 A peak equal to the budget passes. A refusal is handled as a refused seed
-table: the transition returns to mission through the WIR check,
+table, at the commit check after the instruction load: the transition
+returns to mission through the WIR check,
 ``lbist_config_error`` and ``lbist_budget_error`` are set, the TAP sees
 ``REFUSE_NOT_ALLOWED`` and a CPU run ends with the error interrupt. The
 check starts when the bank is locked and its result is final within
@@ -3924,11 +3941,24 @@ and lock signals come from ``bfs_transition_seq`` only::
   commit_i, commit_bank_i
   active_o                                     // scan_cfg_t
   bank_flush_slow_o[2]                         // slow-flush bit of each bank
+  bank_flush_stagger_o[2], bank_slots_o[2]     // flush decision and edge slots of each bank
   lbist_seed_o, lbist_count_o, lbist_signature_o, lbist_mask_o
-  lbist_table_ok_o                             // seed table of the active copy passed
+  lbist_skip_o[LBIST_SEEDS]                    // skip masks of the active copy
+  lbist_table_ok_o                             // seed table and budget of the active copy passed
+  lbist_budget_ok_o                            // budget of the active copy passed
   mbist_cfg_o, mbist_table_o[8]                // MBIST and element words of the active copy
   mbist_table_ok_o                             // MBIST words of the active copy passed
   mbist_status_i, repair_status_i, mbist_log_i[8]  // result words 0xC0 on, both read paths
+  lbist_cores_i                                // lbist_cores_t, word 0xC6, both read paths
+
+``bank_flush_stagger_o[b]`` is registered and shows a change of a word of
+bank ``b`` two cycles after the word changes, so it is final from the
+second cycle after the lock pulse ``lock_i[b]``. The active copy takes its
+``flush_stagger`` from this flag at the commit. ``bfs_budget_check`` runs
+on the locked bank, started by the lock pulse. It checks one seed per cycle
+and the flush last, through a three-stage pipeline, so its result is final
+in cycle ``S + 4`` after the lock pulse. An S of 0 checks the flush alone,
+and an S above 16 is checked as 16.
 
 ``bfs_transition_seq``::
 
@@ -4017,12 +4047,16 @@ For LBIST the scan port adds these ports::
   lbist_chains_i[NUM_CHAINS]                   // chain input of LBIST shifts
   fold_chains_o[NUM_CHAINS]                    // the chain_out register
 
-``lbist_ctrl_t`` fields: ``go`` (the next pattern may start) and ``unload``
-(the next pattern is the unload of the seed). ``lbist_tick_t`` fields:
-``start`` (a pattern starts, in sequencer time), and in the cycle in which
-``fold_chains_o`` holds the chain outputs before a shift: ``shift`` (an
-LBIST shift), ``unload`` (it belongs to the unload) and ``seed_end`` (last
-shift of the unload, or the unload itself when L is zero).
+``lbist_ctrl_t`` fields: ``go`` (the next pattern may start), ``unload``
+(the next pattern is the unload of the seed) and ``cores`` (the cores of the
+seed, taken with every pattern start). ``lbist_tick_t`` fields: ``start`` (a
+pattern starts, in sequencer time), and in the cycle in which
+``fold_chains_o`` holds the chain outputs of the tick's first edge, one cycle
+after that edge: ``shift`` (an LBIST shift), ``unload`` (it belongs to the
+unload) and ``seed_end`` (last shift of the unload, or the unload itself when
+L is zero). The PRPG steps in that cycle, which leaves the two cycles that
+its registered outputs need before the next tick takes them, because a tick
+takes at least four cycles.
 
 For the keystream the scan port adds ``key_tick_valid_i``,
 ``key_tick_bits_i``, ``key_tick_take_o``, ``control_i``,
@@ -4083,11 +4117,13 @@ default), so the network closes timing at the full clock without moving
   scan_ctrl_i                                  // mode, run and stop are read
   seeds_i, seed_i[16], count_i[16]             // active configuration
   signature_i[16], mask_i[NUM_CHAINS]
+  skip_i[16]                                   // skip mask of each seed, MAX_CORES bits
   pattern_o                                    // lbist_ctrl_t
   tick_i                                       // lbist_tick_t
   chains_o[NUM_CHAINS]                         // registered, to lbist_chains_i
   fold_i[NUM_CHAINS]                           // from fold_chains_o
   table_refused_i                              // sets lbist_config_error
+  budget_refused_i                             // sets lbist_budget_error and lbist_config_error
   done_o                                       // every seed compared, until run falls
   status_o                                     // lbist_status_t
 
