@@ -715,3 +715,90 @@ findings, followed by those found while the block was built and tested.
        cells capture them.
      - ``wrapper_link_stuck_zero``, ``wrapper_link_bridge``,
        ``wrapper_link_stuck``, ``unit-wrapper``
+
+Power-aware staggering of LBIST across cores
+--------------------------------------------
+
+The code review of release 1.3 found one fault in the core wrappers that
+this block depends on (the first row). The plan of the block was then
+reviewed against the requirements and the whole plan, with the staggering
+section and its seams to the released design as the target, on the example
+of 4 cores at SHIFT_DIV 4, MAX_CHAIN_LEN 1,024, FLUSH_VERIFY 64, every
+weight 50 and a budget of 60. The other rows are that review's findings,
+followed by those found while the block was built and tested.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - failing case
+     - severity
+     - fix or reason for none
+     - test or run
+   * - In WP_INTEST and under the override the input cells captured their
+       terminals at the launch and capture pulses, and the unload shifted
+       them into the MISR. Core 0's terminals come from logic outside every
+       wrapper, so an in-field run's signature depended on what that logic
+       drove, and signatures written before the run failed. The
+       testbench's LBIST checker read the live terminals at each capture,
+       which hid the fault.
+     - high
+     - Input cells hold at a capture in WP_INTEST and under the override
+       and capture only in WP_EXTEST. The checker and the model no longer
+       read terminals.
+     - ``stagger_infield_live_terminals``, ``unit-wrapper``, mutant row of
+       the reverted capture
+   * - A stagger-off bank with one core per seed: each seed's peak is 50 and
+       passes, the flush's peak of 200 refuses the commit, but the entry
+       flush has already clocked every core on every edge at the full rate.
+     - medium
+     - A flush is staggered when its bank has the stagger bit or a budget
+       below the total weight, so the refused bank's entry flush ran
+       staggered.
+     - ``power_budget_refused_tap``, ``power_budget_refused_cpu``, the power
+       monitor
+   * - The first staggered CPU run after ``rst_n`` is aborted in its entry
+       flush or at its commit. The active configuration still holds reset
+       values, so the abort flush would run at the full rate on every core
+       (200 per edge).
+     - medium
+     - A flush keeps its stagger decision and slots until mission, and an
+       abort flush is staggered when the last flush before it was, or when
+       the active configuration asks. The abort bound uses the staggered
+       flush. The boot flush lies outside the budget, and the
+       specification says so.
+     - ``power_abort_first_run``, ``measure-stagger-abort-latency``
+   * - ``chain_in`` is a flop fed from the registered PRPG outputs. Had the
+       PRPG stepped after the last core's edge, ``chain_in`` would change
+       two cycles later and the first cores would take the previous tick's
+       bits, so signatures would differ with stagger on and off.
+     - medium
+     - The PRPG keeps its step at the tick's first edge, ``chain_in`` holds
+       the tick's bits through its last shift edge, and the fold takes
+       ``chain_out`` at the tick's first edge, before any core shifts.
+     - ``stagger_signatures`` at 4 and 8 cores and SHIFT_DIV 4 and 6,
+       ``unit-scanpath``, ``formal-stagger``
+   * - A core in WP_EXTEST was accepted in an in-field LBIST run. Its input
+       cells capture terminals from unwrapped logic carrying mission
+       traffic, so the signature depends on that traffic.
+     - medium
+     - The code check of the locked bank refuses WP_EXTEST in an LBIST
+       session with ``wrapper_config_error``. Interconnect test runs in
+       compressed or full scan.
+     - ``stagger_extest_refused`` for the TAP and the CPU
+   * - A TAP compressed-scan bank with the stagger bit gets a slow entry
+       flush, about 4,400 cycles from grant to open against 1,224.
+     - low
+     - The stagger bit takes the slow-flush bit's exception to grant to
+       open, and the target holds at the banks' reset values.
+     - ``measure-grant-to-open`` (unchanged),
+       ``measure-stagger-grant-to-open``, ``power_grant_to_open``
+   * - Lesser points of the same review: the 64-bit STATUS register has no
+       free bit, and a fixed edge per core (``k mod SHIFT_DIV``) cannot pair
+       heavy cores with light ones at 8 cores.
+     - low
+     - ``lbist_fail_cores`` and ``lbist_budget_error`` are in the read-only
+       configuration word 0xC6 and in RESULT. Each bank has an edge slot
+       per core, reset to ``k mod SHIFT_DIV``.
+     - ``stagger_register_words``, ``stagger_diagnosis``, ``unit-regs``,
+       ``unit-apb``
