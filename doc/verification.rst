@@ -128,8 +128,9 @@ The checkers below run in every cycle of every test.
        compare it with the register model
    * - status
      - at the points a test chooses, the STATUS word equals the model in
-       every field. ``refusal`` is compared after a refused request only,
-       and the transient bits (``boot_busy``, ``transition_busy``, bank
+       every field. ``refusal`` is compared after a refused request only
+       (and after every step of ``refusal_until_challenge``), and the
+       transient bits (``boot_busy``, ``transition_busy``, bank
        locks) are not compared
    * - wrapper serial port
      - while ``rst_n`` is low the port is at rest (``wsp_wrstn`` low, no
@@ -154,6 +155,18 @@ The checkers below run in every cycle of every test.
        check, and into a memory BIST or enrollment session with all WIRs
        in WS_BYPASS, where the core clock enables then stay zero. With
        ``quiesce_req`` low no wrapper decodes anything but WS_BYPASS
+   * - power
+     - the load of an edge is the sum of the weights of the cores with any
+       of their four ``core_clock_enable`` bits high, under the weights and
+       budget that the test wrote to the bank. In a transition that a test
+       watches, every edge of the entry flush is within the flush's peak
+       of that bank (the largest edge sum when its flush is staggered, the
+       total weight otherwise), and every edge of an accepted LBIST session
+       is within the budget up to the first cycle with every enable high
+       and ``core_scan_enable`` low. After an abort the zero shifts are held
+       to the flush's peak of the bank that decided the entry flush. A core
+       with part of its enables high while shifting fails. The boot flush
+       is outside the budget and is only recorded
 
 Testbench memories
 ------------------
@@ -469,6 +482,14 @@ Build points
      - 12
      - idle expiry, one compressed session, ``idle_expiry_rekeys`` and the two
        idle-limit tests where requests meet
+   * - ``top-stagger``
+     - 64
+     - 2
+     - 64
+     - 2
+     - 6
+     - 24
+     - the stagger tests and the LBIST sweep tests
 
 The core complex of each point is given below. Eight chains of a core at
 the small point need 38 cells each to hold the core's mission flops.
@@ -500,6 +521,10 @@ the small point need 38 cells each to hold the core's mission flops.
      - 4
      - 16
      - 32
+   * - ``top-stagger``
+     - 8
+     - 8
+     - 38
 
 The sweep set is ``compressed_manufacturing``, ``full_returned``,
 ``abort_phases``, ``flush_two_stuck_chains``, ``rst_mid_shift_compressed``,
@@ -1002,16 +1027,20 @@ Two more checkers run in every cycle of the LBIST tests.
        results as the core, from the first ``core_rst_n``
    * - LBIST run order
      - after the grant or apply, exactly ``MAX_CHAIN_LEN + FLUSH_VERIFY``
-       flush shifts with a zero ``chain_in``, then every shift of the run
-       carries the model's ``chain_in`` (zero in the unload) and sees the
-       model's ``chain_out``, ticks inside a pattern and the unload come
-       ``SHIFT_DIV`` cycles apart, every capture phase is D dead cycles, the
-       launch and capture pulses of groups 0 to 3 with G idle cycles
-       between groups, and D dead cycles before ``core_scan_enable`` rises,
-       the run ends with exactly
-       ``MAX_CHAIN_LEN + FLUSH_VERIFY`` zero shifts before ``quiesce_req``
-       falls, and ``quiesce_req`` stays high throughout. The closed-pins
-       checker sees no strobe and a zero ``scan_out``
+       flush shifts of every core with a zero ``chain_in``, then in each
+       tick every core of the seed shifts once, in cycle ``c + e(k)`` with
+       stagger and in cycle ``c`` without, its chains carry the model's
+       ``chain_in`` (zero in the unload) and show the model's
+       ``chain_out``, and a core left out of the seed has its four enables
+       at zero. Ticks inside a pattern and the unload come ``SHIFT_DIV``
+       cycles apart. Every capture phase is D dead cycles, the launch and
+       capture pulses of groups 0 to 3 with G idle cycles between groups
+       (core by core in rising order with G idle cycles between cores under
+       stagger, all cores of the seed together otherwise), and D dead
+       cycles before ``core_scan_enable`` rises. The run ends with exactly
+       ``MAX_CHAIN_LEN + FLUSH_VERIFY`` zero shifts of core 0 before
+       ``quiesce_req`` falls, and ``quiesce_req`` stays high throughout.
+       The closed-pins checker sees no strobe and a zero ``scan_out``
 
 Seed tables are drawn on ``seed_lbist_table``. Chains 5 and 69 (5 and 37 at
 the 64-chain point) are removed by the static mask. The
@@ -1437,6 +1466,13 @@ in ``top-default``, and the two idle-limit tests in ``top-idle``.
    * - ``bank_unlocked_after_stops``
      - a CONFIG write after ``trst_n``, an APB abort, a CONFIG abort, a
        challenge and an advance in an entry flush
+   * - ``refusal_until_challenge``
+     - a challenge refused for its level, then CONFIG writes and reads, a
+       failed RESPONSE, Test-Logic-Reset and ``trst_n``, each followed by a
+       STATUS read that still shows the refusal, an accepted challenge that
+       clears it, and an apply without a grant whose refusal stays through
+       the grant, the session and its abort until the next accepted
+       challenge
    * - ``idle_expiry_meets_apply``, ``idle_expiry_meets_challenge``
      - an apply or a challenge at the idle limit (``top-idle``)
 
@@ -1937,15 +1973,17 @@ and WS_SAFE on the odd ones.
        cells were unloaded
    * - ``wrapper_lbist_mixed``
      - TAP LBIST runs of two seeds (two patterns and one) with one core in
-       WP_INTEST, all cores in WP_EXTEST, all cores in WP_INTEST and the
-       alternating codes, each passing with the model's signatures
+       WP_INTEST, all cores in WP_INTEST and WP_INTEST alternating with
+       WS_SAFE, each passing with the model's signatures. WP_EXTEST is
+       refused in LBIST (``stagger_extest_refused``)
    * - ``wrapper_link_stuck``, ``wrapper_link_stuck_zero``,
        ``wrapper_link_bridge``
      - a fault on the link between the last two cores (wire 5 stuck at 1
-       or at 0, or wires 3 and 9 bridged) under WP_EXTEST in every core: an
-       LBIST run with the fault-free signatures fails in the seeds in which
-       the model with the fault fails, and mission traffic passes once the
-       fault is cleared
+       or at 0, or wires 3 and 9 bridged) under WP_EXTEST in every core: in
+       a compressed session of eight patterns the chain outputs differ from
+       those of a fault-free complex model clocked with the same core
+       ports, while the lockstep model with the fault matches them, and
+       mission traffic passes once the fault is cleared
    * - ``wrapper_core_stuck_cell``
      - a middle cell stuck at 0 in a chain of one core: LBIST with that core
        alone in WP_INTEST fails as the model predicts, and with the next
@@ -1977,7 +2015,7 @@ and WS_SAFE on the odd ones.
        codes, after which memory BIST without repair passes with no fail
    * - ``wrapper_infield_lbist``
      - in the field, a CPU LBIST run of two seeds (three patterns and two)
-       with the alternating codes: done and pass without error, the
+       with WP_INTEST alternating with WS_SAFE: done and pass without error, the
        override falls into the run with those codes, and mission traffic
        follows without a reset
    * - ``wrapper_mbist_session``, ``wrapper_enroll_session``
@@ -2100,9 +2138,8 @@ accepted run, abort done alone after an APB abort) and, for an entry from
 mission, grant to open. In
 every cycle the first shift of each flush must carry the ``wsp_wrstn``
 pulse of its WIR check, and a load must start at least 4 cycles after the
-last flush shift. The block clears ``refusal`` at a later accepted
-challenge, which the model does not follow, so the random tests compare
-``refusal`` only right after a refused entry.
+last flush shift. The random tests compare ``refusal`` only right after a
+refused entry.
 
 The default point runs every wrapper test but ``wrapper_grant_expiry_load``
 in its full run. ``top-small`` and ``top-mid`` run the same tests, the four
@@ -2192,6 +2229,238 @@ state on a fixed seed. The cases are:
 * 60,000 cycles of random requests, aborts, isolates, releases, scan
   activity, resets and chain faults, with nothing meeting a response cycle,
   where the specification leaves the order open.
+
+Power-aware LBIST
+~~~~~~~~~~~~~~~~~
+
+The power tests (``dv/tb/tests_power.cpp``) work from the ports only. Each
+one watches its transitions with the power checker, which records the peak
+load of the entry flush, the patterns, the last unload, the exit flush and
+the abort flush, the shifts of every core in each flush and the pulses of
+every capture phase. A flush is staggered when every core that shifts in
+it shifts once every ``SHIFT_DIV`` cycles and each core's first shift lies
+``e(k)`` minus the lowest edge cycles after that core's (modulo
+``SHIFT_DIV``). The entry flush must also shift each core exactly
+``MAX_CHAIN_LEN + FLUSH_VERIFY`` times within ``(MAX_CHAIN_LEN +
+FLUSH_VERIFY) x SHIFT_DIV + SHIFT_DIV - 1`` cycles. Every core has weight
+50 (W), and a staggered bank has the reset slots. An abort is counted from
+the APB setup cycle (4 cycles allowed) or from Update-DR (16 cycles
+allowed) and must reach mission within the staggered flush plus 32
+cycles, with its abort flush staggered. Signatures come from the model,
+which gives the same signature with stagger on and off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and check
+   * - ``power_budget_refused_tap``, ``power_budget_refused_cpu``
+     - a bank with the stagger bit clear and a budget 10 above the
+       staggered flush's peak and below the total weight (at one core, 10
+       below its weight), with two seeds of every core: the entry flush is
+       staggered and within its peak, the commit is refused with
+       ``REFUSE_NOT_ALLOWED`` and ``lbist_config_error`` in STATUS (TAP) or
+       the error interrupt and RESULT bits 3 and 11 (CPU), and LBIST_CORES
+       reads 0x100. With two cores or more, one core per seed under the
+       same budget is accepted, every edge through the exit flush stays
+       within it, the run passes and LBIST_CORES reads zero
+   * - ``power_abort_first_run``
+     - a staggered bank whose budget equals its peak, as the first run
+       after ``rst_n`` of the TAP and of the CPU: a TAP or APB abort in the
+       middle of the entry flush, and aborts around the commit (found as
+       the first RESULT read with running set in a run without abort), in
+       every cycle from 4 before to 3 after it over APB and every third
+       cycle from 32 before to 3 after it over the TAP, each after its own
+       ``rst_n``. The aborts must land both before and after the first
+       pattern. A core whose entry flush had ended before the abort may
+       stay out of the abort flush
+   * - ``power_abort_second_core``
+     - a staggered TAP session of 40 patterns of L = 4: an APB abort and a
+       TAP abort aimed at the launch of the second core's first group, from
+       the capture phases before it (the TAP abort calibrated from the last
+       pulse of a cut phase), until one lands between a launch and a
+       capture pulse of the second core, in at most 21 tries each. Two
+       cores or more
+   * - ``power_bank_change``
+     - a TAP session from a bank with the stagger bit clear and the budget
+       at its reset value, then an apply of a staggered bank whose budget
+       equals its peak, then an apply of the first bank: the second entry
+       flush is staggered, the third at the full rate, the peaks of the
+       entry flush and patterns are the total weight, the staggered peak and
+       the total weight again, and the last table passes
+   * - ``power_rst_mid_session``
+     - ``rst_n`` in the third pattern of a staggered TAP session, a
+       CHALLENGE update and an APB read of ID in the first cycle after the
+       reset ends: the read completes with the ID, the boot flush runs on
+       every core in every cycle for ``MAX_CHAIN_LEN + FLUSH_VERIFY``
+       shifts, both banks read their reset values in MODE bit 4, WEIGHT0,
+       WEIGHT1, SLOTS, BUDGET and LBIST_CORES, and a new staggered session
+       passes
+   * - ``power_trst_mid_session``
+     - ``trst_n`` in the third pattern of a staggered TAP session, then an
+       APB read of STATUS_LO and an IDCODE scan at once: mission within the
+       staggered flush plus 72 cycles through a staggered abort flush. Then
+       ``trst_n`` in a staggered CPU run, which goes on and passes
+   * - ``power_grant_to_open``
+     - a compressed session from a TAP bank with the stagger bit: grant to
+       open within ``(MAX_CHAIN_LEN + FLUSH_VERIFY) x SHIFT_DIV +
+       SHIFT_DIV - 1 + 200 - FLUSH_VERIFY`` cycles (the staggered flush and
+       the cycles that ``MAX_CHAIN_LEN + 200`` leaves beside the full-rate
+       flush), a staggered entry flush, and a TAP abort through a
+       staggered abort flush
+   * - ``power_pattern_time``
+     - staggered TAP runs at D = 4, G = 2 and at D = 3, G = 1, and one
+       without stagger, with the second seed leaving core 0 out: each
+       capture phase (``core_scan_enable`` low) takes ``2D + n(8 + 3G) +
+       (n - 1)G`` cycles with stagger and ``2D + 8 + 3G`` without, its
+       pulses come core by core in rising order, group by group, a launch
+       and a capture on consecutive cycles, and with stagger two patterns
+       of one seed start ``L x SHIFT_DIV`` plus the capture phase apart
+   * - ``power_peak``
+     - a TAP run with stagger off and one with stagger on at the budget's
+       reset value: the peak of the entry flush, the patterns and the exit
+       flush is the total weight and the staggered peak
+
+``make measure-power-peak`` prints the peaks of ``power_peak`` at the
+default point (4 cores) and the small point (8 cores),
+``make measure-stagger-grant-to-open`` the grant to open of
+``power_grant_to_open`` at four points, ``make measure-stagger-pattern-time``
+the capture phases of ``power_pattern_time``, and ``make
+measure-stagger-abort-latency`` the abort latencies of the abort tests.
+The targets gave the figures below on the working RTL of this release.
+The peaks equal the total weight without stagger and the staggered peak
+with it, in every phase, also at 8 cores and ``SHIFT_DIV`` 6 (2W). Every
+capture phase matched its formula (for example 134 cycles for 8 cores at
+D = 4 and G = 2, 70 for 4 cores), and two patterns of a seed were 16
+cycles (L = 4) plus the capture phase apart. The abort latencies are the
+largest over all aborts of the three tests at each point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - small point (8 cores, ``MAX_CHAIN_LEN`` 64)
+     - default point (4 cores, ``MAX_CHAIN_LEN`` 1,024)
+     - bound
+   * - peak without and with stagger
+     - 8W and 2W
+     - 4W and W
+     - equal to the expected
+   * - grant to open with the stagger bit
+     - 585 cycles
+     - 4,401 cycles
+     - 651 and 4,491
+   * - abort to mission, APB
+     - 528 cycles
+     - 4,368 cycles
+     - 551 and 4,391
+   * - abort to mission, TAP
+     - 535 cycles
+     - 4,375 cycles
+     - 563 and 4,403
+
+Grant to open with the stagger bit was 1,317 cycles at the mid point
+(bound 1,419) and 24,991 at the large point (bound 25,101), and
+``make measure-grant-to-open`` still gives 201, 357, 1,137 and 4,191
+cycles at the banks' reset values.
+
+The default point runs every power test in its full run, ``top-small``
+and ``top-mid`` run them all, and ``top-large`` (one core at
+``SHIFT_DIV`` 6, with a staggered flush of 24,965 cycles) runs the budget,
+``rst_n``, grant to open, pattern time and peak tests. ``top-power-stagger`` runs
+them all at the point of 8 cores and ``SHIFT_DIV`` 6.
+
+Stagger, diagnosis and budget
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The stagger tests (``dv/tb/tests_stagger.cpp``) check the signatures, the
+results and the refusals of power-aware LBIST against the model. The model
+removes the chains of a core left out of a seed from that seed's fold and
+clocks only the seed's cores, captures core by core under stagger, applies
+the budget check of the interface specification to the locked bank, and
+keeps ``lbist_fail_cores`` and ``lbist_budget_error``. Its input cells hold
+at a capture in WP_INTEST and under the override, so no prediction reads a
+terminal. Each run is followed by the LBIST run order checker, which holds
+every core to its own edge of the tick. Every core is in WP_INTEST, L holds
+the longest wrapper chain, and one chain in the middle is masked. Tables are
+drawn on ``seed_stagger_table``, ``seed_diagnosis_table`` and
+``seed_budget_table``. In the budget tests core ``k`` weighs ``20 + 7k``,
+and the peak is the lowest budget that the model's check accepts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and check
+   * - ``stagger_signatures``
+     - three seeds (2, 1 and 3 patterns) with the last core left out of
+       seed 1, signed by the model without stagger, whose signatures with
+       stagger are the same. TAP runs with stagger off, with stagger on at
+       the reset slots, and at slots reversed with the last core at slot 7
+       (the last edge) all pass, and SLOTS reads back as the model gives
+   * - ``stagger_diagnosis``
+     - one core per seed with stagger (up to 8 seeds) and a stuck-at-0 cell
+       in a chain of core 2 (the last core at fewer cores): exactly the
+       seeds of that core fail, the first of them is ``lbist_first_fail``,
+       and LBIST_CORES over CONFIG and in the CPU bank window and RESULT bits
+       23:16 name core 2 alone. With core 2 left out of every seed the same
+       fault changes no signature, the run passes and ``lbist_fail_cores``
+       reads zero
+   * - ``stagger_budget_tap_one_seed``,
+       ``stagger_budget_tap_sixteen_seeds``
+     - one seed of every core with stagger on, or 16 seeds of two
+       neighbouring cores each with stagger off and a budget below the
+       total weight, so that the seeds set the peak and the flush is
+       staggered. A grant with the budget one below the peak: the commit is
+       refused after the load, two WIR checks run and the override falls
+       once, into mission, STATUS shows ``lbist_config_error`` and
+       ``REFUSE_NOT_ALLOWED``, LBIST_CORES reads 0x100 and RESULT bit 11 is
+       set. An apply with the budget at the peak under the same grant
+       passes and clears both
+   * - ``stagger_budget_cpu_one_seed``,
+       ``stagger_budget_cpu_sixteen_seeds``
+     - the same tables from the CPU bank: the refused run ends with the
+       error interrupt alone (``irq_o`` high), mission through the WIR
+       check, RESULT bits 3 and 11 and LBIST_CORES 0x100, and the run at the
+       peak ends with the done interrupt, a pass and both bits clear
+   * - ``stagger_budget_all_left_out``
+     - a seed within S that leaves every core out is refused at the reset
+       budget with ``lbist_budget_error``. The same seed beyond S is
+       ignored and the run passes
+   * - ``stagger_extest_refused``
+     - the last core in WP_EXTEST and the others in WP_INTEST: a TAP LBIST
+       grant and a CPU LBIST run are refused before any load with
+       ``wrapper_config_error`` (``REFUSE_NOT_ALLOWED``, or the error
+       interrupt), mission through the WIR check, ``lbist_config_error``
+       clear. A compressed session with the same codes then opens, runs a
+       pattern and clears the error
+   * - ``stagger_infield_live_terminals``
+     - mission traffic, then in the field a CPU run of four seeds of one
+       core each with stagger, whose signatures the model computed and the
+       test wrote to the CPU bank before the run, while core 0's mission
+       valid, data and ``secret_load`` terminals take a new random value in
+       every cycle in which ``quiesce_req`` is high (shift and capture
+       alike): done and pass, then mission traffic through every core
+       without a reset
+   * - ``stagger_register_words``
+     - MODE, WEIGHT0, WEIGHT1, the count words of seeds 0 and 15, SLOTS,
+       BUDGET and LBIST_CORES in both banks: reset values, all ones, and
+       three rounds of random CONFIG writes and APB writes under random
+       strobes, each read back over CONFIG and APB against the model (fields
+       of cores at or above ``NUM_CORES`` read zero, LBIST_CORES takes no
+       write and an APB write to it raises ``pslverr``). A CONFIG write of
+       BUDGET that lands in an entry flush is refused with
+       ``cfg_write_refused``, an APB write of BUDGET after COMMAND run
+       raises ``pslverr``, and both runs pass with BUDGET unchanged
+
+The default point runs every stagger test in its full run. ``top-small``
+(8 cores) and ``top-mid`` (2 cores) run them all but the register words
+at the mid point. ``top-large`` (1 core, ``SHIFT_DIV`` 6, 4,096 cells a
+chain) runs the signature, diagnosis, one-seed TAP budget and register
+tests. ``top-stagger`` has 8 cores at ``SHIFT_DIV`` 6 and otherwise the
+small point's settings, because no other point has several cores at that
+divider. It runs every stagger test but ``stagger_extest_refused`` and the
+LBIST sweep tests.
 
 Stuck-at coverage
 ~~~~~~~~~~~~~~~~~
@@ -2573,7 +2842,10 @@ harness calls it. The simulator sums the counts of every instance of a
 module into one record when it writes them, so the writer then writes the
 cover points alone once more, one record per instance, to a file of the
 same name in ``coverage/instances/``. Building a model removes its old
-data.
+data. ``make COVERAGE=`` builds the models without counting, against a
+simulator runtime and precompiled headers of their own
+(``simulator_runtime_no_coverage`` in the build folder), and ``make
+coverage`` then refuses to run.
 
 ``make coverage`` runs after ``make test`` in the same make and reads the
 data of every model of the suite. ``dv/coverage/report.py`` reads every
@@ -3947,7 +4219,10 @@ Scan path proofs
 wrapper instantiates the units at the size given below, applies the reset in
 the first cycle and leaves it free afterwards (``async2sync`` samples it at
 the clock), and leaves every other input free unless an assumption below
-restricts it. The RTL is read with ``SYNTHESIS`` defined, and each property
+restricts it. The wrappers that contain the sequencer take it, with the port
+controller or the bench's stand-in, from the transition harness of the unit
+benches (``dv/unit/common/bfs_transition_harness.sv``), so they share its
+wiring. The RTL is read with ``SYNTHESIS`` defined, and each property
 is also a concurrent assertion of the same name in the RTL, where it runs in
 every simulation: in ``bfs_transition_seq``, ``bfs_wsp_ctrl``,
 ``bfs_scan_port`` and ``bfs_keystream``, and in ``bfs_top`` for the
@@ -4011,7 +4286,7 @@ between grants is a property of the authenticator's nonce, not of this unit.
      - ``MAX_CHAIN_LEN`` 8, ``FLUSH_VERIFY`` 4, ``SHIFT_DIV`` 4, 4 cores
      - unbounded (abc pdr)
      - proved
-     - 310 (219), the bound task
+     - 230 (137), the bound task
    * - ``quiesce_cover_a``, ``held_closed_a``, ``check_window_a``,
        ``stop_run_a``, ``lbist_closed_a``: scan enable and flush only while
        ``quiesce_req`` is high, a held core closed with its enables at zero
@@ -4021,7 +4296,7 @@ between grants is a property of the authenticator's nonce, not of this unit.
      - as above
      - unbounded (abc pdr)
      - proved
-     - 143 (51), the proof task with the next two rows
+     - 56 (31), the proof task with the next two rows
    * - ``override_high_a``, ``strobe_isolated_a``, ``strobe_single_a``: the
        override is high in every sequencer state outside mission and
        sessions (the dead time from its second cycle), a wrapper strobe
@@ -4096,11 +4371,18 @@ between grants is a property of the authenticator's nonce, not of this unit.
 
 The run times are wall-clock seconds of one ``make -j2 formal`` on a shared
 8-core machine at a load average of about 16, with the CPU seconds in
-parentheses, except for the transition and scan port proofs, whose rows are
-from runs of ``make formal-transition`` and ``make formal-scanport`` on
-release 1.3 at a load average of about 11 to 15, the transition proof's two
-tasks side by side on two cores. The scan port target took 72 seconds in
-that run. The whole ``make -j2 formal`` took 216 seconds and 255 CPU
+parentheses, except for the transition and scan port proofs. The transition
+rows are from a run of ``make formal-transition`` on the wrapper that takes
+the sequencer and the port controller from the transition harness, at a load
+average of about 25 to 30, with the two tasks side by side. Three more runs,
+on this and on later sequencer RTL, took 23 to 43 CPU seconds for the proof
+task and 177 to 204 for the bound task, and the wrapper before the move to
+the harness took 28 and 144 in one run, so the move left the run time as it
+was. On release
+1.3 the bound task had taken 310 seconds (219 CPU seconds). The target's
+wall-clock limit is 20 minutes. The scan port rows are from a run of ``make
+formal-scanport`` on release 1.3 at a load average of about 11 to 15, in
+which the target took 72 seconds. The whole ``make -j2 formal`` took 216 seconds and 255 CPU
 seconds. The property directed engine varies from run to run: the sequencer
 proof took 24 CPU seconds in an earlier run of the same proof. The
 sequencer proof took 259 seconds once ``load_before_open_a`` joined it in
@@ -4528,7 +4810,7 @@ one entry with sound WIRs and no stall.
      - ``NUM_CORES`` 2 at the flush task's size, data path cut free
      - abc pdr
      - unbounded
-     - 327 (163) to 681 (432)
+     - 188 (110) to 663 (663)
 
 The properties of the first part of each row are also concurrent
 assertions of ``bfs_wrapper``, ``bfs_wsp_ctrl`` and ``bfs_top`` (the
@@ -4546,15 +4828,18 @@ never gives, and the port controller at other sizes than two cores, which
 ``unit-wsp`` runs at 1, 2, 4 and 8. The run times are wall-clock seconds
 with CPU seconds in parentheses at a load average of about 8.
 
-The times of ``make formal-wspopen`` are those of its proof task, pinned to
-one core (``taskset``) of the shared 8-core machine at a load average of 11
-to 16, in two runs of the target and one of the task alone (163, 362 and 432
-CPU seconds). The three runs proved the same logic from slightly different
-source text, and the spread was not traced further. The reach task took 83
-to 85 CPU seconds. The whole target took 935 seconds of wall-clock time (516
-CPU seconds) in its longer run, so its wall-clock limit is 50 minutes. Two
-of the three runs took more than the five minutes that a proof is meant to
-take. Lemmas tried on the port controller's compare and on the codes (eleven
+The times of ``make formal-wspopen`` are those of its proof task on the
+wrapper that takes the sequencer and the port controller from the
+transition harness, in one run of the target and two of the task alone on
+the shared 8-core machine at a load average of 22 to 30 (663, 110 and 117
+CPU seconds). The three runs proved one and the same AIGER file, so the
+property-directed engine's run time varies about sixfold by itself. The
+wrapper before the move took 122 and 357 CPU seconds in two runs of the
+task, and on release 1.3, pinned to one core, 163 to 432. The reach task
+took 45 CPU seconds. The whole target took 663 seconds of wall-clock time in
+its longest run, and a loaded CI machine takes two to four times the idle
+time, so its wall-clock limit is an hour. One of the three runs took more
+than the five minutes that a proof is meant to take. Lemmas tried on the port controller's compare and on the codes (eleven
 properties in all) did not make it shorter (199 and more than 380 CPU
 seconds), so the wrapper has none. Two one-line faults put into copies of
 the RTL were caught, in runs that no make target repeats: a port controller
