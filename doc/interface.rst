@@ -681,8 +681,9 @@ different from the one it saw before the request. The serial counts nonces
 issued since ``rst_n`` (8 bits, wrapping) and the first nonce has serial 1.
 
 A challenge is refused (no nonce, ``refusal`` set, valid stays 0) when the
-TAP is locked, the level is not allowed in the lifecycle, the CPU owns the
-resource or the attempt log is full. A new challenge kills the live nonce.
+TAP is locked, the CPU owns the resource, the level is not allowed in the
+lifecycle or the attempt log is full. Where several hold, ``refusal`` gives
+the first of them in this order. A new challenge kills the live nonce.
 
 RESPONSE
 ~~~~~~~~

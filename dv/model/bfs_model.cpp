@@ -685,10 +685,10 @@ unsigned BfsModel::challenge(unsigned level) {
   unsigned code = kRefuseNone;
   if (!sys_ready || lock_power || lock_permanent || keystore_error)
     code = kRefuseLocked;
-  else if (!level_allowed(level, lifecycle))
-    code = kRefuseNotAllowed;
   else if (owner == kOwnerCpu)
     code = kRefuseOwned;
+  else if (!level_allowed(level, lifecycle))
+    code = kRefuseNotAllowed;
   else if (log.full)
     code = kRefuseLogFull;
   if (code != kRefuseNone) {
