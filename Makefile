@@ -230,11 +230,14 @@ coverage: test
 # puf_apb_abort_phases and puf_tap_abort_phases the PUF controller's and reader's rules for an
 # aborted enrollment. wrapper_refused_cpu reaches the configuration error of refused wrapper codes
 # and wrapper_chain_short the alarm of a failed instruction read-back, both in the mode controller.
+# stagger_signatures runs the stagger rules of the capture sequencer and scan port that make
+# formal-stagger proves, power_budget_refused_cpu a staggered entry flush and a budget refusal, and
+# power_abort_second_core an abort inside a staggered capture with its staggered abort flush.
 SECOND_SIM_TESTS = lifecycle_advance_otp_error repair_abort_held_program entropy_repeat run_tap_locked \
   response_overrun apb_protocol compressed_returned_level3 check_vector_in_flush repair_four_slots \
   mbist_fail_count_saturates mbist_trst_at_command advance_meets_level7 mbist_tap_abort_phases \
   apb_run_and_abort puf_enroll_time puf_otp_errors puf_apb_abort_phases puf_tap_abort_phases \
-  wrapper_refused_cpu wrapper_chain_short
+  wrapper_refused_cpu wrapper_chain_short stagger_signatures power_budget_refused_cpu power_abort_second_core
 
 # Which top-level tests reach each concurrent assertion of rtl/, from a copy of the checkout with a
 # cover point on each assertion's antecedent, and whether the tests of the second simulator reach
