@@ -57,7 +57,7 @@ Configuration
      - grant idle limit is 2^GRANT_IDLE_LOG2 cycles
    * - ``SHIFT_DIV``
      - 4
-     - 4, or 6 above 12 channels
+     - 4 and 6, and 6 above 12 channels
      - ``clk`` cycles per shift tick
    * - ``ATTEMPT_SLOTS``
      - 64
