@@ -163,6 +163,25 @@ def candidate_lines(path):
     return result
 
 
+def changed_lines(root, unit, since):
+    """Line numbers of the unit that were added or changed after commit since.
+
+    A line that the formatter only realigned is left out, because its code did not change.
+    """
+    result = subprocess.run(
+        ["git", "-C", root, "diff", "--ignore-all-space", "--unified=0", since, "--", unit],
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.M):
+        start = int(match.group(1))
+        length = 1 if match.group(2) is None else int(match.group(2))
+        numbers.update(range(start, start + length))
+    return numbers
+
+
 def read_units(path):
     units = []
     with open(path) as file:
@@ -278,6 +297,7 @@ def main():
     parser.add_argument("--seed", default=seed_first_draw, help="named seed of this draw")
     parser.add_argument("--count", type=int, default=MUTANT_COUNT)
     parser.add_argument("--add", action="store_true", help="add rows to an existing table")
+    parser.add_argument("--changed-since", default="", help="draw only lines added or changed after this commit")
     parser.add_argument("--remove", default="", help="id of a row that does not build or whose line is gone")
     parser.add_argument("--reason", default="", help="why the row is removed")
     args = parser.parse_args()
@@ -315,9 +335,10 @@ def main():
     details = {}
     for unit, target in read_units(os.path.join(root, args.units)):
         targets[unit] = target
+        changed = changed_lines(root, unit, args.changed_since) if args.changed_since else None
         for number, code, operators, control, enum_names in candidate_lines(os.path.join(root, unit)):
             key = f"{unit}:{number}"
-            if (unit, str(number)) in taken:
+            if (unit, str(number)) in taken or (changed is not None and number not in changed):
                 continue
             pools[control].append(key)
             details[key] = (code, operators, enum_names)
