@@ -487,6 +487,16 @@ int main(int argc, char** argv) {
   map.rst_n = 1;
   tick();
   {
+    // The summing stage is seen through a probe, because a stray item after a reset leaves
+    // done and ok as they were and no port shows it.
+    bool empty = true;
+    for (int cycle = 0; cycle < 4; ++cycle) {
+      empty &= !map.budget_summing;
+      tick();
+    }
+    expect("budget check sums no item between a reset and a lock", empty, true);
+  }
+  {
     uint32_t slots = 0;
     for (unsigned k = 0; k < cores; ++k) slots |= (k % shift_div) << BFS_CFG_SLOT_SHIFT(k);
     expect("SLOTS reset value", read_word(BFS_CFG_SLOTS), slots);

@@ -52,6 +52,7 @@ module regs_map_tb
     output logic [ 1:0] bank_flush_stagger,
     output logic [23:0] bank_slots          [ 2],
     output logic        budget_done,
+    output logic        budget_summing,
     output logic        lbist_table_ok,
     output logic        lbist_budget_ok,
     output logic [ 7:0] active_skip         [16],
@@ -450,6 +451,7 @@ module regs_map_tb
 
   assign cpu_wir_codes = 32'(bank_wir_codes[1]);
   assign budget_done = u_cfg_regs.budget_done;
+  assign budget_summing = u_cfg_regs.u_budget_check.sum_valid_q;
   assign active_stagger = active.stagger;
   assign active_flush_stagger = active.flush_stagger;
   assign active_slots = 24'(active.slots);
