@@ -4932,8 +4932,19 @@ load. These three were run on the release 1.3 design with ``python3
 dv/mutants/run.py --ids 19,23,32 --jobs 2``, after their unit models had
 been built in the same build folder, on the shared machine at a load
 average of about 15. All three were killed, in 42 seconds and 94 CPU
-seconds. The table now holds 76 rows. The other rows were not run again on
-release 1.3.
+seconds. The other rows were not run again on release 1.3.
+
+For release 1.4 row 29 left the table with its line, because the flush
+check's delay now runs per core, and row 19 follows the unlock at the
+commit once more. The ninth draw, seed ``bafoussam-mutants-power-draw``,
+took twelve lines changed by this release (rows 81 to 92: six in the
+budget check, three in the configuration banks and three in the capture
+sequencer, half of them control logic), and row 93, placed by hand, puts
+back the input cell capture of WP_INTEST (the wrapper fault of the design
+review). All thirteen were killed in their own unit tests, row 86 (the
+budget check's item flag reset high) after ``unit-regs`` gained the check
+that the budget check sums no item between a reset and a lock. The table
+now holds 88 rows.
 
 Results
 -------
