@@ -480,7 +480,9 @@ module bfs_puf_ctrl #(
       .otp_rsp_i       (otp_rsp_i)
   );
 
-  assign voter_clear = cut || clear;
+  // A draw failure does not clear the voter, which holds nothing during a draw. The failure
+  // arrives late from the entropy port, and the clear fans out to every vote count.
+  assign voter_clear = cut || (clear && state_q != ST_DRAW);
 
   bfs_puf_voter #(
       .CFG(CFG)
@@ -776,6 +778,12 @@ module bfs_puf_ctrl #(
     assert (CFG.RS_T <= 2 ** PUF_CORRECTED_WIDTH - 1)
     else $fatal(1, "the corrected count must fit its field");
   end
+
+  // the voter is idle through a draw, so a draw failure need not clear it
+  voter_idle_in_draw_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == ST_DRAW |-> !vote_valid && u_voter.count_q == '0 && u_voter.left_q == '0 && !voted_valid)
+  else $error("voter busy in an entropy draw");
 
   cmac_request_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -166,7 +166,9 @@ module bfs_puf_reader #(
   tag_t                                   otp_head_tag;
   otp_rsp_t                               otp_head;
   logic                                   otp_pop;
-  logic        [     WORD_ONES_WIDTH-1:0] head_ones;
+  logic        [               DEPTH-1:0] seal_ones_q;
+  logic                                   response_sealed;
+  logic                                   head_sealed;
   logic                                   head_error;
   logic                                   head_mismatch;
   logic                                   seal_program_ok_q;
@@ -332,7 +334,10 @@ module bfs_puf_reader #(
   assign otp_head_tag = tags_q[otp_read_q];
   assign otp_head = otp_data_q[otp_read_q];
 
-  assign head_ones = word_ones(otp_head.rdata);
+  // Ones are counted as a response arrives, because a count behind the ring's read pointer
+  // would be the longest path into the PUF word ring.
+  assign response_sealed = word_ones(otp_rsp_i.rdata) >= WORD_ONES_WIDTH'(PUF_SEAL_THRESHOLD);
+  assign head_sealed = seal_ones_q[otp_read_q];
 
   assign pair = job_q == JOB_READ && !stopping_q && otp_held_q != '0
              && otp_head_tag.kind == KIND_HELPER && puf_head_valid && !otp_head.error;
@@ -342,7 +347,7 @@ module bfs_puf_reader #(
   assign head_mismatch = otp_pop && !stopping_q && !otp_head.error
       && ((otp_head_tag.kind == KIND_READ_BACK && otp_head.rdata != otp_head_tag.expected)
           || (otp_head_tag.kind == KIND_SEAL_READ
-              && head_ones < WORD_ONES_WIDTH'(PUF_SEAL_THRESHOLD)));
+              && !head_sealed));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -373,6 +378,16 @@ module bfs_puf_reader #(
       else if (!otp_accept && otp_rsp_valid_i) otp_flight_q <= otp_flight_q - 1'b1;
       if (otp_rsp_valid_i && !otp_pop) otp_held_q <= otp_held_q + 1'b1;
       else if (!otp_rsp_valid_i && otp_pop) otp_held_q <= otp_held_q - 1'b1;
+    end
+  end
+
+  // seal flags of the ring entries
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seal_ones_q <= '0;
+    end else begin
+      if (otp_rsp_valid_i) seal_ones_q[otp_write_q] <= response_sealed;
+      if (otp_pop) seal_ones_q[otp_read_q] <= 1'b0;
     end
   end
 
@@ -512,7 +527,7 @@ module bfs_puf_reader #(
   assign seal_issued_o = otp_accept && otp_req_q.write && otp_tag_q.kind == KIND_SEAL_PROGRAM;
   // a seal read back during a drain still counts, as the OTP macro holds it
   assign sealed_o         = otp_pop && otp_head_tag.kind == KIND_SEAL_READ && !otp_head.error
-                         && seal_program_ok_q && head_ones >= WORD_ONES_WIDTH'(PUF_SEAL_THRESHOLD);
+                         && seal_program_ok_q && head_sealed;
 
 `ifndef SYNTHESIS
   // disable iff is not a synchronous use of the reset
