@@ -16,3 +16,12 @@ measure-stuck-at: $(FAULTSIM_DIR)/venv/installed $(CORE_NETLIST) top-build-defau
 	$(BUILD)/top_default/top_default $(TOP_RUN) --dump-lbist $(FAULTSIM_DIR)/lbist_run.txt
 	NUMBA_CACHE_DIR=$(FAULTSIM_DIR)/numba $(FAULTSIM_DIR)/venv/bin/python dv/faultsim/stuck_at.py --netlist $(CORE_NETLIST) --liberty $(SYNTH_LIBS) \
 	  --patterns $(FAULTSIM_DIR)/lbist_run.txt --count $(FAULTSIM_PATTERNS) --undetected $(FAULTSIM_DIR)/undetected.txt
+
+# The same measurement on patterns of a schedule of one core per seed with stagger, where seed 0
+# runs core 0 alone, so that core 0's patterns are those of its own seed.
+.PHONY: measure-stuck-at-one-core
+measure-stuck-at-one-core: $(FAULTSIM_DIR)/venv/installed $(CORE_NETLIST) top-build-default
+	@test -n "$(CORE_NETLIST)" || (echo "measure-stuck-at-one-core: no rule for the core netlist"; exit 1)
+	$(BUILD)/top_default/top_default $(TOP_RUN) --dump-lbist-one-core $(FAULTSIM_DIR)/lbist_one_core.txt
+	NUMBA_CACHE_DIR=$(FAULTSIM_DIR)/numba $(FAULTSIM_DIR)/venv/bin/python dv/faultsim/stuck_at.py --netlist $(CORE_NETLIST) --liberty $(SYNTH_LIBS) \
+	  --patterns $(FAULTSIM_DIR)/lbist_one_core.txt --count $(FAULTSIM_PATTERNS) --undetected $(FAULTSIM_DIR)/undetected_one_core.txt
