@@ -113,6 +113,7 @@ void LbistChecker::arm(const Bench &b, const LbistPlan &plan, unsigned flushed, 
   stopped_in = kPhaseNone;
   launch_without_capture = -1;
   cut_capture.clear();
+  cut_lead = 0;
   run_start = run_end = mission_cycle = 0;
   exit_shifts = 0;
   shifts_checked = 0;
@@ -386,7 +387,10 @@ void LbistChecker::end_capture(Bench &b) {
   // scan enable low without a pulse captures nothing
   bool pulsed = false;
   for (uint32_t v : trace) pulsed = pulsed || v != 0;
-  if (!pulsed) return;
+  if (!pulsed) {
+    if (stop_expected_) cut_lead = unsigned(trace.size());
+    return;
+  }
   bool ok = trace.size() == expected.size() + dead;
   for (size_t i = 0; ok && i < expected.size(); i++) ok = trace[i] == expected[i];
   for (size_t i = expected.size(); ok && i < trace.size(); i++) ok = trace[i] == 0;

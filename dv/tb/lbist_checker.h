@@ -65,6 +65,8 @@ class LbistChecker {
   int launch_without_capture = -1;
   // clock enables of the capture phase that the stop cut, one value per cycle
   std::string cut_capture;
+  // cycles of a capture phase that a stop ended before its first pulse, or 0
+  unsigned cut_lead = 0;
   uint64_t run_start = 0;
   // first cycle of the latest capture phase and the distance to the one before
   uint64_t capture_start = 0;

@@ -628,10 +628,16 @@ void lbist_abort_phases(Bench &b) {
     if (!staged_abort(l, in_pattern(2), delay, limit)) return;
     const std::string &cut = l.checker->cut_capture;
     const size_t last = cut.find_last_not_of('0');
-    if (l.checker->stopped_in == LbistChecker::kPhaseCapture && last != std::string::npos) {
+    // a stop in the dead cycles before the first pulse tells the latency as well
+    int landed = -1;
+    if (l.checker->stopped_in == LbistChecker::kPhaseCapture && last != std::string::npos)
+      landed = int(last);
+    else if (l.checker->cut_lead > 0)
+      landed = int(l.checker->cut_lead) - 1;
+    if (landed >= 0) {
       const bool fresh = !calibrated;
       calibrated = true;
-      offset = int(last) - int(delay);
+      offset = landed - int(delay);
       if (fresh) tries_at_aim = 0;
     }
     const int before = missing;
