@@ -901,6 +901,13 @@ void run_refusals(Bench &b) {
   b.check(tap.refusal == kRefuseOwned,
           "tap refusal " + std::to_string(tap.refusal) + " after a challenge in a cpu run");
   b.check(!tap.nonce_pending && !tap.granted, "challenge in a cpu run was served");
+  // a level that the lifecycle does not allow either: ownership is the reason given
+  b.request_challenge(kLevelAdvance);
+  b.run(100);
+  b.read_status();
+  const Status advance = b.read_status();
+  b.check(advance.refusal == kRefuseOwned,
+          "tap refusal " + std::to_string(advance.refusal) + " after an advance challenge in a cpu run");
   env.finish_run("run with a refused run command and challenge");
   env.check_status("after the refused challenge");
   env.check_run_refusal("after the run");
