@@ -802,3 +802,61 @@ followed by those found while the block was built and tested.
        per core, reset to ``k mod SHIFT_DIV``.
      - ``stagger_register_words``, ``stagger_diagnosis``, ``unit-regs``,
        ``unit-apb``
+   * - With stagger, the plan let the capture phase follow the last tick's
+       first edge, as without it. ``core_scan_enable`` would then fall before
+       the cores on later edges had shifted, so they would capture instead.
+     - medium
+     - The last tick of a staggered pattern, and of an unload, keeps all its
+       ``SHIFT_DIV`` cycles, so the capture phase starts in cycle
+       ``c + SHIFT_DIV``. The specification says so.
+     - ``unit-scanpath``, ``power_pattern_time``, ``formal-stagger``
+   * - The specification did not say whether a budget refusal comes before
+       the instruction load, as the WP_EXTEST refusal does, or at the commit
+       check, as a bad seed table does. The first tests expected the former.
+     - low
+     - A budget refusal is handled at the commit check after the load, like
+       a bad seed table, and the specification says so.
+     - ``stagger_budget_tap_one_seed``, ``stagger_budget_cpu_one_seed``
+   * - The top's rule that no pattern clock runs under the override counted
+       the delayed per-core enables of a staggered flush as pattern clocks,
+       and the composed wrapper port proof failed on it.
+     - low
+     - The pattern-clock term leaves out the cycles of a staggered flush, in
+       the top's assertion and in the proof.
+     - ``formal-wspopen``
+   * - Synthesis of the release 1.4 design missed the ``clk`` period by
+       29.2 ps on two paths of the PUF units that the larger design had
+       moved: the entropy draw's failure through the clear of the voter's
+       counters, and the seal's ones count behind the OTP ring's read
+       pointer.
+     - medium
+     - A draw failure leaves the voter, which is idle through a draw, alone
+       (an assertion checks that it is idle), and the seal's ones are
+       counted as the response arrives into the ring. Synthesis meets the
+       period by 41.2 ps and layout by 76.6 ps.
+     - ``synth``, ``pnr``, ``unit-puf``, ``top-puf``
+   * - STATUS ``refusal`` was cleared by a later accepted challenge in the
+       design and kept in the model, and the specification said neither.
+     - low
+     - The specification now says that a refused TAP request writes it and
+       only an accepted challenge or ``rst_n`` clears it, as the design
+       did, and the model follows.
+     - ``refusal_until_challenge``
+   * - A CHALLENGE for a level that the lifecycle does not allow, while the
+       CPU owns the resource, was refused with ``REFUSE_OWNED`` by the design
+       and ``REFUSE_NOT_ALLOWED`` by the model, and the specification gave
+       no order between the reasons.
+     - low
+     - The specification orders the reasons (locked, owned, level, log
+       full) as the design does, and the model follows.
+     - ``run_refusals`` (an advance challenge during a CPU run in
+       manufacturing)
+   * - At the large point the TAP aborts of ``lbist_abort_phases`` aimed at
+       the launch pulses kept landing in the dead cycles before the first
+       pulse after one late landing had set the aim, because such a landing
+       did not count for the aim. The release 1.4 timing changed the
+       random stream enough to show it, and the test ran out of tries.
+     - low
+     - A stop in the dead cycles before the first pulse now sets the aim as
+       a cut capture phase does.
+     - ``lbist_abort_phases`` at the large point
