@@ -412,8 +412,12 @@ Quiesce
 traffic. The core answers with ``quiesce_ack`` high and keeps it high while
 the request stays high. It drops ``quiesce_ack`` after ``quiesce_req``
 falls. The sample core acknowledges within 8 cycles. The block waits for the
-acknowledge at most the quiesce limit of the active configuration (64 cycles
-after reset) and then refuses the transition with ``quiesce_timeout``.
+acknowledge at most the quiesce limit of the bank that asks for the
+transition (the TAP bank for a grant or an apply, the CPU bank for a run),
+as that bank holds it when the transition starts, and then refuses the
+transition with ``quiesce_timeout``. The boot flush waits at most 64 cycles.
+A limit too short for the core therefore fails only the transitions of its
+own bank, and a corrected bank is committed by the next transition.
 
 OTP port
 ~~~~~~~~
@@ -683,7 +687,8 @@ issued since ``rst_n`` (8 bits, wrapping) and the first nonce has serial 1.
 A challenge is refused (no nonce, ``refusal`` set, valid stays 0) when the
 TAP is locked, the CPU owns the resource, the level is not allowed in the
 lifecycle or the attempt log is full. Where several hold, ``refusal`` gives
-the first of them in this order. A new challenge kills the live nonce.
+the first of them in this order. Every challenge that the system side takes
+kills the live nonce, a refused one included.
 
 RESPONSE
 ~~~~~~~~
@@ -914,12 +919,38 @@ Authentication
 Nonce
 ~~~~~
 
-The nonce is four accepted entropy words, the first in bits 127:96. A word
-equal to the word accepted before it is discarded. Four discarded words in
-a row raise ``entropy_alarm`` and ``alarm``; the draw goes on and the
-challenge stays pending until four words are accepted. A nonce equal to the
-previous nonce is discarded and drawn again. A nonce is live from its issue
-until a RESPONSE is compared, a new challenge arrives, the TAP is reset or
+The nonce joins two accepted entropy words with two counts that the block
+keeps itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - content
+   * - 127:96
+     - first accepted entropy word
+   * - 95:64
+     - second accepted entropy word
+   * - 63:56
+     - the attempt slot that the next RESPONSE takes (0 to 63)
+   * - 55:0
+     - number of the nonce since ``rst_n``, 1 for the first
+
+The serial of the CHALLENGE capture is bits 7:0 of the number. A word equal
+to the word accepted before it is discarded. Four discarded words in a row
+raise ``entropy_alarm`` and ``alarm``. The draw goes on and the challenge
+stays pending until two words are accepted.
+
+Because of the number, no nonce is issued twice between two falls of
+``rst_n``, whatever the entropy source delivers. The number restarts at
+``rst_n``, but the slot does not: only a RESPONSE takes a slot, and it
+kills the live nonce, so a RESPONSE compared against a nonce spends the
+slot written in that nonce in OTP. A nonce against which a RESPONSE was
+compared is therefore never issued again, also after any number of resets. A nonce that no RESPONSE answered can be issued again
+after ``rst_n`` only if the source repeats both of its words.
+
+A nonce is live from its issue until a RESPONSE is compared, the system
+side takes a new challenge (also one that it refuses), the TAP is reset or
 ``rst_n`` falls. It is used at most once.
 
 Messages
@@ -928,8 +959,8 @@ Messages
 The expected response is AES-CMAC (RFC 4493) under the test key over the
 25-byte message nonce (16 bytes, big-endian) || device ID (8 bytes,
 big-endian) || level (1 byte). The session key is AES-CMAC under the scan
-key over the 17-byte message nonce || level. Both are computed right after
-the nonce is issued and are ready within 150 cycles.
+key over the 17-byte message nonce || level. Both are requested right
+after the nonce is issued and are ready within 150 cycles.
 
 Response
 ~~~~~~~~
@@ -939,8 +970,10 @@ A RESPONSE runs the following steps.
 #. The attempt bit of the next slot is programmed and read back. A slot
    that does not read back, or an OTP error, raises ``alarm`` and locks
    the TAP.
-#. The response is compared with the expected value in exactly 8 cycles,
-   whatever the data. Without a live nonce the compare fails.
+#. If the expected response or the session key of the live nonce is
+   not yet ready, the RESPONSE waits for both. The response is then
+   compared with the expected value in exactly 8 cycles, whatever the
+   data. Without a live nonce the compare fails and nothing is awaited.
 #. The nonce is killed.
 #. On a pass, the pass bit of the slot is programmed, then the grant is
    made with the level of the nonce and the TAP starts the transition into
