@@ -41,10 +41,28 @@ set_input_delay -clock clk -min 50 [get_ports {func_en_i func_write_i func_addr_
 set_output_delay -clock clk -max [expr {0.4 * $clk_period}] [get_ports func_rdata_o*]
 set_output_delay -clock clk -min 50 [get_ports func_rdata_o*]
 
+# port loads and slews
+# As in the block's constraints, an output drives the longest unrepeated wire
+# that its table entry allows, at 0.173 fF per um of the platform's signal
+# routing plus a 0.52 fF flop pin. That is 54 fF for 200 ps (307 um), and
+# 131 fF for the 1,200 ps that chain_o may take to the next collar (751 um).
+# The memory's pins take the 200 ps figure as well.
+set_load 54 [all_outputs]
+set_load 131 [get_ports chain_o]
+
+# Inputs but the clock arrive from a BUFx4f over such a wire, 200 ps of
+# transition at the slow corner and 70 ps at the fast one.
+set driven_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
+set_input_transition -max 200 $driven_inputs
+set_input_transition -min 70 $driven_inputs
+
 # rst_n is the raw system reset, as bfs_top takes it. Its release needs no
 # recovery or removal margin here, because the command stays zero while
 # bfs_top's own release synchronizer runs, so every flop loads its reset
 # value on whichever edge it leaves reset, and the return register only
 # computes its status again. The integrator bounds the release skew to the
-# collars instead.
+# collars instead. Its delays are those of bfs_top's pin, so that every port
+# has both, and the false path leaves them unused.
+set_input_delay -clock clk -max [expr {0.4 * $clk_period}] [get_ports rst_n]
+set_input_delay -clock clk -min 50 [get_ports rst_n]
 set_false_path -from [get_ports rst_n]

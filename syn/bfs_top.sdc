@@ -66,6 +66,28 @@ set_input_delay -clock clk -min 50 [get_ports rst_n]
 set_input_delay -clock tck -max [expr {0.3 * $tck_period}] [get_ports trst_n]
 set_input_delay -clock tck -min 500 [get_ports trst_n]
 
+# port loads and slews
+# An output drives the longest wire that 200 ps can cross, which is 307 um of
+# the platform's signal routing (0.0323 kohm and 0.173 fF per um in its
+# setRC.tcl, with the 50% delay of a distributed RC line at 0.38 RC). That
+# wire holds 53.1 fF, and the 0.52 fF D pin of a DFFHQNx1 at its end makes
+# 54 fF. Outputs outside the bus table take the same load.
+set wire_load 54
+set_load $wire_load [all_outputs]
+
+# Every input but the two clocks is driven over the same wire by a BUFx4f,
+# whose transition tables give 196 ps into that load at the slow corner and
+# 71 ps at the fast one. The resets take this slew like data, and the clock
+# ports keep an ideal one because the clock tree starts at them.
+set slew_max 200
+set slew_min 70
+set driven_inputs [all_inputs]
+foreach name {clk tck} {
+  set driven_inputs [lsearch -inline -all -not -exact $driven_inputs [get_ports $name]]
+}
+set_input_transition -max $slew_max $driven_inputs
+set_input_transition -min $slew_min $driven_inputs
+
 # crossings
 # Every path into a synchronizer, and every payload and reset path of a
 # handshake crossing, must settle within one clk period, the period of the

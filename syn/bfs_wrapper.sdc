@@ -33,3 +33,13 @@ set_output_delay -clock clk -min 50 [all_outputs]
 set flop_leave 600
 set_output_delay -clock clk -max [expr {$clk_period - $flop_leave}] [get_ports wsp_so]
 set_output_delay -clock clk -min -50 [get_ports {wsp_so wpo_o*}]
+
+# port loads and slews
+# As in the block's constraints, every output drives 54 fF (307 um of the
+# platform's signal routing for 200 ps of wire, plus a flop pin), and every
+# input but the clock arrives from a BUFx4f over such a wire, with 200 ps of
+# transition at the slow corner and 70 ps at the fast one.
+set_load 54 [all_outputs]
+set driven_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
+set_input_transition -max 200 $driven_inputs
+set_input_transition -min 70 $driven_inputs

@@ -1,8 +1,8 @@
 export PLATFORM = asap7
-export DESIGN_NAME = bfs_top
-export DESIGN_NICKNAME = bfs_top
+export DESIGN_NAME ?= bfs_top
+export DESIGN_NICKNAME = $(DESIGN_NAME)
 
-export SDC_FILE = $(abspath $(dir $(DESIGN_CONFIG))../bfs_top.sdc)
+export SDC_FILE = $(abspath $(dir $(DESIGN_CONFIG))../$(DESIGN_NAME).sdc)
 
 # corners
 export CORNER = WC
@@ -11,7 +11,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan
+# The memory collar and the core wrapper have several hundred ports for fewer
+# than 2,000 cells, so their dies are sized for the pins, not for the cells.
+ifeq ($(DESIGN_NAME),bfs_top)
 export CORE_UTILIZATION = 45
+else
+export CORE_UTILIZATION = 10
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
