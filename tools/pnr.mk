@@ -74,11 +74,66 @@ empty :=
 space := $(empty) $(empty)
 comma := ,
 
-.PHONY: pnr pnr-report pnr-equivalence
-pnr: synth gate-level
+# The memory collar and the core wrapper are laid out alone from the netlists of synth-collar
+# and synth-wrapper, with the same flow and settings and their own constraints, so that their
+# port loads and slews are timed at both corners with wires and port buffers. Each routed
+# netlist is proved against a reference of its RTL at the parameters of its synthesis.
+PNR_UNITS = bfs_wrapper bfs_mbist_collar
+unit_netlist.bfs_wrapper = $(WRAPPER_DIR)/bfs_wrapper.v
+unit_netlist.bfs_mbist_collar = $(COLLAR_DIR)/bfs_mbist_collar.v
+unit_parameters.bfs_wrapper =
+unit_parameters.bfs_mbist_collar = DEPTH=65536 WIDTH=64 COL_MUX=8
+unit_dir = $(BUILD)/pnr_$(1)
+unit_results = $(call unit_dir,$(1))/results/asap7/$(1)/base
+unit_reports = $(call unit_dir,$(1))/reports/asap7/$(1)/base
+
+define pnr_unit
+	@test -s $(unit_netlist.$(1)) || (echo "pnr: no netlist of $(1)"; exit 1)
+	rm -rf $(call unit_dir,$(1))
+	mkdir -p $(call unit_results,$(1)) $(call unit_dir,$(1))/equivalence/inputs
+	cp $(unit_netlist.$(1)) $(call unit_results,$(1))/1_2_yosys.v
+	cp syn/$(1).sdc $(call unit_results,$(1))/1_2_yosys.sdc
+	start=$$(date +%s); env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u MAKEOVERRIDES $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(1) WORK_HOME=$(call unit_dir,$(1)) \
+	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) SYNTH_NETLIST_FILES=$(unit_netlist.$(1)) \
+	  -o $(call unit_results,$(1))/1_2_yosys.v -o $(call unit_results,$(1))/1_2_yosys.sdc \
+	  finish > $(call unit_dir,$(1))/flow.log 2>&1 || { tail -40 $(call unit_dir,$(1))/flow.log; exit 1; }; \
+	  echo "pnr: layout of $(1) took $$(( $$(date +%s) - start )) s"
+	python3 syn/layout/read_reports.py $(call unit_reports,$(1)) --corners $(PNR_CORNERS) --clocks clk
+	$(GATESYN) ref --top $(1) $(addprefix --lib ,$(SYNTH_LIBS)) -D SYNTHESIS=1 $(addprefix -G ,$(unit_parameters.$(1))) \
+	  -o $(call unit_dir,$(1))/equivalence/inputs/reference.v --findings $(call unit_dir,$(1))/equivalence/inputs/findings.txt \
+	  rtl/bfs_pkg.sv rtl/$(1).sv > $(call unit_dir,$(1))/equivalence/reference.log 2>&1 \
+	  || { tail -40 $(call unit_dir,$(1))/equivalence/reference.log; exit 1; }
+	cp $(call unit_results,$(1))/6_final.v $(call unit_dir,$(1))/equivalence/inputs/routed.v
+	{ echo "input_paths:"; \
+	  echo "  - ['inputs/reference.v', 'inputs/reference.v.boxes']"; \
+	  echo "  - ['inputs/routed.v', 'inputs/reference.v.boxes']"; \
+	  echo "verilog_design1_top: '$(1)'"; \
+	  echo "verilog_design2_top: '$(1)'"; \
+	  echo "liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(SYNTH_LIBS),'$(lib)'))]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk']"; \
+	  echo "report_json: 'report.json'"; \
+	  echo "budget_wall_s: $(EQUIVALENCE_WALL)"; } > $(call unit_dir,$(1))/equivalence/job.yaml
+	cd $(call unit_dir,$(1))/equivalence && start=$$(date +%s); $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; status=$$?; \
+	  tail -1 eqcheck.log; echo "pnr: equivalence of $(1) took $$(( $$(date +%s) - start )) s, exit $$status"; \
+	  test $$status -eq 0
+
+endef
+
+.PHONY: pnr pnr-report pnr-equivalence pnr-units
+pnr-units: synth-wrapper synth-collar
+	@command -v $(LAYPNR) > /dev/null || (echo "pnr: $(LAYPNR) not found"; exit 1)
+	@test -f $(FLOW_HOME)/Makefile || (echo "pnr: no flow in $(FLOW_HOME)"; exit 1)
+	$(foreach unit,$(PNR_UNITS),$(call pnr_unit,$(unit)))
+
+pnr: synth gate-level synth-wrapper synth-collar
 	$(pnr_layout)
 	$(pnr_report)
 	$(pnr_equivalence)
+	$(foreach unit,$(PNR_UNITS),$(call pnr_unit,$(unit)))
 
 # the figures and the proof of the last layout, without running it again
 pnr-report:
