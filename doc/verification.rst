@@ -2943,11 +2943,11 @@ between them, and ``coverage_block_off`` removes the arm that holds it.
    * - ``bfs_keystream.sv``
      - the carry arm of each counter
      - the carry into the upper 32 bits needs 2^32 blocks under one key
-   * - ``bfs_lbist.sv``, ``bfs_rs_solver.sv``, ``bfs_mbist.sv``,
-       ``bfs_mbist_march.sv``
+   * - ``bfs_lbist.sv``, ``bfs_rs_solver.sv``
      - ``default`` of the state case
      - every encoding of the state register is a listed state
-   * - ``bfs_auth.sv``, ``bfs_puf_ctrl.sv``, ``bfs_repair_ctrl.sv``
+   * - ``bfs_auth.sv``, ``bfs_puf_ctrl.sv``, ``bfs_repair_ctrl.sv``,
+       ``bfs_mbist.sv``, ``bfs_mbist_march.sv``
      - ``default`` of the state case
      - ``state_q`` is reset to a listed state and only loaded with listed
        states

@@ -279,7 +279,7 @@ module bfs_mbist
 
         ST_DONE: if (!scan_ctrl_i.run || scan_ctrl_i.stop) state_q <= ST_IDLE;
 
-        // every encoding of state_q is a listed state
+        // state_q is reset to a listed state and only loaded with listed states
         // verilator coverage_off
         default: state_q <= ST_IDLE;
         // verilator coverage_on

@@ -262,7 +262,7 @@ module bfs_mbist_march
           end
         end
 
-        // every encoding of state_q is a listed state
+        // state_q is reset to a listed state and only loaded with listed states
         // verilator coverage_off
         default: state_q <= ST_IDLE;
         // verilator coverage_on
