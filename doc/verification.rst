@@ -69,6 +69,15 @@ the test, so the same test could take a different number of cycles in each
 simulator or on the netlist. A simulator assertion, an exception or the
 watchdog (3,000,000 cycles) fails the test.
 
+Each test prints its result with its seed and cycle count, and a run of the
+harness fails when a test fails. Every run also takes the tests named in
+``dv/tb/known_failures.txt`` (``--known-failure``), one a line with its
+reason, each of which also stands in the README's known issues. A listed
+test still runs and prints its result, marked as a known failure. Its failure
+leaves the run passing and its pass fails the run, so a test that was fixed
+must be taken off the list. A name on the list that is no test of the harness
+fails the run.
+
 Checkers
 --------
 
@@ -1832,9 +1841,6 @@ RS_T 8) runs ``repair_hard_record_full``, ``repair_hard_tap``,
 ``repair_boot_slots``, ``repair_four_slots``, ``repair_torn_points`` and
 ``repair_spare_retired``.
 
-A top-level test named in the README's known issues is left out of every
-run of the harness and reported as skipped.
-
 PUF device key
 ~~~~~~~~~~~~~~
 
@@ -2699,11 +2705,12 @@ test, and every checker of the RTL run is active, the wrapper port and
 override checkers among them. It runs ``gate_level_smoke``
 (authentication, two scrambled compressed patterns and an LBIST run of one
 seed), ``gate_level_mbist``, ``gate_level_puf`` and ``gate_level_wrapper``,
-and fails unless each reports a pass. ``gate_level_mbist`` boots in the
-field state and runs MATS+ from the CPU over the four fault-free testbench
-memories with the solid background. Its commands are compared with the
-model, and the result word must show done and pass. The collars, SRAM
-models and bus stages of the testbench stay RTL around the netlist.
+and fails when the run fails or one of them reports no result.
+``gate_level_mbist`` boots in the field state and runs MATS+ from the CPU
+over the four fault-free testbench memories with the solid background. Its
+commands are compared with the model, and the result word must show done
+and pass. The collars, SRAM models and bus stages of the testbench stay RTL
+around the netlist.
 
 ``gate_level_puf`` powers on in the field state with an OTP image whose slot
 0 holds an enrollment made by the model from the PUF model's nominal cells,
@@ -2734,8 +2741,8 @@ override, and must end with the override low and all WIRs in WS_BYPASS.
 The test reads the wrapper port at the pins of ``tb_top`` only.
 
 ``make gate-level`` also runs ``make gate-compare``, which runs the same
-four tests on the RTL model of the default point and fails unless each passes
-there with the same pass lines as on the netlist, cycle counts included.
+four tests on the RTL model of the default point and fails unless each
+reports there the result line of the netlist, cycle count included.
 The stimulus depends only on the test's seed and on what the design drives
 at its ports, so the two runs see the same stimulus as long as the ports
 agree, and a different count means a netlist that differs from the RTL or
@@ -5978,8 +5985,8 @@ named as well, because its TAP abort must land on an element end under both
 simulators. An assertion counts as reached by
 a test when its antecedent held in at least one cycle outside reset, and an
 assertion without an implication when the test ran out of reset. The
-target fails when a named test does not report a pass, as the harness
-passes over a name it does not know.
+target fails when the run fails or a named test reports no result, as the
+harness passes over a name it does not know.
 
 .. list-table::
    :header-rows: 1

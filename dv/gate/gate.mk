@@ -21,9 +21,9 @@ GATE_RESET_PROBE_MESSAGE = scan_strobe is x in reset
 GATE_TOP_PROBE = compactor_inverted
 GATE_TOP_PROBE_MESSAGE = scan_out at shift
 
-# The harness draws the same stimulus around the RTL, so every gate-level test must pass in
-# exactly the cycles of the RTL run. A difference in the count points to a netlist that differs
-# from the RTL or to stimulus that depends on the simulator.
+# The harness draws the same stimulus around the RTL, so every gate-level test must end with the
+# result and in exactly the cycles of the RTL run. A difference in the count points to a netlist
+# that differs from the RTL or to stimulus that depends on the simulator.
 GATE_RTL_DIR = $(GATE_DIR)/rtl
 .PHONY: gate-compare
 gate-level: gate-compare
@@ -31,10 +31,10 @@ gate-compare: gate-top build-top_default $(SHARED)/vectors/repair.txt
 	mkdir -p $(GATE_RTL_DIR)
 	cd $(GATE_RTL_DIR) && set -o pipefail && $(BUILD)/top_default/top_default $(TOP_RUN) \
 	  $(addprefix --test ,$(GATE_TOP_TESTS)) | tee run.log
-	grep '^PASS ' $(GATE_RTL_DIR)/run.log > $(GATE_RTL_DIR)/passes.txt
-	grep '^PASS ' $(GATE_DIR)/top/run.log > $(GATE_DIR)/top/passes.txt
-	@test $$(wc -l < $(GATE_RTL_DIR)/passes.txt) -eq $(words $(GATE_TOP_TESTS)) \
-	  || { echo "gate-compare: not every test of $(GATE_TOP_TESTS) passed on the RTL"; exit 1; }
-	@diff $(GATE_RTL_DIR)/passes.txt $(GATE_DIR)/top/passes.txt \
+	grep -E '^(PASS|FAIL) ' $(GATE_RTL_DIR)/run.log > $(GATE_RTL_DIR)/results.txt
+	grep -E '^(PASS|FAIL) ' $(GATE_DIR)/top/run.log > $(GATE_DIR)/top/results.txt
+	@test $$(wc -l < $(GATE_RTL_DIR)/results.txt) -eq $(words $(GATE_TOP_TESTS)) \
+	  || { echo "gate-compare: not every test of $(GATE_TOP_TESTS) ran on the RTL"; exit 1; }
+	@diff $(GATE_RTL_DIR)/results.txt $(GATE_DIR)/top/results.txt \
 	  && echo "gate-compare: the netlist takes the cycles of the RTL in $(GATE_TOP_TESTS)" \
 	  || { echo "gate-compare: the netlist and the RTL differ in cycles"; exit 1; }

@@ -157,7 +157,7 @@ int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   BenchOptions options;
   std::vector<std::string> selected;
-  std::vector<std::string> skipped;
+  std::vector<std::string> known_failures;
   bool measure = false;
   bool measure_stalls = false;
   unsigned shard = 0, shards = 1;
@@ -165,7 +165,7 @@ int main(int argc, char **argv) {
     if (!std::strcmp(argv[i], "--test") && i + 1 < argc) selected.push_back(argv[++i]);
     else if (!std::strcmp(argv[i], "--otp-latency") && i + 1 < argc) options.otp_read_latency = std::stoul(argv[++i]);
     else if (!std::strcmp(argv[i], "--repair-vectors") && i + 1 < argc) repair_vector_path = argv[++i];
-    else if (!std::strcmp(argv[i], "--skip") && i + 1 < argc) skipped.push_back(argv[++i]);
+    else if (!std::strcmp(argv[i], "--known-failure") && i + 1 < argc) known_failures.push_back(argv[++i]);
     else if (!std::strcmp(argv[i], "--measure-grant-to-open")) measure = true;
     else if (!std::strcmp(argv[i], "--measure-keystream-stalls")) measure_stalls = true;
     else if (!std::strcmp(argv[i], "--shard") && i + 1 < argc) {
@@ -190,9 +190,19 @@ int main(int argc, char **argv) {
   if (measure) return measure_grant_to_open(options);
   if (measure_stalls) return measure_keystream_stalls(options);
 
+  // a listed known failure must name a test, so that a renamed test cannot leave the list stale
+  const std::vector<TestCase> tests = all_tests();
+  for (const auto &name : known_failures) {
+    if (std::none_of(tests.begin(), tests.end(), [&](const TestCase &test) { return test.name == name; })) {
+      std::printf("known failure %s is no test of the harness\n0 passed, 1 failed\n", name.c_str());
+      return 1;
+    }
+  }
+
   // shard K takes the chosen tests K, K + N, K + 2N and so on, in the order of registration
   unsigned passed = 0, failed = 0, chosen = 0, in_shard = 0;
-  for (const TestCase &test : all_tests()) {
+  unsigned known_failed = 0, known_passed = 0;
+  for (const TestCase &test : tests) {
     if (selected.empty() && !test.in_full_run) continue;
     if (!selected.empty()) {
       bool match = false;
@@ -201,10 +211,6 @@ int main(int argc, char **argv) {
     }
     if (chosen++ % shards != shard) continue;
     in_shard++;
-    if (std::find(skipped.begin(), skipped.end(), test.name) != skipped.end()) {
-      std::printf("SKIP %s (listed in the README's known issues)\n", test.name.c_str());
-      continue;
-    }
     BenchOptions run_options = options;
     run_options.seed = test.seed;
     Bench bench(test.name, run_options, default_personality());
@@ -216,17 +222,25 @@ int main(int argc, char **argv) {
       bench.fail(std::string("exception: ") + e.what());
     }
     const bool ok = bench.errors == 0;
-    std::printf("%s %s (seed 0x%llx, %llu cycles, %llu shifts and %llu captures checked)\n",
+    const bool known = std::find(known_failures.begin(), known_failures.end(), test.name) != known_failures.end();
+    std::printf("%s %s (seed 0x%llx, %llu cycles, %llu shifts and %llu captures checked)%s\n",
                 ok ? "PASS" : "FAIL", test.name.c_str(), (unsigned long long)test.seed,
                 (unsigned long long)bench.cycle, (unsigned long long)bench.pins.shifts_checked,
-                (unsigned long long)bench.pins.captures_checked);
+                (unsigned long long)bench.pins.captures_checked,
+                !known ? "" : ok ? " known failure passed, take it off the list" : " known failure");
     std::fflush(stdout);
-    (ok ? passed : failed)++;
+    if (known) (ok ? known_passed : known_failed)++;
+    else (ok ? passed : failed)++;
   }
   if (shards > 1 && in_shard == 0) {
     std::printf("FAIL shard %u/%u holds none of the %u chosen tests\n", shard, shards, chosen);
     failed++;
   }
-  std::printf("%u passed, %u failed\n", passed, failed);
-  return failed == 0 && passed > 0 ? 0 : 1;
+  // a known failure that fails leaves the run passing, and one that passes fails it
+  if (known_failed + known_passed > 0)
+    std::printf("%u passed, %u failed, known failures %u failed and %u passed\n", passed, failed, known_failed,
+                known_passed);
+  else
+    std::printf("%u passed, %u failed\n", passed, failed);
+  return failed == 0 && known_passed == 0 && passed + known_failed > 0 ? 0 : 1;
 }

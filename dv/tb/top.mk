@@ -124,11 +124,14 @@ TOP_SOURCES += dv/tb/puf_env.cpp dv/tb/tests_puf.cpp
 TOP_SWEEP_TESTS += --test puf_boot_reconstruct --test puf_enroll_cpu
 TOP_RUN += --repair-vectors $(SHARED)/vectors/repair.txt
 
-# A top-level test named in the README's known issues ("The top-level test ``name`` ...") is left
-# out of every run and reported as skipped.
-TOP_KNOWN_ISSUES := $(shell sed -n '/^Known issues$$/,$$p' README.rst | \
-  grep -o 'top-level test ``[a-z0-9_]*``' | sed 's/.*``\(.*\)``/\1/')
-TOP_RUN += $(addprefix --skip ,$(TOP_KNOWN_ISSUES))
+# Known failures, one test name and its reason a line. A listed test still runs wherever it is
+# named and prints its result, its failure leaves the run passing, and its pass fails the run.
+TOP_KNOWN_FAILURES_FILE = dv/tb/known_failures.txt
+ifeq ($(wildcard $(TOP_KNOWN_FAILURES_FILE)),)
+$(error $(TOP_KNOWN_FAILURES_FILE) is missing)
+endif
+TOP_KNOWN_FAILURES := $(shell awk '{ print $$1 }' $(TOP_KNOWN_FAILURES_FILE))
+TOP_RUN += $(addprefix --known-failure ,$(TOP_KNOWN_FAILURES))
 $(addprefix top-,$(TOP_POINTS)): $(SHARED)/vectors/repair.txt
 
 # points with one spare row run the repair tests that need no second spare
