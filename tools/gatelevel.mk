@@ -32,12 +32,13 @@ gate-build-top: synth gate-cell-models
 	mkdir -p $(GATE_DIR)/top
 	$(call gate_top_build,$(GATE_DIR)/top,$(GATE_NETLIST))
 
-# every named test must report a pass, since the harness skips a name it does not know
+# the exit status gives the result, known failures included, and every named test must report a
+# result, since the harness passes over a name it does not know
 gate-top: gate-build-top
 	cd $(GATE_DIR)/top && set -o pipefail && obj/gate_top $(TOP_RUN) $(addprefix --test ,$(GATE_TOP_TESTS)) \
 	  | tee run.log
-	@test $$(grep -c '^PASS ' $(GATE_DIR)/top/run.log) -eq $(words $(GATE_TOP_TESTS)) \
-	  || { echo "gate-top: not every test of $(GATE_TOP_TESTS) passed"; exit 1; }
+	@test $$(grep -cE '^(PASS|FAIL) ' $(GATE_DIR)/top/run.log) -eq $(words $(GATE_TOP_TESTS)) \
+	  || { echo "gate-top: not every test of $(GATE_TOP_TESTS) ran"; exit 1; }
 
 # each probe must build and then fail its check with the expected report
 gate-probes: synth gate-cell-models

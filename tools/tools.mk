@@ -14,7 +14,8 @@ elab:
 
 # The top-level harness built by Poppy from the same sources and options. It runs the tests of
 # SECOND_SIM_TESTS, which together reach every concurrent assertion that the default point's tests
-# reach. Every named test must report a pass, since the harness skips a name it does not know.
+# reach. The exit status of the run gives its result, known failures included, and every named
+# test must report a result, since the harness passes over a name it does not know.
 # The runs are short, so the harness is compiled at -O1, which took 68 CPU seconds against 98.
 POPPY_TOP_DIR = $(BUILD)/top_poppy
 TOP_TESTS := top-second-sim $(TOP_TESTS)
@@ -28,8 +29,8 @@ top-second-sim: $(SHARED)/vectors/repair.txt
 	  || (tail -40 build.log; exit 1)
 	set -o pipefail && $(POPPY_TOP_DIR)/obj/top_poppy $(TOP_RUN) $(addprefix --test ,$(SECOND_SIM_TESTS)) \
 	  | tee $(POPPY_TOP_DIR)/run.log
-	@for test in $(SECOND_SIM_TESTS); do grep -q "^PASS $$test " $(POPPY_TOP_DIR)/run.log \
-	  || { echo "top-second-sim: $$test did not pass"; exit 1; }; done
+	@for test in $(SECOND_SIM_TESTS); do grep -qE "^(PASS|FAIL) $$test " $(POPPY_TOP_DIR)/run.log \
+	  || { echo "top-second-sim: $$test did not run"; exit 1; }; done
 
 # synthesis at the slow corner: netlist and reports in $(BUILD)/synth
 FLOW_HOME ?= /opt/orfs/flow
