@@ -583,12 +583,14 @@ Modes, levels and owners
 
 Level 1 opens LBIST, level 2 adds compressed scan and level 3 adds full
 scan. The highest level a challenge may request is given by the lifecycle
-table. Level code 7 requests the lifecycle advance from field to returned
-and is accepted only in the field state.
+table, and level 0 is never allowed. Level code 7 requests the lifecycle
+advance from field to returned and is accepted only in the field state.
 
 The test resource has one owner: none, TAP or CPU. The TAP owns it from a
-grant until its session ends. The CPU owns it from a scheduler start until
-the scheduler finishes. A request from the side that does not own the
+grant until the grant ends and the block is back in mission, also between
+the sessions of the grant (after an LBIST run, a refused commit or a quiesce
+timeout). The CPU owns it from a scheduler start until the scheduler
+finishes. A request from the side that does not own the
 resource is refused with ``REFUSE_OWNED``, and for the CPU also with the
 error interrupt. An APB abort ends the session of either owner, a TAP abort
 only the TAP's own. CPU LBIST is open in every lifecycle state and also
