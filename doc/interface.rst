@@ -673,6 +673,11 @@ Capture:
    * - 207:80
      - nonce
 
+Until the first nonce after ``rst_n`` is issued, the capture shows valid 0,
+serial 0 and a zero nonce, and the level is 0 until the authenticator takes
+the first challenge. The device ID is final from the first snapshot after
+boot.
+
 Update: bit 0 is the request bit and bits 3:1 the requested level. The
 other bits are ignored.
 
@@ -890,20 +895,38 @@ bank, of the memory BIST result words at 0xC0 to 0xC3 and 0xD0 to 0xDF, of the
 PUF status word at 0xC4, of the wrapper status word at 0xC5, of the LBIST
 cores word at 0xC6, or
 of the check vector at addresses 0xE0 onwards, and the word
-appears in a later CONFIG capture with its address and valid = 1. Abort
+appears in a later CONFIG capture with its address and valid = 1. It stays
+in the capture until the next read-back replaces it. Nothing marks a new
+read-back of the same word, so a tester that reads one word twice reads
+another word between the two. Abort
 ends the TAP session and the grant. Apply starts a transition to the mode
 and settings of the TAP bank under the live grant, at the next pattern
 boundary. A write to a locked bank is refused and sets
 ``cfg_write_refused``. Apply without a grant is refused with
 ``REFUSE_NO_GRANT``.
 
+While the TAP is locked, writes land in the TAP bank and reads are answered
+as at any other time. Apply is refused with ``REFUSE_NO_GRANT``, because the
+lock has ended the grant, and abort changes nothing (while the CPU owns the
+resource it is refused with ``REFUSE_OWNED``). No CONFIG command starts a
+transition.
+
 Crossings
 ~~~~~~~~~
 
 CHALLENGE with the request bit, RESPONSE and CONFIG each send one command
-into the system domain at Update-DR, through a four-phase request and
-acknowledge crossing with the payload held stable. A command issued while
-the previous one is still crossing is dropped and sets ``overrun``. A
+into the system domain through a four-phase request and acknowledge crossing
+with the payload held stable. The command leaves on the rising ``tck`` edge
+that ends Update-DR, half a period after the falling edge on which IEEE
+1149.1 updates a register, so a ``tck`` stopped in Update-DR sends nothing
+until its next rising edge. The command is delivered to the system side in
+the ``clk`` cycle that starts with the third, fourth or fifth rising ``clk``
+edge after that ``tck`` edge (at most 11.1 ns at 450 MHz), whatever the
+``tck`` rate, because the request reaches the synchronizer within one
+``clk`` period, passes its two flops and is registered once more. The
+abort bound of a TAP abort and the grant idle timer count from that
+delivery, which no port shows. A command issued while the previous one is
+still crossing is dropped and sets ``overrun``. A
 command issued while ``sys_ready`` is 0 is dropped at the TCK side and
 sets ``refusal`` = 1 there. The system side acknowledges and discards every
 request it finds while it is not ready, and after its own reset it delivers
