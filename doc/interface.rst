@@ -976,7 +976,13 @@ after ``rst_n`` only if the source repeats both of its words.
 
 A nonce is live from its issue until a RESPONSE is compared, the system
 side takes a new challenge (also one that it refuses), the TAP is reset or
-``rst_n`` falls. It is used at most once.
+``rst_n`` falls. It is used at most once. A TAP reset between an accepted
+challenge and the issue of its nonce kills that nonce. The nonce is still
+issued, with the next serial, and the kill follows before any RESPONSE
+delivered after the reset reaches the authenticator, so a snapshot can show
+it valid only until the kill. If the challenge still waited for the end of a
+session, the reset drops it and no nonce is drawn. Either way the tester
+sends a new challenge after the reset.
 
 Messages
 ~~~~~~~~
