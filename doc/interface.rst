@@ -1042,8 +1042,11 @@ Every change of mode, level, key or scan configuration runs one sequence.
    wait.
 #. From mission, assert ``quiesce_req`` (within 2 cycles of the grant) and
    wait for ``quiesce_ack`` within the quiesce limit.
-#. Lock the owner's bank. Raise ``core_scan_enable`` and wait the dead
-   cycles.
+#. Lock the owner's bank. Raise ``core_scan_enable`` and wait the D dead
+   cycles of the active configuration, one cycle when D is 0. An entry
+   waits at least until the fourth cycle after its request was accepted,
+   because the flush decision of the locked bank takes that long to settle,
+   so an entry from a held core has at least four dead cycles.
 #. Flush: shift zeros into every chain for ``MAX_CHAIN_LEN + FLUSH_VERIFY``
    shifts with ``core_clock_enable`` all ones, one shift per cycle (or one
    per ``SHIFT_DIV`` cycles when the bank's slow-flush bit is set).
@@ -1056,6 +1059,15 @@ Every change of mode, level, key or scan configuration runs one sequence.
    ``alarm`` are raised, the pins stay closed, the vector is reported and
    the core is held quiesced with ``core_clock_enable`` at zero
    (``core_held``) until the next transition's flush passes or ``rst_n``.
+   The check is decided in cycle c, the fourth cycle after the last shift
+   (``SHIFT_DIV + 3`` cycles after cycle f of the last shift of a staggered
+   flush), or later while the WIR check or, at boot, the repair chain load
+   or the PUF reconstruction has not ended. In cycle c + 1 the status
+   shows ``transition_failed`` and ``core_held`` and ``transition_busy``
+   falls. In cycle c + 2 ``alarm_o`` and ``alarm`` rise and the owner's
+   bank is unlocked. The APB status word is registered once more, so an
+   access whose setup phase is cycle c + 2 reads the first three changes
+   and one from c + 3 on reads all five.
 #. Commit: the owner's bank is copied to the active configuration and the
    bank is unlocked. The requested mode is checked again against owner,
    level and lifecycle. A mode that is not allowed ends the transition in
