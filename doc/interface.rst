@@ -1409,8 +1409,10 @@ behind the port is in reset (``rst_n`` low and the two cycles of its release
 synchronizer) ``pready`` stays low, and an access that is waiting completes
 once the reset has ended. The block decodes an access, and decides whether
 it is refused, in its setup cycle (for an access left waiting by a reset, in
-the first cycle after the reset). The effects of a write are in place when
-the next access is decoded.
+the first cycle after the reset). A write acts at the end of that cycle, so
+its effect is seen from its access phase on, except that a write to the CPU
+bank lands one cycle later, at the end of its access phase. The effects of a
+write are therefore in place when the next access is decoded.
 
 ``pslverr`` is raised, a write has no effect and a read returns zero, for a
 non-secure access (``pprot[1]`` = 1), an unmapped address, a write to a
@@ -1565,11 +1567,12 @@ run (error interrupt) and the block returns to mission. The core is never
 reset. CPU LBIST is open in every lifecycle state and also while the TAP is
 locked. A run command while an earlier run or abort of the CPU is still in
 progress is refused with the error interrupt and changes nothing else but
-``run_refusal``. The earlier run is in progress up to and including the
-cycle in which its done or error interrupt is raised, so a run command whose
-access phase falls in that cycle is refused (code 6), and the done
-interrupt of the earlier run and the error interrupt of the command are
-raised together.
+``run_refusal``. The earlier run or abort is in progress up to and
+including the cycle before its done, error or abort-done bit shows in
+IRQ_STATUS, so a run command whose access phase falls in that cycle is
+refused (code 6), and the done interrupt of the earlier run and the error
+interrupt of the command are raised together. A run command whose access
+phase is the cycle in which the bit shows is taken as a new run.
 
 A failure at any step ends the run with the error interrupt and leaves the
 block in mission, or with the core held after a failed flush
