@@ -2245,7 +2245,9 @@ first command of the next element still leaves before the engine stops, and
 a fail of that command is logged and counted like any other. A run ended at
 an element boundary leaves ``mbist_done`` clear, while a record that
 finishes programming also finishes the run. An abort stops
-the engine at once: no further command or OTP program is issued, every
+the engine at once: no command leaves on ``mbist_cmd`` after the fourth
+cycle after the abort reaches the system domain (for an APB abort, the
+access phase of the COMMAND write), no further OTP program is issued, every
 memory still in the repair loop is reverted, and the return pipeline drain,
 the revert and the outstanding OTP responses overlap the exit flush. The
 abort bound is unchanged.
@@ -2694,11 +2696,11 @@ and slot 1 (0x1FF). When its load ends, the PUF controller decides:
      - 2 key loaded, 3 uncorrectable, 4 check mismatch or 7 OTP error
 
 A reconstruction that fails (outcomes 3, 4, 5 and 7) raises ``puf_fault``
-and ``alarm`` and leaves the key invalid. An OTP error on a boot read of a
-seal word keeps the key store's rule, and the word is taken as it was
-returned. It never locks the TAP, because the test key is not
-involved. An OTP error on a helper or V read ends the reconstruction with
-outcome 7 and keeps its own rule as well (``keystore_error``, TAP locked).
+and ``alarm`` and leaves the key invalid. A failed reconstruction never
+locks the TAP by itself, because the test key is not involved. An OTP error
+does, by the key store's rule (``keystore_error``, TAP locked), both on a
+boot read of a seal word, which is then taken as it was returned, and on a
+helper or V read, which also ends the reconstruction with outcome 7.
 Reconstruction uses the PUF and OTP ports together, with up to four reads
 outstanding on each.
 
@@ -3348,10 +3350,11 @@ places:
 * in the cycle in which ``quiesce_req`` falls on a return to mission, after
   the flush and the WIR check passed.
 
-In a session the override falls two cycles after the commit check has
-passed, which is before the first cycle of the session in which
-``core_clock_enable`` is non-zero, so the whole session runs under the new
-instructions.
+In a session the override is low from cycle ``6N + 10`` of the load
+table's count on (34 at 4 cores), five cycles after the commit, or from
+cycle 4 without a load. This is before the first cycle of the session in
+which ``core_clock_enable`` is non-zero, so the whole session runs under the
+new instructions.
 
 Instruction load
 ~~~~~~~~~~~~~~~~
@@ -3716,7 +3719,10 @@ so that every core has shifted before ``core_scan_enable`` falls, and the
 capture phase starts in cycle ``c + SHIFT_DIV`` of that tick. An unload
 likewise ends ``SHIFT_DIV`` cycles after its last tick's first edge. Without
 stagger the capture phase starts in cycle ``c + 1`` as before. A stop ends
-the tick at once, and the cores whose edges had not come do not shift.
+the tick at once. No core clock enable is high after the fourth cycle after
+the abort reaches the system domain (for an APB abort, the access phase of
+the COMMAND write), and the cores whose edges had not come by then do not
+shift.
 
 Compressed and full scan patterns ignore the stagger bit and the skip
 masks.
