@@ -3877,12 +3877,18 @@ Concurrent requests
        between clients is free, and the loader finishes before the other
        two can issue
    * - RESPONSE while a previous RESPONSE is still being processed
-     - the crossing is busy, so the second is dropped with ``overrun`` or
-       waits in the system side, and responses are processed in order
-   * - TAP command reaching the system side while an earlier one still
-       waits there (a second RESPONSE behind one that waits for the
-       authenticator)
-     - the new command is discarded and ``refusal`` becomes 6
+     - a RESPONSE issued while the previous one still crosses is dropped
+       with ``overrun``. Otherwise up to three RESPONSEs wait behind the one
+       that the authenticator checks (in its request register, the response
+       slot and the intake register), and every one is processed in order,
+       each as one attempt, or refused as below once the TAP is locked or
+       the attempt log is full
+   * - TAP command reaching the system side while the intake register still
+       holds a waiting command (a fifth RESPONSE while the authenticator
+       checks the first and three wait)
+     - the new command is discarded and ``refusal`` becomes 6. Four
+       RESPONSEs sent while ``otp_req_ready`` holds back the attempt of the
+       first are all processed, and a fifth is discarded
    * - RESPONSE sent after a challenge request, before the tester has read
        the new nonce
      - one attempt, checked against the nonce that is live when the
