@@ -583,12 +583,14 @@ Modes, levels and owners
 
 Level 1 opens LBIST, level 2 adds compressed scan and level 3 adds full
 scan. The highest level a challenge may request is given by the lifecycle
-table. Level code 7 requests the lifecycle advance from field to returned
-and is accepted only in the field state.
+table, and level 0 is never allowed. Level code 7 requests the lifecycle
+advance from field to returned and is accepted only in the field state.
 
 The test resource has one owner: none, TAP or CPU. The TAP owns it from a
-grant until its session ends. The CPU owns it from a scheduler start until
-the scheduler finishes. A request from the side that does not own the
+grant until the grant ends and the block is back in mission, also between
+the sessions of the grant (after an LBIST run, a refused commit or a quiesce
+timeout). The CPU owns it from a scheduler start until the scheduler
+finishes. A request from the side that does not own the
 resource is refused with ``REFUSE_OWNED``, and for the CPU also with the
 error interrupt. An APB abort ends the session of either owner, a TAP abort
 only the TAP's own. CPU LBIST is open in every lifecycle state and also
@@ -670,6 +672,11 @@ Capture:
      - device ID
    * - 207:80
      - nonce
+
+Until the first nonce after ``rst_n`` is issued, the capture shows valid 0,
+serial 0 and a zero nonce, and the level is 0 until the authenticator takes
+the first challenge. The device ID is final from the first snapshot after
+boot.
 
 Update: bit 0 is the request bit and bits 3:1 the requested level. The
 other bits are ignored.
@@ -888,20 +895,38 @@ bank, of the memory BIST result words at 0xC0 to 0xC3 and 0xD0 to 0xDF, of the
 PUF status word at 0xC4, of the wrapper status word at 0xC5, of the LBIST
 cores word at 0xC6, or
 of the check vector at addresses 0xE0 onwards, and the word
-appears in a later CONFIG capture with its address and valid = 1. Abort
+appears in a later CONFIG capture with its address and valid = 1. It stays
+in the capture until the next read-back replaces it. Nothing marks a new
+read-back of the same word, so a tester that reads one word twice reads
+another word between the two. Abort
 ends the TAP session and the grant. Apply starts a transition to the mode
 and settings of the TAP bank under the live grant, at the next pattern
 boundary. A write to a locked bank is refused and sets
 ``cfg_write_refused``. Apply without a grant is refused with
 ``REFUSE_NO_GRANT``.
 
+While the TAP is locked, writes land in the TAP bank and reads are answered
+as at any other time. Apply is refused with ``REFUSE_NO_GRANT``, because the
+lock has ended the grant, and abort changes nothing (while the CPU owns the
+resource it is refused with ``REFUSE_OWNED``). No CONFIG command starts a
+transition.
+
 Crossings
 ~~~~~~~~~
 
 CHALLENGE with the request bit, RESPONSE and CONFIG each send one command
-into the system domain at Update-DR, through a four-phase request and
-acknowledge crossing with the payload held stable. A command issued while
-the previous one is still crossing is dropped and sets ``overrun``. A
+into the system domain through a four-phase request and acknowledge crossing
+with the payload held stable. The command leaves on the rising ``tck`` edge
+that ends Update-DR, half a period after the falling edge on which IEEE
+1149.1 updates a register, so a ``tck`` stopped in Update-DR sends nothing
+until its next rising edge. The command is delivered to the system side in
+the ``clk`` cycle that starts with the third, fourth or fifth rising ``clk``
+edge after that ``tck`` edge (at most 11.1 ns at 450 MHz), whatever the
+``tck`` rate, because the request reaches the synchronizer within one
+``clk`` period, passes its two flops and is registered once more. The
+abort bound of a TAP abort and the grant idle timer count from that
+delivery, which no port shows. A command issued while the previous one is
+still crossing is dropped and sets ``overrun``. A
 command issued while ``sys_ready`` is 0 is dropped at the TCK side and
 sets ``refusal`` = 1 there. The system side acknowledges and discards every
 request it finds while it is not ready, and after its own reset it delivers
@@ -951,7 +976,13 @@ after ``rst_n`` only if the source repeats both of its words.
 
 A nonce is live from its issue until a RESPONSE is compared, the system
 side takes a new challenge (also one that it refuses), the TAP is reset or
-``rst_n`` falls. It is used at most once.
+``rst_n`` falls. It is used at most once. A TAP reset between an accepted
+challenge and the issue of its nonce kills that nonce. The nonce is still
+issued, with the next serial, and the kill follows before any RESPONSE
+delivered after the reset reaches the authenticator, so a snapshot can show
+it valid only until the kill. If the challenge still waited for the end of a
+session, the reset drops it and no nonce is drawn. Either way the tester
+sends a new challenge after the reset.
 
 Messages
 ~~~~~~~~
@@ -1011,8 +1042,11 @@ Every change of mode, level, key or scan configuration runs one sequence.
    wait.
 #. From mission, assert ``quiesce_req`` (within 2 cycles of the grant) and
    wait for ``quiesce_ack`` within the quiesce limit.
-#. Lock the owner's bank. Raise ``core_scan_enable`` and wait the dead
-   cycles.
+#. Lock the owner's bank. Raise ``core_scan_enable`` and wait the D dead
+   cycles of the active configuration, one cycle when D is 0. An entry
+   waits at least until the fourth cycle after its request was accepted,
+   because the flush decision of the locked bank takes that long to settle,
+   so an entry from a held core has at least four dead cycles.
 #. Flush: shift zeros into every chain for ``MAX_CHAIN_LEN + FLUSH_VERIFY``
    shifts with ``core_clock_enable`` all ones, one shift per cycle (or one
    per ``SHIFT_DIV`` cycles when the bank's slow-flush bit is set).
@@ -1025,6 +1059,15 @@ Every change of mode, level, key or scan configuration runs one sequence.
    ``alarm`` are raised, the pins stay closed, the vector is reported and
    the core is held quiesced with ``core_clock_enable`` at zero
    (``core_held``) until the next transition's flush passes or ``rst_n``.
+   The check is decided in cycle c, the fourth cycle after the last shift
+   (``SHIFT_DIV + 3`` cycles after cycle f of the last shift of a staggered
+   flush), or later while the WIR check or, at boot, the repair chain load
+   or the PUF reconstruction has not ended. In cycle c + 1 the status
+   shows ``transition_failed`` and ``core_held`` and ``transition_busy``
+   falls. In cycle c + 2 ``alarm_o`` and ``alarm`` rise and the owner's
+   bank is unlocked. The APB status word is registered once more, so an
+   access whose setup phase is cycle c + 2 reads the first three changes
+   and one from c + 3 on reads all five.
 #. Commit: the owner's bank is copied to the active configuration and the
    bank is unlocked. The requested mode is checked again against owner,
    level and lifecycle. A mode that is not allowed ends the transition in
@@ -1366,8 +1409,10 @@ behind the port is in reset (``rst_n`` low and the two cycles of its release
 synchronizer) ``pready`` stays low, and an access that is waiting completes
 once the reset has ended. The block decodes an access, and decides whether
 it is refused, in its setup cycle (for an access left waiting by a reset, in
-the first cycle after the reset). The effects of a write are in place when
-the next access is decoded.
+the first cycle after the reset). A write acts at the end of that cycle, so
+its effect is seen from its access phase on, except that a write to the CPU
+bank lands one cycle later, at the end of its access phase. The effects of a
+write are therefore in place when the next access is decoded.
 
 ``pslverr`` is raised, a write has no effect and a read returns zero, for a
 non-secure access (``pprot[1]`` = 1), an unmapped address, a write to a
@@ -1522,11 +1567,12 @@ run (error interrupt) and the block returns to mission. The core is never
 reset. CPU LBIST is open in every lifecycle state and also while the TAP is
 locked. A run command while an earlier run or abort of the CPU is still in
 progress is refused with the error interrupt and changes nothing else but
-``run_refusal``. The earlier run is in progress up to and including the
-cycle in which its done or error interrupt is raised, so a run command whose
-access phase falls in that cycle is refused (code 6), and the done
-interrupt of the earlier run and the error interrupt of the command are
-raised together.
+``run_refusal``. The earlier run or abort is in progress up to and
+including the cycle before its done, error or abort-done bit shows in
+IRQ_STATUS, so a run command whose access phase falls in that cycle is
+refused (code 6), and the done interrupt of the earlier run and the error
+interrupt of the command are raised together. A run command whose access
+phase is the cycle in which the bit shows is taken as a new run.
 
 A failure at any step ends the run with the error interrupt and leaves the
 block in mission, or with the core held after a failed flush
@@ -2199,7 +2245,9 @@ first command of the next element still leaves before the engine stops, and
 a fail of that command is logged and counted like any other. A run ended at
 an element boundary leaves ``mbist_done`` clear, while a record that
 finishes programming also finishes the run. An abort stops
-the engine at once: no further command or OTP program is issued, every
+the engine at once: no command leaves on ``mbist_cmd`` after the fourth
+cycle after the abort reaches the system domain (for an APB abort, the
+access phase of the COMMAND write), no further OTP program is issued, every
 memory still in the repair loop is reverted, and the return pipeline drain,
 the revert and the outstanding OTP responses overlap the exit flush. The
 abort bound is unchanged.
@@ -2648,11 +2696,11 @@ and slot 1 (0x1FF). When its load ends, the PUF controller decides:
      - 2 key loaded, 3 uncorrectable, 4 check mismatch or 7 OTP error
 
 A reconstruction that fails (outcomes 3, 4, 5 and 7) raises ``puf_fault``
-and ``alarm`` and leaves the key invalid. An OTP error on a boot read of a
-seal word keeps the key store's rule, and the word is taken as it was
-returned. It never locks the TAP, because the test key is not
-involved. An OTP error on a helper or V read ends the reconstruction with
-outcome 7 and keeps its own rule as well (``keystore_error``, TAP locked).
+and ``alarm`` and leaves the key invalid. A failed reconstruction never
+locks the TAP by itself, because the test key is not involved. An OTP error
+does, by the key store's rule (``keystore_error``, TAP locked), both on a
+boot read of a seal word, which is then taken as it was returned, and on a
+helper or V read, which also ends the reconstruction with outcome 7.
 Reconstruction uses the PUF and OTP ports together, with up to four reads
 outstanding on each.
 
@@ -3302,10 +3350,11 @@ places:
 * in the cycle in which ``quiesce_req`` falls on a return to mission, after
   the flush and the WIR check passed.
 
-In a session the override falls two cycles after the commit check has
-passed, which is before the first cycle of the session in which
-``core_clock_enable`` is non-zero, so the whole session runs under the new
-instructions.
+In a session the override is low from cycle ``6N + 10`` of the load
+table's count on (34 at 4 cores), five cycles after the commit, or from
+cycle 4 without a load. This is before the first cycle of the session in
+which ``core_clock_enable`` is non-zero, so the whole session runs under the
+new instructions.
 
 Instruction load
 ~~~~~~~~~~~~~~~~
@@ -3670,7 +3719,10 @@ so that every core has shifted before ``core_scan_enable`` falls, and the
 capture phase starts in cycle ``c + SHIFT_DIV`` of that tick. An unload
 likewise ends ``SHIFT_DIV`` cycles after its last tick's first edge. Without
 stagger the capture phase starts in cycle ``c + 1`` as before. A stop ends
-the tick at once, and the cores whose edges had not come do not shift.
+the tick at once. No core clock enable is high after the fourth cycle after
+the abort reaches the system domain (for an APB abort, the access phase of
+the COMMAND write), and the cores whose edges had not come by then do not
+shift.
 
 Compressed and full scan patterns ignore the stagger bit and the skip
 masks.
@@ -3825,12 +3877,18 @@ Concurrent requests
        between clients is free, and the loader finishes before the other
        two can issue
    * - RESPONSE while a previous RESPONSE is still being processed
-     - the crossing is busy, so the second is dropped with ``overrun`` or
-       waits in the system side, and responses are processed in order
-   * - TAP command reaching the system side while an earlier one still
-       waits there (a second RESPONSE behind one that waits for the
-       authenticator)
-     - the new command is discarded and ``refusal`` becomes 6
+     - a RESPONSE issued while the previous one still crosses is dropped
+       with ``overrun``. Otherwise up to three RESPONSEs wait behind the one
+       that the authenticator checks (in its request register, the response
+       slot and the intake register), and every one is processed in order,
+       each as one attempt, or refused as below once the TAP is locked or
+       the attempt log is full
+   * - TAP command reaching the system side while the intake register still
+       holds a waiting command (a fifth RESPONSE while the authenticator
+       checks the first and three wait)
+     - the new command is discarded and ``refusal`` becomes 6. Four
+       RESPONSEs sent while ``otp_req_ready`` holds back the attempt of the
+       first are all processed, and a fifth is discarded
    * - RESPONSE sent after a challenge request, before the tester has read
        the new nonce
      - one attempt, checked against the nonce that is live when the
