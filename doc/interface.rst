@@ -3844,6 +3844,10 @@ Concurrent requests
    * - challenge while the authenticator checks a RESPONSE
      - the attempt completes as above and makes no grant, then the new
        nonce is drawn
+   * - refused challenge while the nonce of an earlier challenge is still
+       being drawn
+     - the refusal kills nothing, because no nonce is live yet, and the
+       earlier challenge's nonce is issued with valid = 1
    * - lifecycle change (APB advance or level 7 pass) while a nonce is live
        or the authenticator checks a RESPONSE
      - the nonce is killed, so a later RESPONSE to it fails and counts as an

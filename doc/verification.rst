@@ -4030,7 +4030,8 @@ end of the unit, so every simulation also checks them. Beside each proof a
 cover task must reach, within 30 cycles (40 steps for the crossing), the
 events that the properties talk about: a delivery of the tagged send also
 after a reset of each side, a live grant meeting each cause of expiry, a
-level 3 entry, a write that lands in each bank, both AES clients asking in
+level 3 entry, a nonce kill waiting for a busy authenticator, a write
+that lands in each bank, both AES clients asking in
 one cycle with two blocks in flight, and four OTP requests outstanding. A
 target passes only when SymbiYosys reports PASS for every task within five
 minutes of wall-clock time. The run times are wall-clock seconds of the
@@ -4156,6 +4157,16 @@ shared.
      - unbounded (k-induction, k = 12)
      - proved
      - 12 (21) on release 1.3, with the rows above
+   * - a challenge taken while a nonce is live keeps a nonce kill queued
+       until the authenticator takes one, the snapshot shows the nonce
+       invalid until then, and a refused challenge leaves no challenge
+       pending
+     - ``bfs_mode_ctrl``
+     - as above, the authenticator's readiness and nonce flag free
+     - unbounded (k-induction, k = 12)
+     - proved
+     - 15 (39) in a run of ``make formal-modectrl`` alone, with the rows
+       above
    * - every AES result goes to the client that asked, in its order, none
        lost or repeated, each block leaves with its client's key, the
        CMAC sequencer is served first, and a block is offered to the engine

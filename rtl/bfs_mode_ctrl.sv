@@ -163,7 +163,9 @@ module bfs_mode_ctrl
   owner_e owner_prev_q;
   cpu_rsp_t cpu_rsp_q;
   level_e effective_level;
+  logic kill_queued;
   logic kill_waiting;
+  logic nonce_live;
 
   assign tap_locked = auth_status_i.lock_power || auth_status_i.lock_permanent ||
       keystore_status_i.error || otp_error_q;
@@ -188,10 +190,15 @@ module bfs_mode_ctrl
   // grant would outlive the event that must end it
   assign grant_expiry = tap_reset_i || lifecycle_changed || idle_expired || tap_locked;
 
+  assign kill_queued = kill_pending_q || (auth_req_valid_o && auth_req_o.op == AUTH_OP_KILL_NONCE);
+
   // a nonce kill that waits behind the response was raised after it (tap
   // reset, challenge), so the verdict it overtakes makes no grant
-  assign kill_waiting = kill_pending_q || tap_reset_i ||
-      (auth_req_valid_o && auth_req_o.op == AUTH_OP_KILL_NONCE);
+  assign kill_waiting = kill_queued || tap_reset_i;
+
+  // a request that the authenticator takes in this cycle kills the nonce itself
+  assign nonce_live = auth_status_i.nonce_valid && !(auth_req_valid_o && auth_req_ready_i);
+
   assign grant_take = auth_rsp_valid_i && (auth_rsp_i.result == AUTH_RESULT_GRANT) &&
       (owner_q != OWNER_CPU) && !challenge_pending_q && !challenge_accept && !kill_waiting &&
       !grant_expiry;
@@ -306,7 +313,10 @@ module bfs_mode_ctrl
 
       if (cmd_take) begin
         case (cmd_q.op)
+          // A refused challenge kills only a nonce that is live now. A nonce
+          // still being drawn for an earlier challenge is issued after it.
           TAP_OP_CHALLENGE: begin
+            if (nonce_live) kill_pending_q <= 1'b1;
             if (tap_locked) refusal_q <= REFUSE_LOCKED;
             else if (owner_q == OWNER_CPU) refusal_q <= REFUSE_OWNED;
             else if (!level_allowed(cmd_q.level, keystore_status_i.lifecycle))
@@ -641,7 +651,8 @@ module bfs_mode_ctrl
     snapshot_current.device_id = keystore_status_i.device_id;
     snapshot_current.nonce_level = auth_status_i.nonce_level;
     snapshot_current.nonce_serial = auth_status_i.nonce_serial;
-    snapshot_current.nonce_valid = auth_status_i.nonce_valid;
+    // a nonce whose kill is on its way shows invalid
+    snapshot_current.nonce_valid = auth_status_i.nonce_valid && !kill_queued;
     snapshot_current.cfg_read_addr = cfg_read_result_addr_q;
     snapshot_current.cfg_read_data = cfg_read_result_data_q;
     snapshot_current.cfg_read_valid = cfg_read_result_valid_q;
@@ -705,6 +716,21 @@ module bfs_mode_ctrl
 
   cpu_enter_alone_a :
   assert property (@(posedge clk) disable iff (!rst_n) !(cpu_enter && (grant_take || challenge_accept)));
+
+  // a challenge taken while a nonce is live queues a kill, held until the authenticator takes it
+  challenge_kills_live_nonce_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_take && cmd_q.op == TAP_OP_CHALLENGE && nonce_live |=> kill_queued);
+
+  kill_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kill_queued && !(auth_req_valid_o && auth_req_ready_i && auth_req_o.op == AUTH_OP_KILL_NONCE)
+      |=> kill_queued);
+
+  refused_challenge_no_draw_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_take && cmd_q.op == TAP_OP_CHALLENGE && !challenge_accept && !challenge_pending_q
+      |=> !challenge_pending_q);
 
   no_command_before_ready_a :
   assert property (@(posedge clk) disable iff (!rst_n) !sys_ready_q |-> !cmd_valid_q);

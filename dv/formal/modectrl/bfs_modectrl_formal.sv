@@ -262,6 +262,35 @@ module bfs_modectrl_formal
     end
   end
 
+  // A challenge taken over a live nonce owes a kill until the authenticator takes one. A request
+  // that the authenticator takes in the cycle of the challenge kills the nonce itself.
+  logic auth_req_valid;
+  auth_req_t auth_req;
+  logic auth_take;
+  logic challenge_take;
+  logic challenge_over_live;
+  logic kill_take;
+  logic kill_owed_q;
+  logic refused_challenge_last_q;
+
+  assign auth_req_valid = u_mode_ctrl.auth_req_valid_o;
+  assign auth_req = u_mode_ctrl.auth_req_o;
+  assign auth_take = auth_req_valid && auth_req_ready_i;
+  assign challenge_take = u_mode_ctrl.cmd_take && u_mode_ctrl.cmd_q.op == TAP_OP_CHALLENGE;
+  assign challenge_over_live = challenge_take && auth_status_i.nonce_valid && !auth_take;
+  assign kill_take = auth_take && auth_req.op == AUTH_OP_KILL_NONCE;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kill_owed_q <= 1'b0;
+      refused_challenge_last_q <= 1'b0;
+    end else begin
+      kill_owed_q <= (kill_owed_q || challenge_over_live) && !kill_take;
+      refused_challenge_last_q <= challenge_take && !u_mode_ctrl.challenge_accept &&
+          !u_mode_ctrl.challenge_pending_q;
+    end
+  end
+
   // a bank image is far narrower than this at the proof size
   localparam int unsigned BANK_BITS = 512;
 
@@ -312,6 +341,15 @@ module bfs_modectrl_formal
       if (bank_closed_last_q[0]) assert (bank_same[0]);
       if (bank_closed_last_q[1]) assert (bank_same[1]);
 
+      // the owed kill is held until taken, and the nonce shows invalid meanwhile
+      if (kill_owed_q) begin
+        assert (u_mode_ctrl.kill_pending_q || (auth_req_valid && auth_req.op == AUTH_OP_KILL_NONCE));
+        assert (!u_mode_ctrl.snapshot_current.nonce_valid);
+      end
+
+      // a refused challenge draws no nonce
+      if (refused_challenge_last_q) assert (!u_mode_ctrl.challenge_pending_q);
+
       // wrapper failures raise the alarm, refused codes set bit 63 and an opened session clears it
       if (wrapper_failed_last_q) assert (u_mode_ctrl.alarm_q);
       if (wrapper_refused_last_q) assert (status.wrapper_config_error);
@@ -342,6 +380,8 @@ module bfs_modectrl_formal
       cover (!key_allowed && !status.transition_busy && !quiesce_req_i);
       cover (wrapper_refused_last_q && u_mode_ctrl.refusal_q == REFUSE_NOT_ALLOWED);
       cover (status.wrapper_config_error && grant);
+      cover (kill_owed_q && auth_req_valid && !auth_req_ready_i);
+      cover (challenge_over_live && !u_mode_ctrl.challenge_accept);
     end
   end
 `endif

@@ -15,6 +15,7 @@ module bfs_mode_ctrl_tb
     output logic                      snapshot_valid,
     input  logic                      snapshot_ready,
     output logic [              63:0] status,
+    output logic                      snapshot_nonce_valid,
     output logic                      read_valid,
     output logic [CFG_ADDR_WIDTH-1:0] read_addr,
     output logic [CFG_DATA_WIDTH-1:0] read_data,
@@ -33,6 +34,7 @@ module bfs_mode_ctrl_tb
     input  logic                      auth_log_full,
     input  logic                      auth_entropy_alarm,
     input  logic                      auth_nonce_pending,
+    input  logic                      auth_nonce_valid,
     input  logic                      auth_busy,
     // key store stand-in
     input  logic                      keystore_done,
@@ -192,6 +194,7 @@ module bfs_mode_ctrl_tb
     auth_status.log_full = auth_log_full;
     auth_status.entropy_alarm = auth_entropy_alarm;
     auth_status.nonce_pending = auth_nonce_pending;
+    auth_status.nonce_valid = auth_nonce_valid;
     auth_status.busy = auth_busy;
     keystore_status = '0;
     keystore_status.done = keystore_done;
@@ -390,6 +393,7 @@ module bfs_mode_ctrl_tb
   assign trans_done = trans_rsp_valid;
   assign trans_result = trans_rsp.result;
   assign status = snapshot.status;
+  assign snapshot_nonce_valid = snapshot.nonce_valid;
   assign transition_busy = status_now.transition_busy;
   assign status_mode = status_now.mode;
   assign cpu_accepted = cpu_rsp.accepted;

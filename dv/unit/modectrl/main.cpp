@@ -109,10 +109,18 @@ struct CpuEvent {
   uint64_t cycle;
 };
 
+// nonce_live: the stand-in's nonce was live when the authenticator took the request
 struct AuthRequest {
   int op;
   int level;
   int scan_mode;
+  uint64_t cycle;
+  bool nonce_live;
+};
+
+struct Snapshot {
+  Status status;
+  bool nonce_valid;
   uint64_t cycle;
 };
 
@@ -136,7 +144,8 @@ class Bench {
     t->quiesce_ack = ack_;
     t->stat_idle = !pattern_;
     t->snapshot_ready = snapshot_busy_ == 0;
-    t->auth_req_ready = 1;
+    t->auth_req_ready = auth_ready_;
+    t->auth_nonce_valid = nonce_live_;
     t->mbist_boundary = mbist_boundary_;
     t->mbist_done = mbist_done_;
     t->enroll_done = enroll_done_;
@@ -156,12 +165,17 @@ class Bench {
       read_valid_ = t->read_valid;
       read_addr_ = t->read_addr;
       read_data_ = t->read_data;
+      snapshot_nonce_valid_ = t->snapshot_nonce_valid;
+      snapshots_.push_back({status_, bool(t->snapshot_nonce_valid), cycle_});
       snapshot_busy_ = kSnapshotBusy;
     } else if (snapshot_busy_ > 0) {
       snapshot_busy_--;
     }
-    if (t->auth_req_valid && t->auth_req_ready)
-      auth_log_.push_back({t->auth_req_op, t->auth_req_level, t->scan_mode, cycle_});
+    // authenticator stand-in: every request it takes kills the nonce
+    if (t->auth_req_valid && t->auth_req_ready) {
+      auth_log_.push_back({t->auth_req_op, t->auth_req_level, t->scan_mode, cycle_, nonce_live_});
+      nonce_live_ = false;
+    }
     if (t->cpu_accepted) cpu_log_.push_back({CpuEvent::kAccepted, 0, cycle_});
     if (t->cpu_refused) cpu_log_.push_back({CpuEvent::kRefused, t->cpu_refusal, cycle_});
     if (t->cpu_transition) cpu_log_.push_back({CpuEvent::kTransition, t->cpu_result, cycle_});
@@ -350,6 +364,17 @@ class Bench {
     return false;
   }
 
+  // a challenge and its nonce, issued by the authenticator stand-in
+  bool issue_nonce(int level) {
+    command(kChallenge, level);
+    if (!wait_auth(kAuthChallenge, 200)) return false;
+    steps(5);
+    nonce_live_ = true;
+    steps(20);
+    if (!snapshot_nonce_valid_) error("issued nonce not shown valid");
+    return snapshot_nonce_valid_;
+  }
+
   // challenge, nonce and a passing response
   bool challenge_and_grant(int level, int mode) {
     command(kCfgWrite, 0, 0x00, mode);
@@ -398,6 +423,10 @@ class Bench {
 
   std::vector<AuthRequest> auth_log_;
   size_t auth_seen_ = 0;
+  bool auth_ready_ = true;
+  bool nonce_live_ = false;
+  std::vector<Snapshot> snapshots_;
+  bool snapshot_nonce_valid_ = false;
   int stops_ = 0;
   int ack_delay_ = kCoreAckDelay;
   int scan_enable_rises_ = 0;
@@ -538,6 +567,65 @@ bool failed_exit_holds_core(Bench& b, ExitCause cause, bool wrapper_check = fals
   return ok;
 }
 
+// A challenge refused for each reason kills the live nonce. No snapshot from the take on shows
+// the nonce valid, that of the refusal included, and a response after it finds the nonce dead.
+bool refused_challenge_kills(Bench& b, int reason) {
+  if (!b.boot()) return false;
+  auto* t = b.top();
+  bool ok = b.issue_nonce(1);
+  int level = 1;
+  switch (reason) {
+    case kLocked:
+      t->auth_lock_power = 1;
+      break;
+    case kNotAllowed:
+      level = 4;
+      break;
+    case kOwned:
+      b.cpu_request(0);
+      ok &= b.wait_cpu(CpuEvent::kAccepted, 2);
+      break;
+    case kLogFull:
+      t->auth_log_full = 1;
+      break;
+  }
+  b.steps(20);
+  ok &= expect(b, b.nonce_live_ && b.snapshot_nonce_valid_, "nonce live and shown valid before the challenge");
+
+  const size_t requests = b.auth_log_.size();
+  const size_t snapshots = b.snapshots_.size();
+  b.command(kChallenge, level);
+  b.steps(60);
+  ok &= expect(b, b.auth_log_.size() == requests + 1 && b.auth_log_[requests].op == kAuthKill &&
+                      b.auth_log_[requests].nonce_live,
+               "one request, the kill of the live nonce");
+  bool refusal_seen = false;
+  for (size_t k = snapshots; k < b.snapshots_.size(); k++) {
+    const Snapshot& snapshot = b.snapshots_[k];
+    if (snapshot.status.refusal() == reason && !refusal_seen) {
+      refusal_seen = true;
+      ok &= expect(b, !snapshot.nonce_valid, "nonce shown invalid in the snapshot of the refusal");
+    }
+    ok &= expect(b, !snapshot.nonce_valid, "nonce shown invalid after the take");
+  }
+  ok &= expect(b, refusal_seen, "refusal " + std::to_string(reason) + " pushed");
+  ok &= expect(b, !t->quiesce_req || reason == kOwned, "nothing started");
+
+  // the response after a cpu run finds the nonce dead
+  if (reason == kOwned) {
+    b.cpu_request(1);
+    ok &= b.wait_cpu(CpuEvent::kReleased, kFlushBudget + 100);
+  }
+  t->auth_lock_power = 0;
+  t->auth_log_full = 0;
+  b.steps(5);
+  b.command(kResponse, 0, 0, 0x1234);
+  AuthRequest response{};
+  ok &= b.wait_auth(kAuthResponse, 100, &response);
+  ok &= expect(b, !response.nonce_live, "response checked against no nonce");
+  return ok;
+}
+
 enum KeyCause { kKeyQuiesceTimeout, kKeyAbortBeforeAck, kKeyRefusedCommit };
 
 // a cpu run that ends in mission without a session: the key port condition drops in the cycle
@@ -643,6 +731,60 @@ int main(int argc, char** argv) {
     b.command(kResponse, 0, 0, 5);
     ok &= expect(b, b.status().refusal() == kLocked, "response dropped while locked");
     ok &= expect(b, b.status().alarm(), "permanent lock raises the alarm");
+    return ok;
+  });
+
+  suite.run("challenge refused as locked kills the live nonce", [](Bench& b) { return refused_challenge_kills(b, kLocked); });
+  suite.run("challenge refused for its level kills the live nonce",
+            [](Bench& b) { return refused_challenge_kills(b, kNotAllowed); });
+  suite.run("challenge refused as owned kills the live nonce", [](Bench& b) { return refused_challenge_kills(b, kOwned); });
+  suite.run("challenge refused for a full log kills the live nonce",
+            [](Bench& b) { return refused_challenge_kills(b, kLogFull); });
+
+  suite.run("refused challenge while the authenticator is busy", [](Bench& b) {
+    if (!b.boot()) return false;
+    auto* t = b.top();
+
+    // the kill waits for the authenticator, ahead of a response taken after it
+    bool ok = b.issue_nonce(1);
+    b.auth_ready_ = false;
+    t->auth_busy = 1;
+    size_t requests = b.auth_log_.size();
+    const size_t snapshots = b.snapshots_.size();
+    b.command(kChallenge, 4);
+    b.steps(20);
+    ok &= expect(b, t->auth_req_valid && t->auth_req_op == kAuthKill, "kill held for the busy authenticator");
+    b.command(kResponse, 0, 0, 0x1234);
+    b.steps(20);
+    ok &= expect(b, b.status(0).refusal() == kNotAllowed, "refused for the level");
+    for (size_t k = snapshots; k < b.snapshots_.size(); k++)
+      ok &= expect(b, !b.snapshots_[k].nonce_valid, "nonce shown invalid while its kill waits");
+    b.auth_ready_ = true;
+    t->auth_busy = 0;
+    ok &= b.wait_auth(kAuthResponse, 50);
+    ok &= expect(b, b.auth_log_.size() == requests + 2 && b.auth_log_[requests].op == kAuthKill &&
+                        b.auth_log_[requests].nonce_live && !b.auth_log_[requests + 1].nonce_live,
+                 "kill taken first, the response finds no nonce");
+
+    // a challenge refused while the nonce of an earlier one is drawn kills nothing
+    b.steps(20);
+    b.command(kChallenge, 1);
+    ok &= b.wait_auth(kAuthChallenge, 200);
+    b.auth_ready_ = false;
+    t->auth_busy = 1;
+    t->auth_nonce_pending = 1;
+    requests = b.auth_log_.size();
+    b.command(kChallenge, 4);
+    b.steps(20);
+    ok &= expect(b, b.status(0).refusal() == kNotAllowed, "second challenge refused for the level");
+    b.nonce_live_ = true;
+    t->auth_nonce_pending = 0;
+    b.steps(5);
+    b.auth_ready_ = true;
+    t->auth_busy = 0;
+    b.steps(60);
+    ok &= expect(b, b.auth_log_.size() == requests, "no kill sent");
+    ok &= expect(b, b.nonce_live_ && b.snapshot_nonce_valid_, "earlier challenge's nonce issued and shown valid");
     return ok;
   });
 
