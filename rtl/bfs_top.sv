@@ -1360,13 +1360,16 @@ module bfs_top
   cover property (@(posedge clk) disable iff (!sys_rst_n) abort_apb && mbist_exit_flush);
 
   // a run refused as owned by the TAP: error bit, irq_o, owner and reason three cycles after the
-  // access phase of its COMMAND write, unless the next access aborts it
+  // access phase of its COMMAND write, unless the next access aborts it. A run command in the next
+  // access finds the first run still in progress and makes the reason 6.
   refused_run_error_bound_a :
   assert property (@(posedge clk) disable iff (!sys_rst_n)
       cpu_run ##1 cpu_req_valid && cpu_req.kind == TRANS_ENTER && sys_status.owner == OWNER_TAP
       ##1 !cpu_abort && sys_status.owner == OWNER_TAP |=> u_apb_regs.irq_status_q.error &&
       (irq_o || !u_apb_regs.irq_enable_q.error) && u_apb_regs.status_q.owner == OWNER_TAP &&
-      run_refusal == REFUSE_OWNED);
+      run_refusal == ($past(
+      cpu_run
+  ) ? REFUSE_BUSY : REFUSE_OWNED));
   // The encoder serves one client from its start to its done. A stop ends a record without a
   // done, and the next start restarts the encoder, so a stop also ends the client's use.
   logic repair_encoding_q;

@@ -906,6 +906,20 @@ int main(int argc, char** argv) {
     ok &= b.wait_request(kEnter, 0);
     b.clear_irq();
 
+    // a run command in the next access finds the first run in progress, in the cycle that the
+    // refusal of the first arrives, and the reason is 6
+    b.irq_rise_ = 0;
+    const Access first = b.apb(true, BFS_COMMAND_OFFSET, BFS_COMMAND_RUN);
+    const Access second = b.apb(true, BFS_COMMAND_OFFSET, BFS_COMMAND_RUN);
+    const Access result = b.apb(false, BFS_RESULT_OFFSET);
+    ok &= expect(b, second.access_cycle == first.access_cycle + 2, "run commands back to back");
+    ok &= expect(b, b.irq_rise_ == first.access_cycle + kRefusedRunErrorCycles, "irq bound of the first run");
+    ok &= expect(b, (result.data & BFS_RESULT_REFUSAL_MASK) >> BFS_RESULT_REFUSAL_SHIFT == BFS_REFUSE_BUSY,
+                 "reason 6 in the access that follows");
+    ok &= expect(b, b.irq_status() == BFS_IRQ_ERROR, "error bit set");
+    ok &= b.wait_request(kEnter, 0) && b.no_request(5);
+    b.clear_irq();
+
     // an abort in the access that follows cancels the error with the run
     b.write(BFS_IRQ_ENABLE_OFFSET, BFS_IRQ_ERROR | BFS_IRQ_ABORT_DONE);
     b.write(BFS_COMMAND_OFFSET, BFS_COMMAND_RUN);
