@@ -860,3 +860,78 @@ followed by those found while the block was built and tested.
      - A stop in the dead cycles before the first pulse now sets the aim as
        a cut capture phase does.
      - ``lbist_abort_phases`` at the large point
+
+Repairs of release 1.4
+----------------------
+
+The cases below were run at the top level of the default configuration
+after release 1.4 had shipped, each with input that the interface
+specification allows, and were mended in the RTL and the constraints.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - failing case
+     - severity
+     - fix or reason for none
+     - test or run
+   * - A CHALLENGE refused for its level (or because a CPU run owned the
+       resource) left the live nonce live and pushed it again with valid 1,
+       so a RESPONSE to the old nonce still granted.
+     - high
+     - A challenge that the system side takes while a nonce is live queues
+       a kill whatever its refusal, and the snapshot shows the nonce
+       invalid while the kill is on its way.
+     - ``refused_level_kills_nonce``, ``owned_challenge_kills_nonce``,
+       ``unit-modectrl``, ``formal-modectrl``
+   * - A RESPONSE taken while the CMACs of a new nonce were still computed
+       (an entropy stall, a fast OTP) was compared against an empty
+       expected value and failed whatever its tag, counting one failure.
+     - medium
+     - After the attempt bit is read back, the RESPONSE waits until the
+       expected response and the session key of its nonce are back, and
+       only then runs the fixed 8-cycle compare.
+     - ``early_response``, ``early_response_wrong_tag``, ``unit-auth``
+   * - An entropy source that repeated an earlier nonce's words, other than
+       the previous nonce's, got that nonce issued again, so a recorded tag
+       was granted a second time.
+     - high
+     - The nonce holds two entropy words, the attempt slot that its
+       RESPONSE takes and its number since ``rst_n``. No nonce repeats
+       between resets, and one that a RESPONSE was compared against never
+       repeats, because its slot is spent in OTP.
+     - ``nonce_entropy_repeat``, ``nonce_replay_after_rst``, ``unit-auth``
+   * - A quiesce limit below the core's acknowledge time, once committed,
+       timed out every later transition from mission, because the wait was
+       counted against the active configuration, which only a commit
+       changes. Only ``rst_n`` recovered.
+     - medium
+     - The wait is counted against the limit of the bank that asks for the
+       transition, taken when the transition starts.
+     - ``quiesce_limit_zero_committed``, ``quiesce_limit_short_committed``,
+       ``quiesce_limit_own_bank``, ``unit-transition``
+   * - A seed table refused at the commit, followed by a failed WIR check
+       before mission, left ``lbist_config_error`` clear, because the
+       refusal was read from the final result of the transition.
+     - low
+     - The sequencer reports the table refusal on its own beside the
+       result, and the LBIST and memory BIST status follow it.
+     - ``refused_table_wir_check``, ``refused_budget_wir_check``,
+       ``refused_mbist_wir_check``
+   * - Two run commands in back-to-back APB accesses while the TAP owned
+       the resource made ``refused_run_error_bound_a`` fail, although the
+       ports showed what the specification asks (reason 6).
+     - low
+     - The assertion accepts reason 6 when a run command follows in the
+       next access. The logic was right.
+     - ``run_pair_tap_session``, ``run_pair_tap_grant``,
+       ``run_pair_cpu_run``, ``run_triple_tap_session``
+   * - The constraints set no output load and no input slew, so every
+       output was timed unloaded and every input with an ideal edge.
+     - medium
+     - Every output takes the load of the wire that the integration rules
+       allow plus a flop pin, and every input but the clocks a buffer's
+       slew at each corner. The block, the core wrapper and the memory
+       collar are laid out with them at both corners.
+     - ``pnr``
