@@ -102,7 +102,8 @@ uint32_t ApbModel::fault_word() const {
   return uint32_t(load_error) << kFaultKeystore | uint32_t(otp_error) << kFaultOtp |
          uint32_t(block.entropy_alarm) << kFaultEntropy | uint32_t(block.check_failed_chains) << kFaultFlushCheck |
          uint32_t(quiesce_timeout) << kFaultQuiesce | uint32_t(block.mbist.repair_fault) << kFaultRepair |
-         uint32_t(block.puf.fault) << kFaultPuf;
+         uint32_t(block.puf.fault) << kFaultPuf |
+         uint32_t(block.wrapper_load_failed || block.wrapper_check_failed) << kFaultWrapper;
 }
 
 ApbModel::Expect ApbModel::read(unsigned a, unsigned prot) const {
@@ -267,6 +268,18 @@ bool ApbModel::run(bool transition_running) {
   return true;
 }
 
+bool ApbModel::run_at(uint64_t access, bool transition_running) {
+  if (refused_run_pending && access <= refused_run_due) {
+    run_refusal_code = kRefuseBusy;
+    raise(kIrqError);
+    return false;
+  }
+  const Refuse refuse = run_refusal(transition_running);
+  refused_run_pending = refuse != Refuse::kNone && refuse != Refuse::kInProgress;
+  refused_run_due = access + kRefusedRunErrorCycles;
+  return run(transition_running);
+}
+
 namespace {
 
 unsigned idle_mode(const BfsModel &block) {
@@ -378,6 +391,22 @@ void ApbModel::flush_failed(const std::vector<uint8_t> &vector) {
   run_refusal_code = kRefuseNone;
   raise(kIrqError);
   block.lbist_running = false;
+  cpu_bank_locked = false;
+  cpu_running = false;
+  block.owner = kOwnerNone;
+}
+
+// The refusal or result that led to the check stays, lbist_config_error included, because the
+// check only decides whether the core is released.
+void ApbModel::wir_check_failed(unsigned cores) {
+  quiesce_timeout = false;
+  block.wrapper_check_failed = true;
+  block.wrapper_check_cores = cores;
+  if (!block.alarm) raise(kIrqAlarm);
+  block.alarm = true;
+  block.core_held = true;
+  block.lbist_running = false;
+  raise(kIrqError);
   cpu_bank_locked = false;
   cpu_running = false;
   block.owner = kOwnerNone;

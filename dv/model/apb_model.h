@@ -48,6 +48,7 @@ constexpr unsigned kFaultFlushCheck = 3;
 constexpr unsigned kFaultQuiesce = 4;
 constexpr unsigned kFaultRepair = 5;
 constexpr unsigned kFaultPuf = 6;
+constexpr unsigned kFaultWrapper = 7;
 
 // 64-bit misr step of the lbist unload: shift, feedback of p(x), fold
 uint64_t misr_step(uint64_t misr, uint64_t fold);
@@ -93,6 +94,11 @@ class ApbModel {
   Refuse run_refusal(bool transition_running) const;
   static unsigned refusal_code(Refuse refuse);
   bool run(bool transition_running = false);
+  // A run command with the cycle of its access phase. A run refused at its request stays in
+  // progress until its error bit is set, so a command that finds it there is refused as busy.
+  bool run_at(uint64_t access, bool transition_running = false);
+  // a run waits with the limit of the CPU bank
+  QuiesceWait run_quiesce(unsigned ack_cycles) const { return quiesce_wait(cpu_bank.quiesce_limit(), ack_cycles); }
   // the commit of a cpu run after its entry flush; false when refused
   bool commit();
   void finished(const std::vector<uint64_t> &signatures);
@@ -101,6 +107,8 @@ class ApbModel {
   bool abort();
   void quiesce_timed_out();
   void flush_failed(const std::vector<uint8_t> &vector);
+  // the WIR check before mission read non-zero bits on these cores; the core stays held
+  void wir_check_failed(unsigned cores);
 
   // lifecycle advance: true when accepted
   bool lc_advance_refused(unsigned code) const;
@@ -119,6 +127,9 @@ class ApbModel {
   bool cpu_bank_locked = false;
   bool cpu_running = false;
   bool quiesce_timeout = false;
+  // the last run refused at its request, and the cycle of its error bit
+  bool refused_run_pending = false;
+  uint64_t refused_run_due = 0;
   // RESULT refusal field
   unsigned run_refusal_code = kRefuseNone;
   bool record_error = false;

@@ -967,6 +967,23 @@ void BfsModel::flush_failed(const std::vector<uint8_t> &vector) {
   alarm = true;
 }
 
+QuiesceWait quiesce_wait(unsigned limit, unsigned ack_cycles) {
+  if (ack_cycles + kQuiesceWaitSlack <= limit) return QuiesceWait::kAcknowledged;
+  if (ack_cycles > limit + kQuiesceWaitSlack) return QuiesceWait::kTimedOut;
+  return QuiesceWait::kEither;
+}
+
+const char *quiesce_wait_name(QuiesceWait wait) {
+  switch (wait) {
+    case QuiesceWait::kAcknowledged:
+      return "acknowledged";
+    case QuiesceWait::kTimedOut:
+      return "timed out";
+    default:
+      return "either";
+  }
+}
+
 void BfsModel::flush_passed() {
   last_check_vector.assign(config_.num_chains, 0);
   transition_failed = false;

@@ -225,6 +225,14 @@ unsigned highest_level(unsigned lifecycle);
 bool level_allowed(unsigned level, unsigned lifecycle);
 bool tap_mode_allowed(unsigned mode, unsigned level, unsigned lifecycle);
 
+// The acknowledge wait of a transition from mission, with the limit of the bank that asks and the
+// cycles from the rise of quiesce_req to the acknowledge. quiesce_req rises up to 2 cycles after
+// the transition starts, so an acknowledge within 2 cycles of the limit may go either way.
+enum class QuiesceWait { kAcknowledged, kTimedOut, kEither };
+constexpr unsigned kQuiesceWaitSlack = 2;
+QuiesceWait quiesce_wait(unsigned limit, unsigned ack_cycles);
+const char *quiesce_wait_name(QuiesceWait wait);
+
 // configuration bank read-back, with the bits of each field only
 struct ConfigBank {
   explicit ConfigBank(const TopConfig &config);
@@ -320,6 +328,8 @@ class BfsModel {
     bool wrapper_config_error = false;
   };
   Entry entry() const;
+  // a grant or an apply waits with the limit of the TAP bank
+  QuiesceWait grant_quiesce(unsigned ack_cycles) const { return quiesce_wait(tap_bank.quiesce_limit(), ack_cycles); }
   // the code check of an entry into LBIST, compressed or full scan: every core in WP_INTEST,
   // WP_EXTEST or WS_SAFE, and no WP_EXTEST in LBIST
   static bool wrapper_codes_allowed(unsigned mode, const std::vector<unsigned> &codes);
