@@ -888,6 +888,7 @@ void Bench::clock_rise() {
   power.sample(*this);
   key_port.sample(*this);
   for (auto &monitor : monitors) monitor(*this);
+  sample_ack();
   top->clk = 1;
   eval();
   cycle++;
@@ -902,9 +903,33 @@ void Bench::clock_rise() {
   mission.drive(*this);
   memories.drive(*this);
   for (auto &drive : drivers) drive();
+  delay_ack();
   // scan_in moves only after a strobe once the pins may open
   tester.drive(*this, strobed);
   eval();
+}
+
+void Bench::set_quiesce_ack_delay(unsigned cycles) {
+  ack_delay_ = cycles;
+  top->quiesce_ack_block = 0;
+}
+
+void Bench::delay_ack() {
+  const bool request = top->quiesce_req;
+  if (request && !ack_request_) {
+    ack_request_rise_ = cycle;
+    ack_seen_ = false;
+    last_ack_cycles = 0;
+  }
+  ack_request_ = request;
+  if (ack_delay_) top->quiesce_ack_block = request && cycle - ack_request_rise_ < ack_delay_;
+}
+
+void Bench::sample_ack() {
+  if (ack_request_ && top->quiesce_req && !ack_seen_ && top->quiesce_ack) {
+    ack_seen_ = true;
+    last_ack_cycles = cycle - ack_request_rise_;
+  }
 }
 
 void Bench::advance(uint64_t picoseconds) {

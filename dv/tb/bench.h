@@ -426,6 +426,13 @@ class Bench {
   void configure_scan(unsigned mode, unsigned length, unsigned fill = 0);
   void apb_start(bool write, unsigned addr, uint32_t data, unsigned prot, unsigned strobe);
 
+  // The block sees quiesce_ack no earlier than this many cycles after quiesce_req rises, as from a
+  // core that finishes its work first. Zero leaves the core's own acknowledge.
+  void set_quiesce_ack_delay(unsigned cycles);
+  unsigned quiesce_ack_delay() const { return ack_delay_; }
+  // cycles from the last rise of quiesce_req to the acknowledge that the block saw, 0 for none
+  uint64_t last_ack_cycles = 0;
+
   // harness parts
   std::unique_ptr<VerilatedContext> context;
   std::unique_ptr<Vtb_top> top;
@@ -472,6 +479,12 @@ class Bench {
   uint64_t tck_half();
   void eval();
   std::map<std::string, unsigned> reported_;
+  void delay_ack();
+  void sample_ack();
+  unsigned ack_delay_ = 0;
+  bool ack_request_ = false;
+  bool ack_seen_ = false;
+  uint64_t ack_request_rise_ = 0;
   uint64_t now_ = 0;
   uint64_t next_edge_ = 1111;
   bool clk_high_ = false;
