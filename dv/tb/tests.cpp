@@ -2015,6 +2015,7 @@ std::vector<TestCase> all_tests() {
   add_power_tests(t);
   add_stagger_tests(t);
   add_gate_stagger_tests(t);
+  add_transition_repair_tests(t);
   return t;
 }
 

@@ -53,6 +53,8 @@ void add_power_tests(std::vector<TestCase> &tests);
 void add_stagger_tests(std::vector<TestCase> &tests);
 // a staggered LBIST session of one core per seed that also runs on the synthesized netlist
 void add_gate_stagger_tests(std::vector<TestCase> &tests);
+// quiesce limits of the requesting bank, refusals that meet a failed WIR check, run commands back to back
+void add_transition_repair_tests(std::vector<TestCase> &tests);
 // register block and scheduler tests
 std::vector<TestCase> apb_tests();
 

@@ -174,6 +174,9 @@ measure-puf-times: top-build-default $(SHARED)/vectors/repair.txt
 	@set -o pipefail; $(BUILD)/top_default/top_default $(TOP_RUN) --test puf_boot_time --test puf_enroll_time | \
 	  grep -E '^puf-(boot|enroll)|passed'
 
+# quiesce limits, refusals beside a failed WIR check and back-to-back run commands
+TOP_SOURCES += dv/tb/tests_repairs.cpp
+
 # core wrappers: the wrapper port and override checker, sessions with mixed instructions, faults on
 # the port and between the cores, aborts in the load and resets. The default point runs them in
 # its full run, the other points in their own lists, and top-wrappers runs them alone.
