@@ -1010,7 +1010,8 @@ Every change of mode, level, key or scan configuration runs one sequence.
 #. If a session runs, wait for its pattern boundary. An abort does not
    wait.
 #. From mission, assert ``quiesce_req`` (within 2 cycles of the grant) and
-   wait for ``quiesce_ack`` within the quiesce limit.
+   wait for ``quiesce_ack`` within the quiesce limit of the requesting bank
+   (see Quiesce).
 #. Lock the owner's bank. Raise ``core_scan_enable`` and wait the dead
    cycles.
 #. Flush: shift zeros into every chain for ``MAX_CHAIN_LEN + FLUSH_VERIFY``
@@ -1059,10 +1060,9 @@ attempt log, the advance word, the lock word and the memory repair slots,
 and its load ends when all of them are read and decoded. At the same time the
 block runs a transition to mission: the core, held quiesced since reset, is
 flushed and checked before ``quiesce_req`` first falls. The boot flush starts
-when ``quiesce_ack`` rises or after the quiesce limit of the reset
-configuration (64 cycles), whichever comes first, so a core that does not
-acknowledge is still flushed and checked. ``sys_ready`` rises when the load
-and the flush have finished. The boot check also waits for the boot load of
+when ``quiesce_ack`` rises or after 64 cycles, whichever comes first, so a
+core that does not acknowledge is still flushed and checked. ``sys_ready``
+rises when the load and the flush have finished. The boot check also waits for the boot load of
 the repair chain (see Memory BIST and repair) and for the PUF decision and
 its reconstruction (see PUF device key), whether the flush passed or
 failed. A failed boot flush keeps the core held.
@@ -3975,6 +3975,7 @@ and lock signals come from ``bfs_transition_seq`` only::
   commit_i, commit_bank_i
   active_o                                     // scan_cfg_t
   bank_flush_slow_o[2]                         // slow-flush bit of each bank
+  bank_quiesce_limit_o[2]                      // quiesce limit of each bank
   bank_flush_stagger_o[2], bank_slots_o[2]     // flush decision and edge slots of each bank
   lbist_seed_o, lbist_count_o, lbist_signature_o, lbist_mask_o
   lbist_skip_o[LBIST_SEEDS]                    // skip masks of the active copy
@@ -4003,6 +4004,7 @@ and an S above 16 is checked as 16.
   bank_lock_o[2], bank_unlock_o, commit_o, commit_bank_o
   active_i                                     // scan_cfg_t after commit
   bank_flush_slow_i[2]                         // rate of an entry flush, from the owner's bank
+  bank_quiesce_limit_i[2]                      // acknowledge wait, from the requesting bank
   scan_ctrl_o                                  // scan_ctrl_t
   scan_stat_i                                  // scan_stat_t
   check_vector_i[NUM_CHAINS]

@@ -4339,9 +4339,9 @@ between grants is a property of the authenticator's nonce, not of this unit.
      - ``bfs_transition_seq`` and ``bfs_scan_port``
      - 8 chains, 2 channels, ``MAX_CHAIN_LEN`` 2, ``FLUSH_VERIFY`` 1, 2
        capture groups, ``SHIFT_DIV`` 2, L at most 2, F below 2, dead
-       cycles, group gap and quiesce limit below 4, decompressor and
-       compactor outputs free, the wrapper port by its handshake at 4
-       cores
+       cycles, group gap and the banks' quiesce limits below 4,
+       decompressor and compactor outputs free, the wrapper port by its
+       handshake at 4 cores
      - unbounded (abc pdr)
      - proved
      - 71 (68)
@@ -4743,8 +4743,8 @@ pattern session opens unless the override fell in that session after the
 committed codes passed their read-back. It runs at ``NUM_CORES`` 2 and at
 the size of the scan port's flush task (8 chains, 2 channels, 2 capture
 groups, ``MAX_CHAIN_LEN`` 2, ``FLUSH_VERIFY`` 1, ``SHIFT_DIV`` 2, L at most
-2, F below 2, and dead cycles, group gap and quiesce limit below 4), with
-the decompressor and compactor outputs and ``wsp_so`` free. The banks hold
+2, F below 2, and dead cycles, group gap and the banks' quiesce limits
+below 4), with the decompressor and compactor outputs and ``wsp_so`` free. The banks hold
 their mode and codes while their bank is locked, and the active mode and
 codes are those of the bank committed last, as in the transition proof.
 Memory BIST is always refused (its table check is tied low) and an

@@ -33,6 +33,8 @@ module bfs_cfg_regs
     // active copy
     output scan_cfg_t                                                     active_o,
     output logic            [        CFG_BANKS-1:0]                       bank_flush_slow_o,
+    // quiesce limit of each bank, for the acknowledge wait of the transition it asks for
+    output quiesce_limit_t  [        CFG_BANKS-1:0]                       bank_quiesce_limit_o,
     // flush decision and edge slots of each bank, for the entry flush
     output logic            [        CFG_BANKS-1:0]                       bank_flush_stagger_o,
     output core_slots_t     [        CFG_BANKS-1:0]                       bank_slots_o,
@@ -606,6 +608,10 @@ module bfs_cfg_regs
     assign bank_flush_slow_o[b] = bank_q[b].scan.flush_slow;
     assign bank_flush_stagger_o[b] = flush_stagger_q[b];
     assign bank_slots_o[b] = bank_q[b].scan.slots;
+  end
+
+  for (genvar b = 0; b < CFG_BANKS; b++) begin : g_quiesce_limit
+    assign bank_quiesce_limit_o[b] = bank_q[b].scan.quiesce_limit;
   end
 
   for (genvar b = 0; b < CFG_BANKS; b++) begin : g_wrapper

@@ -695,6 +695,8 @@ package bfs_pkg;
     return ok;
   endfunction
 
+  typedef logic [QUIESCE_LIMIT_WIDTH-1:0] quiesce_limit_t;
+
   typedef logic [MAX_CORES-1:0][EDGE_SLOT_WIDTH-1:0] core_slots_t;
   typedef logic [MAX_CORES-1:0][WEIGHT_WIDTH-1:0] core_weights_t;
 
@@ -726,7 +728,7 @@ package bfs_pkg;
     logic [FILL_WIDTH-1:0] fill;
     logic [DEAD_CYCLES_WIDTH-1:0] dead_cycles;
     logic [GROUP_GAP_WIDTH-1:0] group_gap;
-    logic [QUIESCE_LIMIT_WIDTH-1:0] quiesce_limit;
+    quiesce_limit_t quiesce_limit;
     logic [LBIST_SEEDS_WIDTH-1:0] lbist_seeds;
     wir_codes_t wir_codes;
   } scan_cfg_t;

@@ -531,6 +531,7 @@ module bfs_top
   logic            [        CFG_BANKS-1:0]                       bank_locked;
   scan_cfg_t                                                     active_cfg;
   logic            [        CFG_BANKS-1:0]                       bank_flush_slow;
+  quiesce_limit_t  [        CFG_BANKS-1:0]                       bank_quiesce_limit;
   logic            [        CFG_BANKS-1:0]                       bank_flush_stagger;
   core_slots_t     [        CFG_BANKS-1:0]                       bank_slots;
   scan_ctrl_t                                                    scan_ctrl;
@@ -666,6 +667,7 @@ module bfs_top
       .commit_bank_i       (commit_bank),
       .active_o            (active_cfg),
       .bank_flush_slow_o   (bank_flush_slow),
+      .bank_quiesce_limit_o(bank_quiesce_limit),
       .bank_flush_stagger_o(bank_flush_stagger),
       .bank_slots_o        (bank_slots),
       .bank_mode_o         (bank_mode),
@@ -716,6 +718,7 @@ module bfs_top
       .commit_bank_o       (commit_bank),
       .active_i            (active_cfg),
       .bank_flush_slow_i   (bank_flush_slow),
+      .bank_quiesce_limit_i(bank_quiesce_limit),
       .bank_flush_stagger_i(bank_flush_stagger),
       .bank_slots_i        (bank_slots),
       .bank_mode_i         (bank_mode),

@@ -7,84 +7,86 @@ module bfs_transition_seq
     parameter type stat_t = bfs_pkg::scan_stat_t,
     parameter type wrapper_rsp_t = bfs_pkg::wsp_rsp_t
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
+    input  logic                                clk,
+    input  logic                                rst_n,
     // requests from the mode controller
-    input  logic                              trans_req_valid_i,
-    output logic                              trans_req_ready_o,
-    input  req_t                              trans_req_i,
-    output logic                              trans_rsp_valid_o,
-    output trans_rsp_t                        trans_rsp_o,
-    output logic                              busy_o,
-    output logic                              boot_done_o,
-    output logic                              core_held_o,
-    output logic                              check_failed_o,
+    input  logic                                trans_req_valid_i,
+    output logic                                trans_req_ready_o,
+    input  req_t                                trans_req_i,
+    output logic                                trans_rsp_valid_o,
+    output trans_rsp_t                          trans_rsp_o,
+    output logic                                busy_o,
+    output logic                                boot_done_o,
+    output logic                                core_held_o,
+    output logic                                check_failed_o,
     // core handshake
-    output logic                              quiesce_req_o,
-    input  logic                              quiesce_ack_i,
+    output logic                                quiesce_req_o,
+    input  logic                                quiesce_ack_i,
     // configuration banks
-    output logic         [     CFG_BANKS-1:0] bank_lock_o,
-    output logic                              bank_unlock_o,
-    output logic                              commit_o,
-    output logic                              commit_bank_o,
+    output logic           [     CFG_BANKS-1:0] bank_lock_o,
+    output logic                                bank_unlock_o,
+    output logic                                commit_o,
+    output logic                                commit_bank_o,
     // only the transition fields of the active settings are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  active_t                           active_i,
+    input  active_t                             active_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [     CFG_BANKS-1:0] bank_flush_slow_i,
-    input  logic         [     CFG_BANKS-1:0] bank_flush_stagger_i,
-    input  core_slots_t  [     CFG_BANKS-1:0] bank_slots_i,
-    input  mode_e        [     CFG_BANKS-1:0] bank_mode_i,
-    input  wir_codes_t   [     CFG_BANKS-1:0] bank_wir_codes_i,
+    input  logic           [     CFG_BANKS-1:0] bank_flush_slow_i,
+    input  quiesce_limit_t [     CFG_BANKS-1:0] bank_quiesce_limit_i,
+    input  logic           [     CFG_BANKS-1:0] bank_flush_stagger_i,
+    input  core_slots_t    [     CFG_BANKS-1:0] bank_slots_i,
+    input  mode_e          [     CFG_BANKS-1:0] bank_mode_i,
+    input  wir_codes_t     [     CFG_BANKS-1:0] bank_wir_codes_i,
     // scan path
-    output scan_ctrl_t                        scan_ctrl_o,
+    output scan_ctrl_t                          scan_ctrl_o,
     // idle marks the boundary, so the pulse and phase are not read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  stat_t                             scan_stat_i,
+    input  stat_t                               scan_stat_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [CFG.NUM_CHAINS-1:0] check_vector_i,
+    input  logic           [CFG.NUM_CHAINS-1:0] check_vector_i,
     // lbist run
-    input  logic                              lbist_table_ok_i,
-    input  logic                              lbist_done_i,
+    input  logic                                lbist_table_ok_i,
+    input  logic                                lbist_done_i,
     // memory BIST run and the boot load of the repair chain
-    input  logic                              mbist_table_ok_i,
-    input  logic                              mbist_done_i,
-    input  logic                              mbist_boundary_i,
-    input  logic                              repair_loaded_i,
+    input  logic                                mbist_table_ok_i,
+    input  logic                                mbist_done_i,
+    input  logic                                mbist_boundary_i,
+    input  logic                                repair_loaded_i,
     // PUF enrollment run and the boot reconstruction
-    input  logic                              enroll_done_i,
-    input  logic                              puf_boot_done_i,
+    input  logic                                enroll_done_i,
+    input  logic                                puf_boot_done_i,
     // keystream staging
-    output logic                              key_stage_o,
-    output logic                              key_commit_o,
-    output logic                              key_drop_o,
+    output logic                                key_stage_o,
+    output logic                                key_commit_o,
+    output logic                                key_drop_o,
     // wrapper port controller
-    output logic                              wsp_req_valid_o,
-    input  logic                              wsp_req_ready_i,
-    output wsp_req_t                          wsp_req_o,
-    output logic                              wsp_abort_o,
-    input  logic                              wsp_rsp_valid_i,
+    output logic                                wsp_req_valid_o,
+    input  logic                                wsp_req_ready_i,
+    output wsp_req_t                            wsp_req_o,
+    output logic                                wsp_abort_o,
+    input  logic                                wsp_rsp_valid_i,
     // the mismatching cores go to the status word, not through here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wrapper_rsp_t                      wsp_rsp_i,
+    input  wrapper_rsp_t                        wsp_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                              wsp_isolate_o,
-    output logic                              wsp_release_o,
+    output logic                                wsp_isolate_o,
+    output logic                                wsp_release_o,
     // the override itself, watched only by the assertions
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                              core_wrap_flush_i
+    input  logic                                core_wrap_flush_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned FLUSH_TOTAL = flush_length(CFG);
   localparam int unsigned FLUSH_COUNT_WIDTH = $clog2(FLUSH_TOTAL + 1);
-  localparam int unsigned LIMIT_WIDTH = $bits(active_i.quiesce_limit);
+  localparam int unsigned LIMIT_WIDTH = QUIESCE_LIMIT_WIDTH;
   localparam int unsigned COUNT_WIDTH =
       FLUSH_COUNT_WIDTH > LIMIT_WIDTH ? FLUSH_COUNT_WIDTH : LIMIT_WIDTH;
   localparam int unsigned RATE_WIDTH = $clog2(CFG.SHIFT_DIV + 1);
   localparam logic [COUNT_WIDTH-1:0] LAST_SHIFT = COUNT_WIDTH'(FLUSH_TOTAL - 1);
   localparam logic [COUNT_WIDTH-1:0] CHECK_START = COUNT_WIDTH'(CFG.MAX_CHAIN_LEN);
   localparam logic [RATE_WIDTH-1:0] SLOW_RELOAD = RATE_WIDTH'(CFG.SHIFT_DIV - 1);
+  localparam logic [COUNT_WIDTH-1:0] BOOT_QUIESCE_LIMIT = COUNT_WIDTH'(DEFAULT_QUIESCE_LIMIT);
 
   // the check vector is final 4 cycles after the last shift, and its OR one cycle later
   localparam logic [COUNT_WIDTH-1:0] CHECK_WAIT = COUNT_WIDTH'(4);
@@ -123,6 +125,7 @@ module bfs_transition_seq
 
   state_e state_q, state_d;
   logic [COUNT_WIDTH-1:0] count_q, count_d;
+  logic [LIMIT_WIDTH-1:0] limit_q;
   logic [RATE_WIDTH-1:0] rate_q, rate_d;
   logic slow_q, slow_d;
   logic stagger_q, stagger_d;
@@ -266,7 +269,7 @@ module bfs_transition_seq
     case (state_q)
       ST_BOOT: begin
         count_d = count_q + 1'b1;
-        if (quiesce_ack_i || count_q >= COUNT_WIDTH'(active_i.quiesce_limit)) begin
+        if (quiesce_ack_i || count_q >= BOOT_QUIESCE_LIMIT) begin
           state_d = ST_DEAD;
           count_d = '0;
         end
@@ -289,7 +292,7 @@ module bfs_transition_seq
         end else if (quiesce_ack_i) begin
           state_d = ST_DEAD;
           count_d = '0;
-        end else if (count_q >= COUNT_WIDTH'(active_i.quiesce_limit)) begin
+        end else if (count_q >= COUNT_WIDTH'(limit_q)) begin
           state_d = ST_MISSION;
           locked_d = 1'b0;
           unlock_d = 1'b1;
@@ -637,6 +640,7 @@ module bfs_transition_seq
     if (!rst_n) begin
       state_q <= ST_BOOT;
       count_q <= '0;
+      limit_q <= '0;
       rate_q <= '0;
       slow_q <= 1'b0;
       stagger_q <= 1'b0;
@@ -658,6 +662,8 @@ module bfs_transition_seq
     end else begin
       state_q <= state_d;
       count_q <= count_d;
+      // the requesting bank's limit as it stands at the request, so a later write changes nothing
+      if (enter) limit_q <= bank_quiesce_limit_i[trans_req_i.owner==OWNER_CPU];
       rate_q <= rate_d;
       slow_q <= slow_d;
       stagger_q <= stagger_d;
@@ -786,6 +792,11 @@ module bfs_transition_seq
       end
     end
   end
+
+  // the acknowledge wait ends at the limit taken with the request
+  quiesce_wait_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == ST_QUIESCE |-> count_q <= COUNT_WIDTH'(limit_q));
 
   // flush length
   flush_length_a :

@@ -43,31 +43,32 @@ module bfs_scanport_formal
     },
     localparam int unsigned CONTROL_BITS = butterfly_bits(CFG)
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 trans_req_valid_i,
-    input trans_req_t                           trans_req_i,
-    input logic                                 quiesce_ack_i,
-    input scan_cfg_t                            active_i,
-    input logic        [                   1:0] bank_flush_slow_i,
-    input logic        [                   1:0] bank_flush_stagger_i,
-    input core_slots_t [                   1:0] bank_slots_i,
-    input logic                                 lbist_table_ok_i,
-    input logic                                 lbist_done_i,
-    input lbist_ctrl_t                          lbist_ctrl_i,
-    input logic        [    CFG.NUM_CHAINS-1:0] lbist_chains_i,
-    input logic                                 tick_allow_i,
-    input logic                                 key_tick_valid_i,
-    input logic        [2*CFG.NUM_CHANNELS-1:0] key_tick_bits_i,
-    input logic        [      CONTROL_BITS-1:0] control_i,
-    input logic                                 control_ready_i,
-    input logic        [  CFG.NUM_CHANNELS-1:0] scan_in_i,
-    input logic        [    CFG.NUM_CHAINS-1:0] chain_out_i,
-    input mode_e       [                   1:0] bank_mode_i,
-    input wir_codes_t  [                   1:0] bank_wir_codes_i,
-    input logic                                 wsp_so_i,
-    input logic                                 wsp_rsp_valid_i,
-    input wsp_rsp_t                             wsp_rsp_i
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    trans_req_valid_i,
+    input trans_req_t                              trans_req_i,
+    input logic                                    quiesce_ack_i,
+    input scan_cfg_t                               active_i,
+    input logic           [                   1:0] bank_flush_slow_i,
+    input quiesce_limit_t [                   1:0] bank_quiesce_limit_i,
+    input logic           [                   1:0] bank_flush_stagger_i,
+    input core_slots_t    [                   1:0] bank_slots_i,
+    input logic                                    lbist_table_ok_i,
+    input logic                                    lbist_done_i,
+    input lbist_ctrl_t                             lbist_ctrl_i,
+    input logic           [    CFG.NUM_CHAINS-1:0] lbist_chains_i,
+    input logic                                    tick_allow_i,
+    input logic                                    key_tick_valid_i,
+    input logic           [2*CFG.NUM_CHANNELS-1:0] key_tick_bits_i,
+    input logic           [      CONTROL_BITS-1:0] control_i,
+    input logic                                    control_ready_i,
+    input logic           [  CFG.NUM_CHANNELS-1:0] scan_in_i,
+    input logic           [    CFG.NUM_CHAINS-1:0] chain_out_i,
+    input mode_e          [                   1:0] bank_mode_i,
+    input wir_codes_t     [                   1:0] bank_wir_codes_i,
+    input logic                                    wsp_so_i,
+    input logic                                    wsp_rsp_valid_i,
+    input wsp_rsp_t                                wsp_rsp_i
 );
 
   localparam int unsigned FLUSH_TOTAL = flush_length(CFG);
@@ -119,6 +120,7 @@ module bfs_scanport_formal
       .commit_bank_o       (),
       .active_i            (active_i),
       .bank_flush_slow_i   (bank_flush_slow_i),
+      .bank_quiesce_limit_i(bank_quiesce_limit_i),
       .bank_flush_stagger_i(bank_flush_stagger_i),
       .bank_slots_i        (bank_slots_i),
       .bank_mode_i         (bank_mode_i),
@@ -303,7 +305,7 @@ module bfs_scanport_formal
       assume (active_i.fill < 8'd2);
       assume (active_i.dead_cycles < 4'd4);
       assume (active_i.group_gap < 4'd4);
-      assume (active_i.quiesce_limit < 8'd4);
+      assume (bank_quiesce_limit_i[0] < 8'd4 && bank_quiesce_limit_i[1] < 8'd4);
 `endif
     end
   end

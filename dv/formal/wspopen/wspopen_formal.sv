@@ -25,27 +25,28 @@ module bfs_wspopen_formal
     },
     localparam int unsigned CONTROL_BITS = butterfly_bits(CFG)
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 trans_req_valid_i,
-    input trans_req_t                           trans_req_i,
-    input logic                                 quiesce_ack_i,
-    input scan_cfg_t                            active_i,
-    input logic        [                   1:0] bank_flush_slow_i,
-    input logic                                 lbist_table_ok_i,
-    input logic                                 lbist_done_i,
-    input lbist_ctrl_t                          lbist_ctrl_i,
-    input logic        [    CFG.NUM_CHAINS-1:0] lbist_chains_i,
-    input logic                                 tick_allow_i,
-    input logic                                 key_tick_valid_i,
-    input logic        [2*CFG.NUM_CHANNELS-1:0] key_tick_bits_i,
-    input logic        [      CONTROL_BITS-1:0] control_i,
-    input logic                                 control_ready_i,
-    input logic        [  CFG.NUM_CHANNELS-1:0] scan_in_i,
-    input logic        [    CFG.NUM_CHAINS-1:0] chain_out_i,
-    input mode_e       [                   1:0] bank_mode_i,
-    input wir_codes_t  [                   1:0] bank_wir_codes_i,
-    input logic                                 wsp_so_i
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    trans_req_valid_i,
+    input trans_req_t                              trans_req_i,
+    input logic                                    quiesce_ack_i,
+    input scan_cfg_t                               active_i,
+    input logic           [                   1:0] bank_flush_slow_i,
+    input quiesce_limit_t [                   1:0] bank_quiesce_limit_i,
+    input logic                                    lbist_table_ok_i,
+    input logic                                    lbist_done_i,
+    input lbist_ctrl_t                             lbist_ctrl_i,
+    input logic           [    CFG.NUM_CHAINS-1:0] lbist_chains_i,
+    input logic                                    tick_allow_i,
+    input logic                                    key_tick_valid_i,
+    input logic           [2*CFG.NUM_CHANNELS-1:0] key_tick_bits_i,
+    input logic           [      CONTROL_BITS-1:0] control_i,
+    input logic                                    control_ready_i,
+    input logic           [  CFG.NUM_CHANNELS-1:0] scan_in_i,
+    input logic           [    CFG.NUM_CHAINS-1:0] chain_out_i,
+    input mode_e          [                   1:0] bank_mode_i,
+    input wir_codes_t     [                   1:0] bank_wir_codes_i,
+    input logic                                    wsp_so_i
 );
 
   localparam int unsigned CORES = CFG.NUM_CORES;
@@ -73,58 +74,59 @@ module bfs_wspopen_formal
   bfs_transition_harness #(
       .CFG(CFG)
   ) u_transition (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .trans_req_valid_i(trans_req_valid_i),
-      .trans_req_ready_o(),
-      .trans_req_i      (trans_req_i),
-      .trans_rsp_valid_o(),
-      .trans_rsp_o      (),
-      .busy_o           (),
-      .boot_done_o      (),
-      .core_held_o      (),
-      .check_failed_o   (),
-      .quiesce_req_o    (quiesce_req),
-      .quiesce_ack_i    (quiesce_ack_i),
-      .bank_lock_o      (bank_lock),
-      .bank_unlock_o    (bank_unlock),
-      .commit_o         (commit),
-      .commit_bank_o    (commit_bank),
-      .active_i         (active_i),
-      .bank_flush_slow_i(bank_flush_slow_i),
-      .bank_mode_i      (bank_mode_i),
-      .bank_wir_codes_i (bank_wir_codes_i),
-      .scan_ctrl_o      (scan_ctrl),
-      .scan_stat_i      (scan_stat),
-      .check_vector_i   (check_vector),
-      .lbist_table_ok_i (lbist_table_ok_i),
-      .lbist_done_i     (lbist_done_i),
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .trans_req_valid_i   (trans_req_valid_i),
+      .trans_req_ready_o   (),
+      .trans_req_i         (trans_req_i),
+      .trans_rsp_valid_o   (),
+      .trans_rsp_o         (),
+      .busy_o              (),
+      .boot_done_o         (),
+      .core_held_o         (),
+      .check_failed_o      (),
+      .quiesce_req_o       (quiesce_req),
+      .quiesce_ack_i       (quiesce_ack_i),
+      .bank_lock_o         (bank_lock),
+      .bank_unlock_o       (bank_unlock),
+      .commit_o            (commit),
+      .commit_bank_o       (commit_bank),
+      .active_i            (active_i),
+      .bank_flush_slow_i   (bank_flush_slow_i),
+      .bank_quiesce_limit_i(bank_quiesce_limit_i),
+      .bank_mode_i         (bank_mode_i),
+      .bank_wir_codes_i    (bank_wir_codes_i),
+      .scan_ctrl_o         (scan_ctrl),
+      .scan_stat_i         (scan_stat),
+      .check_vector_i      (check_vector),
+      .lbist_table_ok_i    (lbist_table_ok_i),
+      .lbist_done_i        (lbist_done_i),
       // memory BIST is never committed here, and the repair chain is loaded at once
-      .mbist_table_ok_i (1'b0),
-      .mbist_done_i     (1'b0),
-      .mbist_boundary_i (1'b0),
-      .repair_loaded_i  (1'b1),
-      .enroll_done_i    (1'b0),
-      .puf_boot_done_i  (1'b1),
-      .key_stage_o      (),
-      .key_commit_o     (),
-      .key_drop_o       (),
-      .wsp_req_valid_o  (),
-      .wsp_req_ready_o  (),
-      .wsp_req_o        (),
-      .wsp_abort_o      (),
-      .wsp_rsp_valid_o  (),
-      .wsp_rsp_o        (),
-      .wsp_wrstn_o      (wsp_wrstn),
-      .wsp_select_wir_o (wsp_select_wir),
-      .wsp_shift_o      (wsp_shift),
-      .wsp_capture_o    (wsp_capture),
-      .wsp_update_o     (wsp_update),
-      .wsp_si_o         (wsp_si),
-      .wsp_so_i         (wsp_so_i),
-      .core_wrap_flush_o(core_wrap_flush),
-      .wrapper_status_o (),
-      .wir_codes_o      ()
+      .mbist_table_ok_i    (1'b0),
+      .mbist_done_i        (1'b0),
+      .mbist_boundary_i    (1'b0),
+      .repair_loaded_i     (1'b1),
+      .enroll_done_i       (1'b0),
+      .puf_boot_done_i     (1'b1),
+      .key_stage_o         (),
+      .key_commit_o        (),
+      .key_drop_o          (),
+      .wsp_req_valid_o     (),
+      .wsp_req_ready_o     (),
+      .wsp_req_o           (),
+      .wsp_abort_o         (),
+      .wsp_rsp_valid_o     (),
+      .wsp_rsp_o           (),
+      .wsp_wrstn_o         (wsp_wrstn),
+      .wsp_select_wir_o    (wsp_select_wir),
+      .wsp_shift_o         (wsp_shift),
+      .wsp_capture_o       (wsp_capture),
+      .wsp_update_o        (wsp_update),
+      .wsp_si_o            (wsp_si),
+      .wsp_so_i            (wsp_so_i),
+      .core_wrap_flush_o   (core_wrap_flush),
+      .wrapper_status_o    (),
+      .wir_codes_o         ()
   );
 
   // scan port
@@ -224,8 +226,8 @@ module bfs_wspopen_formal
       assume (active_i.fill < 8'd2);
       assume (active_i.dead_cycles < 4'd4);
       assume (active_i.group_gap < 4'd4);
-      assume (active_i.quiesce_limit < 8'd4);
       for (int b = 0; b < 2; b++) begin
+        assume (bank_quiesce_limit_i[b] < 8'd4);
         if (bank_closed_q[b]) begin
           assume (bank_mode_i[b] == bank_mode_q[b]);
           assume (bank_wir_codes_i[b] == bank_wir_codes_q[b]);
@@ -343,7 +345,7 @@ module bfs_wspopen_formal
       assume (bank_flush_slow_i == '0);
       assume (active_i.chain_length == 13'd1 && active_i.fill == '0);
       assume (active_i.dead_cycles == '0 && active_i.group_gap == '0);
-      assume (active_i.quiesce_limit == '0 && active_i.lbist_seeds == '0);
+      assume (bank_quiesce_limit_i == '0 && active_i.lbist_seeds == '0);
       assume (active_i.flush_slow == 1'b0);
       assume (lbist_ctrl_i.go && !lbist_ctrl_i.unload);
       assume (lbist_chains_i == '0 && key_tick_bits_i == '0 && control_i == '0 && scan_in_i == '0);

@@ -123,6 +123,7 @@ module bfs_transition_tb
   assign write_datas = {write_data, write_data};
 
   logic [1:0] bank_flush_slow;
+  quiesce_limit_t [1:0] bank_quiesce_limit;
   logic [1:0] bank_flush_stagger;
   core_slots_t [1:0] bank_slots;
   mode_e [1:0] bank_mode;
@@ -151,6 +152,7 @@ module bfs_transition_tb
       .commit_bank_i       (commit_bank),
       .active_o            (active),
       .bank_flush_slow_o   (bank_flush_slow),
+      .bank_quiesce_limit_o(bank_quiesce_limit),
       .bank_flush_stagger_o(bank_flush_stagger),
       .bank_slots_o        (bank_slots),
       .bank_mode_o         (bank_mode),
@@ -194,6 +196,7 @@ module bfs_transition_tb
       .commit_bank_o       (commit_bank),
       .active_i            (active),
       .bank_flush_slow_i   (bank_flush_slow),
+      .bank_quiesce_limit_i(bank_quiesce_limit),
       .bank_flush_stagger_i(bank_flush_stagger),
       .bank_slots_i        (bank_slots),
       .bank_mode_i         (bank_mode),

@@ -112,6 +112,8 @@ constexpr uint32_t kStatusOverride = 1u << 18;
 constexpr uint32_t kStatusCheckFailed = 1u << 17;
 constexpr uint32_t kStatusLoadFailed = 1u << 16;
 
+uint32_t timing_word(uint32_t quiesce_limit) { return quiesce_limit << 16 | 2u << 8 | 4u; }
+
 uint32_t wir_word(int core0, int core1, int core2, int core3) {
   return uint32_t(core0) | uint32_t(core1) << 3 | uint32_t(core2) << 6 | uint32_t(core3) << 9;
 }
@@ -954,7 +956,48 @@ int main(int argc, char** argv) {
     start = b.accept_cycle_;
     ok &= b.wait_response(&rsp, 200);
     ok &= expect(b, rsp.result == kQuiesceTimeout && (int64_t)rsp.cycle - (int64_t)start <= 24,
-                 "timeout at the committed limit");
+                 "timeout at the bank's limit");
+    return ok;
+  });
+
+  suite.run("quiesce limit of the requesting bank", [](Bench& b) {
+    if (!b.boot(1)) return false;
+    auto run = [&b](int owner, int level, int want, const std::string& name) {
+      bool ok = b.request(kEnter, owner, level);
+      Response rsp{};
+      ok &= b.wait_response(&rsp, kFlushTotal + 300);
+      ok &= expect(b, rsp.result == want, name + " (result " + std::to_string(rsp.result) + ")");
+      if (rsp.result == kOpened) {
+        ok &= b.request(kExit, owner, level);
+        ok &= b.wait_response(&rsp, kFlushTotal + 2 * kPatternLength + 300);
+        b.steps(3);
+        ok &= expect(b, rsp.result == kMission && at_mission(b), name + ": exit");
+      }
+      return ok;
+    };
+    for (int bank : {0, 1}) {
+      b.write_bank(bank, kAddrLbist, 1);
+      b.write_bank(bank, kAddrSeedBase, 0x5eed);
+      b.write_bank(bank, kAddrCountBase, 3);
+      b.write_bank(bank, kAddrMode, kModeLbist);
+    }
+
+    // a limit that only a core answering at once meets is committed by a passing run
+    b.write_bank(1, kAddrTiming, timing_word(1));
+    bool ok = run(kOwnerCpu, kLevelNone, kOpened, "CPU run at limit 1 with a fast core");
+
+    // the slower core then needs a longer limit, which the next transition of each bank takes
+    b.set_ack(6, false);
+    b.write_bank(1, kAddrTiming, timing_word(64));
+    ok &= run(kOwnerCpu, kLevelNone, kOpened, "CPU run at limit 64 after limit 1 was committed");
+    b.write_bank(0, kAddrTiming, timing_word(64));
+    ok &= run(kOwnerTap, kLevelLbist, kOpened, "TAP grant at limit 64");
+
+    // a short limit fails the transitions of its own bank only
+    b.write_bank(1, kAddrTiming, timing_word(1));
+    ok &= run(kOwnerCpu, kLevelNone, kQuiesceTimeout, "CPU run at limit 1 with a slow core");
+    ok &= expect(b, at_mission(b) && b.top()->bank_locked == 0, "released and unlocked");
+    ok &= run(kOwnerTap, kLevelLbist, kOpened, "TAP grant after the CPU run timed out");
     return ok;
   });
 
