@@ -3401,9 +3401,16 @@ a WIR check as above (``wsp_wrstn`` low for one cycle, then capture and
 shift-out), then the override falls with ``quiesce_req``. A check that
 fails there holds the core. The transition answers only when this check has
 ended, with the refusal's result on the way to mission and with
-``TRANS_WRAPPER_FAILED`` when the core is held. Every other return to mission
-after the flush has passed (an abort during the load or the commit, a
-session refused by the mode check) takes the same WIR check first.
+``TRANS_WRAPPER_FAILED`` when the core is held. A failed check does not
+undo the refusal, so both outcomes are shown: the refusal's own bit
+(``lbist_config_error``, ``mbist_config_error`` or
+``wrapper_config_error`` in STATUS, and ``lbist_budget_error`` for a budget
+refusal) and, for a TAP transition, ``refusal`` = 2
+(``REFUSE_NOT_ALLOWED``), together with ``wrapper_check_failed``,
+``core_held`` and ``alarm``. A CPU run ends with the error interrupt either
+way. Every other return to mission after the flush has passed (an abort
+during the load or the commit, a session refused by the mode check) takes
+the same WIR check first.
 
 Transitions and aborts
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -4014,6 +4021,12 @@ and an S above 16 is checked as 16.
   repair_loaded_i                              // boot load of the repair chain finished
   key_stage_o, key_commit_o, key_drop_o        // keystream staging
 
+``trans_rsp_t`` fields: ``result``, ``refusal`` and ``mode``. ``refusal``
+names the cause of a refused commit (1 mode, 2 seed or memory BIST table,
+3 wrapper codes, 0 none) and is kept when the WIR check before mission
+fails and ``result`` becomes ``TRANS_WRAPPER_FAILED``. The table refusals of
+``bfs_lbist`` and ``bfs_mbist``, ``wrapper_config_error`` and the TAP's
+``REFUSE_NOT_ALLOWED`` for a refused commit are taken from ``refusal``.
 ``scan_ctrl_t`` fields: ``mode`` (active mode), ``open`` (pins open),
 ``run`` (patterns may start), ``stop`` (end at once, enables low),
 ``scan_enable`` (``core_scan_enable`` while no pattern runs),

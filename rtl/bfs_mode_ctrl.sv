@@ -41,7 +41,7 @@ module bfs_mode_ctrl
     input  logic                                  trans_req_ready_i,
     output trans_req_t                            trans_req_o,
     input  logic                                  trans_rsp_valid_i,
-    // the mode comes from the scan control, so only the result is read
+    // the mode comes from the scan control, so only the result and the refusal are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  trans_rsp_t                            trans_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -492,11 +492,10 @@ module bfs_mode_ctrl
       // transition results
       if (trans_rsp_valid_i) begin
         quiesce_timeout_q <= (trans_rsp_i.result == TRANS_QUIESCE_TIMEOUT);
-        if (trans_rsp_i.result inside {TRANS_REFUSED, TRANS_TABLE_REFUSED, TRANS_WRAPPER_REFUSED} &&
-            owner_q == OWNER_TAP) begin
+        if (trans_rsp_i.refusal != COMMIT_NOT_REFUSED && owner_q == OWNER_TAP) begin
           refusal_q <= REFUSE_NOT_ALLOWED;
         end
-        if (trans_rsp_i.result == TRANS_WRAPPER_REFUSED) wrapper_config_error_q <= 1'b1;
+        if (trans_rsp_i.refusal == COMMIT_CODES_REFUSED) wrapper_config_error_q <= 1'b1;
         else if (trans_rsp_i.result == TRANS_OPENED) wrapper_config_error_q <= 1'b0;
       end
     end
@@ -751,7 +750,7 @@ module bfs_mode_ctrl
   // refused wrapper codes set the configuration error, and an opened session clears it
   wrapper_config_error_set_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trans_rsp_valid_i && trans_rsp_i.result == TRANS_WRAPPER_REFUSED
+      trans_rsp_valid_i && trans_rsp_i.refusal == COMMIT_CODES_REFUSED
       |=> status_o.wrapper_config_error);
 
   wrapper_config_error_clear_a :

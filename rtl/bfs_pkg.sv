@@ -614,8 +614,27 @@ package bfs_pkg;
     TRANS_WRAPPER_FAILED = 3'd7
   } trans_result_e;
 
+  // A refused commit names its cause here as well, because a failed WIR check on the way back to
+  // mission replaces the result.
+  typedef enum logic [1:0] {
+    COMMIT_NOT_REFUSED = 2'd0,
+    COMMIT_MODE_REFUSED = 2'd1,
+    COMMIT_TABLE_REFUSED = 2'd2,
+    COMMIT_CODES_REFUSED = 2'd3
+  } commit_refusal_e;
+
+  function automatic commit_refusal_e commit_refusal(trans_result_e result);
+    case (result)
+      TRANS_REFUSED: return COMMIT_MODE_REFUSED;
+      TRANS_TABLE_REFUSED: return COMMIT_TABLE_REFUSED;
+      TRANS_WRAPPER_REFUSED: return COMMIT_CODES_REFUSED;
+      default: return COMMIT_NOT_REFUSED;
+    endcase
+  endfunction
+
   typedef struct packed {
     trans_result_e result;
+    commit_refusal_e refusal;
     mode_e mode;
   } trans_rsp_t;
 

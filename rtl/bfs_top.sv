@@ -844,7 +844,7 @@ module bfs_top
   // a refused table belongs to the mode just committed
   logic lbist_table_refused;
 
-  assign lbist_table_refused = trans_rsp_valid && trans_rsp.result == TRANS_TABLE_REFUSED &&
+  assign lbist_table_refused = trans_rsp_valid && trans_rsp.refusal == COMMIT_TABLE_REFUSED &&
       active_cfg.mode == MODE_LBIST;
 
   // of the refusals, those of the budget check
@@ -881,7 +881,7 @@ module bfs_top
   logic       program_start;
   logic       program_done;
 
-  assign mbist_table_refused = trans_rsp_valid && trans_rsp.result == TRANS_TABLE_REFUSED &&
+  assign mbist_table_refused = trans_rsp_valid && trans_rsp.refusal == COMMIT_TABLE_REFUSED &&
       active_cfg.mode == MODE_MBIST;
 
   bfs_mbist #(

@@ -164,6 +164,7 @@ module bfs_transition_seq
   // output decisions, registered below
   logic rsp_valid_d;
   trans_result_e rsp_result_d;
+  commit_refusal_e rsp_refusal_d;
   logic lock_d;
   logic unlock_d;
   logic commit_d;
@@ -220,6 +221,7 @@ module bfs_transition_seq
     mode_d = mode_q;
     rsp_valid_d = 1'b0;
     rsp_result_d = TRANS_MISSION;
+    rsp_refusal_d = COMMIT_NOT_REFUSED;
     lock_d = 1'b0;
     unlock_d = 1'b0;
     commit_d = 1'b0;
@@ -508,6 +510,7 @@ module bfs_transition_seq
 
       // WIR reset and check before mission; an abort here restarts nothing
       ST_REARM: begin
+        rsp_refusal_d = commit_refusal(rearm_result_q);
         if (wsp_done_q && wsp_pass_q) begin
           state_d = ST_MISSION;
           rsp_valid_d = 1'b1;
@@ -692,7 +695,7 @@ module bfs_transition_seq
       quiesce_req_o <= 1'b1;
       scan_ctrl_o <= '{mode: MODE_MISSION, hold: 1'b1, default: '0};
       trans_rsp_valid_o <= 1'b0;
-      trans_rsp_o <= '{result: TRANS_MISSION, mode: MODE_MISSION};
+      trans_rsp_o <= '{result: TRANS_MISSION, refusal: COMMIT_NOT_REFUSED, mode: MODE_MISSION};
       busy_o <= 1'b1;
       boot_done_o <= 1'b0;
       core_held_o <= 1'b0;
@@ -713,7 +716,8 @@ module bfs_transition_seq
       quiesce_req_o <= quiesce_d;
       scan_ctrl_o <= ctrl_d;
       trans_rsp_valid_o <= rsp_valid_d;
-      if (rsp_valid_d) trans_rsp_o <= '{result: rsp_result_d, mode: mode_d};
+      if (rsp_valid_d)
+        trans_rsp_o <= '{result: rsp_result_d, refusal: rsp_refusal_d, mode: mode_d};
       busy_o <= !(state_d inside {ST_MISSION, ST_SESSION, ST_HELD});
       boot_done_o <= boot_done_d;
       core_held_o <= (state_d == ST_HELD);

@@ -257,7 +257,7 @@ module bfs_modectrl_formal
       else if (idle_count_q != '1) idle_count_q <= idle_count_q + 1'b1;
       bank_closed_last_q <= locked | lock_i;
       wrapper_failed_last_q <= wrapper_status_i.load_failed || wrapper_status_i.check_failed;
-      wrapper_refused_last_q <= trans_rsp_valid_i && trans_rsp_i.result == TRANS_WRAPPER_REFUSED;
+      wrapper_refused_last_q <= trans_rsp_valid_i && trans_rsp_i.refusal == COMMIT_CODES_REFUSED;
       session_opened_last_q <= trans_rsp_valid_i && trans_rsp_i.result == TRANS_OPENED;
     end
   end

@@ -387,7 +387,12 @@ module bfs_mode_ctrl_tb
 
   always_comb begin
     trans_rsp_seen = trans_rsp;
-    if (result_replace) trans_rsp_seen.result = trans_result_e'(result_replacement);
+    // a replacing refusal also replaces the refusal that the sequencer reported
+    if (result_replace) begin
+      trans_rsp_seen.result = trans_result_e'(result_replacement);
+      if (commit_refusal(trans_rsp_seen.result) != COMMIT_NOT_REFUSED)
+        trans_rsp_seen.refusal = commit_refusal(trans_rsp_seen.result);
+    end
   end
 
   assign trans_done = trans_rsp_valid;

@@ -14,6 +14,7 @@ module bfs_transition_tb
     output logic                      rsp_valid,
     output logic [               2:0] rsp_result,
     output logic [               2:0] rsp_mode,
+    output logic [               1:0] rsp_refusal,
     output logic                      busy,
     output logic                      boot_done,
     output logic                      core_held,
@@ -239,6 +240,7 @@ module bfs_transition_tb
 
   assign rsp_result = trans_rsp.result;
   assign rsp_mode = trans_rsp.mode;
+  assign rsp_refusal = trans_rsp.refusal;
   assign active_mode = active.mode;
   assign active_slow = active.flush_slow;
   assign ctrl_mode = scan_ctrl.mode;

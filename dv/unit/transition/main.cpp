@@ -65,6 +65,7 @@ enum Result {
   kWrapperRefused = 6,
   kWrapperFailed = 7
 };
+enum CommitRefusal { kNotRefused = 0, kModeRefused = 1, kTableRefusedCommit = 2, kCodesRefused = 3 };
 enum Mode { kModeMission = 0, kModeLocked = 1, kModeLbist = 2, kModeCompressed = 3, kModeFull = 4, kModeMbist = 5, kModeEnroll = 6 };
 enum State {
   kStBoot = 0,
@@ -138,6 +139,7 @@ struct Response {
   int result;
   int mode;
   uint64_t cycle;
+  int refusal;
 };
 
 class Bench {
@@ -206,7 +208,7 @@ class Bench {
 
     accepted_ = t->req_valid && t->req_ready;
     if (accepted_) accept_cycle_ = cycle_;
-    if (t->rsp_valid) responses_.push_back({t->rsp_result, t->rsp_mode, cycle_});
+    if (t->rsp_valid) responses_.push_back({t->rsp_result, t->rsp_mode, cycle_, t->rsp_refusal});
     if (t->commit) commits_++;
     if (t->key_stage) key_stages_++;
     if (t->key_commit) key_commits_++;
@@ -1750,6 +1752,53 @@ int main(int argc, char** argv) {
     ok &= expect(b, b.wrstn_pulses_ == 2 && b.responses_.empty(), "one rearm check, one response");
     return ok;
   });
+
+  // a WIR stage sticks at one after the flush's WIR check, so the check on the way back fails
+  struct Refusal {
+    const char* name;
+    int owner, level, mode;
+    uint32_t codes;
+    int result, refusal;
+  };
+  const Refusal refusals[] = {
+      {"seed table", kOwnerCpu, kLevelNone, kModeLbist, kWrapperReset, kTableRefused, kTableRefusedCommit},
+      {"mode", kOwnerTap, kLevelCompressed, kModeFull, kWrapperReset, kRefused, kModeRefused},
+      {"codes", kOwnerTap, kLevelCompressed, kModeCompressed, wir_word(kWpIntest, 5, kWpIntest, kWpIntest),
+       kWrapperRefused, kCodesRefused},
+  };
+  for (const Refusal& c : refusals) {
+    suite.run(std::string("refused ") + c.name + " kept when the WIR check fails", [c](Bench& b) {
+      if (!b.boot()) return false;
+      const int bank = c.owner == kOwnerCpu;
+      b.write_bank(bank, kAddrLbist, 1);
+      b.write_bank(bank, kAddrCountBase, 3);
+      b.write_bank(bank, kAddrWrapper, c.codes);
+      b.write_bank(bank, kAddrMode, c.mode);
+      bool ok = b.request(kEnter, c.owner, c.level);
+      ok &= b.wait_state(kStCheck, kFlushTotal + 300);
+      b.wir_stuck_ = 1u << 0;
+      Response rsp{};
+      ok &= b.wait_response(&rsp, 300);
+      b.steps(3);
+      ok &= expect(b, rsp.result == kWrapperFailed && b.top()->core_held, "held after the failed WIR check");
+      ok &= expect(b, rsp.refusal == c.refusal, "refusal reported (saw " + std::to_string(rsp.refusal) + ")");
+      ok &= expect(b, ((b.top()->wrapper_status >> 8) & 0xFF) == 1, "core 0 reported");
+
+      // the retry passes once the stage is sound, and is no refusal of its own
+      b.wir_stuck_ = 0;
+      ok &= b.request(kExit, c.owner, c.level);
+      ok &= b.wait_response(&rsp, kFlushTotal + 300);
+      b.steps(3);
+      ok &= expect(b, rsp.result == kMission && rsp.refusal == kNotRefused && at_mission(b), "released by a retry");
+
+      // without the fault the same commit answers with its refusal
+      ok &= b.request(kEnter, c.owner, c.level);
+      ok &= b.wait_response(&rsp, kFlushTotal + 300);
+      b.steps(3);
+      ok &= expect(b, rsp.result == c.result && rsp.refusal == c.refusal && at_mission(b), "refused in mission");
+      return ok;
+    });
+  }
 
   for (int offset : {0, 1, kWirLength - 1, kWirLength, kWirLength + 1, kWirLength + 2, kLoadCycles - 3}) {
     suite.run("strobes stop on an abort in the load +" + std::to_string(offset), [offset](Bench& b) {
