@@ -272,6 +272,7 @@ module bfs_mode_ctrl_tb
   );
 
   logic [1:0] bank_flush_slow;
+  quiesce_limit_t [1:0] bank_quiesce_limit;
   logic [1:0] bank_flush_stagger;
   core_slots_t [1:0] bank_slots;
   mode_e [1:0] bank_mode;
@@ -304,6 +305,7 @@ module bfs_mode_ctrl_tb
       .commit_bank_i       (commit_bank),
       .active_o            (active),
       .bank_flush_slow_o   (bank_flush_slow),
+      .bank_quiesce_limit_o(bank_quiesce_limit),
       .bank_flush_stagger_o(bank_flush_stagger),
       .bank_slots_o        (bank_slots),
       .bank_mode_o         (bank_mode),
@@ -347,6 +349,7 @@ module bfs_mode_ctrl_tb
       .commit_bank_o       (commit_bank),
       .active_i            (active),
       .bank_flush_slow_i   (bank_flush_slow),
+      .bank_quiesce_limit_i(bank_quiesce_limit),
       .bank_flush_stagger_i(bank_flush_stagger),
       .bank_slots_i        (bank_slots),
       .bank_mode_i         (bank_mode),
@@ -387,7 +390,12 @@ module bfs_mode_ctrl_tb
 
   always_comb begin
     trans_rsp_seen = trans_rsp;
-    if (result_replace) trans_rsp_seen.result = trans_result_e'(result_replacement);
+    // a replacing refusal also replaces the refusal that the sequencer reported
+    if (result_replace) begin
+      trans_rsp_seen.result = trans_result_e'(result_replacement);
+      if (commit_refusal(trans_rsp_seen.result) != COMMIT_NOT_REFUSED)
+        trans_rsp_seen.refusal = commit_refusal(trans_rsp_seen.result);
+    end
   end
 
   assign trans_done = trans_rsp_valid;

@@ -14,6 +14,7 @@ module bfs_transition_tb
     output logic                      rsp_valid,
     output logic [               2:0] rsp_result,
     output logic [               2:0] rsp_mode,
+    output logic [               1:0] rsp_refusal,
     output logic                      busy,
     output logic                      boot_done,
     output logic                      core_held,
@@ -123,6 +124,7 @@ module bfs_transition_tb
   assign write_datas = {write_data, write_data};
 
   logic [1:0] bank_flush_slow;
+  quiesce_limit_t [1:0] bank_quiesce_limit;
   logic [1:0] bank_flush_stagger;
   core_slots_t [1:0] bank_slots;
   mode_e [1:0] bank_mode;
@@ -151,6 +153,7 @@ module bfs_transition_tb
       .commit_bank_i       (commit_bank),
       .active_o            (active),
       .bank_flush_slow_o   (bank_flush_slow),
+      .bank_quiesce_limit_o(bank_quiesce_limit),
       .bank_flush_stagger_o(bank_flush_stagger),
       .bank_slots_o        (bank_slots),
       .bank_mode_o         (bank_mode),
@@ -194,6 +197,7 @@ module bfs_transition_tb
       .commit_bank_o       (commit_bank),
       .active_i            (active),
       .bank_flush_slow_i   (bank_flush_slow),
+      .bank_quiesce_limit_i(bank_quiesce_limit),
       .bank_flush_stagger_i(bank_flush_stagger),
       .bank_slots_i        (bank_slots),
       .bank_mode_i         (bank_mode),
@@ -236,6 +240,7 @@ module bfs_transition_tb
 
   assign rsp_result = trans_rsp.result;
   assign rsp_mode = trans_rsp.mode;
+  assign rsp_refusal = trans_rsp.refusal;
   assign active_mode = active.mode;
   assign active_slow = active.flush_slow;
   assign ctrl_mode = scan_ctrl.mode;

@@ -65,6 +65,7 @@ enum Result {
   kWrapperRefused = 6,
   kWrapperFailed = 7
 };
+enum CommitRefusal { kNotRefused = 0, kModeRefused = 1, kTableRefusedCommit = 2, kCodesRefused = 3 };
 enum Mode { kModeMission = 0, kModeLocked = 1, kModeLbist = 2, kModeCompressed = 3, kModeFull = 4, kModeMbist = 5, kModeEnroll = 6 };
 enum State {
   kStBoot = 0,
@@ -112,6 +113,8 @@ constexpr uint32_t kStatusOverride = 1u << 18;
 constexpr uint32_t kStatusCheckFailed = 1u << 17;
 constexpr uint32_t kStatusLoadFailed = 1u << 16;
 
+uint32_t timing_word(uint32_t quiesce_limit) { return quiesce_limit << 16 | 2u << 8 | 4u; }
+
 uint32_t wir_word(int core0, int core1, int core2, int core3) {
   return uint32_t(core0) | uint32_t(core1) << 3 | uint32_t(core2) << 6 | uint32_t(core3) << 9;
 }
@@ -136,6 +139,7 @@ struct Response {
   int result;
   int mode;
   uint64_t cycle;
+  int refusal;
 };
 
 class Bench {
@@ -204,7 +208,7 @@ class Bench {
 
     accepted_ = t->req_valid && t->req_ready;
     if (accepted_) accept_cycle_ = cycle_;
-    if (t->rsp_valid) responses_.push_back({t->rsp_result, t->rsp_mode, cycle_});
+    if (t->rsp_valid) responses_.push_back({t->rsp_result, t->rsp_mode, cycle_, t->rsp_refusal});
     if (t->commit) commits_++;
     if (t->key_stage) key_stages_++;
     if (t->key_commit) key_commits_++;
@@ -954,7 +958,48 @@ int main(int argc, char** argv) {
     start = b.accept_cycle_;
     ok &= b.wait_response(&rsp, 200);
     ok &= expect(b, rsp.result == kQuiesceTimeout && (int64_t)rsp.cycle - (int64_t)start <= 24,
-                 "timeout at the committed limit");
+                 "timeout at the bank's limit");
+    return ok;
+  });
+
+  suite.run("quiesce limit of the requesting bank", [](Bench& b) {
+    if (!b.boot(1)) return false;
+    auto run = [&b](int owner, int level, int want, const std::string& name) {
+      bool ok = b.request(kEnter, owner, level);
+      Response rsp{};
+      ok &= b.wait_response(&rsp, kFlushTotal + 300);
+      ok &= expect(b, rsp.result == want, name + " (result " + std::to_string(rsp.result) + ")");
+      if (rsp.result == kOpened) {
+        ok &= b.request(kExit, owner, level);
+        ok &= b.wait_response(&rsp, kFlushTotal + 2 * kPatternLength + 300);
+        b.steps(3);
+        ok &= expect(b, rsp.result == kMission && at_mission(b), name + ": exit");
+      }
+      return ok;
+    };
+    for (int bank : {0, 1}) {
+      b.write_bank(bank, kAddrLbist, 1);
+      b.write_bank(bank, kAddrSeedBase, 0x5eed);
+      b.write_bank(bank, kAddrCountBase, 3);
+      b.write_bank(bank, kAddrMode, kModeLbist);
+    }
+
+    // a limit that only a core answering at once meets is committed by a passing run
+    b.write_bank(1, kAddrTiming, timing_word(1));
+    bool ok = run(kOwnerCpu, kLevelNone, kOpened, "CPU run at limit 1 with a fast core");
+
+    // the slower core then needs a longer limit, which the next transition of each bank takes
+    b.set_ack(6, false);
+    b.write_bank(1, kAddrTiming, timing_word(64));
+    ok &= run(kOwnerCpu, kLevelNone, kOpened, "CPU run at limit 64 after limit 1 was committed");
+    b.write_bank(0, kAddrTiming, timing_word(64));
+    ok &= run(kOwnerTap, kLevelLbist, kOpened, "TAP grant at limit 64");
+
+    // a short limit fails the transitions of its own bank only
+    b.write_bank(1, kAddrTiming, timing_word(1));
+    ok &= run(kOwnerCpu, kLevelNone, kQuiesceTimeout, "CPU run at limit 1 with a slow core");
+    ok &= expect(b, at_mission(b) && b.top()->bank_locked == 0, "released and unlocked");
+    ok &= run(kOwnerTap, kLevelLbist, kOpened, "TAP grant after the CPU run timed out");
     return ok;
   });
 
@@ -1707,6 +1752,53 @@ int main(int argc, char** argv) {
     ok &= expect(b, b.wrstn_pulses_ == 2 && b.responses_.empty(), "one rearm check, one response");
     return ok;
   });
+
+  // a WIR stage sticks at one after the flush's WIR check, so the check on the way back fails
+  struct Refusal {
+    const char* name;
+    int owner, level, mode;
+    uint32_t codes;
+    int result, refusal;
+  };
+  const Refusal refusals[] = {
+      {"seed table", kOwnerCpu, kLevelNone, kModeLbist, kWrapperReset, kTableRefused, kTableRefusedCommit},
+      {"mode", kOwnerTap, kLevelCompressed, kModeFull, kWrapperReset, kRefused, kModeRefused},
+      {"codes", kOwnerTap, kLevelCompressed, kModeCompressed, wir_word(kWpIntest, 5, kWpIntest, kWpIntest),
+       kWrapperRefused, kCodesRefused},
+  };
+  for (const Refusal& c : refusals) {
+    suite.run(std::string("refused ") + c.name + " kept when the WIR check fails", [c](Bench& b) {
+      if (!b.boot()) return false;
+      const int bank = c.owner == kOwnerCpu;
+      b.write_bank(bank, kAddrLbist, 1);
+      b.write_bank(bank, kAddrCountBase, 3);
+      b.write_bank(bank, kAddrWrapper, c.codes);
+      b.write_bank(bank, kAddrMode, c.mode);
+      bool ok = b.request(kEnter, c.owner, c.level);
+      ok &= b.wait_state(kStCheck, kFlushTotal + 300);
+      b.wir_stuck_ = 1u << 0;
+      Response rsp{};
+      ok &= b.wait_response(&rsp, 300);
+      b.steps(3);
+      ok &= expect(b, rsp.result == kWrapperFailed && b.top()->core_held, "held after the failed WIR check");
+      ok &= expect(b, rsp.refusal == c.refusal, "refusal reported (saw " + std::to_string(rsp.refusal) + ")");
+      ok &= expect(b, ((b.top()->wrapper_status >> 8) & 0xFF) == 1, "core 0 reported");
+
+      // the retry passes once the stage is sound, and is no refusal of its own
+      b.wir_stuck_ = 0;
+      ok &= b.request(kExit, c.owner, c.level);
+      ok &= b.wait_response(&rsp, kFlushTotal + 300);
+      b.steps(3);
+      ok &= expect(b, rsp.result == kMission && rsp.refusal == kNotRefused && at_mission(b), "released by a retry");
+
+      // without the fault the same commit answers with its refusal
+      ok &= b.request(kEnter, c.owner, c.level);
+      ok &= b.wait_response(&rsp, kFlushTotal + 300);
+      b.steps(3);
+      ok &= expect(b, rsp.result == c.result && rsp.refusal == c.refusal && at_mission(b), "refused in mission");
+      return ok;
+    });
+  }
 
   for (int offset : {0, 1, kWirLength - 1, kWirLength, kWirLength + 1, kWirLength + 2, kLoadCycles - 3}) {
     suite.run("strobes stop on an abort in the load +" + std::to_string(offset), [offset](Bench& b) {
