@@ -1044,7 +1044,8 @@ Every change of mode, level, key or scan configuration runs one sequence.
 #. If a session runs, wait for its pattern boundary. An abort does not
    wait.
 #. From mission, assert ``quiesce_req`` (within 2 cycles of the grant) and
-   wait for ``quiesce_ack`` within the quiesce limit.
+   wait for ``quiesce_ack`` within the quiesce limit of the requesting bank
+   (see Quiesce).
 #. Lock the owner's bank. Raise ``core_scan_enable`` and wait the D dead
    cycles of the active configuration, one cycle when D is 0. An entry
    waits at least until the fourth cycle after its request was accepted,
@@ -1105,10 +1106,9 @@ attempt log, the advance word, the lock word and the memory repair slots,
 and its load ends when all of them are read and decoded. At the same time the
 block runs a transition to mission: the core, held quiesced since reset, is
 flushed and checked before ``quiesce_req`` first falls. The boot flush starts
-when ``quiesce_ack`` rises or after the quiesce limit of the reset
-configuration (64 cycles), whichever comes first, so a core that does not
-acknowledge is still flushed and checked. ``sys_ready`` rises when the load
-and the flush have finished. The boot check also waits for the boot load of
+when ``quiesce_ack`` rises or after 64 cycles, whichever comes first, so a
+core that does not acknowledge is still flushed and checked. ``sys_ready``
+rises when the load and the flush have finished. The boot check also waits for the boot load of
 the repair chain (see Memory BIST and repair) and for the PUF decision and
 its reconstruction (see PUF device key), whether the flush passed or
 failed. A failed boot flush keeps the core held.
@@ -3460,9 +3460,16 @@ a WIR check as above (``wsp_wrstn`` low for one cycle, then capture and
 shift-out), then the override falls with ``quiesce_req``. A check that
 fails there holds the core. The transition answers only when this check has
 ended, with the refusal's result on the way to mission and with
-``TRANS_WRAPPER_FAILED`` when the core is held. Every other return to mission
-after the flush has passed (an abort during the load or the commit, a
-session refused by the mode check) takes the same WIR check first.
+``TRANS_WRAPPER_FAILED`` when the core is held. A failed check does not
+undo the refusal, so both outcomes are shown: the refusal's own bit
+(``lbist_config_error``, ``mbist_config_error`` or
+``wrapper_config_error`` in STATUS, and ``lbist_budget_error`` for a budget
+refusal) and, for a TAP transition, ``refusal`` = 2
+(``REFUSE_NOT_ALLOWED``), together with ``wrapper_check_failed``,
+``core_held`` and ``alarm``. A CPU run ends with the error interrupt either
+way. Every other return to mission after the flush has passed (an abort
+during the load or the commit, a session refused by the mode check) takes
+the same WIR check first.
 
 Transitions and aborts
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -4050,6 +4057,7 @@ and lock signals come from ``bfs_transition_seq`` only::
   commit_i, commit_bank_i
   active_o                                     // scan_cfg_t
   bank_flush_slow_o[2]                         // slow-flush bit of each bank
+  bank_quiesce_limit_o[2]                      // quiesce limit of each bank
   bank_flush_stagger_o[2], bank_slots_o[2]     // flush decision and edge slots of each bank
   lbist_seed_o, lbist_count_o, lbist_signature_o, lbist_mask_o
   lbist_skip_o[LBIST_SEEDS]                    // skip masks of the active copy
@@ -4078,6 +4086,7 @@ and an S above 16 is checked as 16.
   bank_lock_o[2], bank_unlock_o, commit_o, commit_bank_o
   active_i                                     // scan_cfg_t after commit
   bank_flush_slow_i[2]                         // rate of an entry flush, from the owner's bank
+  bank_quiesce_limit_i[2]                      // acknowledge wait, from the requesting bank
   scan_ctrl_o                                  // scan_ctrl_t
   scan_stat_i                                  // scan_stat_t
   check_vector_i[NUM_CHAINS]
@@ -4087,6 +4096,12 @@ and an S above 16 is checked as 16.
   repair_loaded_i                              // boot load of the repair chain finished
   key_stage_o, key_commit_o, key_drop_o        // keystream staging
 
+``trans_rsp_t`` fields: ``result``, ``refusal`` and ``mode``. ``refusal``
+names the cause of a refused commit (1 mode, 2 seed or memory BIST table,
+3 wrapper codes, 0 none) and is kept when the WIR check before mission
+fails and ``result`` becomes ``TRANS_WRAPPER_FAILED``. The table refusals of
+``bfs_lbist`` and ``bfs_mbist``, ``wrapper_config_error`` and the TAP's
+``REFUSE_NOT_ALLOWED`` for a refused commit are taken from ``refusal``.
 ``scan_ctrl_t`` fields: ``mode`` (active mode), ``open`` (pins open),
 ``run`` (patterns may start), ``stop`` (end at once, enables low),
 ``scan_enable`` (``core_scan_enable`` while no pattern runs),
