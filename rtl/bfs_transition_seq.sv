@@ -797,6 +797,16 @@ module bfs_transition_seq
     end
   end
 
+  // a refusal is answered with its own result, or with a failed WIR check on the way to mission
+  commit_refusal_e result_refusal;
+
+  assign result_refusal = commit_refusal(trans_rsp_o.result);
+
+  refusal_result_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trans_rsp_valid_o && trans_rsp_o.refusal != COMMIT_NOT_REFUSED |->
+      trans_rsp_o.result == TRANS_WRAPPER_FAILED || trans_rsp_o.refusal == result_refusal);
+
   // the acknowledge wait ends at the limit taken with the request
   quiesce_wait_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -205,7 +205,8 @@ module bfs_modectrl_formal
     if (!started) assume (!rst_n);
   end
 
-  // the lifecycle only moves forward, and the sequencer never commits while it locks
+  // the lifecycle only moves forward, the sequencer never commits while it locks, and a refusal
+  // comes with its own result or with a failed WIR check
   lifecycle_e lifecycle_last_q;
   logic       keystore_done_last_q;
 
@@ -214,12 +215,18 @@ module bfs_modectrl_formal
     keystore_done_last_q <= keystore_done_i;
   end
 
+  commit_refusal_e result_refusal;
+
+  assign result_refusal = commit_refusal(trans_rsp_i.result);
+
   always_comb begin
     if (started && rst_n) begin
       assume (lifecycle_i >= lifecycle_last_q);
       assume (keystore_done_i || !keystore_done_last_q);
     end
     assume (!(commit_i && |lock_i));
+    assume (trans_rsp_i.refusal == COMMIT_NOT_REFUSED || trans_rsp_i.result == TRANS_WRAPPER_FAILED ||
+            trans_rsp_i.refusal == result_refusal);
   end
 
   // history
