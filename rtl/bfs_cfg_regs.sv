@@ -342,7 +342,7 @@ module bfs_cfg_regs
   localparam int unsigned TOTAL_WIDTH = SEED_COUNT_WIDTH + 4;
   localparam logic [TOTAL_WIDTH-1:0] TOTAL_LIMIT = TOTAL_WIDTH'(1) << 20;
 
-  logic table_bank;
+  logic table_bank_q;
   logic [TABLE_SLOTS-1:0][SEED_COUNT_WIDTH-1:0] table_count_q;
   logic [TABLE_SLOTS/2-1:0][PAIR_WIDTH-1:0] table_pair_q;
   logic [TABLE_SLOTS/4-1:0][QUAD_WIDTH-1:0] table_quad_q;
@@ -352,7 +352,12 @@ module bfs_cfg_regs
   logic [4:0] table_shape_ok_q;
   logic table_ok_q;
 
-  assign table_bank = locked_q[BANK_CPU];
+  // The checks keep the bank of the last lock. An unlock before their end (a quiesce timeout)
+  // would otherwise switch the seed count under a running budget check.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) table_bank_q <= 1'b0;
+    else if (|lock_i) table_bank_q <= lock_i[BANK_CPU];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -368,15 +373,15 @@ module bfs_cfg_regs
       // seeds in use
       table_count_q <= '0;
       for (int unsigned i = 0; i < SEEDS; i++) begin
-        if (LBIST_SEEDS_WIDTH'(i) < bank_q[table_bank].scan.lbist_seeds) begin
-          table_count_q[i] <= bank_q[table_bank].count[i];
-          table_zero_seed_q[i] <= (bank_q[table_bank].seed[i] == '0);
+        if (LBIST_SEEDS_WIDTH'(i) < bank_q[table_bank_q].scan.lbist_seeds) begin
+          table_count_q[i] <= bank_q[table_bank_q].count[i];
+          table_zero_seed_q[i] <= (bank_q[table_bank_q].seed[i] == '0);
         end else begin
           table_zero_seed_q[i] <= 1'b0;
         end
       end
-      table_shape_ok_q[0] <= bank_q[table_bank].scan.lbist_seeds != '0 &&
-          bank_q[table_bank].scan.lbist_seeds <= LBIST_SEEDS_WIDTH'(SEEDS);
+      table_shape_ok_q[0] <= bank_q[table_bank_q].scan.lbist_seeds != '0 &&
+          bank_q[table_bank_q].scan.lbist_seeds <= LBIST_SEEDS_WIDTH'(SEEDS);
 
       // count total
       for (int unsigned i = 0; i < TABLE_SLOTS / 2; i++) begin
@@ -443,12 +448,12 @@ module bfs_cfg_regs
       .clk      (clk),
       .rst_n    (rst_n),
       .start_i  (|lock_i),
-      .seeds_i  (bank_q[table_bank].scan.lbist_seeds),
-      .skip_i   (bank_q[table_bank].skip),
-      .stagger_i(bank_q[table_bank].scan.stagger),
-      .slots_i  (bank_q[table_bank].scan.slots),
-      .weights_i(bank_q[table_bank].scan.weights),
-      .budget_i (bank_q[table_bank].scan.budget),
+      .seeds_i  (bank_q[table_bank_q].scan.lbist_seeds),
+      .skip_i   (bank_q[table_bank_q].skip),
+      .stagger_i(bank_q[table_bank_q].scan.stagger),
+      .slots_i  (bank_q[table_bank_q].scan.slots),
+      .weights_i(bank_q[table_bank_q].scan.weights),
+      .budget_i (bank_q[table_bank_q].scan.budget),
       .done_o   (budget_done),
       .ok_o     (budget_ok)
   );
@@ -470,7 +475,7 @@ module bfs_cfg_regs
   logic mbist_table_ok_q;
   logic active_mbist_ok_q;
 
-  assign check_mbist = bank_q[table_bank].mbist;
+  assign check_mbist = bank_q[table_bank_q].mbist;
 
   // element 0 must write before any read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -499,9 +504,9 @@ module bfs_cfg_regs
           check_mbist.element_count <= ELEMENT_COUNT_MAX;
       for (int unsigned e = 0; e < MBIST_ELEMENTS; e++) begin
         check_element_ok_q[e] <= MBIST_ELEMENT_COUNT_WIDTH'(e) >= check_mbist.element_count ||
-            (bank_q[table_bank].element[e].op_count != '0 &&
-             bank_q[table_bank].element[e].op_count <= OP_COUNT_MAX &&
-             (e != 0 || !element_reads(bank_q[table_bank].element[e])));
+            (bank_q[table_bank_q].element[e].op_count != '0 &&
+             bank_q[table_bank_q].element[e].op_count <= OP_COUNT_MAX &&
+             (e != 0 || !element_reads(bank_q[table_bank_q].element[e])));
       end
 
       mbist_table_ok_q <= check_masks_ok_q &&
