@@ -610,7 +610,7 @@ void BfsModel::system_reset() {
   cfg_write_refused = false;
   refusal = kRefuseNone;
   nonce_live_ = false;
-  previous_nonce_valid_ = false;
+  number_ = 0;
   serial_ = 0;
   draw_.clear();
   last_word_valid_ = false;
@@ -691,12 +691,12 @@ unsigned BfsModel::challenge(unsigned level) {
     code = kRefuseNotAllowed;
   else if (log.full)
     code = kRefuseLogFull;
+  kill_nonce();
   if (code != kRefuseNone) {
     refusal = code;
     return code;
   }
   refusal = kRefuseNone;
-  kill_nonce();
   // an entry that has not opened is aborted, which unlocks the bank
   end_grant();
   bank_locked = false;
@@ -719,20 +719,30 @@ bool BfsModel::entropy_word(uint32_t word) {
   last_word_ = word;
   if (!nonce_pending) return false;
   draw_.push_back(word);
-  if (draw_.size() < 4) return false;
-  AesBlock candidate{};
-  for (int w = 0; w < 4; w++)
-    for (int b = 0; b < 4; b++) candidate[4 * w + b] = uint8_t(draw_[w] >> (24 - 8 * b));
+  if (draw_.size() < 2) return false;
+  nonce_ = next_nonce(draw_[0], draw_[1]);
   draw_.clear();
-  if (previous_nonce_valid_ && candidate == previous_nonce_) return false;
-  nonce_ = candidate;
-  previous_nonce_ = candidate;
-  previous_nonce_valid_ = true;
+  number_++;
+  serial_ = unsigned(number_ & 0xFF);
   nonce_live_ = true;
   nonce_level_ = pending_level_;
-  serial_ = (serial_ + 1) & 0xFF;
   nonce_pending = false;
   return true;
+}
+
+AesBlock BfsModel::next_nonce(uint32_t first, uint32_t second) const {
+  return make_nonce(first, second, log.next_slot, number_ + 1);
+}
+
+AesBlock make_nonce(uint32_t first, uint32_t second, unsigned slot, uint64_t number) {
+  AesBlock nonce{};
+  for (int b = 0; b < 4; b++) {
+    nonce[b] = uint8_t(first >> (24 - 8 * b));
+    nonce[4 + b] = uint8_t(second >> (24 - 8 * b));
+  }
+  nonce[8] = uint8_t(slot);
+  for (int b = 0; b < 7; b++) nonce[9 + b] = uint8_t(number >> (48 - 8 * b));
+  return nonce;
 }
 
 AesBlock BfsModel::expected_tag() const {

@@ -181,6 +181,8 @@ AesBlock aes_cmac(const AesKey &key, const uint8_t *message, size_t length);
 AesBlock expected_response(const AesKey &test_key, const AesBlock &nonce, uint64_t device_id,
                            unsigned level);
 AesKey session_key(const AesKey &scan_key, const AesBlock &nonce, unsigned level);
+// two accepted entropy words, the slot of the next RESPONSE and the count since rst_n
+AesBlock make_nonce(uint32_t first, uint32_t second, unsigned slot, uint64_t number);
 
 // key records
 std::vector<uint8_t> rs_encode(const std::vector<uint8_t> &data, unsigned rs_t);
@@ -280,13 +282,16 @@ class BfsModel {
   // trst_n or test-logic-reset
   void tap_reset();
 
-  // challenge request at the system side, returns the refusal
+  // challenge request taken by the system side, returns the refusal; every one kills the nonce
   unsigned challenge(unsigned level);
   // one word accepted on the entropy port; true when a nonce was issued
   bool entropy_word(uint32_t word);
   bool nonce_live() const { return nonce_live_; }
   const AesBlock &nonce() const { return nonce_; }
   unsigned nonce_serial() const { return serial_; }
+  uint64_t nonce_number() const { return number_; }
+  // the nonce that two more accepted words would complete now
+  AesBlock next_nonce(uint32_t first, uint32_t second) const;
   unsigned nonce_level() const { return nonce_level_; }
   AesBlock expected_tag() const;
   AesKey expected_session_key() const;
@@ -412,9 +417,8 @@ class BfsModel {
   Personality loaded_;
   bool nonce_live_ = false;
   AesBlock nonce_{};
-  AesBlock previous_nonce_{};
-  bool previous_nonce_valid_ = false;
   unsigned nonce_level_ = 0;
+  uint64_t number_ = 0;
   unsigned serial_ = 0;
   std::vector<uint32_t> draw_;
   bool last_word_valid_ = false;

@@ -161,6 +161,17 @@ void EntropyAgent::sample(Bench &b) {
   }
 }
 
+std::vector<uint32_t> EntropyAgent::offer(Bench &b, const std::vector<uint32_t> &words) {
+  std::vector<uint32_t> order;
+  if (holding_ && b.top->rst_n)
+    order.push_back(word_);
+  else
+    have_word_ = holding_ = false;
+  script.assign(words.begin(), words.end());
+  order.insert(order.end(), words.begin(), words.end());
+  return order;
+}
+
 void EntropyAgent::drive(Bench &b) {
   auto &top = *b.top;
   // a raised word is held until it is taken

@@ -81,6 +81,10 @@ class EntropyAgent {
   std::vector<uint32_t> taken;
   uint64_t issued = 0;
 
+  // the words to offer next, in order; a raised word is held until taken, outside reset, so it
+  // stays in front and is returned first
+  std::vector<uint32_t> offer(Bench &bench, const std::vector<uint32_t> &words);
+
   void sample(Bench &bench);
   void drive(Bench &bench);
 

@@ -1066,25 +1066,24 @@ void apply_without_grant(Bench &b) {
   b.check(b.pins.strobes == 0 && b.pins.mission(), "apply without a grant left mission");
 }
 
-// a nonce equal to the previous one is drawn again
+// the same two entropy words drawn for two challenges make two nonces that differ in their number
 void nonce_repeat(Bench &b) {
-  const uint32_t words[4] = {0x01020304, 0x05060708, 0x090A0B0C, 0x0D0E0F10};
+  const uint32_t words[2] = {0x01020304, 0x05060708};
   for (int pass = 0; pass < 2; pass++)
     for (uint32_t w : words) b.entropy.script.push_back(w);
   if (!boot(b, kLcManufacturing)) return;
+  const unsigned slot = b.model.log.next_slot;
   Challenge before = b.request_challenge(kLevelCompressed);
   Challenge first;
   if (!b.poll_challenge(before.serial, first)) return b.fail("no first nonce");
   before = b.request_challenge(kLevelCompressed);
   Challenge second;
   if (!b.poll_challenge(first.serial, second)) return b.fail("no second nonce");
-  AesBlock scripted{};
-  for (int w = 0; w < 4; w++)
-    for (int k = 0; k < 4; k++) scripted[4 * w + k] = uint8_t(words[w] >> (24 - 8 * k));
-  b.check(first.nonce == scripted, "first nonce " + hex(first.nonce));
+  b.check(first.nonce == make_nonce(words[0], words[1], slot, 1), "first nonce " + hex(first.nonce));
   b.check(second.nonce != first.nonce, "nonce repeated");
+  b.check(second.nonce == make_nonce(words[0], words[1], slot, 2), "second nonce " + hex(second.nonce));
   b.check(second.nonce == b.model.nonce(), "second nonce " + hex(second.nonce) + " expected " + hex(b.model.nonce()));
-  b.check(b.entropy.taken.size() >= 12, "repeated nonce was not drawn again");
+  b.check(b.entropy.taken.size() == 4, std::to_string(b.entropy.taken.size()) + " entropy words for two nonces");
 }
 
 // random operations on fixed seeds with otp and entropy backpressure
