@@ -592,7 +592,8 @@ Tests
      - six equal words raise ``entropy_alarm`` and ``alarm``, the nonce
        is drawn from the accepted words
    * - ``nonce_repeat``
-     - a second nonce equal to the first is drawn again
+     - the same two entropy words drawn for two challenges give two nonces
+       that differ only in their number, both as the model predicts
    * - ``three_strikes``
      - three failures lock the TAP, ``trst_n`` keeps the lock, ``rst_n``
        clears it
@@ -790,6 +791,34 @@ Tests
        while its expected response and session key are computed: the nonce
        is dead after the reset, and a later grant opens a session checked
        under its own session key
+   * - ``refused_level_kills_nonce``
+     - a live nonce, then a challenge for level 4, 5 or 6 (each in its own
+       power cycle) refused with ``REFUSE_NOT_ALLOWED``: two CHALLENGE
+       captures show valid = 0, and the tag of the old nonce fails and uses
+       one slot
+   * - ``owned_challenge_kills_nonce``
+     - a live nonce, a CPU run, and a challenge in the run refused with
+       ``REFUSE_OWNED``: after the run CHALLENGE shows valid = 0 and the tag
+       of the old nonce fails and uses one slot
+   * - ``early_response``
+     - a live nonce, entropy stalled, a level 1 challenge and a RESPONSE
+       with the tag of the nonce that the held words will make, the words
+       offered 20 to 420 cycles after its update with the OTP always
+       ready (programs 32 cycles, reads 8), and once with
+       ``otp_req_ready`` low for 100 cycles after the nonce: the pass bit
+       is programmed and the grant is made, and at 420 cycles the grant
+       starts the LBIST run of the TAP bank
+   * - ``early_response_wrong_tag``
+     - as ``early_response`` with a wrong tag, at 20, 170 and 420 cycles:
+       one attempt and one failure, no grant
+   * - ``nonce_entropy_repeat``
+     - after a first nonce the source offers the words of a nonce A, of B,
+       then of A again: no captured nonce equals an earlier one, and the
+       tag of the first scripted nonce, sent while the last is live, fails
+   * - ``nonce_replay_after_rst``
+     - the same entropy words after ``rst_n`` as before it: the nonce
+       answered before the reset is not issued again (its slot field
+       differs), and its recorded tag fails
    * - ``gate_level_smoke``
      - reads and drives the ports of ``bfs_top`` only, so that it also runs
        on the synthesized netlist: authentication at level 2, two

@@ -2004,6 +2004,7 @@ std::vector<TestCase> all_tests() {
   for (TestCase &test : scramble_tests()) t.push_back(test);
   add_lbist_tests(t);
   add_corner_tests(t);
+  add_auth_tests(t);
   add_repair_tests(t);
   for (TestCase &test : apb_tests()) t.push_back(test);
   add_mbist_tests(t);

@@ -35,6 +35,8 @@ int measure_keystream_stalls(const BenchOptions &options);
 void add_lbist_tests(std::vector<TestCase> &tests);
 // tests where two requests, or a request and a reset, meet
 void add_corner_tests(std::vector<TestCase> &tests);
+// refused challenges, responses ahead of their CMACs and nonces from repeated entropy
+void add_auth_tests(std::vector<TestCase> &tests);
 // memory BIST and repair
 void add_mbist_tests(std::vector<TestCase> &tests);
 // memory repair, boot slots and record programming

@@ -6,6 +6,8 @@ TOP_SOURCES = $(RTL_FILES) rtl/bfs_wrapper.sv dv/core/bfs_sample_core.sv dv/core
 # the testbench memories with their collars and bus stages sit beside the block
 TOP_SOURCES += rtl/bfs_mbist_stage.sv rtl/bfs_mbist_collar.sv dv/mem/tb_mem_pkg.sv dv/mem/bfs_sram_model.sv \
   dv/mem/tb_memories.sv dv/model/mbist_model.cpp dv/tb/tests_mbist.cpp
+# refused challenges, early responses and nonces from repeated entropy
+TOP_SOURCES += dv/tb/tests_auth.cpp
 TOP_FLAGS = -CFLAGS -I$(ROOT)/dv/model -CFLAGS -I$(ROOT)/dv/tb --output-split 4000 --output-split-cfuncs 1000
 TOP_RUN = +verilator+rand+reset+2
 
