@@ -41,8 +41,11 @@ module bfs_auth #(
 
   import bfs_pkg::*;
 
-  localparam int unsigned NONCE_WORDS = NONCE_WIDTH / ENTROPY_WIDTH;
-  localparam int unsigned WORD_INDEX_WIDTH = unsigned'($clog2(NONCE_WORDS));
+  localparam int unsigned DRAW_WORDS = 2;
+  localparam int unsigned DRAW_WIDTH = DRAW_WORDS * ENTROPY_WIDTH;
+  localparam int unsigned WORD_INDEX_WIDTH = unsigned'($clog2(DRAW_WORDS));
+  localparam int unsigned NONCE_SLOT_WIDTH = 8;
+  localparam int unsigned NUMBER_WIDTH = NONCE_WIDTH - DRAW_WIDTH - NONCE_SLOT_WIDTH;
   localparam int unsigned COMPARE_CYCLES = 8;
   localparam int unsigned COMPARE_CHUNK = TAG_WIDTH / COMPARE_CYCLES;
   localparam int unsigned COMPARE_INDEX_WIDTH = unsigned'($clog2(COMPARE_CYCLES));
@@ -56,15 +59,16 @@ module bfs_auth #(
   localparam logic [OTP_DATA_WIDTH-1:0] ADVANCE_RETURNED = 32'h0000_0004;
   localparam logic [OTP_DATA_WIDTH-1:0] LOCK_PATTERN = 32'hFFFF_FFFF;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     AUTH_IDLE,
     AUTH_DRAW,
-    AUTH_CHECK,
+    AUTH_ISSUE,
     AUTH_CMAC_RESPONSE,
     AUTH_CMAC_SESSION,
     AUTH_ATTEMPT_PROGRAM,
     AUTH_ATTEMPT_READ,
     AUTH_ATTEMPT_WAIT,
+    AUTH_CMAC_WAIT,
     AUTH_COMPARE,
     AUTH_VERDICT,
     AUTH_PASS_PROGRAM,
@@ -91,14 +95,12 @@ module bfs_auth #(
   logic                                entropy_failed;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                entropy_alarm;
-  logic      [        NONCE_WIDTH-1:0] draw_q;
-  logic      [        NONCE_WORDS-1:0] same_word_q;
+  logic      [         DRAW_WIDTH-1:0] draw_q;
+  logic      [       NUMBER_WIDTH-1:0] number_next_q;
   logic      [        NONCE_WIDTH-1:0] nonce_q;
-  logic                                have_nonce_q;
   logic                                nonce_valid_q;
   logic                                nonce_pending_q;
   level_e                              nonce_level_q;
-  logic      [       SERIAL_WIDTH-1:0] serial_q;
 
   // cmac results
   logic      [         OWED_WIDTH-1:0] owed_q;
@@ -109,6 +111,7 @@ module bfs_auth #(
   logic                                session_ready_q;
   logic                                session_key_valid_q;
   logic                                cmac_issue;
+  logic                                cmac_owed;
   logic                                kill;
   logic                                drop;
 
@@ -153,7 +156,7 @@ module bfs_auth #(
 
   // entropy words, repetition test across nonces
   bfs_entropy_draw #(
-      .WORDS   (NONCE_WORDS),
+      .WORDS   (DRAW_WORDS),
       .PER_DRAW(1'b0)
   ) u_entropy (
       .clk            (clk),
@@ -171,20 +174,27 @@ module bfs_auth #(
       .alarm_o        (entropy_alarm)
   );
 
-  // draw register, compared word by word with the previous nonce
+  // draw register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      draw_q      <= '0;
-      same_word_q <= '0;
+      draw_q <= '0;
     end else if (entropy_take) begin
       // words are written by slot on every take, so the wide enables do not wait for the repeat
       // compare, and a repeated word is overwritten by the next kept word in the same slot
-      for (int unsigned word = 0; word < NONCE_WORDS; word++) begin
+      for (int unsigned word = 0; word < DRAW_WORDS; word++) begin
         if (draw_index == WORD_INDEX_WIDTH'(word)) begin
-          draw_q[NONCE_WIDTH-1-ENTROPY_WIDTH*word-:ENTROPY_WIDTH] <= entropy_data_i;
-          same_word_q[word] <= entropy_data_i == nonce_q[NONCE_WIDTH-1-ENTROPY_WIDTH*word-:ENTROPY_WIDTH];
+          draw_q[DRAW_WIDTH-1-ENTROPY_WIDTH*word-:ENTROPY_WIDTH] <= entropy_data_i;
         end
       end
+    end
+  end
+
+  // number of the next nonce, counted a cycle ahead of its issue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      number_next_q <= NUMBER_WIDTH'(1);
+    end else if (state_q == AUTH_ISSUE) begin
+      number_next_q <= number_next_q + 1'b1;
     end
   end
 
@@ -319,11 +329,9 @@ module bfs_auth #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nonce_q         <= '0;
-      have_nonce_q    <= 1'b0;
       nonce_valid_q   <= 1'b0;
       nonce_pending_q <= 1'b0;
       nonce_level_q   <= LEVEL_NONE;
-      serial_q        <= '0;
     end else begin
       if (kill) begin
         nonce_valid_q <= 1'b0;
@@ -332,12 +340,10 @@ module bfs_auth #(
         nonce_pending_q <= 1'b1;
         nonce_level_q   <= req_i.level;
       end
-      if (state_q == AUTH_CHECK && !(have_nonce_q && &same_word_q)) begin
-        nonce_q         <= draw_q;
-        have_nonce_q    <= 1'b1;
+      if (state_q == AUTH_ISSUE) begin
+        nonce_q         <= {draw_q, NONCE_SLOT_WIDTH'(log_next_slot_i), number_next_q};
         nonce_valid_q   <= 1'b1;
         nonce_pending_q <= 1'b0;
-        serial_q        <= serial_q + 1'b1;
       end
     end
   end
@@ -373,9 +379,6 @@ module bfs_auth #(
         compare_index_q <= '0;
       end
       if (state_q == AUTH_COMPARE) begin
-        if (compare_index_q == '0) begin
-          compare_armed_q <= compare_armed_q && expected_ready_q && session_ready_q;
-        end
         difference_q <= difference_q | (response_q[COMPARE_CHUNK-1:0] ^ expected_chunk);
         response_q <= response_q >> COMPARE_CHUNK;
         compare_index_q <= compare_index_q + 1'b1;
@@ -439,11 +442,11 @@ module bfs_auth #(
         end
         AUTH_DRAW: begin
           if (draw_last) begin
-            state_q <= AUTH_CHECK;
+            state_q <= AUTH_ISSUE;
           end
         end
-        AUTH_CHECK: begin
-          state_q <= (have_nonce_q && &same_word_q) ? AUTH_DRAW : AUTH_CMAC_RESPONSE;
+        AUTH_ISSUE: begin
+          state_q <= AUTH_CMAC_RESPONSE;
         end
         AUTH_CMAC_RESPONSE: begin
           if (cmac_req_ready_i) begin
@@ -470,9 +473,16 @@ module bfs_auth #(
             if (attempt_fault) begin
               otp_fault_q <= 1'b1;
               state_q     <= AUTH_IDLE;
+            end else if (cmac_owed) begin
+              state_q <= AUTH_CMAC_WAIT;
             end else begin
               state_q <= AUTH_COMPARE;
             end
+          end
+        end
+        AUTH_CMAC_WAIT: begin
+          if (!cmac_owed) begin
+            state_q <= AUTH_COMPARE;
           end
         end
         AUTH_COMPARE: begin
@@ -546,7 +556,8 @@ module bfs_auth #(
   end
 
   // responses
-  assign compare_pass  = compare_armed_q && (difference_q == '0);
+  assign cmac_owed = compare_armed_q && !(expected_ready_q && session_ready_q);
+  assign compare_pass = compare_armed_q && (difference_q == '0);
   assign attempt_fault = otp_response_fault || !(|(otp_rsp_i.rdata & attempt_bit));
 
   always_comb begin
@@ -617,7 +628,7 @@ module bfs_auth #(
     status_o.nonce_valid    = nonce_valid_q;
     status_o.nonce          = nonce_q;
     status_o.nonce_level    = nonce_level_q;
-    status_o.nonce_serial   = serial_q;
+    status_o.nonce_serial   = nonce_q[SERIAL_WIDTH-1:0];
     status_o.lock_power     = lock_power_q;
     status_o.lock_permanent = lock_permanent_i;
     status_o.log_full       = log_full_i;
@@ -638,7 +649,7 @@ module bfs_auth #(
       nonce_passed_q    <= 1'b0;
       pass_programmed_q <= 1'b0;
     end else begin
-      if (state_q == AUTH_CHECK && !(have_nonce_q && &same_word_q)) begin
+      if (state_q == AUTH_ISSUE) begin
         nonce_passed_q <= 1'b0;
       end else if (state_q == AUTH_VERDICT && compare_armed_q && difference_q == '0) begin
         nonce_passed_q <= 1'b1;
@@ -666,6 +677,18 @@ module bfs_auth #(
                    state_q != AUTH_COMPARE ##1 state_q == AUTH_COMPARE
                    |-> state_q == AUTH_COMPARE [* COMPARE_CYCLES] ##1 state_q == AUTH_VERDICT)
   else $error("compare did not take exactly eight cycles");
+
+  compare_ready_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_q == AUTH_COMPARE && compare_armed_q |-> expected_ready_q && session_ready_q)
+  else $error("compare started before the cmac results of its nonce");
+
+  nonce_number_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_q == AUTH_ISSUE |=> nonce_q[NUMBER_WIDTH-1:0] == $past(
+      nonce_q[NUMBER_WIDTH-1:0]
+  ) + 1'b1)
+  else $error("nonce number did not count up by one");
 
   session_key_cleared_a :
   assert property (@(posedge clk) disable iff (!rst_n) grant_end |=> session_key_q == '0)
@@ -700,6 +723,11 @@ module bfs_auth #(
   otp_response_expected_a :
   assert property (@(posedge clk) disable iff (!rst_n) otp_rsp_valid_i |-> otp_pending_q != '0)
   else $error("otp response without a request");
+
+  initial begin
+    assert (SLOT_WIDTH <= NONCE_SLOT_WIDTH)
+    else $fatal(1, "the next attempt slot must fit its field of the nonce");
+  end
 
   cmac_response_expected_a :
   assert property (@(posedge clk) disable iff (!rst_n) cmac_rsp_valid_i |-> owed_q != '0)

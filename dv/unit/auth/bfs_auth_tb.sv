@@ -32,6 +32,7 @@ module bfs_auth_tb (
     output logic [  1:0] lifecycle_o,
     output logic [  6:0] log_next_slot_o,
     output logic         comparing_o,
+    output logic         cmac_done_o,
     output logic         otp_error_o,
     // entropy pins
     input  logic         entropy_valid_i,
@@ -290,7 +291,8 @@ module bfs_auth_tb (
   assign keystore_done_o  = keystore_status.done;
   assign keystore_error_o = keystore_status.error;
   assign lifecycle_o      = keystore_status.lifecycle;
+  assign cmac_done_o      = cmac_rsp_valid;
   // position of AUTH_COMPARE in the state enum, the hierarchical enum name crashes the model build
-  assign comparing_o      = u_auth.state_q == 4'd8;
+  assign comparing_o      = u_auth.state_q == 5'd9;
 
 endmodule

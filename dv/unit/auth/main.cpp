@@ -2,6 +2,7 @@
 #include <openssl/evp.h>
 #include <openssl/params.h>
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <cstdio>
@@ -92,6 +93,17 @@ void set_wide(VlWide<4> &value, const Bytes &bytes) {
   for (int i = 0; i < 16; i++) value[(15 - i) / 4] |= static_cast<uint32_t>(bytes[i]) << (8 * ((15 - i) % 4));
 }
 
+// spec layout: two entropy words, the next attempt slot and the number since rst_n
+Bytes compose_nonce(uint32_t first, uint32_t second, int slot, uint64_t number) {
+  Bytes nonce;
+  for (uint32_t word : {first, second}) {
+    for (int shift = 24; shift >= 0; shift -= 8) nonce.push_back(static_cast<uint8_t>(word >> shift));
+  }
+  nonce.push_back(static_cast<uint8_t>(slot));
+  for (int shift = 48; shift >= 0; shift -= 8) nonce.push_back(static_cast<uint8_t>(number >> shift));
+  return nonce;
+}
+
 struct Response {
   int result;
   int level;
@@ -147,13 +159,7 @@ class Entropy {
     presenting_ = false;
   }
 
-  Bytes predicted_nonce() const {
-    Bytes nonce;
-    for (size_t i = kept.size() - 4; i < kept.size(); i++) {
-      for (int shift = 24; shift >= 0; shift -= 8) nonce.push_back(static_cast<uint8_t>(kept[i] >> shift));
-    }
-    return nonce;
-  }
+  uint32_t kept_word(size_t back) const { return kept[kept.size() - 1 - back]; }
 
  private:
   std::mt19937 rng_;
@@ -178,6 +184,13 @@ class Bench {
   std::deque<Response> responses;
   bool grant_seen = false;
   bool compare_seen = false;
+  // CMAC results, the cycles of the last one and of the first compare cycle, and compare lengths
+  int cmac_results = 0;
+  int cmac_results_at_compare = 0;
+  uint64_t last_cmac_cycle = 0;
+  uint64_t last_take_cycle = 0;
+  uint64_t compare_start_cycle = 0;
+  std::vector<int> compare_lengths;
 
   void load(const OtpImage &image) {
     for (int addr = 0; addr < OtpModel::kWords; addr++) {
@@ -232,15 +245,35 @@ class Bench {
     if (live && dut_->otp_req_valid_o && dut_->otp_req_ready_i) {
       otp_.accept(cycle_, dut_->otp_req_write_o, dut_->otp_req_addr_o, dut_->otp_req_wdata_o);
     }
-    if (live && dut_->entropy_valid_i && dut_->entropy_ready_o) entropy_.taken();
+    if (live && dut_->entropy_valid_i && dut_->entropy_ready_o) {
+      entropy_.taken();
+      last_take_cycle = cycle_;
+    }
     if (dut_->entropy_ready_o && !dut_->nonce_pending_o) ready_violations_++;
     req_accepted_ = live && dut_->req_valid_i && dut_->req_ready_o;
-    if (dut_->comparing_o) compare_seen = true;
+    if (live && dut_->cmac_done_o) {
+      cmac_results++;
+      last_cmac_cycle = cycle_;
+    }
+    if (dut_->comparing_o) {
+      if (compare_run_ == 0) {
+        compare_start_cycle = cycle_;
+        cmac_results_at_compare = cmac_results;
+      }
+      compare_seen = true;
+      compare_run_++;
+    } else if (compare_run_ > 0) {
+      compare_lengths.push_back(compare_run_);
+      compare_run_ = 0;
+    }
     dut_->clk = 1;
     dut_->eval();
     dut_->clk = 0;
     dut_->eval();
     cycle_++;
+    if (!live) issued_ = 0;
+    if (dut_->nonce_valid_o && !valid_before_) issued_++;
+    valid_before_ = dut_->nonce_valid_o;
     if (dut_->rsp_valid_o) {
       responses.push_back({dut_->rsp_result_o, dut_->rsp_level_o, dut_->rsp_refusal_o});
       if (dut_->rsp_result_o == kGrant) grant_seen = true;
@@ -287,11 +320,20 @@ class Bench {
     }
     check(dut_->nonce_valid_o && dut_->nonce_serial_o == ((serial + 1) & 0xFF), "nonce published with the next serial");
     check(dut_->nonce_level_o == level, "nonce level");
-    check(wide_bytes(dut_->nonce_o) == entropy_.predicted_nonce(), "nonce is the last four kept entropy words");
+    check(wide_bytes(dut_->nonce_o) == predicted_nonce(),
+          "nonce is two kept entropy words, the next slot and its number");
     return std::nullopt;
   }
 
   Bytes nonce() const { return wide_bytes(dut_->nonce_o); }
+
+  // the last issued nonce as the rules give it from the kept words, the log and the issues seen
+  Bytes predicted_nonce() const {
+    return compose_nonce(entropy_.kept_word(1), entropy_.kept_word(0), dut_->log_next_slot_o, issued_);
+  }
+
+  uint64_t issued() const { return issued_; }
+  uint64_t cycle() const { return cycle_; }
 
   Bytes expected_tag(const Bytes &nonce, int level) const {
     Bytes message = nonce;
@@ -321,6 +363,9 @@ class Bench {
   uint64_t cycle_ = 0;
   bool req_accepted_ = false;
   int ready_violations_ = 0;
+  uint64_t issued_ = 0;
+  bool valid_before_ = false;
+  int compare_run_ = 0;
 };
 
 bool is(const std::optional<Response> &response, int result, int refusal = -1) {
@@ -349,6 +394,8 @@ void test_full_pass(Bench &bench) {
   check(!bench.challenge(2).has_value(), "pass: challenge issues a nonce");
   check(dut.nonce_serial_o == 1, "pass: first nonce has serial 1");
   Bytes nonce = bench.nonce();
+  check(nonce == compose_nonce(bench.entropy().kept_word(1), bench.entropy().kept_word(0), 0, 1),
+        "pass: first nonce holds slot 0 and number 1");
   bench.run(kCmacWait);
   std::optional<Response> response = bench.respond(bench.expected_tag(nonce, 2));
   check(is(response, kGrant) && response->level == 2, "pass: correct response is granted at level 2");
@@ -402,6 +449,7 @@ void test_third_attempt(Bench &bench, std::mt19937 &rng) {
   }
   bench.challenge(2);
   Bytes nonce = bench.nonce();
+  check(nonce[8] == 2 && nonce[15] == 3, "third attempt: third nonce holds slot 2 and number 3");
   bench.run(kCmacWait);
   std::optional<Response> response = bench.respond(bench.expected_tag(nonce, 2));
   check(is(response, kGrant), "third attempt: correct response granted");
@@ -436,13 +484,65 @@ void test_no_live_nonce(Bench &bench, std::mt19937 &rng) {
 
   bench.send(kOpAdvance, 0);
   check(!bench.wait_response(50).has_value() && dut.req_ready_o, "no nonce: the reserved op is ignored");
+}
 
-  // power lock would follow at three, so start over
+// A RESPONSE taken while the CMACs of the live nonce are outstanding programs its attempt at once
+// and is compared when both results are back. Its tag is computed before the nonce is drawn.
+void test_response_during_cmacs(Bench &bench, std::mt19937 &rng) {
+  Vbfs_auth_tb &dut = bench.dut();
+  Entropy &entropy = bench.entropy();
+  bench.load(OtpImage{});
   bench.boot();
-  bench.challenge(2);
-  Bytes early = bench.nonce();
-  std::optional<Response> response = bench.respond(bench.expected_tag(early, 2));
-  check(is(response, kFail), "no nonce: a response before the CMACs are done fails");
+  entropy.lazy = true;
+  // a word the source still holds from the tests before goes into this nonce
+  check(!bench.challenge(1).has_value(), "response during cmacs: first challenge");
+  bench.run(kCmacWait);
+  bench.compare_lengths.clear();
+  uint64_t wait_right = 0;
+  uint64_t wait_wrong = 0;
+  int busy = 0;
+  const int stalls[] = {20, 150, 420, 64};
+  for (int round = 0; round < 4; round++) {
+    int stall = stalls[round];
+    bool right = round < 3;
+    std::string tag = "response during cmacs " + std::to_string(round) + ": ";
+    uint32_t first = 0x5A5A0000u | static_cast<uint32_t>(stall);
+    uint32_t second = 0xA5A50000u | static_cast<uint32_t>(stall);
+    entropy.script = {first, second};
+    entropy.stall = stall;
+    int slot = dut.log_next_slot_o;
+    Bytes nonce = compose_nonce(first, second, slot, bench.issued() + 1);
+    int results_before = bench.cmac_results;
+    bench.send(kOpChallenge, 1);
+    bench.send(kOpResponse, 0, right ? bench.expected_tag(nonce, 1) : wrong_tag(rng));
+    uint64_t taken = bench.cycle();
+    check(bench.cmac_results - results_before < 2, tag + "a CMAC result is outstanding when the response is taken");
+    // the response is taken in the first idle cycle, the one before taken
+    busy = static_cast<int>(taken - bench.last_take_cycle) - 2;
+    std::optional<Response> response = bench.wait_response();
+    check(bench.nonce() == nonce, tag + "nonce as computed from its words, slot and number");
+    check(!dut.nonce_valid_o, tag + "nonce killed by the response");
+    check(bench.cmac_results_at_compare - results_before == 2, tag + "compare starts after both CMAC results");
+    check(!bench.compare_lengths.empty() && bench.compare_lengths.back() == 8, tag + "compare takes 8 cycles");
+    bool attempt = false, pass = false;
+    slot_bits(bench.otp(), slot, attempt, pass);
+    if (right) {
+      check(is(response, kGrant) && response->level == 1, tag + "correct tag granted at level 1");
+      check(wide_bytes(dut.session_key_o) == bench.expected_session(nonce, 1), tag + "session key matches OpenSSL");
+      check(attempt && pass, tag + "attempt and pass bits programmed");
+      check(dut.power_fails_o == 0, tag + "no failure counted");
+      wait_right = bench.compare_start_cycle - bench.last_cmac_cycle;
+    } else {
+      check(is(response, kFail), tag + "wrong tag fails");
+      check(attempt && !pass, tag + "attempt bit alone programmed");
+      check(dut.power_fails_o == 1, tag + "one failure counted");
+      wait_wrong = bench.compare_start_cycle - bench.last_cmac_cycle;
+    }
+    bench.run(kCmacWait);
+  }
+  check(wait_right == wait_wrong, "response during cmacs: compare starts as late after the results for either tag");
+  std::printf("response during cmacs: authenticator busy for %d cycles after the last entropy word\n", busy);
+  entropy.lazy = false;
 }
 
 void test_entropy(Bench &bench) {
@@ -458,29 +558,46 @@ void test_entropy(Bench &bench) {
   check(dut.nonce_pending_o && !dut.nonce_valid_o && dut.busy_o, "entropy: challenge pending during a stall");
   for (int i = 0; i < 2000 && !(dut.nonce_valid_o && !dut.busy_o); i++) bench.step();
   check(dut.nonce_valid_o && !dut.nonce_pending_o, "entropy: nonce issued after the stall");
-  check(bench.nonce() == entropy.predicted_nonce(), "entropy: nonce after a stall");
+  check(bench.nonce() == bench.predicted_nonce(), "entropy: nonce after a stall");
   check(!dut.entropy_alarm_o, "entropy: no alarm without repeats");
 
   const uint32_t repeat_word = 0x0BADF00Du;
-  entropy.script = {repeat_word, repeat_word, repeat_word, repeat_word, repeat_word, 0x11111111u, 0x22222222u,
-                    0x33333333u};
+  entropy.script = {repeat_word, repeat_word, repeat_word, repeat_word, repeat_word, 0x11111111u};
   check(!bench.challenge(2).has_value(), "entropy: challenge with a repetition run");
   check(dut.entropy_alarm_o, "entropy: four repeats raise the alarm");
-  Bytes expected = {0x0B, 0xAD, 0xF0, 0x0D, 0x11, 0x11, 0x11, 0x11, 0x22, 0x22, 0x22, 0x22, 0x33, 0x33, 0x33, 0x33};
+  Bytes expected = compose_nonce(repeat_word, 0x11111111u, 0, 2);
   check(bench.nonce() == expected, "entropy: repeats are left out of the nonce");
+  check(entropy.script.empty(), "entropy: the draw ends at the second kept word");
 
-  int serial = dut.nonce_serial_o;
-  Bytes previous = bench.nonce();
-  entropy.script = {repeat_word, 0x11111111u, 0x22222222u, 0x33333333u, 0x44444444u, 0x55555555u, 0x66666666u,
-                    0x77777777u};
-  check(!bench.challenge(2).has_value(), "entropy: challenge drawing the previous nonce again");
-  check(bench.nonce() != previous, "entropy: a nonce equal to the previous one is discarded");
-  Bytes redrawn_nonce = bench.nonce();
-  check(dut.nonce_serial_o == ((serial + 1) & 0xFF), "entropy: one serial for the redrawn nonce");
+  // The source offers four words A, four words B and A again, as many nonces as they make. The
+  // last nonce repeats the words of an earlier one, whose tag must not pass for it.
+  const std::vector<uint32_t> words_a = {0x0A0A0001u, 0x0A0A0002u, 0x0A0A0003u, 0x0A0A0004u};
+  const std::vector<uint32_t> words_b = {0x0B0B0001u, 0x0B0B0002u, 0x0B0B0003u, 0x0B0B0004u};
+  entropy.script.clear();
+  for (const auto *words : {&words_a, &words_b, &words_a}) {
+    entropy.script.insert(entropy.script.end(), words->begin(), words->end());
+  }
+  std::vector<Bytes> nonces;
+  while (!entropy.script.empty() && nonces.size() < 12) {
+    check(!bench.challenge(1).has_value(), "entropy: challenge drawing A, B, A");
+    nonces.push_back(bench.nonce());
+  }
+  check(nonces.size() == 6, "entropy: A, B and A make six nonces of two words");
+  for (size_t i = 0; i < nonces.size(); i++) {
+    std::string name = "entropy: nonce " + std::to_string(i);
+    check(nonces[i][15] == 3 + i && nonces[i][8] == 0, name + " holds slot 0 and its number");
+    for (size_t j = 0; j < i; j++) check(nonces[i] != nonces[j], name + " differs from nonce " + std::to_string(j));
+  }
+  const Bytes &last = nonces.back();
+  size_t earlier = 0;
+  while (earlier + 1 < nonces.size() && !std::equal(last.begin(), last.begin() + 8, nonces[earlier].begin())) {
+    earlier++;
+  }
+  check(earlier + 1 < nonces.size(), "entropy: the last nonce repeats the words of an earlier one");
   bench.run(kCmacWait);
-  check(is(bench.respond(bench.expected_tag(redrawn_nonce, 2)), kGrant), "entropy: the redrawn nonce authenticates");
-  Bytes redrawn = {0x44, 0x44, 0x44, 0x44, 0x55, 0x55, 0x55, 0x55, 0x66, 0x66, 0x66, 0x66, 0x77, 0x77, 0x77, 0x77};
-  check(redrawn_nonce == redrawn, "entropy: the redraw takes the next four words");
+  check(is(bench.respond(bench.expected_tag(nonces[earlier], 1)), kFail),
+        "entropy: the earlier tag fails for the repeated words");
+  check(dut.power_fails_o == 1, "entropy: the replayed tag counts as a failure");
   check(bench.ready_violations() == 0, "entropy: ready only while a nonce is pending");
   entropy.lazy = false;
 }
@@ -511,6 +628,7 @@ void test_permanent_lock(Bench &bench, std::mt19937 &rng) {
   bench.boot();
   check(dut.lifetime_fails_o == 15 && dut.log_next_slot_o == 15, "permanent lock: fifteen failures at boot");
   bench.challenge(2);
+  check(bench.nonce()[8] == 15, "permanent lock: nonce holds slot 15");
   bench.run(kCmacWait);
   check(is(bench.respond(wrong_tag(rng)), kFail), "permanent lock: sixteenth failure");
   check(bench.otp().mem[kLockWord] == 0xFFFFFFFFu, "permanent lock: lock word programmed");
@@ -787,6 +905,7 @@ int main(int argc, char **argv) {
   test_power_lock(bench, rng);
   test_third_attempt(bench, rng);
   test_no_live_nonce(bench, rng);
+  test_response_during_cmacs(bench, rng);
   test_entropy(bench);
   test_log_full(bench, rng);
   test_permanent_lock(bench, rng);
@@ -804,6 +923,7 @@ int main(int argc, char **argv) {
   bench.otp().read_latency = 23;
   test_full_pass(bench);
   test_third_attempt(bench, rng);
+  test_response_during_cmacs(bench, rng);
 
   check(bench.otp().outstanding_violations == 0, "at most four otp requests outstanding");
   check(bench.ready_violations() == 0, "entropy ready only while drawing");
