@@ -919,8 +919,8 @@ Authentication
 Nonce
 ~~~~~
 
-The nonce joins two accepted entropy words with two counts that the block
-keeps itself.
+The nonce joins two accepted entropy words with the attempt slot of the
+next RESPONSE and a count of nonces.
 
 .. list-table::
    :header-rows: 1
@@ -936,18 +936,21 @@ keeps itself.
    * - 55:0
      - number of the nonce since ``rst_n``, 1 for the first
 
-The serial of the CHALLENGE capture is bits 7:0 of the number. A word equal
-to the word accepted before it is discarded. Four discarded words in a row
-raise ``entropy_alarm`` and ``alarm``. The draw goes on and the challenge
-stays pending until two words are accepted.
+The number counts every nonce that the authenticator issues, also one that
+is killed before the CHALLENGE capture shows it valid. The serial of the
+CHALLENGE capture is bits 7:0 of the number. A word equal to the word
+accepted before it is discarded. Four discarded words in a row raise
+``entropy_alarm`` and ``alarm``. The draw goes on and the challenge stays
+pending until two words are accepted.
 
 Because of the number, no nonce is issued twice between two falls of
 ``rst_n``, whatever the entropy source delivers. The number restarts at
 ``rst_n``, but the slot does not: only a RESPONSE takes a slot, and it
 kills the live nonce, so a RESPONSE compared against a nonce spends the
 slot written in that nonce in OTP. A nonce against which a RESPONSE was
-compared is therefore never issued again, also after any number of resets. A nonce that no RESPONSE answered can be issued again
-after ``rst_n`` only if the source repeats both of its words.
+compared is therefore never issued again, also after any number of resets.
+A nonce that no RESPONSE answered can be issued again after ``rst_n`` only
+if the source repeats both of its words.
 
 A nonce is live from its issue until a RESPONSE is compared, the system
 side takes a new challenge (also one that it refuses), the TAP is reset or
@@ -1472,14 +1475,15 @@ in progress reads back from the access that follows the COMMAND write.
 
 A run refused when it asks for the resource (owned by the TAP, a transition
 running or waiting to start, the system not ready, a TAP challenge pending,
-or the authenticator drawing a nonce or checking a RESPONSE) sets the error
-bit in cycle ``n + 3``, where ``n`` is the access phase of its COMMAND
-write, and ``irq_o`` is high from that cycle on when the bit is enabled. An
-access whose setup phase is cycle ``n + 3`` or later reads the bit, so
-back-to-back accesses see it from the second access after the COMMAND write
-on. When the TAP owns the resource, STATUS read by such an access shows
-owner 1 (TAP) for as long as the TAP keeps it. A COMMAND abort in the access
-that follows the run cancels the error with the run.
+or the authenticator drawing a nonce, requesting its CMACs, checking a
+RESPONSE or programming the permanent lock) sets the error bit in cycle
+``n + 3``, where ``n`` is the access phase of its COMMAND write, and
+``irq_o`` is high from that cycle on when the bit is enabled. An access whose setup
+phase is cycle ``n + 3`` or later reads the bit, so back-to-back accesses
+see it from the second access after the COMMAND write on. When the TAP owns
+the resource, STATUS read by such an access shows owner 1 (TAP) for as long
+as the TAP keeps it. A COMMAND abort in the access that follows the run
+cancels the error with the run.
 
 .. list-table::
    :header-rows: 1
@@ -1507,9 +1511,15 @@ Writing COMMAND with bit 0 set starts a run from the CPU bank. The
 scheduler asks for the test resource, and the run proceeds only when no
 side owns it and the system is ready, and when no transition runs or waits
 to start, no TAP challenge is pending (accepted, with its nonce not yet
-issued) and the authenticator is neither drawing a nonce nor checking a
-RESPONSE. A live nonce that waits for its RESPONSE does not refuse a run. Otherwise it is refused with the
-error interrupt. Once accepted the CPU owns the resource: the core is
+issued) and the authenticator is idle. Otherwise it is refused with the
+error interrupt. The authenticator is busy while it draws a nonce, while it
+requests the CMACs of a new nonce, while it checks a RESPONSE (waiting for
+the CMACs included) and while it programs the permanent lock. The CMAC
+requests end when the CMAC sequencer takes the second of them. With the
+sequencer idle at the issue, the authenticator is busy for 67 cycles after
+the cycle in which the last entropy word of the nonce is taken (measured by
+``make unit-auth``). A live nonce that waits for its RESPONSE does not
+refuse a run. Once accepted the CPU owns the resource: the core is
 quiesced, the chains are flushed and checked, the CPU bank is committed,
 LBIST runs, the block leaves through the exit flush and releases quiesce,
 ownership returns to none, and the done interrupt is raised with the result
@@ -1569,9 +1579,9 @@ it as it is.
    * - 6
      - ``REFUSE_BUSY``
      - a transition was running or waiting to start, an abort was pending, a
-       TAP challenge was pending, the authenticator was drawing a nonce or
-       checking a RESPONSE, or an earlier run or abort of the CPU was in
-       progress
+       TAP challenge was pending, the authenticator was drawing a nonce,
+       requesting its CMACs, checking a RESPONSE or programming the
+       permanent lock, or an earlier run or abort of the CPU was in progress
 
 Codes 2, 4, 5 and 7 are never written to ``run_refusal``.
 
@@ -3834,7 +3844,9 @@ Concurrent requests
    * - RESPONSE sent after a challenge request, before the tester has read
        the new nonce
      - one attempt, checked against the nonce that is live when the
-       authenticator takes it (the new one or none), which it kills
+       authenticator takes it (the new one or none), which it kills. The
+       compare waits for the CMACs of the new nonce while they are not yet
+       ready
    * - RESPONSE while the TAP is locked or the attempt log is full
      - refused with ``REFUSE_LOCKED`` or ``REFUSE_LOG_FULL``. No slot is
        used and no failure is counted
@@ -3870,7 +3882,8 @@ Concurrent requests
        CPU run
      - the TAP command is taken and the run is refused with the error
        interrupt and ``run_refusal`` 3
-   * - CPU run while a TAP challenge is pending or a RESPONSE is checked
+   * - CPU run while a TAP challenge is pending, the CMACs of a new nonce
+       are requested or a RESPONSE is checked
      - refused with the error interrupt and ``run_refusal`` 6
    * - RESPONSE while the CPU owns the resource
      - refused with ``REFUSE_OWNED``, no attempt is used and the nonce stays
