@@ -1156,9 +1156,12 @@ void fault_sources(Bench &b) {
 
   b.otp.error_request = -1;
   b.otp.accepted = 0;
-  const uint32_t word = 0x5A5A1234;
-  for (int i = 0; i < 6; i++) b.entropy.script.push_back(word);
-  b.entropy.script.push_back(0x11111111);
+  // a word already raised is taken first, so the run repeats it
+  const std::vector<uint32_t> raised = b.entropy.offer(b, {});
+  const uint32_t word = raised.empty() ? 0x5A5A1234 : raised.front();
+  std::vector<uint32_t> words(raised.empty() ? 6 : 5, word);
+  words.push_back(0x11111111);
+  b.entropy.offer(b, words);
   if (!env.boot(kLcManufacturing)) return;
   env.write(kApbIrqEnable, 1u << kIrqAlarm, "enable alarm");
   const Challenge before = b.request_challenge(kLevelCompressed);

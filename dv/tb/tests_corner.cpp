@@ -1195,8 +1195,12 @@ void entropy_repeat_ends_session(Bench &b) {
   if (!boot(b, kLcManufacturing)) return;
   if (!open_session(b, session_length(b))) return;
   run_patterns(b, 1);
-  const uint32_t repeated = 0x5A5A1234;
-  b.entropy.script = {repeated, repeated, repeated, repeated, repeated, 0x11112222, 0x33334444, 0x55556666};
+  // a word already raised is taken first, so the run repeats it
+  const std::vector<uint32_t> raised = b.entropy.offer(b, {});
+  const uint32_t repeated = raised.empty() ? 0x5A5A1234 : raised.front();
+  std::vector<uint32_t> words(raised.empty() ? 5 : 4, repeated);
+  words.insert(words.end(), {0x11112222, 0x33334444, 0x55556666});
+  b.entropy.offer(b, words);
   b.entropy.valid_probability = 1.0;
   const Challenge before = b.request_challenge(kLevelCompressed);
   b.pins.closing(~uint64_t(0));
