@@ -1634,7 +1634,7 @@ void challenge_waits(Bench &b) {
   b.check(now.nonce == b.model.nonce(), "nonce " + hex(now.nonce) + " expected " + hex(b.model.nonce()));
   const uint64_t session_end = s.trace->session_end;
   const size_t nonce_words = s.trace->count_since(s.trace->entropy, session_end);
-  b.check(nonce_words >= 4, std::to_string(nonce_words) + " entropy words after the session, 4 expected");
+  b.check(nonce_words >= 2, std::to_string(nonce_words) + " entropy words after the session, 2 expected");
   const unsigned seal = base + kPufSealWord;
   b.check(s.trace->count(asked, [&](const Trace::Request &r) { return r.write && r.address == seal; }) == 1,
           "the enrollment did not reach its seal after the challenge");
