@@ -1027,8 +1027,8 @@ Grant
 ~~~~~
 
 A grant carries the level and the session key. It ends on an abort (CONFIG
-or APB), on a TAP reset, on a new challenge, on a change of the effective
-lifecycle, and after 2^GRANT_IDLE_LOG2 ``clk`` cycles without a delivered
+or APB), on a TAP reset, on an accepted challenge (a refused one leaves
+the grant), on a change of the effective lifecycle, and after 2^GRANT_IDLE_LOG2 ``clk`` cycles without a delivered
 TAP command. Shift ticks are not activity, and neither are scans that send
 no command (STATUS, IDCODE, or CHALLENGE without the request bit). A tester
 keeps a long session, such as a TAP-owned LBIST run, alive with CONFIG
