@@ -919,6 +919,13 @@ specification allows, and were mended in the RTL and the constraints.
        result, and the LBIST and memory BIST status follow it.
      - ``refused_table_wir_check``, ``refused_budget_wir_check``,
        ``refused_mbist_wir_check``
+   * - A CPU run whose quiesce limit expired before the budget check of its
+       locked bank ended unlocked the bank, which switched the checks to the
+       TAP bank's seed count in mid-run, and the check's bound assertion
+       failed. Its result was discarded, so only simulation saw it.
+     - low
+     - The table and budget checks keep the bank of the last lock.
+     - ``quiesce_limit_own_bank``, ``quiesce_limit_short_committed``
    * - Two run commands in back-to-back APB accesses while the TAP owned
        the resource made ``refused_run_error_bound_a`` fail, although the
        ports showed what the specification asks (reason 6).
