@@ -3912,6 +3912,11 @@ Concurrent requests
        authenticator takes it (the new one or none), which it kills. The
        compare waits for the CMACs of the new nonce while they are not yet
        ready
+   * - challenge taken while an earlier RESPONSE still waits for the
+       authenticator
+     - the challenge's kill reaches the authenticator first, so the
+       RESPONSE is checked against no nonce, fails and counts as one
+       attempt
    * - RESPONSE while the TAP is locked or the attempt log is full
      - refused with ``REFUSE_LOCKED`` or ``REFUSE_LOG_FULL``. No slot is
        used and no failure is counted
