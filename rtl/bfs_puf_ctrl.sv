@@ -159,6 +159,7 @@ module bfs_puf_ctrl #(
   logic           [   DRAW_INDEX_WIDTH-1:0]                     draw_index;
   logic                                                         draw_last;
   logic                                                         draw_failed;
+  logic                                                         draw_failed_q;
 
   // encoder feed
   logic                                                         encode_start_q;
@@ -302,7 +303,7 @@ module bfs_puf_ctrl #(
           end
         end
         ST_DRAW: begin
-          if (draw_failed) begin
+          if (draw_failed_q) begin
             finish        = 1'b1;
             finish_status = ENROLL_ENTROPY;
           end else if (draw_last) begin
@@ -520,6 +521,13 @@ module bfs_puf_ctrl #(
     end
   end
 
+  // A draw failure ends the enrollment a cycle later. It arrives late from the entropy port, and
+  // the finish clears every wide register of the controller.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) draw_failed_q <= 1'b0;
+    else draw_failed_q <= state_q == ST_DRAW && draw_failed && !abort;
+  end
+
   // entropy words, repetition test within one draw
   bfs_entropy_draw #(
       .WORDS   (PUF_SECRET_WORDS),
@@ -527,7 +535,7 @@ module bfs_puf_ctrl #(
   ) u_entropy (
       .clk            (clk),
       .rst_n          (rst_n),
-      .request_i      (state_d == ST_DRAW),
+      .request_i      (state_d == ST_DRAW && !draw_failed),
       .draw_i         (state_q == ST_DRAW),
       .cancel_i       (abort),
       .entropy_valid_i(entropy_valid_i),
