@@ -934,6 +934,15 @@ specification allows, and were mended in the RTL and the constraints.
        next access. The logic was right.
      - ``run_pair_tap_session``, ``run_pair_tap_grant``,
        ``run_pair_cpu_run``, ``run_triple_tap_session``
+   * - With the input slews of the constraints, synthesis of the repaired
+       RTL missed the ``clk`` period by 67.9 ps from ``entropy_data``
+       through the draw's repetition test and the enrollment's finish into
+       the PUF controller's wide clears.
+     - medium
+     - A draw failure is registered and ends the enrollment a cycle later,
+       and the draw asks for no word in that cycle. Synthesis meets the
+       period by 26.1 ps.
+     - ``synth``, ``unit-puf``, ``top-puf``
    * - The constraints set no output load and no input slew, so every
        output was timed unloaded and every input with an ideal edge.
      - medium
