@@ -828,6 +828,31 @@ Tests
      - the same entropy words after ``rst_n`` as before it: the nonce
        answered before the reset is not issued again (its slot field
        differs), and its recorded tag fails
+   * - ``quiesce_limit_zero_committed``, ``quiesce_limit_short_committed``
+     - a CPU run with quiesce limit 0 or 4 against a core that acknowledges
+       within a cycle, then, with the acknowledge 6 cycles late and limit
+       64, a CPU run, a level 1 TAP grant into LBIST and another CPU run:
+       each transition waits with the limit of its own bank, as the model
+       decides, and no committed limit blocks a later one
+   * - ``quiesce_limit_own_bank``
+     - with the acknowledge 6 cycles late, a CPU bank with limit 1 times
+       out only its own run (``quiesce_timeout``, error interrupt), a TAP
+       grant with limit 64 beside it opens, and the reverse pair behaves
+       alike
+   * - ``refused_table_wir_check``, ``refused_budget_wir_check``,
+       ``refused_mbist_wir_check``
+     - a seed table, a budget or a memory BIST word refused at the commit
+       of a CPU run, with update bit 0 of one WIR stuck at 1 after the
+       entry flush's WIR check: the refusal's flag (``lbist_config_error``,
+       ``lbist_budget_error`` in word 0xC6 and RESULT, or
+       ``mbist_config_error``) is set beside ``wrapper_check_failed``,
+       ``core_held`` and ``alarm``
+   * - ``run_pair_tap_session``, ``run_pair_tap_grant``,
+       ``run_pair_cpu_run``, ``run_triple_tap_session``
+     - two or three COMMAND runs in back-to-back APB accesses while the TAP
+       owns the resource in a session or between sessions, or during a CPU
+       run: ``run_refusal`` 3 then 6 (6 and 6 in a CPU run), the error bit
+       and no failed assertion
    * - ``gate_level_smoke``
      - reads and drives the ports of ``bfs_top`` only, so that it also runs
        on the synthesized netlist: authentication at level 2, two
@@ -5636,7 +5661,10 @@ missing, a line does not parse, a setup, hold, recovery or removal slack is
 negative at either corner, a net is unrouted, the router reports a DRC
 violation or a signal port lacks a minimum or a maximum delay in the
 constraints as the layout holds them (the supply pins are not counted). The
-tools behind each step are listed in ``tools/README.rst``.
+core wrapper and the memory collar are then laid out alone from the same
+settings and their own constraints, and checked and proved in the same way
+(``make pnr-units`` runs these two alone). The tools behind each step are
+listed in ``tools/README.rst``.
 
 The routed netlist is then proved equal to a reference written from the RTL.
 Both clocks are listed, registers may be merged or moved, and the netlist
