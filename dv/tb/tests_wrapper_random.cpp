@@ -798,6 +798,8 @@ class RandomRun {
     }
     bool opened = false;
     for (size_t i = falls; i < w.port->falls.size(); i++) opened = opened || w.port->falls[i].kind == WspChecker::kFallSession;
+    // a TAP abort can reach the system side after the commit, and the session that opens clears the flag
+    if (opened) b.model.wrapper_config_error = false;
     if (!load) {
       b.fail(how + ": no load seen");
     } else {
