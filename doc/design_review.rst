@@ -943,6 +943,15 @@ specification allows, and were mended in the RTL and the constraints.
        and the draw asks for no word in that cycle. Synthesis meets the
        period by 26.1 ps.
      - ``synth``, ``unit-puf``, ``top-puf``
+   * - At the mid point the random wrapper test ``wrapper_random_returned``
+       aimed a TAP abort into the instruction load, but with the two-word
+       nonce the random stream placed its arrival after the commit, so the
+       session opened and cleared ``wrapper_config_error`` while the model
+       kept it.
+     - low
+     - The test clears the model's flag when the override falls into the
+       session, which the port checker sees. The design was right.
+     - ``wrapper_random_returned`` at the mid point
    * - The constraints set no output load and no input slew, so every
        output was timed unloaded and every input with an ideal edge.
      - medium
