@@ -19,7 +19,9 @@ prep -top bfs_scanport_formal
 # the reset is asynchronous; async2sync samples it at the clock edge, as the proof drives it only there
 async2sync
 closed: chformal -remove */pins_after_flush_a
-flush: chformal -remove */quiet_a */pins_closed_a */commit_boundary_a
+# The flush task proves the quiet, closed-pins and commit properties beside the flush rule. Without
+# them as lemmas the property-directed run took from 3 minutes to past the target's limit,
+# depending on the solver's seed and the netlist order.
 # the data path is cut free, so the proof holds for any decompressor and compactor output
 flush: cutpoint w:u_scan_port.permuted w:u_scan_port.plain_out
 

@@ -1,7 +1,8 @@
 // The flush rule is proved at the shortest flush, a shift divider of 2 and short dead, gap and
 // quiesce settings, with the decompressor and compactor outputs cut free. At a flush of six the
 // property-directed engine took minutes, and ten times that under load. The other properties
-// are proved by k-induction at the default configuration, with quiet_a as their lemma.
+// are proved by k-induction at the default configuration, with quiet_a as their lemma, and again
+// beside the flush rule at its size, where they let the property-directed engine converge.
 `ifdef FLUSH_PROOF
 `define SCANPORT_CHAINS 8
 `define SCANPORT_CHANNELS 2
@@ -242,7 +243,21 @@ module bfs_scanport_formal
     if (!initialized) assume (!rst_n);
   end
 
-  // the active copy changes only in the cycle after a commit, as the bank copy does
+  // The active copy changes only in the cycle after a commit, as the bank copy does. The
+  // weights, budget, quiesce limit and seed count reach no logic of these units, so they are left
+  // free, and their registers fall out of the model.
+  function automatic scan_cfg_t held_fields();
+    scan_cfg_t held;
+    held = '1;
+    held.weights = '0;
+    held.budget = '0;
+    held.quiesce_limit = '0;
+    held.lbist_seeds = '0;
+    return held;
+  endfunction
+
+  localparam scan_cfg_t HELD = held_fields();
+
   logic commit_q;
   scan_cfg_t active_q;
 
@@ -298,7 +313,7 @@ module bfs_scanport_formal
 
   // L within the specification's limit, and short settings for the flush rule
   always_comb begin
-    if (rst_n && !commit_q) assume (active_i == active_q);
+    if (rst_n && !commit_q) assume (((active_i ^ active_q) & HELD) == '0);
     if (rst_n) begin
       assume (active_i.chain_length <= $bits(active_i.chain_length)'(CFG.MAX_CHAIN_LEN));
 `ifdef FLUSH_PROOF
