@@ -23,11 +23,5 @@ lint_off -rule UNUSEDPARAM -file "*bfs_pkg.sv" -match "Parameter is not used: 'C
 lint_off -rule UNUSEDPARAM -file "*bfs_pkg.sv" -match "Parameter is not used: 'CFG_BANK_END'"
 `endif
 
-// Outputs left open at the top: the drop pulse of the snapshot crossing, whose destination
-// accepts every transfer, and the authenticator's session key valid flag. The keystream takes
-// the key only at the entry flush of a live grant, and no grant is made from a verdict that a
-// nonce kill or a cause of expiry has overtaken, so the key is valid whenever it is taken.
-// The message names the port but not the instance, so syn/lint.sh also requires slang to find
-// exactly one open port of each name.
-lint_off -rule PINCONNECTEMPTY -file "*bfs_top.sv" -match "Instance pin connected by name with empty reference: 'dst_dropped_o'"
-lint_off -rule PINCONNECTEMPTY -file "*bfs_top.sv" -match "Instance pin connected by name with empty reference: 'session_key_valid_o'"
+// The outputs that bfs_top leaves open are waived in syn/lint.sh, each at the line of its own
+// connection, because the message names the port but not the instance.
