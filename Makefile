@@ -238,6 +238,7 @@ SECOND_SIM_TESTS = lifecycle_advance_otp_error repair_abort_held_program entropy
   mbist_fail_count_saturates mbist_trst_at_command advance_meets_level7 mbist_tap_abort_phases \
   apb_run_and_abort puf_enroll_time puf_otp_errors puf_apb_abort_phases puf_tap_abort_phases \
   wrapper_refused_cpu wrapper_chain_short stagger_signatures power_budget_refused_cpu power_abort_second_core
+$(eval $(call top_list,second_sim,default,$$(addprefix --test ,$$(SECOND_SIM_TESTS))))
 
 # Which top-level tests reach each concurrent assertion of rtl/, from a copy of the checkout with a
 # cover point on each assertion's antecedent, and whether the tests of the second simulator reach

@@ -75,8 +75,17 @@ harness fails when a test fails. Every run also takes the tests named in
 reason, each of which also stands in the README's known issues. A listed
 test still runs and prints its result, marked as a known failure. Its failure
 leaves the run passing and its pass fails the run, so a test that was fixed
-must be taken off the list. A name on the list that is no test of the harness
-fails the run.
+must be taken off the list. A name on the list or after ``--test`` that is no
+test of the harness fails the run before any test starts.
+
+With ``--list`` the harness prints the names of the tests that it would run,
+one a line, and runs none of them. Every ``--test`` list that a make target
+passes to a top-level model is declared with ``$(call top_list,...)``
+together with the points whose models run it. ``make top-test-names``, which
+is part of ``make test``, runs each list with ``--list`` and the known
+failures on the model of each of its points. A misspelled name therefore
+fails ``make test`` also when it stands in a list that only a measurement,
+the second simulator or the gate-level run uses.
 
 Checkers
 --------

@@ -13,6 +13,7 @@ GATE_RESET_SOURCES = rtl/bfs_pkg.sv dv/gate/tb_gate_reset.sv
 GATE_TOP_SOURCES = rtl/bfs_pkg.sv $(filter-out $(RTL_FILES),$(TOP_SOURCES))
 GATE_TOP_DEFINES = +define+TB_GATE_LEVEL
 GATE_TOP_TESTS = gate_level_smoke gate_level_mbist gate_level_puf gate_level_wrapper gate_level_stagger
+$(eval $(call top_list,gate_level,default,$$(addprefix --test ,$$(GATE_TOP_TESTS))))
 
 # deliberate test bugs, each in its own copy of the netlist, and the failure each check must report
 GATE_PROBE_DIR = $(GATE_DIR)/probes

@@ -156,13 +156,17 @@ bool parse_shard(const char *text, unsigned &shard, unsigned &shards) {
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   BenchOptions options;
-  std::vector<std::string> selected;
+  // --test-all drops the names given before it from the selection, but each is still checked
+  std::vector<std::string> named;
+  size_t first_selected = 0;
   std::vector<std::string> known_failures;
+  bool list = false;
   bool measure = false;
   bool measure_stalls = false;
   unsigned shard = 0, shards = 1;
   for (int i = 1; i < argc; i++) {
-    if (!std::strcmp(argv[i], "--test") && i + 1 < argc) selected.push_back(argv[++i]);
+    if (!std::strcmp(argv[i], "--test") && i + 1 < argc) named.push_back(argv[++i]);
+    else if (!std::strcmp(argv[i], "--list")) list = true;
     else if (!std::strcmp(argv[i], "--otp-latency") && i + 1 < argc) options.otp_read_latency = std::stoul(argv[++i]);
     else if (!std::strcmp(argv[i], "--repair-vectors") && i + 1 < argc) repair_vector_path = argv[++i];
     else if (!std::strcmp(argv[i], "--known-failure") && i + 1 < argc) known_failures.push_back(argv[++i]);
@@ -181,24 +185,38 @@ int main(int argc, char **argv) {
     } else if (!std::strcmp(argv[i], "--dump-lbist-one-core") && i + 1 < argc) {
       return dump_lbist(argv[++i], true);
     } else if (!std::strcmp(argv[i], "--test-all")) {
-      selected.clear();
+      first_selected = named.size();
     } else if (argv[i][0] != '+') {
       std::printf("unknown option %s\n0 passed, 1 failed\n", argv[i]);
       return 1;
     }
   }
+  // A name that matches no test fails the run, so that a misspelled name in a list cannot leave its
+  // test out unnoticed. A renamed test cannot leave the known failures stale either.
+  const std::vector<TestCase> tests = all_tests();
+  auto registered = [&](const std::string &name) {
+    return std::any_of(tests.begin(), tests.end(), [&](const TestCase &test) { return test.name == name; });
+  };
+  unsigned unknown = 0;
+  for (const auto &name : named) {
+    if (registered(name)) continue;
+    std::printf("--test %s names no test of the harness\n", name.c_str());
+    unknown++;
+  }
+  for (const auto &name : known_failures) {
+    if (registered(name)) continue;
+    std::printf("known failure %s names no test of the harness\n", name.c_str());
+    unknown++;
+  }
+  if (unknown > 0) {
+    std::printf("0 passed, 1 failed\n");
+    return 1;
+  }
+
   if (measure) return measure_grant_to_open(options);
   if (measure_stalls) return measure_keystream_stalls(options);
 
-  // a listed known failure must name a test, so that a renamed test cannot leave the list stale
-  const std::vector<TestCase> tests = all_tests();
-  for (const auto &name : known_failures) {
-    if (std::none_of(tests.begin(), tests.end(), [&](const TestCase &test) { return test.name == name; })) {
-      std::printf("known failure %s is no test of the harness\n0 passed, 1 failed\n", name.c_str());
-      return 1;
-    }
-  }
-
+  const std::vector<std::string> selected(named.begin() + first_selected, named.end());
   // shard K takes the chosen tests K, K + N, K + 2N and so on, in the order of registration
   unsigned passed = 0, failed = 0, chosen = 0, in_shard = 0;
   unsigned known_failed = 0, known_passed = 0;
@@ -211,6 +229,10 @@ int main(int argc, char **argv) {
     }
     if (chosen++ % shards != shard) continue;
     in_shard++;
+    if (list) {
+      std::printf("%s\n", test.name.c_str());
+      continue;
+    }
     BenchOptions run_options = options;
     run_options.seed = test.seed;
     Bench bench(test.name, run_options, default_personality());
@@ -232,6 +254,7 @@ int main(int argc, char **argv) {
     if (known) (ok ? known_passed : known_failed)++;
     else (ok ? passed : failed)++;
   }
+  if (list) return 0;
   if (shards > 1 && in_shard == 0) {
     std::printf("FAIL shard %u/%u holds none of the %u chosen tests\n", shard, shards, chosen);
     failed++;

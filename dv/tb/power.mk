@@ -19,34 +19,41 @@ TOP_LARGE_TESTS += $(TOP_POWER_LARGE_TESTS)
 .PHONY: measure-power-peak measure-stagger-grant-to-open measure-stagger-pattern-time measure-stagger-abort-latency
 
 # peak load per edge at equal weights W, 4 cores at the default point and 8 at the small point
+$(eval $(call top_list,power_peak,default small,--test power_peak))
 measure-power-peak: top-build-default top-build-small $(SHARED)/vectors/repair.txt
-	@set -o pipefail; for point in default small; do \
-	  $(BUILD)/top_$$point/top_$$point $(TOP_RUN) --test power_peak | grep '^power-peak' || exit 1; \
+	@set -o pipefail; for point in $(top_list_points_power_peak); do \
+	  $(BUILD)/top_$$point/top_$$point $(TOP_RUN) $(top_list_options_power_peak) | grep '^power-peak' || exit 1; \
 	done
 
 # grant to open with a staggered entry flush, the slow-flush exception to MAX_CHAIN_LEN + 200
+$(eval $(call top_list,stagger_grant_to_open,small mid default large,--test power_grant_to_open))
 measure-stagger-grant-to-open: top-build-small top-build-mid top-build-default top-build-large \
   $(SHARED)/vectors/repair.txt
-	@set -o pipefail; for point in small mid default large; do \
-	  $(BUILD)/top_$$point/top_$$point $(TOP_RUN) --test power_grant_to_open | grep '^grant-to-open-staggered' \
-	    || exit 1; \
+	@set -o pipefail; for point in $(top_list_points_stagger_grant_to_open); do \
+	  $(BUILD)/top_$$point/top_$$point $(TOP_RUN) $(top_list_options_stagger_grant_to_open) | \
+	    grep '^grant-to-open-staggered' || exit 1; \
 	done
 
 # capture phases of staggered patterns against 2D + n(8 + 3G) + (n - 1)G
+$(eval $(call top_list,stagger_pattern_time,small default,--test power_pattern_time))
 measure-stagger-pattern-time: top-build-small top-build-default $(SHARED)/vectors/repair.txt
-	@set -o pipefail; for point in small default; do \
-	  $(BUILD)/top_$$point/top_$$point $(TOP_RUN) --test power_pattern_time | grep '^stagger-pattern-time' || exit 1; \
+	@set -o pipefail; for point in $(top_list_points_stagger_pattern_time); do \
+	  $(BUILD)/top_$$point/top_$$point $(TOP_RUN) $(top_list_options_stagger_pattern_time) | \
+	    grep '^stagger-pattern-time' || exit 1; \
 	done
 
 # abort to mission with a staggered flush, at most that flush plus 32 cycles
+$(eval $(call top_list,stagger_abort_latency,small default,--test power_abort_first_run \
+  --test power_abort_second_core --test power_trst_mid_session))
 measure-stagger-abort-latency: top-build-small top-build-default $(SHARED)/vectors/repair.txt
-	@set -o pipefail; for point in small default; do \
-	  $(BUILD)/top_$$point/top_$$point $(TOP_RUN) --test power_abort_first_run --test power_abort_second_core \
-	    --test power_trst_mid_session | grep '^power-abort-latency' || exit 1; \
+	@set -o pipefail; for point in $(top_list_points_stagger_abort_latency); do \
+	  $(BUILD)/top_$$point/top_$$point $(TOP_RUN) $(top_list_options_stagger_abort_latency) | \
+	    grep '^power-abort-latency' || exit 1; \
 	done
 
 # eight cores at SHIFT_DIV 6, where the reset slots put two cores on edges 0 and 1
 TOP_TESTS += top-power-stagger
 .PHONY: top-power-stagger
+$(eval $(call top_list,power_stagger,stagger,$$(TOP_POWER_TESTS) $$(TOP_POWER_MULTICORE_TESTS)))
 top-power-stagger: top-build-stagger $(SHARED)/vectors/repair.txt
-	$(BUILD)/top_stagger/top_stagger $(TOP_RUN) $(TOP_POWER_TESTS) $(TOP_POWER_MULTICORE_TESTS)
+	$(BUILD)/top_stagger/top_stagger $(TOP_RUN) $(top_list_options_power_stagger)

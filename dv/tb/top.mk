@@ -11,6 +11,16 @@ TOP_SOURCES += dv/tb/tests_auth.cpp
 TOP_FLAGS = -CFLAGS -I$(ROOT)/dv/model -CFLAGS -I$(ROOT)/dv/tb --output-split 4000 --output-split-cfuncs 1000
 TOP_RUN = +verilator+rand+reset+2
 
+# Every --test list that a target hands to a top-level model is declared with $(call top_list,name,
+# points,options), and the target passes $(top_list_options_<name>). top-test-names runs each list
+# with --list on the model of each of its points.
+TOP_LISTS :=
+define top_list
+TOP_LISTS += $(1)
+top_list_points_$(1) := $(2)
+top_list_options_$(1) = $(3)
+endef
+
 # the sweep points run the tests that depend on the configuration
 TOP_SWEEP_TESTS = --test compressed_manufacturing --test full_returned --test abort_phases \
   --test flush_two_stuck_chains --test rst_mid_shift_compressed --test reauthenticate \
@@ -73,23 +83,28 @@ top-default: $(top_default_shard_targets) top-default-latency
 $(top_default_shard_targets): top-default-shard-%: top-build-default $(SHARED)/vectors/repair.txt
 	$(BUILD)/top_default/top_default $(TOP_RUN) --test-all --shard $*/$(TOP_DEFAULT_SHARDS)
 
+$(eval $(call top_list,default_latency,default,--otp-latency 23 --test compressed_manufacturing \
+  --test attempt_log_cut --test lifetime_lock --test random_sessions_a))
 top-default-latency: top-build-default $(SHARED)/vectors/repair.txt
-	$(BUILD)/top_default/top_default $(TOP_RUN) --otp-latency 23 --test compressed_manufacturing \
-	  --test attempt_log_cut --test lifetime_lock --test random_sessions_a
+	$(BUILD)/top_default/top_default $(TOP_RUN) $(top_list_options_default_latency)
 
+$(eval $(call top_list,small,small,$$(TOP_SWEEP_TESTS) $$(TOP_ABORT_SWEEP_TESTS) $$(TOP_SMALL_TESTS)))
 top-small: top-build-small
-	$(BUILD)/top_small/top_small $(TOP_RUN) $(TOP_SWEEP_TESTS) $(TOP_ABORT_SWEEP_TESTS) $(TOP_SMALL_TESTS)
+	$(BUILD)/top_small/top_small $(TOP_RUN) $(top_list_options_small)
 
+$(eval $(call top_list,mid,mid,$$(TOP_SWEEP_TESTS) $$(TOP_ABORT_SWEEP_TESTS) $$(TOP_MID_TESTS)))
 top-mid: top-build-mid
-	$(BUILD)/top_mid/top_mid $(TOP_RUN) $(TOP_SWEEP_TESTS) $(TOP_ABORT_SWEEP_TESTS) $(TOP_MID_TESTS)
+	$(BUILD)/top_mid/top_mid $(TOP_RUN) $(top_list_options_mid)
 
+$(eval $(call top_list,large,large,$$(TOP_SWEEP_TESTS) $$(TOP_LARGE_TESTS)))
 top-large: top-build-large
-	$(BUILD)/top_large/top_large $(TOP_RUN) $(TOP_SWEEP_TESTS) $(TOP_LARGE_TESTS)
+	$(BUILD)/top_large/top_large $(TOP_RUN) $(top_list_options_large)
 
+$(eval $(call top_list,idle,idle,--test grant_expiry_idle --test compressed_manufacturing \
+  --test lbist_grant_expiry --test idle_expiry_rekeys --test idle_expiry_meets_apply \
+  --test idle_expiry_meets_challenge --test mbist_idle_expiry $$(TOP_IDLE_TESTS)))
 top-idle: top-build-idle
-	$(BUILD)/top_idle/top_idle $(TOP_RUN) --test grant_expiry_idle --test compressed_manufacturing \
-	  --test lbist_grant_expiry --test idle_expiry_rekeys --test idle_expiry_meets_apply \
-	  --test idle_expiry_meets_challenge --test mbist_idle_expiry $(TOP_IDLE_TESTS)
+	$(BUILD)/top_idle/top_idle $(TOP_RUN) $(top_list_options_idle)
 
 measure-grant-to-open: top-build-small top-build-mid top-build-default top-build-large
 	@printf '%-14s %-8s %-8s %-8s %s\n' MAX_CHAIN_LEN cycles limit result first-pattern-stalls
@@ -113,8 +128,9 @@ measure-keystream-stalls: top-build-default top-build-large
 	done
 
 # 2^20 patterns at the small point, outside the test target because of its run time
+$(eval $(call top_list,lbist_total,small,--test lbist_full_total))
 top-lbist-total: top-build-small
-	$(BUILD)/top_small/top_small $(TOP_RUN) --test lbist_full_total
+	$(BUILD)/top_small/top_small $(TOP_RUN) $(top_list_options_lbist_total)
 
 # memory repair: slot images and records from reedsolo, checked against galois
 # in a group of its own, because the longest run waits for it
@@ -150,8 +166,9 @@ TOP_MID_TESTS = $(TOP_REPAIR_MID_TESTS)
 TOP_LARGE_TESTS += $(TOP_REPAIR_LARGE_TESTS)
 
 .PHONY: measure-repair-times
+$(eval $(call top_list,repair_times,default,--test repair_program_time))
 measure-repair-times: top-build-default $(SHARED)/vectors/repair.txt
-	@set -o pipefail; $(BUILD)/top_default/top_default $(TOP_RUN) --test repair_program_time | \
+	@set -o pipefail; $(BUILD)/top_default/top_default $(TOP_RUN) $(top_list_options_repair_times) | \
 	  grep -E '^repair-(program|boot)|passed'
 
 # PUF sessions: the default point's tests run beside its --test-all run, the small and large
@@ -171,12 +188,14 @@ TOP_IDLE_TESTS += --test puf_idle_expiry_phases
 
 TOP_TESTS += top-puf
 .PHONY: top-puf measure-puf-times
+$(eval $(call top_list,puf,default,$$(TOP_PUF_DEFAULT_TESTS)))
 top-puf: top-build-default $(SHARED)/vectors/repair.txt
-	$(BUILD)/top_default/top_default $(TOP_RUN) $(TOP_PUF_DEFAULT_TESTS)
+	$(BUILD)/top_default/top_default $(TOP_RUN) $(top_list_options_puf)
 
 # boot and reconstruction time at OTP read latency 8 and 23, and enrollment time with 32-cycle programs
+$(eval $(call top_list,puf_times,default,--test puf_boot_time --test puf_enroll_time))
 measure-puf-times: top-build-default $(SHARED)/vectors/repair.txt
-	@set -o pipefail; $(BUILD)/top_default/top_default $(TOP_RUN) --test puf_boot_time --test puf_enroll_time | \
+	@set -o pipefail; $(BUILD)/top_default/top_default $(TOP_RUN) $(top_list_options_puf_times) | \
 	  grep -E '^puf-(boot|enroll)|passed'
 
 # quiesce limits, refusals beside a failed WIR check and back-to-back run commands
@@ -214,36 +233,44 @@ TOP_IDLE_TESTS += $(TOP_WRAPPER_IDLE_TESTS)
   top-wrappers-idle measure-wrapper-grant-to-open measure-wrapper-abort-latency
 top-wrappers: top-wrappers-default top-wrappers-small top-wrappers-mid top-wrappers-large top-wrappers-idle
 
+$(eval $(call top_list,wrappers,default small mid,$$(TOP_WRAPPER_TESTS) $$(TOP_WRAPPER_LINE_TESTS)))
+$(eval $(call top_list,wrappers_large,large,$$(TOP_WRAPPER_LARGE_TESTS)))
+$(eval $(call top_list,wrappers_idle,idle,$$(TOP_WRAPPER_IDLE_TESTS)))
 top-wrappers-default: top-build-default $(SHARED)/vectors/repair.txt
-	$(BUILD)/top_default/top_default $(TOP_RUN) $(TOP_WRAPPER_TESTS) $(TOP_WRAPPER_LINE_TESTS)
+	$(BUILD)/top_default/top_default $(TOP_RUN) $(top_list_options_wrappers)
 
 top-wrappers-small: top-build-small $(SHARED)/vectors/repair.txt
-	$(BUILD)/top_small/top_small $(TOP_RUN) $(TOP_WRAPPER_TESTS) $(TOP_WRAPPER_LINE_TESTS)
+	$(BUILD)/top_small/top_small $(TOP_RUN) $(top_list_options_wrappers)
 
 top-wrappers-mid: top-build-mid $(SHARED)/vectors/repair.txt
-	$(BUILD)/top_mid/top_mid $(TOP_RUN) $(TOP_WRAPPER_TESTS) $(TOP_WRAPPER_LINE_TESTS)
+	$(BUILD)/top_mid/top_mid $(TOP_RUN) $(top_list_options_wrappers)
 
 top-wrappers-large: top-build-large $(SHARED)/vectors/repair.txt
-	$(BUILD)/top_large/top_large $(TOP_RUN) $(TOP_WRAPPER_LARGE_TESTS)
+	$(BUILD)/top_large/top_large $(TOP_RUN) $(top_list_options_wrappers_large)
 
 top-wrappers-idle: top-build-idle $(SHARED)/vectors/repair.txt
-	$(BUILD)/top_idle/top_idle $(TOP_RUN) $(TOP_WRAPPER_IDLE_TESTS)
+	$(BUILD)/top_idle/top_idle $(TOP_RUN) $(top_list_options_wrappers_idle)
 
 # grant to scan open with the instruction load at every point, and the abort latency over the
 # steps of the load from each source at the two points with the most cores and, for the grant
 # expiry, at the idle point
+$(eval $(call top_list,wrapper_grant_to_open,small mid default large idle,--test wrapper_grant_to_open))
 measure-wrapper-grant-to-open: top-build-small top-build-mid top-build-default top-build-large top-build-idle \
   $(SHARED)/vectors/repair.txt
-	@set -o pipefail; for point in small mid default large idle; do \
-	  $(BUILD)/top_$$point/top_$$point $(TOP_RUN) --test wrapper_grant_to_open | grep '^wrapper-grant-to-open' || exit 1; \
+	@set -o pipefail; for point in $(top_list_points_wrapper_grant_to_open); do \
+	  $(BUILD)/top_$$point/top_$$point $(TOP_RUN) $(top_list_options_wrapper_grant_to_open) | \
+	    grep '^wrapper-grant-to-open' || exit 1; \
 	done
 
+$(eval $(call top_list,wrapper_abort_latency,small default,--test wrapper_abort_load_apb \
+  --test wrapper_abort_load_tap --test wrapper_abort_load_trst))
+$(eval $(call top_list,wrapper_abort_latency_idle,idle,--test wrapper_grant_expiry_load))
 measure-wrapper-abort-latency: top-build-small top-build-default top-build-idle $(SHARED)/vectors/repair.txt
-	@set -o pipefail; for point in small default; do \
-	  $(BUILD)/top_$$point/top_$$point $(TOP_RUN) --test wrapper_abort_load_apb --test wrapper_abort_load_tap \
-	    --test wrapper_abort_load_trst | grep '^wrapper-abort-latency' || exit 1; \
+	@set -o pipefail; for point in $(top_list_points_wrapper_abort_latency); do \
+	  $(BUILD)/top_$$point/top_$$point $(TOP_RUN) $(top_list_options_wrapper_abort_latency) | \
+	    grep '^wrapper-abort-latency' || exit 1; \
 	done; \
-	$(BUILD)/top_idle/top_idle $(TOP_RUN) --test wrapper_grant_expiry_load | grep '^wrapper-abort-latency'
+	$(BUILD)/top_idle/top_idle $(TOP_RUN) $(top_list_options_wrapper_abort_latency_idle) | grep '^wrapper-abort-latency'
 
 # Power-aware LBIST: stagger on and off, diagnosis by core, the budget check and its refusals. The
 # default point runs them in its full run. The stagger point has eight cores at SHIFT_DIV 6, which
@@ -267,6 +294,18 @@ ifneq ($(filter all test coverage mutants,$(MAKECMDGOALS)),)
 build-top_stagger: | build-top_small
 endif
 
+$(eval $(call top_list,stagger,stagger,$$(TOP_STAGGER_TESTS) --test stagger_register_words $$(TOP_LBIST_SWEEP_TESTS)))
 top-stagger: top-build-stagger $(SHARED)/vectors/repair.txt
-	$(BUILD)/top_stagger/top_stagger $(TOP_RUN) $(TOP_STAGGER_TESTS) --test stagger_register_words \
-	  $(TOP_LBIST_SWEEP_TESTS)
+	$(BUILD)/top_stagger/top_stagger $(TOP_RUN) $(top_list_options_stagger)
+
+# Each list of TOP_LISTS runs with --list on the model of each of its points, known failures
+# included, which prints the chosen tests without running them. A name that is no test fails the
+# target, also for the lists that the test target does not run.
+TOP_TESTS += top-test-names
+.PHONY: top-test-names
+top-test-names: $(addprefix top-build-,$(TOP_POINTS) stagger)
+	@$(foreach list,$(TOP_LISTS),$(foreach point,$(top_list_points_$(list)), \
+	  $(BUILD)/top_$(point)/top_$(point) $(TOP_RUN) $(top_list_options_$(list)) --list \
+	    > $(BUILD)/top_$(point)/names_$(list).txt \
+	  || { cat $(BUILD)/top_$(point)/names_$(list).txt; echo "top-test-names: list $(list) fails at the $(point) point"; exit 1; }; \
+	  echo "top-test-names: $(list) at the $(point) point, $$(wc -l < $(BUILD)/top_$(point)/names_$(list).txt) tests";))
