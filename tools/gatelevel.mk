@@ -33,7 +33,7 @@ gate-build-top: synth gate-cell-models
 	$(call gate_top_build,$(GATE_DIR)/top,$(GATE_NETLIST))
 
 # the exit status gives the result, known failures included, and every named test must report a
-# result, since the harness passes over a name it does not know
+# result
 gate-top: gate-build-top
 	cd $(GATE_DIR)/top && set -o pipefail && obj/gate_top $(TOP_RUN) $(addprefix --test ,$(GATE_TOP_TESTS)) \
 	  | tee run.log

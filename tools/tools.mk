@@ -15,7 +15,7 @@ elab:
 # The top-level harness built by Poppy from the same sources and options. It runs the tests of
 # SECOND_SIM_TESTS, which together reach every concurrent assertion that the default point's tests
 # reach. The exit status of the run gives its result, known failures included, and every named
-# test must report a result, since the harness passes over a name it does not know.
+# test must report a result.
 # The runs are short, so the harness is compiled at -O1, which took 68 CPU seconds against 98.
 POPPY_TOP_DIR = $(BUILD)/top_poppy
 TOP_TESTS := top-second-sim $(TOP_TESTS)
