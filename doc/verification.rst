@@ -4423,9 +4423,10 @@ between grants is a property of the authenticator's nonce, not of this unit.
        cycles, group gap and the banks' quiesce limits below 4,
        decompressor and compactor outputs free, the wrapper port by its
        handshake at 4 cores
-     - unbounded (abc pdr)
+     - unbounded (abc pdr), with ``quiet_a``, ``pins_closed_a`` and
+       ``commit_boundary_a`` proved beside it at the same size
      - proved
-     - 71 (68)
+     - 30 and 66, from two clones
    * - ``counter_issue_unique_a``: no counter value twice under one key, per
        stream, with the lemmas ``request_counter_a`` and
        ``counter_above_a``
@@ -4511,10 +4512,19 @@ flush task is now the longer one and sets the target's wall-clock limit of
 20 minutes. That is twice the ten minutes that its CPU time predicts under
 the full load of ``.ci/run``, where at ``MAX_CHAIN_LEN`` 4 it took 18
 minutes for 100 to 140 CPU seconds. The closed task has a limit of five
-minutes in its own options. Neither task has been run under ``.ci/run`` in
-its present form. On release 1.3 the flush task sees the wrapper port by
-its handshake and took 71 seconds (68 CPU seconds) in the run of the table,
-and the closed task, with the port controller, 5 seconds.
+minutes in its own options.
+
+The flush task also proves ``quiet_a``, ``pins_closed_a`` and
+``commit_boundary_a`` at its own size. They are the lemmas that let the
+property-directed engine converge. Without them the task's run time
+depended on the solver's seed and on the netlist order, which changes with
+the path of the clone: 188 CPU seconds in one clean-clone run, past the
+target's limit of 20 minutes in another, and five seeds on one netlist had
+not ended after 110 to 250 CPU seconds each. With them, three seeds on the
+task's netlist took 27 to 55 CPU seconds, and ``make formal-scanport`` took
+49 and 81 seconds of wall-clock time from two clones at different paths
+(30 and 66 seconds for the flush task, 8 for the closed task), at a load
+average of 15 to 25.
 
 Memory BIST proofs
 ~~~~~~~~~~~~~~~~~~
