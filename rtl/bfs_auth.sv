@@ -81,6 +81,7 @@ module bfs_auth #(
 
   state_e                              state_q;
   logic                                accept;
+  logic                                draw_cancel;
   logic                                locked;
   logic                                lifetime_spent;
   logic                                store_fault;
@@ -147,8 +148,12 @@ module bfs_auth #(
   logic                                respond;
   auth_rsp_t                           respond_data;
 
-  assign req_ready_o = (state_q == AUTH_IDLE);
+  // a kill also ends a draw, so no nonce is issued for a request that was
+  // overtaken by a TAP reset, a new challenge or a lifecycle change
+  assign req_ready_o = (state_q == AUTH_IDLE) ||
+      (state_q == AUTH_DRAW && req_i.op == AUTH_OP_KILL_NONCE);
   assign accept = req_valid_i && req_ready_o;
+  assign draw_cancel = accept && (state_q == AUTH_DRAW);
   assign lifetime_spent = log_lifetime_fails_i >= bfs_pkg::LIFETIME_FAILS_WIDTH'(CFG.LIFETIME_FAIL_LIMIT);
   assign store_fault = !keystore_status_i.done || keystore_status_i.error || otp_fault_q;
   assign locked = lock_power_q || lock_permanent_i || store_fault || lifetime_spent;
@@ -161,7 +166,7 @@ module bfs_auth #(
   ) u_entropy (
       .clk            (clk),
       .rst_n          (rst_n),
-      .request_i      (state_q == AUTH_DRAW),
+      .request_i      (state_q == AUTH_DRAW && !draw_cancel),
       .draw_i         (state_q == AUTH_DRAW),
       .cancel_i       (1'b0),
       .entropy_valid_i(entropy_valid_i),
@@ -340,6 +345,9 @@ module bfs_auth #(
         nonce_pending_q <= 1'b1;
         nonce_level_q   <= req_i.level;
       end
+      if (draw_cancel) begin
+        nonce_pending_q <= 1'b0;
+      end
       if (state_q == AUTH_ISSUE) begin
         nonce_q         <= {draw_q, NONCE_SLOT_WIDTH'(log_next_slot_i), number_next_q};
         nonce_valid_q   <= 1'b1;
@@ -441,7 +449,9 @@ module bfs_auth #(
           end
         end
         AUTH_DRAW: begin
-          if (draw_last) begin
+          if (draw_cancel) begin
+            state_q <= AUTH_IDLE;
+          end else if (draw_last) begin
             state_q <= AUTH_ISSUE;
           end
         end
@@ -735,6 +745,15 @@ module bfs_auth #(
 
   inputs_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({req_valid_i, entropy_valid_i}));
+
+  // a draw ended by a kill issues no nonce and takes no further word
+  draw_cancel_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   draw_cancel |=> state_q == AUTH_IDLE && !nonce_pending_q && !entropy_ready_o)
+  else $error("nonce draw went on after a kill");
+
+  cp_draw_cancel :
+  cover property (@(posedge clk) disable iff (!rst_n) draw_cancel);
 
   // the failure that takes the power-cycle lock, and the permanent lock programmed
   cp_power_lock :

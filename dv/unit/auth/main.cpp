@@ -602,6 +602,56 @@ void test_entropy(Bench &bench) {
   entropy.lazy = false;
 }
 
+// A kill taken while a nonce is drawn ends the draw, before any word or after
+// the first. No nonce is issued and the number does not count, so the next
+// nonce has the serial after the last one. A RESPONSE is not taken during the
+// draw.
+void test_kill_during_draw(Bench &bench) {
+  Vbfs_auth_tb &dut = bench.dut();
+  Entropy &entropy = bench.entropy();
+  bench.load(OtpImage{});
+  bench.boot();
+  entropy.lazy = true;
+  check(!bench.challenge(1).has_value(), "kill during draw: first challenge");
+  bench.run(kCmacWait);
+
+  for (int words_before : {0, 1}) {
+    const std::string tag = "kill during draw after " + std::to_string(words_before) + " words: ";
+    const int serial = dut.nonce_serial_o;
+    const uint64_t taken_before = bench.last_take_cycle;
+    entropy.stall = words_before ? 0 : 2000;
+    bench.send(kOpChallenge, 2);
+    if (words_before) {
+      for (int i = 0; i < 200 && bench.last_take_cycle == taken_before; i++) bench.step();
+      check(bench.last_take_cycle != taken_before, tag + "first word taken");
+      entropy.stall = 2000;
+    }
+    bench.run(50);
+    check(dut.nonce_pending_o && dut.busy_o && !dut.nonce_valid_o, tag + "draw waits for a word");
+
+    dut.req_valid_i = 1;
+    dut.req_op_i = kOpResponse;
+    bench.run(4);
+    check(!dut.req_ready_o, tag + "a RESPONSE is not taken during the draw");
+    dut.req_valid_i = 0;
+
+    const uint64_t taken_at_kill = bench.last_take_cycle;
+    bench.send(kOpKillNonce, 0);
+    check(!dut.busy_o && !dut.nonce_pending_o && !dut.entropy_ready_o, tag + "the kill ends the draw at once");
+    entropy.stall = 0;
+    bench.run(kCmacWait);
+    check(bench.last_take_cycle == taken_at_kill, tag + "no word taken after the kill");
+    check(!dut.nonce_valid_o && dut.nonce_serial_o == serial, tag + "no nonce issued");
+    check(bench.wait_response(10) == std::nullopt, tag + "no response to the kill");
+
+    check(!bench.challenge(1).has_value(), tag + "next challenge issues the next serial");
+    bench.run(kCmacWait);
+    check(is(bench.respond(bench.expected_tag(bench.nonce(), 1)), kGrant), tag + "next nonce granted");
+    bench.run(8);
+  }
+  entropy.lazy = false;
+}
+
 void test_log_full(Bench &bench, std::mt19937 &rng) {
   Vbfs_auth_tb &dut = bench.dut();
   OtpImage image;
@@ -907,6 +957,7 @@ int main(int argc, char **argv) {
   test_no_live_nonce(bench, rng);
   test_response_during_cmacs(bench, rng);
   test_entropy(bench);
+  test_kill_during_draw(bench);
   test_log_full(bench, rng);
   test_permanent_lock(bench, rng);
   test_advance(bench);
