@@ -828,6 +828,19 @@ Tests
      - the same entropy words after ``rst_n`` as before it: the nonce
        answered before the reset is not issued again (its slot field
        differs), and its recorded tag fails
+   * - ``trst_during_draw``
+     - a live nonce, a level 1 challenge whose draw waits for a stalled
+       source, then ``trst_n``, with the source resumed at once and 400
+       cycles later: no word is taken after the reset, three CHALLENGE
+       captures show valid = 0 with the model's serial, the tag of the
+       nonce that the held words would have made fails and uses one slot,
+       and the next challenge gets the next serial
+   * - ``challenge_during_draw``
+     - a live nonce, a level 1 challenge whose draw waits for a stalled
+       source, then a level 2 challenge: the first nonce after the stall is
+       the model's level 2 nonce with the next serial, drawn from the words
+       offered after the second challenge, and the tag of the level 1 nonce
+       of the same words fails and uses one slot
    * - ``quiesce_limit_zero_committed``, ``quiesce_limit_short_committed``
      - a CPU run with quiesce limit 0 or 4 against a core that acknowledges
        within a cycle, then, with the acknowledge 6 cycles late and limit
@@ -3447,6 +3460,10 @@ test that hits it.
      - ``bfs_auth``
      - the permanent lock programmed after the sixteenth lifetime failure
      - ``lifetime_lock``
+   * - ``cp_draw_cancel``
+     - ``bfs_auth``
+     - a nonce kill taken while the nonce is drawn
+     - ``trst_during_draw``, ``challenge_during_draw``, ``unit-auth``
    * - ``cp_pslverr_non_secure``
      - ``bfs_apb_regs``
      - non-secure access

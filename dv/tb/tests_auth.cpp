@@ -17,6 +17,8 @@ constexpr uint64_t seed_early_response = 0xA0C4E003;
 constexpr uint64_t seed_early_response_wrong_tag = 0xA0C4E004;
 constexpr uint64_t seed_nonce_entropy_repeat = 0xA0C4E005;
 constexpr uint64_t seed_nonce_replay_after_rst = 0xA0C4E006;
+constexpr uint64_t seed_trst_during_draw = 0xA0C4E007;
+constexpr uint64_t seed_challenge_during_draw = 0xA0C4E008;
 constexpr uint64_t lbist_seed_value = 0x0F1E2D3C4B5A6978ull;
 
 // entropy words of the scripted nonces
@@ -354,6 +356,115 @@ void nonce_replay_after_rst(Bench &b) {
   }
 }
 
+// CHALLENGE scans after a reset or a second challenge: none may show a nonce
+// valid, and each shows the serial of the model
+void captures_invalid(Bench &b, unsigned scans, const std::string &where) {
+  for (unsigned scan = 0; scan < scans; scan++) {
+    const Challenge seen = b.read_challenge();
+    b.check(!seen.valid, where + ": scan " + std::to_string(scan) + " shows serial " + std::to_string(seen.serial) +
+                             " valid");
+    b.check(seen.serial == b.model.nonce_serial(), where + ": scan " + std::to_string(scan) + " serial " +
+                                                       std::to_string(seen.serial) + " expected " +
+                                                       std::to_string(b.model.nonce_serial()));
+  }
+}
+
+// A live nonce, then a level 1 challenge whose draw waits for a stalled
+// source, then trst_n. The reset ends the draw, so once the source resumes no
+// word is taken, no CHALLENGE scan shows a nonce valid, and the tag of the
+// nonce that the held words would have made fails as one attempt. The next
+// challenge gets the next serial. Once with the stall ending right after the
+// reset, once 400 cycles later.
+void trst_during_draw(Bench &b) {
+  for (uint64_t resume : {0, 400}) {
+    const std::string where = "source resumed " + std::to_string(resume) + " cycles after trst_n";
+    if (!boot(b, kLcManufacturing)) return;
+    b.entropy.valid_probability = 1.0;
+    Challenge live;
+    if (!live_nonce(b, kLevelLbist, live, where)) return;
+    b.entropy.stall_until = never;
+    const std::vector<uint32_t> words = b.entropy.offer(b, {word_a_first, word_a_second});
+    const AesBlock held = predict_nonce(b, kLevelLbist, words);
+    const AesBlock tag = tag_for(b, held, kLevelLbist);
+
+    b.request_challenge(kLevelLbist);
+    b.run(300);
+    tap_status(b, where + ": draw waits");
+    b.trst();
+    b.run(resume);
+    const size_t taken = b.entropy.taken.size();
+    b.entropy.stall_until = b.cycle;
+    captures_invalid(b, 3, where);
+    tap_status(b, where + ": after the reset");
+    b.check(b.entropy.taken.size() == taken, where + ": " + std::to_string(b.entropy.taken.size() - taken) +
+                                                 " words taken after the reset");
+
+    const unsigned slot = b.model.log.next_slot;
+    b.send_response(tag);
+    b.check(!b.model.response(tag).pass, where + ": model passes the nonce of the ended draw");
+    b.run(800);
+    const Status seen = b.read_status();
+    bool attempt = false, pass = false;
+    slot_bits(b, slot, attempt, pass);
+    std::printf("  [%s] %s: words taken after the reset %zu, response power_fails %u granted %d pass bit %d\n",
+                b.name.c_str(), where.c_str(), b.entropy.taken.size() - taken, seen.power_fails, seen.granted, pass);
+    b.check(attempt && !pass, where + ": attempt log of slot " + std::to_string(slot));
+    tap_status(b, where + ": response to the ended draw");
+
+    Challenge next;
+    if (!live_nonce(b, kLevelLbist, next, where + ": next challenge")) return;
+    b.check(next.serial == ((live.serial + 1) & 0xFF), where + ": next serial " + std::to_string(next.serial) +
+                                                           " after " + std::to_string(live.serial));
+  }
+}
+
+// A level 1 challenge whose draw waits for a stalled source, then a level 2
+// challenge. The second challenge ends the first draw, so the words offered
+// after it make the level 2 nonce with the next serial, and the tag of the
+// level 1 nonce from the same words fails.
+void challenge_during_draw(Bench &b) {
+  if (!boot(b, kLcManufacturing)) return;
+  b.entropy.valid_probability = 1.0;
+  Challenge live;
+  if (!live_nonce(b, kLevelLbist, live, "first nonce")) return;
+  b.entropy.stall_until = never;
+  const std::vector<uint32_t> words = b.entropy.offer(b, {word_b_first, word_b_second});
+  const AesBlock first_draw = predict_nonce(b, kLevelLbist, words);
+  const AesBlock tag = tag_for(b, first_draw, kLevelLbist);
+
+  b.request_challenge(kLevelLbist);
+  b.run(300);
+  b.request_challenge(kLevelCompressed);
+  b.run(300);
+  tap_status(b, "second challenge taken");
+  captures_invalid(b, 1, "second challenge taken");
+  b.entropy.stall_until = b.cycle;
+
+  Challenge now;
+  if (!b.poll_challenge(live.serial, now)) return b.fail("no nonce after the second challenge");
+  std::printf("  [%s] after the second challenge: serial %u level %u nonce %s, model serial %u nonce %s\n",
+              b.name.c_str(), now.serial, now.level, hex(now.nonce).c_str(), b.model.nonce_serial(),
+              hex(b.model.nonce()).c_str());
+  b.check(now.serial == ((live.serial + 1) & 0xFF), "serial " + std::to_string(now.serial) + " after " +
+                                                        std::to_string(live.serial));
+  b.check(now.serial == b.model.nonce_serial(), "serial " + std::to_string(now.serial) + " expected " +
+                                                    std::to_string(b.model.nonce_serial()));
+  b.check(now.level == kLevelCompressed, "nonce level " + std::to_string(now.level));
+  b.check(now.nonce == b.model.nonce(), "nonce " + hex(now.nonce) + " expected " + hex(b.model.nonce()));
+
+  const unsigned slot = b.model.log.next_slot;
+  b.send_response(tag);
+  b.check(!b.model.response(tag).pass, "model passes the level 1 nonce of the ended draw");
+  b.run(800);
+  const Status seen = b.read_status();
+  bool attempt = false, pass = false;
+  slot_bits(b, slot, attempt, pass);
+  std::printf("  [%s] tag of the ended draw: power_fails %u, granted %d, pass bit %d\n", b.name.c_str(),
+              seen.power_fails, seen.granted, pass);
+  b.check(attempt && !pass, "attempt log of slot " + std::to_string(slot));
+  tap_status(b, "after the tag of the ended draw");
+}
+
 }  // namespace
 
 void add_auth_tests(std::vector<TestCase> &t) {
@@ -363,6 +474,8 @@ void add_auth_tests(std::vector<TestCase> &t) {
   t.push_back({"early_response_wrong_tag", seed_early_response_wrong_tag, early_response_wrong_tag});
   t.push_back({"nonce_entropy_repeat", seed_nonce_entropy_repeat, nonce_entropy_repeat});
   t.push_back({"nonce_replay_after_rst", seed_nonce_replay_after_rst, nonce_replay_after_rst});
+  t.push_back({"trst_during_draw", seed_trst_during_draw, trst_during_draw});
+  t.push_back({"challenge_during_draw", seed_challenge_during_draw, challenge_during_draw});
 }
 
 }  // namespace bfs
