@@ -960,3 +960,19 @@ specification allows, and were mended in the RTL and the constraints.
        slew at each corner. The block, the core wrapper and the memory
        collar are laid out with them at both corners.
      - ``pnr``
+   * - ``trst_n`` while the authenticator drew the nonce of an accepted
+       challenge from a stalled source left the draw running. When the
+       source resumed, a word was taken with no challenge pending and the
+       nonce was issued with the next serial, then killed once the
+       authenticator was idle again, so the CHALLENGE captures showed
+       valid 0 with serial 2 where the model kept serial 1. A second
+       challenge accepted during the draw did the same, and its nonce came
+       with serial 3 from other words than the model's. No capture showed
+       the nonce valid and no RESPONSE was granted, because the snapshot
+       hides a nonce while its kill is queued.
+     - low
+     - The kill queued by a TAP reset, an accepted challenge or a lifecycle
+       change waited for the authenticator to become idle. The
+       authenticator now also takes a kill in its draw state, which ends
+       the draw without a nonce, and the number does not count.
+     - ``trst_during_draw``, ``challenge_during_draw``, ``unit-auth``

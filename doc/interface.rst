@@ -979,13 +979,15 @@ if the source repeats both of its words.
 
 A nonce is live from its issue until a RESPONSE is compared, the system
 side takes a new challenge (also one that it refuses), the TAP is reset or
-``rst_n`` falls. It is used at most once. A TAP reset between an accepted
-challenge and the issue of its nonce kills that nonce. The nonce is still
-issued, with the next serial, and the kill follows before any RESPONSE
-delivered after the reset reaches the authenticator, so a snapshot can show
-it valid only until the kill. If the challenge still waited for the end of a
-session, the reset drops it and no nonce is drawn. Either way the tester
-sends a new challenge after the reset.
+``rst_n`` falls. It is used at most once. Once the system side has seen the
+event, every snapshot shows that nonce invalid, and no RESPONSE delivered
+after the event is checked against it.
+
+A TAP reset, an accepted challenge or a lifecycle change that reaches the
+authenticator while it draws a nonce ends the draw. The words already taken
+are dropped, no nonce is issued and the number does not count. A TAP reset
+also drops a challenge that still waits for the end of a session. After a
+TAP reset or a lifecycle change the tester sends a new challenge.
 
 Messages
 ~~~~~~~~
@@ -3930,6 +3932,10 @@ Concurrent requests
        being drawn
      - the refusal kills nothing, because no nonce is live yet, and the
        earlier challenge's nonce is issued with valid = 1
+   * - challenge accepted while the nonce of an earlier challenge is still
+       being drawn
+     - only the new challenge's nonce is issued, drawn from the words that
+       follow, with the next serial
    * - lifecycle change (APB advance or level 7 pass) while a nonce is live
        or the authenticator checks a RESPONSE
      - the nonce is killed, so a later RESPONSE to it fails and counts as an
