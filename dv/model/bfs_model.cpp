@@ -828,8 +828,13 @@ void BfsModel::abort() {
 
 void BfsModel::grant_expired() { end_grant(); }
 
+// The change ends a draw in progress, so its words are dropped and the number does not count.
+// A challenge that still waits for the end of a session is ended too, because the model does not
+// follow that wait.
 void BfsModel::lifecycle_changed() {
   kill_nonce();
+  nonce_pending = false;
+  draw_.clear();
   if (granted) end_grant();
 }
 

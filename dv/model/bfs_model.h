@@ -318,7 +318,7 @@ class BfsModel {
   uint32_t config_read(unsigned address) const;
   void abort();
   void grant_expired();
-  // a lifecycle change kills the live nonce and ends the grant
+  // a lifecycle change kills the live nonce, ends a nonce draw and ends the grant
   void lifecycle_changed();
   // outcome of the transition that follows a grant or an apply
   struct Entry {
