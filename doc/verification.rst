@@ -850,6 +850,38 @@ Tests
        the model's level 2 nonce with the next serial, drawn from the words
        offered after the second challenge, and the tag of the level 1 nonce
        of the same words fails and uses one slot
+   * - ``advance_during_draw``
+     - a live nonce, a level 1 challenge whose draw waits for a stalled
+       source, then an APB advance to personalized, with the source resumed
+       at once and 400 cycles after STATUS shows the new lifecycle: no word
+       is taken after the change, three CHALLENGE captures show valid = 0
+       with the model's serial, the tag of the nonce that the held words
+       would have made fails and uses one slot, and the next challenge gets
+       the next serial and the model's nonce
+   * - ``rst_during_draw``
+     - a live nonce, a level 1 challenge whose draw waits for a stalled
+       source, then ``rst_n``, with the source resumed at once and 400
+       cycles after the release: no word is taken after the reset, the
+       CHALLENGE captures after boot show valid = 0, serial 0, level 0 and a
+       zero nonce, and the next challenge gets serial 1 and the model's
+       nonce
+   * - ``trst_with_waiting_response``
+     - a live nonce, a level 1 challenge whose draw waits for a stalled
+       source, a RESPONSE with the tag of the nonce that the held words
+       would make, which makes no attempt while the draw waits, then
+       ``trst_n``, with the source resumed at once and 400 cycles later: no
+       word is taken after the reset, the captures show valid = 0 with the
+       model's serial, and no grant is made. The RESPONSE is either
+       dropped without a slot or fails as one attempt, which the run
+       prints, its slot never gets the pass bit, and the next challenge
+       gets the next serial and the model's nonce, whose slot field follows
+       that outcome
+   * - ``advance_with_waiting_response``
+     - as ``trst_with_waiting_response`` with an APB advance to
+       personalized in place of ``trst_n``, the source resumed at once and
+       400 cycles after STATUS shows the new lifecycle: the RESPONSE is
+       checked against no nonce, its slot gets the attempt bit without the
+       pass bit, and no word is taken after the change
    * - ``quiesce_limit_zero_committed``, ``quiesce_limit_short_committed``
      - a CPU run with quiesce limit 0 or 4 against a core that acknowledges
        within a cycle, then, with the acknowledge 6 cycles late and limit

@@ -19,6 +19,10 @@ constexpr uint64_t seed_nonce_entropy_repeat = 0xA0C4E005;
 constexpr uint64_t seed_nonce_replay_after_rst = 0xA0C4E006;
 constexpr uint64_t seed_trst_during_draw = 0xA0C4E007;
 constexpr uint64_t seed_challenge_during_draw = 0xA0C4E008;
+constexpr uint64_t seed_advance_during_draw = 0xA0C4E009;
+constexpr uint64_t seed_rst_during_draw = 0xA0C4E00A;
+constexpr uint64_t seed_trst_with_waiting_response = 0xA0C4E00B;
+constexpr uint64_t seed_advance_with_waiting_response = 0xA0C4E00C;
 constexpr uint64_t lbist_seed_value = 0x0F1E2D3C4B5A6978ull;
 
 // entropy words of the scripted nonces
@@ -68,6 +72,15 @@ AesBlock predict_nonce(const Bench &b, unsigned level, const std::vector<uint32_
   for (uint32_t word : words)
     if (future.entropy_word(word)) return future.nonce();
   return AesBlock{};
+}
+
+// a program response of the word seen since the event index
+bool otp_programmed(const Bench &b, size_t from, unsigned address) {
+  for (size_t i = from; i < b.otp.events.size(); i++) {
+    const auto &e = b.otp.events[i];
+    if (e.response && e.write && e.addr == address) return true;
+  }
+  return false;
 }
 
 bool slot_bits(const Bench &b, unsigned slot, bool &attempt, bool &pass) {
@@ -465,6 +478,226 @@ void challenge_during_draw(Bench &b) {
   tap_status(b, "after the tag of the ended draw");
 }
 
+// A live nonce, then a level 1 challenge whose draw waits for a stalled
+// source, then an APB advance to personalized. The lifecycle change ends the
+// draw, so once STATUS shows the new lifecycle and the source resumes no word
+// is taken, the CHALLENGE captures keep valid 0 and the old serial, and the
+// tag of the nonce that the held words would have made fails as one attempt.
+// The next challenge gets the next serial and the model's nonce.
+void advance_during_draw(Bench &b) {
+  ApbEnv env(b);
+  for (uint64_t resume : {0, 400}) {
+    const std::string where = "source resumed " + std::to_string(resume) + " cycles after the lifecycle change";
+    if (!env.boot(kLcManufacturing)) return;
+    b.entropy.valid_probability = 1.0;
+    Challenge live;
+    if (!live_nonce(b, kLevelLbist, live, where)) return;
+    b.entropy.stall_until = never;
+    const std::vector<uint32_t> words = b.entropy.offer(b, {word_a_first, word_a_second});
+    const AesBlock held = predict_nonce(b, kLevelLbist, words);
+    const AesBlock tag = tag_for(b, held, kLevelLbist);
+
+    b.request_challenge(kLevelLbist);
+    b.run(300);
+    tap_status(b, where + ": draw waits");
+
+    // the lifecycle changes when the program completes, which STATUS shows
+    const size_t events = b.otp.events.size();
+    env.write(kApbLcAdvance, kLcPersonalized, where + ": advance in the draw");
+    if (!b.run_until([&] { return otp_programmed(b, events, kOtpAdvance); }, 2000))
+      return b.fail(where + ": advance word not programmed");
+    env.model.lc_programmed();
+    bool changed = false;
+    for (int poll = 0; poll < 40 && !changed; poll++)
+      changed = ((env.access(false, kApbStatusLo).rdata >> 24) & 3) == kLcPersonalized;
+    if (!changed) return b.fail(where + ": STATUS never shows the new lifecycle");
+    b.run(resume);
+    const size_t taken = b.entropy.taken.size();
+    b.entropy.stall_until = b.cycle;
+    captures_invalid(b, 3, where);
+    tap_status(b, where + ": after the lifecycle change");
+    env.check_status(where + ": after the lifecycle change");
+    b.check(b.entropy.taken.size() == taken, where + ": " + std::to_string(b.entropy.taken.size() - taken) +
+                                                 " words taken after the lifecycle change");
+
+    const unsigned slot = b.model.log.next_slot;
+    b.send_response(tag);
+    b.check(!b.model.response(tag).pass, where + ": model passes the nonce of the ended draw");
+    b.run(800);
+    const Status seen = b.read_status();
+    bool attempt = false, pass = false;
+    slot_bits(b, slot, attempt, pass);
+    std::printf("  [%s] %s: words taken after the change %zu, response power_fails %u granted %d pass bit %d\n",
+                b.name.c_str(), where.c_str(), b.entropy.taken.size() - taken, seen.power_fails, seen.granted, pass);
+    b.check(attempt && !pass, where + ": attempt log of slot " + std::to_string(slot));
+    tap_status(b, where + ": response to the ended draw");
+
+    Challenge next;
+    if (!live_nonce(b, kLevelLbist, next, where + ": next challenge")) return;
+    b.check(next.serial == ((live.serial + 1) & 0xFF), where + ": next serial " + std::to_string(next.serial) +
+                                                           " after " + std::to_string(live.serial));
+  }
+}
+
+// A live nonce, then a level 1 challenge whose draw waits for a stalled
+// source, then rst_n. The reset clears the challenge and the nonce count, so
+// after boot no word is taken, CHALLENGE shows valid 0, serial 0, level 0 and
+// a zero nonce, and the next challenge gets serial 1 with the model's nonce.
+void rst_during_draw(Bench &b) {
+  for (uint64_t resume : {0, 400}) {
+    const std::string where = "source resumed " + std::to_string(resume) + " cycles after rst_n";
+    if (!boot(b, kLcManufacturing)) return;
+    b.entropy.valid_probability = 1.0;
+    Challenge live;
+    if (!live_nonce(b, kLevelLbist, live, where)) return;
+    b.entropy.stall_until = never;
+    b.entropy.offer(b, {word_a_first, word_a_second});
+
+    b.request_challenge(kLevelLbist);
+    b.run(300);
+    tap_status(b, where + ": draw waits");
+    const size_t taken = b.entropy.taken.size();
+    b.assert_rst();
+    b.run(20);
+    b.release_rst();
+    b.run(resume);
+    b.entropy.stall_until = b.cycle;
+    if (!b.wait_boot()) return;
+    b.run(400);
+
+    captures_invalid(b, 3, where);
+    const Challenge after = b.read_challenge();
+    b.check(after.level == 0 && after.nonce == AesBlock{}, where + ": capture after boot shows level " +
+                                                               std::to_string(after.level) + " nonce " +
+                                                               hex(after.nonce));
+    tap_status(b, where + ": after boot");
+    b.check(b.entropy.taken.size() == taken, where + ": " + std::to_string(b.entropy.taken.size() - taken) +
+                                                 " words taken after the reset");
+    std::printf("  [%s] %s: serial before the reset %u, after boot %u, words taken after the reset %zu\n",
+                b.name.c_str(), where.c_str(), live.serial, after.serial, b.entropy.taken.size() - taken);
+
+    Challenge next;
+    if (!live_nonce(b, kLevelLbist, next, where + ": next challenge")) return;
+    b.check(next.serial == 1, where + ": first serial after rst_n " + std::to_string(next.serial));
+  }
+}
+
+// A live nonce, a level 1 challenge whose draw waits for a stalled source, a
+// RESPONSE with the tag of the nonce that the held words would make, which
+// waits on the system side, then trst_n. The reset ends the draw, so no nonce
+// is ever live for the RESPONSE. It makes no grant and is either dropped
+// without a slot or taken and failed as one attempt, which the test prints.
+// No word is taken after the reset, and the next challenge gets the next
+// serial and the model's nonce, whose slot field shows whether a slot was
+// spent.
+void trst_with_waiting_response(Bench &b) {
+  for (uint64_t resume : {0, 400}) {
+    const std::string where = "source resumed " + std::to_string(resume) + " cycles after trst_n";
+    if (!boot(b, kLcManufacturing)) return;
+    fast_otp(b);
+    b.entropy.valid_probability = 1.0;
+    Challenge live;
+    if (!live_nonce(b, kLevelLbist, live, where)) return;
+    b.entropy.stall_until = never;
+    const std::vector<uint32_t> words = b.entropy.offer(b, {word_a_first, word_a_second});
+    const AesBlock held = predict_nonce(b, kLevelLbist, words);
+    const AesBlock tag = tag_for(b, held, kLevelLbist);
+    const unsigned slot = b.model.log.next_slot;
+
+    b.request_challenge(kLevelLbist);
+    b.run(300);
+    b.send_response(tag);
+    b.run(300);
+    bool attempt = false, pass = false;
+    slot_bits(b, slot, attempt, pass);
+    b.check(!attempt, where + ": attempt made while the draw waits");
+    tap_status(b, where + ": response waits behind the draw");
+
+    b.trst();
+    b.run(resume);
+    const size_t taken = b.entropy.taken.size();
+    b.entropy.stall_until = b.cycle;
+    b.run(1500);
+    captures_invalid(b, 3, where);
+    b.check(b.entropy.taken.size() == taken, where + ": " + std::to_string(b.entropy.taken.size() - taken) +
+                                                 " words taken after the reset");
+
+    slot_bits(b, slot, attempt, pass);
+    b.check(!pass, where + ": pass bit of slot " + std::to_string(slot) + " programmed");
+    if (attempt) b.check(!b.model.response(tag).pass, where + ": model passes the nonce of the ended draw");
+    const Status seen = b.read_status();
+    std::printf("  [%s] %s: response %s, attempt bit %d pass bit %d, power_fails %u, granted %d\n", b.name.c_str(),
+                where.c_str(), attempt ? "taken" : "dropped", attempt, pass, seen.power_fails, seen.granted);
+    b.check(!seen.granted, where + ": grant after the reset");
+    tap_status(b, where + ": after the reset");
+
+    Challenge next;
+    if (!live_nonce(b, kLevelLbist, next, where + ": next challenge")) return;
+    b.check(next.serial == ((live.serial + 1) & 0xFF), where + ": next serial " + std::to_string(next.serial) +
+                                                           " after " + std::to_string(live.serial));
+    b.check(next.nonce[8] == (attempt ? slot + 1 : slot), where + ": slot field " + std::to_string(next.nonce[8]));
+  }
+}
+
+// As trst_with_waiting_response, with an APB advance to personalized in
+// place of trst_n. No reset voids the RESPONSE, so once the change has ended
+// the draw it is checked against no nonce and fails as one attempt.
+void advance_with_waiting_response(Bench &b) {
+  ApbEnv env(b);
+  for (uint64_t resume : {0, 400}) {
+    const std::string where = "source resumed " + std::to_string(resume) + " cycles after the lifecycle change";
+    if (!env.boot(kLcManufacturing)) return;
+    fast_otp(b);
+    b.entropy.valid_probability = 1.0;
+    Challenge live;
+    if (!live_nonce(b, kLevelLbist, live, where)) return;
+    b.entropy.stall_until = never;
+    const std::vector<uint32_t> words = b.entropy.offer(b, {word_a_first, word_a_second});
+    const AesBlock held = predict_nonce(b, kLevelLbist, words);
+    const AesBlock tag = tag_for(b, held, kLevelLbist);
+    const unsigned slot = b.model.log.next_slot;
+
+    b.request_challenge(kLevelLbist);
+    b.run(300);
+    b.send_response(tag);
+    b.run(300);
+    bool attempt = false, pass = false;
+    slot_bits(b, slot, attempt, pass);
+    b.check(!attempt, where + ": attempt made while the draw waits");
+
+    const size_t events = b.otp.events.size();
+    env.write(kApbLcAdvance, kLcPersonalized, where + ": advance in the draw");
+    if (!b.run_until([&] { return otp_programmed(b, events, kOtpAdvance); }, 2000))
+      return b.fail(where + ": advance word not programmed");
+    env.model.lc_programmed();
+    b.check(!b.model.response(tag).pass, where + ": model passes the nonce of the ended draw");
+    bool changed = false;
+    for (int poll = 0; poll < 40 && !changed; poll++)
+      changed = ((env.access(false, kApbStatusLo).rdata >> 24) & 3) == kLcPersonalized;
+    if (!changed) return b.fail(where + ": STATUS never shows the new lifecycle");
+    b.run(resume);
+    const size_t taken = b.entropy.taken.size();
+    b.entropy.stall_until = b.cycle;
+    b.run(1500);
+    captures_invalid(b, 3, where);
+    b.check(b.entropy.taken.size() == taken, where + ": " + std::to_string(b.entropy.taken.size() - taken) +
+                                                 " words taken after the lifecycle change");
+
+    slot_bits(b, slot, attempt, pass);
+    const Status seen = b.read_status();
+    std::printf("  [%s] %s: attempt bit %d pass bit %d, power_fails %u, granted %d\n", b.name.c_str(),
+                where.c_str(), attempt, pass, seen.power_fails, seen.granted);
+    b.check(attempt && !pass, where + ": attempt log of slot " + std::to_string(slot));
+    tap_status(b, where + ": after the lifecycle change");
+    env.check_status(where + ": after the lifecycle change");
+
+    Challenge next;
+    if (!live_nonce(b, kLevelLbist, next, where + ": next challenge")) return;
+    b.check(next.serial == ((live.serial + 1) & 0xFF), where + ": next serial " + std::to_string(next.serial) +
+                                                           " after " + std::to_string(live.serial));
+  }
+}
+
 }  // namespace
 
 void add_auth_tests(std::vector<TestCase> &t) {
@@ -476,6 +709,10 @@ void add_auth_tests(std::vector<TestCase> &t) {
   t.push_back({"nonce_replay_after_rst", seed_nonce_replay_after_rst, nonce_replay_after_rst});
   t.push_back({"trst_during_draw", seed_trst_during_draw, trst_during_draw});
   t.push_back({"challenge_during_draw", seed_challenge_during_draw, challenge_during_draw});
+  t.push_back({"advance_during_draw", seed_advance_during_draw, advance_during_draw});
+  t.push_back({"rst_during_draw", seed_rst_during_draw, rst_during_draw});
+  t.push_back({"trst_with_waiting_response", seed_trst_with_waiting_response, trst_with_waiting_response});
+  t.push_back({"advance_with_waiting_response", seed_advance_with_waiting_response, advance_with_waiting_response});
 }
 
 }  // namespace bfs
