@@ -5064,8 +5064,10 @@ as in earlier runs (see the mutant table).
 ``quiesce_req`` to the first ``scan_strobe`` with the full-rate flush, and
 ``make measure-wrapper-grant-to-open`` measures the same span in
 ``wrapper_grant_to_open``, with every core in WP_INTEST, and prints the
-cycles of load pins (``6 x NUM_CORES + 2``). Both give the cycles below on
-the release 1.3 RTL. Each point that release 1.2 measured now takes
+cycles of load pins (``6 x NUM_CORES + 2``). Both gave the cycles below on
+the release 1.3 RTL and the same cycles on the repaired release 1.4 RTL,
+because none of the repairs adds a cycle between the rise of
+``quiesce_req`` and the first strobe. Each point that release 1.2 measured now takes
 ``6 x NUM_CORES + 6`` cycles more, as the section "Transitions and aborts"
 of the interface specification's "Core wrappers" counts them: the cycle in
 which the port controller takes the load request, the load of
@@ -5128,8 +5130,9 @@ the first strobe.
 ``wrapper_abort_load_tap`` and ``wrapper_abort_load_trst`` at the small and
 default points and ``wrapper_grant_expiry_load`` at the idle point, and
 prints the longest span from the abort to mission over the steps of the
-load that each source reached. On the release 1.3 RTL every source reached
-the shift-in, update or capture, read-back and commit steps.
+load that each source reached. On the release 1.3 RTL and again on the
+repaired release 1.4 RTL every source reached the shift-in, update or
+capture, read-back and commit steps, and both gave the figures below.
 
 .. list-table::
    :header-rows: 1
