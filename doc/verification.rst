@@ -1049,11 +1049,12 @@ that the stalls fall only on the first tick of each pattern, which waits for
 its butterfly control. At 16 channels with ``SHIFT_DIV`` 6 no tick is
 withheld from L = 300 (340 ticks a pattern), and below that the stalls also
 fall on the first tick of each pattern. The table is from ``make
-measure-keystream-stalls`` on the release 1.3 RTL. It equals that of release
-1.2 except at L = 40 of the default point, which stalled 18.8 cycles a
-pattern there. Every apply of the sweep now runs an instruction load and so
-moves the patterns against the keystream blocks, which is the likely cause.
-It was not traced further.
+measure-keystream-stalls`` on the release 1.3 RTL, and the repaired release
+1.4 RTL gives the same table. It equals that of release 1.2 except at
+L = 40 of the default point, which stalled 18.8 cycles a pattern there.
+Every apply of the sweep now runs an instruction load and so moves the
+patterns against the keystream blocks, which is the likely cause. It was
+not traced further.
 
 ``make measure-grant-to-open`` gives the same figures with the scrambler as
 in the results below (201, 357, 1,137 and 4,191 cycles), with the FIFO and
