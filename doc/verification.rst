@@ -2388,9 +2388,11 @@ default point (4 cores) and the small point (8 cores),
 ``power_grant_to_open`` at four points, ``make measure-stagger-pattern-time``
 the capture phases of ``power_pattern_time``, and ``make
 measure-stagger-abort-latency`` the abort latencies of the abort tests.
-The targets gave the figures below on the working RTL of this release.
-The peaks equal the total weight without stagger and the staggered peak
-with it, in every phase, also at 8 cores and ``SHIFT_DIV`` 6 (2W). Every
+The targets gave the figures below on the working RTL of this release and
+the same figures again on the repaired release 1.4 RTL. The peaks equal the
+total weight without stagger and the staggered peak with it, in every
+phase, also at 8 cores and ``SHIFT_DIV`` 6 (2W, from ``power_peak`` at the
+stagger point, which ``measure-power-peak`` does not run). Every
 capture phase matched its formula (for example 134 cycles for 8 cores at
 D = 4 and G = 2, 70 for 4 cores), and two patterns of a seed were 16
 cycles (L = 4) plus the capture phase apart. The abort latencies are the
