@@ -2531,13 +2531,22 @@ Stuck-at coverage
 ``make measure-stuck-at`` measures the stuck-at coverage of core 0 of the
 default core complex, the sample core together with its wrapper cells, under
 the patterns of one LBIST run at the top level. The target is outside
-``make test`` because of its run time. With the top-level harness and Kyupy
-already in place it took 5 minutes 20 seconds and 5.4 CPU-minutes on a
-shared 8-core machine at a load average of 7 to 9, with the fault
-simulation on two threads. It found 93.31% (71,062 of 76,154 faults). It
+``make test`` because of its run time. On the repaired release 1.4 RTL it
+found 94.47% (71,818 of 76,026 faults). With the top-level harness and Kyupy
+already in place, the release 1.3 run took 5 minutes 20 seconds and 5.4
+CPU-minutes on a shared 8-core machine at a load average of 7 to 9, with
+the fault simulation on two threads. On the repaired RTL the fault
+simulation alone took 817 seconds at a load average of 15 to 25. It
 prints the configuration of the run, the number of faults, detected and
 undetected, the faults on the wrapper control lines, and the coverage, and
 writes the undetected faults to ``build/faultsim/undetected.txt``.
+
+``make measure-stuck-at-one-core`` runs the same measurement on the patterns
+of a schedule of one core per seed with stagger, in which seed 0 runs core 0
+alone. On the repaired RTL it found the same 94.47% with the same list of
+undetected faults, because core 0 takes the same seed and input bits, sits
+on the first edge of the tick and captures alone, as it would without
+stagger. Its fault simulation took 602 seconds.
 
 Core 0 is synthesized as one netlist (``dv/faultsim/bfs_wrapped_core.sv``):
 ``bfs_wrapper`` at the sample core's size (64 chains, 162 inputs, 34
@@ -2545,7 +2554,7 @@ outputs, secret inputs 34 to 161, safe values zero) around
 ``bfs_sample_core`` of 64 chains of 32 cells with ``FAULT_INJECTION`` at 0,
 with the terminals connected as in the core complex. It is synthesized by
 the project's synthesis flow into the slow-corner ASAP7 cells of
-``make synth``, which gives 14,004 cells and 2,314 flops: 2,048 core cells,
+``make synth``, which gives 13,992 cells and 2,314 flops: 2,048 core cells,
 196 boundary cells, 6 WIR flops and 64 bypass flops. The requirement names
 a Yosys netlist. The netlist of the project's own flow is used instead,
 because it is the one that goes to layout and Kyupy reads it once its cells
@@ -2608,7 +2617,7 @@ state through the run (update stage WP_INTEST, shift stage its complement
 0b110 after the read-back, bypass flops zero). Their faults stay in the list
 and count like every other fault. The lines whose value follows only these
 flops, the wrapper serial port, the override and constants are counted
-apart as the wrapper control lines (1,140 faults, 121 of them detected). A
+apart as the wrapper control lines (1,144 faults, 156 of them detected). A
 fault there is detected only when its effect reaches a scan cell or
 ``chain_out`` inside the frames of a pattern, as a fault that changes the
 decoded instruction does. A difference held only in a WIR or bypass flop is
@@ -2652,7 +2661,7 @@ the wrapper's functional multiplexers and the core's mission outputs are
 not observed in LBIST: the core inputs come from the input cells, the
 functional outputs sit at their safe values, and core 1's input cells,
 which capture those safe values in the complex, are outside the netlist. Of
-the undetected faults, 392 are on the mission and secret input ports and
+the undetected faults, 460 are on the mission and secret input ports and
 68 on the functional output ports.
 
 The target fails when a package, the synthesis tool, a Liberty file, the
