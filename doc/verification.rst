@@ -5234,7 +5234,7 @@ the worst over the images without backpressure. The load ends after the two
 PUF seal words are read, so the boot at read latency 23 ends up to 16 cycles
 later than before they were read. The figures below are from ``make
 unit-syndrome`` with those reads, on the release 1.3 RTL, and equal those
-of release 1.2.
+of release 1.2 and of the repaired release 1.4 RTL.
 
 .. list-table::
    :header-rows: 1
