@@ -1245,6 +1245,19 @@ The point now simulates 8 wrapped sample cores in place of one, which is the
 likely cause. The core model is not clocked in that test, and the run model
 predicts the table once.
 
+On the repaired release 1.4 RTL ``make top-lbist-total`` passed in
+12,630,746 cycles, of which the run itself takes 12,583,062, as on the
+release 1.4 RTL before the repairs. That run is 30 cycles longer than in
+release 1.3, because the LBIST engine takes its tick from the chain outputs
+of the pin cycle, so each of the 15 seed changes takes 2 more cycles. The
+whole test is 11 cycles shorter than the 12,630,757 before the repairs. The
+repaired nonce takes two entropy words in place of four, so it can be
+issued earlier, and every shift of the random stream gives the TAP scans
+other jitter, but the 11 cycles were not traced to either. Grant to open at
+the small point is unchanged (``measure-grant-to-open``). The run took 60
+minutes and 38 CPU-minutes, with a rebuild of the small point's model, at a
+load average of 15 to 27.
+
 APB register block and scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
