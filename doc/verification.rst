@@ -1103,11 +1103,12 @@ that the stalls fall only on the first tick of each pattern, which waits for
 its butterfly control. At 16 channels with ``SHIFT_DIV`` 6 no tick is
 withheld from L = 300 (340 ticks a pattern), and below that the stalls also
 fall on the first tick of each pattern. The table is from ``make
-measure-keystream-stalls`` on the release 1.3 RTL. It equals that of release
-1.2 except at L = 40 of the default point, which stalled 18.8 cycles a
-pattern there. Every apply of the sweep now runs an instruction load and so
-moves the patterns against the keystream blocks, which is the likely cause.
-It was not traced further.
+measure-keystream-stalls`` on the release 1.3 RTL, and the repaired release
+1.4 RTL gives the same table. It equals that of release 1.2 except at
+L = 40 of the default point, which stalled 18.8 cycles a pattern there.
+Every apply of the sweep now runs an instruction load and so moves the
+patterns against the keystream blocks, which is the likely cause. It was
+not traced further.
 
 ``make measure-grant-to-open`` gives the same figures with the scrambler as
 in the results below (201, 357, 1,137 and 4,191 cycles), with the FIFO and
@@ -1297,6 +1298,19 @@ where release 1.2 took 8 minutes 20 seconds and 6.5 CPU-minutes at 4 to 12.
 The point now simulates 8 wrapped sample cores in place of one, which is the
 likely cause. The core model is not clocked in that test, and the run model
 predicts the table once.
+
+On the repaired release 1.4 RTL ``make top-lbist-total`` passed in
+12,630,746 cycles, of which the run itself takes 12,583,062, as on the
+release 1.4 RTL before the repairs. That run is 30 cycles longer than in
+release 1.3, because the LBIST engine takes its tick from the chain outputs
+of the pin cycle, so each of the 15 seed changes takes 2 more cycles. The
+whole test is 11 cycles shorter than the 12,630,757 before the repairs. The
+repaired nonce takes two entropy words in place of four, so it can be
+issued earlier, and every shift of the random stream gives the TAP scans
+other jitter, but the 11 cycles were not traced to either. Grant to open at
+the small point is unchanged (``measure-grant-to-open``). The run took 60
+minutes and 38 CPU-minutes, with a rebuild of the small point's model, at a
+load average of 15 to 27.
 
 APB register block and scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2441,9 +2455,11 @@ default point (4 cores) and the small point (8 cores),
 ``power_grant_to_open`` at four points, ``make measure-stagger-pattern-time``
 the capture phases of ``power_pattern_time``, and ``make
 measure-stagger-abort-latency`` the abort latencies of the abort tests.
-The targets gave the figures below on the working RTL of this release.
-The peaks equal the total weight without stagger and the staggered peak
-with it, in every phase, also at 8 cores and ``SHIFT_DIV`` 6 (2W). Every
+The targets gave the figures below on the working RTL of this release and
+the same figures again on the repaired release 1.4 RTL. The peaks equal the
+total weight without stagger and the staggered peak with it, in every
+phase, also at 8 cores and ``SHIFT_DIV`` 6 (2W, from ``power_peak`` at the
+stagger point, which ``measure-power-peak`` does not run). Every
 capture phase matched its formula (for example 134 cycles for 8 cores at
 D = 4 and G = 2, 70 for 4 cores), and two patterns of a seed were 16
 cycles (L = 4) plus the capture phase apart. The abort latencies are the
@@ -2582,13 +2598,22 @@ Stuck-at coverage
 ``make measure-stuck-at`` measures the stuck-at coverage of core 0 of the
 default core complex, the sample core together with its wrapper cells, under
 the patterns of one LBIST run at the top level. The target is outside
-``make test`` because of its run time. With the top-level harness and Kyupy
-already in place it took 5 minutes 20 seconds and 5.4 CPU-minutes on a
-shared 8-core machine at a load average of 7 to 9, with the fault
-simulation on two threads. It found 93.31% (71,062 of 76,154 faults). It
+``make test`` because of its run time. On the repaired release 1.4 RTL it
+found 94.47% (71,818 of 76,026 faults). With the top-level harness and Kyupy
+already in place, the release 1.3 run took 5 minutes 20 seconds and 5.4
+CPU-minutes on a shared 8-core machine at a load average of 7 to 9, with
+the fault simulation on two threads. On the repaired RTL the fault
+simulation alone took 817 seconds at a load average of 15 to 25. It
 prints the configuration of the run, the number of faults, detected and
 undetected, the faults on the wrapper control lines, and the coverage, and
 writes the undetected faults to ``build/faultsim/undetected.txt``.
+
+``make measure-stuck-at-one-core`` runs the same measurement on the patterns
+of a schedule of one core per seed with stagger, in which seed 0 runs core 0
+alone. On the repaired RTL it found the same 94.47% with the same list of
+undetected faults, because core 0 takes the same seed and input bits, sits
+on the first edge of the tick and captures alone, as it would without
+stagger. Its fault simulation took 602 seconds.
 
 Core 0 is synthesized as one netlist (``dv/faultsim/bfs_wrapped_core.sv``):
 ``bfs_wrapper`` at the sample core's size (64 chains, 162 inputs, 34
@@ -2596,7 +2621,7 @@ outputs, secret inputs 34 to 161, safe values zero) around
 ``bfs_sample_core`` of 64 chains of 32 cells with ``FAULT_INJECTION`` at 0,
 with the terminals connected as in the core complex. It is synthesized by
 the project's synthesis flow into the slow-corner ASAP7 cells of
-``make synth``, which gives 14,004 cells and 2,314 flops: 2,048 core cells,
+``make synth``, which gives 13,992 cells and 2,314 flops: 2,048 core cells,
 196 boundary cells, 6 WIR flops and 64 bypass flops. The requirement names
 a Yosys netlist. The netlist of the project's own flow is used instead,
 because it is the one that goes to layout and Kyupy reads it once its cells
@@ -2659,7 +2684,7 @@ state through the run (update stage WP_INTEST, shift stage its complement
 0b110 after the read-back, bypass flops zero). Their faults stay in the list
 and count like every other fault. The lines whose value follows only these
 flops, the wrapper serial port, the override and constants are counted
-apart as the wrapper control lines (1,140 faults, 121 of them detected). A
+apart as the wrapper control lines (1,144 faults, 156 of them detected). A
 fault there is detected only when its effect reaches a scan cell or
 ``chain_out`` inside the frames of a pattern, as a fault that changes the
 decoded instruction does. A difference held only in a WIR or bypass flop is
@@ -2703,7 +2728,7 @@ the wrapper's functional multiplexers and the core's mission outputs are
 not observed in LBIST: the core inputs come from the input cells, the
 functional outputs sit at their safe values, and core 1's input cells,
 which capture those safe values in the complex, are outside the netlist. Of
-the undetected faults, 392 are on the mission and secret input ports and
+the undetected faults, 460 are on the mission and secret input ports and
 68 on the functional output ports.
 
 The target fails when a package, the synthesis tool, a Liberty file, the
@@ -5132,8 +5157,10 @@ as in earlier runs (see the mutant table).
 ``quiesce_req`` to the first ``scan_strobe`` with the full-rate flush, and
 ``make measure-wrapper-grant-to-open`` measures the same span in
 ``wrapper_grant_to_open``, with every core in WP_INTEST, and prints the
-cycles of load pins (``6 x NUM_CORES + 2``). Both give the cycles below on
-the release 1.3 RTL. Each point that release 1.2 measured now takes
+cycles of load pins (``6 x NUM_CORES + 2``). Both gave the cycles below on
+the release 1.3 RTL and the same cycles on the repaired release 1.4 RTL,
+because none of the repairs adds a cycle between the rise of
+``quiesce_req`` and the first strobe. Each point that release 1.2 measured now takes
 ``6 x NUM_CORES + 6`` cycles more, as the section "Transitions and aborts"
 of the interface specification's "Core wrappers" counts them: the cycle in
 which the port controller takes the load request, the load of
@@ -5196,8 +5223,9 @@ the first strobe.
 ``wrapper_abort_load_tap`` and ``wrapper_abort_load_trst`` at the small and
 default points and ``wrapper_grant_expiry_load`` at the idle point, and
 prints the longest span from the abort to mission over the steps of the
-load that each source reached. On the release 1.3 RTL every source reached
-the shift-in, update or capture, read-back and commit steps.
+load that each source reached. On the release 1.3 RTL and again on the
+repaired release 1.4 RTL every source reached the shift-in, update or
+capture, read-back and commit steps, and both gave the figures below.
 
 .. list-table::
    :header-rows: 1
@@ -5287,7 +5315,7 @@ the worst over the images without backpressure. The load ends after the two
 PUF seal words are read, so the boot at read latency 23 ends up to 16 cycles
 later than before they were read. The figures below are from ``make
 unit-syndrome`` with those reads, on the release 1.3 RTL, and equal those
-of release 1.2.
+of release 1.2 and of the repaired release 1.4 RTL.
 
 .. list-table::
    :header-rows: 1
