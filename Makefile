@@ -239,14 +239,15 @@ SECOND_SIM_TESTS = lifecycle_advance_otp_error repair_abort_held_program entropy
   apb_run_and_abort puf_enroll_time puf_otp_errors puf_apb_abort_phases puf_tap_abort_phases \
   wrapper_refused_cpu wrapper_chain_short stagger_signatures power_budget_refused_cpu power_abort_second_core
 
-# Which top-level tests reach each concurrent assertion of rtl/, from a copy of the checkout with a
-# cover point on each assertion's antecedent, and whether the tests of the second simulator reach
-# every assertion that any test reaches. The PUF session tests of the default point run outside
-# --test-all, so they are named.
+# Which top-level tests reach each concurrent assertion and cover point of rtl/, from a copy of the
+# checkout with a cover point on each assertion's antecedent, and whether the tests of the second
+# simulator reach them all. Each one that they miss needs its reason in dv/coverage/reach_misses.txt.
+# The PUF session tests of the default point run outside --test-all, so they are named.
 .PHONY: assertion-reach
 assertion-reach: $(RUNTIME_LIB) $(VECTOR_FILES)
 	+python3 dv/coverage/assertion_reach.py --work $(BUILD)/assertion_reach --shared $(SHARED) \
-	  --run "$(TOP_RUN)" --subset "$(SECOND_SIM_TESTS)" --named "$(filter-out --test,$(TOP_PUF_DEFAULT_TESTS))"
+	  --run "$(TOP_RUN)" --subset "$(SECOND_SIM_TESTS)" --named "$(filter-out --test,$(TOP_PUF_DEFAULT_TESTS))" \
+	  --misses dv/coverage/reach_misses.txt
 
 # Each deliberate test bug of dv/mutants/mutants.rst against its own test, on copies of HEAD.
 # The unit models are built first, so the copies find their unchanged objects in the cache.

@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
-"""Which top-level tests reach each concurrent assertion of rtl/, and a subset that reaches all.
+"""Which top-level tests reach each concurrent assertion and cover point of rtl/, and a subset that reaches all.
 
 A copy of the checkout gets a cover property beside every assertion of rtl/, on the assertion's
 antecedent under its clock and disable condition (on every enabled cycle where it has none). The
 default top-level model of the copy runs the tests of --test-all, and then the tests of the default
 point that --test-all leaves out (--named). Each test writes the counts of its own model, so a cover
-point hit in a test shows that the test reached the assertion.
+point hit in a test shows that the test reached the assertion, and the cover points of rtl/ are
+read from the same counts. An assertion or cover point that the subset misses must be listed in
+--misses with its reason.
 """
 
 import argparse
@@ -21,6 +23,7 @@ from collections import defaultdict
 from report import DataError, read_points
 
 ASSERTION = re.compile(r"(?:\b(\w+)\s*:\s*)?assert\s+property\s*\(")
+COVER = re.compile(r"\b(\w+)\s*:\s*cover\s+property\b")
 CLOCK = re.compile(r"^\s*@\s*\(")
 DISABLE = re.compile(r"^\s*disable\s+iff\s*\(")
 PREFIX = "reach__"
@@ -49,10 +52,11 @@ def split_top_level(body):
 
 
 def reach_covers(path, name):
-    """Source with a cover property after each assertion, and the list of (label, line)."""
+    """Source with a cover property after each assertion, the assertions and the cover points."""
     text = open(path).read()
     # comments blanked in place, so offsets match the source
     code = re.sub(r"//[^\n]*", lambda match: " " * len(match.group(0)), text)
+    covers = [(name, match.group(1), code.count("\n", 0, match.start()) + 1) for match in COVER.finditer(code)]
     inserts, labels = [], []
     for match in ASSERTION.finditer(code):
         end = closing(code, match.end())
@@ -78,7 +82,23 @@ def reach_covers(path, name):
         inserts.append((semicolon + 1, f"\n  {cover_label} : cover property ({clock} {disable} {antecedent});"))
     for offset, insert in reversed(inserts):
         text = text[:offset] + insert + text[offset:]
-    return text, labels
+    return text, labels, covers
+
+
+def read_misses(path):
+    """Reason of each assertion or cover point that the subset may miss, by (file, label)."""
+    misses = {}
+    with open(path) as file:
+        for number, line in enumerate(file, 1):
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.split(None, 2)
+            if len(fields) < 3 or not fields[0].startswith("rtl/"):
+                raise ValueError(f"{path}:{number}: expected a file, a label and a reason")
+            if (fields[0], fields[1]) in misses:
+                raise ValueError(f"{path}:{number}: {fields[0]} {fields[1]} listed twice")
+            misses[(fields[0], fields[1])] = fields[2].strip()
+    return misses
 
 
 def copy_checkout(root, destination):
@@ -114,12 +134,21 @@ def main():
     parser.add_argument("--subset", default="", help="tests whose reach is checked, separated by spaces")
     parser.add_argument("--named", default="",
                         help="tests of the default point outside --test-all, separated by spaces")
+    parser.add_argument("--misses", help="file, label and reason of each assertion or cover point that the "
+                        "subset misses, one a line")
     parser.add_argument("--reuse", action="store_true",
                         help="read the data of the last run, without a build; rtl/ must be as it was then")
     args = parser.parse_args()
     root = os.path.abspath(args.root)
     work = os.path.abspath(args.work)
     copy = os.path.join(work, "copy")
+    misses = {}
+    if args.misses:
+        try:
+            misses = read_misses(args.misses)
+        except (OSError, ValueError) as error:
+            print(f"assertion-reach: {error}")
+            return 1
 
     build = os.path.join(copy, "build")
     data = os.path.join(build, "top_default", "coverage")
@@ -130,18 +159,19 @@ def main():
     if not args.reuse:
         shutil.rmtree(copy, ignore_errors=True)
         copy_checkout(root, copy)
-    assertions = []
+    assertions, covers = [], []
     for path in sorted(glob.glob(os.path.join(copy, "rtl", "*.sv"))):
         name = os.path.relpath(path, copy)
         if args.reuse:
-            # the copy holds the cover points already; the assertions are read from the checkout
-            labels = reach_covers(os.path.join(root, name), name)[1]
+            # the copy holds the added cover points already; the rest is read from the checkout
+            labels, file_covers = reach_covers(os.path.join(root, name), name)[1:]
         else:
-            text, labels = reach_covers(path, name)
+            text, labels, file_covers = reach_covers(path, name)
             with open(path, "w") as file:
                 file.write(text)
         assertions += labels
-    print(f"assertion-reach: {len(assertions)} concurrent assertions in rtl/")
+        covers += file_covers
+    print(f"assertion-reach: {len(assertions)} concurrent assertions and {len(covers)} cover points in rtl/")
 
     if not args.reuse:
         result = subprocess.run(["make", "--no-print-directory", "build-top_default", f"BUILD={build}",
@@ -190,14 +220,23 @@ def main():
             for fields, count in points:
                 # the simulator writes the second _ of a doubled underscore in a name as __05F
                 what = fields.get("o", "").replace("__05F", "_")
-                if fields.get("t") == "user" and what.startswith(PREFIX) and count > 0:
-                    reached[what].add(run_tests[index])
+                if fields.get("t") != "user" or count == 0:
+                    continue
+                key = what if what.startswith(PREFIX) else (os.path.normpath(fields.get("f", "")), what)
+                reached[key].add(run_tests[index])
 
     table = []
     for name, label, line in assertions:
         key = f"{PREFIX}{os.path.basename(name)[:-3]}__{label}"
-        table.append({"file": name, "label": label, "line": line, "tests": sorted(reached.get(key, ()))})
+        table.append({"file": name, "label": label, "line": line, "kind": "assertion",
+                      "tests": sorted(reached.get(key, ()))})
+    for name, label, line in covers:
+        table.append({"file": name, "label": label, "line": line, "kind": "cover point",
+                      "tests": sorted(reached.get((name, label), ()))})
     unreached = [row for row in table if not row["tests"]]
+
+    def figure(rows, kind):
+        return sum(1 for row in rows if row["kind"] == kind)
 
     # greedy cover: the test that reaches most of what is left for its cycles
     left = {(row["file"], row["label"]) for row in table if row["tests"]}
@@ -212,28 +251,50 @@ def main():
         left -= reaches[best]
 
     with open(os.path.join(work, "reach.json"), "w") as file:
-        json.dump({"tests": tests, "assertions": table, "subset": subset}, file, indent=1)
+        json.dump({"tests": tests, "cycles": cycles, "assertions": table, "subset": subset}, file, indent=1)
     for row in table:
-        print(f"{row['file']}:{row['line']} {row['label']}: {len(row['tests'])} tests")
-    print(f"assertion-reach: {len(table) - len(unreached)} of {len(table)} assertions reached by "
+        kind = " (cover point)" if row["kind"] == "cover point" else ""
+        print(f"{row['file']}:{row['line']} {row['label']}{kind}: {len(row['tests'])} tests")
+    reached_rows = [row for row in table if row["tests"]]
+    print(f"assertion-reach: {figure(reached_rows, 'assertion')} of {figure(table, 'assertion')} assertions and "
+          f"{figure(reached_rows, 'cover point')} of {figure(table, 'cover point')} cover points reached by "
           f"{len(tests)} tests in {sum(cycles.values())} cycles; a subset of {len(subset)} in "
           f"{sum(cycles[test] for test in subset)} cycles reaches the same: {' '.join(subset)}")
     for row in unreached:
-        print(f"assertion-reach: no test reaches {row['file']}:{row['line']} {row['label']}")
+        print(f"assertion-reach: no test reaches {row['kind']} {row['file']}:{row['line']} {row['label']}")
 
-    # an assertion that no test reaches is listed above, and only the subset's misses fail
+    # every miss of the subset, reached by another test or by none, needs its reason
     status = 0
     if args.subset:
         chosen = set(args.subset.split())
         unknown = chosen - set(tests)
-        missed = [row for row in table if row["tests"] and not chosen & set(row["tests"])]
+        missed = [row for row in table if not chosen & set(row["tests"])]
         for test in sorted(unknown):
             print(f"assertion-reach: {test} is no test of --test-all or --named")
         for row in missed:
-            print(f"assertion-reach: the subset misses {row['file']}:{row['line']} {row['label']}")
-        print(f"assertion-reach: the given subset of {len(chosen)} tests reaches "
-              f"{len(table) - len(unreached) - len(missed)} of {len(table)} assertions")
-        if unknown or missed:
+            where = f"{row['kind']} {row['file']}:{row['line']} {row['label']}"
+            others = f", reached by {len(row['tests'])} other tests" if row["tests"] else ""
+            reason = misses.get((row["file"], row["label"]))
+            if reason:
+                print(f"assertion-reach: the subset misses {where}{others}: {reason}")
+            else:
+                print(f"assertion-reach: the subset misses {where}{others}, with no reason given")
+                status = 1
+        labels = {(row["file"], row["label"]) for row in table}
+        missed_labels = {(row["file"], row["label"]) for row in missed}
+        for name, label in sorted(misses):
+            if (name, label) not in labels:
+                print(f"assertion-reach: {name} {label} of the misses is no assertion or cover point of rtl/")
+                status = 1
+            elif (name, label) not in missed_labels:
+                print(f"assertion-reach: {name} {label} of the misses is reached by the subset")
+                status = 1
+        chosen_rows = [row for row in table if chosen & set(row["tests"])]
+        print(f"assertion-reach: the given subset of {len(chosen)} tests in "
+              f"{sum(cycles.get(test, 0) for test in chosen)} cycles reaches "
+              f"{figure(chosen_rows, 'assertion')} of {figure(table, 'assertion')} assertions and "
+              f"{figure(chosen_rows, 'cover point')} of {figure(table, 'cover point')} cover points")
+        if unknown:
             status = 1
     return status
 
