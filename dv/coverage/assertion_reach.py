@@ -11,6 +11,7 @@ read from the same counts. An assertion or cover point that the subset misses mu
 """
 
 import argparse
+import fnmatch
 import glob
 import json
 import os
@@ -86,19 +87,28 @@ def reach_covers(path, name):
 
 
 def read_misses(path):
-    """Reason of each assertion or cover point that the subset may miss, by (file, label)."""
-    misses = {}
+    """Entries of (kind, file pattern, label pattern, reason), in the order of the file."""
+    misses = []
+    kinds = {"assertion": "assertion", "cover": "cover point"}
     with open(path) as file:
         for number, line in enumerate(file, 1):
             if not line.strip() or line.startswith("#"):
                 continue
-            fields = line.split(None, 2)
-            if len(fields) < 3 or not fields[0].startswith("rtl/"):
-                raise ValueError(f"{path}:{number}: expected a file, a label and a reason")
-            if (fields[0], fields[1]) in misses:
-                raise ValueError(f"{path}:{number}: {fields[0]} {fields[1]} listed twice")
-            misses[(fields[0], fields[1])] = fields[2].strip()
+            fields = line.split(None, 3)
+            if len(fields) < 4 or fields[0] not in kinds or not fields[1].startswith("rtl/"):
+                raise ValueError(f"{path}:{number}: expected assertion or cover, a file, a label and a reason")
+            misses.append((kinds[fields[0]], fields[1], fields[2], fields[3].strip()))
     return misses
+
+
+def reason_of(misses, row):
+    """Index of the first entry that names the row, or None. What no test reaches needs its own entry."""
+    for index, (kind, name, label, _) in enumerate(misses):
+        if kind != row["kind"] or not (fnmatch.fnmatchcase(row["file"], name) and fnmatch.fnmatchcase(row["label"], label)):
+            continue
+        if row["tests"] or (name, label) == (row["file"], row["label"]):
+            return index
+    return None
 
 
 def copy_checkout(root, destination):
@@ -142,7 +152,7 @@ def main():
     root = os.path.abspath(args.root)
     work = os.path.abspath(args.work)
     copy = os.path.join(work, "copy")
-    misses = {}
+    misses = []
     if args.misses:
         try:
             misses = read_misses(args.misses)
@@ -271,23 +281,21 @@ def main():
         missed = [row for row in table if not chosen & set(row["tests"])]
         for test in sorted(unknown):
             print(f"assertion-reach: {test} is no test of --test-all or --named")
+        used = set()
         for row in missed:
             where = f"{row['kind']} {row['file']}:{row['line']} {row['label']}"
-            others = f", reached by {len(row['tests'])} other tests" if row["tests"] else ""
-            reason = misses.get((row["file"], row["label"]))
-            if reason:
-                print(f"assertion-reach: the subset misses {where}{others}: {reason}")
+            others = f", reached by {len(row['tests'])} other tests" if row["tests"] else ", reached by no test"
+            index = reason_of(misses, row)
+            if index is not None:
+                used.add(index)
+                print(f"assertion-reach: the subset misses {where}{others}: {misses[index][3]}")
             else:
                 print(f"assertion-reach: the subset misses {where}{others}, with no reason given")
                 status = 1
-        labels = {(row["file"], row["label"]) for row in table}
-        missed_labels = {(row["file"], row["label"]) for row in missed}
-        for name, label in sorted(misses):
-            if (name, label) not in labels:
-                print(f"assertion-reach: {name} {label} of the misses is no assertion or cover point of rtl/")
-                status = 1
-            elif (name, label) not in missed_labels:
-                print(f"assertion-reach: {name} {label} of the misses is reached by the subset")
+        # an entry that names nothing the subset misses is stale
+        for index, (kind, name, label, _) in enumerate(misses):
+            if index not in used:
+                print(f"assertion-reach: {kind} {name} {label} of the misses names nothing that the subset misses")
                 status = 1
         chosen_rows = [row for row in table if chosen & set(row["tests"])]
         print(f"assertion-reach: the given subset of {len(chosen)} tests in "
