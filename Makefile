@@ -233,11 +233,14 @@ coverage: test
 # stagger_signatures runs the stagger rules of the capture sequencer and scan port that make
 # formal-stagger proves, power_budget_refused_cpu a staggered entry flush and a budget refusal, and
 # power_abort_second_core an abort inside a staggered capture with its staggered abort flush.
+# nonce_repeat reaches the mode controller's kill of a live nonce by a new challenge, and
+# puf_boot_returned the wrapper's secret capture rule, each the shortest test that does.
 SECOND_SIM_TESTS = lifecycle_advance_otp_error repair_abort_held_program entropy_repeat run_tap_locked \
   response_overrun apb_protocol compressed_returned_level3 check_vector_in_flush repair_four_slots \
   mbist_fail_count_saturates mbist_trst_at_command advance_meets_level7 mbist_tap_abort_phases \
   apb_run_and_abort puf_enroll_time puf_otp_errors puf_apb_abort_phases puf_tap_abort_phases \
-  wrapper_refused_cpu wrapper_chain_short stagger_signatures power_budget_refused_cpu power_abort_second_core
+  wrapper_refused_cpu wrapper_chain_short stagger_signatures power_budget_refused_cpu power_abort_second_core \
+  nonce_repeat puf_boot_returned
 
 # Which top-level tests reach each concurrent assertion and cover point of rtl/, from a copy of the
 # checkout with a cover point on each assertion's antecedent, and whether the tests of the second
