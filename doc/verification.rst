@@ -6101,6 +6101,16 @@ harness passes over a name it does not know.
      - 9,711
    * - ``wrapper_chain_short``
      - 21,147
+   * - ``stagger_signatures``
+     - 60,497
+   * - ``power_budget_refused_cpu``
+     - 17,890
+   * - ``power_abort_second_core``
+     - 281,373
+   * - ``nonce_repeat``
+     - 14,557
+   * - ``puf_boot_returned``
+     - 2,855
 
 ``make assertion-reach`` chose them, apart from ``mbist_tap_abort_phases``
 and ``apb_run_and_abort`` (which reached the scheduler's refusal assertions
@@ -6118,16 +6128,28 @@ controller that the core wrapper block brought. The first reaches
 refused because one core's code is WS_BYPASS, and the second
 ``wrapper_alarm_a``, through an instruction read-back that fails on a WIR
 chain without one wrapper. Each is the shortest of the tests that reach its
-assertion, and no test reaches both. The target copies the checkout,
+assertion, and no test reaches both. ``stagger_signatures``,
+``power_budget_refused_cpu`` and ``power_abort_second_core`` were named for
+the power-aware LBIST units before the target was run on them.
+``nonce_repeat`` (the mode controller's ``challenge_kills_live_nonce_a``)
+and ``puf_boot_returned`` (the wrapper's ``secret_never_captured_a``) were
+added after the release 1.4 run below, each as the shortest test that
+reaches its assertion. The target copies the checkout,
 puts a cover property beside every assertion of ``rtl/`` on the assertion's
 antecedent under its clock and disable condition, builds the default
 top-level model of the copy and runs ``--test-all``, then the PUF session
 tests of the default point, which ``--test-all`` leaves out and which it
 names with ``--test``. Every test writes the counts of its own model, so
 each assertion gets the list of tests that reach it. The target prints these lists and a covering subset, picked
-greedily by assertions reached per cycle, and fails when
-``SECOND_SIM_TESTS`` misses an assertion that some test reaches or names a
-test that neither run holds. It is not part of the test command,
+greedily by assertions reached per cycle. It reads the cover points of
+``rtl/`` (every labeled ``cover property``) from the same per-test data.
+Every assertion or cover point that ``SECOND_SIM_TESTS`` misses must have
+its reason in ``dv/coverage/reach_misses.txt``, where a file or label
+pattern may name several cover points that other tests reach, and an
+assertion or cover point that no test reaches needs its own entry. The target
+prints each miss with its reason, and fails on a miss without one, on an
+entry that names nothing the list misses, and on a name in the list that
+neither run holds. It is not part of the test command,
 because it builds and runs the default model once more. On the release
 1.3 RTL it took 45 minutes of wall-clock time on the shared 8-core machine
 at a load average of 8 to 13, with the first simulator's run of
@@ -6150,6 +6172,32 @@ combined wrapper port proof in ``bfs_top`` a new run of the target counted
 names among them (``open_after_release_a`` in 168 tests, the other two in
 284), and the same seven missed.
 
+On the repaired RTL of release 1.4 ``make assertion-reach`` counted 387
+concurrent assertions and 246 cover points, of which 381 assertions and 230
+cover points are reached by 330 tests (328 names) in 17,406,962 cycles. The
+23 names of the release reached 379 of the 381 assertions. They missed
+``challenge_kills_live_nonce_a`` of the mode controller (reached by 12 other
+tests) and ``secret_never_captured_a`` of the wrapper (28 other tests),
+so ``nonce_repeat`` and ``puf_boot_returned`` were added. The 25 names, 26
+tests of 928,222 cycles, reach all 381, and so every assertion of the
+release 1.4 repairs (three in the mode controller, two in the
+authenticator, one in the transition sequencer) and of the power-aware
+LBIST units. The target checked this on the data of its run
+(``--reuse``). Its run took 86 minutes of wall-clock time at a load
+average of 18 to 26. ``refusal_answered_with_error_a`` of the OTP
+controller, which no test reached on the release 1.3 RTL, is reached by
+``puf_tap_abort_phases``, so six assertions are left that no test reaches. The table below gives their
+reasons, which the target prints from ``reach_misses.txt``.
+
+The 25 names hit 130 of the 246 cover points. Tests outside the list hit
+100 of the others, and the 54 tests that a greedy pick would add to hit them
+all take about 2.66 million cycles, almost three times the list's own. A
+cover point checks nothing, so these stay outside the second simulator's
+run under one pattern of ``reach_misses.txt``. No test of the default point
+hits the last 16. ``cp_grant_end_idle_limit`` waits for the idle limit like
+``grant_ends_at_idle_limit_a``, and ``make coverage`` requires each of the
+other 15 to be hit by a unit bench or another point.
+
 .. list-table::
    :header-rows: 1
 
@@ -6170,12 +6218,6 @@ names among them (``open_after_release_a`` in 168 tests, the other two in
        The expiry tests of the idle point, which has a shorter limit
        (``grant_expiry_idle``, ``mbist_idle_expiry``,
        ``wrapper_grant_expiry_load``), run under the first simulator only.
-   * - ``refusal_answered_with_error_a`` in ``bfs_otp_ctrl``
-     - its antecedent is a request of client 3 outside words 0x40 to 0x7F.
-       Client 3 is the repair controller, whose
-       ``request_in_repair_area_a`` (proved unbounded by ``make
-       formal-repair``) keeps every request inside them. ``unit-syndrome``
-       sends such requests (not measured by this target)
    * - ``held_start_served_a`` in ``bfs_repair_ctrl``
      - the engine never starts a program while an earlier start is
        unanswered, so the controller never holds a start at the top level.
@@ -6195,13 +6237,20 @@ names among them (``open_after_release_a`` in 168 tests, the other two in
        the sequencer, and ``unit-puf`` stalls the controller's request (not
        measured by this target)
 
-On the same RTL ``make top-second-sim`` passed all 21 tests in 159 seconds
+On the release 1.3 RTL ``make top-second-sim`` passed all 21 tests in 159 seconds
 of wall-clock time (160 CPU seconds) with its harness already built. Every
 other wrapper test of the default point and ``gate_level_wrapper`` passed
 once under the second simulator as well, named by hand with ``--test``.
 ``wrapper_grant_expiry_load``, named with them, stops at once on the default
 harness, which reports that its idle limit is too long to simulate, because
 the test needs the short limit of the idle point.
+
+On the repaired release 1.4 RTL ``make top-second-sim`` passed all 26
+tests of the 25 names in 9.0 minutes of wall-clock time and 500 CPU seconds
+at a load average of 18 to 24, with about 40 seconds of it spent bringing
+the built harness up to date. ``power_abort_second_core`` (281,373 cycles)
+takes most of the run. Run alone on the same harness, ``nonce_repeat`` and
+``puf_boot_returned`` took 9.8 CPU seconds, about 2% of the run.
 
 Counting makes the models slower. One top-level test
 (``compressed_manufacturing``) took 1.44 billion instructions without
