@@ -104,7 +104,8 @@ def read_misses(path):
 def reason_of(misses, row):
     """Index of the first entry that names the row, or None. What no test reaches needs its own entry."""
     for index, (kind, name, label, _) in enumerate(misses):
-        if kind != row["kind"] or not (fnmatch.fnmatchcase(row["file"], name) and fnmatch.fnmatchcase(row["label"], label)):
+        matches = fnmatch.fnmatchcase(row["file"], name) and fnmatch.fnmatchcase(row["label"], label)
+        if kind != row["kind"] or not matches:
             continue
         if row["tests"] or (name, label) == (row["file"], row["label"]):
             return index
