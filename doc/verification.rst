@@ -6182,9 +6182,10 @@ so ``nonce_repeat`` and ``puf_boot_returned`` were added. The 25 names, 26
 tests of 928,222 cycles, reach all 381, and so every assertion of the
 release 1.4 repairs (three in the mode controller, two in the
 authenticator, one in the transition sequencer) and of the power-aware
-LBIST units. The target checked this on the data of its run
-(``--reuse``). Its run took 86 minutes of wall-clock time at a load
-average of 18 to 26. ``refusal_answered_with_error_a`` of the OTP
+LBIST units. The run of the target counted the assertions. The cover
+points, the reasons and the list of 25 names were checked afterwards on the
+data of that run (``--reuse``), without a new build. The run took 86
+minutes of wall-clock time at a load average of 18 to 26. ``refusal_answered_with_error_a`` of the OTP
 controller, which no test reached on the release 1.3 RTL, is reached by
 ``puf_tap_abort_phases``, so six assertions are left that no test reaches. The table below gives their
 reasons, which the target prints from ``reach_misses.txt``.
