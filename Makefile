@@ -233,21 +233,25 @@ coverage: test
 # stagger_signatures runs the stagger rules of the capture sequencer and scan port that make
 # formal-stagger proves, power_budget_refused_cpu a staggered entry flush and a budget refusal, and
 # power_abort_second_core an abort inside a staggered capture with its staggered abort flush.
+# nonce_repeat reaches the mode controller's kill of a live nonce by a new challenge, and
+# puf_boot_returned the wrapper's secret capture rule, each the shortest test that does.
 SECOND_SIM_TESTS = lifecycle_advance_otp_error repair_abort_held_program entropy_repeat run_tap_locked \
   response_overrun apb_protocol compressed_returned_level3 check_vector_in_flush repair_four_slots \
   mbist_fail_count_saturates mbist_trst_at_command advance_meets_level7 mbist_tap_abort_phases \
   apb_run_and_abort puf_enroll_time puf_otp_errors puf_apb_abort_phases puf_tap_abort_phases \
-  wrapper_refused_cpu wrapper_chain_short stagger_signatures power_budget_refused_cpu power_abort_second_core
+  wrapper_refused_cpu wrapper_chain_short stagger_signatures power_budget_refused_cpu power_abort_second_core \
+  nonce_repeat puf_boot_returned
 $(eval $(call top_list,second_sim,default,$$(addprefix --test ,$$(SECOND_SIM_TESTS))))
 
-# Which top-level tests reach each concurrent assertion of rtl/, from a copy of the checkout with a
-# cover point on each assertion's antecedent, and whether the tests of the second simulator reach
-# every assertion that any test reaches. The PUF session tests of the default point run outside
-# --test-all, so they are named.
+# Which top-level tests reach each concurrent assertion and cover point of rtl/, from a copy of the
+# checkout with a cover point on each assertion's antecedent, and whether the tests of the second
+# simulator reach them all. Each one that they miss needs its reason in dv/coverage/reach_misses.txt.
+# The PUF session tests of the default point run outside --test-all, so they are named.
 .PHONY: assertion-reach
 assertion-reach: $(RUNTIME_LIB) $(VECTOR_FILES)
 	+python3 dv/coverage/assertion_reach.py --work $(BUILD)/assertion_reach --shared $(SHARED) \
-	  --run "$(TOP_RUN)" --subset "$(SECOND_SIM_TESTS)" --named "$(filter-out --test,$(TOP_PUF_DEFAULT_TESTS))"
+	  --run "$(TOP_RUN)" --subset "$(SECOND_SIM_TESTS)" --named "$(filter-out --test,$(TOP_PUF_DEFAULT_TESTS))" \
+	  --misses dv/coverage/reach_misses.txt
 
 # Each deliberate test bug of dv/mutants/mutants.rst against its own test, on copies of HEAD.
 # The unit models are built first, so the copies find their unchanged objects in the cache.
