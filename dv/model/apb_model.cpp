@@ -29,7 +29,9 @@ const StatusField kStatusFields[] = {
     {"lbist_pass", 45, 1},        {"lbist_first_fail", 46, 4},  {"lbist_config_error", 50, 1},
     {"mbist_running", 51, 1},     {"mbist_done", 52, 1},        {"mbist_pass", 53, 1},
     {"mbist_config_error", 54, 1}, {"repair_dirty", 55, 1},     {"repair_programming", 56, 1},
-    {"repair_fault", 57, 1},      {"zero", 58, 6}};
+    {"repair_fault", 57, 1},      {"puf_fault", 58, 1},         {"puf_key_loaded", 59, 1},
+    {"puf_enrolling", 60, 1},     {"wrapper_load_failed", 61, 1}, {"wrapper_check_failed", 62, 1},
+    {"wrapper_config_error", 63, 1}};
 
 }  // namespace
 
@@ -79,7 +81,6 @@ uint64_t ApbModel::status_word() const {
   s.overrun = false;
   s.quiesce_timeout = quiesce_timeout;
   s.cpu_bank_locked = cpu_bank_locked;
-  s.reserved = 0;
   return s.encode();
 }
 
@@ -293,36 +294,41 @@ unsigned idle_mode(const BfsModel &block) {
 bool ApbModel::commit() {
   cpu_bank_locked = false;
   quiesce_timeout = false;
-  if (cpu_bank.mode() == kModeMbist) {
-    if (!BfsModel::mbist_settings(cpu_bank).valid(block.config().mbist)) {
-      block.mbist.refused();
-      run_refusal_code = kRefuseNone;
-      raise(kIrqError);
-      block.owner = kOwnerNone;
-      block.mode = idle_mode(block);
-      cpu_running = false;
-      return false;
-    }
-    block.mode = kModeMbist;
-    return true;
-  }
-  // enrollment commits on owner alone, its checks come in the session
-  if (cpu_bank.mode() == kModeEnroll) {
-    block.mode = kModeEnroll;
-    return true;
-  }
-  const bool mode_ok = cpu_bank.mode() == kModeLbist;
-  if (!mode_ok || !seed_table_valid(cpu_bank) || !cpu_bank.budget_ok()) {
-    if (mode_ok) block.lbist_config_error = true;
-    if (mode_ok && !cpu_bank.budget_ok()) block.lbist_budget_error = true;
+  auto refuse = [&] {
     run_refusal_code = kRefuseNone;
     raise(kIrqError);
     block.owner = kOwnerNone;
     block.mode = idle_mode(block);
     cpu_running = false;
     return false;
+  };
+  if (cpu_bank.mode() == kModeMbist) {
+    if (!BfsModel::mbist_settings(cpu_bank).valid(block.config().mbist)) {
+      block.mbist.refused();
+      return refuse();
+    }
+    block.wrapper_config_error = false;
+    block.mode = kModeMbist;
+    return true;
+  }
+  // enrollment commits on owner alone, its checks come in the session
+  if (cpu_bank.mode() == kModeEnroll) {
+    block.wrapper_config_error = false;
+    block.mode = kModeEnroll;
+    return true;
+  }
+  const bool mode_ok = cpu_bank.mode() == kModeLbist;
+  if (mode_ok && !BfsModel::wrapper_codes_allowed(kModeLbist, cpu_bank.wir_codes())) {
+    block.wrapper_config_error = true;
+    return refuse();
+  }
+  if (!mode_ok || !seed_table_valid(cpu_bank) || !cpu_bank.budget_ok()) {
+    if (mode_ok) block.lbist_config_error = true;
+    if (mode_ok && !cpu_bank.budget_ok()) block.lbist_budget_error = true;
+    return refuse();
   }
   active = LbistPlan::from_bank(cpu_bank, block.config().num_chains);
+  block.wrapper_config_error = false;
   block.lbist_config_error = false;
   block.lbist_budget_error = false;
   block.lbist_fail_cores = 0;

@@ -71,7 +71,9 @@ Status Status::decode(uint64_t word) {
   s.puf_fault = field(word, 58, 1);
   s.puf_key_loaded = field(word, 59, 1);
   s.puf_enrolling = field(word, 60, 1);
-  s.reserved = field(word, 61, 3);
+  s.wrapper_load_failed = field(word, 61, 1);
+  s.wrapper_check_failed = field(word, 62, 1);
+  s.wrapper_config_error = field(word, 63, 1);
   return s;
 }
 
@@ -120,7 +122,9 @@ uint64_t Status::encode() const {
   put(w, 58, 1, puf_fault);
   put(w, 59, 1, puf_key_loaded);
   put(w, 60, 1, puf_enrolling);
-  put(w, 61, 3, reserved);
+  put(w, 61, 1, wrapper_load_failed);
+  put(w, 62, 1, wrapper_check_failed);
+  put(w, 63, 1, wrapper_config_error);
   return w;
 }
 
@@ -139,7 +143,9 @@ std::string Status::describe() const {
       << " lbist_cfg_err=" << lbist_config_error << " mbist_run=" << mbist_running
       << " mbist_done=" << mbist_done << " mbist_pass=" << mbist_pass << " mbist_cfg_err=" << mbist_config_error
       << " dirty=" << repair_dirty << " programming=" << repair_programming << " repair_fault=" << repair_fault
-      << " puf_fault=" << puf_fault << " puf_key=" << puf_key_loaded << " enrolling=" << puf_enrolling;
+      << " puf_fault=" << puf_fault << " puf_key=" << puf_key_loaded << " enrolling=" << puf_enrolling
+      << " load_failed=" << wrapper_load_failed << " wir_failed=" << wrapper_check_failed
+      << " wrapper_cfg_err=" << wrapper_config_error;
   return out.str();
 }
 
@@ -186,7 +192,9 @@ std::string status_diff(const Status &e, const Status &s, const StatusMask &mask
   cmp("puf_fault", e.puf_fault, s.puf_fault);
   cmp("puf_key_loaded", e.puf_key_loaded, s.puf_key_loaded);
   cmp("puf_enrolling", e.puf_enrolling, s.puf_enrolling);
-  cmp("reserved", 0, s.reserved);
+  cmp("wrapper_load_failed", e.wrapper_load_failed, s.wrapper_load_failed);
+  cmp("wrapper_check_failed", e.wrapper_check_failed, s.wrapper_check_failed);
+  cmp("wrapper_config_error", e.wrapper_config_error, s.wrapper_config_error);
   if (mask.refusal) cmp("refusal", e.refusal, s.refusal);
   if (mask.transient) {
     cmp("boot_busy", e.boot_busy, s.boot_busy);
@@ -821,6 +829,16 @@ uint32_t BfsModel::wrapper_status_word() const {
          uint32_t(wrapper_check_failed) << 17;
 }
 
+void BfsModel::wrapper_load_done(unsigned failing_cores) {
+  wrapper_load_failed = failing_cores != 0;
+  wrapper_load_cores = failing_cores;
+}
+
+void BfsModel::wrapper_check_done(unsigned failing_cores) {
+  wrapper_check_failed = failing_cores != 0;
+  wrapper_check_cores = failing_cores;
+}
+
 void BfsModel::abort() {
   end_grant();
   bank_locked = false;
@@ -1057,6 +1075,9 @@ Status BfsModel::expected_status() const {
   s.puf_fault = puf.fault;
   s.puf_key_loaded = puf.key_loaded;
   s.puf_enrolling = puf.enrolling;
+  s.wrapper_load_failed = wrapper_load_failed;
+  s.wrapper_check_failed = wrapper_check_failed;
+  s.wrapper_config_error = wrapper_config_error;
   return s;
 }
 

@@ -161,7 +161,9 @@ struct Status {
   bool puf_fault = false;
   bool puf_key_loaded = false;
   bool puf_enrolling = false;
-  unsigned reserved = 0;
+  bool wrapper_load_failed = false;
+  bool wrapper_check_failed = false;
+  bool wrapper_config_error = false;
 
   static Status decode(uint64_t word);
   uint64_t encode() const;
@@ -372,6 +374,9 @@ class BfsModel {
   bool wrapper_check_failed = false;
   // STATUS bit 63: set by a commit refused for its codes, cleared by the next session that opens
   bool wrapper_config_error = false;
+  // a load or WIR check that gave its response, with the cores whose read-back mismatched
+  void wrapper_load_done(unsigned failing_cores);
+  void wrapper_check_done(unsigned failing_cores);
 
   Status expected_status() const;
 

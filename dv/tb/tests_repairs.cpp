@@ -342,20 +342,15 @@ void refusal_meets_wir_check(Bench &b, CommitRefusal refusal) {
   b.check(w.port->override_high(), what + ": override low after the failed WIR check");
   b.check(b.top->quiesce_req && (b.top->core_clock_enable & 0xF) == 0, what + ": core not held");
 
-  // STATUS over APB, the wrapper bits against the model's flags
+  // STATUS over APB
   const uint32_t low = w.apb(false, kApbStatusLo).data;
   const uint32_t high = w.apb(false, kApbStatusHi).data;
   const uint64_t seen = low | uint64_t(high) << 32;
-  const uint64_t wrapper_bits = uint64_t(7) << 61;
-  const uint64_t expected = (model.status_word() & ~wrapper_bits) | uint64_t(b.model.wrapper_load_failed) << 61 |
-                            uint64_t(b.model.wrapper_check_failed) << 62 | uint64_t(b.model.wrapper_config_error) << 63;
-  // bits 58 to 63 are left out of the field compare and the wrapper bits compared below
-  const uint64_t mask = ApbModel::status_compare_mask(false) & ~(uint64_t(0x3F) << 58);
-  const std::string diff = status_word_diff(expected, seen, mask);
+  const uint64_t expected = model.status_word();
+  const std::string diff = status_word_diff(expected, seen, ApbModel::status_compare_mask(false));
   std::printf("  [%s] %s: STATUS 0x%016llx, model 0x%016llx\n", b.name.c_str(), what.c_str(), (unsigned long long)seen,
               (unsigned long long)expected);
   if (!diff.empty()) b.fail(what + ": apb status " + diff);
-  if ((seen ^ expected) & wrapper_bits) b.fail(what + ": STATUS wrapper bits differ from the model");
 
   auto compare = [&](unsigned address, const std::string &name) {
     const ApbModel::Expect e = model.read(address);

@@ -265,9 +265,8 @@ void refused_codes(Bench &b, const Codes &codes) {
     b.fail("refused commit did not return to mission");
     return;
   }
-  BfsModel::Entry entry;
-  entry.refusal = kRefuseNotAllowed;
-  entry.mode = kModeMission;
+  const BfsModel::Entry entry = b.model.entry();
+  b.check(!entry.opens && entry.wrapper_config_error, "the model accepts the codes " + codes_text(codes));
   b.model.opened(entry);
   b.check(b.pins.strobes == 0, "pins opened with " + codes_text(codes));
   const std::vector<WspOperation> ops = w.port->since(mark);
@@ -360,8 +359,10 @@ void refused_cpu(Bench &b) {
     if (op.kind == WspOperation::kLoad) b.fail("instruction load in the refused CPU run");
   b.check(w.port->falls.size() == falls + 1, "the override fell " + std::to_string(w.port->falls.size() - falls) + " times");
   w.expect_mission("after the refused CPU run");
-  b.read_status();
-  b.check(wrapper_flags(b.read_status()).config_error, "wrapper_config_error not set by the refused CPU run");
+  b.model.wrapper_config_error = !BfsModel::wrapper_codes_allowed(kModeLbist, codes);
+  WrapperFlags refused;
+  refused.config_error = true;
+  w.check_status("after the refused CPU run", refused);
   w.mission_traffic("mission after the refused CPU run", kMissionWords, seed_mission_after);
 
   // the same run with good codes passes and clears the error
@@ -369,8 +370,9 @@ void refused_cpu(Bench &b) {
   for (unsigned i = 0; i < expected.signatures.size(); i++) plan.signatures[i] = expected.signatures[i];
   const CpuRun passed = cpu_lbist(w, plan, good);
   b.check(passed.done && passed.pass && !passed.error, "CPU run with " + codes_text(good) + " did not pass");
-  b.read_status();
-  b.check(!wrapper_flags(b.read_status()).config_error, "wrapper_config_error still set after a session opened");
+  b.model.wrapper_config_error = false;
+  b.model.lbist_finished(true, 0);
+  w.check_status("after the passing CPU run", no_flags());
   w.expect_mission("after the passing CPU run");
 }
 

@@ -198,10 +198,6 @@ class RandomRun {
     w.expect_session(where, codes);
     b.check(w.port->instructions() == codes, where + ": WIR chain holds " + codes_text(w.port->instructions()) +
                                                  ", loaded " + codes_text(codes));
-    b.model.wrapper_load_failed = false;
-    b.model.wrapper_load_cores = 0;
-    b.model.wrapper_check_failed = false;
-    b.model.wrapper_check_cores = 0;
   }
 
   // a refused entry: no load, the entry flush's check and the refusal's, then mission
@@ -215,8 +211,6 @@ class RandomRun {
       }
     }
     b.check(checks >= 2, where + ": " + std::to_string(checks) + " WIR checks, expected the entry flush's and the refusal's");
-    b.model.wrapper_check_failed = false;
-    b.model.wrapper_check_cores = 0;
     b.check(w.port->falls.size() == falls + 1, where + ": the override fell " + std::to_string(w.port->falls.size() - falls) + " times");
     b.check(b.pins.strobes == strobes_before_, where + ": pins opened");
     w.expect_mission(where);
@@ -602,16 +596,12 @@ class RandomRun {
       b.model.lbist_finished(true, 0);
       committed_slow = false;
       b.model.wrapper_config_error = false;
-      b.model.wrapper_load_failed = false;
-      b.model.wrapper_load_cores = 0;
     } else {
       b.check((irq & 3) == 2, where + ": IRQ_STATUS " + hex_word(irq) + ", expected the error alone");
       b.check(!(result & 8), where + ": RESULT shows a seed table error for refused codes");
       expect_refused(where, mark, falls);
       b.model.wrapper_config_error = true;
     }
-    b.model.wrapper_check_failed = false;
-    b.model.wrapper_check_cores = 0;
     w.expect_mission(where);
     if (wrote) check_banks(where + ", after the refused write");
     return verify(where);
@@ -646,8 +636,6 @@ class RandomRun {
     b.check(bypass, how + ": the override never fell into the run");
     w.expect_mission(how);
     b.model.wrapper_config_error = false;
-    b.model.wrapper_check_failed = false;
-    b.model.wrapper_check_cores = 0;
     check_banks(how);
     return verify(how);
   }
@@ -901,8 +889,6 @@ class RandomRun {
                 check->cores == check->predicted_cores && check->cores == (1u << core),
             how + ": exit WIR check did not fail on core " + std::to_string(core) + " alone");
     b.check(w.port->override_high() && b.top->quiesce_req && (b.top->core_clock_enable & 0xF) == 0, how + ": core not held");
-    b.model.wrapper_check_failed = true;
-    b.model.wrapper_check_cores = check ? check->predicted_cores : 0;
     b.model.alarm = true;
     b.model.core_held = true;
     const Status s = b.read_status();
@@ -965,16 +951,7 @@ class RandomRun {
     b.check(op.complete && !op.passed && op.predicted_known && op.cores == op.predicted_cores,
             how + ": operation passed " + std::to_string(op.passed) + ", cores " + std::to_string(op.cores) +
                 ", WIR chain gives " + std::to_string(op.predicted_cores));
-    if (check_fails) {
-      b.check(ops.size() == 1 && op.kind == WspOperation::kCheck, how + ": a load after the failed WIR check");
-      b.model.wrapper_check_failed = true;
-      b.model.wrapper_check_cores = op.predicted_cores;
-    } else {
-      b.model.wrapper_load_failed = true;
-      b.model.wrapper_load_cores = op.predicted_cores;
-      b.model.wrapper_check_failed = false;
-      b.model.wrapper_check_cores = 0;
-    }
+    if (check_fails) b.check(ops.size() == 1 && op.kind == WspOperation::kCheck, how + ": a load after the failed WIR check");
     b.check(w.port->override_high(), how + ": override low");
     b.check(b.top->quiesce_req && (b.top->core_clock_enable & 0xF) == 0, how + ": core not held");
     b.model.alarm = true;
@@ -993,8 +970,6 @@ class RandomRun {
     w.clear_faults();
     // the abort flush runs at the rate of the last committed session, which the failed entry did not replace
     b.model.core_held = false;
-    b.model.wrapper_check_failed = false;
-    b.model.wrapper_check_cores = 0;
     return abort_by_tap(how + ", abort");
   }
 

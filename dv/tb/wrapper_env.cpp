@@ -54,9 +54,9 @@ std::string codes_text(const Codes &codes) {
 
 WrapperFlags wrapper_flags(const Status &status) {
   WrapperFlags flags;
-  flags.load_failed = status.reserved & 1;
-  flags.check_failed = (status.reserved >> 1) & 1;
-  flags.config_error = (status.reserved >> 2) & 1;
+  flags.load_failed = status.wrapper_load_failed;
+  flags.check_failed = status.wrapper_check_failed;
+  flags.config_error = status.wrapper_config_error;
   return flags;
 }
 
@@ -223,6 +223,17 @@ void WspChecker::finish(Bench &b, bool complete) {
   }
   operations.push_back(op);
   phase_ = kIdle;
+
+  // STATUS bits 61 and 62 follow the WIR chain's prediction of each operation that ran to its end
+  if (!complete) return;
+  if (!op.predicted_known) {
+    report(b, std::string("the WIR chain cannot predict the ") + (op.kind == WspOperation::kLoad ? "load" : "WIR check") +
+                  " ending at cycle " + std::to_string(b.cycle));
+  } else if (op.kind == WspOperation::kLoad) {
+    b.model.wrapper_load_done(op.predicted_cores);
+  } else {
+    b.model.wrapper_check_done(op.predicted_cores);
+  }
 }
 
 void WspChecker::check_cycle(Bench &b, bool shift, bool capture, bool update, bool si, bool so) {
@@ -531,7 +542,7 @@ WrapperStatus WrapperEnv::read_status_apb() {
 bool WrapperEnv::check_status(const std::string &where, const WrapperFlags &expected, const StatusMask &mask) {
   // tck may have been stopped, so the first capture can hold an older snapshot
   b.read_status();
-  Status seen = b.read_status();
+  const Status seen = b.read_status();
   const WrapperFlags flags = wrapper_flags(seen);
   bool ok = true;
   auto flag = [&](const char *name, bool want, bool got) {
@@ -543,7 +554,6 @@ bool WrapperEnv::check_status(const std::string &where, const WrapperFlags &expe
   flag("wrapper_load_failed", expected.load_failed, flags.load_failed);
   flag("wrapper_check_failed", expected.check_failed, flags.check_failed);
   flag("wrapper_config_error", expected.config_error, flags.config_error);
-  seen.reserved = 0;
   const std::string diff = status_diff(b.model.expected_status(), seen, mask);
   if (!diff.empty()) {
     b.fail(where + ": status " + diff);

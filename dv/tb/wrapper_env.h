@@ -206,8 +206,7 @@ class WrapperEnv {
   WrapperStatus read_status_apb();
   ApbAgent::Result apb(bool write, unsigned address, uint32_t data = 0);
 
-  // STATUS with the wrapper bits taken out of the model compare, and the bits against their own
-  // expectation
+  // STATUS against the model, and the wrapper bits also against the test's own expectation
   bool check_status(const std::string &where, const WrapperFlags &expected, const StatusMask &mask = {});
   void check_wrapper_status(const std::string &where, const WrapperStatus &expected);
 
