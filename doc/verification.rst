@@ -137,10 +137,15 @@ The checkers below run in every cycle of every test.
        compare it with the register model
    * - status
      - at the points a test chooses, the STATUS word equals the model in
-       every field. ``refusal`` is compared after a refused request only
-       (and after every step of ``refusal_until_challenge``), and the
-       transient bits (``boot_busy``, ``transition_busy``, bank
-       locks) are not compared
+       every field, over the TAP and over APB. ``refusal`` is compared after
+       a refused request only (and after every step of
+       ``refusal_until_challenge``), and the transient bits (``boot_busy``,
+       ``transition_busy``, bank locks) are not compared. Bits 58 to 60 come
+       from the PUF model. Bits 61 and 62 follow the result that the WIR
+       chain model gives for the last load and the last WIR check that ran
+       to their end, and bit 63 the model's code check of the last commit
+       into LBIST, compressed or full scan, cleared by every session that
+       opens
    * - wrapper serial port
      - while ``rst_n`` is low the port is at rest (``wsp_wrstn`` low, no
        select or strobe, ``wsp_si`` low) and ``core_wrap_flush`` is 1.
