@@ -115,8 +115,16 @@ module bfs_apb_regs
   logic [APB_LC_CODE_WIDTH-1:0] lc_code;
   logic lc_refused;
   logic error_d;
-  logic [WORD-1:0] rdata_d;
+
+  // read select
+  logic read_enable;
+  logic reg_read;
+  logic bank_read;
+  logic check_read;
+  logic wrapper_read;
+  logic config_read;
   logic [WORD-1:0] check_word;
+  logic [WORD-1:0] rdata_d;
 
   // registers
   status_t status_q;
@@ -233,28 +241,32 @@ module bfs_apb_regs
     };
   end
 
+  // read selects, each carrying every refusal cause of a read, so that a refused read
+  // zeroes the data in the same and-or level that picks it rather than behind error_d
+  assign read_enable = decide && !pwrite_i && secure && aligned;
+  assign reg_read = read_enable && in_regs;
+  assign bank_read = read_enable && in_bank && bank_mapped;
+  assign check_read = bank_read && bank_check;
+  assign wrapper_read = (reg_read && reg_index == REG_WRAPPER_STATUS) ||
+      (bank_read && bank_wrapper_status);
+  assign config_read = bank_read && !bank_check && !bank_wrapper_status;
+
+  function automatic logic [WORD-1:0] pick(logic [WORD-1:0] data, logic select);
+    return data & {WORD{select}};
+  endfunction
+
   always_comb begin
-    rdata_d = '0;
-    if (in_regs) begin
-      case (reg_index)
-        REG_ID: rdata_d = ID_VALUE;
-        REG_STATUS_LO: rdata_d = status_q[WORD-1:0];
-        REG_STATUS_HI: rdata_d = status_q[2*WORD-1:WORD];
-        REG_IRQ_STATUS: rdata_d = WORD'(irq_status_q);
-        REG_IRQ_ENABLE: rdata_d = WORD'(irq_enable_q);
-        REG_RESULT: rdata_d = WORD'(result);
-        REG_FAULT: rdata_d = WORD'(fault);
-        REG_PUF_STATUS: rdata_d = WORD'(puf_status_i);
-        REG_WRAPPER_STATUS: rdata_d = WORD'(wrapper_status_i);
-        default: rdata_d = '0;
-      endcase
-    end else if (bank_check) begin
-      rdata_d = check_word;
-    end else if (bank_wrapper_status) begin
-      rdata_d = WORD'(wrapper_status_i);
-    end else begin
-      rdata_d = bank_read_data_i;
-    end
+    rdata_d = pick(ID_VALUE, reg_read && reg_index == REG_ID);
+    rdata_d |= pick(status_q[WORD-1:0], reg_read && reg_index == REG_STATUS_LO);
+    rdata_d |= pick(status_q[2*WORD-1:WORD], reg_read && reg_index == REG_STATUS_HI);
+    rdata_d |= pick(WORD'(irq_status_q), reg_read && reg_index == REG_IRQ_STATUS);
+    rdata_d |= pick(WORD'(irq_enable_q), reg_read && reg_index == REG_IRQ_ENABLE);
+    rdata_d |= pick(WORD'(result), reg_read && reg_index == REG_RESULT);
+    rdata_d |= pick(WORD'(fault), reg_read && reg_index == REG_FAULT);
+    rdata_d |= pick(WORD'(puf_status_i), reg_read && reg_index == REG_PUF_STATUS);
+    rdata_d |= pick(WORD'(wrapper_status_i), wrapper_read);
+    rdata_d |= pick(check_word, check_read);
+    rdata_d |= pick(bank_read_data_i, config_read);
   end
 
   // transfer response, registered so that the access phase only shows flops
@@ -266,7 +278,7 @@ module bfs_apb_regs
     end else begin
       ready_q <= decide;
       error_q <= decide && error_d;
-      rdata_q <= (decide && !pwrite_i && !error_d) ? rdata_d : '0;
+      rdata_q <= rdata_d;
     end
   end
 
