@@ -35,6 +35,7 @@ module bfs_auth #(
     input  logic                                                      log_full_i,
     input  logic                                                      lock_permanent_i,
     input  logic                                                      grant_i,
+    input  logic                                                      kill_i,
     output logic                  [           bfs_pkg::KEY_WIDTH-1:0] session_key_o,
     output logic                                                      session_key_valid_o
 );
@@ -153,7 +154,10 @@ module bfs_auth #(
   assign req_ready_o = (state_q == AUTH_IDLE) ||
       (state_q == AUTH_DRAW && req_i.op == AUTH_OP_KILL_NONCE);
   assign accept = req_valid_i && req_ready_o;
-  assign draw_cancel = accept && (state_q == AUTH_DRAW);
+
+  // A kill that waits behind a held RESPONSE ends the draw through kill_i. The
+  // KILL request that follows it then kills nothing.
+  assign draw_cancel = (state_q == AUTH_DRAW) && (accept || kill_i);
   assign lifetime_spent = log_lifetime_fails_i >= bfs_pkg::LIFETIME_FAILS_WIDTH'(CFG.LIFETIME_FAIL_LIMIT);
   assign store_fault = !keystore_status_i.done || keystore_status_i.error || otp_fault_q;
   assign locked = lock_power_q || lock_permanent_i || store_fault || lifetime_spent;

@@ -31,6 +31,7 @@ module bfs_mode_ctrl
     output logic                                  auth_req_valid_o,
     input  logic                                  auth_req_ready_i,
     output auth_req_t                             auth_req_o,
+    output logic                                  auth_kill_o,
     input  logic                                  auth_rsp_valid_i,
     input  auth_rsp_t                             auth_rsp_i,
     input  auth_status_t                          auth_status_i,
@@ -512,6 +513,12 @@ module bfs_mode_ctrl
   end
 
   assign grant_o = grant_q;
+
+  // A queued kill is shown to the authenticator at once, so that it ends a
+  // draw while a RESPONSE still holds the request register. A challenge
+  // enters the register only once no kill is queued, so no kill shown here
+  // ends the draw of a later challenge.
+  assign auth_kill_o = kill_pending_q;
 
   // cpu side: run outcome, transition results of cpu-owned transitions,
   // release of the resource and the end of an abort

@@ -445,6 +445,7 @@ module bfs_top
   logic         auth_req_valid;
   logic         auth_req_ready;
   auth_req_t    auth_req;
+  logic         auth_kill;
   logic         auth_rsp_valid;
   auth_rsp_t    auth_rsp;
   auth_status_t auth_status;
@@ -488,6 +489,7 @@ module bfs_top
       .log_full_i          (log_full),
       .lock_permanent_i    (lock_permanent),
       .grant_i             (grant),
+      .kill_i              (auth_kill),
       .session_key_o       (session_key),
       .session_key_valid_o ()
   );
@@ -585,6 +587,7 @@ module bfs_top
       .auth_req_valid_o   (auth_req_valid),
       .auth_req_ready_i   (auth_req_ready),
       .auth_req_o         (auth_req),
+      .auth_kill_o        (auth_kill),
       .auth_rsp_valid_i   (auth_rsp_valid),
       .auth_rsp_i         (auth_rsp),
       .auth_status_i      (auth_status_shown),

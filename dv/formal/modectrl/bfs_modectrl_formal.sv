@@ -113,6 +113,7 @@ module bfs_modectrl_formal
       .auth_req_valid_o   (),
       .auth_req_ready_i   (auth_req_ready_i),
       .auth_req_o         (),
+      .auth_kill_o        (),
       .auth_rsp_valid_i   (auth_rsp_valid_i),
       .auth_rsp_i         (auth_rsp_i),
       .auth_status_i      (auth_status_i),
@@ -298,6 +299,25 @@ module bfs_modectrl_formal
     end
   end
 
+  // The queued kill ends a draw, so a challenge may enter the request register only once no kill
+  // is queued. A kill queued later has a cause that is newer than the challenge.
+  logic request_free_last_q;
+  logic kill_queued_last_q;
+  logic challenge_entered;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_free_last_q <= 1'b1;
+      kill_queued_last_q  <= 1'b0;
+    end else begin
+      request_free_last_q <= !auth_req_valid || auth_req_ready_i;
+      kill_queued_last_q  <= u_mode_ctrl.auth_kill_o;
+    end
+  end
+
+  assign challenge_entered = request_free_last_q && auth_req_valid &&
+      auth_req.op == AUTH_OP_CHALLENGE;
+
   // a bank image is far narrower than this at the proof size
   localparam int unsigned BANK_BITS = 512;
 
@@ -354,6 +374,9 @@ module bfs_modectrl_formal
         assert (!u_mode_ctrl.snapshot_current.nonce_valid);
       end
 
+      // a challenge enters the request register behind every queued kill
+      if (challenge_entered) assert (!kill_queued_last_q);
+
       // a refused challenge draws no nonce
       if (refused_challenge_last_q) assert (!u_mode_ctrl.challenge_pending_q);
 
@@ -389,6 +412,7 @@ module bfs_modectrl_formal
       cover (status.wrapper_config_error && grant);
       cover (kill_owed_q && auth_req_valid && !auth_req_ready_i);
       cover (challenge_over_live && !u_mode_ctrl.challenge_accept);
+      cover (challenge_entered);
     end
   end
 `endif

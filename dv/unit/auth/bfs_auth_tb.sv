@@ -7,6 +7,7 @@ module bfs_auth_tb (
     input  logic [  1:0] req_op_i,
     input  logic [  2:0] req_level_i,
     input  logic [127:0] req_response_i,
+    input  logic         kill_i,
     output logic         rsp_valid_o,
     output logic [  1:0] rsp_result_o,
     output logic [  2:0] rsp_level_o,
@@ -211,6 +212,7 @@ module bfs_auth_tb (
       .log_full_i          (log_full),
       .lock_permanent_i    (lock_permanent),
       .grant_i             (1'b0),
+      .kill_i              (kill_i),
       .session_key_o       (session_key_o),
       .session_key_valid_o (session_key_valid_o)
   );

@@ -174,6 +174,7 @@ class Bench {
     dut_->clk = 0;
     dut_->rst_n = 0;
     dut_->req_valid_i = 0;
+    dut_->kill_i = 0;
     dut_->eval();
   }
   ~Bench() { dut_->final(); }
@@ -652,6 +653,58 @@ void test_kill_during_draw(Bench &bench) {
   entropy.lazy = false;
 }
 
+// A RESPONSE held at the request port while the draw waits for a word, then
+// kill_i, as the mode controller raises it when a kill queues behind the
+// RESPONSE. The draw ends, no word is taken and no nonce is issued, and the
+// RESPONSE is taken next and fails against no nonce. The KILL request that
+// follows gets no response.
+void test_kill_input_during_draw(Bench &bench) {
+  Vbfs_auth_tb &dut = bench.dut();
+  Entropy &entropy = bench.entropy();
+  bench.load(OtpImage{});
+  bench.boot();
+  entropy.lazy = true;
+  check(!bench.challenge(1).has_value(), "kill input: first challenge");
+  bench.run(kCmacWait);
+  const int serial = dut.nonce_serial_o;
+  const Bytes held_tag(16, 0x5A);
+
+  entropy.stall = 2000;
+  bench.send(kOpChallenge, 2);
+  bench.run(50);
+  dut.req_valid_i = 1;
+  dut.req_op_i = kOpResponse;
+  dut.req_level_i = 0;
+  set_wide(dut.req_response_i, held_tag);
+  bench.run(20);
+  check(!dut.req_ready_o && dut.nonce_pending_o && dut.busy_o, "kill input: RESPONSE held during the draw");
+
+  const uint64_t taken_at_kill = bench.last_take_cycle;
+  dut.kill_i = 1;
+  bench.step();
+  check(!dut.nonce_pending_o && !dut.entropy_ready_o, "kill input: the draw ends in the cycle of kill_i");
+  int guard = 0;
+  while (!dut.req_ready_o && guard++ < 10) bench.step();
+  check(dut.req_ready_o, "kill input: RESPONSE taken after the draw");
+  bench.step();
+  dut.req_valid_i = 0;
+  dut.kill_i = 0;
+  entropy.stall = 0;
+  check(is(bench.wait_response(), kFail), "kill input: RESPONSE fails against no nonce");
+  bench.run(8);
+  check(dut.power_fails_o == 1, "kill input: one failure counted");
+  check(bench.last_take_cycle == taken_at_kill, "kill input: no word taken after kill_i");
+  check(!dut.nonce_valid_o && dut.nonce_serial_o == serial, "kill input: no nonce issued");
+
+  bench.send(kOpKillNonce, 0);
+  check(bench.wait_response(10) == std::nullopt, "kill input: no response to the KILL that follows");
+  check(!bench.challenge(1).has_value(), "kill input: next challenge issues the next serial");
+  bench.run(kCmacWait);
+  check(is(bench.respond(bench.expected_tag(bench.nonce(), 1)), kGrant), "kill input: next nonce granted");
+  bench.run(8);
+  entropy.lazy = false;
+}
+
 void test_log_full(Bench &bench, std::mt19937 &rng) {
   Vbfs_auth_tb &dut = bench.dut();
   OtpImage image;
@@ -958,6 +1011,7 @@ int main(int argc, char **argv) {
   test_response_during_cmacs(bench, rng);
   test_entropy(bench);
   test_kill_during_draw(bench);
+  test_kill_input_during_draw(bench);
   test_log_full(bench, rng);
   test_permanent_lock(bench, rng);
   test_advance(bench);
