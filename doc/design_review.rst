@@ -976,3 +976,21 @@ specification allows, and were mended in the RTL and the constraints.
        authenticator now also takes a kill in its draw state, which ends
        the draw without a nonce, and the number does not count.
      - ``trst_during_draw``, ``challenge_during_draw``, ``unit-auth``
+   * - A RESPONSE sent while the authenticator drew a nonce from a stalled
+       source waited in the mode controller's request register, followed by
+       ``trst_n`` or a lifecycle advance. When the source resumed, a word
+       was taken with no challenge pending, CHALLENGE showed serial 2 with
+       valid 0, and the RESPONSE, carrying the tag of the nonce that the
+       held words made, passed. Its slot got the pass bit and
+       ``power_fails`` stayed 0. No grant was made.
+     - medium
+     - The kill queued by the reset or the change waited behind the
+       RESPONSE, which the authenticator does not take in its draw state.
+       The mode controller now shows its queued kill to the authenticator
+       on a registered port, which ends the draw as an accepted kill does.
+       The RESPONSE is then taken and fails against no nonce, and the KILL
+       request that follows kills nothing. A challenge enters the request
+       register only after its own kill, so no queued kill ends the draw
+       of a later challenge.
+     - ``trst_with_waiting_response``, ``advance_with_waiting_response``,
+       ``unit-auth``

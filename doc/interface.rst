@@ -985,9 +985,11 @@ after the event is checked against it.
 
 A TAP reset, an accepted challenge or a lifecycle change that reaches the
 authenticator while it draws a nonce ends the draw. The words already taken
-are dropped, no nonce is issued and the number does not count. A TAP reset
-also drops a challenge that still waits for the end of a session. After a
-TAP reset or a lifecycle change the tester sends a new challenge.
+are dropped, no nonce is issued and the number does not count. This holds
+also while a RESPONSE waits for the end of the draw, and that RESPONSE is
+then checked against no nonce. A TAP reset also drops a challenge that still
+waits for the end of a session. After a TAP reset or a lifecycle change the
+tester sends a new challenge.
 
 Messages
 ~~~~~~~~
@@ -3936,6 +3938,12 @@ Concurrent requests
        being drawn
      - only the new challenge's nonce is issued, drawn from the words that
        follow, with the next serial
+   * - TAP reset or lifecycle change while a RESPONSE waits for the end of
+       a nonce draw from a stalled source
+     - the draw ends without a nonce and no further word is taken. The
+       RESPONSE fails against no nonce and counts as one attempt, or is
+       dropped without a slot by the TAP reset before it reaches the
+       authenticator. It never sets a pass bit or makes a grant
    * - lifecycle change (APB advance or level 7 pass) while a nonce is live
        or the authenticator checks a RESPONSE
      - the nonce is killed, so a later RESPONSE to it fails and counts as an
@@ -4029,6 +4037,7 @@ grant, owner and status::
   snapshot_valid_o, snapshot_ready_i, snapshot_o
   tap_reset_i                                 // synchronized
   auth_req_valid_o, auth_req_ready_i, auth_req_o
+  auth_kill_o                                 // a nonce kill is queued, registered
   auth_rsp_valid_i, auth_rsp_i
   auth_status_i
   keystore_status_i
@@ -4278,6 +4287,7 @@ Authentication and key store
   keystore_status_i
   log_next_slot_i, log_lifetime_fails_i, log_full_i, lock_permanent_i
   grant_i                                      // session key cleared when it falls
+  kill_i                                       // from auth_kill_o, ends a nonce draw
   session_key_o, session_key_valid_o           // valid from a grant to the next request
 
 ``bfs_keystore``::

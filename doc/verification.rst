@@ -3503,8 +3503,11 @@ test that hits it.
      - ``lifetime_lock``
    * - ``cp_draw_cancel``
      - ``bfs_auth``
-     - a nonce kill taken while the nonce is drawn
-     - ``trst_during_draw``, ``challenge_during_draw``, ``unit-auth``
+     - a nonce kill taken, or a queued kill shown on ``kill_i``, while the
+       nonce is drawn
+     - ``trst_during_draw``, ``challenge_during_draw``,
+       ``trst_with_waiting_response``, ``advance_with_waiting_response``,
+       ``unit-auth``
    * - ``cp_pslverr_non_secure``
      - ``bfs_apb_regs``
      - non-secure access
@@ -4278,13 +4281,14 @@ shared.
      - 12 (21) on release 1.3, with the rows above
    * - a challenge taken while a nonce is live keeps a nonce kill queued
        until the authenticator takes one, the snapshot shows the nonce
-       invalid until then, and a refused challenge leaves no challenge
-       pending
+       invalid until then, a refused challenge leaves no challenge
+       pending, and a challenge enters the authenticator's request
+       register only while no kill is queued
      - ``bfs_mode_ctrl``
      - as above, the authenticator's readiness and nonce flag free
      - unbounded (k-induction, k = 12)
      - proved
-     - 15 (39) in a run of ``make formal-modectrl`` alone, with the rows
+     - 18 (28) in a run of ``make formal-modectrl`` alone, with the rows
        above
    * - every AES result goes to the client that asked, in its order, none
        lost or repeated, each block leaves with its client's key, the
