@@ -4919,6 +4919,144 @@ that counts only a 1 read against an expected 0 as a mismatch
 (``override_read_back_a``, at step 83) and a sequencer that loads no codes
 before an LBIST session (``override_codes_a``, at step 37).
 
+Run-time spread
+~~~~~~~~~~~~~~~
+
+The property-directed engine's run time depends on the order of the AIGER
+file, which changes with the path of the clone, and on the seed of its SAT
+solver. For each task that runs ``abc pdr``, the AIGER file that SymbiYosys
+wrote from the task's sby file in one checkout was proved again by hand
+with ``pdr -v -l`` under five seeds (the default and ``-S 1`` to ``-S 4``),
+three runs at a time. The longer k-induction and cover tasks ran once from
+each of two clones at different paths, with their work folders in each
+clone's build folder. The runs were made on release 1.4 on the shared
+8-core machine at a load average of 13 to 30, and no make target repeats
+them. The figures are CPU seconds, and the limit is the target's
+wall-clock limit in seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - task
+     - engine
+     - limit
+     - runs
+     - CPU seconds (min, median, max, or per path)
+   * - ``formal-wspopen``
+     - proof
+     - abc pdr
+     - 3,600
+     - 5 seeds
+     - 656, 960, 1,129
+   * - ``formal-stagger``
+     - lbist
+     - abc pdr
+     - 1,800
+     - 5 seeds
+     - 372, 451, 549
+   * - ``formal-transition``
+     - bound
+     - abc pdr
+     - 1,200
+     - 5 seeds
+     - 128, 164, 304
+   * - ``formal-transition``
+     - proof
+     - abc pdr
+     - 1,200
+     - 5 seeds
+     - 43, 53, 75
+   * - ``formal-keystream``
+     - fifo
+     - abc pdr
+     - 600
+     - 5 seeds
+     - 13, 13, 16
+   * - ``formal-wsp``
+     - proof
+     - abc pdr
+     - 300
+     - 5 seeds
+     - 13, 15, 20
+   * - ``formal-crossing``
+     - order, delivery
+     - abc pdr
+     - 300
+     - 5 seeds each
+     - 2 to 4
+   * - ``formal-arbiter``
+     - proof
+     - abc pdr
+     - 300
+     - 5 seeds
+     - 1 to 2
+   * - ``formal-repair``, ``formal-wrapper``
+     - proof (and outputs)
+     - abc pdr
+     - 900 and 300
+     - 5 seeds each
+     - 1 or less
+   * - ``formal-select``
+     - reach
+     - smtbmc yices
+     - 1,200
+     - 2 paths
+     - 182, 183
+   * - ``formal-stagger``
+     - budget
+     - smtbmc yices
+     - 1,800
+     - 2 paths
+     - 14, 16
+   * - ``formal-stagger``
+     - flush, reach_lbist, reach_flush
+     - smtbmc yices
+     - 1,800
+     - 2 paths each
+     - 10 and 11, 11 and 11, 2 and 2
+   * - ``formal-wspopen``
+     - reach
+     - smtbmc yices
+     - 3,600
+     - 2 paths
+     - 96, 100
+   * - ``formal-solver``
+     - t4, t2
+     - smtbmc yices
+     - 1,200
+     - 2 paths each
+     - 77 and 78, 3 and 3
+   * - ``formal-repair``
+     - reach
+     - smtbmc yices
+     - 900
+     - 2 paths
+     - 52, 54
+   * - ``formal-select``
+     - proof
+     - smtbmc yices
+     - 1,200
+     - 2 paths
+     - 2, 3
+
+The scan port proof is not in the table. The tasks that took more than a minute took the
+same time within 4% at both paths. No task's longest run came within a
+factor of three of its target's limit, so no engine, lemma or limit was
+changed. The closest are the wspopen proof (3.2 times) and the stagger
+LBIST task (3.3 times), whose target runs four k-induction and cover tasks
+of 40 CPU seconds in all beside it. CPU time grows with the load of the
+machine, and the order of the AIGER file counts as well as the seed. The
+stagger LBIST task, which took 169 seconds in the 8-core run of
+``.ci/run``, took 372 to 549 CPU seconds here, and the wspopen proof took
+656 to 1,129 under five seeds of one file, against 110 to 663 in three
+earlier runs of another at a load average of 22 to 30. One task per
+property was tried for the wspopen proof with the default seed and stopped
+unfinished, ``open_after_release_a`` after 306 CPU seconds and
+``override_codes_a`` after 168, so it showed no gain. A portfolio of two
+seeds was not tried, because no seed was much faster than the others and
+CI may have only two cores.
+
 Mutants
 -------
 

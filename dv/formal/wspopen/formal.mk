@@ -1,3 +1,4 @@
 # unbounded. The property-directed proof took 110 to 663 CPU seconds on one and the same input,
-# and a loaded CI machine takes two to four times the idle time, so the limit is an hour.
+# and 656 to 1,129 under five SAT seeds at a load average of 13 to 30. A loaded CI machine takes
+# two to four times the idle time, so the limit is an hour.
 $(eval $(call sby_proof,wspopen,proof reach,3600))
