@@ -197,7 +197,7 @@ models: $(addprefix build-,$(MODELS))
 # Every proof of dv/formal, and an undecided proof, a time-out or a missing engine fails its target.
 # The longest proofs are named first, because make starts ready jobs in that order. On two cores the
 # proofs run beside the default top-level build, so these start at once instead of after the rest.
-FORMAL_FIRST = formal-transition formal-select formal-solver formal-repair formal-scanport formal-stagger
+FORMAL_FIRST = formal-wspopen formal-transition formal-select formal-solver formal-repair formal-scanport formal-stagger
 formal: $(foreach target,$(FORMAL_FIRST),$(filter $(target),$(FORMAL_TARGETS))) \
   $(filter-out $(FORMAL_FIRST),$(FORMAL_TARGETS))
 	@test -n "$(FORMAL_TARGETS)" || { echo "formal: no proof found"; exit 1; }

@@ -4545,7 +4545,7 @@ task and 177 to 204 for the bound task, and the wrapper before the move to
 the harness took 28 and 144 in one run, so the move left the run time as it
 was. On release
 1.3 the bound task had taken 310 seconds (219 CPU seconds). The target's
-wall-clock limit is 20 minutes. The scan port rows are from a run of ``make
+wall-clock limit is 40 minutes. The scan port rows are from a run of ``make
 formal-scanport`` on release 1.3 at a load average of about 11 to 15, in
 which the target took 72 seconds. The whole ``make -j2 formal`` took 216 seconds and 255 CPU
 seconds. The property directed engine varies from run to run: the sequencer
@@ -5054,19 +5054,19 @@ wall-clock limit in seconds.
    * - ``formal-stagger``
      - lbist
      - abc pdr
-     - 1,800
+     - 2,700
      - 5 seeds
      - 372, 451, 549
    * - ``formal-transition``
      - bound
      - abc pdr
-     - 1,200
+     - 2,400
      - 5 seeds
      - 128, 164, 304
    * - ``formal-transition``
      - proof
      - abc pdr
-     - 1,200
+     - 2,400
      - 5 seeds
      - 43, 53, 75
    * - ``formal-keystream``
@@ -5108,13 +5108,13 @@ wall-clock limit in seconds.
    * - ``formal-stagger``
      - budget
      - smtbmc yices
-     - 1,800
+     - 2,700
      - 2 paths
      - 14, 16
    * - ``formal-stagger``
      - flush, reach_lbist, reach_flush
      - smtbmc yices
-     - 1,800
+     - 2,700
      - 2 paths each
      - 10 and 11, 11 and 11, 2 and 2
    * - ``formal-wspopen``
@@ -5142,12 +5142,16 @@ wall-clock limit in seconds.
      - 2 paths
      - 2, 3
 
-The scan port proof is not in the table. The tasks that took more than a minute took the
-same time within 4% at both paths. No task's longest run came within a
-factor of three of its target's limit, so no engine, lemma or limit was
-changed. The closest are the wspopen proof (3.2 times) and the stagger
-LBIST task (3.3 times), whose target runs four k-induction and cover tasks
-of 40 CPU seconds in all beside it. CPU time grows with the load of the
+The scan port proof is not in the table (see the scan path proofs for its
+flush task). The tasks that took more than a minute took the same time
+within 4% at both paths. No task's longest run came within a factor of
+three of its target's limit in these runs. The closest are the wspopen
+proof (3.2 times) and the stagger LBIST task (3.3 times), whose target runs
+four k-induction and cover tasks of 40 CPU seconds in all beside it. A
+clean-clone run of ``.ci/run`` at a load average of about 25 then ended the
+transition bound task at the old limit of 1,200 seconds, so the transition
+limit is now 2,400 seconds and the stagger limit 2,700, and ``make formal``
+starts ``formal-wspopen`` first. CPU time grows with the load of the
 machine, and the order of the AIGER file counts as well as the seed. The
 stagger LBIST task, which took 169 seconds in the 8-core run of
 ``.ci/run``, took 372 to 549 CPU seconds here, and the wspopen proof took
