@@ -153,7 +153,9 @@ module bfs_puf_reader #(
   kind_e                                  otp_next_kind;
   logic                                   otp_next_takes_puf;
   logic                                   otp_next_last;
-  logic        [         COUNT_WIDTH-1:0] otp_used;
+  logic        [         COUNT_WIDTH-1:0] otp_outstanding;
+  logic                                   otp_room_idle;
+  logic                                   otp_room_taken;
 
   // otp responses, each beside the tag of its request
   tag_t                                   tags_q             [DEPTH];
@@ -180,7 +182,9 @@ module bfs_puf_reader #(
   puf_req_t                               puf_req_q;
   logic                                   puf_accept;
   logic                                   puf_load;
-  logic        [         COUNT_WIDTH-1:0] puf_used;
+  logic        [         COUNT_WIDTH-1:0] puf_outstanding;
+  logic                                   puf_room_idle;
+  logic                                   puf_room_taken;
   puf_rsp_t                               puf_data_q         [DEPTH];
   logic        [       POINTER_WIDTH-1:0] puf_write_q;
   logic        [       POINTER_WIDTH-1:0] puf_read_q;
@@ -258,9 +262,14 @@ module bfs_puf_reader #(
 
   // a request is taken into the register once it can be accepted without a fifth outstanding
   assign otp_accept = otp_valid_q && otp_req_ready_i;
-  assign otp_used = otp_flight_q + otp_held_q + COUNT_WIDTH'(otp_accept);
-  assign otp_load = otp_next_valid && !stop && (!otp_valid_q || otp_accept)
-                 && otp_used < COUNT_WIDTH'(DEPTH);
+
+  // The room is worked out from the flops for both outcomes of the cycle, so that the ready
+  // input only selects between them ahead of the pop and the wide clears that it drives.
+  assign otp_outstanding = otp_flight_q + otp_held_q;
+  assign otp_room_idle = otp_outstanding < COUNT_WIDTH'(DEPTH);
+  assign otp_room_taken = otp_outstanding + 1'b1 < COUNT_WIDTH'(DEPTH);
+  assign otp_load = otp_next_valid && !stop &&
+      (otp_valid_q ? otp_req_ready_i && otp_room_taken : otp_room_idle);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -393,9 +402,11 @@ module bfs_puf_reader #(
 
   // puf reads, in the order of the helper reads
   assign puf_accept = puf_valid_q && puf_req_ready_i;
-  assign puf_used = puf_flight_q + puf_held_q + COUNT_WIDTH'(puf_accept);
-  assign puf_load = (job_q == JOB_HELPER || job_q == JOB_READ) && !puf_end_q && !stop
-                 && (!puf_valid_q || puf_accept) && puf_used < COUNT_WIDTH'(DEPTH);
+  assign puf_outstanding = puf_flight_q + puf_held_q;
+  assign puf_room_idle = puf_outstanding < COUNT_WIDTH'(DEPTH);
+  assign puf_room_taken = puf_outstanding + 1'b1 < COUNT_WIDTH'(DEPTH);
+  assign puf_load = (job_q == JOB_HELPER || job_q == JOB_READ) && !puf_end_q && !stop &&
+      (puf_valid_q ? puf_req_ready_i && puf_room_taken : puf_room_idle);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
