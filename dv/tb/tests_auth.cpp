@@ -382,6 +382,30 @@ void captures_invalid(Bench &b, unsigned scans, const std::string &where) {
   }
 }
 
+// A live nonce, then a stalled source holding the words of the next draw,
+// and the level 1 tag of the nonce that those words would make
+bool hold_draw(Bench &b, Challenge &live, AesBlock &tag, const std::string &where) {
+  b.entropy.valid_probability = 1.0;
+  if (!live_nonce(b, kLevelLbist, live, where)) return false;
+  b.entropy.stall_until = never;
+  const std::vector<uint32_t> words = b.entropy.offer(b, {word_a_first, word_a_second});
+  tag = tag_for(b, predict_nonce(b, kLevelLbist, words), kLevelLbist);
+  return true;
+}
+
+void no_word_taken(Bench &b, size_t taken, const std::string &where, const std::string &event) {
+  b.check(b.entropy.taken.size() == taken,
+          where + ": " + std::to_string(b.entropy.taken.size() - taken) + " words taken after " + event);
+}
+
+// the next challenge gets the serial after the live nonce's
+bool next_serial_follows(Bench &b, const Challenge &live, Challenge &next, const std::string &where) {
+  if (!live_nonce(b, kLevelLbist, next, where + ": next challenge")) return false;
+  b.check(next.serial == ((live.serial + 1) & 0xFF),
+          where + ": next serial " + std::to_string(next.serial) + " after " + std::to_string(live.serial));
+  return true;
+}
+
 // A live nonce, then a level 1 challenge whose draw waits for a stalled
 // source, then trst_n. The reset ends the draw, so once the source resumes no
 // word is taken, no CHALLENGE scan shows a nonce valid, and the tag of the
@@ -392,13 +416,9 @@ void trst_during_draw(Bench &b) {
   for (uint64_t resume : {0, 400}) {
     const std::string where = "source resumed " + std::to_string(resume) + " cycles after trst_n";
     if (!boot(b, kLcManufacturing)) return;
-    b.entropy.valid_probability = 1.0;
     Challenge live;
-    if (!live_nonce(b, kLevelLbist, live, where)) return;
-    b.entropy.stall_until = never;
-    const std::vector<uint32_t> words = b.entropy.offer(b, {word_a_first, word_a_second});
-    const AesBlock held = predict_nonce(b, kLevelLbist, words);
-    const AesBlock tag = tag_for(b, held, kLevelLbist);
+    AesBlock tag;
+    if (!hold_draw(b, live, tag, where)) return;
 
     b.request_challenge(kLevelLbist);
     b.run(300);
@@ -409,8 +429,7 @@ void trst_during_draw(Bench &b) {
     b.entropy.stall_until = b.cycle;
     captures_invalid(b, 3, where);
     tap_status(b, where + ": after the reset");
-    b.check(b.entropy.taken.size() == taken, where + ": " + std::to_string(b.entropy.taken.size() - taken) +
-                                                 " words taken after the reset");
+    no_word_taken(b, taken, where, "the reset");
 
     const unsigned slot = b.model.log.next_slot;
     b.send_response(tag);
@@ -425,9 +444,7 @@ void trst_during_draw(Bench &b) {
     tap_status(b, where + ": response to the ended draw");
 
     Challenge next;
-    if (!live_nonce(b, kLevelLbist, next, where + ": next challenge")) return;
-    b.check(next.serial == ((live.serial + 1) & 0xFF), where + ": next serial " + std::to_string(next.serial) +
-                                                           " after " + std::to_string(live.serial));
+    if (!next_serial_follows(b, live, next, where)) return;
   }
 }
 
@@ -489,13 +506,9 @@ void advance_during_draw(Bench &b) {
   for (uint64_t resume : {0, 400}) {
     const std::string where = "source resumed " + std::to_string(resume) + " cycles after the lifecycle change";
     if (!env.boot(kLcManufacturing)) return;
-    b.entropy.valid_probability = 1.0;
     Challenge live;
-    if (!live_nonce(b, kLevelLbist, live, where)) return;
-    b.entropy.stall_until = never;
-    const std::vector<uint32_t> words = b.entropy.offer(b, {word_a_first, word_a_second});
-    const AesBlock held = predict_nonce(b, kLevelLbist, words);
-    const AesBlock tag = tag_for(b, held, kLevelLbist);
+    AesBlock tag;
+    if (!hold_draw(b, live, tag, where)) return;
 
     b.request_challenge(kLevelLbist);
     b.run(300);
@@ -517,8 +530,7 @@ void advance_during_draw(Bench &b) {
     captures_invalid(b, 3, where);
     tap_status(b, where + ": after the lifecycle change");
     env.check_status(where + ": after the lifecycle change");
-    b.check(b.entropy.taken.size() == taken, where + ": " + std::to_string(b.entropy.taken.size() - taken) +
-                                                 " words taken after the lifecycle change");
+    no_word_taken(b, taken, where, "the lifecycle change");
 
     const unsigned slot = b.model.log.next_slot;
     b.send_response(tag);
@@ -533,9 +545,7 @@ void advance_during_draw(Bench &b) {
     tap_status(b, where + ": response to the ended draw");
 
     Challenge next;
-    if (!live_nonce(b, kLevelLbist, next, where + ": next challenge")) return;
-    b.check(next.serial == ((live.serial + 1) & 0xFF), where + ": next serial " + std::to_string(next.serial) +
-                                                           " after " + std::to_string(live.serial));
+    if (!next_serial_follows(b, live, next, where)) return;
   }
 }
 
@@ -571,8 +581,7 @@ void rst_during_draw(Bench &b) {
                                                                std::to_string(after.level) + " nonce " +
                                                                hex(after.nonce));
     tap_status(b, where + ": after boot");
-    b.check(b.entropy.taken.size() == taken, where + ": " + std::to_string(b.entropy.taken.size() - taken) +
-                                                 " words taken after the reset");
+    no_word_taken(b, taken, where, "the reset");
     std::printf("  [%s] %s: serial before the reset %u, after boot %u, words taken after the reset %zu\n",
                 b.name.c_str(), where.c_str(), live.serial, after.serial, b.entropy.taken.size() - taken);
 
@@ -595,13 +604,9 @@ void trst_with_waiting_response(Bench &b) {
     const std::string where = "source resumed " + std::to_string(resume) + " cycles after trst_n";
     if (!boot(b, kLcManufacturing)) return;
     fast_otp(b);
-    b.entropy.valid_probability = 1.0;
     Challenge live;
-    if (!live_nonce(b, kLevelLbist, live, where)) return;
-    b.entropy.stall_until = never;
-    const std::vector<uint32_t> words = b.entropy.offer(b, {word_a_first, word_a_second});
-    const AesBlock held = predict_nonce(b, kLevelLbist, words);
-    const AesBlock tag = tag_for(b, held, kLevelLbist);
+    AesBlock tag;
+    if (!hold_draw(b, live, tag, where)) return;
     const unsigned slot = b.model.log.next_slot;
 
     b.request_challenge(kLevelLbist);
@@ -619,8 +624,7 @@ void trst_with_waiting_response(Bench &b) {
     b.entropy.stall_until = b.cycle;
     b.run(1500);
     captures_invalid(b, 3, where);
-    b.check(b.entropy.taken.size() == taken, where + ": " + std::to_string(b.entropy.taken.size() - taken) +
-                                                 " words taken after the reset");
+    no_word_taken(b, taken, where, "the reset");
 
     slot_bits(b, slot, attempt, pass);
     b.check(!pass, where + ": pass bit of slot " + std::to_string(slot) + " programmed");
@@ -632,9 +636,7 @@ void trst_with_waiting_response(Bench &b) {
     tap_status(b, where + ": after the reset");
 
     Challenge next;
-    if (!live_nonce(b, kLevelLbist, next, where + ": next challenge")) return;
-    b.check(next.serial == ((live.serial + 1) & 0xFF), where + ": next serial " + std::to_string(next.serial) +
-                                                           " after " + std::to_string(live.serial));
+    if (!next_serial_follows(b, live, next, where)) return;
     b.check(next.nonce[8] == (attempt ? slot + 1 : slot), where + ": slot field " + std::to_string(next.nonce[8]));
   }
 }
@@ -648,13 +650,9 @@ void advance_with_waiting_response(Bench &b) {
     const std::string where = "source resumed " + std::to_string(resume) + " cycles after the lifecycle change";
     if (!env.boot(kLcManufacturing)) return;
     fast_otp(b);
-    b.entropy.valid_probability = 1.0;
     Challenge live;
-    if (!live_nonce(b, kLevelLbist, live, where)) return;
-    b.entropy.stall_until = never;
-    const std::vector<uint32_t> words = b.entropy.offer(b, {word_a_first, word_a_second});
-    const AesBlock held = predict_nonce(b, kLevelLbist, words);
-    const AesBlock tag = tag_for(b, held, kLevelLbist);
+    AesBlock tag;
+    if (!hold_draw(b, live, tag, where)) return;
     const unsigned slot = b.model.log.next_slot;
 
     b.request_challenge(kLevelLbist);
@@ -680,8 +678,7 @@ void advance_with_waiting_response(Bench &b) {
     b.entropy.stall_until = b.cycle;
     b.run(1500);
     captures_invalid(b, 3, where);
-    b.check(b.entropy.taken.size() == taken, where + ": " + std::to_string(b.entropy.taken.size() - taken) +
-                                                 " words taken after the lifecycle change");
+    no_word_taken(b, taken, where, "the lifecycle change");
 
     slot_bits(b, slot, attempt, pass);
     const Status seen = b.read_status();
@@ -692,9 +689,7 @@ void advance_with_waiting_response(Bench &b) {
     env.check_status(where + ": after the lifecycle change");
 
     Challenge next;
-    if (!live_nonce(b, kLevelLbist, next, where + ": next challenge")) return;
-    b.check(next.serial == ((live.serial + 1) & 0xFF), where + ": next serial " + std::to_string(next.serial) +
-                                                           " after " + std::to_string(live.serial));
+    if (!next_serial_follows(b, live, next, where)) return;
   }
 }
 
