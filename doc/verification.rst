@@ -5012,7 +5012,9 @@ wrapper before the move took 122 and 357 CPU seconds in two runs of the
 task, and on release 1.3, pinned to one core, 163 to 432. The reach task
 took 45 CPU seconds. The whole target took 663 seconds of wall-clock time in
 its longest run, and a loaded CI machine takes two to four times the idle
-time, so its wall-clock limit is an hour. One of the three runs took more
+time, so its wall-clock limit was an hour, and is an hour and a half since
+a clean-clone run of ``.ci/run`` on the idle machine took 1,457 seconds for
+the target. One of the three runs took more
 than the five minutes that a proof is meant to take. Lemmas tried on the port controller's compare and on the codes (eleven
 properties in all) did not make it shorter (199 and more than 380 CPU
 seconds), so the wrapper has none. Two one-line faults put into copies of
@@ -5048,7 +5050,7 @@ wall-clock limit in seconds.
    * - ``formal-wspopen``
      - proof
      - abc pdr
-     - 3,600
+     - 5,400
      - 5 seeds
      - 656, 960, 1,129
    * - ``formal-stagger``
@@ -5120,7 +5122,7 @@ wall-clock limit in seconds.
    * - ``formal-wspopen``
      - reach
      - smtbmc yices
-     - 3,600
+     - 5,400
      - 2 paths
      - 96, 100
    * - ``formal-solver``
@@ -5151,7 +5153,9 @@ four k-induction and cover tasks of 40 CPU seconds in all beside it. A
 clean-clone run of ``.ci/run`` at a load average of about 25 then ended the
 transition bound task at the old limit of 1,200 seconds, so the transition
 limit is now 2,400 seconds and the stagger limit 2,700, and ``make formal``
-starts ``formal-wspopen`` first. CPU time grows with the load of the
+starts ``formal-wspopen`` first. Its proof took 1,457 seconds in a later
+clean-clone run on the idle machine, more than any run by hand, so its
+limit is now 5,400 seconds. CPU time grows with the load of the
 machine, and the order of the AIGER file counts as well as the seed. The
 stagger LBIST task, which took 169 seconds in the 8-core run of
 ``.ci/run``, took 372 to 549 CPU seconds here, and the wspopen proof took
