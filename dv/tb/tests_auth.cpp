@@ -398,6 +398,24 @@ void no_word_taken(Bench &b, size_t taken, const std::string &where, const std::
           where + ": " + std::to_string(b.entropy.taken.size() - taken) + " words taken after " + event);
 }
 
+// The tag of the nonce that the ended draw would have made fails as one
+// attempt and makes no grant
+void ended_draw_tag_fails(Bench &b, const AesBlock &tag, size_t taken, const std::string &where,
+                          const std::string &event) {
+  const unsigned slot = b.model.log.next_slot;
+  b.send_response(tag);
+  b.check(!b.model.response(tag).pass, where + ": model passes the nonce of the ended draw");
+  b.run(800);
+  const Status seen = b.read_status();
+  bool attempt = false, pass = false;
+  slot_bits(b, slot, attempt, pass);
+  std::printf("  [%s] %s: words taken after %s %zu, response power_fails %u granted %d pass bit %d\n",
+              b.name.c_str(), where.c_str(), event.c_str(), b.entropy.taken.size() - taken, seen.power_fails,
+              seen.granted, pass);
+  b.check(attempt && !pass, where + ": attempt log of slot " + std::to_string(slot));
+  tap_status(b, where + ": response to the ended draw");
+}
+
 // the next challenge gets the serial after the live nonce's
 bool next_serial_follows(Bench &b, const Challenge &live, Challenge &next, const std::string &where) {
   if (!live_nonce(b, kLevelLbist, next, where + ": next challenge")) return false;
@@ -431,17 +449,7 @@ void trst_during_draw(Bench &b) {
     tap_status(b, where + ": after the reset");
     no_word_taken(b, taken, where, "the reset");
 
-    const unsigned slot = b.model.log.next_slot;
-    b.send_response(tag);
-    b.check(!b.model.response(tag).pass, where + ": model passes the nonce of the ended draw");
-    b.run(800);
-    const Status seen = b.read_status();
-    bool attempt = false, pass = false;
-    slot_bits(b, slot, attempt, pass);
-    std::printf("  [%s] %s: words taken after the reset %zu, response power_fails %u granted %d pass bit %d\n",
-                b.name.c_str(), where.c_str(), b.entropy.taken.size() - taken, seen.power_fails, seen.granted, pass);
-    b.check(attempt && !pass, where + ": attempt log of slot " + std::to_string(slot));
-    tap_status(b, where + ": response to the ended draw");
+    ended_draw_tag_fails(b, tag, taken, where, "the reset");
 
     Challenge next;
     if (!next_serial_follows(b, live, next, where)) return;
@@ -532,17 +540,7 @@ void advance_during_draw(Bench &b) {
     env.check_status(where + ": after the lifecycle change");
     no_word_taken(b, taken, where, "the lifecycle change");
 
-    const unsigned slot = b.model.log.next_slot;
-    b.send_response(tag);
-    b.check(!b.model.response(tag).pass, where + ": model passes the nonce of the ended draw");
-    b.run(800);
-    const Status seen = b.read_status();
-    bool attempt = false, pass = false;
-    slot_bits(b, slot, attempt, pass);
-    std::printf("  [%s] %s: words taken after the change %zu, response power_fails %u granted %d pass bit %d\n",
-                b.name.c_str(), where.c_str(), b.entropy.taken.size() - taken, seen.power_fails, seen.granted, pass);
-    b.check(attempt && !pass, where + ": attempt log of slot " + std::to_string(slot));
-    tap_status(b, where + ": response to the ended draw");
+    ended_draw_tag_fails(b, tag, taken, where, "the lifecycle change");
 
     Challenge next;
     if (!next_serial_follows(b, live, next, where)) return;
